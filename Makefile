@@ -1,0 +1,58 @@
+# Tokay-LSU build
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= 2
+TEST_JOBS  ?= 4
+PYTHON     ?= python3
+TOP        := tky_lsu
+
+# Shipped builds: the default and each parameter end
+BUILDS     := tky_lsu tky_lsu_lq32 tky_lsu_lq64 tky_lsu_sq24 tky_lsu_sq48 \
+              tky_lsu_mshr8 tky_lsu_mshr16 tky_lsu_t1 tky_lsu_t2
+
+WAIVERS    := rtl/lint_waivers.vlt
+
+.PHONY: all lint test elab traces model synth pnr clean $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  verilator --lint-only -Wall -Irtl $(WAIVERS) -f rtl/$$b.f --top-module $(TOP); \
+	  echo "lint: slang $$b"; \
+	  slang -q -Irtl -f rtl/$$b.f --top $(TOP); \
+	done; echo "lint: all builds clean"
+
+# Self-checking unit and top-level tests on fixed seeds
+test: traces
+	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
+	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal dv
+
+# The builds at the upper parameter ends equal the default, so elab skips them
+ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
+
+elab: $(ELAB_BUILDS:%=elab-%)
+
+$(ELAB_BUILDS:%=elab-%): elab-%:
+	@scripts/elab.sh rtl/$*.f $(TOP) $(BUILD)/elab/$*
+
+# RV64 test programs and their QEMU reference traces
+traces:
+	$(MAKE) -f dv/tests/traces.mk TRACE_BUILD=$(abspath $(BUILD))/traces
+
+# Protocol models (outside CI)
+model:
+	$(MAKE) -f dv/rumur/model.mk MODEL_BUILD=$(abspath $(BUILD))/model
+
+# Synthesis and layout (outside CI)
+synth:
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,108 @@
+"""Build and run one cocotb testbench on Verilator."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+RTL = Path(os.environ.get("TKY_RTL_DIR", REPO / "rtl"))
+
+
+def build_root() -> Path:
+    return Path(os.environ.get("TKY_BUILD_DIR", REPO / "build"))
+
+
+def read_filelist(name: str) -> tuple[list[Path], dict]:
+    """Return the sources and parameters of rtl/<name>, following nested -f lists."""
+    sources, parameters = [], {}
+    for line in (RTL / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            nested, nested_params = read_filelist(Path(line[3:].strip()).name)
+            sources += nested
+            parameters.update(nested_params)
+        elif line.startswith("-G"):
+            key, value = line[2:].split("=", 1)
+            parameters[key] = int(value)
+        elif line.startswith("+") or line.startswith("-"):
+            raise ValueError(f"unsupported file list option: {line}")
+        else:
+            sources.append(RTL / Path(line).name)
+    return sources, parameters
+
+
+def run(
+    toplevel: str,
+    sources: list,
+    test_module: str,
+    test_dir: Path,
+    parameters: dict | None = None,
+    defines: dict | None = None,
+    tag: str = "",
+    seed: int = 1,
+    extra_env: dict | None = None,
+    build_args: list | None = None,
+):
+    """Build `toplevel` with assertions on and run `test_module` with a fixed seed."""
+    name = toplevel + (f"_{tag}" if tag else "")
+    build_dir = build_root() / name
+    runner = get_runner("verilator")
+    for stale in ("results.xml", "BUILD_FAILED"):
+        (build_dir / stale).unlink(missing_ok=True)
+    try:
+        _build(runner, toplevel, sources, parameters, defines, build_dir, build_args)
+    except BaseException:
+        # Mark the folder so that a mutant run can tell a build error from a failing test
+        build_dir.mkdir(parents=True, exist_ok=True)
+        (build_dir / "BUILD_FAILED").write_text("build failed\n")
+        raise
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        test_dir=str(test_dir),
+        build_dir=str(build_dir),
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=extra_env or {},
+        results_xml=str(build_dir / "results.xml"),
+    )
+    _check_results(results)
+
+
+def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args):
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(RTL)],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_dir=str(build_dir),
+        build_args=[
+            "--assert",
+            "-Wno-fatal",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-j", os.environ.get("TKY_JOBS", "4"),
+            *(build_args or []),
+        ],
+        timescale=("1ns", "1ps"),
+    )
+
+
+def _check_results(results_xml):
+    """Fail when the results file is missing, empty or reports a failure."""
+    import xml.etree.ElementTree as ET
+
+    path = Path(results_xml)
+    if not path.exists():
+        raise AssertionError(f"no results file {path}")
+    root = ET.parse(path).getroot()
+    cases = list(root.iter("testcase"))
+    if not cases:
+        raise AssertionError(f"{path} holds no test case")
+    failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    if failed:
+        raise AssertionError(f"failing cocotb tests: {failed}")

@@ -1,0 +1,40 @@
+`verilator_config
+// Lint waivers, each with its reason
+
+// The predictors and the AMO unit are not built, so PCs, AMO fields and their controls have no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_ld_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_amo'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ssbd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'clear_interval'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ctx_flush'*"
+
+// The violation search and the load-load ordering search are not built, so their inputs have no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'srch_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ldord_*"
+
+// SFENCE.VMA needs only the VPN bits of its address
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_sfence_va'*"
+
+// The queues take their indices from the offered slot indices, so the one-hot allocation vectors
+// are for checkers only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'lq_alloc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'sq_alloc'*"
+
+// MSHRs match by line, so the load pipe's LQ index and set on the miss port have no reader there
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'miss_lq_idx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'miss_set'*"
+
+// The store pipe treats a miss that is not accepted as full, so it takes no separate full flag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'walk_rsp_full'*"
+
+// The CSB drops an errored entry by index, and the line goes to the error register instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'drain_error_line'*"
+
+// Pipe 0 never hands a high part to pipe 1, so its split outputs have no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'peer_out_*"
+
+// A miss answers FULL while every way of its set is taken, so an eviction always finds a way and
+// only the MSHR checker reads the found flag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mshr.v" -match "*'evict_done_ok'*"
