@@ -1,0 +1,87 @@
+// RAM wrapper testbench top
+
+module tky_ram_tb #(
+    parameter A_DEPTH = 64,
+    parameter A_WIDTH = 352,
+    parameter B_DEPTH = 200,
+    parameter B_WIDTH = 70,
+    parameter C_DEPTH = 16,
+    parameter C_WIDTH = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Tag-shaped array
+    input  wire                       a_rd_en,
+    input  wire [$clog2(A_DEPTH)-1:0] a_rd_addr,
+    output wire [        A_WIDTH-1:0] a_rd_data,
+    input  wire                       a_wr_en,
+    input  wire [$clog2(A_DEPTH)-1:0] a_wr_addr,
+    input  wire [        A_WIDTH-1:0] a_wr_mask,
+    input  wire [        A_WIDTH-1:0] a_wr_data,
+
+    // Array with row tiles and a partial column
+    input  wire                       b_rd_en,
+    input  wire [$clog2(B_DEPTH)-1:0] b_rd_addr,
+    output wire [        B_WIDTH-1:0] b_rd_data,
+    input  wire                       b_wr_en,
+    input  wire [$clog2(B_DEPTH)-1:0] b_wr_addr,
+    input  wire [        B_WIDTH-1:0] b_wr_mask,
+    input  wire [        B_WIDTH-1:0] b_wr_data,
+
+    // Array small enough to stay in flops
+    input  wire                       c_rd_en,
+    input  wire [$clog2(C_DEPTH)-1:0] c_rd_addr,
+    output wire [        C_WIDTH-1:0] c_rd_data,
+    input  wire                       c_wr_en,
+    input  wire [$clog2(C_DEPTH)-1:0] c_wr_addr,
+    input  wire [        C_WIDTH-1:0] c_wr_mask,
+    input  wire [        C_WIDTH-1:0] c_wr_data
+);
+
+  tky_ram_1r1w #(
+      .DEPTH(A_DEPTH),
+      .WIDTH(A_WIDTH)
+  ) u_ram_a (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (a_rd_en),
+      .rd_addr(a_rd_addr),
+      .rd_data(a_rd_data),
+      .wr_en  (a_wr_en),
+      .wr_addr(a_wr_addr),
+      .wr_mask(a_wr_mask),
+      .wr_data(a_wr_data)
+  );
+
+  tky_ram_1r1w #(
+      .DEPTH(B_DEPTH),
+      .WIDTH(B_WIDTH)
+  ) u_ram_b (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (b_rd_en),
+      .rd_addr(b_rd_addr),
+      .rd_data(b_rd_data),
+      .wr_en  (b_wr_en),
+      .wr_addr(b_wr_addr),
+      .wr_mask(b_wr_mask),
+      .wr_data(b_wr_data)
+  );
+
+  tky_ram_1r1w #(
+      .DEPTH(C_DEPTH),
+      .WIDTH(C_WIDTH)
+  ) u_ram_c (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (c_rd_en),
+      .rd_addr(c_rd_addr),
+      .rd_data(c_rd_data),
+      .wr_en  (c_wr_en),
+      .wr_addr(c_wr_addr),
+      .wr_mask(c_wr_mask),
+      .wr_data(c_wr_data)
+  );
+
+endmodule

@@ -1,0 +1,47 @@
+# Tokay-LSU on ASAP7
+
+TKY_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= tky_lsu
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Sources
+export VERILOG_FILES        ?= $(addprefix $(TKY_REPO)/,$(filter-out -% +%,$(shell sed "s#//.*##" $(TKY_REPO)/rtl/tky_lsu.f)))
+export VERILOG_INCLUDE_DIRS  = $(TKY_REPO)/rtl
+export VERILOG_DEFINES       = -D TKY_ASAP7_MACROS
+export SDC_FILE              = $(TKY_REPO)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export ADDER_MAP_FILE    :=
+
+# Skip FSM extraction, because it stalls on the full block
+export SYNTH_ARGS = -noabc -nofsm
+
+# Raise the unroll budget, because the queue searches unroll past 4,000 steps
+export SYNTH_SLANG_ARGS = --unroll-limit=200000
+
+# Register file macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# Leave die edge for the 13,000 pins of the data bank buses when the unit is laid out alone
+ifeq ($(DESIGN_NAME),tky_l1_data)
+export CORE_UTILIZATION = 15
+endif
+
+# Flow threads
+export NUM_CORES ?= 4
