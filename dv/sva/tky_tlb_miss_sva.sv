@@ -1,0 +1,125 @@
+// DTLB miss unit checker
+
+`include "tky_lsu_defs.vh"
+
+module tky_tlb_miss_sva #(
+    parameter MISS_PORTS = 3
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [     MISS_PORTS-1:0] req_valid_reg,
+    input wire [     MISS_PORTS-1:0] miss_rsp_accepted,
+    input wire [     MISS_PORTS-1:0] miss_rsp_full,
+    input wire                       m_tlb_req_valid,
+    input wire                       m_tlb_req_ready,
+    input wire [`TKY_WALK_IDX_W-1:0] m_tlb_req_id,
+    input wire [     `TKY_TID_W-1:0] m_tlb_req_tid,
+    input wire [     `TKY_VPN_W-1:0] m_tlb_req_vpn,
+    input wire [    `TKY_ASID_W-1:0] m_tlb_req_asid,
+    input wire                       m_tlb_req_write,
+    input wire                       s_tlb_rsp_valid,
+    input wire                       s_tlb_rsp_ready,
+    input wire [`TKY_WALK_IDX_W-1:0] s_tlb_rsp_id,
+    input wire [                1:0] state_0,
+    input wire [                1:0] state_1,
+    input wire [     `TKY_TID_W-1:0] tid_0,
+    input wire [     `TKY_TID_W-1:0] tid_1,
+    input wire [     `TKY_VPN_W-1:0] vpn_0,
+    input wire [     `TKY_VPN_W-1:0] vpn_1,
+    input wire [    `TKY_ASID_W-1:0] asid_0,
+    input wire [    `TKY_ASID_W-1:0] asid_1,
+    input wire [                1:0] write_vec,
+    input wire                       walk_done_valid,
+    input wire [`TKY_WALK_IDX_W-1:0] walk_done_id,
+    input wire                       fill_valid
+);
+
+  localparam WALK_IDLE = 2'd0;
+  localparam WALK_SENT = 2'd2;
+
+  wire [1:0] state_of_rsp = s_tlb_rsp_id ? state_1 : state_0;
+  wire [1:0] state_of_done = walk_done_id ? state_1 : state_0;
+
+  genvar r;
+  generate
+    for (r = 0; r < MISS_PORTS; r = r + 1) begin : g_port
+      // Answer every registered miss once
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       req_valid_reg[r] |-> (miss_rsp_accepted[r] ^ miss_rsp_full[r]))
+      else $error("tlb_miss port %0d: miss not answered exactly once", r);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !req_valid_reg[r] |-> !miss_rsp_accepted[r] && !miss_rsp_full[r])
+      else $error("tlb_miss port %0d: answer without a miss", r);
+    end
+  endgenerate
+
+  // Hold the request until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_tlb_req_valid && !m_tlb_req_ready |=>
+                   m_tlb_req_valid && $stable(
+      m_tlb_req_id
+  ) && $stable(
+      m_tlb_req_tid
+  ) && $stable(
+      m_tlb_req_vpn
+  ) && $stable(
+      m_tlb_req_asid
+  ) && $stable(
+      m_tlb_req_write
+  ))
+  else $error("tlb_miss: request changed before it was taken");
+
+  // Take a response only for a walk that was sent
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_tlb_rsp_valid && s_tlb_rsp_ready |-> (state_of_rsp == WALK_SENT) &&
+                   !(walk_done_valid && (walk_done_id == s_tlb_rsp_id)))
+  else $error("tlb_miss: response for walk %0d that is not outstanding", s_tlb_rsp_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   walk_done_valid |-> (state_of_done == WALK_SENT))
+  else $error("tlb_miss: walk done for an idle slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> walk_done_valid)
+  else $error("tlb_miss: install without a finished walk");
+
+  // Never run two identical walks
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_0 != WALK_IDLE) && (state_1 != WALK_IDLE) |->
+                   !((tid_0 == tid_1) && (vpn_0 == vpn_1) && (asid_0 == asid_1) &&
+                     (write_vec[0] == write_vec[1])))
+  else $error("tlb_miss: two walks for the same page and intent");
+
+endmodule
+
+bind tky_tlb_miss tky_tlb_miss_sva #(
+    .MISS_PORTS(MISS_PORTS)
+) u_tky_tlb_miss_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid_reg(req_valid_reg),
+    .miss_rsp_accepted(miss_rsp_accepted),
+    .miss_rsp_full(miss_rsp_full),
+    .m_tlb_req_valid(m_tlb_req_valid),
+    .m_tlb_req_ready(m_tlb_req_ready),
+    .m_tlb_req_id(m_tlb_req_id),
+    .m_tlb_req_tid(m_tlb_req_tid),
+    .m_tlb_req_vpn(m_tlb_req_vpn),
+    .m_tlb_req_asid(m_tlb_req_asid),
+    .m_tlb_req_write(m_tlb_req_write),
+    .s_tlb_rsp_valid(s_tlb_rsp_valid),
+    .s_tlb_rsp_ready(s_tlb_rsp_ready),
+    .s_tlb_rsp_id(s_tlb_rsp_id),
+    .state_0(state_reg[0]),
+    .state_1(state_reg[1]),
+    .tid_0(tid_reg[0]),
+    .tid_1(tid_reg[1]),
+    .vpn_0(vpn_reg[0]),
+    .vpn_1(vpn_reg[1]),
+    .asid_0(asid_reg[0]),
+    .asid_1(asid_reg[1]),
+    .write_vec(write_reg),
+    .walk_done_valid(walk_done_valid),
+    .walk_done_id(walk_done_id),
+    .fill_valid(fill_valid)
+);
