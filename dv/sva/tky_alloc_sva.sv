@@ -1,0 +1,195 @@
+// Allocator assertions
+
+`include "tky_lsu_defs.vh"
+
+module tky_alloc_sva #(
+    parameter THREADS    = 2,
+    parameter LQ_DEPTH   = 64,
+    parameter SQ_DEPTH   = 48,
+    parameter MSHR_COUNT = 16
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                            1:0] s_disp_ld_valid,
+    input logic [               2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input logic [            2*`TKY_LQ_IDX_W-1:0] s_disp_ld_lq_idx,
+    input logic                                   s_disp_st_valid,
+    input logic [                 `TKY_TID_W-1:0] s_disp_st_tid,
+    input logic [         2*`TKY_MAX_THREADS-1:0] s_disp_ld_credit,
+    input logic [           `TKY_MAX_THREADS-1:0] s_disp_st_credit,
+    input logic [                   LQ_DEPTH-1:0] lq_alloc,
+    input logic [                   SQ_DEPTH-1:0] sq_alloc,
+    input logic [                   LQ_DEPTH-1:0] lq_release,
+    input logic [                   SQ_DEPTH-1:0] sq_release,
+    input logic [                            1:0] s_stcmt_valid,
+    input logic [           `TKY_MAX_THREADS-1:0] s_stcmt_ready,
+    input logic [                            3:0] sq_cmt_count_t0,
+    input logic [                            3:0] sq_cmt_count_t1,
+    input logic [         `TKY_MAX_THREADS*5-1:0] mshr_used,
+    input logic [         `TKY_MAX_THREADS*2-1:0] mshr_credit,
+    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor,
+    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_cap
+);
+
+  // Arm the checks at the first reset because inputs are random before it
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Shadow of the live entries and per-thread counts
+  logic [LQ_DEPTH-1:0] lq_live;
+  logic [(1<<`TKY_LQ_IDX_W)-1:0] lq_owner;
+  logic [(1<<`TKY_LQ_IDX_W)-1:0] lq_alloc_wide;
+
+  assign lq_alloc_wide = {{((1 << `TKY_LQ_IDX_W) - LQ_DEPTH) {1'b0}}, lq_alloc};
+  logic [SQ_DEPTH-1:0] sq_live;
+  int                  lq_used [2];
+  int                  lq_new  [2];
+  int                  lq_gone [2];
+  int                  st_new  [2];
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      lq_new[t]  = 0;
+      lq_gone[t] = 0;
+      st_new[t]  = 0;
+      for (int k = 0; k < 2; k++) begin
+        if (s_disp_ld_valid[k] && s_disp_ld_tid[k] == t[0]) lq_new[t]++;
+      end
+      if (s_disp_st_valid && s_disp_st_tid == t[0]) st_new[t]++;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (lq_release[i] && lq_live[i] && lq_owner[i] == t[0]) lq_gone[t]++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lq_live  <= '0;
+      lq_owner <= '0;
+      sq_live  <= '0;
+      lq_used  <= '{0, 0};
+    end else begin
+      lq_live <= (lq_live & ~lq_release) | lq_alloc;
+      sq_live <= (sq_live & ~sq_release) | sq_alloc;
+      for (int k = 0; k < 2; k++) begin
+        if (s_disp_ld_valid[k])
+          lq_owner[s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]] <= s_disp_ld_tid[k];
+      end
+      for (int t = 0; t < 2; t++) lq_used[t] <= lq_used[t] + lq_new[t] - lq_gone[t];
+    end
+  end
+
+  // Core keeps to its credits and slot order
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_disp_ld_valid[1] |-> s_disp_ld_valid[0]);
+  a_ld_credit0 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_new[0] <= int'(s_disp_ld_credit[1:0]));
+  a_ld_credit1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_new[1] <= int'(s_disp_ld_credit[3:2]));
+  a_st_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    s_disp_st_valid |-> s_disp_st_credit[s_disp_st_tid]);
+
+  // Each accepted dispatch allocates exactly one new entry
+  a_lq_alloc_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $countones(
+      lq_alloc
+  ) == $countones(
+      s_disp_ld_valid
+  ));
+  a_sq_alloc_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $countones(
+      sq_alloc
+  ) == int'(s_disp_st_valid));
+  a_slot0_index :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    s_disp_ld_valid[0] |-> lq_alloc_wide[s_disp_ld_lq_idx[0+:`TKY_LQ_IDX_W]]);
+  a_slot1_index :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    s_disp_ld_valid[1] |-> lq_alloc_wide[s_disp_ld_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
+  a_lq_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (lq_alloc & lq_live) == '0);
+  a_sq_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (sq_alloc & sq_live) == '0);
+  a_lq_release_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (lq_release & ~lq_live) == '0);
+  a_sq_release_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (sq_release & ~sq_live) == '0);
+
+  // Credits stay within the cap and leave room for the other floor
+  for (genvar gt = 0; gt < 2; gt++) begin : g_thread
+    localparam int OTHER = 1 - gt;
+    int cap_t;
+    int floor_other;
+    int deficit_other;
+    int credit_t;
+    assign cap_t = int'(part_lq_cap[gt*`TKY_CNT_W+:`TKY_CNT_W]);
+    assign floor_other = (THREADS > 1) ? int'(part_lq_floor[OTHER*`TKY_CNT_W+:`TKY_CNT_W]) : 0;
+    assign deficit_other = (floor_other > lq_used[OTHER]) ? floor_other - lq_used[OTHER] : 0;
+    assign credit_t = int'(s_disp_ld_credit[gt*2+:2]);
+
+    a_lq_cap :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) $stable(
+        part_lq_cap
+    ) && credit_t > 0 |-> lq_used[gt] + credit_t <= cap_t);
+    a_lq_floor :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) $stable(
+        part_lq_floor
+    ) && credit_t > 0 |-> LQ_DEPTH - lq_used[0] - lq_used[1] - credit_t >= deficit_other);
+    if (gt >= THREADS) begin : g_absent
+      a_absent_idle :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        credit_t == 0 && !s_disp_st_credit[gt] && !s_stcmt_ready[gt] &&
+          mshr_credit[gt*2+:2] == 2'd0);
+    end
+  end
+
+  // MSHR credits never exceed the free MSHRs
+  a_mshr_credit_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    int'(mshr_credit[1:0]) + int'(mshr_credit[3:2]) + int'(mshr_used[4:0]) +
+      int'(mshr_used[9:5]) <= MSHR_COUNT);
+
+  // Committed stores stay within the per-thread limit
+  a_cmt_count_t0 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_cmt_count_t0 <= `TKY_CMT_STORE_MAX);
+  a_cmt_count_t1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_cmt_count_t1 <= `TKY_CMT_STORE_MAX);
+  a_cmt_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) |s_stcmt_valid |-> |s_stcmt_ready);
+
+endmodule
+
+bind tky_alloc tky_alloc_sva #(
+    .THREADS   (THREADS),
+    .LQ_DEPTH  (LQ_DEPTH),
+    .SQ_DEPTH  (SQ_DEPTH),
+    .MSHR_COUNT(MSHR_COUNT)
+) u_tky_alloc_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_disp_ld_valid (s_disp_ld_valid),
+    .s_disp_ld_tid   (s_disp_ld_tid),
+    .s_disp_ld_lq_idx(s_disp_ld_lq_idx),
+    .s_disp_st_valid (s_disp_st_valid),
+    .s_disp_st_tid   (s_disp_st_tid),
+    .s_disp_ld_credit(s_disp_ld_credit),
+    .s_disp_st_credit(s_disp_st_credit),
+    .lq_alloc        (lq_alloc),
+    .sq_alloc        (sq_alloc),
+    .lq_release      (lq_release),
+    .sq_release      (sq_release),
+    .s_stcmt_valid   (s_stcmt_valid),
+    .s_stcmt_ready   (s_stcmt_ready),
+    .sq_cmt_count_t0 (sq_cmt_count_t0),
+    .sq_cmt_count_t1 (sq_cmt_count_t1),
+    .mshr_used       (mshr_used),
+    .mshr_credit     (mshr_credit),
+    .part_lq_floor   (part_lq_floor),
+    .part_lq_cap     (part_lq_cap)
+);

@@ -1,0 +1,214 @@
+// Queue and MSHR allocator
+
+`include "tky_lsu_defs.vh"
+
+module tky_alloc #(
+    parameter THREADS    = 2,
+    parameter LQ_DEPTH   = 64,
+    parameter SQ_DEPTH   = 48,
+    parameter MSHR_COUNT = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Dispatch
+    input  wire [                   1:0] s_disp_ld_valid,
+    input  wire [      2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input  wire                          s_disp_st_valid,
+    input  wire [        `TKY_TID_W-1:0] s_disp_st_tid,
+    output wire [   2*`TKY_LQ_IDX_W-1:0] s_disp_ld_lq_idx,
+    output wire [     `TKY_SQ_IDX_W-1:0] s_disp_st_sq_idx,
+    output wire [2*`TKY_MAX_THREADS-1:0] s_disp_ld_credit,
+    output wire [  `TKY_MAX_THREADS-1:0] s_disp_st_credit,
+    output wire [          LQ_DEPTH-1:0] lq_alloc,
+    output wire [          SQ_DEPTH-1:0] sq_alloc,
+
+    // Entry release
+    input wire [LQ_DEPTH-1:0] lq_release,
+    input wire [SQ_DEPTH-1:0] sq_release,
+
+    // Store commit
+    input  wire [                 1:0] s_stcmt_valid,
+    input  wire [ 2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
+    input  wire [                 3:0] sq_cmt_count_t0,
+    input  wire [                 3:0] sq_cmt_count_t1,
+    output wire [`TKY_MAX_THREADS-1:0] s_stcmt_ready,
+
+    // MSHR share
+    input  wire [`TKY_MAX_THREADS*5-1:0] mshr_used,
+    output wire [`TKY_MAX_THREADS*2-1:0] mshr_credit,
+    output wire [  `TKY_MAX_THREADS-1:0] mshr_floor_pending,
+
+    // Floors and caps
+    input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor,
+    input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_cap,
+    input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_floor,
+    input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_cap,
+    input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_floor,
+    input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_cap
+);
+
+  localparam COUNT_W = `TKY_CNT_W + 1;
+  localparam [31:0] MSHR_WORD = MSHR_COUNT;
+  localparam [COUNT_W-1:0] MSHR_TOTAL = MSHR_WORD[COUNT_W-1:0];
+  localparam [4:0] COMMIT_READY_MAX = `TKY_CMT_STORE_MAX - 2;
+
+  wire [SQ_DEPTH-1:0] sq_owner;
+  wire [LQ_DEPTH-1:0] lq_owner_unused;
+
+  // Load queue pool
+  tky_alloc_pool #(
+      .THREADS(THREADS),
+      .DEPTH  (LQ_DEPTH),
+      .IDX_W  (`TKY_LQ_IDX_W),
+      .SLOTS  (2)
+  ) u_lq_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_valid (s_disp_ld_valid),
+      .take_tid   (s_disp_ld_tid),
+      .offer_idx  (s_disp_ld_lq_idx),
+      .alloc_vec  (lq_alloc),
+      .release_vec(lq_release),
+      .owner_vec  (lq_owner_unused),
+      .floor_count(part_lq_floor),
+      .cap_count  (part_lq_cap),
+      .credit     (s_disp_ld_credit)
+  );
+
+  // Store queue pool
+  wire [`TKY_MAX_THREADS*2-1:0] sq_credit;
+
+  tky_alloc_pool #(
+      .THREADS(THREADS),
+      .DEPTH  (SQ_DEPTH),
+      .IDX_W  (`TKY_SQ_IDX_W),
+      .SLOTS  (1)
+  ) u_sq_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_valid (s_disp_st_valid),
+      .take_tid   (s_disp_st_tid),
+      .offer_idx  (s_disp_st_sq_idx),
+      .alloc_vec  (sq_alloc),
+      .release_vec(sq_release),
+      .owner_vec  (sq_owner),
+      .floor_count(part_sq_floor),
+      .cap_count  (part_sq_cap),
+      .credit     (sq_credit)
+  );
+
+  // Keep only bit 0 of each store credit because one slot never grants more than one
+  wire [1:0] sq_credit_unused = {sq_credit[3], sq_credit[1]};
+
+  assign s_disp_st_credit = {sq_credit[2], sq_credit[0]};
+
+  // Count commits against the per-thread limit
+  reg [                 4:0] commit_total      [0:`TKY_MAX_THREADS-1];
+  reg [`TKY_MAX_THREADS-1:0] commit_ready_next;
+  reg [`TKY_MAX_THREADS-1:0] commit_ready_reg;
+  reg [   `TKY_SQ_IDX_W-1:0] commit_idx;
+  reg [                 1:0] commit_owner;
+  reg [                 1:0] commit_thread0;
+  reg [                 1:0] commit_thread1;
+
+  always @* begin : commit_count
+    integer k;
+    integer t;
+
+    // Look up the thread of each committed entry
+    for (k = 0; k < 2; k = k + 1) begin
+      commit_idx = s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W];
+      commit_owner[k] = 1'b0;
+      for (t = 0; t < SQ_DEPTH; t = t + 1) begin
+        commit_owner[k] = commit_owner[k] | (sq_owner[t] & (commit_idx == t[`TKY_SQ_IDX_W-1:0]));
+      end
+    end
+    commit_thread0 = s_stcmt_valid & ~commit_owner;
+    commit_thread1 = s_stcmt_valid & commit_owner;
+
+    // Add this cycle's commits to the waiting ones
+    commit_total[0] = {1'b0, sq_cmt_count_t0} + {4'd0, commit_thread0[0]} +
+        {4'd0, commit_thread0[1]};
+    commit_total[1] = {1'b0, sq_cmt_count_t1} + {4'd0, commit_thread1[0]} +
+        {4'd0, commit_thread1[1]};
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      commit_ready_next[t] = (t < THREADS) && (commit_total[t] <= COMMIT_READY_MAX);
+    end
+  end
+
+  // MSHR credit state
+  reg  [`TKY_MAX_THREADS*COUNT_W-1:0] mshr_base;
+  reg  [                 COUNT_W-1:0] mshr_free;
+  reg  [                 COUNT_W-1:0] mshr_used_sum;
+  reg  [                 COUNT_W-1:0] mshr_room;
+  reg  [                 COUNT_W-1:0] mshr_used_t      [0:`TKY_MAX_THREADS-1];
+  reg  [                 COUNT_W-1:0] mshr_floor_t     [0:`TKY_MAX_THREADS-1];
+  reg  [      `TKY_MAX_THREADS*2-1:0] mshr_credit_reg;
+  wire [      `TKY_MAX_THREADS*2-1:0] mshr_credit_next;
+  reg  [        `TKY_MAX_THREADS-1:0] pending_next;
+  reg  [        `TKY_MAX_THREADS-1:0] pending_reg;
+  reg                                 mshr_prio_reg;
+
+  // Count MSHRs that may already be taken under the current credit
+  always @* begin : mshr_base_sum
+    integer t;
+
+    mshr_used_sum = {COUNT_W{1'b0}};
+    mshr_base = {(`TKY_MAX_THREADS * COUNT_W) {1'b0}};
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      mshr_used_t[t] = (t < THREADS) ? {3'b000, mshr_used[t*5+:5]} : {COUNT_W{1'b0}};
+      mshr_floor_t[t] = {1'b0, part_mshr_floor[t*`TKY_CNT_W+:`TKY_CNT_W]};
+      mshr_base[t*COUNT_W+:COUNT_W] = mshr_used_t[t] +
+          {{(COUNT_W - 2) {1'b0}}, mshr_credit_reg[t*2+:2]};
+      mshr_used_sum = mshr_used_sum + mshr_base[t*COUNT_W+:COUNT_W];
+    end
+    mshr_free = (MSHR_TOTAL > mshr_used_sum) ? MSHR_TOTAL - mshr_used_sum : {COUNT_W{1'b0}};
+  end
+
+  tky_alloc_credit #(
+      .THREADS(THREADS),
+      .LIMIT  (2),
+      .TOTAL  (4)
+  ) u_mshr_credit (
+      .used       (mshr_base),
+      .floor_count(part_mshr_floor),
+      .cap_count  (part_mshr_cap),
+      .free_total (mshr_free),
+      .avail      (mshr_free),
+      .prio       (mshr_prio_reg),
+      .credit     (mshr_credit_next)
+  );
+
+  // Flag a floor that the MSHRs in flight leave no room for
+  always @* begin : floor_pending
+    integer t;
+
+    mshr_room = MSHR_TOTAL - mshr_used_t[0] - mshr_used_t[1];
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      pending_next[t] = (t < THREADS) && (mshr_used_t[t] < mshr_floor_t[t]) &&
+          (mshr_room < mshr_floor_t[t] - mshr_used_t[t]);
+    end
+  end
+
+  // Update registers
+  always @(posedge clk) begin : update_registers
+    if (!rst_n) begin
+      commit_ready_reg <= (THREADS > 1) ? 2'b11 : 2'b01;
+      mshr_credit_reg <= {(`TKY_MAX_THREADS * 2) {1'b0}};
+      pending_reg <= {`TKY_MAX_THREADS{1'b0}};
+      mshr_prio_reg <= 1'b0;
+    end else begin
+      commit_ready_reg <= commit_ready_next;
+      mshr_credit_reg <= mshr_credit_next;
+      pending_reg <= pending_next;
+      mshr_prio_reg <= (THREADS > 1) ? !mshr_prio_reg : 1'b0;
+    end
+  end
+
+  // Drive outputs
+  assign s_stcmt_ready = rst_n ? commit_ready_reg : {`TKY_MAX_THREADS{1'b0}};
+  assign mshr_credit = mshr_credit_reg;
+  assign mshr_floor_pending = pending_reg;
+
+endmodule
