@@ -1,0 +1,327 @@
+"""Store pipe: random store addresses, replays and flushes against a Python model of S0 to S3."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+CYCLES = int(os.environ.get("TB_CYCLES", "3000"))
+FAULT_NONE, FAULT_PAGE, FAULT_ACCESS, FAULT_MISALIGN = 0, 1, 2, 3
+SOP_STORE, SOP_AMO = 0, 1
+SIZES = (1, 2, 4, 8)
+MASK64 = (1 << 64) - 1
+
+
+def older(a, b):
+    return a != b and ((a - b) & 0xFF) >= 128
+
+
+def sext12(value):
+    return value - 4096 if value & 0x800 else value
+
+
+class Op:
+    def __init__(self, idx, tid, rob, size, op, va, prefault=FAULT_NONE, prefault_high=0):
+        self.idx = idx
+        self.tid = tid
+        self.rob = rob
+        self.size = size
+        self.op = op
+        self.va = va
+        self.prefault = prefault
+        self.prefault_high = prefault_high
+        span = ((1 << size) - 1) << (va & 7)
+        self.mask0 = span & 0xFF
+        self.mask1 = span >> 8
+        misaligned = op == SOP_AMO and va % size != 0
+        self.misaligned = misaligned
+        self.two = bool(self.mask1) and not misaligned
+        self.va1 = ((va >> 3) + 1 << 3) & MASK64
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.pages = {}
+        self.expected_aw = {}
+        self.expected_ww = {}
+        self.inflight = []
+        self.rob_base = [self.rng.randrange(256), self.rng.randrange(256)]
+        self.last_walk_done = None
+        self.last_walk_free = False
+        self.held = None
+        self.flush = None
+        self.counts = {"aw": 0, "split": 0, "miss": 0, "fault": 0, "killed": 0, "replay": 0,
+                       "ww": 0}
+
+    def page(self, tid, vpn):
+        key = (tid, vpn)
+        if key not in self.pages:
+            kind = self.rng.choice(["hit"] * 6 + ["miss", "fault"])
+            self.pages[key] = (kind, self.rng.getrandbits(44))
+        return self.pages[key]
+
+    def translate(self, tid, va):
+        kind, ppn = self.page(tid, va >> 12)
+        return kind, ppn
+
+    def expect(self, op):
+        """S2 outputs for one op, with the fault and miss priority of the store pipe."""
+        kind0, ppn0 = self.translate(op.tid, op.va)
+        kind1, ppn1 = self.translate(op.tid, op.va1) if op.two else ("hit", ppn0)
+        fault, fault_va, miss, miss_high = FAULT_NONE, op.va, 0, 0
+        if op.misaligned:
+            fault = FAULT_MISALIGN
+        elif kind0 == "fault":
+            fault = FAULT_PAGE
+        elif kind0 == "miss" and op.prefault and not op.prefault_high:
+            fault = op.prefault
+        elif kind0 == "miss":
+            miss = 1
+        elif kind1 == "fault":
+            fault, fault_va = FAULT_PAGE, op.va1
+        elif kind1 == "miss" and op.prefault and op.prefault_high:
+            fault, fault_va = op.prefault, op.va1
+        elif kind1 == "miss":
+            miss, miss_high = 1, 1
+        return dict(idx=op.idx, va=fault_va if fault else op.va, ppn0=ppn0,
+                    ppn1=ppn1 if op.two else ppn0, mask0=op.mask0, mask1=op.mask1,
+                    two=int(op.two), fault=fault, miss=miss, miss_high=miss_high,
+                    vpn=((op.va1 if miss_high else op.va) >> 12) & ((1 << 27) - 1))
+
+    def idle(self):
+        d = self.dut
+        for name in ("s_sta_valid", "s_flush_valid", "rpl_valid", "tlb_hit", "tlb_miss",
+                     "tlb_fault", "miss_rsp_accepted", "walk_done_valid", "walk_free"):
+            getattr(d, name).value = 0
+
+    def drive(self):
+        d = self.dut
+        rng = self.rng
+        c = self.cycle
+        self.idle()
+        d.ctx_asid.value = 0x1234 | (0x5678 << 16)
+
+        # DTLB answer for the S1 lookup, from the model's pages
+        if int(d.tlb_valid.value):
+            tid = int(d.tlb_tid.value)
+            va = int(d.tlb_va.value)
+            assert int(d.tlb_store.value) == 1
+            kind, ppn = self.translate(tid, va)
+            d.tlb_hit.value = int(kind == "hit")
+            d.tlb_miss.value = int(kind == "miss")
+            d.tlb_fault.value = FAULT_PAGE if kind == "fault" else FAULT_NONE
+            d.tlb_ppn.value = ppn if kind == "hit" else rng.getrandbits(44)
+
+        # Walk response for last cycle's miss request
+        self.drive_rsp = None
+        if self.pending_miss is not None:
+            accepted = rng.random() < 0.7
+            walk_id = rng.randrange(2)
+            d.miss_rsp_accepted.value = int(accepted)
+            d.miss_rsp_walk_id.value = walk_id
+            self.drive_rsp = (accepted, walk_id)
+        if rng.random() < 0.15:
+            d.walk_done_valid.value = 1
+            d.walk_done_id.value = rng.randrange(2)
+            d.walk_done_fault.value = rng.choice([0, 0, 1, 2])
+        if rng.random() < 0.1:
+            d.walk_free.value = 1
+
+        # Replay offer from the SQ, and the core's store address (held until taken)
+        self.rpl_offer = None
+        self.sta_offer = None
+        tid = rng.randrange(2)
+        rob = (self.rob_base[tid] + rng.randrange(40)) & 0xFF
+        size_code = rng.randrange(4)
+        op_code = SOP_AMO if rng.random() < 0.05 else SOP_STORE
+        idx = rng.randrange(48)
+        vpn = rng.choice([0x10, 0x11, 0x12, 0x7FFFFFF])
+        if rng.random() < 0.2:
+            va = (vpn << 12) | rng.randrange(4096 - 8, 4096)
+        else:
+            va = (vpn << 12) | rng.randrange(4096)
+        if rng.random() < 0.15:
+            d.rpl_valid.value = 1
+            d.rpl_sq_idx.value = idx
+            d.rpl_tid.value = tid
+            d.rpl_rob.value = rob
+            d.rpl_size.value = size_code
+            d.rpl_op.value = op_code
+            d.rpl_va.value = va
+            prefault = rng.choice([0, 0, 1, 2])
+            high = rng.randrange(2)
+            d.rpl_prefault.value = prefault
+            d.rpl_prefault_high.value = high
+            self.rpl_offer = Op(idx, tid, rob, SIZES[size_code], op_code, va, prefault, high)
+        if self.held is None and rng.random() < 0.6:
+            tid = rng.randrange(2)
+            rob = (self.rob_base[tid] + rng.randrange(40)) & 0xFF
+            idx = rng.randrange(48)
+            base = rng.getrandbits(64)
+            offset = (va - base) & 0xFFF
+            base = (va - sext12(offset)) & MASK64
+            self.held = (Op(idx, tid, rob, SIZES[size_code], op_code, va), base, offset)
+        d.look_tid.value = rng.randrange(2)
+        d.look_rob.value = rng.randrange(256)
+        d.look_size.value = rng.randrange(4)
+        d.look_op.value = 0
+        if self.held is not None:
+            op, base, offset = self.held
+            d.s_sta_valid.value = 1
+            d.s_sta_sq_idx.value = op.idx
+            d.s_sta_base.value = base
+            d.s_sta_offset.value = offset
+            d.look_tid.value = op.tid
+            d.look_rob.value = op.rob
+            d.look_size.value = SIZES.index(op.size)
+            d.look_op.value = op.op
+            self.sta_offer = op
+
+        # Flush, now and then; the core drops a held address that the flush removes
+        self.flush = None
+        if rng.random() < 0.05:
+            ftid = rng.randrange(2)
+            frob = (self.rob_base[ftid] + rng.randrange(40)) & 0xFF
+            d.s_flush_valid.value = 1 << ftid
+            d.s_flush_rob.value = frob << (8 * ftid)
+            self.flush = (ftid, frob)
+
+    def flushed(self, op):
+        if self.flush is None:
+            return False
+        ftid, frob = self.flush
+        return op.tid == ftid and not older(op.rob, frob)
+
+    def sample(self):
+        d = self.dut
+        c = self.cycle
+
+        # The split stall and the replay priority show on the ready
+        ready = int(d.s_sta_ready.value)
+        take_rpl = int(d.rpl_take.value)
+        busy = any(op.two and stage == 1 for op, stage in self.inflight)
+        assert ready == int(not busy and self.rpl_offer is None), f"cycle {c}: s_sta_ready {ready}"
+        assert take_rpl == int(self.rpl_offer is not None and not busy)
+
+        # Address write and LQ search
+        aw = int(d.aw_valid.value)
+        done = [op for op, stage in self.inflight if stage == (3 if op.two else 2)]
+        live_done = [op for op in done if not self.flushed(op)]
+        assert aw == len(live_done), f"cycle {c}: aw_valid {aw}, expected {len(live_done)}"
+        self.pending_miss = None
+        if live_done:
+            exp = self.expect(live_done[0])
+            got = dict(idx=int(d.aw_sq_idx.value), va=int(d.aw_va.value),
+                       ppn0=int(d.aw_ppn0.value), ppn1=int(d.aw_ppn1.value),
+                       mask0=int(d.aw_mask0.value), mask1=int(d.aw_mask1.value),
+                       two=int(d.aw_two_words.value), fault=int(d.aw_fault.value),
+                       miss=int(d.aw_miss.value), miss_high=int(d.aw_miss_high.value))
+            exp_vpn = exp.pop("vpn")
+            for key in ("ppn0", "ppn1"):
+                if exp["fault"] or exp["miss"]:
+                    got.pop(key)
+                    exp.pop(key)
+            assert got == exp, f"cycle {c}: address write {got}, expected {exp}"
+            srch = int(d.srch_valid.value)
+            assert srch == int(not exp["fault"] and not exp["miss"])
+            if srch:
+                op = live_done[0]
+                assert int(d.srch_pa0.value) == (exp["ppn0"] << 9) | ((op.va >> 3) & 0x1FF)
+                assert int(d.srch_rob.value) == op.rob and int(d.srch_tid.value) == op.tid
+            assert int(d.miss_valid.value) == exp["miss"]
+            if exp["miss"]:
+                assert int(d.miss_vpn.value) == exp_vpn
+                assert int(d.miss_asid.value) == (0x1234, 0x5678)[live_done[0].tid]
+                assert int(d.miss_write.value) == 1
+                self.pending_miss = live_done[0]
+                self.counts["miss"] += 1
+            self.counts["fault"] += int(exp["fault"] != 0)
+            self.counts["aw"] += 1
+        else:
+            assert int(d.miss_valid.value) == 0 and int(d.srch_valid.value) == 0
+        self.counts["killed"] += len(done) - len(live_done)
+
+        # Walk result in S3
+        ww = int(d.ww_valid.value)
+        rsp = self.drive_rsp
+        exp_ww = rsp is not None and not self.flushed(self.rsp_op)
+        assert ww == int(exp_ww), f"cycle {c}: ww_valid {ww}"
+        if exp_ww:
+            accepted, walk_id = rsp
+            done_now = int(d.walk_done_valid.value) and int(d.walk_done_id.value) == walk_id
+            done_before = self.last_walk_done is not None and self.last_walk_done[0] == walk_id
+            free = int(d.walk_free.value) or self.last_walk_free
+            if accepted:
+                exp_done = int(bool(done_now or done_before))
+                raw = int(d.walk_done_fault.value) if done_now else \
+                    (self.last_walk_done[1] if done_before else 0)
+            else:
+                exp_done = int(bool(free))
+                raw = 0
+            assert int(d.ww_sq_idx.value) == self.rsp_op.idx
+            assert int(d.ww_done.value) == exp_done, f"cycle {c}: ww_done"
+            assert int(d.ww_full.value) == int(not accepted)
+            if accepted:
+                assert int(d.ww_walk_id.value) == walk_id
+            assert int(d.ww_fault.value) == (raw if exp_done and accepted else 0), \
+                f"cycle {c}: ww_fault"
+            self.counts["ww"] += 1
+        self.last_walk_done = (int(d.walk_done_id.value), int(d.walk_done_fault.value)) \
+            if int(d.walk_done_valid.value) else None
+        self.last_walk_free = bool(int(d.walk_free.value))
+
+        # Advance the model's pipe
+        self.rsp_op = self.pending_miss
+        nxt = []
+        for op, stage in self.inflight:
+            if self.flushed(op):
+                continue
+            last = 3 if op.two else 2
+            if stage < last:
+                nxt.append((op, stage + 1))
+        accepted_op = None
+        if self.rpl_offer is not None and take_rpl:
+            accepted_op = self.rpl_offer
+            self.counts["replay"] += 1
+        elif self.sta_offer is not None and ready:
+            accepted_op = self.sta_offer
+            self.held = None
+        if self.held is not None and self.flushed(self.held[0]):
+            self.held = None
+        if accepted_op is not None and not self.flushed(accepted_op):
+            nxt.append((accepted_op, 1))
+            self.counts["split"] += int(accepted_op.two)
+        self.inflight = nxt
+
+
+@cocotb.test()
+async def st_pipe_random(dut):
+    """Random store addresses through S0 to S3, checked against the model."""
+    seed = int(os.environ.get("TB_SEED", "1"))
+    bench = Bench(dut, seed)
+    bench.pending_miss = None
+    bench.rsp_op = None
+    bench.drive_rsp = None
+    bench.idle()
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut._log.info("reset released, %d cycles, seed %d", CYCLES, seed)
+    for cycle in range(1, CYCLES + 1):
+        await FallingEdge(dut.clk)
+        bench.cycle = cycle
+        bench.drive()
+        await ReadOnly()
+        bench.sample()
+        if cycle % 1000 == 0:
+            dut._log.info("cycle %d: %s", cycle, bench.counts)
+    dut._log.info("done: %s", bench.counts)
+    assert bench.counts["split"] > 20 and bench.counts["miss"] > 20 and bench.counts["ww"] > 10

@@ -1,0 +1,695 @@
+// Store queue
+
+`include "tky_lsu_defs.vh"
+
+module tky_sq #(
+    parameter THREADS  = 2,
+    parameter SQ_DEPTH = 48
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Dispatch
+    input wire                     s_disp_st_valid,
+    input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
+    input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [  `TKY_SIZE_W-1:0] s_disp_st_size,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
+    input wire [`TKY_SQ_IDX_W-1:0] disp_sq_idx,
+
+    // Store-pipe lookup (S0)
+    input  wire [`TKY_SQ_IDX_W-1:0] look_sq_idx,
+    output reg  [   `TKY_TID_W-1:0] look_tid,
+    output reg  [   `TKY_ROB_W-1:0] look_rob,
+    output reg  [  `TKY_SIZE_W-1:0] look_size,
+    output reg  [   `TKY_SOP_W-1:0] look_op,
+
+    // Address replay after a walk (S0)
+    output wire                     rpl_valid,
+    output reg  [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
+    output reg  [   `TKY_TID_W-1:0] rpl_tid,
+    output reg  [   `TKY_ROB_W-1:0] rpl_rob,
+    output reg  [  `TKY_SIZE_W-1:0] rpl_size,
+    output reg  [   `TKY_SOP_W-1:0] rpl_op,
+    output reg  [    `TKY_VA_W-1:0] rpl_va,
+    output reg  [ `TKY_FAULT_W-1:0] rpl_prefault,
+    output reg                      rpl_prefault_high,
+    input  wire                     rpl_take,
+
+    // Address write (S2)
+    input wire                       aw_valid,
+    input wire [  `TKY_SQ_IDX_W-1:0] aw_sq_idx,
+    input wire [      `TKY_VA_W-1:0] aw_va,
+    input wire [     `TKY_PPN_W-1:0] aw_ppn0,
+    input wire [     `TKY_PPN_W-1:0] aw_ppn1,
+    input wire [`TKY_WORD_BYTES-1:0] aw_mask0,
+    input wire [`TKY_WORD_BYTES-1:0] aw_mask1,
+    input wire                       aw_two_words,
+    input wire [   `TKY_FAULT_W-1:0] aw_fault,
+    input wire                       aw_miss,
+    input wire                       aw_miss_high,
+
+    // Walk result (S3)
+    input wire                       ww_valid,
+    input wire [  `TKY_SQ_IDX_W-1:0] ww_sq_idx,
+    input wire                       ww_full,
+    input wire                       ww_done,
+    input wire [`TKY_WALK_IDX_W-1:0] ww_walk_id,
+    input wire [   `TKY_FAULT_W-1:0] ww_fault,
+
+    // Walk wake
+    input wire                       walk_done_valid,
+    input wire [`TKY_WALK_IDX_W-1:0] walk_done_id,
+    input wire [ `TKY_TLB_FLT_W-1:0] walk_done_fault,
+    input wire                       walk_free,
+
+    // Store data
+    input  wire                     s_std_valid,
+    output wire                     s_std_ready,
+    input  wire [`TKY_SQ_IDX_W-1:0] s_std_sq_idx,
+    input  wire [    `TKY_XLEN-1:0] s_std_data,
+
+    // Commit and flush
+    input wire [                            1:0] s_stcmt_valid,
+    input wire [            2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
+    // Completion
+    output reg                     m_stc_valid,
+    output reg [   `TKY_TID_W-1:0] m_stc_tid,
+    output reg [   `TKY_ROB_W-1:0] m_stc_rob,
+    output reg [`TKY_SQ_IDX_W-1:0] m_stc_sq_idx,
+    output reg [ `TKY_FAULT_W-1:0] m_stc_fault,
+    output reg [    `TKY_XLEN-1:0] m_stc_data,
+
+    // Status
+    output wire [     SQ_DEPTH-1:0] sq_valid_vec,
+    output wire [     SQ_DEPTH-1:0] sq_tid_vec,
+    output wire [     SQ_DEPTH-1:0] sq_blocking_vec,
+    output wire [     SQ_DEPTH-1:0] sq_release,
+    output wire                     sq_data_valid,
+    output wire [`TKY_SQ_IDX_W-1:0] sq_data_idx,
+    output reg  [              3:0] sq_cmt_count_t0,
+    output reg  [              3:0] sq_cmt_count_t1,
+
+    // Forward search, one per load pipe
+    input  wire [                      1:0] fwd_e1_valid,
+    input  wire [         2*`TKY_TID_W-1:0] fwd_e1_tid,
+    input  wire [         2*`TKY_ROB_W-1:0] fwd_e1_rob,
+    input  wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
+    input  wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
+    input  wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
+    input  wire [                      1:0] fwd_e2_kill,
+    output wire [                      1:0] fwd_cand,
+    output wire [                      1:0] fwd_hit,
+    output wire [                      1:0] fwd_wait_data,
+    output wire [                      1:0] fwd_partial,
+    output wire [                      1:0] fwd_alias,
+    output wire [          2*`TKY_XLEN-1:0] fwd_data,
+    output wire [      2*`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
+
+    // Committed-store copy to the CSB, one per thread
+    output wire [                  `TKY_MAX_THREADS-1:0] sq2csb_valid,
+    output wire [ `TKY_MAX_THREADS*`TKY_LINE_ADDR_W-1:0] sq2csb_line,
+    output wire [                `TKY_MAX_THREADS*3-1:0] sq2csb_word,
+    output wire [`TKY_MAX_THREADS*2*`TKY_WORD_BYTES-1:0] sq2csb_mask,
+    output wire [      `TKY_MAX_THREADS*2*`TKY_XLEN-1:0] sq2csb_data,
+    input  wire [                  `TKY_MAX_THREADS-1:0] csb2sq_ready,
+    input  wire [                  `TKY_MAX_THREADS-1:0] csb_empty
+);
+
+  localparam N = SQ_DEPTH;
+  localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
+  localparam ADDR_ST_W = 3;
+  localparam [ADDR_ST_W-1:0] ADDR_NONE = 3'd0;
+  localparam [ADDR_ST_W-1:0] ADDR_MISS = 3'd1;
+  localparam [ADDR_ST_W-1:0] ADDR_WALK = 3'd2;
+  localparam [ADDR_ST_W-1:0] ADDR_FULL = 3'd3;
+  localparam [ADDR_ST_W-1:0] ADDR_REPLAY = 3'd4;
+  localparam [ADDR_ST_W-1:0] ADDR_DONE = 3'd5;
+  localparam [ADDR_ST_W-1:0] ADDR_FAULT = 3'd6;
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 8'h80;
+  localparam HOLD_W = 2;
+  localparam [HOLD_W-1:0] HOLD_CYCLES = 2'd2;
+
+  // Control state
+  reg  [                 N-1:0] valid_reg;
+  reg  [                 N-1:0] valid_next;
+  reg  [                 N-1:0] tid_reg;
+  reg  [                 N-1:0] tid_next;
+  reg  [                 N-1:0] fence_reg;
+  reg  [                 N-1:0] fence_next;
+  reg  [                 N-1:0] atomic_reg;
+  reg  [                 N-1:0] atomic_next;
+  reg  [       N*ADDR_ST_W-1:0] addr_state_reg;
+  reg  [       N*ADDR_ST_W-1:0] addr_state_next;
+  reg  [                 N-1:0] walk_id_reg;
+  reg  [                 N-1:0] walk_id_next;
+  reg  [    N*`TKY_FAULT_W-1:0] prefault_reg;
+  reg  [    N*`TKY_FAULT_W-1:0] prefault_next;
+  reg  [                 N-1:0] miss_high_reg;
+  reg  [                 N-1:0] miss_high_next;
+  reg  [    N*`TKY_FAULT_W-1:0] fault_reg;
+  reg  [    N*`TKY_FAULT_W-1:0] fault_next;
+  reg  [                 N-1:0] data_valid_reg;
+  reg  [                 N-1:0] data_valid_next;
+  reg  [                 N-1:0] cmt_reg;
+  reg  [                 N-1:0] cmt_next;
+  reg  [                 N-1:0] done_reg;
+  reg  [                 N-1:0] done_next;
+  reg  [                 N-1:0] staged_reg;
+  reg  [                 N-1:0] staged_next;
+  reg  [                 N-1:0] copied_reg;
+  reg  [                 N-1:0] copied_next;
+  reg  [          N*HOLD_W-1:0] hold_reg;
+  reg  [          N*HOLD_W-1:0] hold_next;
+  reg  [               N*N-1:0] age_reg;
+  reg  [               N*N-1:0] age_next;
+
+  // Entry payload
+  reg  [      N*`TKY_ROB_W-1:0] rob_reg;
+  reg  [      N*`TKY_ROB_W-1:0] rob_next;
+  reg  [     N*`TKY_SIZE_W-1:0] size_reg;
+  reg  [     N*`TKY_SIZE_W-1:0] size_next;
+  reg  [      N*`TKY_SOP_W-1:0] op_reg;
+  reg  [      N*`TKY_SOP_W-1:0] op_next;
+  reg  [       N*`TKY_VA_W-1:0] va_reg;
+  reg  [       N*`TKY_VA_W-1:0] va_next;
+  reg  [      N*`TKY_PPN_W-1:0] ppn0_reg;
+  reg  [      N*`TKY_PPN_W-1:0] ppn0_next;
+  reg  [      N*`TKY_PPN_W-1:0] ppn1_reg;
+  reg  [      N*`TKY_PPN_W-1:0] ppn1_next;
+  reg  [      N*WORD_OFF_W-1:0] word1_reg;
+  reg  [      N*WORD_OFF_W-1:0] word1_next;
+  reg  [ N*`TKY_WORD_BYTES-1:0] mask0_reg;
+  reg  [ N*`TKY_WORD_BYTES-1:0] mask0_next;
+  reg  [ N*`TKY_WORD_BYTES-1:0] mask1_reg;
+  reg  [ N*`TKY_WORD_BYTES-1:0] mask1_next;
+  reg  [                 N-1:0] two_reg;
+  reg  [                 N-1:0] two_next;
+  reg  [       N*`TKY_XLEN-1:0] data_reg;
+  reg  [       N*`TKY_XLEN-1:0] data_next;
+
+  // Per-cycle events
+  reg  [                 N-1:0] disp_hot;
+  reg  [                 N-1:0] aw_hot;
+  reg  [                 N-1:0] ww_hot;
+  reg  [                 N-1:0] std_hot;
+  reg  [                 N-1:0] cmt_hot;
+  reg  [                 N-1:0] rpl_hot;
+  reg  [                 N-1:0] flush_hit;
+  reg  [                 N-1:0] post_copy_release;
+  reg  [                 N-1:0] fence_ready;
+  reg  [                 N-1:0] complete_ready;
+  reg  [                 N-1:0] complete_hot;
+  reg  [                 N-1:0] replay_ready;
+  reg  [                 N-1:0] fence_release;
+  reg  [                 N-1:0] same_tid;
+  reg  [        `TKY_ROB_W-1:0] entry_flush_rob;
+  reg  [     `TKY_SQ_IDX_W-1:0] complete_idx;
+  reg                           complete_any;
+  reg  [     `TKY_SQ_IDX_W-1:0] replay_idx;
+  reg  [      `TKY_FAULT_W-1:0] walk_fault_cause;
+  reg  [                   3:0] count_next        [0:`TKY_MAX_THREADS-1];
+
+  wire [`TKY_MAX_THREADS*N-1:0] stage_load_hot;
+  wire [`TKY_MAX_THREADS*N-1:0] copy_done_hot;
+  wire [                 N-1:0] search_vec;
+  wire [               N*3-1:0] offset_vec;
+  wire [      N*WORD_OFF_W-1:0] word0_vec;
+
+
+  // Decode one-hot events
+  always @(*) begin : event_decode
+    integer i;
+    disp_hot = {N{1'b0}};
+    aw_hot   = {N{1'b0}};
+    ww_hot   = {N{1'b0}};
+    std_hot  = {N{1'b0}};
+    cmt_hot  = {N{1'b0}};
+    rpl_hot  = {N{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      disp_hot[i] = s_disp_st_valid && (disp_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
+      aw_hot[i] = aw_valid && (aw_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
+      ww_hot[i] = ww_valid && (ww_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
+      std_hot[i] = s_std_valid && (s_std_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
+      cmt_hot[i] = (s_stcmt_valid[0] &&
+                    (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0])) ||
+          (s_stcmt_valid[1] &&
+           (s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]));
+      rpl_hot[i] = rpl_take && (rpl_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
+    end
+  end
+
+  // Find flushed entries
+  always @(*) begin : flush_find
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      entry_flush_rob = s_flush_rob[tid_reg[i]*`TKY_ROB_W+:`TKY_ROB_W];
+      flush_hit[i] = valid_reg[i] && !cmt_reg[i] && s_flush_valid[tid_reg[i]] &&
+          !(|((rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W] - entry_flush_rob) & ROB_HALF));
+    end
+  end
+
+  // Find fences ready to complete
+  always @(*) begin : fence_ready_find
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      same_tid = ~(tid_reg ^{N{tid_reg[i]}});
+      fence_ready[i] = valid_reg[i] && fence_reg[i] && cmt_reg[i] && !done_reg[i] &&
+          csb_empty[tid_reg[i]] && !(|(valid_reg & same_tid & age_reg[i*N+:N]));
+    end
+  end
+
+  // Pick one completion
+  always @(*) begin : completion_pick
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      complete_ready[i] = valid_reg[i] && !done_reg[i] && !flush_hit[i] &&
+          ((!fence_reg[i] && !atomic_reg[i] &&
+            (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE) && data_valid_reg[i]) ||
+           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready[i]);
+    end
+    complete_any = |complete_ready;
+    complete_idx = {`TKY_SQ_IDX_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (complete_ready[i]) complete_idx = i[`TKY_SQ_IDX_W-1:0];
+    end
+    complete_hot = {N{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      complete_hot[i] = complete_any && (complete_idx == i[`TKY_SQ_IDX_W-1:0]);
+    end
+    fence_release = complete_hot & fence_reg;
+  end
+
+  // Offer one address replay
+  always @(*) begin : replay_pick
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      replay_ready[i] = valid_reg[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
+    end
+    replay_idx = {`TKY_SQ_IDX_W{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (replay_ready[i]) replay_idx = i[`TKY_SQ_IDX_W-1:0];
+    end
+    rpl_sq_idx = replay_idx;
+    rpl_tid = {`TKY_TID_W{1'b0}};
+    rpl_rob = {`TKY_ROB_W{1'b0}};
+    rpl_size = {`TKY_SIZE_W{1'b0}};
+    rpl_op = {`TKY_SOP_W{1'b0}};
+    rpl_va = {`TKY_VA_W{1'b0}};
+    rpl_prefault = {`TKY_FAULT_W{1'b0}};
+    rpl_prefault_high = 1'b0;
+    for (i = 0; i < N; i = i + 1) begin
+      if (replay_idx == i[`TKY_SQ_IDX_W-1:0]) begin
+        rpl_tid = tid_reg[i];
+        rpl_rob = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
+        rpl_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
+        rpl_op = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
+        rpl_va = va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+        rpl_prefault = prefault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
+        rpl_prefault_high = miss_high_reg[i];
+      end
+    end
+  end
+
+  assign rpl_valid = |replay_ready;
+
+  // Look up the entry named on the store-address port
+  always @(*) begin : store_pipe_lookup
+    integer i;
+    look_tid  = {`TKY_TID_W{1'b0}};
+    look_rob  = {`TKY_ROB_W{1'b0}};
+    look_size = {`TKY_SIZE_W{1'b0}};
+    look_op   = {`TKY_SOP_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (look_sq_idx == i[`TKY_SQ_IDX_W-1:0]) begin
+        look_tid  = tid_reg[i];
+        look_rob  = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
+        look_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
+        look_op   = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
+      end
+    end
+  end
+
+  // Map the walker fault
+  always @(*) begin
+    case (walk_done_fault)
+      `TKY_TLB_FLT_PAGE:   walk_fault_cause = `TKY_FAULT_PAGE;
+      `TKY_TLB_FLT_ACCESS: walk_fault_cause = `TKY_FAULT_ACCESS;
+      default:             walk_fault_cause = `TKY_FAULT_NONE;
+    endcase
+  end
+
+  // Keep a copied entry searchable for two more cycles, so that a load between E1 and E2
+  // never loses a store that is only now becoming visible in the CSB.
+  // Release copied entries after their hold
+  always @(*) begin : hold_release
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      post_copy_release[i] = valid_reg[i] && copied_reg[i] &&
+          (hold_reg[i*HOLD_W+:HOLD_W] == {{(HOLD_W - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  assign sq_release = flush_hit | post_copy_release | fence_release;
+
+  // Next entry state
+  always @(*) begin : entry_next
+    integer i;
+    integer j;
+    integer t;
+    valid_next = valid_reg;
+    tid_next = tid_reg;
+    fence_next = fence_reg;
+    atomic_next = atomic_reg;
+    addr_state_next = addr_state_reg;
+    walk_id_next = walk_id_reg;
+    prefault_next = prefault_reg;
+    miss_high_next = miss_high_reg;
+    fault_next = fault_reg;
+    data_valid_next = data_valid_reg;
+    cmt_next = cmt_reg;
+    done_next = done_reg;
+    staged_next = staged_reg;
+    copied_next = copied_reg;
+    hold_next = hold_reg;
+    age_next = age_reg;
+    rob_next = rob_reg;
+    size_next = size_reg;
+    op_next = op_reg;
+    va_next = va_reg;
+    ppn0_next = ppn0_reg;
+    ppn1_next = ppn1_reg;
+    word1_next = word1_reg;
+    mask0_next = mask0_reg;
+    mask1_next = mask1_reg;
+    two_next = two_reg;
+    data_next = data_reg;
+
+    for (i = 0; i < N; i = i + 1) begin
+
+      // Walk wake
+      if ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_WALK) && walk_done_valid &&
+          (walk_done_id == walk_id_reg[i])) begin
+        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
+        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = walk_fault_cause;
+      end
+      if ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FULL) && walk_free) begin
+        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
+        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
+      end
+
+      // Replay taken by the store pipe
+      if (rpl_hot[i]) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_NONE;
+
+      // Walk result from S3
+      if (ww_hot[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_MISS)) begin
+        walk_id_next[i] = ww_walk_id;
+        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = ww_fault;
+        if (ww_done) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
+        else if (ww_full) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_FULL;
+        else addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_WALK;
+      end
+
+      // Address write from S2
+      if (aw_hot[i]) begin
+        va_next[i*`TKY_VA_W+:`TKY_VA_W] = aw_va;
+        ppn0_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn0;
+        ppn1_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn1;
+        word1_next[i*WORD_OFF_W+:WORD_OFF_W] = aw_va[`TKY_PAGE_OFF_W-1:3] + 1'b1;
+        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask0;
+        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask1;
+        two_next[i] = aw_two_words;
+        fault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = aw_fault;
+        miss_high_next[i] = aw_miss_high;
+        if (aw_fault != `TKY_FAULT_NONE) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_FAULT;
+        else if (aw_miss) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_MISS;
+        else addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_DONE;
+      end
+
+      // Store data
+      if (std_hot[i]) begin
+        data_next[i*`TKY_XLEN+:`TKY_XLEN] = s_std_data;
+        data_valid_next[i] = 1'b1;
+      end
+
+      // Commit, completion and copy
+      if (cmt_hot[i] && valid_reg[i]) cmt_next[i] = 1'b1;
+      if (complete_hot[i]) done_next[i] = 1'b1;
+      for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+        if (stage_load_hot[t*N+i]) staged_next[i] = 1'b1;
+        if (copy_done_hot[t*N+i]) begin
+          copied_next[i] = 1'b1;
+          hold_next[i*HOLD_W+:HOLD_W] = HOLD_CYCLES;
+        end
+      end
+      if (copied_reg[i] && (hold_reg[i*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}})) begin
+        hold_next[i*HOLD_W+:HOLD_W] = hold_reg[i*HOLD_W+:HOLD_W] - 1'b1;
+      end
+
+      // Release
+      if (sq_release[i]) valid_next[i] = 1'b0;
+
+      // Dispatch
+      if (disp_hot[i]) begin
+        valid_next[i] = 1'b1;
+        tid_next[i] = s_disp_st_tid;
+        rob_next[i*`TKY_ROB_W+:`TKY_ROB_W] = s_disp_st_rob;
+        size_next[i*`TKY_SIZE_W+:`TKY_SIZE_W] = s_disp_st_size;
+        op_next[i*`TKY_SOP_W+:`TKY_SOP_W] = s_disp_st_op;
+        fence_next[i] = (s_disp_st_op == `TKY_SOP_FENCE);
+        atomic_next[i] = (s_disp_st_op == `TKY_SOP_AMO) || (s_disp_st_op == `TKY_SOP_LR) ||
+            (s_disp_st_op == `TKY_SOP_SC);
+        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_NONE;
+        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
+        fault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
+        miss_high_next[i] = 1'b0;
+        data_valid_next[i] = 1'b0;
+        cmt_next[i] = 1'b0;
+        done_next[i] = 1'b0;
+        staged_next[i] = 1'b0;
+        copied_next[i] = 1'b0;
+        hold_next[i*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
+        two_next[i] = 1'b0;
+        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
+        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
+      end
+    end
+
+    // Order a new entry after every live one
+    for (i = 0; i < N; i = i + 1) begin
+      if (disp_hot[i]) begin
+        age_next[i*N+:N] = valid_reg;
+        for (j = 0; j < N; j = j + 1) age_next[j*N+i] = 1'b0;
+      end
+    end
+  end
+
+  // Count committed entries per thread
+  always @(*) begin : committed_count
+    integer i;
+    integer t;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      count_next[t] = 4'd0;
+      for (i = 0; i < N; i = i + 1) begin
+        if (valid_next[i] && cmt_next[i] && (tid_next[i] == t[`TKY_TID_W-1:0])) begin
+          count_next[t] = count_next[t] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // Control registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {N{1'b0}};
+      tid_reg <= {N{1'b0}};
+      fence_reg <= {N{1'b0}};
+      atomic_reg <= {N{1'b0}};
+      addr_state_reg <= {(N * ADDR_ST_W) {1'b0}};
+      walk_id_reg <= {N{1'b0}};
+      prefault_reg <= {(N * `TKY_FAULT_W) {1'b0}};
+      miss_high_reg <= {N{1'b0}};
+      fault_reg <= {(N * `TKY_FAULT_W) {1'b0}};
+      data_valid_reg <= {N{1'b0}};
+      cmt_reg <= {N{1'b0}};
+      done_reg <= {N{1'b0}};
+      staged_reg <= {N{1'b0}};
+      copied_reg <= {N{1'b0}};
+      hold_reg <= {(N * HOLD_W) {1'b0}};
+      age_reg <= {(N * N) {1'b0}};
+      rob_reg <= {(N * `TKY_ROB_W) {1'b0}};
+      size_reg <= {(N * `TKY_SIZE_W) {1'b0}};
+      op_reg <= {(N * `TKY_SOP_W) {1'b0}};
+      mask0_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
+      mask1_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
+      two_reg <= {N{1'b0}};
+      sq_cmt_count_t0 <= 4'd0;
+      sq_cmt_count_t1 <= 4'd0;
+    end else begin
+      valid_reg <= valid_next;
+      tid_reg <= tid_next;
+      fence_reg <= fence_next;
+      atomic_reg <= atomic_next;
+      addr_state_reg <= addr_state_next;
+      walk_id_reg <= walk_id_next;
+      prefault_reg <= prefault_next;
+      miss_high_reg <= miss_high_next;
+      fault_reg <= fault_next;
+      data_valid_reg <= data_valid_next;
+      cmt_reg <= cmt_next;
+      done_reg <= done_next;
+      staged_reg <= staged_next;
+      copied_reg <= copied_next;
+      hold_reg <= hold_next;
+      age_reg <= age_next;
+      rob_reg <= rob_next;
+      size_reg <= size_next;
+      op_reg <= op_next;
+      mask0_reg <= mask0_next;
+      mask1_reg <= mask1_next;
+      two_reg <= two_next;
+      sq_cmt_count_t0 <= count_next[0];
+      sq_cmt_count_t1 <= (THREADS > 1) ? count_next[1] : 4'd0;
+    end
+  end
+
+  // Address and data registers, not reset
+  always @(posedge clk) begin
+    va_reg <= va_next;
+    ppn0_reg <= ppn0_next;
+    ppn1_reg <= ppn1_next;
+    word1_reg <= word1_next;
+    data_reg <= data_next;
+  end
+
+  // Completion output
+  always @(posedge clk) begin : completion_out
+    integer i;
+    if (!rst_n) begin
+      m_stc_valid <= 1'b0;
+      m_stc_tid <= {`TKY_TID_W{1'b0}};
+      m_stc_rob <= {`TKY_ROB_W{1'b0}};
+      m_stc_sq_idx <= {`TKY_SQ_IDX_W{1'b0}};
+      m_stc_fault <= {`TKY_FAULT_W{1'b0}};
+      m_stc_data <= {`TKY_XLEN{1'b0}};
+    end else begin
+      m_stc_valid <= complete_any;
+      m_stc_sq_idx <= complete_idx;
+      m_stc_tid <= {`TKY_TID_W{1'b0}};
+      m_stc_rob <= {`TKY_ROB_W{1'b0}};
+      m_stc_fault <= {`TKY_FAULT_W{1'b0}};
+      m_stc_data <= {`TKY_XLEN{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (complete_hot[i]) begin
+          m_stc_tid <= tid_reg[i];
+          m_stc_rob <= rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
+          if (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) begin
+            m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
+            m_stc_data  <= va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+          end
+        end
+      end
+    end
+  end
+
+  // Status outputs
+  assign sq_valid_vec = valid_reg;
+  assign sq_tid_vec   = tid_reg;
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_status
+      assign sq_blocking_vec[g] = valid_reg[g] &&
+          (((fence_reg[g] || atomic_reg[g]) && !done_reg[g]) ||
+           (!fence_reg[g] && (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] != ADDR_DONE)));
+      assign search_vec[g] = valid_reg[g] && !fence_reg[g] && !atomic_reg[g] &&
+          (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
+      assign offset_vec[g*3+:3] = va_reg[g*`TKY_VA_W+:3];
+      assign word0_vec[g*WORD_OFF_W+:WORD_OFF_W] = va_reg[g*`TKY_VA_W+3+:WORD_OFF_W];
+    end
+  endgenerate
+
+  assign s_std_ready   = rst_n;
+  assign sq_data_valid = |std_hot;
+  assign sq_data_idx   = s_std_sq_idx;
+
+  // Forward search per load pipe
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_fwd
+      tky_sq_fwd #(
+          .SQ_DEPTH(SQ_DEPTH)
+      ) u_fwd (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ent_valid     (valid_reg),
+          .ent_search    (search_vec),
+          .ent_tid       (tid_reg),
+          .ent_cmt       (cmt_reg),
+          .ent_rob       (rob_reg),
+          .ent_word0     (word0_vec),
+          .ent_word1     (word1_reg),
+          .ent_mask0     (mask0_reg),
+          .ent_mask1     (mask1_reg),
+          .ent_age       (age_reg),
+          .ent_ppn0      (ppn0_reg),
+          .ent_ppn1      (ppn1_reg),
+          .ent_offset    (offset_vec),
+          .ent_data      (data_reg),
+          .ent_data_valid(data_valid_reg),
+          .e1_valid      (fwd_e1_valid[g]),
+          .e1_tid        (fwd_e1_tid[g*`TKY_TID_W+:`TKY_TID_W]),
+          .e1_rob        (fwd_e1_rob[g*`TKY_ROB_W+:`TKY_ROB_W]),
+          .e1_va         (fwd_e1_va[g*WORD_OFF_W+:WORD_OFF_W]),
+          .e1_mask       (fwd_e1_mask[g*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .e2_pa         (fwd_e2_pa[g*`TKY_PPN_W+:`TKY_PPN_W]),
+          .e2_kill       (fwd_e2_kill[g]),
+          .fwd_cand      (fwd_cand[g]),
+          .fwd_hit       (fwd_hit[g]),
+          .fwd_wait_data (fwd_wait_data[g]),
+          .fwd_partial   (fwd_partial[g]),
+          .fwd_alias     (fwd_alias[g]),
+          .fwd_data      (fwd_data[g*`TKY_XLEN+:`TKY_XLEN]),
+          .fwd_sq_idx    (fwd_sq_idx[g*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
+      );
+    end
+  endgenerate
+
+  // Copy committed stores to the CSB, one stage per thread
+  generate
+    for (g = 0; g < `TKY_MAX_THREADS; g = g + 1) begin : g_copy
+      tky_sq_copy #(
+          .SQ_DEPTH(SQ_DEPTH),
+          .THREAD  (g),
+          .ENABLE  (g < THREADS)
+      ) u_copy (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ent_valid     (valid_reg),
+          .ent_tid       (tid_reg),
+          .ent_cmt       (cmt_reg),
+          .ent_staged    (staged_reg),
+          .ent_store     (~fence_reg & ~atomic_reg),
+          .ent_age       (age_reg),
+          .ent_va        (va_reg),
+          .ent_ppn0      (ppn0_reg),
+          .ent_ppn1      (ppn1_reg),
+          .ent_word1     (word1_reg),
+          .ent_mask0     (mask0_reg),
+          .ent_mask1     (mask1_reg),
+          .ent_two       (two_reg),
+          .ent_data      (data_reg),
+          .stage_load_hot(stage_load_hot[g*N+:N]),
+          .copy_done_hot (copy_done_hot[g*N+:N]),
+          .copy_valid    (sq2csb_valid[g]),
+          .copy_line     (sq2csb_line[g*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W]),
+          .copy_word     (sq2csb_word[g*3+:3]),
+          .copy_mask     (sq2csb_mask[g*2*`TKY_WORD_BYTES+:2*`TKY_WORD_BYTES]),
+          .copy_data     (sq2csb_data[g*2*`TKY_XLEN+:2*`TKY_XLEN]),
+          .copy_ready    (csb2sq_ready[g])
+      );
+    end
+  endgenerate
+
+endmodule
