@@ -47,6 +47,7 @@ def run(
     build_args: list | None = None,
 ):
     """Build `toplevel` with assertions on and run `test_module` with a fixed seed."""
+    sources = [_from_rtl(Path(s)) for s in sources]
     name = toplevel + (f"_{tag}" if tag else "")
     build_dir = build_root() / name
     runner = get_runner("verilator")
@@ -70,6 +71,14 @@ def run(
         results_xml=str(build_dir / "results.xml"),
     )
     _check_results(results)
+
+
+def _from_rtl(path: Path) -> Path:
+    """Point a repository RTL path into TKY_RTL_DIR, where a mutant run keeps its copy."""
+    try:
+        return RTL / path.resolve().relative_to(REPO / "rtl")
+    except ValueError:
+        return path
 
 
 def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args):

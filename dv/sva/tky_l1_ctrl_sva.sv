@@ -1,0 +1,145 @@
+// Cache control pipe checker
+
+`include "tky_lsu_defs.vh"
+
+module tky_l1_ctrl_sva (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        grant_valid,
+    input wire [      `TKY_COP_W-1:0] grant_op,
+    input wire [      `TKY_SET_W-1:0] grant_set,
+    input wire [                 2:0] sv_reg,
+    input wire [                 2:0] stage_drain,
+    input wire [    3*`TKY_SET_W-1:0] stage_set,
+    input wire                        fill_take,
+    input wire                        snoop_take,
+    input wire                        evict_take,
+    input wire [`TKY_MAX_THREADS-1:0] drain_take,
+    input wire                        tag_wr_en,
+    input wire [      `TKY_SET_W-1:0] tag_wr_set,
+    input wire [      `TKY_BANKS-1:0] data_wr_en,
+    input wire [      `TKY_SET_W-1:0] data_wr_set,
+    input wire                        mesi_wr_en,
+    input wire [      `TKY_SET_W-1:0] mesi_wr_set,
+    input wire [     `TKY_MESI_W-1:0] mesi_wr_state,
+    input wire [      `TKY_BANKS-1:0] data_rd_en_banks,
+    input wire [      `TKY_BANKS-1:0] ctrl_bank_busy_next,
+    input wire                        ctrl_set_wr_next_valid,
+    input wire [      `TKY_SET_W-1:0] ctrl_set_wr_next_set,
+    input wire [      `TKY_BANKS-1:0] ctrl_set_wr_next_banks,
+    input wire                        drain_done_valid,
+    input wire                        drain_retry_valid
+);
+
+  // Check only after a reset, because flops start random
+  reg  reset_seen;
+  wire checks_on = rst_n & reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire writes = tag_wr_en | (|data_wr_en) | mesi_wr_en;
+
+  // One op enters per cycle
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(
+      {fill_take, snoop_take, evict_take, drain_take}
+  ));
+  a_grant_take :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      grant_valid == (fill_take | snoop_take | evict_take | (|drain_take)));
+
+  // Set interlock: fills, snoops and evictions wait for every op to the set
+  genvar stage;
+  generate
+    for (stage = 0; stage < 3; stage = stage + 1) begin : g_stage
+      a_interlock :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          grant_valid && (grant_op != `TKY_COP_DRAIN) && sv_reg[stage]
+          |-> stage_set[stage*`TKY_SET_W+:`TKY_SET_W] != grant_set);
+      a_drain_interlock :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          grant_valid && (grant_op == `TKY_COP_DRAIN) && sv_reg[stage] && !stage_drain[stage]
+          |-> stage_set[stage*`TKY_SET_W+:`TKY_SET_W] != grant_set);
+    end
+  endgenerate
+
+  // Every array write was published the cycle before
+  a_write_published :
+  assert property (@(posedge clk) disable iff (!checks_on) writes |-> $past(
+      ctrl_set_wr_next_valid
+  ) && ($past(
+      ctrl_set_wr_next_set
+  ) == mesi_wr_set));
+  a_write_one_set :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      writes |-> (tag_wr_set == mesi_wr_set) && (data_wr_set == mesi_wr_set));
+  a_publish_written :
+  assert property (@(posedge clk) disable iff (!checks_on) ctrl_set_wr_next_valid |=> writes);
+
+  // Cover every written bank, and all banks unless a drain only turns E into M
+  a_banks_published :
+  assert property (@(posedge clk) disable iff (!checks_on) (data_wr_en & ~$past(
+      ctrl_set_wr_next_banks
+  )) == {`TKY_BANKS{1'b0}});
+  a_banks_all :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      tag_wr_en || (mesi_wr_en && !(drain_done_valid && (mesi_wr_state == `TKY_MESI_M)))
+      |-> $past(
+      ctrl_set_wr_next_banks
+  ) == {`TKY_BANKS{1'b1}});
+  a_banks_quiet :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      !ctrl_set_wr_next_valid |-> ctrl_set_wr_next_banks == {`TKY_BANKS{1'b0}});
+
+  // Every bank read was published the cycle before
+  a_read_published :
+  assert property (@(posedge clk) disable iff (!checks_on) data_rd_en_banks == $past(
+      ctrl_bank_busy_next
+  ));
+
+  // A drain is written or retried, never both
+  a_drain_result :
+  assert property (@(posedge clk) disable iff (!checks_on) !(drain_done_valid && drain_retry_valid));
+
+  // Reach back-to-back ops to one set
+  c_fill_after_drain :
+  cover property (@(posedge clk) disable iff (!checks_on)
+      grant_valid && (grant_op == `TKY_COP_FILL) && sv_reg[2] && stage_drain[2]
+      && (stage_set[2*`TKY_SET_W+:`TKY_SET_W] == grant_set));
+
+endmodule
+
+bind tky_l1_ctrl tky_l1_ctrl_sva u_tky_l1_ctrl_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .grant_valid           (grant_valid),
+    .grant_op              (grant_op),
+    .grant_set             (tag_rd_set),
+    .sv_reg                (sv_reg),
+    .stage_drain           (stage_drain),
+    .stage_set             (stage_set),
+    .fill_take             (fill_take),
+    .snoop_take            (snoop_take),
+    .evict_take            (evict_take),
+    .drain_take            (drain_take),
+    .tag_wr_en             (tag_wr_en),
+    .tag_wr_set            (tag_wr_set),
+    .data_wr_en            (data_wr_en),
+    .data_wr_set           (data_wr_set),
+    .mesi_wr_en            (mesi_wr_en),
+    .mesi_wr_set           (mesi_wr_set),
+    .mesi_wr_state         (mesi_wr_state),
+    .data_rd_en_banks      (data_rd_en_banks),
+    .ctrl_bank_busy_next   (ctrl_bank_busy_next),
+    .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
+    .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
+    .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
+    .drain_done_valid      (drain_done_valid),
+    .drain_retry_valid     (drain_retry_valid)
+);

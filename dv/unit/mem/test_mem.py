@@ -1,0 +1,479 @@
+# Memory-side testbench
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+sys.path.insert(0, str(HERE.parents[1] / "models"))
+
+from tky_l2_model import L2Config  # noqa: E402
+from tky_mem_env import LINE_BYTES, MemEnv, line_of  # noqa: E402
+
+REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK = range(4)
+SNP_SHARED, SNP_INVAL = range(2)
+WATCHDOG = 20000
+ALL_BYTES = (1 << LINE_BYTES) - 1
+
+
+async def setup(dut, seed=1, **cfg):
+    env = MemEnv(dut, seed=seed, l2_cfg=L2Config(seed=seed, **cfg))
+    await env.start()
+    dut._log.info(f"reset released at cycle {env.cycle}")
+    return env
+
+
+def requests_for(env, line, ops=(REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE)):
+    return [r for r in env.requests if r[2] == line and r[1] in ops]
+
+
+async def fill_set(env, set_index, tags, tid=0, dirty=False):
+    """Bring one line per tag into the set, clean by loads or dirty by full-line drains."""
+    for tag in tags:
+        line = line_of(set_index, tag)
+        if dirty:
+            while env.csb_full(tid):
+                await RisingEdge(env.dut.clk)
+            env.store(tid, line)
+        else:
+            env.load(tid, line)
+    await env.drain_all(limit=WATCHDOG)
+
+
+# Basic flow
+
+@cocotb.test()
+async def miss_fill_hit(dut):
+    env = await setup(dut, latency=(4, 12))
+    line = line_of(3, 0x123)
+    first = env.load(0, line, word=2)
+    await env.drain_all()
+    assert not first.fault and first.responses[0][1] == "ALLOC", first.responses
+    second = env.load(1, line, word=5)
+    await env.drain_all()
+    assert second.responses == [], f"second load should hit, got {second.responses}"
+    env.store(0, line)
+    await env.final_check()
+
+
+# DR-2: fill and drain, and two fills, to one set back to back
+
+@cocotb.test()
+async def dr2_fill_drain_same_set(dut):
+    env = await setup(dut, latency=(2, 4))
+    set_index = 9
+    await fill_set(env, set_index, range(1, 8), dirty=True)
+    for round_index in range(6):
+        hot = line_of(set_index, 1 + round_index % 7)
+        fresh_a = line_of(set_index, 0x40 + 2 * round_index)
+        fresh_b = line_of(set_index, 0x41 + 2 * round_index)
+        env.store(0, hot)
+        env.load(0, fresh_a)
+        env.load(1, fresh_b)
+        env.store(1, hot)
+        await env.drain_all(limit=WATCHDOG)
+        dut._log.info(f"round {round_index}: fills and drains to set {set_index} done")
+    await env.final_check()
+
+
+# DR-3: load to a snooped-away line in the cycle a fill reuses its way
+
+@cocotb.test()
+async def dr3_snooped_line_way_reuse(dut):
+    set_index = 17
+    victim = line_of(set_index, 0x77)
+    env = await setup(dut, latency=(3, 3), ext_new_lines={victim})
+    await fill_set(env, set_index, [0x77] + list(range(1, 8)))
+    env.l2.snoop_queue.append((SNP_INVAL, victim, True))
+    await env.wait_for(lambda: env.l2.stats["ext_writes"] >= 1, 200, "snoop of the victim line")
+    newcomer = env.load(0, line_of(set_index, 0x99))
+    near = []
+    for _ in range(40):
+        env.load(1, victim, word=env.rng.randrange(8))
+        await RisingEdge(dut.clk)
+    await env.drain_all()
+    fill_cycles = [c for c, _, _ in env.fills]
+    for item in env.loads:
+        if item.line == victim and item.passes and any(abs(item.issued - c) <= 3 for c in fill_cycles):
+            near.append(item.ident)
+    dut._log.info(f"{len(near)} loads of the snooped line ran within 3 cycles of a fill")
+    assert near, "no load of the snooped line met the fill"
+    assert not newcomer.fault
+    await env.final_check()
+
+
+# DR-4: fill while loads of the line are in E2 or E3, and two pipes missing together
+
+@cocotb.test()
+async def dr4_fill_during_e2_e3(dut):
+    env = await setup(dut, latency=(6, 6))
+    line = line_of(21, 0x300)
+    env.load(0, line)
+    for _ in range(30):
+        env.load(0, line)
+        env.load(1, line)
+        await RisingEdge(dut.clk)
+    await env.drain_all()
+    reads = requests_for(env, line)
+    assert len(reads) == 1, f"expected one request for the line, saw {reads}"
+    await env.final_check()
+
+
+@cocotb.test()
+async def dr4_two_pipes_one_line(dut):
+    env = await setup(dut, latency=(4, 8))
+    for case, tids in enumerate(((0, 0), (0, 1), (1, 1), (1, 0))):
+        line = line_of(30 + case, 0x500 + case)
+        env.pipe_enable = [False, False]
+        first = env.load(tids[0], line, word=1)
+        second = env.load(tids[1], line, word=1)
+        await FallingEdge(dut.clk)
+        env.pipe_enable = [True, True]
+        await env.drain_all()
+        assert first.issued == second.issued
+        reads = requests_for(env, line)
+        dut._log.info(f"threads {tids}: answers {first.responses} {second.responses}, requests {len(reads)}")
+        assert len(reads) == 1, f"threads {tids}: expected one request, saw {reads}"
+    await env.final_check()
+
+
+# DR-5: snoop storm with waiting loads, error responses, upgrade then snoop
+
+@cocotb.test()
+async def dr5_snoop_storm_oldest_load(dut):
+    line = line_of(40, 0x640)
+    env = await setup(dut, latency=(4, 10), ext_new_lines={line}, snp_gap=0.0)
+    worst = 0
+    for burst in range(8):
+        batch = [env.load(burst % 2, line, word=w) for w in range(4)]
+        for _ in range(60):
+            if len(env.l2.snoop_queue) < 2:
+                env.l2.snoop_queue.append((SNP_INVAL, line, True))
+            await RisingEdge(dut.clk)
+            if all(item.state == "done" for item in batch):
+                break
+        await env.wait_for(lambda: all(item.state == "done" for item in batch), 2000, "loads under snoop storm")
+        for item in batch:
+            if item.woken is not None:
+                worst = max(worst, item.done_cycle - item.woken)
+    dut._log.info(f"oldest-load bound: worst {worst} cycles from fill wake to completion")
+    env.l2.snoop_queue.clear()
+    assert worst <= 20, f"a woken load took {worst} cycles, more than the 16-cycle hold allows"
+    await env.final_check()
+
+
+@cocotb.test()
+async def dr5_error_responses(dut):
+    bad_load = line_of(41, 0x1)
+    bad_drain = line_of(42, 0x2)
+    env = await setup(dut, latency=(4, 8), error_lines={bad_load, bad_drain})
+    item = env.load(0, bad_load)
+    await env.drain_all()
+    assert item.fault, "load on an errored fill must take an access fault"
+    entry = env.store(1, bad_drain, mask=0xFF, data=0x1122334455667788)
+    before = bytes(env.line_value(bad_drain))
+    env.expected.pop(bad_drain)
+    await env.wait_for(lambda: entry.state == "error", 500, "drain error report")
+    assert any(line == bad_drain for _, line in env.store_errors), "no sticky store error for the line"
+    env.expected[bad_drain] = bytearray(before)
+    good = env.load(0, line_of(41, 0x3))
+    await env.drain_all()
+    assert not good.fault
+    env.l2.cfg.error_lines = set()
+    await env.final_check()
+
+
+@cocotb.test()
+async def dr5_upgrade_then_snoop(dut):
+    line = line_of(43, 0x4)
+    env = await setup(dut, latency=(3, 6), grant_exclusive=0.0)
+    env.load(0, line)
+    await env.drain_all()
+    env.l2.cfg.hold_lines = {line}
+    env.store(0, line, mask=0xF0, data=0xAABBCCDD << 32)
+    await env.wait_for(lambda: requests_for(env, line, (REQ_UPGRADE,)), 300, "Upgrade request")
+    env.l2.snoop_queue.append((SNP_INVAL, line, False))
+    await env.wait_for(lambda: env.snoop_latency, 300, "snoop answered")
+    env.l2.release(line)
+    await env.drain_all()
+    dut._log.info(f"requests for the line: {requests_for(env, line)}")
+    await env.final_check()
+
+
+# DR-8: fully dirty cache, 16 misses, stalled request channel
+
+@cocotb.test()
+async def dr8_dirty_cache_stalled_requests(dut):
+    env = await setup(dut, latency=(2, 6))
+    env.progress_every = 500
+    for set_index in range(64):
+        for tag in range(8):
+            while env.csb_full(set_index % 2):
+                await RisingEdge(dut.clk)
+            env.store(set_index % 2, line_of(set_index, tag), mask=0xFF << (8 * (tag % 8)))
+    await env.drain_all(limit=40000)
+    dut._log.info(f"cache fully dirty at cycle {env.cycle}")
+    env.l2.cfg.req_ready = 0.5
+    misses = [env.load(i % 2, line_of(i * 4, 0x100 + i)) for i in range(16)]
+    await env.cycles(30)
+    env.l2.cfg.req_ready = 0.0
+    await env.cycles(300)
+    env.check()
+    env.l2.cfg.req_ready = 1.0
+    await env.wait_for(lambda: all(item.state == "done" for item in misses), 4000, "16 misses")
+    await env.final_check(limit=40000)
+
+
+# Control-pipe fairness: steady drains to one set while a snoop and a fill wait
+
+@cocotb.test()
+async def drain_starvation_snoop_bound(dut):
+    env = await setup(dut, latency=(2, 4))
+    set_index = 50
+    await fill_set(env, set_index, range(8), dirty=True)
+    target = line_of(set_index, 3)
+    for step in range(400):
+        for tid in range(2):
+            if not env.csb_full(tid):
+                env.store(tid, line_of(set_index, (step + 4 * tid) % 8))
+        if step in (50, 150, 250):
+            env.l2.snoop_queue.append((SNP_SHARED, target, False))
+            env.load(0, line_of(set_index, 0x40 + step))
+        await RisingEdge(dut.clk)
+    await env.drain_all()
+    latencies = [lat for line, lat in env.snoop_latency if line == target]
+    dut._log.info(f"snoop latencies under a drain stream: {latencies}")
+    assert len(latencies) >= 3 and max(latencies) <= 40, f"snoop not answered in time: {latencies}"
+    await env.final_check()
+
+
+# Model cases
+
+@cocotb.test()
+async def held_line_not_victim(dut):
+    set_index = 12
+    held = {line_of(set_index, 0x200 + i) for i in range(1, 8)}
+    env = await setup(dut, latency=(3, 3), hold_lines=set(held))
+    await fill_set(env, set_index, range(8))
+    first = line_of(set_index, 0x200)
+    waiter = env.load(0, first)
+    others = [env.load(0, line) for line in sorted(held)]
+    await env.cycles(2)
+    late = env.load(1, line_of(set_index, 0x300))
+    await env.wait_for(lambda: waiter.woken is not None, 300, "first fill")
+    env.pipe_enable = [False, False]
+    await env.cycles(10)
+    env.pipe_enable = [True, True]
+    await env.wait_for(lambda: waiter.state == "done", 300, "waiter of the held line")
+    env.l2.release_all()
+    await env.drain_all()
+    assert len(requests_for(env, first)) == 1, f"held line requested again: {requests_for(env, first)}"
+    assert late.state == "done" and all(o.state == "done" for o in others)
+    await env.final_check()
+
+
+@cocotb.test()
+async def clean_victim_rerequest(dut):
+    env = await setup(dut, latency=(3, 5), grant_exclusive=1.0)
+    set_index = 13
+    line = line_of(set_index, 0x1)
+    env.load(0, line)
+    await env.drain_all()
+    await fill_set(env, set_index, range(0x10, 0x18))
+    again = env.load(1, line)
+    await env.drain_all()
+    assert again.responses and again.responses[0][1] == "ALLOC", again.responses
+    await env.final_check()
+
+
+@cocotb.test()
+async def stale_writeback(dut):
+    set_index = 14
+    line = line_of(set_index, 0x5)
+    env = await setup(dut, latency=(3, 5), ext_new_lines={line})
+    env.store(0, line, mask=ALL_BYTES)
+    await env.drain_all()
+    env.l2.cfg.req_ready = 0.0
+    for tag in range(0x20, 0x28):
+        env.load(0, line_of(set_index, tag))
+    await env.cycles(40)
+    env.l2.snoop_queue.append((SNP_INVAL, line, True))
+    await env.cycles(40)
+    env.l2.cfg.req_ready = 1.0
+    await env.drain_all()
+    dut._log.info(f"stale WriteBacks seen by the L2: {env.l2.stats['stale_writebacks']}")
+    await env.final_check()
+
+
+@cocotb.test()
+async def drain_and_load_miss_same_cycle(dut):
+    env = await setup(dut, latency=(4, 6))
+    for offset in range(-3, 4):
+        line = line_of(20, 0x700 + offset + 3)
+        env.pipe_enable = [False, False]
+        env.drain_enable = [False, False]
+        env.load(0, line)
+        env.store(0, line, mask=0xFF)
+        await FallingEdge(dut.clk)
+        if offset <= 0:
+            env.drain_enable = [True, True]
+            await env.cycles(-offset)
+            env.pipe_enable = [True, True]
+        else:
+            env.pipe_enable = [True, True]
+            await env.cycles(offset)
+            env.drain_enable = [True, True]
+        await env.drain_all()
+        dut._log.info(f"offset {offset}: requests {requests_for(env, line)}")
+        env.check()
+    await env.final_check()
+
+
+@cocotb.test()
+async def held_drain_vs_snoop_storm(dut):
+    env = await setup(dut, latency=(3, 3))
+    set_index = 22
+    await fill_set(env, set_index, range(1, 8))
+    target = line_of(set_index, 0x40)
+    others = [line_of(set_index, tag) for tag in range(1, 8)]
+    entry = env.store(0, target, mask=0xFF)
+    stolen = False
+    for step in range(400):
+        if len(env.l2.snoop_queue) < 2:
+            env.l2.snoop_queue.append((SNP_SHARED, others[step % len(others)], False))
+        owns = requests_for(env, target, (REQ_READ_UNIQUE,))
+        if not stolen and owns and any(idx == owns[0][3] and cycle > owns[0][0] for cycle, idx, _ in env.fills):
+            # A writer elsewhere wants the line as soon as the grant ack lets the L2 snoop it
+            env.l2.snoop_queue.insert(0, (SNP_INVAL, target, False))
+            stolen = True
+        await RisingEdge(dut.clk)
+        if entry.state == "done":
+            break
+    env.l2.snoop_queue.clear()
+    await env.drain_all()
+    owns = requests_for(env, target, (REQ_READ_UNIQUE, REQ_UPGRADE))
+    first = owns[0]
+    gack = next((cycle for cycle, ident in env.gacks if ident == first[3] and cycle > first[0]), None)
+    dut._log.info(f"ownership requests for the drained line: {owns}, grant ack at {gack}, "
+                  f"drain done at {entry.done_cycle}")
+    assert len(owns) == 1, f"drain lost its line after the grant ack: {owns}"
+    assert gack is not None and entry.done_cycle <= gack, "grant ack left before the held drain wrote"
+    await env.final_check()
+
+
+@cocotb.test()
+async def drain_stream_starves_set(dut):
+    env = await setup(dut, latency=(2, 4))
+    set_index = 23
+    await fill_set(env, set_index, range(8), tid=1, dirty=True)
+    probe = []
+    for step in range(300):
+        for tid in range(2):
+            if not env.csb_full(tid):
+                env.store(tid, line_of(set_index, (step + 3 * tid) % 8), mask=0xFF << (8 * tid))
+        if step % 50 == 10:
+            probe.append(env.load(0, line_of(set_index, 0)))
+        await RisingEdge(dut.clk)
+    await env.drain_all()
+    waits = [item.done_cycle - item.issued for item in probe]
+    dut._log.info(f"load latency to a set under a drain stream: {waits}")
+    assert max(waits) <= 64, f"loads to the set waited {max(waits)} cycles"
+    await env.final_check()
+
+
+# Reset in mid-traffic and an access in the first cycle after reset
+
+async def random_traffic(env, cycles, lines, store_rate=0.3, load_rate=0.6):
+    for _ in range(cycles):
+        for tid in range(2):
+            if env.rng.random() < store_rate and not env.csb_full(tid):
+                env.store(tid, env.rng.choice(lines))
+        for _pipe in range(2):
+            if env.rng.random() < load_rate and len(env.ready_loads) < 8:
+                env.load(env.rng.randrange(2), env.rng.choice(lines))
+        await RisingEdge(env.dut.clk)
+        if env.errors:
+            env.check()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    env = await setup(dut, seed=5, latency=(2, 8), req_ready=0.8, rsp_gap=0.2)
+    lines = [line_of(s, t) for s in (1, 2) for t in range(10)]
+    await random_traffic(env, 400, lines)
+    await env.reset()
+    first_load = env.load(0, lines[0])
+    first_store = env.store(1, lines[1], mask=0xF)
+    await env.wait_for(lambda: first_store.taken_cycle is not None and first_load.first_e0 is not None, 50,
+                       "first accesses after reset")
+    dut._log.info(f"first cycle after reset {env.first_cycle}: drain taken in {first_store.taken_cycle}, "
+                  f"load in E0 in {first_load.first_e0}")
+    assert first_store.taken_cycle == env.first_cycle, "drain offered in the first cycle was not taken"
+    assert first_load.first_e0 == env.first_cycle, "load offered in the first cycle did not enter E0"
+    await random_traffic(env, 300, lines)
+    await env.final_check()
+
+
+# Random traffic with a memory scoreboard
+
+async def random_run(dut, seed):
+    snoop_lines = [line_of(s, t) for s in (4, 5) for t in range(6)]
+    env = await setup(dut, seed=seed, latency=(2, 14), req_ready=0.8, srsp_ready=0.8, gack_ready=0.8,
+                      rsp_gap=0.2, snp_gap=0.3, snoop_rate=0.05, snoop_lines=snoop_lines)
+    lines = snoop_lines + [line_of(s, t) for s in (4, 5, 6) for t in range(6, 14)]
+    await random_traffic(env, 3000, lines)
+    await env.final_check(limit=10000)
+
+
+@cocotb.test()
+async def grant_ack_hold_bound(dut):
+    snoop_lines = [line_of(s, t) for s in (7, 8) for t in range(4)]
+    env = await setup(dut, seed=3, latency=(2, 10), snoop_rate=0.05, snoop_lines=snoop_lines)
+    env.hold_strict = True
+    lines = snoop_lines + [line_of(s, t) for s in (7, 8) for t in range(4, 12)]
+    await random_traffic(env, 1500, lines)
+    await env.final_check(limit=10000)
+    dut._log.info(f"grant-ack holds after good fills: {sorted(set(env.holds))}")
+
+
+@cocotb.test()
+async def random_seed_1(dut):
+    await random_run(dut, 1)
+
+
+@cocotb.test()
+async def random_seed_2(dut):
+    await random_run(dut, 2)
+
+
+# Runner
+
+def sources():
+    repo = HERE.parents[2]
+    rtl = repo / "rtl"
+    modules = ["tky_ram_1r1w", "tky_l1_tag", "tky_l1_data", "tky_l1_state", "tky_l1_ctrl", "tky_l1_ctrl_arb",
+               "tky_mshr", "tky_wbb", "tky_l2_if"]
+    files = [rtl / f"{name}.v" for name in modules + ["tky_l1_cache"]]
+    checkers = repo / "dv" / "sva"
+    files += [checkers / f"{name}_sva.sv" for name in modules if (checkers / f"{name}_sva.sv").exists()]
+    return files
+
+
+def test_mem():
+    import tky_runner
+
+    tky_runner.run(
+        toplevel="tky_l1_cache",
+        sources=sources(),
+        test_module="test_mem",
+        test_dir=HERE,
+        parameters={"THREADS": 2, "MSHR_COUNT": 16},
+        seed=int(os.environ.get("TKY_SEED", "1")),
+        extra_env={"COCOTB_TEST_FILTER": os.environ.get("TKY_MEM_TESTS", "")} if os.environ.get("TKY_MEM_TESTS") else {},
+    )
+

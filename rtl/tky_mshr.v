@@ -1,0 +1,763 @@
+// Miss status holding registers
+
+`include "tky_lsu_defs.vh"
+`include "tky_mem_defs.vh"
+
+module tky_mshr #(
+    parameter THREADS    = 2,
+    parameter MSHR_COUNT = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load miss ports, request in E2 and answer in E3
+    input  wire [                   1:0] miss_valid,
+    input  wire [      2*`TKY_TID_W-1:0] miss_tid,
+    input  wire [2*`TKY_LINE_ADDR_W-1:0] miss_line,
+    input  wire [                   1:0] miss_kill,
+    output reg  [ 2*`TKY_MISS_RSP_W-1:0] miss_rsp_kind,
+    output reg  [ 2*`TKY_MSHR_IDX_W-1:0] miss_rsp_idx,
+
+    // Drain miss port, request in C2 and answer in C3
+    input  wire                        dmiss_valid,
+    input  wire [      `TKY_TID_W-1:0] dmiss_tid,
+    input  wire [  `TKY_CSB_IDX_W-1:0] dmiss_csb_idx,
+    input  wire [`TKY_LINE_ADDR_W-1:0] dmiss_line,
+    input  wire                        dmiss_upgrade,
+    input  wire [      `TKY_WAY_W-1:0] dmiss_way,
+    output reg  [ `TKY_MISS_RSP_W-1:0] dmiss_rsp_kind,
+    output reg  [ `TKY_MSHR_IDX_W-1:0] dmiss_rsp_idx,
+
+    // Hits that use a held line
+    input wire [                   1:0] hit_valid,
+    input wire [      2*`TKY_TID_W-1:0] hit_tid,
+    input wire [2*`TKY_LINE_ADDR_W-1:0] hit_line,
+    input wire                          dhit_valid,
+    input wire [        `TKY_TID_W-1:0] dhit_tid,
+    input wire [  `TKY_LINE_ADDR_W-1:0] dhit_line,
+
+    // Partition
+    input  wire [2*`TKY_MAX_THREADS-1:0] mshr_credit,
+    output wire [5*`TKY_MAX_THREADS-1:0] mshr_used,
+
+    // Victim eviction through the control pipe
+    output wire                        evict_valid,
+    output wire [ `TKY_MSHR_IDX_W-1:0] evict_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] evict_line,
+    input  wire                        evict_take,
+    input  wire                        evict_done_valid,
+    input  wire [ `TKY_MSHR_IDX_W-1:0] evict_done_idx,
+    input  wire                        evict_done_ok,
+    input  wire [      `TKY_WAY_W-1:0] evict_done_way,
+
+    // Reserved ways of one set
+    input  wire [`TKY_SET_W-1:0] resv_set,
+    output reg  [ `TKY_WAYS-1:0] resv_ways,
+
+    // Entry lookup for fills
+    input  wire [ `TKY_MSHR_IDX_W-1:0] lookup_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] lookup_line,
+    output wire [      `TKY_WAY_W-1:0] lookup_way,
+
+    // Fill written and errored responses
+    input wire                       fill_done_valid,
+    input wire [`TKY_MSHR_IDX_W-1:0] fill_done_idx,
+    input wire                       rsp_err_valid,
+    input wire [`TKY_MSHR_IDX_W-1:0] rsp_err_idx,
+
+    // Write-back buffer contents
+    input wire [                 `TKY_WBB_ENTRIES-1:0] wbb_valid,
+    input wire [`TKY_WBB_ENTRIES*`TKY_LINE_ADDR_W-1:0] wbb_line,
+    input wire                                         wbb_ack_valid,
+    input wire [                   `TKY_WBB_IDX_W-1:0] wbb_ack_idx,
+
+    // Read requests
+    output wire                        req_valid,
+    output reg  [   `TKY_L2_REQ_W-1:0] req_op,
+    output wire [ `TKY_MSHR_IDX_W-1:0] req_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] req_line,
+    input  wire                        req_take,
+
+    // Grant acks
+    output wire                       gack_valid,
+    output wire [`TKY_MSHR_IDX_W-1:0] gack_idx,
+    input  wire                       gack_take,
+
+    // Fill broadcast
+    output wire                       mshr_fill_valid,
+    output wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
+    output wire                       mshr_fill_error,
+    output wire                       mshr_free_any,
+
+    // Dropped drain and sticky store error
+    output wire                        drain_error_valid,
+    output wire [      `TKY_TID_W-1:0] drain_error_tid,
+    output wire [  `TKY_CSB_IDX_W-1:0] drain_error_csb_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] drain_error_line,
+    output wire                        store_err_valid,
+    output wire [`TKY_LINE_ADDR_W-1:0] store_err_line
+);
+
+  localparam REQS = 3;
+  localparam SLOTS = 1 << `TKY_MSHR_IDX_W;
+  localparam OP_READ_SHARED = 2'd0;
+  localparam OP_READ_UNIQUE = 2'd1;
+  localparam OP_UPGRADE = 2'd2;
+
+  // Count hold cycles from the install. An entry leaves HOLD at HOLD_LAST at the latest, and an
+  // ack still waiting at HOLD_DUE goes ahead of the others. With the L2 interface's output
+  // register it then reaches the port no later than TKY_GACK_HOLD_MAX cycles after the install.
+  localparam [`TKY_GACK_HOLD_W-1:0] HOLD_LAST = `TKY_GACK_HOLD_MAX - 5'd2;
+  localparam [`TKY_GACK_HOLD_W-1:0] HOLD_DUE = `TKY_GACK_HOLD_MAX - 5'd1;
+  localparam [4:0] WAY_COUNT = `TKY_WAYS;
+
+
+  // Entry state
+  reg     [  `TKY_MSHR_ST_W-1:0] state_reg      [           0:SLOTS-1];
+  reg     [  `TKY_MSHR_ST_W-1:0] state_next     [           0:SLOTS-1];
+  reg     [      `TKY_TID_W-1:0] tid_reg        [           0:SLOTS-1];
+  reg     [      `TKY_TID_W-1:0] tid_next       [           0:SLOTS-1];
+  reg     [`TKY_LINE_ADDR_W-1:0] line_reg       [           0:SLOTS-1];
+  reg     [`TKY_LINE_ADDR_W-1:0] line_next      [           0:SLOTS-1];
+  reg     [      `TKY_WAY_W-1:0] way_reg        [           0:SLOTS-1];
+  reg     [      `TKY_WAY_W-1:0] way_next       [           0:SLOTS-1];
+  reg                            resv_reg       [           0:SLOTS-1];
+  reg                            resv_next      [           0:SLOTS-1];
+  reg     [                 1:0] op_reg         [           0:SLOTS-1];
+  reg     [                 1:0] op_next        [           0:SLOTS-1];
+  reg     [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg   [           0:SLOTS-1];
+  reg     [`TKY_WBB_ENTRIES-1:0] wbb_wait_next  [           0:SLOTS-1];
+  reg     [ `TKY_MSHR_IDX_W-1:0] owner_reg      [           0:SLOTS-1];
+  reg     [ `TKY_MSHR_IDX_W-1:0] owner_next     [           0:SLOTS-1];
+  reg                            dwait_reg      [           0:SLOTS-1];
+  reg                            dwait_next     [           0:SLOTS-1];
+  reg     [  `TKY_CSB_IDX_W-1:0] dcsb_reg       [           0:SLOTS-1];
+  reg     [  `TKY_CSB_IDX_W-1:0] dcsb_next      [           0:SLOTS-1];
+  reg     [`TKY_GACK_HOLD_W-1:0] hold_reg       [           0:SLOTS-1];
+  reg     [`TKY_GACK_HOLD_W-1:0] hold_next      [           0:SLOTS-1];
+  reg                            used_reg       [           0:SLOTS-1];
+  reg                            used_next      [           0:SLOTS-1];
+
+  // Requests registered at the end of E2 and C2
+  reg     [            REQS-1:0] rq_valid_reg;
+  reg     [      `TKY_TID_W-1:0] rq_tid_reg     [            0:REQS-1];
+  reg     [`TKY_LINE_ADDR_W-1:0] rq_line_reg    [            0:REQS-1];
+  reg                            dq_upgrade_reg;
+  reg     [      `TKY_WAY_W-1:0] dq_way_reg;
+  reg     [  `TKY_CSB_IDX_W-1:0] dq_csb_reg;
+
+  // Hits registered one cycle
+  reg     [            REQS-1:0] ht_valid_reg;
+  reg     [      `TKY_TID_W-1:0] ht_tid_reg     [            0:REQS-1];
+  reg     [`TKY_LINE_ADDR_W-1:0] ht_line_reg    [            0:REQS-1];
+
+  reg                            free_any_reg;
+  reg     [                 4:0] used_count_reg [0:`TKY_MAX_THREADS-1];
+
+  // Per-entry classes
+  reg     [           SLOTS-1:0] is_free;
+  reg     [           SLOTS-1:0] is_prefill;
+  reg     [           SLOTS-1:0] is_shadow;
+  reg     [           SLOTS-1:0] is_installed;
+  reg     [           SLOTS-1:0] is_evict;
+  reg     [           SLOTS-1:0] is_req_ready;
+  reg     [           SLOTS-1:0] is_gack;
+  reg     [           SLOTS-1:0] is_bcast;
+  reg     [           SLOTS-1:0] freeing;
+  reg     [           SLOTS-1:0] built;
+  reg     [           SLOTS-1:0] claim;
+  reg     [           SLOTS-1:0] is_urgent;
+
+  // Broadcast pick
+  reg                            bc_valid;
+  reg     [ `TKY_MSHR_IDX_W-1:0] bc_idx;
+  reg                            bc_error;
+  reg                            bc_from_entry;
+  reg     [           SLOTS-1:0] bc_onehot;
+
+  // Request decisions
+  reg     [            REQS-1:0] rq_live;
+  reg     [           SLOTS-1:0] match          [            0:REQS-1];
+  reg     [            REQS-1:0] rq_retry;
+  reg     [            REQS-1:0] rq_join;
+  reg     [            REQS-1:0] rq_shadow;
+  reg     [ `TKY_MSHR_IDX_W-1:0] rq_join_idx    [            0:REQS-1];
+  reg     [ `TKY_MSHR_IDX_W-1:0] rq_owner_idx   [            0:REQS-1];
+  reg     [            REQS-1:0] rq_alloc;
+  reg     [ `TKY_MSHR_IDX_W-1:0] rq_alloc_idx   [            0:REQS-1];
+  reg     [ `TKY_MISS_RSP_W-1:0] rq_kind        [            0:REQS-1];
+  reg     [ `TKY_MSHR_IDX_W-1:0] rq_idx         [            0:REQS-1];
+  reg     [                 1:0] credit_left    [0:`TKY_MAX_THREADS-1];
+  reg     [           SLOTS-1:0] pick_mask;
+  reg     [           SLOTS-1:0] pick_onehot    [            0:REQS-1];
+  reg     [ `TKY_MSHR_IDX_W-1:0] pick_idx       [            0:REQS-1];
+  reg     [            REQS-1:0] pick_ok;
+  reg     [                 1:0] pick_used;
+  reg     [`TKY_WBB_ENTRIES-1:0] rq_wbb_wait    [            0:REQS-1];
+  reg     [                 4:0] rq_claims      [            0:REQS-1];
+  reg     [            REQS-1:0] rq_no_way;
+
+  reg                            evict_found;
+  reg     [ `TKY_MSHR_IDX_W-1:0] evict_pick;
+  reg                            req_found;
+  reg     [ `TKY_MSHR_IDX_W-1:0] req_pick;
+  reg                            gack_found;
+  reg     [ `TKY_MSHR_IDX_W-1:0] gack_pick;
+  reg                            urgent_found;
+  reg     [ `TKY_MSHR_IDX_W-1:0] urgent_pick;
+  reg                            bce_found;
+  reg     [ `TKY_MSHR_IDX_W-1:0] bce_pick;
+  reg     [                 4:0] used_count_next[0:`TKY_MAX_THREADS-1];
+
+  // Register the incoming requests and hits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid_reg <= {REQS{1'b0}};
+      ht_valid_reg <= {REQS{1'b0}};
+    end else begin
+      rq_valid_reg <= {dmiss_valid, miss_valid};
+      ht_valid_reg <= {dhit_valid, hit_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    rq_tid_reg[0]  <= miss_tid[0+:`TKY_TID_W];
+    rq_tid_reg[1]  <= miss_tid[`TKY_TID_W+:`TKY_TID_W];
+    rq_tid_reg[2]  <= dmiss_tid;
+    rq_line_reg[0] <= miss_line[0+:`TKY_LINE_ADDR_W];
+    rq_line_reg[1] <= miss_line[`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
+    rq_line_reg[2] <= dmiss_line;
+    dq_upgrade_reg <= dmiss_upgrade;
+    dq_way_reg     <= dmiss_way;
+    dq_csb_reg     <= dmiss_csb_idx;
+    ht_tid_reg[0]  <= hit_tid[0+:`TKY_TID_W];
+    ht_tid_reg[1]  <= hit_tid[`TKY_TID_W+:`TKY_TID_W];
+    ht_tid_reg[2]  <= dhit_tid;
+    ht_line_reg[0] <= hit_line[0+:`TKY_LINE_ADDR_W];
+    ht_line_reg[1] <= hit_line[`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
+    ht_line_reg[2] <= dhit_line;
+  end
+
+  // Classify the entries
+  always @(*) begin : entry_classify
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      is_free[i] = (state_reg[i] == `TKY_MSHR_FREE);
+      is_prefill[i] = (state_reg[i] == `TKY_MSHR_EVICT) | (state_reg[i] == `TKY_MSHR_EVICTING) |
+                      (state_reg[i] == `TKY_MSHR_REQ) | (state_reg[i] == `TKY_MSHR_WAIT) |
+                      (state_reg[i] == `TKY_MSHR_ERR);
+      is_shadow[i] = (state_reg[i] == `TKY_MSHR_SHADOW);
+      is_installed[i] = (state_reg[i] == `TKY_MSHR_HOLD) | (state_reg[i] == `TKY_MSHR_GACK) |
+                        (state_reg[i] == `TKY_MSHR_WAKE);
+      is_evict[i] = (state_reg[i] == `TKY_MSHR_EVICT);
+      is_req_ready[i] = (state_reg[i] == `TKY_MSHR_REQ) & (wbb_wait_reg[i] == {`TKY_WBB_ENTRIES{1'b0}});
+      is_gack[i] = (state_reg[i] == `TKY_MSHR_GACK);
+      is_urgent[i] = is_gack[i] & (hold_reg[i] >= HOLD_DUE);
+      is_bcast[i] = (state_reg[i] == `TKY_MSHR_ERR) | (state_reg[i] == `TKY_MSHR_WAKE);
+      claim[i] = (state_reg[i] == `TKY_MSHR_EVICT) | (state_reg[i] == `TKY_MSHR_EVICTING) |
+                 (resv_reg[i] & ~is_free[i]);
+    end
+  end
+
+  // Pick the lowest entry of each kind
+  always @(*) begin : entry_pick
+    integer i;
+    evict_found = 1'b0;
+    evict_pick  = {`TKY_MSHR_IDX_W{1'b0}};
+    req_found   = 1'b0;
+    req_pick    = {`TKY_MSHR_IDX_W{1'b0}};
+    gack_found  = 1'b0;
+    gack_pick   = {`TKY_MSHR_IDX_W{1'b0}};
+    urgent_found = 1'b0;
+    urgent_pick = {`TKY_MSHR_IDX_W{1'b0}};
+    bce_found   = 1'b0;
+    bce_pick    = {`TKY_MSHR_IDX_W{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (is_evict[i]) begin
+        evict_found = 1'b1;
+        evict_pick  = i[`TKY_MSHR_IDX_W-1:0];
+      end
+      if (is_req_ready[i]) begin
+        req_found = 1'b1;
+        req_pick  = i[`TKY_MSHR_IDX_W-1:0];
+      end
+      if (is_gack[i]) begin
+        gack_found = 1'b1;
+        gack_pick  = i[`TKY_MSHR_IDX_W-1:0];
+      end
+      if (is_urgent[i]) begin
+        urgent_found = 1'b1;
+        urgent_pick  = i[`TKY_MSHR_IDX_W-1:0];
+      end
+      if (is_bcast[i]) begin
+        bce_found = 1'b1;
+        bce_pick  = i[`TKY_MSHR_IDX_W-1:0];
+      end
+    end
+
+    // Send an ack that has reached its limit first
+    if (urgent_found) begin
+      gack_pick = urgent_pick;
+    end
+  end
+
+  // Choose the fill broadcast, control pipe fills first
+  always @(*) begin : fill_pick
+    integer i;
+    bc_valid      = fill_done_valid | bce_found;
+    bc_from_entry = ~fill_done_valid & bce_found;
+    bc_idx        = fill_done_valid ? fill_done_idx : bce_pick;
+    bc_error      = bc_from_entry & (state_reg[bce_pick] == `TKY_MSHR_ERR);
+    bc_onehot     = {SLOTS{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      bc_onehot[i] = bc_valid & (bc_idx == i[`TKY_MSHR_IDX_W-1:0]);
+    end
+  end
+
+  assign mshr_fill_valid     = bc_valid;
+  assign mshr_fill_idx       = bc_idx;
+  assign mshr_fill_error     = bc_error;
+
+  // Drop the waiting drain of an errored line
+  assign drain_error_valid   = bc_error & dwait_reg[bce_pick];
+  assign drain_error_tid     = tid_reg[bce_pick];
+  assign drain_error_csb_idx = dcsb_reg[bce_pick];
+  assign drain_error_line    = line_reg[bce_pick];
+  assign store_err_valid     = drain_error_valid;
+  assign store_err_line      = line_reg[bce_pick];
+
+  // Match the three requests against the entries
+  always @(*) begin : request_match
+    integer i;
+    integer r;
+    rq_live[0] = rq_valid_reg[0] & ~miss_kill[0];
+    rq_live[1] = rq_valid_reg[1] & ~miss_kill[1];
+    rq_live[2] = rq_valid_reg[2];
+    for (r = 0; r < REQS; r = r + 1) begin
+      rq_retry[r]     = 1'b0;
+      rq_join[r]      = 1'b0;
+      rq_shadow[r]    = 1'b0;
+      rq_join_idx[r]  = {`TKY_MSHR_IDX_W{1'b0}};
+      rq_owner_idx[r] = {`TKY_MSHR_IDX_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        match[r][i] = ~is_free[i] & (line_reg[i] == rq_line_reg[r]);
+        if (match[r][i] & (is_installed[i] | bc_onehot[i])) begin
+          rq_retry[r] = 1'b1;
+        end
+        if (match[r][i] & (tid_reg[i] == rq_tid_reg[r]) & (is_prefill[i] | is_shadow[i])) begin
+          rq_join[r]     = 1'b1;
+          rq_join_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
+        end
+        if (match[r][i] & (tid_reg[i] != rq_tid_reg[r]) & is_prefill[i]) begin
+          rq_shadow[r]    = 1'b1;
+          rq_owner_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Note which write-back entries a new miss must wait for
+  always @(*) begin : wbb_wait
+    integer q;
+    integer r;
+    for (r = 0; r < REQS; r = r + 1) begin
+      for (q = 0; q < `TKY_WBB_ENTRIES; q = q + 1) begin
+        rq_wbb_wait[r][q] = wbb_valid[q] &
+                            (wbb_line[q*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W] == rq_line_reg[r]) &
+                            ~(wbb_ack_valid & (wbb_ack_idx == q[`TKY_WBB_IDX_W-1:0]));
+      end
+    end
+  end
+
+  // Count the ways of each request's set that are reserved or about to be
+  always @(*) begin : way_count
+    integer i;
+    integer r;
+    for (r = 0; r < REQS; r = r + 1) begin
+      rq_claims[r] = 5'd0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (claim[i] & (line_reg[i][`TKY_SET_W-1:0] == rq_line_reg[r][`TKY_SET_W-1:0])) begin
+          rq_claims[r] = rq_claims[r] + 5'd1;
+        end
+      end
+    end
+  end
+
+  // Find the first three free entries
+  always @(*) begin : free_find
+    integer i;
+    integer r;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      built[i] = (i < MSHR_COUNT);
+    end
+    pick_mask = is_free & built;
+    for (r = 0; r < REQS; r = r + 1) begin
+      pick_ok[r]     = 1'b0;
+      pick_idx[r]    = {`TKY_MSHR_IDX_W{1'b0}};
+      pick_onehot[r] = {SLOTS{1'b0}};
+      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+        if (pick_mask[i]) begin
+          pick_ok[r]  = 1'b1;
+          pick_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
+        end
+      end
+      if (pick_ok[r]) begin
+        pick_onehot[r][pick_idx[r]] = 1'b1;
+      end
+      pick_mask = pick_mask & ~pick_onehot[r];
+    end
+  end
+
+  // Decide each request in port order
+  always @(*) begin : request_decide
+    integer q;
+    integer r;
+    for (q = 0; q < `TKY_MAX_THREADS; q = q + 1) begin
+      credit_left[q] = mshr_credit[2*q+:2];
+    end
+    pick_used = 2'd0;
+    rq_no_way = {REQS{1'b0}};
+    for (r = 0; r < REQS; r = r + 1) begin
+      rq_alloc[r]     = 1'b0;
+      rq_alloc_idx[r] = {`TKY_MSHR_IDX_W{1'b0}};
+      rq_kind[r]      = `TKY_MISS_RETRY;
+      rq_idx[r]       = {`TKY_MSHR_IDX_W{1'b0}};
+    end
+
+    // Answer FULL when every way of the set is taken, and count same-cycle allocations in it.
+    // A shadow entry takes no way.
+    rq_no_way[0] = ~rq_shadow[0] & (rq_claims[0] >= WAY_COUNT);
+
+    // Pipe 0
+    if (rq_live[0]) begin
+      if (rq_retry[0]) begin
+        rq_kind[0] = `TKY_MISS_RETRY;
+      end else if (rq_join[0]) begin
+        rq_kind[0] = `TKY_MISS_JOIN;
+        rq_idx[0]  = rq_join_idx[0];
+      end else if ((credit_left[rq_tid_reg[0]] != 2'd0) & pick_ok[pick_used] & ~rq_no_way[0]) begin
+        rq_alloc[0]                = 1'b1;
+        rq_alloc_idx[0]            = pick_idx[pick_used];
+        pick_used                  = pick_used + 2'd1;
+        credit_left[rq_tid_reg[0]] = credit_left[rq_tid_reg[0]] - 2'd1;
+        rq_kind[0]                 = `TKY_MISS_ALLOC;
+        rq_idx[0]                  = rq_alloc_idx[0];
+      end else begin
+        rq_kind[0] = `TKY_MISS_FULL;
+      end
+    end
+
+    rq_no_way[1] = ~rq_shadow[1] &
+                   ((rq_claims[1] + {4'd0, rq_alloc[0] & ~rq_shadow[0] &
+                                     (rq_line_reg[0][`TKY_SET_W-1:0] == rq_line_reg[1][`TKY_SET_W-1:0])})
+                    >= WAY_COUNT);
+
+    // Pipe 1 takes pipe 0's answer for the same line and thread
+    if (rq_live[1]) begin
+      if (rq_live[0] & (rq_line_reg[1] == rq_line_reg[0])) begin
+        if (rq_tid_reg[1] == rq_tid_reg[0]) begin
+          rq_kind[1] = rq_alloc[0] ? `TKY_MISS_JOIN : rq_kind[0];
+          rq_idx[1]  = rq_idx[0];
+        end else begin
+          rq_kind[1] = `TKY_MISS_RETRY;
+        end
+      end else if (rq_retry[1]) begin
+        rq_kind[1] = `TKY_MISS_RETRY;
+      end else if (rq_join[1]) begin
+        rq_kind[1] = `TKY_MISS_JOIN;
+        rq_idx[1]  = rq_join_idx[1];
+      end else if ((credit_left[rq_tid_reg[1]] != 2'd0) & pick_ok[pick_used] & ~rq_no_way[1]) begin
+        rq_alloc[1]                = 1'b1;
+        rq_alloc_idx[1]            = pick_idx[pick_used];
+        pick_used                  = pick_used + 2'd1;
+        credit_left[rq_tid_reg[1]] = credit_left[rq_tid_reg[1]] - 2'd1;
+        rq_kind[1]                 = `TKY_MISS_ALLOC;
+        rq_idx[1]                  = rq_alloc_idx[1];
+      end else begin
+        rq_kind[1] = `TKY_MISS_FULL;
+      end
+    end
+
+    rq_no_way[2] = ~rq_shadow[2] &
+                   ((rq_claims[2] + {4'd0, rq_alloc[0] & ~rq_shadow[0] &
+                                     (rq_line_reg[0][`TKY_SET_W-1:0] == rq_line_reg[2][`TKY_SET_W-1:0])} +
+                     {4'd0, rq_alloc[1] & ~rq_shadow[1] &
+                            (rq_line_reg[1][`TKY_SET_W-1:0] == rq_line_reg[2][`TKY_SET_W-1:0])})
+                    >= WAY_COUNT);
+
+    // Drain port retries on a same-cycle pipe miss to its line
+    if (rq_live[2]) begin
+      if ((rq_live[0] & (rq_line_reg[2] == rq_line_reg[0])) |
+          (rq_live[1] & (rq_line_reg[2] == rq_line_reg[1])) | rq_retry[2]) begin
+        rq_kind[2] = `TKY_MISS_RETRY;
+      end else if (rq_join[2]) begin
+        rq_kind[2] = `TKY_MISS_JOIN;
+        rq_idx[2]  = rq_join_idx[2];
+      end else if ((credit_left[rq_tid_reg[2]] != 2'd0) & pick_ok[pick_used] & ~rq_no_way[2]) begin
+        rq_alloc[2]     = 1'b1;
+        rq_alloc_idx[2] = pick_idx[pick_used];
+        rq_kind[2]      = `TKY_MISS_ALLOC;
+        rq_idx[2]       = rq_alloc_idx[2];
+      end else begin
+        rq_kind[2] = `TKY_MISS_FULL;
+      end
+    end
+  end
+
+  // Answer the ports
+  always @(*) begin
+    miss_rsp_kind  = {rq_kind[1], rq_kind[0]};
+    miss_rsp_idx   = {rq_idx[1], rq_idx[0]};
+    dmiss_rsp_kind = rq_kind[2];
+    dmiss_rsp_idx  = rq_idx[2];
+  end
+
+  // Work out each entry's next state
+  always @(*) begin : entry_next
+    integer i;
+    integer r;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      state_next[i]    = state_reg[i];
+      tid_next[i]      = tid_reg[i];
+      line_next[i]     = line_reg[i];
+      way_next[i]      = way_reg[i];
+      resv_next[i]     = resv_reg[i];
+      op_next[i]       = op_reg[i];
+      wbb_wait_next[i] = wbb_wait_reg[i];
+      owner_next[i]    = owner_reg[i];
+      dwait_next[i]    = dwait_reg[i];
+      dcsb_next[i]     = dcsb_reg[i];
+      hold_next[i]     = hold_reg[i];
+      used_next[i]     = used_reg[i];
+      freeing[i]       = 1'b0;
+
+      // Clear write-back waits on their acks
+      if (wbb_ack_valid) begin
+        wbb_wait_next[i][wbb_ack_idx] = 1'b0;
+      end
+
+      case (state_reg[i])
+        `TKY_MSHR_EVICT: begin
+          if (evict_take & (evict_pick == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_EVICTING;
+          end
+        end
+        `TKY_MSHR_EVICTING: begin
+          if (evict_done_valid & (evict_done_idx == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_REQ;
+            way_next[i]   = evict_done_way;
+            resv_next[i]  = 1'b1;
+          end
+        end
+        `TKY_MSHR_REQ: begin
+          if (req_take & (req_pick == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_WAIT;
+          end
+        end
+        `TKY_MSHR_WAIT: begin
+          if (fill_done_valid & (fill_done_idx == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_HOLD;
+            hold_next[i]  = {{(`TKY_GACK_HOLD_W - 1) {1'b0}}, 1'b1};
+            used_next[i]  = 1'b0;
+          end else if (rsp_err_valid & (rsp_err_idx == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_ERR;
+          end
+        end
+        `TKY_MSHR_HOLD: begin
+          hold_next[i] = hold_reg[i] + 1'b1;
+          for (r = 0; r < REQS; r = r + 1) begin
+            if (ht_valid_reg[r] & (ht_tid_reg[r] == tid_reg[i]) & (ht_line_reg[r] == line_reg[i])) begin
+              used_next[i] = 1'b1;
+            end
+          end
+          if ((used_reg[i] & (hold_reg[i] >= `TKY_GACK_HOLD_MIN)) | (hold_reg[i] >= HOLD_LAST)) begin
+            state_next[i] = `TKY_MSHR_GACK;
+          end
+        end
+        `TKY_MSHR_GACK: begin
+          // Keep counting after an install, but not for an errored response, which has none
+          if ((hold_reg[i] != {`TKY_GACK_HOLD_W{1'b0}}) & (hold_reg[i] < HOLD_DUE)) begin
+            hold_next[i] = hold_reg[i] + 1'b1;
+          end
+          if (gack_take & (gack_pick == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_FREE;
+            freeing[i]    = 1'b1;
+          end
+        end
+        `TKY_MSHR_ERR: begin
+          if (bc_from_entry & (bce_pick == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_GACK;
+          end
+        end
+        `TKY_MSHR_SHADOW: begin
+          if (bc_valid & (bc_idx == owner_reg[i])) begin
+            state_next[i] = `TKY_MSHR_WAKE;
+          end
+        end
+        `TKY_MSHR_WAKE: begin
+          if (bc_from_entry & (bce_pick == i[`TKY_MSHR_IDX_W-1:0])) begin
+            state_next[i] = `TKY_MSHR_FREE;
+            freeing[i]    = 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      // Record a drain that joins
+      if (rq_live[2] & (rq_kind[2] == `TKY_MISS_JOIN) & (rq_idx[2] == i[`TKY_MSHR_IDX_W-1:0])) begin
+        dwait_next[i] = 1'b1;
+        dcsb_next[i]  = dq_csb_reg;
+      end
+
+      // Forget everything on free
+      if (freeing[i]) begin
+        resv_next[i]  = 1'b0;
+        dwait_next[i] = 1'b0;
+      end
+
+      // Set up a new entry
+      for (r = 0; r < REQS; r = r + 1) begin
+        if (rq_alloc[r] & (rq_alloc_idx[r] == i[`TKY_MSHR_IDX_W-1:0])) begin
+          tid_next[i]      = rq_tid_reg[r];
+          line_next[i]     = rq_line_reg[r];
+          way_next[i]      = {`TKY_WAY_W{1'b0}};
+          resv_next[i]     = 1'b0;
+          op_next[i]       = OP_READ_SHARED;
+          wbb_wait_next[i] = rq_wbb_wait[r];
+          owner_next[i]    = rq_owner_idx[r];
+          dwait_next[i]    = 1'b0;
+          hold_next[i]     = {`TKY_GACK_HOLD_W{1'b0}};
+          used_next[i]     = 1'b0;
+          state_next[i]    = rq_shadow[r] ? `TKY_MSHR_SHADOW : `TKY_MSHR_EVICT;
+          if (r == 2) begin
+            op_next[i]    = dq_upgrade_reg ? OP_UPGRADE : OP_READ_UNIQUE;
+            dwait_next[i] = 1'b1;
+            dcsb_next[i]  = dq_csb_reg;
+            if (dq_upgrade_reg & ~rq_shadow[r]) begin
+              state_next[i] = `TKY_MSHR_REQ;
+              way_next[i]   = dq_way_reg;
+              resv_next[i]  = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Count entries per thread after this cycle
+  always @(*) begin : thread_count
+    integer i;
+    integer q;
+    for (q = 0; q < `TKY_MAX_THREADS; q = q + 1) begin
+      used_count_next[q] = 5'd0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if ((q < THREADS) & (state_next[i] != `TKY_MSHR_FREE) &
+            (tid_next[i] == q[`TKY_TID_W-1:0])) begin
+          used_count_next[q] = used_count_next[q] + 5'd1;
+        end
+      end
+    end
+  end
+
+  // Update the entries
+  always @(posedge clk) begin : entry_update
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (!rst_n || (i >= MSHR_COUNT)) begin
+        state_reg[i]    <= `TKY_MSHR_FREE;
+        resv_reg[i]     <= 1'b0;
+        dwait_reg[i]    <= 1'b0;
+        wbb_wait_reg[i] <= {`TKY_WBB_ENTRIES{1'b0}};
+        hold_reg[i]     <= {`TKY_GACK_HOLD_W{1'b0}};
+        used_reg[i]     <= 1'b0;
+        tid_reg[i]      <= {`TKY_TID_W{1'b0}};
+        line_reg[i]     <= {`TKY_LINE_ADDR_W{1'b0}};
+      end else begin
+        state_reg[i]    <= state_next[i];
+        resv_reg[i]     <= resv_next[i];
+        dwait_reg[i]    <= dwait_next[i];
+        wbb_wait_reg[i] <= wbb_wait_next[i];
+        hold_reg[i]     <= hold_next[i];
+        used_reg[i]     <= used_next[i];
+        tid_reg[i]      <= tid_next[i];
+        line_reg[i]     <= line_next[i];
+      end
+      if (i >= MSHR_COUNT) begin
+        way_reg[i]   <= {`TKY_WAY_W{1'b0}};
+        op_reg[i]    <= 2'd0;
+        owner_reg[i] <= {`TKY_MSHR_IDX_W{1'b0}};
+        dcsb_reg[i]  <= {`TKY_CSB_IDX_W{1'b0}};
+      end else begin
+        way_reg[i]   <= way_next[i];
+        op_reg[i]    <= op_next[i];
+        owner_reg[i] <= owner_next[i];
+        dcsb_reg[i]  <= dcsb_next[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_any_reg <= 1'b0;
+    end else begin
+      free_any_reg <= |freeing;
+    end
+  end
+
+  // Register the per-thread counts
+  always @(posedge clk) begin : thread_count_update
+    integer q;
+    for (q = 0; q < `TKY_MAX_THREADS; q = q + 1) begin
+      if (!rst_n) begin
+        used_count_reg[q] <= 5'd0;
+      end else begin
+        used_count_reg[q] <= used_count_next[q];
+      end
+    end
+  end
+
+  genvar thread;
+  generate
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_used
+      assign mshr_used[5*thread+:5] = used_count_reg[thread];
+    end
+  endgenerate
+
+  assign mshr_free_any = free_any_reg;
+
+  // Reserved ways of the asked set
+  always @(*) begin : reserved_ways
+    integer i;
+    resv_ways = {`TKY_WAYS{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (resv_reg[i] & ~is_free[i] & (line_reg[i][`TKY_SET_W-1:0] == resv_set)) begin
+        resv_ways[way_reg[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Offer work to the control pipe and the L2 interface
+  assign evict_valid = evict_found;
+  assign evict_idx   = evict_pick;
+  assign evict_line  = line_reg[evict_pick];
+
+  assign req_valid   = req_found;
+  assign req_idx     = req_pick;
+  assign req_line    = line_reg[req_pick];
+
+  always @(*) begin
+    case (op_reg[req_pick])
+      OP_READ_UNIQUE: req_op = `TKY_L2_READ_UNIQUE;
+      OP_UPGRADE:     req_op = `TKY_L2_UPGRADE;
+      default:        req_op = `TKY_L2_READ_SHARED;
+    endcase
+  end
+
+  assign gack_valid  = gack_found;
+  assign gack_idx    = gack_pick;
+
+  assign lookup_line = line_reg[lookup_idx];
+  assign lookup_way  = way_reg[lookup_idx];
+
+endmodule
