@@ -1,0 +1,685 @@
+# Tokay-LSU reference model
+
+from dataclasses import dataclass, field
+
+MASK64 = (1 << 64) - 1
+PA_MASK = (1 << 56) - 1
+LINE_BYTES = 64
+PAGE_4K = 1 << 12
+PAGE_2M = 1 << 21
+PAGE_1G = 1 << 30
+
+# Encodings shared with the RTL definitions
+SIZE_CODE = {1: 0, 2: 1, 4: 2, 8: 3}
+SIZE_BYTES = {0: 1, 1: 2, 2: 4, 3: 8}
+FAULT_NONE = 0
+FAULT_PAGE = 1
+FAULT_ACCESS = 2
+FAULT_MISALIGN = 3
+PRIV_U = 0
+PRIV_S = 1
+PRIV_M = 3
+PTE_V = 1 << 0
+PTE_R = 1 << 1
+PTE_W = 1 << 2
+PTE_X = 1 << 3
+PTE_U = 1 << 4
+PTE_G = 1 << 5
+PTE_A = 1 << 6
+PTE_D = 1 << 7
+PGSZ_CODE = {PAGE_4K: 0, PAGE_2M: 1, PAGE_1G: 2}
+AMO_FUNCS = ("swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu")
+
+
+def initial_byte(pa):
+    """Return the power-on byte of physical address pa, the same in every model."""
+    value = (pa * 0x9E3779B97F4A7C15) & MASK64
+    value ^= value >> 29
+    return (value >> 17) & 0xFF
+
+
+def rob_older(a, b):
+    """ROB index a is older than b, compared modulo 256 with the wrap bit."""
+    return a != b and ((a - b) & 0xFF) >= 128
+
+
+def perm_bits(text):
+    """Build PTE bits 7:0 from letters such as 'rwxugad'; V is set unless 'i' is given."""
+    bits = 0 if "i" in text else PTE_V
+    for letter, bit in (("r", PTE_R), ("w", PTE_W), ("x", PTE_X), ("u", PTE_U),
+                        ("g", PTE_G), ("a", PTE_A), ("d", PTE_D)):
+        if letter in text:
+            bits |= bit
+    return bits
+
+
+def split_parts(va, size):
+    """Split an access at the aligned 8-byte boundary into (va, length) parts."""
+    first = min(size, 8 - (va & 7))
+    parts = [(va & MASK64, first)]
+    if first < size:
+        parts.append(((va + first) & MASK64, size - first))
+    return parts
+
+
+def sign_extend(value, nbytes):
+    bits = 8 * nbytes
+    value &= (1 << bits) - 1
+    if value >> (bits - 1):
+        value -= 1 << bits
+    return value & MASK64
+
+
+def to_bytes(value, nbytes):
+    return [(value >> (8 * i)) & 0xFF for i in range(nbytes)]
+
+
+def from_bytes(data):
+    value = 0
+    for i, byte in enumerate(data):
+        value |= byte << (8 * i)
+    return value
+
+
+@dataclass
+class Mapping:
+    va: int
+    pa: int
+    size: int
+    perm: int
+    access_fault: bool = False
+
+
+class PageMap:
+    """Leaf mappings of one thread's Sv39 address space."""
+
+    def __init__(self):
+        self.leaves = {}
+
+    def map(self, va, pa, size=PAGE_4K, perm="rwad", access_fault=False):
+        if size not in PGSZ_CODE:
+            raise ValueError(f"bad page size {size:#x}")
+        if va % size or pa % size:
+            raise ValueError("mapping not aligned to its page size")
+        if isinstance(perm, str):
+            perm = perm_bits(perm)
+        probe = self.lookup(va)
+        if probe is not None and (probe.va, probe.size) != (va, size):
+            raise ValueError(f"mapping at {va:#x} overlaps {probe.va:#x}")
+        for key, leaf in self.leaves.items():
+            if leaf.va >= va and leaf.va < va + size and (leaf.va, leaf.size) != (va, size):
+                raise ValueError(f"mapping at {va:#x} covers {leaf.va:#x}")
+        self.leaves[(size, va)] = Mapping(va, pa, size, perm, access_fault)
+
+    def unmap(self, va, size=PAGE_4K):
+        self.leaves.pop((size, va), None)
+
+    def lookup(self, va):
+        for size in (PAGE_1G, PAGE_2M, PAGE_4K):
+            leaf = self.leaves.get((size, va & ~(size - 1) & ((1 << 39) - 1)))
+            if leaf is not None:
+                return leaf
+        return None
+
+    def set_perm(self, va, perm):
+        leaf = self.lookup(va)
+        leaf.perm = perm_bits(perm) if isinstance(perm, str) else perm
+
+
+@dataclass
+class Context:
+    priv: int = PRIV_M
+    sv39: bool = False
+    asid: int = 0
+    sum: bool = False
+    mxr: bool = False
+
+
+@dataclass
+class Result:
+    fault: int = FAULT_NONE
+    value: int = 0
+
+    def __str__(self):
+        if self.fault:
+            return f"fault {self.fault} at {self.value:#x}"
+        return f"data {self.value:#018x}"
+
+
+@dataclass
+class Op:
+    kind: str
+    tid: int = 0
+    va: int = 0
+    size: int = 8
+    data: int = 0
+    signed: bool = False
+    amo: str = "swap"
+    pc: int = 0
+    seq: int = -1
+    parts: list = field(default_factory=list)
+    fault: Result = None
+    committed: bool = False
+
+    @property
+    def is_load(self):
+        return self.kind == "load"
+
+    @property
+    def is_store_slot(self):
+        return self.kind != "load"
+
+
+def canonical_sv39(va):
+    top = va >> 38
+    return top == 0 or top == (1 << 26) - 1
+
+
+def translate(ctx, pages, va, is_store, hw_ad=True):
+    """Translate one access part; return (pa, fault) with fault a FAULT_* code."""
+    va &= MASK64
+    if not ctx.sv39 or ctx.priv == PRIV_M:
+        if va >> 56:
+            return None, FAULT_ACCESS
+        return va & PA_MASK, FAULT_NONE
+    if not canonical_sv39(va):
+        return None, FAULT_PAGE
+    leaf = pages.lookup(va)
+    if leaf is None:
+        return None, FAULT_PAGE
+    if leaf.access_fault:
+        return None, FAULT_ACCESS
+    perm = leaf.perm
+    if not perm & PTE_V or (perm & PTE_W and not perm & PTE_R):
+        return None, FAULT_PAGE
+    if not perm & (PTE_R | PTE_X):
+        return None, FAULT_PAGE
+    if is_store:
+        allowed = bool(perm & PTE_W)
+    else:
+        allowed = bool(perm & PTE_R) or (ctx.mxr and bool(perm & PTE_X))
+    if perm & PTE_U:
+        allowed = allowed and (ctx.priv == PRIV_U or ctx.sum)
+    else:
+        allowed = allowed and ctx.priv != PRIV_U
+    if not allowed:
+        return None, FAULT_PAGE
+    if not perm & PTE_A and not hw_ad:
+        return None, FAULT_PAGE
+    if is_store and not perm & PTE_D and not hw_ad:
+        return None, FAULT_PAGE
+    return (leaf.pa + (va - leaf.va)) & PA_MASK, FAULT_NONE
+
+
+def amo_apply(func, old, operand, nbytes):
+    bits = 8 * nbytes
+    mask = (1 << bits) - 1
+    old &= mask
+    operand &= mask
+
+    def signed(x):
+        return x - (1 << bits) if x >> (bits - 1) else x
+
+    if func == "swap":
+        new = operand
+    elif func == "add":
+        new = old + operand
+    elif func == "xor":
+        new = old ^ operand
+    elif func == "and":
+        new = old & operand
+    elif func == "or":
+        new = old | operand
+    elif func == "min":
+        new = old if signed(old) <= signed(operand) else operand
+    elif func == "max":
+        new = old if signed(old) >= signed(operand) else operand
+    elif func == "minu":
+        new = min(old, operand)
+    elif func == "maxu":
+        new = max(old, operand)
+    else:
+        raise ValueError(func)
+    return new & mask
+
+
+class RefModel:
+    """Transaction-level model of the LSU as the core and memory see it."""
+
+    def __init__(self, threads=2, initial=initial_byte, hw_ad=True):
+        self.threads = threads
+        self.initial = initial
+        self.hw_ad = hw_ad
+        self.mem = {}
+        self.base = {}
+        self.history = {}
+        self.ctx = [Context() for _ in range(threads)]
+        self.pages = [PageMap() for _ in range(threads)]
+        self.window = [[] for _ in range(threads)]
+        self.next_seq = [0] * threads
+        self.reservation = [None] * threads
+        self.written_index = {}
+        self.committed_loads = [0] * threads
+        self.committed_stores = [0] * threads
+        self.faults_taken = [0] * threads
+        self.error_lines = set()
+
+    # Memory
+
+    def read_byte(self, pa):
+        return self.mem.get(pa, self.initial(pa))
+
+    def read(self, pa, nbytes):
+        return from_bytes([self.read_byte(pa + i) for i in range(nbytes)])
+
+    def write(self, pa, value, nbytes, writer):
+        for i, byte in enumerate(to_bytes(value, nbytes)):
+            self.mem[pa + i] = byte
+            self.history.setdefault(pa + i, []).append((byte, writer))
+        line = pa // LINE_BYTES
+        for tid in range(self.threads):
+            reserved = self.reservation[tid]
+            if reserved is not None and reserved[0] // LINE_BYTES == line and writer != tid:
+                self.reservation[tid] = None
+
+    def external_write(self, pa, data):
+        """A write by another agent; data is a byte list."""
+        for i, byte in enumerate(data):
+            if self.read_byte(pa + i) != byte:
+                self.mem[pa + i] = byte
+                self.history.setdefault(pa + i, []).append((byte, "ext"))
+        line = pa // LINE_BYTES
+        for tid in range(self.threads):
+            reserved = self.reservation[tid]
+            if reserved is not None and reserved[0] // LINE_BYTES == line:
+                self.reservation[tid] = None
+
+    def preload(self, pa, data):
+        """Set initial memory bytes before any traffic; they count as power-on contents."""
+        for i, byte in enumerate(data):
+            self.mem[pa + i] = byte
+            self.base[pa + i] = byte
+
+    def base_byte(self, pa):
+        return self.base.get(pa, self.initial(pa))
+
+    # Program order
+
+    def set_context(self, tid, **fields):
+        if self.window[tid]:
+            raise AssertionError(f"thread {tid} context changed with ops in flight")
+        for name, value in fields.items():
+            setattr(self.ctx[tid], name, value)
+
+    def dispatch(self, op):
+        """Append op to its thread's program order and translate it."""
+        op.seq = self.next_seq[op.tid]
+        self.next_seq[op.tid] += 1
+        op.parts = []
+        op.fault = None
+        if op.kind in ("amo", "lr", "sc") and op.va % op.size:
+            op.fault = Result(FAULT_MISALIGN, op.va & MASK64)
+        elif op.kind != "fence":
+            is_store = op.kind != "load"
+            for part_va, length in split_parts(op.va, op.size):
+                pa, fault = translate(self.ctx[op.tid], self.pages[op.tid], part_va,
+                                      is_store, self.hw_ad)
+                if not fault and op.kind == "load" and pa // LINE_BYTES in self.error_lines:
+                    fault = FAULT_ACCESS
+                if fault:
+                    op.fault = Result(fault, part_va)
+                    op.parts = []
+                    break
+                op.parts.append((pa, length))
+        self.window[op.tid].append(op)
+        return op
+
+    def flush(self, tid, seq):
+        """Remove every uncommitted op of tid at or younger than seq; return them."""
+        keep = [op for op in self.window[tid] if op.seq < seq]
+        removed = [op for op in self.window[tid] if op.seq >= seq]
+        self.window[tid] = keep
+        return removed
+
+    def _pas(self, op):
+        pas = []
+        for pa, length in op.parts:
+            pas.extend(pa + i for i in range(length))
+        return pas
+
+    def _run(self, op, overlay, reservation):
+        """Execute op against overlay (pa -> byte); return (Result, covered set of own bytes)."""
+        if op.fault is not None:
+            return op.fault, set(), reservation
+        if op.kind == "fence":
+            return Result(), set(), reservation
+        pas = self._pas(op)
+
+        def get(pa):
+            return overlay[pa] if pa in overlay else self.read_byte(pa)
+
+        old = from_bytes([get(pa) for pa in pas])
+        if op.kind == "load":
+            value = sign_extend(old, op.size) if op.signed else old
+            return Result(FAULT_NONE, value), {pa for pa in pas if pa in overlay}, reservation
+        if op.kind == "store":
+            for pa, byte in zip(pas, to_bytes(op.data, op.size)):
+                overlay[pa] = byte
+            return Result(), set(), reservation
+        if op.kind == "amo":
+            new = amo_apply(op.amo, old, op.data, op.size)
+            for pa, byte in zip(pas, to_bytes(new, op.size)):
+                overlay[pa] = byte
+            return Result(FAULT_NONE, sign_extend(old, op.size)), set(), reservation
+        if op.kind == "lr":
+            return Result(FAULT_NONE, sign_extend(old, op.size)), set(), (pas[0], op.size)
+        if op.kind == "sc":
+            if reservation is not None and reservation == (pas[0], op.size):
+                for pa, byte in zip(pas, to_bytes(op.data, op.size)):
+                    overlay[pa] = byte
+                return Result(FAULT_NONE, 0), set(), None
+            return Result(FAULT_NONE, 1), set(), None
+        raise ValueError(op.kind)
+
+    def expected(self, op):
+        """Result of op given every older op of its thread, committed or not."""
+        overlay = {}
+        reservation = self.reservation[op.tid]
+        for older in self.window[op.tid]:
+            if older is op:
+                result, _, _ = self._run(op, overlay, reservation)
+                return result
+            _, _, reservation = self._run(older, overlay, reservation)
+        raise AssertionError(f"op seq {op.seq} of thread {op.tid} is not in flight")
+
+    def _own_bytes(self, op):
+        """Bytes of op that an older uncommitted op of the same thread writes."""
+        own = set()
+        for older in self.window[op.tid]:
+            if older is op:
+                break
+            if older.kind in ("store", "amo", "sc") and older.fault is None:
+                own.update(self._pas(older))
+        return own
+
+    def commit(self, op):
+        """Retire the oldest op of its thread and apply its effect to memory."""
+        window = self.window[op.tid]
+        if not window or window[0] is not op:
+            raise AssertionError(f"thread {op.tid} commit out of program order (seq {op.seq})")
+        overlay = {}
+        result, _, reservation = self._run(op, overlay, self.reservation[op.tid])
+        window.pop(0)
+        op.committed = True
+        if op.fault is not None:
+            self.faults_taken[op.tid] += 1
+            return result
+        self.reservation[op.tid] = reservation
+        for pa in sorted(overlay):
+            self.write(pa, overlay[pa], 1, op.tid)
+        if op.kind == "load":
+            self.committed_loads[op.tid] += 1
+        elif op.kind in ("store", "amo", "sc"):
+            self.committed_stores[op.tid] += 1
+        return result
+
+    # Checks
+
+    def check_load(self, op, fault, value):
+        """Compare a reported load outcome with the model; return an error string or None."""
+        expected = self.expected(op)
+        if expected.fault or fault:
+            if expected.fault != fault or expected.value != (value & MASK64):
+                return f"load seq {op.seq} va {op.va:#x}: expected {expected}, seen {Result(fault, value)}"
+            return None
+        if expected.value == value & MASK64:
+            return None
+        own = self._own_bytes(op)
+        pas = self._pas(op)
+        seen = to_bytes(value, op.size)
+        for index, pa in enumerate(pas):
+            want = to_bytes(expected.value, op.size)[index]
+            if seen[index] == want:
+                continue
+            writers = {writer for _, writer in self.history.get(pa, [])}
+            foreign = writers - {op.tid}
+            if pa in own or not foreign:
+                return (f"load seq {op.seq} va {op.va:#x} pa {pas[0]:#x}: expected {expected}, "
+                        f"seen data {value & MASK64:#018x}")
+            allowed = {self.base_byte(pa)} | {byte for byte, _ in self.history[pa]}
+            if seen[index] not in allowed:
+                return f"load seq {op.seq} byte {pa:#x}: value {seen[index]:#04x} never held"
+        raw = from_bytes(seen)
+        ext = sign_extend(raw, op.size) if op.signed else raw
+        if ext != value & MASK64:
+            return f"load seq {op.seq}: bad extension {value & MASK64:#018x}"
+        return None
+
+    def check_line_write(self, line, data):
+        """Check a line written to memory below the L1; return a list of error strings."""
+        errors = []
+        for index, byte in enumerate(data):
+            pa = line * LINE_BYTES + index
+            history = self.history.get(pa)
+            versions = [self.base_byte(pa)] + [value for value, _ in (history or [])]
+            writers = {writer for _, writer in (history or [])}
+            if len(writers) > 1:
+                if byte not in versions:
+                    errors.append(f"line {line:#x} byte {index}: {byte:#04x} was never stored")
+                continue
+            start = self.written_index.get(pa, 0)
+            for position in range(start, len(versions)):
+                if versions[position] == byte:
+                    self.written_index[pa] = position
+                    break
+            else:
+                if byte in versions:
+                    errors.append(f"line {line:#x} byte {index}: {byte:#04x} is older than a value already written")
+                else:
+                    errors.append(f"line {line:#x} byte {index}: {byte:#04x} was never stored")
+        return errors
+
+    def touched_bytes(self):
+        return sorted(self.history)
+
+    def check_final(self, read_byte):
+        """Compare the final memory image (read_byte(pa)) with the model; return errors."""
+        errors = []
+        for pa in self.touched_bytes():
+            seen = read_byte(pa)
+            writers = {writer for _, writer in self.history[pa]}
+            if len(writers) > 1:
+                continue
+            if seen != self.read_byte(pa):
+                errors.append(f"byte {pa:#x}: memory {seen:#04x}, model {self.read_byte(pa):#04x}")
+        return errors
+
+
+# RVWMO check of small shared-memory tests
+
+@dataclass
+class MemEvent:
+    kind: str
+    hart: object
+    address: int = 0
+    value: int = 0
+    index: int = 0
+
+
+class Litmus:
+    """Events of one shared-memory test and the RVWMO check of its observed outcome.
+
+    Accesses are aligned words of one size, stores write values unique per address, and
+    FENCE orders everything (RW,RW). A hart whose ops are all ordered, such as the L2's
+    second requester, is added with ordered=True.
+    """
+
+    def __init__(self, initial):
+        self.initial = dict(initial)
+        self.events = []
+        self.ordered = set()
+
+    def load(self, hart, address, value):
+        self._add(MemEvent("load", hart, address, value))
+
+    def store(self, hart, address, value):
+        self._add(MemEvent("store", hart, address, value))
+
+    def fence(self, hart):
+        self._add(MemEvent("fence", hart))
+
+    def order_hart(self, hart):
+        self.ordered.add(hart)
+
+    def _add(self, event):
+        event.index = len(self.events)
+        self.events.append(event)
+
+    def _program(self, hart):
+        return [e for e in self.events if e.hart == hart]
+
+    def _ppo(self):
+        """Preserved program order edges that do not depend on reads-from, and the same-address
+        load pairs whose order depends on it (rule 2, loads reading different writes)."""
+        edges = set()
+        load_pairs = []
+        harts = []
+        for event in self.events:
+            if event.hart not in harts:
+                harts.append(event.hart)
+        for hart in harts:
+            program = self._program(hart)
+            for i, a in enumerate(program):
+                if a.kind == "fence":
+                    continue
+                for j in range(i + 1, len(program)):
+                    b = program[j]
+                    if b.kind == "fence":
+                        continue
+                    between = program[i + 1:j]
+                    if hart in self.ordered or any(e.kind == "fence" for e in between):
+                        edges.add((a.index, b.index))
+                    elif a.address == b.address and b.kind == "store":
+                        edges.add((a.index, b.index))
+                    elif a.address == b.address and a.kind == b.kind == "load":
+                        if not any(e.kind == "store" and e.address == a.address for e in between):
+                            load_pairs.append((a.index, b.index))
+        return edges, load_pairs
+
+    def _po_loc(self):
+        edges = set()
+        for a in self.events:
+            for b in self.events:
+                if (a.hart == b.hart and a.index < b.index and a.kind != "fence" and b.kind != "fence"
+                        and a.address == b.address):
+                    edges.add((a.index, b.index))
+        return edges
+
+    def _coherence_orders(self):
+        """Every per-address store order that keeps each hart's own stores in program order."""
+        addresses = sorted({e.address for e in self.events if e.kind != "fence"})
+        per_address = []
+        for address in addresses:
+            chains = {}
+            for e in self.events:
+                if e.kind == "store" and e.address == address:
+                    chains.setdefault(e.hart, []).append(e.index)
+            per_address.append((address, list(_merges(list(chains.values())))))
+        return per_address
+
+    def check(self, limit=200000):
+        """Return None when some RVWMO execution gives the observed values, else a reason."""
+        init_base = len(self.events)
+        addresses = sorted({e.address for e in self.events if e.kind != "fence"})
+        init_node = {address: init_base + k for k, address in enumerate(addresses)}
+        writer = {}
+        for e in self.events:
+            if e.kind != "store":
+                continue
+            key = (e.address, e.value)
+            if key in writer or e.value == self.initial.get(e.address):
+                raise ValueError(f"store value {e.value:#x} to {e.address:#x} is not unique")
+            writer[key] = e.index
+        rf = {}
+        for e in self.events:
+            if e.kind != "load":
+                continue
+            if (e.address, e.value) in writer:
+                rf[e.index] = writer[(e.address, e.value)]
+            elif self.initial.get(e.address) == e.value:
+                rf[e.index] = init_node[e.address]
+            else:
+                return f"load {e.index} of hart {e.hart} read {e.value:#x} from {e.address:#x}, never written"
+        hart_of = {e.index: e.hart for e in self.events}
+        fixed, load_pairs = self._ppo()
+        for a, b in load_pairs:
+            if rf[a] != rf[b]:
+                fixed.add((a, b))
+        po_loc = self._po_loc()
+        rf_edges = {(w, r) for r, w in rf.items()}
+        rfe = {(w, r) for w, r in rf_edges if hart_of.get(w) != hart_of[r]}
+        orders = self._coherence_orders()
+        count = 0
+        for choice in _product([options for _, options in orders]):
+            count += 1
+            if count > limit:
+                raise ValueError("too many coherence orders to check")
+            co = set()
+            for (address, _), chain in zip(orders, choice):
+                full = [init_node[address]] + list(chain)
+                for k, node in enumerate(full):
+                    for later in full[k + 1:]:
+                        co.add((node, later))
+            fr = {(r, b) for r, w in rf.items() for a, b in co if a == w}
+            if _cyclic(co | rf_edges | fr | po_loc):
+                continue
+            if _cyclic(co | rfe | fr | fixed):
+                continue
+            return None
+        return "no RVWMO execution gives these values"
+
+
+def _merges(chains):
+    chains = [c for c in chains if c]
+    if not chains:
+        yield []
+        return
+    for k, chain in enumerate(chains):
+        rest = chains[:k] + [chain[1:]] + chains[k + 1:]
+        for tail in _merges(rest):
+            yield [chain[0]] + tail
+
+
+def _product(lists):
+    if not lists:
+        yield []
+        return
+    for head in lists[0]:
+        for tail in _product(lists[1:]):
+            yield [head] + tail
+
+
+def _cyclic(edges):
+    graph = {}
+    for a, b in edges:
+        graph.setdefault(a, []).append(b)
+    state = {}
+    for start in graph:
+        if state.get(start):
+            continue
+        stack = [(start, iter(graph.get(start, ())))]
+        state[start] = 1
+        while stack:
+            node, children = stack[-1]
+            for child in children:
+                mark = state.get(child)
+                if mark == 1:
+                    return True
+                if mark is None:
+                    state[child] = 1
+                    stack.append((child, iter(graph.get(child, ()))))
+                    break
+            else:
+                state[node] = 2
+                stack.pop()
+    return False

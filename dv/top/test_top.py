@@ -1,0 +1,115 @@
+# Top-level test runner
+
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "common"))
+sys.path.insert(0, str(HERE.parent / "models"))
+sys.path.insert(0, str(HERE))
+
+import tky_runner  # noqa: E402
+
+BUILDS = {
+    "default": dict(THREADS=2, LQ_DEPTH=64, SQ_DEPTH=48, MSHR_COUNT=16),
+    "small": dict(THREADS=1, LQ_DEPTH=32, SQ_DEPTH=24, MSHR_COUNT=8),
+}
+
+# One simulation per build runs these tests in order, so the model is compiled once
+TESTS = {
+    "default": ["smoke", "load_to_use", "random_no_stall", "random_bare", "random_sv39",
+                "page_cross_second_fault", "dtlb_miss_walks_busy", "sfence_walks_in_flight",
+                "same_asid_two_tables", "committed_store_rob_wrap", "flush_while_other_drains",
+                "store_commit_load_e1", "drain_same_row", "drain_sweep", "reset_mid_traffic", "l2_error_responses",
+                "trace_replay", "throughput", "litmus_message_passing", "litmus_message_passing_fenced",
+                "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
+                "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
+                "victim_throughput", "victim_throughput_capped"],
+    "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
+              "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
+              "sticky_store_error"],
+}
+
+
+# Each known issue runs in a simulation of its own, because a bound checker that fires stops the
+# simulator and would take the tests after it down too
+FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a credit, because the other "
+               "thread's entries are not reclaimed")
+KNOWN_ISSUES = {
+    ("default", "partition_floor_latency"): FLOOR_ISSUE,
+    ("default", "partition_floor_raise"): FLOOR_ISSUE,
+}
+
+
+def sources():
+    """RTL of the top plus the bound checkers of every module in it."""
+    rtl, _ = tky_runner.read_filelist("tky_lsu.f")
+    checkers = HERE.parent / "sva"
+    listed = {path.name for path in rtl}
+    extra = [checkers / "tky_lsu_sva.sv"]
+    for path in rtl:
+        checker = checkers / f"{path.stem}_sva.sv"
+        if path.suffix == ".v" and checker.exists() and checker.name not in listed and checker not in extra:
+            extra.append(checker)
+    return rtl + extra
+
+
+def build_traces(folder):
+    """Build the RV64 reference traces when they are missing; trace_replay fails without them."""
+    if any(folder.glob("*.trace")):
+        return
+    print(f"building reference traces in {folder}", flush=True)
+    subprocess.run(["make", "-f", str(HERE.parent / "tests" / "traces.mk"), f"TRACE_BUILD={folder}"],
+                   cwd=tky_runner.REPO, check=False)
+
+
+def selected_tests(names):
+    selected = os.environ.get("TKY_TOP_TESTS")
+    return [t for t in names if not selected or t in selected.split(",")]
+
+
+def run_build(build, tests):
+    parameters = BUILDS[build]
+    trace_dir = Path(os.environ.get("TKY_TRACE_DIR", tky_runner.build_root() / "tests"))
+    if "trace_replay" in tests:
+        build_traces(trace_dir)
+    print(f"{build} build {parameters}: {', '.join(tests)}", flush=True)
+    tky_runner.run(
+        toplevel="tky_lsu",
+        sources=sources(),
+        test_module="tky_top_tests",
+        test_dir=tky_runner.build_root() / f"tky_lsu_{build}_run",
+        parameters=parameters,
+        tag=build,
+        seed=int(os.environ.get("TKY_SEED", "1")),
+        extra_env={
+            "COCOTB_TEST_FILTER": "^tky_top_tests\\.(" + "|".join(tests) + ")$",
+            "TKY_TRACE_DIR": str(trace_dir),
+            "TKY_THREADS": str(parameters["THREADS"]),
+            "TKY_LQ_DEPTH": str(parameters["LQ_DEPTH"]),
+            "TKY_SQ_DEPTH": str(parameters["SQ_DEPTH"]),
+            "TKY_MSHR_COUNT": str(parameters["MSHR_COUNT"]),
+            "TKY_SEED": os.environ.get("TKY_SEED", "1"),
+        },
+    )
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_top(build):
+    tests = selected_tests(TESTS[build])
+    if not tests:
+        pytest.skip(f"no selected test runs on the {build} build")
+    run_build(build, tests)
+
+
+@pytest.mark.parametrize("build,test", [
+    pytest.param(build, test, marks=pytest.mark.xfail(strict=True, reason=reason))
+    for (build, test), reason in KNOWN_ISSUES.items()])
+def test_top_known_issue(build, test):
+    if not selected_tests([test]):
+        pytest.skip(f"{test} not selected")
+    run_build(build, [test])

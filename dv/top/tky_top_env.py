@@ -1,0 +1,937 @@
+# Top-level testbench environment
+
+import random
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "models"))
+
+from tky_l2_model import L2Config, L2Model  # noqa: E402
+from tky_ref_model import (FAULT_NONE, MASK64, SIZE_CODE, Context, Op, RefModel,  # noqa: E402
+                           initial_byte)
+from tky_walker_model import WalkerConfig, WalkerModel  # noqa: E402
+
+SOP_STORE = 0
+SOP_FENCE = 4
+ROB_W = 8
+LQ_IDX_W = 6
+SQ_IDX_W = 6
+PC_W = 64
+XLEN = 64
+ASID_W = 16
+PRIV_W = 2
+
+
+def bits(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+@dataclass
+class ProgOp:
+    kind: str
+    va: int = 0
+    size: int = 8
+    signed: bool = False
+    data: int = 0
+    pc: int = 0
+    expect: int = None
+    delay: int = None
+    addr_delay: int = None
+    data_delay: int = None
+    index: int = -1
+
+
+@dataclass(eq=False)
+class Slot:
+    prog: ProgOp
+    ref: Op
+    tid: int
+    rob: int
+    wrong_path: bool = False
+    lq_idx: int = None
+    sq_idx: int = None
+    issue_at: int = 0
+    addr_at: int = 0
+    data_at: int = 0
+    dispatch_cycle: int = 0
+    issue_cycle: int = None
+    sta_cycle: int = None
+    std_cycle: int = None
+    result: tuple = None
+    completion: tuple = None
+    commit_sent: bool = False
+    base: int = 0
+    offset: int = 0
+
+
+@dataclass
+class CoreConfig:
+    seed: int = 1
+    max_inflight: int = 96
+    operand_delay: tuple = (0, 12)
+    flush_rate: float = 0.0
+    wrong_path_rate: float = 0.0
+    wrong_path_len: tuple = (1, 6)
+    wrong_path_threads: tuple = (0, 1)
+    commit_rate: float = 1.0
+    flush_waits_for_offers: bool = True
+
+
+class CoreModel:
+    """In-order dispatch, out-of-order issue, in-order commit, checked against the reference model."""
+
+    def __init__(self, env, cfg):
+        self.env = env
+        self.dut = env.dut
+        self.cfg = cfg
+        self.rng = random.Random(cfg.seed)
+        self.threads = env.threads
+        self.programs = [[] for _ in range(self.threads)]
+        self.junk = [None] * self.threads
+        self.latencies = []
+        self.stats = dict(dispatched=0, issued=0, loads_committed=0, stores_committed=0,
+                          fences=0, flushes=0, faults=0, replays=0, wrong_path=0, cancels=0)
+        self.hold_commit = [False] * self.threads
+        self.hold_dispatch = [False] * self.threads
+        self.hold_issue = False
+        self.result_log = []
+        self.stc_log = []
+        self.commit_log = []
+        self._reset_state()
+
+    def _reset_state(self):
+        self.inflight = [[] for _ in range(self.threads)]
+        self.prog_index = [0] * self.threads
+        self.rob_next = [0] * self.threads
+        self.wrong_flush = [None] * self.threads
+        self.lq_owner = {}
+        self.sq_owner = {}
+        self.wakeups = [{}, {}]
+        self.cancels = [set(), set()]
+        self.removed_now = set()
+        self.flushed_at = {}
+        self.replay = [None] * self.threads
+        self.last_progress = self.env.cycle
+        self.turn = 0
+        self._issue_held = [None, None]
+        self._issue_slots = [None, None]
+        self._sta_slot = None
+        self._std_slot = None
+
+    def load_program(self, tid, ops):
+        for index, op in enumerate(ops):
+            op.index = index
+        self.programs[tid] = list(ops)
+        self.prog_index[tid] = 0
+
+    def append_fences(self):
+        for tid in range(self.threads):
+            program = self.programs[tid]
+            if program and program[-1].kind != "fence":
+                program.append(ProgOp("fence", index=len(program)))
+
+    def thread_done(self, tid):
+        return self.prog_index[tid] >= len(self.programs[tid]) and not self.inflight[tid]
+
+    def done(self):
+        return all(self.thread_done(t) for t in range(self.threads))
+
+    # Per-cycle drive
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("s_disp_ld_valid", "s_disp_st_valid", "s_ldis_valid", "s_sta_valid", "s_std_valid",
+                     "s_ldcmt_valid", "s_stcmt_valid", "s_flush_valid"):
+            getattr(dut, name).value = 0
+
+    def drive(self):
+        now = self.env.cycle
+        dut = self.dut
+        self.removed_now = set()
+        self.drive_idle()
+        flushed = self._drive_flush(now)
+        self._drive_commit(now, flushed)
+        self._drive_dispatch(now, flushed)
+        self._drive_issue(now, flushed)
+        self._drive_store_ports(now, flushed)
+        dut.s_disp_ld_valid.value = self._disp_ld_valid
+        dut.s_ldis_valid.value = self._issue_valid
+
+    def _slot_index(self, tid, rob):
+        for index, slot in enumerate(self.inflight[tid]):
+            if slot.rob == rob:
+                return index
+        return None
+
+    def _flush_point(self, tid, now):
+        """Pick the oldest reason to flush this thread this cycle: (index, skip, reason)."""
+        window = self.inflight[tid]
+        if not window:
+            return None
+        head = window[0]
+        candidates = []
+        if head.wrong_path:
+            candidates.append((0, False, "wrong path"))
+        if head.result is not None and head.result[0] != FAULT_NONE:
+            candidates.append((0, True, "load fault"))
+        if head.completion is not None and head.completion[0] != FAULT_NONE:
+            candidates.append((0, True, "store fault"))
+        if self.replay[tid] is not None:
+            index = self._slot_index(tid, self.replay[tid][0])
+            if index is None and self._recently_flushed(tid, self.replay[tid][0], now - 2):
+                pass
+            elif index is None:
+                self.env.error(f"replay request names ROB {self.replay[tid][0]} of thread {tid}, not in flight")
+            elif window[index].commit_sent:
+                self.env.error(f"replay request names committed ROB {self.replay[tid][0]} of thread {tid}")
+            else:
+                candidates.append((index, False, "replay"))
+        if self.wrong_flush[tid] is not None and self.wrong_flush[tid][0] <= now:
+            index = self._slot_index(tid, self.wrong_flush[tid][1])
+            if index is not None:
+                candidates.append((index, False, "wrong path"))
+        if not candidates and self.cfg.flush_rate and self.rng.random() < self.cfg.flush_rate:
+            movable = [i for i, s in enumerate(window) if not s.commit_sent and not s.wrong_path]
+            if movable:
+                candidates.append((self.rng.choice(movable), False, "random"))
+        if not candidates:
+            return None
+        point = min(candidates, key=lambda c: c[0])
+
+        # Hold the flush while an offer of a removed op waits for ready, because the port
+        # must keep an offer until it is taken and must not send it after the flush
+        removed = window[point[0]:]
+        offers = [self._sta_slot, self._std_slot] + list(self._issue_held)
+        if self.cfg.flush_waits_for_offers and any(any(o is s for s in removed) for o in offers if o):
+            return None
+        return point
+
+    def _drive_flush(self, now):
+        flushed = set()
+        valid = 0
+        robs = [0] * self.threads
+        for tid in range(self.threads):
+            point = self._flush_point(tid, now)
+            if point is None:
+                continue
+            index, skip, reason = point
+            window = self.inflight[tid]
+            slot = window[index]
+            if skip:
+                self._check_fault(slot)
+            removed = window[index:]
+            self.inflight[tid] = window[:index]
+            self.env.ref.flush(tid, slot.ref.seq)
+            real = [s for s in removed if not s.wrong_path]
+            if skip:
+                self.prog_index[tid] = slot.prog.index + 1
+            elif real:
+                self.prog_index[tid] = real[0].prog.index
+            self.rob_next[tid] = slot.rob
+            for gone in removed:
+                if gone.lq_idx is not None:
+                    self.lq_owner.pop(gone.lq_idx, None)
+                    self.removed_now.add(("ld", tid, gone.lq_idx, gone.rob))
+                if gone.sq_idx is not None:
+                    self.sq_owner.pop(gone.sq_idx, None)
+                    self.removed_now.add(("st", tid, gone.sq_idx, gone.rob))
+                self.flushed_at[(tid, gone.rob)] = now
+            if not any(s.wrong_path for s in self.inflight[tid]):
+                self.wrong_flush[tid] = None
+                self.junk[tid] = None
+            else:
+                self.junk[tid] = []
+            if reason == "replay":
+                self.replay[tid] = None
+                self.stats["replays"] += 1
+            self.stats["flushes"] += 1
+            self.env.log_flush(tid, slot.rob, reason)
+            valid |= 1 << tid
+            robs[tid] = slot.rob
+            flushed.add(tid)
+        self.dut.s_flush_valid.value = valid
+        self.dut.s_flush_rob.value = pack(robs, ROB_W)
+        return flushed
+
+    def _check_fault(self, slot):
+        ref = self.env.ref
+        seen = slot.result if slot.result is not None else slot.completion
+        expected = ref.expected(slot.ref)
+        if slot.wrong_path:
+            return
+        if expected.fault != seen[0] or expected.value != seen[1]:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob} {slot.prog.kind} va {slot.prog.va:#x}: "
+                           f"expected {expected}, seen fault {seen[0]} value {seen[1]:#x}")
+        self.stats["faults"] += 1
+        self.env.progress()
+
+    def _drive_commit(self, now, flushed):
+        dut = self.dut
+        ld_ports = []
+        st_ports = []
+        ready = int(dut.s_stcmt_ready.value)
+        order = list(range(self.threads))
+        if self.turn:
+            order.reverse()
+        self.turn ^= 1
+        for tid in order:
+            if tid in flushed or self.hold_commit[tid]:
+                continue
+            if self.cfg.commit_rate < 1.0 and self.rng.random() >= self.cfg.commit_rate:
+                continue
+            stores_this_thread = 0
+            for slot in list(self.inflight[tid]):
+                if slot.wrong_path:
+                    break
+                kind = slot.prog.kind
+                if kind == "load":
+                    if slot.result is None or slot.result[0] != FAULT_NONE or len(ld_ports) == 2:
+                        break
+                    self._commit_load(slot)
+                    ld_ports.append(slot.lq_idx)
+                elif kind == "store":
+                    if (slot.completion is None or slot.completion[0] != FAULT_NONE or len(st_ports) == 2
+                            or not (ready >> tid) & 1 or stores_this_thread == 2):
+                        break
+                    self.env.ref.commit(slot.ref)
+                    self.commit_log.append((self.env.cycle, tid, slot.prog, None, None))
+                    st_ports.append(slot.sq_idx)
+                    stores_this_thread += 1
+                    self.inflight[tid].remove(slot)
+                    self.sq_owner.pop(slot.sq_idx, None)
+                    self.stats["stores_committed"] += 1
+                    self.env.progress()
+                else:
+                    if slot.commit_sent:
+                        if slot.completion is None:
+                            break
+                        self.env.ref.commit(slot.ref)
+                        self.commit_log.append((self.env.cycle, tid, slot.prog, None, None))
+                        self.inflight[tid].remove(slot)
+                        self.sq_owner.pop(slot.sq_idx, None)
+                        self.stats["fences"] += 1
+                        self.env.progress()
+                        continue
+                    if len(st_ports) == 2 or not (ready >> tid) & 1:
+                        break
+                    slot.commit_sent = True
+                    st_ports.append(slot.sq_idx)
+                    break
+        dut.s_ldcmt_valid.value = (1 << len(ld_ports)) - 1
+        dut.s_ldcmt_lq_idx.value = pack(ld_ports + [0, 0], LQ_IDX_W)
+        dut.s_stcmt_valid.value = (1 << len(st_ports)) - 1
+        dut.s_stcmt_sq_idx.value = pack(st_ports + [0, 0], SQ_IDX_W)
+
+    def _commit_load(self, slot):
+        ref = self.env.ref
+        fault, value, cycle = slot.result
+        error = ref.check_load(slot.ref, fault, value)
+        if error is None and slot.prog.expect is not None and value != slot.prog.expect:
+            error = f"trace value {slot.prog.expect:#018x}, seen {value:#018x}"
+        if error:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob} load va {slot.prog.va:#x} size {slot.prog.size}: {error}")
+        ref.commit(slot.ref)
+        self.commit_log.append((self.env.cycle, slot.tid, slot.prog, value, slot.issue_cycle))
+        self.inflight[slot.tid].remove(slot)
+        self.lq_owner.pop(slot.lq_idx, None)
+        self.stats["loads_committed"] += 1
+        self.env.progress()
+
+    def _next_op(self, tid, now):
+        """Return (ProgOp, wrong_path) for the thread's next op, or None."""
+        if self.junk[tid]:
+            return self.junk[tid][0], True
+        if self.wrong_flush[tid] is not None:
+            return None
+        if self.prog_index[tid] >= len(self.programs[tid]):
+            return None
+        op = self.programs[tid][self.prog_index[tid]]
+        if (self.cfg.wrong_path_rate and op.kind != "fence" and tid in self.cfg.wrong_path_threads
+                and self.rng.random() < self.cfg.wrong_path_rate and self.env.junk_gen is not None):
+            count = self.rng.randint(*self.cfg.wrong_path_len)
+            self.junk[tid] = [self.env.junk_gen(tid, self.rng) for _ in range(count)]
+            self.stats["wrong_path"] += 1
+            return self.junk[tid][0], True
+        return op, False
+
+    def _consume(self, tid, wrong, slot, now):
+        if wrong:
+            self.junk[tid].pop(0)
+            if self.wrong_flush[tid] is None:
+                self.wrong_flush[tid] = (now + self.rng.randint(3, 30), slot.rob)
+        else:
+            self.prog_index[tid] += 1
+
+    def _new_slot(self, tid, op, wrong, now):
+        ref_op = Op(op.kind, tid=tid, va=op.va & MASK64, size=op.size, data=op.data, signed=op.signed,
+                    pc=op.pc)
+        self.env.ref.dispatch(ref_op)
+        slot = Slot(op, ref_op, tid, self.rob_next[tid], wrong_path=wrong, dispatch_cycle=now)
+        self.rob_next[tid] = (self.rob_next[tid] + 1) & 0xFF
+        low, high = self.cfg.operand_delay
+        slot.issue_at = now + 1 + (op.delay if op.delay is not None else self.rng.randint(low, high))
+        slot.addr_at = now + 1 + (op.addr_delay if op.addr_delay is not None else self.rng.randint(low, high))
+        slot.data_at = now + 1 + (op.data_delay if op.data_delay is not None else self.rng.randint(low, high))
+        slot.offset = self.rng.randint(-2048, 2047)
+        slot.base = (op.va - slot.offset) & MASK64
+        self.inflight[tid].append(slot)
+        self.stats["dispatched"] += 1
+        return slot
+
+    def _drive_dispatch(self, now, flushed):
+        dut = self.dut
+        ld_credit = int(dut.s_disp_ld_credit.value)
+        st_credit = int(dut.s_disp_st_credit.value)
+        for tid in range(self.threads):
+            if bits(ld_credit, tid, 2):
+                self.stats[f"credit_cycles_t{tid}"] = self.stats.get(f"credit_cycles_t{tid}", 0) + 1
+            self.stats[f"inflight_sum_t{tid}"] = self.stats.get(f"inflight_sum_t{tid}", 0) + len(self.inflight[tid])
+        lq_offer = [bits(int(dut.s_disp_ld_lq_idx.value), i, LQ_IDX_W) for i in range(2)]
+        sq_offer = int(dut.s_disp_st_sq_idx.value)
+        ld_slots = []
+        st_slot = None
+        order = list(range(self.threads))
+        self.rng.shuffle(order)
+        for tid in order:
+            if tid in flushed or self.hold_dispatch[tid]:
+                continue
+            loads_left = bits(ld_credit, tid, 2)
+            store_left = (st_credit >> tid) & 1
+            while True:
+                if len(self.inflight[tid]) >= self.cfg.max_inflight:
+                    break
+                picked = self._next_op(tid, now)
+                if picked is None:
+                    break
+                op, wrong = picked
+                if op.kind == "load":
+                    if loads_left == 0 or len(ld_slots) == 2:
+                        break
+                    slot = self._new_slot(tid, op, wrong, now)
+                    port = len(ld_slots)
+                    slot.lq_idx = lq_offer[port]
+                    if slot.lq_idx in self.lq_owner:
+                        self.env.error(f"LQ index {slot.lq_idx} offered while still in use")
+                    self.lq_owner[slot.lq_idx] = slot
+                    ld_slots.append(slot)
+                    loads_left -= 1
+                else:
+                    if store_left == 0 or st_slot is not None:
+                        break
+                    slot = self._new_slot(tid, op, wrong, now)
+                    slot.sq_idx = sq_offer
+                    if slot.sq_idx in self.sq_owner:
+                        self.env.error(f"SQ index {slot.sq_idx} offered while still in use")
+                    self.sq_owner[slot.sq_idx] = slot
+                    st_slot = slot
+                    store_left = 0
+                self._consume(tid, wrong, slot, now)
+        self._disp_ld_valid = (1 << len(ld_slots)) - 1
+        dut.s_disp_ld_tid.value = pack([s.tid for s in ld_slots] + [0, 0], 1)
+        dut.s_disp_ld_rob.value = pack([s.rob for s in ld_slots] + [0, 0], ROB_W)
+        dut.s_disp_ld_pc.value = pack([s.prog.pc for s in ld_slots] + [0, 0], PC_W)
+        dut.s_disp_ld_size.value = pack([SIZE_CODE[s.prog.size] for s in ld_slots] + [0, 0], 2)
+        dut.s_disp_ld_signed.value = pack([int(s.prog.signed) for s in ld_slots] + [0, 0], 1)
+        if st_slot is not None:
+            dut.s_disp_st_valid.value = 1
+            dut.s_disp_st_tid.value = st_slot.tid
+            dut.s_disp_st_rob.value = st_slot.rob
+            dut.s_disp_st_pc.value = st_slot.prog.pc
+            dut.s_disp_st_size.value = SIZE_CODE.get(st_slot.prog.size, 3)
+            dut.s_disp_st_op.value = SOP_FENCE if st_slot.prog.kind == "fence" else SOP_STORE
+            dut.s_disp_st_amo.value = 0
+            dut.s_disp_st_aqrl.value = 0
+
+    def _live(self, slot):
+        return slot is not None and slot in self.inflight[slot.tid]
+
+    def _drive_issue(self, now, flushed):
+        dut = self.dut
+        held = [s if self._live(s) else None for s in self._issue_held]
+        if self.hold_issue and not any(held):
+            self._issue_slots = [None, None]
+            self._issue_valid = 0
+            return
+        ready = []
+        for tid in range(self.threads):
+            if tid in flushed:
+                continue
+            ready.extend(s for s in self.inflight[tid]
+                         if s.prog.kind == "load" and s.issue_cycle is None and s.issue_at <= now
+                         and s.dispatch_cycle < now and s not in held)
+        self.rng.shuffle(ready)
+        chosen = list(held)
+        for port in range(2):
+            if chosen[port] is None and ready and not self.hold_issue:
+                chosen[port] = ready.pop()
+        self._issue_slots = chosen
+        self._issue_valid = sum(1 << port for port in range(2) if chosen[port] is not None)
+        dut.s_ldis_lq_idx.value = pack([s.lq_idx if s else 0 for s in chosen], LQ_IDX_W)
+        dut.s_ldis_base.value = pack([s.base if s else 0 for s in chosen], XLEN)
+        dut.s_ldis_offset.value = pack([s.offset if s else 0 for s in chosen], 12)
+
+    def _drive_store_ports(self, now, flushed):
+        """Offer one store address and one store data; an offer not taken is held until it is."""
+        dut = self.dut
+        address_ready = []
+        data_ready = []
+        for tid in range(self.threads):
+            if tid in flushed:
+                continue
+            for s in self.inflight[tid]:
+                if s.prog.kind != "store" or s.dispatch_cycle >= now:
+                    continue
+                if s.sta_cycle is None and s.addr_at <= now:
+                    address_ready.append(s)
+                if s.std_cycle is None and s.data_at <= now:
+                    data_ready.append(s)
+        if not self._live(self._sta_slot):
+            self._sta_slot = self.rng.choice(address_ready) if address_ready else None
+        if not self._live(self._std_slot):
+            self._std_slot = self.rng.choice(data_ready) if data_ready else None
+        slot = self._sta_slot
+        if slot is not None:
+            dut.s_sta_valid.value = 1
+            dut.s_sta_sq_idx.value = slot.sq_idx
+            dut.s_sta_base.value = slot.base
+            dut.s_sta_offset.value = slot.offset & 0xFFF
+        slot = self._std_slot
+        if slot is not None:
+            dut.s_std_valid.value = 1
+            dut.s_std_sq_idx.value = slot.sq_idx
+            dut.s_std_data.value = slot.prog.data & MASK64
+
+    # Per-cycle sample
+
+    def sample(self):
+        now = self.env.cycle
+        dut = self.dut
+        issue_ready = int(dut.s_ldis_ready.value)
+        self._issue_held = [None, None]
+        for port, slot in enumerate(self._issue_slots):
+            if slot is None:
+                continue
+            if (issue_ready >> port) & 1:
+                slot.issue_cycle = now
+                self.stats["issued"] += 1
+            else:
+                self._issue_held[port] = slot
+        if self._sta_slot is not None and int(dut.s_sta_ready.value):
+            self._sta_slot.sta_cycle = now
+            self._sta_slot = None
+        if self._std_slot is not None and int(dut.s_std_ready.value):
+            self._std_slot.std_cycle = now
+            self._std_slot = None
+        self._sample_loads(now)
+        self._sample_completion(now)
+        rpl_valid = int(dut.m_rpl_valid.value)
+        rpl_rob = int(dut.m_rpl_rob.value)
+        rpl_cause = int(dut.m_rpl_cause.value)
+        for tid in range(self.threads):
+            if (rpl_valid >> tid) & 1:
+                self.replay[tid] = (bits(rpl_rob, tid, ROB_W), bits(rpl_cause, tid, 2))
+            else:
+                self.replay[tid] = None
+
+    def _recently_flushed(self, tid, rob, since):
+        cycle = self.flushed_at.get((tid, rob))
+        return cycle is not None and cycle >= since
+
+    def _sample_loads(self, now):
+        dut = self.dut
+        wk_valid = int(dut.m_ldwk_valid.value)
+        can_valid = int(dut.m_ldcan_valid.value)
+        res_valid = int(dut.m_ldres_valid.value)
+        wk_tid = int(dut.m_ldwk_tid.value)
+        wk_rob = int(dut.m_ldwk_rob.value)
+        for pipe in range(2):
+            if (wk_valid >> pipe) & 1:
+                self.wakeups[pipe][now] = (bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W))
+            if (can_valid >> pipe) & 1:
+                self.stats["cancels"] += 1
+                if now - 2 not in self.wakeups[pipe]:
+                    self.env.error(f"pipe {pipe} cancel without a wakeup two cycles earlier")
+                self.cancels[pipe].add(now - 2)
+            woken = self.wakeups[pipe].pop(now - 3, None)
+            if (res_valid >> pipe) & 1:
+                self._take_result(pipe, now, woken)
+            elif woken is not None and now - 3 not in self.cancels[pipe]:
+                if not self._recently_flushed(woken[0], woken[1], now - 3):
+                    self.env.error(f"pipe {pipe} wakeup of thread {woken[0]} ROB {woken[1]} at cycle "
+                                   f"{now - 3} had neither cancel nor result")
+            self.cancels[pipe].discard(now - 3)
+
+    def _take_result(self, pipe, now, woken):
+        dut = self.dut
+        tid = bits(int(dut.m_ldres_tid.value), pipe, 1)
+        rob = bits(int(dut.m_ldres_rob.value), pipe, ROB_W)
+        lq_idx = bits(int(dut.m_ldres_lq_idx.value), pipe, LQ_IDX_W)
+        fault = bits(int(dut.m_ldres_fault.value), pipe, 2)
+        data = bits(int(dut.m_ldres_data.value), pipe, XLEN)
+        if woken is None:
+            self.env.error(f"pipe {pipe} result for thread {tid} ROB {rob} without a wakeup at t+1")
+        elif now - 3 in self.cancels[pipe]:
+            self.env.error(f"pipe {pipe} result after a cancel")
+        elif woken != (tid, rob):
+            self.env.error(f"pipe {pipe} result for thread {tid} ROB {rob}, wakeup named {woken}")
+        slot = self.lq_owner.get(lq_idx)
+        if slot is None or slot.tid != tid or slot.rob != rob:
+            if ("ld", tid, lq_idx, rob) in self.removed_now:
+                return
+            self.env.error(f"result for thread {tid} ROB {rob} LQ {lq_idx}, no such load in flight")
+            return
+        if slot.issue_cycle is None or now < slot.issue_cycle + 4:
+            self.env.error(f"result for thread {tid} ROB {rob} earlier than four cycles after its issue")
+            return
+        if slot.result is not None:
+            self.env.error(f"second result for thread {tid} ROB {rob}")
+        slot.result = (fault, data, now)
+        self.latencies.append((tid, now - slot.issue_cycle, slot))
+        self.result_log.append((now, tid, rob, fault, data))
+
+    def _sample_completion(self, now):
+        dut = self.dut
+        if not int(dut.m_stc_valid.value):
+            return
+        tid = int(dut.m_stc_tid.value)
+        rob = int(dut.m_stc_rob.value)
+        sq_idx = int(dut.m_stc_sq_idx.value)
+        fault = int(dut.m_stc_fault.value)
+        data = int(dut.m_stc_data.value)
+        self.stc_log.append((now, tid, rob, sq_idx, fault))
+        slot = self.sq_owner.get(sq_idx)
+        if slot is None or slot.tid != tid or slot.rob != rob:
+            if ("st", tid, sq_idx, rob) in self.removed_now:
+                return
+            self.env.error(f"completion for thread {tid} ROB {rob} SQ {sq_idx}, no such op in flight")
+            return
+        if slot.completion is not None:
+            self.env.error(f"second completion for thread {tid} ROB {rob}")
+        if slot.prog.kind == "store":
+            if slot.sta_cycle is None or now <= slot.sta_cycle:
+                self.env.error(f"store thread {tid} ROB {rob} completed before its address was written")
+            if fault == FAULT_NONE and (slot.std_cycle is None or now <= slot.std_cycle):
+                self.env.error(f"store thread {tid} ROB {rob} completed before its data arrived")
+        elif not slot.commit_sent:
+            self.env.error(f"fence thread {tid} ROB {rob} completed before its commit")
+        slot.completion = (fault, data, now)
+
+
+class TopEnv:
+    """Clock, reset, reference model, L2 and walker models and the core model around tky_lsu."""
+
+    def __init__(self, dut, threads=2, seed=1, l2_cfg=None, walker_cfg=None, core_cfg=None,
+                 max_cycles=20000, stall_limit=3000, hw_ad=True):
+        self.dut = dut
+        self.threads = threads
+        self.seed = seed
+        self.cycle = 0
+        self.max_cycles = max_cycles
+        self.stall_limit = stall_limit
+        self.errors = []
+        self.flushes = []
+        self.hw_ad = hw_ad
+        self.ref = RefModel(threads=threads, hw_ad=hw_ad)
+        self.l2 = L2Model(dut, l2_cfg or L2Config(seed=seed), cycle=lambda: self.cycle, log=dut._log)
+        self.l2.on_write = self._on_line_write
+        self.walker = WalkerModel(dut, walker_cfg or WalkerConfig(seed=seed, hw_ad=hw_ad), threads=threads,
+                                  cycle=lambda: self.cycle, log=dut._log)
+        self.core = CoreModel(self, core_cfg or CoreConfig(seed=seed))
+        self.junk_gen = None
+        self.in_reset = True
+        self.in_reset_cycles = 0
+        self.reset_count = 0
+        self.last_progress = 0
+        self.progress_count = 0
+        self.log = dut._log
+
+    # Reporting
+
+    def error(self, text):
+        message = f"cycle {self.cycle}: {text}"
+        self.errors.append(message)
+        self.log.error(message)
+
+    def progress(self):
+        self.last_progress = self.cycle
+        self.progress_count += 1
+
+    def log_flush(self, tid, rob, reason):
+        self.flushes.append((self.cycle, tid, rob, reason))
+
+    def _on_line_write(self, line, data, source):
+        if source == "ext":
+            self.ref.external_write(line * 64, list(data))
+            return
+        for message in self.ref.check_line_write(line, list(data)):
+            self.error(f"memory write ({source}): {message}")
+
+    # Setup
+
+    def set_context(self, tid, priv, sv39, asid=0, sum_bit=False, mxr=False):
+        self.ref.set_context(tid, priv=priv, sv39=sv39, asid=asid, sum=sum_bit, mxr=mxr)
+        self.walker.asid[tid] = asid
+        self._drive_context()
+
+    def _drive_context(self):
+        """Drive the context levels; thread-1 inputs stay zero in a one-thread build."""
+        dut = self.dut
+        ctx = list(self.ref.ctx[:self.threads])
+        while len(ctx) < 2:
+            ctx.append(Context(priv=0))
+        dut.ctx_priv.value = pack([c.priv for c in ctx], PRIV_W)
+        dut.ctx_sv39.value = pack([int(c.sv39) for c in ctx], 1)
+        dut.ctx_asid.value = pack([c.asid for c in ctx], ASID_W)
+        dut.ctx_sum.value = pack([int(c.sum) for c in ctx], 1)
+        dut.ctx_mxr.value = pack([int(c.mxr) for c in ctx], 1)
+
+    def load_pages(self, tid):
+        self.walker.load_map(tid, self.ref.pages[tid], asid=self.ref.ctx[tid].asid)
+
+    def preload(self, pa, data):
+        """Place bytes in memory before traffic, in the L2 image and in the model."""
+        self.ref.preload(pa, data)
+        for offset in range(0, len(data)):
+            line = (pa + offset) // 64
+            image = bytearray(self.l2.read_line(line))
+            image[(pa + offset) % 64] = data[offset]
+            self.l2.write_line(line, image)
+
+    def _drive_inputs_zero(self):
+        dut = self.dut
+        for name in ("s_disp_ld_valid", "s_disp_ld_tid", "s_disp_ld_rob", "s_disp_ld_pc", "s_disp_ld_size",
+                     "s_disp_ld_signed", "s_disp_st_valid", "s_disp_st_tid", "s_disp_st_rob", "s_disp_st_pc",
+                     "s_disp_st_size", "s_disp_st_op", "s_disp_st_amo", "s_disp_st_aqrl", "s_ldis_valid",
+                     "s_ldis_lq_idx", "s_ldis_base", "s_ldis_offset", "s_sta_valid", "s_sta_sq_idx",
+                     "s_sta_base", "s_sta_offset", "s_std_valid", "s_std_sq_idx", "s_std_data",
+                     "s_ldcmt_valid", "s_ldcmt_lq_idx", "s_stcmt_valid", "s_stcmt_sq_idx", "s_flush_valid",
+                     "s_flush_rob", "s_sfence_valid", "s_sfence_tid", "s_sfence_va_valid", "s_sfence_va",
+                     "s_sfence_asid_valid", "s_sfence_asid", "s_apb_psel", "s_apb_penable", "s_apb_pwrite",
+                     "s_apb_paddr", "s_apb_pwdata", "m_l2_req_ready", "s_l2_rsp_valid", "s_l2_rsp_op",
+                     "s_l2_rsp_id", "s_l2_rsp_state", "s_l2_rsp_error", "s_l2_rsp_data", "s_l2_rsp_last",
+                     "s_l2_snp_valid", "s_l2_snp_op", "s_l2_snp_addr", "m_l2_srsp_ready", "m_l2_gack_ready",
+                     "m_tlb_req_ready", "s_tlb_rsp_valid", "s_tlb_rsp_id", "s_tlb_rsp_fault", "s_tlb_rsp_ppn",
+                     "s_tlb_rsp_size", "s_tlb_rsp_perm"):
+            getattr(dut, name).value = 0
+
+    async def start(self, reset_cycles=5):
+        """Start the clock and the models and apply the first reset."""
+        self._drive_inputs_zero()
+        self._drive_context()
+        self.dut.rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(self._count())
+        self.l2.start()
+        self.walker.start()
+        cocotb.start_soon(self._core_loop())
+        await self.reset(reset_cycles)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            if self.cycle >= self.max_cycles:
+                self.error(f"watchdog: {self.max_cycles} cycles")
+                raise AssertionError(f"watchdog: test ran past {self.max_cycles} cycles")
+
+    async def reset(self, cycles=5):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.reset_count += 1
+        self.log.info(f"cycle {self.cycle}: reset released")
+
+    def resync_after_reset(self):
+        """Restart the model from the L2 image, because the L1 dropped its lines in reset."""
+        snapshot = {line: bytes(data) for line, data in self.l2.lines.items()}
+
+        def initial(pa):
+            line = snapshot.get(pa // 64)
+            return line[pa % 64] if line is not None else initial_byte(pa)
+
+        old = self.ref
+        fresh = RefModel(threads=self.threads, initial=initial, hw_ad=self.hw_ad)
+        fresh.ctx = old.ctx
+        fresh.pages = old.pages
+        self.ref = fresh
+        core = self.core
+        resume = list(core.prog_index)
+        for tid in range(self.threads):
+            real = [s for s in core.inflight[tid] if not s.wrong_path]
+            if real:
+                resume[tid] = real[0].prog.index
+        core.junk = [None] * self.threads
+        core._reset_state()
+        core.prog_index = resume
+
+    async def _core_loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                self.core.drive_idle()
+                self.in_reset = True
+                self.in_reset_cycles += 1
+                if self.in_reset_cycles >= 3:
+                    await ReadOnly()
+                    if not int(dut.rst_n.value):
+                        self._check_quiet_in_reset()
+                continue
+            self.in_reset_cycles = 0
+            if self.in_reset:
+                self.in_reset = False
+                if self.reset_count > 1 or self.core.stats["dispatched"]:
+                    self.resync_after_reset()
+                else:
+                    self.core._reset_state()
+                self.last_progress = self.cycle
+            self.core.drive()
+            await ReadOnly()
+            self.core.sample()
+            self.l2_walker_errors()
+
+    def _check_quiet_in_reset(self):
+        dut = self.dut
+        names = ("s_disp_ld_credit", "s_disp_st_credit", "s_ldis_ready", "s_sta_ready", "s_std_ready",
+                 "s_stcmt_ready", "s_sfence_ready", "m_ldwk_valid", "m_ldcan_valid", "m_ldres_valid",
+                 "m_rpl_valid", "m_stc_valid", "m_l2_req_valid", "s_l2_rsp_ready", "s_l2_snp_ready",
+                 "m_l2_srsp_valid", "m_l2_gack_valid", "m_tlb_req_valid", "s_tlb_rsp_ready", "s_apb_pready")
+        busy = [name for name in names if int(getattr(dut, name).value)]
+        if busy:
+            self.error(f"in reset, still high: {', '.join(busy)}")
+
+    def l2_walker_errors(self):
+        for source in (self.l2.errors, self.walker.errors):
+            while source:
+                self.errors.append(source.pop(0))
+
+    # Running
+
+    async def run_until_done(self, max_cycles=None, report_every=1000):
+        """Run until every op of every thread has retired; fail on an error or a stall."""
+        limit = self.cycle + (max_cycles or self.max_cycles)
+        next_report = self.cycle + report_every
+        while not self.core.done():
+            await RisingEdge(self.dut.clk)
+            if self.errors:
+                raise AssertionError(self.errors[0])
+            if self.cycle - self.last_progress > self.stall_limit:
+                self.dump_state()
+                raise AssertionError(f"no op retired for {self.stall_limit} cycles")
+            if self.cycle >= limit:
+                self.dump_state()
+                raise AssertionError("run did not finish in time")
+            if self.cycle >= next_report:
+                next_report += report_every
+                self.report_progress()
+        self.report_progress()
+
+    def report_progress(self):
+        stats = self.core.stats
+        done = [f"t{t} {self.core.prog_index[t]}/{len(self.core.programs[t])}" for t in range(self.threads)]
+        self.log.info(f"cycle {self.cycle}: {', '.join(done)} loads {stats['loads_committed']} "
+                      f"stores {stats['stores_committed']} flushes {stats['flushes']} faults {stats['faults']}")
+
+    def dump_state(self):
+        for tid in range(self.threads):
+            for slot in self.core.inflight[tid][:8]:
+                self.log.error(f"thread {tid} ROB {slot.rob} {slot.prog.kind} va {slot.prog.va:#x} "
+                               f"lq {slot.lq_idx} sq {slot.sq_idx} issued {slot.issue_cycle} sta {slot.sta_cycle} "
+                               f"std {slot.std_cycle} result {slot.result} completion {slot.completion} "
+                               f"wrong {slot.wrong_path}")
+        self.log.error(f"L2 pending {self.l2.pending} grants {self.l2.grants} wb {self.l2.wb_pending} "
+                       f"walker {self.walker.outstanding}")
+
+    async def wait_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+            if self.errors:
+                raise AssertionError(self.errors[0])
+
+    async def finish(self, check_memory=True):
+        """Drain, flush the L1 into the L2 image and check the end state."""
+        await self.wait_cycles(20)
+        dut = self.dut
+        full_ld = pack([2] * self.threads, 2)
+        full_st = (1 << self.threads) - 1
+        seen_ld = [0] * self.threads
+        seen_st = 0
+        for _ in range(8):
+            await FallingEdge(dut.clk)
+            credit = int(dut.s_disp_ld_credit.value)
+            for tid in range(self.threads):
+                seen_ld[tid] = max(seen_ld[tid], bits(credit, tid, 2))
+            seen_st |= int(dut.s_disp_st_credit.value)
+        if pack(seen_ld, 2) != full_ld or seen_st != full_st:
+            self.error(f"credits not restored at end: load {seen_ld} store {seen_st:#x}")
+        if check_memory:
+            await self.l2.flush_l1()
+            for message in self.ref.check_final(self.l2.read_byte):
+                self.error(f"final memory: {message}")
+        await self.wait_cycles(10)
+        if int(dut.m_l2_req_valid.value) or int(dut.m_tlb_req_valid.value) or int(dut.m_stc_valid.value):
+            self.error("request or completion still valid after the end")
+        if not self.walker.idle():
+            self.error("walks still outstanding at end")
+        self.l2_walker_errors()
+        if self.errors:
+            raise AssertionError(self.errors[0])
+        self.l2.check_end()
+        self.log.info(f"end: {self.core.stats} L2 {self.l2.stats} walker {self.walker.stats}")
+
+    # Register port
+
+    async def apb(self, address, data=None):
+        """One APB access; return (prdata, pslverr)."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_pwrite.value = int(data is not None)
+        dut.s_apb_paddr.value = address
+        dut.s_apb_pwdata.value = data or 0
+        await FallingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
+        for _ in range(32):
+            await ReadOnly()
+            if int(dut.s_apb_pready.value):
+                result = (int(dut.s_apb_prdata.value), int(dut.s_apb_pslverr.value))
+                await FallingEdge(dut.clk)
+                dut.s_apb_psel.value = 0
+                dut.s_apb_penable.value = 0
+                return result
+            await FallingEdge(dut.clk)
+        raise AssertionError("APB access got no PREADY")
+
+    async def sfence(self, tid, va=None, asid=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.s_sfence_valid.value = 1
+        dut.s_sfence_tid.value = tid
+        dut.s_sfence_va_valid.value = int(va is not None)
+        dut.s_sfence_va.value = (va or 0) & MASK64
+        dut.s_sfence_asid_valid.value = int(asid is not None)
+        dut.s_sfence_asid.value = asid or 0
+        for _ in range(32):
+            await ReadOnly()
+            if int(dut.s_sfence_ready.value):
+                await FallingEdge(dut.clk)
+                dut.s_sfence_valid.value = 0
+                return
+            await FallingEdge(dut.clk)
+        raise AssertionError("SFENCE.VMA not accepted")

@@ -1,0 +1,28 @@
+rtl/tky_ram_1r1w.v
+rtl/tky_l1_tag.v
+rtl/tky_l1_data.v
+rtl/tky_l1_state.v
+rtl/tky_l1_ctrl_arb.v
+rtl/tky_l1_ctrl.v
+rtl/tky_mshr.v
+rtl/tky_wbb.v
+rtl/tky_l2_if.v
+rtl/tky_l1_cache.v
+rtl/tky_agu.v
+rtl/tky_pipe_arb.v
+rtl/tky_ld_pipe.v
+rtl/tky_alloc_pool.v
+rtl/tky_alloc_credit.v
+rtl/tky_alloc.v
+rtl/tky_lq_pick.v
+rtl/tky_lq.v
+rtl/tky_dtlb.v
+rtl/tky_tlb_miss.v
+rtl/tky_csr.v
+rtl/tky_st_pipe.v
+rtl/tky_sq_fwd.v
+rtl/tky_sq_copy.v
+rtl/tky_sq.v
+rtl/tky_csb_thread.v
+rtl/tky_csb.v
+rtl/tky_lsu.v

@@ -1,0 +1,1213 @@
+// Tokay-LSU top level
+
+`include "tky_lsu_defs.vh"
+
+module tky_lsu #(
+    parameter THREADS    = 2,
+    parameter LQ_DEPTH   = 64,
+    parameter SQ_DEPTH   = 48,
+    parameter MSHR_COUNT = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Dispatch, two load slots
+    input  wire [                1:0] s_disp_ld_valid,
+    input  wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input  wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input  wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
+    input  wire [  2*`TKY_SIZE_W-1:0] s_disp_ld_size,
+    input  wire [                1:0] s_disp_ld_signed,
+    output wire [2*`TKY_LQ_IDX_W-1:0] s_disp_ld_lq_idx,
+
+    // Dispatch, store slot (stores, atomics, fences)
+    input  wire                     s_disp_st_valid,
+    input  wire [   `TKY_TID_W-1:0] s_disp_st_tid,
+    input  wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
+    input  wire [    `TKY_PC_W-1:0] s_disp_st_pc,
+    input  wire [  `TKY_SIZE_W-1:0] s_disp_st_size,
+    input  wire [   `TKY_SOP_W-1:0] s_disp_st_op,
+    input  wire [   `TKY_AMO_W-1:0] s_disp_st_amo,
+    input  wire [              1:0] s_disp_st_aqrl,
+    output wire [`TKY_SQ_IDX_W-1:0] s_disp_st_sq_idx,
+
+    // Dispatch credits per thread
+    output wire [2*`TKY_MAX_THREADS-1:0] s_disp_ld_credit,
+    output wire [  `TKY_MAX_THREADS-1:0] s_disp_st_credit,
+
+    // Load issue, two ports
+    input  wire [                1:0] s_ldis_valid,
+    output wire [                1:0] s_ldis_ready,
+    input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
+    input  wire [    2*`TKY_XLEN-1:0] s_ldis_base,
+    input  wire [2*`TKY_OFFSET_W-1:0] s_ldis_offset,
+
+    // Store address
+    input  wire                     s_sta_valid,
+    output wire                     s_sta_ready,
+    input  wire [`TKY_SQ_IDX_W-1:0] s_sta_sq_idx,
+    input  wire [    `TKY_XLEN-1:0] s_sta_base,
+    input  wire [`TKY_OFFSET_W-1:0] s_sta_offset,
+
+    // Store data
+    input  wire                     s_std_valid,
+    output wire                     s_std_ready,
+    input  wire [`TKY_SQ_IDX_W-1:0] s_std_sq_idx,
+    input  wire [    `TKY_XLEN-1:0] s_std_data,
+
+    // Load commit
+    input wire [                1:0] s_ldcmt_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
+
+    // Store commit
+    input  wire [                 1:0] s_stcmt_valid,
+    input  wire [ 2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
+    output wire [`TKY_MAX_THREADS-1:0] s_stcmt_ready,
+
+    // Flush per thread, inclusive
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
+    // Thread context
+    input wire [`TKY_MAX_THREADS*`TKY_PRIV_W-1:0] ctx_priv,
+    input wire [            `TKY_MAX_THREADS-1:0] ctx_sv39,
+    input wire [`TKY_MAX_THREADS*`TKY_ASID_W-1:0] ctx_asid,
+    input wire [            `TKY_MAX_THREADS-1:0] ctx_sum,
+    input wire [            `TKY_MAX_THREADS-1:0] ctx_mxr,
+
+    // SFENCE.VMA
+    input  wire                   s_sfence_valid,
+    output wire                   s_sfence_ready,
+    input  wire [ `TKY_TID_W-1:0] s_sfence_tid,
+    input  wire                   s_sfence_va_valid,
+    input  wire [  `TKY_XLEN-1:0] s_sfence_va,
+    input  wire                   s_sfence_asid_valid,
+    input  wire [`TKY_ASID_W-1:0] s_sfence_asid,
+
+    // Load wakeup, cancel and result, one set per load pipe
+    output wire [                1:0] m_ldwk_valid,
+    output wire [   2*`TKY_TID_W-1:0] m_ldwk_tid,
+    output wire [   2*`TKY_ROB_W-1:0] m_ldwk_rob,
+    output wire [                1:0] m_ldcan_valid,
+    output wire [                1:0] m_ldres_valid,
+    output wire [   2*`TKY_TID_W-1:0] m_ldres_tid,
+    output wire [   2*`TKY_ROB_W-1:0] m_ldres_rob,
+    output wire [2*`TKY_LQ_IDX_W-1:0] m_ldres_lq_idx,
+    output wire [ 2*`TKY_FAULT_W-1:0] m_ldres_fault,
+    output wire [    2*`TKY_XLEN-1:0] m_ldres_data,
+
+    // Replay request per thread
+    output wire [           `TKY_MAX_THREADS-1:0] m_rpl_valid,
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] m_rpl_rob,
+    output wire [`TKY_MAX_THREADS*`TKY_RPL_W-1:0] m_rpl_cause,
+
+    // Store completion
+    output wire                     m_stc_valid,
+    output wire [   `TKY_TID_W-1:0] m_stc_tid,
+    output wire [   `TKY_ROB_W-1:0] m_stc_rob,
+    output wire [`TKY_SQ_IDX_W-1:0] m_stc_sq_idx,
+    output wire [ `TKY_FAULT_W-1:0] m_stc_fault,
+    output wire [    `TKY_XLEN-1:0] m_stc_data,
+
+    // L2 request
+    output wire                        m_l2_req_valid,
+    input  wire                        m_l2_req_ready,
+    output wire [   `TKY_L2_REQ_W-1:0] m_l2_req_op,
+    output wire [    `TKY_L2_ID_W-1:0] m_l2_req_id,
+    output wire [`TKY_LINE_ADDR_W-1:0] m_l2_req_addr,
+    output wire [  `TKY_BEAT_BITS-1:0] m_l2_req_data,
+    output wire                        m_l2_req_last,
+
+    // L2 response
+    input  wire                      s_l2_rsp_valid,
+    output wire                      s_l2_rsp_ready,
+    input  wire [ `TKY_L2_RSP_W-1:0] s_l2_rsp_op,
+    input  wire [  `TKY_L2_ID_W-1:0] s_l2_rsp_id,
+    input  wire [   `TKY_MESI_W-1:0] s_l2_rsp_state,
+    input  wire                      s_l2_rsp_error,
+    input  wire [`TKY_BEAT_BITS-1:0] s_l2_rsp_data,
+    input  wire                      s_l2_rsp_last,
+
+    // L2 snoop
+    input  wire                        s_l2_snp_valid,
+    output wire                        s_l2_snp_ready,
+    input  wire [   `TKY_L2_SNP_W-1:0] s_l2_snp_op,
+    input  wire [`TKY_LINE_ADDR_W-1:0] s_l2_snp_addr,
+
+    // L2 snoop response
+    output wire                        m_l2_srsp_valid,
+    input  wire                        m_l2_srsp_ready,
+    output wire [  `TKY_L2_SRSP_W-1:0] m_l2_srsp_op,
+    output wire [     `TKY_MESI_W-1:0] m_l2_srsp_state,
+    output wire [`TKY_LINE_ADDR_W-1:0] m_l2_srsp_addr,
+    output wire [  `TKY_BEAT_BITS-1:0] m_l2_srsp_data,
+    output wire                        m_l2_srsp_last,
+
+    // L2 grant ack
+    output wire                    m_l2_gack_valid,
+    input  wire                    m_l2_gack_ready,
+    output wire [`TKY_L2_ID_W-1:0] m_l2_gack_id,
+
+    // TLB miss request
+    output wire                       m_tlb_req_valid,
+    input  wire                       m_tlb_req_ready,
+    output wire [`TKY_WALK_IDX_W-1:0] m_tlb_req_id,
+    output wire [     `TKY_TID_W-1:0] m_tlb_req_tid,
+    output wire [     `TKY_VPN_W-1:0] m_tlb_req_vpn,
+    output wire [    `TKY_ASID_W-1:0] m_tlb_req_asid,
+    output wire                       m_tlb_req_write,
+
+    // TLB miss response
+    input  wire                       s_tlb_rsp_valid,
+    output wire                       s_tlb_rsp_ready,
+    input  wire [`TKY_WALK_IDX_W-1:0] s_tlb_rsp_id,
+    input  wire [ `TKY_TLB_FLT_W-1:0] s_tlb_rsp_fault,
+    input  wire [     `TKY_PPN_W-1:0] s_tlb_rsp_ppn,
+    input  wire [    `TKY_PGSZ_W-1:0] s_tlb_rsp_size,
+    input  wire [`TKY_PTE_PERM_W-1:0] s_tlb_rsp_perm,
+
+    // Register port
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`TKY_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`TKY_APB_DATA_W-1:0] s_apb_pwdata,
+    output wire                       s_apb_pready,
+    output wire [`TKY_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pslverr,
+
+    // Error interrupt
+    output wire err_irq
+);
+
+
+  // Allocator to queues
+  wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx;
+  wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx;
+  wire [LQ_DEPTH-1:0] lq_alloc;
+  wire [SQ_DEPTH-1:0] sq_alloc;
+  wire [LQ_DEPTH-1:0] lq_release;
+  wire [SQ_DEPTH-1:0] sq_release;
+  wire [3:0] sq_cmt_count_t0;
+  wire [3:0] sq_cmt_count_t1;
+  wire [`TKY_MAX_THREADS-1:0] mshr_floor_pending;
+
+  // Partition controls
+  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor;
+  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_cap;
+  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_floor;
+  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_cap;
+  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_floor;
+  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_cap;
+  wire [`TKY_MAX_THREADS*4-1:0] ssbd;
+  wire [31:0] clear_interval;
+  wire [`TKY_MAX_THREADS*4-1:0] ctx_flush;
+  wire [`TKY_CNT_EVENTS-1:0] evt_t0;
+  wire [`TKY_CNT_EVENTS-1:0] evt_t1;
+
+  // SQ status
+  wire [SQ_DEPTH-1:0] sq_valid_vec;
+  wire [SQ_DEPTH-1:0] sq_tid_vec;
+  wire [SQ_DEPTH-1:0] sq_blocking_vec;
+  wire sq_data_valid;
+  wire [`TKY_SQ_IDX_W-1:0] sq_data_idx;
+
+  // LQ lookup and arbiter records
+  wire [2*`TKY_TID_W-1:0] look_tid;
+  wire [2*`TKY_ROB_W-1:0] look_rob;
+  wire [2*`TKY_SIZE_W-1:0] look_size;
+  wire [1:0] look_signed;
+  wire [1:0] look_issue_ok;
+  wire [1:0] rec_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx;
+  wire [2*`TKY_VA_W-1:0] rec_va;
+  wire [1:0] rec_park;
+  wire [2*`TKY_PARK_W-1:0] rec_cause;
+
+  // LQ replay offers
+  wire [1:0] rpl_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] rpl_lq_idx;
+  wire [2*`TKY_TID_W-1:0] rpl_tid;
+  wire [2*`TKY_ROB_W-1:0] rpl_rob;
+  wire [2*`TKY_VA_W-1:0] rpl_va;
+  wire [2*`TKY_SIZE_W-1:0] rpl_size;
+  wire [1:0] rpl_signed;
+  wire [2*`TKY_FAULT_W-1:0] rpl_prefault;
+  wire [2*`TKY_VA_W-1:0] rpl_prefault_va;
+  wire [1:0] rpl_take;
+
+  // Pipe selects
+  wire [1:0] sel_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] sel_lq_idx;
+  wire [2*`TKY_TID_W-1:0] sel_tid;
+  wire [2*`TKY_ROB_W-1:0] sel_rob;
+  wire [2*`TKY_VA_W-1:0] sel_va;
+  wire [2*`TKY_WORD_BYTES-1:0] sel_mask;
+  wire [1:0] sel_split;
+  wire [1:0] sel_high;
+  wire [2*`TKY_SIZE_W-1:0] sel_size;
+  wire [1:0] sel_signed;
+  wire [2*`TKY_FAULT_W-1:0] sel_prefault;
+
+  // Load-pipe array ports
+  wire [1:0] ld_rd_en;
+  wire [2*`TKY_SET_W-1:0] ld_rd_set;
+  wire [2*`TKY_BANK_W-1:0] ld_rd_bank;
+  wire [2*`TKY_ROW_TAG_BITS-1:0] ld_tag_rd_tags;
+  wire [2*`TKY_LINE_BITS-1:0] ld_data_rd_data;
+  wire [2*`TKY_SET_W-1:0] ld_mesi_set;
+  wire [2*`TKY_WAYS*`TKY_MESI_W-1:0] ld_mesi_state;
+  wire [1:0] ld_plru_valid;
+  wire [2*`TKY_SET_W-1:0] ld_plru_set;
+  wire [2*`TKY_WAY_W-1:0] ld_plru_way;
+
+  // DTLB lookup ports (pipe 0, pipe 1, store pipe)
+  wire [2:0] dtlb_valid;
+  wire [3*`TKY_TID_W-1:0] dtlb_tid;
+  wire [3*`TKY_VA_W-1:0] dtlb_va;
+  wire [2:0] dtlb_store;
+  wire [2:0] dtlb_hit;
+  wire [3*`TKY_PPN_W-1:0] dtlb_ppn;
+  wire [2:0] dtlb_miss;
+  wire [3*`TKY_FAULT_W-1:0] dtlb_fault;
+
+  // TLB miss ports (pipe 0, pipe 1, store pipe)
+  wire [2:0] walk_req_valid;
+  wire [3*`TKY_TID_W-1:0] walk_req_tid;
+  wire [3*`TKY_VPN_W-1:0] walk_req_vpn;
+  wire [3*`TKY_ASID_W-1:0] walk_req_asid;
+  wire [2:0] walk_req_write;
+  wire [2:0] walk_rsp_accepted;
+  wire [2:0] walk_rsp_full;
+  wire [3*`TKY_WALK_IDX_W-1:0] walk_rsp_id;
+  wire walk_done_valid;
+  wire [`TKY_WALK_IDX_W-1:0] walk_done_id;
+  wire [`TKY_TLB_FLT_W-1:0] walk_done_fault;
+  wire walk_free;
+  wire [`TKY_MAX_THREADS-1:0] evt_walk;
+
+  // DTLB install
+  wire tlb_fill_valid;
+  wire [`TKY_TID_W-1:0] tlb_fill_tid;
+  wire [`TKY_VPN_W-1:0] tlb_fill_vpn;
+  wire [`TKY_ASID_W-1:0] tlb_fill_asid;
+  wire [`TKY_PPN_W-1:0] tlb_fill_ppn;
+  wire [`TKY_PGSZ_W-1:0] tlb_fill_size;
+  wire [`TKY_PTE_PERM_W-1:0] tlb_fill_perm;
+
+  // Forward ports (same E1/E2 request to the SQ and the CSB)
+  wire [1:0] fwd_e1_valid;
+  wire [2*`TKY_TID_W-1:0] fwd_e1_tid;
+  wire [2*`TKY_ROB_W-1:0] fwd_e1_rob;
+  wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va;
+  wire [2*`TKY_WORD_BYTES-1:0] fwd_e1_mask;
+  wire [2*`TKY_PPN_W-1:0] fwd_e2_pa;
+  wire [1:0] fwd_e2_kill;
+  wire [1:0] sq_fwd_cand;
+  wire [1:0] sq_fwd_hit;
+  wire [2*`TKY_XLEN-1:0] sq_fwd_data;
+  wire [1:0] sq_fwd_wait_data;
+  wire [1:0] sq_fwd_partial;
+  wire [1:0] sq_fwd_alias;
+  wire [2*`TKY_SQ_IDX_W-1:0] sq_fwd_idx;
+  wire [1:0] csb_fwd_cand;
+  wire [1:0] csb_fwd_hit;
+  wire [2*`TKY_XLEN-1:0] csb_fwd_data;
+  wire [1:0] csb_fwd_partial;
+  wire [1:0] csb_fwd_alias;
+  wire [2*`TKY_CSB_IDX_W-1:0] csb_fwd_idx;
+
+  // Miss and hit ports
+  wire [1:0] miss_valid;
+  wire [2*`TKY_TID_W-1:0] miss_tid;
+  wire [2*`TKY_LQ_IDX_W-1:0] miss_lq_idx;
+  wire [2*`TKY_LINE_ADDR_W-1:0] miss_line;
+  wire [2*`TKY_SET_W-1:0] miss_set;
+  wire [1:0] miss_kill;
+  wire [2*`TKY_MISS_RSP_W-1:0] miss_rsp_kind;
+  wire [2*`TKY_MSHR_IDX_W-1:0] miss_rsp_idx;
+  wire [1:0] hit_valid;
+  wire [2*`TKY_TID_W-1:0] hit_tid;
+  wire [2*`TKY_LINE_ADDR_W-1:0] hit_line;
+
+  // LQ writeback
+  wire [1:0] wb_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx;
+  wire [1:0] wb_park;
+  wire [2*`TKY_PARK_W-1:0] wb_cause;
+  wire [2*`TKY_SQ_IDX_W-1:0] wb_wait;
+  wire [1:0] wb_high;
+
+  // Split-load hand-over, pipe 1 to pipe 0
+  wire peer_valid;
+  wire peer_park;
+  wire [`TKY_FAULT_W-1:0] peer_fault;
+  wire [`TKY_PARK_W-1:0] peer_cause;
+  wire [`TKY_SQ_IDX_W-1:0] peer_wait;
+  wire [`TKY_VA_W-1:0] peer_va;
+  wire [`TKY_XLEN-1:0] peer_word;
+
+  // Load events
+  wire [2*`TKY_TID_W-1:0] ld_evt_tid;
+  wire [1:0] ld_evt_done;
+  wire [1:0] ld_evt_miss;
+  wire [1:0] ld_evt_fwd;
+
+  // Fill broadcast and memory-side status
+  wire mshr_fill_valid;
+  wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx;
+  wire mshr_fill_error;
+  wire mshr_free_any;
+  wire [`TKY_BANKS-1:0] ctrl_bank_busy_next;
+  wire ctrl_set_wr_next_valid;
+  wire [`TKY_SET_W-1:0] ctrl_set_wr_next_set;
+  wire [`TKY_BANKS-1:0] ctrl_set_wr_next_banks;
+  wire store_err_valid;
+  wire [`TKY_LINE_ADDR_W-1:0] store_err_line;
+  wire ldord_valid;
+  wire [`TKY_LINE_ADDR_W-1:0] ldord_line;
+  wire [2*`TKY_MAX_THREADS-1:0] mshr_credit;
+  wire [5*`TKY_MAX_THREADS-1:0] mshr_used;
+
+  // Store pipe to SQ
+  wire [`TKY_SQ_IDX_W-1:0] st_look_sq_idx;
+  wire [`TKY_TID_W-1:0] st_look_tid;
+  wire [`TKY_ROB_W-1:0] st_look_rob;
+  wire [`TKY_SIZE_W-1:0] st_look_size;
+  wire [`TKY_SOP_W-1:0] st_look_op;
+  wire st_rpl_valid;
+  wire [`TKY_SQ_IDX_W-1:0] st_rpl_sq_idx;
+  wire [`TKY_TID_W-1:0] st_rpl_tid;
+  wire [`TKY_ROB_W-1:0] st_rpl_rob;
+  wire [`TKY_SIZE_W-1:0] st_rpl_size;
+  wire [`TKY_SOP_W-1:0] st_rpl_op;
+  wire [`TKY_VA_W-1:0] st_rpl_va;
+  wire [`TKY_FAULT_W-1:0] st_rpl_prefault;
+  wire st_rpl_prefault_high;
+  wire st_rpl_take;
+  wire aw_valid;
+  wire [`TKY_SQ_IDX_W-1:0] aw_sq_idx;
+  wire [`TKY_VA_W-1:0] aw_va;
+  wire [`TKY_PPN_W-1:0] aw_ppn0;
+  wire [`TKY_PPN_W-1:0] aw_ppn1;
+  wire [`TKY_WORD_BYTES-1:0] aw_mask0;
+  wire [`TKY_WORD_BYTES-1:0] aw_mask1;
+  wire aw_two_words;
+  wire [`TKY_FAULT_W-1:0] aw_fault;
+  wire aw_miss;
+  wire aw_miss_high;
+  wire ww_valid;
+  wire [`TKY_SQ_IDX_W-1:0] ww_sq_idx;
+  wire ww_full;
+  wire ww_done;
+  wire [`TKY_WALK_IDX_W-1:0] ww_walk_id;
+  wire [`TKY_FAULT_W-1:0] ww_fault;
+  wire srch_valid;
+  wire [`TKY_TID_W-1:0] srch_tid;
+  wire [`TKY_ROB_W-1:0] srch_rob;
+  wire [`TKY_PA_W-4:0] srch_pa0;
+  wire [`TKY_WORD_BYTES-1:0] srch_mask0;
+  wire [`TKY_PA_W-4:0] srch_pa1;
+  wire [`TKY_WORD_BYTES-1:0] srch_mask1;
+  wire srch_two_words;
+
+  // SQ to CSB
+  wire [`TKY_MAX_THREADS-1:0] sq2csb_valid;
+  wire [`TKY_MAX_THREADS*`TKY_LINE_ADDR_W-1:0] sq2csb_line;
+  wire [`TKY_MAX_THREADS*3-1:0] sq2csb_word;
+  wire [`TKY_MAX_THREADS*16-1:0] sq2csb_mask;
+  wire [`TKY_MAX_THREADS*128-1:0] sq2csb_data;
+  wire [`TKY_MAX_THREADS-1:0] csb2sq_ready;
+  wire [`TKY_MAX_THREADS-1:0] csb_empty;
+  wire [`TKY_MAX_THREADS-1:0] csb_free_valid;
+  wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_free_idx;
+
+  // CSB drain ports
+  wire [`TKY_MAX_THREADS-1:0] drain_valid;
+  wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] drain_csb_idx;
+  wire [`TKY_MAX_THREADS*`TKY_LINE_ADDR_W-1:0] drain_line;
+  wire [`TKY_MAX_THREADS*`TKY_LINE_BYTES-1:0] drain_mask;
+  wire [`TKY_MAX_THREADS*`TKY_LINE_BITS-1:0] drain_data;
+  wire [`TKY_MAX_THREADS-1:0] drain_take;
+  wire drain_done_valid;
+  wire [`TKY_TID_W-1:0] drain_done_tid;
+  wire [`TKY_CSB_IDX_W-1:0] drain_done_csb_idx;
+  wire drain_retry_valid;
+  wire [`TKY_TID_W-1:0] drain_retry_tid;
+  wire [`TKY_CSB_IDX_W-1:0] drain_retry_csb_idx;
+  wire drain_retry_mshr_valid;
+  wire [`TKY_MSHR_IDX_W-1:0] drain_retry_mshr_idx;
+  wire drain_error_valid;
+  wire [`TKY_TID_W-1:0] drain_error_tid;
+  wire [`TKY_CSB_IDX_W-1:0] drain_error_csb_idx;
+  wire [`TKY_LINE_ADDR_W-1:0] drain_error_line;
+
+  // Allocator and partitioner
+  tky_alloc #(
+      .THREADS   (THREADS),
+      .LQ_DEPTH  (LQ_DEPTH),
+      .SQ_DEPTH  (SQ_DEPTH),
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_alloc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_disp_ld_valid   (s_disp_ld_valid),
+      .s_disp_ld_tid     (s_disp_ld_tid),
+      .s_disp_st_valid   (s_disp_st_valid),
+      .s_disp_st_tid     (s_disp_st_tid),
+      .s_disp_ld_lq_idx  (disp_ld_lq_idx),
+      .s_disp_st_sq_idx  (disp_st_sq_idx),
+      .s_disp_ld_credit  (s_disp_ld_credit),
+      .s_disp_st_credit  (s_disp_st_credit),
+      .lq_alloc          (lq_alloc),
+      .sq_alloc          (sq_alloc),
+      .lq_release        (lq_release),
+      .sq_release        (sq_release),
+      .s_stcmt_valid     (s_stcmt_valid),
+      .s_stcmt_sq_idx    (s_stcmt_sq_idx),
+      .sq_cmt_count_t0   (sq_cmt_count_t0),
+      .sq_cmt_count_t1   (sq_cmt_count_t1),
+      .s_stcmt_ready     (s_stcmt_ready),
+      .mshr_used         (mshr_used),
+      .mshr_credit       (mshr_credit),
+      .mshr_floor_pending(mshr_floor_pending),
+      .part_lq_floor     (part_lq_floor),
+      .part_lq_cap       (part_lq_cap),
+      .part_sq_floor     (part_sq_floor),
+      .part_sq_cap       (part_sq_cap),
+      .part_mshr_floor   (part_mshr_floor),
+      .part_mshr_cap     (part_mshr_cap)
+  );
+
+  assign s_disp_ld_lq_idx = disp_ld_lq_idx;
+
+  // Raise no replay request: this build has no violation search and no reclaim
+  assign m_rpl_valid = {`TKY_MAX_THREADS{1'b0}};
+  assign m_rpl_rob = {`TKY_MAX_THREADS * `TKY_ROB_W{1'b0}};
+  assign m_rpl_cause = {`TKY_MAX_THREADS * `TKY_RPL_W{1'b0}};
+  assign s_disp_st_sq_idx = disp_st_sq_idx;
+
+  // Load queue
+  tky_lq #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_lq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_disp_ld_valid (s_disp_ld_valid),
+      .s_disp_ld_tid   (s_disp_ld_tid),
+      .s_disp_ld_rob   (s_disp_ld_rob),
+      .s_disp_ld_size  (s_disp_ld_size),
+      .s_disp_ld_signed(s_disp_ld_signed),
+      .disp_ld_lq_idx  (disp_ld_lq_idx),
+      .s_disp_st_valid (s_disp_st_valid),
+      .s_disp_st_tid   (s_disp_st_tid),
+      .s_disp_st_rob   (s_disp_st_rob),
+      .disp_st_sq_idx  (disp_st_sq_idx),
+      .sq_valid_vec    (sq_valid_vec),
+      .sq_tid_vec      (sq_tid_vec),
+      .sq_blocking_vec (sq_blocking_vec),
+      .sq_release      (sq_release),
+      .sq_data_valid   (sq_data_valid),
+      .sq_data_idx     (sq_data_idx),
+      .look_lq_idx     (s_ldis_lq_idx),
+      .look_tid        (look_tid),
+      .look_rob        (look_rob),
+      .look_size       (look_size),
+      .look_signed     (look_signed),
+      .look_issue_ok   (look_issue_ok),
+      .rec_valid       (rec_valid),
+      .rec_lq_idx      (rec_lq_idx),
+      .rec_va          (rec_va),
+      .rec_park        (rec_park),
+      .rec_cause       (rec_cause),
+      .rpl_valid       (rpl_valid),
+      .rpl_lq_idx      (rpl_lq_idx),
+      .rpl_tid         (rpl_tid),
+      .rpl_rob         (rpl_rob),
+      .rpl_va          (rpl_va),
+      .rpl_size        (rpl_size),
+      .rpl_signed      (rpl_signed),
+      .rpl_prefault    (rpl_prefault),
+      .rpl_prefault_va (rpl_prefault_va),
+      .rpl_take        (rpl_take),
+      .wb_valid        (wb_valid),
+      .wb_lq_idx       (wb_lq_idx),
+      .wb_park         (wb_park),
+      .wb_cause        (wb_cause),
+      .wb_wait         (wb_wait),
+      .wb_high         (wb_high),
+      .mshr_fill_valid (mshr_fill_valid),
+      .mshr_fill_idx   (mshr_fill_idx),
+      .mshr_fill_error (mshr_fill_error),
+      .mshr_free_any   (mshr_free_any),
+      .walk_done_valid (walk_done_valid),
+      .walk_done_id    (walk_done_id),
+      .walk_done_fault (walk_done_fault),
+      .walk_free       (walk_free),
+      .csb_free_valid  (csb_free_valid),
+      .csb_free_idx    (csb_free_idx),
+      .s_ldcmt_valid   (s_ldcmt_valid),
+      .s_ldcmt_lq_idx  (s_ldcmt_lq_idx),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_rob     (s_flush_rob),
+      .lq_release      (lq_release)
+  );
+
+  // Load-pipe arbiter with the load AGUs
+  tky_pipe_arb #(
+      .THREADS(THREADS)
+  ) u_pipe_arb (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_ldis_valid          (s_ldis_valid),
+      .s_ldis_ready          (s_ldis_ready),
+      .s_ldis_lq_idx         (s_ldis_lq_idx),
+      .s_ldis_base           (s_ldis_base),
+      .s_ldis_offset         (s_ldis_offset),
+      .look_tid              (look_tid),
+      .look_rob              (look_rob),
+      .look_size             (look_size),
+      .look_signed           (look_signed),
+      .look_issue_ok         (look_issue_ok),
+      .rec_valid             (rec_valid),
+      .rec_lq_idx            (rec_lq_idx),
+      .rec_va                (rec_va),
+      .rec_park              (rec_park),
+      .rec_cause             (rec_cause),
+      .rpl_valid             (rpl_valid),
+      .rpl_lq_idx            (rpl_lq_idx),
+      .rpl_tid               (rpl_tid),
+      .rpl_rob               (rpl_rob),
+      .rpl_va                (rpl_va),
+      .rpl_size              (rpl_size),
+      .rpl_signed            (rpl_signed),
+      .rpl_prefault          (rpl_prefault),
+      .rpl_prefault_va       (rpl_prefault_va),
+      .rpl_take              (rpl_take),
+      .ctrl_bank_busy_next   (ctrl_bank_busy_next),
+      .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
+      .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
+      .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
+      .flush_valid           (s_flush_valid),
+      .flush_rob             (s_flush_rob),
+      .sel_valid             (sel_valid),
+      .sel_lq_idx            (sel_lq_idx),
+      .sel_tid               (sel_tid),
+      .sel_rob               (sel_rob),
+      .sel_va                (sel_va),
+      .sel_mask              (sel_mask),
+      .sel_split             (sel_split),
+      .sel_high              (sel_high),
+      .sel_size              (sel_size),
+      .sel_signed            (sel_signed),
+      .sel_prefault          (sel_prefault),
+      .rd_en                 (ld_rd_en),
+      .rd_set                (ld_rd_set),
+      .rd_bank               (ld_rd_bank)
+  );
+
+  // Load pipes
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_ld_pipe
+      wire peer_out_valid;
+      wire peer_out_park;
+      wire [`TKY_FAULT_W-1:0] peer_out_fault;
+      wire [`TKY_PARK_W-1:0] peer_out_cause;
+      wire [`TKY_SQ_IDX_W-1:0] peer_out_wait;
+      wire [`TKY_VA_W-1:0] peer_out_va;
+      wire [`TKY_XLEN-1:0] peer_out_word;
+
+      tky_ld_pipe u_ld_pipe (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .sel_valid        (sel_valid[pipe]),
+          .sel_lq_idx       (sel_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .sel_tid          (sel_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .sel_rob          (sel_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .sel_va           (sel_va[pipe*`TKY_VA_W+:`TKY_VA_W]),
+          .sel_mask         (sel_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .sel_split        (sel_split[pipe]),
+          .sel_high         (sel_high[pipe]),
+          .sel_size         (sel_size[pipe*`TKY_SIZE_W+:`TKY_SIZE_W]),
+          .sel_signed       (sel_signed[pipe]),
+          .sel_prefault     (sel_prefault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .flush_valid      (s_flush_valid),
+          .flush_rob        (s_flush_rob),
+          .m_ldwk_valid     (m_ldwk_valid[pipe]),
+          .m_ldwk_tid       (m_ldwk_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .m_ldwk_rob       (m_ldwk_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .dtlb_valid       (dtlb_valid[pipe]),
+          .dtlb_tid         (dtlb_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .dtlb_va          (dtlb_va[pipe*`TKY_VA_W+:`TKY_VA_W]),
+          .dtlb_hit         (dtlb_hit[pipe]),
+          .dtlb_ppn         (dtlb_ppn[pipe*`TKY_PPN_W+:`TKY_PPN_W]),
+          .dtlb_miss        (dtlb_miss[pipe]),
+          .dtlb_fault       (dtlb_fault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .tag_rd_tags      (ld_tag_rd_tags[pipe*`TKY_ROW_TAG_BITS+:`TKY_ROW_TAG_BITS]),
+          .data_rd_row      (ld_data_rd_data[pipe*`TKY_LINE_BITS+:`TKY_LINE_BITS]),
+          .mesi_rd_set      (ld_mesi_set[pipe*`TKY_SET_W+:`TKY_SET_W]),
+          .mesi_rd_state    (ld_mesi_state[pipe*`TKY_WAYS*`TKY_MESI_W+:`TKY_WAYS*`TKY_MESI_W]),
+          .fwd_e1_valid     (fwd_e1_valid[pipe]),
+          .fwd_e1_tid       (fwd_e1_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .fwd_e1_rob       (fwd_e1_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .fwd_e1_va        (fwd_e1_va[pipe*(`TKY_PAGE_OFF_W-3)+:(`TKY_PAGE_OFF_W-3)]),
+          .fwd_e1_mask      (fwd_e1_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .fwd_e2_pa        (fwd_e2_pa[pipe*`TKY_PPN_W+:`TKY_PPN_W]),
+          .fwd_e2_kill      (fwd_e2_kill[pipe]),
+          .sq_fwd_cand      (sq_fwd_cand[pipe]),
+          .sq_fwd_hit       (sq_fwd_hit[pipe]),
+          .sq_fwd_data      (sq_fwd_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
+          .sq_fwd_wait_data (sq_fwd_wait_data[pipe]),
+          .sq_fwd_partial   (sq_fwd_partial[pipe]),
+          .sq_fwd_alias     (sq_fwd_alias[pipe]),
+          .sq_fwd_idx       (sq_fwd_idx[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
+          .csb_fwd_cand     (csb_fwd_cand[pipe]),
+          .csb_fwd_hit      (csb_fwd_hit[pipe]),
+          .csb_fwd_data     (csb_fwd_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
+          .csb_fwd_partial  (csb_fwd_partial[pipe]),
+          .csb_fwd_alias    (csb_fwd_alias[pipe]),
+          .csb_fwd_idx      (csb_fwd_idx[pipe*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W]),
+          .miss_valid       (miss_valid[pipe]),
+          .miss_tid         (miss_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .miss_lq_idx      (miss_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .miss_line        (miss_line[pipe*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W]),
+          .miss_set         (miss_set[pipe*`TKY_SET_W+:`TKY_SET_W]),
+          .miss_kill        (miss_kill[pipe]),
+          .miss_rsp_kind    (miss_rsp_kind[pipe*`TKY_MISS_RSP_W+:`TKY_MISS_RSP_W]),
+          .miss_rsp_idx     (miss_rsp_idx[pipe*`TKY_MSHR_IDX_W+:`TKY_MSHR_IDX_W]),
+          .hit_valid        (hit_valid[pipe]),
+          .hit_tid          (hit_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .hit_line         (hit_line[pipe*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W]),
+          .walk_req_valid   (walk_req_valid[pipe]),
+          .walk_req_tid     (walk_req_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .walk_req_vpn     (walk_req_vpn[pipe*`TKY_VPN_W+:`TKY_VPN_W]),
+          .walk_req_asid    (walk_req_asid[pipe*`TKY_ASID_W+:`TKY_ASID_W]),
+          .walk_rsp_accepted(walk_rsp_accepted[pipe]),
+          .walk_rsp_full    (walk_rsp_full[pipe]),
+          .walk_rsp_id      (walk_rsp_id[pipe*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W]),
+          .ctx_asid         (ctx_asid),
+          .plru_valid       (ld_plru_valid[pipe]),
+          .plru_set         (ld_plru_set[pipe*`TKY_SET_W+:`TKY_SET_W]),
+          .plru_way         (ld_plru_way[pipe*`TKY_WAY_W+:`TKY_WAY_W]),
+          .peer_out_valid   (peer_out_valid),
+          .peer_out_park    (peer_out_park),
+          .peer_out_fault   (peer_out_fault),
+          .peer_out_cause   (peer_out_cause),
+          .peer_out_wait    (peer_out_wait),
+          .peer_out_va      (peer_out_va),
+          .peer_out_word    (peer_out_word),
+          .peer_in_valid    (pipe == 0 ? peer_valid : 1'b0),
+          .peer_in_park     (pipe == 0 ? peer_park : 1'b0),
+          .peer_in_fault    (pipe == 0 ? peer_fault : {`TKY_FAULT_W{1'b0}}),
+          .peer_in_cause    (pipe == 0 ? peer_cause : {`TKY_PARK_W{1'b0}}),
+          .peer_in_wait     (pipe == 0 ? peer_wait : {`TKY_SQ_IDX_W{1'b0}}),
+          .peer_in_va       (pipe == 0 ? peer_va : {`TKY_VA_W{1'b0}}),
+          .peer_in_word     (pipe == 0 ? peer_word : {`TKY_XLEN{1'b0}}),
+          .wb_valid         (wb_valid[pipe]),
+          .wb_lq_idx        (wb_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .wb_park          (wb_park[pipe]),
+          .wb_cause         (wb_cause[pipe*`TKY_PARK_W+:`TKY_PARK_W]),
+          .wb_wait          (wb_wait[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
+          .wb_high          (wb_high[pipe]),
+          .evt_tid          (ld_evt_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .evt_done         (ld_evt_done[pipe]),
+          .evt_miss         (ld_evt_miss[pipe]),
+          .evt_fwd          (ld_evt_fwd[pipe]),
+          .m_ldcan_valid    (m_ldcan_valid[pipe]),
+          .m_ldres_valid    (m_ldres_valid[pipe]),
+          .m_ldres_tid      (m_ldres_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .m_ldres_rob      (m_ldres_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .m_ldres_lq_idx   (m_ldres_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .m_ldres_fault    (m_ldres_fault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .m_ldres_data     (m_ldres_data[pipe*`TKY_XLEN+:`TKY_XLEN])
+      );
+    end
+  endgenerate
+
+  // Split-load hand-over from pipe 1
+  assign peer_valid = g_ld_pipe[1].peer_out_valid;
+  assign peer_park  = g_ld_pipe[1].peer_out_park;
+  assign peer_fault = g_ld_pipe[1].peer_out_fault;
+  assign peer_cause = g_ld_pipe[1].peer_out_cause;
+  assign peer_wait  = g_ld_pipe[1].peer_out_wait;
+  assign peer_va    = g_ld_pipe[1].peer_out_va;
+  assign peer_word  = g_ld_pipe[1].peer_out_word;
+
+  // DTLB
+  assign dtlb_store[1:0] = 2'b00;
+
+  tky_dtlb #(
+      .THREADS(THREADS)
+  ) u_dtlb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lookup_valid     (dtlb_valid),
+      .lookup_tid       (dtlb_tid),
+      .lookup_va        (dtlb_va),
+      .lookup_store     (dtlb_store),
+      .lookup_hit       (dtlb_hit),
+      .lookup_ppn       (dtlb_ppn),
+      .lookup_miss      (dtlb_miss),
+      .lookup_fault     (dtlb_fault),
+      .ctx_priv         (ctx_priv),
+      .ctx_sv39         (ctx_sv39),
+      .ctx_asid         (ctx_asid),
+      .ctx_sum          (ctx_sum),
+      .ctx_mxr          (ctx_mxr),
+      .fill_valid       (tlb_fill_valid),
+      .fill_tid         (tlb_fill_tid),
+      .fill_vpn         (tlb_fill_vpn),
+      .fill_asid        (tlb_fill_asid),
+      .fill_ppn         (tlb_fill_ppn),
+      .fill_size        (tlb_fill_size),
+      .fill_perm        (tlb_fill_perm),
+      .sfence_valid     (s_sfence_valid & s_sfence_ready),
+      .sfence_tid       (s_sfence_tid),
+      .sfence_va_valid  (s_sfence_va_valid),
+      .sfence_vpn       (s_sfence_va[`TKY_SV39_W-1:`TKY_PAGE_OFF_W]),
+      .sfence_asid_valid(s_sfence_asid_valid),
+      .sfence_asid      (s_sfence_asid)
+  );
+
+  // TLB miss unit and walker port
+  assign walk_req_write[1:0] = 2'b00;
+
+  tky_tlb_miss #(
+      .THREADS(THREADS)
+  ) u_tlb_miss (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .miss_valid       (walk_req_valid),
+      .miss_tid         (walk_req_tid),
+      .miss_vpn         (walk_req_vpn),
+      .miss_asid        (walk_req_asid),
+      .miss_write       (walk_req_write),
+      .miss_rsp_accepted(walk_rsp_accepted),
+      .miss_rsp_full    (walk_rsp_full),
+      .miss_rsp_walk_id (walk_rsp_id),
+      .m_tlb_req_valid  (m_tlb_req_valid),
+      .m_tlb_req_ready  (m_tlb_req_ready),
+      .m_tlb_req_id     (m_tlb_req_id),
+      .m_tlb_req_tid    (m_tlb_req_tid),
+      .m_tlb_req_vpn    (m_tlb_req_vpn),
+      .m_tlb_req_asid   (m_tlb_req_asid),
+      .m_tlb_req_write  (m_tlb_req_write),
+      .s_tlb_rsp_valid  (s_tlb_rsp_valid),
+      .s_tlb_rsp_ready  (s_tlb_rsp_ready),
+      .s_tlb_rsp_id     (s_tlb_rsp_id),
+      .s_tlb_rsp_fault  (s_tlb_rsp_fault),
+      .s_tlb_rsp_ppn    (s_tlb_rsp_ppn),
+      .s_tlb_rsp_size   (s_tlb_rsp_size),
+      .s_tlb_rsp_perm   (s_tlb_rsp_perm),
+      .s_sfence_valid   (s_sfence_valid),
+      .s_sfence_ready   (s_sfence_ready),
+      .s_sfence_tid     (s_sfence_tid),
+      .fill_valid       (tlb_fill_valid),
+      .fill_tid         (tlb_fill_tid),
+      .fill_vpn         (tlb_fill_vpn),
+      .fill_asid        (tlb_fill_asid),
+      .fill_ppn         (tlb_fill_ppn),
+      .fill_size        (tlb_fill_size),
+      .fill_perm        (tlb_fill_perm),
+      .walk_done_valid  (walk_done_valid),
+      .walk_done_id     (walk_done_id),
+      .walk_done_fault  (walk_done_fault),
+      .walk_free        (walk_free),
+      .evt_walk         (evt_walk)
+  );
+
+  // Store pipe
+  tky_st_pipe #(
+      .THREADS(THREADS)
+  ) u_st_pipe (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_sta_valid      (s_sta_valid),
+      .s_sta_ready      (s_sta_ready),
+      .s_sta_sq_idx     (s_sta_sq_idx),
+      .s_sta_base       (s_sta_base),
+      .s_sta_offset     (s_sta_offset),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_rob      (s_flush_rob),
+      .ctx_asid         (ctx_asid),
+      .look_sq_idx      (st_look_sq_idx),
+      .look_tid         (st_look_tid),
+      .look_rob         (st_look_rob),
+      .look_size        (st_look_size),
+      .look_op          (st_look_op),
+      .rpl_valid        (st_rpl_valid),
+      .rpl_sq_idx       (st_rpl_sq_idx),
+      .rpl_tid          (st_rpl_tid),
+      .rpl_rob          (st_rpl_rob),
+      .rpl_size         (st_rpl_size),
+      .rpl_op           (st_rpl_op),
+      .rpl_va           (st_rpl_va),
+      .rpl_prefault     (st_rpl_prefault),
+      .rpl_prefault_high(st_rpl_prefault_high),
+      .rpl_take         (st_rpl_take),
+      .tlb_valid        (dtlb_valid[2]),
+      .tlb_tid          (dtlb_tid[2*`TKY_TID_W+:`TKY_TID_W]),
+      .tlb_va           (dtlb_va[2*`TKY_VA_W+:`TKY_VA_W]),
+      .tlb_store        (dtlb_store[2]),
+      .tlb_hit          (dtlb_hit[2]),
+      .tlb_ppn          (dtlb_ppn[2*`TKY_PPN_W+:`TKY_PPN_W]),
+      .tlb_miss         (dtlb_miss[2]),
+      .tlb_fault        (dtlb_fault[2*`TKY_FAULT_W+:`TKY_FAULT_W]),
+      .miss_valid       (walk_req_valid[2]),
+      .miss_tid         (walk_req_tid[2*`TKY_TID_W+:`TKY_TID_W]),
+      .miss_vpn         (walk_req_vpn[2*`TKY_VPN_W+:`TKY_VPN_W]),
+      .miss_asid        (walk_req_asid[2*`TKY_ASID_W+:`TKY_ASID_W]),
+      .miss_write       (walk_req_write[2]),
+      .miss_rsp_accepted(walk_rsp_accepted[2]),
+      .miss_rsp_walk_id (walk_rsp_id[2*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W]),
+      .walk_done_valid  (walk_done_valid),
+      .walk_done_id     (walk_done_id),
+      .walk_done_fault  (walk_done_fault),
+      .walk_free        (walk_free),
+      .aw_valid         (aw_valid),
+      .aw_sq_idx        (aw_sq_idx),
+      .aw_va            (aw_va),
+      .aw_ppn0          (aw_ppn0),
+      .aw_ppn1          (aw_ppn1),
+      .aw_mask0         (aw_mask0),
+      .aw_mask1         (aw_mask1),
+      .aw_two_words     (aw_two_words),
+      .aw_fault         (aw_fault),
+      .aw_miss          (aw_miss),
+      .aw_miss_high     (aw_miss_high),
+      .ww_valid         (ww_valid),
+      .ww_sq_idx        (ww_sq_idx),
+      .ww_full          (ww_full),
+      .ww_done          (ww_done),
+      .ww_walk_id       (ww_walk_id),
+      .ww_fault         (ww_fault),
+      .srch_valid       (srch_valid),
+      .srch_tid         (srch_tid),
+      .srch_rob         (srch_rob),
+      .srch_pa0         (srch_pa0),
+      .srch_mask0       (srch_mask0),
+      .srch_pa1         (srch_pa1),
+      .srch_mask1       (srch_mask1),
+      .srch_two_words   (srch_two_words)
+  );
+
+  // Store queue
+  tky_sq #(
+      .THREADS (THREADS),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_sq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_disp_st_valid  (s_disp_st_valid),
+      .s_disp_st_tid    (s_disp_st_tid),
+      .s_disp_st_rob    (s_disp_st_rob),
+      .s_disp_st_size   (s_disp_st_size),
+      .s_disp_st_op     (s_disp_st_op),
+      .disp_sq_idx      (disp_st_sq_idx),
+      .look_sq_idx      (st_look_sq_idx),
+      .look_tid         (st_look_tid),
+      .look_rob         (st_look_rob),
+      .look_size        (st_look_size),
+      .look_op          (st_look_op),
+      .rpl_valid        (st_rpl_valid),
+      .rpl_sq_idx       (st_rpl_sq_idx),
+      .rpl_tid          (st_rpl_tid),
+      .rpl_rob          (st_rpl_rob),
+      .rpl_size         (st_rpl_size),
+      .rpl_op           (st_rpl_op),
+      .rpl_va           (st_rpl_va),
+      .rpl_prefault     (st_rpl_prefault),
+      .rpl_prefault_high(st_rpl_prefault_high),
+      .rpl_take         (st_rpl_take),
+      .aw_valid         (aw_valid),
+      .aw_sq_idx        (aw_sq_idx),
+      .aw_va            (aw_va),
+      .aw_ppn0          (aw_ppn0),
+      .aw_ppn1          (aw_ppn1),
+      .aw_mask0         (aw_mask0),
+      .aw_mask1         (aw_mask1),
+      .aw_two_words     (aw_two_words),
+      .aw_fault         (aw_fault),
+      .aw_miss          (aw_miss),
+      .aw_miss_high     (aw_miss_high),
+      .ww_valid         (ww_valid),
+      .ww_sq_idx        (ww_sq_idx),
+      .ww_full          (ww_full),
+      .ww_done          (ww_done),
+      .ww_walk_id       (ww_walk_id),
+      .ww_fault         (ww_fault),
+      .walk_done_valid  (walk_done_valid),
+      .walk_done_id     (walk_done_id),
+      .walk_done_fault  (walk_done_fault),
+      .walk_free        (walk_free),
+      .s_std_valid      (s_std_valid),
+      .s_std_ready      (s_std_ready),
+      .s_std_sq_idx     (s_std_sq_idx),
+      .s_std_data       (s_std_data),
+      .s_stcmt_valid    (s_stcmt_valid),
+      .s_stcmt_sq_idx   (s_stcmt_sq_idx),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_rob      (s_flush_rob),
+      .m_stc_valid      (m_stc_valid),
+      .m_stc_tid        (m_stc_tid),
+      .m_stc_rob        (m_stc_rob),
+      .m_stc_sq_idx     (m_stc_sq_idx),
+      .m_stc_fault      (m_stc_fault),
+      .m_stc_data       (m_stc_data),
+      .sq_valid_vec     (sq_valid_vec),
+      .sq_tid_vec       (sq_tid_vec),
+      .sq_blocking_vec  (sq_blocking_vec),
+      .sq_release       (sq_release),
+      .sq_data_valid    (sq_data_valid),
+      .sq_data_idx      (sq_data_idx),
+      .sq_cmt_count_t0  (sq_cmt_count_t0),
+      .sq_cmt_count_t1  (sq_cmt_count_t1),
+      .fwd_e1_valid     (fwd_e1_valid),
+      .fwd_e1_tid       (fwd_e1_tid),
+      .fwd_e1_rob       (fwd_e1_rob),
+      .fwd_e1_va        (fwd_e1_va),
+      .fwd_e1_mask      (fwd_e1_mask),
+      .fwd_e2_pa        (fwd_e2_pa),
+      .fwd_e2_kill      (fwd_e2_kill),
+      .fwd_cand         (sq_fwd_cand),
+      .fwd_hit          (sq_fwd_hit),
+      .fwd_wait_data    (sq_fwd_wait_data),
+      .fwd_partial      (sq_fwd_partial),
+      .fwd_alias        (sq_fwd_alias),
+      .fwd_data         (sq_fwd_data),
+      .fwd_sq_idx       (sq_fwd_idx),
+      .sq2csb_valid     (sq2csb_valid),
+      .sq2csb_line      (sq2csb_line),
+      .sq2csb_word      (sq2csb_word),
+      .sq2csb_mask      (sq2csb_mask),
+      .sq2csb_data      (sq2csb_data),
+      .csb2sq_ready     (csb2sq_ready),
+      .csb_empty        (csb_empty)
+  );
+
+  // Committed store buffer
+  tky_csb #(
+      .THREADS(THREADS)
+  ) u_csb (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sq2csb_valid          (sq2csb_valid),
+      .sq2csb_line           (sq2csb_line),
+      .sq2csb_word           (sq2csb_word),
+      .sq2csb_mask           (sq2csb_mask),
+      .sq2csb_data           (sq2csb_data),
+      .csb2sq_ready          (csb2sq_ready),
+      .fwd_e1_valid          (fwd_e1_valid),
+      .fwd_e1_tid            (fwd_e1_tid),
+      .fwd_e1_va             (fwd_e1_va),
+      .fwd_e1_mask           (fwd_e1_mask),
+      .fwd_e2_pa             (fwd_e2_pa),
+      .fwd_e2_kill           (fwd_e2_kill),
+      .fwd_cand              (csb_fwd_cand),
+      .fwd_hit               (csb_fwd_hit),
+      .fwd_partial           (csb_fwd_partial),
+      .fwd_alias             (csb_fwd_alias),
+      .fwd_data              (csb_fwd_data),
+      .fwd_csb_idx           (csb_fwd_idx),
+      .drain_valid           (drain_valid),
+      .drain_csb_idx         (drain_csb_idx),
+      .drain_line            (drain_line),
+      .drain_mask            (drain_mask),
+      .drain_data            (drain_data),
+      .drain_take            (drain_take),
+      .drain_done_valid      (drain_done_valid),
+      .drain_done_tid        (drain_done_tid),
+      .drain_done_csb_idx    (drain_done_csb_idx),
+      .drain_retry_valid     (drain_retry_valid),
+      .drain_retry_tid       (drain_retry_tid),
+      .drain_retry_csb_idx   (drain_retry_csb_idx),
+      .drain_retry_mshr_valid(drain_retry_mshr_valid),
+      .drain_retry_mshr_idx  (drain_retry_mshr_idx),
+      .drain_error_valid     (drain_error_valid),
+      .drain_error_tid       (drain_error_tid),
+      .drain_error_csb_idx   (drain_error_csb_idx),
+      .mshr_fill_valid       (mshr_fill_valid),
+      .mshr_fill_idx         (mshr_fill_idx),
+      .mshr_fill_error       (mshr_fill_error),
+      .csb_free_valid        (csb_free_valid),
+      .csb_free_idx          (csb_free_idx),
+      .csb_empty             (csb_empty)
+  );
+
+  // Event counts per thread
+  wire [(1<<`TKY_SQ_IDX_W)-1:0] sq_tid_wide = {
+    {((1 << `TKY_SQ_IDX_W) - SQ_DEPTH) {1'b0}}, sq_tid_vec
+  };
+
+  function automatic [`TKY_CNT_EVENTS-1:0] thread_events;
+    input thread;
+    begin
+      thread_events = {
+        ctrl_dtlb_event(thread),
+        ld_event(ld_evt_fwd, thread),
+        1'b0,
+        1'b0,
+        drain_retry_mshr_valid & (drain_retry_tid == thread),
+        ld_event(ld_evt_miss, thread),
+        store_commit_event(thread),
+        ld_event(ld_evt_done, thread)
+      };
+    end
+  endfunction
+
+  function automatic ld_event;
+    input [1:0] pulses;
+    input thread;
+    begin
+      ld_event = (pulses[0] & (ld_evt_tid[0] == thread)) | (pulses[1] & (ld_evt_tid[1] == thread));
+    end
+  endfunction
+
+  function automatic store_commit_event;
+    input thread;
+    begin
+      store_commit_event = (s_stcmt_valid[0] & (sq_tid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] == thread))
+                         | (s_stcmt_valid[1] & (sq_tid_wide[s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]] == thread));
+    end
+  endfunction
+
+  function automatic ctrl_dtlb_event;
+    input thread;
+    begin
+      ctrl_dtlb_event = evt_walk[thread];
+    end
+  endfunction
+
+  assign evt_t0 = thread_events(1'b0);
+  assign evt_t1 = thread_events(1'b1);
+
+  // Control, status and counters
+  tky_csr #(
+      .THREADS   (THREADS),
+      .LQ_DEPTH  (LQ_DEPTH),
+      .SQ_DEPTH  (SQ_DEPTH),
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_csr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .part_lq_floor     (part_lq_floor),
+      .part_lq_cap       (part_lq_cap),
+      .part_sq_floor     (part_sq_floor),
+      .part_sq_cap       (part_sq_cap),
+      .part_mshr_floor   (part_mshr_floor),
+      .part_mshr_cap     (part_mshr_cap),
+      .mshr_floor_pending(mshr_floor_pending),
+      .ssbd              (ssbd),
+      .clear_interval    (clear_interval),
+      .ctx_flush         (ctx_flush),
+      .store_err_valid   (store_err_valid),
+      .store_err_tid     (drain_error_tid),
+      .store_err_line    (store_err_line),
+      .evt_t0            (evt_t0),
+      .evt_t1            (evt_t1),
+      .err_irq           (err_irq)
+  );
+
+  // L1 data cache and miss handling
+  tky_l1_cache #(
+      .THREADS   (THREADS),
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_l1_cache (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ld_tag_rd_en          (ld_rd_en),
+      .ld_tag_rd_set         (ld_rd_set),
+      .ld_tag_rd_tags        (ld_tag_rd_tags),
+      .ld_data_rd_en         (ld_rd_en),
+      .ld_data_rd_bank       (ld_rd_bank),
+      .ld_data_rd_set        (ld_rd_set),
+      .ld_data_rd_data       (ld_data_rd_data),
+      .ld_mesi_set           (ld_mesi_set),
+      .ld_mesi_state         (ld_mesi_state),
+      .ld_plru_valid         (ld_plru_valid),
+      .ld_plru_set           (ld_plru_set),
+      .ld_plru_way           (ld_plru_way),
+      .miss_valid            (miss_valid),
+      .miss_tid              (miss_tid),
+      .miss_line             (miss_line),
+      .miss_kill             (miss_kill),
+      .miss_rsp_kind         (miss_rsp_kind),
+      .miss_rsp_idx          (miss_rsp_idx),
+      .hit_valid             (hit_valid),
+      .hit_tid               (hit_tid),
+      .hit_line              (hit_line),
+      .mshr_fill_valid       (mshr_fill_valid),
+      .mshr_fill_idx         (mshr_fill_idx),
+      .mshr_fill_error       (mshr_fill_error),
+      .mshr_free_any         (mshr_free_any),
+      .drain_valid           (drain_valid),
+      .drain_csb_idx         (drain_csb_idx),
+      .drain_line            (drain_line),
+      .drain_mask            (drain_mask),
+      .drain_data            (drain_data),
+      .drain_take            (drain_take),
+      .drain_done_valid      (drain_done_valid),
+      .drain_done_tid        (drain_done_tid),
+      .drain_done_csb_idx    (drain_done_csb_idx),
+      .drain_retry_valid     (drain_retry_valid),
+      .drain_retry_tid       (drain_retry_tid),
+      .drain_retry_csb_idx   (drain_retry_csb_idx),
+      .drain_retry_mshr_valid(drain_retry_mshr_valid),
+      .drain_retry_mshr_idx  (drain_retry_mshr_idx),
+      .drain_error_valid     (drain_error_valid),
+      .drain_error_tid       (drain_error_tid),
+      .drain_error_csb_idx   (drain_error_csb_idx),
+      .drain_error_line      (drain_error_line),
+      .ctrl_bank_busy_next   (ctrl_bank_busy_next),
+      .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
+      .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
+      .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
+      .store_err_valid       (store_err_valid),
+      .store_err_line        (store_err_line),
+      .ldord_valid           (ldord_valid),
+      .ldord_line            (ldord_line),
+      .mshr_credit           (mshr_credit),
+      .mshr_used             (mshr_used),
+      .m_l2_req_valid        (m_l2_req_valid),
+      .m_l2_req_ready        (m_l2_req_ready),
+      .m_l2_req_op           (m_l2_req_op),
+      .m_l2_req_id           (m_l2_req_id),
+      .m_l2_req_addr         (m_l2_req_addr),
+      .m_l2_req_data         (m_l2_req_data),
+      .m_l2_req_last         (m_l2_req_last),
+      .s_l2_rsp_valid        (s_l2_rsp_valid),
+      .s_l2_rsp_ready        (s_l2_rsp_ready),
+      .s_l2_rsp_op           (s_l2_rsp_op),
+      .s_l2_rsp_id           (s_l2_rsp_id),
+      .s_l2_rsp_state        (s_l2_rsp_state),
+      .s_l2_rsp_error        (s_l2_rsp_error),
+      .s_l2_rsp_data         (s_l2_rsp_data),
+      .s_l2_rsp_last         (s_l2_rsp_last),
+      .s_l2_snp_valid        (s_l2_snp_valid),
+      .s_l2_snp_ready        (s_l2_snp_ready),
+      .s_l2_snp_op           (s_l2_snp_op),
+      .s_l2_snp_addr         (s_l2_snp_addr),
+      .m_l2_srsp_valid       (m_l2_srsp_valid),
+      .m_l2_srsp_ready       (m_l2_srsp_ready),
+      .m_l2_srsp_op          (m_l2_srsp_op),
+      .m_l2_srsp_state       (m_l2_srsp_state),
+      .m_l2_srsp_addr        (m_l2_srsp_addr),
+      .m_l2_srsp_data        (m_l2_srsp_data),
+      .m_l2_srsp_last        (m_l2_srsp_last),
+      .m_l2_gack_valid       (m_l2_gack_valid),
+      .m_l2_gack_ready       (m_l2_gack_ready),
+      .m_l2_gack_id          (m_l2_gack_id)
+  );
+
+endmodule

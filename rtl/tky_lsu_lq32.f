@@ -1,0 +1,2 @@
+-GLQ_DEPTH=32
+-f rtl/tky_lsu.f

@@ -1,0 +1,2 @@
+-GLQ_DEPTH=64
+-f rtl/tky_lsu.f

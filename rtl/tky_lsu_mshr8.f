@@ -1,0 +1,2 @@
+-GMSHR_COUNT=8
+-f rtl/tky_lsu.f

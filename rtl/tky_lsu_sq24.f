@@ -1,0 +1,2 @@
+-GSQ_DEPTH=24
+-f rtl/tky_lsu.f

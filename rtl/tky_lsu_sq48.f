@@ -1,0 +1,2 @@
+-GSQ_DEPTH=48
+-f rtl/tky_lsu.f

@@ -1,0 +1,2 @@
+-GTHREADS=1
+-f rtl/tky_lsu.f

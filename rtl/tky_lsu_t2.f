@@ -1,0 +1,2 @@
+-GTHREADS=2
+-f rtl/tky_lsu.f
