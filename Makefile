@@ -13,7 +13,7 @@ BUILDS     := tky_lsu tky_lsu_lq32 tky_lsu_lq64 tky_lsu_sq24 tky_lsu_sq48 \
 
 WAIVERS    := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab traces model synth pnr clean $(BUILDS:%=elab-%)
+.PHONY: all lint test elab traces model formal synth pnr clean $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -46,6 +46,10 @@ traces:
 # Protocol models (outside CI)
 model:
 	$(MAKE) -f dv/rumur/model.mk MODEL_BUILD=$(abspath $(BUILD))/model
+
+# SymbiYosys proofs (outside CI)
+formal:
+	$(MAKE) -f dv/formal/formal.mk FORMAL_BUILD=$(abspath $(BUILD))/formal
 
 # Synthesis and layout (outside CI)
 synth:
