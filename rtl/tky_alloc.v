@@ -166,15 +166,21 @@ module tky_alloc #(
     mshr_free = (MSHR_TOTAL > mshr_used_sum) ? MSHR_TOTAL - mshr_used_sum : {COUNT_W{1'b0}};
   end
 
+  // Pair each thread with the other one's count
+  wire [`TKY_MAX_THREADS*COUNT_W-1:0] mshr_other;
+
+  assign mshr_other = {mshr_base[0+:COUNT_W], mshr_base[COUNT_W+:COUNT_W]};
+
   tky_alloc_credit #(
       .THREADS(THREADS),
+      .DEPTH  (MSHR_COUNT),
       .LIMIT  (2),
       .TOTAL  (4)
   ) u_mshr_credit (
       .used       (mshr_base),
+      .other_used (mshr_other),
       .floor_count(part_mshr_floor),
       .cap_count  (part_mshr_cap),
-      .free_total (mshr_free),
       .avail      (mshr_free),
       .prio       (mshr_prio_reg),
       .credit     (mshr_credit_next)

@@ -28,7 +28,6 @@ module tky_alloc_pool #(
 );
 
   localparam COUNT_W = `TKY_CNT_W + 1;
-  localparam [31:0] DEPTH_WORD = DEPTH;
 
   // Free entries and the offers taken from them
   reg  [                   DEPTH-1:0] free_reg;
@@ -55,7 +54,9 @@ module tky_alloc_pool #(
   reg  [                   IDX_W-1:0] high_idx;
   reg                                 low_any;
   reg  [`TKY_MAX_THREADS*COUNT_W-1:0] used_bound;
-  reg  [                 COUNT_W-1:0] free_total_bound;
+  reg  [`TKY_MAX_THREADS*COUNT_W-1:0] other_bound;
+  reg  [                 COUNT_W-1:0] kept_count         [0:`TKY_MAX_THREADS-1];
+  reg  [                         2:0] other_take;
   reg  [                 COUNT_W-1:0] avail_bound;
   reg  [                         2:0] take_most;
   reg  [                         2:0] offers_now;
@@ -188,16 +189,24 @@ module tky_alloc_pool #(
       used_next[t*COUNT_W+:COUNT_W] = used_reg[t*COUNT_W+:COUNT_W] + alloc_count[t]
           - release_count_reg[t*COUNT_W+:COUNT_W];
 
-      // Bound the counts by the full credit so that dispatch stays off the credit path
-      used_bound[t*COUNT_W+:COUNT_W] = used_reg[t*COUNT_W+:COUNT_W] +
-          {{(COUNT_W - 2) {1'b0}}, credit_reg[t*2+:2]} - release_count_reg[t*COUNT_W+:COUNT_W];
+      kept_count[t] = used_reg[t*COUNT_W+:COUNT_W] - release_count_reg[t*COUNT_W+:COUNT_W];
     end
-    free_total_bound = DEPTH_WORD[COUNT_W-1:0] - used_bound[0+:COUNT_W] -
-        used_bound[COUNT_W+:COUNT_W];
 
-    // Count the offers left if every credit is used, plus the refills
+    // Count the most entries this cycle's dispatches can take
     take_most = {1'b0, credit_reg[1:0]} + {1'b0, credit_reg[3:2]};
     if (take_most > SLOTS[2:0]) take_most = SLOTS[2:0];
+
+    // Bound each thread's count by its full credit so that dispatch stays off the credit path.
+    // The other thread's count only gets what the slots leave, because crediting it too would hide its
+    // floor deficit and could push the two counts past the pool.
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      used_bound[t*COUNT_W+:COUNT_W] = kept_count[t] + {{(COUNT_W - 2) {1'b0}}, credit_reg[t*2+:2]};
+      other_take = take_most - {1'b0, credit_reg[t*2+:2]};
+      if (other_take > {1'b0, credit_reg[(1-t)*2+:2]}) other_take = {1'b0, credit_reg[(1-t)*2+:2]};
+      other_bound[t*COUNT_W+:COUNT_W] = kept_count[1-t] + {{(COUNT_W - 3) {1'b0}}, other_take};
+    end
+
+    // Count the offers left if every credit is used, plus the refills
     offers_now   = {2'b00, offer_valid_reg[0]} + {2'b00, offer_valid_reg[1]};
     offers_kept  = (offers_now > take_most) ? offers_now - take_most : 3'd0;
     offers_bound = offers_kept + (two_free ? 3'd2 : {2'b00, low_any});
@@ -207,13 +216,14 @@ module tky_alloc_pool #(
 
   tky_alloc_credit #(
       .THREADS(THREADS),
+      .DEPTH  (DEPTH),
       .LIMIT  (SLOTS),
       .TOTAL  (SLOTS)
   ) u_credit (
       .used       (used_bound),
+      .other_used (other_bound),
       .floor_count(floor_count),
       .cap_count  (cap_count),
-      .free_total (free_total_bound),
       .avail      (avail_bound),
       .prio       (prio_reg),
       .credit     (credit_next)

@@ -115,6 +115,22 @@ class Bench:
             assert ld_credit[t] == 0 and st_credit[t] == 0 and ready[t] == 0 \
                 and mshr_credit[t] == 0 and pending[t] == 0, f"{self.name}: absent thread active"
 
+        # Check both credits against the caps and the other thread's floor reserve
+        if self.prev_parts == self.part:
+            for name, pool, credit in (("lq", self.lq, ld_credit), ("sq", self.sq, st_credit)):
+                used = [pool.used(t) for t in range(2)]
+                for t in range(THREADS):
+                    if not credit[t]:
+                        continue
+                    other = 1 - t
+                    floor = self.part[name + "_floor"][other] if THREADS > 1 else 0
+                    deficit = max(0, floor - used[other])
+                    assert used[t] + credit[t] <= self.part[name + "_cap"][t], \
+                        f"{self.name}: cycle {c} {name} credit {credit[t]} of thread {t} passes its cap"
+                    assert pool.depth - used[0] - used[1] - credit[t] >= deficit, \
+                        f"{self.name}: cycle {c} {name} credit {credit[t]} of thread {t} with {used} held " \
+                        f"leaves thread {other} short of its floor {floor}"
+
         # Check the pending MSHR floor flag against last cycle's counts
         if self.prev_parts is not None:
             used = self.prev_mshr_used
@@ -269,6 +285,17 @@ async def adversary_floor_bound(dut):
     bench.report()
     assert bench.stats["floor_wait"] <= FLOOR_BOUND, \
         f"thread below its floor waited {bench.stats['floor_wait']} cycles"
+
+
+@cocotb.test()
+async def floor_reserve_squeeze(dut):
+    """Thread 1 fills the pools with long-lived entries while thread 0 hovers at its floor and both
+    threads dispatch in the same cycles."""
+    bench = await start(dut, 2006, "floor_reserve_squeeze")
+    bench.commit_hold = (40, 200)
+    await run(bench, 4000, [0.6, 0.95 if THREADS > 1 else 0.0], [(4, 30), (150, 400)])
+    bench.report()
+    assert bench.stats["loads"] > 1000
 
 
 @cocotb.test()
