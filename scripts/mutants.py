@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them against their catching tests."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " >= "),
+    (" >= ", " < "),
+    ("~", ""),
+    ("!", ""),
+]
+
+# Units, their files and the test that should catch a fault in them
+UNITS = {
+    "alloc": (["tky_alloc.v", "tky_alloc_pool.v", "tky_alloc_credit.v"],
+              "dv/unit/alloc/test_alloc.py::test_alloc"),
+    "lq": (["tky_lq.v", "tky_lq_pick.v"], "dv/unit/lq/test_lq.py::test_lq"),
+    "ld_pipe": (["tky_agu.v", "tky_pipe_arb.v", "tky_ld_pipe.v"],
+                "dv/unit/ld_pipe/test_ld_pipe.py::test_ld_pipe[2]"),
+    "dtlb": (["tky_dtlb.v"], "dv/unit/dtlb/test_dtlb.py::test_dtlb"),
+    "tlb_miss": (["tky_tlb_miss.v"], "dv/unit/tlb_miss/test_tlb_miss.py::test_tlb_miss"),
+    "csr": (["tky_csr.v"], "dv/unit/csr/test_csr.py::test_csr"),
+    "st_pipe": (["tky_st_pipe.v"], "dv/unit/st_path/test_st_path.py::test_st_pipe"),
+    "sq_csb": (["tky_sq.v", "tky_sq_fwd.v", "tky_sq_copy.v", "tky_csb.v", "tky_csb_thread.v"],
+               "dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]"),
+    "l1_arrays": (["tky_l1_tag.v", "tky_l1_data.v", "tky_l1_state.v", "tky_ram_1r1w.v"],
+                  "dv/unit/l1_arrays/test_l1_arrays.py"),
+    "mem": (["tky_l1_ctrl.v", "tky_l1_ctrl_arb.v", "tky_mshr.v", "tky_wbb.v", "tky_l2_if.v"],
+            "dv/unit/mem/test_mem.py::test_mem"),
+}
+
+CONTROL = re.compile(r"\b(if|case)\b|valid|ready|take|kill|flush|busy|state|park|wake|credit|done|"
+                     r"retry|full|empty|grant|hold|stall|block|pick")
+
+
+def candidate_lines():
+    """Yield (unit, kind, file, line number, text) for every line a fault operator applies to."""
+    for unit, (files, _) in UNITS.items():
+        for name in files:
+            path = REPO / "rtl" / name
+            if not path.exists():
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                code = text.split("//")[0]
+                stripped = code.strip()
+                if not stripped or stripped.startswith(("input", "output", "wire", "reg", "parameter",
+                                                        "localparam", "`", "module", "genvar")):
+                    continue
+                # Loop bounds and steps would only stop the elaboration, so they are not drawn
+                if re.match(r"(for|while)\b", stripped) or "end" == stripped:
+                    continue
+                if not any(old in code for old, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                yield unit, kind, f"rtl/{name}", number, text
+
+
+def apply_operator(text):
+    code, sep, comment = text.partition("//")
+    for old, new in OPERATORS:
+        if old in code:
+            return code.replace(old, new, 1) + sep + comment
+    return None
+
+
+def shuffled(items, seed):
+    """Shuffle with coreutils shuf and a fixed random source, so the draw can be repeated."""
+    source = REPO / "build" / "mutants" / "random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed.encode() * 4096)[:65536])
+    text = "\n".join(str(i) for i in range(len(items)))
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text, capture_output=True,
+                         text=True, check=True).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidate_lines() if (c[2], str(c[3])) not in taken]
+    control = shuffled([c for c in pool if c[1] == "control"], seed + "-control")[: count // 2]
+    data = shuffled([c for c in pool if c[1] == "data"], seed + "-data")[: count - count // 2]
+    next_id = len(rows) + 1
+    for unit, kind, name, number, text in control + data:
+        new = apply_operator(text)
+        rows.append({
+            "id": f"M{next_id:02d}",
+            "unit": unit,
+            "kind": kind,
+            "file": name,
+            "line": str(number),
+            "old": text.strip(),
+            "new": new.strip(),
+            "test": UNITS[unit][1],
+        })
+        next_id += 1
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"mutants: table holds {len(rows)} rows")
+
+
+def run(units, build, jobs):
+    rows = [r for r in read_table() if not units or r["unit"] in units]
+    if not rows:
+        print("mutants: no row selected")
+        return 1
+    from concurrent.futures import ThreadPoolExecutor
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build), rows))
+    survived = [r for r in results if r[1] != "killed"]
+    print(f"mutants: {len(results) - len(survived)} killed, {len(survived)} not killed")
+    for mutant, verdict in survived:
+        print(f"mutants: {mutant} {verdict}")
+    return 1 if survived else 0
+
+
+def run_one(row, build):
+    """Apply one row to a copy of the RTL and run its catching test."""
+    work = build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(REPO / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        print(f"mutants: {row['id']} line gone from {row['file']}:{number}")
+        return (row["id"], "line gone")
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
+    print(f"mutants: {row['id']} {row['file']}:{number} against {row['test']}", flush=True)
+    proc = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+                           row["test"]], cwd=REPO, env=env, capture_output=True, text=True)
+    log = work / "pytest.log"
+    log.write_text(proc.stdout + proc.stderr)
+    if proc.returncode == 0:
+        verdict = "survived"
+    elif any((work / "sim").rglob("BUILD_FAILED")):
+        verdict = "build error"
+    else:
+        verdict = "killed"
+    print(f"mutants: {row['id']} {verdict}", flush=True)
+    return (row["id"], verdict)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--seed", default="tokay")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--unit", action="append", default=[])
+    run_cmd.add_argument("--build", default=str(REPO / "build" / "mutants"))
+    run_cmd.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(args.unit, Path(args.build), args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
