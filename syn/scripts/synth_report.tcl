@@ -30,3 +30,11 @@ report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
 # Report hold at the fast corner, before the flow repairs it after clock tree synthesis
 report_worst_slack -min
 report_checks -path_delay min -corner BC -digits 1
+
+# Report register-to-register setup apart from the port budgets
+set reg_clocks [all_registers -clock_pins]
+set reg_data [all_registers -data_pins]
+puts "register to register:"
+report_checks -path_delay max -corner WC -from $reg_clocks -to $reg_data -fields {fanout cap slew} -digits 1
+puts "input to output:"
+report_checks -path_delay max -corner WC -from [all_inputs -no_clocks] -to [all_outputs] -format end -group_path_count 3 -endpoint_path_count 1
