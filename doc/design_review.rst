@@ -1,0 +1,190 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through the
+plan, recomputed its budgets and reported only faults they could show. A
+second reading of the plan against the requirements added DR-11 to DR-16.
+Every fault below was fixed in the plan or, where the affected unit is not
+built yet, in the specification. The last column names the test or run that
+covers it and says plainly where that has not been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 25 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A store commits while a younger load to the same bytes is between E1
+       and E2. The SQ entry leaves the search and the CSB copy was not part of
+       the load's E1 match, so the load reads stale cache data. A CSB drain in
+       the cycle a load reads the same row opens the same hole.
+     - Data corruption
+     - A committed store stays searchable in the SQ for two cycles after its
+       copy into the CSB. A CSB entry is freed only after its cache write, and
+       no load reads a written bank row in the cycle the control pipe writes
+       it (the whole set when a tag or MESI valid state changes).
+     - Top-level tests ``store_commit_load_e1``, ``drain_same_row`` and
+       ``drain_sweep`` on both threads, and the SQ and CSB unit test
+       ``commit_hold_search``. All pass.
+   * - DR-2
+     - With a line interlock, a fill read MESI and PLRU while a drain to
+       another line of the set was in C3, chose that line as a clean victim and
+       lost its store. Two fills to one set chose the same way and wrote one
+       victim back twice.
+     - Data corruption
+     - Fills, evictions, snoops and atomics wait while any operation to the
+       same set is in C1 to C3. Drains wait only for those. Victims are chosen
+       when the MSHR is allocated and their ways are reserved.
+     - Memory-side test ``dr2_fill_drain_same_set`` and the Rumur pipeline
+       model. Both pass.
+   * - DR-3
+     - Tags and data were read in E1 but MESI in E2. A fill reusing an
+       invalidated way in the cycle a load read the old line gave old tag and
+       data with the new valid state, so the load hit on stale data.
+     - Data corruption
+     - MESI is sampled in E1 with the RAM read, and no load reads a row in the
+       cycle it is written. A drain publishes only the banks it writes, because
+       its only MESI change (E to M) leaves a load's hit, tag and data
+       unchanged. Every other write blocks the whole set.
+     - Memory-side test ``dr3_snooped_line_way_reuse``, which passes. The
+       RVWMO message-passing litmus tests with snoops
+       (``litmus_message_passing``) pass at the top level.
+   * - DR-4
+     - A fill installed while a load to the line was in E2 or E3. The load
+       joined the MSHR after the wake and waited forever, or asked again for a
+       line the L1 held. Two pipes missing on one new line in one cycle sent
+       two requests.
+     - Hang, duplicate request
+     - Fill completions and MSHR allocations are matched against loads in E1
+       to E3, and a load joining a finished MSHR replays at once. The two
+       pipes' misses are compared in E2.
+     - Memory-side tests ``dr4_fill_during_e2_e3`` and
+       ``dr4_two_pipes_one_line``, the cycle watchdog, and the L2 model's
+       one-request-per-line check in every test. All pass.
+   * - DR-5
+     - The grant ack left at install, so a writing core could snoop the line
+       away before the woken loads replayed, forever. UpgradeAck had no grant
+       ack. Data with the error flag hung the line or installed poisoned data.
+     - Livelock, hang, corruption
+     - A grant ack follows every Data and UpgradeAck and is held until the
+       oldest waiter has used the line, for at most 16 cycles. Errored data is
+       not installed and its loads take access faults.
+     - Memory-side tests ``dr5_snoop_storm_oldest_load``,
+       ``dr5_error_responses``, ``dr5_upgrade_then_snoop``,
+       ``grant_ack_hold_bound`` and ``held_drain_vs_snoop_storm``, the
+       top-level ``l2_error_responses`` and the Rumur message model. All
+       pass.
+   * - DR-6
+     - E2 held the PPN fan-out, a 44-bit compare, a 48-entry age-matrix pick,
+       a one-hot select and the coverage check in series, about 28 gate levels
+       against 2.5 ns.
+     - Timing failure
+     - The youngest older candidate is picked in E1 on address bits 11:3, and
+       E2 checks only its upper address, beside the tag compare. A mismatch
+       is a 4 KiB alias stall.
+     - The 4 KiB alias case of the SQ and CSB unit test ``forward_sweep``
+       passes. Synthesis and timing of the load pipe and SQ: see the README's
+       measured results.
+   * - DR-7
+     - Interleaved store streams took a new CSB entry per store and a line
+       interlock added bubbles, giving 0.67 stores per cycle. Four CSB entries
+       per thread capped non-coalescing streams at 0.8.
+     - Target missed (0.9 stores per cycle)
+     - Drains do not interlock with drains, and the CSB has six entries per
+       thread.
+     - The top-level ``throughput`` test measures 0.93 stores per cycle on a
+       single-thread stream. A stream of two interleaved threads has not
+       been measured.
+   * - DR-8
+     - With every line dirty and the L2 stalling requests, a fill could not
+       install without a write-back buffer entry, so a response waited on a
+       request.
+     - Hang
+     - Victims are evicted when the MSHR is allocated, and the read request
+       waits for a buffer entry.
+     - Memory-side test ``dr8_dirty_cache_stalled_requests`` and the
+       memory smoke test ``dirty_set_stalled_requests``. Both pass.
+   * - DR-9
+     - A thread's SQ entries could all be committed stores stuck behind an
+       ownership miss, so a reclaim freed nothing and a floor raise waited on
+       the L2. MSHRs in flight behave the same way.
+     - Invariant missed (64-cycle floor bound)
+     - A thread holds at most eight committed SQ entries, store commit has a
+       per-thread ready, and SQ floors are at most ``SQ_DEPTH`` - 8. An MSHR
+       floor raise without room is held pending and shown in ``STATUS``.
+     - Allocator unit test with an adversary thread, top-level tests
+       ``partition_floor_latency`` and ``partition_floor_raise``, and the
+       formal proof of the allocator bound (``make formal``). See the README
+       for their state.
+   * - DR-10
+     - The load-address predictor kept only the last committed address, so
+       every loop instance in flight but the first was mispredicted and each
+       miss flushed the core.
+     - Performance (1.8 loads per cycle)
+     - A speculative next address advances with each prediction and is
+       repaired on flush. Predicted loads take only idle pipe slots, and a
+       mismatch reruns the load with a replay only if data was already sent.
+     - Predictor test with many instances in flight and a flush. Not built
+       yet.
+   * - DR-11
+     - The DTLB had no thread tag. Thread 0 with ASID 5 installed VA 0x10000.
+       Thread 1, also ASID 5 but with its own page table, hit that entry and
+       reached the other tenant's page.
+     - Isolation breach
+     - Every DTLB entry and walk carries the thread, which lookup, install and
+       SFENCE.VMA compare, global pages included.
+     - Top-level test ``same_asid_two_tables``, which passes.
+   * - DR-12
+     - Only snoops and evictions searched the LQ for load-load order. A store
+       drained by the other thread that hits in M changed a line between two
+       same-address loads of one thread, and the younger load kept the old
+       value.
+     - RVWMO violation
+     - Every drain, AMO and successful SC write searches the other thread's
+       LQ and pipes for the line, with the snoop-invalidation replay rule.
+     - Specified, not built (no load-load ordering search in this release).
+       The top-level test ``litmus_same_address_loads`` shows the forbidden
+       outcome and is kept as an expected failure.
+   * - DR-13
+     - A drain to a set entered the control pipe at least every third cycle.
+       A snoop or fill waiting for that set never found it free, because
+       drains pass a waiting operation. The other core hung.
+     - Hang
+     - While a fill, snoop, atomic or eviction waits for a set, no new drain
+       to that set is admitted until the waiting operation has entered C1.
+     - Memory-side tests ``drain_starvation_snoop_bound`` and
+       ``drain_stream_starves_set``, and the memory smoke test
+       ``drain_storm_admits_snoop_and_fill``. All pass.
+   * - DR-14
+     - A committed store waiting behind a full CSB kept its ROB index while
+       the core committed 130 more operations. A load at index 140 then saw it
+       as younger and missed the forward, and a flush to index 140 removed it.
+     - Data corruption, lost store
+     - A committed SQ entry is older than every uncommitted operation of its
+       thread whatever its ROB index, and a flush never removes it.
+     - Top-level test ``committed_store_rob_wrap`` and the SQ and CSB unit
+       test of the same name. Both pass.
+   * - DR-15
+     - A store's completion could be reported in the cycle after its S2 while
+       the replay for a younger violating load came a cycle later, so the core
+       committed the wrong load.
+     - Data corruption
+     - Completion is reported only after the violation search and any replay
+       request it causes. The core must not commit at or past a pending
+       replay.
+     - Specified. The violation search is not built yet. Test plan: store
+       completion versus replay timing check at the top level.
+   * - DR-16
+     - Shared PC-indexed predictor entries held one context tag. The other
+       thread retrained an entry at the same index, the victim's lookup then
+       missed, and its load bypassed an unresolved older store.
+     - Isolation breach
+     - Each context slot has its own partition of every predictor table, so
+       training replaces only that context's entries.
+     - Specified. The predictors are not built yet. Test plan: adversary
+       retraining test.

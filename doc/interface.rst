@@ -1,0 +1,649 @@
+Tokay-LSU interface
+===================
+
+``tky_lsu`` executes the loads, stores, atomics and fences of a two-thread
+RV64 out-of-order core and holds its 32 KiB, 8-way L1 data cache. This guide
+describes what you see at its ports and registers. It is written so that you
+can build a core, an L2 and a testbench against it without reading the RTL.
+
+The block has one clock (``clk``) and one synchronous, active-low reset
+(``rst_n``). The core side, the L2 side and the TLB-miss side are all
+synchronous to ``clk``, so there is no clock crossing. The target clock is
+400 MHz on ASAP7.
+
+Parameters
+----------
+
+======================  ===========  ===============  ==========================================
+Parameter               Default      Tested range     Meaning
+======================  ===========  ===============  ==========================================
+``THREADS``             2            1, 2             Hardware threads served
+``LQ_DEPTH``            64           32, 64           Load-queue entries shared by the threads
+``SQ_DEPTH``            48           24, 48           Store-queue entries shared by the threads
+``MSHR_COUNT``          16           8, 16            Miss status holding registers
+======================  ===========  ===============  ==========================================
+
+Index ports are sized for the widest build and do not change with the
+parameters: LQ and SQ indices are 6 bits, MSHR identifiers 4 bits, thread
+identifiers 1 bit. With ``THREADS`` = 1, every thread-1 input must be held at
+zero and every thread-1 output reads zero.
+
+Other sizes are fixed: 64-bit data, 56-bit physical addresses, Sv39 virtual
+memory, 8-bit ROB indices, 48 DTLB entries, six committed store buffer (CSB)
+entries per thread, four write-back buffer entries and at most eight
+committed stores per thread waiting in the store queue.
+
+Conventions
+-----------
+
+Buses that carry one field per port or per thread are flattened, with port 0
+or thread 0 in the least significant bits. For example ``s_disp_ld_rob[15:8]``
+is the ROB index of load slot 1.
+
+A channel with a ``valid`` and a ``ready`` transfers in every cycle in which
+both are high. Once ``valid`` is raised, the sender holds it and every
+payload bit until the transfer. Ready never depends combinationally on the
+same channel's valid. Every ready of the block is low while ``rst_n`` is low.
+The block drives no valid while ``rst_n`` is low.
+
+Age inside a thread follows the ROB index. Index ``a`` is older than ``b``
+when ``(a - b) mod 256`` is 128 or more. You must keep at most 128 operations
+of one thread in flight between dispatch and commit. A store that you have
+committed is older than every uncommitted operation of its thread, whatever
+its ROB index, because it may wait in the store queue while its ROB index is
+reused.
+
+Access sizes are encoded as byte (0), half (1), word (2) and double (3).
+
+Dispatch
+--------
+
+You dispatch up to two loads and one store-slot operation per cycle, in
+program order within each thread. The store slot carries stores, AMOs, LR,
+SC and fences.
+
+======================  =====  ==========  ===============================================
+Signal                  Dir    Width       Meaning
+======================  =====  ==========  ===============================================
+``s_disp_ld_valid``     in     2           Load slot valid
+``s_disp_ld_tid``       in     2 x 1       Thread
+``s_disp_ld_rob``       in     2 x 8       ROB index
+``s_disp_ld_pc``        in     2 x 64      PC of the load
+``s_disp_ld_size``      in     2 x 2       Access size
+``s_disp_ld_signed``    in     2           Sign-extend the result
+``s_disp_ld_lq_idx``    out    2 x 6       LQ index assigned to the slot
+``s_disp_st_valid``     in     1           Store slot valid
+``s_disp_st_tid``       in     1           Thread
+``s_disp_st_rob``       in     8           ROB index
+``s_disp_st_pc``        in     64          PC
+``s_disp_st_size``      in     2           Access size
+``s_disp_st_op``        in     3           Store (0), AMO (1), LR (2), SC (3), fence (4)
+``s_disp_st_amo``       in     4           AMO function (swap, add, xor, and, or, min,
+                                           max, minu, maxu as 0 to 8)
+``s_disp_st_aqrl``      in     2           Acquire (bit 1) and release (bit 0) bits
+``s_disp_st_sq_idx``    out    6           SQ index assigned to the store slot
+``s_disp_ld_credit``    out    2 x 2       Loads thread t may dispatch this cycle (0 to 2)
+``s_disp_st_credit``    out    2 x 1       Store-slot operations thread t may dispatch
+======================  =====  ==========  ===============================================
+
+The credits are the ready of the dispatch channel. They come from registers
+and are valid for any mix of dispatches within them: in one cycle you may
+send thread 0 on one load slot and thread 1 on the other as long as each
+thread stays within its own load credit. The indices on ``s_disp_ld_lq_idx``
+and ``s_disp_st_sq_idx`` are offered before you dispatch and belong to the
+slot, not to the thread. An index is consumed only when its slot is valid.
+When both slots carry one thread, slot 0 is the older load. When the store
+slot and a load slot carry one thread in the same cycle, their ROB indices
+give the order.
+
+Credits are zero during reset and in the first cycle after it. A thread below
+its floor receives a credit within 64 cycles (see `Sharing between threads`_).
+
+Load issue
+----------
+
+The core issues a dispatched load when its base register is ready.
+
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``s_ldis_valid``         in     2         Issue port valid
+``s_ldis_ready``         out    2         High whenever the block is out of reset
+``s_ldis_lq_idx``        in     2 x 6     LQ index of the load
+``s_ldis_base``          in     2 x 64    Base register value
+``s_ldis_offset``        in     2 x 12    Signed immediate offset
+=======================  =====  ========  ==========================================
+
+Each load is issued exactly once. A load that cannot enter a load pipe at
+once, because an older store address of its thread is unknown, because it
+lost arbitration or for any other reason, is kept in the load queue and
+replayed from there without any further action from you.
+
+Loads are disambiguated conservatively: a load enters a pipe only once every
+older store of its thread has a known address and no older fence or atomic
+of its thread is incomplete.
+
+Load results
+------------
+
+Each load pipe has its own set of result signals. For a load that enters pipe
+``p`` in cycle ``t`` (from an issue port or as a replay), the block drives:
+
+==========================  =====  ========  ==========================================
+Signal                      Dir    Width     Meaning
+==========================  =====  ========  ==========================================
+``m_ldwk_valid``            out    2         Speculative wakeup, cycle t+1
+``m_ldwk_tid``              out    2 x 1     Thread of the woken load
+``m_ldwk_rob``              out    2 x 8     ROB index of the woken load
+``m_ldcan_valid``           out    2         Cancel, cycle t+3: no data follows in t+4
+``m_ldres_valid``           out    2         Result, cycle t+4
+``m_ldres_tid``             out    2 x 1     Thread
+``m_ldres_rob``             out    2 x 8     ROB index
+``m_ldres_lq_idx``          out    2 x 6     LQ index
+``m_ldres_fault``           out    2 x 2     None (0), page (1), access (2), misaligned atomic (3)
+``m_ldres_data``            out    2 x 64    Load value, or the faulting virtual address
+==========================  =====  ========  ==========================================
+
+A wakeup in cycle t+1 is followed by exactly one of a cancel in t+3 or a
+result in t+4 on the same pipe. A cancelled load comes back later as a
+replay, with a new wakeup. An L1 hit and a load forwarded in full from one
+older store both give the result in t+4, which is a load-to-use of four
+cycles.
+
+A load that crosses an aligned 8-byte boundary runs as two parts in the same
+cycle, its low part in pipe 0 and its high part in pipe 1. It gives one
+wakeup and one result, both on pipe 0. When only the second part faults, the
+faulting address is the first byte of the second part.
+
+A load result is final unless the thread is flushed before the load commits.
+You commit loads in program order with ``s_ldcmt_*``.
+
+Store address and store data
+----------------------------
+
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``s_sta_valid``          in     1         Store address valid
+``s_sta_ready``          out    1         Store pipe can take an address
+``s_sta_sq_idx``         in     6         SQ index
+``s_sta_base``           in     64        Base register value
+``s_sta_offset``         in     12        Signed immediate offset
+``s_std_valid``          in     1         Store data valid
+``s_std_ready``          out    1         High whenever the block is out of reset
+``s_std_sq_idx``         in     6         SQ index
+``s_std_data``           in     64        Store data, right aligned
+=======================  =====  ========  ==========================================
+
+Address and data may arrive in either order. AMO and SC operands come on
+the data port. A store that crosses an aligned 8-byte boundary holds the
+store pipe for two cycles, so ``s_sta_ready`` is low in its second cycle.
+
+Store completion
+----------------
+
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``m_stc_valid``          out    1         Completion valid
+``m_stc_tid``            out    1         Thread
+``m_stc_rob``            out    8         ROB index
+``m_stc_sq_idx``         out    6         SQ index
+``m_stc_fault``          out    2         None, page, access or misaligned atomic
+``m_stc_data``           out    64        Result of an AMO, LR or SC (SC: 0 success, 1
+                                          failure), or the faulting virtual address
+=======================  =====  ========  ==========================================
+
+A store is complete when its address and data are both present and its
+address did not fault. The completion is reported no earlier than the cycle
+after the store address was written into the store queue, and never before a
+replay request that the store causes is visible on ``m_rpl_*``. You must not
+commit at or past an operation named by a pending replay request.
+
+Atomics and fences complete only after you commit them (see below).
+
+Commit
+------
+
+===========================  =====  ========  ==========================================
+Signal                       Dir    Width     Meaning
+===========================  =====  ========  ==========================================
+``s_ldcmt_valid``            in     2         Load commit
+``s_ldcmt_lq_idx``           in     2 x 6     LQ index
+``s_stcmt_valid``            in     2         Store commit
+``s_stcmt_sq_idx``           in     2 x 6     SQ index
+``s_stcmt_ready``            out    2 x 1     Thread t may commit up to two stores this cycle
+===========================  =====  ========  ==========================================
+
+Commits are in program order within a thread and have no ready of their own
+for loads. A load may be committed once its result has been reported. A store
+may be committed once it has completed, and only while ``s_stcmt_ready`` of
+its thread is high. That ready is registered and is low while the thread has
+more than six committed stores waiting in the store queue, so at most eight
+ever wait.
+
+For an AMO, LR, SC or fence, a commit means that the operation is no longer
+speculative and may execute. The block executes it once the thread's
+committed stores have drained and then reports its completion. You retire it
+after that completion. Until it completes, younger loads of its thread do
+not enter a pipe.
+
+Flush
+-----
+
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``s_flush_valid``        in     2 x 1     Flush thread t
+``s_flush_rob``          in     2 x 8     Oldest ROB index to remove
+=======================  =====  ========  ==========================================
+
+A flush removes, in the cycle it is presented, every uncommitted load and
+store of the thread whose ROB index is equal to or younger than
+``s_flush_rob``, including operations in the pipes. No result, wakeup, cancel
+or completion is reported for a removed operation from the next cycle on.
+Committed stores are never removed. A flush also withdraws offers: on the
+load-issue, store-address and store-data ports you may drop ``valid`` in the
+cycle after a flush that removed the offered operation, even if the offer
+was never accepted. A load miss that has already been sent to
+the L2 completes there and its line is installed, but no removed load is
+woken by it. You may dispatch into the flushed thread again in the next
+cycle, within the credits.
+
+Thread context and SFENCE.VMA
+-----------------------------
+
+========================  =====  ========  =============================================
+Signal                    Dir    Width     Meaning
+========================  =====  ========  =============================================
+``ctx_priv``              in     2 x 2     Effective data privilege (U 0, S 1, M 3)
+``ctx_sv39``              in     2 x 1     satp selects Sv39 (0 selects Bare)
+``ctx_asid``              in     2 x 16    satp ASID
+``ctx_sum``               in     2 x 1     mstatus.SUM
+``ctx_mxr``               in     2 x 1     mstatus.MXR
+``s_sfence_valid``        in     1         SFENCE.VMA request
+``s_sfence_ready``        out    1         High whenever the block is out of reset
+``s_sfence_tid``          in     1         Thread that executed the fence
+``s_sfence_va_valid``     in     1         Only entries that map ``s_sfence_va``
+``s_sfence_va``           in     64        Virtual address
+``s_sfence_asid_valid``   in     1         Only entries of ``s_sfence_asid`` (global entries are kept)
+``s_sfence_asid``         in     16        ASID
+========================  =====  ========  =============================================
+
+The context inputs are levels. You may change a thread's context only while
+that thread has no uncommitted load or store in the block. Translation is
+off when ``ctx_sv39`` is low or the effective privilege is M. The physical
+address is then bits 55:0 of the virtual address, and an address with any of
+bits 63:56 set takes an access fault.
+
+DTLB entries and page walks carry the thread. A lookup hits only an entry of
+its own thread with a matching ASID or the global bit, so two threads may use
+the same ASID for different page tables. SFENCE.VMA acts on its own thread's
+entries only, global entries included. It also cancels the install of every
+walk in flight for that thread. The operations that wait for such a walk are
+woken and translate again.
+
+Replay request
+--------------
+
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``m_rpl_valid``          out    2 x 1     Replay request of thread t
+``m_rpl_rob``            out    2 x 8     Oldest operation to re-execute
+``m_rpl_cause``          out    2 x 2     Order violation (0), load-load order (1),
+                                          address mispredict (2), reclaim (3)
+=======================  =====  ========  ==========================================
+
+The request is a level. It stays up, and moves only to an older operation,
+until you flush the thread at or before ``m_rpl_rob``. You respond with a
+flush from that operation, inclusive. In the conservative build described
+here no cause is raised yet (see `Limits of this release`_).
+
+Faults
+------
+
+=========================================================  ===================
+Case                                                       Result
+=========================================================  ===================
+Sv39 address whose bits 63:39 differ from bit 38           Page fault
+Invalid PTE, permission failure, A clear                   Page fault
+Store to a page with D clear and the walker refuses        Page fault
+Walker access fault                                        Access fault
+Error response on a load's fill                            Access fault
+Bare address with any of bits 63:56 set                    Access fault
+Misaligned AMO, LR or SC                                   Misaligned atomic
+Error on a committed store's ownership request             Sticky store error
+=========================================================  ===================
+
+A load needs R, or X with MXR. A store needs W. A user page accessed from S
+needs SUM, and a supervisor page accessed from U faults. A store that finds
+D clear asks the walker again with write intent, and the walker returns the
+updated entry or a fault. A load's fault is reported on its result port, a
+store's on the completion port, with the faulting virtual address in both
+cases. A committed store whose ownership request returns an error is not
+written. The block sets the sticky store error with the line address and
+raises ``err_irq`` when enabled.
+
+L2 interface
+------------
+
+The L1 talks to a private, inclusive L2 over five channels with 64-byte lines
+and 32-byte beats. Lines are named by physical address bits 55:6. Requests
+and their responses are tagged: a read or upgrade by the MSHR number, a
+write-back by the write-back buffer entry number.
+
+Request (L1 to L2)
+~~~~~~~~~~~~~~~~~~
+
+=======================  =====  ==========================================
+Signal                   Width  Meaning
+=======================  =====  ==========================================
+``m_l2_req_valid``       1      Request beat valid
+``m_l2_req_ready``       1      L2 accepts the beat
+``m_l2_req_op``          2      ReadShared (0), ReadUnique (1), Upgrade (2), WriteBack (3)
+``m_l2_req_id``          4      MSHR number, or buffer entry for WriteBack
+``m_l2_req_addr``        50     Line address
+``m_l2_req_data``        256    WriteBack data beat, lower half of the line first
+``m_l2_req_last``        1      Last beat (always high for a read or upgrade)
+=======================  =====  ==========================================
+
+A WriteBack sends two beats back to back with the same header, the second
+with ``m_l2_req_last`` high. No other request is placed between them.
+
+Response (L2 to L1)
+~~~~~~~~~~~~~~~~~~~
+
+=======================  =====  ==========================================
+Signal                   Width  Meaning
+=======================  =====  ==========================================
+``s_l2_rsp_valid``       1      Response beat valid
+``s_l2_rsp_ready``       1      L1 accepts the beat
+``s_l2_rsp_op``          2      Data (0), UpgradeAck (1), WriteBackAck (2)
+``s_l2_rsp_id``          4      Identifier of the request
+``s_l2_rsp_state``       2      Granted state for Data (S 1, E 2, M 3)
+``s_l2_rsp_error``       1      The request failed
+``s_l2_rsp_data``        256    Data beat, lower half of the line first
+``s_l2_rsp_last``        1      Last beat
+=======================  =====  ==========================================
+
+Data has two beats. UpgradeAck and WriteBackAck have one. The beats of one
+Data response are consecutive on the channel. A response to ReadShared grants
+S or E, to ReadUnique E or M. The L1 raises ``s_l2_rsp_ready`` within 8
+cycles of ``s_l2_rsp_valid`` at any time out of reset, whatever the state of
+the request and snoop channels.
+
+Snoop (L2 to L1) and snoop response (L1 to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  =====  ==========================================
+Signal                     Width  Meaning
+=========================  =====  ==========================================
+``s_l2_snp_valid``         1      Snoop valid
+``s_l2_snp_ready``         1      L1 accepts the snoop
+``s_l2_snp_op``            1      SnoopShared (0), SnoopInvalidate (1)
+``s_l2_snp_addr``          50     Line address
+``m_l2_srsp_valid``        1      Snoop response beat valid
+``m_l2_srsp_ready``        1      L2 accepts the beat
+``m_l2_srsp_op``           1      Ack (0), AckData (1)
+``m_l2_srsp_state``        2      State the L1 held before the snoop
+``m_l2_srsp_addr``         50     Line address of the snoop answered
+``m_l2_srsp_data``         256    Data beat of AckData, lower half first
+``m_l2_srsp_last``         1      Last beat
+=========================  =====  ==========================================
+
+SnoopShared leaves the line in S at most. SnoopInvalidate leaves it Invalid.
+The L1 answers with AckData (two beats) when it held the line in M, or when
+the line sits dirty in the write-back buffer, and with Ack otherwise. Snoop
+responses come in the order of the snoops.
+
+Grant ack (L1 to L2)
+~~~~~~~~~~~~~~~~~~~~
+
+=========================  =====  ==========================================
+Signal                     Width  Meaning
+=========================  =====  ==========================================
+``m_l2_gack_valid``        1      Grant ack valid
+``m_l2_gack_ready``        1      L2 accepts it
+``m_l2_gack_id``           4      MSHR number of the Data or UpgradeAck
+=========================  =====  ==========================================
+
+Protocol rules
+~~~~~~~~~~~~~~
+
+These rules bind both sides. The testbench's L2 model checks the L1 side.
+
+* At most one read or upgrade per line is outstanding from the L1. A read is
+  not sent for a line while its write-back is outstanding.
+* A grant ack follows every Data and every UpgradeAck, including those with
+  the error flag, exactly once.
+* The L2 sends no snoop for a line between its Data or UpgradeAck and the
+  matching grant ack, and keeps at most one snoop per line outstanding.
+* The L1 holds a grant ack until a load or store drain of the MSHR's thread
+  has used the line, and offers it no later than 16 cycles after the line is
+  installed, provided the L2 has taken the earlier grant acks. A line that
+  other cores keep writing therefore still serves its waiter.
+* A snoop that finds the line only in the write-back buffer is answered with
+  the buffer's data. The L2 treats the WriteBack of that line that follows as
+  stale and drops its data, and still answers it with WriteBackAck.
+* Data with the error flag is never installed. Its loads take access faults,
+  and a store drain waiting on it sets the sticky store error.
+* An Upgrade whose shared copy was snooped away before the L2 ordered the
+  Upgrade is answered with Data.
+* The L1 never makes a response wait on a request or on a snoop.
+* A clean line is evicted without a message. The L2 therefore treats a
+  ReadShared or ReadUnique from the requester it records as owner as a
+  dropped clean copy, recalls nothing and answers from its own data, which
+  is current because a dirty victim always leaves through a WriteBack.
+* A WriteBack is stale when the L2 no longer records the L1 as owner of the
+  line. A SnoopShared answered from the write-back buffer leaves the buffered
+  copy shared, so a later SnoopInvalidate of that line is answered with Ack.
+* The L2 serializes each line. It answers no request for a line while a
+  snoop of that line is open and holds such a request back. Because the L1
+  answers snoops and sends grant acks without waiting for its requests, this
+  cannot deadlock.
+* UpgradeAck grants E. The store drain that asked for it then makes the line
+  M without a further message. An Upgrade answered with an error leaves the
+  shared copy in place.
+
+TLB miss port
+-------------
+
+=========================  =====  ==========================================
+Signal                     Width  Meaning
+=========================  =====  ==========================================
+``m_tlb_req_valid``        1      Walk request valid
+``m_tlb_req_ready``        1      Walker accepts it
+``m_tlb_req_id``           1      Walk slot (0 or 1)
+``m_tlb_req_tid``          1      Thread, which selects that thread's satp
+``m_tlb_req_vpn``          27     Virtual page number (VA bits 38:12)
+``m_tlb_req_asid``         16     ASID
+``m_tlb_req_write``        1      Write intent: set D if the page is writable
+``s_tlb_rsp_valid``        1      Walk response valid
+``s_tlb_rsp_ready``        1      High whenever the block is out of reset
+``s_tlb_rsp_id``           1      Walk slot
+``s_tlb_rsp_fault``        2      None (0), page fault (1), access fault (2)
+``s_tlb_rsp_ppn``          44     PPN of the leaf
+``s_tlb_rsp_size``         2      4 KiB (0), 2 MiB (1), 1 GiB (2)
+``s_tlb_rsp_perm``         8      Leaf PTE bits 7:0 (V R W X U G A D)
+=========================  =====  ==========================================
+
+At most two walks are outstanding, one per slot, and a slot is reused only
+after its response. Responses may return in any order. The walker sets A on
+every walk and D on a walk with write intent to a writable page. A miss to a
+page that is already being walked for the same thread waits for that walk
+instead of sending a new one.
+
+Register port
+-------------
+
+The register port is APB with a 12-bit address and 32-bit data. PREADY is
+high whenever the block is out of reset, so every access takes two cycles.
+A write that names no register, writes a read-only register, or breaks a
+partition rule is refused: PSLVERR is high and the register keeps its value.
+A read of an unknown address returns zero with PSLVERR.
+
+=========  ====================  ======  ============================================
+Offset     Name                  Access  Contents
+=========  ====================  ======  ============================================
+0x000      ``ID``                RO      0x544B0100
+0x004      ``CTRL``              RW      Bit 0: store error interrupt enable
+0x008      ``STATUS``            RO      Bits 1:0: MSHR floor pending, per thread
+0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
+                                         privilege p (U 0, S 1, M 3)
+0x010      ``CLEAR_INTERVAL``    RW      Alias-table clear interval in cycles
+                                         (reset 50,000, zero disables)
+0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t
+0x018      ``ERR_STATUS``        RW1C    Bit 0: sticky store error, bit 1: its thread
+0x01C      ``ERR_ADDR_LO``       RO      Line address of the store error, bits 31:6
+                                         of the physical address in bits 31:6
+0x020      ``ERR_ADDR_HI``       RO      Physical address bits 55:32
+0x024      ``IRQ_ENABLE``        RW      Bit 0: raise ``err_irq`` on a store error
+0x040      ``T0_LQ_PART``        RW      Thread 0 LQ floor (bits 6:0), cap (bits 22:16)
+0x044      ``T0_SQ_PART``        RW      Thread 0 SQ floor and cap
+0x048      ``T0_MSHR_PART``      RW      Thread 0 MSHR floor and cap
+0x050      ``T1_LQ_PART``        RW      Thread 1 LQ floor and cap
+0x054      ``T1_SQ_PART``        RW      Thread 1 SQ floor and cap
+0x058      ``T1_MSHR_PART``      RW      Thread 1 MSHR floor and cap
+0x100      ``T0_COUNTERS``       RO      Eight 64-bit event counters of thread 0
+0x180      ``T1_COUNTERS``       RO      Eight 64-bit event counters of thread 1
+=========  ====================  ======  ============================================
+
+``err_irq`` is high while ``ERR_STATUS`` bit 0 and ``IRQ_ENABLE`` bit 0 are
+both set. ``CTRL`` bit 0 is an alias of ``IRQ_ENABLE`` bit 0.
+
+Partition registers reset to these values:
+
+=========  ===========  =====================
+Pool       Floor        Cap
+=========  ===========  =====================
+LQ         8            ``LQ_DEPTH``
+SQ         8            ``SQ_DEPTH`` - 8
+MSHR       2            ``MSHR_COUNT``
+=========  ===========  =====================
+
+A partition write is refused when the new floor exceeds the new cap, when the
+two threads' floors together exceed the pool, when an SQ floor exceeds
+``SQ_DEPTH`` - 8, or when a cap exceeds the pool. Counter ``n`` of thread
+``t`` sits at ``0x100 + 0x80 t + 8 n``, low word first. Counters wrap and are
+cleared by reset only.
+
+==  ====================================
+n   Event
+==  ====================================
+0   Load completed with data
+1   Store committed
+2   Load missed in the L1
+3   Store drain needed ownership
+4   Replay for an order violation
+5   Replay for load-load order
+6   Load forwarded from a store
+7   DTLB miss
+==  ====================================
+
+Sharing between threads
+-----------------------
+
+The LQ, SQ and MSHRs are shared pools. Each thread has a floor and a cap per
+pool. A thread may take an entry only while it is below its cap and the pool
+keeps enough free entries for the other thread to reach its floor. A floor or
+cap write takes effect for new allocations in the cycle after the write.
+
+A thread below its floor gets an entry within 64 cycles, counted from the
+cycle in which it has a dispatch waiting, under the floor in effect. A thread
+holds at most eight committed SQ entries, which is why an SQ floor may be at
+most ``SQ_DEPTH`` - 8. An MSHR cannot be taken back from the L2. A raised
+MSHR floor that the other thread's misses in flight leave no room for is
+held pending, shown in ``STATUS``, and takes effect as soon as room appears.
+
+Once the L2 has delivered the responses it needs, each thread's oldest
+uncommitted load completes, faults or is named by a replay request within
+256 cycles, provided you keep committing that thread's completed operations.
+
+Where requests meet
+-------------------
+
+This section gives the outcome wherever two requests can meet on one address
+or one resource. Where it says the order is free, either outcome is legal and
+a testbench must accept both.
+
+===============================================  ===================================================
+Case                                             Outcome
+===============================================  ===================================================
+Store address resolves while a younger load of   Conservative build: the load cannot have entered a
+the thread is in a pipe                          pipe, because it waits for every older store
+                                                 address.
+Store commit while a younger load of the thread  The load sees the store. The committed store stays
+reads the same bytes (load in E1 or E2)          searchable in the SQ for two cycles after it is
+                                                 copied into the CSB.
+CSB drain writes the cache while a load reads    The load sees the store, either from the CSB or
+the same bytes                                   from the cache. No load reads a set in the cycle
+                                                 the control pipe writes it, and the CSB entry is
+                                                 freed only after its write.
+Fill and load to one set                         The load reads either before or after the fill's
+                                                 write, never in its cycle. A load that missed on
+                                                 the line just filled replays at once.
+Two pipes miss on one line in one cycle          One request. Both loads wait on the same MSHR when
+                                                 they belong to one thread. Across threads, the
+                                                 second thread takes its own MSHR, which sends
+                                                 nothing until the first fill lands.
+Two threads on one line                          No forwarding and no miss merging across threads.
+                                                 Each thread's stores reach the cache in its own
+                                                 program order; the interleaving of the two
+                                                 threads is free.
+Snoop against an MSHR in flight                  The snoop is answered from the cache's current
+                                                 state. The MSHR's response installs afterwards.
+Snoop against the write-back buffer              Answered with the buffer's data (AckData). The
+                                                 later WriteBack is stale at the L2.
+Snoop against an AMO lock or LR reservation      Not built in this release. An AMO will delay the
+                                                 snoop for at most 32 cycles, LR for at most 64.
+                                                 A snoop that takes the line clears the
+                                                 reservation.
+Snoop, fill or eviction waiting while drains     No new drain to that set enters the control pipe
+keep coming to the same set                      until the waiting operation has entered it. Two
+                                                 drains may still pass a waiting snoop or eviction,
+                                                 never a fill: the drain whose ownership fill has
+                                                 just landed, and a drain refused 15 cycles in a
+                                                 row.
+Drain, AMO or SC by one thread on a line that    Specified rule: executed loads of the other thread
+the other thread has loaded                      to that line are searched like a snoop
+                                                 invalidation. Not built in this release.
+Flush against loads in the pipes                 Removed loads produce no result and no LQ update.
+                                                 A miss already sent completes and installs.
+Flush against a committed store                  The store is kept.
+Flush against store data or address arriving     An operation for a removed SQ entry that arrives
+for a removed entry                              in the flush cycle or later is ignored. You must
+                                                 not send one after the flush.
+Floor or cap write while both threads run        Takes effect for the next allocation. Entries
+                                                 already held are kept. A raised MSHR floor may be
+                                                 pending.
+Predictor clear in the cycle of a violation      Not built in this release. The violation update
+update                                           will survive the clear.
+Reset in mid-traffic                             Every queue, MSHR and buffer entry is dropped.
+                                                 The L2 and TLB models are reset with the block.
+                                                 The first access after reset is accepted.
+===============================================  ===================================================
+
+Reset
+-----
+
+``rst_n`` resets the whole block in one clock domain. While it is low, every
+ready and every valid output is low and every queue is empty. Reset clears
+every control flop, the MESI and PLRU bits, the DTLB valid bits, the
+registers (to the values above) and the counters. RAM contents are not
+reset, because the MESI bits mark every line Invalid. The L2 and TLB sides
+share ``clk`` and ``rst_n`` and must be reset with the block. An access
+presented in the first cycle after ``rst_n`` rises is accepted within the
+credits, which are valid from the second cycle.
+
+Limits of this release
+----------------------
+
+This release disambiguates conservatively and has no load-address or memory
+dependence predictor. It has no violation search, so no order-violation
+replay is raised, and no load-load ordering search on snoops, evictions or
+the other thread's writes, so two loads of one thread to one address can
+return values out of coherence order. It does not execute AMO, LR or SC: an
+aligned atomic never completes, so you must not dispatch one. It raises no
+reclaim replay after a floor or cap change. The registers for those features
+exist and hold their values. The README lists every limit.

@@ -1,0 +1,717 @@
+Tokay-LSU microarchitecture
+===========================
+
+Tokay-LSU is built from two halves that meet at the L1 arrays. The core side
+takes dispatches, addresses and data from the core, holds them in the load
+queue (LQ) and store queue (SQ), and runs two load pipes and one store pipe.
+The memory side holds the L1 tags, data and state, and a cache control pipe
+that serializes every change to them: fills, evictions, snoops and store
+drains. Miss status holding registers (MSHRs), a write-back buffer (WBB) and
+the L2 interface sit behind the control pipe.
+
+.. code-block:: text
+
+   dispatch --> tky_alloc --> tky_lq / tky_sq
+   load issue x2 --> tky_agu x2 --> tky_pipe_arb --> tky_ld_pipe 0 --+--> load results
+                       LQ replays -----------------> tky_ld_pipe 1 --+
+                                                        |  E1 reads
+                        tky_dtlb (3 ports)   tky_l1_tag x3, tky_l1_data x8, tky_l1_state
+   store addr --> tky_st_pipe --> tky_sq --commit--> tky_csb --drain--> tky_l1_ctrl
+   store data ------------------> tky_sq                               |
+   tky_tlb_miss <--> walker                       tky_mshr, tky_wbb, tky_l2_if <--> L2
+   APB --> tky_csr
+
+Units
+-----
+
+==================  =========================================================
+Module              Contents
+==================  =========================================================
+``tky_alloc``       LQ and SQ free pools, per-thread occupancy, floors and
+                    caps, dispatch credits, MSHR credits, store-commit ready
+``tky_agu``         64-bit address add, Sv39 sign check, 8-byte boundary
+                    split (three instances)
+``tky_pipe_arb``    Fills the two load pipes from the issue ports and LQ
+                    replays, bank conflicts, control-pipe blocking
+``tky_ld_pipe``     Load pipe E0 to E3 (two instances)
+``tky_lq``          Load queue: parking, wake, replay pick, flush, commit
+``tky_dtlb``        48-entry fully associative DTLB, three lookup ports
+``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
+``tky_st_pipe``     Store pipe S0 to S3
+``tky_sq``          Store queue: forwarding search, completion, commit,
+                    copy into the CSB
+``tky_csb``         Committed store buffer: coalescing, in-order drain
+``tky_l1_cache``    The L1 arrays with the memory-side units below
+``tky_l1_tag``      Three tag copies
+``tky_l1_data``     Eight data banks
+``tky_l1_state``    MESI and PLRU flops
+``tky_l1_ctrl``     Cache control pipe C0 to C3
+``tky_mshr``        MSHRs, victim reservation, fill wake
+``tky_wbb``         Write-back buffer
+``tky_l2_if``       L2 channels, beat assembly, grant acks
+``tky_csr``         Registers, sticky errors, counters
+``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
+                    macro mapping
+==================  =========================================================
+
+Allocator and load queue
+------------------------
+
+``tky_alloc`` keeps a free mask for the LQ pool and one for the SQ pool, with
+the owner of every entry. Each cycle it offers two LQ indices and one SQ
+index from registers, so the dispatch ports see them at once, and publishes
+registered per-thread credits. A released entry is offered again two cycles
+after its release. A thread takes an entry only while it is below its cap
+and the pool keeps enough free entries for the other thread to reach its
+floor. The same rule gives the MSHR credit that ``tky_mshr`` spends.
+
+Because the credits are registered, the credits for the next cycle are
+computed before the dispatches of the current cycle are known. Each thread's
+count is therefore raised by its full current credit, and the other thread's
+count only by what the dispatch slots leave over. Raising both counts by their
+full credits would hide a floor deficit of the other thread, which is why the
+pools bound the two counts separately for each thread. The MSHR credits never
+sum to more than the free MSHRs, so both MSHR counts are raised in full.
+
+``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
+park cause and wait index, a stored fault and the older-store mask. The mask
+is taken at dispatch from the SQ's valid entries of the thread, and a bit
+clears when that store's address becomes known or its entry is released. A
+load may enter a pipe when its mask and the SQ's blocking vector have no bit
+in common. An age matrix orders the entries. The replay pick offers two
+ready entries per cycle, oldest first within a thread, and the threads
+alternate priority. A park that arrives in the cycle of its wake event, or
+up to three cycles after it, is woken at once, so no wake is lost. A flush
+compares every entry's ROB index with the flush index in one cycle.
+
+Translation
+-----------
+
+``tky_dtlb`` has 48 fully associative entries with the thread, ASID, global
+bit, VPN, page size, PPN and PTE permission bits. Its three lookup ports
+answer in the cycle of the lookup with exactly one of hit, miss or fault,
+and the PPN already holds the VA bits of a superpage. A store to an entry
+with D clear is a miss with write intent. An install replaces any entry of
+the same thread whose page overlaps, so a lookup never hits two entries.
+Replacement takes the first invalid entry, else a round-robin pointer.
+
+``tky_tlb_miss`` registers the misses of the three ports and answers in the
+next cycle with a walk slot or "full". A miss to a page that a walk of the
+same thread already covers joins it, a write-intent miss only a write walk.
+When a walk returns, the entry is installed unless an SFENCE.VMA of that
+thread arrived while it was in flight, and the walk-done broadcast carries
+any fault to the waiting loads and stores.
+
+Registers
+---------
+
+``tky_csr`` decodes the APB address in the setup phase and registers the
+response, so every access completes without a wait state. It holds the
+partition floors and caps, the store-bypass-disable bits, the clear
+interval, the sticky store error with its line address, the interrupt
+enable and 64-bit event counters per thread.
+
+Load pipes
+----------
+
+Two load pipes run the same four stages. ``tky_pipe_arb`` holds E0 and the
+two load AGUs, and each ``tky_ld_pipe`` holds E1 to E3 and the result
+register. A load that enters a pipe never stalls in it, so a load entering
+in cycle t is in E3 in cycle t+3 and gives its result in t+4.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+E0     AGU add, pick of up to two loads, tag and data read addresses
+E1     Wakeup, DTLB lookup, MESI sample, SQ and CSB compare on VA bits 11:3
+E2     Tag compare with the PPN, forward checks, miss, walk or hit report
+E3     Way select, forward merge, align and extend, LQ writeback, cancel
+=====  ======================================================================
+
+Arbitration
+~~~~~~~~~~~
+
+Each cycle the arbiter sees up to four candidates: the two issue ports and
+the two LQ replay offers. The candidates of the leading thread come first,
+each thread in ROB age order. The lead alternates between the threads on
+every cycle that grants a load. A thread that has had a ready load refused
+for 16 cycles in a row leads the next cycle, whatever the alternation says.
+
+The first pick goes to pipe 0. A second pick goes to pipe 1 when it is not
+split, the first is not split, and the two do not need one data bank in
+different sets. An issue-port load that is not picked is recorded in the LQ
+as parked, with one of these causes:
+
+=========  ===================================================================
+Cause      Condition
+=========  ===================================================================
+STORES     The LQ reports an older store of the thread with an unknown address
+BANK       Its bank or set is held by the control pipe, or it lost a bank
+           conflict to the first pick
+ARB        No pipe was left for it
+=========  ===================================================================
+
+The control pipe announces its bank reads and set writes one cycle ahead,
+and the arbiter registers both. A load is kept off a bank in the cycle the
+control pipe reads it, and off a written set in the cycle of the write. A set
+write names the data banks it holds. Fills, evictions and snoops hold all
+eight. A drain holds only the banks its bytes fall in, because it changes no
+tag and its MESI write only turns E into M, which a load may sample either
+way. Loads to the other banks of the set go ahead. A RAM
+read in the write cycle would return the old row while the MESI flops
+sampled a cycle later already hold the new state. A load one cycle earlier
+is safe, because it reads the row and samples MESI before the write, and a
+drained CSB entry stays searchable through that load's E2.
+
+Split loads
+~~~~~~~~~~~
+
+A load that crosses an aligned 8-byte boundary takes both pipes in one
+cycle. Its low part runs in pipe 0 and its high part, at the next word
+address, in pipe 1. Each part is translated and looked up on its own. In E3
+pipe 1 hands its part's word and outcome to pipe 0, which merges them. Only
+pipe 0 wakes, writes back and reports. The merged outcome is chosen in this
+order:
+
+#. a fault of the low part, with the load's address,
+#. a park of the low part,
+#. a fault of the high part, with the address of the high part's first byte,
+#. a park of the high part,
+#. the merged data.
+
+Outcomes
+~~~~~~~~
+
+Each part is classified in E2 from the DTLB answer, the SQ and CSB
+candidates and the tag compare. The SQ candidate wins over the CSB one, and
+either wins over the cache.
+
+=================================  ==========================================
+Case                               Outcome
+=================================  ==========================================
+Fault carried by the replay        Fault, no lookup
+DTLB fault                         Fault with the part's address
+DTLB miss                          Walk request; park TLB, or WALK_FULL
+SQ candidate covers, data present  Data from the store
+SQ candidate, data missing         Park FWD_DATA on the SQ entry
+SQ candidate covers part only      Park PARTIAL on the SQ entry
+SQ candidate, other page           Park ALIAS on the SQ entry
+CSB candidate covers               Data from the CSB entry
+CSB candidate, partial or alias    Park CSB on the entry
+Tag hit in a valid way             Data from the way, PLRU touched in E3
+Otherwise                          Miss request; park MISS (allocate or
+                                   join), ARB (retry) or MSHR_FULL
+=================================  ==========================================
+
+A wakeup in E1 is followed by a cancel in E3 when the load parks, and by a
+result in the next cycle otherwise. A flush kills a load in any stage in the
+cycle it is presented. A killed load writes nothing back and sends no
+result, and a miss request that it sent in E2 is withdrawn with
+``miss_kill``.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/ld_pipe`` drives the arbiter and both pipes
+against Python stand-ins for the DTLB, the arrays, the SQ, the CSB, the MSHRs
+and the walker, and acts as the LQ. It checks every record, wakeup,
+request, writeback, cancel and result against a reference outcome computed
+from the stand-ins' state. It runs with one and with two threads.
+
+===============  =============================================================
+Test             Stimulus
+===============  =============================================================
+test_hits        L1-resident loads of every size and alignment
+test_mixed       Misses, walks, faults, forwards, store waits, bank and set
+                 blocks, fill errors and walk faults carried by replays
+test_flush       Random flushes against loads in every stage
+test_reset       Reset with loads in flight, loads issued in the first cycle
+                 after it
+test_starvation  One thread refused until its refusal counter wins
+===============  =============================================================
+
+Store path
+----------
+
+A store takes two routes through the block. Its address runs down the store
+pipe (``tky_st_pipe``) into its store queue entry, and its data arrives on
+the store-data port straight into the same entry, in either order. Once the
+core commits the store, the entry is copied into the thread's part of the
+committed store buffer (``tky_csb``), which drains it to the cache through
+the control pipe. Loads search both structures for forwarding.
+
+Store pipe
+~~~~~~~~~~
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+S0     Store AGU (or a replay from the SQ), SQ lookup of thread and ROB index
+S1     DTLB lookup on port 2, one cycle per part
+S2     SQ address write, resolving-store outputs for the LQ, walk request
+S3     Walk answer passed to the SQ entry
+=====  ======================================================================
+
+A store that crosses an aligned 8-byte boundary stays in S1 for two cycles,
+low part first, and ``s_sta_ready`` is low in the second. Its entry gets two
+word addresses. The outcome is chosen in this order: a misaligned atomic,
+a fault of the low part, a miss of the low part, a fault of the high part,
+a miss of the high part. A fault of the high part reports the address of
+its first byte. A miss sends a walk with write intent and parks the entry.
+The entry is offered again on the replay port when its walk finishes, or
+when a walk slot frees after a full answer. The S3 stage also catches a walk
+that finishes in the S2 or S3 cycle. If the walk faulted and the same part
+misses again on the replay, the store takes the walker's fault. A replay
+wins S0 over a new store address. A flush kills a store-address operation
+in any stage.
+
+Store queue
+~~~~~~~~~~~
+
+Each of the ``SQ_DEPTH`` entries holds:
+
+=================  ===========================================================
+Field              Contents
+=================  ===========================================================
+Op                 Thread, ROB index, size, store or fence or atomic
+Address            VA, PPN and byte mask of each word, two-word flag, state
+                   (unknown, walk pending, waiting for a walk slot, replay,
+                   known, faulted), fault cause, prefault
+Data               64 bits as sent by the core, and a valid bit
+Progress           Committed, completed, staged for copy, copied, hold count
+=================  ===========================================================
+
+An age matrix orders the entries. A new entry is younger than every live
+entry, and only pairs of one thread are ever compared. Because stores are
+dispatched and committed in program order, a committed entry is older than
+every uncommitted operation of its thread, whatever its ROB index.
+
+A store completes once its address is known and its data is present, and a
+faulted store completes with its fault at once. One completion leaves per
+cycle, from a register, so it comes at least two cycles after the address
+write. A committed fence completes once no older entry of its thread is
+left in the SQ and the thread's CSB is empty. Until then it blocks the
+thread's younger loads through ``sq_blocking_vec``.
+
+Forwarding
+~~~~~~~~~~
+
+In E1 every entry compares its word offsets (VA bits 11:3) and byte masks
+with the load's, and checks that it is of the load's thread, older than the
+load and has a known address. The age matrix picks the youngest candidate,
+and only that one is registered. In E2 the SQ selects the candidate's word,
+compares its PA bits 55:12 with the load's and checks coverage and data:
+
+==========  ==================================================================
+Result      Condition
+==========  ==================================================================
+Alias       The PA bits 55:12 differ (4 KiB alias stall)
+Partial     Same PA, the store misses some load bytes
+Wait        Same PA, every byte covered, data not yet present
+Hit         Same PA, every byte covered, data present
+==========  ==================================================================
+
+The CSB does the same over the thread's six entries, without the wait case.
+The load pipe takes the SQ result when the SQ has a candidate, else the CSB
+result. A candidate that has left the SQ between E1 and E2 is dropped,
+because it is already in the CSB and the CSB search of that load found it.
+
+Commit, copy and hold
+~~~~~~~~~~~~~~~~~~~~~
+
+For each thread a copy stage takes the oldest committed store that is not
+yet staged and presents it to the CSB as one line with a 16-byte window,
+two lines one after the other for a store whose words lie in different
+lines. A fence at the head holds the copy of every younger store. After the
+copy the SQ entry stays searchable for two more cycles and is then
+released, so a load between E1 and E2 always finds the store in the SQ, the
+CSB or both. The copy stage sustains one store per cycle per thread.
+
+Committed store buffer
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each thread has six line-granular entries, each with a line address, a
+64-byte mask and 512 data bits, ordered by their own age matrix. A copy
+merges into the thread's youngest entry when the line matches and that
+entry is neither offered nor sent to the control pipe. Otherwise it takes a
+free entry.
+
+The oldest unsent entry is offered on the thread's drain port. On a retry
+the entry and every younger sent entry become unsent again, because the
+control pipe drops the younger ones. When the retry names an MSHR, the
+entry waits for that MSHR's fill without error. An errored fill comes with
+a drain error, and the entry is dropped without a write. A written or
+dropped entry stays searchable for one more cycle and is then freed, which
+the load queue sees on ``csb_free_valid``. With the control pipe writing
+three cycles after a take, a single thread drains one store per cycle to
+distinct lines.
+
+L1 arrays and macro mapping
+---------------------------
+
+The L1 data cache keeps its tags and data in RAM and its MESI and PLRU bits in
+flops. Every RAM is an instance of ``tky_ram_1r1w``, which is a behavioral
+model in simulation and a tiling of the ASAP7 ``fakeregfile_64x64`` register
+file in the layout build. The table gives the arrays of the default build.
+
+================ =============================== ======= ===============
+Module           Organization                    Storage ASAP7 macros
+================ =============================== ======= ===============
+``tky_l1_tag``   3 copies of 64 x 352 bits       RAM     18 (6 per copy)
+``tky_l1_data``  8 banks of 64 x 512 bits        RAM     64 (8 per bank)
+``tky_l1_state`` 64 x 8 x 2 MESI, 64 x 7 PLRU    flops   none
+================ =============================== ======= ===============
+
+RAM wrapper
+~~~~~~~~~~~
+
+``tky_ram_1r1w`` has one synchronous read port and one write port with a bit
+write mask. A read presented in cycle *c* returns its row in cycle *c+1*, and
+``rd_data`` keeps that value until the next read. A read and a write of the
+same row in one cycle return the old row. Writes are ignored while ``rst_n``
+is low, and ``rd_data`` is undefined from reset until the first read after
+it. The contents are never reset, so you must not rely on a row that has not
+been written since power-up.
+
+============ ========= ============== ==========================================
+Port         Direction Width          Meaning
+============ ========= ============== ==========================================
+``rd_en``    in        1              Read the row at ``rd_addr``
+``rd_addr``  in        ``ADDR_W``     Read row
+``rd_data``  out       ``WIDTH``      Row read in the previous cycle
+``wr_en``    in        1              Write the row at ``wr_addr``
+``wr_addr``  in        ``ADDR_W``     Write row
+``wr_mask``  in        ``WIDTH``      Bits to write (1 writes the bit)
+``wr_data``  in        ``WIDTH``      Write data
+============ ========= ============== ==========================================
+
+The parameters are ``DEPTH`` and ``WIDTH``. ``ADDR_W`` follows from ``DEPTH``.
+
+Macro build
+^^^^^^^^^^^
+
+You select the macro build by defining ``TKY_ASAP7_MACROS``. An array of more
+than 4,096 bits is then built from 64 x 64 tiles. Column tiles of 64 bits
+share the address and enables, and the wrapper pads the last column with
+masked-off bits, so a 352-bit tag row uses six tiles and leaves 32 bits of the
+last one unused. A deeper array adds row tiles. Only the addressed row tile is
+enabled, and the read data is selected by the row-tile number registered with
+the read. Arrays of 4,096 bits or less stay in flops in both builds.
+
+The macro's ports are listed below. Both clocks are tied to ``clk``.
+
+============= ========= ===== ==========================================
+Pin           Direction Width Meaning
+============= ========= ===== ==========================================
+``rclk``      in        1     Read clock
+``ren_in``    in        1     Read enable, active high
+``raddr_in``  in        6     Read row
+``rdata_out`` out       64    Read data, 218 ps after ``rclk``
+``wclk``      in        1     Write clock
+``wen_in``    in        1     Write enable, active high
+``waddr_in``  in        6     Write row
+``wmask_in``  in        64    Bit write mask, active high
+``wdata_in``  in        64    Write data
+============= ========= ===== ==========================================
+
+The PDK supplies no simulation model of the macro, so the project keeps its
+own in ``syn/asap7/fakeregfile_64x64_model.v``. It is compiled only for
+simulations of the macro build and is never given to synthesis, which takes
+the macro from its Liberty view.
+
+Tag array
+~~~~~~~~~
+
+``tky_l1_tag`` holds one copy of the tags for each reader: load pipe 0, load
+pipe 1 and the cache control pipe. Every write goes to the same row and ways
+of all three copies, so the copies never differ. Way *w* of a row sits at bits
+44\ *w*\ +43 to 44\ *w*.
+
+================ ========= ===== ==================================================
+Port             Direction Width Meaning
+================ ========= ===== ==================================================
+``rd_en``        in        3     Read enable per reader (load pipe 0 in bit 0)
+``rd_set``       in        18    Set per reader, 6 bits each
+``rd_tags``      out       1056  Row per reader, 352 bits each, one cycle later
+``wr_en``        in        1     Write the tag into the selected ways
+``wr_set``       in        6     Set to write
+``wr_way_mask``  in        8     Ways to write
+``wr_tag``       in        44    Tag written into every selected way
+================ ========= ===== ==================================================
+
+Data array
+~~~~~~~~~~
+
+``tky_l1_data`` has eight banks selected by VA[5:3]. A bank row holds the same
+8-byte word of all eight ways, with way *w* at bits 64\ *w*\ +63 to 64\ *w*. A
+load pipe reads one bank and gets its row on ``pipe_rd_data`` in the next
+cycle. The control pipe can read any set of banks in one cycle, all at
+``ctrl_rd_set``, and gets every bank's row on ``ctrl_rd_data``. The write port
+writes one set in any set of banks with a bit mask per bank.
+
+==================== ========= ===== ===============================================
+Port                 Direction Width Meaning
+==================== ========= ===== ===============================================
+``rd_en``            in        2     Read enable per load pipe
+``rd_bank``          in        6     Bank per load pipe, 3 bits each
+``rd_set``           in        12    Set per load pipe, 6 bits each
+``pipe_rd_data``     out       1024  Bank row per load pipe, one cycle later
+``ctrl_rd_en_banks`` in        8     Banks the control pipe reads
+``ctrl_rd_set``      in        6     Set the control pipe reads
+``ctrl_rd_data``     out       4096  Row of every bank, one cycle later
+``wr_en``            in        8     Banks to write
+``wr_set``           in        6     Set to write
+``wr_mask``          in        4096  Bit mask per bank
+``wr_data``          in        4096  Data per bank
+==================== ========= ===== ===============================================
+
+A bank has one read port, so the callers must keep three rules, which the
+bound checker asserts:
+
+* Two load pipes that read one bank in one cycle read the same set.
+* A load pipe never reads a bank that the control pipe reads in that cycle.
+  The wrapper gives the bank to the control pipe, so a broken rule returns
+  the wrong row to the load.
+* A load pipe never reads a row that is written in the same cycle. The tag
+  array has the same rule for the two load-pipe copies. The control pipe may
+  read a row that is being written and gets the old contents.
+
+Because ``ctrl_rd_data`` is the raw output of every bank, a bank that only a
+load pipe read also shows its row there. Only the banks in
+``ctrl_rd_en_banks`` are meaningful to the control pipe.
+
+State array
+~~~~~~~~~~~
+
+``tky_l1_state`` holds the MESI state of every line and a 7-bit tree PLRU per
+set in flops. Reset sets every line to Invalid (0) and every PLRU to 0. The
+read ports are combinational from the flops, so a load pipe samples MESI in
+E1 with the tag and data read. A MESI write changes one way of one set.
+
+==================== ========= ===== ================================================
+Port                 Direction Width Meaning
+==================== ========= ===== ================================================
+``ld_set``           in        12    Set per load pipe
+``ld_mesi``          out       32    MESI of all ways per load pipe, 2 bits per way
+``ctrl_set``         in        6     Set the control pipe reads
+``ctrl_mesi``        out       16    MESI of all ways of ``ctrl_set``
+``ctrl_plru``        out       7     PLRU bits of ``ctrl_set``
+``mesi_wr_en``       in        1     Write one way's MESI state
+``mesi_wr_set``      in        6     Set to write
+``mesi_wr_way``      in        3     Way to write
+``mesi_wr_state``    in        2     New state
+``ld_touch_valid``   in        2     Load hit touches, one per pipe
+``ld_touch_set``     in        12    Set per touch
+``ld_touch_way``     in        6     Way per touch
+``ctrl_touch_valid`` in        1     Control pipe touch (fill install)
+``ctrl_touch_set``   in        6     Set of the touch
+``ctrl_touch_way``   in        3     Way of the touch
+==================== ========= ===== ================================================
+
+The PLRU bits form a tree in heap order. Node 0 is the root, and node *n* has
+children 2\ *n*\ +1 (the lower ways) and 2\ *n*\ +2. Nodes 3 to 6 choose
+within the way pairs 0-1, 2-3, 4-5 and 6-7. A node value of 1 points the next
+victim at its upper child. A touch of way *w* sets every node on the path to
+*w* to point away from it. Touches to one set in the same cycle are applied in
+the order load pipe 0, load pipe 1, control pipe. For example, touching ways 0
+to 7 in order leaves all bits 0 and way 0 as victim, and touching way 0 again
+gives 0x0B and way 4.
+
+Timing
+~~~~~~
+
+The load pipes and the control pipe present RAM addresses in E0, straight to
+the macro pins. The 218 ps macro access and, for the data array, the 8:1 bank
+select fall in E1. The control pipe's bank read wins the bank in E0, so its
+own address mux adds one 3:1 mux level in front of the macro.
+
+Synthesis and layout
+~~~~~~~~~~~~~~~~~~~~
+
+The ``syn`` folder holds one OpenROAD flow configuration for ASAP7 and one SDC.
+The clock is 2,500 ps. Every data input has a maximum delay of 1,000 ps and a
+minimum delay of 30 ps, and every output a maximum delay of 1,000 ps and a
+minimum delay of -20 ps, which models a 20 ps hold requirement at the receiver.
+Setup is timed at the WC corner and hold at the BC corner. The SDC has no
+timing exceptions. The synthesis report alone leaves ``rst_n`` out, because
+its fan-out is unbuffered until placement.
+
+You run synthesis of a unit or of the whole block with::
+
+    make -C syn synth DESIGN=tky_l1_data BUILD=/path/to/build
+
+``DESIGN`` defaults to ``tky_lsu``. The report prints the cell, flop and macro
+counts, the area, and the worst setup and hold slack. Hold slack before the
+clock tree is expected to be negative on the inputs, because the flow repairs
+hold after clock tree synthesis. ``make -C syn pnr DESIGN=...`` runs the whole
+flow to a routed block and is not part of CI. When ``tky_l1_data`` is laid out
+alone, the configuration lowers the core utilization to 15%, because its
+13,362 pins need more die edge than the cells need area.
+
+================ ======= ====== ====== =========== ==================== ==================
+Design           Cells   Flops  Macros Area (um2)  Setup slack WC (ps)  Hold slack BC (ps)
+================ ======= ====== ====== =========== ==================== ==================
+``tky_l1_tag``   20      0      18     4,128       1,232                -40 (before CTS)
+``tky_l1_data``  13,961  6      64     15,978      916                  -40 (before CTS)
+================ ======= ====== ====== =========== ==================== ==================
+
+Most cells of ``tky_l1_data`` form the two 512-bit 8:1 bank selects of the
+load pipes.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench in ``dv/unit/ram`` runs the same random sequence of masked
+reads and writes, resets and same-row collisions on the flop build and on the
+macro build of three shapes (64 x 352, 200 x 70 and 16 x 40). Each run is
+checked against a Python model that tracks which bits are known, and the two
+builds must return identical read data. The testbench in ``dv/unit/l1_arrays``
+checks the tag and data arrays on both builds and the state array on one,
+each against its own model, including a hand-worked PLRU sequence.
+
+Miss handling and the cache control pipe
+----------------------------------------
+
+The memory side serializes every change to the L1 state in one cache control pipe and tracks
+misses in up to 16 MSHRs. Dirty victims leave through a four-entry write-back buffer, and one
+interface module turns requests, responses, snoops and grant acks into the L2 channels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``tky_l1_ctrl``
+     - Control pipe stages C1 to C3, victim choice, snoop and drain decisions, array writes
+   * - ``tky_l1_ctrl_arb``
+     - C0 arbitration, the set interlock and the drain rules
+   * - ``tky_mshr``
+     - ``MSHR_COUNT`` entries, miss matching, way reservation, request, fill and grant-ack order
+   * - ``tky_wbb``
+     - Four dirty victims until their WriteBackAck, snoop lookup
+   * - ``tky_l2_if``
+     - Request, response, snoop, snoop-response and grant-ack channels
+
+Control pipe
+~~~~~~~~~~~~
+
+One op enters C0 per cycle. C0 picks the op and presents the control tag copy's read address.
+C1 compares the tag row with the line and reads MESI and PLRU from flops, and chooses a victim for
+an eviction. C2 reads all eight data banks when a dirty victim or a snoop on an M line needs the
+line, and decides what the op writes. C3 writes tags, data and MESI, updates the PLRU on a fill,
+hands victims to the write-back buffer and answers the MSHRs, the snoop channel and the CSB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - C3 result
+   * - Fill
+     - Tag, all eight banks and the granted state written into the reserved way; an UpgradeAck
+       writes only the state E
+   * - Eviction
+     - Victim set to I, dirty data into the write-back buffer, way reserved in the MSHR
+   * - Snoop
+     - State lowered to S or I, Ack with the prior state or AckData with the line
+   * - Drain
+     - Bytes written under the mask and the state set to M, or a retry with an ownership request
+
+The ops are chosen in this order: fill, snoop, eviction, drain. Drains alternate between the
+threads. Atomics would rank after snoops and are not built in this release.
+
+Two kinds of drain are placed ahead of snoops and evictions, though never
+ahead of a fill. The first is the drain that a thread offers again after the
+fill it asked ownership for, whose line's grant ack is held for it. Without
+this rule a stream of snoops to other lines of the set could hold the drain
+back until the hold ran out and the L2 took the line away. The second is any
+drain once drains have been offered and refused for 15 cycles in a row,
+whatever the reason for the refusal.
+
+A fill, snoop or eviction waits while any op to its set is in C1 to C3, because it reads state that
+the op ahead may still change. A drain waits only for fills, snoops and evictions there. No drain
+is taken to a set that a waiting fill, snoop or eviction names, so a drain stream cannot starve
+them. After seven back-to-back drains to one set, the next one waits until the set has left C3.
+This gives the load pipes two write-free cycles to read that set.
+
+The pipe publishes its bank reads and set writes one cycle ahead
+(``ctrl_bank_busy_next``, ``ctrl_set_wr_next_valid`` and ``ctrl_set_wr_next_set``). The load-pipe
+arbiter keeps loads off those banks and off the written set, so no load samples a row in the
+cycle it changes.
+
+Misses
+~~~~~~
+
+A load miss is registered at the end of E2 and answered in E3. The answer is one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - When
+   * - ``ALLOC``
+     - No MSHR holds the line, and the thread has a credit; a new entry starts
+   * - ``JOIN``
+     - An MSHR of the same thread holds the line and its fill has not been written
+   * - ``RETRY``
+     - The line was installed since the load read the tags, the fill is written in this cycle, or
+       the other pipe missed on the line for the other thread in the same cycle
+   * - ``FULL``
+     - The thread has no credit or no entry is free
+
+A miss to a line that the other thread has in flight allocates a shadow entry. It sends nothing and
+broadcasts its own fill in the cycle after the owner's fill, so its loads replay and hit. Misses are
+never merged across threads. The drain port uses the same matching, with ReadUnique for a miss and
+Upgrade, on the line's own reserved way, for a line found in S.
+
+A new entry first sends an eviction through the control pipe. The victim is an invalid way if
+there is one, otherwise the PLRU way, and never a way that another MSHR has reserved. An eviction is only taken when the
+write-back buffer has room for every eviction in flight, so the read request of a dirty victim
+leaves after its victim is in the buffer and no response ever waits for a buffer entry. A miss to
+a line in the write-back buffer sends its request after that line's WriteBackAck.
+
+A miss to a set whose eight ways are all reserved, counting allocations still choosing their
+victim, answers FULL and waits for an MSHR to free, so every eviction finds a way. A way stays
+reserved until the grant ack of its fill is sent, so a line in its hold window is never a victim.
+MSHR allocation is serialized in one cycle in the order pipe 0, pipe 1, drain, and a drain never
+joins a ReadShared MSHR of its own thread. It waits behind it and drains again after that fill.
+
+Fills and grant acks
+~~~~~~~~~~~~~~~~~~~~
+
+Data arrives in two beats into a one-line response buffer and goes to the control pipe as a fill.
+The fill broadcast (``mshr_fill_valid``) comes in C3, and a load that reads the set one cycle later
+sees the line. The entry then holds the grant ack until a hit of its thread on the line, at least
+2 cycles and no more than 16 cycles after the install. An MSHR is freed when its grant ack enters
+the output register, so a new request with the same MSHR number waits until the L2 has taken that
+ack. An errored Data or UpgradeAck is not written. Its broadcast carries the
+error flag, a waiting drain is dropped with the sticky store error, and the grant ack goes out at
+once. The response ready is low for at most four cycles in a row.
+
+Snoops
+~~~~~~
+
+A snoop is answered from the cache's state when it reaches C3, whatever MSHRs are in flight. A
+line in M answers with AckData, and a line that is only in the write-back buffer answers with the
+buffer's data and prior state M. The WriteBack is still sent later. An Upgrade whose S copy a snoop
+took away is answered with Data by the L2, which the fill writes into the reserved way.
+
+Verification
+~~~~~~~~~~~~
+
+The memory side is checked by bound assertions (``tky_l1_ctrl_sva``, ``tky_mshr_sva``,
+``tky_wbb_sva``, ``tky_l2_if_sva``) and by a smoke testbench on ``tky_mem_harness`` with a simple
+L2 responder and a byte-level memory model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checked property
+     - Where
+   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
+     - ``tky_l1_ctrl_sva``
+   * - One owner and one request per line, one reservation per way, grant-ack hold bound
+     - ``tky_mshr_sva``
+   * - One buffer entry per line, room for every victim, acks only for sent entries
+     - ``tky_wbb_sva``
+   * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
+     - ``tky_l2_if_sva``
