@@ -18,6 +18,9 @@ from tky_mem_env import LINE_BYTES, MemEnv, line_of  # noqa: E402
 REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK = range(4)
 SNP_SHARED, SNP_INVAL = range(2)
 WATCHDOG = 20000
+
+# Stop any test that runs ten times longer than the longest one needs, so a hang fails
+TEST_TIME_LIMIT_US = 250
 ALL_BYTES = (1 << LINE_BYTES) - 1
 
 
@@ -47,7 +50,7 @@ async def fill_set(env, set_index, tags, tid=0, dirty=False):
 
 # Basic flow
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def miss_fill_hit(dut):
     env = await setup(dut, latency=(4, 12))
     line = line_of(3, 0x123)
@@ -63,7 +66,7 @@ async def miss_fill_hit(dut):
 
 # DR-2: fill and drain, and two fills, to one set back to back
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr2_fill_drain_same_set(dut):
     env = await setup(dut, latency=(2, 4))
     set_index = 9
@@ -83,7 +86,7 @@ async def dr2_fill_drain_same_set(dut):
 
 # DR-3: load to a snooped-away line in the cycle a fill reuses its way
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr3_snooped_line_way_reuse(dut):
     set_index = 17
     victim = line_of(set_index, 0x77)
@@ -109,7 +112,7 @@ async def dr3_snooped_line_way_reuse(dut):
 
 # DR-4: fill while loads of the line are in E2 or E3, and two pipes missing together
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr4_fill_during_e2_e3(dut):
     env = await setup(dut, latency=(6, 6))
     line = line_of(21, 0x300)
@@ -124,7 +127,7 @@ async def dr4_fill_during_e2_e3(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr4_two_pipes_one_line(dut):
     env = await setup(dut, latency=(4, 8))
     for case, tids in enumerate(((0, 0), (0, 1), (1, 1), (1, 0))):
@@ -144,7 +147,7 @@ async def dr4_two_pipes_one_line(dut):
 
 # DR-5: snoop storm with waiting loads, error responses, upgrade then snoop
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr5_snoop_storm_oldest_load(dut):
     line = line_of(40, 0x640)
     env = await setup(dut, latency=(4, 10), ext_new_lines={line}, snp_gap=0.0)
@@ -167,7 +170,7 @@ async def dr5_snoop_storm_oldest_load(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr5_error_responses(dut):
     bad_load = line_of(41, 0x1)
     bad_drain = line_of(42, 0x2)
@@ -188,7 +191,7 @@ async def dr5_error_responses(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr5_upgrade_then_snoop(dut):
     line = line_of(43, 0x4)
     env = await setup(dut, latency=(3, 6), grant_exclusive=0.0)
@@ -207,7 +210,7 @@ async def dr5_upgrade_then_snoop(dut):
 
 # DR-8: fully dirty cache, 16 misses, stalled request channel
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def dr8_dirty_cache_stalled_requests(dut):
     env = await setup(dut, latency=(2, 6))
     env.progress_every = 500
@@ -231,7 +234,7 @@ async def dr8_dirty_cache_stalled_requests(dut):
 
 # Control-pipe fairness: steady drains to one set while a snoop and a fill wait
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def drain_starvation_snoop_bound(dut):
     env = await setup(dut, latency=(2, 4))
     set_index = 50
@@ -254,7 +257,7 @@ async def drain_starvation_snoop_bound(dut):
 
 # Model cases
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def held_line_not_victim(dut):
     set_index = 12
     held = {line_of(set_index, 0x200 + i) for i in range(1, 8)}
@@ -277,7 +280,7 @@ async def held_line_not_victim(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def clean_victim_rerequest(dut):
     env = await setup(dut, latency=(3, 5), grant_exclusive=1.0)
     set_index = 13
@@ -291,7 +294,7 @@ async def clean_victim_rerequest(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def stale_writeback(dut):
     set_index = 14
     line = line_of(set_index, 0x5)
@@ -310,7 +313,7 @@ async def stale_writeback(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def drain_and_load_miss_same_cycle(dut):
     env = await setup(dut, latency=(4, 6))
     for offset in range(-3, 4):
@@ -334,7 +337,7 @@ async def drain_and_load_miss_same_cycle(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def held_drain_vs_snoop_storm(dut):
     env = await setup(dut, latency=(3, 3))
     set_index = 22
@@ -366,7 +369,7 @@ async def held_drain_vs_snoop_storm(dut):
     await env.final_check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def drain_stream_starves_set(dut):
     env = await setup(dut, latency=(2, 4))
     set_index = 23
@@ -401,7 +404,7 @@ async def random_traffic(env, cycles, lines, store_rate=0.3, load_rate=0.6):
             env.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def reset_mid_traffic(dut):
     env = await setup(dut, seed=5, latency=(2, 8), req_ready=0.8, rsp_gap=0.2)
     lines = [line_of(s, t) for s in (1, 2) for t in range(10)]
@@ -430,7 +433,7 @@ async def random_run(dut, seed):
     await env.final_check(limit=10000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def grant_ack_hold_bound(dut):
     snoop_lines = [line_of(s, t) for s in (7, 8) for t in range(4)]
     env = await setup(dut, seed=3, latency=(2, 10), snoop_rate=0.05, snoop_lines=snoop_lines)
@@ -441,12 +444,12 @@ async def grant_ack_hold_bound(dut):
     dut._log.info(f"grant-ack holds after good fills: {sorted(set(env.holds))}")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def random_seed_1(dut):
     await random_run(dut, 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def random_seed_2(dut):
     await random_run(dut, 2)
 
