@@ -13,7 +13,7 @@ BUILDS     := tky_lsu tky_lsu_lq32 tky_lsu_lq64 tky_lsu_sq24 tky_lsu_sq48 \
 
 WAIVERS    := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab traces model formal synth pnr clean $(BUILDS:%=elab-%)
+.PHONY: all lint test elab mutants traces model formal synth pnr clean $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -38,6 +38,10 @@ elab: $(ELAB_BUILDS:%=elab-%)
 
 $(ELAB_BUILDS:%=elab-%): elab-%:
 	@scripts/elab.sh rtl/$*.f $(TOP) $(BUILD)/elab/$*
+
+# Deliberate one-line RTL faults, each run against its catching test
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
 
 # RV64 test programs and their QEMU reference traces
 traces:

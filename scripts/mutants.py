@@ -12,6 +12,10 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+OPEN = REPO / "dv" / "mutants" / "open.tsv"
+MAX_WAIVERS = 2
+TIME_LIMIT = 1800
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -96,11 +100,15 @@ def shuffled(items, seed):
     return [items[int(i)] for i in out]
 
 
+NOTE = "# Deliberate test bugs, each applied to a copy of the RTL and run against its catching test\n"
+
+
 def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def draw(count, seed):
@@ -125,25 +133,52 @@ def draw(count, seed):
         next_id += 1
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"mutants: table holds {len(rows)} rows")
 
 
-def run(units, build, jobs):
-    rows = [r for r in read_table() if not units or r["unit"] in units]
+def run(units, ids, build, jobs):
+    rows = [r for r in read_table() if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
     if not rows:
         print("mutants: no row selected")
         return 1
     from concurrent.futures import ThreadPoolExecutor
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build), rows))
+    waived = read_waivers()
+    open_rows = read_reasons(OPEN)
     survived = [r for r in results if r[1] != "killed"]
     print(f"mutants: {len(results) - len(survived)} killed, {len(survived)} not killed")
+    failing = []
     for mutant, verdict in survived:
-        print(f"mutants: {mutant} {verdict}")
-    return 1 if survived else 0
+        if verdict == "survived" and mutant in waived:
+            print(f"mutants: {mutant} survived, waived: {waived[mutant]}")
+        elif verdict == "survived" and mutant in open_rows:
+            print(f"mutants: {mutant} survived, open: {open_rows[mutant]}")
+        else:
+            print(f"mutants: {mutant} {verdict}")
+            failing.append(mutant)
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} waivers, more than {MAX_WAIVERS}")
+        return 1
+    return 1 if failing else 0
+
+
+def read_waivers():
+    """Return the waived mutants and their reasons."""
+    return read_reasons(WAIVERS)
+
+
+def read_reasons(path):
+    """Return the mutants listed in a two-column file with their reasons."""
+    if not path.exists():
+        return {}
+    with path.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return {r["id"]: r["reason"] for r in csv.DictReader(lines, delimiter="\t")}
 
 
 def run_one(row, build):
@@ -185,13 +220,14 @@ def main():
     draw_cmd.add_argument("--seed", default="tokay")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--unit", action="append", default=[])
+    run_cmd.add_argument("--id", action="append", default=[])
     run_cmd.add_argument("--build", default=str(REPO / "build" / "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.unit, Path(args.build), args.jobs)
+    return run(args.unit, args.id, Path(args.build), args.jobs)
 
 
 if __name__ == "__main__":
