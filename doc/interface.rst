@@ -647,3 +647,9 @@ return values out of coherence order. It does not execute AMO, LR or SC: an
 aligned atomic never completes, so you must not dispatch one. It raises no
 reclaim replay after a floor or cap change. The registers for those features
 exist and hold their values. The README lists every limit.
+
+When the predictors are built, every predictor table is partitioned by
+context slot, so training under one thread, privilege and ASID replaces only
+that context's entries and can never change the prediction of another
+context. Every drain, AMO and successful SC write will search the other
+thread's executed loads of that line with the snoop-invalidation rule.
