@@ -52,31 +52,31 @@ module tky_dtlb #(
   localparam GROUPS = ENTRIES / GROUP_SIZE;
 
   // Entry storage
-  reg     [             ENTRIES-1:0] valid_reg;
-  reg     [             ENTRIES-1:0] valid_next;
-  reg     [          `TKY_TID_W-1:0] tid_reg       [0:ENTRIES-1];
-  reg     [         `TKY_ASID_W-1:0] asid_reg      [0:ENTRIES-1];
-  reg     [          `TKY_VPN_W-1:0] vpn_reg       [0:ENTRIES-1];
-  reg     [          `TKY_PPN_W-1:0] ppn_reg       [0:ENTRIES-1];
-  reg     [         `TKY_PGSZ_W-1:0] size_reg      [0:ENTRIES-1];
-  reg     [     `TKY_PTE_PERM_W-1:0] perm_reg      [0:ENTRIES-1];
-  reg     [         ENTRY_IDX_W-1:0] pointer_reg;
-  reg     [         ENTRY_IDX_W-1:0] pointer_next;
+  reg  [             ENTRIES-1:0] valid_reg;
+  reg  [             ENTRIES-1:0] valid_next;
+  reg  [          `TKY_TID_W-1:0] tid_reg       [0:ENTRIES-1];
+  reg  [         `TKY_ASID_W-1:0] asid_reg      [0:ENTRIES-1];
+  reg  [          `TKY_VPN_W-1:0] vpn_reg       [0:ENTRIES-1];
+  reg  [          `TKY_PPN_W-1:0] ppn_reg       [0:ENTRIES-1];
+  reg  [         `TKY_PGSZ_W-1:0] size_reg      [0:ENTRIES-1];
+  reg  [     `TKY_PTE_PERM_W-1:0] perm_reg      [0:ENTRIES-1];
+  reg  [         ENTRY_IDX_W-1:0] pointer_reg;
+  reg  [         ENTRY_IDX_W-1:0] pointer_next;
 
   // Install victim and overlap clean-up
-  reg     [             ENTRIES-1:0] overlap_vec;
-  reg     [             ENTRIES-1:0] fence_vec;
-  wire                               overlap_found;
-  wire    [         ENTRY_IDX_W-1:0] overlap_idx;
-  wire                               free_found;
-  wire    [         ENTRY_IDX_W-1:0] free_idx;
-  wire    [         ENTRY_IDX_W-1:0] victim_idx;
-  wire                               fill_global;
+  reg  [             ENTRIES-1:0] overlap_vec;
+  reg  [             ENTRIES-1:0] fence_vec;
+  wire                            overlap_found;
+  wire [         ENTRY_IDX_W-1:0] overlap_idx;
+  wire                            free_found;
+  wire [         ENTRY_IDX_W-1:0] free_idx;
+  wire [         ENTRY_IDX_W-1:0] victim_idx;
+  wire                            fill_global;
 
   // Keep the match vectors visible to the bound checker, which checks that one entry at most
   // matches.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [LOOKUP_PORTS*ENTRIES-1:0] lookup_match;
+  wire [LOOKUP_PORTS*ENTRIES-1:0] lookup_match;
   /* verilator lint_on UNUSEDSIGNAL */
 
 

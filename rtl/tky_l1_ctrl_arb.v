@@ -41,38 +41,38 @@ module tky_l1_ctrl_arb #(
 );
 
 
-  reg                               rr_reg;
-  reg     [`TKY_DRAIN_STARVE_W-1:0] starve_reg;
-  reg     [`TKY_DRAIN_STREAK_W-1:0] streak_reg;
-  wire                              streak_full;
+  reg                            rr_reg;
+  reg  [`TKY_DRAIN_STARVE_W-1:0] starve_reg;
+  reg  [`TKY_DRAIN_STREAK_W-1:0] streak_reg;
+  wire                           streak_full;
 
-  reg                               fill_busy;
-  reg                               snoop_busy;
-  reg                               evict_busy;
-  reg     [   `TKY_MAX_THREADS-1:0] drain_busy;
-  reg     [   `TKY_MAX_THREADS-1:0] drain_yield;
-  reg     [   `TKY_MAX_THREADS-1:0] drain_yield_fill;
-  reg     [   `TKY_MAX_THREADS-1:0] drain_hot;
-  reg                               snoop_inflight;
-  reg     [                    2:0] evicts_inflight;
+  reg                            fill_busy;
+  reg                            snoop_busy;
+  reg                            evict_busy;
+  reg  [   `TKY_MAX_THREADS-1:0] drain_busy;
+  reg  [   `TKY_MAX_THREADS-1:0] drain_yield;
+  reg  [   `TKY_MAX_THREADS-1:0] drain_yield_fill;
+  reg  [   `TKY_MAX_THREADS-1:0] drain_hot;
+  reg                            snoop_inflight;
+  reg  [                    2:0] evicts_inflight;
 
-  wire                              fill_ok;
-  wire                              snoop_ok;
-  wire                              evict_ok;
-  wire    [   `TKY_MAX_THREADS-1:0] drain_ok;
-  wire    [   `TKY_MAX_THREADS-1:0] drain_live;
-  wire    [   `TKY_MAX_THREADS-1:0] drain_priority;
-  wire    [   `TKY_MAX_THREADS-1:0] drain_priority_ok;
-  wire    [   `TKY_MAX_THREADS-1:0] drain_pick_set;
-  wire                              drain_any;
-  wire                              drain_priority_any;
-  wire                              drain_waiting;
-  wire                              starved;
-  wire                              pick_fill;
-  wire                              pick_drain;
-  wire                              pick_snoop;
-  wire                              pick_evict;
-  wire                              drain_tid;
+  wire                           fill_ok;
+  wire                           snoop_ok;
+  wire                           evict_ok;
+  wire [   `TKY_MAX_THREADS-1:0] drain_ok;
+  wire [   `TKY_MAX_THREADS-1:0] drain_live;
+  wire [   `TKY_MAX_THREADS-1:0] drain_priority;
+  wire [   `TKY_MAX_THREADS-1:0] drain_priority_ok;
+  wire [   `TKY_MAX_THREADS-1:0] drain_pick_set;
+  wire                           drain_any;
+  wire                           drain_priority_any;
+  wire                           drain_waiting;
+  wire                           starved;
+  wire                           pick_fill;
+  wire                           pick_drain;
+  wire                           pick_snoop;
+  wire                           pick_evict;
+  wire                           drain_tid;
 
   // Compare candidate sets with the ops ahead
   always @(*) begin : set_compare

@@ -68,51 +68,51 @@ module tky_tlb_miss #(
   localparam WALK_SENT = 2'd2;
 
   // Registered misses
-  reg     [                MISS_PORTS-1:0] req_valid_reg;
-  reg     [     MISS_PORTS*`TKY_TID_W-1:0] req_tid_reg;
-  reg     [     MISS_PORTS*`TKY_VPN_W-1:0] req_vpn_reg;
-  reg     [    MISS_PORTS*`TKY_ASID_W-1:0] req_asid_reg;
-  reg     [                MISS_PORTS-1:0] req_write_reg;
+  reg  [                MISS_PORTS-1:0] req_valid_reg;
+  reg  [     MISS_PORTS*`TKY_TID_W-1:0] req_tid_reg;
+  reg  [     MISS_PORTS*`TKY_VPN_W-1:0] req_vpn_reg;
+  reg  [    MISS_PORTS*`TKY_ASID_W-1:0] req_asid_reg;
+  reg  [                MISS_PORTS-1:0] req_write_reg;
 
   // Walk slots
-  reg     [                   STATE_W-1:0] state_reg         [0:WALKS-1];
-  reg     [                   STATE_W-1:0] state_next        [0:WALKS-1];
-  reg     [                `TKY_TID_W-1:0] tid_reg           [0:WALKS-1];
-  reg     [                `TKY_VPN_W-1:0] vpn_reg           [0:WALKS-1];
-  reg     [               `TKY_ASID_W-1:0] asid_reg          [0:WALKS-1];
-  reg     [                     WALKS-1:0] write_reg;
-  reg     [                     WALKS-1:0] cancel_reg;
-  reg     [                     WALKS-1:0] cancel_next;
+  reg  [                   STATE_W-1:0] state_reg         [0:WALKS-1];
+  reg  [                   STATE_W-1:0] state_next        [0:WALKS-1];
+  reg  [                `TKY_TID_W-1:0] tid_reg           [0:WALKS-1];
+  reg  [                `TKY_VPN_W-1:0] vpn_reg           [0:WALKS-1];
+  reg  [               `TKY_ASID_W-1:0] asid_reg          [0:WALKS-1];
+  reg  [                     WALKS-1:0] write_reg;
+  reg  [                     WALKS-1:0] cancel_reg;
+  reg  [                     WALKS-1:0] cancel_next;
 
   // Request channel hold
-  reg                                      present_valid_reg;
-  reg     [           `TKY_WALK_IDX_W-1:0] present_id_reg;
-  wire    [           `TKY_WALK_IDX_W-1:0] send_id;
-  wire    [                     WALKS-1:0] queued_vec;
-  wire                                     send_take;
+  reg                                   present_valid_reg;
+  reg  [           `TKY_WALK_IDX_W-1:0] present_id_reg;
+  wire [           `TKY_WALK_IDX_W-1:0] send_id;
+  wire [                     WALKS-1:0] queued_vec;
+  wire                                  send_take;
 
   // Registered response
-  reg                                      done_valid_reg;
-  reg     [           `TKY_WALK_IDX_W-1:0] done_id_reg;
-  reg     [            `TKY_TLB_FLT_W-1:0] done_fault_reg;
-  reg     [                `TKY_PPN_W-1:0] done_ppn_reg;
-  reg     [               `TKY_PGSZ_W-1:0] done_size_reg;
-  reg     [           `TKY_PTE_PERM_W-1:0] done_perm_reg;
-  wire                                     done_cancel;
-  wire                                     rsp_take;
-  reg     [          `TKY_MAX_THREADS-1:0] evt_walk_reg;
-  reg     [          `TKY_MAX_THREADS-1:0] evt_walk_next;
+  reg                                   done_valid_reg;
+  reg  [           `TKY_WALK_IDX_W-1:0] done_id_reg;
+  reg  [            `TKY_TLB_FLT_W-1:0] done_fault_reg;
+  reg  [                `TKY_PPN_W-1:0] done_ppn_reg;
+  reg  [               `TKY_PGSZ_W-1:0] done_size_reg;
+  reg  [           `TKY_PTE_PERM_W-1:0] done_perm_reg;
+  wire                                  done_cancel;
+  wire                                  rsp_take;
+  reg  [          `TKY_MAX_THREADS-1:0] evt_walk_reg;
+  reg  [          `TKY_MAX_THREADS-1:0] evt_walk_next;
 
   // Per-request outcome
-  reg     [                MISS_PORTS-1:0] accepted;
-  reg     [                MISS_PORTS-1:0] full;
-  reg     [MISS_PORTS*`TKY_WALK_IDX_W-1:0] walk_id;
-  reg     [                     WALKS-1:0] busy;
-  reg     [                     WALKS-1:0] taken;
-  reg     [                MISS_PORTS-1:0] allocated;
-  reg     [MISS_PORTS*`TKY_WALK_IDX_W-1:0] alloc_id;
-  reg                                      found;
-  reg     [           `TKY_WALK_IDX_W-1:0] found_id;
+  reg  [                MISS_PORTS-1:0] accepted;
+  reg  [                MISS_PORTS-1:0] full;
+  reg  [MISS_PORTS*`TKY_WALK_IDX_W-1:0] walk_id;
+  reg  [                     WALKS-1:0] busy;
+  reg  [                     WALKS-1:0] taken;
+  reg  [                MISS_PORTS-1:0] allocated;
+  reg  [MISS_PORTS*`TKY_WALK_IDX_W-1:0] alloc_id;
+  reg                                   found;
+  reg  [           `TKY_WALK_IDX_W-1:0] found_id;
 
 
   // Register the misses

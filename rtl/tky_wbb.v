@@ -34,15 +34,15 @@ module tky_wbb (
 );
 
 
-  reg     [`TKY_WBB_ENTRIES-1:0] valid_reg;
-  reg     [`TKY_WBB_ENTRIES-1:0] sent_reg;
-  reg     [`TKY_LINE_ADDR_W-1:0] line_reg    [0:`TKY_WBB_ENTRIES-1];
-  reg     [  `TKY_LINE_BITS-1:0] data_reg    [0:`TKY_WBB_ENTRIES-1];
+  reg [`TKY_WBB_ENTRIES-1:0] valid_reg;
+  reg [`TKY_WBB_ENTRIES-1:0] sent_reg;
+  reg [`TKY_LINE_ADDR_W-1:0] line_reg    [0:`TKY_WBB_ENTRIES-1];
+  reg [  `TKY_LINE_BITS-1:0] data_reg    [0:`TKY_WBB_ENTRIES-1];
 
-  reg                            alloc_found;
-  reg     [  `TKY_WBB_IDX_W-1:0] alloc_pick;
-  reg                            send_found;
-  reg     [  `TKY_WBB_IDX_W-1:0] send_pick;
+  reg                        alloc_found;
+  reg [  `TKY_WBB_IDX_W-1:0] alloc_pick;
+  reg                        send_found;
+  reg [  `TKY_WBB_IDX_W-1:0] send_pick;
 
   // Pick the first free entry and the first unsent one
   always @(*) begin : entry_pick
