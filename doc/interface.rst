@@ -369,9 +369,9 @@ Signal                   Width  Meaning
 
 Data has two beats. UpgradeAck and WriteBackAck have one. The beats of one
 Data response are consecutive on the channel. A response to ReadShared grants
-S or E, to ReadUnique E or M. The L1 raises ``s_l2_rsp_ready`` within 8
-cycles of ``s_l2_rsp_valid`` at any time out of reset, whatever the state of
-the request and snoop channels.
+S or E, to ReadUnique E or M. Out of reset the L1 holds ``s_l2_rsp_ready``
+low for at most 4 cycles in a row, whatever the state of the request and
+snoop channels, and the ready never depends on ``s_l2_rsp_valid``.
 
 Snoop (L2 to L1) and snoop response (L1 to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
