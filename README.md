@@ -1,0 +1,173 @@
+# Tokay-LSU
+
+Tokay-LSU is the load-store unit and 32 KiB L1 data cache of a two-thread SMT
+RV64 out-of-order core. It is written in Verilog-2005 for one 400 MHz clock
+on ASAP7.
+
+```
+ dispatch ──> tky_alloc ──> tky_lq / tky_sq
+ load issue x2 ─> tky_agu ─> tky_pipe_arb ─> tky_ld_pipe 0 ─┐        ┌─> load data, wakeup, cancel
+                      LQ replays ─────────> tky_ld_pipe 1 ─┤ L1 tag x3, data x8 banks ├─> faults
+ store addr ─> tky_st_pipe ─> tky_sq ─ commit ─> tky_csb ─┐ │                          │
+ store data ──────────────────> tky_sq                    └─> tky_l1_cache: tky_l1_ctrl ─> tky_mshr, tky_wbb ─> tky_l2_if ─> L2
+ tky_dtlb (3 ports) ─> tky_tlb_miss ─> L2 TLB / walker
+ APB ─> tky_csr
+```
+
+## Features
+
+- Two load pipes (E0 to E3) and one store pipe (S0 to S3) for a two-thread RV64 core.
+  Speculative wakeup in t+1, cancel in t+3 and data in t+4 give a four-cycle
+  load-to-use for an L1 hit and for a full store-to-load forward.
+- Shared 64-entry load queue, 48-entry store queue and 16 MSHRs with per-thread
+  floors and caps set through the APB registers, and dispatch credits valid for any
+  mix of the two load slots and the store slot.
+- Conservative disambiguation: a load enters a pipe once every older store address
+  of its thread is known. Loads that cannot finish park in the load queue and replay
+  on their wake event.
+- Byte-mask forwarding from the youngest older store of the thread, searched in the
+  store queue and then the committed store buffer (six line-granular entries per
+  thread), with data-wait, partial-overlap and 4 KiB alias stalls.
+- 48-entry DTLB tagged by thread, ASID and global bit, 4 KiB, 2 MiB and 1 GiB pages,
+  Sv39 permission checks, two outstanding walks and SFENCE.VMA.
+- 32 KiB, 8-way, virtually indexed and physically tagged L1 with three tag copies,
+  eight data banks and MESI states, mapped onto the ASAP7 64 x 64 register-file macro.
+- Cache control pipe (C0 to C3) serializing fills, evictions, snoops and store drains,
+  a four-entry write-back buffer and the L2 protocol with grant acks and error
+  responses.
+- FENCE. Accesses that cross an 8-byte word, a line or a page.
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every shipped build |
+| `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on |
+| `make elab` | Yosys elaboration of the default build and the four lower parameter ends (the upper ends equal the default); fails on a latch, loop, undriven or multiply driven net |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
+| `make model` | Rumur protocol models (outside CI) |
+| `make formal` | SymbiYosys proofs (outside CI) |
+| `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
+| `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block, unit by unit (outside CI) |
+
+The test command is `make lint test elab mutants`. `.ci/run` installs the
+Debian and Python packages it needs and runs `make lint`, `make test`,
+`make -j 3 elab` and `make mutants`.
+
+The RTL file lists are in `rtl/`: `tky_lsu.f` is the default build, and
+`tky_lsu_lq32.f`, `tky_lsu_lq64.f`, `tky_lsu_sq24.f`, `tky_lsu_sq48.f`,
+`tky_lsu_mshr8.f`, `tky_lsu_mshr16.f`, `tky_lsu_t1.f` and `tky_lsu_t2.f` set
+each parameter to one end of its range. Software sees the block through
+`tky_lsu_regs.h`.
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, protocol rules and bounds
+- `doc/microarchitecture.rst`: units, pipelines and arrays
+- `doc/design_review.rst`: design review findings and the tests that cover them
+- `doc/verification.rst`: testbenches, protocol models and what they leave out
+
+## Measured results
+
+Each figure comes from the make target named beside it, on the default
+build unless the row says otherwise.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Load-to-use, L1 hit, thread 0 and thread 1 | 4 cycles | 4 cycles | `make test` (`dv/top`, `load_to_use`) |
+| Load-to-use, full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles | `make test` (`dv/top`, `load_to_use`) |
+| Loads per cycle, single-thread L1-resident stream | at least 1.8 | 1.86 | `make test` (`dv/top`, `throughput`) |
+| Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
+| Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.864 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
+| Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 80 and 164 cycles (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | not measured (no predictor) | none |
+| Violation replays per 1,000 loads after warm-up | at most 2 | not measured (no violation search) | none |
+| Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
+| Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
+| SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
+| Allocator bound proof | proved | undecided within 5 minutes (fails) | `make formal` |
+| `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
+| `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
+
+Register-to-register setup slack of the timing-critical units, each
+synthesized alone and timed at the WC corner before placement (wire delay
+not included), from the register-to-register section of `make synth
+DESIGN=<unit>`:
+
+| Unit | Cells | Flops | Register-to-register slack at 400 MHz |
+|---|---|---|---|
+| `tky_pipe_arb` | 5,585 | 34 | +1,389 ps |
+| `tky_ld_pipe` | 4,284 | 1,876 | +1,838 ps |
+| `tky_sq` | 114,790 | 16,046 | +374 ps |
+| `tky_csb` | 71,875 | 7,724 | +1,560 ps |
+| `tky_dtlb` | 41,692 | 4,758 | +1,489 ps |
+| `tky_alloc` | 6,142 | 435 | +1,369 ps |
+| `tky_lq` (area mapping) | 110,092 | 11,428 | +1,522 ps |
+
+Paths that cross units are not timed yet. The worst combinational path
+through a unit alone runs from the load queue's replay offer through the
+arbiter's 61-bit increment into the E1 register (1,049 ps in the arbiter
+alone), and its load-queue part has not been timed.
+
+QEMU's user-mode emulator (`qemu-riscv64`) stands in for Spike, which no
+registry these machines reach serves. It supplies each load's address and
+value for the RV64 programs in `dv/tests/cases`.
+
+## Known issues
+
+Features not built in this release, each also in `doc/interface.rst`:
+
+- No memory dependence predictor, load-address predictor or context slots.
+  Loads are disambiguated conservatively, so the aliasing-trace targets are
+  not measured, and the speculative-store-bypass, clear-interval and
+  context-flush registers hold their values without effect.
+- No violation search, so no order-violation replay. The store pipe already
+  presents each resolving store address for it.
+- No load-load ordering search on snoops, evictions or the other thread's
+  writes. Two loads of one thread to one address can return values out of
+  coherence order, which RVWMO forbids (`litmus_same_address_loads` is kept
+  as an expected failure).
+- No AMO, LR or SC execution. A misaligned atomic faults, but an aligned
+  one never completes, so the core must not dispatch one.
+- No reclaim replay after a floor or cap change. A thread below a raised LQ
+  floor waited 80 and 164 cycles against the 64-cycle bound while the other
+  thread held the entries (`partition_floor_latency` and
+  `partition_floor_raise` are expected failures). A raised MSHR floor that
+  misses in flight leave no room for is only shown in `STATUS`.
+
+Targets and checks not met, and weaknesses found:
+
+- The allocator proofs of `make formal` do not finish within their
+  five-minute budget, so `make formal` fails. The SQ forwarding proof holds
+  only at four entries; at eight it timed out.
+- The full design misses 400 MHz before placement. `make synth` on
+  `tky_lsu`, run on an earlier revision of this RTL (before the memory-side
+  and allocator fixes), gave 447,868 cells, 54,635 flops, 82 macros,
+  77,715 um2 and a worst setup slack of -917 ps at the WC corner. The worst
+  path is an unbuffered net from an MSHR way register to 141 data-array
+  write-mask pins, which synthesis leaves to the placement repair. The
+  current RTL has not been synthesized whole, and no unit has been placed
+  and routed: a layout of `tky_l1_data` stopped at power-grid generation.
+- Coverage is not measured yet.
+- Store throughput with two interleaved threads, the second half of the DR-7
+  check, has not been measured.
+- An event counter adds at most one per cycle, so two loads of one thread
+  completing in one cycle count once.
+- The grant ack is offered at most 16 cycles after the install only while
+  the L2 takes earlier acks; with `m_l2_gack_ready` low it reached 17.
+- An eviction waits for a free write-back buffer entry even when the victim
+  turns out clean, and a one-set drain stream is paused after seven drains
+  so that loads to that set get in, which limits it to about 0.63 drains
+  per cycle.
+- Of the 30 mutants, 21 are killed by their catching tests, two are waived
+  with a reason (`dv/mutants/waivers.tsv`) and seven survive
+  (`dv/mutants/open.tsv`). The seven are reset values or defaults that no
+  test observes. They still need a new test or an equivalence proof with
+  eqy, and `make mutants` fails if any other row stops being killed.
+- `tky_lq` synthesized only with area mapping within 15 minutes, so its
+  timing figure is not comparable with the other units'. The path from the
+  load queue's replay offer through the arbiter's 61-bit increment into E1
+  is estimated at about 1,925 ps but has not been timed as one path.
+- CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
+  8-core machine, above the ten-minute aim. The top-level builds and the
+  mutant runs take most of it.
