@@ -1046,7 +1046,7 @@ module tky_lsu #(
     input thread;
     begin
       thread_events = {
-        ctrl_dtlb_event(thread),
+        evt_walk[thread],
         ld_event(ld_evt_fwd, thread),
         1'b0,
         1'b0,
@@ -1071,13 +1071,6 @@ module tky_lsu #(
     begin
       store_commit_event = (s_stcmt_valid[0] & (sq_tid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] == thread))
                          | (s_stcmt_valid[1] & (sq_tid_wide[s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]] == thread));
-    end
-  endfunction
-
-  function automatic ctrl_dtlb_event;
-    input thread;
-    begin
-      ctrl_dtlb_event = evt_walk[thread];
     end
   endfunction
 

@@ -103,12 +103,17 @@ def shuffled(items, seed):
 NOTE = "# Deliberate test bugs, each applied to a copy of the RTL and run against its catching test\n"
 
 
-def read_table():
-    if not TABLE.exists():
+def read_tsv(path):
+    """Return the rows of a tab-separated file, skipping its comment lines."""
+    if not path.exists():
         return []
-    with TABLE.open() as handle:
+    with path.open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def read_table():
+    return read_tsv(TABLE)
 
 
 def draw(count, seed):
@@ -148,7 +153,7 @@ def run(units, ids, build, jobs):
     from concurrent.futures import ThreadPoolExecutor
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build), rows))
-    waived = read_waivers()
+    waived = read_reasons(WAIVERS)
     open_rows = read_reasons(OPEN)
     survived = [r for r in results if r[1] != "killed"]
     print(f"mutants: {len(results) - len(survived)} killed, {len(survived)} not killed")
@@ -167,18 +172,9 @@ def run(units, ids, build, jobs):
     return 1 if failing else 0
 
 
-def read_waivers():
-    """Return the waived mutants and their reasons."""
-    return read_reasons(WAIVERS)
-
-
 def read_reasons(path):
     """Return the mutants listed in a two-column file with their reasons."""
-    if not path.exists():
-        return {}
-    with path.open() as handle:
-        lines = [line for line in handle if not line.startswith("#")]
-    return {r["id"]: r["reason"] for r in csv.DictReader(lines, delimiter="\t")}
+    return {r["id"]: r["reason"] for r in read_tsv(path)}
 
 
 def run_one(row, build):
