@@ -142,6 +142,13 @@ Signal                      Dir    Width     Meaning
 ``m_ldres_lq_idx``          out    2 x 6     LQ index
 ``m_ldres_fault``           out    2 x 2     None (0), page (1), access (2), misaligned atomic (3)
 ``m_ldres_data``            out    2 x 64    Load value, or the faulting virtual address
+``m_ldres_pred``            out    2         Result of a launch on a predicted address,
+                                             not yet complete
+``m_ldvf_valid``            out    2         A load launched on a predicted address has
+                                             matched its issued address and is complete
+``m_ldvf_tid``              out    2 x 1     Thread
+``m_ldvf_rob``              out    2 x 8     ROB index
+``m_ldvf_lq_idx``           out    2 x 6     LQ index
 ==========================  =====  ========  ==========================================
 
 A wakeup in cycle t+1 is followed by exactly one of a cancel in t+3 or a

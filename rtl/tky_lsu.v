@@ -95,6 +95,13 @@ module tky_lsu #(
     output wire [2*`TKY_LQ_IDX_W-1:0] m_ldres_lq_idx,
     output wire [ 2*`TKY_FAULT_W-1:0] m_ldres_fault,
     output wire [    2*`TKY_XLEN-1:0] m_ldres_data,
+    output wire [                1:0] m_ldres_pred,
+
+    // Completion of loads launched on a predicted address
+    output wire [                1:0] m_ldvf_valid,
+    output wire [   2*`TKY_TID_W-1:0] m_ldvf_tid,
+    output wire [   2*`TKY_ROB_W-1:0] m_ldvf_rob,
+    output wire [2*`TKY_LQ_IDX_W-1:0] m_ldvf_lq_idx,
 
     // Replay request per thread
     output wire [           `TKY_MAX_THREADS-1:0] m_rpl_valid,
@@ -480,6 +487,13 @@ module tky_lsu #(
   );
 
   assign s_disp_ld_lq_idx = disp_ld_lq_idx;
+
+  // Launch no load on a predicted address
+  assign m_ldres_pred = 2'b00;
+  assign m_ldvf_valid = 2'b00;
+  assign m_ldvf_tid = {2 * `TKY_TID_W{1'b0}};
+  assign m_ldvf_rob = {2 * `TKY_ROB_W{1'b0}};
+  assign m_ldvf_lq_idx = {2 * `TKY_LQ_IDX_W{1'b0}};
 
   // Raise no replay request: this build has no violation search and no reclaim
   assign m_rpl_valid = {`TKY_MAX_THREADS{1'b0}};

@@ -112,6 +112,27 @@
 `define TKY_PARK_ALIAS      4'd10
 `define TKY_PARK_CSB        4'd11
 `define TKY_PARK_FENCE      4'd12
+`define TKY_PARK_VERIFY     4'd13
+`define TKY_PARK_RETRY      4'd14
+
+// Context slots and predictor geometry
+`define TKY_CTX_SLOTS       4
+`define TKY_CTX_W           2
+`define TKY_MDP_ENTRIES     256
+`define TKY_MDP_IDX_W       8
+`define TKY_SSID_W          5
+`define TKY_STORE_SETS      32
+`define TKY_LAP_ENTRIES     64
+`define TKY_LAP_IDX_W       6
+
+// Load-address predictor confidence
+`define TKY_LAP_ST_W        2
+`define TKY_LAP_INIT        2'd0
+`define TKY_LAP_TRANSIENT   2'd1
+`define TKY_LAP_STEADY      2'd2
+
+// Physical word address of a load or store part (PA[55:3])
+`define TKY_PA_WORD_W       53
 
 // MESI state
 `define TKY_MESI_I          2'd0
