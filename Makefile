@@ -13,26 +13,27 @@ BUILDS     := tky_lsu tky_lsu_lq32 tky_lsu_lq64 tky_lsu_sq24 tky_lsu_sq48 \
 
 WAIVERS    := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab mutants traces model formal synth pnr clean $(BUILDS:%=elab-%)
+# The builds at the upper parameter ends equal the default, so elab skips them
+ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
+
+.PHONY: all lint test elab mutants traces model formal synth pnr clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
 
 all: lint test elab
 
 # Lint every shipped build with Verilator and slang
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall -Irtl $(WAIVERS) -f rtl/$$b.f --top-module $(TOP); \
-	  echo "lint: slang $$b"; \
-	  slang -q -Irtl -f rtl/$$b.f --top $(TOP); \
-	done; echo "lint: all builds clean"
+lint: $(BUILDS:%=lint-%)
+	@echo "lint: all builds clean"
+
+$(BUILDS:%=lint-%): lint-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall -Irtl $(WAIVERS) -f rtl/$*.f --top-module $(TOP)
+	@echo "lint: slang $*"
+	@slang -q -Irtl -f rtl/$*.f --top $(TOP)
 
 # Self-checking unit and top-level tests on fixed seeds
 test: traces
 	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
 	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal dv
-
-# The builds at the upper parameter ends equal the default, so elab skips them
-ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
 
 elab: $(ELAB_BUILDS:%=elab-%)
 
@@ -41,7 +42,7 @@ $(ELAB_BUILDS:%=elab-%): elab-%:
 
 # Deliberate one-line RTL faults, each run against its catching test
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
+	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
 
 # RV64 test programs and their QEMU reference traces
 traces:

@@ -187,8 +187,13 @@ def run_one(row, build):
     lines = target.read_text().splitlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        print(f"mutants: {row['id']} line gone from {row['file']}:{number}")
-        return (row["id"], "line gone")
+        # Follow a line that edits above it have moved, as long as its text is still unique
+        matches = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            print(f"mutants: {row['id']} line gone from {row['file']}:{number}")
+            return (row["id"], "line gone")
+        print(f"mutants: {row['id']} line moved from {row['file']}:{number} to {matches[0]}")
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")

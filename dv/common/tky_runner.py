@@ -1,5 +1,7 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import fcntl
+import hashlib
 import os
 from pathlib import Path
 
@@ -51,24 +53,37 @@ def run(
     name = toplevel + (f"_{tag}" if tag else "")
     build_dir = build_root() / name
     runner = get_runner("verilator")
-    for stale in ("results.xml", "BUILD_FAILED"):
-        (build_dir / stale).unlink(missing_ok=True)
-    try:
-        _build(runner, toplevel, sources, parameters, defines, build_dir, build_args)
-    except BaseException:
-        # Mark the folder so that a mutant run can tell a build error from a failing test
-        build_dir.mkdir(parents=True, exist_ok=True)
-        (build_dir / "BUILD_FAILED").write_text("build failed\n")
-        raise
+
+    # Build each model once, because several runs of one build may start side by side
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f".{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        (build_dir / "BUILD_FAILED").unlink(missing_ok=True)
+        try:
+            _build(runner, toplevel, sources, parameters, defines, build_dir, build_args)
+        except BaseException:
+            # Mark the folder so that a mutant run can tell a build error from a failing test
+            (build_dir / "BUILD_FAILED").write_text("build failed\n")
+            raise
+
+    # Give each run of a shared model its own folder and results file
+    filter_text = (extra_env or {}).get("COCOTB_TEST_FILTER", "")
+    run_name = "run_" + hashlib.sha1(f"{test_module}:{filter_text}:{seed}".encode()).hexdigest()[:10]
+    results_xml = build_dir / f"results_{run_name}.xml"
+    results_xml.unlink(missing_ok=True)
+    run_dir = Path(test_dir)
+    if filter_text:
+        run_dir = run_dir / run_name
+    run_dir.mkdir(parents=True, exist_ok=True)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
-        test_dir=str(test_dir),
+        test_dir=str(run_dir),
         build_dir=str(build_dir),
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=extra_env or {},
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(results_xml),
     )
     _check_results(results)
 
