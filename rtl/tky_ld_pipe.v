@@ -106,29 +106,68 @@ module tky_ld_pipe (
     output wire [`TKY_WAY_W-1:0] plru_way,
 
     // High part handed to pipe 0 (E3)
-    output wire                     peer_out_valid,
-    output wire                     peer_out_park,
-    output wire [ `TKY_FAULT_W-1:0] peer_out_fault,
-    output wire [  `TKY_PARK_W-1:0] peer_out_cause,
-    output wire [`TKY_SQ_IDX_W-1:0] peer_out_wait,
-    output wire [    `TKY_VA_W-1:0] peer_out_va,
-    output wire [    `TKY_XLEN-1:0] peer_out_word,
+    output wire                       peer_out_valid,
+    output wire                       peer_out_park,
+    output wire [   `TKY_FAULT_W-1:0] peer_out_fault,
+    output wire [    `TKY_PARK_W-1:0] peer_out_cause,
+    output wire [  `TKY_SQ_IDX_W-1:0] peer_out_wait,
+    output wire [      `TKY_VA_W-1:0] peer_out_va,
+    output wire [      `TKY_XLEN-1:0] peer_out_word,
+    output wire [ `TKY_PA_WORD_W-1:0] peer_out_pa,
+    output wire [`TKY_WORD_BYTES-1:0] peer_out_mask,
+    output wire                       peer_out_fwd,
+    output wire [  `TKY_SQ_IDX_W-1:0] peer_out_fwd_idx,
 
-    input wire                     peer_in_valid,
-    input wire                     peer_in_park,
-    input wire [ `TKY_FAULT_W-1:0] peer_in_fault,
-    input wire [  `TKY_PARK_W-1:0] peer_in_cause,
-    input wire [`TKY_SQ_IDX_W-1:0] peer_in_wait,
-    input wire [    `TKY_VA_W-1:0] peer_in_va,
-    input wire [    `TKY_XLEN-1:0] peer_in_word,
+    input wire                       peer_in_valid,
+    input wire                       peer_in_park,
+    input wire [   `TKY_FAULT_W-1:0] peer_in_fault,
+    input wire [    `TKY_PARK_W-1:0] peer_in_cause,
+    input wire [  `TKY_SQ_IDX_W-1:0] peer_in_wait,
+    input wire [      `TKY_VA_W-1:0] peer_in_va,
+    input wire [      `TKY_XLEN-1:0] peer_in_word,
+    input wire [ `TKY_PA_WORD_W-1:0] peer_in_pa,
+    input wire [`TKY_WORD_BYTES-1:0] peer_in_mask,
+    input wire                       peer_in_fwd,
+    input wire [  `TKY_SQ_IDX_W-1:0] peer_in_fwd_idx,
+
+    // Violation retry for the load in E2
+    input wire viol_retry,
+
+    // Stage exports for the violation and ordering searches
+    output wire                       stg_e2_valid,
+    output wire [     `TKY_TID_W-1:0] stg_e2_tid,
+    output wire [     `TKY_ROB_W-1:0] stg_e2_rob,
+    output wire [  `TKY_LQ_IDX_W-1:0] stg_e2_lq_idx,
+    output wire [ `TKY_PA_WORD_W-1:0] stg_e2_pa,
+    output wire [`TKY_WORD_BYTES-1:0] stg_e2_mask,
+    output wire                       stg_e2_high,
+    output wire                       stg_e3_valid,
+    output wire [     `TKY_TID_W-1:0] stg_e3_tid,
+    output wire [     `TKY_ROB_W-1:0] stg_e3_rob,
+    output wire [  `TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
+    output wire [ `TKY_PA_WORD_W-1:0] stg_e3_pa,
+    output wire [`TKY_WORD_BYTES-1:0] stg_e3_mask,
+    output wire                       stg_e3_high,
+    output wire                       stg_e3_fwd,
+    output wire [  `TKY_SQ_IDX_W-1:0] stg_e3_fwd_idx,
 
     // LQ writeback (E3)
-    output wire                     wb_valid,
-    output wire [`TKY_LQ_IDX_W-1:0] wb_lq_idx,
-    output wire                     wb_park,
-    output wire [  `TKY_PARK_W-1:0] wb_cause,
-    output wire [`TKY_SQ_IDX_W-1:0] wb_wait,
-    output wire                     wb_high,
+    output wire                       wb_valid,
+    output wire [  `TKY_LQ_IDX_W-1:0] wb_lq_idx,
+    output wire                       wb_park,
+    output wire [    `TKY_PARK_W-1:0] wb_cause,
+    output wire [  `TKY_SQ_IDX_W-1:0] wb_wait,
+    output wire                       wb_high,
+    output wire                       wb_exec,
+    output wire                       wb_split,
+    output wire [ `TKY_PA_WORD_W-1:0] wb_pa0,
+    output wire [`TKY_WORD_BYTES-1:0] wb_mask0,
+    output wire                       wb_fwd0,
+    output wire [  `TKY_SQ_IDX_W-1:0] wb_fwd_idx0,
+    output wire [ `TKY_PA_WORD_W-1:0] wb_pa1,
+    output wire [`TKY_WORD_BYTES-1:0] wb_mask1,
+    output wire                       wb_fwd1,
+    output wire [  `TKY_SQ_IDX_W-1:0] wb_fwd_idx1,
 
     // Event pulses (E3)
     output wire [`TKY_TID_W-1:0] evt_tid,
@@ -175,6 +214,7 @@ module tky_ld_pipe (
   reg                              e2_high_reg;
   reg  [          `TKY_SIZE_W-1:0] e2_size_reg;
   reg                              e2_signed_reg;
+  reg  [      `TKY_WORD_BYTES-1:0] e2_mask_reg;
   reg  [         `TKY_FAULT_W-1:0] e2_prefault_reg;
   reg                              e2_tlb_hit_reg;
   reg                              e2_tlb_miss_reg;
@@ -194,6 +234,12 @@ module tky_ld_pipe (
   reg                              e3_high_reg;
   reg  [          `TKY_SIZE_W-1:0] e3_size_reg;
   reg                              e3_signed_reg;
+  reg  [      `TKY_WORD_BYTES-1:0] e3_mask_reg;
+  reg  [           `TKY_PPN_W-1:0] e3_ppn_reg;
+  reg                              e3_translated_reg;
+  reg                              e3_fwd_sq_reg;
+  reg  [        `TKY_SQ_IDX_W-1:0] e3_fwd_idx_reg;
+  reg                              e3_retry_reg;
   reg  [         `TKY_FAULT_W-1:0] e3_fault_reg;
   reg  [          `TKY_PARK_W-1:0] e3_cause_reg;
   reg  [               WAIT_W-1:0] e3_wait_reg;
@@ -325,6 +371,7 @@ module tky_ld_pipe (
     e2_va_reg <= e1_va_reg;
     e2_size_reg <= e1_size_reg;
     e2_signed_reg <= e1_signed_reg;
+    e2_mask_reg <= e1_mask_reg;
     e2_ppn_reg <= dtlb_ppn;
     e2_tags_reg <= tag_rd_tags;
     e2_row_reg <= data_rd_row;
@@ -416,25 +463,31 @@ module tky_ld_pipe (
     if (!rst_n) begin
       e3_valid_reg <= 1'b0;
       e3_split_reg <= 1'b0;
-      e3_high_reg  <= 1'b0;
+      e3_high_reg <= 1'b0;
       e3_fault_reg <= `TKY_FAULT_NONE;
       e3_cause_reg <= `TKY_PARK_NONE;
-      e3_walk_reg  <= 1'b0;
-      e3_miss_reg  <= 1'b0;
-      e3_fwd_reg   <= 1'b0;
-      e3_hit_reg   <= 1'b0;
-      e3_way_reg   <= {`TKY_WAYS{1'b0}};
+      e3_walk_reg <= 1'b0;
+      e3_miss_reg <= 1'b0;
+      e3_fwd_reg <= 1'b0;
+      e3_hit_reg <= 1'b0;
+      e3_way_reg <= {`TKY_WAYS{1'b0}};
+      e3_translated_reg <= 1'b0;
+      e3_fwd_sq_reg <= 1'b0;
+      e3_retry_reg <= 1'b0;
     end else begin
       e3_valid_reg <= e2_live;
       e3_split_reg <= e2_split_reg;
-      e3_high_reg  <= e2_high_reg;
+      e3_high_reg <= e2_high_reg;
       e3_fault_reg <= e2_fault;
       e3_cause_reg <= e2_cause;
-      e3_walk_reg  <= e2_walk;
-      e3_miss_reg  <= e2_miss;
-      e3_fwd_reg   <= e2_fwd;
-      e3_hit_reg   <= e2_hit;
-      e3_way_reg   <= e2_way_hit;
+      e3_walk_reg <= e2_walk;
+      e3_miss_reg <= e2_miss;
+      e3_fwd_reg <= e2_fwd;
+      e3_hit_reg <= e2_hit;
+      e3_way_reg <= e2_way_hit;
+      e3_translated_reg <= e2_translated;
+      e3_fwd_sq_reg <= e2_fwd & sq_fwd_cand;
+      e3_retry_reg <= viol_retry;
     end
   end
 
@@ -445,6 +498,9 @@ module tky_ld_pipe (
     e3_va_reg <= e2_va_reg;
     e3_size_reg <= e2_size_reg;
     e3_signed_reg <= e2_signed_reg;
+    e3_mask_reg <= e2_mask_reg;
+    e3_ppn_reg <= e2_ppn_reg;
+    e3_fwd_idx_reg <= sq_fwd_idx;
     e3_wait_reg <= e2_wait;
     e3_row_reg <= e2_row_reg;
     e3_fwd_data_reg <= sq_fwd_cand ? sq_fwd_data : csb_fwd_data;
@@ -495,6 +551,13 @@ module tky_ld_pipe (
         default: e3_cause = `TKY_PARK_MSHR_FULL;
       endcase
     end
+
+    // Send a load that met a resolving store in E2 back to the LQ, because its data is unsafe
+    if (!e3_park && e3_retry_reg && e3_fault_reg == `TKY_FAULT_NONE) begin
+      e3_park  = 1'b1;
+      e3_cause = `TKY_PARK_RETRY;
+      e3_wait  = {WAIT_W{1'b0}};
+    end
   end
 
   // Hand a high part to pipe 0
@@ -505,6 +568,10 @@ module tky_ld_pipe (
   assign peer_out_wait = e3_wait;
   assign peer_out_va = e3_va_reg;
   assign peer_out_word = e3_word;
+  assign peer_out_pa = stg_e3_pa;
+  assign peer_out_mask = e3_mask_reg;
+  assign peer_out_fwd = e3_fwd_sq_reg;
+  assign peer_out_fwd_idx = e3_fwd_idx_reg;
 
   // Merge the parts, low part first
   assign use_peer = e3_split_reg & ~e3_high_reg & peer_in_valid;
@@ -556,6 +623,37 @@ module tky_ld_pipe (
   assign wb_cause = final_cause;
   assign wb_wait = final_wait;
   assign wb_high = final_high;
+
+  // Record what the load read for the violation search
+  assign wb_exec = result_next & (final_fault == `TKY_FAULT_NONE);
+  assign wb_split = use_peer;
+  assign wb_pa0 = stg_e3_pa;
+  assign wb_mask0 = e3_mask_reg;
+  assign wb_fwd0 = e3_fwd_sq_reg;
+  assign wb_fwd_idx0 = e3_fwd_idx_reg;
+  assign wb_pa1 = peer_in_pa;
+  assign wb_mask1 = peer_in_mask;
+  assign wb_fwd1 = peer_in_fwd;
+  assign wb_fwd_idx1 = peer_in_fwd_idx;
+
+  // Export E2 and E3 once the physical address is known
+  assign stg_e2_valid = e2_live & e2_translated;
+  assign stg_e2_tid = e2_tid_reg;
+  assign stg_e2_rob = e2_rob_reg;
+  assign stg_e2_lq_idx = e2_lq_idx_reg;
+  assign stg_e2_pa = {e2_ppn_reg, e2_va_reg[`TKY_PAGE_OFF_W-1:WORD_OFFSET_W]};
+  assign stg_e2_mask = e2_mask_reg;
+  assign stg_e2_high = e2_high_reg;
+
+  assign stg_e3_valid = e3_live & e3_translated_reg;
+  assign stg_e3_tid = e3_tid_reg;
+  assign stg_e3_rob = e3_rob_reg;
+  assign stg_e3_lq_idx = e3_lq_idx_reg;
+  assign stg_e3_pa = {e3_ppn_reg, e3_va_reg[`TKY_PAGE_OFF_W-1:WORD_OFFSET_W]};
+  assign stg_e3_mask = e3_mask_reg;
+  assign stg_e3_high = e3_high_reg;
+  assign stg_e3_fwd = e3_fwd_sq_reg;
+  assign stg_e3_fwd_idx = e3_fwd_idx_reg;
 
   assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | e3_kill);
 

@@ -79,6 +79,12 @@ module tky_lq #(
     input wire [               `TKY_MAX_THREADS-1:0] csb_free_valid,
     input wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_free_idx,
 
+    // Dependence prediction, all ones to wait for every older store address
+    input wire [                1:0] mdp_ld_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
+    input wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
+    input wire [       SQ_DEPTH-1:0] sq_order_vec,
+
     // Commit and flush
     input wire [                            1:0] s_ldcmt_valid,
     input wire [            2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
@@ -86,7 +92,13 @@ module tky_lq #(
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
     // Entry release
-    output reg [LQ_DEPTH-1:0] lq_release
+    output reg [LQ_DEPTH-1:0] lq_release,
+
+    // Entry views for the searches and the predicted launch
+    output wire [           LQ_DEPTH-1:0] tid_vec,
+    output reg  [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
+    output wire [           LQ_DEPTH-1:0] blocked_vec,
+    output wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_vec
 );
 
   localparam IDX_W = `TKY_LQ_IDX_W;
@@ -156,7 +168,6 @@ module tky_lq #(
   reg [                       LQ_DEPTH-1:0] kill_vec;
   reg [                       LQ_DEPTH-1:0] commit_vec;
   reg [                       LQ_DEPTH-1:0] ready_vec;
-  reg [            LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec;
   reg [                     `TKY_ROB_W-1:0] flush_rob_entry;
 
   always @* begin : find_hits
@@ -201,8 +212,12 @@ module tky_lq #(
       .offer_valid      (offer_valid),
       .offer_onehot     (offer_onehot),
       .offer_take       (rpl_take),
-      .taken_vec        (taken_vec)
+      .taken_vec        (taken_vec),
+      .older_vec        (older_vec)
   );
+
+  assign tid_vec = tid_reg;
+  assign blocked_vec = blocked_reg;
 
   // Match parked writebacks against recent events
   reg [             1:0] wb_wake;
@@ -345,6 +360,13 @@ module tky_lq #(
       wait_next[i] = wait_reg[i];
       fault_next[i] = fault_reg[i];
       mask_next[i] = mask_reg[i] & sq_blocking_vec & ~sq_release;
+
+      // Narrow the wait to the predicted stores, keeping fences and atomics
+      for (k = 0; k < 2; k = k + 1) begin
+        if (state_reg[i] != ST_FREE && mdp_ld_valid[k] &&
+            mdp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+          mask_next[i] = mask_next[i] & (mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] | sq_order_vec);
+      end
 
       // Wake a parked entry on its event
       wake_fault = `TKY_FAULT_NONE;

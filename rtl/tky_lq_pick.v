@@ -24,7 +24,10 @@ module tky_lq_pick #(
     output wire [           1:0] offer_valid,
     output wire [2*LQ_DEPTH-1:0] offer_onehot,
     input  wire [           1:0] offer_take,
-    output wire [  LQ_DEPTH-1:0] taken_vec
+    output wire [  LQ_DEPTH-1:0] taken_vec,
+
+    // Age matrix rows, bit j of row i set when entry j is older
+    output reg [LQ_DEPTH*LQ_DEPTH-1:0] older_vec
 );
 
   localparam PAIRS = LQ_DEPTH * (LQ_DEPTH - 1) / 2;
@@ -66,6 +69,12 @@ module tky_lq_pick #(
         bit_index = bit_index + 1;
       end
     end
+  end
+
+  always @* begin : export_rows
+    integer i;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) older_vec[i*LQ_DEPTH+:LQ_DEPTH] = older_row[i];
   end
 
   // Offer registers

@@ -15,6 +15,9 @@ rtl/tky_alloc_pool.v
 rtl/tky_alloc_credit.v
 rtl/tky_alloc.v
 rtl/tky_lq_pick.v
+rtl/tky_lq_exec.v
+rtl/tky_lq_viol.v
+rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v

@@ -353,6 +353,10 @@ module tky_lsu #(
   wire [`TKY_SQ_IDX_W-1:0] peer_wait;
   wire [`TKY_VA_W-1:0] peer_va;
   wire [`TKY_XLEN-1:0] peer_word;
+  wire [`TKY_PA_WORD_W-1:0] peer_pa;
+  wire [`TKY_WORD_BYTES-1:0] peer_mask;
+  wire peer_fwd;
+  wire [`TKY_SQ_IDX_W-1:0] peer_fwd_idx;
 
   // Load events
   wire [2*`TKY_TID_W-1:0] ld_evt_tid;
@@ -429,6 +433,93 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS-1:0] csb_free_valid;
   wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_free_idx;
 
+  // SQ views for the violation search and the issue rule
+  wire [SQ_DEPTH-1:0] sq_cmt_vec;
+  wire [SQ_DEPTH-1:0] sq_order_vec;
+  wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec;
+
+  // LQ views
+  wire [LQ_DEPTH-1:0] lq_tid_vec;
+  wire [LQ_DEPTH*`TKY_ROB_W-1:0] lq_rob_vec;
+  // The predicted launch and the ordering search read these views, and neither is built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LQ_DEPTH-1:0] blocked_vec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LQ_DEPTH*LQ_DEPTH-1:0] lq_older_vec;
+
+  // Dependence prediction per dispatched load
+  wire [1:0] mdp_ld_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx;
+  wire [2*SQ_DEPTH-1:0] mdp_ld_wait_mask;
+
+  // Load-pipe stage exports
+  wire [1:0] stg_e2_valid;
+  wire [2*`TKY_TID_W-1:0] stg_e2_tid;
+  wire [2*`TKY_ROB_W-1:0] stg_e2_rob;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*`TKY_LQ_IDX_W-1:0] stg_e2_lq_idx;
+  wire [1:0] stg_e2_high;
+  wire [1:0] stg_e3_high;
+  wire [LQ_DEPTH-1:0] exec_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*`TKY_PA_WORD_W-1:0] stg_e2_pa;
+  wire [2*`TKY_WORD_BYTES-1:0] stg_e2_mask;
+  wire [1:0] stg_e3_valid;
+  wire [2*`TKY_TID_W-1:0] stg_e3_tid;
+  wire [2*`TKY_ROB_W-1:0] stg_e3_rob;
+  wire [2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx;
+  wire [2*`TKY_PA_WORD_W-1:0] stg_e3_pa;
+  wire [2*`TKY_WORD_BYTES-1:0] stg_e3_mask;
+  wire [1:0] stg_e3_fwd;
+  wire [2*`TKY_SQ_IDX_W-1:0] stg_e3_fwd_idx;
+  wire [1:0] viol_retry;
+
+  // Executed-load writeback
+  wire [1:0] wb_exec;
+  wire [1:0] wb_split;
+  wire [2*`TKY_PA_WORD_W-1:0] wb_pa0;
+  wire [2*`TKY_WORD_BYTES-1:0] wb_mask0;
+  wire [1:0] wb_fwd0;
+  wire [2*`TKY_SQ_IDX_W-1:0] wb_fwd_idx0;
+  wire [2*`TKY_PA_WORD_W-1:0] wb_pa1;
+  wire [2*`TKY_WORD_BYTES-1:0] wb_mask1;
+  wire [1:0] wb_fwd1;
+  wire [2*`TKY_SQ_IDX_W-1:0] wb_fwd_idx1;
+
+  // Executed-load record
+  wire [LQ_DEPTH-1:0] exec_vec;
+  wire [LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0;
+  wire [LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask0;
+  wire [LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1;
+  wire [LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask1;
+  wire [LQ_DEPTH-1:0] exec_split;
+  wire [LQ_DEPTH-1:0] exec_fwd0;
+  wire [LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob0;
+  wire [LQ_DEPTH-1:0] exec_fwd1;
+  wire [LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob1;
+
+  // Replay candidates and request views
+  wire [`TKY_MAX_THREADS-1:0] viol_cand_valid;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob;
+  wire [`TKY_MAX_THREADS-1:0] ldld_cand_valid;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob;
+  wire [`TKY_MAX_THREADS-1:0] addr_cand_valid;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob;
+  wire [`TKY_MAX_THREADS-1:0] recl_cand_valid;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob;
+
+  // Request views, events and training go to the reclaim, the counters and the predictor,
+  // which this release does not build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`TKY_MAX_THREADS-1:0] rpl_pending;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
+  wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
+  wire train_valid;
+  wire [`TKY_TID_W-1:0] train_tid;
+  wire [`TKY_LQ_IDX_W-1:0] train_lq_idx;
+  wire [`TKY_SQ_IDX_W-1:0] train_sq_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // CSB drain ports
   wire [`TKY_MAX_THREADS-1:0] drain_valid;
   wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] drain_csb_idx;
@@ -495,11 +586,34 @@ module tky_lsu #(
   assign m_ldvf_rob = {2 * `TKY_ROB_W{1'b0}};
   assign m_ldvf_lq_idx = {2 * `TKY_LQ_IDX_W{1'b0}};
 
-  // Raise no replay request: this build has no violation search and no reclaim
-  assign m_rpl_valid = {`TKY_MAX_THREADS{1'b0}};
-  assign m_rpl_rob = {`TKY_MAX_THREADS * `TKY_ROB_W{1'b0}};
-  assign m_rpl_cause = {`TKY_MAX_THREADS * `TKY_RPL_W{1'b0}};
   assign s_disp_st_sq_idx = disp_st_sq_idx;
+
+  // Predict no dependence: wait for every older store only under SSBD
+  reg [1:0] mdp_valid_reg;
+  reg [2*`TKY_LQ_IDX_W-1:0] mdp_lq_idx_reg;
+  reg [1:0] mdp_ssbd_reg;
+
+  always @(posedge clk) begin : ssbd_prediction
+    integer k;
+    reg [`TKY_TID_W-1:0] thread;
+
+    if (!rst_n) begin
+      mdp_valid_reg  <= 2'b00;
+      mdp_lq_idx_reg <= {(2 * `TKY_LQ_IDX_W) {1'b0}};
+      mdp_ssbd_reg   <= 2'b00;
+    end else begin
+      mdp_valid_reg  <= s_disp_ld_valid;
+      mdp_lq_idx_reg <= disp_ld_lq_idx;
+      for (k = 0; k < 2; k = k + 1) begin
+        thread = s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
+        mdp_ssbd_reg[k] <= ssbd[thread*4+ctx_priv[thread*`TKY_PRIV_W+:`TKY_PRIV_W]];
+      end
+    end
+  end
+
+  assign mdp_ld_valid = mdp_valid_reg;
+  assign mdp_ld_lq_idx = mdp_lq_idx_reg;
+  assign mdp_ld_wait_mask = {{SQ_DEPTH{mdp_ssbd_reg[1]}}, {SQ_DEPTH{mdp_ssbd_reg[0]}}};
 
   // Load queue
   tky_lq #(
@@ -565,8 +679,16 @@ module tky_lsu #(
       .s_ldcmt_valid   (s_ldcmt_valid),
       .s_ldcmt_lq_idx  (s_ldcmt_lq_idx),
       .s_flush_valid   (s_flush_valid),
+      .mdp_ld_valid    (mdp_ld_valid),
+      .mdp_ld_lq_idx   (mdp_ld_lq_idx),
+      .mdp_ld_wait_mask(mdp_ld_wait_mask),
+      .sq_order_vec    (sq_order_vec),
       .s_flush_rob     (s_flush_rob),
-      .lq_release      (lq_release)
+      .lq_release      (lq_release),
+      .tid_vec         (lq_tid_vec),
+      .rob_vec         (lq_rob_vec),
+      .blocked_vec     (blocked_vec),
+      .older_vec       (lq_older_vec)
   );
 
   // Load-pipe arbiter with the load AGUs
@@ -633,6 +755,10 @@ module tky_lsu #(
       wire [`TKY_SQ_IDX_W-1:0] peer_out_wait;
       wire [`TKY_VA_W-1:0] peer_out_va;
       wire [`TKY_XLEN-1:0] peer_out_word;
+      wire [`TKY_PA_WORD_W-1:0] peer_out_pa;
+      wire [`TKY_WORD_BYTES-1:0] peer_out_mask;
+      wire peer_out_fwd;
+      wire [`TKY_SQ_IDX_W-1:0] peer_out_fwd_idx;
 
       tky_ld_pipe u_ld_pipe (
           .clk              (clk),
@@ -713,6 +839,10 @@ module tky_lsu #(
           .peer_out_wait    (peer_out_wait),
           .peer_out_va      (peer_out_va),
           .peer_out_word    (peer_out_word),
+          .peer_out_pa      (peer_out_pa),
+          .peer_out_mask    (peer_out_mask),
+          .peer_out_fwd     (peer_out_fwd),
+          .peer_out_fwd_idx (peer_out_fwd_idx),
           .peer_in_valid    (pipe == 0 ? peer_valid : 1'b0),
           .peer_in_park     (pipe == 0 ? peer_park : 1'b0),
           .peer_in_fault    (pipe == 0 ? peer_fault : {`TKY_FAULT_W{1'b0}}),
@@ -720,12 +850,43 @@ module tky_lsu #(
           .peer_in_wait     (pipe == 0 ? peer_wait : {`TKY_SQ_IDX_W{1'b0}}),
           .peer_in_va       (pipe == 0 ? peer_va : {`TKY_VA_W{1'b0}}),
           .peer_in_word     (pipe == 0 ? peer_word : {`TKY_XLEN{1'b0}}),
+          .peer_in_pa       (pipe == 0 ? peer_pa : {`TKY_PA_WORD_W{1'b0}}),
+          .peer_in_mask     (pipe == 0 ? peer_mask : {`TKY_WORD_BYTES{1'b0}}),
+          .peer_in_fwd      (pipe == 0 ? peer_fwd : 1'b0),
+          .peer_in_fwd_idx  (pipe == 0 ? peer_fwd_idx : {`TKY_SQ_IDX_W{1'b0}}),
+          .viol_retry       (viol_retry[pipe]),
+          .stg_e2_valid     (stg_e2_valid[pipe]),
+          .stg_e2_tid       (stg_e2_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .stg_e2_rob       (stg_e2_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .stg_e2_lq_idx    (stg_e2_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .stg_e2_pa        (stg_e2_pa[pipe*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]),
+          .stg_e2_mask      (stg_e2_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .stg_e2_high      (stg_e2_high[pipe]),
+          .stg_e3_valid     (stg_e3_valid[pipe]),
+          .stg_e3_tid       (stg_e3_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .stg_e3_rob       (stg_e3_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .stg_e3_lq_idx    (stg_e3_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .stg_e3_pa        (stg_e3_pa[pipe*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]),
+          .stg_e3_mask      (stg_e3_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .stg_e3_high      (stg_e3_high[pipe]),
+          .stg_e3_fwd       (stg_e3_fwd[pipe]),
+          .stg_e3_fwd_idx   (stg_e3_fwd_idx[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
           .wb_valid         (wb_valid[pipe]),
           .wb_lq_idx        (wb_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
           .wb_park          (wb_park[pipe]),
           .wb_cause         (wb_cause[pipe*`TKY_PARK_W+:`TKY_PARK_W]),
           .wb_wait          (wb_wait[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
           .wb_high          (wb_high[pipe]),
+          .wb_exec          (wb_exec[pipe]),
+          .wb_split         (wb_split[pipe]),
+          .wb_pa0           (wb_pa0[pipe*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]),
+          .wb_mask0         (wb_mask0[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .wb_fwd0          (wb_fwd0[pipe]),
+          .wb_fwd_idx0      (wb_fwd_idx0[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
+          .wb_pa1           (wb_pa1[pipe*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]),
+          .wb_mask1         (wb_mask1[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .wb_fwd1          (wb_fwd1[pipe]),
+          .wb_fwd_idx1      (wb_fwd_idx1[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
           .evt_tid          (ld_evt_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
           .evt_done         (ld_evt_done[pipe]),
           .evt_miss         (ld_evt_miss[pipe]),
@@ -749,6 +910,134 @@ module tky_lsu #(
   assign peer_wait  = g_ld_pipe[1].peer_out_wait;
   assign peer_va    = g_ld_pipe[1].peer_out_va;
   assign peer_word  = g_ld_pipe[1].peer_out_word;
+  assign peer_pa    = g_ld_pipe[1].peer_out_pa;
+  assign peer_mask  = g_ld_pipe[1].peer_out_mask;
+  assign peer_fwd   = g_ld_pipe[1].peer_out_fwd;
+  assign peer_fwd_idx = g_ld_pipe[1].peer_out_fwd_idx;
+
+  // Executed-load record
+  tky_lq_exec #(
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_lq_exec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wb_valid      (wb_valid),
+      .wb_lq_idx     (wb_lq_idx),
+      .wb_exec       (wb_exec),
+      .wb_split      (wb_split),
+      .wb_pa0        (wb_pa0),
+      .wb_mask0      (wb_mask0),
+      .wb_fwd0       (wb_fwd0),
+      .wb_fwd_idx0   (wb_fwd_idx0),
+      .wb_pa1        (wb_pa1),
+      .wb_mask1      (wb_mask1),
+      .wb_fwd1       (wb_fwd1),
+      .wb_fwd_idx1   (wb_fwd_idx1),
+      .sq_cmt_vec    (sq_cmt_vec),
+      .sq_rob_vec    (sq_rob_vec),
+      .sq_release    (sq_release),
+      .s_stcmt_valid (s_stcmt_valid),
+      .s_stcmt_sq_idx(s_stcmt_sq_idx),
+      .lq_release    (lq_release),
+      .exec_vec      (exec_vec),
+      .exec_pa0      (exec_pa0),
+      .exec_mask0    (exec_mask0),
+      .exec_pa1      (exec_pa1),
+      .exec_mask1    (exec_mask1),
+      .exec_split    (exec_split),
+      .exec_sent     (exec_sent),
+      .exec_fwd0     (exec_fwd0),
+      .exec_fwd_rob0 (exec_fwd_rob0),
+      .exec_fwd1     (exec_fwd1),
+      .exec_fwd_rob1 (exec_fwd_rob1)
+  );
+
+  // Violation search
+  tky_lq_viol #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_lq_viol (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .srch_valid     (srch_valid),
+      .srch_tid       (srch_tid),
+      .srch_rob       (srch_rob),
+      .srch_sq_idx    (aw_sq_idx),
+      .srch_pa0       (srch_pa0),
+      .srch_mask0     (srch_mask0),
+      .srch_pa1       (srch_pa1),
+      .srch_mask1     (srch_mask1),
+      .srch_two_words (srch_two_words),
+      .tid_vec        (lq_tid_vec),
+      .rob_vec        (lq_rob_vec),
+      .older_vec      (lq_older_vec),
+      .exec_vec       (exec_vec),
+      .exec_pa0       (exec_pa0),
+      .exec_mask0     (exec_mask0),
+      .exec_pa1       (exec_pa1),
+      .exec_mask1     (exec_mask1),
+      .exec_split     (exec_split),
+      .exec_fwd0      (exec_fwd0),
+      .exec_fwd_rob0  (exec_fwd_rob0),
+      .exec_fwd1      (exec_fwd1),
+      .exec_fwd_rob1  (exec_fwd_rob1),
+      .stg_e2_valid   (stg_e2_valid),
+      .stg_e2_tid     (stg_e2_tid),
+      .stg_e2_rob     (stg_e2_rob),
+      .stg_e2_pa      (stg_e2_pa),
+      .stg_e2_mask    (stg_e2_mask),
+      .stg_e3_valid   (stg_e3_valid),
+      .stg_e3_tid     (stg_e3_tid),
+      .stg_e3_rob     (stg_e3_rob),
+      .stg_e3_lq_idx  (stg_e3_lq_idx),
+      .stg_e3_pa      (stg_e3_pa),
+      .stg_e3_mask    (stg_e3_mask),
+      .stg_e3_fwd     (stg_e3_fwd),
+      .stg_e3_fwd_idx (stg_e3_fwd_idx),
+      .sq_cmt_vec     (sq_cmt_vec),
+      .sq_rob_vec     (sq_rob_vec),
+      .e2_retry       (viol_retry),
+      .viol_cand_valid(viol_cand_valid),
+      .viol_cand_rob  (viol_cand_rob),
+      .train_valid    (train_valid),
+      .train_tid      (train_tid),
+      .train_lq_idx   (train_lq_idx),
+      .train_sq_idx   (train_sq_idx)
+  );
+
+  // Other replay sources are not connected in this release
+  assign ldld_cand_valid = {`TKY_MAX_THREADS{1'b0}};
+  assign ldld_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+  assign addr_cand_valid = {`TKY_MAX_THREADS{1'b0}};
+  assign addr_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+  assign recl_cand_valid = {`TKY_MAX_THREADS{1'b0}};
+  assign recl_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+
+  // Replay request port
+  tky_rpl #(
+      .THREADS(THREADS)
+  ) u_rpl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .viol_cand_valid(viol_cand_valid),
+      .viol_cand_rob  (viol_cand_rob),
+      .ldld_cand_valid(ldld_cand_valid),
+      .ldld_cand_rob  (ldld_cand_rob),
+      .addr_cand_valid(addr_cand_valid),
+      .addr_cand_rob  (addr_cand_rob),
+      .recl_cand_valid(recl_cand_valid),
+      .recl_cand_rob  (recl_cand_rob),
+      .s_flush_valid  (s_flush_valid),
+      .s_flush_rob    (s_flush_rob),
+      .m_rpl_valid    (m_rpl_valid),
+      .m_rpl_rob      (m_rpl_rob),
+      .m_rpl_cause    (m_rpl_cause),
+      .rpl_pending    (rpl_pending),
+      .rpl_rob_vec    (rpl_rob_vec),
+      .rpl_evt        (rpl_evt)
+  );
 
   // DTLB
   assign dtlb_store[1:0] = 2'b00;
@@ -975,6 +1264,9 @@ module tky_lsu #(
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),
       .sq_release       (sq_release),
+      .sq_cmt_vec       (sq_cmt_vec),
+      .sq_order_vec     (sq_order_vec),
+      .sq_rob_vec       (sq_rob_vec),
       .sq_data_valid    (sq_data_valid),
       .sq_data_idx      (sq_data_idx),
       .sq_cmt_count_t0  (sq_cmt_count_t0),

@@ -84,14 +84,17 @@ module tky_sq #(
     output reg [    `TKY_XLEN-1:0] m_stc_data,
 
     // Status
-    output wire [     SQ_DEPTH-1:0] sq_valid_vec,
-    output wire [     SQ_DEPTH-1:0] sq_tid_vec,
-    output wire [     SQ_DEPTH-1:0] sq_blocking_vec,
-    output wire [     SQ_DEPTH-1:0] sq_release,
-    output wire                     sq_data_valid,
-    output wire [`TKY_SQ_IDX_W-1:0] sq_data_idx,
-    output reg  [              3:0] sq_cmt_count_t0,
-    output reg  [              3:0] sq_cmt_count_t1,
+    output wire [           SQ_DEPTH-1:0] sq_valid_vec,
+    output wire [           SQ_DEPTH-1:0] sq_tid_vec,
+    output wire [           SQ_DEPTH-1:0] sq_blocking_vec,
+    output wire [           SQ_DEPTH-1:0] sq_release,
+    output wire [           SQ_DEPTH-1:0] sq_cmt_vec,
+    output wire [           SQ_DEPTH-1:0] sq_order_vec,
+    output wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
+    output wire                           sq_data_valid,
+    output wire [      `TKY_SQ_IDX_W-1:0] sq_data_idx,
+    output reg  [                    3:0] sq_cmt_count_t0,
+    output reg  [                    3:0] sq_cmt_count_t1,
 
     // Forward search, one per load pipe
     input  wire [                      1:0] fwd_e1_valid,
@@ -598,6 +601,9 @@ module tky_sq #(
   // Status outputs
   assign sq_valid_vec = valid_reg;
   assign sq_tid_vec   = tid_reg;
+  assign sq_cmt_vec   = cmt_reg;
+  assign sq_order_vec = fence_reg | atomic_reg;
+  assign sq_rob_vec   = rob_reg;
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_status

@@ -149,7 +149,8 @@ class Bench:
                      "wb_high", "mshr_fill_valid", "mshr_fill_idx", "mshr_fill_error",
                      "mshr_free_any", "walk_done_valid", "walk_done_id", "walk_done_fault",
                      "walk_free", "csb_free_valid", "csb_free_idx", "s_ldcmt_valid",
-                     "s_ldcmt_lq_idx", "s_flush_valid", "s_flush_rob"):
+                     "s_ldcmt_lq_idx", "s_flush_valid", "s_flush_rob", "mdp_ld_valid",
+                     "mdp_ld_lq_idx", "mdp_ld_wait_mask", "sq_order_vec"):
             getattr(d, name).value = 0
 
     def in_flight(self, tid):

@@ -1,0 +1,214 @@
+"""Replay request port tests against a model of the request rule."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+THREADS = int(os.environ.get("TB_THREADS", "2"))
+MAX_THREADS = 2
+ROB_W = 8
+SOURCES = ("viol", "ldld", "addr", "recl")
+CAUSE = {"viol": 0, "ldld": 1, "addr": 2, "recl": 3}
+WINDOW = 120
+
+
+def age(rob, base):
+    """Distance of rob after base, modulo 256."""
+    return (rob - base) & 0xFF
+
+
+def removed(rob, flush):
+    return flush is not None and age(rob, flush) < 0x80
+
+
+class RplModel:
+    """One request per thread: the oldest of the held request and the candidates."""
+
+    def __init__(self):
+        self.request = [None] * MAX_THREADS
+
+    def step(self, tid, cands, flush):
+        """Apply one cycle; return the new request and the source taken, if any."""
+        held = self.request[tid]
+        if held is not None and removed(held[0], flush):
+            held = None
+        best, taken = held, None
+        # A candidate must be strictly older to move the request; a tie keeps the earlier one
+        for source in SOURCES:
+            rob = cands.get(source)
+            if rob is None or removed(rob, flush):
+                continue
+            if best is None or age(rob, best[0]) >= 0x80:
+                best, taken = (rob, CAUSE[source]), source
+        if tid >= THREADS:
+            best, taken = None, None
+        self.request[tid] = best
+        return taken
+
+
+def field(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+class RplBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = RplModel()
+        self.rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+        self.base = [self.rng.randrange(256) for _ in range(MAX_THREADS)]
+        self.checked = 0
+        self.moves = {s: 0 for s in SOURCES}
+        self.drops = 0
+
+    def idle(self):
+        for source in SOURCES:
+            getattr(self.dut, f"{source}_cand_valid").value = 0
+            getattr(self.dut, f"{source}_cand_rob").value = 0
+        self.dut.s_flush_valid.value = 0
+        self.dut.s_flush_rob.value = 0
+
+    def draw(self, density, flush_rate):
+        """Pick candidates and flushes inside each thread's window of 120 ROB indices."""
+        stimulus = []
+        for tid in range(MAX_THREADS):
+            # Advance the window as the core commits, never past a held request, so that every
+            # index in play stays within the 128 operations a thread may have in flight
+            if self.rng.random() < 0.05:
+                step = self.rng.randrange(1, 12)
+                held = self.model.request[tid]
+                if held is None or age(held[0], self.base[tid]) >= step:
+                    self.base[tid] = (self.base[tid] + step) & 0xFF
+            cands = {}
+            for source in SOURCES:
+                if self.rng.random() < density:
+                    cands[source] = (self.base[tid] + self.rng.randrange(WINDOW)) & 0xFF
+            flush = None
+            if self.rng.random() < flush_rate:
+                held = self.model.request[tid]
+                if held is not None and self.rng.random() < 0.5:
+                    flush = (held[0] + self.rng.choice((-2, -1, 0, 0, 1, 3))) & 0xFF
+                else:
+                    flush = (self.base[tid] + self.rng.randrange(WINDOW)) & 0xFF
+                if age(flush, self.base[tid]) >= WINDOW:
+                    flush = self.base[tid]
+            stimulus.append((cands, flush))
+        return stimulus
+
+    def drive(self, stimulus):
+        values = {s: [0, 0] for s in SOURCES}
+        flush_valid, flush_rob = 0, 0
+        for tid, (cands, flush) in enumerate(stimulus):
+            for source, rob in cands.items():
+                values[source][0] |= 1 << tid
+                values[source][1] |= rob << (tid * ROB_W)
+            if flush is not None:
+                flush_valid |= 1 << tid
+                flush_rob |= flush << (tid * ROB_W)
+        for source in SOURCES:
+            getattr(self.dut, f"{source}_cand_valid").value = values[source][0]
+            getattr(self.dut, f"{source}_cand_rob").value = values[source][1]
+        self.dut.s_flush_valid.value = flush_valid
+        self.dut.s_flush_rob.value = flush_rob
+
+    def check_outputs(self):
+        dut = self.dut
+        valid = int(dut.m_rpl_valid.value)
+        robs = int(dut.m_rpl_rob.value)
+        causes = int(dut.m_rpl_cause.value)
+        assert int(dut.rpl_pending.value) == valid, "rpl_pending differs from m_rpl_valid"
+        assert int(dut.rpl_rob_vec.value) == robs, "rpl_rob_vec differs from m_rpl_rob"
+        for tid in range(MAX_THREADS):
+            want = self.model.request[tid]
+            got_valid = (valid >> tid) & 1
+            assert got_valid == (want is not None), \
+                f"thread {tid}: valid {got_valid}, model {want}"
+            if want is not None:
+                assert field(robs, tid, ROB_W) == want[0], \
+                    f"thread {tid}: rob {field(robs, tid, ROB_W)}, model {want[0]}"
+                assert field(causes, tid, 2) == want[1], \
+                    f"thread {tid}: cause {field(causes, tid, 2)}, model {want[1]}"
+        self.checked += 1
+
+    def check_events(self, taken):
+        events = int(self.dut.rpl_evt.value)
+        for tid in range(MAX_THREADS):
+            for n, source in enumerate(SOURCES):
+                want = int(taken[tid] == source)
+                got = (events >> (tid * 4 + n)) & 1
+                assert got == want, f"thread {tid}: event {source} {got}, model {want}"
+
+
+async def start(dut):
+    bench = RplBench(dut)
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    bench.idle()
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.m_rpl_valid.value) == 0, "request out of reset"
+    return bench
+
+
+async def run_cycle(bench, stimulus):
+    """Drive one cycle at the falling edge, check the events, then the registered request."""
+    dut = bench.dut
+    bench.drive(stimulus)
+    await ReadOnly()
+    taken = [None] * MAX_THREADS
+    for tid, (cands, flush) in enumerate(stimulus):
+        before = bench.model.request[tid]
+        taken[tid] = bench.model.step(tid, cands, flush)
+        if taken[tid]:
+            bench.moves[taken[tid]] += 1
+        if before is not None and bench.model.request[tid] is None:
+            bench.drops += 1
+    bench.check_events(taken)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    bench.check_outputs()
+
+
+async def run_phase(bench, cycles, density, flush_rate):
+    for _ in range(cycles):
+        await run_cycle(bench, bench.draw(density, flush_rate))
+
+
+@cocotb.test()
+async def random_requests(dut):
+    """Random candidates from all four sources against random flushes."""
+    bench = await start(dut)
+    for density, flush_rate in ((0.05, 0.05), (0.3, 0.2), (0.02, 0.4), (0.6, 0.1)):
+        dut._log.info(f"phase: candidate density {density}, flush rate {flush_rate}")
+        await run_phase(bench, 1500, density, flush_rate)
+    dut._log.info(f"checked {bench.checked} cycles, moves {bench.moves}, drops {bench.drops}")
+    for source in SOURCES:
+        assert bench.moves[source] > 20, f"too few requests taken from {source}"
+    assert bench.drops > 20, "too few requests dropped by a flush"
+
+
+@cocotb.test()
+async def directed_rules(dut):
+    """Hold, move older, ignore younger, drop on an inclusive flush, skip a flushed candidate."""
+    bench = await start(dut)
+    steps = [
+        ({"viol": 40}, None),
+        ({}, None),
+        ({"ldld": 50}, None),
+        ({"addr": 30}, None),
+        ({"recl": 30}, None),
+        ({}, 31),
+        ({}, 30),
+        ({"viol": 20, "recl": 20}, None),
+        ({"addr": 10}, 10),
+        ({"ldld": 250}, None),
+        ({}, 5),
+        ({"viol": 127 + 20}, None),
+    ]
+    for cands, flush in steps:
+        await run_cycle(bench, [(cands, flush)] + [({}, None)] * (MAX_THREADS - 1))
+        dut._log.info(f"step {cands} flush {flush}: request {bench.model.request[0]}")

@@ -1,0 +1,29 @@
+"""Violation search and replay request unit testbenches."""
+
+from pathlib import Path
+
+import tky_runner
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+
+
+def test_rpl():
+    tky_runner.run("tky_rpl", [REPO / "rtl/tky_rpl.v", REPO / "dv/sva/tky_rpl_sva.sv"],
+                   "tb_rpl", HERE, seed=41)
+
+
+def test_rpl_one_thread():
+    tky_runner.run("tky_rpl", [REPO / "rtl/tky_rpl.v", REPO / "dv/sva/tky_rpl_sva.sv"],
+                   "tb_rpl", HERE, parameters={"THREADS": 1}, tag="t1", seed=42,
+                   extra_env={"TB_THREADS": "1"})
+
+
+def test_lq_viol():
+    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v"], "tb_lq_viol", HERE, seed=43)
+
+
+def test_lq_viol_small_one_thread():
+    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v"], "tb_lq_viol", HERE,
+                   parameters={"THREADS": 1, "LQ_DEPTH": 32, "SQ_DEPTH": 24}, tag="t1_lq32",
+                   seed=44, extra_env={"TB_THREADS": "1", "TB_LQ_DEPTH": "32", "TB_SQ_DEPTH": "24"})

@@ -1,0 +1,145 @@
+// Replay request port
+
+`include "tky_lsu_defs.vh"
+
+module tky_rpl #(
+    parameter THREADS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Oldest candidate of each source per thread
+    input wire [           `TKY_MAX_THREADS-1:0] viol_cand_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob,
+    input wire [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
+    input wire [           `TKY_MAX_THREADS-1:0] addr_cand_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob,
+    input wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
+
+    // Flush per thread, inclusive
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
+    // Request to the core
+    output reg [           `TKY_MAX_THREADS-1:0] m_rpl_valid,
+    output reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] m_rpl_rob,
+    output reg [`TKY_MAX_THREADS*`TKY_RPL_W-1:0] m_rpl_cause,
+
+    // Views for store completion and the counters
+    output wire [           `TKY_MAX_THREADS-1:0] rpl_pending,
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec,
+    output reg  [         `TKY_MAX_THREADS*4-1:0] rpl_evt
+);
+
+  localparam ROB_W = `TKY_ROB_W;
+  localparam [ROB_W-1:0] ROB_HALF = 1 << (ROB_W - 1);
+  localparam SOURCES = 4;
+
+  reg [`TKY_MAX_THREADS-1:0] valid_next;
+  reg [`TKY_MAX_THREADS*ROB_W-1:0] rob_next;
+  reg [`TKY_MAX_THREADS*`TKY_RPL_W-1:0] cause_next;
+
+  // Test whether rob sits at or after a flush point
+  function automatic at_or_after;
+    input [ROB_W-1:0] rob;
+    input [ROB_W-1:0] point;
+    reg [ROB_W-1:0] distance;
+    begin
+      distance = rob - point;
+      at_or_after = distance < ROB_HALF;
+    end
+  endfunction
+
+  // Keep the oldest of the held request and the candidates, held request first on a tie
+  localparam ENTRIES = SOURCES + 1;
+
+  reg [   ENTRIES-1:0] entry_valid;
+  reg [     ROB_W-1:0] entry_rob   [0:ENTRIES-1];
+  reg [`TKY_RPL_W-1:0] entry_cause [0:ENTRIES-1];
+  reg [   ENTRIES-1:0] winner;
+  reg                  flush_now;
+  reg [     ROB_W-1:0] flush_point;
+  reg                  beats;
+
+  always @* begin : merge_requests
+    integer t;
+    integer a;
+    integer b;
+
+    valid_next = {`TKY_MAX_THREADS{1'b0}};
+    rob_next   = {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
+    cause_next = {(`TKY_MAX_THREADS * `TKY_RPL_W) {1'b0}};
+    rpl_evt    = {(`TKY_MAX_THREADS * SOURCES) {1'b0}};
+    beats      = 1'b0;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      flush_now = s_flush_valid[t];
+      flush_point = s_flush_rob[t*ROB_W+:ROB_W];
+
+      // Gather the held request and the sources in cause order
+      entry_valid[0] = m_rpl_valid[t];
+      entry_rob[0] = m_rpl_rob[t*ROB_W+:ROB_W];
+      entry_cause[0] = m_rpl_cause[t*`TKY_RPL_W+:`TKY_RPL_W];
+      entry_valid[1] = viol_cand_valid[t];
+      entry_rob[1] = viol_cand_rob[t*ROB_W+:ROB_W];
+      entry_cause[1] = `TKY_RPL_ORDER;
+      entry_valid[2] = ldld_cand_valid[t];
+      entry_rob[2] = ldld_cand_rob[t*ROB_W+:ROB_W];
+      entry_cause[2] = `TKY_RPL_LDLD;
+      entry_valid[3] = addr_cand_valid[t];
+      entry_rob[3] = addr_cand_rob[t*ROB_W+:ROB_W];
+      entry_cause[3] = `TKY_RPL_ADDR;
+      entry_valid[4] = recl_cand_valid[t];
+      entry_rob[4] = recl_cand_rob[t*ROB_W+:ROB_W];
+      entry_cause[4] = `TKY_RPL_RECLAIM;
+
+      // Drop what this cycle's flush removes
+      for (a = 0; a < ENTRIES; a = a + 1) begin
+        if (flush_now && at_or_after(entry_rob[a], flush_point)) entry_valid[a] = 1'b0;
+      end
+
+      // Compare every pair in parallel
+      for (a = 0; a < ENTRIES; a = a + 1) begin
+        winner[a] = entry_valid[a];
+        for (b = 0; b < ENTRIES; b = b + 1) begin
+          if (b != a) begin
+            beats = !entry_valid[b] || (entry_rob[a] - entry_rob[b] >= ROB_HALF) ||
+                ((entry_rob[a] == entry_rob[b]) && (a < b));
+            winner[a] = winner[a] && beats;
+          end
+        end
+      end
+
+      // Select the winner
+      if (t < THREADS) begin
+        valid_next[t] = |winner;
+        for (a = 0; a < ENTRIES; a = a + 1) begin
+          if (winner[a]) begin
+            rob_next[t*ROB_W+:ROB_W] = rob_next[t*ROB_W+:ROB_W] | entry_rob[a];
+            cause_next[t*`TKY_RPL_W+:`TKY_RPL_W] = cause_next[t*`TKY_RPL_W+:`TKY_RPL_W] |
+                entry_cause[a];
+          end
+        end
+        rpl_evt[t*SOURCES+:SOURCES] = winner[ENTRIES-1:1];
+      end
+    end
+  end
+
+  // Register the request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_rpl_valid <= {`TKY_MAX_THREADS{1'b0}};
+      m_rpl_rob   <= {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
+      m_rpl_cause <= {(`TKY_MAX_THREADS * `TKY_RPL_W) {1'b0}};
+    end else begin
+      m_rpl_valid <= valid_next;
+      m_rpl_rob   <= rob_next;
+      m_rpl_cause <= cause_next;
+    end
+  end
+
+  assign rpl_pending = m_rpl_valid;
+  assign rpl_rob_vec = m_rpl_rob;
+
+endmodule
