@@ -28,6 +28,11 @@ PTE_G = 1 << 5
 PTE_A = 1 << 6
 PTE_D = 1 << 7
 PGSZ_CODE = {PAGE_4K: 0, PAGE_2M: 1, PAGE_1G: 2}
+RPL_ORDER = 0
+RPL_LDLD = 1
+RPL_ADDR = 2
+RPL_RECLAIM = 3
+RPL_NAMES = {RPL_ORDER: "order", RPL_LDLD: "ldld", RPL_ADDR: "addr", RPL_RECLAIM: "reclaim"}
 AMO_FUNCS = ("swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu")
 
 
@@ -160,6 +165,8 @@ class Op:
     parts: list = field(default_factory=list)
     fault: Result = None
     committed: bool = False
+    result: tuple = None
+    discarded: int = 0
 
     @property
     def is_load(self):
@@ -263,6 +270,8 @@ class RefModel:
         self.committed_stores = [0] * threads
         self.faults_taken = [0] * threads
         self.error_lines = set()
+        self.replays = [dict.fromkeys(RPL_NAMES, 0) for _ in range(threads)]
+        self.discarded_results = [0] * threads
 
     # Memory
 
@@ -340,6 +349,24 @@ class RefModel:
         removed = [op for op in self.window[tid] if op.seq >= seq]
         self.window[tid] = keep
         return removed
+
+    def replay(self, tid, seq, cause):
+        """Re-execute tid from seq: drop the ops and every result they reported; return them."""
+        removed = self.flush(tid, seq)
+        self.replays[tid][cause] += 1
+        for op in removed:
+            if op.result is not None:
+                op.result = None
+                op.discarded += 1
+                self.discarded_results[tid] += 1
+        return removed
+
+    def take_result(self, op, fault, value):
+        """Record the latest reported outcome of a load; a later one replaces it."""
+        if op.result is not None:
+            op.discarded += 1
+            self.discarded_results[op.tid] += 1
+        op.result = (fault, value & MASK64)
 
     def _pas(self, op):
         pas = []

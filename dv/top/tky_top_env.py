@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "models"))
 
 from tky_l2_model import L2Config, L2Model  # noqa: E402
-from tky_ref_model import (FAULT_NONE, MASK64, SIZE_CODE, Context, Op, RefModel,  # noqa: E402
+from tky_ref_model import (FAULT_NONE, MASK64, RPL_NAMES, SIZE_CODE, Context, Op, RefModel,  # noqa: E402
                            initial_byte)
 from tky_walker_model import WalkerConfig, WalkerModel  # noqa: E402
 
@@ -76,6 +76,15 @@ class Slot:
     offset: int = 0
 
 
+@dataclass(eq=False)
+class PendingReplay:
+    rob: int
+    cause: int
+    slot: Slot
+    since: int
+    due: int
+
+
 @dataclass
 class CoreConfig:
     seed: int = 1
@@ -87,6 +96,7 @@ class CoreConfig:
     wrong_path_threads: tuple = (0, 1)
     commit_rate: float = 1.0
     flush_waits_for_offers: bool = True
+    replay_delay: tuple = (1, 16)
 
 
 class CoreModel:
@@ -103,6 +113,8 @@ class CoreModel:
         self.latencies = []
         self.stats = dict(dispatched=0, issued=0, loads_committed=0, stores_committed=0,
                           fences=0, flushes=0, faults=0, replays=0, wrong_path=0, cancels=0)
+        self.stats.update({f"replay_{name}": 0 for name in RPL_NAMES.values()})
+        self.replay_log = []
         self.hold_commit = [False] * self.threads
         self.hold_dispatch = [False] * self.threads
         self.hold_issue = False
@@ -123,6 +135,8 @@ class CoreModel:
         self.removed_now = set()
         self.flushed_at = {}
         self.replay = [None] * self.threads
+        self._withdrawn = set()
+        self._committed_now = []
         self.last_progress = self.env.cycle
         self.turn = 0
         self._issue_held = [None, None]
@@ -160,7 +174,10 @@ class CoreModel:
         now = self.env.cycle
         dut = self.dut
         self.removed_now = set()
+        self._withdrawn = set()
+        self._committed_now = []
         self.drive_idle()
+        self._watch_replay(now)
         flushed = self._drive_flush(now)
         self._drive_commit(now, flushed)
         self._drive_dispatch(now, flushed)
@@ -188,16 +205,9 @@ class CoreModel:
             candidates.append((0, True, "load fault"))
         if head.completion is not None and head.completion[0] != FAULT_NONE:
             candidates.append((0, True, "store fault"))
-        if self.replay[tid] is not None:
-            index = self._slot_index(tid, self.replay[tid][0])
-            if index is None and self._recently_flushed(tid, self.replay[tid][0], now - 2):
-                pass
-            elif index is None:
-                self.env.error(f"replay request names ROB {self.replay[tid][0]} of thread {tid}, not in flight")
-            elif window[index].commit_sent:
-                self.env.error(f"replay request names committed ROB {self.replay[tid][0]} of thread {tid}")
-            else:
-                candidates.append((index, False, "replay"))
+        pending = self.replay[tid]
+        if pending is not None and now >= pending.due:
+            candidates.append((window.index(pending.slot), False, "replay"))
         if self.wrong_flush[tid] is not None and self.wrong_flush[tid][0] <= now:
             index = self._slot_index(tid, self.wrong_flush[tid][1])
             if index is not None:
@@ -211,10 +221,18 @@ class CoreModel:
         point = min(candidates, key=lambda c: c[0])
 
         # Hold the flush while an offer of a removed op waits for ready, because the port
-        # must keep an offer until it is taken and must not send it after the flush
+        # must keep an offer until it is taken and must not send it after the flush.
+        # A replay that is due goes ahead anyway, because the response bound is fixed,
+        # and the offer stays up in the flush cycle and is withdrawn in the next.
         removed = window[point[0]:]
         offers = [self._sta_slot, self._std_slot] + list(self._issue_held)
-        if self.cfg.flush_waits_for_offers and any(any(o is s for s in removed) for o in offers if o):
+        waiting = [o for o in offers if o and any(o is s for s in removed)]
+        if not waiting:
+            return point
+        if point[2] == "replay" or (pending is not None and now >= pending.due):
+            self._withdrawn.update(waiting)
+            return point
+        if self.cfg.flush_waits_for_offers:
             return None
         return point
 
@@ -233,7 +251,8 @@ class CoreModel:
                 self._check_fault(slot)
             removed = window[index:]
             self.inflight[tid] = window[:index]
-            self.env.ref.flush(tid, slot.ref.seq)
+            if reason != "replay":
+                self.env.ref.flush(tid, slot.ref.seq)
             real = [s for s in removed if not s.wrong_path]
             if skip:
                 self.prog_index[tid] = slot.prog.index + 1
@@ -253,9 +272,14 @@ class CoreModel:
                 self.junk[tid] = None
             else:
                 self.junk[tid] = []
+            pending = self.replay[tid]
             if reason == "replay":
-                self.replay[tid] = None
+                self.env.ref.replay(tid, slot.ref.seq, pending.cause)
                 self.stats["replays"] += 1
+                self.stats[f"replay_{RPL_NAMES[pending.cause]}"] += 1
+                self.replay_log.append((pending.since, now, tid, pending.rob, pending.cause))
+            if pending is not None and pending.slot in removed:
+                self.replay[tid] = None
             self.stats["flushes"] += 1
             self.env.log_flush(tid, slot.rob, reason)
             valid |= 1 << tid
@@ -264,6 +288,44 @@ class CoreModel:
         self.dut.s_flush_valid.value = valid
         self.dut.s_flush_rob.value = pack(robs, ROB_W)
         return flushed
+
+    def _watch_replay(self, now):
+        """Follow the replay request of each thread and pick the cycle of the core's flush."""
+        dut = self.dut
+        valid = int(dut.m_rpl_valid.value)
+        robs = int(dut.m_rpl_rob.value)
+        causes = int(dut.m_rpl_cause.value)
+        for tid in range(self.threads):
+            held = self.replay[tid]
+            if not (valid >> tid) & 1:
+                self.replay[tid] = None
+                continue
+            rob = bits(robs, tid, ROB_W)
+            cause = bits(causes, tid, 2)
+            window = self.inflight[tid]
+            index = self._slot_index(tid, rob)
+            if index is None:
+                self.env.error(f"replay request names ROB {rob} of thread {tid}, not in flight")
+                self.replay[tid] = None
+                continue
+            slot = window[index]
+            if slot.commit_sent:
+                self.env.error(f"replay request names committed ROB {rob} of thread {tid}")
+            live = held is not None and held.slot in window
+            if live and held.slot is slot:
+                continue
+            if live and index > window.index(held.slot):
+                self.env.error(f"replay request of thread {tid} moved from ROB {held.rob} to younger ROB {rob}")
+            low, high = self.cfg.replay_delay
+            self.replay[tid] = PendingReplay(rob, cause, slot, now, now + self.rng.randint(low, high))
+
+    def _check_commit_gate(self):
+        """No op at or after a pending replay request may be committed."""
+        for slot in self._committed_now:
+            pending = self.replay[slot.tid]
+            if pending is not None and slot.ref.seq >= pending.slot.ref.seq:
+                self.env.error(f"thread {slot.tid} ROB {slot.rob} committed at or past the replay "
+                               f"request at ROB {pending.rob}")
 
     def _check_fault(self, slot):
         ref = self.env.ref
@@ -292,14 +354,16 @@ class CoreModel:
             if self.cfg.commit_rate < 1.0 and self.rng.random() >= self.cfg.commit_rate:
                 continue
             stores_this_thread = 0
+            barrier = self.replay[tid].slot if self.replay[tid] is not None else None
             for slot in list(self.inflight[tid]):
-                if slot.wrong_path:
+                if slot.wrong_path or slot is barrier:
                     break
                 kind = slot.prog.kind
                 if kind == "load":
                     if slot.result is None or slot.result[0] != FAULT_NONE or len(ld_ports) == 2:
                         break
                     self._commit_load(slot)
+                    self._committed_now.append(slot)
                     ld_ports.append(slot.lq_idx)
                 elif kind == "store":
                     if (slot.completion is None or slot.completion[0] != FAULT_NONE or len(st_ports) == 2
@@ -307,6 +371,7 @@ class CoreModel:
                         break
                     self.env.ref.commit(slot.ref)
                     self.commit_log.append((self.env.cycle, tid, slot.prog, None, None))
+                    self._committed_now.append(slot)
                     st_ports.append(slot.sq_idx)
                     stores_this_thread += 1
                     self.inflight[tid].remove(slot)
@@ -327,8 +392,10 @@ class CoreModel:
                     if len(st_ports) == 2 or not (ready >> tid) & 1:
                         break
                     slot.commit_sent = True
+                    self._committed_now.append(slot)
                     st_ports.append(slot.sq_idx)
                     break
+        self._check_commit_gate()
         dut.s_ldcmt_valid.value = (1 << len(ld_ports)) - 1
         dut.s_ldcmt_lq_idx.value = pack(ld_ports + [0, 0], LQ_IDX_W)
         dut.s_stcmt_valid.value = (1 << len(st_ports)) - 1
@@ -337,6 +404,8 @@ class CoreModel:
     def _commit_load(self, slot):
         ref = self.env.ref
         fault, value, cycle = slot.result
+        if slot.ref.result != (fault, value & MASK64):
+            self.env.error(f"thread {slot.tid} ROB {slot.rob}: committed result is not the latest reported")
         error = ref.check_load(slot.ref, fault, value)
         if error is None and slot.prog.expect is not None and value != slot.prog.expect:
             error = f"trace value {slot.prog.expect:#018x}, seen {value:#018x}"
@@ -457,9 +526,13 @@ class CoreModel:
     def _live(self, slot):
         return slot is not None and slot in self.inflight[slot.tid]
 
+    def _offered(self, slot):
+        """An offer stays up while its op lives, and in the cycle of the flush that removes it."""
+        return slot is not None and (slot in self._withdrawn or slot in self.inflight[slot.tid])
+
     def _drive_issue(self, now, flushed):
         dut = self.dut
-        held = [s if self._live(s) else None for s in self._issue_held]
+        held = [s if self._offered(s) else None for s in self._issue_held]
         if self.hold_issue and not any(held):
             self._issue_slots = [None, None]
             self._issue_valid = 0
@@ -497,9 +570,9 @@ class CoreModel:
                     address_ready.append(s)
                 if s.std_cycle is None and s.data_at <= now:
                     data_ready.append(s)
-        if not self._live(self._sta_slot):
+        if not self._offered(self._sta_slot):
             self._sta_slot = self.rng.choice(address_ready) if address_ready else None
-        if not self._live(self._std_slot):
+        if not self._offered(self._std_slot):
             self._std_slot = self.rng.choice(data_ready) if data_ready else None
         slot = self._sta_slot
         if slot is not None:
@@ -536,14 +609,6 @@ class CoreModel:
             self._std_slot = None
         self._sample_loads(now)
         self._sample_completion(now)
-        rpl_valid = int(dut.m_rpl_valid.value)
-        rpl_rob = int(dut.m_rpl_rob.value)
-        rpl_cause = int(dut.m_rpl_cause.value)
-        for tid in range(self.threads):
-            if (rpl_valid >> tid) & 1:
-                self.replay[tid] = (bits(rpl_rob, tid, ROB_W), bits(rpl_cause, tid, 2))
-            else:
-                self.replay[tid] = None
 
     def _recently_flushed(self, tid, rob, since):
         cycle = self.flushed_at.get((tid, rob))
@@ -598,6 +663,7 @@ class CoreModel:
         if slot.result is not None:
             self.env.error(f"second result for thread {tid} ROB {rob}")
         slot.result = (fault, data, now)
+        self.env.ref.take_result(slot.ref, fault, data)
         self.latencies.append((tid, now - slot.issue_cycle, slot))
         self.result_log.append((now, tid, rob, fault, data))
 
