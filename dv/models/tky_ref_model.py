@@ -368,6 +368,10 @@ class RefModel:
             self.discarded_results[op.tid] += 1
         op.result = (fault, value & MASK64)
 
+    def bytes_of(self, op):
+        """Physical bytes that op reads or writes; none for a fault or a fence."""
+        return self._pas(op) if op.fault is None else []
+
     def _pas(self, op):
         pas = []
         for pa, length in op.parts:

@@ -26,6 +26,9 @@ XLEN = 64
 ASID_W = 16
 PRIV_W = 2
 
+# A store address is in the SQ two cycles after the port takes it (S2)
+STORE_ADDR_KNOWN = 2
+
 
 def bits(value, index, width):
     return (value >> (index * width)) & ((1 << width) - 1)
@@ -74,6 +77,10 @@ class Slot:
     commit_sent: bool = False
     base: int = 0
     offset: int = 0
+    older_stores: list = None
+    entry_cycle: int = None
+    early: bool = False
+    unknown_at_issue: bool = False
 
 
 @dataclass(eq=False)
@@ -97,6 +104,7 @@ class CoreConfig:
     commit_rate: float = 1.0
     flush_waits_for_offers: bool = True
     replay_delay: tuple = (1, 16)
+    commit_on_sample: bool = False
 
 
 class CoreModel:
@@ -115,6 +123,8 @@ class CoreModel:
                           fences=0, flushes=0, faults=0, replays=0, wrong_path=0, cancels=0)
         self.stats.update({f"replay_{name}": 0 for name in RPL_NAMES.values()})
         self.replay_log = []
+        self.speculation_log = []
+        self.trail = {}
         self.hold_commit = [False] * self.threads
         self.hold_dispatch = [False] * self.threads
         self.hold_issue = False
@@ -135,6 +145,7 @@ class CoreModel:
         self.removed_now = set()
         self.flushed_at = {}
         self.replay = [None] * self.threads
+        self.replay_seen = [None] * self.threads
         self._withdrawn = set()
         self._committed_now = []
         self.last_progress = self.env.cycle
@@ -278,6 +289,7 @@ class CoreModel:
                 self.stats["replays"] += 1
                 self.stats[f"replay_{RPL_NAMES[pending.cause]}"] += 1
                 self.replay_log.append((pending.since, now, tid, pending.rob, pending.cause))
+                self.note(slot.prog, "replay", (now, pending.cause))
             if pending is not None and pending.slot in removed:
                 self.replay[tid] = None
             self.stats["flushes"] += 1
@@ -355,6 +367,8 @@ class CoreModel:
                 continue
             stores_this_thread = 0
             barrier = self.replay[tid].slot if self.replay[tid] is not None else None
+            if self.cfg.commit_on_sample:
+                barrier = self.replay_seen[tid]
             for slot in list(self.inflight[tid]):
                 if slot.wrong_path or slot is barrier:
                     break
@@ -416,6 +430,7 @@ class CoreModel:
         self.inflight[slot.tid].remove(slot)
         self.lq_owner.pop(slot.lq_idx, None)
         self.stats["loads_committed"] += 1
+        self._measure_speculation(slot)
         self.env.progress()
 
     def _next_op(self, tid, now):
@@ -455,6 +470,8 @@ class CoreModel:
         slot.data_at = now + 1 + (op.data_delay if op.data_delay is not None else self.rng.randint(low, high))
         slot.offset = self.rng.randint(-2048, 2047)
         slot.base = (op.va - slot.offset) & MASK64
+        if op.kind == "load":
+            slot.older_stores = [s for s in self.inflight[tid] if s.prog.kind == "store"]
         self.inflight[tid].append(slot)
         self.stats["dispatched"] += 1
         return slot
@@ -598,17 +615,83 @@ class CoreModel:
                 continue
             if (issue_ready >> port) & 1:
                 slot.issue_cycle = now
+                slot.unknown_at_issue = self._older_address_unknown(slot, now)
+                self.note(slot.prog, "issue", now)
                 self.stats["issued"] += 1
             else:
                 self._issue_held[port] = slot
         if self._sta_slot is not None and int(dut.s_sta_ready.value):
             self._sta_slot.sta_cycle = now
+            self.note(self._sta_slot.prog, "sta", now)
             self._sta_slot = None
         if self._std_slot is not None and int(dut.s_std_ready.value):
             self._std_slot.std_cycle = now
             self._std_slot = None
         self._sample_loads(now)
         self._sample_completion(now)
+        self._sample_replay()
+
+    # Per-op trail for directed tests
+
+    def note(self, prog, event, value):
+        """Log an event of a program op, kept across the flushes that re-dispatch it."""
+        self.trail.setdefault(id(prog), {}).setdefault(event, []).append(value)
+
+    def events(self, prog, event):
+        return self.trail.get(id(prog), {}).get(event, [])
+
+    def _sample_replay(self):
+        """Keep the requests visible in this cycle for a core that commits in the next cycle without
+        looking at the request again."""
+        valid = int(self.dut.m_rpl_valid.value)
+        robs = int(self.dut.m_rpl_rob.value)
+        for tid in range(self.threads):
+            self.replay_seen[tid] = None
+            if (valid >> tid) & 1:
+                index = self._slot_index(tid, bits(robs, tid, ROB_W))
+                if index is not None:
+                    self.replay_seen[tid] = self.inflight[tid][index]
+
+    # Speculation measurement
+
+    def _older_address_unknown(self, slot, cycle):
+        return any(s.sta_cycle is None or s.sta_cycle + STORE_ADDR_KNOWN > cycle for s in slot.older_stores)
+
+    def _note_entry(self, tid, rob, cycle):
+        """Record the first cycle a load entered a pipe, taken from its wakeup."""
+        if tid >= self.threads:
+            return
+        index = self._slot_index(tid, rob)
+        if index is None:
+            return
+        slot = self.inflight[tid][index]
+        if slot.prog.kind != "load" or slot.entry_cycle is not None:
+            return
+        slot.entry_cycle = cycle
+        slot.early = self._older_address_unknown(slot, cycle)
+        self.note(slot.prog, "entry", cycle)
+
+    def _measure_speculation(self, slot):
+        """Log a committed load: true alias with an older store in flight, whether it had to wait, and
+        whether it entered a pipe before every older store address was known."""
+        mine = set(self.env.ref.bytes_of(slot.ref))
+        alias = any(mine & set(self.env.ref.bytes_of(s.ref)) for s in slot.older_stores)
+        waited = slot.early or slot.unknown_at_issue
+        self.speculation_log.append((self.env.cycle, slot.tid, alias, waited, slot.early))
+
+    def speculation_figures(self, warmup_loads=0):
+        """Share of loads without a true older alias that issued early, and order-violation replays per
+        1,000 loads, both counted after the first warmup_loads committed loads."""
+        log = self.speculation_log[warmup_loads:]
+        if not log:
+            return dict(loads=0, candidates=0, early=0, share=0.0, violations=0, per_thousand=0.0)
+        start = log[0][0]
+        candidates = [entry for entry in log if not entry[2] and entry[3]]
+        early = sum(1 for entry in candidates if entry[4])
+        violations = sum(1 for since, _, _, _, cause in self.replay_log if since >= start and cause == 0)
+        return dict(loads=len(log), candidates=len(candidates), early=early,
+                    share=early / len(candidates) if candidates else 0.0, violations=violations,
+                    per_thousand=1000.0 * violations / len(log))
 
     def _recently_flushed(self, tid, rob, since):
         cycle = self.flushed_at.get((tid, rob))
@@ -624,6 +707,7 @@ class CoreModel:
         for pipe in range(2):
             if (wk_valid >> pipe) & 1:
                 self.wakeups[pipe][now] = (bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W))
+                self._note_entry(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
             if (can_valid >> pipe) & 1:
                 self.stats["cancels"] += 1
                 if now - 2 not in self.wakeups[pipe]:
@@ -664,6 +748,7 @@ class CoreModel:
             self.env.error(f"second result for thread {tid} ROB {rob}")
         slot.result = (fault, data, now)
         self.env.ref.take_result(slot.ref, fault, data)
+        self.note(slot.prog, "result", (now, fault, data))
         self.latencies.append((tid, now - slot.issue_cycle, slot))
         self.result_log.append((now, tid, rob, fault, data))
 
