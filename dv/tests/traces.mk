@@ -14,7 +14,8 @@ CASE_CFLAGS := $(CASE_ARCH) -O2 -mno-strict-align -ffreestanding -fno-builtin \
                -fno-tree-loop-distribute-patterns -nostdlib -static -Wall -Wextra -Werror
 CASE_COMMON := $(CASES_DIR)/crt0.S $(CASES_DIR)/support.c
 
-C_CASES     := stack_spill memcpy_overlap linked_list misaligned_records
+C_CASES     := stack_spill memcpy_overlap linked_list misaligned_records callee_saved memmove_short \
+               histogram pointer_chase
 ASM_CASES   := known_values
 CASES       := $(C_CASES) $(ASM_CASES)
 TRACES      := $(addprefix $(TRACE_BUILD)/,$(addsuffix .trace,$(CASES)))
