@@ -19,6 +19,8 @@ BUILDS = {
     "small": dict(THREADS=1, LQ_DEPTH=32, SQ_DEPTH=24, MSHR_COUNT=8),
 }
 
+TEST_MODULES = ["tky_top_tests", "tky_spec_tests"]
+
 # One simulation per build runs these tests in order, so the model is compiled once
 TESTS = {
     "default": ["smoke", "load_to_use", "random_no_stall", "random_bare", "random_sv39",
@@ -39,10 +41,32 @@ TESTS = {
 # simulator and would take the tests after it down too
 FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a credit, because the other "
                "thread's entries are not reclaimed")
+SPECULATION_ISSUE = ("speculative load issue and the violation search are not built: a load waits for every "
+                     "older store address, so it never runs before an older store resolves")
+COMPLETION_ISSUE = ("the violation search is not built, so no order violation is raised and the completion "
+                    "against replay order cannot be exercised")
+ALIAS_ISSUE = ("the memory dependence predictor is not built: every load waits for all older store addresses, "
+               "so the early-issue share is far below 85%")
+SPECULATION_TESTS = {
+    "violation_e1": SPECULATION_ISSUE,
+    "violation_e2": SPECULATION_ISSUE,
+    "violation_e3": SPECULATION_ISSUE,
+    "violation_wb": SPECULATION_ISSUE,
+    "violation_lq": SPECULATION_ISSUE,
+    "violation_split_forward": SPECULATION_ISSUE,
+    "violation_committed_source_wrap": SPECULATION_ISSUE,
+    "violation_after_walk": SPECULATION_ISSUE,
+    "violation_younger_source": SPECULATION_ISSUE,
+    "violation_completion_order": COMPLETION_ISSUE,
+    "random_speculative": SPECULATION_ISSUE,
+    "alias_traces": ALIAS_ISSUE,
+}
 KNOWN_ISSUES = {
     ("default", "partition_floor_latency"): FLOOR_ISSUE,
     ("default", "partition_floor_raise"): FLOOR_ISSUE,
 }
+for _build in BUILDS:
+    KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
 
 
 def sources():
@@ -75,19 +99,19 @@ def selected_tests(names):
 def run_build(build, tests):
     parameters = BUILDS[build]
     trace_dir = Path(os.environ.get("TKY_TRACE_DIR", tky_runner.build_root() / "tests"))
-    if "trace_replay" in tests:
+    if "trace_replay" in tests or "alias_traces" in tests:
         build_traces(trace_dir)
     print(f"{build} build {parameters}: {', '.join(tests)}", flush=True)
     tky_runner.run(
         toplevel="tky_lsu",
         sources=sources(),
-        test_module="tky_top_tests",
+        test_module=TEST_MODULES,
         test_dir=tky_runner.build_root() / f"tky_lsu_{build}_run",
         parameters=parameters,
         tag=build,
         seed=int(os.environ.get("TKY_SEED", "1")),
         extra_env={
-            "COCOTB_TEST_FILTER": "^tky_top_tests\\.(" + "|".join(tests) + ")$",
+            "COCOTB_TEST_FILTER": "^(" + "|".join(TEST_MODULES) + ")\\.(" + "|".join(tests) + ")$",
             "TKY_TRACE_DIR": str(trace_dir),
             "TKY_THREADS": str(parameters["THREADS"]),
             "TKY_LQ_DEPTH": str(parameters["LQ_DEPTH"]),

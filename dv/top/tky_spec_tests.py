@@ -1,0 +1,472 @@
+# Violation, prediction and replay tests of tky_lsu
+
+import random
+
+import cocotb
+
+from tky_top_env import STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
+from tky_l2_model import L2Config
+from tky_ref_model import PRIV_U, RPL_NAMES, RPL_ORDER
+from tky_top_tests import (PRIVATE_PA, SEED, THREADS, bare_setup, find_traces, junk_maker, lines_of,
+                           map_trace, parse_trace, private_addresses, random_program, stress_l2)
+from tky_walker_model import WalkerConfig
+
+VIOLATION_PA = 0x8600_0000
+THREAD_STRIDE = 0x10_0000
+
+# Stage of a load when an older store is in S2, counted from the load's E0
+STAGE_E1 = 1
+STAGE_E2 = 2
+STAGE_E3 = 3
+STAGE_WB = 4
+STAGE_LQ = 5
+STAGE_NAMES = {STAGE_E1: "E1", STAGE_E2: "E2", STAGE_E3: "E3", STAGE_WB: "writeback", STAGE_LQ: "LQ"}
+
+
+class Rounds:
+    """Outcome of the rounds of one directed test; fails at the end on any shortfall."""
+
+    def __init__(self, env, label):
+        self.env = env
+        self.label = label
+        self.failures = []
+        self.count = 0
+
+    def fail(self, text):
+        self.failures.append(f"{self.label}: {text}")
+        self.env.log.error(f"{self.label}: {text}")
+
+    def check(self):
+        self.env.log.info(f"{self.label}: {self.count} rounds, {len(self.failures)} failed")
+        assert not self.failures, self.failures[0]
+
+
+def committed_value(env, prog):
+    for _, _, logged, value, _ in reversed(env.core.commit_log):
+        if logged is prog:
+            return value
+    return None
+
+
+def first(env, prog, event):
+    events = env.core.events(prog, event)
+    return events[0] if events else None
+
+
+def store_known(env, store):
+    """Cycle in which the first instance of a store had its address in the SQ."""
+    sta = first(env, store, "sta")
+    return None if sta is None else sta + STORE_ADDR_KNOWN
+
+
+def check_stale_replayed(env, rounds, load, tag):
+    """A load whose first result differed from its committed value must be named by an order-violation
+    replay; return whether the first result was stale."""
+    results = env.core.events(load, "result")
+    value = committed_value(env, load)
+    if not results or value is None:
+        rounds.fail(f"{tag}: load never committed")
+        return False
+    stale = results[0][2] != value
+    causes = [cause for _, cause in env.core.events(load, "replay")]
+    if stale and RPL_ORDER not in causes:
+        rounds.fail(f"{tag}: stale data {results[0][2]:#x} was sent (committed {value:#x}) and no "
+                    f"order-violation replay named the load, replays {[RPL_NAMES[c] for c in causes]}")
+    return stale
+
+
+async def run_ops(env, tid, ops, max_cycles=4000):
+    env.core.load_program(tid, ops)
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=max_cycles)
+
+
+async def warm_lines(env, tid, addresses):
+    await run_ops(env, tid, [ProgOp("load", address & ~7, 8) for address in addresses])
+
+
+def overlapping_pair(rng, word):
+    """A store and a load inside one aligned word that share at least one byte."""
+    while True:
+        store_size = rng.choice((1, 2, 4, 8))
+        store_va = word + rng.randrange(0, 8, store_size)
+        load_size = rng.choice((1, 2, 4, 8))
+        load_va = word + rng.randrange(0, 8, load_size)
+        if load_va < store_va + store_size and store_va < load_va + load_size:
+            return store_va, store_size, load_va, load_size
+
+
+def violation_env(dut, max_cycles=60000, **core):
+    core_cfg = CoreConfig(seed=SEED, operand_delay=(0, 0), **core)
+    l2_cfg = L2Config(seed=SEED, latency=(3, 10))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, l2_cfg=l2_cfg, max_cycles=max_cycles)
+    bare_setup(env)
+    return env
+
+
+async def violation_stage(dut, stage, rounds_per_thread=8):
+    """A store resolves while a younger overlapping L1-hit load is in the given stage."""
+    env = violation_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 101 + stage)
+    rounds = Rounds(env, f"violation in {STAGE_NAMES[stage]}")
+    for tid in range(env.threads):
+        base = VIOLATION_PA + tid * THREAD_STRIDE + stage * 0x1000
+        words = [base + 64 * index + 8 * rng.randrange(8) for index in range(rounds_per_thread)]
+        await warm_lines(env, tid, words)
+        stale_rounds = 0
+        for index, word in enumerate(words):
+            store_va, store_size, load_va, load_size = overlapping_pair(rng, word)
+
+            # Place the store's S2 against the load's stage; both dispatch in one cycle
+            gap = stage - STORE_ADDR_KNOWN if stage != STAGE_LQ else rng.randint(STAGE_LQ - 2, 14)
+            issue = 6
+            pc = 0x2000 + 0x40 * stage + 8 * index
+            store = ProgOp("store", store_va, store_size, data=rng.getrandbits(64), pc=pc,
+                           addr_delay=issue + gap, data_delay=0)
+            load = ProgOp("load", load_va, load_size, rng.random() < 0.5, pc=pc + 4, delay=issue)
+            await run_ops(env, tid, [store, load])
+            rounds.count += 1
+            tag = f"thread {tid} round {index}"
+            entry = first(env, load, "entry")
+            known = store_known(env, store)
+            if entry is None or known is None:
+                rounds.fail(f"{tag}: load entry {entry}, store address {known}")
+                continue
+            reached = known - entry
+            hit = reached >= STAGE_LQ if stage == STAGE_LQ else reached == stage
+            if not hit:
+                rounds.fail(f"{tag}: load entered a pipe in cycle {entry}, store address known in cycle "
+                            f"{known}, so the load was not in {STAGE_NAMES[stage]} (stage offset {reached})")
+                continue
+            stale_rounds += int(check_stale_replayed(env, rounds, load, tag))
+            env.log.info(f"{STAGE_NAMES[stage]} {tag}: store {store_va:#x}/{store_size} load {load_va:#x}/"
+                         f"{load_size}, stage offset {reached}, replays "
+                         f"{[RPL_NAMES[c] for _, c in env.core.events(load, 'replay')]}")
+        env.log.info(f"thread {tid}: {stale_rounds} of {len(words)} rounds sent stale data first")
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def violation_e1(dut):
+    """Store address resolves while a younger overlapping load is in E1."""
+    await violation_stage(dut, STAGE_E1)
+
+
+@cocotb.test()
+async def violation_e2(dut):
+    """Store address resolves while a younger overlapping load is in E2."""
+    await violation_stage(dut, STAGE_E2)
+
+
+@cocotb.test()
+async def violation_e3(dut):
+    """Store address resolves while a younger overlapping load is in E3."""
+    await violation_stage(dut, STAGE_E3)
+
+
+@cocotb.test()
+async def violation_wb(dut):
+    """Store address resolves while a younger overlapping load is in the writeback register."""
+    await violation_stage(dut, STAGE_WB)
+
+
+@cocotb.test()
+async def violation_lq(dut):
+    """Store address resolves after a younger overlapping load has written the LQ and sent its data."""
+    await violation_stage(dut, STAGE_LQ)
+
+
+@cocotb.test()
+async def violation_split_forward(dut):
+    """A split load forwards one part from a younger store and overlaps the resolving store on the other."""
+    env = violation_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 103)
+    rounds = Rounds(env, "split load with one part forwarded")
+    for tid in range(env.threads):
+        base = VIOLATION_PA + tid * THREAD_STRIDE + 0x8000
+        words = [base + 64 * index + 16 * rng.randrange(3) for index in range(12)]
+        await warm_lines(env, tid, words + [w + 8 for w in words])
+        for index, word in enumerate(words):
+            low_bytes = rng.randint(1, 7)
+            load_va = word + 8 - low_bytes
+            forwarded = "low" if index % 2 == 0 else "high"
+
+            # The resolving store touches the first byte of the high part or the last of the low part
+            old_size = rng.choice((1, 2, 4, 8))
+            old_va = word + 8 if forwarded == "low" else word + 8 - old_size
+            pc = 0x3000 + 16 * index
+            issue = 6
+            old = ProgOp("store", old_va, old_size, data=rng.getrandbits(64), pc=pc,
+                         addr_delay=issue + rng.randint(-1, 6), data_delay=0)
+            young = ProgOp("store", word if forwarded == "low" else word + 8, 8, data=rng.getrandbits(64),
+                           pc=pc + 4, addr_delay=0, data_delay=0)
+            load = ProgOp("load", load_va, 8, pc=pc + 8, delay=issue)
+            await run_ops(env, tid, [old, young, load])
+            rounds.count += 1
+            tag = f"thread {tid} round {index} ({forwarded} part forwarded)"
+            entry = first(env, load, "entry")
+            known = store_known(env, old)
+            if entry is None or known is None or entry >= known:
+                rounds.fail(f"{tag}: load entered in cycle {entry}, resolving store known in cycle {known}, "
+                            "so the load did not run before the store address")
+                continue
+            check_stale_replayed(env, rounds, load, tag)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def violation_younger_source(dut):
+    """A load forwarded in full from a store younger than the resolving one is not replayed."""
+    env = violation_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 107)
+    rounds = Rounds(env, "forward from a younger store")
+    for tid in range(env.threads):
+        base = VIOLATION_PA + tid * THREAD_STRIDE + 0xA000
+        words = [base + 64 * index for index in range(10)]
+        await warm_lines(env, tid, words)
+        for index, word in enumerate(words):
+            load_size = rng.choice((1, 2, 4, 8))
+            load_va = word + rng.randrange(0, 8, load_size)
+            pc = 0x3400 + 16 * index
+            issue = 6
+            old = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc, addr_delay=issue + rng.randint(1, 8),
+                         data_delay=0)
+            young = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc + 4, addr_delay=0, data_delay=0)
+            load = ProgOp("load", load_va, load_size, pc=pc + 8, delay=issue)
+            await run_ops(env, tid, [old, young, load])
+            rounds.count += 1
+            tag = f"thread {tid} round {index}"
+            entry = first(env, load, "entry")
+            known = store_known(env, old)
+            if entry is None or known is None or entry >= known:
+                rounds.fail(f"{tag}: load entered in cycle {entry}, older store known in cycle {known}, "
+                            "so the load did not run before the store address")
+                continue
+            causes = [RPL_NAMES[c] for _, c in env.core.events(load, "replay")]
+            if "order" in causes:
+                rounds.fail(f"{tag}: load forwarded from the younger store was replayed for an order violation")
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def violation_committed_source_wrap(dut):
+    """A load forwards from a committed store held past 128 younger commits; an older uncommitted store
+    that resolves later still replays it."""
+    core_cfg = CoreConfig(seed=SEED, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, l2_cfg=L2Config(seed=SEED, latency=(2, 6)),
+                 max_cycles=40000, stall_limit=6000)
+    bare_setup(env)
+    await env.start()
+    rounds = Rounds(env, "committed source across a ROB wrap")
+    for tid in range(env.threads):
+        base = VIOLATION_PA + tid * THREAD_STRIDE + 0xC000
+        target = base + 0x100
+        await warm_lines(env, tid, [target + 8 * i for i in range(8)])
+
+        # Hold ownership so that the committed source store stays in the SQ
+        far = [base + 0x2_0000 + 0x40 * i for i in range(8)]
+        env.l2.cfg.hold_lines = {address // 64 for address in far}
+        ops = [ProgOp("store", address, 8, data=0x7100 + i) for i, address in enumerate(far)]
+        source = ProgOp("store", target, 8, data=0x5050_0000_0000_0000 | tid)
+        ops.append(source)
+        ops += [ProgOp("load", target + 8 + 8 * (i % 7), 8) for i in range(140)]
+        env.core.load_program(tid, ops)
+        await env.run_until_done(max_cycles=8000)
+
+        # The resolving store is uncommitted, so it is younger than the source whatever its ROB index
+        resolving = ProgOp("store", target + 4, 4, data=0xA1B2C3D4, pc=0x3800, addr_delay=12, data_delay=0)
+        load = ProgOp("load", target + 4, 4, pc=0x3804, delay=2)
+        env.core.load_program(tid, [resolving, load])
+        await env.run_until_done(max_cycles=4000)
+        env.log.info(f"thread {tid}: source store still held, next ROB {env.core.rob_next[tid]}")
+        rounds.count += 1
+        entry = first(env, load, "entry")
+        known = store_known(env, resolving)
+        if entry is None or known is None or entry >= known:
+            rounds.fail(f"thread {tid}: load entered in cycle {entry}, resolving store known in cycle {known}, "
+                        "so the load did not run before the store address")
+        else:
+            check_stale_replayed(env, rounds, load, f"thread {tid}")
+        env.l2.release_all()
+        env.l2.cfg.hold_lines = set()
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=8000)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def violation_after_walk(dut):
+    """A store whose page walks resolves after a younger load to the same physical bytes has run."""
+    walker_cfg = WalkerConfig(seed=SEED, latency=(30, 40))
+    core_cfg = CoreConfig(seed=SEED, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, walker_cfg=walker_cfg, max_cycles=60000)
+    rounds = Rounds(env, "violation after a walk")
+    count = 8
+    load_page = 0x0050_0000
+    store_pages = [0x0060_0000 + 0x1000 * k for k in range(count)]
+    for tid in range(env.threads):
+        physical = VIOLATION_PA + tid * THREAD_STRIDE + 0xE000
+        pages = env.ref.pages[tid]
+        pages.map(load_page, physical, perm="rwuad")
+        for page in store_pages:
+            pages.map(page, physical, perm="rwuad")
+        env.set_context(tid, priv=PRIV_U, sv39=True, asid=3 + tid)
+        env.load_pages(tid)
+    await env.start()
+    rng = random.Random(SEED * 109)
+    for tid in range(env.threads):
+        offsets = [64 * k + 8 * rng.randrange(8) for k in range(count)]
+        await warm_lines(env, tid, [load_page + offset for offset in offsets])
+        for index, offset in enumerate(offsets):
+            store_va, store_size, load_va, load_size = overlapping_pair(rng, offset)
+            walks_before = len(env.walker.walks)
+            store = ProgOp("store", store_pages[index] + store_va, store_size, data=rng.getrandbits(64),
+                           pc=0x3C00 + 8 * index, addr_delay=0, data_delay=0)
+            load = ProgOp("load", load_page + load_va, load_size, pc=0x3C04 + 8 * index, delay=3)
+            await run_ops(env, tid, [store, load])
+            rounds.count += 1
+            tag = f"thread {tid} round {index}"
+            walks = [w for w in env.walker.walks[walks_before:]
+                     if w[1] == tid and w[2] == (store_pages[index] >> 12)]
+            entry = first(env, load, "entry")
+            if not walks or entry is None:
+                rounds.fail(f"{tag}: store walk {walks}, load entry {entry}")
+                continue
+            if entry >= walks[0][0] + walker_cfg.latency[0]:
+                rounds.fail(f"{tag}: load entered in cycle {entry}, after the store's walk could have returned "
+                            f"(sent in cycle {walks[0][0]})")
+                continue
+            check_stale_replayed(env, rounds, load, tag)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def violation_completion_order(dut):
+    """The core commits in the cycle after a store completes, using only the requests visible with the
+    completion; a violation the store raises must already be visible then."""
+    env = violation_env(dut, commit_on_sample=True)
+    await env.start()
+    rng = random.Random(SEED * 113)
+    rounds = Rounds(env, "completion against replay")
+    stale_rounds = 0
+    for tid in range(env.threads):
+        base = VIOLATION_PA + tid * THREAD_STRIDE + 0x1_0000
+        words = [base + 64 * index + 8 * rng.randrange(8) for index in range(16)]
+        await warm_lines(env, tid, words)
+        for index, word in enumerate(words):
+            store_va, store_size, load_va, load_size = overlapping_pair(rng, word)
+            issue = 4
+            store = ProgOp("store", store_va, store_size, data=rng.getrandbits(64), pc=0x4000 + 16 * index,
+                           addr_delay=issue + rng.randint(-1, 8), data_delay=0)
+            load = ProgOp("load", load_va, load_size, pc=0x4004 + 16 * index, delay=issue)
+            after = ProgOp("load", word ^ 0x20, 8, pc=0x4008 + 16 * index, delay=0)
+            await run_ops(env, tid, [store, load, after])
+            rounds.count += 1
+            stale_rounds += int(check_stale_replayed(env, rounds, load, f"thread {tid} round {index}"))
+    env.log.info(f"{stale_rounds} rounds raised a violation")
+    if not stale_rounds:
+        rounds.fail("no round sent stale data, so no violation met a completion")
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def random_speculative(dut):
+    """Random traffic with late store addresses, flushes and wrong-path ops; every committed load is checked."""
+    count = 600
+    rng = random.Random(SEED * 127)
+    private = [private_addresses(PRIVATE_PA[t])[:20] for t in range(2)]
+    l2_cfg = stress_l2(SEED + 3, lines_of(private[0][:4] + private[1][:4]), [], stalls=True)
+    core_cfg = CoreConfig(seed=SEED + 3, flush_rate=0.003, wrong_path_rate=0.02, operand_delay=(0, 3))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=count * 250)
+    env.junk_gen = junk_maker([private_addresses(PRIVATE_PA[t])[:20] for t in range(2)])
+    bare_setup(env)
+    await env.start()
+    programs = []
+    for tid in range(2):
+        ops = random_program(rng, tid, count, private[tid])
+        for op in ops:
+            if op.kind == "store":
+                op.addr_delay = rng.randint(0, 40)
+            elif op.kind == "load":
+                op.delay = rng.randint(0, 4)
+        programs.append(ops)
+    for tid in range(env.threads):
+        env.core.load_program(tid, programs[tid])
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=count * 200)
+    await env.finish()
+    stats = env.core.stats
+    figures = env.core.speculation_figures()
+    env.log.info(f"random speculative: {stats}")
+    env.log.info(f"random speculative: {figures['early']} of {figures['candidates']} loads without a true "
+                 f"alias ran before an older store address, {stats['replay_order']} order-violation replays")
+    assert figures["early"] > 0, "no load ran before an older store address was known"
+    assert stats["replay_order"] > 0, "no order-violation replay was raised"
+
+
+# Aliasing trace set
+
+ALIAS_SHARE_TARGET = 0.85
+ALIAS_REPLAY_TARGET = 2.0
+ALIAS_WARMUP_LOADS = 1000
+
+
+@cocotb.test()
+async def alias_traces(dut):
+    """Every RV64 trace with store addresses delayed: the share of loads without a true older alias that
+    run before every older store address is known, and order-violation replays per 1,000 loads."""
+    traces = find_traces()
+    assert traces, "no reference traces found (build them with make -f dv/tests/traces.mk)"
+    core_cfg = CoreConfig(seed=SEED + 5, operand_delay=(0, 4))
+    l2_cfg = L2Config(seed=SEED + 5, latency=(4, 20))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, l2_cfg=l2_cfg, max_cycles=900000,
+                 stall_limit=5000)
+    await env.start()
+    rng = random.Random(SEED * 131)
+    queue = list(traces)
+    if env.threads > 1 and len(queue) % 2:
+        queue.append(queue[0])
+    round_index = 0
+    while queue:
+        batch = [queue.pop(0) for _ in range(min(env.threads, len(queue)))]
+        programs = []
+        for tid, path in enumerate(batch):
+            regions, memory, ops = parse_trace(path)
+            physical = 0xA000_0000 + (round_index * 2 + tid) * 0x0100_0000
+            map_trace(env, tid, regions, memory, physical)
+            await env.sfence(tid)
+
+            # Delay store address operands so that loads meet unresolved older stores
+            for op in ops:
+                if op.kind == "store":
+                    op.addr_delay = rng.randint(6, 24)
+                    op.data_delay = rng.randint(0, 24)
+                elif op.kind == "load":
+                    op.delay = rng.randint(0, 4)
+            env.log.info(f"alias round {round_index} thread {tid}: {path.name}, {len(ops)} memory ops")
+            programs.append(ops)
+        for tid in range(env.threads):
+            env.core.load_program(tid, programs[tid] if tid < len(programs) else [])
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=300000)
+        round_index += 1
+    await env.finish()
+    figures = env.core.speculation_figures(ALIAS_WARMUP_LOADS)
+    env.log.info(f"alias traces: {figures['loads']} loads after warm-up, {figures['candidates']} without a true "
+                 f"older alias met an unknown older store address, {figures['early']} of them ran early")
+    env.log.info(f"alias traces: early share {100 * figures['share']:.1f}% (target at least "
+                 f"{100 * ALIAS_SHARE_TARGET:.0f}%), {figures['per_thousand']:.2f} violation replays per 1,000 "
+                 f"loads (target at most {ALIAS_REPLAY_TARGET:.0f})")
+    assert figures["candidates"] > 0, "no load met an unknown older store address"
+    assert figures["share"] >= ALIAS_SHARE_TARGET, f"early share {100 * figures['share']:.1f}% below target"
+    assert figures["per_thousand"] <= ALIAS_REPLAY_TARGET, \
+        f"{figures['per_thousand']:.2f} violation replays per 1,000 loads above target"

@@ -80,8 +80,8 @@ build unless the row says otherwise.
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
 | Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.864 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 80 and 164 cycles (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | not measured (no predictor) | none |
-| Violation replays per 1,000 loads after warm-up | at most 2 | not measured (no violation search) | none |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 0.0% of 14,544 loads (missed, no predictor) | `make test` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 0.00 (no violation search, so not meaningful yet) | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
@@ -122,7 +122,13 @@ Features not built in this release, each also in `doc/interface.rst`:
   not measured, and the speculative-store-bypass, clear-interval and
   context-flush registers hold their values without effect.
 - No violation search, so no order-violation replay. The store pipe already
-  presents each resolving store address for it.
+  presents each resolving store address for it. The violation, speculation
+  and aliasing-trace tests (`violation_e1`, `violation_e2`, `violation_e3`,
+  `violation_wb`, `violation_lq`, `violation_split_forward`,
+  `violation_committed_source_wrap`, `violation_after_walk`,
+  `violation_younger_source`, `violation_completion_order`,
+  `random_speculative` and `alias_traces`) are expected failures on both
+  builds until loads issue before older store addresses are known.
 - No load-load ordering search on snoops, evictions or the other thread's
   writes. Two loads of one thread to one address can return values out of
   coherence order, which RVWMO forbids (`litmus_same_address_loads` is kept
