@@ -121,7 +121,10 @@ class Bench:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.stats = {"dispatched": 0, "committed": 0, "flushed": 0, "offers": 0, "replays": 0,
-                      "parks": 0, "prefaults": 0, "bypass": 0, "max_ready_wait": 0}
+                      "parks": 0, "prefaults": 0, "bypass": 0, "max_ready_wait": 0,
+                      "predicted": 0, "released_by_prediction": 0}
+        self.predict = False
+        self.order_mask = 0
         self.clear()
 
     def clear(self):
@@ -135,6 +138,8 @@ class Bench:
         self.events = {}
         self.pending_release = []
         self.offer_hist = {}
+        self.predictions = []
+        self.arrivals = []
 
     # Drive helpers
 
@@ -269,6 +274,28 @@ class Bench:
                 csb_idx |= idx << (3 * tid)
         d.csb_free_valid.value = csb_valid
         d.csb_free_idx.value = csb_idx
+
+        # Send each load dispatched last cycle its dependence prediction
+        d.sq_order_vec.value = self.order_mask
+        self.arrivals = []
+        if self.predict:
+            mdp_valid = mdp_idx = mdp_mask = 0
+            for k, idx in enumerate(self.predictions):
+                roll = rng.random()
+                if roll < 0.4:
+                    wait = 0
+                elif roll < 0.6:
+                    wait = (1 << SQ_DEPTH) - 1
+                else:
+                    wait = rng.getrandbits(SQ_DEPTH)
+                mdp_valid |= 1 << k
+                mdp_idx |= idx << (k * IDX_W)
+                mdp_mask |= wait << (k * SQ_DEPTH)
+                self.arrivals.append((idx, wait))
+            d.mdp_ld_valid.value = mdp_valid
+            d.mdp_ld_lq_idx.value = mdp_idx
+            d.mdp_ld_wait_mask.value = mdp_mask
+            self.stats["predicted"] += len(self.arrivals)
 
         # Commit loads in program order, at most two per cycle
         commits = []
@@ -514,6 +541,7 @@ class Bench:
         self.advance(c, ev)
 
         # Create the dispatched entries
+        self.predictions = [idx for idx, *_ in dispatched]
         for idx, tid, rob, size, sign in dispatched:
             blockset = {s.idx for s in self.stores.values()
                         if s.tid == tid and s.blocking and s.idx not in ev.release}
@@ -536,6 +564,12 @@ class Bench:
 
     def advance(self, c, ev):
         """Apply this cycle's wake events and registered writebacks to the model."""
+        for idx, wait in self.arrivals:
+            ld = self.loads.get(idx)
+            if ld is not None:
+                kept = {s for s in ld.blockset if (wait | self.order_mask) >> s & 1}
+                self.stats["released_by_prediction"] += len(ld.blockset - kept)
+                ld.blockset = kept
         for ld in self.loads.values():
             # Wake parked entries
             if ld.state == "PARK" and ld.park_from <= c:
@@ -624,6 +658,20 @@ async def random_traffic(dut):
     assert bench.stats["committed"] > 1000, "too few loads committed"
     assert bench.stats["replays"] > 500 and bench.stats["prefaults"] > 10
     assert bench.stats["bypass"] > 20, "no park met its wake event"
+
+
+@cocotb.test()
+async def predicted_waits(dut):
+    """Dependence predictions one cycle after dispatch narrow the older-store wait, never for
+    entries marked as fences or atomics."""
+    bench = await start(dut, 1004, "predicted_waits")
+    bench.predict = True
+    bench.order_mask = bench.rng.getrandbits(SQ_DEPTH) & bench.rng.getrandbits(SQ_DEPTH)
+    await run_traffic(bench, 4000)
+    await drain(bench)
+    bench.report()
+    assert bench.stats["committed"] > 500, "too few loads committed"
+    assert bench.stats["released_by_prediction"] > 200, "too few waits dropped by a prediction"
 
 
 @cocotb.test()
