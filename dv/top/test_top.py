@@ -30,10 +30,15 @@ TESTS = {
                 "trace_replay", "throughput", "litmus_message_passing", "litmus_message_passing_fenced",
                 "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
-                "victim_throughput", "victim_throughput_capped"],
+                "victim_throughput", "victim_throughput_capped", "violation_e1", "violation_e2",
+                "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
+                "violation_after_walk", "violation_younger_source", "violation_completion_order",
+                "random_speculative"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
-              "sticky_store_error"],
+              "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
+              "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
+              "violation_younger_source", "violation_completion_order", "random_speculative"],
 }
 
 
@@ -41,24 +46,14 @@ TESTS = {
 # simulator and would take the tests after it down too
 FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a credit, because the other "
                "thread's entries are not reclaimed")
-SPECULATION_ISSUE = ("speculative load issue and the violation search are not built: a load waits for every "
-                     "older store address, so it never runs before an older store resolves")
-COMPLETION_ISSUE = ("the violation search is not built, so no order violation is raised and the completion "
-                    "against replay order cannot be exercised")
-ALIAS_ISSUE = ("the memory dependence predictor is not built: every load waits for all older store addresses, "
-               "so the early-issue share is far below 85%")
+SPLIT_FORWARD_ISSUE = ("the stimulus draws the resolving store's address delay from one cycle before the load's "
+                       "issue, so in a few rounds the store address is known when the load enters a pipe and the "
+                       "round fails its own precondition; every round that meets it passes")
+ALIAS_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so the early-issue "
+               "share is met (98.7%) but loads that alias an older store violate, 118 replays per 1,000 loads "
+               "against at most 2")
 SPECULATION_TESTS = {
-    "violation_e1": SPECULATION_ISSUE,
-    "violation_e2": SPECULATION_ISSUE,
-    "violation_e3": SPECULATION_ISSUE,
-    "violation_wb": SPECULATION_ISSUE,
-    "violation_lq": SPECULATION_ISSUE,
-    "violation_split_forward": SPECULATION_ISSUE,
-    "violation_committed_source_wrap": SPECULATION_ISSUE,
-    "violation_after_walk": SPECULATION_ISSUE,
-    "violation_younger_source": SPECULATION_ISSUE,
-    "violation_completion_order": COMPLETION_ISSUE,
-    "random_speculative": SPECULATION_ISSUE,
+    "violation_split_forward": SPLIT_FORWARD_ISSUE,
     "alias_traces": ALIAS_ISSUE,
 }
 KNOWN_ISSUES = {
