@@ -119,9 +119,20 @@ once, because an older store address of its thread is unknown, because it
 lost arbitration or for any other reason, is kept in the load queue and
 replayed from there without any further action from you.
 
-Loads are disambiguated conservatively: a load enters a pipe only once every
-older store of its thread has a known address and no older fence or atomic
-of its thread is incomplete.
+Loads are disambiguated speculatively. A load may enter a pipe while older
+store addresses of its thread are still unknown, and the violation search
+catches any load that read its data too early (see `Replay request`_). A
+load waits for older store addresses only in these cases:
+
+* Until its dependence prediction arrives, at most two cycles after its
+  dispatch, it waits for every older store address of its thread.
+* When speculative store bypass is disabled for its thread and privilege
+  (``SSBD`` bit ``4t + priv``, sampled at dispatch), it waits for every older
+  store address of its thread.
+
+A load never enters a pipe while an older fence or atomic of its thread is
+incomplete. This release has no dependence predictor, so the prediction is
+empty: a load waits for no store unless SSBD applies.
 
 Load results
 ------------
@@ -202,10 +213,12 @@ Signal                   Dir    Width     Meaning
 =======================  =====  ========  ==========================================
 
 A store is complete when its address and data are both present and its
-address did not fault. The completion is reported no earlier than the cycle
-after the store address was written into the store queue, and never before a
-replay request that the store causes is visible on ``m_rpl_*``. You must not
-commit at or past an operation named by a pending replay request.
+address did not fault. The completion is reported no earlier than the second
+cycle after the store address was written into the store queue, which is the
+cycle after its violation pick, and never before a replay request that the
+store causes is visible on ``m_rpl_*``. A completion and the replay request
+that its store causes may appear in the same cycle. You must not commit at
+or past an operation named by a pending replay request.
 
 Atomics and fences complete only after you commit them (see below).
 
@@ -303,9 +316,28 @@ Signal                   Dir    Width     Meaning
 =======================  =====  ========  ==========================================
 
 The request is a level. It stays up, and moves only to an older operation,
-until you flush the thread at or before ``m_rpl_rob``. You respond with a
-flush from that operation, inclusive. In the conservative build described
-here no cause is raised yet (see `Limits of this release`_).
+until you flush the thread at or before ``m_rpl_rob``. You must respond with
+a flush of the thread from that operation, inclusive, at most 16 cycles
+after the request first appears or moves to an older operation, and you
+must commit nothing at or past the operation it names while it is pending.
+The reclaim bound of `Sharing between threads`_ assumes this response time.
+The request is still visible in the cycle of your flush and is gone from the
+next cycle, unless a new cause has named an operation that the flush did not
+remove.
+
+An order violation (cause 0) is raised when a store address resolves and a
+younger load of the same thread has already read bytes that the store
+writes. ``m_rpl_rob`` then names the oldest such load, two cycles after the
+store's address write (S2), and the store's completion comes no earlier.
+A load is not a violator when every overlapping part of it took its bytes
+from a store that is younger than the resolving store. A part forwarded from
+a committed store, or from the committed store buffer, counts as older than
+every uncommitted operation. Causes 1 to 3 are specified but not raised in
+this release (see `Limits of this release`_).
+
+When several causes name operations of one thread, the request names the
+oldest of them. Between causes that name the same operation, the held
+request is kept, and otherwise the lower cause number is reported.
 
 Faults
 ------
@@ -577,9 +609,13 @@ a testbench must accept both.
 ===============================================  ===================================================
 Case                                             Outcome
 ===============================================  ===================================================
-Store address resolves while a younger load of   Conservative build: the load cannot have entered a
-the thread is in a pipe                          pipe, because it waits for every older store
-                                                 address.
+Store address resolves while a younger load of   An overlapping load in E1 or E2 is sent back to
+the thread is in a pipe or has read data         the LQ with a cancel and runs again at once, so
+                                                 it gives no result from that pass. A load in E3
+                                                 or later that read bytes the store writes is
+                                                 named by an order-violation replay request,
+                                                 unless its overlapping parts came from younger
+                                                 stores.
 Store commit while a younger load of the thread  The load sees the store. The committed store stays
 reads the same bytes (load in E1 or E2)          searchable in the SQ for two cycles after it is
                                                  copied into the CSB.
@@ -646,13 +682,15 @@ credits, which are valid from the second cycle.
 Limits of this release
 ----------------------
 
-This release disambiguates conservatively and has no load-address or memory
-dependence predictor. It has no violation search, so no order-violation
-replay is raised, and no load-load ordering search on snoops, evictions or
-the other thread's writes, so two loads of one thread to one address can
-return values out of coherence order. It does not execute AMO, LR or SC: an
-aligned atomic never completes, so you must not dispatch one. It raises no
-reclaim replay after a floor or cap change. The registers for those features
+This release disambiguates speculatively with an empty dependence
+prediction, so a load waits for older store addresses only under SSBD, and
+it has no load-address predictor. The violation search raises
+order-violation replays. There is no load-load ordering search on snoops,
+evictions or the other thread's writes, so two loads of one thread to one
+address can return values out of coherence order. No address-mispredict
+replay is raised. It does not execute AMO, LR or SC: an aligned atomic
+never completes, so you must not dispatch one. It raises no reclaim replay
+after a floor or cap change. The registers for those features
 exist and hold their values. The README lists every limit.
 
 When the predictors are built, every predictor table is partitioned by

@@ -34,7 +34,11 @@ Module              Contents
 ``tky_pipe_arb``    Fills the two load pipes from the issue ports and LQ
                     replays, bank conflicts, control-pipe blocking
 ``tky_ld_pipe``     Load pipe E0 to E3 (two instances)
-``tky_lq``          Load queue: parking, wake, replay pick, flush, commit
+``tky_lq``          Load queue: parking, wake, replay pick, flush, commit,
+                    issue rule
+``tky_lq_exec``     Executed-load record for the violation search
+``tky_lq_viol``     Violation search on every resolving store address
+``tky_rpl``         Replay request per thread
 ``tky_dtlb``        48-entry fully associative DTLB, three lookup ports
 ``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
 ``tky_st_pipe``     Store pipe S0 to S3
@@ -76,13 +80,151 @@ sum to more than the free MSHRs, so both MSHR counts are raised in full.
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
 is taken at dispatch from the SQ's valid entries of the thread, and a bit
-clears when that store's address becomes known or its entry is released. A
-load may enter a pipe when its mask and the SQ's blocking vector have no bit
-in common. An age matrix orders the entries. The replay pick offers two
+clears when that store's address becomes known or its entry is released, or
+when the dependence prediction drops it (see `Speculative disambiguation`_).
+A load may enter a pipe when its mask and the SQ's blocking vector have no
+bit in common. An age matrix orders the entries. The replay pick offers two
 ready entries per cycle, oldest first within a thread, and the threads
 alternate priority. A park that arrives in the cycle of its wake event, or
 up to three cycles after it, is woken at once, so no wake is lost. A flush
 compares every entry's ROB index with the flush index in one cycle.
+
+Speculative disambiguation
+--------------------------
+
+A load enters a pipe without waiting for older store addresses, and every
+store address that resolves later checks the loads that have already read
+data. Four modules do the work. ``tky_lq`` applies the issue rule,
+``tky_lq_exec`` keeps what each load read, ``tky_lq_viol`` searches on every
+resolving store, and ``tky_rpl`` holds the replay request per thread.
+
+Issue rule
+~~~~~~~~~~
+
+At dispatch an LQ entry takes the mask of the older SQ entries of its thread
+that still block it (an unknown address, or an incomplete fence or atomic).
+The dependence prediction (``mdp_ld_valid``, ``mdp_ld_lq_idx``,
+``mdp_ld_wait_mask``) arrives at most two cycles later and is ANDed into the
+mask, except for the bits of fences and atomics (``sq_order_vec``), which
+keep blocking. Until it arrives the entry waits for every older store
+address. The entry may issue while its mask is empty, and ``blocked_vec``
+exports the mask test for the predicted launch.
+
+In this release a placeholder in ``tky_lsu`` stands in for the predictor. One
+cycle after each load dispatch it returns all ones when the ``ssbd`` bit of
+the load's thread and privilege is set, and all zeros otherwise, which is
+what an empty predictor returns.
+
+Executed-load record
+~~~~~~~~~~~~~~~~~~~~
+
+``tky_lq_exec`` holds, per LQ entry:
+
+======================  ==========================================================
+Field                   Contents
+======================  ==========================================================
+``exec_vec``            The load has read data from the cache or a forward
+``exec_pa0/1``          Physical word address of each part (PA bits 55:3)
+``exec_mask0/1``        Byte mask of each part
+``exec_split``          The load has a high part
+``exec_fwd0/1``         The part was forwarded from an SQ store not yet committed
+``exec_fwd_rob0/1``     ROB index of that store
+``exec_sent``           The data was sent on ``m_ldres``
+======================  ==========================================================
+
+The record is written at the end of E3 from the writeback of a load that
+completes without a fault. Pipe 0 brings the high part of a split load
+through the peer hand-over. A part forwarded from the CSB, or from an SQ
+store that has committed or commits in the write cycle, is recorded as not
+forwarded, which makes its source older than every uncommitted operation.
+Later, when the source SQ entry commits or is released, the part's
+``exec_fwd`` bit is cleared. A committed source therefore never compares by
+ROB index, however many younger operations commit while it waits. The
+record is cleared when the entry is released.
+
+Violation search
+~~~~~~~~~~~~~~~~
+
+Every store address that leaves S2 without a fault or DTLB miss
+(``srch_valid``) is searched. This covers a store that resolves after a walk,
+and both words of a store that crosses a word boundary. A load is a violator
+when it is of the store's thread, younger than the store, and one of its
+parts overlaps one of the store's words in at least one byte, unless that
+part was forwarded from an uncommitted store younger than the resolving one.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+S2     Compare the store with every record entry and with the loads in E3
+       (stage exports ``stg_e3_*``), and with the loads in E2 for a retry
+S3     Drop E3 hits that did not write the record, pick the oldest violator
+       with the LQ age matrix, drive ``viol_cand_*`` and ``train_*``
+=====  ======================================================================
+
+Within a thread the LQ allocates in program order, so the age matrix picks
+the violator nearest to the store by ROB distance without an 8-bit compare
+per pair of entries.
+
+No load slips between the pipes and the record. A load whose E1 search ran
+after the store's S2 cycle sees the store in the SQ, because the SQ entry
+holds its address from the cycle after S2. Every other load that can have
+read stale data is caught by exactly one of these rules:
+
+#. A load that finished E3 before the S2 cycle is in the record.
+#. A load in E3 in the S2 cycle is compared through the E3 stage export. The
+   hit counts in S3 only if the load wrote the record, so a load that parked
+   in E3 is not named.
+#. A load in E2 in the S2 cycle, or in E1 in the S2 cycle and therefore in E2
+   one cycle later, is compared with the store of the same and of the
+   previous cycle (``e2_retry``). Its data is not sent yet, so it is parked
+   in E3 with cause ``RETRY``, cancelled, and offered again from the LQ at
+   once, without a replay request.
+
+Replay port
+~~~~~~~~~~~
+
+``tky_rpl`` takes, per thread, the oldest candidate of each source
+(``viol``, ``ldld``, ``addr``, ``recl``). Each cycle it drops the held request
+and every candidate that the flush of that cycle removes, and keeps the
+oldest of what is left. Every pair is compared in parallel, so the held
+request wins a tie, and otherwise the lower cause. The result is registered
+and drives ``m_rpl_*``. The module also exports ``rpl_pending`` and
+``rpl_rob_vec``, and ``rpl_evt`` with one pulse for every candidate that
+becomes the request. In this release the ``ldld``, ``addr`` and ``recl``
+inputs are tied to zero in ``tky_lsu``.
+
+A store's completion leaves the SQ from a register in the second cycle
+after its address write at the earliest, and its violation candidate enters
+``tky_rpl`` in S3, which is the cycle before. A replay request that a store
+causes is therefore visible no later than the store's completion.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/viol`` checks ``tky_rpl`` and
+``tky_lq_viol`` against Python models of the request and search rules.
+
+================================  ============================================
+Test                              Stimulus
+================================  ============================================
+test_rpl, test_rpl_one_thread     Random candidates of all four sources and
+                                  random flushes inside a moving window of
+                                  ROB indices, directed hold, move, tie and
+                                  flush cases
+test_lq_viol,                     Random stores against a changing queue with
+test_lq_viol_small_one_thread     split and forwarded loads in the record,
+                                  loads in E3 that complete or park, and
+                                  loads in E2
+================================  ============================================
+
+The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
+checks that every executed load that overlaps a resolving store, or an
+older one, is named in the next cycle, that a load which met a resolving
+store in E2 does not reach the record from that pass, that every load
+result is in the record, and that no store completes before the cycle
+after its violation pick. ``dv/sva/tky_rpl_sva.sv`` checks that the request
+is held until a flush at or before it, moves only to older operations, and
+takes every candidate that the flush leaves.
 
 Translation
 -----------
@@ -202,6 +344,12 @@ Tag hit in a valid way             Data from the way, PLRU touched in E3
 Otherwise                          Miss request; park MISS (allocate or
                                    join), ARB (retry) or MSHR_FULL
 =================================  ==========================================
+
+A load that would give data parks with cause RETRY instead when the
+violation search flagged it in E2 (see `Speculative disambiguation`_). Each
+pipe exports its E2 and E3 loads once their physical address is known
+(``stg_e2_*``, ``stg_e3_*``), and its writeback carries the word address,
+mask and forward source of each part.
 
 A wakeup in E1 is followed by a cancel in E3 when the load parks, and by a
 result in the next cycle otherwise. A flush kills a load in any stage in the

@@ -39,7 +39,10 @@ Testbenches
      - Every record, wakeup, writeback, cancel and result against stand-ins for the neighbours
    * - ``dv/unit/lq``
      - ``tky_lq``
-     - Parking, wake, replay order, flush
+     - Parking, wake, replay order, flush, dependence predictions narrowing the older-store wait
+   * - ``dv/unit/viol``
+     - ``tky_lq_viol``, ``tky_rpl``
+     - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, and the replay request rule, against Python models
    * - ``dv/unit/alloc``
      - ``tky_alloc``
      - Credits, floors and caps, store-commit ready

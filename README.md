@@ -22,9 +22,11 @@ on ASAP7.
 - Shared 64-entry load queue, 48-entry store queue and 16 MSHRs with per-thread
   floors and caps set through the APB registers, and dispatch credits valid for any
   mix of the two load slots and the store slot.
-- Conservative disambiguation: a load enters a pipe once every older store address
-  of its thread is known. Loads that cannot finish park in the load queue and replay
-  on their wake event.
+- Speculative disambiguation: a load enters a pipe before older store addresses of
+  its thread are known (unless SSBD applies), and every resolving store address
+  searches the executed younger loads, with the forward source kept per part. The
+  oldest violator is named on the replay port. Loads that cannot finish park in the
+  load queue and replay on their wake event.
 - Byte-mask forwarding from the youngest older store of the thread, searched in the
   store queue and then the committed store buffer (six line-granular entries per
   thread), with data-wait, partial-overlap and 4 KiB alias stalls.
@@ -80,8 +82,8 @@ build unless the row says otherwise.
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
 | Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.864 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 80 and 164 cycles (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 0.0% of 14,544 loads (missed, no predictor) | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 0.00 (no violation search, so not meaningful yet) | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 98.7% of 17,337 loads (every load issues at once, no predictor) | `make test` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 118.26 (missed, no dependence predictor) | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
@@ -118,17 +120,16 @@ value for the RV64 programs in `dv/tests/cases`.
 Features not built in this release, each also in `doc/interface.rst`:
 
 - No memory dependence predictor, load-address predictor or context slots.
-  Loads are disambiguated conservatively, so the aliasing-trace targets are
-  not measured, and the speculative-store-bypass, clear-interval and
-  context-flush registers hold their values without effect.
-- No violation search, so no order-violation replay. The store pipe already
-  presents each resolving store address for it. The violation, speculation
-  and aliasing-trace tests (`violation_e1`, `violation_e2`, `violation_e3`,
-  `violation_wb`, `violation_lq`, `violation_split_forward`,
-  `violation_committed_source_wrap`, `violation_after_walk`,
-  `violation_younger_source`, `violation_completion_order`,
-  `random_speculative` and `alias_traces`) are expected failures on both
-  builds until loads issue before older store addresses are known.
+  Every load issues at once unless SSBD applies to its thread and privilege,
+  so loads that alias an older store violate and replay: 118 replays per
+  1,000 loads on the aliasing traces against at most 2 (`alias_traces` is an
+  expected failure on both builds). The clear-interval and context-flush
+  registers hold their values without effect.
+- `violation_split_forward` is an expected failure on both builds because of
+  its stimulus, not the design: the resolving store's address delay is drawn
+  from one cycle before the load's issue, so in a few rounds the store
+  address is already known when the load enters a pipe and the round fails
+  its own precondition. Every round that meets it passes.
 - No load-load ordering search on snoops, evictions or the other thread's
   writes. Two loads of one thread to one address can return values out of
   coherence order, which RVWMO forbids (`litmus_same_address_loads` is kept
@@ -174,6 +175,17 @@ Targets and checks not met, and weaknesses found:
   timing figure is not comparable with the other units'. The path from the
   load queue's replay offer through the arbiter's 61-bit increment into E1
   is estimated at about 1,925 ps but has not been timed as one path.
+- The violation search (`tky_lq_exec`, `tky_lq_viol`, `tky_rpl`) has not
+  been synthesized. Its S2 stage compares each store word with four word
+  addresses per LQ entry and selects the SQ ROB index of each E3 load's
+  forward source; its S3 stage runs the age-matrix pick, the ROB mux and the
+  replay-port compare in one cycle. Both are unverified against 400 MHz.
+- Until a dependence prediction arrives, one cycle after dispatch with the
+  placeholder in `tky_lsu`, a load waits for every older store address, so a
+  load issued in the cycle after its dispatch behind an unknown store address
+  parks and comes back as an LQ replay a few cycles later.
+- The order-violation and other replay events are exported per cause
+  (`rpl_evt`) but not yet counted by `tky_csr`.
 - CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
   8-core machine, above the ten-minute aim. The top-level builds and the
   mutant runs take most of it.
