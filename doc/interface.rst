@@ -320,10 +320,10 @@ until you flush the thread at or before ``m_rpl_rob``. You must respond with
 a flush of the thread from that operation, inclusive, at most 16 cycles
 after the request first appears or moves to an older operation, and you
 must commit nothing at or past the operation it names while it is pending.
-The reclaim bound of `Sharing between threads`_ assumes this response time.
-The request is still visible in the cycle of your flush and is gone from the
-next cycle, unless a new cause has named an operation that the flush did not
-remove.
+The 64-cycle floor bound of `Sharing between threads`_ assumes this response
+time. The request is still visible in the cycle of your flush and is gone
+from the next cycle, unless a new cause has named an operation that the
+flush did not remove.
 
 An order violation (cause 0) is raised when a store address resolves and a
 younger load of the same thread has already read bytes that the store
