@@ -80,7 +80,7 @@ build unless the row says otherwise.
 | Load-to-use, full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles | `make test` (`dv/top`, `load_to_use`) |
 | Loads per cycle, single-thread L1-resident stream | at least 1.8 | 1.86 | `make test` (`dv/top`, `throughput`) |
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
-| Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.864 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
+| Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.873 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 80 and 164 cycles (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 98.7% of 17,337 loads (every load issues at once, no predictor) | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 118.26 (missed, no dependence predictor) | `make test` (`dv/top`, `alias_traces`) |
