@@ -50,8 +50,8 @@ SPLIT_FORWARD_ISSUE = ("the stimulus draws the resolving store's address delay f
                        "issue, so in a few rounds the store address is known when the load enters a pipe and the "
                        "round fails its own precondition; every round that meets it passes")
 ALIAS_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so the early-issue "
-               "share is met (98.7%) but loads that alias an older store violate, 118 replays per 1,000 loads "
-               "against at most 2")
+               "share is met (98.7% default, 99.5% small) but loads that alias an older store violate, 118 and "
+               "115 replays per 1,000 loads against at most 2")
 SPECULATION_TESTS = {
     "violation_split_forward": SPLIT_FORWARD_ISSUE,
     "alias_traces": ALIAS_ISSUE,
