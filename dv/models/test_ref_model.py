@@ -2,7 +2,7 @@
 
 import pytest
 
-from tky_ref_model import (FAULT_ACCESS, FAULT_MISALIGN, FAULT_NONE, FAULT_PAGE, MASK64, PAGE_1G, Litmus,
+from tky_ref_model import (FAULT_ACCESS, FAULT_MISALIGN, FAULT_NONE, FAULT_PAGE, MASK64, PAGE_1G, EventModel, Litmus,
                            PAGE_2M, PRIV_S, PRIV_U, Op, PageMap, RefModel, initial_byte,
                            perm_bits, rob_older, split_parts, translate, Context)
 
@@ -449,3 +449,174 @@ def test_litmus_value_never_written():
     test = Litmus({0x100: 0})
     test.load(0, 0x100, 5)
     assert "never written" in test.check()
+
+
+# Atomics
+
+def amo(model, tid, va, func, operand, size=8):
+    return model.dispatch(Op("amo", tid=tid, va=va, size=size, amo=func, data=operand))
+
+
+def test_amo_every_function_and_width():
+    """Each AMO against values worked out by hand, with the old value sign-extended."""
+    cases = [
+        ("swap", 8, 0x1122334455667788, 0x99, 0x99),
+        ("add", 8, MASK64, 2, 1),
+        ("add", 4, 0xFFFFFFFF, 2, 1),
+        ("xor", 4, 0xF0F0F0F0, 0xFF00FF00, 0x0FF00FF0),
+        ("and", 8, 0xFF00, 0x0FF0, 0x0F00),
+        ("or", 4, 0x80000000, 1, 0x80000001),
+        ("min", 8, 5, MASK64, MASK64),
+        ("min", 4, 0x80000000, 7, 0x80000000),
+        ("max", 4, 0x80000000, 7, 7),
+        ("max", 8, 1 << 63, 3, 3),
+        ("minu", 4, 0x80000000, 7, 7),
+        ("maxu", 8, 1 << 63, 3, 1 << 63),
+    ]
+    for func, size, before, operand, after in cases:
+        model = RefModel()
+        model.commit(store(model, 0, 0x4000, before, size=size))
+        op = amo(model, 0, 0x4000, func, operand, size)
+        old = before if size == 8 or not before >> 31 else before | (MASK64 ^ 0xFFFFFFFF)
+        assert model.check_atomic(op, FAULT_NONE, old) is None, func
+        assert model.commit(op, observed=old).value == old, func
+        assert model.read(0x4000, size) == after, (func, size)
+        if size == 4:
+            assert model.read(0x4004, 4) == model.base_byte(0x4004) | model.read(0x4005, 3) << 8
+
+
+def test_amo_32_bit_upper_word_untouched():
+    model = RefModel()
+    model.commit(store(model, 0, 0x4100, 0xAAAAAAAA_00000005))
+    model.commit(amo(model, 0, 0x4100, "add", 3, size=4))
+    assert model.read(0x4100, 8) == 0xAAAAAAAA_00000008
+
+
+def test_check_atomic_rejects_wrong_old_value():
+    model = RefModel()
+    model.commit(store(model, 0, 0x4200, 10))
+    op = amo(model, 0, 0x4200, "add", 1)
+    assert model.check_atomic(op, FAULT_NONE, 11) is not None
+    assert model.check_atomic(op, FAULT_NONE, 10) is None
+
+
+def test_check_atomic_takes_value_of_another_writer():
+    model = RefModel()
+    model.commit(store(model, 0, 0x4300, 10))
+    op = amo(model, 0, 0x4300, "add", 1)
+    model.commit(store(model, 1, 0x4300, 20))
+    assert model.check_atomic(op, FAULT_NONE, 10) is None
+    assert model.check_atomic(op, FAULT_NONE, 20) is None
+    assert model.check_atomic(op, FAULT_NONE, 30) is not None
+    model.commit(op, observed=10)
+    assert model.read(0x4300, 8) == 11
+
+
+def test_check_atomic_sign_extension():
+    model = RefModel()
+    model.commit(store(model, 0, 0x4400, 0x80000000, size=4))
+    op = amo(model, 0, 0x4400, "or", 0, size=4)
+    assert model.check_atomic(op, FAULT_NONE, 0x80000000) is not None
+    assert model.check_atomic(op, FAULT_NONE, 0xFFFFFFFF80000000) is None
+
+
+def test_sc_reservation_rules():
+    model = RefModel()
+    sc = model.dispatch(Op("sc", va=0x5000, size=8, data=1))
+    assert model.check_atomic(sc, FAULT_NONE, 0) is not None, "SC without LR succeeded"
+    assert model.check_atomic(sc, FAULT_NONE, 1) is None
+    model.commit(sc, observed=1)
+
+    # Take a line reservation and use it once
+    model.commit(model.dispatch(Op("lr", va=0x5000, size=8)))
+    sc = model.dispatch(Op("sc", va=0x5008, size=8, data=2))
+    assert model.check_atomic(sc, FAULT_NONE, 0) is None
+    model.commit(sc, observed=0)
+    assert model.read(0x5008, 8) == 2
+    sc = model.dispatch(Op("sc", va=0x5000, size=8, data=3))
+    assert model.check_atomic(sc, FAULT_NONE, 0) is not None, "second SC after one LR succeeded"
+    model.commit(sc, observed=1)
+
+    # Refuse an SC to another line
+    model.commit(model.dispatch(Op("lr", va=0x5000, size=8)))
+    sc = model.dispatch(Op("sc", va=0x5040, size=8, data=4))
+    assert model.check_atomic(sc, FAULT_NONE, 0) is not None
+    model.commit(sc, observed=1)
+    assert model.read(0x5040, 8) != 4
+
+
+def test_sc_after_foreign_write_is_doubtful():
+    model = RefModel()
+    model.commit(model.dispatch(Op("lr", tid=0, va=0x6000, size=8)))
+    model.external_write(0x6010, [1])
+    sc = model.dispatch(Op("sc", tid=0, va=0x6000, size=8, data=5))
+    assert model.expected(sc).value == 1
+    assert model.check_atomic(sc, FAULT_NONE, 1) is None
+    assert model.check_atomic(sc, FAULT_NONE, 0) is None
+    assert model.atomic_stats["sc_doubtful_success"] == 1
+
+
+def test_sc_own_store_keeps_reservation():
+    model = RefModel()
+    model.commit(model.dispatch(Op("lr", tid=0, va=0x6100, size=8)))
+    model.commit(store(model, 0, 0x6108, 9))
+    sc = model.dispatch(Op("sc", tid=0, va=0x6100, size=8, data=5))
+    assert model.expected(sc).value == 0
+
+
+def test_litmus_message_passing_acquire_release():
+    """Data store, then AMO.rl on the flag; AMO.aq on the flag, then data load."""
+    def run(rl, aq, flag_seen, data_seen):
+        test = Litmus({0x100: 0, 0x200: 0})
+        test.store(1, 0x100, 1)
+        test.amo(1, 0x200, 0x10 if flag_seen == 0 else 0, 1, rl=rl)
+        test.amo(0, 0x200, flag_seen, 0x10 | flag_seen, aq=aq)
+        test.load(0, 0x100, data_seen)
+        return test.check()
+
+    assert run(True, True, 1, 0) is not None
+    assert run(False, True, 1, 0) is None
+    assert run(True, False, 1, 0) is None
+    for flag, data in ((0, 0), (0, 1), (1, 1)):
+        assert run(True, True, flag, data) is None
+
+
+def test_litmus_store_buffering_amo():
+    """AMO.aq stores stop the store-buffering outcome; plain AMOs allow it."""
+    for aq in (False, True):
+        test = Litmus({0x100: 0, 0x200: 0})
+        test.amo(0, 0x100, 0, 1, aq=aq)
+        test.load(0, 0x200, 0)
+        test.amo(1, 0x200, 0, 2, aq=aq)
+        test.load(1, 0x100, 0)
+        assert (test.check() is None) == (not aq)
+
+
+def test_litmus_amo_atomicity():
+    """Two swaps that read the same write cannot both be atomic."""
+    test = Litmus({0x100: 0})
+    test.amo(0, 0x100, 0, 1)
+    test.amo(1, 0x100, 0, 2)
+    assert test.check() is not None
+    test = Litmus({0x100: 0})
+    test.amo(0, 0x100, 0, 1)
+    test.amo(1, 0x100, 1, 2)
+    assert test.check() is None
+    test = Litmus({0x100: 0})
+    test.amo(0, 0x100, 0, 1)
+    test.store(1, 0x100, 3)
+    test.amo(1, 0x100, 1, 2)
+    assert test.check() is not None
+
+
+def test_event_model_counts():
+    events = EventModel(2)
+    events.load(0, 0x1000, 0x8000)
+    events.load(0, 0x1008, 0x8008)
+    events.store(0, 0x1010, 0x8010)
+    events.store(0, 0x1018, 0x8018)
+    events.store(1, 0x2000, 0x9000)
+    events.load(1, 0x2008, 0x9008, forwarded=True)
+    events.load(1, 0x3000, 0xA000, translated=False)
+    assert events.counts[0] == [2, 2, 1, 1, 0, 0, 0, 1]
+    assert events.counts[1] == [2, 1, 1, 1, 0, 0, 1, 1]

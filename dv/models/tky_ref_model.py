@@ -152,6 +152,14 @@ class Result:
 
 
 @dataclass
+class Reservation:
+    """LR reservation of one line; live is cleared when a write by another agent may have hit it."""
+
+    line: int
+    live: bool = True
+
+
+@dataclass
 class Op:
     kind: str
     tid: int = 0
@@ -265,6 +273,8 @@ class RefModel:
         self.window = [[] for _ in range(threads)]
         self.next_seq = [0] * threads
         self.reservation = [None] * threads
+        self.atomic_stats = dict(sc_success=0, sc_fail=0, sc_spurious_fail=0, sc_doubtful_success=0,
+                                 amo_foreign_old=0)
         self.written_index = {}
         self.committed_loads = [0] * threads
         self.committed_stores = [0] * threads
@@ -287,9 +297,8 @@ class RefModel:
             self.history.setdefault(pa + i, []).append((byte, writer))
         line = pa // LINE_BYTES
         for tid in range(self.threads):
-            reserved = self.reservation[tid]
-            if reserved is not None and reserved[0] // LINE_BYTES == line and writer != tid:
-                self.reservation[tid] = None
+            if writer != tid:
+                self._shake_reservation(tid, line)
 
     def external_write(self, pa, data):
         """A write by another agent; data is a byte list."""
@@ -299,9 +308,7 @@ class RefModel:
                 self.history.setdefault(pa + i, []).append((byte, "ext"))
         line = pa // LINE_BYTES
         for tid in range(self.threads):
-            reserved = self.reservation[tid]
-            if reserved is not None and reserved[0] // LINE_BYTES == line:
-                self.reservation[tid] = None
+            self._shake_reservation(tid, line)
 
     def preload(self, pa, data):
         """Set initial memory bytes before any traffic; they count as power-on contents."""
@@ -403,9 +410,9 @@ class RefModel:
                 overlay[pa] = byte
             return Result(FAULT_NONE, sign_extend(old, op.size)), set(), reservation
         if op.kind == "lr":
-            return Result(FAULT_NONE, sign_extend(old, op.size)), set(), (pas[0], op.size)
+            return Result(FAULT_NONE, sign_extend(old, op.size)), set(), Reservation(pas[0] // LINE_BYTES)
         if op.kind == "sc":
-            if reservation is not None and reservation == (pas[0], op.size):
+            if reservation is not None and reservation.live and reservation.line == pas[0] // LINE_BYTES:
                 for pa, byte in zip(pas, to_bytes(op.data, op.size)):
                     overlay[pa] = byte
                 return Result(FAULT_NONE, 0), set(), None
@@ -433,13 +440,21 @@ class RefModel:
                 own.update(self._pas(older))
         return own
 
-    def commit(self, op):
-        """Retire the oldest op of its thread and apply its effect to memory."""
+    def commit(self, op, observed=None):
+        """Retire the oldest op of its thread and apply its effect to memory.
+
+        For an AMO or SC, observed is the value the block reported (old value or SC result).
+        The memory effect then follows it, so that writes of other agents that the block
+        ordered before the atomic are respected; check_atomic must have accepted it first.
+        """
         window = self.window[op.tid]
         if not window or window[0] is not op:
             raise AssertionError(f"thread {op.tid} commit out of program order (seq {op.seq})")
         overlay = {}
-        result, _, reservation = self._run(op, overlay, self.reservation[op.tid])
+        if observed is not None and op.fault is None and op.kind in ("amo", "sc"):
+            result, reservation = self._run_observed(op, observed, overlay)
+        else:
+            result, _, reservation = self._run(op, overlay, self.reservation[op.tid])
         window.pop(0)
         op.committed = True
         if op.fault is not None:
@@ -453,6 +468,83 @@ class RefModel:
         elif op.kind in ("store", "amo", "sc"):
             self.committed_stores[op.tid] += 1
         return result
+
+    # Atomics
+
+    def _shake_reservation(self, tid, line):
+        reserved = self.reservation[tid]
+        if reserved is not None and reserved.line == line:
+            reserved.live = False
+
+    def _run_observed(self, op, observed, overlay):
+        pas = self._pas(op)
+        if op.kind == "sc":
+            if observed == 0:
+                for pa, byte in zip(pas, to_bytes(op.data, op.size)):
+                    overlay[pa] = byte
+            return Result(FAULT_NONE, observed), None
+        new = amo_apply(op.amo, observed, op.data, op.size)
+        for pa, byte in zip(pas, to_bytes(new, op.size)):
+            overlay[pa] = byte
+        return Result(FAULT_NONE, sign_extend(observed, op.size)), self.reservation[op.tid]
+
+    def check_atomic(self, op, fault, value):
+        """Check the completion of an AMO, LR or SC of the oldest op of its thread; return an error or None.
+
+        An AMO or LR must return the current value, or, on bytes that another agent wrote, a
+        value the bytes held. An SC may report success only with a reservation of its line
+        that no SC has used since its LR; it may always fail (the caller checks the cases in
+        which it must succeed).
+        """
+        value &= MASK64
+        if op.fault is not None or fault:
+            want = op.fault or Result()
+            if want.fault != fault or (fault and want.value != value):
+                return f"{op.kind} seq {op.seq} va {op.va:#x}: expected {want}, seen {Result(fault, value)}"
+            return None
+        if op.kind == "sc":
+            reserved = self._reservation_before(op)
+            line = self._pas(op)[0] // LINE_BYTES
+            if value not in (0, 1):
+                return f"sc seq {op.seq} va {op.va:#x}: result {value:#x} is neither 0 nor 1"
+            if value == 0 and (reserved is None or reserved.line != line):
+                return f"sc seq {op.seq} va {op.va:#x}: succeeded without a reservation of its line"
+            if value == 0:
+                self.atomic_stats["sc_success"] += 1
+                self.atomic_stats["sc_doubtful_success"] += not reserved.live
+            else:
+                self.atomic_stats["sc_fail"] += 1
+                self.atomic_stats["sc_spurious_fail"] += reserved is not None and reserved.live \
+                    and reserved.line == line
+            return None
+        pas = self._pas(op)
+        raw = value & ((1 << (8 * op.size)) - 1)
+        if sign_extend(raw, op.size) != value:
+            return f"{op.kind} seq {op.seq}: value {value:#018x} is not sign-extended from {op.size} bytes"
+        own = self._own_bytes(op)
+        seen = to_bytes(raw, op.size)
+        foreign_used = False
+        for index, pa in enumerate(pas):
+            if seen[index] == self.read_byte(pa) and pa not in own:
+                continue
+            if pa in own:
+                return f"{op.kind} seq {op.seq} va {op.va:#x}: an older own store is still uncommitted"
+            writers = {writer for _, writer in self.history.get(pa, [])} - {op.tid}
+            allowed = {self.base_byte(pa)} | {byte for byte, _ in self.history.get(pa, [])}
+            if not writers or seen[index] not in allowed:
+                return (f"{op.kind} seq {op.seq} va {op.va:#x} pa {pas[0]:#x}: old value {raw:#x}, "
+                        f"memory holds {self.read(pas[0], op.size):#x}")
+            foreign_used = True
+        self.atomic_stats["amo_foreign_old"] += foreign_used
+        return None
+
+    def _reservation_before(self, op):
+        reservation = self.reservation[op.tid]
+        for older in self.window[op.tid]:
+            if older is op:
+                return reservation
+            _, _, reservation = self._run(older, {}, reservation)
+        raise AssertionError(f"op seq {op.seq} of thread {op.tid} is not in flight")
 
     # Checks
 
@@ -526,6 +618,55 @@ class RefModel:
         return errors
 
 
+# Event counters
+
+EVENT_NAMES = ("load completed", "store committed", "load miss", "store ownership", "order replay",
+               "load-load replay", "forward", "DTLB miss")
+EVT_LOAD_DONE = 0
+EVT_STORE_CMT = 1
+EVT_LOAD_MISS = 2
+EVT_STORE_MISS = 3
+EVT_RPL_ORDER = 4
+EVT_RPL_LDLD = 5
+EVT_FWD = 6
+EVT_DTLB_MISS = 7
+
+
+class EventModel:
+    """Expected event counts of accesses that a test performs one at a time.
+
+    Lines are tracked as the L1 would hold them when the L2 grants ReadShared in S and
+    ReadUnique in M, with no snoop and no eviction. DTLB entries are tracked per thread and
+    page, with no capacity limit, so a test must touch fewer pages than the DTLB holds.
+    """
+
+    def __init__(self, threads):
+        self.counts = [[0] * len(EVENT_NAMES) for _ in range(threads)]
+        self.lines = {}
+        self.dtlb = set()
+
+    def _translate(self, tid, va, translated):
+        if translated and (tid, va >> 12) not in self.dtlb:
+            self.dtlb.add((tid, va >> 12))
+            self.counts[tid][EVT_DTLB_MISS] += 1
+
+    def load(self, tid, va, pa, translated=True, forwarded=False):
+        self._translate(tid, va, translated)
+        if forwarded:
+            self.counts[tid][EVT_FWD] += 1
+        elif pa // LINE_BYTES not in self.lines:
+            self.lines[pa // LINE_BYTES] = "S"
+            self.counts[tid][EVT_LOAD_MISS] += 1
+        self.counts[tid][EVT_LOAD_DONE] += 1
+
+    def store(self, tid, va, pa, translated=True):
+        self._translate(tid, va, translated)
+        self.counts[tid][EVT_STORE_CMT] += 1
+        if self.lines.get(pa // LINE_BYTES) != "M":
+            self.lines[pa // LINE_BYTES] = "M"
+            self.counts[tid][EVT_STORE_MISS] += 1
+
+
 # RVWMO check of small shared-memory tests
 
 @dataclass
@@ -535,14 +676,31 @@ class MemEvent:
     address: int = 0
     value: int = 0
     index: int = 0
+    written: int = None
+    aq: bool = False
+    rl: bool = False
+
+    @property
+    def reads(self):
+        return self.kind in ("load", "amo")
+
+    @property
+    def writes(self):
+        return self.kind in ("store", "amo")
+
+    @property
+    def stored(self):
+        return self.written if self.kind == "amo" else self.value
 
 
 class Litmus:
     """Events of one shared-memory test and the RVWMO check of its observed outcome.
 
     Accesses are aligned words of one size, stores write values unique per address, and
-    FENCE orders everything (RW,RW). A hart whose ops are all ordered, such as the L2's
-    second requester, is added with ordered=True.
+    FENCE orders everything (RW,RW). An AMO reads and writes in one event, which follows the
+    write it read from directly in coherence order; its acquire bit orders it before every
+    later event of its hart and its release bit after every earlier one. A hart whose ops
+    are all ordered, such as the L2's second requester, is added with order_hart.
     """
 
     def __init__(self, initial):
@@ -558,6 +716,9 @@ class Litmus:
 
     def fence(self, hart):
         self._add(MemEvent("fence", hart))
+
+    def amo(self, hart, address, old, new, aq=False, rl=False):
+        self._add(MemEvent("amo", hart, address, old, written=new, aq=aq, rl=rl))
 
     def order_hart(self, hart):
         self.ordered.add(hart)
@@ -590,10 +751,12 @@ class Litmus:
                     between = program[i + 1:j]
                     if hart in self.ordered or any(e.kind == "fence" for e in between):
                         edges.add((a.index, b.index))
-                    elif a.address == b.address and b.kind == "store":
+                    elif a.aq or b.rl:
+                        edges.add((a.index, b.index))
+                    elif a.address == b.address and b.writes:
                         edges.add((a.index, b.index))
                     elif a.address == b.address and a.kind == b.kind == "load":
-                        if not any(e.kind == "store" and e.address == a.address for e in between):
+                        if not any(e.writes and e.address == a.address for e in between):
                             load_pairs.append((a.index, b.index))
         return edges, load_pairs
 
@@ -613,7 +776,7 @@ class Litmus:
         for address in addresses:
             chains = {}
             for e in self.events:
-                if e.kind == "store" and e.address == address:
+                if e.writes and e.address == address:
                     chains.setdefault(e.hart, []).append(e.index)
             per_address.append((address, list(_merges(list(chains.values())))))
         return per_address
@@ -625,15 +788,15 @@ class Litmus:
         init_node = {address: init_base + k for k, address in enumerate(addresses)}
         writer = {}
         for e in self.events:
-            if e.kind != "store":
+            if not e.writes:
                 continue
-            key = (e.address, e.value)
-            if key in writer or e.value == self.initial.get(e.address):
-                raise ValueError(f"store value {e.value:#x} to {e.address:#x} is not unique")
+            key = (e.address, e.stored)
+            if key in writer or e.stored == self.initial.get(e.address):
+                raise ValueError(f"store value {e.stored:#x} to {e.address:#x} is not unique")
             writer[key] = e.index
         rf = {}
         for e in self.events:
-            if e.kind != "load":
+            if not e.reads:
                 continue
             if (e.address, e.value) in writer:
                 rf[e.index] = writer[(e.address, e.value)]
@@ -646,6 +809,11 @@ class Litmus:
         for a, b in load_pairs:
             if rf[a] != rf[b]:
                 fixed.add((a, b))
+
+        # Order an AMO before a later load of its hart that reads its write
+        for r, w in rf.items():
+            if w < init_base and self.events[w].kind == "amo" and hart_of[w] == hart_of[r] and w < r:
+                fixed.add((w, r))
         po_loc = self._po_loc()
         rf_edges = {(w, r) for r, w in rf.items()}
         rfe = {(w, r) for w, r in rf_edges if hart_of.get(w) != hart_of[r]}
@@ -656,12 +824,17 @@ class Litmus:
             if count > limit:
                 raise ValueError("too many coherence orders to check")
             co = set()
+            atomic = True
             for (address, _), chain in zip(orders, choice):
                 full = [init_node[address]] + list(chain)
                 for k, node in enumerate(full):
                     for later in full[k + 1:]:
                         co.add((node, later))
-            fr = {(r, b) for r, w in rf.items() for a, b in co if a == w}
+                    if k and self.events[node].kind == "amo" and rf[node] != full[k - 1]:
+                        atomic = False
+            if not atomic:
+                continue
+            fr = {(r, b) for r, w in rf.items() for a, b in co if a == w and b != r}
             if _cyclic(co | rf_edges | fr | po_loc):
                 continue
             if _cyclic(co | rfe | fr | fixed):
