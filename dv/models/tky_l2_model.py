@@ -314,6 +314,8 @@ class L2Model:
         if isinstance(patch, dict):
             for index, byte in patch.items():
                 data[index] = byte
+        elif callable(patch):
+            patch(data)
         elif self.cfg.ext_write == "new" or line in self.cfg.ext_new_lines:
             index = self.rng.randrange(LINE_BYTES)
             data[index] = (data[index] + 1 + self.rng.randrange(255)) & 0xFF
@@ -330,6 +332,17 @@ class L2Model:
             self._ext_write(line, dict(patch))
         else:
             self.snoop_queue.append((SNP_INVAL, line, dict(patch)))
+
+    def ext_update(self, line, update):
+        """Have the second requester read and write a line in one step, like an AMO at the L2.
+
+        update(data) changes the bytearray in place when the write is performed, after any
+        snoop that takes the line from the L1 has been answered.
+        """
+        if self.directory.get(line, MESI_I) == MESI_I and line not in self.locked and not self._busy_snoop(line):
+            self._ext_write(line, update)
+        else:
+            self.snoop_queue.append((SNP_INVAL, line, update))
 
     async def flush_l1(self, timeout=5000):
         """Invalidate every line the L1 may hold and wait until the L2 is idle."""

@@ -708,11 +708,11 @@ class Litmus:
         self.events = []
         self.ordered = set()
 
-    def load(self, hart, address, value):
-        self._add(MemEvent("load", hart, address, value))
+    def load(self, hart, address, value, aq=False):
+        self._add(MemEvent("load", hart, address, value, aq=aq))
 
-    def store(self, hart, address, value):
-        self._add(MemEvent("store", hart, address, value))
+    def store(self, hart, address, value, rl=False):
+        self._add(MemEvent("store", hart, address, value, rl=rl))
 
     def fence(self, hart):
         self._add(MemEvent("fence", hart))

@@ -12,12 +12,14 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "models"))
 
 from tky_l2_model import L2Config, L2Model  # noqa: E402
-from tky_ref_model import (FAULT_NONE, MASK64, RPL_NAMES, SIZE_CODE, Context, Op, RefModel,  # noqa: E402
+from tky_ref_model import (AMO_FUNCS, FAULT_NONE, MASK64, RPL_NAMES, SIZE_CODE, Context, Op, RefModel,  # noqa: E402
                            initial_byte)
 from tky_walker_model import WalkerConfig, WalkerModel  # noqa: E402
 
-SOP_STORE = 0
-SOP_FENCE = 4
+SOP_CODE = {"store": 0, "amo": 1, "lr": 2, "sc": 3, "fence": 4}
+ATOMIC_KINDS = ("amo", "lr", "sc")
+AQ = 2
+RL = 1
 ROB_W = 8
 LQ_IDX_W = 6
 SQ_IDX_W = 6
@@ -54,6 +56,8 @@ class ProgOp:
     addr_delay: int = None
     data_delay: int = None
     index: int = -1
+    amo: str = "swap"
+    aqrl: int = 0
 
 
 @dataclass(eq=False)
@@ -128,6 +132,7 @@ class CoreModel:
         self.hold_commit = [False] * self.threads
         self.hold_dispatch = [False] * self.threads
         self.hold_issue = False
+        self.commit_gate = set()
         self.result_log = []
         self.stc_log = []
         self.commit_log = []
@@ -393,6 +398,14 @@ class CoreModel:
                     self.stats["stores_committed"] += 1
                     self.env.progress()
                 else:
+                    if id(slot.prog) in self.commit_gate:
+                        break
+                    if slot.prog.kind in ATOMIC_KINDS:
+                        if slot.completion is not None and slot.completion[0] != FAULT_NONE:
+                            break
+                        if slot.commit_sent and slot.completion is not None:
+                            self._retire_atomic(slot)
+                            continue
                     if slot.commit_sent:
                         if slot.completion is None:
                             break
@@ -414,6 +427,22 @@ class CoreModel:
         dut.s_ldcmt_lq_idx.value = pack(ld_ports + [0, 0], LQ_IDX_W)
         dut.s_stcmt_valid.value = (1 << len(st_ports)) - 1
         dut.s_stcmt_sq_idx.value = pack(st_ports + [0, 0], SQ_IDX_W)
+
+    def _retire_atomic(self, slot):
+        """Check an AMO, LR or SC completion against the model and retire it."""
+        ref = self.env.ref
+        fault, value, cycle = slot.completion
+        error = ref.check_atomic(slot.ref, fault, value)
+        if error is None and slot.prog.expect is not None and value != slot.prog.expect:
+            error = f"trace value {slot.prog.expect:#018x}, seen {value:#018x}"
+        if error:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob} {slot.prog.kind} va {slot.prog.va:#x}: {error}")
+        ref.commit(slot.ref, observed=value if slot.prog.kind != "lr" else None)
+        self.commit_log.append((self.env.cycle, slot.tid, slot.prog, value, cycle))
+        self.inflight[slot.tid].remove(slot)
+        self.sq_owner.pop(slot.sq_idx, None)
+        self.stats["atomics"] = self.stats.get("atomics", 0) + 1
+        self.env.progress()
 
     def _commit_load(self, slot):
         ref = self.env.ref
@@ -460,7 +489,7 @@ class CoreModel:
 
     def _new_slot(self, tid, op, wrong, now):
         ref_op = Op(op.kind, tid=tid, va=op.va & MASK64, size=op.size, data=op.data, signed=op.signed,
-                    pc=op.pc)
+                    pc=op.pc, amo=op.amo)
         self.env.ref.dispatch(ref_op)
         slot = Slot(op, ref_op, tid, self.rob_next[tid], wrong_path=wrong, dispatch_cycle=now)
         self.rob_next[tid] = (self.rob_next[tid] + 1) & 0xFF
@@ -536,9 +565,9 @@ class CoreModel:
             dut.s_disp_st_rob.value = st_slot.rob
             dut.s_disp_st_pc.value = st_slot.prog.pc
             dut.s_disp_st_size.value = SIZE_CODE.get(st_slot.prog.size, 3)
-            dut.s_disp_st_op.value = SOP_FENCE if st_slot.prog.kind == "fence" else SOP_STORE
-            dut.s_disp_st_amo.value = 0
-            dut.s_disp_st_aqrl.value = 0
+            dut.s_disp_st_op.value = SOP_CODE[st_slot.prog.kind]
+            dut.s_disp_st_amo.value = AMO_FUNCS.index(st_slot.prog.amo) if st_slot.prog.kind == "amo" else 0
+            dut.s_disp_st_aqrl.value = st_slot.prog.aqrl if st_slot.prog.kind in ATOMIC_KINDS else 0
 
     def _live(self, slot):
         return slot is not None and slot in self.inflight[slot.tid]
@@ -581,11 +610,11 @@ class CoreModel:
             if tid in flushed:
                 continue
             for s in self.inflight[tid]:
-                if s.prog.kind != "store" or s.dispatch_cycle >= now:
+                if s.prog.kind not in ("store",) + ATOMIC_KINDS or s.dispatch_cycle >= now:
                     continue
                 if s.sta_cycle is None and s.addr_at <= now:
                     address_ready.append(s)
-                if s.std_cycle is None and s.data_at <= now:
+                if s.std_cycle is None and s.data_at <= now and s.prog.kind != "lr":
                     data_ready.append(s)
         if not self._offered(self._sta_slot):
             self._sta_slot = self.rng.choice(address_ready) if address_ready else None
@@ -775,9 +804,23 @@ class CoreModel:
                 self.env.error(f"store thread {tid} ROB {rob} completed before its address was written")
             if fault == FAULT_NONE and (slot.std_cycle is None or now <= slot.std_cycle):
                 self.env.error(f"store thread {tid} ROB {rob} completed before its data arrived")
+        elif slot.prog.kind in ATOMIC_KINDS:
+            self._check_atomic_completion(slot, fault, now)
         elif not slot.commit_sent:
             self.env.error(f"fence thread {tid} ROB {rob} completed before its commit")
         slot.completion = (fault, data, now)
+
+    def _check_atomic_completion(self, slot, fault, now):
+        """An atomic completes after its commit, with its address and, except for LR, its operand."""
+        name = f"{slot.prog.kind} thread {slot.tid} ROB {slot.rob}"
+        if fault != FAULT_NONE:
+            return
+        if not slot.commit_sent:
+            self.env.error(f"{name} completed before its commit")
+        if slot.sta_cycle is None or now <= slot.sta_cycle:
+            self.env.error(f"{name} completed before its address was written")
+        if slot.prog.kind != "lr" and (slot.std_cycle is None or now <= slot.std_cycle):
+            self.env.error(f"{name} completed before its operand arrived")
 
 
 class TopEnv:
