@@ -23,7 +23,10 @@ LOADS = {
     "lbu": (1, False), "lhu": (2, False), "lwu": (4, False),
 }
 STORES = {"sb": 1, "sh": 2, "sw": 4, "sd": 8}
-UNSUPPORTED = re.compile(r"^(c\.)?(flw|fld|flq|fsw|fsd|fsq|lr\.|sc\.|amo)")
+UNSUPPORTED = re.compile(r"^(c\.)?(flw|fld|flq|fsw|fsd|fsq)")
+ATOMIC = re.compile(r"^(amo\w+|lr|sc)\.([wd])((?:\.aq|\.rl)*)$")
+ATOMIC_OPERANDS = re.compile(r"^(\w+),(?:(\w+),)?\((\w+)\)$")
+ATOMIC_WIDTH = {"w": 4, "d": 8}
 
 INSN_LINE = re.compile(r"^0x([0-9a-f]+):\s+([0-9a-f]+)\s+(\S+)\s*([^#]*)")
 PC_LINE = re.compile(r"^ pc\s+([0-9a-f]+)")
@@ -133,6 +136,71 @@ def memory_operand(operands, pc):
     return REGISTER[data_reg], int(offset, 0), REGISTER[base_reg]
 
 
+def atomic_operands(operands, pc):
+    match = ATOMIC_OPERANDS.match(operands.replace(" ", ""))
+    if not match:
+        raise TraceError(f"cannot read the atomic operands '{operands}' at {pc:#x}")
+    names = match.groups()
+    if any(name is not None and name not in REGISTER for name in names):
+        raise TraceError(f"unknown register in '{operands}' at {pc:#x}")
+    return [REGISTER[name] if name is not None else None for name in names]
+
+
+def amo_result(function, old, operand, size):
+    """Value an AMO of the given function writes, on size-byte operands."""
+    bits = 8 * size
+    mask = (1 << bits) - 1
+    old &= mask
+    operand &= mask
+
+    def signed(value):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    results = {
+        "swap": operand,
+        "add": old + operand,
+        "xor": old ^ operand,
+        "and": old & operand,
+        "or": old | operand,
+        "min": old if signed(old) <= signed(operand) else operand,
+        "max": old if signed(old) >= signed(operand) else operand,
+        "minu": min(old, operand),
+        "maxu": max(old, operand),
+    }
+    if function not in results:
+        raise TraceError(f"unknown AMO function {function}")
+    return results[function] & mask
+
+
+def atomic_step(match, operands, pc, registers, after, memory):
+    """Check one AMO, LR or SC against the register file and return its trace record."""
+    name, width, order = match.groups()
+    size = ATOMIC_WIDTH[width]
+    aqrl = (2 if ".aq" in order else 0) | (1 if ".rl" in order else 0)
+    rd, rs2, rs1 = atomic_operands(operands, pc)
+    addr = registers[rs1] & MASK64
+    if addr % size:
+        raise TraceError(f"misaligned {name} at {pc:#x}")
+    if name == "sc":
+        result = after[1][rd] if rd else None
+        if result not in (0, 1):
+            raise TraceError(f"sc at {pc:#x}: result register not readable")
+        data = registers[rs2] & ((1 << (8 * size)) - 1)
+        if result == 0:
+            memory.write(addr, size, data)
+        return ("C", pc, addr, size, str(aqrl), data, result)
+    old = sign_extend(memory.read(addr, size), size)
+    if rd != 0 and after[1][rd] != old:
+        raise TraceError(f"{name} at {pc:#x} from {addr:#x}: register holds {after[1][rd]:#x}, "
+                         f"memory image gives {old:#x}")
+    if name == "lr":
+        return ("R", pc, addr, size, str(aqrl), old)
+    function = name[3:]
+    operand = registers[rs2] & MASK64
+    memory.write(addr, size, amo_result(function, old, operand, size))
+    return ("A", pc, addr, size, f"{function}/{aqrl}", operand, old)
+
+
 def extract(log: Path, regions):
     """Return the trace records and the exit code found in the log."""
     code = parse_code(log)
@@ -168,6 +236,9 @@ def step(state, after, code, memory):
     mnemonic, operands = code[pc]
     if UNSUPPORTED.match(mnemonic):
         raise TraceError(f"unsupported memory instruction '{mnemonic}' at {pc:#x}")
+    atomic = ATOMIC.match(mnemonic)
+    if atomic:
+        return atomic_step(atomic, operands, pc, registers, after, memory)
     if mnemonic in LOADS:
         size, signed = LOADS[mnemonic]
         rd, offset, rs1 = memory_operand(operands, pc)
@@ -199,8 +270,11 @@ def write_trace(path: Path, name, regions, records, exit_code):
             for offset in range(0, len(image), LINE_BYTES):
                 chunk = image[offset:offset + LINE_BYTES]
                 out.write(f"mem {base + offset:016x} {chunk.hex()}\n")
-        for kind, pc, addr, size, sign, value in records:
-            out.write(f"{kind} {pc:016x} {addr:016x} {size} {sign} {value:016x}\n")
+        for kind, pc, addr, size, sign, value, *rest in records:
+            fields = f"{kind} {pc:016x} {addr:016x} {size} {sign} {value:016x}"
+            for extra in rest:
+                fields += f" {extra:016x}"
+            out.write(fields + "\n")
         out.write(f"exit {exit_code:x}\n")
 
 
@@ -230,8 +304,9 @@ def main():
         raise TraceError(f"{args.elf.name} failed its own check (exit code {exit_code})")
     write_trace(args.output, args.elf.stem, regions, records, exit_code)
     loads = sum(1 for r in records if r[0] == "L")
-    print(f"qemu_trace: {args.elf.stem}: {steps} instructions, {loads} loads, "
-          f"{len(records) - loads} stores -> {args.output}", flush=True)
+    atomics = sum(1 for r in records if r[0] in "ARC")
+    print(f"qemu_trace: {args.elf.stem}: {steps} instructions, {loads} loads, {atomics} atomics, "
+          f"{len(records) - loads - atomics} stores -> {args.output}", flush=True)
 
 
 if __name__ == "__main__":

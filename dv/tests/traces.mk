@@ -20,11 +20,22 @@ ASM_CASES   := known_values
 CASES       := $(C_CASES) $(ASM_CASES)
 TRACES      := $(addprefix $(TRACE_BUILD)/,$(addsuffix .trace,$(CASES)))
 
-.PHONY: traces
-traces: $(TRACES)
+# Programs with atomics go to a folder of their own, which the plain replay does not read
+ATOMIC_CASES  := spinlock atomic_counters
+ATOMIC_BUILD  := $(TRACE_BUILD)/atomics
+ATOMIC_TRACES := $(addprefix $(ATOMIC_BUILD)/,$(addsuffix .trace,$(ATOMIC_CASES)))
 
-$(TRACE_BUILD):
+.PHONY: traces atomic_traces
+traces: $(TRACES) $(ATOMIC_TRACES)
+atomic_traces: $(ATOMIC_TRACES)
+
+$(TRACE_BUILD) $(ATOMIC_BUILD):
 	mkdir -p $@
+
+# Build an atomic case on the shared start-up code
+$(addprefix $(ATOMIC_BUILD)/,$(addsuffix .elf,$(ATOMIC_CASES))): $(ATOMIC_BUILD)/%.elf: \
+    $(CASES_DIR)/%.c $(CASE_COMMON) $(CASES_DIR)/case.h | $(ATOMIC_BUILD)
+	$(RISCV_CC) $(CASE_CFLAGS) -o $@ $(CASE_COMMON) $<
 
 # Build a C case on the shared start-up code
 $(addprefix $(TRACE_BUILD)/,$(addsuffix .elf,$(C_CASES))): $(TRACE_BUILD)/%.elf: \
