@@ -19,7 +19,7 @@ BUILDS = {
     "small": dict(THREADS=1, LQ_DEPTH=32, SQ_DEPTH=24, MSHR_COUNT=8),
 }
 
-TEST_MODULES = ["tky_top_tests", "tky_spec_tests"]
+TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests"]
 
 # One simulation per build runs these tests in order, so the model is compiled once
 TESTS = {
@@ -56,9 +56,44 @@ SPECULATION_TESTS = {
     "violation_split_forward": SPLIT_FORWARD_ISSUE,
     "alias_traces": ALIAS_ISSUE,
 }
+ATOMIC_ISSUE = "AMO, LR and SC are not executed, so an aligned atomic never completes"
+LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
+              "snoop is not replayed when an older same-address load reads the new value")
+RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
+COUNTER_ISSUE = "an event counter adds at most one per cycle, so two loads of a thread completing together count once"
+CONTROL_ISSUE = ("there is no memory dependence predictor or violation search, so SSBD, the clear interval and the "
+                 "context flush have no effect")
 KNOWN_ISSUES = {
     ("default", "partition_floor_latency"): FLOOR_ISSUE,
     ("default", "partition_floor_raise"): FLOOR_ISSUE,
+    ("default", "reclaim_random"): RECLAIM_ISSUE,
+    ("default", "amo_all_ops"): ATOMIC_ISSUE,
+    ("default", "amo_counter_two_threads"): ATOMIC_ISSUE,
+    ("default", "amo_snoop_lock_bound"): ATOMIC_ISSUE,
+    ("default", "amo_wbb_and_fill"): ATOMIC_ISSUE,
+    ("default", "amo_reset_mid"): ATOMIC_ISSUE,
+    ("default", "lrsc_snoop"): ATOMIC_ISSUE,
+    ("default", "sc_no_reservation"): ATOMIC_ISSUE,
+    ("default", "sc_other_line"): ATOMIC_ISSUE,
+    ("default", "sc_after_other_thread_write"): ATOMIC_ISSUE,
+    ("default", "lrsc_loop_vs_miss_stream"): ATOMIC_ISSUE,
+    ("default", "litmus_mp_acq_rel"): ATOMIC_ISSUE,
+    ("default", "litmus_sb_amo"): ATOMIC_ISSUE,
+    ("default", "trace_atomics"): ATOMIC_ISSUE,
+    ("default", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
+    ("default", "counters_exact"): COUNTER_ISSUE,
+    ("default", "controls_effect"): CONTROL_ISSUE,
+    ("small", "amo_all_ops"): ATOMIC_ISSUE,
+    ("small", "amo_snoop_lock_bound"): ATOMIC_ISSUE,
+    ("small", "amo_wbb_and_fill"): ATOMIC_ISSUE,
+    ("small", "amo_reset_mid"): ATOMIC_ISSUE,
+    ("small", "lrsc_snoop"): ATOMIC_ISSUE,
+    ("small", "sc_no_reservation"): ATOMIC_ISSUE,
+    ("small", "sc_other_line"): ATOMIC_ISSUE,
+    ("small", "trace_atomics"): ATOMIC_ISSUE,
+    ("small", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
+    ("small", "counters_exact"): COUNTER_ISSUE,
+    ("small", "controls_effect"): CONTROL_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
@@ -77,12 +112,12 @@ def sources():
     return rtl + extra
 
 
-def build_traces(folder):
-    """Build the RV64 reference traces when they are missing; trace_replay fails without them."""
-    if any(folder.glob("*.trace")):
+def build_traces(folder, target="traces", found="*.trace"):
+    """Build the RV64 reference traces when they are missing; the trace tests fail without them."""
+    if any(folder.glob(found)):
         return
     print(f"building reference traces in {folder}", flush=True)
-    subprocess.run(["make", "-f", str(HERE.parent / "tests" / "traces.mk"), f"TRACE_BUILD={folder}"],
+    subprocess.run(["make", "-f", str(HERE.parent / "tests" / "traces.mk"), f"TRACE_BUILD={folder}", target],
                    cwd=tky_runner.REPO, check=False)
 
 
@@ -96,6 +131,8 @@ def run_build(build, tests):
     trace_dir = Path(os.environ.get("TKY_TRACE_DIR", tky_runner.build_root() / "tests"))
     if "trace_replay" in tests or "alias_traces" in tests:
         build_traces(trace_dir)
+    if "trace_atomics" in tests:
+        build_traces(trace_dir, "atomic_traces", "atomics/*.trace")
     print(f"{build} build {parameters}: {', '.join(tests)}", flush=True)
     tky_runner.run(
         toplevel="tky_lsu",

@@ -1,0 +1,1325 @@
+# Top-level tests of atomics, ordering, reclaim and counters
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from tky_top_env import AQ, RL, CoreConfig, ProgOp, TopEnv, bits
+from tky_top_tests import (LQ_DEPTH, MSHR_COUNT, POOL_SIZE, PRIVATE_PA, REG_CLEAR_INTERVAL, REG_COUNTERS,
+                           REG_CTX_FLUSH, REG_PART, REG_SSBD, SQ_DEPTH, FloorMonitor, add_thread_events,
+                           apply_partition, bare_setup, map_trace, part_word, report_outcomes, reset_partition,
+                           run_program, run_round, run_thread)
+from tky_l2_model import L2Config
+from tky_ref_model import AMO_FUNCS, EVENT_NAMES, MASK64, PRIV_M, PRIV_U, EventModel, Litmus, amo_apply
+
+SEED = int(os.environ.get("TKY_SEED", "1"))
+THREADS = int(os.environ.get("TKY_THREADS", "2"))
+
+# Physical regions of these tests
+ATOMIC_PA = (0x8600_0000, 0x8640_0000)
+SHARED_ATOMIC_PA = 0x8680_0000
+ORDER_PA = 0x86C0_0000
+STREAM_PA = 0x8700_0000
+COUNTER_VA = 0x0060_0000
+COUNTER_PA = (0x8780_0000, 0x87C0_0000)
+
+# Bounds of the specification
+AMO_LOCK_BOUND = 32
+LR_LOCK_BOUND = 64
+FLOOR_BOUND = 64
+SC_ATTEMPT_BOUND = 4
+
+
+def interesting_value(rng, size):
+    """A random operand that often has the sign bit or the upper word set."""
+    bits_total = 8 * size
+    choice = rng.random()
+    if choice < 0.2:
+        return (1 << (bits_total - 1)) | rng.getrandbits(bits_total - 1)
+    if choice < 0.3:
+        return (1 << bits_total) - 1 - rng.randrange(4)
+    if choice < 0.4:
+        return rng.randrange(4)
+    return rng.getrandbits(64)
+
+
+def atomic_ops(prog_ops):
+    return [op for op in prog_ops if op.kind in ("amo", "lr", "sc")]
+
+
+def is_one_of(prog, ops):
+    return any(prog is op for op in ops)
+
+
+def retired_atomics(env, first=0):
+    """(tid, ProgOp, value) of every atomic retired since commit-log position first."""
+    return [(tid, prog, value) for _, tid, prog, value, _ in env.core.commit_log[first:]
+            if prog.kind in ("amo", "lr", "sc")]
+
+
+class SnoopTimer:
+    """Measure, per snoop, the cycles from its first offer to the first beat of its response."""
+
+    def __init__(self, env):
+        self.env = env
+        self.offered = None
+        self.accepted = []
+        self.in_beats = False
+        self.samples = []
+        self.running = True
+
+    async def run(self):
+        dut = self.env.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                self.offered = None
+                self.accepted = []
+                self.in_beats = False
+                continue
+            now = self.env.cycle
+            if int(dut.s_l2_snp_valid.value):
+                line = int(dut.s_l2_snp_addr.value)
+                if self.offered is None or self.offered[0] != line:
+                    self.offered = (line, now)
+                if int(dut.s_l2_snp_ready.value):
+                    self.accepted.append(self.offered)
+                    self.offered = None
+            if not int(dut.m_l2_srsp_valid.value):
+                continue
+            if not self.in_beats and self.accepted:
+                line, start = self.accepted.pop(0)
+                self.samples.append((line, start, now, now - start))
+            if int(dut.m_l2_srsp_ready.value):
+                self.in_beats = not int(dut.m_l2_srsp_last.value)
+            else:
+                self.in_beats = True
+
+
+# Atomics against the model
+
+def atomic_program(rng, tid, count, lines):
+    """AMOs of every function and width, LR/SC pairs, fences with their bits, and loads that read the results."""
+    ops = []
+    pairs = [(func, size) for func in AMO_FUNCS for size in (4, 8)]
+    rng.shuffle(pairs)
+    while len(ops) < count:
+        if pairs:
+            func, size = pairs.pop()
+        else:
+            func, size = rng.choice(AMO_FUNCS), rng.choice((4, 8))
+        line = rng.choice(lines)
+        address = line + rng.randrange(0, 64, size)
+        aqrl = rng.randrange(4)
+        roll = rng.random()
+        if roll < 0.5:
+            ops.append(ProgOp("store", address, size, data=interesting_value(rng, size)))
+            ops.append(ProgOp("amo", address, size, data=interesting_value(rng, size), amo=func, aqrl=aqrl))
+            ops.append(ProgOp("load", address, size, signed=rng.random() < 0.5))
+        elif roll < 0.75:
+            ops.append(ProgOp("amo", address, size, data=interesting_value(rng, size), amo=func, aqrl=aqrl))
+        elif roll < 0.9:
+            ops.append(ProgOp("lr", address, size, aqrl=aqrl & AQ))
+            if rng.random() < 0.8:
+                ops.append(ProgOp("load", line + rng.randrange(0, 64, 8), 8))
+            ops.append(ProgOp("sc", address, size, data=rng.getrandbits(64), aqrl=aqrl & RL))
+            ops.append(ProgOp("load", address, size))
+        elif roll < 0.95:
+            ops.append(ProgOp("fence"))
+        else:
+            ops.append(ProgOp("amo", address + rng.choice((1, 2, 3)), size, data=1, amo=func))
+    return ops
+
+
+@cocotb.test()
+async def amo_all_ops(dut):
+    """Every AMO function at both widths, LR, SC and fences with aq/rl bits on every thread, against the model."""
+    core_cfg = CoreConfig(seed=SEED + 101, operand_delay=(0, 8))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, max_cycles=60000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 101)
+    programs = []
+    for tid in range(env.threads):
+        lines = [ATOMIC_PA[tid] + 64 * k + 0x1000 * (k % 3) for k in range(6)]
+        programs.append(atomic_program(rng, tid, 160, lines))
+    await run_program(env, programs, max_cycles=50000)
+    wanted = sum(len([op for op in atomic_ops(p) if op.va % op.size == 0]) for p in programs)
+    seen = retired_atomics(env)
+    funcs = {(prog.amo, prog.size) for _, prog, _ in seen if prog.kind == "amo"}
+    sc_results = [value for _, prog, value in seen if prog.kind == "sc"]
+    env.log.info(f"amo_all_ops: {len(seen)} atomics retired of {wanted} aligned, {len(funcs)} function and width "
+                 f"pairs, SC results {sc_results.count(0)} success {sc_results.count(1)} failure, "
+                 f"faults {env.core.stats['faults']}, model {env.ref.atomic_stats}")
+    assert len(seen) == wanted, f"{len(seen)} of {wanted} aligned atomics retired"
+    assert len(funcs) == 2 * len(AMO_FUNCS), f"only {len(funcs)} function and width pairs ran"
+    assert env.core.stats["faults"] > 0, "no misaligned atomic was seen to fault"
+    assert sc_results.count(0) > 0, "no SC succeeded"
+
+
+@cocotb.test()
+async def amo_counter_two_threads(dut):
+    """Counters incremented by AMOs of both threads and by the L2's second requester lose no update."""
+    counter64 = SHARED_ATOMIC_PA
+    counter32 = SHARED_ATOMIC_PA + 0x1040
+    step = {0: 1, 1: 1 << 20, "l2": 1 << 40}
+    l2_cfg = L2Config(seed=SEED + 103, latency=(3, 30), req_ready=0.8, srsp_ready=0.8, gack_ready=0.8,
+                      rsp_gap=0.1, snp_gap=0.2, snoop_rate=0.02, snoop_lines=[counter64 // 64, counter32 // 64],
+                      ext_read_share=1.0)
+    core_cfg = CoreConfig(seed=SEED + 103, operand_delay=(0, 6))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=80000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 103)
+    start64 = env.ref.read(counter64, 8)
+    start32 = env.ref.read(counter32, 4)
+    programs = []
+    for tid in range(env.threads):
+        ops = []
+        for index in range(120):
+            roll = rng.random()
+            if roll < 0.45:
+                ops.append(ProgOp("amo", counter64, 8, data=step[tid], amo="add", aqrl=rng.randrange(4)))
+            elif roll < 0.7:
+                ops.append(ProgOp("amo", counter32, 4, data=step[tid] & 0xFFFF_FFFF, amo="add"))
+            elif roll < 0.85:
+                ops.append(ProgOp("load", ATOMIC_PA[tid] + rng.randrange(0, 512, 8), 8))
+            else:
+                ops.append(ProgOp("store", ATOMIC_PA[tid] + rng.randrange(0, 512, 8), 8, data=rng.getrandbits(64)))
+        programs.append(ops)
+
+    # Increment the 64-bit counter from the L2 side at random times
+    l2_olds = []
+
+    def l2_increment(data):
+        old = int.from_bytes(bytes(data[counter64 % 64:counter64 % 64 + 8]), "little")
+        l2_olds.append(old)
+        data[counter64 % 64:counter64 % 64 + 8] = ((old + step["l2"]) & MASK64).to_bytes(8, "little")
+
+    async def l2_side(count):
+        for _ in range(count):
+            await env.wait_cycles(rng.randint(20, 120))
+            env.l2.ext_update(counter64 // 64, l2_increment)
+
+    l2_count = 40
+    side = cocotb.start_soon(l2_side(l2_count))
+    for tid, ops in enumerate(programs[:env.threads]):
+        env.core.load_program(tid, ops)
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=60000)
+    await side
+    await env.finish()
+
+    # Check the final values and that every increment read a distinct state
+    failures = []
+    seen = retired_atomics(env)
+    final64 = int.from_bytes(env.l2.read_bytes(counter64, 8), "little")
+    final32 = int.from_bytes(env.l2.read_bytes(counter32, 4), "little")
+    adds64 = [(tid, value) for tid, prog, value in seen if prog.va == counter64]
+    adds32 = [(tid, value & 0xFFFF_FFFF) for tid, prog, value in seen if prog.va == counter32]
+    want64 = (start64 + sum(step[t] for t, _ in adds64) + step["l2"] * len(l2_olds)) & MASK64
+    want32 = (start32 + sum(step[t] & 0xFFFF_FFFF for t, _ in adds32)) & 0xFFFF_FFFF
+    env.log.info(f"64-bit counter: {len(adds64)} AMOs, {len(l2_olds)} L2 increments, final {final64:#x}, "
+                 f"expected {want64:#x}")
+    env.log.info(f"32-bit counter: {len(adds32)} AMOs, final {final32:#x}, expected {want32:#x}")
+    if len(l2_olds) != l2_count:
+        failures.append(f"second requester performed {len(l2_olds)} of {l2_count} increments")
+    if final64 != want64:
+        failures.append(f"64-bit counter {final64:#x}, expected {want64:#x}")
+    if final32 != want32:
+        failures.append(f"32-bit counter {final32:#x}, expected {want32:#x}")
+    olds = [value for _, value in adds64] + l2_olds
+    news = [(value + (step[t] if t != "l2" else step["l2"])) & MASK64
+            for t, value in adds64 + [("l2", v) for v in l2_olds]]
+    if sorted(olds + [final64]) != sorted(news + [start64]):
+        failures.append("64-bit counter: the old values do not chain from the start to the final value")
+    olds32 = [value for _, value in adds32]
+    news32 = [(value + (step[t] & 0xFFFF_FFFF)) & 0xFFFF_FFFF for t, value in adds32]
+    if sorted(olds32 + [final32]) != sorted(news32 + [start32]):
+        failures.append("32-bit counter: the old values do not chain from the start to the final value")
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+async def snoop_phase(env, rng, ops_of, rounds, line):
+    """Run rounds of ops on thread 0 while the second requester reads and writes the line at random times."""
+    for index in range(rounds):
+        ops = ops_of(index)
+        patch = {(8 * k + index) % 64: rng.getrandbits(8) for k in range(2)}
+        env.core.load_program(0, ops)
+        env.core.append_fences()
+        await env.wait_cycles(rng.randint(0, 12))
+        if rng.random() < 0.5:
+            env.l2.ext_store(line, patch)
+        else:
+            env.l2.snoop_queue.append((0, line, False))
+        await env.run_until_done(max_cycles=4000)
+
+
+@cocotb.test()
+async def amo_snoop_lock_bound(dut):
+    """A snoop to a line locked by an AMO waits at most 32 cycles more than an unlocked one, 64 behind an LR."""
+    target = ATOMIC_PA[0] + 0x2000
+    line = target // 64
+    l2_cfg = L2Config(seed=SEED + 107, latency=(3, 12), srsp_ready=1.0, snp_gap=0.0)
+    core_cfg = CoreConfig(seed=SEED + 107, operand_delay=(0, 2))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=80000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 107)
+    timer = SnoopTimer(env)
+    cocotb.start_soon(timer.run())
+
+    # Measure snoops against loads and stores to the line
+    await snoop_phase(env, rng, lambda i: [op for k in range(3) for op in (
+        ProgOp("store", target + 8 * ((i + k) % 8), 8, data=i, addr_delay=0), ProgOp("load", target, 8, delay=0))],
+        40, line)
+    plain = [sample for sample in timer.samples if sample[0] == line]
+    timer.samples = []
+
+    # Measure them against back-to-back AMOs
+    await snoop_phase(env, rng, lambda i: [ProgOp("amo", target + 8 * (k % 8), 8, data=i + k, amo="add")
+                                           for k in range(6)], 60, line)
+    locked = [sample for sample in timer.samples if sample[0] == line]
+    timer.samples = []
+
+    # And against LR windows
+    await snoop_phase(env, rng, lambda i: [op for k in range(2) for op in (
+        ProgOp("lr", target, 8), ProgOp("load", target + 8, 8, delay=0), ProgOp("sc", target, 8, data=i + k))],
+        40, line)
+    reserved = [sample for sample in timer.samples if sample[0] == line]
+    timer.running = False
+    await env.finish()
+    assert plain and locked and reserved, "a phase saw no snoop of the line"
+    base = max(sample[3] for sample in plain)
+    worst_amo = max(sample[3] for sample in locked)
+    worst_lr = max(sample[3] for sample in reserved)
+    env.log.info(f"snoop offer to response: unlocked worst {base} over {len(plain)} snoops, behind AMOs worst "
+                 f"{worst_amo} over {len(locked)}, behind LR worst {worst_lr} over {len(reserved)}")
+    assert worst_amo <= base + AMO_LOCK_BOUND, f"a snoop waited {worst_amo} cycles behind AMOs (unlocked {base})"
+    assert worst_lr <= base + LR_LOCK_BOUND, f"a snoop waited {worst_lr} cycles behind an LR (unlocked {base})"
+
+
+class AtomicCoverage:
+    """Count atomics whose line had another fill, or a write-back, in flight when they were committed."""
+
+    def __init__(self, env):
+        self.env = env
+        self.fill = 0
+        self.writeback = 0
+        self.seen = set()
+        self.running = True
+
+    async def run(self):
+        core = self.env.core
+        l2 = self.env.l2
+        while self.running:
+            await self.env.wait_cycles(1)
+            for tid in range(self.env.threads):
+                for slot in core.inflight[tid]:
+                    if slot.prog.kind not in ("amo", "lr") or not slot.commit_sent or id(slot) in self.seen:
+                        continue
+                    self.seen.add(id(slot))
+                    line = slot.ref.parts[0][0] // 64 if slot.ref.parts else None
+                    if any(request[1] == line for request in l2.pending.values()) or \
+                            any(grant[0] == line for grant in l2.grants.values()):
+                        self.fill += 1
+                    if line in l2.wb_pending.values():
+                        self.writeback += 1
+
+
+@cocotb.test()
+async def amo_wbb_and_fill(dut):
+    """AMO and LR on a line that sits in the write-back buffer and on a line whose fill is in flight."""
+    l2_cfg = L2Config(seed=SEED + 109, latency=(40, 90), req_ready=0.9, grant_exclusive=1.0)
+    core_cfg = CoreConfig(seed=SEED + 109, operand_delay=(0, 2))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=120000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 109)
+    coverage = AtomicCoverage(env)
+    cocotb.start_soon(coverage.run())
+    for index in range(12):
+        target = ATOMIC_PA[0] + 0x8000 + 0x40 * index
+        kind = "amo" if index % 2 == 0 else "lr"
+        atomic = [ProgOp("amo", target, 8, data=index + 1, amo=rng.choice(AMO_FUNCS))] if kind == "amo" else \
+            [ProgOp("lr", target, 8), ProgOp("sc", target, 8, data=index)]
+
+        # Dirty the line, then push it out with eight other lines of its set and touch it at once
+        evict = [ProgOp("load", target + 0x1000 * (k + 1), 8, delay=0) for k in range(9)]
+        await run_program_keep(env, [[ProgOp("store", target, 8, data=rng.getrandbits(64)), ProgOp("fence")]])
+        await run_program_keep(env, [evict + atomic + [ProgOp("load", target, 8)]])
+
+        # Start a miss on another line from thread 1 (or thread 0) and hit it with an atomic
+        other = target + 0x20_0000
+        if env.threads > 1:
+            await run_program_keep(env, [atomic_on(other, kind, index), [ProgOp("load", other + 8, 8, delay=0)]])
+        else:
+            await run_program_keep(env, [[ProgOp("load", other + 8, 8, delay=0)] + atomic_on(other, kind, index)])
+    coverage.running = False
+    await env.finish()
+    env.log.info(f"cycles with an atomic on a line in flight: fill {coverage.fill}, write-back {coverage.writeback}")
+    assert coverage.writeback > 0, "no atomic ran while its line sat in the write-back buffer"
+    if env.threads > 1:
+        assert coverage.fill > 0, "no atomic ran while another fill of its line was in flight"
+
+
+def word_versions(ref, pa):
+    """Every value an aligned word has held, oldest first; each write in these tests covers the whole word."""
+    versions = [int.from_bytes(bytes(ref.base_byte(pa + i) for i in range(8)), "little")]
+    histories = [ref.history.get(pa + i, []) for i in range(8)]
+    for k in range(min(len(h) for h in histories)):
+        versions.append(int.from_bytes(bytes(h[k][0] for h in histories), "little"))
+    return versions
+
+
+def atomic_on(address, kind, index):
+    if kind == "amo":
+        return [ProgOp("amo", address, 8, data=index + 5, amo="add")]
+    return [ProgOp("lr", address, 8), ProgOp("sc", address, 8, data=index + 7)]
+
+
+async def run_program_keep(env, programs, max_cycles=6000):
+    """Run programs to completion without the end-of-test drain."""
+    for tid, ops in enumerate(programs[:env.threads]):
+        env.core.load_program(tid, ops)
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=max_cycles)
+
+
+@cocotb.test()
+async def amo_reset_mid(dut):
+    """Reset while AMOs execute; the word holds a whole value afterwards and AMOs work from the first cycle."""
+    core_cfg = CoreConfig(seed=SEED + 113, operand_delay=(0, 4))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, max_cycles=60000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 113)
+    failures = []
+    for trial in range(4):
+        words = [ATOMIC_PA[0] + 0x4000 + 0x40 * trial + 8 * k for k in range(4)]
+        programs = []
+        for tid in range(env.threads):
+            ops = []
+            for index in range(40):
+                address = rng.choice(words) if tid == 0 else ATOMIC_PA[1] + 0x4000 + 8 * rng.randrange(8)
+                ops.append(ProgOp("amo", address, 8, data=rng.getrandbits(64), amo=rng.choice(AMO_FUNCS)))
+                if rng.random() < 0.3:
+                    ops.append(ProgOp("store", address, 8, data=rng.getrandbits(64)))
+            programs.append(ops)
+            env.core.load_program(tid, ops)
+
+        # Wait for an AMO of thread 0 in execution, then reset in the middle of it
+        executing = None
+        for _ in range(3000):
+            await env.wait_cycles(1)
+            executing = next((s for s in env.core.inflight[0] if s.prog.kind == "amo" and s.commit_sent
+                              and s.completion is None), None)
+            if executing is not None and rng.random() < 0.3:
+                break
+        assert executing is not None, f"trial {trial}: no AMO reached execution"
+        old_ref = env.ref
+        pa = executing.ref.parts[0][0]
+        versions = word_versions(old_ref, pa)
+        versions.append(amo_apply(executing.prog.amo, versions[-1], executing.prog.data, 8))
+        env.log.info(f"trial {trial} cycle {env.cycle}: reset during an AMO {executing.prog.amo} on {pa:#x}")
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await env.wait_cycles(2)
+        after = int.from_bytes(env.l2.read_bytes(pa, 8), "little")
+        env.log.info(f"trial {trial}: word {pa:#x} after reset {after:#x}, before the AMO {versions[-2]:#x}, "
+                     f"after it {versions[-1]:#x}, {len(versions)} versions")
+        if after not in versions:
+            failures.append(f"trial {trial}: word {pa:#x} holds {after:#x} after reset, never a whole value")
+
+        # Run the rest of the programs, AMOs included, against the restarted model
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=20000)
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+# LR and SC
+
+async def wait_retired(env, prog, limit=4000):
+    """Wait until prog has retired and return its value from the commit log."""
+    for _ in range(limit):
+        for _, _, done, value, _ in reversed(env.core.commit_log[-64:]):
+            if done is prog:
+                return value
+        await env.wait_cycles(1)
+    env.dump_state()
+    raise AssertionError(f"{prog.kind} at {prog.va:#x} did not retire within {limit} cycles")
+
+
+async def wait_ext_write(env, line, first, limit=4000):
+    """Wait until the second requester has performed a write of line logged after position first."""
+    for _ in range(limit):
+        if any(source == "ext" and written == line for _, written, _, source in env.l2.writes[first:]):
+            return
+        await env.wait_cycles(1)
+    raise AssertionError(f"second requester's write of line {line:#x} not performed within {limit} cycles")
+
+
+async def gated_pair(env, tid, target, sc_target, between, data):
+    """LR target, then hold the SC to sc_target until between() has run; return the SC result."""
+    lr = ProgOp("lr", target, 8)
+    sc = ProgOp("sc", sc_target, 8, data=data, addr_delay=0, data_delay=0)
+    env.core.commit_gate.add(id(sc))
+    env.core.load_program(tid, [lr, sc])
+    await wait_retired(env, lr)
+    await between()
+    env.core.commit_gate.discard(id(sc))
+    return await wait_retired(env, sc)
+
+
+async def nothing():
+    return None
+
+
+def lrsc_env(dut, seed_offset, max_cycles=60000, l2_cfg=None):
+    core_cfg = CoreConfig(seed=SEED + seed_offset, operand_delay=(0, 4))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, max_cycles=max_cycles,
+                 l2_cfg=l2_cfg or L2Config(seed=SEED + seed_offset, latency=(3, 20)))
+    bare_setup(env)
+    return env
+
+
+@cocotb.test()
+async def lrsc_snoop(dut):
+    """A snoop that takes the reserved line between LR and SC makes the SC fail; an SC that raced a snoop
+    and succeeded was ordered before the remote write."""
+    env = lrsc_env(dut, 127)
+    await env.start()
+    rng = random.Random(SEED * 100 + 127)
+    failures = []
+    outcomes = {}
+    for index in range(24):
+        tid = index % env.threads
+        target = ATOMIC_PA[tid] + 0x1_0000 + 0x40 * index
+        line = target // 64
+        mode = ("invalidate", "read", "other line", "race")[index % 4]
+        patch = {(target % 64) + k: (0xC0 + index + k) & 0xFF for k in range(8)}
+        remote = int.from_bytes(bytes(patch[(target % 64) + k] for k in range(8)), "little")
+        data = 0x5C00_0000_0000_0000 | index
+        first = len(env.l2.writes)
+
+        async def between():
+            if mode == "invalidate":
+                env.l2.ext_store(line, patch)
+                await wait_ext_write(env, line, first)
+            elif mode == "read":
+                env.l2.snoop_queue.append((0, line, False))
+                await env.wait_cycles(60)
+            elif mode == "other line":
+                env.l2.ext_store(line + 2, {0: index})
+                await wait_ext_write(env, line + 2, first)
+
+        if mode == "race":
+            env.core.load_program(tid, [ProgOp("lr", target, 8), ProgOp("sc", target, 8, data=data)])
+            await env.wait_cycles(rng.randint(2, 30))
+            env.l2.ext_store(line, patch)
+            env.core.append_fences()
+            await env.run_until_done(max_cycles=4000)
+            await wait_ext_write(env, line, first)
+            result = [v for t, prog, v in retired_atomics(env) if prog.kind == "sc" and prog.data == data][0]
+        else:
+            result = await gated_pair(env, tid, target, target, between, data)
+            env.core.append_fences()
+            await env.run_until_done(max_cycles=4000)
+        await env.l2.flush_l1()
+        final = int.from_bytes(env.l2.read_bytes(target, 8), "little")
+        outcomes[(mode, result)] = outcomes.get((mode, result), 0) + 1
+        env.log.info(f"round {index} thread {tid} {mode}: SC result {result}, word {final:#x}")
+        if mode == "invalidate" and result != 1:
+            failures.append(f"round {index}: SC succeeded after a snoop invalidated the reserved line")
+        if mode == "other line" and result != 0:
+            failures.append(f"round {index}: SC failed although only another line was snooped")
+        if mode == "race" and result == 0 and final != remote:
+            failures.append(f"round {index}: SC succeeded but the remote write was ordered before it")
+        if mode == "race" and result == 1 and final != remote:
+            failures.append(f"round {index}: failed SC left {final:#x}, remote wrote {remote:#x}")
+    await env.finish()
+    env.log.info(f"lrsc_snoop outcomes: {outcomes}")
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+@cocotb.test()
+async def sc_no_reservation(dut):
+    """An SC without a reservation fails and writes nothing: first SC, second SC after one LR, SC after reset."""
+    env = lrsc_env(dut, 131)
+    await env.start()
+    failures = []
+    for tid in range(env.threads):
+        target = ATOMIC_PA[tid] + 0x2_0000
+        ops = [ProgOp("sc", target, 8, data=0x11), ProgOp("load", target, 8),
+               ProgOp("lr", target, 8), ProgOp("sc", target, 8, data=0x22), ProgOp("sc", target, 8, data=0x33),
+               ProgOp("load", target, 8), ProgOp("sc", target + 8, 4, data=0x44)]
+        await run_program_keep(env, [[] for _ in range(tid)] + [ops])
+        results = [value for _, prog, value in retired_atomics(env) if is_one_of(prog, ops) and prog.kind == "sc"]
+        env.log.info(f"thread {tid}: SC results {results}")
+        if results != [1, 0, 1, 1]:
+            failures.append(f"thread {tid}: SC results {results}, expected [1, 0, 1, 1]")
+
+    # Take a reservation, reset, and try the SC in the first cycles after reset
+    target = ATOMIC_PA[0] + 0x2_0100
+    await run_program_keep(env, [[ProgOp("lr", target, 8)]])
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    sc = ProgOp("sc", target, 8, data=0x55, addr_delay=0, data_delay=0)
+    await run_program_keep(env, [[sc]])
+    result = await wait_retired(env, sc)
+    env.log.info(f"SC after reset: {result}")
+    if result != 1:
+        failures.append("SC succeeded on a reservation taken before reset")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+@cocotb.test()
+async def sc_other_line(dut):
+    """An SC to a line other than the reserved one fails and uses up the reservation."""
+    env = lrsc_env(dut, 137)
+    await env.start()
+    failures = []
+    for tid in range(env.threads):
+        target = ATOMIC_PA[tid] + 0x3_0000
+        for offset in (0x40, 0x1000, 0x80_0000):
+            ops = [ProgOp("lr", target, 8), ProgOp("sc", target + offset, 8, data=offset),
+                   ProgOp("sc", target, 8, data=offset + 1), ProgOp("load", target + offset, 8)]
+            await run_program_keep(env, [[] for _ in range(tid)] + [ops])
+            results = [v for _, prog, v in retired_atomics(env) if is_one_of(prog, ops) and prog.kind == "sc"]
+            env.log.info(f"thread {tid} offset {offset:#x}: SC results {results}")
+            if results != [1, 1]:
+                failures.append(f"thread {tid}: LR then SC {offset:#x} away gave {results}, expected [1, 1]")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+@cocotb.test()
+async def sc_after_other_thread_write(dut):
+    """A write by the other thread to the reserved line makes the SC fail; a write to another line does not."""
+    assert THREADS == 2, "needs the two-thread build"
+    env = lrsc_env(dut, 139)
+    await env.start()
+    failures = []
+    for index in range(12):
+        tid = index % 2
+        target = ATOMIC_PA[0] + 0x4_0000 + 0x100 * index
+        offset = (0, 8, 0x40)[index % 3]
+        writer = [ProgOp("store", target + offset, 8, data=0x0700 + index), ProgOp("fence")]
+
+        async def between():
+            env.core.load_program(1 - tid, writer)
+            await wait_retired(env, writer[-1])
+
+        result = await gated_pair(env, tid, target, target, between, 0x0800 + index)
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=4000)
+        want = 0 if offset == 0x40 else 1
+        env.log.info(f"round {index}: thread {tid} SC after thread {1 - tid} wrote {offset:#x} away: {result}")
+        if result != want:
+            failures.append(f"round {index}: SC result {result} after the other thread wrote {offset:#x} from "
+                            f"the reserved word, expected {want}")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+@cocotb.test()
+async def lrsc_loop_vs_miss_stream(dut):
+    """An LR/SC loop on thread 0 succeeds within four tries while thread 1 misses to the same set
+    and the second requester snoops the line."""
+    assert THREADS == 2, "needs the two-thread build"
+    target = ATOMIC_PA[0] + 0x5_0000 + 0x7C0
+    l2_cfg = L2Config(seed=SEED + 149, latency=(3, 20), snoop_rate=0.05, snoop_lines=[target // 64], snp_gap=0.2,
+                      srsp_ready=0.8, gack_ready=0.8)
+    env = lrsc_env(dut, 149, max_cycles=200000, l2_cfg=l2_cfg)
+    await env.start()
+    rng = random.Random(SEED * 100 + 149)
+    stream = []
+    for k in range(2400):
+        address = STREAM_PA + 0x1000 * (k % 40) + (target & 0xFC0) + 8 * rng.randrange(8)
+        if rng.random() < 0.3:
+            stream.append(ProgOp("store", address, 8, data=rng.getrandbits(64)))
+        else:
+            stream.append(ProgOp("load", address, 8, delay=rng.randint(0, 3)))
+    env.core.load_program(1, stream)
+    tries = []
+    for iteration in range(60):
+        for attempt in range(1, 20):
+            lr = ProgOp("lr", target, 8)
+            sc = ProgOp("sc", target, 8, data=(iteration << 8) | attempt)
+            env.core.load_program(0, [lr, sc])
+            await run_thread(env, 0, 4000)
+            if await wait_retired(env, sc) == 0:
+                break
+        tries.append(attempt)
+    wb = env.l2.stats["writebacks"]
+    snoops = env.l2.stats["snoops"]
+    env.core.programs[1] = env.core.programs[1][:env.core.prog_index[1]]
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=40000)
+    await env.finish()
+    histogram = {n: tries.count(n) for n in sorted(set(tries))}
+    env.log.info(f"LR/SC tries per success {histogram}, thread 1 ran {env.core.prog_index[1]} ops, "
+                 f"{wb} write-backs, {snoops} remote snoops")
+    assert wb > 0 and snoops > 0, "the miss stream evicted nothing or no remote snoop was sent"
+    assert max(tries) <= SC_ATTEMPT_BOUND, f"an SC needed {max(tries)} tries, bound {SC_ATTEMPT_BOUND}"
+
+
+# Litmus tests with atomics
+
+def add_atomic_events(test, tid, ops, seen_atomics, seen_loads):
+    """Add a thread's loads, stores, fences, AMOs and LRs to a litmus test."""
+    for op in ops:
+        if op.kind in ("amo", "lr"):
+            value = next((v for prog, v in seen_atomics if prog is op), None)
+            if value is None:
+                raise AssertionError(f"thread {tid} {op.kind} of {op.va:#x} never retired")
+            old = value & ((1 << (8 * op.size)) - 1)
+            if op.kind == "lr":
+                test.load(tid, op.va, old, aq=bool(op.aqrl & AQ))
+            else:
+                test.amo(tid, op.va, old, amo_apply(op.amo, old, op.data, op.size), aq=bool(op.aqrl & AQ),
+                         rl=bool(op.aqrl & RL))
+        else:
+            add_thread_events(test, tid, [op], seen_loads)
+
+
+async def atomic_round(env, programs, first):
+    seen_loads = await run_round(env, programs)
+    seen_atomics = [(prog, value) for _, prog, value in retired_atomics(env, first)]
+    return seen_loads, seen_atomics
+
+
+def litmus_atomic_env(dut, seed_offset, lines, rounds):
+    l2_cfg = L2Config(seed=SEED + seed_offset, latency=(3, 20), req_ready=0.8, srsp_ready=0.8, gack_ready=0.8,
+                      rsp_gap=0.1, snp_gap=0.2, snoop_rate=0.04, snoop_lines=lines)
+    core_cfg = CoreConfig(seed=SEED + seed_offset, operand_delay=(0, 4))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=rounds * 3000)
+    bare_setup(env)
+    return env
+
+
+def unique(round_index, hart, step):
+    return 0x6A00_0000_0000_0000 | (round_index << 24) | (hart << 16) | step
+
+
+@cocotb.test()
+async def litmus_mp_acq_rel(dut):
+    """Message passing where the writer releases the flag with an AMO.rl and the reader acquires it with
+    an AMO.aq or LR.aq; flag new with data old is forbidden."""
+    assert THREADS == 2, "needs the two-thread build"
+    rounds = 30
+    lines = [(ORDER_PA + 0x200 * r) // 64 + k * 4 for r in range(rounds) for k in range(2)]
+    env = litmus_atomic_env(dut, 151, lines, rounds)
+    await env.start()
+    rng = random.Random(SEED * 100 + 151)
+    outcomes = {}
+    forbidden = []
+    for index in range(rounds):
+        x = ORDER_PA + 0x200 * index
+        y = x + 0x100
+        initial = {x: env.ref.read(x, 8), y: env.ref.read(y, 8)}
+        writer = [ProgOp("store", x, 8, data=unique(index, 1, 0), addr_delay=rng.randint(0, 20),
+                         data_delay=rng.randint(0, 20)),
+                  ProgOp("amo", y, 8, data=unique(index, 1, 1), amo="swap", aqrl=rng.choice((RL, AQ | RL)))]
+        if rng.random() < 0.5:
+            acquire = ProgOp("amo", y, 8, data=unique(index, 0, 1), amo="swap", aqrl=AQ)
+        else:
+            acquire = ProgOp("lr", y, 8, aqrl=AQ)
+        reader = [acquire, ProgOp("load", x, 8, delay=rng.randint(0, 10))]
+        if rng.random() < 0.5:
+            reader.insert(0, ProgOp("load", x, 8, delay=0))
+        first = len(env.core.commit_log)
+        seen_loads, seen_atomics = await atomic_round(env, [reader, writer], first)
+        test = Litmus(initial)
+        add_atomic_events(test, 0, reader, seen_atomics, seen_loads)
+        add_atomic_events(test, 1, writer, seen_atomics, seen_loads)
+        flag = next(v for prog, v in seen_atomics if prog is acquire) == unique(index, 1, 1)
+        data = seen_loads[id(reader[-1])][0] == unique(index, 1, 0)
+        outcome = f"{acquire.kind} flag={'new' if flag else 'old'} data={'new' if data else 'old'}"
+        outcomes[outcome] = outcomes.get(outcome, 0) + 1
+        verdict = test.check()
+        if verdict:
+            forbidden.append(f"round {index}: {outcome}: {verdict}")
+    report_outcomes(env, "message passing with acquire and release", outcomes, forbidden)
+    await env.finish()
+    assert not forbidden, forbidden[0]
+
+
+@cocotb.test()
+async def litmus_sb_amo(dut):
+    """Store buffering where each thread's store is an AMO swap, with and without aq; both loads old is
+    forbidden with aq and allowed without."""
+    assert THREADS == 2, "needs the two-thread build"
+    rounds = 30
+    lines = [(ORDER_PA + 0x8_0000 + 0x200 * r) // 64 + k * 4 for r in range(rounds) for k in range(2)]
+    env = litmus_atomic_env(dut, 157, lines, rounds)
+    await env.start()
+    rng = random.Random(SEED * 100 + 157)
+    outcomes = {}
+    forbidden = []
+    for index in range(rounds):
+        x = ORDER_PA + 0x8_0000 + 0x200 * index
+        y = x + 0x100
+        initial = {x: env.ref.read(x, 8), y: env.ref.read(y, 8)}
+        bits_used = rng.choice((0, AQ, AQ | RL))
+        programs = []
+        for tid, (mine, other) in enumerate(((x, y), (y, x))):
+            programs.append([ProgOp("amo", mine, 8, data=unique(index, tid, 0), amo="swap", aqrl=bits_used,
+                                    addr_delay=rng.randint(0, 10), data_delay=rng.randint(0, 10)),
+                             ProgOp("load", other, 8, delay=rng.randint(0, 10))])
+        first = len(env.core.commit_log)
+        seen_loads, seen_atomics = await atomic_round(env, programs, first)
+        test = Litmus(initial)
+        for tid in range(2):
+            add_atomic_events(test, tid, programs[tid], seen_atomics, seen_loads)
+        saw = [seen_loads[id(programs[tid][-1])][0] for tid in range(2)]
+        outcome = f"aqrl={bits_used} " + " ".join(
+            f"t{tid}={'new' if saw[tid] == unique(index, 1 - tid, 0) else 'old'}" for tid in range(2))
+        outcomes[outcome] = outcomes.get(outcome, 0) + 1
+        verdict = test.check()
+        if verdict:
+            forbidden.append(f"round {index}: {outcome}: {verdict}")
+    report_outcomes(env, "store buffering with AMOs", outcomes, forbidden)
+    await env.finish()
+    assert not forbidden, forbidden[0]
+
+
+# Load-load order
+
+@cocotb.test()
+async def ldld_snoop_between_return_and_commit(dut):
+    """A younger load returns its data, a snoop invalidates and rewrites the line, then an older load to the
+    same address reads the new value; the younger load must be replayed and read the new value too."""
+    rounds = 24
+    base = ORDER_PA + 0x10_0000
+    l2_cfg = L2Config(seed=SEED + 163, latency=(3, 12))
+    core_cfg = CoreConfig(seed=SEED + 163, operand_delay=(0, 2))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=rounds * 4000)
+    bare_setup(env)
+    await env.start()
+    failures = []
+    covered = 0
+    for index in range(rounds):
+        tid = index % env.threads
+        x = base + 0x200 * index + 8 * (index % 8)
+        await run_program_keep(env, [[] for _ in range(tid)] + [[ProgOp("load", x, 8)]])
+        initial = {x: env.ref.read(x, 8)}
+        new_value = unique(index, 2, 0)
+        older = ProgOp("load", x, 8, delay=400)
+        younger = ProgOp("load", x, 8, delay=0)
+        replays_before = env.core.stats["replays"]
+        env.core.load_program(tid, [older, younger])
+        first_write = len(env.l2.writes)
+
+        # Wait for the younger load's data, then have the second requester rewrite the word
+        returned = None
+        for _ in range(300):
+            await env.wait_cycles(1)
+            slot = next((s for s in env.core.inflight[tid] if s.prog is younger), None)
+            if slot is not None and slot.result is not None:
+                returned = slot.result[2]
+                break
+        assert returned is not None, f"round {index}: the younger load returned no data"
+        env.l2.ext_store(x // 64, {x % 64 + k: (new_value >> (8 * k)) & 0xFF for k in range(8)})
+        await wait_ext_write(env, x // 64, first_write)
+        written = env.cycle
+        older_slot = next(s for s in env.core.inflight[tid] if s.prog is older)
+        if older_slot.issue_cycle is None:
+            covered += 1
+        env.core.append_fences()
+        seen = {}
+        await env.run_until_done(max_cycles=4000)
+        for _, _, prog, value, issue in env.core.commit_log[-8:]:
+            if prog is older or prog is younger:
+                seen[id(prog)] = (value, issue)
+        test = Litmus(initial)
+        test.store("l2", x, new_value)
+        test.load(tid, x, seen[id(older)][0])
+        test.load(tid, x, seen[id(younger)][0])
+        verdict = test.check()
+        names = {initial[x]: "old", new_value: "new"}
+        outcome = " ".join(names.get(seen[id(p)][0], hex(seen[id(p)][0])) for p in (older, younger))
+        env.log.info(f"round {index} thread {tid}: younger load data at cycle {returned}, remote write at "
+                     f"{written}, loads saw {outcome}, replays {env.core.stats['replays'] - replays_before}")
+        if seen[id(older)][0] != new_value:
+            failures.append(f"round {index}: older load issued after the remote write read {outcome.split()[0]}")
+        if verdict:
+            failures.append(f"round {index}: loads in program order saw {outcome}: {verdict}")
+    await env.finish()
+    env.log.info(f"{covered} of {rounds} rounds had the older load still waiting at the remote write")
+    for text in failures[:6]:
+        env.log.error(text)
+    assert covered == rounds, "a round did not hold the older load back past the remote write"
+    assert not failures, failures[0]
+
+
+# Reclaim
+
+async def floor_bound_assertion(env, monitor):
+    """Fail the run in the cycle a thread below its floor has waited past the bound for a credit."""
+    reported = 0
+    while monitor.running:
+        await env.wait_cycles(1)
+        while reported < len(monitor.long_waits):
+            env.error(f"floor bound {FLOOR_BOUND} cycles missed: {monitor.long_waits[reported]}")
+            reported += 1
+
+
+def random_partition(rng, threads):
+    """A random partition that obeys the rules, built pool by pool."""
+    config = reset_partition()
+    for pool, size in POOL_SIZE.items():
+        limit = SQ_DEPTH - 8 if pool == "sq" else size
+        left = size
+        for tid in range(threads):
+            floor = rng.randint(0, min(limit, left, size // 2))
+            cap = rng.randint(max(floor, 1), size if pool != "sq" else SQ_DEPTH)
+            config[(tid, pool)] = (floor, cap)
+            left -= floor
+    return config
+
+
+@cocotb.test()
+async def reclaim_random(dut):
+    """Floors and caps change every few hundred cycles while both threads run misses, unresolved stores and
+    stores stuck behind ownership misses; a thread below its floor gets a credit within 64 cycles."""
+    assert THREADS == 2, "needs the two-thread build"
+    l2_cfg = L2Config(seed=SEED + 167, latency=(20, 60), req_ready=0.9, rsp_gap=0.1)
+    core_cfg = CoreConfig(seed=SEED + 167, operand_delay=(0, 3), max_inflight=128)
+    env = TopEnv(dut, threads=2, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=120000, stall_limit=6000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 167)
+    monitor = FloorMonitor(env)
+    cocotb.start_soon(monitor.run())
+    cocotb.start_soon(floor_bound_assertion(env, monitor))
+
+    # Give each thread misses, stores with late addresses and stores to lines whose ownership is held back
+    held_base = STREAM_PA + 0x40_0000
+    programs = []
+    for tid in range(2):
+        ops = []
+        while len(ops) < 2500:
+            roll = rng.random()
+            line = rng.randrange(1 << 12)
+            if roll < 0.45:
+                ops.append(ProgOp("load", STREAM_PA + 0x10_0000 * tid + 64 * line, 8, delay=rng.randint(0, 6)))
+            elif roll < 0.6:
+                ops.append(ProgOp("store", STREAM_PA + 0x20_0000 + 0x8_0000 * tid + 64 * line, 8,
+                                  data=rng.getrandbits(64), addr_delay=rng.randint(40, 160)))
+            elif roll < 0.75:
+                ops.append(ProgOp("store", held_base + 0x1000 * tid + 64 * rng.randrange(16), 8,
+                                  data=rng.getrandbits(64)))
+            else:
+                ops.append(ProgOp("load", PRIVATE_PA[tid] + 8 * rng.randrange(64), 8))
+        programs.append(ops)
+        env.core.load_program(tid, ops)
+    held_lines = [(held_base + 0x1000 * tid + 64 * k) // 64 for tid in range(2) for k in range(16)]
+
+    current = reset_partition()
+    failures = []
+    writes = refusals = 0
+    step = 0
+    while not (env.core.thread_done(0) and env.core.thread_done(1)) and step < 60:
+        await env.wait_cycles(rng.randint(150, 400))
+
+        # Hold back ownership of a few store lines, and let the others go
+        env.l2.cfg.hold_lines = set(rng.sample(held_lines, 8))
+        env.l2.released = set()
+
+        target = random_partition(rng, 2)
+        current, count, refused = await apply_partition(env, current, target, failures, monitor)
+        writes += count
+        refusals += refused
+        step += 1
+        env.log.info(f"cycle {env.cycle}: step {step}, partition {current}, threads at "
+                     f"{env.core.prog_index[0]} and {env.core.prog_index[1]} ops, worst waits {monitor.worst}")
+    env.l2.cfg.hold_lines = set()
+    for tid in range(2):
+        env.core.programs[tid] = env.core.programs[tid][:env.core.prog_index[tid]]
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=40000)
+    monitor.running = False
+    await apply_partition(env, current, reset_partition(), failures, monitor)
+    await env.finish()
+    reclaims = sum(1 for _, _, _, reason in env.flushes if reason == "replay")
+    env.log.info(f"{step} partition steps, {writes} writes ({refusals} refused), {reclaims} replay flushes, "
+                 f"waits below a floor {monitor.measured}, worst {monitor.worst}")
+    for text in failures:
+        env.log.error(text)
+    assert monitor.measured, "no thread was ever below its floor with a dispatch waiting"
+    assert not failures, failures[0]
+
+
+# Counters
+
+async def read_counters(env, tid):
+    values = []
+    for event in range(len(EVENT_NAMES)):
+        address = REG_COUNTERS + 0x80 * tid + 8 * event
+        low, error_low = await env.apb(address)
+        high, error_high = await env.apb(address + 4)
+        assert not error_low and not error_high, f"counter read at {address:#05x} refused"
+        values.append(low | (high << 32))
+    return values
+
+
+def count_pairs(env, tid, first):
+    """Cycles in which both load pipes gave a result for one thread."""
+    cycles = {}
+    for cycle, thread, *_ in env.core.result_log[first:]:
+        if thread == tid:
+            cycles[cycle] = cycles.get(cycle, 0) + 1
+    return sum(1 for count in cycles.values() if count == 2)
+
+
+@cocotb.test()
+async def counters_exact(dut):
+    """Every per-thread event counter equals the count worked out from the accesses, one at a time where
+    the count depends on order, including two loads of one thread completing in one cycle."""
+    l2_cfg = L2Config(seed=SEED + 173, latency=(3, 20), grant_exclusive=0.0)
+    core_cfg = CoreConfig(seed=SEED + 173, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=60000)
+    pages = 6
+    for tid in range(env.threads):
+        for page in range(pages + 1):
+            env.ref.pages[tid].map(COUNTER_VA + 0x1000 * page, COUNTER_PA[tid] + 0x1000 * page, perm="rwuad")
+        env.set_context(tid, priv=PRIV_U, sv39=True, asid=3)
+        env.load_pages(tid)
+    await env.start()
+    events = EventModel(env.threads)
+
+    def pa_of(tid, va):
+        return COUNTER_PA[tid] + (va - COUNTER_VA)
+
+    # Touch each page and line one access at a time, fenced, so that every miss count is fixed
+    programs = []
+    for tid in range(env.threads):
+        ops = []
+        for page in range(pages):
+            loaded = COUNTER_VA + 0x1000 * page + 0x40 * page
+            written = loaded + 0x400
+            ops += [ProgOp("load", loaded, 8), ProgOp("fence")]
+            events.load(tid, loaded, pa_of(tid, loaded))
+            ops += [ProgOp("store", loaded + 8, 8, data=page), ProgOp("fence")]
+            events.store(tid, loaded + 8, pa_of(tid, loaded + 8))
+            ops += [ProgOp("store", written, 8, data=page << 8), ProgOp("fence")]
+            events.store(tid, written, pa_of(tid, written))
+        programs.append(ops)
+    await run_program_keep(env, programs, max_cycles=20000)
+
+    # Run back-to-back hits so that two loads of a thread complete in one cycle
+    first = len(env.core.result_log)
+    programs = []
+    for tid in range(env.threads):
+        ops = []
+        for k in range(60):
+            page = k % pages
+            va = COUNTER_VA + 0x1000 * page + 0x40 * page + 0x400 * (k % 2) + 8 * (k % 4)
+            ops.append(ProgOp("load", va, 8, delay=0))
+            events.load(tid, va, pa_of(tid, va))
+        programs.append(ops)
+    await run_program_keep(env, programs, max_cycles=20000)
+    pairs = [count_pairs(env, tid, first) for tid in range(env.threads)]
+
+    # Forward from stores held uncommitted until every load has its data
+    for tid in range(env.threads):
+        ops = []
+        for k in range(8):
+            va = COUNTER_VA + 0x1000 * (k % pages) + 0x40 * (k % pages) + 0x10 + 8 * (k // pages)
+            ops.append(ProgOp("store", va, 8, data=0xF0 + k, addr_delay=0, data_delay=0))
+            ops.append(ProgOp("load", va, 8, delay=6))
+            events.store(tid, va, pa_of(tid, va))
+            events.load(tid, va, pa_of(tid, va), forwarded=True)
+        env.core.hold_commit[tid] = True
+        env.core.load_program(tid, ops)
+        for _ in range(2000):
+            await env.wait_cycles(1)
+            loads = [s for s in env.core.inflight[tid] if s.prog.kind == "load"]
+            if len(loads) == 8 and all(s.result is not None for s in loads):
+                break
+        else:
+            raise AssertionError(f"thread {tid}: loads behind held stores did not all return")
+        env.core.hold_commit[tid] = False
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=4000)
+
+    failures = []
+    for tid in range(env.threads):
+        seen = await read_counters(env, tid)
+        for event, name in enumerate(EVENT_NAMES):
+            line = f"thread {tid} counter {event} ({name}): {seen[event]}, expected {events.counts[tid][event]}"
+            env.log.info(line)
+            if seen[event] != events.counts[tid][event]:
+                failures.append(line)
+        env.log.info(f"thread {tid}: {pairs[tid]} cycles with two loads of the thread completing")
+        if not pairs[tid]:
+            failures.append(f"thread {tid}: no cycle had two of its loads completing")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+# Controls
+
+class ReplayWatch:
+    """Count replay requests per thread and cause, once per request as it first appears or moves."""
+
+    def __init__(self, env):
+        self.env = env
+        self.counts = {}
+        self.last = [None, None]
+        self.running = True
+
+    async def run(self):
+        dut = self.env.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                continue
+            valid = int(dut.m_rpl_valid.value)
+            for tid in range(self.env.threads):
+                if not (valid >> tid) & 1:
+                    self.last[tid] = None
+                    continue
+                request = (bits(int(dut.m_rpl_rob.value), tid, 8), bits(int(dut.m_rpl_cause.value), tid, 2))
+                if request != self.last[tid]:
+                    key = (tid, request[1])
+                    self.counts[key] = self.counts.get(key, 0) + 1
+                self.last[tid] = request
+
+    def count(self, tid, cause):
+        return self.counts.get((tid, cause), 0)
+
+
+def early_loads(env, tid, slots):
+    """Loads of slots that returned data while an older store of the thread had no address yet."""
+    early = 0
+    stores = []
+    for slot in slots:
+        if slot.prog.kind == "store":
+            stores.append(slot)
+        elif slot.prog.kind == "load" and slot.result is not None:
+            if any(s.sta_cycle is None or s.sta_cycle >= slot.result[2] for s in stores):
+                early += 1
+    return early
+
+
+async def alias_iteration(env, tid, index, replays, watch):
+    """One instance of a store with a late address and a load of the same word; return order replays seen."""
+    address = PRIVATE_PA[tid] + 0x3000 + 8 * (index % 4)
+    ops = [ProgOp("store", address, 8, data=0xA1A5_0000 + index, pc=0x4000, addr_delay=40, data_delay=0),
+           ProgOp("load", address, 8, pc=0x4004, delay=0)]
+    before = watch.count(tid, 0)
+    await run_program_keep(env, [[] for _ in range(tid)] + [ops], max_cycles=3000)
+    replays.append(watch.count(tid, 0) - before)
+    return replays[-1]
+
+
+@cocotb.test()
+async def controls_effect(dut):
+    """A cap limits a thread's entries, a floor gets a credit in time, SSBD holds loads behind unknown store
+    addresses, and a context flush and the clear interval forget a learned alias; register writes under
+    traffic are accepted or refused by the partition rules."""
+    core_cfg = CoreConfig(seed=SEED + 179, operand_delay=(0, 2), max_inflight=128)
+    l2_cfg = L2Config(seed=SEED + 179, latency=(30, 60))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=150000,
+                 stall_limit=6000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 179)
+    failures = []
+    watch = ReplayWatch(env)
+    cocotb.start_soon(watch.run())
+    last = env.threads - 1
+
+    # Cap the last thread's LQ share and check that it never takes an entry past the cap
+    cap = 12
+    config = reset_partition()
+    config[(last, "lq")] = (8, cap)
+    _, error = await env.apb(REG_PART[(last, "lq")], part_word(8, cap))
+    if error:
+        failures.append("legal LQ cap write refused")
+    misses = [ProgOp("load", STREAM_PA + 0x30_0000 + 64 * k, 8, delay=rng.randint(0, 4)) for k in range(400)]
+    env.core.load_program(last, misses)
+    worst = 0
+    while not env.core.thread_done(last):
+        await env.wait_cycles(1)
+        held = sum(1 for s in env.core.inflight[last] if s.lq_idx is not None)
+        worst = max(worst, held)
+        if env.cycle - env.last_progress > 4000:
+            raise AssertionError("capped thread stopped")
+    env.log.info(f"thread {last} held at most {worst} LQ entries under a cap of {cap}")
+    if worst > cap:
+        failures.append(f"thread {last} held {worst} LQ entries under a cap of {cap}")
+    await env.apb(REG_PART[(last, "lq")], part_word(8, LQ_DEPTH))
+
+    # Refuse and accept register writes while both threads run
+    for tid in range(env.threads):
+        env.core.load_program(tid, [ProgOp("load", STREAM_PA + 0x38_0000 + 0x1_0000 * tid + 64 * k, 8)
+                                    for k in range(300)])
+    checks = [(REG_SSBD, 0x08, True), (REG_SSBD, 0, True), (REG_CLEAR_INTERVAL, 777, True),
+              (REG_CLEAR_INTERVAL, 50000, True), (REG_CTX_FLUSH, 0x1, True),
+              (REG_PART[(0, "lq")], part_word(30, 20), False), (REG_PART[(0, "sq")], part_word(SQ_DEPTH - 7, SQ_DEPTH), False),
+              (REG_PART[(0, "mshr")], part_word(2, MSHR_COUNT + 1), False),
+              (REG_PART[(0, "lq")], part_word(16, LQ_DEPTH), True), (REG_PART[(0, "lq")], part_word(8, LQ_DEPTH), True)]
+    for address, value, accept in checks:
+        _, error = await env.apb(address, value)
+        env.log.info(f"write {value:#x} to {address:#05x} under traffic: PSLVERR {error}")
+        if error == accept:
+            failures.append(f"write {value:#x} to {address:#05x}: PSLVERR {error}, expected "
+                            f"{'accept' if accept else 'refuse'}")
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=20000)
+
+    # Hold loads behind unknown store addresses with SSBD, and let them go without it
+    early = {}
+    for ssbd in (True, False):
+        await env.apb(REG_SSBD, (1 << PRIV_M) if ssbd else 0)
+        ops = []
+        for k in range(40):
+            ops.append(ProgOp("store", PRIVATE_PA[0] + 0x5000 + 8 * k, 8, data=k, pc=0x5000,
+                              addr_delay=rng.randint(20, 40)))
+            ops.append(ProgOp("load", PRIVATE_PA[0] + 0x6000 + 8 * k, 8, pc=0x5004, delay=0))
+        slots = []
+        env.core.load_program(0, ops)
+        while not env.core.thread_done(0):
+            await env.wait_cycles(1)
+            for slot in env.core.inflight[0]:
+                if slot not in slots:
+                    slots.append(slot)
+        early[ssbd] = early_loads(env, 0, slots)
+    await env.apb(REG_SSBD, 0)
+    env.log.info(f"loads with data before an older store address: SSBD set {early[True]}, clear {early[False]}")
+    if early[True]:
+        failures.append(f"{early[True]} loads ran ahead of unknown store addresses with SSBD set")
+    if not early[False]:
+        failures.append("no load ran ahead of an unknown store address with SSBD clear")
+
+    # Learn an alias, then forget it through a context flush and through the clear interval
+    replays = []
+    for round_index, forget in enumerate(("context flush", "clear interval")):
+        for index in range(5):
+            await alias_iteration(env, 0, index, replays, watch)
+        learned = replays[-4:]
+        if forget == "context flush":
+            _, error = await env.apb(REG_CTX_FLUSH, 0xF)
+        else:
+            _, error = await env.apb(REG_CLEAR_INTERVAL, 400)
+            await env.wait_cycles(900)
+        if error:
+            failures.append(f"{forget} write refused")
+        again = await alias_iteration(env, 0, 9, replays, watch)
+        env.log.info(f"{forget}: order replays per instance while learning {replays[-6:-1]}, after {again}")
+        if replays[-6] == 0:
+            failures.append(f"{forget}: the first instance of the aliasing load raised no order replay")
+        if any(learned[1:]):
+            failures.append(f"{forget}: the load kept violating after it was learned ({learned})")
+        if again == 0:
+            failures.append(f"{forget}: the alias was not forgotten")
+    await env.apb(REG_CLEAR_INTERVAL, 50000)
+    watch.running = False
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+# RV64 programs with atomics
+
+def find_atomic_traces():
+    folder = Path(os.environ.get("TKY_TRACE_DIR", Path(os.environ.get("TKY_BUILD_DIR", "build")) / "tests"))
+    folder = folder / "atomics"
+    return sorted(folder.glob("*.trace")) if folder.is_dir() else []
+
+
+def parse_atomic_trace(path):
+    """Read a trace with loads, stores, AMOs (A), LRs (R) and SCs (C) into program ops."""
+    regions = []
+    memory = []
+    ops = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "region":
+            regions.append((int(fields[1], 16), int(fields[2])))
+        elif fields[0] == "mem":
+            memory.append((int(fields[1], 16), bytes.fromhex(fields[2])))
+        elif fields[0] in ("L", "S", "A", "R", "C"):
+            pc, address, size = int(fields[1], 16), int(fields[2], 16), int(fields[3])
+            value = int(fields[5], 16)
+            if fields[0] == "L":
+                ops.append(ProgOp("load", address, size, fields[4] == "s", pc=pc, expect=value))
+            elif fields[0] == "S":
+                ops.append(ProgOp("store", address, size, data=value, pc=pc))
+            elif fields[0] == "A":
+                function, aqrl = fields[4].split("/")
+                ops.append(ProgOp("amo", address, size, data=value, pc=pc, amo=function, aqrl=int(aqrl),
+                                  expect=int(fields[6], 16)))
+            elif fields[0] == "R":
+                ops.append(ProgOp("lr", address, size, pc=pc, aqrl=int(fields[4]), expect=value))
+            else:
+                ops.append(ProgOp("sc", address, size, data=value, pc=pc, aqrl=int(fields[4]),
+                                  expect=int(fields[6], 16)))
+    return regions, memory, ops
+
+
+@cocotb.test()
+async def trace_atomics(dut):
+    """Replay the spinlock and atomic-counter programs on every thread; every load, AMO, LR and SC
+    result must match QEMU and the model."""
+    traces = find_atomic_traces()
+    assert traces, "no atomic traces found (build them with make -f dv/tests/traces.mk atomic_traces)"
+    core_cfg = CoreConfig(seed=SEED + 181, flush_rate=0.003)
+    l2_cfg = L2Config(seed=SEED + 181, latency=(4, 24), req_ready=0.8, srsp_ready=0.8, gack_ready=0.8, rsp_gap=0.1)
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, l2_cfg=l2_cfg, max_cycles=400000,
+                 stall_limit=5000)
+    await env.start()
+    for round_index in range(len(traces)):
+        programs = []
+        for tid in range(env.threads):
+            path = traces[(round_index + tid) % len(traces)]
+            regions, memory, ops = parse_atomic_trace(path)
+            map_trace(env, tid, regions, memory, 0xA000_0000 + (round_index * 2 + tid) * 0x0100_0000)
+            await env.sfence(tid)
+            env.log.info(f"round {round_index} thread {tid}: {path.name}, {len(ops)} memory ops, "
+                         f"{len([op for op in ops if op.kind in ('amo', 'lr', 'sc')])} atomics")
+            programs.append(ops)
+        first = len(env.core.commit_log)
+        for tid in range(env.threads):
+            env.core.load_program(tid, programs[tid])
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=150000)
+        retired = retired_atomics(env, first)
+        wanted = sum(len(atomic_ops(p)) for p in programs)
+        env.log.info(f"round {round_index} done at cycle {env.cycle}: {len(retired)} atomics retired, "
+                     f"{env.core.stats}")
+        assert len(retired) == wanted, f"{len(retired)} of {wanted} atomics retired"
+    await env.finish()
