@@ -89,6 +89,104 @@ and store's address, size and value. The top-level test replays the traces
 on both threads at once, out of order with random operand delays, and
 checks every committed load against the trace.
 
+Atomics, ordering, sharing and counters
+---------------------------------------
+
+The top-level tests of atomics, memory ordering, reclaim and the event
+counters sit in ``dv/top/tky_top_shared_tests.py``. The core model
+dispatches AMO, LR and SC in the store slot with their aq and rl bits,
+sends the address and the AMO or SC operand on the store ports, commits
+them, and retires them when their completion arrives. The reference model
+then checks the completion value. An AMO or LR must return the current
+value of its word, or, on bytes that another agent wrote, a value those
+bytes held. An SC may report success only with a reservation of its line
+that no SC of the thread has used since the LR. The model keeps one
+reservation per thread at line granularity and marks it doubtful when
+another thread or the L2's second requester writes the line, because the
+model sees those writes in commit order and not in the order the cache
+performed them. The memory effect of an AMO or SC then follows the value
+that the block reported.
+
+Shared-memory tests with atomics are checked by the RVWMO checker of the
+reference model. An AMO is one event that reads and writes, follows the
+write it read from directly in coherence order, is ordered before every
+later event of its thread when it has the aq bit, and after every earlier
+event when it has the rl bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``amo_all_ops``
+     - Every AMO function at both widths, LR/SC pairs, fences and
+       misaligned atomics on each thread, every result against the model
+   * - ``amo_counter_two_threads``
+     - 64-bit and 32-bit counters incremented by both threads and by the L2
+       second requester; the final values and the chain of old values show
+       that no update was lost or applied twice
+   * - ``amo_snoop_lock_bound``
+     - Snoops to a line under back-to-back AMOs wait at most 32 cycles, and
+       behind LR windows 64 cycles, more than the worst unlocked snoop
+       measured in the same run
+   * - ``amo_wbb_and_fill``
+     - AMO and LR on a line in the write-back buffer and on a line whose
+       fill for the other thread is in flight; the test fails if neither
+       case occurred
+   * - ``amo_reset_mid``
+     - Reset during an AMO; the word then holds one whole value it had
+       before or after the AMO, and the programs finish after reset
+   * - ``lrsc_snoop``
+     - SnoopInvalidate between LR and SC fails the SC, a snoop of another
+       line does not, and an SC racing a remote write may succeed only if
+       that write comes after it
+   * - ``sc_no_reservation``, ``sc_other_line``
+     - SC without an LR, a second SC, an SC after reset and an SC to
+       another line all fail and write nothing
+   * - ``sc_after_other_thread_write``
+     - The other thread's drained store to the reserved line fails the SC;
+       a store to another line does not
+   * - ``lrsc_loop_vs_miss_stream``
+     - LR/SC loop on thread 0, same-set misses and dirty evictions on
+       thread 1 and remote snoops of the line; every SC succeeds within four
+       tries
+   * - ``litmus_mp_acq_rel``, ``litmus_sb_amo``
+     - Message passing with AMO.rl and AMO.aq or LR.aq, store buffering with
+       AMO swaps, each round against RVWMO
+   * - ``trace_atomics``
+     - The spinlock and atomic-counter programs, traced under QEMU, replayed
+       on every thread; every load, AMO, LR and SC against the trace
+   * - ``ldld_snoop_between_return_and_commit``
+     - A younger load returns data, the second requester rewrites the word,
+       then the older same-address load issues; both must read the new value
+   * - ``reclaim_random``
+     - Random legal floors and caps written every 150 to 400 cycles while
+       both threads run misses, late store addresses and stores behind held
+       ownership misses; a thread below its floor that waits 65 cycles for
+       a credit fails the run at once
+   * - ``counters_exact``
+     - Accesses run one at a time where the count depends on order, then
+       back-to-back hits and forwards from held stores; every counter of
+       every thread against the counts of the reference model
+   * - ``controls_effect``
+     - An LQ cap bounds the entries a thread holds, partition writes under
+       traffic are accepted or refused by the rules, SSBD holds loads behind
+       unknown store addresses, and a context flush and a short clear
+       interval make a learned alias violate again
+
+The reference model's counts assume that the L2 grants ReadShared in S,
+that a load joining no MSHR counts one miss, that a store drain to a line
+not held in M counts one ownership request, and that a DTLB miss counts
+once per access of a thread to a page not yet in the DTLB, stores included.
+
+The programs ``spinlock.c`` and ``atomic_counters.c`` are built by the
+``atomic_traces`` target of ``dv/tests/traces.mk`` into an ``atomics``
+folder of their own, so the plain trace replay does not read them.
+``qemu_trace.py`` writes an AMO as an ``A`` record with its function, aq
+and rl bits, operand and old value, an LR as ``R`` and an SC as ``C`` with
+its data and result, and checks each against QEMU's register file.
+
 Protocol models
 ---------------
 

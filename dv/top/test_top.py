@@ -56,11 +56,13 @@ SPECULATION_TESTS = {
     "violation_split_forward": SPLIT_FORWARD_ISSUE,
     "alias_traces": ALIAS_ISSUE,
 }
-ATOMIC_ISSUE = "AMO, LR and SC are not executed, so an aligned atomic never completes"
+ATOMIC_ISSUE = ("AMO, LR and SC are not executed, so the store queue checker stops the run when an aligned atomic "
+                "is committed, and the atomic would never complete")
 LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
               "snoop is not replayed when an older same-address load reads the new value")
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
-COUNTER_ISSUE = "an event counter adds at most one per cycle, so two loads of a thread completing together count once"
+COUNTER_ISSUE = ("an event counter adds at most one per cycle, so two loads or two stores of a thread in one cycle "
+                 "count once, and the store-commit counter also counts committed fences")
 CONTROL_ISSUE = ("there is no memory dependence predictor or violation search, so SSBD, the clear interval and the "
                  "context flush have no effect")
 KNOWN_ISSUES = {

@@ -406,6 +406,11 @@ class CoreModel:
                         if slot.commit_sent and slot.completion is not None:
                             self._retire_atomic(slot)
                             continue
+
+                        # Commit an atomic only once its address and operand have been taken, as a
+                        # core does when the atomic reaches the head with its registers read
+                        if slot.sta_cycle is None or (slot.prog.kind != "lr" and slot.std_cycle is None):
+                            break
                     if slot.commit_sent:
                         if slot.completion is None:
                             break

@@ -988,6 +988,19 @@ async def read_counters(env, tid):
     return values
 
 
+async def log_counter_phase(env, label, events, previous):
+    """Log each thread's counter changes over a phase beside the model's, to place a mismatch."""
+    current = []
+    for tid in range(env.threads):
+        seen = await read_counters(env, tid)
+        current.append((seen, list(events.counts[tid])))
+        before_seen, before_model = previous[tid] if previous else ([0] * len(seen), [0] * len(seen))
+        deltas = [f"{name} {seen[n] - before_seen[n]}/{events.counts[tid][n] - before_model[n]}"
+                  for n, name in enumerate(EVENT_NAMES)]
+        env.log.info(f"{label} thread {tid}, counted/expected: {', '.join(deltas)}")
+    return current
+
+
 def count_pairs(env, tid, first):
     """Cycles in which both load pipes gave a result for one thread."""
     cycles = {}
@@ -1016,21 +1029,22 @@ async def counters_exact(dut):
     def pa_of(tid, va):
         return COUNTER_PA[tid] + (va - COUNTER_VA)
 
-    # Touch each page and line one access at a time, fenced, so that every miss count is fixed
-    programs = []
-    for tid in range(env.threads):
-        ops = []
-        for page in range(pages):
-            loaded = COUNTER_VA + 0x1000 * page + 0x40 * page
-            written = loaded + 0x400
-            ops += [ProgOp("load", loaded, 8), ProgOp("fence")]
-            events.load(tid, loaded, pa_of(tid, loaded))
-            ops += [ProgOp("store", loaded + 8, 8, data=page), ProgOp("fence")]
-            events.store(tid, loaded + 8, pa_of(tid, loaded + 8))
-            ops += [ProgOp("store", written, 8, data=page << 8), ProgOp("fence")]
-            events.store(tid, written, pa_of(tid, written))
-        programs.append(ops)
-    await run_program_keep(env, programs, max_cycles=20000)
+    # Touch each page and line one access at a time, each in a run of its own, because a fence holds
+    # back younger loads but not the translation of younger stores
+    for page in range(pages):
+        loaded = COUNTER_VA + 0x1000 * page + 0x40 * page
+        written = loaded + 0x400
+        for kind, va in (("load", loaded), ("store", loaded + 8), ("store", written)):
+            programs = []
+            for tid in range(env.threads):
+                if kind == "load":
+                    programs.append([ProgOp("load", va, 8)])
+                    events.load(tid, va, pa_of(tid, va))
+                else:
+                    programs.append([ProgOp("store", va, 8, data=(page << 8) | tid)])
+                    events.store(tid, va, pa_of(tid, va))
+            await run_program_keep(env, programs, max_cycles=4000)
+    phase = await log_counter_phase(env, "one at a time", events, None)
 
     # Run back-to-back hits so that two loads of a thread complete in one cycle
     first = len(env.core.result_log)
@@ -1045,6 +1059,7 @@ async def counters_exact(dut):
         programs.append(ops)
     await run_program_keep(env, programs, max_cycles=20000)
     pairs = [count_pairs(env, tid, first) for tid in range(env.threads)]
+    phase = await log_counter_phase(env, "back-to-back hits", events, phase)
 
     # Forward from stores held uncommitted until every load has its data
     for tid in range(env.threads):
@@ -1067,6 +1082,9 @@ async def counters_exact(dut):
         env.core.hold_commit[tid] = False
         env.core.append_fences()
         await env.run_until_done(max_cycles=4000)
+    await log_counter_phase(env, "forwards", events, phase)
+    for cycle, tid, vpn, write, fault in env.walker.walks:
+        env.log.info(f"walk at cycle {cycle}: thread {tid} page {vpn:#x} write {write} fault {fault}")
 
     failures = []
     for tid in range(env.threads):
