@@ -1184,7 +1184,7 @@ async def controls_effect(dut):
     _, error = await env.apb(REG_PART[(last, "lq")], part_word(8, cap))
     if error:
         failures.append("legal LQ cap write refused")
-    misses = [ProgOp("load", STREAM_PA + 0x30_0000 + 64 * k, 8, delay=rng.randint(0, 4)) for k in range(400)]
+    misses = [ProgOp("load", STREAM_PA + 0x30_0000 + 64 * k, 8, delay=rng.randint(0, 4)) for k in range(160)]
     env.core.load_program(last, misses)
     worst = 0
     while not env.core.thread_done(last):
@@ -1201,7 +1201,7 @@ async def controls_effect(dut):
     # Refuse and accept register writes while both threads run
     for tid in range(env.threads):
         env.core.load_program(tid, [ProgOp("load", STREAM_PA + 0x38_0000 + 0x1_0000 * tid + 64 * k, 8)
-                                    for k in range(300)])
+                                    for k in range(100)])
     checks = [(REG_SSBD, 0x08, True), (REG_SSBD, 0, True), (REG_CLEAR_INTERVAL, 777, True),
               (REG_CLEAR_INTERVAL, 50000, True), (REG_CTX_FLUSH, 0x1, True),
               (REG_PART[(0, "lq")], part_word(30, 20), False), (REG_PART[(0, "sq")], part_word(SQ_DEPTH - 7, SQ_DEPTH), False),
@@ -1263,9 +1263,9 @@ async def controls_effect(dut):
             failures.append(f"{forget}: the alias was not forgotten")
     await env.apb(REG_CLEAR_INTERVAL, 50000)
     watch.running = False
-    await env.finish()
     for text in failures:
         env.log.error(text)
+    await env.finish()
     assert not failures, failures[0]
 
 

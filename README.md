@@ -124,7 +124,8 @@ Features not built in this release, each also in `doc/interface.rst`:
   so loads that alias an older store violate and replay: 118 replays per
   1,000 loads on the aliasing traces against at most 2 (`alias_traces` is an
   expected failure on both builds). The clear-interval and context-flush
-  registers hold their values without effect.
+  registers hold their values without effect (`controls_effect` is an
+  expected failure).
 - `violation_split_forward` is an expected failure on both builds because of
   its stimulus, not the design: the resolving store's address delay is drawn
   from one cycle before the load's issue, so in a few rounds the store
@@ -132,14 +133,21 @@ Features not built in this release, each also in `doc/interface.rst`:
   its own precondition. Every round that meets it passes.
 - No load-load ordering search on snoops, evictions or the other thread's
   writes. Two loads of one thread to one address can return values out of
-  coherence order, which RVWMO forbids (`litmus_same_address_loads` is kept
-  as an expected failure).
+  coherence order, which RVWMO forbids (`litmus_same_address_loads` and
+  `ldld_snoop_between_return_and_commit` are expected failures).
 - No AMO, LR or SC execution. A misaligned atomic faults, but an aligned
-  one never completes, so the core must not dispatch one.
+  one never completes, so the core must not dispatch one. The store queue
+  checker stops a simulation in which an aligned atomic is committed. The
+  tests of atomics (`amo_all_ops`, `amo_counter_two_threads`,
+  `amo_snoop_lock_bound`, `amo_wbb_and_fill`, `amo_reset_mid`, `lrsc_snoop`,
+  `sc_no_reservation`, `sc_other_line`, `sc_after_other_thread_write`,
+  `lrsc_loop_vs_miss_stream`, `litmus_mp_acq_rel`, `litmus_sb_amo` and
+  `trace_atomics`) are expected failures, and none of them has run past its
+  first atomic.
 - No reclaim replay after a floor or cap change. A thread below a raised LQ
   floor waited 80 and 164 cycles against the 64-cycle bound while the other
-  thread held the entries (`partition_floor_latency` and
-  `partition_floor_raise` are expected failures). A raised MSHR floor that
+  thread held the entries (`partition_floor_latency`,
+  `partition_floor_raise` and `reclaim_random` are expected failures). A raised MSHR floor that
   misses in flight leave no room for is only shown in `STATUS`.
 
 Targets and checks not met, and weaknesses found:
@@ -159,7 +167,9 @@ Targets and checks not met, and weaknesses found:
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
 - An event counter adds at most one per cycle, so two loads of one thread
-  completing in one cycle count once.
+  completing in one cycle count once, and so do two stores committed in one
+  cycle. The store-commit counter also counts committed fences
+  (`counters_exact` is an expected failure).
 - The grant ack is offered at most 16 cycles after the install only while
   the L2 takes earlier acks; with `m_l2_gack_ready` low it reached 17.
 - An eviction waits for a free write-back buffer entry even when the victim
