@@ -108,14 +108,14 @@ def atomic_program(rng, tid, count, lines):
     pairs = [(func, size) for func in AMO_FUNCS for size in (4, 8)]
     rng.shuffle(pairs)
     while len(ops) < count:
-        if pairs:
+        roll = rng.random()
+        if pairs and roll < 0.75:
             func, size = pairs.pop()
         else:
             func, size = rng.choice(AMO_FUNCS), rng.choice((4, 8))
         line = rng.choice(lines)
         address = line + rng.randrange(0, 64, size)
         aqrl = rng.randrange(4)
-        roll = rng.random()
         if roll < 0.5:
             ops.append(ProgOp("store", address, size, data=interesting_value(rng, size)))
             ops.append(ProgOp("amo", address, size, data=interesting_value(rng, size), amo=func, aqrl=aqrl))
