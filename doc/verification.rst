@@ -96,7 +96,8 @@ The top-level tests of atomics, memory ordering, reclaim and the event
 counters sit in ``dv/top/tky_top_shared_tests.py``. The core model
 dispatches AMO, LR and SC in the store slot with their aq and rl bits,
 sends the address and the AMO or SC operand on the store ports, commits
-them, and retires them when their completion arrives. The reference model
+them once the ports have taken both (an LR has no operand), and retires
+them when their completion arrives. The reference model
 then checks the completion value. An AMO or LR must return the current
 value of its word, or, on bytes that another agent wrote, a value those
 bytes held. An SC may report success only with a reservation of its line
