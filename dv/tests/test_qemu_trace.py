@@ -77,3 +77,41 @@ def test_known_values():
             _, addr, hexbytes = line.split()
             image[int(addr, 16)] = bytes.fromhex(hexbytes)
     assert image[data][:16] == bytes.fromhex("88776655443322110100008002808300")
+
+
+def atomic_records(name, symbol_name):
+    """Build an atomic program's trace; return its A, R and C records at one symbol and the symbol."""
+    build = Path(os.environ.get("TKY_BUILD_DIR", REPO / "build")) / "tests" / "atomics"
+    print(f"building the {name} trace in {build}", flush=True)
+    subprocess.run(["make", "-s", "-f", str(REPO / "dv/tests/traces.mk"),
+                    f"TRACE_BUILD={build.parent}", str(build / f"{name}.trace")],
+                   check=True, timeout=120)
+    address = symbol(build / f"{name}.elf", symbol_name)
+    lines = (build / f"{name}.trace").read_text().splitlines()
+    assert lines[-1] == "exit 0"
+    return [line.split() for line in lines if line[:2] in ("A ", "R ", "C ") and int(line.split()[2], 16) == address]
+
+
+def test_atomic_counter_records():
+    """The counting AMOs of atomic_counters.c return 0, 1, 2 and so on, and 0, -1, -2 at word width."""
+    hits = atomic_records("atomic_counters", "hits")
+    print(f"comparing {len(hits)} AMOs on hits", flush=True)
+    assert len(hits) == 40
+    for count, record in enumerate(hits):
+        assert record[0] == "A" and record[3] == "8" and record[4] == "add/0", record
+        assert int(record[5], 16) == 1 and int(record[6], 16) == count, record
+    words = atomic_records("atomic_counters", "hits_w")
+    assert len(words) == 40
+    for count, record in enumerate(words):
+        assert record[3] == "4" and record[4] == "add/2", record
+        assert int(record[6], 16) == (-count) & ((1 << 64) - 1), f"{record}: old value not sign-extended"
+
+
+def test_spinlock_records():
+    """Each lock is taken by LR.aq reading zero and an SC of one that succeeds."""
+    records = atomic_records("spinlock", "small_lock")
+    print(f"comparing {len(records)} LR and SC records on small_lock", flush=True)
+    assert len(records) == 2 * 48
+    for lr, sc in zip(records[::2], records[1::2]):
+        assert lr[0] == "R" and lr[4] == "2" and int(lr[5], 16) == 0, lr
+        assert sc[0] == "C" and int(sc[5], 16) == 1 and int(sc[6], 16) == 0, sc
