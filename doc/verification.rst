@@ -180,6 +180,12 @@ The reference model's counts assume that the L2 grants ReadShared in S,
 that a load joining no MSHR counts one miss, that a store drain to a line
 not held in M counts one ownership request, and that a DTLB miss counts
 once per access of a thread to a page not yet in the DTLB, stores included.
+Every PC is used once, so no prediction forms, and the replay, prediction
+and reclaim counters must stay at zero. The cycles without a load or store
+credit are counted at the credit ports, and a counter must equal that count
+as it stood in one of the four cycles before its low word was read. AMOs
+and failed SCs are counted last, after the other counters are compared,
+because they need the atomics.
 
 The programs ``spinlock.c`` and ``atomic_counters.c`` are built by the
 ``atomic_traces`` target of ``dv/tests/traces.mk`` into an ``atomics``

@@ -618,5 +618,12 @@ def test_event_model_counts():
     events.store(1, 0x2000, 0x9000)
     events.load(1, 0x2008, 0x9008, forwarded=True)
     events.load(1, 0x3000, 0xA000, translated=False)
-    assert events.counts[0] == [2, 2, 1, 1, 0, 0, 0, 1]
-    assert events.counts[1] == [2, 1, 1, 1, 0, 0, 1, 1]
+    events.snoop(0x8000 // 64)
+    events.amo(1)
+    events.sc(1, failed=True)
+    events.sc(1, failed=False)
+    assert events.counts[0] == [2, 2, 1, 1, 0, 0, 0, 1] + [0] * 6 + [1] + [0] * 5
+    assert events.counts[1] == [2, 1, 1, 1, 0, 0, 1, 1] + [0] * 6 + [1, 1, 1] + [0] * 3
+    assert events.lines[0x8000 // 64] == "S"
+    events.load(0, 0x1000, 0x8000)
+    assert events.counts[0][2] == 1

@@ -621,7 +621,9 @@ class RefModel:
 # Event counters
 
 EVENT_NAMES = ("load completed", "store committed", "load miss", "store ownership", "order replay",
-               "load-load replay", "forward", "DTLB miss")
+               "load-load replay", "forward", "DTLB miss", "address replay", "reclaim replay", "early load",
+               "held load", "predicted launch", "address mispredict", "snoop", "AMO", "SC failure",
+               "reclaim request", "no load credit", "no store credit")
 EVT_LOAD_DONE = 0
 EVT_STORE_CMT = 1
 EVT_LOAD_MISS = 2
@@ -630,17 +632,25 @@ EVT_RPL_ORDER = 4
 EVT_RPL_LDLD = 5
 EVT_FWD = 6
 EVT_DTLB_MISS = 7
+EVT_SNOOP = 14
+EVT_AMO = 15
+EVT_SC_FAIL = 16
+EVT_LQ_NO_CREDIT = 18
+EVT_SQ_NO_CREDIT = 19
 
 
 class EventModel:
     """Expected event counts of accesses that a test performs one at a time.
 
     Lines are tracked as the L1 would hold them when the L2 grants ReadShared in S and
-    ReadUnique in M, with no snoop and no eviction. DTLB entries are tracked per thread and
-    page, with no capacity limit, so a test must touch fewer pages than the DTLB holds.
+    ReadUnique in M, with no eviction. DTLB entries are tracked per thread and page, with
+    no capacity limit, so a test must touch fewer pages than the DTLB holds. Events that the
+    stimulus cannot raise (replays, predictions, reclaim) stay at zero; credit cycles are
+    counted by the testbench at the ports.
     """
 
     def __init__(self, threads):
+        self.threads = threads
         self.counts = [[0] * len(EVENT_NAMES) for _ in range(threads)]
         self.lines = {}
         self.dtlb = set()
@@ -665,6 +675,20 @@ class EventModel:
         if self.lines.get(pa // LINE_BYTES) != "M":
             self.lines[pa // LINE_BYTES] = "M"
             self.counts[tid][EVT_STORE_MISS] += 1
+
+    def snoop(self, line, invalidate=False):
+        for tid in range(self.threads):
+            self.counts[tid][EVT_SNOOP] += 1
+        if invalidate:
+            self.lines.pop(line, None)
+        elif line in self.lines:
+            self.lines[line] = "S"
+
+    def amo(self, tid):
+        self.counts[tid][EVT_AMO] += 1
+
+    def sc(self, tid, failed):
+        self.counts[tid][EVT_SC_FAIL] += int(failed)
 
 
 # RVWMO check of small shared-memory tests

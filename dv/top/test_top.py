@@ -61,8 +61,9 @@ ATOMIC_ISSUE = ("AMO, LR and SC are not executed, so the store queue checker sto
 LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
               "snoop is not replayed when an older same-address load reads the new value")
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
-COUNTER_ISSUE = ("an event counter adds at most one per cycle, so two loads or two stores of a thread in one cycle "
-                 "count once, and the store-commit counter also counts committed fences")
+COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built; the eight counters count at most "
+                 "one event per cycle, so two loads or two stores of a thread in one cycle count once, and the "
+                 "store-commit counter also counts committed fences")
 CONTROL_ISSUE = ("there is no memory dependence predictor or violation search, so SSBD, the clear interval and the "
                  "context flush have no effect")
 KNOWN_ISSUES = {

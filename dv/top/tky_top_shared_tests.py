@@ -13,7 +13,8 @@ from tky_top_tests import (LQ_DEPTH, MSHR_COUNT, POOL_SIZE, PRIVATE_PA, REG_CLEA
                            apply_partition, bare_setup, map_trace, part_word, report_outcomes, reset_partition,
                            run_program, run_round, run_thread)
 from tky_l2_model import L2Config
-from tky_ref_model import AMO_FUNCS, EVENT_NAMES, MASK64, PRIV_M, PRIV_U, EventModel, Litmus, amo_apply
+from tky_ref_model import (AMO_FUNCS, EVENT_NAMES, EVT_AMO, EVT_LQ_NO_CREDIT, EVT_SC_FAIL, EVT_SQ_NO_CREDIT,
+                           MASK64, PRIV_M, PRIV_U, EventModel, Litmus, amo_apply)
 
 SEED = int(os.environ.get("TKY_SEED", "1"))
 THREADS = int(os.environ.get("TKY_THREADS", "2"))
@@ -977,28 +978,79 @@ async def reclaim_random(dut):
 
 # Counters
 
+COUNTER_STRIDE = 0x100
+
+
+async def read_counter(env, tid, event):
+    """Read one 64-bit counter, low word first, which latches the high word; return (value, cycle)."""
+    address = REG_COUNTERS + COUNTER_STRIDE * tid + 8 * event
+    low, error_low = await env.apb(address)
+    cycle = env.cycle
+    high, error_high = await env.apb(address + 4)
+    assert not error_low and not error_high, f"counter read at {address:#05x} refused"
+    return low | (high << 32), cycle
+
+
 async def read_counters(env, tid):
     values = []
     for event in range(len(EVENT_NAMES)):
-        address = REG_COUNTERS + 0x80 * tid + 8 * event
-        low, error_low = await env.apb(address)
-        high, error_high = await env.apb(address + 4)
-        assert not error_low and not error_high, f"counter read at {address:#05x} refused"
-        values.append(low | (high << 32))
+        values.append(await read_counter(env, tid, event))
     return values
 
 
-async def log_counter_phase(env, label, events, previous):
-    """Log each thread's counter changes over a phase beside the model's, to place a mismatch."""
-    current = []
+class CreditWatch:
+    """Count, per thread and cycle out of reset, the cycles without a load or a store credit."""
+
+    def __init__(self, env):
+        self.env = env
+        self.history = {}
+        self.totals = [[0, 0] for _ in range(env.threads)]
+        self.running = True
+
+    async def run(self):
+        dut = self.env.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                self.totals = [[0, 0] for _ in range(self.env.threads)]
+                self.history = {}
+                continue
+            load_credit = int(dut.s_disp_ld_credit.value)
+            store_credit = int(dut.s_disp_st_credit.value)
+            for tid in range(self.env.threads):
+                self.totals[tid][0] += bits(load_credit, tid, 2) == 0
+                self.totals[tid][1] += (store_credit >> tid) & 1 == 0
+            self.history[self.env.cycle] = [list(t) for t in self.totals]
+
+    def matches(self, tid, kind, value, cycle, window=4):
+        """The counter read in cycle equals the port count of some cycle shortly before it."""
+        return any(self.history.get(c, [[None, None]] * self.env.threads)[tid][kind] == value
+                   for c in range(cycle - window, cycle + 1))
+
+
+async def compare_counters(env, events, credits, label, skip=()):
+    """Compare every counter of every thread with the model; return the mismatches."""
+    failures = []
     for tid in range(env.threads):
         seen = await read_counters(env, tid)
-        current.append((seen, list(events.counts[tid])))
-        before_seen, before_model = previous[tid] if previous else ([0] * len(seen), [0] * len(seen))
-        deltas = [f"{name} {seen[n] - before_seen[n]}/{events.counts[tid][n] - before_model[n]}"
-                  for n, name in enumerate(EVENT_NAMES)]
-        env.log.info(f"{label} thread {tid}, counted/expected: {', '.join(deltas)}")
-    return current
+        for event, name in enumerate(EVENT_NAMES):
+            value, cycle = seen[event]
+            if event in skip:
+                env.log.info(f"{label} thread {tid} counter {event} ({name}): {value}, not compared")
+                continue
+            if event in (EVT_LQ_NO_CREDIT, EVT_SQ_NO_CREDIT):
+                kind = event - EVT_LQ_NO_CREDIT
+                good = credits.matches(tid, kind, value, cycle)
+                want = f"port count {credits.history.get(cycle - 2, [[0, 0]] * env.threads)[tid][kind]} two cycles earlier"
+            else:
+                good = value == events.counts[tid][event]
+                want = events.counts[tid][event]
+            line = f"{label} thread {tid} counter {event} ({name}): {value}, expected {want}"
+            env.log.info(line)
+            if not good:
+                failures.append(line)
+    return failures
 
 
 def count_pairs(env, tid, first):
@@ -1023,14 +1075,18 @@ async def counters_exact(dut):
             env.ref.pages[tid].map(COUNTER_VA + 0x1000 * page, COUNTER_PA[tid] + 0x1000 * page, perm="rwuad")
         env.set_context(tid, priv=PRIV_U, sv39=True, asid=3)
         env.load_pages(tid)
+    credits = CreditWatch(env)
+    cocotb.start_soon(credits.run())
     await env.start()
     events = EventModel(env.threads)
+    pc = iter(range(0x10_0000, 0x20_0000, 4))
 
     def pa_of(tid, va):
         return COUNTER_PA[tid] + (va - COUNTER_VA)
 
     # Touch each page and line one access at a time, each in a run of its own, because a fence holds
-    # back younger loads but not the translation of younger stores
+    # back younger loads but not the translation of younger stores; every PC is new, so that no
+    # prediction forms
     for page in range(pages):
         loaded = COUNTER_VA + 0x1000 * page + 0x40 * page
         written = loaded + 0x400
@@ -1038,13 +1094,12 @@ async def counters_exact(dut):
             programs = []
             for tid in range(env.threads):
                 if kind == "load":
-                    programs.append([ProgOp("load", va, 8)])
+                    programs.append([ProgOp("load", va, 8, pc=next(pc))])
                     events.load(tid, va, pa_of(tid, va))
                 else:
-                    programs.append([ProgOp("store", va, 8, data=(page << 8) | tid)])
+                    programs.append([ProgOp("store", va, 8, data=(page << 8) | tid, pc=next(pc))])
                     events.store(tid, va, pa_of(tid, va))
             await run_program_keep(env, programs, max_cycles=4000)
-    phase = await log_counter_phase(env, "one at a time", events, None)
 
     # Run back-to-back hits so that two loads of a thread complete in one cycle
     first = len(env.core.result_log)
@@ -1054,20 +1109,19 @@ async def counters_exact(dut):
         for k in range(60):
             page = k % pages
             va = COUNTER_VA + 0x1000 * page + 0x40 * page + 0x400 * (k % 2) + 8 * (k % 4)
-            ops.append(ProgOp("load", va, 8, delay=0))
+            ops.append(ProgOp("load", va, 8, delay=0, pc=next(pc)))
             events.load(tid, va, pa_of(tid, va))
         programs.append(ops)
     await run_program_keep(env, programs, max_cycles=20000)
     pairs = [count_pairs(env, tid, first) for tid in range(env.threads)]
-    phase = await log_counter_phase(env, "back-to-back hits", events, phase)
 
     # Forward from stores held uncommitted until every load has its data
     for tid in range(env.threads):
         ops = []
         for k in range(8):
             va = COUNTER_VA + 0x1000 * (k % pages) + 0x40 * (k % pages) + 0x10 + 8 * (k // pages)
-            ops.append(ProgOp("store", va, 8, data=0xF0 + k, addr_delay=0, data_delay=0))
-            ops.append(ProgOp("load", va, 8, delay=6))
+            ops.append(ProgOp("store", va, 8, data=0xF0 + k, addr_delay=0, data_delay=0, pc=next(pc)))
+            ops.append(ProgOp("load", va, 8, delay=12, pc=next(pc)))
             events.store(tid, va, pa_of(tid, va))
             events.load(tid, va, pa_of(tid, va), forwarded=True)
         env.core.hold_commit[tid] = True
@@ -1082,21 +1136,52 @@ async def counters_exact(dut):
         env.core.hold_commit[tid] = False
         env.core.append_fences()
         await env.run_until_done(max_cycles=4000)
-    await log_counter_phase(env, "forwards", events, phase)
-    for cycle, tid, vpn, write, fault in env.walker.walks:
-        env.log.info(f"walk at cycle {cycle}: thread {tid} page {vpn:#x} write {write} fault {fault}")
 
-    failures = []
+    # Snoop lines that the threads hold in M, one at a time
+    for page in range(pages):
+        line = pa_of(0, COUNTER_VA + 0x1000 * page + 0x40 * page) // 64
+        first_write = len(env.l2.writes)
+        env.l2.snoop_queue.append((0, line, False))
+        events.snoop(line)
+        for _ in range(400):
+            await env.wait_cycles(1)
+            if not env.l2.snoop_queue and not env.l2.snoop_offer and not env.l2.snoops_out:
+                break
+        env.log.info(f"SnoopShared of line {line:#x} answered, {len(env.l2.writes) - first_write} line writes")
+
+    failures = await compare_counters(env, events, credits, "loads, stores and snoops")
     for tid in range(env.threads):
-        seen = await read_counters(env, tid)
-        for event, name in enumerate(EVENT_NAMES):
-            line = f"thread {tid} counter {event} ({name}): {seen[event]}, expected {events.counts[tid][event]}"
-            env.log.info(line)
-            if seen[event] != events.counts[tid][event]:
-                failures.append(line)
         env.log.info(f"thread {tid}: {pairs[tid]} cycles with two loads of the thread completing")
         if not pairs[tid]:
             failures.append(f"thread {tid}: no cycle had two of its loads completing")
+    for text in failures:
+        env.log.error(text)
+
+    # Count AMOs and failed SCs last, because they need the atomics
+    for tid in range(env.threads):
+        base = pa_of(tid, COUNTER_VA + 0x1000 * pages)
+        ops = []
+        for k in range(5):
+            ops.append(ProgOp("amo", COUNTER_VA + 0x1000 * pages + 8 * k, 8, data=k, amo="add", pc=next(pc)))
+            events.amo(tid)
+        ops += [ProgOp("sc", COUNTER_VA + 0x1000 * pages, 8, data=1, pc=next(pc)),
+                ProgOp("lr", COUNTER_VA + 0x1000 * pages, 8, pc=next(pc)),
+                ProgOp("sc", COUNTER_VA + 0x1000 * pages, 8, data=2, pc=next(pc)),
+                ProgOp("sc", COUNTER_VA + 0x1000 * pages + 8, 8, data=3, pc=next(pc))]
+        events.sc(tid, failed=True)
+        events.sc(tid, failed=False)
+        events.sc(tid, failed=True)
+        env.log.info(f"thread {tid}: AMOs and SCs on {base:#x}")
+        await run_program_keep(env, [[] for _ in range(tid)] + [ops])
+    atomic_events = (EVT_AMO, EVT_SC_FAIL)
+    for tid in range(env.threads):
+        for event in atomic_events:
+            value, _ = await read_counter(env, tid, event)
+            line = f"thread {tid} counter {event} ({EVENT_NAMES[event]}): {value}, expected {events.counts[tid][event]}"
+            env.log.info(line)
+            if value != events.counts[tid][event]:
+                failures.append(line)
+    credits.running = False
     await env.finish()
     for text in failures:
         env.log.error(text)
@@ -1162,9 +1247,9 @@ async def alias_iteration(env, tid, index, replays, watch):
 
 @cocotb.test()
 async def controls_effect(dut):
-    """A cap limits a thread's entries, a floor gets a credit in time, SSBD holds loads behind unknown store
-    addresses, and a context flush and the clear interval forget a learned alias; register writes under
-    traffic are accepted or refused by the partition rules."""
+    """A cap limits a thread's entries, SSBD holds loads behind unknown store addresses, and a context flush
+    and the clear interval forget a learned alias; register writes under traffic are accepted or refused by
+    the partition rules. Floors are checked by reclaim_random."""
     core_cfg = CoreConfig(seed=SEED + 179, operand_delay=(0, 2), max_inflight=128)
     l2_cfg = L2Config(seed=SEED + 179, latency=(30, 60))
     env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=150000,
