@@ -1234,11 +1234,11 @@ def early_loads(env, tid, slots):
     return early
 
 
-async def alias_iteration(env, tid, index, replays, watch):
+async def alias_iteration(env, tid, index, replays, watch, pc):
     """One instance of a store with a late address and a load of the same word; return order replays seen."""
     address = PRIVATE_PA[tid] + 0x3000 + 8 * (index % 4)
-    ops = [ProgOp("store", address, 8, data=0xA1A5_0000 + index, pc=0x4000, addr_delay=40, data_delay=0),
-           ProgOp("load", address, 8, pc=0x4004, delay=0)]
+    ops = [ProgOp("store", address, 8, data=0xA1A5_0000 + index, pc=pc, addr_delay=40, data_delay=0),
+           ProgOp("load", address, 8, pc=pc + 4, delay=0)]
     before = watch.count(tid, 0)
     await run_program_keep(env, [[] for _ in range(tid)] + [ops], max_cycles=3000)
     replays.append(watch.count(tid, 0) - before)
@@ -1325,24 +1325,27 @@ async def controls_effect(dut):
     if not early[False]:
         failures.append("no load ran ahead of an unknown store address with SSBD clear")
 
-    # Learn an alias, then forget it through a context flush and through the clear interval
+    # Learn an alias, then forget it through a context flush and through the clear interval; each round
+    # uses PCs of its own, so that its first instance starts untrained
     replays = []
     for round_index, forget in enumerate(("context flush", "clear interval")):
+        pc = 0x4000 + 0x100 * round_index
         for index in range(5):
-            await alias_iteration(env, 0, index, replays, watch)
+            await alias_iteration(env, 0, index, replays, watch, pc)
         learned = replays[-4:]
         if forget == "context flush":
             _, error = await env.apb(REG_CTX_FLUSH, 0xF)
+            await env.wait_cycles(12)
         else:
             _, error = await env.apb(REG_CLEAR_INTERVAL, 400)
             await env.wait_cycles(900)
         if error:
             failures.append(f"{forget} write refused")
-        again = await alias_iteration(env, 0, 9, replays, watch)
+        again = await alias_iteration(env, 0, 9, replays, watch, pc)
         env.log.info(f"{forget}: order replays per instance while learning {replays[-6:-1]}, after {again}")
         if replays[-6] == 0:
             failures.append(f"{forget}: the first instance of the aliasing load raised no order replay")
-        if any(learned[1:]):
+        if any(learned):
             failures.append(f"{forget}: the load kept violating after it was learned ({learned})")
         if again == 0:
             failures.append(f"{forget}: the alias was not forgotten")
