@@ -395,7 +395,8 @@ async def run_program_keep(env, programs, max_cycles=6000):
 
 @cocotb.test()
 async def amo_reset_mid(dut):
-    """Reset while AMOs execute; the word holds a whole value afterwards and AMOs work from the first cycle."""
+    """Reset while an AMO executes; its word then holds a whole value, and the programs, AMOs included,
+    finish against the model restarted from memory."""
     core_cfg = CoreConfig(seed=SEED + 113, operand_delay=(0, 4))
     env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, max_cycles=60000)
     bare_setup(env)
@@ -415,15 +416,19 @@ async def amo_reset_mid(dut):
             programs.append(ops)
             env.core.load_program(tid, ops)
 
-        # Wait for an AMO of thread 0 in execution, then reset in the middle of it
+        # Wait for an AMO of thread 0 in execution, then reset a few cycles into it
         executing = None
         for _ in range(3000):
             await env.wait_cycles(1)
-            executing = next((s for s in env.core.inflight[0] if s.prog.kind == "amo" and s.commit_sent
-                              and s.completion is None), None)
-            if executing is not None and rng.random() < 0.3:
+            found = next((s for s in env.core.inflight[0] if s.prog.kind == "amo" and s.commit_sent
+                          and s.completion is None), None)
+            if found is None:
+                continue
+            await env.wait_cycles(rng.randint(0, 3))
+            if found in env.core.inflight[0] and found.completion is None:
+                executing = found
                 break
-        assert executing is not None, f"trial {trial}: no AMO reached execution"
+        assert executing is not None, f"trial {trial}: no AMO was caught in execution"
         old_ref = env.ref
         pa = executing.ref.parts[0][0]
         versions = word_versions(old_ref, pa)
@@ -482,10 +487,6 @@ async def gated_pair(env, tid, target, sc_target, between, data):
     await between()
     env.core.commit_gate.discard(id(sc))
     return await wait_retired(env, sc)
-
-
-async def nothing():
-    return None
 
 
 def lrsc_env(dut, seed_offset, max_cycles=60000, l2_cfg=None):
