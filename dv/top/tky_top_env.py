@@ -132,7 +132,7 @@ class CoreModel:
         self.hold_commit = [False] * self.threads
         self.hold_dispatch = [False] * self.threads
         self.hold_issue = False
-        self.commit_gate = set()
+        self.commit_held = set()
         self.result_log = []
         self.stc_log = []
         self.commit_log = []
@@ -398,7 +398,7 @@ class CoreModel:
                     self.stats["stores_committed"] += 1
                     self.env.progress()
                 else:
-                    if id(slot.prog) in self.commit_gate:
+                    if id(slot.prog) in self.commit_held:
                         break
                     if slot.prog.kind in ATOMIC_KINDS:
                         if slot.completion is not None and slot.completion[0] != FAULT_NONE:

@@ -481,11 +481,11 @@ async def gated_pair(env, tid, target, sc_target, between, data):
     """LR target, then hold the SC to sc_target until between() has run; return the SC result."""
     lr = ProgOp("lr", target, 8)
     sc = ProgOp("sc", sc_target, 8, data=data, addr_delay=0, data_delay=0)
-    env.core.commit_gate.add(id(sc))
+    env.core.commit_held.add(id(sc))
     env.core.load_program(tid, [lr, sc])
     await wait_retired(env, lr)
     await between()
-    env.core.commit_gate.discard(id(sc))
+    env.core.commit_held.discard(id(sc))
     return await wait_retired(env, sc)
 
 
