@@ -1308,9 +1308,9 @@ async def controls_effect(dut):
         await env.apb(REG_SSBD, (1 << PRIV_M) if ssbd else 0)
         ops = []
         for k in range(40):
-            ops.append(ProgOp("store", PRIVATE_PA[0] + 0x5000 + 8 * k, 8, data=k, pc=0x5000,
+            ops.append(ProgOp("store", PRIVATE_PA[0] + 0x5000 + 8 * k, 8, data=k, pc=0x5010,
                               addr_delay=rng.randint(20, 40)))
-            ops.append(ProgOp("load", PRIVATE_PA[0] + 0x6000 + 8 * k, 8, pc=0x5004, delay=0))
+            ops.append(ProgOp("load", PRIVATE_PA[0] + 0x6000 + 8 * k, 8, pc=0x5014, delay=0))
         slots = []
         env.core.load_program(0, ops)
         while not env.core.thread_done(0):
@@ -1327,7 +1327,7 @@ async def controls_effect(dut):
         failures.append("no load ran ahead of an unknown store address with SSBD clear")
 
     # Learn an alias, then forget it through a context flush and through the clear interval; each round
-    # uses PCs of its own, so that its first instance starts untrained
+    # uses PCs of its own, on predictor entries that no other phase uses, so that it starts untrained
     replays = []
     for round_index, forget in enumerate(("context flush", "clear interval")):
         pc = 0x4000 + 0x100 * round_index
