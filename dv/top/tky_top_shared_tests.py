@@ -1241,8 +1241,19 @@ async def alias_iteration(env, tid, index, replays, watch, pc):
     ops = [ProgOp("store", address, 8, data=0xA1A5_0000 + index, pc=pc, addr_delay=40, data_delay=0),
            ProgOp("load", address, 8, pc=pc + 4, delay=0)]
     before = watch.count(tid, 0)
-    await run_program_keep(env, [[] for _ in range(tid)] + [ops], max_cycles=3000)
+    slots = []
+    env.core.load_program(tid, ops)
+    env.core.append_fences()
+    while not env.core.done():
+        await env.wait_cycles(1)
+        slots += [slot for slot in env.core.inflight[tid] if slot not in slots]
+        if env.cycle - env.last_progress > env.stall_limit:
+            raise AssertionError("alias instance did not finish")
     replays.append(watch.count(tid, 0) - before)
+    address_cycle = next((slot.sta_cycle for slot in slots if slot.prog is ops[0]), None)
+    data_cycles = [slot.result[2] for slot in slots if slot.prog is ops[1] and slot.result is not None]
+    env.log.info(f"alias instance {index} at pc {pc:#x}: store address taken in cycle {address_cycle}, load data "
+                 f"in cycles {data_cycles}, order replays {replays[-1]}")
     return replays[-1]
 
 
