@@ -147,8 +147,9 @@ Features not built in this release, each also in `doc/interface.rst`:
 - No reclaim replay after a floor or cap change. A thread below a raised LQ
   floor waited 80 and 164 cycles against the 64-cycle bound while the other
   thread held the entries (`partition_floor_latency`,
-  `partition_floor_raise` and `reclaim_random` are expected failures). A raised MSHR floor that
-  misses in flight leave no room for is only shown in `STATUS`.
+  `partition_floor_raise` and `reclaim_random` are expected failures). A
+  raised MSHR floor that misses in flight leave no room for is only shown in
+  `STATUS`.
 
 Targets and checks not met, and weaknesses found:
 
@@ -168,8 +169,12 @@ Targets and checks not met, and weaknesses found:
   check, has not been measured.
 - An event counter adds at most one per cycle, so two loads of one thread
   completing in one cycle count once, and so do two stores committed in one
-  cycle. The store-commit counter also counts committed fences
-  (`counters_exact` is an expected failure).
+  cycle. The store-commit counter also counts committed fences.
+  `counters_exact` already expects twenty counters per thread at a 0x100
+  thread stride and is an expected failure.
+- A store that misses the DTLB while a load's walk of the same page is
+  outstanding sends a second walk, with write intent, although a miss to a
+  page that is being walked for the same thread should wait for that walk.
 - The grant ack is offered at most 16 cycles after the install only while
   the L2 takes earlier acks; with `m_l2_gack_ready` low it reached 17.
 - An eviction waits for a free write-back buffer entry even when the victim
