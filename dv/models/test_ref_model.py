@@ -627,3 +627,18 @@ def test_event_model_counts():
     assert events.lines[0x8000 // 64] == "S"
     events.load(0, 0x1000, 0x8000)
     assert events.counts[0][2] == 1
+
+
+def test_litmus_acquire_load_and_release_store():
+    """An acquire load and a release store order like AMOs with the same bits."""
+    def run(aq, rl):
+        test = Litmus({0x100: 0, 0x200: 0})
+        test.store(1, 0x100, 1)
+        test.store(1, 0x200, 1, rl=rl)
+        test.load(0, 0x200, 1, aq=aq)
+        test.load(0, 0x100, 0)
+        return test.check()
+
+    assert run(True, True) is not None
+    assert run(False, True) is None
+    assert run(True, False) is None
