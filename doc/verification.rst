@@ -139,9 +139,9 @@ event when it has the rl bit.
      - Reset during an AMO; the word then holds one whole value it had
        before or after the AMO, and the programs finish after reset
    * - ``lrsc_snoop``
-     - SnoopInvalidate between LR and SC fails the SC, a snoop of another
-       line does not, and an SC racing a remote write may succeed only if
-       that write comes after it
+     - SnoopInvalidate, or SnoopShared that ends write permission, between
+       LR and SC fails the SC, a snoop of another line does not, and an SC
+       racing a remote write may succeed only if that write comes after it
    * - ``sc_no_reservation``, ``sc_other_line``
      - SC without an LR, a second SC, an SC after reset and an SC to
        another line all fail and write nothing

@@ -246,6 +246,10 @@ class L2Model:
             self._set("s_l2_snp_op", self.snoop_offer[0])
             self._set("s_l2_snp_addr", self.snoop_offer[1])
 
+    def snoop_open(self, line):
+        """A snoop of line is queued, offered or waiting for its answer."""
+        return self._busy_snoop(line)
+
     def _busy_snoop(self, line):
         if self.snoop_offer is not None and self.snoop_offer[1] == line:
             return True

@@ -477,6 +477,15 @@ async def wait_ext_write(env, line, first, limit=4000):
     raise AssertionError(f"second requester's write of line {line:#x} not performed within {limit} cycles")
 
 
+async def wait_snoop_answered(env, line, limit=4000):
+    """Wait until no snoop of line is queued, offered or waiting for its answer."""
+    for _ in range(limit):
+        await env.wait_cycles(1)
+        if not env.l2.snoop_open(line):
+            return
+    raise AssertionError(f"snoop of line {line:#x} not answered within {limit} cycles")
+
+
 async def gated_pair(env, tid, target, sc_target, between, data):
     """LR target, then hold the SC to sc_target until between() has run; return the SC result."""
     lr = ProgOp("lr", target, 8)
@@ -499,8 +508,9 @@ def lrsc_env(dut, seed_offset, max_cycles=60000, l2_cfg=None):
 
 @cocotb.test()
 async def lrsc_snoop(dut):
-    """A snoop that takes the reserved line between LR and SC makes the SC fail; an SC that raced a snoop
-    and succeeded was ordered before the remote write."""
+    """A snoop that takes the reserved line, or ends its write permission, between LR and SC makes the SC
+    fail; a snoop of another line does not; an SC that raced a remote write and succeeded was ordered
+    before that write."""
     env = lrsc_env(dut, 127)
     await env.start()
     rng = random.Random(SEED * 100 + 127)
@@ -522,7 +532,7 @@ async def lrsc_snoop(dut):
                 await wait_ext_write(env, line, first)
             elif mode == "read":
                 env.l2.snoop_queue.append((0, line, False))
-                await env.wait_cycles(60)
+                await wait_snoop_answered(env, line)
             elif mode == "other line":
                 env.l2.ext_store(line + 2, {0: index})
                 await wait_ext_write(env, line + 2, first)
@@ -545,6 +555,8 @@ async def lrsc_snoop(dut):
         env.log.info(f"round {index} thread {tid} {mode}: SC result {result}, word {final:#x}")
         if mode == "invalidate" and result != 1:
             failures.append(f"round {index}: SC succeeded after a snoop invalidated the reserved line")
+        if mode == "read" and result != 1:
+            failures.append(f"round {index}: SC succeeded after a SnoopShared took write permission of the line")
         if mode == "other line" and result != 0:
             failures.append(f"round {index}: SC failed although only another line was snooped")
         if mode == "race" and result == 0 and final != remote:
