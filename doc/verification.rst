@@ -92,13 +92,13 @@ checks every committed load against the trace.
 Atomics, ordering, sharing and counters
 ---------------------------------------
 
-The top-level tests of atomics, memory ordering, reclaim and the event
-counters sit in ``dv/top/tky_top_shared_tests.py``. The core model
+You find the top-level tests of atomics, memory ordering, reclaim and the
+event counters in ``dv/top/tky_top_shared_tests.py``. The core model
 dispatches AMO, LR and SC in the store slot with their aq and rl bits,
 sends the address and the AMO or SC operand on the store ports, commits
 them once the ports have taken both (an LR has no operand), and retires
-them when their completion arrives. The reference model
-then checks the completion value. An AMO or LR must return the current
+them when their completion arrives. The reference model then checks the
+completion value. An AMO or LR must return the current
 value of its word, or, on bytes that another agent wrote, a value those
 bytes held. An SC may report success only with a reservation of its line
 that no SC of the thread has used since the LR. The model keeps one
@@ -125,7 +125,7 @@ event when it has the rl bit.
        misaligned atomics on each thread, every result against the model
    * - ``amo_counter_two_threads``
      - 64-bit and 32-bit counters incremented by both threads and by the L2
-       second requester; the final values and the chain of old values show
+       second requester. The final values and the chain of old values show
        that no update was lost or applied twice
    * - ``amo_snoop_lock_bound``
      - Snoops to a line under back-to-back AMOs wait at most 32 cycles, and
@@ -133,10 +133,10 @@ event when it has the rl bit.
        measured in the same run
    * - ``amo_wbb_and_fill``
      - AMO and LR on a line in the write-back buffer and on a line whose
-       fill for the other thread is in flight; the test fails if neither
-       case occurred
+       fill for the other thread is in flight. The test fails if either case
+       did not occur
    * - ``amo_reset_mid``
-     - Reset during an AMO; the word then holds one whole value it had
+     - Reset during an AMO. The word then holds one whole value it had
        before or after the AMO, and the programs finish after reset
    * - ``lrsc_snoop``
      - SnoopInvalidate, or SnoopShared that ends write permission, between
@@ -150,26 +150,26 @@ event when it has the rl bit.
        a store to another line does not
    * - ``lrsc_loop_vs_miss_stream``
      - LR/SC loop on thread 0, same-set misses and dirty evictions on
-       thread 1 and remote snoops of the line; every SC succeeds within four
+       thread 1 and remote snoops of the line. Every SC succeeds within four
        tries
    * - ``litmus_mp_acq_rel``, ``litmus_sb_amo``
      - Message passing with AMO.rl and AMO.aq or LR.aq, store buffering with
        AMO swaps, each round against RVWMO
    * - ``trace_atomics``
      - The spinlock and atomic-counter programs, traced under QEMU, replayed
-       on every thread; every load, AMO, LR and SC against the trace
+       on every thread, with every load, AMO, LR and SC against the trace
    * - ``ldld_snoop_between_return_and_commit``
      - A younger load returns data, the second requester rewrites the word,
        then the older same-address load issues; both must read the new value
    * - ``reclaim_random``
      - Random legal floors and caps written every 150 to 400 cycles while
        both threads run misses, late store addresses and stores behind held
-       ownership misses; a thread below its floor that waits 65 cycles for
+       ownership misses. A thread below its floor that waits 65 cycles for
        a credit fails the run at once
    * - ``counters_exact``
      - Accesses run one at a time where the count depends on order, then
-       back-to-back hits and forwards from held stores; every counter of
-       every thread against the counts of the reference model
+       back-to-back hits, forwards from held stores and snoops, with every
+       counter of every thread against the counts of the reference model
    * - ``controls_effect``
      - An LQ cap bounds the entries a thread holds, partition writes under
        traffic are accepted or refused by the rules, SSBD holds loads behind
