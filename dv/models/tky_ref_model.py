@@ -911,3 +911,290 @@ def _cyclic(edges):
                 state[node] = 2
                 stack.pop()
     return False
+
+
+# Load-address predictor, stepped once per cycle with the port events of that cycle
+
+LAP_SETS = 8
+LAP_SLOTS = 4
+LAP_INIT = 0
+LAP_TRANSIENT = 1
+LAP_STEADY = 2
+LAP_STRIDE_BITS = 16
+
+
+@dataclass
+class LapEntry:
+    valid: bool = False
+    tag: int = 0
+    last: int = 0
+    stride: int = 0
+    state: int = LAP_INIT
+    spec: int = 0
+    synced: bool = False
+    pending: bool = False
+    youngest: object = None
+
+
+@dataclass(eq=False)
+class LapRecord:
+    lq: int
+    tid: int
+    seq: int
+    size: int
+    entry: int
+    tag: int
+    trainable: bool = True
+    tracked: bool = False
+    predicted: int = None
+    next: object = None
+    marked: bool = False
+    prediction: int = None
+    arrive: int = None
+    issue: int = None
+    address: int = None
+
+
+def lap_set(pc):
+    return ((pc >> 1) & 7) ^ ((pc >> 4) & 7)
+
+
+def lap_tag(pc):
+    return (pc >> 4) & 0xFFF
+
+
+def fits_stride(value):
+    return -(1 << (LAP_STRIDE_BITS - 1)) <= value < (1 << (LAP_STRIDE_BITS - 1))
+
+
+class ContextSlots:
+    """Per-thread map of (privilege, ASID) to one of four slots; a new context takes the least recently
+    used slot, and that slot's partitions are flushed first."""
+
+    def __init__(self, threads):
+        self.slots = [[None] * LAP_SLOTS for _ in range(threads)]
+        self.order = [list(range(LAP_SLOTS)) for _ in range(threads)]
+        self.current = [None] * threads
+
+    def select(self, tid, priv, asid):
+        """Make (priv, asid) current; return (slot, flushed) with flushed True for a newly taken slot."""
+        key = (priv, asid)
+        flushed = False
+        if key in self.slots[tid]:
+            slot = self.slots[tid].index(key)
+        else:
+            slot = self.order[tid][0]
+            self.slots[tid][slot] = key
+            flushed = True
+        self.order[tid].remove(slot)
+        self.order[tid].append(slot)
+        self.current[tid] = slot
+        return slot, flushed
+
+    def reset(self):
+        for tid in range(len(self.slots)):
+            self.slots[tid] = [None] * LAP_SLOTS
+            self.order[tid] = list(range(LAP_SLOTS))
+            self.current[tid] = None
+
+
+class LapModel:
+    """Stride predictor with a speculative next address per entry, repaired after flushes."""
+
+    def __init__(self, threads=2):
+        self.threads = threads
+        self.entries = [LapEntry() for _ in range(64)]
+        self.records = {}
+        self.trainings = []
+        self.verifications = []
+        self.counts = dict(dispatched=0, predicted=0, mismatched=0, repaired=0)
+
+    def reset(self):
+        self.__init__(self.threads)
+
+    @staticmethod
+    def entry_number(tid, slot, pc):
+        return 32 * tid + 8 * slot + lap_set(pc)
+
+    def _instances(self, number):
+        return [r for r in self.records.values() if r.entry == number]
+
+    def _untrack(self, number, keep=None):
+        for record in self._instances(number):
+            if record is not keep:
+                record.tracked = False
+
+    def step(self, now, dispatches=(), commits=(), issues=(), flushes=(), partition_flushes=()):
+        """Apply the port events of one cycle.
+
+        dispatches: (lq, tid, seq, pc, size, slot) in slot order; commits: (lq, address) in slot
+        order, which train in the next cycle; issues: (lq, address), compared in the next cycle;
+        flushes: (tid, seq); partition_flushes: (tid, slot).
+        """
+        start = [LapEntry(**vars(e)) for e in self.entries]
+        marked_at_start = {r.tid for r in self.records.values() if r.marked}
+        trainings, self.trainings = self.trainings, []
+        verifications, self.verifications = self.verifications, []
+
+        # Find the entries that a training of this cycle allocates, restrides or corrects
+        conflict = {32 * t + 8 * s + k for t, s in partition_flushes for k in range(LAP_SETS)}
+        conflict |= {n for n, e in enumerate(start) if e.pending}
+        scratch = [LapEntry(**vars(e)) for e in start]
+        for record in trainings:
+            if record.trainable:
+                conflict |= self._train(scratch, record, marked_at_start, dry=True)
+
+        # Dispatches, slot 0 first, read the entry as it stood at the start of the cycle
+        cancels = []
+        for lq, tid, seq, pc, size, slot in dispatches:
+            number = self.entry_number(tid, slot, pc)
+            record = LapRecord(lq, tid, seq, size, number, lap_tag(pc))
+            self.records[lq] = record
+            self.counts["dispatched"] += 1
+            before = start[number]
+            if not (before.valid and before.tag == record.tag):
+                continue
+            if before.pending:
+                cancels.append(number)
+            if number in conflict:
+                continue
+            entry = self.entries[number]
+            record.tracked = True
+            record.predicted = entry.spec
+            entry.spec = (entry.spec + entry.stride) & MASK64
+            if entry.youngest is not None:
+                entry.youngest.next = record
+            entry.youngest = record
+            if before.state == LAP_STEADY and before.synced:
+                record.prediction = record.predicted
+                record.arrive = now + 1
+                self.counts["predicted"] += 1
+
+        for record in trainings:
+            if record.trainable:
+                self._train(self.entries, record, marked_at_start, dry=False)
+
+        # Compare last cycle's issued addresses with the predictions
+        for record in verifications:
+            if self.records.get(record.lq) is not record or record.address == record.prediction:
+                continue
+            self.counts["mismatched"] += 1
+            if record.tracked:
+                self.entries[record.entry].state = LAP_INIT
+
+        # Repair one marked record, the lowest LQ index first
+        marked = sorted(lq for lq, r in self.records.items() if r.marked)
+        if marked:
+            record = self.records[marked[0]]
+            record.marked = False
+            record.next = None
+            entry = self.entries[record.entry]
+            if record.tracked and entry.pending:
+                entry.spec = (record.predicted + entry.stride) & MASK64
+                entry.synced = True
+                entry.pending = False
+                entry.youngest = record
+                self.counts["repaired"] += 1
+        for tid in range(self.threads):
+            if tid in marked_at_start:
+                continue
+            for number in range(32 * tid, 32 * tid + 32):
+                if start[number].pending:
+                    self.entries[number].pending = False
+                    self.entries[number].synced = False
+
+        # A dispatch to a pending entry cancels its repair
+        for number in cancels:
+            entry = self.entries[number]
+            entry.pending = False
+            entry.synced = False
+            self._untrack(number)
+
+        for tid, seq in flushes:
+            self._flush(tid, seq)
+        for tid, slot in partition_flushes:
+            for k in range(LAP_SETS):
+                number = 32 * tid + 8 * slot + k
+                self.entries[number].valid = False
+                for record in self._instances(number):
+                    record.trainable = False
+                    record.tracked = False
+
+        # Queue this cycle's commits and issues for the next cycle
+        for lq, address in commits:
+            record = self.records.pop(lq, None)
+            if record is not None:
+                record.marked = False
+                record.address = address & MASK64
+                self.trainings.append(record)
+        for lq, address in issues:
+            record = self.records.get(lq)
+            if record is None:
+                continue
+            record.issue = now
+            record.address = address & MASK64
+            if record.prediction is not None and record.arrive < now:
+                self.verifications.append(record)
+
+    def _train(self, table, record, marked_at_start, dry):
+        """Apply one training to table; return the entry numbers it allocates, restrides or corrects."""
+        number = record.entry
+        entry = table[number]
+        address = record.address
+        if not entry.valid or entry.tag != record.tag:
+            table[number] = LapEntry(valid=True, tag=record.tag, last=address)
+            if not dry:
+                self._untrack(number)
+            return {number}
+        changed = set()
+        delta = ((address - entry.last + (1 << 63)) & MASK64) - (1 << 63)
+        entry.last = address
+        if fits_stride(delta) and delta == entry.stride:
+            entry.state = min(entry.state + 1, LAP_STEADY)
+            if record.tracked and record.tid not in marked_at_start:
+                entry.synced = True
+                if address != record.predicted:
+                    entry.spec = (entry.spec + address - record.predicted) & MASK64
+                    changed.add(number)
+                    if not dry:
+                        self._untrack(number, keep=record)
+        else:
+            entry.stride = delta if fits_stride(delta) else 0
+            entry.state = LAP_INIT
+            entry.synced = False
+            entry.pending = False
+            changed.add(number)
+            if not dry:
+                self._untrack(number, keep=record)
+        if not dry and entry.youngest is record:
+            entry.youngest = None
+        return changed
+
+    def _flush(self, tid, seq):
+        removed = [r for r in self.records.values() if r.tid == tid and r.seq >= seq]
+        for number in range(32 * tid, 32 * tid + 32):
+            entry = self.entries[number]
+            if entry.youngest is None or not any(entry.youngest is r for r in removed):
+                continue
+            entry.youngest = None
+            if entry.synced:
+                entry.pending = True
+                entry.synced = False
+            else:
+                for record in self._instances(number):
+                    if not any(record is r for r in removed):
+                        record.tracked = False
+        for record in self.records.values():
+            if record.tracked and record.next is not None and any(record.next is r for r in removed):
+                if not any(record is r for r in removed):
+                    record.marked = True
+        for record in removed:
+            del self.records[record.lq]
+
+    def armed(self, record):
+        """A prediction is armed for a launch when it arrives before the issue and stays in one word."""
+        if record.prediction is None:
+            return False
+        if (record.prediction & 7) + record.size > 8:
+            return False
+        return record.issue is None or record.issue > record.arrive

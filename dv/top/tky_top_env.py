@@ -12,8 +12,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "models"))
 
 from tky_l2_model import L2Config, L2Model  # noqa: E402
-from tky_ref_model import (AMO_FUNCS, FAULT_NONE, MASK64, RPL_NAMES, SIZE_CODE, Context, Op, RefModel,  # noqa: E402
-                           initial_byte)
+from tky_ref_model import (AMO_FUNCS, FAULT_NONE, MASK64, RPL_ADDR, RPL_NAMES, SIZE_CODE, Context,  # noqa: E402
+                           ContextSlots, LapModel, Op, RefModel, initial_byte)
 from tky_walker_model import WalkerConfig, WalkerModel  # noqa: E402
 
 SOP_CODE = {"store": 0, "amo": 1, "lr": 2, "sc": 3, "fence": 4}
@@ -27,6 +27,10 @@ PC_W = 64
 XLEN = 64
 ASID_W = 16
 PRIV_W = 2
+
+REG_SSBD = 0x00C
+REG_CLEAR_INTERVAL = 0x010
+REG_CTX_FLUSH = 0x014
 
 # A store address is in the SQ two cycles after the port takes it (S2)
 STORE_ADDR_KNOWN = 2
@@ -85,6 +89,8 @@ class Slot:
     entry_cycle: int = None
     early: bool = False
     unknown_at_issue: bool = False
+    launch_cycle: int = None
+    pred_result: tuple = None
 
 
 @dataclass(eq=False)
@@ -129,6 +135,10 @@ class CoreModel:
         self.replay_log = []
         self.speculation_log = []
         self.trail = {}
+        self.lap = LapModel(self.threads)
+        self.context_slots = ContextSlots(self.threads)
+        self.ssbd = 0
+        self.lap_stats = dict(launches=0, pred_results=0, verified=0, reruns=0, addr_replays=0)
         self.hold_commit = [False] * self.threads
         self.hold_dispatch = [False] * self.threads
         self.hold_issue = False
@@ -151,6 +161,14 @@ class CoreModel:
         self.flushed_at = {}
         self.replay = [None] * self.threads
         self.replay_seen = [None] * self.threads
+        self.lap_events = dict(dispatches=[], commits=[], issues=[], flushes=[], partition_flushes=[])
+
+        # Reset clears the predictor and the context slots; each thread takes a slot again
+        self.lap.reset()
+        self.context_slots.reset()
+        for tid in range(self.threads):
+            context = self.env.ref.ctx[tid]
+            self.context_slots.select(tid, context.priv, context.asid)
         self._withdrawn = set()
         self._committed_now = []
         self.last_progress = self.env.cycle
@@ -269,6 +287,7 @@ class CoreModel:
             self.inflight[tid] = window[:index]
             if reason != "replay":
                 self.env.ref.flush(tid, slot.ref.seq)
+            self.lap_events["flushes"].append((tid, slot.ref.seq))
             real = [s for s in removed if not s.wrong_path]
             if skip:
                 self.prog_index[tid] = slot.prog.index + 1
@@ -333,6 +352,8 @@ class CoreModel:
                 continue
             if live and index > window.index(held.slot):
                 self.env.error(f"replay request of thread {tid} moved from ROB {held.rob} to younger ROB {rob}")
+            if cause == RPL_ADDR:
+                self._check_addr_replay(slot)
             low, high = self.cfg.replay_delay
             self.replay[tid] = PendingReplay(rob, cause, slot, now, now + self.rng.randint(low, high))
 
@@ -383,6 +404,7 @@ class CoreModel:
                         break
                     self._commit_load(slot)
                     self._committed_now.append(slot)
+                    self.lap_events["commits"].append((slot.lq_idx, slot.prog.va))
                     ld_ports.append(slot.lq_idx)
                 elif kind == "store":
                     if (slot.completion is None or slot.completion[0] != FAULT_NONE or len(st_ports) == 2
@@ -559,6 +581,10 @@ class CoreModel:
                     store_left = 0
                 self._consume(tid, wrong, slot, now)
         self._disp_ld_valid = (1 << len(ld_slots)) - 1
+        for slot in ld_slots:
+            context = self.context_slots.current[slot.tid]
+            self.lap_events["dispatches"].append((slot.lq_idx, slot.tid, slot.ref.seq, slot.prog.pc, slot.prog.size,
+                                                  0 if context is None else context))
         dut.s_disp_ld_tid.value = pack([s.tid for s in ld_slots] + [0, 0], 1)
         dut.s_disp_ld_rob.value = pack([s.rob for s in ld_slots] + [0, 0], ROB_W)
         dut.s_disp_ld_pc.value = pack([s.prog.pc for s in ld_slots] + [0, 0], PC_W)
@@ -651,6 +677,8 @@ class CoreModel:
                 slot.issue_cycle = now
                 slot.unknown_at_issue = self._older_address_unknown(slot, now)
                 self.note(slot.prog, "issue", now)
+                if self._live(slot):
+                    self.lap_events["issues"].append((slot.lq_idx, slot.prog.va))
                 self.stats["issued"] += 1
             else:
                 self._issue_held[port] = slot
@@ -664,6 +692,115 @@ class CoreModel:
         self._sample_loads(now)
         self._sample_completion(now)
         self._sample_replay()
+        self._sample_verify(now)
+        self.lap.step(now, **self.lap_events)
+        self.lap_events = dict(dispatches=[], commits=[], issues=[], flushes=[], partition_flushes=[])
+
+    # Loads launched on a predicted address
+
+    def _lap_record(self, slot):
+        record = self.lap.records.get(slot.lq_idx)
+        if record is None or record.tid != slot.tid or record.seq != slot.ref.seq:
+            return None
+        return record
+
+    def _note_launch(self, tid, rob, cycle):
+        """A wakeup of a load that the core has not issued yet is a launch on a predicted address."""
+        if tid >= self.threads:
+            return
+        index = self._slot_index(tid, rob)
+        if index is None:
+            return
+        slot = self.inflight[tid][index]
+        if slot.prog.kind != "load" or (slot.issue_cycle is not None and slot.issue_cycle <= cycle):
+            return
+        record = self._lap_record(slot)
+        where = f"thread {tid} ROB {rob} pc {slot.prog.pc:#x} va {slot.prog.va:#x}"
+        if slot.launch_cycle is not None:
+            self.env.error(f"{where}: second launch")
+        elif record is None or not self.lap.armed(record) or cycle < record.arrive:
+            self.env.error(f"{where}: launch in cycle {cycle} that the predictor model does not arm "
+                           f"({'no record' if record is None else f'prediction {record.prediction}'})")
+        priv = self.env.ref.ctx[tid].priv
+        if (self.ssbd >> (4 * tid + priv)) & 1 and self._older_address_unknown(slot, cycle):
+            self.env.error(f"{where}: launch under SSBD before every older store address was known")
+        for older in self.inflight[tid][:index]:
+            if older.prog.kind == "fence" and older.completion is None:
+                self.env.error(f"{where}: launch past an incomplete older fence")
+                break
+        slot.launch_cycle = cycle
+        self.lap_stats["launches"] += 1
+        self.note(slot.prog, "launch", cycle)
+
+    def _take_pred_result(self, slot, fault, data, now):
+        where = f"thread {slot.tid} ROB {slot.rob}"
+        if slot.launch_cycle is None or now != slot.launch_cycle + 4:
+            self.env.error(f"{where}: predicted result in cycle {now} without a launch four cycles earlier")
+        if fault != FAULT_NONE:
+            self.env.error(f"{where}: predicted result reports fault {fault}")
+        if slot.pred_result is not None or slot.result is not None:
+            self.env.error(f"{where}: predicted result after another result")
+        slot.pred_result = (fault, data, now)
+        self.lap_stats["pred_results"] += 1
+        self.note(slot.prog, "pred_result", (now, fault, data))
+
+    def _sample_verify(self, now):
+        """m_ldvf_* completes a load whose predicted result is now known to be on its real address."""
+        dut = self.dut
+        valid = int(dut.m_ldvf_valid.value)
+        for port in range(2):
+            if not (valid >> port) & 1:
+                continue
+            tid = bits(int(dut.m_ldvf_tid.value), port, 1)
+            rob = bits(int(dut.m_ldvf_rob.value), port, ROB_W)
+            lq_idx = bits(int(dut.m_ldvf_lq_idx.value), port, LQ_IDX_W)
+            slot = self.lq_owner.get(lq_idx)
+            if slot is None or slot.tid != tid or slot.rob != rob:
+                if ("ld", tid, lq_idx, rob) not in self.removed_now:
+                    self.env.error(f"address match for thread {tid} ROB {rob} LQ {lq_idx}, no such load in flight")
+                continue
+            where = f"thread {tid} ROB {rob}"
+            record = self._lap_record(slot)
+            if slot.pred_result is None:
+                self.env.error(f"{where}: address match without a predicted result")
+                continue
+            if slot.issue_cycle is None or now < slot.issue_cycle + 2:
+                self.env.error(f"{where}: address match earlier than two cycles after the issue")
+            if record is None or record.prediction != slot.prog.va & MASK64:
+                self.env.error(f"{where}: address match, but the predictor model predicted "
+                               f"{None if record is None else record.prediction} for va {slot.prog.va:#x}")
+            if slot.result is not None:
+                self.env.error(f"{where}: address match after a real result")
+                continue
+            fault, data, _ = slot.pred_result
+            slot.result = (fault, data, now)
+            self.env.ref.take_result(slot.ref, fault, data)
+            self.note(slot.prog, "result", (now, fault, data))
+            self.note(slot.prog, "verified", now)
+            self.lap_stats["verified"] += 1
+
+    def _check_addr_replay(self, slot):
+        record = self._lap_record(slot)
+        self.lap_stats["addr_replays"] += 1
+        if slot.pred_result is None:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay of a load that sent no "
+                           "predicted data")
+        elif record is not None and record.prediction == slot.prog.va & MASK64:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay, but the predictor model "
+                           "predicted the real address")
+
+    def select_context(self, tid, priv, asid):
+        """Make a thread's context current in the context-slot model; a newly taken slot is flushed."""
+        slot, flushed = self.context_slots.select(tid, priv, asid)
+        if flushed:
+            self.lap_events["partition_flushes"].append((tid, slot))
+
+    def flush_partitions(self, mask):
+        """CTX_FLUSH bit 4t+s flushes slot s of thread t."""
+        for tid in range(self.threads):
+            for slot in range(4):
+                if (mask >> (4 * tid + slot)) & 1:
+                    self.lap_events["partition_flushes"].append((tid, slot))
 
     # Per-op trail for directed tests
 
@@ -742,6 +879,7 @@ class CoreModel:
             if (wk_valid >> pipe) & 1:
                 self.wakeups[pipe][now] = (bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W))
                 self._note_entry(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
+                self._note_launch(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
             if (can_valid >> pipe) & 1:
                 self.stats["cancels"] += 1
                 if now - 2 not in self.wakeups[pipe]:
@@ -775,10 +913,19 @@ class CoreModel:
                 return
             self.env.error(f"result for thread {tid} ROB {rob} LQ {lq_idx}, no such load in flight")
             return
+        pred = (int(dut.m_ldres_pred.value) >> pipe) & 1
+        if pred:
+            self._take_pred_result(slot, fault, data, now)
+            return
         if slot.issue_cycle is None or now < slot.issue_cycle + 4:
             self.env.error(f"result for thread {tid} ROB {rob} earlier than four cycles after its issue")
             return
-        if slot.result is not None:
+        if slot.pred_result is not None:
+            record = self._lap_record(slot)
+            if record is None or record.prediction == slot.prog.va & MASK64:
+                self.env.error(f"thread {tid} ROB {rob}: second access after a launch on a matching address")
+            self.lap_stats["reruns"] += 1
+        elif slot.result is not None:
             self.env.error(f"second result for thread {tid} ROB {rob}")
         slot.result = (fault, data, now)
         self.env.ref.take_result(slot.ref, fault, data)
@@ -882,6 +1029,7 @@ class TopEnv:
     def set_context(self, tid, priv, sv39, asid=0, sum_bit=False, mxr=False):
         self.ref.set_context(tid, priv=priv, sv39=sv39, asid=asid, sum=sum_bit, mxr=mxr)
         self.walker.asid[tid] = asid
+        self.core.select_context(tid, priv, asid)
         self._drive_context()
 
     def _drive_context(self):
@@ -1116,6 +1264,16 @@ class TopEnv:
                 return result
             await FallingEdge(dut.clk)
         raise AssertionError("APB access got no PREADY")
+
+    async def set_ssbd(self, value):
+        _, error = await self.apb(REG_SSBD, value)
+        assert not error, "SSBD write refused"
+        self.core.ssbd = value
+
+    async def flush_contexts(self, mask):
+        _, error = await self.apb(REG_CTX_FLUSH, mask)
+        assert not error, "CTX_FLUSH write refused"
+        self.core.flush_partitions(mask)
 
     async def sfence(self, tid, va=None, asid=None):
         dut = self.dut
