@@ -470,3 +470,343 @@ async def alias_traces(dut):
     assert figures["share"] >= ALIAS_SHARE_TARGET, f"early share {100 * figures['share']:.1f}% below target"
     assert figures["per_thousand"] <= ALIAS_REPLAY_TARGET, \
         f"{figures['per_thousand']:.2f} violation replays per 1,000 loads above target"
+
+
+# Loads launched on a predicted address
+
+LAP_PA = 0x8700_0000
+
+
+def lap_report(env, label):
+    stats = env.core.lap_stats
+    counts = env.core.lap.counts
+    env.log.info(f"{label}: model {counts}, launches {stats['launches']}, predicted results "
+                 f"{stats['pred_results']}, matched {stats['verified']}, re-runs {stats['reruns']}, "
+                 f"address-mispredict replays {stats['addr_replays']}")
+
+
+def stream(pc, base, stride, count, delay):
+    return [ProgOp("load", base + stride * index, 8, pc=pc, delay=delay) for index in range(count)]
+
+
+def interleave(*streams):
+    ops = []
+    for group in zip(*streams):
+        ops.extend(group)
+    return ops
+
+
+def lap_env(dut, max_cycles=80000, **core):
+    core_cfg = CoreConfig(seed=SEED + 17, operand_delay=(0, 2), **core)
+    env = TopEnv(dut, threads=THREADS, seed=SEED, core_cfg=core_cfg, l2_cfg=L2Config(seed=SEED, latency=(3, 10)),
+                 max_cycles=max_cycles)
+    bare_setup(env)
+    return env
+
+
+def completed_from_prediction(env, ops):
+    loads = [op for op in ops if op.kind == "load"]
+    matched = sum(1 for op in loads if env.core.events(op, "verified"))
+    return matched, len(loads)
+
+
+@cocotb.test()
+async def lap_stride_steady(dut):
+    """Stride streams on both threads reach the steady state and complete from predicted addresses."""
+    env = lap_env(dut)
+    await env.start()
+    programs = []
+    for tid in range(env.threads):
+        base = LAP_PA + tid * THREAD_STRIDE
+        strides = (8, 16, -8)
+        starts = [base + 0x1000 * k + (0xF00 if strides[k] < 0 else 0) for k in range(3)]
+        await warm_lines(env, tid, [start + sign * 64 * line for start, sign in
+                                    zip(starts, (1, 1, -1)) for line in range(44)])
+        programs.append(interleave(*[stream(0x5000 + 0x20 * k, starts[k], strides[k], 160, 12)
+                                     for k in range(3)]))
+    for tid in range(env.threads):
+        env.core.load_program(tid, programs[tid])
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=60000)
+    await env.finish()
+    lap_report(env, "stride streams")
+    for tid in range(env.threads):
+        matched, loads = completed_from_prediction(env, programs[tid])
+        env.log.info(f"thread {tid}: {matched} of {loads} loads ({100 * matched / loads:.1f}%) completed from a "
+                     "predicted address")
+        assert matched > 0, f"thread {tid}: no load completed from a predicted address"
+
+
+async def mismatch_rounds(dut, sent):
+    """Steady streams whose address jumps; the prediction points to a warm line (data sent) or a cold one
+    (launch dropped)."""
+    env = lap_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 137 + int(sent))
+    label = "mismatch with data sent" if sent else "mismatch with the launch dropped"
+    rounds = Rounds(env, label)
+    seen = 0
+    for tid in range(env.threads):
+        for index in range(6):
+            base = LAP_PA + tid * THREAD_STRIDE + 0x2_0000 + 0x2000 * index
+            far = base + 0x1000
+            steady = 24
+            warm = [base + 64 * line for line in range(5 if sent else steady // 8)] + [far]
+            await warm_lines(env, tid, warm)
+            pc = 0x6000 + 0x40 * index
+            ops = stream(pc, base, 8, steady, 16)
+            jump = ProgOp("load", far + 8 * rng.randrange(8), 8, pc=pc, delay=24)
+            ops.append(jump)
+            await run_ops(env, tid, ops)
+            rounds.count += 1
+            tag = f"thread {tid} round {index}"
+            launched = env.core.events(jump, "launch")
+            predicted = env.core.events(jump, "pred_result")
+            causes = [cause for _, cause in env.core.events(jump, "replay")]
+            if not launched:
+                env.log.info(f"{tag}: the jumping load was not launched")
+                continue
+            if predicted and not sent:
+                rounds.fail(f"{tag}: launch on a cold line sent predicted data")
+            if predicted:
+                seen += 1
+                if 2 not in causes:
+                    rounds.fail(f"{tag}: predicted data of a wrong address was sent and no address-mispredict "
+                                f"replay named the load (replays {causes})")
+            else:
+                seen += int(not sent)
+                if 2 in causes:
+                    rounds.fail(f"{tag}: address-mispredict replay although no predicted data was sent")
+    lap_report(env, label)
+    if not seen:
+        rounds.fail("no jumping load was launched, so the case was not reached")
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def lap_mismatch_sent(dut):
+    """A launch on a wrong address sends its data; the load is replayed with cause address mispredict."""
+    await mismatch_rounds(dut, sent=True)
+
+
+@cocotb.test()
+async def lap_mismatch_unsent(dut):
+    """A launch on a wrong address misses and is dropped; the load runs as issued with no replay."""
+    await mismatch_rounds(dut, sent=False)
+
+
+@cocotb.test()
+async def lap_flush_repair(dut):
+    """Flushes in the middle of a loop with many instances in flight; the repaired next address predicts
+    the surviving instances and the ones dispatched after the flush."""
+    env = lap_env(dut, flush_rate=0.01)
+    await env.start()
+    programs = []
+    for tid in range(env.threads):
+        base = LAP_PA + tid * THREAD_STRIDE + 0x4_0000
+        await warm_lines(env, tid, [base + 64 * line for line in range(40)])
+        programs.append(interleave(stream(0x7000, base, 8, 300, 20), stream(0x7040, base + 0x800, 16, 300, 20)))
+    for tid in range(env.threads):
+        env.core.load_program(tid, programs[tid])
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=60000)
+    await env.finish()
+    lap_report(env, "flush repair")
+    counts = env.core.lap.counts
+    env.log.info(f"flushes {env.core.stats['flushes']}, repairs {counts['repaired']}")
+    assert env.core.stats["flushes"] > 0, "no flush"
+    assert counts["repaired"] > 0, "no flush removed a tracked instance with survivors, so no repair happened"
+    for tid in range(env.threads):
+        matched, loads = completed_from_prediction(env, programs[tid])
+        env.log.info(f"thread {tid}: {matched} of {loads} loads completed from a predicted address")
+        assert matched > 0, f"thread {tid}: no load completed from a predicted address"
+
+
+@cocotb.test()
+async def lap_cross_context(dut):
+    """One PC trained with different strides by another thread and by another ASID of the same thread never
+    changes the victim's predictions."""
+    env = lap_env(dut)
+    pages = 16
+    for tid in range(env.threads):
+        for asid in (1, 2):
+            table = env.ref.pages[tid]
+            for page in range(pages):
+                va = 0x0070_0000 + 0x1000 * page
+                if table.lookup(va) is None:
+                    table.map(va, LAP_PA + tid * THREAD_STRIDE + 0x6_0000 + 0x1000 * page, perm="rwuad")
+    for tid in range(env.threads):
+        env.set_context(tid, priv=PRIV_U, sv39=True, asid=1)
+        env.load_pages(tid)
+    await env.start()
+    base = 0x0070_0000
+    victim_ops = []
+
+    async def phase(tid, asid, stride, count, victim, first=0):
+        env.set_context(tid, priv=PRIV_U, sv39=True, asid=asid)
+        env.load_pages(tid)
+        await env.sfence(tid)
+        ops = stream(0x8000, base + stride * first, stride, count, 12)
+        if victim:
+            victim_ops.extend(ops)
+        return ops
+
+    # Warm the lines of both ASIDs on every thread
+    for tid in range(env.threads):
+        for asid in (1, 2):
+            env.set_context(tid, priv=PRIV_U, sv39=True, asid=asid)
+            env.load_pages(tid)
+            await env.sfence(tid)
+            await warm_lines(env, tid, [base + 64 * line for line in range(0x8000 // 64 + 16)])
+
+    # Victim trains stride 8 on thread 0 ASID 1, the adversary stride 24 on thread 1 at the same PC
+    ops = [await phase(0, 1, 8, 120, True)]
+    if env.threads > 1:
+        ops.append(await phase(1, 1, 24, 120, False))
+    for tid, program in enumerate(ops):
+        env.core.load_program(tid, program)
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=30000)
+
+    # The adversary moves to ASID 2 of thread 0 and trains stride 16, then the victim comes back
+    await run_ops(env, 0, await phase(0, 2, 16, 120, False), max_cycles=30000)
+    await run_ops(env, 0, await phase(0, 1, 8, 120, True, first=120), max_cycles=30000)
+    await env.finish()
+    lap_report(env, "cross context")
+    mismatched = [op for op in victim_ops if env.core.events(op, "pred_result") and not env.core.events(op, "verified")]
+    matched, loads = completed_from_prediction(env, victim_ops)
+    env.log.info(f"victim: {matched} of {loads} loads completed from a predicted address, {len(mismatched)} "
+                 "predicted on a wrong address")
+    assert not mismatched, "a victim load was launched on a wrong address"
+    assert matched > 0, "no victim load completed from a predicted address"
+
+
+@cocotb.test()
+async def lap_fence_block(dut):
+    """SSBD and an older FENCE hold launches; fenced store-buffering and message-passing tests with the
+    predictor in the steady state."""
+    env = lap_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 139)
+
+    # SSBD for each thread at its privilege, with older store addresses late
+    for tid in range(env.threads):
+        base = LAP_PA + tid * THREAD_STRIDE + 0x8_0000
+        await warm_lines(env, tid, [base + 64 * line for line in range(24)])
+        await env.set_ssbd(1 << (4 * tid + env.ref.ctx[tid].priv))
+        ops = []
+        for index in range(120):
+            ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9000, delay=14))
+            if index % 4 == 3:
+                ops.append(ProgOp("store", base + 0x800 + 8 * index, 8, data=index, pc=0x9004,
+                                  addr_delay=rng.randint(2, 30)))
+        await run_ops(env, tid, ops, max_cycles=20000)
+        await env.set_ssbd(0)
+        lap_report(env, f"SSBD thread {tid}")
+
+        # An older FENCE every eight loads
+        ops = []
+        for index in range(120):
+            ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9100, delay=14))
+            if index % 8 == 7:
+                ops.append(ProgOp("fence", pc=0x9104))
+        await run_ops(env, tid, ops, max_cycles=20000)
+        lap_report(env, f"fences thread {tid}")
+    launches = env.core.lap_stats["launches"]
+    if env.threads > 1:
+        await fenced_litmus(env, rng)
+    await env.finish()
+    assert launches > 0, "no load was launched on a predicted address"
+
+
+async def fenced_litmus(env, rng):
+    """Store buffering and message passing with fences, where every load address follows a stride across
+    rounds so that the predictor launches it."""
+    from tky_ref_model import Litmus
+    from tky_top_tests import add_thread_events, litmus_value, run_round
+    base = LAP_PA + 0xA_0000
+    forbidden = []
+    for kind in ("store buffering", "message passing"):
+        for index in range(24):
+            x = base + (0x4_0000 if kind == "message passing" else 0) + 0x200 * index
+            y = x + 0x100
+            initial = {x: env.ref.read(x, 8), y: env.ref.read(y, 8)}
+            if kind == "store buffering":
+                programs = []
+                for tid, (mine, other) in enumerate(((x, y), (y, x))):
+                    programs.append([ProgOp("store", mine, 8, data=litmus_value(index, tid, 0), pc=0xA000 + tid,
+                                            addr_delay=rng.randint(0, 10), data_delay=rng.randint(0, 10)),
+                                     ProgOp("fence", pc=0xA010),
+                                     ProgOp("load", other, 8, pc=0xA020 + 0x40 * tid, delay=rng.randint(8, 20))])
+            else:
+                reader = [ProgOp("load", y, 8, pc=0xA100, delay=rng.randint(8, 30)), ProgOp("fence", pc=0xA110),
+                          ProgOp("load", x, 8, pc=0xA120, delay=rng.randint(8, 30))]
+                writer = [ProgOp("store", x, 8, data=litmus_value(index, 1, 0), pc=0xA140,
+                                 addr_delay=rng.randint(0, 20), data_delay=rng.randint(0, 20)),
+                          ProgOp("fence", pc=0xA150),
+                          ProgOp("store", y, 8, data=litmus_value(index, 1, 1), pc=0xA160,
+                                 addr_delay=rng.randint(0, 20), data_delay=rng.randint(0, 20))]
+                programs = [reader, writer]
+            seen = await run_round(env, programs)
+            test = Litmus(initial)
+            for tid in range(2):
+                add_thread_events(test, tid, programs[tid], seen)
+            verdict = test.check()
+            if verdict:
+                forbidden.append(f"{kind} round {index}: {verdict}")
+        lap_report(env, f"fenced {kind}")
+    for text in forbidden:
+        env.log.error(text)
+    assert not forbidden, forbidden[0]
+
+
+@cocotb.test()
+async def lap_snoop_wrong_address(dut):
+    """An older load launched on a wrong predicted address does not count as having read data: a snoop to
+    the line of a younger same-address load replays the younger one."""
+    from tky_ref_model import Litmus
+    env = lap_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 149)
+    base = LAP_PA + 0xC_0000
+    target = base + 0x1000
+    forbidden = []
+    await warm_lines(env, 0, [base + 64 * line for line in range(4)])
+    for index in range(24):
+        word = target + 0x40 * (index % 16)
+        await warm_lines(env, 0, [word])
+        initial = {word: env.ref.read(word, 8)}
+
+        # Train a stride whose next prediction lands on a cold line, so the launch is dropped
+        pc = 0xB000 + 0x40 * index
+        ops = stream(pc, base + 0x2000 * (index + 1), 8, 16, 4)
+        older = ProgOp("load", word, 8, pc=pc, delay=rng.randint(10, 30))
+        younger = ProgOp("load", word, 8, pc=pc + 0x20, delay=0)
+        ops += [older, younger]
+        env.core.load_program(0, ops)
+        env.core.append_fences()
+        new_value = 0x6B00_0000_0000_0000 | index
+        writer = cocotb.start_soon(snoop_write(env, word, new_value, rng.randint(20, 60)))
+        await env.run_until_done(max_cycles=4000)
+        await writer
+        seen_old = committed_value(env, older)
+        seen_young = committed_value(env, younger)
+        test = Litmus(initial)
+        test.load(0, word, seen_old)
+        test.load(0, word, seen_young)
+        test.store("ext", word, new_value)
+        verdict = test.check()
+        if verdict:
+            forbidden.append(f"round {index}: older {seen_old:#x} younger {seen_young:#x}: {verdict}")
+    lap_report(env, "snoop against a wrong launch")
+    await env.finish()
+    for text in forbidden:
+        env.log.error(text)
+    assert not forbidden, forbidden[0]
+
+
+async def snoop_write(env, word, value, delay):
+    from tky_top_tests import word_patch
+    await env.wait_cycles(delay)
+    env.l2.ext_store(word // 64, word_patch(word % 64, value))
