@@ -968,8 +968,8 @@ def fits_stride(value):
 
 
 class ContextSlots:
-    """Per-thread map of (privilege, ASID) to one of four slots; a new context takes the least recently
-    used slot, and that slot's partitions are flushed first."""
+    """Per-thread map of (privilege, ASID) to one of four slots. A new context takes the lowest slot unused
+    since reset, or else the least recently selected one, whose partitions are flushed first."""
 
     def __init__(self, threads):
         self.slots = [[None] * LAP_SLOTS for _ in range(threads)]
@@ -982,6 +982,9 @@ class ContextSlots:
         flushed = False
         if key in self.slots[tid]:
             slot = self.slots[tid].index(key)
+        elif None in self.slots[tid]:
+            slot = self.slots[tid].index(None)
+            self.slots[tid][slot] = key
         else:
             slot = self.order[tid][0]
             self.slots[tid][slot] = key

@@ -27,6 +27,7 @@ PC_W = 64
 XLEN = 64
 ASID_W = 16
 PRIV_W = 2
+PRIV_M = 3
 
 REG_SSBD = 0x00C
 REG_CLEAR_INTERVAL = 0x010
@@ -91,6 +92,7 @@ class Slot:
     unknown_at_issue: bool = False
     launch_cycle: int = None
     pred_result: tuple = None
+    ssbd: bool = False
 
 
 @dataclass(eq=False)
@@ -168,7 +170,8 @@ class CoreModel:
         self.context_slots.reset()
         for tid in range(self.threads):
             context = self.env.ref.ctx[tid]
-            self.context_slots.select(tid, context.priv, context.asid)
+            translated = context.sv39 and context.priv != PRIV_M
+            self.context_slots.select(tid, context.priv, context.asid if translated else 0)
         self._withdrawn = set()
         self._committed_now = []
         self.last_progress = self.env.cycle
@@ -528,6 +531,7 @@ class CoreModel:
         slot.base = (op.va - slot.offset) & MASK64
         if op.kind == "load":
             slot.older_stores = [s for s in self.inflight[tid] if s.prog.kind == "store"]
+            slot.ssbd = bool((self.ssbd >> (4 * tid + self.env.ref.ctx[tid].priv)) & 1)
         self.inflight[tid].append(slot)
         self.stats["dispatched"] += 1
         return slot
@@ -721,8 +725,7 @@ class CoreModel:
         elif record is None or not self.lap.armed(record) or cycle < record.arrive:
             self.env.error(f"{where}: launch in cycle {cycle} that the predictor model does not arm "
                            f"({'no record' if record is None else f'prediction {record.prediction}'})")
-        priv = self.env.ref.ctx[tid].priv
-        if (self.ssbd >> (4 * tid + priv)) & 1 and self._older_address_unknown(slot, cycle):
+        if slot.ssbd and self._older_address_unknown(slot, cycle):
             self.env.error(f"{where}: launch under SSBD before every older store address was known")
         for older in self.inflight[tid][:index]:
             if older.prog.kind == "fence" and older.completion is None:
@@ -1029,7 +1032,7 @@ class TopEnv:
     def set_context(self, tid, priv, sv39, asid=0, sum_bit=False, mxr=False):
         self.ref.set_context(tid, priv=priv, sv39=sv39, asid=asid, sum=sum_bit, mxr=mxr)
         self.walker.asid[tid] = asid
-        self.core.select_context(tid, priv, asid)
+        self.core.select_context(tid, priv, asid if sv39 and priv != PRIV_M else 0)
         self._drive_context()
 
     def _drive_context(self):
