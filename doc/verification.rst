@@ -194,6 +194,112 @@ folder of their own, so the plain trace replay does not read them.
 and rl bits, operand and old value, an LR as ``R`` and an SC as ``C`` with
 its data and result, and checks each against QEMU's register file.
 
+Violations, prediction and replay
+---------------------------------
+
+The top-level tests of the violation search, both predictors and the
+replay response sit in ``dv/top/tky_spec_tests.py``. The core model answers
+a replay request after a random delay of 1 to 16 cycles, drawn again when
+the request moves to an older operation, by flushing the thread from the
+named operation and dispatching it again. It commits nothing at or past a
+pending request, and it fails the run when a request moves to a younger
+operation, names an operation that is not in flight or is committed, or
+when a commit lands at or past a pending request. An offer of a removed
+operation stays up in the cycle of the replay flush and is withdrawn in
+the next.
+
+A wakeup of a load that the core has not issued yet is taken as a launch on
+a predicted address. The reference model keeps the load-address predictor
+of ``doc/interface.rst`` cycle by cycle from the dispatch, commit, issue and
+flush events at the ports, so it knows which loads are armed and on which
+address. A launch that it does not arm, a launch under SSBD ahead of an
+older store address or past an incomplete fence or atomic, an
+``m_ldvf_*`` match on an address that the model predicts wrongly, a
+second access after a matching launch, and an address-mispredict replay
+without wrong predicted data all fail the run. A result with
+``m_ldres_pred`` set is committed only after its match.
+
+For every committed load the core model records whether an older store of
+its thread in flight overlapped it, whether it met an older store address
+that was not yet in the SQ (two cycles after the store-address port took
+it), and whether it entered a pipe before that address was known. The
+early-issue share is the share of loads without a true older alias that
+met an unknown older store address and still entered a pipe first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``violation_e1``, ``violation_e2``, ``violation_e3``, ``violation_wb``, ``violation_lq``
+     - An L1-hit load issued so that an older overlapping store address
+       reaches the SQ while the load is in E1, E2, E3, the writeback
+       register or the LQ; the stage is measured from the wakeup, a load
+       that sent stale data must be named by an order-violation replay
+   * - ``violation_split_forward``
+     - A split load forwards one part from a younger store and overlaps the
+       resolving store on the other part
+   * - ``violation_committed_source_wrap``
+     - A load forwards from a committed store held in the SQ past 128
+       younger commits, and an older uncommitted store resolves on it
+   * - ``violation_after_walk``
+     - A store whose page walks resolves after a younger load to the same
+       physical bytes through another mapping has run
+   * - ``violation_younger_source``
+     - A load forwarded in full from a store younger than the resolving
+       one must not be replayed
+   * - ``violation_completion_order``
+     - The core commits in the cycle after a store completes with only the
+       requests visible at the completion
+   * - ``random_speculative``
+     - Random traffic with late store addresses, flushes and wrong-path
+       operations on both threads
+   * - ``alias_traces``
+     - Every RV64 trace with store addresses delayed 6 to 24 cycles; the
+       early-issue share (at least 85%) and order-violation replays per
+       1,000 loads (at most 2), both after the first 1,000 committed loads
+   * - ``mdp_ssbd``
+     - SSBD for each thread and privilege: no load of that thread and
+       privilege runs before an older store address, the other thread does
+   * - ``mdp_two_stores_one_set``
+     - A load that aliases a late store while a second store joins its set
+       once; no violation in the second half of 200 iterations
+   * - ``mdp_clear_with_update``
+     - No violation returns while clearing is disabled; clear intervals of
+       17 to 48 cycles meet violation updates and violations return
+   * - ``mdp_context_flush``, ``mdp_context_switch``
+     - A context flush in mid-traffic drops only that thread's training; a
+       context switch keeps each context's training
+   * - ``mdp_cross_context``
+     - Another thread and another ASID train aliasing at the victim's PCs;
+       every non-aliasing victim load still runs early
+   * - ``lap_stride_steady``
+     - Stride streams of three PCs per thread; reports the share of loads
+       completed from a predicted address
+   * - ``lap_mismatch_sent``, ``lap_mismatch_unsent``
+     - A steady stream jumps; with the predicted line in the L1 the wrong
+       data is sent and an address-mispredict replay must follow, with it
+       missing the launch is dropped and no replay may follow
+   * - ``lap_flush_repair``
+     - Random flushes in loops with many instances in flight
+   * - ``lap_cross_context``
+     - One PC trained with other strides by the other thread and by another
+       ASID; no victim load is launched on a wrong address
+   * - ``lap_fence_block``
+     - SSBD and fences in steady streams, then fenced store-buffering and
+       message-passing rounds whose loads follow a stride across rounds
+   * - ``lap_snoop_wrong_address``
+     - An older load whose launch on a wrong address is dropped and a
+       younger same-address load, with a remote write to the word; each
+       round against RVWMO
+
+The clear-interval test cannot place a clear in the exact cycle of a
+violation update from the ports, so it relies on many short intervals and
+checks correctness and the return of violations only. The MDP tests judge
+whether a load waited from its pipe entry against older store addresses,
+not from the predictor's own state.
+
 Protocol models
 ---------------
 

@@ -200,7 +200,7 @@ async def violation_split_forward(dut):
             pc = 0x3000 + 16 * index
             issue = 6
             old = ProgOp("store", old_va, old_size, data=rng.getrandbits(64), pc=pc,
-                         addr_delay=issue + rng.randint(-1, 6), data_delay=0)
+                         addr_delay=issue + rng.randint(1, 8), data_delay=0)
             young = ProgOp("store", word if forwarded == "low" else word + 8, 8, data=rng.getrandbits(64),
                            pc=pc + 4, addr_delay=0, data_delay=0)
             load = ProgOp("load", load_va, 8, pc=pc + 8, delay=issue)
@@ -810,3 +810,279 @@ async def snoop_write(env, word, value, delay):
     from tky_top_tests import word_patch
     await env.wait_cycles(delay)
     env.l2.ext_store(word // 64, word_patch(word % 64, value))
+
+
+# Memory dependence prediction
+
+MDP_PA = 0x8900_0000
+
+
+def alias_loop(pc, base, iterations, alias, addr_delay=24, second_store=None):
+    """A store with a late address and a younger load per iteration; the load reads the store's word when
+    alias is true, another word of the line otherwise. second_store(i) may add a store, given as
+    (address, address delay)."""
+    ops = []
+    for index in range(iterations):
+        word = base + 0x40 * (index % 16)
+        ops.append(ProgOp("store", word, 8, data=(pc << 32) | index, pc=pc, addr_delay=addr_delay, data_delay=0))
+        if second_store is not None:
+            extra = second_store(index)
+            if extra is not None:
+                ops.append(ProgOp("store", extra[0], 8, data=(pc << 40) | index, pc=pc + 4, addr_delay=extra[1],
+                                  data_delay=0))
+        ops.append(ProgOp("load", word if alias else word + 8, 8, pc=pc + 8, delay=0))
+    return ops
+
+
+def order_replays(env, ops):
+    loads = [op for op in ops if op.kind == "load"]
+    return [index for index, op in enumerate(loads)
+            if RPL_ORDER in [cause for _, cause in env.core.events(op, "replay")]]
+
+
+def early_loads(env, ops):
+    """Loads that entered a pipe before an older store address was known, out of all loads."""
+    loads = [op for op in ops if op.kind == "load"]
+    entered = [op for op in loads if env.core.events(op, "entry")]
+    early = 0
+    for op in entered:
+        entry = env.core.events(op, "entry")[0]
+        older = [s for s in ops[:ops.index(op)] if s.kind == "store" and env.core.events(s, "sta")]
+        if any(env.core.events(s, "sta")[0] + STORE_ADDR_KNOWN > entry for s in older):
+            early += 1
+    return early, len(loads)
+
+
+def mdp_env(dut, max_cycles=120000):
+    env = violation_env(dut, max_cycles=max_cycles)
+    env.core.cfg.operand_delay = (0, 0)
+    return env
+
+
+async def warm_region(env, tid, base):
+    await warm_lines(env, tid, [base + 0x40 * line for line in range(16)])
+
+
+@cocotb.test()
+async def mdp_ssbd(dut):
+    """SSBD for each thread and privilege holds every load of that thread at that privilege until all
+    older store addresses are known; the other thread and other privileges still issue at once."""
+    env = mdp_env(dut)
+    await env.start()
+    rounds = Rounds(env, "SSBD")
+    for tid in range(env.threads):
+        base = MDP_PA + tid * THREAD_STRIDE
+        await warm_region(env, tid, base)
+        for priv in (0, 1, 3):
+            for other in range(env.threads):
+                env.set_context(other, priv=priv if other == tid else 3, sv39=False)
+            await env.set_ssbd(1 << (4 * tid + priv))
+            programs = [alias_loop(0xC000 + 0x100 * priv + 0x40 * t, MDP_PA + t * THREAD_STRIDE, 24, False)
+                        for t in range(env.threads)]
+            for t in range(env.threads):
+                env.core.load_program(t, programs[t])
+            env.core.append_fences()
+            await env.run_until_done(max_cycles=20000)
+            held, loads = early_loads(env, programs[tid])
+            env.log.info(f"thread {tid} privilege {priv}: {held} of {loads} loads ran early under SSBD")
+            if held:
+                rounds.fail(f"thread {tid} privilege {priv}: {held} loads ran before an older store address "
+                            "was known under SSBD")
+            rounds.count += 1
+            for t in range(env.threads):
+                if t != tid:
+                    early, loads = early_loads(env, programs[t])
+                    env.log.info(f"thread {t} without SSBD: {early} of {loads} loads ran early")
+                    if not early:
+                        rounds.fail(f"thread {t} without SSBD: no load ran early")
+            await env.set_ssbd(0)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def mdp_two_stores_one_set(dut):
+    """A load that truly aliases a late store, while a second store joins its set once: after training no
+    order-violation replay remains."""
+    env = mdp_env(dut)
+    await env.start()
+    rounds = Rounds(env, "two stores of one set")
+    for tid in range(env.threads):
+        base = MDP_PA + tid * THREAD_STRIDE + 0x4000
+        await warm_region(env, tid, base)
+        await warm_region(env, tid, base + 0x1000)
+
+        # The second store aliases the load late in one iteration only, so it joins the load's set once
+        def second(index):
+            if index == 3:
+                return base + 0x40 * (index % 16), 30
+            return base + 0x1000 + 0x40 * (index % 16), 0
+
+        ops = alias_loop(0xD000 + 0x100 * tid, base, 200, True, second_store=second)
+        await run_ops(env, tid, ops, max_cycles=40000)
+        replays = order_replays(env, ops)
+        late = [index for index in replays if index >= 100]
+        env.log.info(f"thread {tid}: order-violation replays at iterations {replays}")
+        rounds.count += 1
+        if not replays:
+            rounds.fail(f"thread {tid}: no violation at all, so the predictor was never trained")
+        if late:
+            rounds.fail(f"thread {tid}: {len(late)} violations in the second half, at {late[:8]}")
+    await env.finish()
+    rounds.check()
+
+
+async def write_clear_interval(env, value):
+    _, error = await env.apb(0x010, value)
+    assert not error, "CLEAR_INTERVAL write refused"
+    readback, _ = await env.apb(0x010)
+    assert readback == value, f"CLEAR_INTERVAL reads {readback}, wrote {value}"
+
+
+@cocotb.test()
+async def mdp_clear_with_update(dut):
+    """A short clear interval makes the clears meet violation updates; violations come back after clears
+    but never while clearing is disabled."""
+    env = mdp_env(dut)
+    await env.start()
+    rounds = Rounds(env, "clear with update")
+    tid = 0
+    base = MDP_PA + 0x8000
+    await warm_region(env, tid, base)
+
+    # Train with clearing disabled: after the first violations none may come back
+    await write_clear_interval(env, 0)
+    ops = alias_loop(0xE000, base, 120, True)
+    await run_ops(env, tid, ops, max_cycles=30000)
+    steady = [index for index in order_replays(env, ops) if index >= 60]
+    env.log.info(f"clearing disabled: violations at {order_replays(env, ops)}")
+    if steady:
+        rounds.fail(f"clearing disabled: violations came back at {steady[:8]}")
+    rounds.count += 1
+
+    # Clear every few dozen cycles, so that some clears land in the cycle of an update
+    for interval in (17, 23, 31, 48):
+        await write_clear_interval(env, interval)
+        ops = alias_loop(0xE000, base, 120, True)
+        await run_ops(env, tid, ops, max_cycles=30000)
+        replays = order_replays(env, ops)
+        env.log.info(f"interval {interval}: {len(replays)} violations over 120 iterations")
+        if len(replays) < 2:
+            rounds.fail(f"interval {interval}: {len(replays)} violations, so the clears had no effect")
+        rounds.count += 1
+    await write_clear_interval(env, 50000)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def mdp_context_flush(dut):
+    """CTX_FLUSH of one thread's slots in mid-traffic drops that thread's training only."""
+    env = mdp_env(dut)
+    await env.start()
+    rounds = Rounds(env, "context flush")
+    bases = [MDP_PA + t * THREAD_STRIDE + 0xC000 for t in range(env.threads)]
+    for tid in range(env.threads):
+        await warm_region(env, tid, bases[tid])
+    programs = [alias_loop(0xF000, bases[t], 80, True) for t in range(env.threads)]
+    for t in range(env.threads):
+        env.core.load_program(t, programs[t])
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=30000)
+
+    # Flush thread 0's slots while both threads run the same trained loops again
+    programs = [alias_loop(0xF000, bases[t], 120, True) for t in range(env.threads)]
+    for t in range(env.threads):
+        env.core.load_program(t, programs[t])
+    env.core.append_fences()
+    await env.wait_cycles(200)
+    flush_cycle = env.cycle
+    await env.flush_contexts(0xF)
+    await env.run_until_done(max_cycles=30000)
+    for tid in range(env.threads):
+        loads = [op for op in programs[tid] if op.kind == "load"]
+        after = [i for i in order_replays(env, programs[tid])
+                 if env.core.events(loads[i], "issue") and env.core.events(loads[i], "issue")[0] > flush_cycle]
+        env.log.info(f"thread {tid}: violations after the flush at iterations {after}")
+        if tid == 0 and not after:
+            rounds.fail("thread 0 kept its training through a flush of its context slots")
+        if tid == 1 and after:
+            rounds.fail(f"thread 1 lost its training when thread 0's slots were flushed ({after[:8]})")
+        rounds.count += 1
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def mdp_context_switch(dut):
+    """Thread 0 switches privilege and ASID between trained loops while thread 1 keeps running; each
+    context keeps its own training."""
+    env = mdp_env(dut)
+    await env.start()
+    rounds = Rounds(env, "context switch")
+    base = MDP_PA + 0x1_0000
+    other = MDP_PA + THREAD_STRIDE + 0x1_0000
+    await warm_region(env, 0, base)
+    if env.threads > 1:
+        await warm_region(env, 1, other)
+        env.core.load_program(1, alias_loop(0xF400, other, 600, True))
+    phases = [("A", 1), ("B", 0), ("A", 1)]
+    seen = {}
+    for name, priv in phases:
+        env.set_context(0, priv=priv, sv39=False)
+        ops = alias_loop(0xF800, base, 60, True)
+        env.core.load_program(0, ops)
+        while not env.core.thread_done(0):
+            await env.wait_cycles(1)
+        replays = order_replays(env, ops)
+        env.log.info(f"context {name} (privilege {priv}): violations at {replays}")
+        if name in seen and replays:
+            rounds.fail(f"context {name} lost its training across a switch: violations at {replays[:8]}")
+        if name not in seen and not replays:
+            rounds.fail(f"context {name}: no violation on first use")
+        seen[name] = replays
+        rounds.count += 1
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=40000)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def mdp_cross_context(dut):
+    """The same PCs on two threads and two ASIDs: an adversary that trains aliasing never makes the
+    victim's non-aliasing loads wait."""
+    env = mdp_env(dut)
+    for tid in range(env.threads):
+        table = env.ref.pages[tid]
+        for page in range(2):
+            table.map(0x0090_0000 + 0x1000 * page, MDP_PA + tid * THREAD_STRIDE + 0x2_0000 + 0x1000 * page,
+                      perm="rwuad")
+        env.set_context(tid, priv=PRIV_U, sv39=True, asid=7)
+        env.load_pages(tid)
+    await env.start()
+    rounds = Rounds(env, "cross context")
+    base = 0x0090_0000
+    for tid in range(env.threads):
+        await warm_region(env, tid, base)
+
+    async def run_context(tid, asid, alias, count):
+        env.set_context(tid, priv=PRIV_U, sv39=True, asid=asid)
+        env.load_pages(tid)
+        await env.sfence(tid)
+        ops = alias_loop(0xF000, base, count, alias)
+        await run_ops(env, tid, ops, max_cycles=30000)
+        return ops
+
+    # Adversaries: thread 1 and ASID 9 of thread 0 train aliasing at the victim's PCs
+    if env.threads > 1:
+        await run_context(1, 7, True, 80)
+    await run_context(0, 9, True, 80)
+    victim = await run_context(0, 7, False, 80)
+    early, loads = early_loads(env, victim)
+    env.log.info(f"victim: {early} of {loads} loads ran before the older store address was known")
+    if early < loads:
+        rounds.fail(f"victim: {loads - early} of {loads} non-aliasing loads waited for an older store address")
+    rounds.count += 1
+    await env.finish()
+    rounds.check()
