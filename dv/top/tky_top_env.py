@@ -92,6 +92,7 @@ class Slot:
     unknown_at_issue: bool = False
     launch_cycle: int = None
     pred_result: tuple = None
+    verified: bool = False
     ssbd: bool = False
 
 
@@ -479,6 +480,9 @@ class CoreModel:
         fault, value, cycle = slot.result
         if slot.ref.result != (fault, value & MASK64):
             self.env.error(f"thread {slot.tid} ROB {slot.rob}: committed result is not the latest reported")
+        if slot.pred_result is not None and not slot.verified:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob}: predicted data on a wrong address was sent and the "
+                           "load reached commit without an address-mispredict replay")
         error = ref.check_load(slot.ref, fault, value)
         if error is None and slot.prog.expect is not None and value != slot.prog.expect:
             error = f"trace value {slot.prog.expect:#018x}, seen {value:#018x}"
@@ -780,6 +784,7 @@ class CoreModel:
             self.env.ref.take_result(slot.ref, fault, data)
             self.note(slot.prog, "result", (now, fault, data))
             self.note(slot.prog, "verified", now)
+            slot.verified = True
             self.lap_stats["verified"] += 1
 
     def _check_addr_replay(self, slot):
