@@ -910,13 +910,13 @@ async def mdp_two_stores_one_set(dut):
     for tid in range(env.threads):
         base = MDP_PA + tid * THREAD_STRIDE + 0x4000
         await warm_region(env, tid, base)
-        await warm_region(env, tid, base + 0x1000)
 
-        # The second store aliases the load late in one iteration only, so it joins the load's set once
+        # The second store aliases the load late in one iteration only, so it joins the load's set once.
+        # Otherwise it writes another word of the line, which keeps it clear of a 4 KiB alias stall.
         def second(index):
             if index == 3:
                 return base + 0x40 * (index % 16), 30
-            return base + 0x1000 + 0x40 * (index % 16), 0
+            return base + 0x40 * (index % 16) + 0x20, 0
 
         ops = alias_loop(0xD000 + 0x100 * tid, base, 200, True, second_store=second)
         await run_ops(env, tid, ops, max_cycles=40000)
