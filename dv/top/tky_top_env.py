@@ -118,6 +118,7 @@ class CoreConfig:
     flush_waits_for_offers: bool = True
     replay_delay: tuple = (1, 16)
     commit_on_sample: bool = False
+    redispatch_delay: int = 0
 
 
 class CoreModel:
@@ -165,6 +166,7 @@ class CoreModel:
         self.replay = [None] * self.threads
         self.replay_seen = [None] * self.threads
         self.lap_events = dict(dispatches=[], commits=[], issues=[], flushes=[], partition_flushes=[])
+        self.resume_at = [0] * self.threads
 
         # Reset clears the predictor and the context slots; each thread takes a slot again
         self.lap.reset()
@@ -292,6 +294,7 @@ class CoreModel:
             if reason != "replay":
                 self.env.ref.flush(tid, slot.ref.seq)
             self.lap_events["flushes"].append((tid, slot.ref.seq))
+            self.resume_at[tid] = now + 1 + self.cfg.redispatch_delay
             real = [s for s in removed if not s.wrong_path]
             if skip:
                 self.prog_index[tid] = slot.prog.index + 1
@@ -555,7 +558,7 @@ class CoreModel:
         order = list(range(self.threads))
         self.rng.shuffle(order)
         for tid in order:
-            if tid in flushed or self.hold_dispatch[tid]:
+            if tid in flushed or self.hold_dispatch[tid] or now < self.resume_at[tid]:
                 continue
             loads_left = bits(ld_credit, tid, 2)
             store_left = (st_credit >> tid) & 1
