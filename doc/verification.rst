@@ -287,7 +287,7 @@ met an unknown older store address and still entered a pipe first.
      - One PC trained with other strides by the other thread and by another
        ASID; no victim load is launched on a wrong address
    * - ``lap_fence_block``
-     - SSBD and fences in steady streams, then fenced store-buffering and
+     - SSBD, fences, AMO.aq and LR.aq in steady streams, then fenced store-buffering and
        message-passing rounds whose loads follow a stride across rounds
    * - ``lap_snoop_wrong_address``
      - An older load whose launch on a wrong address is dropped and a

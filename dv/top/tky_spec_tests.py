@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from tky_top_env import STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
+from tky_top_env import AQ, STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
 from tky_l2_model import L2Config
 from tky_ref_model import PRIV_U, RPL_NAMES, RPL_ORDER
 from tky_top_tests import (PRIVATE_PA, SEED, THREADS, bare_setup, find_traces, junk_maker, lines_of,
@@ -600,7 +600,7 @@ async def lap_mismatch_unsent(dut):
 async def lap_flush_repair(dut):
     """Flushes in the middle of a loop with many instances in flight; the repaired next address predicts
     the surviving instances and the ones dispatched after the flush."""
-    env = lap_env(dut, flush_rate=0.01)
+    env = lap_env(dut, flush_rate=0.01, redispatch_delay=4)
     await env.start()
     programs = []
     for tid in range(env.threads):
@@ -684,8 +684,8 @@ async def lap_cross_context(dut):
 
 @cocotb.test()
 async def lap_fence_block(dut):
-    """SSBD and an older FENCE hold launches; fenced store-buffering and message-passing tests with the
-    predictor in the steady state."""
+    """SSBD, an older FENCE, AMO.aq and LR.aq hold launches; fenced store-buffering and message-passing tests
+    with the predictor in the steady state."""
     env = lap_env(dut)
     await env.start()
     rng = random.Random(SEED * 139)
@@ -713,6 +713,17 @@ async def lap_fence_block(dut):
                 ops.append(ProgOp("fence", pc=0x9104))
         await run_ops(env, tid, ops, max_cycles=20000)
         lap_report(env, f"fences thread {tid}")
+
+        # An older AMO.aq or LR.aq every eight loads, on a word of its own
+        ops = []
+        for index in range(96):
+            ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9200, delay=14))
+            if index % 16 == 7:
+                ops.append(ProgOp("amo", base + 0x1000, 8, data=index, amo="add", aqrl=AQ, pc=0x9204))
+            elif index % 16 == 15:
+                ops.append(ProgOp("lr", base + 0x1040, 8, aqrl=AQ, pc=0x9208))
+        await run_ops(env, tid, ops, max_cycles=20000)
+        lap_report(env, f"acquire atomics thread {tid}")
     launches = env.core.lap_stats["launches"]
     if env.threads > 1:
         await fenced_litmus(env, rng)
