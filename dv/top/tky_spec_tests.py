@@ -714,7 +714,13 @@ async def lap_fence_block(dut):
         await run_ops(env, tid, ops, max_cycles=20000)
         lap_report(env, f"fences thread {tid}")
 
-        # An older AMO.aq or LR.aq every eight loads, on a word of its own
+    launches = env.core.lap_stats["launches"]
+    if env.threads > 1:
+        await fenced_litmus(env, rng)
+
+    # An older AMO.aq or LR.aq every eight loads, on a word of its own, last because it needs atomics
+    for tid in range(env.threads):
+        base = LAP_PA + tid * THREAD_STRIDE + 0x8_0000
         ops = []
         for index in range(96):
             ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9200, delay=14))
@@ -724,9 +730,6 @@ async def lap_fence_block(dut):
                 ops.append(ProgOp("lr", base + 0x1040, 8, aqrl=AQ, pc=0x9208))
         await run_ops(env, tid, ops, max_cycles=20000)
         lap_report(env, f"acquire atomics thread {tid}")
-    launches = env.core.lap_stats["launches"]
-    if env.threads > 1:
-        await fenced_litmus(env, rng)
     await env.finish()
     assert launches > 0, "no load was launched on a predicted address"
 
@@ -906,6 +909,16 @@ async def mdp_ssbd(dut):
                     env.log.info(f"thread {t} without SSBD: {early} of {loads} loads ran early")
                     if not early:
                         rounds.fail(f"thread {t} without SSBD: no load ran early")
+
+            # Run the same thread at another privilege, whose bit is clear
+            other_priv = 3 if priv != 3 else 0
+            env.set_context(tid, priv=other_priv, sv39=False)
+            ops = alias_loop(0xC800 + 0x100 * priv, base, 24, False)
+            await run_ops(env, tid, ops, max_cycles=20000)
+            early, loads = early_loads(env, ops)
+            env.log.info(f"thread {tid} privilege {other_priv} without SSBD: {early} of {loads} loads ran early")
+            if not early:
+                rounds.fail(f"thread {tid} privilege {other_priv}: no load ran early with its SSBD bit clear")
             await env.set_ssbd(0)
     await env.finish()
     rounds.check()
