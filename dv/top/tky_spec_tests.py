@@ -462,7 +462,9 @@ async def alias_traces(dut):
     await env.finish()
     figures = env.core.speculation_figures(ALIAS_WARMUP_LOADS)
     env.log.info(f"alias traces: {figures['loads']} loads after warm-up, {figures['candidates']} without a true "
-                 f"older alias met an unknown older store address, {figures['early']} of them ran early")
+                 f"older alias met an unknown older store address, {figures['early']} of them ran early and "
+                 f"{figures['held']} were held; {figures['aliased_held']} of {figures['aliased']} truly aliasing "
+                 "loads that met an unknown older store address were held")
     env.log.info(f"alias traces: early share {100 * figures['share']:.1f}% (target at least "
                  f"{100 * ALIAS_SHARE_TARGET:.0f}%), {figures['per_thousand']:.2f} violation replays per 1,000 "
                  f"loads (target at most {ALIAS_REPLAY_TARGET:.0f})")

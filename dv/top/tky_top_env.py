@@ -866,12 +866,15 @@ class CoreModel:
         1,000 loads, both counted after the first warmup_loads committed loads."""
         log = self.speculation_log[warmup_loads:]
         if not log:
-            return dict(loads=0, candidates=0, early=0, share=0.0, violations=0, per_thousand=0.0)
+            return dict(loads=0, candidates=0, early=0, held=0, aliased=0, aliased_held=0, share=0.0,
+                        violations=0, per_thousand=0.0)
         start = log[0][0]
         candidates = [entry for entry in log if not entry[2] and entry[3]]
         early = sum(1 for entry in candidates if entry[4])
+        aliased = [entry for entry in log if entry[2] and entry[3]]
         violations = sum(1 for since, _, _, _, cause in self.replay_log if since >= start and cause == 0)
-        return dict(loads=len(log), candidates=len(candidates), early=early,
+        return dict(loads=len(log), candidates=len(candidates), early=early, held=len(candidates) - early,
+                    aliased=len(aliased), aliased_held=sum(1 for entry in aliased if not entry[4]),
                     share=early / len(candidates) if candidates else 0.0, violations=violations,
                     per_thousand=1000.0 * violations / len(log))
 
