@@ -74,6 +74,14 @@ def test_steady_stream_predicts_the_next_addresses():
     assert all(a == p for a, p in made)
 
 
+def test_back_to_back_dispatch_predicts_the_next_addresses():
+    model = LapModel()
+    out, _ = run_stream(model, 60, gap=1)
+    made = [(a, p) for pairs in out.values() for a, p in pairs if p is not None]
+    assert len(made) > 15
+    assert all(a == p for a, p in made)
+
+
 def test_negative_and_wide_strides():
     for stride in (-8, 24, 4096, -32768):
         model = LapModel()

@@ -1043,9 +1043,12 @@ class LapModel:
         conflict = {32 * t + 8 * s + k for t, s in partition_flushes for k in range(LAP_SETS)}
         conflict |= {n for n, e in enumerate(start) if e.pending}
         scratch = [LapEntry(**vars(e)) for e in start]
+        corrected = set()
         for record in trainings:
             if record.trainable:
-                conflict |= self._train(scratch, record, marked_at_start, dry=True)
+                conflict |= self._train(scratch, record, marked_at_start, dry=True, corrected=corrected)
+        flushed = set(partition_flushes)
+        advances = {}
 
         # Dispatches, slot 0 first, read the entry as it stood at the start of the cycle
         cancels = []
@@ -1059,6 +1062,8 @@ class LapModel:
                 continue
             if before.pending:
                 cancels.append(number)
+            if number in corrected and (tid, slot) not in flushed:
+                advances[number] = advances.get(number, 0) + before.stride
             if number in conflict:
                 continue
             entry = self.entries[number]
@@ -1076,6 +1081,10 @@ class LapModel:
         for record in trainings:
             if record.trainable:
                 self._train(self.entries, record, marked_at_start, dry=False)
+
+        # A dispatch that met a correction is not tracked but still moves the corrected address on
+        for number, stride in advances.items():
+            self.entries[number].spec = (self.entries[number].spec + stride) & MASK64
 
         # Compare last cycle's issued addresses with the predictions
         for record in verifications:
@@ -1098,13 +1107,6 @@ class LapModel:
                 entry.pending = False
                 entry.youngest = record
                 self.counts["repaired"] += 1
-        for tid in range(self.threads):
-            if tid in marked_at_start:
-                continue
-            for number in range(32 * tid, 32 * tid + 32):
-                if start[number].pending:
-                    self.entries[number].pending = False
-                    self.entries[number].synced = False
 
         # A dispatch to a pending entry cancels its repair
         for number in cancels:
@@ -1112,6 +1114,15 @@ class LapModel:
             entry.pending = False
             entry.synced = False
             self._untrack(number)
+
+        # End the repairs of a thread that started the cycle with no marked record
+        for tid in range(self.threads):
+            if tid in marked_at_start:
+                continue
+            for number in range(32 * tid, 32 * tid + 32):
+                if start[number].pending:
+                    self.entries[number].pending = False
+                    self.entries[number].synced = False
 
         for tid, seq in flushes:
             self._flush(tid, seq)
@@ -1139,13 +1150,14 @@ class LapModel:
             if record.prediction is not None and record.arrive < now:
                 self.verifications.append(record)
 
-    def _train(self, table, record, marked_at_start, dry):
-        """Apply one training to table; return the entry numbers it allocates, restrides or corrects."""
+    def _train(self, table, record, marked_at_start, dry, corrected=None):
+        """Apply one training to table; return the entry numbers it allocates, restrides or corrects, and
+        add the corrected ones to corrected."""
         number = record.entry
         entry = table[number]
         address = record.address
         if not entry.valid or entry.tag != record.tag:
-            table[number] = LapEntry(valid=True, tag=record.tag, last=address)
+            table[number] = LapEntry(valid=True, tag=record.tag, last=address, spec=address)
             if not dry:
                 self._untrack(number)
             return {number}
@@ -1159,6 +1171,8 @@ class LapModel:
                 if address != record.predicted:
                     entry.spec = (entry.spec + address - record.predicted) & MASK64
                     changed.add(number)
+                    if corrected is not None:
+                        corrected.add(number)
                     if not dry:
                         self._untrack(number, keep=record)
         else:
