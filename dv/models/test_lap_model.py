@@ -82,6 +82,27 @@ def test_back_to_back_dispatch_predicts_the_next_addresses():
     assert all(a == p for a, p in made)
 
 
+def test_two_instances_per_cycle_predict_the_next_addresses():
+    model = LapModel()
+    made = []
+    for now in range(100):
+        step = {}
+        if now < 60:
+            step["dispatches"] = [(2 * now % 64, 0, 2 * now, PC, 8, 0), ((2 * now + 1) % 64, 0, 2 * now + 1, PC, 8, 0)]
+        if 15 <= now < 75:
+            first = 2 * (now - 15)
+            step["issues"] = [(first % 64, BASE + 8 * first), ((first + 1) % 64, BASE + 8 * first + 8)]
+        if 20 <= now < 80:
+            first = 2 * (now - 20)
+            step["commits"] = [(first % 64, BASE + 8 * first), ((first + 1) % 64, BASE + 8 * first + 8)]
+        model.step(now, **step)
+        for lq, _, seq, _, _, _ in step.get("dispatches", []):
+            if model.records[lq].prediction is not None:
+                made.append((BASE + 8 * seq, model.records[lq].prediction))
+    assert len(made) > 15
+    assert all(a == p for a, p in made)
+
+
 def test_negative_and_wide_strides():
     for stride in (-8, 24, 4096, -32768):
         model = LapModel()

@@ -1009,6 +1009,7 @@ class LapModel:
         self.entries = [LapEntry() for _ in range(64)]
         self.records = {}
         self.trainings = []
+        self.training_now = []
         self.verifications = []
         self.counts = dict(dispatched=0, predicted=0, mismatched=0, repaired=0)
 
@@ -1020,7 +1021,9 @@ class LapModel:
         return 32 * tid + 8 * slot + lap_set(pc)
 
     def _instances(self, number):
-        return [r for r in self.records.values() if r.entry == number]
+        """Records of an entry: those in the LQ and those committed and waiting to train."""
+        waiting = self.training_now + self.trainings
+        return [r for r in list(self.records.values()) + waiting if r.entry == number]
 
     def _untrack(self, number, keep=None):
         for record in self._instances(number):
@@ -1037,6 +1040,7 @@ class LapModel:
         start = [LapEntry(**vars(e)) for e in self.entries]
         marked_at_start = {r.tid for r in self.records.values() if r.marked}
         trainings, self.trainings = self.trainings, []
+        self.training_now = trainings
         verifications, self.verifications = self.verifications, []
 
         # Find the entries that a training of this cycle allocates, restrides or corrects
