@@ -552,12 +552,14 @@ async def mismatch_rounds(dut, sent):
         for index in range(6):
             base = LAP_PA + tid * THREAD_STRIDE + 0x2_0000 + 0x2000 * index
             far = base + 0x1000
-            steady = 24
-            warm = [base + 64 * line for line in range(5 if sent else steady // 8)] + [far]
+            steady = 200
+            warm = [base + 64 * line for line in range(steady // 8 + (2 if sent else 0))] + [far]
             await warm_lines(env, tid, warm)
             pc = 0x6000 + 0x40 * index
             ops = stream(pc, base, 8, steady, 16)
-            jump = ProgOp("load", far + 8 * rng.randrange(8), 8, pc=pc, delay=24)
+
+            # Issue the jumping load late, so that its launch has time to happen
+            jump = ProgOp("load", far + 8 * rng.randrange(8), 8, pc=pc, delay=60)
             ops.append(jump)
             await run_ops(env, tid, ops)
             rounds.count += 1
@@ -660,7 +662,7 @@ async def lap_cross_context(dut):
             env.set_context(tid, priv=PRIV_U, sv39=True, asid=asid)
             env.load_pages(tid)
             await env.sfence(tid)
-            await warm_lines(env, tid, [base + 64 * line for line in range(0x8000 // 64 + 16)])
+            await warm_lines(env, tid, [base + 64 * line for line in range(48)])
 
     # Victim trains stride 8 on thread 0 ASID 1, the adversary stride 24 on thread 1 at the same PC
     ops = [await phase(0, 1, 8, 120, True)]
