@@ -651,7 +651,7 @@ async def lap_cross_context(dut):
         env.set_context(tid, priv=PRIV_U, sv39=True, asid=asid)
         env.load_pages(tid)
         await env.sfence(tid)
-        ops = stream(0x8000, base + stride * first, stride, count, 12)
+        ops = stream(0x8000, base + stride * first, stride, count, 40)
         if victim:
             victim_ops.extend(ops)
         return ops
