@@ -735,8 +735,8 @@ class CoreModel:
         if slot.ssbd and self._older_address_unknown(slot, cycle):
             self.env.error(f"{where}: launch under SSBD before every older store address was known")
         for older in self.inflight[tid][:index]:
-            if older.prog.kind == "fence" and older.completion is None:
-                self.env.error(f"{where}: launch past an incomplete older fence")
+            if older.prog.kind in ("fence",) + ATOMIC_KINDS and older.completion is None:
+                self.env.error(f"{where}: launch past an incomplete older {older.prog.kind}")
                 break
         slot.launch_cycle = cycle
         self.lap_stats["launches"] += 1
