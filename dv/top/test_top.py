@@ -33,12 +33,13 @@ TESTS = {
                 "victim_throughput", "victim_throughput_capped", "violation_e1", "violation_e2",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
-                "random_speculative"],
+                "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
-              "violation_younger_source", "violation_completion_order", "random_speculative"],
+              "violation_younger_source", "violation_completion_order", "random_speculative",
+              "violation_split_forward", "mdp_ssbd", "mdp_cross_context"],
 }
 
 
@@ -46,15 +47,29 @@ TESTS = {
 # simulator and would take the tests after it down too
 FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a credit, because the other "
                "thread's entries are not reclaimed")
-SPLIT_FORWARD_ISSUE = ("the stimulus draws the resolving store's address delay from one cycle before the load's "
-                       "issue, so in a few rounds the store address is known when the load enters a pipe and the "
-                       "round fails its own precondition; every round that meets it passes")
 ALIAS_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so the early-issue "
                "share is met (98.7% default, 99.5% small) but loads that alias an older store violate, 118 and "
                "115 replays per 1,000 loads against at most 2")
+MDP_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so no violation trains a "
+             "prediction and the trained, cleared and flushed behaviour cannot be seen")
+LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"
+LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, and AMO and LR are not executed, so the launches held "
+                    "by AMO.aq and LR.aq cannot be run")
+LAP_ORDER_ISSUE = ("the load-address predictor and the load-load ordering search are not built, so two loads of one "
+                   "thread to one address can return values out of coherence order")
 SPECULATION_TESTS = {
-    "violation_split_forward": SPLIT_FORWARD_ISSUE,
     "alias_traces": ALIAS_ISSUE,
+    "mdp_two_stores_one_set": MDP_ISSUE,
+    "mdp_clear_with_update": MDP_ISSUE,
+    "mdp_context_flush": MDP_ISSUE,
+    "mdp_context_switch": MDP_ISSUE,
+    "lap_stride_steady": LAP_ISSUE,
+    "lap_mismatch_sent": LAP_ISSUE,
+    "lap_mismatch_unsent": LAP_ISSUE,
+    "lap_flush_repair": LAP_ISSUE,
+    "lap_cross_context": LAP_ISSUE,
+    "lap_fence_block": LAP_ATOMIC_ISSUE,
+    "lap_snoop_wrong_address": LAP_ORDER_ISSUE,
 }
 ATOMIC_ISSUE = ("AMO, LR and SC are not executed, so the store queue checker stops the run when an aligned atomic "
                 "is committed, and the atomic would never complete")

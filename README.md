@@ -125,12 +125,13 @@ Features not built in this release, each also in `doc/interface.rst`:
   1,000 loads on the aliasing traces against at most 2 (`alias_traces` is an
   expected failure on both builds). The clear-interval and context-flush
   registers hold their values without effect (`controls_effect` is an
-  expected failure).
-- `violation_split_forward` is an expected failure on both builds because of
-  its stimulus, not the design: the resolving store's address delay is drawn
-  from one cycle before the load's issue, so in a few rounds the store
-  address is already known when the load enters a pipe and the round fails
-  its own precondition. Every round that meets it passes.
+  expected failure). The dependence-prediction tests `mdp_two_stores_one_set`,
+  `mdp_clear_with_update`, `mdp_context_flush` and `mdp_context_switch`, and
+  the launch tests `lap_stride_steady`, `lap_mismatch_sent`,
+  `lap_mismatch_unsent`, `lap_flush_repair`, `lap_cross_context`,
+  `lap_fence_block` (which also needs atomics) and `lap_snoop_wrong_address`
+  (which also needs the load-load ordering search), are expected failures on
+  both builds.
 - No load-load ordering search on snoops, evictions or the other thread's
   writes. Two loads of one thread to one address can return values out of
   coherence order, which RVWMO forbids (`litmus_same_address_loads` and
