@@ -64,8 +64,8 @@ RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor ca
 COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built; the eight counters count at most "
                  "one event per cycle, so two loads or two stores of a thread in one cycle count once, and the "
                  "store-commit counter also counts committed fences")
-CONTROL_ISSUE = ("there is no memory dependence predictor or violation search, so SSBD, the clear interval and the "
-                 "context flush have no effect")
+CONTROL_ISSUE = ("the memory dependence predictor is not built, so an aliasing load keeps violating on every "
+                 "instance and the context flush and clear interval have nothing to forget")
 KNOWN_ISSUES = {
     ("default", "partition_floor_latency"): FLOOR_ISSUE,
     ("default", "partition_floor_raise"): FLOOR_ISSUE,

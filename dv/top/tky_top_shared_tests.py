@@ -1349,6 +1349,11 @@ async def controls_effect(dut):
     if not early[False]:
         failures.append("no load ran ahead of an unknown store address with SSBD clear")
 
+    # Bring the aliased words into the L1 first, because a load that misses reads after the store
+    # address is known and so never violates
+    warm = [ProgOp("load", PRIVATE_PA[0] + 0x3000 + 8 * k, 8, pc=0x4820 + 4 * k) for k in range(4)]
+    await run_program_keep(env, [warm])
+
     # Learn an alias, then forget it through a context flush and through the clear interval; each round
     # uses PCs of its own, on predictor entries that no other phase uses, so that it starts untrained
     replays = []
