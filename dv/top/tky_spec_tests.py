@@ -1018,6 +1018,12 @@ async def mdp_context_flush(dut):
     env.core.append_fences()
     await env.run_until_done(max_cycles=30000)
 
+    # Check that the training took hold before anything is flushed
+    for tid in range(env.threads):
+        late = [i for i in order_replays(env, programs[tid]) if i >= 40]
+        if late:
+            rounds.fail(f"thread {tid}: the trained loop still violated at iterations {late[:8]}")
+
     # Flush thread 0's slots while both threads run the same trained loops again
     programs = [alias_loop(0xF000, bases[t], 120, True) for t in range(env.threads)]
     for t in range(env.threads):
