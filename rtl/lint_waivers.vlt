@@ -8,7 +8,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_amo'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ssbd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'clear_interval'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ctx_flush'*"
+
+// The predictors are not connected yet, so the context slots and partition flushes have no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ctx_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ctx_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'pflush_*"
 
 // The violation search and the load-load ordering search are not built, so their inputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'srch_*"

@@ -21,6 +21,7 @@ rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v
+rtl/tky_ctx.v
 rtl/tky_csr.v
 rtl/tky_st_pipe.v
 rtl/tky_sq_fwd.v

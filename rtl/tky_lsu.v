@@ -1383,6 +1383,29 @@ module tky_lsu #(
   assign evt_t0 = thread_events(1'b0);
   assign evt_t1 = thread_events(1'b1);
 
+  // Predictor context slots
+  wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot;
+  wire [`TKY_MAX_THREADS-1:0] ctx_ready;
+  wire pflush_valid;
+  wire [`TKY_TID_W-1:0] pflush_tid;
+  wire [`TKY_CTX_W-1:0] pflush_slot;
+
+  tky_ctx #(
+      .THREADS(THREADS)
+  ) u_ctx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_priv    (ctx_priv),
+      .ctx_sv39    (ctx_sv39),
+      .ctx_asid    (ctx_asid),
+      .ctx_flush   (ctx_flush),
+      .ctx_slot    (ctx_slot),
+      .ctx_ready   (ctx_ready),
+      .pflush_valid(pflush_valid),
+      .pflush_tid  (pflush_tid),
+      .pflush_slot (pflush_slot)
+  );
+
   // Control, status and counters
   tky_csr #(
       .THREADS   (THREADS),

@@ -1,0 +1,18 @@
+"""Context slot and memory dependence predictor unit testbenches."""
+
+from pathlib import Path
+
+import tky_runner
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+CTX_SOURCES = [REPO / "rtl/tky_ctx.v", REPO / "dv/sva/tky_ctx_sva.sv"]
+
+
+def test_ctx():
+    tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, seed=41)
+
+
+def test_ctx_one_thread():
+    tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, parameters={"THREADS": 1},
+                   tag="t1", seed=42, extra_env={"TB_THREADS": "1"})
