@@ -42,3 +42,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'peer_out_*"
 // A miss answers FULL while every way of its set is taken, so an eviction always finds a way and
 // only the MSHR checker reads the found flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mshr.v" -match "*'evict_done_ok'*"
+
+// The dependence predictor indexes its tables with PC bits 10:1 only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp.v" -match "*'s_disp_ld_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp.v" -match "*'s_disp_st_pc'*"

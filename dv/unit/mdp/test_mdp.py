@@ -16,3 +16,15 @@ def test_ctx():
 def test_ctx_one_thread():
     tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, parameters={"THREADS": 1},
                    tag="t1", seed=42, extra_env={"TB_THREADS": "1"})
+
+MDP_SOURCES = [REPO / "rtl/tky_mdp_table.v", REPO / "rtl/tky_mdp_sq.v", REPO / "rtl/tky_mdp.v"]
+
+
+def test_mdp():
+    tky_runner.run("tky_mdp", MDP_SOURCES, "tb_mdp", HERE, seed=43)
+
+
+def test_mdp_small_one_thread():
+    sizes = {"THREADS": 1, "LQ_DEPTH": 32, "SQ_DEPTH": 24}
+    tky_runner.run("tky_mdp", MDP_SOURCES, "tb_mdp", HERE, parameters=sizes, tag="small", seed=44,
+                   extra_env={f"TB_{k}": str(v) for k, v in sizes.items()})

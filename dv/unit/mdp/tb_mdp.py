@@ -1,0 +1,517 @@
+"""Memory dependence predictor unit tests."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+THREADS = int(os.environ.get("TB_THREADS", "2"))
+LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
+SQ_DEPTH = int(os.environ.get("TB_SQ_DEPTH", "48"))
+SLOTS = 4
+PART_ENTRIES = 32
+SETS_PER_PART = 8
+SOP_STORE, SOP_AMO, SOP_FENCE = 0, 1, 4
+ALL_ONES = (1 << SQ_DEPTH) - 1
+RELEASE_COOLDOWN = 2
+
+
+def pc_index(pc):
+    """Index inside a partition: PC bits 5:1 XOR PC bits 10:6."""
+    return ((pc >> 1) ^ (pc >> 6)) & (PART_ENTRIES - 1)
+
+
+def table_index(thread, slot, pc):
+    return (thread * SLOTS + slot) * PART_ENTRIES + pc_index(pc)
+
+
+class MdpModel:
+    """Predictor state and timing as the specification gives them."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.set_valid = [0] * 256
+        self.set_id = [0] * 256
+        self.alias = [0] * 256
+        self.tags = {}            # SQ index -> (partition, set) of a live tagged store
+        self.lq_record = {}       # LQ index -> (partition, PC index)
+        self.sq_record = {}
+        self.stage1_loads = []    # loads dispatched last cycle
+        self.stage1_store = None
+        self.stage2_loads = []    # loads looked up last cycle
+        self.train_stage = None   # training presented last cycle
+        self.timer = 0
+        self.stats = {"all_alias": 0, "all_ssbd": 0, "all_unready": 0, "set_wait": 0,
+                      "zero": 0, "dropped": 0, "trained": 0,
+                      "train_in_clear": 0, "train_flushed": 0, "train_cross": 0, "clears": 0,
+                      "tagged": 0}
+
+    def clear_now(self, interval):
+        return interval != 0 and self.timer + 1 >= interval
+
+    def outputs(self, inp):
+        """Predictions, hold events and the clear pulse of this cycle."""
+        resolved = set(inp["sq_release"])
+        if inp["srch"] is not None:
+            resolved.add(inp["srch"])
+        preds = [None, None]
+        for slot, load in enumerate(self.stage2_loads):
+            if load is None or load["lq"] in inp["lq_release"]:
+                continue
+            if load["all"]:
+                mask = ALL_ONES
+            elif load["set"] is not None:
+                mask = 0
+                for sq, tag in self.tags.items():
+                    if sq not in resolved and tag == load["set"]:
+                        mask |= 1 << sq
+            else:
+                mask = 0
+            preds[slot] = (load["lq"], mask, load["tid"])
+        return preds, self.clear_now(inp["interval"])
+
+    def edge(self, inp):
+        """Advance one clock edge with the inputs of the cycle that ends."""
+        st = self.stats
+        _, clear = self.outputs(inp)
+        resolved = set(inp["sq_release"])
+        if inp["srch"] is not None:
+            resolved.add(inp["srch"])
+
+        # Stage 1: look up loads and stores dispatched last cycle
+        next_stage2 = [None, None]
+        for k, load in enumerate(self.stage1_loads):
+            if load is None:
+                continue
+            tid = load["tid"]
+            part = tid * SLOTS + inp["ctx_slot"][tid]
+            index = part * PART_ENTRIES + pc_index(load["pc"])
+            load["record"] = (part, pc_index(load["pc"]))
+            if load["lq"] in inp["lq_release"]:
+                st["dropped"] += 1
+                continue
+            ssbd = inp["ssbd"] >> (4 * tid + load["priv"]) & 1
+            ready = inp["ctx_ready"][tid]
+            entry = {"lq": load["lq"], "tid": tid, "all": False, "set": None}
+            if self.alias[index] or ssbd or not ready:
+                entry["all"] = True
+                st["all_alias" if self.alias[index] else "all_ssbd" if ssbd else "all_unready"] += 1
+            elif self.set_valid[index]:
+                entry["set"] = (part, self.set_id[index])
+                st["set_wait"] += 1
+            else:
+                st["zero"] += 1
+            next_stage2[k] = entry
+        new_tag = None
+        store = self.stage1_store
+        if store is not None:
+            tid = store["tid"]
+            part = tid * SLOTS + inp["ctx_slot"][tid]
+            index = part * PART_ENTRIES + pc_index(store["pc"])
+            store["record"] = (part, pc_index(store["pc"]))
+            if (store["op"] == SOP_STORE and inp["ctx_ready"][tid] and self.set_valid[index]
+                    and store["sq"] not in inp["sq_release"]):
+                new_tag = (store["sq"], (part, self.set_id[index]))
+
+        # Training presented last cycle: merge against the tables of this cycle
+        train_write = None
+        if self.train_stage is not None:
+            (lpart, lidx), (spart, sidx) = self.train_stage
+            load_index = lpart * PART_ENTRIES + lidx
+            store_index = spart * PART_ENTRIES + sidx
+            flush_part = inp["flush"]
+            if flush_part == lpart:
+                st["train_flushed"] += 1
+            else:
+                lv, sv = self.set_valid[load_index], self.set_valid[store_index]
+                ls, ss = self.set_id[load_index], self.set_id[store_index]
+                if lv and sv:
+                    merged = min(ls, ss)
+                elif lv:
+                    merged = ls
+                elif sv:
+                    merged = ss
+                else:
+                    merged = lidx % SETS_PER_PART
+                train_write = (load_index, store_index, merged)
+                st["trained"] += 1
+                if clear:
+                    st["train_in_clear"] += 1
+
+        # Training presented this cycle: read the records, train one partition only
+        next_train = None
+        if inp["train"] is not None:
+            tid, lq, sq = inp["train"]
+            lrec, srec = self.lq_record.get(lq), self.sq_record.get(sq)
+            if lrec is not None and srec is not None:
+                if lrec[0] == srec[0] and lrec[0] // SLOTS == tid:
+                    next_train = (lrec, srec)
+                else:
+                    st["train_cross"] += 1
+
+        # Records written in stage 1
+        for load in self.stage1_loads:
+            if load is not None:
+                self.lq_record[load["lq"]] = load["record"]
+        if store is not None:
+            self.sq_record[store["sq"]] = store["record"]
+
+        # Tables: clear, flush, then the training update
+        if clear:
+            st["clears"] += 1
+            self.set_valid = [0] * 256
+            self.alias = [0] * 256
+        if inp["flush"] is not None:
+            base = inp["flush"] * PART_ENTRIES
+            for i in range(base, base + PART_ENTRIES):
+                self.set_valid[i] = 0
+                self.alias[i] = 0
+        if train_write is not None:
+            load_index, store_index, merged = train_write
+            for i in (load_index, store_index):
+                self.set_valid[i] = 1
+                self.set_id[i] = merged
+            self.alias[load_index] = 1
+
+        # Store-set tags
+        for sq in resolved:
+            self.tags.pop(sq, None)
+        if new_tag is not None and new_tag[0] not in resolved:
+            self.tags[new_tag[0]] = new_tag[1]
+            st["tagged"] += 1
+
+        # Timer
+        if inp["interval"] == 0 or clear:
+            self.timer = 0
+        else:
+            self.timer += 1
+
+        # Pipeline
+        self.stage2_loads = next_stage2
+        self.stage1_loads = [
+            {"lq": lq, "tid": tid, "pc": pc, "priv": inp["ctx_priv"][tid]} if lq is not None else None
+            for (lq, tid, pc) in inp["loads"]
+        ]
+        self.stage1_store = None
+        if inp["store"] is not None:
+            sq, tid, pc, op = inp["store"]
+            self.stage1_store = {"sq": sq, "tid": tid, "pc": pc, "op": op}
+        self.train_stage = next_train
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = MdpModel()
+        self.cycle = 0
+        self.checked = {"predictions": 0, "nonzero": 0, "holds": 0, "clears": 0, "tables": 0}
+        self.lq_free = list(range(LQ_DEPTH))
+        self.sq_free = list(range(SQ_DEPTH))
+        self.lq_live = {}   # index -> (thread, dispatch cycle)
+        self.sq_live = {}   # index -> (thread, dispatch cycle, address resolved)
+        self.cooldown = []
+        self.ctx_slot = [0, 0]
+        self.ctx_ready = [1, 1]
+        self.ctx_priv = [0, 0]
+        self.ssbd = 0
+        self.interval = 0
+        # Knobs
+        self.ld_pcs = []
+        self.st_pcs = []
+        self.rate = {"load": 0.6, "store": 0.4, "release": 0.08, "srch": 0.3, "train": 0.15,
+                     "flush": 0.01, "ctx": 0.01, "unready": 0.02, "ssbd": 0.005, "priv": 0.01}
+
+    def pick_pcs(self, loads, stores):
+        rng = self.rng
+        self.ld_pcs = [0x4000 + 2 * rng.randrange(1024) for _ in range(loads)]
+        self.st_pcs = [0x8000 + 2 * rng.randrange(1024) for _ in range(stores)]
+
+    def drive_idle(self):
+        d = self.dut
+        for name in ("s_disp_ld_valid", "s_disp_ld_tid", "s_disp_ld_pc", "disp_ld_lq_idx",
+                     "s_disp_st_valid", "s_disp_st_tid", "s_disp_st_pc", "s_disp_st_op",
+                     "disp_st_sq_idx", "pflush_valid", "pflush_tid", "pflush_slot", "srch_valid",
+                     "srch_sq_idx", "sq_release", "lq_release", "train_valid", "train_tid",
+                     "train_lq_idx", "train_sq_idx", "ctx_priv", "ctx_slot", "ssbd",
+                     "clear_interval"):
+            getattr(d, name).value = 0
+        d.ctx_ready.value = 3
+
+    async def reset(self):
+        d = self.dut
+        d.rst_n.value = 0
+        self.drive_idle()
+        for _ in range(3):
+            await FallingEdge(d.clk)
+        d.rst_n.value = 1
+        self.model.reset()
+        self.lq_free = list(range(LQ_DEPTH))
+        self.sq_free = list(range(SQ_DEPTH))
+        self.lq_live, self.sq_live, self.cooldown = {}, {}, []
+
+    def choose_inputs(self):
+        rng = self.rng
+        rate = self.rate
+        threads = list(range(THREADS))
+        inp = {"loads": [(None, 0, 0), (None, 0, 0)], "store": None, "lq_release": set(),
+               "sq_release": set(), "srch": None, "train": None, "flush": None}
+
+        # Context, SSBD and interval controls
+        for t in threads:
+            if rng.random() < rate["ctx"]:
+                self.ctx_slot[t] = rng.randrange(SLOTS)
+            if rng.random() < rate["priv"]:
+                self.ctx_priv[t] = rng.choice((0, 1, 3))
+            self.ctx_ready[t] = int(rng.random() >= rate["unready"])
+        if rng.random() < rate["ssbd"]:
+            self.ssbd = rng.getrandbits(8) & 0xBB & rng.getrandbits(8)
+        if rng.random() < rate["flush"]:
+            inp["flush"] = rng.randrange(THREADS) * SLOTS + rng.randrange(SLOTS)
+
+        # Releases and address resolutions
+        for idx in list(self.lq_live):
+            if rng.random() < rate["release"] / 4:
+                inp["lq_release"].add(idx)
+        for idx in list(self.sq_live):
+            if rng.random() < rate["release"] / 4:
+                inp["sq_release"].add(idx)
+        candidates = [i for i, (t, c, done) in self.sq_live.items()
+                      if not done and self.cycle - c >= 3 and i not in inp["sq_release"]]
+        if candidates and rng.random() < rate["srch"]:
+            inp["srch"] = rng.choice(candidates)
+
+        # Training on a pair of one thread
+        if rng.random() < rate["train"]:
+            t = rng.choice(threads)
+            loads = [i for i, (lt, c) in self.lq_live.items() if lt == t and self.cycle - c >= 2]
+            stores = [i for i, (st, c, _) in self.sq_live.items() if st == t and self.cycle - c >= 2]
+            if loads and stores:
+                inp["train"] = (t, rng.choice(loads), rng.choice(stores))
+
+        # Dispatches
+        for k in range(2):
+            if self.lq_free and rng.random() < rate["load"]:
+                idx = self.lq_free.pop(rng.randrange(len(self.lq_free)))
+                t = rng.choice(threads)
+                inp["loads"][k] = (idx, t, rng.choice(self.ld_pcs))
+        if self.sq_free and rng.random() < rate["store"]:
+            idx = self.sq_free.pop(rng.randrange(len(self.sq_free)))
+            t = rng.choice(threads)
+            op = SOP_STORE if rng.random() < 0.9 else rng.choice((SOP_AMO, SOP_FENCE))
+            pc = rng.choice(self.st_pcs + self.ld_pcs[:2])
+            inp["store"] = (idx, t, pc, op)
+
+        inp["ctx_slot"] = list(self.ctx_slot)
+        inp["ctx_ready"] = list(self.ctx_ready)
+        inp["ctx_priv"] = list(self.ctx_priv)
+        inp["ssbd"] = self.ssbd
+        inp["interval"] = self.interval
+        return inp
+
+    def drive(self, inp):
+        d = self.dut
+        ld_valid = ld_tid = ld_pc = ld_idx = 0
+        for k, (idx, t, pc) in enumerate(inp["loads"]):
+            if idx is not None:
+                ld_valid |= 1 << k
+                ld_tid |= t << k
+                ld_pc |= pc << (64 * k)
+                ld_idx |= idx << (6 * k)
+        d.s_disp_ld_valid.value = ld_valid
+        d.s_disp_ld_tid.value = ld_tid
+        d.s_disp_ld_pc.value = ld_pc
+        d.disp_ld_lq_idx.value = ld_idx
+        if inp["store"] is not None:
+            idx, t, pc, op = inp["store"]
+            d.s_disp_st_valid.value = 1
+            d.s_disp_st_tid.value = t
+            d.s_disp_st_pc.value = pc
+            d.s_disp_st_op.value = op
+            d.disp_st_sq_idx.value = idx
+        else:
+            d.s_disp_st_valid.value = 0
+        d.ctx_priv.value = inp["ctx_priv"][0] | inp["ctx_priv"][1] << 2
+        d.ctx_slot.value = inp["ctx_slot"][0] | inp["ctx_slot"][1] << 2
+        d.ctx_ready.value = inp["ctx_ready"][0] | inp["ctx_ready"][1] << 1
+        d.ssbd.value = inp["ssbd"]
+        d.clear_interval.value = inp["interval"]
+        if inp["flush"] is not None:
+            d.pflush_valid.value = 1
+            d.pflush_tid.value = inp["flush"] // SLOTS
+            d.pflush_slot.value = inp["flush"] % SLOTS
+        else:
+            d.pflush_valid.value = 0
+        d.srch_valid.value = int(inp["srch"] is not None)
+        d.srch_sq_idx.value = inp["srch"] or 0
+        d.lq_release.value = sum(1 << i for i in inp["lq_release"])
+        d.sq_release.value = sum(1 << i for i in inp["sq_release"])
+        if inp["train"] is not None:
+            t, lq, sq = inp["train"]
+            d.train_valid.value = 1
+            d.train_tid.value = t
+            d.train_lq_idx.value = lq
+            d.train_sq_idx.value = sq
+        else:
+            d.train_valid.value = 0
+
+    def check(self, inp):
+        d = self.dut
+        where = f"cycle {self.cycle}"
+        preds, clear = self.model.outputs(inp)
+        valid = int(d.mdp_ld_valid.value)
+        lq_idx = int(d.mdp_ld_lq_idx.value)
+        masks = int(d.mdp_ld_wait_mask.value)
+        hold = int(d.evt_hold.value)
+        hold_tid = int(d.evt_hold_tid.value)
+        for k in range(2):
+            expected = preds[k]
+            got_valid = valid >> k & 1
+            assert got_valid == int(expected is not None), \
+                f"{where}: slot {k} valid {got_valid}, expected {expected}"
+            expected_hold = int(expected is not None and expected[1] != 0)
+            assert (hold >> k & 1) == expected_hold, f"{where}: slot {k} hold event wrong"
+            if expected is None:
+                continue
+            lq, mask, tid = expected
+            got_lq = (lq_idx >> (6 * k)) & 63
+            got_mask = (masks >> (SQ_DEPTH * k)) & ALL_ONES
+            assert got_lq == lq, f"{where}: slot {k} LQ index {got_lq}, expected {lq}"
+            assert got_mask == mask, \
+                f"{where}: slot {k} LQ {lq} mask {got_mask:#x}, expected {mask:#x}"
+            if expected_hold:
+                assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
+                self.checked["holds"] += 1
+            self.checked["predictions"] += 1
+            self.checked["nonzero"] += int(mask not in (0, ALL_ONES))
+        assert int(d.evt_clear.value) == int(clear), f"{where}: clear pulse {int(d.evt_clear.value)}"
+        self.checked["clears"] += int(clear)
+
+    def check_tables(self):
+        """Compare the valid and alias flops with the model's tables."""
+        table = self.dut.u_table
+        valid = int(table.set_valid_reg.value)
+        alias = int(table.alias_reg.value)
+        m = self.model
+        for i in range(256):
+            assert (valid >> i & 1) == m.set_valid[i], f"cycle {self.cycle}: set valid {i} differs"
+            assert (alias >> i & 1) == m.alias[i], f"cycle {self.cycle}: alias {i} differs"
+        self.checked["tables"] += 1
+
+    def retire(self, inp):
+        """Book-keep the queue entries after the cycle's edge."""
+        for idx in inp["lq_release"]:
+            self.lq_live.pop(idx, None)
+            self.cooldown.append(("lq", idx, self.cycle + RELEASE_COOLDOWN))
+        for idx in inp["sq_release"]:
+            self.sq_live.pop(idx, None)
+            self.cooldown.append(("sq", idx, self.cycle + RELEASE_COOLDOWN))
+        if inp["srch"] is not None and inp["srch"] in self.sq_live:
+            t, c, _ = self.sq_live[inp["srch"]]
+            self.sq_live[inp["srch"]] = (t, c, True)
+        for idx, t, _ in inp["loads"]:
+            if idx is not None:
+                self.lq_live[idx] = (t, self.cycle)
+        if inp["store"] is not None:
+            self.sq_live[inp["store"][0]] = (inp["store"][1], self.cycle, False)
+        back = [c for c in self.cooldown if c[2] <= self.cycle]
+        self.cooldown = [c for c in self.cooldown if c[2] > self.cycle]
+        for kind, idx, _ in back:
+            (self.lq_free if kind == "lq" else self.sq_free).append(idx)
+        # Keep the queues turning over
+        if len(self.lq_free) < 4:
+            for idx in self.rng.sample(sorted(self.lq_live), 8):
+                self.lq_live.pop(idx)
+                self.lq_free.append(idx)
+        if len(self.sq_free) < 4:
+            for idx in self.rng.sample(sorted(self.sq_live), 8):
+                self.sq_live.pop(idx)
+                self.sq_free.append(idx)
+
+    async def run(self, cycles, table_every=1):
+        d = self.dut
+        for _ in range(cycles):
+            inp = self.choose_inputs()
+            self.drive(inp)
+            await ReadOnly()
+            self.check(inp)
+            if self.cycle % table_every == 0:
+                self.check_tables()
+            self.model.edge(inp)
+            self.retire(inp)
+            await FallingEdge(d.clk)
+            self.cycle += 1
+
+
+async def start(dut, seed):
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start(start_high=False))
+    bench = Bench(dut, seed)
+    await bench.reset()
+    return bench
+
+
+def report(dut, name, bench):
+    dut._log.info("%s: checked %s", name, bench.checked)
+    dut._log.info("%s: model %s", name, bench.model.stats)
+
+
+@cocotb.test()
+async def train_and_predict(dut):
+    """Random dispatch, resolution, release and training with colliding PCs, no clear."""
+    bench = await start(dut, 21)
+    bench.pick_pcs(24, 12)
+    await bench.run(6000)
+    report(dut, "train_and_predict", bench)
+    st = bench.model.stats
+    assert bench.checked["nonzero"] > 50, "too few store-set waits exercised"
+    assert st["all_alias"] > 200 and st["zero"] > 200, "too few alias or free predictions"
+    assert st["trained"] > 300 and st["train_cross"] > 0, "too little training exercised"
+
+
+@cocotb.test()
+async def clear_meets_training(dut):
+    """Short clear interval with training every cycle, so updates land in clear cycles."""
+    bench = await start(dut, 22)
+    bench.pick_pcs(12, 6)
+    bench.interval = 17
+    bench.rate["train"] = 0.9
+    await bench.run(3000)
+    bench.interval = 0
+    await bench.run(300)
+    bench.interval = 5
+    await bench.run(300)
+    report(dut, "clear_meets_training", bench)
+    st = bench.model.stats
+    assert st["clears"] > 150, "too few clears"
+    assert st["train_in_clear"] > 20, "no training landed in a clear cycle"
+
+
+@cocotb.test()
+async def flush_and_context(dut):
+    """Partition flushes, unready slots, context moves and SSBD during traffic."""
+    bench = await start(dut, 23)
+    bench.pick_pcs(16, 8)
+    bench.rate.update({"flush": 0.1, "ctx": 0.05, "unready": 0.1, "ssbd": 0.05, "priv": 0.05,
+                       "train": 0.4})
+    await bench.run(4000)
+    report(dut, "flush_and_context", bench)
+    st = bench.model.stats
+    assert st["train_flushed"] > 5, "no training met a flush of its partition"
+    assert st["all_ssbd"] > 50 and st["all_unready"] > 50, "too few SSBD or unready predictions"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with predictions and training in flight, then traffic from the first cycle."""
+    bench = await start(dut, 24)
+    bench.pick_pcs(12, 6)
+    bench.rate["train"] = 0.5
+    await bench.run(500)
+    await bench.reset()
+    await bench.run(800)
+    report(dut, "reset_mid_traffic", bench)

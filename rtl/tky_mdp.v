@@ -1,0 +1,319 @@
+// Memory dependence predictor
+
+`include "tky_lsu_defs.vh"
+
+module tky_mdp #(
+    parameter THREADS  = 2,
+    parameter LQ_DEPTH = 64,
+    parameter SQ_DEPTH = 48
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load dispatch
+    input wire [                1:0] s_disp_ld_valid,
+    input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
+    input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+
+    // Store dispatch
+    input wire                     s_disp_st_valid,
+    input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
+    input wire [    `TKY_PC_W-1:0] s_disp_st_pc,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
+    input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
+
+    // Context and controls
+    input wire [    `TKY_MAX_THREADS*`TKY_PRIV_W-1:0] ctx_priv,
+    input wire [     `TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
+    input wire [                `TKY_MAX_THREADS-1:0] ctx_ready,
+    input wire                                        pflush_valid,
+    input wire [                      `TKY_TID_W-1:0] pflush_tid,
+    input wire [                      `TKY_CTX_W-1:0] pflush_slot,
+    input wire [`TKY_MAX_THREADS*(`TKY_PRIV_M+1)-1:0] ssbd,
+    input wire [                 `TKY_APB_DATA_W-1:0] clear_interval,
+
+    // Store address resolution and entry release
+    input wire                     srch_valid,
+    input wire [`TKY_SQ_IDX_W-1:0] srch_sq_idx,
+    input wire [     SQ_DEPTH-1:0] sq_release,
+    input wire [     LQ_DEPTH-1:0] lq_release,
+
+    // Training from the violation pick
+    input wire                     train_valid,
+    input wire [   `TKY_TID_W-1:0] train_tid,
+    input wire [`TKY_LQ_IDX_W-1:0] train_lq_idx,
+    input wire [`TKY_SQ_IDX_W-1:0] train_sq_idx,
+
+    // Prediction to the LQ
+    output wire [                1:0] mdp_ld_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
+    output wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
+
+    // Event pulses
+    output wire [             1:0] evt_hold,
+    output wire [2*`TKY_TID_W-1:0] evt_hold_tid,
+    output wire                    evt_clear
+);
+
+  localparam HASH_W = `TKY_MDP_IDX_W - `TKY_TID_W - `TKY_CTX_W;
+  localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
+  localparam INDEX_W = `TKY_MDP_IDX_W;
+  localparam SET_W = `TKY_SSID_W - `TKY_CTX_W;
+  localparam TAG_W = PART_W + SET_W;
+  localparam LQ_W = `TKY_LQ_IDX_W;
+  localparam SQ_W = `TKY_SQ_IDX_W;
+  localparam DATA_W = `TKY_APB_DATA_W;
+
+  // Fold PC bits 10:1 into the index inside a partition
+  function automatic [HASH_W-1:0] pc_hash;
+    input [2*HASH_W:1] pc;
+    begin
+      pc_hash = pc[HASH_W:1] ^ pc[2*HASH_W:HASH_W+1];
+    end
+  endfunction
+
+  // Load and store lookup, stage 1
+  reg  [              1:0] ld1_valid_reg;
+  reg  [ 2*`TKY_TID_W-1:0] ld1_tid_reg;
+  reg  [     2*HASH_W-1:0] ld1_hash_reg;
+  reg  [       2*LQ_W-1:0] ld1_lq_reg;
+  reg  [2*`TKY_PRIV_W-1:0] ld1_priv_reg;
+  reg                      st1_valid_reg;
+  reg                      st1_store_reg;
+  reg  [   `TKY_TID_W-1:0] st1_tid_reg;
+  reg  [       HASH_W-1:0] st1_hash_reg;
+  reg  [         SQ_W-1:0] st1_sq_reg;
+
+  // Load lookup, stage 2
+  reg  [              1:0] ld2_valid_reg;
+  reg  [       2*LQ_W-1:0] ld2_lq_reg;
+  reg  [ 2*`TKY_TID_W-1:0] ld2_tid_reg;
+  reg  [              1:0] ld2_all_reg;
+  reg  [              1:0] ld2_set_valid_reg;
+  reg  [      2*TAG_W-1:0] ld2_tag_reg;
+
+  // PC index and partition of every LQ and SQ entry, for training
+  reg  [       HASH_W-1:0] lq_hash_reg       [0:LQ_DEPTH-1];
+  reg  [       PART_W-1:0] lq_part_reg       [0:LQ_DEPTH-1];
+  reg  [       HASH_W-1:0] sq_hash_reg       [0:SQ_DEPTH-1];
+  reg  [       PART_W-1:0] sq_part_reg       [0:SQ_DEPTH-1];
+
+  // Training stage
+  reg                      train1_valid_reg;
+  reg  [      INDEX_W-1:0] train1_load_reg;
+  reg  [      INDEX_W-1:0] train1_store_reg;
+
+  // Clear timer
+  reg  [       DATA_W-1:0] timer_reg;
+
+  // Read the context of each stage-1 op
+  wire [     2*PART_W-1:0] ld1_part;
+  wire [    2*INDEX_W-1:0] ld1_index;
+  wire [              1:0] ld1_ready;
+  wire [              1:0] ld1_ssbd;
+  wire [       PART_W-1:0] st1_part;
+  wire                     st1_ready;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_part
+      wire [ `TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid_reg[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
+      wire [`TKY_PRIV_W-1:0] priv = ld1_priv_reg[g*`TKY_PRIV_W+:`TKY_PRIV_W];
+
+      assign ld1_part[g*PART_W+:PART_W] = {tid, ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W]};
+      assign ld1_index[g*INDEX_W+:INDEX_W] = {
+        ld1_part[g*PART_W+:PART_W], ld1_hash_reg[g*HASH_W+:HASH_W]
+      };
+      assign ld1_ready[g] = ctx_ready[tid];
+      assign ld1_ssbd[g] = ssbd[{tid, priv}];
+    end
+  endgenerate
+
+  wire [`TKY_TID_W-1:0] st1_tid = (THREADS > 1) ? st1_tid_reg : 1'b0;
+
+  assign st1_part  = {st1_tid, ctx_slot[st1_tid*`TKY_CTX_W+:`TKY_CTX_W]};
+  assign st1_ready = ctx_ready[st1_tid];
+
+  // Release vectors widened to the index range
+  wire [(1<<LQ_W)-1:0] lq_release_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_release};
+  wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
+
+  // Tables
+  wire [          1:0] tbl_ld_alias;
+  wire [          1:0] tbl_ld_set_valid;
+  wire [  2*SET_W-1:0] tbl_ld_set;
+  wire                 tbl_st_set_valid;
+  wire [    SET_W-1:0] tbl_st_set;
+  wire                 clear_now;
+
+  tky_mdp_table #(
+      .ENTRIES(`TKY_MDP_ENTRIES),
+      .INDEX_W(INDEX_W),
+      .PART_W (PART_W),
+      .SET_W  (SET_W)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ld_index         (ld1_index),
+      .ld_alias         (tbl_ld_alias),
+      .ld_set_valid     (tbl_ld_set_valid),
+      .ld_set           (tbl_ld_set),
+      .st_index         ({st1_part, st1_hash_reg}),
+      .st_set_valid     (tbl_st_set_valid),
+      .st_set           (tbl_st_set),
+      .train_valid      (train1_valid_reg),
+      .train_load_index (train1_load_reg),
+      .train_store_index(train1_store_reg),
+      .flush_valid      (pflush_valid),
+      .flush_part       ({pflush_tid, pflush_slot}),
+      .clear            (clear_now)
+  );
+
+  // Store-set tags of SQ entries
+  wire st1_tag = st1_valid_reg && st1_store_reg && st1_ready && tbl_st_set_valid &&
+      !sq_release_wide[st1_sq_reg];
+  wire [2*SQ_DEPTH-1:0] sq_match;
+
+  tky_mdp_sq #(
+      .SQ_DEPTH(SQ_DEPTH),
+      .TAG_W   (TAG_W)
+  ) u_sq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tag_valid  (st1_tag),
+      .tag_sq_idx (st1_sq_reg),
+      .tag        ({st1_part, tbl_st_set}),
+      .srch_valid (srch_valid),
+      .srch_sq_idx(srch_sq_idx),
+      .sq_release (sq_release),
+      .look_tag   (ld2_tag_reg),
+      .look_mask  (sq_match)
+  );
+
+  // Stage 1 and stage 2 registers
+  always @(posedge clk) begin : update_lookup
+    integer k;
+
+    if (!rst_n) begin
+      ld1_valid_reg <= 2'b00;
+      st1_valid_reg <= 1'b0;
+      ld2_valid_reg <= 2'b00;
+    end else begin
+      ld1_valid_reg <= s_disp_ld_valid;
+      st1_valid_reg <= s_disp_st_valid;
+      for (k = 0; k < 2; k = k + 1) begin
+        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_release_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : update_lookup_data
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
+      ld1_hash_reg[k*HASH_W+:HASH_W] <= pc_hash(s_disp_ld_pc[k*`TKY_PC_W+1+:2*HASH_W]);
+      ld1_priv_reg[k*`TKY_PRIV_W+:`TKY_PRIV_W] <=
+          ctx_priv[s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W]*`TKY_PRIV_W+:`TKY_PRIV_W];
+      ld2_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
+      ld2_all_reg[k] <= tbl_ld_alias[k] || ld1_ssbd[k] || !ld1_ready[k];
+      ld2_set_valid_reg[k] <= tbl_ld_set_valid[k];
+      ld2_tag_reg[k*TAG_W+:TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
+    end
+    ld1_lq_reg <= disp_ld_lq_idx;
+    ld2_lq_reg <= ld1_lq_reg;
+    st1_store_reg <= s_disp_st_op == `TKY_SOP_STORE;
+    st1_tid_reg <= s_disp_st_tid;
+    st1_hash_reg <= pc_hash(s_disp_st_pc[2*HASH_W:1]);
+    st1_sq_reg <= disp_st_sq_idx;
+  end
+
+  // Record each entry's PC index and partition in stage 1
+  always @(posedge clk) begin : update_records
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (ld1_valid_reg[k] && ld1_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+          lq_hash_reg[i] <= ld1_hash_reg[k*HASH_W+:HASH_W];
+          lq_part_reg[i] <= ld1_part[k*PART_W+:PART_W];
+        end
+      end
+    end
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      if (st1_valid_reg && st1_sq_reg == i[SQ_W-1:0]) begin
+        sq_hash_reg[i] <= st1_hash_reg;
+        sq_part_reg[i] <= st1_part;
+      end
+    end
+  end
+
+  // Read the records of the violating pair
+  reg [HASH_W-1:0] train_load_hash;
+  reg [PART_W-1:0] train_load_part;
+  reg [HASH_W-1:0] train_store_hash;
+  reg [PART_W-1:0] train_store_part;
+  always @* begin : read_records
+    integer i;
+
+    train_load_hash  = {HASH_W{1'b0}};
+    train_load_part  = {PART_W{1'b0}};
+    train_store_hash = {HASH_W{1'b0}};
+    train_store_part = {PART_W{1'b0}};
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (train_lq_idx == i[LQ_W-1:0]) begin
+        train_load_hash = lq_hash_reg[i];
+        train_load_part = lq_part_reg[i];
+      end
+    end
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      if (train_sq_idx == i[SQ_W-1:0]) begin
+        train_store_hash = sq_hash_reg[i];
+        train_store_part = sq_part_reg[i];
+      end
+    end
+  end
+
+  // Train only inside one partition, the load's own
+  wire train_ok = train_valid && train_load_part == train_store_part &&
+      train_load_part[PART_W-1:`TKY_CTX_W] == train_tid;
+
+  always @(posedge clk) begin : update_train
+    if (!rst_n) train1_valid_reg <= 1'b0;
+    else train1_valid_reg <= train_ok;
+    train1_load_reg  <= {train_load_part, train_load_hash};
+    train1_store_reg <= {train_store_part, train_store_hash};
+  end
+
+  // Clear both tables every interval, never when the interval is zero
+  wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
+  assign clear_now = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
+
+  always @(posedge clk) begin : update_timer
+    if (!rst_n) timer_reg <= {DATA_W{1'b0}};
+    else if (clear_now || clear_interval == {DATA_W{1'b0}}) timer_reg <= {DATA_W{1'b0}};
+    else timer_reg <= timer_plus[DATA_W-1:0];
+  end
+
+  // Form the wait masks
+  wire [1:0] out_valid;
+  wire [2*SQ_DEPTH-1:0] out_mask;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_out
+      assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
+      assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
+          ld2_set_valid_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
+      assign evt_hold[g] = out_valid[g] && |out_mask[g*SQ_DEPTH+:SQ_DEPTH];
+    end
+  endgenerate
+
+  assign mdp_ld_valid = out_valid;
+  assign mdp_ld_lq_idx = ld2_lq_reg;
+  assign mdp_ld_wait_mask = out_mask;
+  assign evt_hold_tid = ld2_tid_reg;
+  assign evt_clear = clear_now;
+
+endmodule
