@@ -17,7 +17,13 @@ def test_ctx_one_thread():
     tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, parameters={"THREADS": 1},
                    tag="t1", seed=42, extra_env={"TB_THREADS": "1"})
 
-MDP_SOURCES = [REPO / "rtl/tky_mdp_table.v", REPO / "rtl/tky_mdp_sq.v", REPO / "rtl/tky_mdp.v"]
+MDP_SOURCES = [
+    REPO / "rtl/tky_mdp_table.v",
+    REPO / "rtl/tky_mdp_sq.v",
+    REPO / "rtl/tky_mdp.v",
+    REPO / "dv/sva/tky_mdp_table_sva.sv",
+    REPO / "dv/sva/tky_mdp_sva.sv",
+]
 
 
 def test_mdp():

@@ -1,0 +1,100 @@
+// Store-set and alias table checker
+
+`include "tky_lsu_defs.vh"
+
+module tky_mdp_table_sva #(
+    parameter ENTRIES = `TKY_MDP_ENTRIES,
+    parameter INDEX_W = `TKY_MDP_IDX_W,
+    parameter PART_W  = `TKY_TID_W + `TKY_CTX_W
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               train_valid,
+    input wire               train_write,
+    input wire [INDEX_W-1:0] train_load_index,
+    input wire [INDEX_W-1:0] train_store_index,
+    input wire               flush_valid,
+    input wire [ PART_W-1:0] flush_part,
+    input wire               clear,
+    input wire [ENTRIES-1:0] set_valid_reg,
+    input wire [ENTRIES-1:0] alias_reg
+);
+
+  localparam LOCAL_W = INDEX_W - PART_W;
+  localparam PART_ENTRIES = ENTRIES >> PART_W;
+
+  // Check nothing before the first reset, because the state starts random
+  reg armed_reg;
+  initial armed_reg = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_reg <= 1'b1;
+  wire              off = !rst_n || !armed_reg;
+
+  // Shadow the flush and clear of the last cycle
+  reg               flush_d1_reg;
+  reg  [PART_W-1:0] flush_part_d1_reg;
+  reg               clear_d1_reg;
+  reg               live_d1_reg;
+  always @(posedge clk) begin
+    flush_d1_reg <= flush_valid;
+    flush_part_d1_reg <= flush_part;
+    clear_d1_reg <= clear;
+    live_d1_reg <= rst_n;
+  end
+
+  wire [ENTRIES-1:0] part_mask = {{(ENTRIES - PART_ENTRIES) {1'b0}}, {PART_ENTRIES{1'b1}}} <<
+      (flush_part_d1_reg * PART_ENTRIES);
+
+  // Count the bits left after a clear
+  integer valid_count;
+  integer alias_count;
+  always @* begin : count_bits
+    integer i;
+
+    valid_count = 0;
+    alias_count = 0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      valid_count = valid_count + set_valid_reg[i];
+      alias_count = alias_count + alias_reg[i];
+    end
+  end
+
+  // Train inside one partition
+  assert property (@(posedge clk) disable iff (off)
+                   train_valid |-> train_load_index[INDEX_W-1:LOCAL_W] == train_store_index[INDEX_W-1:LOCAL_W])
+  else $error("mdp table: training pair spans two partitions");
+
+  // Drop an update to a partition in its flush cycle
+  assert property (@(posedge clk) disable iff (off)
+                   train_write && flush_valid |-> train_load_index[INDEX_W-1:LOCAL_W] != flush_part)
+  else $error("mdp table: update written into a partition being flushed");
+
+  // Finish a flush in its own cycle
+  assert property (@(posedge clk) disable iff (off)
+                   live_d1_reg && flush_d1_reg |-> !(|(set_valid_reg & part_mask)) && !(|(alias_reg & part_mask)))
+  else $error("mdp table: partition %0d still holds entries after its flush", flush_part_d1_reg);
+
+  // Keep only the update of the clear cycle
+  assert property (@(posedge clk) disable iff (off)
+                   live_d1_reg && clear_d1_reg |-> valid_count <= 2 && alias_count <= 1)
+  else
+    $error("mdp table: %0d set and %0d alias entries survived a clear", valid_count, alias_count);
+
+endmodule
+
+bind tky_mdp_table tky_mdp_table_sva #(
+    .ENTRIES(ENTRIES),
+    .INDEX_W(INDEX_W),
+    .PART_W (PART_W)
+) u_tky_mdp_table_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .train_valid      (train_valid),
+    .train_write      (train_write),
+    .train_load_index (train_load_index),
+    .train_store_index(train_store_index),
+    .flush_valid      (flush_valid),
+    .flush_part       (flush_part),
+    .clear            (clear),
+    .set_valid_reg    (set_valid_reg),
+    .alias_reg        (alias_reg)
+);
