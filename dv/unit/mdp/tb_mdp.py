@@ -432,19 +432,28 @@ class Bench:
                 self.sq_live.pop(idx)
                 self.sq_free.append(idx)
 
-    async def run(self, cycles, table_every=1):
-        d = self.dut
+    async def step(self, inp):
+        """Drive one cycle, check it against the model and return the checked predictions."""
+        self.drive(inp)
+        await ReadOnly()
+        self.check(inp)
+        self.check_tables()
+        preds, _ = self.model.outputs(inp)
+        self.model.edge(inp)
+        self.retire(inp)
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        return preds
+
+    def quiet_inputs(self):
+        return {"loads": [(None, 0, 0), (None, 0, 0)], "store": None, "lq_release": set(),
+                "sq_release": set(), "srch": None, "train": None, "flush": None,
+                "ctx_slot": list(self.ctx_slot), "ctx_ready": list(self.ctx_ready),
+                "ctx_priv": list(self.ctx_priv), "ssbd": self.ssbd, "interval": self.interval}
+
+    async def run(self, cycles):
         for _ in range(cycles):
-            inp = self.choose_inputs()
-            self.drive(inp)
-            await ReadOnly()
-            self.check(inp)
-            if self.cycle % table_every == 0:
-                self.check_tables()
-            self.model.edge(inp)
-            self.retire(inp)
-            await FallingEdge(d.clk)
-            self.cycle += 1
+            await self.step(self.choose_inputs())
 
 
 async def start(dut, seed):
@@ -515,3 +524,75 @@ async def reset_mid_traffic(dut):
     await bench.reset()
     await bench.run(800)
     report(dut, "reset_mid_traffic", bench)
+
+
+@cocotb.test()
+async def every_store_of_the_set(dut):
+    """A load of a set waits for every live store of that set, not only the youngest."""
+    bench = await start(dut, 25)
+
+    def pc_with(index, avoid):
+        pc = 0x6000
+        while pc_index(pc) != index or pc in avoid:
+            pc += 2
+        return pc
+
+    load_a = pc_with(3, ())
+    store_a = pc_with(9, ())
+    store_b = pc_with(17, ())
+    load_b = pc_with(9, (store_a,))
+
+    async def idle(cycles):
+        for _ in range(cycles):
+            await bench.step(bench.quiet_inputs())
+
+    async def dispatch_store(sq, pc):
+        inp = bench.quiet_inputs()
+        inp["store"] = (sq, 0, pc, SOP_STORE)
+        await bench.step(inp)
+
+    async def dispatch_load(lq, pc):
+        inp = bench.quiet_inputs()
+        inp["loads"][0] = (lq, 0, pc)
+        await bench.step(inp)
+        await idle(1)
+        preds = await bench.step(bench.quiet_inputs())
+        assert preds[0] is not None and preds[0][0] == lq, "no prediction two cycles after dispatch"
+        return preds[0][1]
+
+    async def train(lq, sq):
+        inp = bench.quiet_inputs()
+        inp["train"] = (0, lq, sq)
+        await bench.step(inp)
+        await idle(2)
+
+    # Train load A against store A, then against store B: one set holds all three PCs
+    await dispatch_store(3, store_a)
+    await dispatch_store(4, store_b)
+    assert await dispatch_load(1, load_a) == 0, "untrained load must not wait"
+    await train(1, 3)
+    await train(1, 4)
+
+    # Load B shares store A's index, so it has the set but no alias bit
+    await dispatch_store(10, store_a)
+    await dispatch_store(11, store_b)
+    mask = await dispatch_load(5, load_b)
+    assert mask == (1 << 10) | (1 << 11), f"load B mask {mask:#x}, expected stores 10 and 11"
+
+    # Resolve the younger store of the set: the older one still holds the load
+    inp = bench.quiet_inputs()
+    inp["srch"] = 11
+    await bench.step(inp)
+    mask = await dispatch_load(6, load_b)
+    assert mask == 1 << 10, f"load B mask {mask:#x}, expected store 10 only"
+
+    # Load A has its alias bit and waits for every older store
+    mask = await dispatch_load(7, load_a)
+    assert mask == ALL_ONES, "trained load must wait for every older store"
+
+    # Release the last store of the set: nothing left to wait for
+    inp = bench.quiet_inputs()
+    inp["sq_release"] = {10}
+    await bench.step(inp)
+    assert await dispatch_load(8, load_b) == 0, "load B waits with no live store in its set"
+    dut._log.info("every_store_of_the_set: checked %s", bench.checked)
