@@ -5,7 +5,8 @@ The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan, recomputed its budgets and reported only faults they could show. A
 second reading of the plan against the requirements added DR-11 to DR-16,
-and a review of the violation search before its design added DR-18.
+and a review of the violation search and the predictors before their design
+added DR-18 and DR-20.
 Every fault below was fixed in the plan or, where the affected unit is not
 built yet, in the specification. The last column names the test or run that
 covers it and says plainly where that has not been run yet.
@@ -188,8 +189,12 @@ covers it and says plainly where that has not been run yet.
      - Isolation breach
      - Each context slot has its own partition of every predictor table, so
        training replaces only that context's entries.
-     - Specified. The predictors are not built yet. Test plan: adversary
-       retraining test.
+     - Unit tests of the predictor (``train_and_predict``,
+       ``flush_and_context``) with the bound checkers that every table
+       update and every store-set wait stays in the load's own partition,
+       and the context-slot unit tests (``slot_reuse_and_flush``,
+       ``flush_storm``), which check that a reused slot is flushed before
+       it predicts. All pass. Top-level tests ``mdp_*``: see the README.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -208,3 +213,17 @@ covers it and says plainly where that has not been run yet.
        ``violation_split_forward``, whose stimulus misses its own
        precondition in a few rounds. The rounds that meet it pass, and it is
        kept as an expected failure.
+   * - DR-20
+     - A store set held a load, its true alias S_a with a late address, and
+       S_b that joined once. The last-store table named S_b only, so the
+       load waited for S_b and violated against S_a every iteration, and the
+       store-set table was never cleared.
+     - Target missed (2 replays per 1,000 loads)
+     - SQ entries carry their store set, and a load waits for every older
+       store of its set in its thread that has no address yet. Both tables
+       are cleared on the clear interval.
+     - Unit tests ``every_store_of_the_set`` (a load waits for the older
+       store of its set after the younger one resolved) and
+       ``clear_meets_training`` (tables compared with the model in every
+       cycle across clears). Both pass. The aliasing-trace measurement is
+       a top-level test, see the README.

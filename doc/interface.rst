@@ -303,6 +303,110 @@ entries only, global entries included. It also cancels the install of every
 walk in flight for that thread. The operations that wait for such a walk are
 woken and translate again.
 
+Context slots
+-------------
+
+Each thread has four context slots, and every predictor table is split into
+one partition per thread and slot. A context is the pair of effective
+privilege and ASID. The ASID counts only while translation is on
+(``ctx_sv39`` high and privilege not M). With translation off the ASID reads
+as zero, so M mode is one context whatever ``satp`` holds, and Bare S mode is
+a different context from Sv39 S mode with ASID 0.
+
+The context presented on ``ctx_priv``, ``ctx_sv39`` and ``ctx_asid`` in cycle
+c selects the thread's slot for cycle c+1:
+
+- a slot that already holds the context is used again;
+- otherwise the context takes the lowest-numbered slot that has held no
+  context since reset;
+- otherwise it takes the least recently selected slot, and that slot's
+  partition is flushed in every predictor before it is used.
+
+A slot becomes the most recently selected when the thread moves to it. A
+slot is never flushed when it is first used after reset, because its
+partitions are still empty.
+
+Partition flushes come from slot reuse and from ``CTX_FLUSH``. Each flush
+empties one partition in every predictor in one cycle, because the valid
+bits are flops. Pending flushes are served one per cycle in round-robin order
+of the bit number 4t+s, starting after the last one served, so a flush is
+served at most eight cycles after it becomes pending. A ``CTX_FLUSH`` write
+whose access phase is in cycle a makes its partitions pending in cycle a+2,
+and they are empty from cycle a+3 when nothing else is pending, and from
+cycle a+10 at the latest.
+
+While the partition of a thread's current slot waits for its flush, every
+load of that thread looked up in that time waits for all older store
+addresses, and its stores are not added to any store set. A flush during
+traffic has these effects:
+
+- predictions already delivered to the LQ stay in force;
+- a load looked up after the flush finds the partition empty and issues at
+  once until the partition is trained again;
+- a training update that reaches the partition in its flush cycle is
+  dropped, and earlier updates are erased;
+- stores already tagged with a store set keep their tag until their address
+  is known.
+
+Memory dependence prediction
+----------------------------
+
+Each partition holds 32 store-set entries (a valid bit and a set number 0 to
+7) and 32 sticky alias bits. A load or store with PC ``pc`` uses entry
+``k = pc[5:1] ^ pc[10:6]`` of the partition, so its table entry is
+``128 t + 32 s + k`` for thread t and slot s. Store sets are numbered per
+partition, which gives 32 per thread.
+
+A load dispatched in cycle d is looked up in cycle d+1, in the partition of
+its thread's slot in cycle d+1 and against the tables as they stand at the
+start of that cycle. Its prediction reaches its LQ entry in cycle d+2, and
+until then the load waits for every older store address of its thread. A
+load whose LQ entry is released before its prediction arrives gets none. The
+prediction tells the load which older stores of its thread it must wait
+for. The load waits for the first case below that applies.
+
+================================================  ======================================
+Case at lookup                                    The load waits for
+================================================  ======================================
+SSBD bit 4t+p is set, for thread t and the        Every older store address
+privilege p in effect at dispatch
+The load's alias bit is set                       Every older store address
+The partition waits for a flush                   Every older store address
+The load's store-set entry is valid with set j    Every older store of set j whose
+                                                  address is still unknown in cycle d+2
+None of the above                                 Nothing, the load may issue at once
+================================================  ======================================
+
+A store (``TKY_SOP_STORE``, not an atomic or a fence) dispatched in cycle d
+joins set j if in cycle d+1 its own entry is valid with set j. It stays in
+the set until its address is known without a TLB miss or a fault, or until
+its SQ entry is released. A store whose address faults therefore holds the
+loads of its set until it is flushed.
+
+Each violation trains the partition of its load. The load and the store must
+belong to the same thread and have been looked up in the same partition,
+otherwise the violation trains nothing. In the cycle after the violation
+pick both entries take the merged set and the load's alias bit is set. The
+merged set is the lower of the two set numbers when both entries are valid,
+the set of the valid one when one is, and ``k mod 8`` of the load otherwise.
+Other members of a merged-away set keep their number. The update is seen by
+loads dispatched in the cycle after the violation pick or later.
+
+Both tables of every partition are cleared every ``CLEAR_INTERVAL`` cycles.
+A counter starts at zero after reset and counts every cycle. A clear happens
+in the cycle in which the count plus one reaches ``CLEAR_INTERVAL``, and the
+count then starts again from zero. A new interval takes effect from the
+cycle after the write's access phase and does not restart the count, so an
+interval below the current count clears in the next cycle. With
+``CLEAR_INTERVAL`` zero nothing is cleared and the count stays at zero. After
+reset the first clear is in cycle 50,000. A training update written in a
+clear cycle is applied after the clear and survives it.
+
+``SSBD`` applies to loads dispatched in the access phase of the write or
+later. Loads dispatched earlier keep their predictions. Because the SSBD
+prediction makes a load wait for every older store address, it also holds a
+load launched on a predicted address.
+
 Replay request
 --------------
 
@@ -530,7 +634,7 @@ Offset     Name                  Access  Contents
 0x008      ``STATUS``            RO      Bits 1:0: MSHR floor pending, per thread
 0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
                                          privilege p (U 0, S 1, M 3)
-0x010      ``CLEAR_INTERVAL``    RW      Alias-table clear interval in cycles
+0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles
                                          (reset 50,000, zero disables)
 0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t
 0x018      ``ERR_STATUS``        RW1C    Bit 0: sticky store error, bit 1: its thread
@@ -660,8 +764,15 @@ for a removed entry                              in the flush cycle or later is 
 Floor or cap write while both threads run        Takes effect for the next allocation. Entries
                                                  already held are kept. A raised MSHR floor may be
                                                  pending.
-Predictor clear in the cycle of a violation      Not built in this release. The violation update
-update                                           will survive the clear.
+Predictor clear in the cycle of a violation      The update is written one cycle after the
+update                                           violation pick. If a clear falls in that cycle,
+                                                 the update is applied after the clear and
+                                                 survives it.
+Context flush in the cycle of a violation        The update to that partition is dropped.
+update
+Context flush while loads of the context wait    Delivered predictions stay in force. Loads
+                                                 looked up while the flush is pending wait for
+                                                 every older store address.
 Reset in mid-traffic                             Every queue, MSHR and buffer entry is dropped.
                                                  The L2 and TLB models are reset with the block.
                                                  The first access after reset is accepted.

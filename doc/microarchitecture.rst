@@ -54,6 +54,11 @@ Module              Contents
 ``tky_wbb``         Write-back buffer
 ``tky_l2_if``       L2 channels, beat assembly, grant acks
 ``tky_csr``         Registers, sticky errors, counters
+``tky_ctx``         Context slots per thread, partition flush queue
+``tky_mdp``         Dependence predictor: lookup and training pipelines,
+                    per-entry PC indices, clear timer
+``tky_mdp_table``   Store-set and alias tables in flops
+``tky_mdp_sq``      Store-set tags of SQ entries, wait masks
 ``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
                     macro mapping
 ==================  =========================================================
@@ -493,6 +498,62 @@ dropped entry stays searchable for one more cycle and is then freed, which
 the load queue sees on ``csb_free_valid``. With the control pipe writing
 three cycles after a take, a single thread drains one store per cycle to
 distinct lines.
+
+Dependence prediction and context slots
+---------------------------------------
+
+``tky_ctx`` keeps, for each thread, four slot tags (privilege, a translation
+bit and the ASID), a recency rank per slot and the current slot. The inputs
+are compared with the four tags every cycle, and the chosen slot is
+registered, so ``ctx_slot`` shows in cycle c+1 the context presented in cycle
+c. A slot that is taken over by a new context is queued for a partition
+flush. The queue holds one bit per partition and serves one per cycle,
+round-robin, together with the ``CTX_FLUSH`` pulses from ``tky_csr``. The
+pulse ``pflush_valid`` with ``pflush_tid`` and ``pflush_slot`` goes to every
+predictor, whose valid bits are flops, so a partition is empty at the end of
+that cycle. ``ctx_ready`` is low while the current slot of the thread waits
+in the queue, and the predictors then neither predict nor tag for that
+thread.
+
+``tky_mdp`` runs three lookups per cycle (two loads and one store) in two
+stages. Stage 1, in the cycle after dispatch, reads the alias bit and the
+store-set entry of the load's PC index in the partition of its thread's
+current slot, and checks SSBD. Stage 2 compares the set with the store-set
+tags of all SQ entries in ``tky_mdp_sq`` and drives ``mdp_ld_valid``,
+``mdp_ld_lq_idx`` and ``mdp_ld_wait_mask`` to the LQ. A store's stage 1
+writes the tag of its SQ entry. Training takes two stages as well. The
+first reads the PC index and partition that ``tky_mdp`` recorded for the LQ
+and SQ entries of the violating pair, and the second reads both store-set
+entries, merges them and writes them back in one cycle, so back-to-back
+updates need no forwarding. The clear timer is a 32-bit counter with one
+increment and one compare per cycle.
+
+The tables have 256 entries each, split into eight equal partitions of 32
+entries, one per thread and slot. A static split is the simplest way to make
+sure that training in one context never replaces another context's entries
+(DR-16), and a context's hot loop rarely holds more than 32 loads and stores
+that have ever met a violation. Two PCs that share an index inside a
+partition only cost extra waits or merged sets, because the violation
+search still catches every real alias. The 32 store sets of a thread are
+split the same way, eight per partition. A new set is named by the low three
+bits of the load's index, so no set allocator is needed. Two unrelated pairs
+that pick the same number share a set, which again costs only waits.
+
+There is no separate last-store table. Its one job, knowing which stores of
+a set are still unresolved, is done by the SQ tags, which see every older
+store of the set and not only the youngest one. With a last-store pointer a
+load whose set held two stores waited for the younger store only and kept
+violating against the older one (DR-20).
+
+Every violation sets the load's alias bit as well as merging its set, and the
+alias bit takes precedence. A trained load therefore waits for every older
+store until the next clear. The store-set wait applies to loads whose alias
+bit is clear but whose index holds a set, such as a load that shares an index
+with a trained store.
+
+Event pulses go to the counters: ``evt_hold`` with ``evt_hold_tid`` per
+dispatch slot for a load whose mask is not zero, and ``evt_clear`` for a
+table clear.
 
 L1 arrays and macro mapping
 ---------------------------
