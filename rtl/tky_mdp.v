@@ -306,14 +306,33 @@ module tky_mdp #(
       assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
       assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
           ld2_set_valid_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
-      assign evt_hold[g] = out_valid[g] && |out_mask[g*SQ_DEPTH+:SQ_DEPTH];
     end
   endgenerate
 
   assign mdp_ld_valid = out_valid;
   assign mdp_ld_lq_idx = ld2_lq_reg;
   assign mdp_ld_wait_mask = out_mask;
-  assign evt_hold_tid = ld2_tid_reg;
-  assign evt_clear = clear_now;
+
+  // Register the event pulses for the counters
+  reg [1:0] hold_reg;
+  reg [2*`TKY_TID_W-1:0] hold_tid_reg;
+  reg clear_reg;
+
+  always @(posedge clk) begin : update_events
+    integer k;
+
+    if (!rst_n) begin
+      hold_reg  <= 2'b00;
+      clear_reg <= 1'b0;
+    end else begin
+      for (k = 0; k < 2; k = k + 1) hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
+      clear_reg <= clear_now;
+    end
+    hold_tid_reg <= ld2_tid_reg;
+  end
+
+  assign evt_hold = hold_reg;
+  assign evt_hold_tid = hold_tid_reg;
+  assign evt_clear = clear_reg;
 
 endmodule

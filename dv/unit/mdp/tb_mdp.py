@@ -250,6 +250,8 @@ class Bench:
             await FallingEdge(d.clk)
         d.rst_n.value = 1
         self.model.reset()
+        self.hold_expected = [(0, 0), (0, 0)]
+        self.clear_expected = 0
         self.lq_free = list(range(LQ_DEPTH))
         self.sq_free = list(range(SQ_DEPTH))
         self.lq_live, self.sq_live, self.cooldown = {}, {}, []
@@ -368,27 +370,31 @@ class Bench:
         masks = int(d.mdp_ld_wait_mask.value)
         hold = int(d.evt_hold.value)
         hold_tid = int(d.evt_hold_tid.value)
+        # Event pulses are registered, so they show the previous cycle's predictions
+        for k in range(2):
+            expected_hold, tid = self.hold_expected[k]
+            assert (hold >> k & 1) == expected_hold, f"{where}: slot {k} hold event wrong"
+            if expected_hold:
+                assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
+                self.checked["holds"] += 1
+        assert int(d.evt_clear.value) == self.clear_expected, f"{where}: clear pulse wrong"
+        self.hold_expected = [(int(p is not None and p[1] != 0), p[2] if p else 0) for p in preds]
+        self.clear_expected = int(clear)
         for k in range(2):
             expected = preds[k]
             got_valid = valid >> k & 1
             assert got_valid == int(expected is not None), \
                 f"{where}: slot {k} valid {got_valid}, expected {expected}"
-            expected_hold = int(expected is not None and expected[1] != 0)
-            assert (hold >> k & 1) == expected_hold, f"{where}: slot {k} hold event wrong"
             if expected is None:
                 continue
-            lq, mask, tid = expected
+            lq, mask, _ = expected
             got_lq = (lq_idx >> (6 * k)) & 63
             got_mask = (masks >> (SQ_DEPTH * k)) & ALL_ONES
             assert got_lq == lq, f"{where}: slot {k} LQ index {got_lq}, expected {lq}"
             assert got_mask == mask, \
                 f"{where}: slot {k} LQ {lq} mask {got_mask:#x}, expected {mask:#x}"
-            if expected_hold:
-                assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
-                self.checked["holds"] += 1
             self.checked["predictions"] += 1
             self.checked["nonzero"] += int(mask not in (0, ALL_ONES))
-        assert int(d.evt_clear.value) == int(clear), f"{where}: clear pulse {int(d.evt_clear.value)}"
         self.checked["clears"] += int(clear)
 
     def check_tables(self):
