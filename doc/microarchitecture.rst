@@ -555,9 +555,15 @@ Event pulses for the counters are registered, one cycle after the event:
 ``evt_hold`` with ``evt_hold_tid`` per dispatch slot for a load whose mask is
 not zero, and ``evt_clear`` for a table clear.
 
-Synthesized alone at the WC corner before placement, ``tky_mdp`` has 24,883
-cells and 2,635 flops, and its worst register-to-register path (the clear
-timer into the alias bits) has 1,513 ps of slack at 400 MHz.
+Each unit was synthesized alone (``make synth DESIGN=<unit>`` with the
+unit's own files) and timed at the WC corner before placement:
+
+============  ======  =====  =======================================
+Unit          Cells   Flops  Register-to-register slack at 400 MHz
+============  ======  =====  =======================================
+``tky_mdp``   24,697  2,640  +1,593 ps (clear timer to alias bits)
+``tky_ctx``   1,835   191    +1,708 ps
+============  ======  =====  =======================================
 
 L1 arrays and macro mapping
 ---------------------------
