@@ -371,7 +371,7 @@ Case at lookup                                    The load waits for
 SSBD bit 4t+p is set, for thread t and the        Every older store address
 privilege p in effect at dispatch
 The load's alias bit is set                       Every older store address
-The partition waits for a flush                   Every older store address
+The partition of the slot waits for a flush       Every older store address
 The load's store-set entry is valid with set j    Every older store of set j whose
                                                   address is still unknown in cycle d+2
 None of the above                                 Nothing, the load may issue at once
@@ -380,8 +380,8 @@ None of the above                                 Nothing, the load may issue at
 A store (``TKY_SOP_STORE``, not an atomic or a fence) dispatched in cycle d
 joins set j if in cycle d+1 its own entry is valid with set j. It stays in
 the set until its address is known without a TLB miss or a fault, or until
-its SQ entry is released. A store whose address faults therefore holds the
-loads of its set until it is flushed.
+its SQ entry is released, so a store whose address faults stays in its set
+until its entry is released.
 
 Each violation trains the partition of its load. The load and the store must
 belong to the same thread and have been looked up in the same partition,
@@ -397,7 +397,8 @@ A counter starts at zero after reset and counts every cycle. A clear happens
 in the cycle in which the count plus one reaches ``CLEAR_INTERVAL``, and the
 count then starts again from zero. A new interval takes effect from the
 cycle after the write's access phase and does not restart the count, so an
-interval below the current count clears in the next cycle. With
+interval no greater than the count plus one clears in the first cycle in
+which it is in effect. With
 ``CLEAR_INTERVAL`` zero nothing is cleared and the count stays at zero. After
 reset the first clear is in cycle 50,000. A training update written in a
 clear cycle is applied after the clear and survives it.
