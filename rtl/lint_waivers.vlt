@@ -1,18 +1,12 @@
 `verilator_config
 // Lint waivers, each with its reason
 
-// The predictors and the AMO unit are not built, so PCs, AMO fields and their controls have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_ld_pc'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_pc'*"
+// The AMO unit is not built, so the AMO fields have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_amo'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ssbd'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'clear_interval'*"
 
-// The predictors are not connected yet, so the context slots and partition flushes have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ctx_slot'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ctx_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'pflush_*"
+// The counter event list has no predictor events yet, so the predictor's event pulses have no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'mdp_evt_*"
 
 // The violation search and the load-load ordering search are not built, so their inputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'srch_*"

@@ -22,6 +22,9 @@ rtl/tky_lq.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v
 rtl/tky_ctx.v
+rtl/tky_mdp_table.v
+rtl/tky_mdp_sq.v
+rtl/tky_mdp.v
 rtl/tky_csr.v
 rtl/tky_st_pipe.v
 rtl/tky_sq_fwd.v

@@ -508,17 +508,19 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS-1:0] recl_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob;
 
-  // Request views, events and training go to the reclaim, the counters and the predictor,
-  // which this release does not build.
+  // Request views and events go to the reclaim and the counters, which this release does not
+  // build.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`TKY_MAX_THREADS-1:0] rpl_pending;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
   wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Predictor training from the violation pick
   wire train_valid;
   wire [`TKY_TID_W-1:0] train_tid;
   wire [`TKY_LQ_IDX_W-1:0] train_lq_idx;
   wire [`TKY_SQ_IDX_W-1:0] train_sq_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CSB drain ports
   wire [`TKY_MAX_THREADS-1:0] drain_valid;
@@ -588,32 +590,73 @@ module tky_lsu #(
 
   assign s_disp_st_sq_idx = disp_st_sq_idx;
 
-  // Predict no dependence: wait for every older store only under SSBD
-  reg [1:0] mdp_valid_reg;
-  reg [2*`TKY_LQ_IDX_W-1:0] mdp_lq_idx_reg;
-  reg [1:0] mdp_ssbd_reg;
+  // Predictor context slots
+  wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot;
+  wire [`TKY_MAX_THREADS-1:0] ctx_ready;
+  wire pflush_valid;
+  wire [`TKY_TID_W-1:0] pflush_tid;
+  wire [`TKY_CTX_W-1:0] pflush_slot;
 
-  always @(posedge clk) begin : ssbd_prediction
-    integer k;
-    reg [`TKY_TID_W-1:0] thread;
+  tky_ctx #(
+      .THREADS(THREADS)
+  ) u_ctx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_priv    (ctx_priv),
+      .ctx_sv39    (ctx_sv39),
+      .ctx_asid    (ctx_asid),
+      .ctx_flush   (ctx_flush),
+      .ctx_slot    (ctx_slot),
+      .ctx_ready   (ctx_ready),
+      .pflush_valid(pflush_valid),
+      .pflush_tid  (pflush_tid),
+      .pflush_slot (pflush_slot)
+  );
 
-    if (!rst_n) begin
-      mdp_valid_reg  <= 2'b00;
-      mdp_lq_idx_reg <= {(2 * `TKY_LQ_IDX_W) {1'b0}};
-      mdp_ssbd_reg   <= 2'b00;
-    end else begin
-      mdp_valid_reg  <= s_disp_ld_valid;
-      mdp_lq_idx_reg <= disp_ld_lq_idx;
-      for (k = 0; k < 2; k = k + 1) begin
-        thread = s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
-        mdp_ssbd_reg[k] <= ssbd[thread*4+ctx_priv[thread*`TKY_PRIV_W+:`TKY_PRIV_W]];
-      end
-    end
-  end
+  // Memory dependence predictor
+  wire [1:0] mdp_evt_hold;
+  wire [2*`TKY_TID_W-1:0] mdp_evt_hold_tid;
+  wire mdp_evt_clear;
 
-  assign mdp_ld_valid = mdp_valid_reg;
-  assign mdp_ld_lq_idx = mdp_lq_idx_reg;
-  assign mdp_ld_wait_mask = {{SQ_DEPTH{mdp_ssbd_reg[1]}}, {SQ_DEPTH{mdp_ssbd_reg[0]}}};
+  tky_mdp #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_mdp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_disp_ld_valid (s_disp_ld_valid),
+      .s_disp_ld_tid   (s_disp_ld_tid),
+      .s_disp_ld_pc    (s_disp_ld_pc),
+      .disp_ld_lq_idx  (disp_ld_lq_idx),
+      .s_disp_st_valid (s_disp_st_valid),
+      .s_disp_st_tid   (s_disp_st_tid),
+      .s_disp_st_pc    (s_disp_st_pc),
+      .s_disp_st_op    (s_disp_st_op),
+      .disp_st_sq_idx  (disp_st_sq_idx),
+      .ctx_priv        (ctx_priv),
+      .ctx_slot        (ctx_slot),
+      .ctx_ready       (ctx_ready),
+      .pflush_valid    (pflush_valid),
+      .pflush_tid      (pflush_tid),
+      .pflush_slot     (pflush_slot),
+      .ssbd            (ssbd),
+      .clear_interval  (clear_interval),
+      .srch_valid      (srch_valid),
+      .srch_sq_idx     (aw_sq_idx),
+      .sq_release      (sq_release),
+      .lq_release      (lq_release),
+      .train_valid     (train_valid),
+      .train_tid       (train_tid),
+      .train_lq_idx    (train_lq_idx),
+      .train_sq_idx    (train_sq_idx),
+      .mdp_ld_valid    (mdp_ld_valid),
+      .mdp_ld_lq_idx   (mdp_ld_lq_idx),
+      .mdp_ld_wait_mask(mdp_ld_wait_mask),
+      .evt_hold        (mdp_evt_hold),
+      .evt_hold_tid    (mdp_evt_hold_tid),
+      .evt_clear       (mdp_evt_clear)
+  );
 
   // Load queue
   tky_lq #(
@@ -1382,29 +1425,6 @@ module tky_lsu #(
 
   assign evt_t0 = thread_events(1'b0);
   assign evt_t1 = thread_events(1'b1);
-
-  // Predictor context slots
-  wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot;
-  wire [`TKY_MAX_THREADS-1:0] ctx_ready;
-  wire pflush_valid;
-  wire [`TKY_TID_W-1:0] pflush_tid;
-  wire [`TKY_CTX_W-1:0] pflush_slot;
-
-  tky_ctx #(
-      .THREADS(THREADS)
-  ) u_ctx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctx_priv    (ctx_priv),
-      .ctx_sv39    (ctx_sv39),
-      .ctx_asid    (ctx_asid),
-      .ctx_flush   (ctx_flush),
-      .ctx_slot    (ctx_slot),
-      .ctx_ready   (ctx_ready),
-      .pflush_valid(pflush_valid),
-      .pflush_tid  (pflush_tid),
-      .pflush_slot (pflush_slot)
-  );
 
   // Control, status and counters
   tky_csr #(
