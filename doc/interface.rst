@@ -129,10 +129,11 @@ load waits for older store addresses only in these cases:
 * When speculative store bypass is disabled for its thread and privilege
   (``SSBD`` bit ``4t + priv``, sampled at dispatch), it waits for every older
   store address of its thread.
+* When its prediction names older stores (see `Memory dependence
+  prediction`_), it waits for those stores' addresses.
 
 A load never enters a pipe while an older fence or atomic of its thread is
-incomplete. This release has no dependence predictor, so the prediction is
-empty: a load waits for no store unless SSBD applies.
+incomplete.
 
 Load results
 ------------
@@ -794,9 +795,8 @@ credits, which are valid from the second cycle.
 Limits of this release
 ----------------------
 
-This release disambiguates speculatively with an empty dependence
-prediction, so a load waits for older store addresses only under SSBD, and
-it has no load-address predictor. The violation search raises
+This release disambiguates speculatively with the memory dependence
+predictor, and it has no load-address predictor. The violation search raises
 order-violation replays. There is no load-load ordering search on snoops,
 evictions or the other thread's writes, so two loads of one thread to one
 address can return values out of coherence order. No address-mispredict
@@ -805,8 +805,5 @@ never completes, so you must not dispatch one. It raises no reclaim replay
 after a floor or cap change. The registers for those features
 exist and hold their values. The README lists every limit.
 
-When the predictors are built, every predictor table is partitioned by
-context slot, so training under one thread, privilege and ASID replaces only
-that context's entries and can never change the prediction of another
-context. Every drain, AMO and successful SC write will search the other
-thread's executed loads of that line with the snoop-invalidation rule.
+Every drain, AMO and successful SC write will search the other thread's
+executed loads of that line with the snoop-invalidation rule.

@@ -47,9 +47,9 @@ TESTS = {
 # simulator and would take the tests after it down too
 FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a credit, because the other "
                "thread's entries are not reclaimed")
-ALIAS_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so the early-issue "
-               "share is met (98.7% default, 99.5% small) but loads that alias an older store violate, 118 and "
-               "115 replays per 1,000 loads against at most 2")
+ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedence over its store set, so a load "
+               "that violated once waits for every older store until the next clear: the early-issue share is "
+               "24.9% default and 39.3% small against 85%, with 0.74 and 0.70 replays per 1,000 loads")
 MDP_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so no violation trains a "
              "prediction and the trained, cleared and flushed behaviour cannot be seen")
 LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"

@@ -37,6 +37,10 @@ on ASAP7.
 - Cache control pipe (C0 to C3) serializing fills, evictions, snoops and store drains,
   a four-entry write-back buffer and the L2 protocol with grant acks and error
   responses.
+- Memory dependence prediction: PC-indexed store sets and a sticky alias table, split
+  into one partition per thread and context slot (four slots per thread), with a
+  one-cycle partition flush, a programmable clear interval and speculative-store-bypass
+  disable per thread and privilege.
 - FENCE. Accesses that cross an 8-byte word, a line or a page.
 
 ## Using it
@@ -82,8 +86,8 @@ build unless the row says otherwise.
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
 | Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.873 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 80 and 164 cycles (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 98.7% of 17,337 loads (every load issues at once, no predictor) | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 118.26 (missed, no dependence predictor) | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 24.9% of 14,571 loads (missed, see known issues); 39.3% on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 0.74; 0.70 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
@@ -119,19 +123,11 @@ value for the RV64 programs in `dv/tests/cases`.
 
 Features not built in this release, each also in `doc/interface.rst`:
 
-- No memory dependence predictor, load-address predictor or context slots.
-  Every load issues at once unless SSBD applies to its thread and privilege,
-  so loads that alias an older store violate and replay: 118 replays per
-  1,000 loads on the aliasing traces against at most 2 (`alias_traces` is an
-  expected failure on both builds). The clear-interval and context-flush
-  registers hold their values without effect (`controls_effect` is an
-  expected failure). The dependence-prediction tests `mdp_two_stores_one_set`,
-  `mdp_clear_with_update`, `mdp_context_flush` and `mdp_context_switch`, and
-  the launch tests `lap_stride_steady`, `lap_mismatch_sent`,
-  `lap_mismatch_unsent`, `lap_flush_repair`, `lap_cross_context`,
-  `lap_fence_block` (which also needs atomics) and `lap_snoop_wrong_address`
-  (which also needs the load-load ordering search), are expected failures on
-  both builds.
+- No load-address predictor. The launch tests `lap_stride_steady`,
+  `lap_mismatch_sent`, `lap_mismatch_unsent`, `lap_flush_repair`,
+  `lap_cross_context`, `lap_fence_block` (which also needs atomics) and
+  `lap_snoop_wrong_address` (which also needs the load-load ordering
+  search) are expected failures on both builds.
 - No load-load ordering search on snoops, evictions or the other thread's
   writes. Two loads of one thread to one address can return values out of
   coherence order, which RVWMO forbids (`litmus_same_address_loads` and
@@ -153,6 +149,17 @@ Features not built in this release, each also in `doc/interface.rst`:
   `STATUS`.
 
 Targets and checks not met, and weaknesses found:
+
+- On the aliasing traces only 24.9% (default build) and 39.3% (small build)
+  of the loads without a true older alias issue before all older store
+  addresses are known, against at least 85%, while violation replays stay
+  at 0.74 and 0.70 per 1,000 loads (`alias_traces` is an expected failure on
+  both builds). Every violation sets the load's alias bit, and the alias bit
+  takes precedence over the store set, so a load that violated once waits
+  for every older store until the next clear. The store sets narrow the wait
+  only for loads whose alias bit is clear.
+- Each thread running one context uses a quarter of its predictor entries,
+  because the partitions are static.
 
 - The allocator proofs of `make formal` do not finish within their
   five-minute budget, so `make formal` fails. The SQ forwarding proof holds
