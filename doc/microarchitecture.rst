@@ -12,6 +12,7 @@ the L2 interface sit behind the control pipe.
 .. code-block:: text
 
    dispatch --> tky_alloc --> tky_lq / tky_sq
+   dispatch --> tky_mdp (slots from tky_ctx) --> wait masks --> tky_lq
    load issue x2 --> tky_agu x2 --> tky_pipe_arb --> tky_ld_pipe 0 --+--> load results
                        LQ replays -----------------> tky_ld_pipe 1 --+
                                                         |  E1 reads
