@@ -170,9 +170,9 @@ module tky_mdp #(
       .clear            (clear_now)
   );
 
-  // Store-set tags of SQ entries
-  wire st1_tag = st1_valid_reg && st1_store_reg && st1_ready && tbl_st_set_valid &&
-      !sq_release_wide[st1_sq_reg];
+  // Store-set tags of SQ entries, rewritten by every SQ dispatch
+  wire st1_write = st1_valid_reg && !sq_release_wide[st1_sq_reg];
+  wire st1_tag = st1_store_reg && st1_ready && tbl_st_set_valid;
   wire [2*SQ_DEPTH-1:0] sq_match;
 
   tky_mdp_sq #(
@@ -181,7 +181,8 @@ module tky_mdp #(
   ) u_sq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .tag_valid  (st1_tag),
+      .tag_valid  (st1_write),
+      .tag_live   (st1_tag),
       .tag_sq_idx (st1_sq_reg),
       .tag        ({st1_part, tbl_st_set}),
       .srch_valid (srch_valid),

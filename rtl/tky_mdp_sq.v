@@ -9,8 +9,9 @@ module tky_mdp_sq #(
     input wire clk,
     input wire rst_n,
 
-    // Tag write at store dispatch
+    // Tag write at every SQ dispatch, live only for a store with a set
     input wire                     tag_valid,
+    input wire                     tag_live,
     input wire [`TKY_SQ_IDX_W-1:0] tag_sq_idx,
     input wire [        TAG_W-1:0] tag,
 
@@ -38,7 +39,7 @@ module tky_mdp_sq #(
       resolved[i] = (srch_valid && srch_sq_idx == i[`TKY_SQ_IDX_W-1:0]) || sq_release[i];
       written[i]  = tag_valid && tag_sq_idx == i[`TKY_SQ_IDX_W-1:0];
     end
-    live_next = (live_reg | written) & ~resolved;
+    live_next = ((live_reg & ~written) | (written & {SQ_DEPTH{tag_live}})) & ~resolved;
   end
 
   // Compare tags of stores still live after this cycle's resolutions

@@ -107,6 +107,7 @@ class MdpModel:
                 st["zero"] += 1
             next_stage2[k] = entry
         new_tag = None
+        cleared_tag = None
         store = self.stage1_store
         if store is not None:
             tid = store["tid"]
@@ -116,6 +117,9 @@ class MdpModel:
             if (store["op"] == SOP_STORE and inp["ctx_ready"][tid] and self.set_valid[index]
                     and store["sq"] not in inp["sq_release"]):
                 new_tag = (store["sq"], (part, self.set_id[index]))
+            else:
+                # A dispatch without a set leaves its SQ entry in no set
+                cleared_tag = store["sq"]
 
         # Training presented last cycle: merge against the tables of this cycle
         train_write = None
@@ -180,6 +184,8 @@ class MdpModel:
         # Store-set tags
         for sq in resolved:
             self.tags.pop(sq, None)
+        if cleared_tag is not None:
+            self.tags.pop(cleared_tag, None)
         if new_tag is not None and new_tag[0] not in resolved:
             self.tags[new_tag[0]] = new_tag[1]
             st["tagged"] += 1
@@ -602,3 +608,67 @@ async def every_store_of_the_set(dut):
     await bench.step(inp)
     assert await dispatch_load(8, load_b) == 0, "load B waits with no live store in its set"
     dut._log.info("every_store_of_the_set: checked %s", bench.checked)
+
+
+@cocotb.test()
+async def adversary_retraining(dut):
+    """Training and flushes in other partitions never change a context's predictions."""
+    if THREADS < 2:
+        dut._log.info("adversary_retraining: one thread, the adversary runs in other slots of thread 0")
+    bench = await start(dut, 26)
+    victim_slot, adversary = 1, (1 if THREADS > 1 else 0)
+    bench.ctx_slot = [victim_slot, 2]
+    pc_a = 0x7000
+    pc_b = pc_a + 0x800  # same index, different PC
+
+    async def step(loads=(), store=None, train=None, flush=None):
+        inp = bench.quiet_inputs()
+        for k, load in enumerate(loads):
+            inp["loads"][k] = load
+        inp["store"] = store
+        inp["train"] = train
+        inp["flush"] = flush
+        return await bench.step(inp)
+
+    async def predict(lq, tid, pc):
+        await step(loads=[(lq, tid, pc)])
+        await step()
+        preds = await step()
+        return preds[0][1]
+
+    # The victim trains load A against one store
+    await step(store=(1, 0, pc_a + 0x40, SOP_STORE))
+    assert await predict(1, 0, pc_a) == 0, "untrained victim load waits"
+    await step(train=(0, 1, 1))
+    await step()
+    await step()
+    assert pc_index(pc_a) == pc_index(pc_b)
+
+    # The adversary trains every index of its partitions and flushes them
+    rng = random.Random(7)
+    for round_index in range(300):
+        if THREADS > 1:
+            bench.ctx_slot[adversary] = rng.randrange(SLOTS)
+        else:
+            bench.ctx_slot[0] = rng.choice([s for s in range(SLOTS) if s != victim_slot])
+        lq, sq = 2 + round_index % 16, 2 + round_index % 16
+        pc = pc_b + 2 * rng.randrange(64)
+        await step(store=(sq, adversary, pc + 0x20, SOP_STORE))
+        await step(loads=[(lq, adversary, pc)])
+        await step()
+        await step(train=(adversary, lq, sq))
+        if rng.random() < 0.2:
+            other = adversary * SLOTS + rng.randrange(SLOTS)
+            if other != victim_slot:
+                await step(flush=other)
+    bench.ctx_slot[0] = victim_slot
+
+    # The victim's trained load still waits for everything, its untrained load for nothing
+    assert await predict(20, 0, pc_a) == ALL_ONES, "victim's alias bit lost to the adversary"
+    assert pc_index(pc_a + 0x2) != pc_index(pc_a)
+    assert await predict(21, 0, pc_a + 0x2) == 0, "adversary training steered the victim"
+    untouched = [pc_b + 2 * i for i in range(64) if pc_index(pc_b + 2 * i) != pc_index(pc_a)]
+    for n, pc in enumerate(untouched[:8]):
+        assert await predict(22 + n, 0, pc) == 0, f"victim load {pc:#x} steered by the adversary"
+    report(dut, "adversary_retraining", bench)
+    assert bench.model.stats["trained"] > 250, "too little adversary training"

@@ -10,7 +10,7 @@ CTX_SOURCES = [REPO / "rtl/tky_ctx.v", REPO / "dv/sva/tky_ctx_sva.sv"]
 
 
 def test_ctx():
-    tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, seed=41)
+    tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, seed=41, extra_env={"TB_THREADS": "2"})
 
 
 def test_ctx_one_thread():
@@ -27,7 +27,10 @@ MDP_SOURCES = [
 
 
 def test_mdp():
-    tky_runner.run("tky_mdp", MDP_SOURCES, "tb_mdp", HERE, seed=43)
+    # Pass every size, because the runner leaves a previous test's environment behind
+    sizes = {"THREADS": 2, "LQ_DEPTH": 64, "SQ_DEPTH": 48}
+    tky_runner.run("tky_mdp", MDP_SOURCES, "tb_mdp", HERE, seed=43,
+                   extra_env={f"TB_{k}": str(v) for k, v in sizes.items()})
 
 
 def test_mdp_small_one_thread():
