@@ -189,10 +189,11 @@ covers it and says plainly where that has not been run yet.
      - Isolation breach
      - Each context slot has its own partition of every predictor table, so
        training replaces only that context's entries.
-     - Unit tests of the predictor (``train_and_predict``,
-       ``flush_and_context``) with the bound checkers that every table
-       update and every store-set wait stays in the load's own partition,
-       and the context-slot unit tests (``slot_reuse_and_flush``,
+     - Unit tests of the predictor (``adversary_retraining``,
+       ``train_and_predict``, ``flush_and_context``) with the bound
+       checkers that every table update and every store-set wait stays in
+       the load's own partition, and the context-slot unit tests
+       (``slot_reuse_and_flush``,
        ``flush_storm``), which check that a reused slot is flushed before
        it predicts. All pass. Top-level tests of the predictor (``mdp_*``)
        are not written yet.
