@@ -27,7 +27,6 @@ MDP_SOURCES = [
 
 
 def test_mdp():
-    # Pass every size, because the runner leaves a previous test's environment behind
     sizes = {"THREADS": 2, "LQ_DEPTH": 64, "SQ_DEPTH": 48}
     tky_runner.run("tky_mdp", MDP_SOURCES, "tb_mdp", HERE, seed=43,
                    extra_env={f"TB_{k}": str(v) for k, v in sizes.items()})
