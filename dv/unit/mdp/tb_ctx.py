@@ -183,6 +183,8 @@ class Bench:
             self.prev_keys = keys
             await FallingEdge(d.clk)
             self.cycle += 1
+            if self.cycle % 1000 == 0:
+                d._log.info("cycle %d: %s", self.cycle, self.stats)
 
 
 async def start(dut, seed):

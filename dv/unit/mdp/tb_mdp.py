@@ -466,6 +466,8 @@ class Bench:
     async def run(self, cycles):
         for _ in range(cycles):
             await self.step(self.choose_inputs())
+            if self.cycle % 2000 == 0:
+                self.dut._log.info("cycle %d: checked %s", self.cycle, self.checked)
 
 
 async def start(dut, seed):

@@ -17,6 +17,7 @@ def test_ctx_one_thread():
     tky_runner.run("tky_ctx", CTX_SOURCES, "tb_ctx", HERE, parameters={"THREADS": 1},
                    tag="t1", seed=42, extra_env={"TB_THREADS": "1"})
 
+
 MDP_SOURCES = [
     REPO / "rtl/tky_mdp_table.v",
     REPO / "rtl/tky_mdp_sq.v",
