@@ -562,7 +562,7 @@ unit's own files) and timed at the WC corner before placement:
 ============  ======  =====  =======================================
 Unit          Cells   Flops  Register-to-register slack at 400 MHz
 ============  ======  =====  =======================================
-``tky_mdp``   24,697  2,640  +1,593 ps (clear timer to alias bits)
+``tky_mdp``   25,429  2,640  +1,572 ps (clear timer to valid bits)
 ``tky_ctx``   1,835   191    +1,708 ps
 ============  ======  =====  =======================================
 
