@@ -195,8 +195,9 @@ covers it and says plainly where that has not been run yet.
        the load's own partition, and the context-slot unit tests
        (``slot_reuse_and_flush``,
        ``flush_storm``), which check that a reused slot is flushed before
-       it predicts. All pass. Top-level tests of the predictor (``mdp_*``)
-       are not written yet.
+       it predicts. All pass. The top-level ``mdp_cross_context``,
+       ``mdp_context_switch`` and ``mdp_context_flush`` pass on both
+       builds.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -227,6 +228,7 @@ covers it and says plainly where that has not been run yet.
      - Unit tests ``every_store_of_the_set`` (a load waits for the older
        store of its set after the younger one resolved) and
        ``clear_meets_training`` (tables compared with the model in every
-       cycle across clears). Both pass. The top-level ``alias_traces``
-       measures 0.74 replays per 1,000 loads but misses the early-issue
-       target, see the README.
+       cycle across clears), and the top-level ``mdp_two_stores_one_set``
+       and ``mdp_clear_with_update``. All pass on both builds. The
+       top-level ``alias_traces`` measures 0.74 replays per 1,000 loads but
+       misses the early-issue target, see the README.

@@ -33,13 +33,16 @@ TESTS = {
                 "victim_throughput", "victim_throughput_capped", "violation_e1", "violation_e2",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
-                "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context"],
+                "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
+                "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
+                "controls_effect", "partition_floor_latency"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
               "violation_younger_source", "violation_completion_order", "random_speculative",
-              "violation_split_forward", "mdp_ssbd", "mdp_cross_context"],
+              "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
+              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect"],
 }
 
 
@@ -50,8 +53,6 @@ FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a
 ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedence over its store set, so a load "
                "that violated once waits for every older store until the next clear: the early-issue share is "
                "24.9% default and 39.3% small against 85%, with 0.74 and 0.70 replays per 1,000 loads")
-MDP_ISSUE = ("the memory dependence predictor is not built: every load issues at once, so no violation trains a "
-             "prediction and the trained, cleared and flushed behaviour cannot be seen")
 LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"
 LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, and AMO and LR are not executed, so the launches held "
                     "by AMO.aq and LR.aq cannot be run")
@@ -59,10 +60,6 @@ LAP_ORDER_ISSUE = ("the load-address predictor and the load-load ordering search
                    "thread to one address can return values out of coherence order")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
-    "mdp_two_stores_one_set": MDP_ISSUE,
-    "mdp_clear_with_update": MDP_ISSUE,
-    "mdp_context_flush": MDP_ISSUE,
-    "mdp_context_switch": MDP_ISSUE,
     "lap_stride_steady": LAP_ISSUE,
     "lap_mismatch_sent": LAP_ISSUE,
     "lap_mismatch_unsent": LAP_ISSUE,
@@ -79,10 +76,7 @@ RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor ca
 COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built; the eight counters count at most "
                  "one event per cycle, so two loads or two stores of a thread in one cycle count once, and the "
                  "store-commit counter also counts committed fences")
-CONTROL_ISSUE = ("the memory dependence predictor is not built, so an aliasing load keeps violating on every "
-                 "instance and the context flush and clear interval have nothing to forget")
 KNOWN_ISSUES = {
-    ("default", "partition_floor_latency"): FLOOR_ISSUE,
     ("default", "partition_floor_raise"): FLOOR_ISSUE,
     ("default", "reclaim_random"): RECLAIM_ISSUE,
     ("default", "amo_all_ops"): ATOMIC_ISSUE,
@@ -100,7 +94,6 @@ KNOWN_ISSUES = {
     ("default", "trace_atomics"): ATOMIC_ISSUE,
     ("default", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("default", "counters_exact"): COUNTER_ISSUE,
-    ("default", "controls_effect"): CONTROL_ISSUE,
     ("small", "amo_all_ops"): ATOMIC_ISSUE,
     ("small", "amo_snoop_lock_bound"): ATOMIC_ISSUE,
     ("small", "amo_wbb_and_fill"): ATOMIC_ISSUE,
@@ -111,7 +104,6 @@ KNOWN_ISSUES = {
     ("small", "trace_atomics"): ATOMIC_ISSUE,
     ("small", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("small", "counters_exact"): COUNTER_ISSUE,
-    ("small", "controls_effect"): CONTROL_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})

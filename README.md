@@ -85,7 +85,7 @@ build unless the row says otherwise.
 | Loads per cycle, single-thread L1-resident stream | at least 1.8 | 1.86 | `make test` (`dv/top`, `throughput`) |
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
 | Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.873 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
-| Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 80 and 164 cycles (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
+| Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 51 cycles, and 187 cycles with a raised floor (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 24.9% of 14,571 loads (missed, see known issues); 39.3% on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 0.74; 0.70 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
@@ -142,11 +142,12 @@ Features not built in this release, each also in `doc/interface.rst`:
   `trace_atomics`) are expected failures, and none of them has run past its
   first atomic.
 - No reclaim replay after a floor or cap change. A thread below a raised LQ
-  floor waited 80 and 164 cycles against the 64-cycle bound while the other
-  thread held the entries (`partition_floor_latency`,
-  `partition_floor_raise` and `reclaim_random` are expected failures). A
-  raised MSHR floor that misses in flight leave no room for is only shown in
-  `STATUS`.
+  floor waited 187 cycles against the 64-cycle bound while the other thread
+  held the entries (`partition_floor_raise` and `reclaim_random` are
+  expected failures). `partition_floor_latency` stays within the bound in
+  this revision (51 cycles), but nothing guarantees the bound without the
+  reclaim replay. A raised MSHR floor that misses in flight leave no room
+  for is only shown in `STATUS`.
 
 Targets and checks not met, and weaknesses found:
 
