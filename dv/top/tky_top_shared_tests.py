@@ -468,6 +468,16 @@ async def wait_retired(env, prog, limit=4000):
     raise AssertionError(f"{prog.kind} at {prog.va:#x} did not retire within {limit} cycles")
 
 
+async def wait_completed(env, tid, prog, limit=4000):
+    """Wait until prog has its completion or has retired."""
+    for _ in range(limit):
+        if any(done is prog for _, _, done, _, _ in env.core.commit_log[-16:]) or any(
+                slot.prog is prog and slot.completion is not None for slot in env.core.inflight[tid]):
+            return
+        await env.wait_cycles(1)
+    raise AssertionError(f"{prog.kind} at {prog.va:#x} did not complete within {limit} cycles")
+
+
 async def wait_ext_write(env, line, first, limit=4000):
     """Wait until the second requester has performed a write of line logged after position first."""
     for _ in range(limit):
@@ -537,14 +547,23 @@ async def lrsc_snoop(dut):
                 env.l2.ext_store(line + 2, {0: index})
                 await wait_ext_write(env, line + 2, first)
 
+        seen_by_lr = None
         if mode == "race":
-            env.core.load_program(tid, [ProgOp("lr", target, 8), ProgOp("sc", target, 8, data=data)])
-            await env.wait_cycles(rng.randint(2, 30))
+            race = [ProgOp("lr", target, 8), ProgOp("sc", target, 8, data=data)]
+            env.core.load_program(tid, race)
+
+            # Send the remote write at a random time in odd rounds, and in the LR window in even ones
+            if index % 8 == 3:
+                await env.wait_cycles(rng.randint(2, 30))
+            else:
+                await wait_completed(env, tid, race[0])
+                await env.wait_cycles(rng.randint(0, 3))
             env.l2.ext_store(line, patch)
             env.core.append_fences()
             await env.run_until_done(max_cycles=4000)
             await wait_ext_write(env, line, first)
-            result = [v for t, prog, v in retired_atomics(env) if prog.kind == "sc" and prog.data == data][0]
+            seen_by_lr = next(v for _, prog, v in retired_atomics(env) if prog is race[0])
+            result = next(v for _, prog, v in retired_atomics(env) if prog is race[1])
         else:
             result = await gated_pair(env, tid, target, target, between, data)
             env.core.append_fences()
@@ -559,10 +578,15 @@ async def lrsc_snoop(dut):
             failures.append(f"round {index}: SC succeeded after a SnoopShared took write permission of the line")
         if mode == "other line" and result != 0:
             failures.append(f"round {index}: SC failed although only another line was snooped")
-        if mode == "race" and result == 0 and final != remote:
-            failures.append(f"round {index}: SC succeeded but the remote write was ordered before it")
-        if mode == "race" and result == 1 and final != remote:
-            failures.append(f"round {index}: failed SC left {final:#x}, remote wrote {remote:#x}")
+        # Place the remote write by the value the LR read: before the LR, the SC may succeed and its
+        # data ends up in memory; after the LR, a successful SC must come before the remote write
+        if mode == "race":
+            before_lr = seen_by_lr == remote
+            want = data if before_lr and result == 0 else remote
+            env.log.info(f"round {index}: remote write {'before' if before_lr else 'after'} the LR's read")
+            if final != want:
+                failures.append(f"round {index}: SC result {result} with the remote write "
+                                f"{'before' if before_lr else 'after'} the LR left {final:#x}, expected {want:#x}")
     await env.finish()
     env.log.info(f"lrsc_snoop outcomes: {outcomes}")
     for text in failures:
