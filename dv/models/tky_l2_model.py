@@ -59,6 +59,7 @@ class L2Config:
     gack_bound: int = 64
     hold_lines: set = field(default_factory=set)
     max_snoops: int = 4
+    wb_ack_delay: int = 0
 
 
 @dataclass
@@ -442,7 +443,8 @@ class L2Model:
                 self.log.warning(f"stale WriteBack of line {line:#x} differs from the snooped data")
             self.snoop_data_seen.discard(line)
         low, high = self.cfg.latency
-        self.responses.append(Response(RSP_WB_ACK, ident, line, now + self.rng.randint(low, high)))
+        due = now + self.rng.randint(low, high) + self.cfg.wb_ack_delay
+        self.responses.append(Response(RSP_WB_ACK, ident, line, due))
 
     def _sample_response(self, now):
         rsp = self.rsp_current

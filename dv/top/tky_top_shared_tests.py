@@ -74,8 +74,11 @@ class SnoopTimer:
 
     async def run(self):
         dut = self.env.dut
+
+        # Sample where the L2 model samples, after the falling edge, so that valid and ready belong to
+        # the same rising edge
         while self.running:
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
             await ReadOnly()
             if not int(dut.rst_n.value):
                 self.offered = None
@@ -247,24 +250,45 @@ async def amo_counter_two_threads(dut):
     assert not failures, failures[0]
 
 
-async def snoop_phase(env, rng, ops_of, rounds, line):
-    """Run rounds of ops on thread 0 while the second requester reads and writes the line at random times."""
+async def snoop_phase(env, rng, ops_of, rounds, line, trigger=None):
+    """Run rounds of ops on thread 0 while the second requester reads or writes the line; trigger(ops)
+    picks the moment and returns whether the atomic was executing then. Return that count."""
+    hits = 0
     for index in range(rounds):
         ops = ops_of(index)
         patch = {(8 * k + index) % 64: rng.getrandbits(8) for k in range(2)}
         env.core.load_program(0, ops)
         env.core.append_fences()
-        await env.wait_cycles(rng.randint(0, 12))
+        if trigger is None:
+            await env.wait_cycles(rng.randint(0, 12))
+        else:
+            hits += await trigger(ops)
         if rng.random() < 0.5:
             env.l2.ext_store(line, patch)
         else:
             env.l2.snoop_queue.append((0, line, False))
         await env.run_until_done(max_cycles=4000)
+    return hits
+
+
+def executing(env, prog):
+    """prog has been committed and has not completed."""
+    return any(slot.prog is prog and slot.commit_sent and slot.completion is None for slot in env.core.inflight[0])
+
+
+async def during_amo(env, ops, limit=400):
+    """Wait until one of the AMOs of ops is executing."""
+    for _ in range(limit):
+        if any(executing(env, op) for op in ops):
+            return True
+        await env.wait_cycles(1)
+    return False
 
 
 @cocotb.test()
 async def amo_snoop_lock_bound(dut):
-    """A snoop to a line locked by an AMO waits at most 32 cycles more than an unlocked one, 64 behind an LR."""
+    """A snoop to a line locked by an AMO waits at most 32 cycles more than an unlocked one, 64 behind an LR
+    whose SC is held back past the window."""
     target = ATOMIC_PA[0] + 0x2000
     line = target // 64
     l2_cfg = L2Config(seed=SEED + 107, latency=(3, 12), srsp_ready=1.0, snp_gap=0.0)
@@ -283,16 +307,28 @@ async def amo_snoop_lock_bound(dut):
     plain = [sample for sample in timer.samples if sample[0] == line]
     timer.samples = []
 
-    # Measure them against back-to-back AMOs
-    await snoop_phase(env, rng, lambda i: [ProgOp("amo", target + 8 * (k % 8), 8, data=i + k, amo="add")
-                                           for k in range(6)], 60, line)
+    # Measure them against back-to-back AMOs, sent while one executes
+    amo_hits = await snoop_phase(env, rng, lambda i: [ProgOp("amo", target + 8 * (k % 8), 8, data=i + k, amo="add")
+                                                      for k in range(6)], 60, line, lambda ops: during_amo(env, ops))
     locked = [sample for sample in timer.samples if sample[0] == line]
     timer.samples = []
 
-    # And against LR windows
-    await snoop_phase(env, rng, lambda i: [op for k in range(2) for op in (
-        ProgOp("lr", target, 8), ProgOp("load", target + 8, 8, delay=0), ProgOp("sc", target, 8, data=i + k))],
-        40, line)
+    # And against LR windows, with the SC held for up to 80 cycles so that some windows run out
+    async def during_lr(ops):
+        lr, sc = ops[0], ops[-1]
+        env.core.commit_held.add(id(sc))
+        await wait_completed(env, 0, lr)
+        hold = rng.randint(0, 80)
+
+        async def release():
+            await env.wait_cycles(hold)
+            env.core.commit_held.discard(id(sc))
+
+        cocotb.start_soon(release())
+        return True
+
+    await snoop_phase(env, rng, lambda i: [ProgOp("lr", target, 8), ProgOp("load", target + 8, 8, delay=0),
+                                                     ProgOp("sc", target, 8, data=i)], 40, line, during_lr)
     reserved = [sample for sample in timer.samples if sample[0] == line]
     timer.running = False
     await env.finish()
@@ -301,7 +337,9 @@ async def amo_snoop_lock_bound(dut):
     worst_amo = max(sample[3] for sample in locked)
     worst_lr = max(sample[3] for sample in reserved)
     env.log.info(f"snoop offer to response: unlocked worst {base} over {len(plain)} snoops, behind AMOs worst "
-                 f"{worst_amo} over {len(locked)}, behind LR worst {worst_lr} over {len(reserved)}")
+                 f"{worst_amo} over {len(locked)} ({amo_hits} sent during an AMO), sent after an LR completed "
+                 f"worst {worst_lr} over {len(reserved)}")
+    assert amo_hits >= 30, f"only {amo_hits} snoops were sent while an AMO executed"
     assert worst_amo <= base + AMO_LOCK_BOUND, f"a snoop waited {worst_amo} cycles behind AMOs (unlocked {base})"
     assert worst_lr <= base + LR_LOCK_BOUND, f"a snoop waited {worst_lr} cycles behind an LR (unlocked {base})"
 
@@ -337,7 +375,7 @@ class AtomicCoverage:
 @cocotb.test()
 async def amo_wbb_and_fill(dut):
     """AMO and LR on a line that sits in the write-back buffer and on a line whose fill is in flight."""
-    l2_cfg = L2Config(seed=SEED + 109, latency=(40, 90), req_ready=0.9, grant_exclusive=1.0)
+    l2_cfg = L2Config(seed=SEED + 109, latency=(40, 90), req_ready=0.9, grant_exclusive=1.0, wb_ack_delay=300)
     core_cfg = CoreConfig(seed=SEED + 109, operand_delay=(0, 2))
     env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=120000)
     bare_setup(env)
@@ -359,12 +397,14 @@ async def amo_wbb_and_fill(dut):
         # Start a miss on another line from thread 1 (or thread 0) and hit it with an atomic
         other = target + 0x20_0000
         if env.threads > 1:
-            await run_program_keep(env, [atomic_on(other, kind, index), [ProgOp("load", other + 8, 8, delay=0)]])
+            late = atomic_on(other, kind, index)
+            late[0].addr_delay = rng.randint(8, 30)
+            await run_program_keep(env, [late, [ProgOp("load", other + 8, 8, delay=0)]])
         else:
             await run_program_keep(env, [[ProgOp("load", other + 8, 8, delay=0)] + atomic_on(other, kind, index)])
     coverage.running = False
     await env.finish()
-    env.log.info(f"cycles with an atomic on a line in flight: fill {coverage.fill}, write-back {coverage.writeback}")
+    env.log.info(f"atomics committed with their line in flight: fill {coverage.fill}, write-back {coverage.writeback}")
     assert coverage.writeback > 0, "no atomic ran while its line sat in the write-back buffer"
     if env.threads > 1:
         assert coverage.fill > 0, "no atomic ran while another fill of its line was in flight"
