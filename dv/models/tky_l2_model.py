@@ -418,7 +418,11 @@ class L2Model:
             self._error(f"{REQ_NAMES[op]} for line {line:#x} while its WriteBack is outstanding")
         if op == REQ_UPGRADE:
             self.stats["upgrades"] += 1
-            if self.directory.get(line, MESI_I) in (MESI_E, MESI_M):
+
+            # Allow an Upgrade while a snoop of the line is answered, because the L1 has already
+            # given up ownership when it sends the last beat of its answer
+            answering = any(snoop[1] == line for snoop in self.snoops_out)
+            if self.directory.get(line, MESI_I) in (MESI_E, MESI_M) and not answering:
                 self._error(f"Upgrade for line {line:#x} already owned")
         else:
             self.stats["reads"] += 1
