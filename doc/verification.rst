@@ -128,9 +128,10 @@ event when it has the rl bit.
        second requester. The final values and the chain of old values show
        that no update was lost or applied twice
    * - ``amo_snoop_lock_bound``
-     - Snoops to a line under back-to-back AMOs wait at most 32 cycles, and
-       behind LR windows 64 cycles, more than the worst unlocked snoop
-       measured in the same run
+     - Snoops sent while one of back-to-back AMOs executes wait at most 32
+       cycles more than the worst unlocked snoop of the same run, and snoops
+       sent after an LR completed, with its SC held for up to 80 cycles, at
+       most 64 more
    * - ``amo_wbb_and_fill``
      - AMO and LR on a line in the write-back buffer and on a line whose
        fill for the other thread is in flight. The test fails if either case
