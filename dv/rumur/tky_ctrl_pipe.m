@@ -6,6 +6,9 @@ const
   MSHR_COUNT: 2;
   LQ_COUNT:   2;
   HOLD_MAX:   8;
+  -- lock bounds, short here so that expiry is reached
+  LOCK_AMO:   2;
+  LOCK_LR:    5;
 
 type
   Way:     0..WAY_COUNT-1;
@@ -15,9 +18,10 @@ type
   Thread:  0..1;
   Pipe:    0..1;
   Hold:    0..HOLD_MAX;
+  LockAge: 0..LOCK_LR;
 
   Mesi:       enum { MESI_I, MESI_S, MESI_E, MESI_M };
-  CopKind:    enum { COP_FILL, COP_SNOOP, COP_EVICT, COP_DRAIN };
+  CopKind:    enum { COP_FILL, COP_SNOOP, COP_EVICT, COP_DRAIN, COP_ATOM };
   MshrState:  enum { MS_FREE, MS_NEED_EVICT, MS_EVICTING, MS_SENT, MS_RESPONDED,
                      MS_FILLING, MS_FILLED, MS_WAIT_OTHER };
   ReqKind:    enum { RK_READ_SHARED, RK_READ_UNIQUE, RK_UPGRADE };
@@ -25,6 +29,9 @@ type
   LqState:    enum { LQ_IDLE, LQ_READY, LQ_PIPE, LQ_WAIT_MSHR, LQ_WAIT_FREE };
   DrainState: enum { DR_IDLE, DR_READY, DR_PIPE, DR_WAIT_MSHR };
   DrainPlan:  enum { DP_WRITE, DP_UPGRADE, DP_MISS };
+  AtomKind:   enum { AK_LR, AK_SC, AK_AMO_READ, AK_AMO_WRITE };
+  AtomState:  enum { AT_IDLE, AT_READY, AT_PIPE, AT_WAIT_MSHR };
+  AtomPlan:   enum { AP_LOCK, AP_WRITE, AP_FAIL, AP_AGAIN, AP_UPGRADE, AP_MISS };
 
   CtrlStage: record
     valid:  boolean;
@@ -38,6 +45,7 @@ type
     prior:  Mesi;
     write:  boolean;
     plan:   DrainPlan;
+    aplan:  AtomPlan;
   end;
 
   LoadStage: record
@@ -60,6 +68,7 @@ type
     hold:    Hold;
     waiters: array [LqId] of boolean;
     drainer: boolean;
+    atomic:  boolean;
     used:    boolean;
   end;
 
@@ -82,6 +91,26 @@ type
     inval: boolean;
   end;
 
+  -- The atomic belongs to thread 1, so the drain is the other thread's
+  Atom: record
+    state: AtomState;
+    kind:  AtomKind;
+    line:  LineId;
+    mshr:  MshrId;
+  end;
+
+  Lock: record
+    valid: boolean;
+    line:  LineId;
+    amo:   boolean;
+    age:   LockAge;
+  end;
+
+  Resv: record
+    valid: boolean;
+    line:  LineId;
+  end;
+
 var
   tag:      array [Way] of LineId;
   mesi:     array [Way] of Mesi;
@@ -92,6 +121,13 @@ var
   lq:       array [LqId] of LqEntry;
   drain:    Drain;
   snoop:    Snoop;
+  atom:     Atom;
+  lock:     Lock;
+  resv:     Resv;
+  -- no write to the AMO line since the AMO read it
+  intact:   boolean;
+  -- set by the start state for the runs with an atomic, in which the second load is idle
+  atomics_on: boolean;
   c1:       CtrlStage;
   c2:       CtrlStage;
   c3:       CtrlStage;
@@ -134,6 +170,16 @@ begin
          (c3.valid & c3.kind = COP_SNOOP & c3.line = x);
 end;
 
+function locked(x: LineId): boolean;
+begin
+  return lock.valid & lock.line = x;
+end;
+
+function lock_way(v: Way): boolean;
+begin
+  return lock.valid & holds(v, lock.line);
+end;
+
 function stage_busy(s: CtrlStage): boolean;
 begin
   return s.valid;
@@ -154,6 +200,27 @@ procedure clear_load(var s: LoadStage);
 begin
   undefine s;
   s.valid := false;
+end;
+
+-- The intact mark outlives the lock, because a write decided in C2 under the lock still
+-- lands in C3 after the lock has run out
+procedure lock_release();
+begin
+  undefine lock;
+  lock.valid := false;
+end;
+
+procedure resv_clear();
+begin
+  undefine resv;
+  resv.valid := false;
+end;
+
+procedure atom_idle();
+begin
+  undefine atom;
+  atom.state := AT_IDLE;
+  undefine intact;
 end;
 
 procedure free_mshr(m: MshrId);
@@ -190,6 +257,7 @@ begin
   mshr[m].kind := k;
   mshr[m].failed := false;
   mshr[m].drainer := false;
+  mshr[m].atomic := false;
   mshr[m].used := false;
   for i: LqId do
     mshr[m].waiters[i] := false;
@@ -206,12 +274,12 @@ begin
       w := v;
     endif;
   endfor;
-  if !found & !reserved[lru] then
+  if !found & !reserved[lru] & !lock_way(lru) then
     found := true;
     w := lru;
   endif;
   for v: Way do
-    if !found & !reserved[v] then
+    if !found & !reserved[v] & !lock_way(v) then
       found := true;
       w := v;
     endif;
@@ -250,6 +318,28 @@ begin
       s.prior := mesi[w];
       s.write := true;
     endif;
+  elsif s.kind = COP_ATOM then
+    if atom.kind = AK_SC then
+      if resv.valid & resv.line = s.line then
+        s.aplan := AP_WRITE;
+        s.write := true;
+      else
+        s.aplan := AP_FAIL;
+      endif;
+    elsif atom.kind = AK_AMO_WRITE then
+      if lock.valid & lock.amo & lock.line = s.line then
+        s.aplan := AP_WRITE;
+        s.write := true;
+      else
+        s.aplan := AP_AGAIN;
+      endif;
+    elsif s.hit & (s.prior = MESI_E | s.prior = MESI_M) then
+      s.aplan := AP_LOCK;
+    elsif s.hit then
+      s.aplan := AP_UPGRADE;
+    else
+      s.aplan := AP_MISS;
+    endif;
   else
     if s.hit & (s.prior = MESI_E | s.prior = MESI_M) then
       s.plan := DP_WRITE;
@@ -273,6 +363,9 @@ end;
 -- Every copy of a line goes stale once another core writes it
 procedure other_core_writes(x: LineId);
 begin
+  if !isundefined(intact) & atom.line = x then
+    intact := false;
+  endif;
   for v: Way do
     if !isundefined(tag[v]) & tag[v] = x then
       fresh[v] := false;
@@ -307,6 +400,10 @@ rule "cycle"
   var admit: boolean;
   var drain_ok: boolean;
   var held: boolean;
+  var atom_ok: boolean;
+  var atom_held: boolean;
+  var drain_older: boolean;
+  var snoop_ok: boolean;
   begin
     c1_old := c1;
     c2_old := c2;
@@ -477,6 +574,14 @@ rule "cycle"
             undefine drain.mshr;
           endif;
         endif;
+        if atom.state = AT_WAIT_MSHR & atom.mshr = m then
+          if mshr[m].failed then
+            atom_idle();
+          else
+            atom.state := AT_READY;
+            undefine atom.mshr;
+          endif;
+        endif;
         for n: MshrId do
           if mshr[n].state = MS_WAIT_OTHER & mshr[n].line = x then
             for j: LqId do
@@ -488,6 +593,10 @@ rule "cycle"
               drain.state := DR_READY;
               undefine drain.mshr;
             endif;
+            if atom.state = AT_WAIT_MSHR & atom.mshr = n then
+              atom.state := AT_READY;
+              undefine atom.mshr;
+            endif;
             release_mshr(n);
           endif;
         endfor;
@@ -495,6 +604,10 @@ rule "cycle"
           release_mshr(m);
         endif;
       elsif c3_old.kind = COP_SNOOP then
+        assert !locked(x) "snoop takes a locked line";
+        if c3_old.hit & resv.valid & resv.line = x then
+          resv_clear();
+        endif;
         if c3_old.hit then
           assert mesi[w] = c3_old.prior & tag[w] = x "line changed under a snoop";
           if c3_old.inval then
@@ -510,6 +623,10 @@ rule "cycle"
         m := c3_old.mshr;
         if c3_old.hit then
           assert mesi[w] = c3_old.prior "victim changed between C1 and C3";
+          assert !lock_way(w) "locked line chosen as a victim";
+          if resv.valid & holds(w, resv.line) then
+            resv_clear();
+          endif;
           invalidate(w);
           reserved[w] := true;
           mshr[m].way := w;
@@ -520,9 +637,106 @@ rule "cycle"
         else
           mshr[m].state := MS_NEED_EVICT;
         endif;
+      elsif c3_old.kind = COP_ATOM then
+        if c3_old.aplan = AP_LOCK then
+          assert holds(w, x) & (mesi[w] = MESI_E | mesi[w] = MESI_M) "atomic locks a line it does not own";
+          for n: MshrId do
+            if mshr[n].state = MS_FILLED & mshr[n].line = x & mshr[n].atomic then
+              mshr[n].used := true;
+            endif;
+          endfor;
+          lock_release();
+          resv_clear();
+          lock.valid := true;
+          lock.line := x;
+          lock.age := 0;
+          if atom.kind = AK_LR then
+            lock.amo := false;
+            resv.valid := true;
+            resv.line := x;
+            atom_idle();
+          else
+            lock.amo := true;
+            intact := true;
+            atom.kind := AK_AMO_WRITE;
+            atom.state := AT_READY;
+          endif;
+        elsif c3_old.aplan = AP_WRITE then
+          assert holds(w, x) & (mesi[w] = MESI_E | mesi[w] = MESI_M) "atomic writes a line it does not own";
+          if atom.kind = AK_AMO_WRITE then
+            assert intact "AMO line written between its read and its write";
+            lock_release();
+          else
+            resv_clear();
+            if lock.valid & !lock.amo then
+              lock_release();
+            endif;
+          endif;
+          mesi[w] := MESI_M;
+          fresh[w] := true;
+          atom_idle();
+        elsif c3_old.aplan = AP_FAIL then
+          resv_clear();
+          if lock.valid & !lock.amo then
+            lock_release();
+          endif;
+          atom_idle();
+        elsif c3_old.aplan = AP_AGAIN then
+          undefine intact;
+          atom.kind := AK_AMO_READ;
+          atom.state := AT_READY;
+        else
+          -- ownership through an MSHR, as for a drain
+          found := false;
+          for n: MshrId do
+            if !found & mshr[n].state != MS_FREE & mshr[n].state != MS_WAIT_OTHER &
+               mshr[n].state != MS_FILLED & mshr[n].line = x then
+              found := true;
+              m := n;
+            endif;
+          endfor;
+          if found then
+            if mshr[m].thread = 1 & mshr[m].kind != RK_READ_SHARED then
+              mshr[m].atomic := true;
+            endif;
+            atom.state := AT_WAIT_MSHR;
+            atom.mshr := m;
+          else
+            joined := false;
+            for n: MshrId do
+              if mshr[n].state = MS_FREE then
+                joined := true;
+                m := n;
+              endif;
+            endfor;
+            if joined & (c3_old.aplan = AP_MISS | !reserved[w]) then
+              if c3_old.aplan = AP_UPGRADE then
+                new_mshr(m, x, 1, RK_UPGRADE);
+                reserved[w] := true;
+                mshr[m].way := w;
+                assert !exists n: MshrId do n != m & requesting(n, x) endexists "two requests for one line";
+                mshr[m].state := MS_SENT;
+              else
+                new_mshr(m, x, 1, RK_READ_UNIQUE);
+                mshr[m].state := MS_NEED_EVICT;
+              endif;
+              mshr[m].atomic := true;
+              atom.state := AT_WAIT_MSHR;
+              atom.mshr := m;
+            else
+              atom.state := AT_READY;
+            endif;
+          endif;
+        endif;
       else
         if c3_old.plan = DP_WRITE then
           assert holds(w, x) & (mesi[w] = MESI_E | mesi[w] = MESI_M) "drain writes a line it does not own";
+          if resv.valid & resv.line = x then
+            resv_clear();
+          endif;
+          if !isundefined(intact) & atom.line = x then
+            intact := false;
+          endif;
           mesi[w] := MESI_M;
           fresh[w] := true;
           for n: MshrId do
@@ -581,6 +795,15 @@ rule "cycle"
       lru := new_lru;
     endif;
 
+    -- Lock runs out at its bound
+    if lock.valid then
+      if (lock.amo & lock.age = LOCK_AMO) | (!lock.amo & lock.age = LOCK_LR) then
+        lock_release();
+      else
+        lock.age := lock.age + 1;
+      endif;
+    endif;
+
     -- Grant ack hold ends at first use or after HOLD_MAX cycles
     for n: MshrId do
       if mshr[n].state = MS_FILLED & !(fill_line_valid & fill_mshr = n) then
@@ -605,13 +828,25 @@ rule "cycle"
       endif;
     endfor;
 
-    -- C0 arbitration: fill, held drain, snoop, eviction, drain
+    -- C0 arbitration: fill, held atomic or drain by fill age, snoop, atomic, eviction, drain
     clear_stage(c1);
     admit := !stage_busy(c1_old) & !stage_busy(c2_old) & !stage_busy(c3_old);
-    drain_ok := drain.state = DR_READY &
+    drain_ok := drain.state = DR_READY & !locked(drain.line) &
                 !stage_exclusive(c1_old) & !stage_exclusive(c2_old) & !stage_exclusive(c3_old);
     held := drain.state = DR_READY &
             exists n: MshrId do mshr[n].state = MS_FILLED & mshr[n].drainer & mshr[n].line = drain.line endexists;
+    snoop_ok := snoop.valid & !locked(snoop.line);
+    atom_ok := atom.state = AT_READY &
+               !((atom.kind = AK_LR | atom.kind = AK_AMO_READ) & snoop.valid & snoop.line = atom.line);
+    atom_held := atom.state = AT_READY &
+                 exists n: MshrId do mshr[n].state = MS_FILLED & mshr[n].atomic & mshr[n].line = atom.line endexists;
+    -- Held waiters go in the order their fills landed
+    drain_older := held & atom_held &
+                   exists n: MshrId do exists k: MshrId do
+                     mshr[n].state = MS_FILLED & mshr[n].drainer & mshr[n].line = drain.line &
+                     mshr[k].state = MS_FILLED & mshr[k].atomic & mshr[k].line = atom.line &
+                     mshr[n].hold > mshr[k].hold
+                   endexists endexists;
     found := false;
     for n: MshrId do
       if !found & mshr[n].state = MS_RESPONDED then
@@ -627,6 +862,13 @@ rule "cycle"
         c1.line := mshr[m].line;
         mshr[m].state := MS_FILLING;
       endif;
+    elsif atom_held & !drain_older then
+      if admit then
+        c1.valid := true;
+        c1.kind := COP_ATOM;
+        c1.line := atom.line;
+        atom.state := AT_PIPE;
+      endif;
     elsif held then
       if drain_ok then
         c1.valid := true;
@@ -634,7 +876,7 @@ rule "cycle"
         c1.line := drain.line;
         drain.state := DR_PIPE;
       endif;
-    elsif snoop.valid then
+    elsif snoop_ok then
       if admit then
         c1.valid := true;
         c1.kind := COP_SNOOP;
@@ -642,6 +884,13 @@ rule "cycle"
         c1.inval := snoop.inval;
         undefine snoop;
         snoop.valid := false;
+      endif;
+    elsif atom_ok then
+      if admit then
+        c1.valid := true;
+        c1.kind := COP_ATOM;
+        c1.line := atom.line;
+        atom.state := AT_PIPE;
       endif;
     else
       for n: MshrId do
@@ -701,6 +950,18 @@ ruleset x: LineId; inval: boolean do
   end;
 endruleset;
 
+-- Atomics use line 0 only, and run against one load, to keep the model inside its time budget
+ruleset k: AtomKind do
+  rule "atomic"
+    atomics_on & atom.state = AT_IDLE & k != AK_AMO_WRITE
+  ==>
+  begin
+    atom.state := AT_READY;
+    atom.kind := k;
+    atom.line := 0;
+  end;
+endruleset;
+
 ruleset x: 0..1 do
   rule "drain"
     drain.state = DR_IDLE
@@ -713,14 +974,15 @@ endruleset;
 
 ruleset i: LqId do
   rule "load issue"
-    lq[i].state = LQ_IDLE
+    lq[i].state = LQ_IDLE & !(atomics_on & i = 1)
   ==>
   begin
     lq[i].state := LQ_READY;
   end;
 endruleset;
 
-ruleset second_thread: Thread do
+-- Two loads of thread 0, one load per thread, or one load against the atomic of thread 1
+ruleset config: 0..2 do
   startstate "reset"
   begin
     for v: Way do
@@ -738,13 +1000,17 @@ ruleset second_thread: Thread do
     lq[0].line := 0;
     undefine lq[0].mshr;
     lq[1].state := LQ_IDLE;
-    lq[1].thread := second_thread;
+    lq[1].thread := (config = 0 ? 0 : 1);
+    atomics_on := (config = 2);
     lq[1].line := 0;
     undefine lq[1].mshr;
     undefine drain;
     drain.state := DR_IDLE;
     undefine snoop;
     snoop.valid := false;
+    atom_idle();
+    lock_release();
+    resv_clear();
     clear_stage(c1);
     clear_stage(c2);
     clear_stage(c3);
@@ -782,10 +1048,20 @@ invariant "reserved ways belong to an MSHR"
       endexists
   endforall;
 
+invariant "lock and reservation hold a writable line"
+  (lock.valid -> exists v: Way do holds(v, lock.line) & (mesi[v] = MESI_E | mesi[v] = MESI_M) endexists) &
+  (resv.valid -> exists v: Way do holds(v, resv.line) & (mesi[v] = MESI_E | mesi[v] = MESI_M) endexists);
+
+invariant "nothing writes an AMO line under its lock"
+  lock.valid & lock.amo -> intact;
+
 -- Progress
 
 liveness "loads and drain complete"
   lq[0].state = LQ_IDLE & lq[1].state = LQ_IDLE & drain.state = DR_IDLE;
+
+liveness "atomic completes"
+  atom.state = AT_IDLE;
 
 -- Collisions reached
 
@@ -806,3 +1082,16 @@ cover "upgrade answered with data"
   exists n: MshrId do
     mshr[n].state = MS_RESPONDED & mshr[n].kind = RK_UPGRADE & mshr[n].grant != GR_UPG_ACK
   endexists;
+
+cover "SC writes while a snoop waits on the lock"
+  c3.valid & c3.kind = COP_ATOM & c3.aplan = AP_WRITE & atom.kind = AK_SC &
+  snoop.valid & snoop.line = c3.line;
+
+cover "eviction in the set of a locked line"
+  c3.valid & c3.kind = COP_EVICT & c3.hit & lock.valid;
+
+cover "other thread's drain waits on the lock"
+  drain.state = DR_READY & locked(drain.line);
+
+cover "AMO reads again after its lock ran out"
+  c2.valid & c2.kind = COP_ATOM & c2.aplan = AP_AGAIN;

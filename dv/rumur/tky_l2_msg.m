@@ -28,7 +28,9 @@ type
   RspOp:    enum { RSP_DATA, RSP_UPG_ACK, RSP_WB_ACK };
   SnpOp:    enum { SNP_SHARED, SNP_INVAL };
   SrspOp:   enum { SRSP_ACK, SRSP_DATA };
-  OpKind:   enum { OP_LOAD, OP_DRAIN };
+  OpKind:   enum { OP_LOAD, OP_DRAIN, OP_ATOM };
+  AtomKind: enum { AT_AMO, AT_LR, AT_SC };
+  LockKind: enum { LK_AMO, LK_LR };
   OpState:  enum { OP_IDLE, OP_PEND, OP_WAIT };
   MshrState: enum { MS_FREE, MS_WAIT_EVICT, MS_READY, MS_SENT, MS_FILLED, MS_WAIT_LINE };
   DirState: enum { DIR_I, DIR_S, DIR_X };
@@ -100,6 +102,21 @@ type
   CoreOp: record
     state: OpState;
     addr:  Addr;
+    atom:  AtomKind;
+    -- an AMO that has read its old value under the lock and still has to write
+    write: boolean;
+  end;
+
+  -- One lock for the L1; the owner is thread 0, the only thread with atomics here
+  Lock: record
+    valid: boolean;
+    addr:  Addr;
+    kind:  LockKind;
+  end;
+
+  Resv: record
+    valid: boolean;
+    addr:  Addr;
   end;
 
   DirEntry: record
@@ -123,6 +140,12 @@ var
   snp_ch:  SnpChan;
   srsp_ch: SrspChan;
   gack_ch: GackChan;
+  lock:    Lock;
+  resv:    Resv;
+  -- no other write to the AMO line since the AMO read it
+  amo_intact: boolean;
+  -- the last atomic was an SC that wrote
+  sc_wrote:   boolean;
 
 -- Line and buffer lookups
 
@@ -136,6 +159,16 @@ begin
   return wbb.valid & wbb.addr = x;
 end;
 
+
+function locked(x: Addr): boolean;
+begin
+  return lock.valid & lock.addr = x;
+end;
+
+function snoop_waits(x: Addr): boolean;
+begin
+  return snp_ch.count > 0 & snp_ch.slot[0].addr = x;
+end;
 
 function l2_busy(x: Addr): boolean;
 begin
@@ -251,6 +284,9 @@ end;
 -- Mark every copy of a line stale before a write
 procedure stale_all(x: Addr);
 begin
+  if lock.valid & lock.kind = LK_AMO & lock.addr = x then
+    amo_intact := false;
+  endif;
   if line_hit(x) then
     line.data := false;
   endif;
@@ -286,6 +322,30 @@ begin
   line.state := MESI_I;
   undefine line.tag;
   undefine line.data;
+end;
+
+procedure lock_release();
+begin
+  undefine lock;
+  lock.valid := false;
+  undefine amo_intact;
+end;
+
+procedure resv_clear();
+begin
+  undefine resv;
+  resv.valid := false;
+end;
+
+-- A line that leaves the L1 or loses write permission ends the reservation
+procedure line_lost(x: Addr);
+begin
+  if resv.valid & resv.addr = x then
+    resv_clear();
+  endif;
+  if lock.valid & lock.addr = x then
+    error "locked line lost";
+  endif;
 end;
 
 procedure mshr_free(m: MshrId);
@@ -342,10 +402,80 @@ begin
   endfor;
 end;
 
--- Core access to the L1 (load or drain)
+-- Write a line held in E or M
+procedure own_write(x: Addr);
+begin
+  assert line_hit(x) & (line.state = MESI_E | line.state = MESI_M) "atomic write without ownership";
+  stale_all(x);
+  line.data := true;
+  line.state := MESI_M;
+end;
+
+-- Atomic of thread 0 on a line it may hold; done is false when it needs an MSHR
+procedure atom_try(x: Addr; var done: boolean);
+var a: AtomKind;
+begin
+  a := core_op[0][OP_ATOM].atom;
+  done := true;
+
+  -- SC writes only with a live reservation on its line and always ends the LR window
+  if a = AT_SC then
+    if resv.valid & resv.addr = x then
+      own_write(x);
+      sc_wrote := true;
+    endif;
+    resv_clear();
+    if lock.valid & lock.kind = LK_LR then
+      lock_release();
+    endif;
+    op_idle(0, OP_ATOM);
+    return;
+  endif;
+
+  -- AMO write under its own lock, or a new read once the lock has run out
+  if a = AT_AMO & core_op[0][OP_ATOM].write then
+    if lock.valid & lock.kind = LK_AMO & lock.addr = x then
+      assert amo_intact "AMO line written between its read and its write";
+      lock_release();
+      own_write(x);
+      op_idle(0, OP_ATOM);
+      return;
+    endif;
+    core_op[0][OP_ATOM].write := false;
+  endif;
+
+  -- LR and AMO read take a line in E or M and never renew a lock while a snoop waits
+  if line_hit(x) & (line.state = MESI_E | line.state = MESI_M) then
+    if snoop_waits(x) then
+      core_op[0][OP_ATOM].state := OP_PEND;
+      return;
+    endif;
+    load_read(x);
+    lock_release();
+    resv_clear();
+    lock.valid := true;
+    lock.addr := x;
+    if a = AT_LR then
+      lock.kind := LK_LR;
+      resv.valid := true;
+      resv.addr := x;
+      op_idle(0, OP_ATOM);
+    else
+      lock.kind := LK_AMO;
+      amo_intact := true;
+      core_op[0][OP_ATOM].write := true;
+      core_op[0][OP_ATOM].state := OP_PEND;
+    endif;
+    return;
+  endif;
+  done := false;
+end;
+
+-- Core access to the L1 (load, drain or atomic)
 procedure access(t: Thread; k: OpKind; x: Addr);
 var found: boolean;
 var target: MshrId;
+var done: boolean;
 begin
   core_op[t][k].addr := x;
 
@@ -360,13 +490,19 @@ begin
     op_idle(t, k);
     return;
   endif;
+  if k = OP_ATOM then
+    atom_try(x, done);
+    if done then
+      return;
+    endif;
+  endif;
 
   -- Join a request of the own thread
   found := false;
   for m: MshrId do
     if !found & mshr[m].state != MS_FREE & mshr[m].state != MS_WAIT_LINE &
        mshr[m].state != MS_FILLED & mshr[m].addr = x then
-      if mshr[m].thread = t & (k = OP_LOAD | mshr[m].kind != READ_SHARED) then
+      if mshr[m].thread = t & (k = OP_LOAD | mshr[m].kind != READ_SHARED) & !mshr[m].waiter[k] then
         mshr[m].waiter[k] := true;
         core_op[t][k].state := OP_WAIT;
         return;
@@ -387,8 +523,9 @@ begin
       mshr[target].state := MS_WAIT_LINE;
       mshr[target].addr := x;
       mshr[target].thread := t;
-      mshr[target].waiter[OP_LOAD] := false;
-      mshr[target].waiter[OP_DRAIN] := false;
+      for j: OpKind do
+        mshr[target].waiter[j] := false;
+      endfor;
       mshr[target].waiter[k] := true;
       core_op[t][k].state := OP_WAIT;
     else
@@ -411,14 +548,15 @@ begin
   mshr[target].addr := x;
   mshr[target].thread := t;
   mshr[target].failed := false;
-  mshr[target].waiter[OP_LOAD] := false;
-  mshr[target].waiter[OP_DRAIN] := false;
+  for j: OpKind do
+    mshr[target].waiter[j] := false;
+  endfor;
   mshr[target].waiter[k] := true;
   line.reserved := true;
-  if k = OP_DRAIN & line_hit(x) then
+  if k != OP_LOAD & line_hit(x) then
     mshr[target].kind := UPGRADE;
     mshr[target].state := MS_READY;
-  elsif k = OP_DRAIN then
+  elsif k != OP_LOAD then
     mshr[target].kind := READ_UNIQUE;
     mshr[target].state := MS_WAIT_EVICT;
   else
@@ -432,12 +570,34 @@ end;
 
 ruleset t: Thread; k: OpKind; x: Addr do
   rule "core access"
-    core_op[t][k].state = OP_IDLE & (t = 0 | k = OP_LOAD)
+    core_op[t][k].state = OP_IDLE & k != OP_ATOM & (t = 0 | k = OP_LOAD) &
+    (k != OP_DRAIN | core_op[0][OP_ATOM].state = OP_IDLE)
   ==>
   begin
     access(t, k, x);
   end;
 endruleset;
+
+-- An atomic executes once the thread's stores have drained
+ruleset a: AtomKind; x: Addr do
+  rule "core atomic"
+    core_op[0][OP_ATOM].state = OP_IDLE & core_op[0][OP_DRAIN].state = OP_IDLE
+  ==>
+  begin
+    core_op[0][OP_ATOM].atom := a;
+    core_op[0][OP_ATOM].write := false;
+    sc_wrote := false;
+    access(0, OP_ATOM, x);
+  end;
+endruleset;
+
+-- The lock runs out after its bound whatever the atomic is doing
+rule "lock expires"
+  lock.valid
+==>
+begin
+  lock_release();
+end;
 
 ruleset t: Thread; k: OpKind do
   rule "core retry"
@@ -451,11 +611,15 @@ endruleset;
 -- L1 miss handling rules
 
 ruleset m: MshrId do
+  -- A locked line is never a victim, which in one way means the miss waits for the lock
   rule "evict victim"
     mshr[m].state = MS_WAIT_EVICT & !wbb_holds(mshr[m].addr) &
-    (line.state != MESI_M | !wbb.valid)
+    (line.state != MESI_M | !wbb.valid) & !(lock.valid & line_hit(lock.addr))
   ==>
   begin
+    if line.state != MESI_I then
+      line_lost(line.tag);
+    endif;
     if line.state = MESI_M then
       wbb.valid := true;
       wbb.addr := line.tag;
@@ -481,10 +645,11 @@ ruleset m: MshrId do
   end;
 
   rule "waiter uses line"
-    mshr[m].state = MS_FILLED & (mshr[m].waiter[OP_LOAD] | mshr[m].waiter[OP_DRAIN])
+    mshr[m].state = MS_FILLED & exists k: OpKind do mshr[m].waiter[k] endexists
   ==>
   var t: Thread;
   var x: Addr;
+  var done: boolean;
   begin
     t := mshr[m].thread;
     x := mshr[m].addr;
@@ -494,17 +659,26 @@ ruleset m: MshrId do
       endif;
       op_idle(t, OP_LOAD);
       mshr[m].waiter[OP_LOAD] := false;
-    else
+    elsif mshr[m].waiter[OP_DRAIN] then
       if !mshr[m].failed then
         drain_write(t, x);
       endif;
       op_idle(t, OP_DRAIN);
       mshr[m].waiter[OP_DRAIN] := false;
+    else
+      -- an errored ownership request ends the atomic with an access fault
+      mshr[m].waiter[OP_ATOM] := false;
+      if mshr[m].failed then
+        op_idle(t, OP_ATOM);
+      else
+        atom_try(x, done);
+        assert done "atomic cannot use its filled line";
+      endif;
     endif;
   end;
 
   rule "send grant ack"
-    mshr[m].state = MS_FILLED & !mshr[m].waiter[OP_LOAD] & !mshr[m].waiter[OP_DRAIN] &
+    mshr[m].state = MS_FILLED & !exists k: OpKind do mshr[m].waiter[k] endexists &
     gack_ch.count < GACK_DEPTH
   ==>
   begin
@@ -515,7 +689,7 @@ ruleset m: MshrId do
 
   -- The hold ends after 16 cycles even when the waiters have not run, so they replay.
   rule "grant ack hold timeout"
-    mshr[m].state = MS_FILLED & (mshr[m].waiter[OP_LOAD] | mshr[m].waiter[OP_DRAIN]) &
+    mshr[m].state = MS_FILLED & exists k: OpKind do mshr[m].waiter[k] endexists &
     gack_ch.count < GACK_DEPTH
   ==>
   begin
@@ -590,7 +764,7 @@ end;
 
 -- L1 answers a snoop from the cache, or from the write-back buffer
 rule "L1 snoop"
-  snp_ch.count > 0 & srsp_ch.count < SRSP_DEPTH
+  snp_ch.count > 0 & srsp_ch.count < SRSP_DEPTH & !locked(snp_ch.slot[0].addr)
 ==>
 var s: SnpMsg;
 var prior: Mesi;
@@ -606,6 +780,7 @@ begin
   endif;
 
   if line_hit(s.addr) then
+    line_lost(s.addr);
     prior := line.state;
     if prior = MESI_M then
       push_srsp(SRSP_DATA, s.addr, prior, line.data);
@@ -838,6 +1013,9 @@ begin
   srsp_ch.count := 0;
   undefine gack_ch;
   gack_ch.count := 0;
+  lock_release();
+  resv_clear();
+  sc_wrote := false;
 end;
 
 -- Ownership and data
@@ -867,6 +1045,13 @@ invariant "reserved way has an MSHR"
       mshr[m].state = MS_FILLED
     endexists;
 
+invariant "reservation and lock hold a writable line"
+  (resv.valid -> line_hit(resv.addr) & (line.state = MESI_E | line.state = MESI_M)) &
+  (lock.valid -> line_hit(lock.addr) & (line.state = MESI_E | line.state = MESI_M));
+
+invariant "nothing writes an AMO line under its lock"
+  lock.valid & lock.kind = LK_AMO -> amo_intact;
+
 -- Progress
 
 liveness "every MSHR frees"
@@ -880,6 +1065,9 @@ liveness "thread 0 drain completes"
 
 liveness "thread 1 load completes"
   core_op[1][OP_LOAD].state = OP_IDLE;
+
+liveness "thread 0 atomic completes"
+  core_op[0][OP_ATOM].state = OP_IDLE;
 
 liveness "L2 idle"
   forall x: Addr do !dir[x].snoop_out & !dir[x].gack_wait endforall;
@@ -905,3 +1093,19 @@ cover "errored fill"
 
 cover "victim waits for the buffer"
   exists m: MshrId do mshr[m].state = MS_WAIT_EVICT & line.state = MESI_M & wbb.valid endexists;
+
+cover "snoop waits on a locked line"
+  snp_ch.count > 0 & locked(snp_ch.slot[0].addr);
+
+cover "SC succeeds"
+  sc_wrote;
+
+cover "AMO waits on its ownership request"
+  exists m: MshrId do mshr[m].state = MS_SENT & mshr[m].waiter[OP_ATOM] endexists;
+
+cover "AMO reads again after its lock ran out"
+  core_op[0][OP_ATOM].state = OP_PEND & core_op[0][OP_ATOM].atom = AT_AMO &
+  !core_op[0][OP_ATOM].write & !lock.valid;
+
+cover "errored ownership request of an atomic"
+  exists m: MshrId do mshr[m].state = MS_FILLED & mshr[m].failed & mshr[m].waiter[OP_ATOM] endexists;
