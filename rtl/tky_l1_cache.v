@@ -1,6 +1,7 @@
 // L1 data cache and miss handling
 
 `include "tky_lsu_defs.vh"
+`include "tky_mem_defs.vh"
 
 module tky_l1_cache #(
     parameter THREADS    = 2,
@@ -69,6 +70,26 @@ module tky_l1_cache #(
     output wire [      `TKY_TID_W-1:0] drain_error_tid,
     output wire [  `TKY_CSB_IDX_W-1:0] drain_error_csb_idx,
     output wire [`TKY_LINE_ADDR_W-1:0] drain_error_line,
+
+    // Atomics from the store queue
+    input  wire [           `TKY_MAX_THREADS-1:0] s_amo_valid,
+    output wire [           `TKY_MAX_THREADS-1:0] s_amo_ready,
+    input  wire [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] s_amo_op,
+    input  wire [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] s_amo_func,
+    input  wire [           `TKY_MAX_THREADS-1:0] s_amo_dword,
+    input  wire [ `TKY_MAX_THREADS*`TKY_PA_W-1:0] s_amo_pa,
+    input  wire [ `TKY_MAX_THREADS*`TKY_XLEN-1:0] s_amo_data,
+    output wire                                   m_amo_valid,
+    output wire [                 `TKY_TID_W-1:0] m_amo_tid,
+    output wire                                   m_amo_error,
+    output wire [                  `TKY_XLEN-1:0] m_amo_data,
+
+    // Atomic writes and events
+    output wire                        xwr_valid,
+    output wire [      `TKY_TID_W-1:0] xwr_tid,
+    output wire [`TKY_LINE_ADDR_W-1:0] xwr_line,
+    output wire [`TKY_MAX_THREADS-1:0] evt_amo,
+    output wire [`TKY_MAX_THREADS-1:0] evt_sc_fail,
 
     // Control-pipe publish
     output wire [`TKY_BANKS-1:0] ctrl_bank_busy_next,
@@ -220,6 +241,39 @@ module tky_l1_cache #(
   wire [                    `TKY_L2_SNP_W-1:0] snoop_op;
   wire [                 `TKY_LINE_ADDR_W-1:0] snoop_line;
   wire                                         snoop_take;
+
+  // Atomic unit to control pipe
+  wire                                         atom_valid;
+  wire [                       `TKY_TID_W-1:0] atom_tid;
+  wire [                 `TKY_LINE_ADDR_W-1:0] atom_line;
+  wire [                     `TKY_APASS_W-1:0] atom_pass;
+  wire                                         atom_held;
+  wire                                         atom_take;
+  wire                                         lock_valid;
+  wire [                       `TKY_TID_W-1:0] lock_tid;
+  wire [                 `TKY_LINE_ADDR_W-1:0] lock_line;
+  wire [                        `TKY_WAYS-1:0] lock_ways;
+  wire                                         atom_c2_valid;
+  wire [                       `TKY_TID_W-1:0] atom_c2_tid;
+  wire [                 `TKY_LINE_ADDR_W-1:0] atom_c2_line;
+  wire                                         atom_c2_owned;
+  wire                                         atom_c2_write;
+  wire                                         atom_c2_miss;
+  wire [                   `TKY_LINE_BITS-1:0] atom_c2_wdata;
+  wire [                  `TKY_LINE_BYTES-1:0] atom_c2_wmask;
+  wire                                         atom_c3_valid;
+  wire [                       `TKY_TID_W-1:0] atom_c3_tid;
+  wire [                 `TKY_LINE_ADDR_W-1:0] atom_c3_line;
+  wire [                       `TKY_WAY_W-1:0] atom_c3_way;
+  wire                                         atom_c3_lock;
+  wire                                         atom_c3_write;
+  wire                                         atom_c3_miss;
+  wire [                   `TKY_LINE_BITS-1:0] atom_c3_bank_line;
+  wire [                  `TKY_MISS_RSP_W-1:0] atom_c3_miss_kind;
+  wire [                  `TKY_MSHR_IDX_W-1:0] atom_c3_miss_idx;
+  wire                                         mshr_store_err_valid;
+  wire                                         mshr_drain_error_valid;
+  wire [                 `TKY_LINE_ADDR_W-1:0] drain_done_line;
   wire                                         srsp_push;
   wire [                   `TKY_L2_SRSP_W-1:0] srsp_op;
   wire [                      `TKY_MESI_W-1:0] srsp_state;
@@ -308,9 +362,38 @@ module tky_l1_cache #(
       .drain_mask            (drain_mask),
       .drain_data            (drain_data),
       .drain_take            (drain_take),
+      .atom_valid            (atom_valid),
+      .atom_tid              (atom_tid),
+      .atom_line             (atom_line),
+      .atom_pass             (atom_pass),
+      .atom_held             (atom_held),
+      .atom_take             (atom_take),
+      .lock_valid            (lock_valid),
+      .lock_tid              (lock_tid),
+      .lock_line             (lock_line),
+      .lock_ways             (lock_ways),
+      .atom_c2_valid         (atom_c2_valid),
+      .atom_c2_tid           (atom_c2_tid),
+      .atom_c2_line          (atom_c2_line),
+      .atom_c2_owned         (atom_c2_owned),
+      .atom_c2_write         (atom_c2_write),
+      .atom_c2_miss          (atom_c2_miss),
+      .atom_c2_wdata         (atom_c2_wdata),
+      .atom_c2_wmask         (atom_c2_wmask),
+      .atom_c3_valid         (atom_c3_valid),
+      .atom_c3_tid           (atom_c3_tid),
+      .atom_c3_line          (atom_c3_line),
+      .atom_c3_way           (atom_c3_way),
+      .atom_c3_lock          (atom_c3_lock),
+      .atom_c3_write         (atom_c3_write),
+      .atom_c3_miss          (atom_c3_miss),
+      .atom_c3_bank_line     (atom_c3_bank_line),
+      .atom_c3_miss_kind     (atom_c3_miss_kind),
+      .atom_c3_miss_idx      (atom_c3_miss_idx),
       .drain_done_valid      (drain_done_valid),
       .drain_done_tid        (drain_done_tid),
       .drain_done_csb_idx    (drain_done_csb_idx),
+      .drain_done_line       (drain_done_line),
       .drain_retry_valid     (drain_retry_valid),
       .drain_retry_tid       (drain_retry_tid),
       .drain_retry_csb_idx   (drain_retry_csb_idx),
@@ -440,11 +523,11 @@ module tky_l1_cache #(
       .mshr_fill_idx      (mshr_fill_idx),
       .mshr_fill_error    (mshr_fill_error),
       .mshr_free_any      (mshr_free_any),
-      .drain_error_valid  (drain_error_valid),
+      .drain_error_valid  (mshr_drain_error_valid),
       .drain_error_tid    (drain_error_tid),
       .drain_error_csb_idx(drain_error_csb_idx),
       .drain_error_line   (drain_error_line),
-      .store_err_valid    (store_err_valid),
+      .store_err_valid    (mshr_store_err_valid),
       .store_err_line     (store_err_line)
   );
 
@@ -537,5 +620,72 @@ module tky_l1_cache #(
       .m_l2_gack_ready(m_l2_gack_ready),
       .m_l2_gack_id   (m_l2_gack_id)
   );
+
+  // Atomic unit
+  tky_amo #(
+      .THREADS(THREADS)
+  ) u_amo (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_amo_valid    (s_amo_valid),
+      .s_amo_ready    (s_amo_ready),
+      .s_amo_op       (s_amo_op),
+      .s_amo_func     (s_amo_func),
+      .s_amo_dword    (s_amo_dword),
+      .s_amo_pa       (s_amo_pa),
+      .s_amo_data     (s_amo_data),
+      .m_amo_valid    (m_amo_valid),
+      .m_amo_tid      (m_amo_tid),
+      .m_amo_error    (m_amo_error),
+      .m_amo_data     (m_amo_data),
+      .atom_valid     (atom_valid),
+      .atom_tid       (atom_tid),
+      .atom_line      (atom_line),
+      .atom_pass      (atom_pass),
+      .atom_held      (atom_held),
+      .atom_take      (atom_take),
+      .snoop_valid    (snoop_valid),
+      .snoop_line     (snoop_line),
+      .c2_valid       (atom_c2_valid),
+      .c2_tid         (atom_c2_tid),
+      .c2_line        (atom_c2_line),
+      .c2_owned       (atom_c2_owned),
+      .c2_write       (atom_c2_write),
+      .c2_miss        (atom_c2_miss),
+      .c2_wdata       (atom_c2_wdata),
+      .c2_wmask       (atom_c2_wmask),
+      .c3_valid       (atom_c3_valid),
+      .c3_tid         (atom_c3_tid),
+      .c3_line        (atom_c3_line),
+      .c3_way         (atom_c3_way),
+      .c3_lock        (atom_c3_lock),
+      .c3_write       (atom_c3_write),
+      .c3_miss        (atom_c3_miss),
+      .c3_bank_line   (atom_c3_bank_line),
+      .c3_miss_kind   (atom_c3_miss_kind),
+      .c3_miss_idx    (atom_c3_miss_idx),
+      .mshr_fill_valid(mshr_fill_valid),
+      .mshr_fill_idx  (mshr_fill_idx),
+      .mshr_fill_error(mshr_fill_error),
+      .ldord_valid    (ldord_valid),
+      .ldord_line     (ldord_line),
+      .dwrite_valid   (drain_done_valid),
+      .dwrite_tid     (drain_done_tid),
+      .dwrite_line    (drain_done_line),
+      .lock_valid     (lock_valid),
+      .lock_tid       (lock_tid),
+      .lock_line      (lock_line),
+      .lock_way_set   (resv_set),
+      .lock_ways      (lock_ways),
+      .xwr_valid      (xwr_valid),
+      .xwr_tid        (xwr_tid),
+      .xwr_line       (xwr_line),
+      .evt_amo        (evt_amo),
+      .evt_sc_fail    (evt_sc_fail)
+  );
+
+  // Keep an atomic's failed ownership request out of the drain error and sticky store error
+  assign drain_error_valid = mshr_drain_error_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
+  assign store_err_valid   = mshr_store_err_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
 
 endmodule

@@ -41,15 +41,48 @@ module tky_l1_ctrl #(
     input  wire [  `TKY_MAX_THREADS*`TKY_LINE_BITS-1:0] drain_data,
     output wire [                 `TKY_MAX_THREADS-1:0] drain_take,
 
+    // Atomic offer and lock
+    input  wire                        atom_valid,
+    input  wire [      `TKY_TID_W-1:0] atom_tid,
+    input  wire [`TKY_LINE_ADDR_W-1:0] atom_line,
+    input  wire [    `TKY_APASS_W-1:0] atom_pass,
+    input  wire                        atom_held,
+    output wire                        atom_take,
+    input  wire                        lock_valid,
+    input  wire [      `TKY_TID_W-1:0] lock_tid,
+    input  wire [`TKY_LINE_ADDR_W-1:0] lock_line,
+    input  wire [       `TKY_WAYS-1:0] lock_ways,
+
+    // Atomic decision in C2 and result in C3
+    output wire                        atom_c2_valid,
+    output wire [      `TKY_TID_W-1:0] atom_c2_tid,
+    output wire [`TKY_LINE_ADDR_W-1:0] atom_c2_line,
+    output wire                        atom_c2_owned,
+    input  wire                        atom_c2_write,
+    input  wire                        atom_c2_miss,
+    input  wire [  `TKY_LINE_BITS-1:0] atom_c2_wdata,
+    input  wire [ `TKY_LINE_BYTES-1:0] atom_c2_wmask,
+    output wire                        atom_c3_valid,
+    output wire [      `TKY_TID_W-1:0] atom_c3_tid,
+    output wire [`TKY_LINE_ADDR_W-1:0] atom_c3_line,
+    output wire [      `TKY_WAY_W-1:0] atom_c3_way,
+    output wire                        atom_c3_lock,
+    output wire                        atom_c3_write,
+    output wire                        atom_c3_miss,
+    output wire [  `TKY_LINE_BITS-1:0] atom_c3_bank_line,
+    output wire [ `TKY_MISS_RSP_W-1:0] atom_c3_miss_kind,
+    output wire [ `TKY_MSHR_IDX_W-1:0] atom_c3_miss_idx,
+
     // Drain results
-    output wire                       drain_done_valid,
-    output wire [     `TKY_TID_W-1:0] drain_done_tid,
-    output wire [ `TKY_CSB_IDX_W-1:0] drain_done_csb_idx,
-    output wire                       drain_retry_valid,
-    output wire [     `TKY_TID_W-1:0] drain_retry_tid,
-    output wire [ `TKY_CSB_IDX_W-1:0] drain_retry_csb_idx,
-    output wire                       drain_retry_mshr_valid,
-    output wire [`TKY_MSHR_IDX_W-1:0] drain_retry_mshr_idx,
+    output wire                        drain_done_valid,
+    output wire [      `TKY_TID_W-1:0] drain_done_tid,
+    output wire [  `TKY_CSB_IDX_W-1:0] drain_done_csb_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] drain_done_line,
+    output wire                        drain_retry_valid,
+    output wire [      `TKY_TID_W-1:0] drain_retry_tid,
+    output wire [  `TKY_CSB_IDX_W-1:0] drain_retry_csb_idx,
+    output wire                        drain_retry_mshr_valid,
+    output wire [ `TKY_MSHR_IDX_W-1:0] drain_retry_mshr_idx,
 
     // Tag array, control copy
     output wire                         tag_rd_en,
@@ -144,6 +177,7 @@ module tky_l1_ctrl #(
   reg flag_reg[0:STAGES-1];
   reg [`TKY_LINE_BITS-1:0] data_reg[0:STAGES-1];
   reg [`TKY_LINE_BYTES-1:0] mask_reg[0:STAGES-1];
+  reg [`TKY_APASS_W-1:0] pass_reg[0:STAGES-1];
   reg killed_reg;
 
   // C1 results held in C2
@@ -173,6 +207,10 @@ module tky_l1_ctrl #(
   reg c3_retry_reg;
   reg c3_ldord_reg;
   reg [`TKY_LINE_ADDR_W-1:0] c3_line_reg;
+  reg c3_atom_reg;
+  reg c3_atom_lock_reg;
+  reg c3_atom_write_reg;
+  reg c3_atom_miss_reg;
 
   // C0 grant
   wire grant_valid;
@@ -185,6 +223,9 @@ module tky_l1_ctrl #(
   wire [STAGES*`TKY_SET_W-1:0] stage_set;
   wire [`TKY_MAX_THREADS-1:0] drain_block;
   wire [`TKY_MAX_THREADS-1:0] drain_held;
+  wire [`TKY_MAX_THREADS-1:0] drain_locked;
+  wire snoop_locked;
+  wire [`TKY_TID_W-1:0] drain_tid;
 
   // Drains waiting on an MSHR, and drains whose line is installed and not yet written
   reg [`TKY_MAX_THREADS-1:0] wait_reg;
@@ -209,6 +250,7 @@ module tky_l1_ctrl #(
   wire c1_is_evict = sv_reg[0] & (op_reg[0] == `TKY_COP_EVICT);
   wire c1_is_snoop = sv_reg[0] & (op_reg[0] == `TKY_COP_SNOOP);
   wire c1_is_drain = sv_reg[0] & (op_reg[0] == `TKY_COP_DRAIN);
+  wire c1_is_atom = sv_reg[0] & (op_reg[0] == `TKY_COP_ATOMIC);
   wire c1_read;
 
   // C2 decision
@@ -216,6 +258,8 @@ module tky_l1_ctrl #(
   wire c2_is_evict = sv_reg[1] & (op_reg[1] == `TKY_COP_EVICT);
   wire c2_is_snoop = sv_reg[1] & (op_reg[1] == `TKY_COP_SNOOP);
   wire c2_is_drain = sv_reg[1] & (op_reg[1] == `TKY_COP_DRAIN) & ~killed_reg;
+  wire c2_is_atom = sv_reg[1] & (op_reg[1] == `TKY_COP_ATOMIC);
+  wire c2_atom_lock;
   wire c2_owned;
   wire c2_drain_write;
   wire c2_drain_retry;
@@ -235,6 +279,9 @@ module tky_l1_ctrl #(
 
   // C3 line read from the banks
   reg [`TKY_LINE_BITS-1:0] c3_bank_line;
+
+  // Drain or atomic write data
+  wire [`TKY_LINE_BYTES-1:0] c2_mask = atom_c2_write ? atom_c2_wmask : mask_reg[1];
 
   // Stage occupancy for the arbiter
   genvar stage;
@@ -289,6 +336,16 @@ module tky_l1_ctrl #(
     end
   endgenerate
 
+  // Hold snoops to the locked line and the other thread's drains to it
+  assign snoop_locked = lock_valid & (snoop_line == lock_line);
+
+  generate
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_locked
+      assign drain_locked[thread] = lock_valid & (lock_tid != thread) &
+          (drain_line[thread*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W] == lock_line);
+    end
+  endgenerate
+
   // C0 arbitration
   tky_l1_ctrl_arb #(
       .THREADS(THREADS)
@@ -299,6 +356,10 @@ module tky_l1_ctrl #(
       .fill_set      (fill_line[`TKY_SET_W-1:0]),
       .snoop_valid   (snoop_valid),
       .snoop_set     (snoop_line[`TKY_SET_W-1:0]),
+      .snoop_locked  (snoop_locked),
+      .atom_valid    (atom_valid),
+      .atom_set      (atom_line[`TKY_SET_W-1:0]),
+      .atom_held     (atom_held),
       .srsp_empty    (srsp_empty),
       .evict_valid   (evict_valid),
       .evict_set     (evict_line[`TKY_SET_W-1:0]),
@@ -307,6 +368,7 @@ module tky_l1_ctrl #(
       .drain_set     ({drain_line[`TKY_LINE_ADDR_W+:`TKY_SET_W], drain_line[0+:`TKY_SET_W]}),
       .drain_block   (drain_block),
       .drain_held    (drain_held),
+      .drain_locked  (drain_locked),
       .stage_valid   (sv_reg),
       .stage_drain   (stage_drain),
       .stage_snoop   (stage_snoop),
@@ -316,18 +378,22 @@ module tky_l1_ctrl #(
       .snoop_take    (snoop_take),
       .evict_take    (evict_take),
       .drain_take    (drain_take),
+      .atom_take     (atom_take),
       .grant_valid   (grant_valid),
       .grant_op      (grant_op),
-      .grant_tid     (grant_tid)
+      .grant_tid     (drain_tid)
   );
+
+  assign grant_tid = (grant_op == `TKY_COP_ATOMIC) ? atom_tid : drain_tid;
 
   // Select the granted line
   always @(*) begin
     case (grant_op)
-      `TKY_COP_FILL:  grant_line = fill_line;
-      `TKY_COP_SNOOP: grant_line = snoop_line;
-      `TKY_COP_EVICT: grant_line = evict_line;
-      default:        grant_line = drain_line[grant_tid*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
+      `TKY_COP_FILL:   grant_line = fill_line;
+      `TKY_COP_SNOOP:  grant_line = snoop_line;
+      `TKY_COP_EVICT:  grant_line = evict_line;
+      `TKY_COP_ATOMIC: grant_line = atom_line;
+      default:         grant_line = drain_line[grant_tid*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
     endcase
   end
 
@@ -362,6 +428,7 @@ module tky_l1_ctrl #(
     data_reg[0] <= (grant_op == `TKY_COP_FILL) ? fill_data :
                    drain_data[grant_tid*`TKY_LINE_BITS+:`TKY_LINE_BITS];
     mask_reg[0] <= drain_mask[grant_tid*`TKY_LINE_BYTES+:`TKY_LINE_BYTES];
+    pass_reg[0] <= atom_pass;
   end
 
   // C1: compare tags
@@ -386,7 +453,7 @@ module tky_l1_ctrl #(
   // C1: choose a victim among the unreserved ways, invalid ones first
   always @(*) begin : c1_victim
     integer w;
-    c1_avail      = ~resv_ways;
+    c1_avail      = ~resv_ways & ~lock_ways;
     c1_free_found = 1'b0;
     c1_free_way   = {`TKY_WAY_W{1'b0}};
     for (w = `TKY_WAYS - 1; w >= 0; w = w - 1) begin
@@ -418,7 +485,9 @@ module tky_l1_ctrl #(
 
   // Publish the C2 bank read
   assign c1_read = (c1_is_evict & c1_vic_ok & (c1_vic_state == `TKY_MESI_M)) |
-                   (c1_is_snoop & c1_hit & (c1_hit_state == `TKY_MESI_M));
+                   (c1_is_snoop & c1_hit & (c1_hit_state == `TKY_MESI_M)) |
+                   (c1_is_atom & (pass_reg[0] == `TKY_APASS_ACQUIRE) & c1_hit &
+                    ((c1_hit_state == `TKY_MESI_E) | (c1_hit_state == `TKY_MESI_M)));
   assign ctrl_bank_busy_next = {`TKY_BANKS{c1_read}};
 
   // Load C2
@@ -435,6 +504,7 @@ module tky_l1_ctrl #(
     mesi_reg[1]      <= mesi_reg[0];
     flag_reg[1]      <= flag_reg[0];
     mask_reg[1]      <= mask_reg[0];
+    pass_reg[1]      <= pass_reg[0];
     data_reg[1]      <= c1_is_snoop ? wbb_snoop_data : data_reg[0];
     way_reg[1]       <= c1_is_fill ? way_reg[0] : c1_is_evict ? c1_vic_way : c1_hit_way;
     c2_hit_reg       <= c1_hit;
@@ -456,15 +526,22 @@ module tky_l1_ctrl #(
   assign c2_drain_write = c2_is_drain & c2_owned;
   assign c2_drain_retry = c2_is_drain & ~c2_owned;
 
-  assign dmiss_valid = c2_drain_retry;
+  assign dmiss_valid = c2_drain_retry | atom_c2_miss;
   assign dmiss_tid = tid_reg[1];
-  assign dmiss_csb_idx = csb_reg[1];
+  assign dmiss_csb_idx = c2_is_atom ? `TKY_CSB_IDX_ATOMIC : csb_reg[1];
   assign dmiss_line = line_reg[1];
   assign dmiss_upgrade = c2_hit_reg;
   assign dmiss_way = way_reg[1];
-  assign dhit_valid = c2_drain_write;
+  assign dhit_valid = c2_drain_write | (c2_is_atom & c2_owned);
   assign dhit_tid = tid_reg[1];
   assign dhit_line = line_reg[1];
+
+  // C2: let the atomic unit decide on the owned line
+  assign atom_c2_valid = c2_is_atom;
+  assign atom_c2_tid = tid_reg[1];
+  assign atom_c2_line = line_reg[1];
+  assign atom_c2_owned = c2_owned;
+  assign c2_atom_lock = c2_is_atom & c2_owned & (pass_reg[1] == `TKY_APASS_ACQUIRE);
 
   // C2: decide the writes and responses of every op
   always @(*) begin
@@ -502,8 +579,15 @@ module tky_l1_ctrl #(
       c2_ldord      = c2_hit_reg & (flag_reg[1] | (c2_hit_state_reg == `TKY_MESI_E) |
                                     (c2_hit_state_reg == `TKY_MESI_M));
     end
-    if (c2_drain_write) begin
+    if (c2_drain_write | atom_c2_write) begin
       c2_data_wr    = 1'b1;
+      c2_mesi_wr    = (c2_hit_state_reg != `TKY_MESI_M);
+      c2_mesi_state = `TKY_MESI_M;
+    end
+
+    // Mark a locked line M at once. The L2 takes an Upgrade as the start of a write, so a line
+    // that an LR upgraded must not answer a later snoop as E.
+    if (c2_atom_lock) begin
       c2_mesi_wr    = (c2_hit_state_reg != `TKY_MESI_M);
       c2_mesi_state = `TKY_MESI_M;
     end
@@ -520,7 +604,8 @@ module tky_l1_ctrl #(
     integer b;
     for (b = 0; b < `TKY_BANKS; b = b + 1) begin
       ctrl_set_wr_next_banks[b] = c2_writes &
-          (~c2_drain_write | (|mask_reg[1][b*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]));
+          (~(c2_drain_write | atom_c2_write) |
+           (|c2_mask[b*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]));
     end
   end
 
@@ -559,8 +644,9 @@ module tky_l1_ctrl #(
     idx_reg[2]        <= idx_reg[1];
     mesi_reg[2]       <= mesi_reg[1];
     flag_reg[2]       <= flag_reg[1];
-    data_reg[2]       <= data_reg[1];
-    mask_reg[2]       <= mask_reg[1];
+    data_reg[2]       <= atom_c2_write ? atom_c2_wdata : data_reg[1];
+    mask_reg[2]       <= c2_mask;
+    pass_reg[2]       <= pass_reg[1];
     way_reg[2]        <= c2_way;
     c3_mesi_state_reg <= c2_mesi_state;
     c3_from_banks_reg <= c2_read_reg;
@@ -568,6 +654,21 @@ module tky_l1_ctrl #(
     c3_srsp_state_reg <= c2_srsp_state;
     c3_evict_ok_reg   <= c2_vic_ok_reg;
     c3_line_reg       <= c2_line;
+  end
+
+  // Load the atomic's C3 result
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c3_atom_reg <= 1'b0;
+      c3_atom_lock_reg <= 1'b0;
+      c3_atom_write_reg <= 1'b0;
+      c3_atom_miss_reg <= 1'b0;
+    end else begin
+      c3_atom_reg <= c2_is_atom;
+      c3_atom_lock_reg <= c2_atom_lock;
+      c3_atom_write_reg <= atom_c2_write;
+      c3_atom_miss_reg <= atom_c2_miss;
+    end
   end
 
   // C3: pick the op's way out of the bank rows
@@ -640,12 +741,25 @@ module tky_l1_ctrl #(
   assign drain_done_valid = c3_done_reg;
   assign drain_done_tid = tid_reg[2];
   assign drain_done_csb_idx = csb_reg[2];
+  assign drain_done_line = line_reg[2];
   assign drain_retry_valid = c3_retry_reg;
   assign drain_retry_tid = tid_reg[2];
   assign drain_retry_csb_idx = csb_reg[2];
   assign drain_retry_mshr_valid = c3_retry_reg & ((dmiss_rsp_kind == `TKY_MISS_ALLOC) |
                                                   (dmiss_rsp_kind == `TKY_MISS_JOIN));
   assign drain_retry_mshr_idx = dmiss_rsp_idx;
+
+  // C3: report the atomic
+  assign atom_c3_valid = c3_atom_reg;
+  assign atom_c3_tid = tid_reg[2];
+  assign atom_c3_line = line_reg[2];
+  assign atom_c3_way = way_reg[2];
+  assign atom_c3_lock = c3_atom_lock_reg;
+  assign atom_c3_write = c3_atom_write_reg;
+  assign atom_c3_miss = c3_atom_miss_reg;
+  assign atom_c3_bank_line = c3_bank_line;
+  assign atom_c3_miss_kind = dmiss_rsp_kind;
+  assign atom_c3_miss_idx = dmiss_rsp_idx;
 
   assign ldord_valid = c3_ldord_reg;
   assign ldord_line = c3_line_reg;

@@ -14,7 +14,11 @@ module tky_l1_ctrl_arb #(
     input wire [                 `TKY_SET_W-1:0] fill_set,
     input wire                                   snoop_valid,
     input wire [                 `TKY_SET_W-1:0] snoop_set,
+    input wire                                   snoop_locked,
     input wire                                   srsp_empty,
+    input wire                                   atom_valid,
+    input wire [                 `TKY_SET_W-1:0] atom_set,
+    input wire                                   atom_held,
     input wire                                   evict_valid,
     input wire [                 `TKY_SET_W-1:0] evict_set,
     input wire [                            2:0] wbb_free_count,
@@ -22,6 +26,7 @@ module tky_l1_ctrl_arb #(
     input wire [`TKY_MAX_THREADS*`TKY_SET_W-1:0] drain_set,
     input wire [           `TKY_MAX_THREADS-1:0] drain_block,
     input wire [           `TKY_MAX_THREADS-1:0] drain_held,
+    input wire [           `TKY_MAX_THREADS-1:0] drain_locked,
 
     // Ops in C1, C2 and C3
     input wire [             2:0] stage_valid,
@@ -35,6 +40,7 @@ module tky_l1_ctrl_arb #(
     output wire                        snoop_take,
     output wire                        evict_take,
     output wire [`TKY_MAX_THREADS-1:0] drain_take,
+    output wire                        atom_take,
     output wire                        grant_valid,
     output reg  [      `TKY_COP_W-1:0] grant_op,
     output wire [      `TKY_TID_W-1:0] grant_tid
@@ -49,6 +55,8 @@ module tky_l1_ctrl_arb #(
   reg                            fill_busy;
   reg                            snoop_busy;
   reg                            evict_busy;
+  reg                            atom_busy;
+  reg                            drain_first_reg;
   reg  [   `TKY_MAX_THREADS-1:0] drain_busy;
   reg  [   `TKY_MAX_THREADS-1:0] drain_yield;
   reg  [   `TKY_MAX_THREADS-1:0] drain_yield_fill;
@@ -59,6 +67,9 @@ module tky_l1_ctrl_arb #(
   wire                           fill_ok;
   wire                           snoop_ok;
   wire                           evict_ok;
+  wire                           atom_ok;
+  wire                           atom_first;
+  wire                           pick_atom;
   wire [   `TKY_MAX_THREADS-1:0] drain_ok;
   wire [   `TKY_MAX_THREADS-1:0] drain_live;
   wire [   `TKY_MAX_THREADS-1:0] drain_priority;
@@ -81,6 +92,7 @@ module tky_l1_ctrl_arb #(
     fill_busy       = 1'b0;
     snoop_busy      = 1'b0;
     evict_busy      = 1'b0;
+    atom_busy       = 1'b0;
     drain_busy      = {`TKY_MAX_THREADS{1'b0}};
     drain_hot       = {`TKY_MAX_THREADS{1'b0}};
     snoop_inflight  = 1'b0;
@@ -95,6 +107,9 @@ module tky_l1_ctrl_arb #(
         end
         if (stage_set[k*`TKY_SET_W+:`TKY_SET_W] == evict_set) begin
           evict_busy = 1'b1;
+        end
+        if (stage_set[k*`TKY_SET_W+:`TKY_SET_W] == atom_set) begin
+          atom_busy = 1'b1;
         end
         for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
           if (stage_set[k*`TKY_SET_W+:`TKY_SET_W] == drain_set[t*`TKY_SET_W+:`TKY_SET_W]) begin
@@ -121,13 +136,16 @@ module tky_l1_ctrl_arb #(
     integer t;
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       drain_yield_fill[t] = fill_valid & (fill_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W]);
-      drain_yield[t] = (snoop_valid & (snoop_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W])) |
-                       (evict_valid & (evict_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W]));
+      drain_yield[t] = (snoop_valid & ~snoop_locked &
+                        (snoop_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W])) |
+                       (evict_valid & (evict_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W])) |
+                       (atom_valid & (atom_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W]));
     end
   end
 
   assign fill_ok  = fill_valid & ~fill_busy;
-  assign snoop_ok = snoop_valid & ~snoop_busy & srsp_empty & ~snoop_inflight;
+  assign snoop_ok = snoop_valid & ~snoop_locked & ~snoop_busy & srsp_empty & ~snoop_inflight;
+  assign atom_ok  = atom_valid & ~atom_busy;
   assign evict_ok = evict_valid & ~evict_busy & (wbb_free_count > evicts_inflight);
 
   // Ignore the absent thread of a one-thread build
@@ -144,17 +162,21 @@ module tky_l1_ctrl_arb #(
   assign starved = (starve_reg == `TKY_DRAIN_STARVE_MAX);
   assign drain_priority = drain_held | {`TKY_MAX_THREADS{starved}};
   assign drain_ok = drain_live & drain_valid & ~drain_block & ~drain_busy & ~drain_yield_fill &
-                    (~drain_yield | drain_priority);
+                    ~drain_locked & (~drain_yield | drain_priority);
   assign drain_priority_ok = drain_ok & drain_priority;
   assign drain_any = |drain_ok;
   assign drain_priority_any = |drain_priority_ok;
 
-  // Fill first, then a priority drain, snoop, eviction and drain. Atomics would rank after
-  // snoops, and this release has none.
+  // Fill first, then a priority drain or an atomic whose ownership fill has landed, in the
+  // order their fills landed, then snoop, atomic, eviction and drain. The grant ack of each
+  // held line waits for its user, so neither may pass the other indefinitely.
+  assign atom_first = atom_ok & atom_held & ~(drain_priority_any & drain_first_reg);
   assign pick_fill = fill_ok;
-  assign pick_drain = ~pick_fill & (drain_priority_any | (drain_any & ~(snoop_ok | evict_ok)));
-  assign pick_snoop = ~pick_fill & ~pick_drain & snoop_ok;
-  assign pick_evict = ~pick_fill & ~pick_drain & ~pick_snoop & evict_ok;
+  assign pick_drain = ~pick_fill & ~atom_first &
+                      (drain_priority_any | (drain_any & ~(snoop_ok | atom_ok | evict_ok)));
+  assign pick_atom = ~pick_fill & ~pick_drain & (atom_first | (~snoop_ok & atom_ok));
+  assign pick_snoop = ~pick_fill & ~pick_drain & ~pick_atom & snoop_ok;
+  assign pick_evict = ~pick_fill & ~pick_drain & ~pick_atom & ~pick_snoop & evict_ok;
 
   // Alternate threads among the drains of the highest class
   assign drain_pick_set = drain_priority_any ? drain_priority_ok : drain_ok;
@@ -163,9 +185,10 @@ module tky_l1_ctrl_arb #(
   assign fill_take = pick_fill;
   assign snoop_take = pick_snoop;
   assign evict_take = pick_evict;
+  assign atom_take = pick_atom;
   assign drain_take = pick_drain ? ({{(`TKY_MAX_THREADS - 1) {1'b0}}, 1'b1} << drain_tid) :
                                    {`TKY_MAX_THREADS{1'b0}};
-  assign grant_valid = pick_fill | pick_drain | pick_snoop | pick_evict;
+  assign grant_valid = pick_fill | pick_drain | pick_snoop | pick_evict | pick_atom;
   assign grant_tid = drain_tid;
 
   always @(*) begin
@@ -175,6 +198,8 @@ module tky_l1_ctrl_arb #(
       grant_op = `TKY_COP_DRAIN;
     end else if (pick_snoop) begin
       grant_op = `TKY_COP_SNOOP;
+    end else if (pick_atom) begin
+      grant_op = `TKY_COP_ATOMIC;
     end else if (pick_evict) begin
       grant_op = `TKY_COP_EVICT;
     end else begin
@@ -191,6 +216,17 @@ module tky_l1_ctrl_arb #(
       streak_reg <= {`TKY_DRAIN_STREAK_W{1'b0}};
     end else if (pick_drain) begin
       streak_reg <= drain_hot[drain_tid] ? (streak_reg + 1'b1) : {`TKY_DRAIN_STREAK_W{1'b0}};
+    end
+  end
+
+  // Remember whether the priority drains were waiting before the atomic was held
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_first_reg <= 1'b0;
+    end else if (~drain_priority_any) begin
+      drain_first_reg <= 1'b0;
+    end else if (~(atom_valid & atom_held)) begin
+      drain_first_reg <= 1'b1;
     end
   end
 

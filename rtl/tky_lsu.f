@@ -7,6 +7,8 @@ rtl/tky_l1_ctrl.v
 rtl/tky_mshr.v
 rtl/tky_wbb.v
 rtl/tky_l2_if.v
+rtl/tky_amo_alu.v
+rtl/tky_amo.v
 rtl/tky_l1_cache.v
 rtl/tky_agu.v
 rtl/tky_pipe_arb.v
@@ -29,6 +31,7 @@ rtl/tky_csr.v
 rtl/tky_st_pipe.v
 rtl/tky_sq_fwd.v
 rtl/tky_sq_copy.v
+rtl/tky_amo_sq.v
 rtl/tky_sq.v
 rtl/tky_csb_thread.v
 rtl/tky_csb.v

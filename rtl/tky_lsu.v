@@ -376,6 +376,26 @@ module tky_lsu #(
   wire store_err_valid;
   wire [`TKY_LINE_ADDR_W-1:0] store_err_line;
   wire ldord_valid;
+
+  // Atomics between the store queue and the cache, and their exports
+  wire [`TKY_MAX_THREADS-1:0] amo_req_valid;
+  wire [`TKY_MAX_THREADS-1:0] amo_req_ready;
+  wire [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] amo_req_op;
+  wire [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] amo_req_func;
+  wire [`TKY_MAX_THREADS-1:0] amo_req_dword;
+  wire [`TKY_MAX_THREADS*`TKY_PA_W-1:0] amo_req_pa;
+  wire [`TKY_MAX_THREADS*`TKY_XLEN-1:0] amo_req_data;
+  wire amo_rsp_valid;
+  wire [`TKY_TID_W-1:0] amo_rsp_tid;
+  wire amo_rsp_error;
+  wire [`TKY_XLEN-1:0] amo_rsp_data;
+  wire xwr_valid;
+  wire [`TKY_TID_W-1:0] xwr_tid;
+  wire [`TKY_LINE_ADDR_W-1:0] xwr_line;
+  wire [`TKY_MAX_THREADS-1:0] sq_atomic_pending;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob;
+  wire [`TKY_MAX_THREADS-1:0] evt_amo;
+  wire [`TKY_MAX_THREADS-1:0] evt_sc_fail;
   wire [`TKY_LINE_ADDR_W-1:0] ldord_line;
   wire [2*`TKY_MAX_THREADS-1:0] mshr_credit;
   wire [5*`TKY_MAX_THREADS-1:0] mshr_used;
@@ -1252,6 +1272,7 @@ module tky_lsu #(
       .s_disp_st_rob    (s_disp_st_rob),
       .s_disp_st_size   (s_disp_st_size),
       .s_disp_st_op     (s_disp_st_op),
+      .s_disp_st_amo    (s_disp_st_amo),
       .disp_sq_idx      (disp_st_sq_idx),
       .look_sq_idx      (st_look_sq_idx),
       .look_tid         (st_look_tid),
@@ -1303,6 +1324,19 @@ module tky_lsu #(
       .m_stc_sq_idx     (m_stc_sq_idx),
       .m_stc_fault      (m_stc_fault),
       .m_stc_data       (m_stc_data),
+      .m_amo_valid      (amo_req_valid),
+      .m_amo_ready      (amo_req_ready),
+      .m_amo_op         (amo_req_op),
+      .m_amo_func       (amo_req_func),
+      .m_amo_dword      (amo_req_dword),
+      .m_amo_pa         (amo_req_pa),
+      .m_amo_data       (amo_req_data),
+      .s_amo_valid      (amo_rsp_valid),
+      .s_amo_tid        (amo_rsp_tid),
+      .s_amo_error      (amo_rsp_error),
+      .s_amo_data       (amo_rsp_data),
+      .sq_atomic_pending(sq_atomic_pending),
+      .sq_atomic_rob    (sq_atomic_rob),
       .sq_valid_vec     (sq_valid_vec),
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),
@@ -1511,6 +1545,22 @@ module tky_lsu #(
       .drain_error_tid       (drain_error_tid),
       .drain_error_csb_idx   (drain_error_csb_idx),
       .drain_error_line      (drain_error_line),
+      .s_amo_valid           (amo_req_valid),
+      .s_amo_ready           (amo_req_ready),
+      .s_amo_op              (amo_req_op),
+      .s_amo_func            (amo_req_func),
+      .s_amo_dword           (amo_req_dword),
+      .s_amo_pa              (amo_req_pa),
+      .s_amo_data            (amo_req_data),
+      .m_amo_valid           (amo_rsp_valid),
+      .m_amo_tid             (amo_rsp_tid),
+      .m_amo_error           (amo_rsp_error),
+      .m_amo_data            (amo_rsp_data),
+      .xwr_valid             (xwr_valid),
+      .xwr_tid               (xwr_tid),
+      .xwr_line              (xwr_line),
+      .evt_amo               (evt_amo),
+      .evt_sc_fail           (evt_sc_fail),
       .ctrl_bank_busy_next   (ctrl_bank_busy_next),
       .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
       .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),

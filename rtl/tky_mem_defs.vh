@@ -29,4 +29,19 @@
 `define TKY_DRAIN_STREAK_W  3
 `define TKY_DRAIN_STREAK_MAX 3'd7
 
+// Atomic passes through the control pipe
+`define TKY_APASS_W         2
+`define TKY_APASS_ACQUIRE   2'd0
+`define TKY_APASS_WRITE     2'd1
+`define TKY_APASS_SC        2'd2
+
+// Line lock lengths in cycles. A held snoop also waits for the op in C1 to C3, so these
+// leave four cycles to the 32 and 64 cycles promised at the ports.
+`define TKY_LOCK_W          6
+`define TKY_LOCK_AMO_LAST   6'd27
+`define TKY_LOCK_LR_LAST    6'd59
+
+// Drain-port tag of an atomic's ownership request
+`define TKY_CSB_IDX_ATOMIC  3'd7
+
 `endif

@@ -15,6 +15,7 @@ module tky_sq #(
     input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
     input wire [  `TKY_SIZE_W-1:0] s_disp_st_size,
     input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
+    input wire [   `TKY_AMO_W-1:0] s_disp_st_amo,
     input wire [`TKY_SQ_IDX_W-1:0] disp_sq_idx,
 
     // Store-pipe lookup (S0)
@@ -82,6 +83,23 @@ module tky_sq #(
     output reg [`TKY_SQ_IDX_W-1:0] m_stc_sq_idx,
     output reg [ `TKY_FAULT_W-1:0] m_stc_fault,
     output reg [    `TKY_XLEN-1:0] m_stc_data,
+
+    // Committed atomics to the cache, and their results
+    output wire [           `TKY_MAX_THREADS-1:0] m_amo_valid,
+    input  wire [           `TKY_MAX_THREADS-1:0] m_amo_ready,
+    output reg  [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] m_amo_op,
+    output reg  [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] m_amo_func,
+    output reg  [           `TKY_MAX_THREADS-1:0] m_amo_dword,
+    output reg  [ `TKY_MAX_THREADS*`TKY_PA_W-1:0] m_amo_pa,
+    output reg  [ `TKY_MAX_THREADS*`TKY_XLEN-1:0] m_amo_data,
+    input  wire                                   s_amo_valid,
+    input  wire [                 `TKY_TID_W-1:0] s_amo_tid,
+    input  wire                                   s_amo_error,
+    input  wire [                  `TKY_XLEN-1:0] s_amo_data,
+
+    // Oldest incomplete fence, AMO or LR per thread
+    output wire [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
 
     // Status
     output wire [           SQ_DEPTH-1:0] sq_valid_vec,
@@ -177,6 +195,12 @@ module tky_sq #(
   reg  [     N*`TKY_SIZE_W-1:0] size_next;
   reg  [      N*`TKY_SOP_W-1:0] op_reg;
   reg  [      N*`TKY_SOP_W-1:0] op_next;
+  reg  [      N*`TKY_AMO_W-1:0] func_reg;
+  reg  [      N*`TKY_AMO_W-1:0] func_next;
+  reg  [                 N-1:0] issued_reg;
+  reg  [                 N-1:0] issued_next;
+  reg  [                 N-1:0] answered_reg;
+  reg  [                 N-1:0] answered_next;
   reg  [       N*`TKY_VA_W-1:0] va_reg;
   reg  [       N*`TKY_VA_W-1:0] va_next;
   reg  [      N*`TKY_PPN_W-1:0] ppn0_reg;
@@ -208,6 +232,10 @@ module tky_sq #(
   reg  [                 N-1:0] complete_hot;
   reg  [                 N-1:0] replay_ready;
   reg  [                 N-1:0] fence_release;
+  wire [                 N-1:0] atomic_ready;
+  wire [                 N-1:0] addr_done_vec;
+  reg  [                 N-1:0] atomic_take_hot;
+  reg  [                 N-1:0] atomic_answer_hot;
   reg  [                 N-1:0] same_tid;
   reg  [        `TKY_ROB_W-1:0] entry_flush_rob;
   reg  [     `TKY_SQ_IDX_W-1:0] complete_idx;
@@ -265,6 +293,49 @@ module tky_sq #(
     end
   end
 
+  // Hand committed atomics to the cache
+  tky_amo_sq #(
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_amo_sq (
+      .ent_valid        (valid_reg),
+      .ent_tid          (tid_reg),
+      .ent_fence        (fence_reg),
+      .ent_atomic       (atomic_reg),
+      .ent_cmt          (cmt_reg),
+      .ent_done         (done_reg),
+      .ent_issued       (issued_reg),
+      .ent_addr_done    (addr_done_vec),
+      .ent_data_valid   (data_valid_reg),
+      .ent_age          (age_reg),
+      .ent_op           (op_reg),
+      .ent_func         (func_reg),
+      .ent_size         (size_reg),
+      .ent_ppn          (ppn0_reg),
+      .ent_va           (va_reg),
+      .ent_data         (data_reg),
+      .ent_rob          (rob_reg),
+      .csb_empty        (csb_empty),
+      .ready_vec        (atomic_ready),
+      .m_amo_valid      (m_amo_valid),
+      .m_amo_op         (m_amo_op),
+      .m_amo_func       (m_amo_func),
+      .m_amo_dword      (m_amo_dword),
+      .m_amo_pa         (m_amo_pa),
+      .m_amo_data       (m_amo_data),
+      .sq_atomic_pending(sq_atomic_pending),
+      .sq_atomic_rob    (sq_atomic_rob)
+  );
+
+  // Match hand-overs and results to entries
+  always @(*) begin : atomic_events
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      atomic_take_hot[i] = atomic_ready[i] && m_amo_ready[tid_reg[i]];
+      atomic_answer_hot[i] = s_amo_valid && valid_reg[i] && issued_reg[i] && !answered_reg[i] &&
+          (tid_reg[i] == s_amo_tid);
+    end
+  end
+
   // Pick one completion
   always @(*) begin : completion_pick
     integer i;
@@ -272,7 +343,8 @@ module tky_sq #(
       complete_ready[i] = valid_reg[i] && !done_reg[i] && !flush_hit[i] &&
           ((!fence_reg[i] && !atomic_reg[i] &&
             (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE) && data_valid_reg[i]) ||
-           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready[i]);
+           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready[i] ||
+           answered_reg[i]);
     end
     complete_any = |complete_ready;
     complete_idx = {`TKY_SQ_IDX_W{1'b0}};
@@ -283,7 +355,7 @@ module tky_sq #(
     for (i = 0; i < N; i = i + 1) begin
       complete_hot[i] = complete_any && (complete_idx == i[`TKY_SQ_IDX_W-1:0]);
     end
-    fence_release = complete_hot & fence_reg;
+    fence_release = complete_hot & (fence_reg | answered_reg);
   end
 
   // Offer one address replay
@@ -382,6 +454,9 @@ module tky_sq #(
     rob_next = rob_reg;
     size_next = size_reg;
     op_next = op_reg;
+    func_next = func_reg;
+    issued_next = issued_reg;
+    answered_next = answered_reg;
     va_next = va_reg;
     ppn0_next = ppn0_reg;
     ppn1_next = ppn1_reg;
@@ -438,6 +513,14 @@ module tky_sq #(
         data_valid_next[i] = 1'b1;
       end
 
+      // Atomic hand-over, then its result in place of the operand
+      if (atomic_take_hot[i]) issued_next[i] = 1'b1;
+      if (atomic_answer_hot[i]) begin
+        answered_next[i] = 1'b1;
+        data_next[i*`TKY_XLEN+:`TKY_XLEN] = s_amo_data;
+        fault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = s_amo_error ? `TKY_FAULT_ACCESS : `TKY_FAULT_NONE;
+      end
+
       // Commit, completion and copy
       if (cmt_hot[i] && valid_reg[i]) cmt_next[i] = 1'b1;
       if (complete_hot[i]) done_next[i] = 1'b1;
@@ -462,6 +545,9 @@ module tky_sq #(
         rob_next[i*`TKY_ROB_W+:`TKY_ROB_W] = s_disp_st_rob;
         size_next[i*`TKY_SIZE_W+:`TKY_SIZE_W] = s_disp_st_size;
         op_next[i*`TKY_SOP_W+:`TKY_SOP_W] = s_disp_st_op;
+        func_next[i*`TKY_AMO_W+:`TKY_AMO_W] = s_disp_st_amo;
+        issued_next[i] = 1'b0;
+        answered_next[i] = 1'b0;
         fence_next[i] = (s_disp_st_op == `TKY_SOP_FENCE);
         atomic_next[i] = (s_disp_st_op == `TKY_SOP_AMO) || (s_disp_st_op == `TKY_SOP_LR) ||
             (s_disp_st_op == `TKY_SOP_SC);
@@ -526,6 +612,9 @@ module tky_sq #(
       rob_reg <= {(N * `TKY_ROB_W) {1'b0}};
       size_reg <= {(N * `TKY_SIZE_W) {1'b0}};
       op_reg <= {(N * `TKY_SOP_W) {1'b0}};
+      func_reg <= {(N * `TKY_AMO_W) {1'b0}};
+      issued_reg <= {N{1'b0}};
+      answered_reg <= {N{1'b0}};
       mask0_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
       mask1_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
       two_reg <= {N{1'b0}};
@@ -551,6 +640,9 @@ module tky_sq #(
       rob_reg <= rob_next;
       size_reg <= size_next;
       op_reg <= op_next;
+      func_reg <= func_next;
+      issued_reg <= issued_next;
+      answered_reg <= answered_next;
       mask0_reg <= mask0_next;
       mask1_reg <= mask1_next;
       two_reg <= two_next;
@@ -592,6 +684,10 @@ module tky_sq #(
           if (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) begin
             m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
             m_stc_data  <= va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+          end else if (answered_reg[i]) begin
+            m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
+            m_stc_data  <= (fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W] == `TKY_FAULT_NONE) ?
+                           data_reg[i*`TKY_XLEN+:`TKY_XLEN] : va_reg[i*`TKY_VA_W+:`TKY_VA_W];
           end
         end
       end
@@ -612,12 +708,14 @@ module tky_sq #(
            (!fence_reg[g] && (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] != ADDR_DONE)));
       assign search_vec[g] = valid_reg[g] && !fence_reg[g] && !atomic_reg[g] &&
           (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
+      assign addr_done_vec[g] = (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
       assign offset_vec[g*3+:3] = va_reg[g*`TKY_VA_W+:3];
       assign word0_vec[g*WORD_OFF_W+:WORD_OFF_W] = va_reg[g*`TKY_VA_W+3+:WORD_OFF_W];
     end
   endgenerate
 
   assign s_std_ready   = rst_n;
+
   assign sq_data_valid = |std_hot;
   assign sq_data_idx   = s_std_sq_idx;
 

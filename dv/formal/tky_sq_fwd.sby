@@ -12,11 +12,12 @@ cover: depth 10
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . -G SQ_DEPTH=4 -G THREADS=2 --top tky_sq tky_sq.v tky_sq_fwd.v tky_sq_copy.v tky_sq_formal_sva.sv
+read_slang -DFORMAL -I . -G SQ_DEPTH=4 -G THREADS=2 --top tky_sq tky_amo_sq.v tky_sq.v tky_sq_fwd.v tky_sq_copy.v tky_sq_formal_sva.sv
 prep -top tky_sq
 
 [files]
 rtl/tky_lsu_defs.vh
+rtl/tky_amo_sq.v
 rtl/tky_sq.v
 rtl/tky_sq_fwd.v
 rtl/tky_sq_copy.v

@@ -15,6 +15,8 @@ module tky_l1_ctrl_sva (
     input wire                        snoop_take,
     input wire                        evict_take,
     input wire [`TKY_MAX_THREADS-1:0] drain_take,
+    input wire                        atom_take,
+    input wire                        atom_write,
     input wire                        tag_wr_en,
     input wire [      `TKY_SET_W-1:0] tag_wr_set,
     input wire [      `TKY_BANKS-1:0] data_wr_en,
@@ -48,11 +50,11 @@ module tky_l1_ctrl_sva (
   // One op enters per cycle
   a_one_take :
   assert property (@(posedge clk) disable iff (!checks_on) $onehot0(
-      {fill_take, snoop_take, evict_take, drain_take}
+      {fill_take, snoop_take, evict_take, drain_take, atom_take}
   ));
   a_grant_take :
   assert property (@(posedge clk) disable iff (!checks_on)
-      grant_valid == (fill_take | snoop_take | evict_take | (|drain_take)));
+      grant_valid == (fill_take | snoop_take | evict_take | (|drain_take) | atom_take));
 
   // Set interlock: fills, snoops and evictions wait for every op to the set
   genvar stage;
@@ -82,14 +84,14 @@ module tky_l1_ctrl_sva (
   a_publish_written :
   assert property (@(posedge clk) disable iff (!checks_on) ctrl_set_wr_next_valid |=> writes);
 
-  // Cover every written bank, and all banks unless a drain only turns E into M
+  // Cover every written bank, and all banks unless a drain or atomic only turns E into M
   a_banks_published :
   assert property (@(posedge clk) disable iff (!checks_on) (data_wr_en & ~$past(
       ctrl_set_wr_next_banks
   )) == {`TKY_BANKS{1'b0}});
   a_banks_all :
   assert property (@(posedge clk) disable iff (!checks_on)
-      tag_wr_en || (mesi_wr_en && !(drain_done_valid && (mesi_wr_state == `TKY_MESI_M)))
+      tag_wr_en || (mesi_wr_en && !((drain_done_valid || atom_write) && (mesi_wr_state == `TKY_MESI_M)))
       |-> $past(
       ctrl_set_wr_next_banks
   ) == {`TKY_BANKS{1'b1}});
@@ -128,6 +130,8 @@ bind tky_l1_ctrl tky_l1_ctrl_sva u_tky_l1_ctrl_sva (
     .snoop_take            (snoop_take),
     .evict_take            (evict_take),
     .drain_take            (drain_take),
+    .atom_take             (atom_take),
+    .atom_write            (c3_atom_write_reg),
     .tag_wr_en             (tag_wr_en),
     .tag_wr_set            (tag_wr_set),
     .data_wr_en            (data_wr_en),

@@ -13,7 +13,8 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[1] / "models"))
 
 from tky_l2_model import L2Config  # noqa: E402
-from tky_mem_env import LINE_BYTES, MemEnv, line_of  # noqa: E402
+from tky_mem_env import (AMO_NAMES, LINE_BYTES, SOP_AMO, SOP_LR, SOP_SC, MemEnv,  # noqa: E402
+                         line_of)
 
 REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK = range(4)
 SNP_SHARED, SNP_INVAL = range(2)
@@ -454,13 +455,314 @@ async def random_seed_2(dut):
     await random_run(dut, 2)
 
 
+# Atomics
+
+EDGE_VALUES = [0, 1, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFF, 0x7FFFFFFFFFFFFFFF, 0x8000000000000000,
+               0xFFFFFFFFFFFFFFFF, 0x123456789ABCDEF0, 0x00000000FFFF0000]
+
+
+async def run_atomics(env, items, limit=4000):
+    await env.wait_for(lambda: all(item.state == "done" for item in items), limit, "atomics done")
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def amo_every_op_and_width(dut):
+    env = await setup(dut, latency=(3, 9))
+    items = []
+    for func in range(len(AMO_NAMES)):
+        for dword in (True, False):
+            for offset in ((0, 8, 56) if dword else (0, 4, 60)):
+                line = line_of(10 + func, 0x200 + int(dword))
+                tid = (func + offset) % 2
+                value = env.rng.choice(EDGE_VALUES + [env.rng.getrandbits(64)])
+                env.atomic(tid, SOP_AMO, line, offset, dword, func, value)
+                items.append(env.atomic(tid, SOP_LR, line, offset, dword))
+                items.append(env.atomic(tid, SOP_AMO, line, offset, dword, func,
+                                        env.rng.choice(EDGE_VALUES)))
+        await run_atomics(env, items)
+        dut._log.info(f"AMO {AMO_NAMES[func]} checked on both widths")
+    done = [item for item in env.atomic_done if item.op == SOP_AMO]
+    assert len(done) == len(AMO_NAMES) * 2 * 3 * 2, f"{len(done)} AMOs completed"
+    assert not any(item.error for item in env.atomic_done), "an atomic faulted"
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def amo_lr_on_buffered_and_filling_lines(dut):
+    env = await setup(dut, seed=4, latency=(20, 40), req_ready=0.5)
+    set_index = 12
+    dirty = [line_of(set_index, 0x300 + t) for t in range(8)]
+    await fill_set(env, set_index, [line >> 6 for line in dirty], dirty=True)
+
+    # Push dirty victims into the write-back buffer and chase them with atomics
+    newcomers = [line_of(set_index, 0x400 + t) for t in range(3)]
+    for line in newcomers:
+        env.load(1, line)
+    await env.cycles(6)
+    items = [env.atomic(0, SOP_AMO, line, 8, True, 1, 5) for line in dirty]
+    items += [env.atomic(0, SOP_LR, line, 0, True) for line in dirty[:4]]
+
+    # Chase a line that the other thread is filling, and one of the own thread
+    filling = line_of(13, 0x500)
+    own = line_of(13, 0x501)
+    env.load(1, filling)
+    env.load(0, own)
+    await env.cycles(3)
+    items.append(env.atomic(0, SOP_AMO, filling, 16, False, 0, 0xABCD))
+    items.append(env.atomic(1, SOP_LR, own, 24, True))
+    items.append(env.atomic(1, SOP_SC, own, 24, True, operand=0x55, expect_sc=None))
+    await run_atomics(env, items, limit=WATCHDOG)
+    upgrades = [r for r in env.requests if r[1] in (REQ_READ_UNIQUE, REQ_UPGRADE)]
+    dut._log.info(f"{len(upgrades)} ownership requests, {env.l2.stats}")
+    assert not any(item.error for item in items), "an atomic faulted"
+    await env.final_check(limit=WATCHDOG)
+
+
+async def snoop_wait(env, line, op=SNP_INVAL, write=True):
+    before = len(env.snoop_latency)
+    env.l2.snoop_queue.append((op, line, write))
+    await env.wait_for(lambda: len(env.snoop_latency) > before, 400, f"snoop of line {line:#x} answered")
+    return env.snoop_latency[-1][1]
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def lock_holds_snoop_within_bound(dut):
+    env = await setup(dut, latency=(3, 6), snp_gap=0.0)
+    line = line_of(20, 0x700)
+
+    # An LR window with no SC holds a snoop for its whole window
+    lr = env.atomic(0, SOP_LR, line, 0, True)
+    await run_atomics(env, [lr])
+    held = await snoop_wait(env, line)
+    dut._log.info(f"snoop behind an LR window answered after {held} cycles")
+    assert 40 <= held <= 64, f"snoop behind an LR window took {held} cycles, the bound is 64"
+    sc = env.atomic(0, SOP_SC, line, 0, True, operand=7, expect_sc=1)
+    await run_atomics(env, [sc])
+
+    # An AMO holds a snoop only until its write
+    first = len(env.snoop_latency)
+    for round_index in range(20):
+        amo = env.atomic(round_index % 2, SOP_AMO, line, 8 * (round_index % 8), True, 1, round_index)
+        await env.cycles(env.rng.randrange(12))
+        env.l2.snoop_queue.append((SNP_INVAL, line, True))
+        await run_atomics(env, [amo])
+        await env.wait_for(lambda: not env.l2.snoop_queue and env.l2.idle(), 400, "snoop answered")
+    waits = [lat for ln, lat in env.snoop_latency[first:] if ln == line]
+    assert len(waits) == 20, f"{len(waits)} of 20 snoops answered"
+    worst = max(waits)
+    dut._log.info(f"longest snoop wait around AMOs: {worst} cycles")
+    assert worst <= 32, f"a snoop waited {worst} cycles behind an AMO, the bound is 32"
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def lr_sc_with_intervening_snoop(dut):
+    env = await setup(dut, latency=(3, 6), snp_gap=0.0)
+    line = line_of(21, 0x710)
+
+    # A snoop that waits on the LR window cannot hold off the SC
+    lr = env.atomic(1, SOP_LR, line, 0, True)
+    await run_atomics(env, [lr])
+    env.l2.snoop_queue.append((SNP_INVAL, line, True))
+    await env.cycles(4)
+    sc = env.atomic(1, SOP_SC, line, 0, True, operand=0x1111, expect_sc=0)
+    await run_atomics(env, [sc])
+    await env.wait_for(lambda: env.l2.idle(), 400, "snoop answered")
+
+    # A snoop that took the line ends the reservation
+    lr = env.atomic(1, SOP_LR, line, 8, True)
+    await run_atomics(env, [lr])
+    await snoop_wait(env, line)
+    sc = env.atomic(1, SOP_SC, line, 8, True, operand=0x2222, expect_sc=1)
+    await run_atomics(env, [sc])
+
+    # A SnoopShared takes the write permission and ends it too
+    lr = env.atomic(0, SOP_LR, line, 4, False)
+    await run_atomics(env, [lr])
+    await snoop_wait(env, line, op=SNP_SHARED, write=False)
+    sc = env.atomic(0, SOP_SC, line, 4, False, operand=0x3333, expect_sc=1)
+    await run_atomics(env, [sc])
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def sc_without_live_reservation(dut):
+    env = await setup(dut, latency=(3, 6))
+    first = line_of(22, 0x720)
+    second = line_of(22, 0x721)
+    env.load(0, first)
+    await env.drain_all()
+
+    # No LR at all
+    items = [env.atomic(0, SOP_SC, first, 0, True, operand=1, expect_sc=1)]
+
+    # LR to one line, SC to another
+    items.append(env.atomic(0, SOP_LR, first, 0, True))
+    items.append(env.atomic(0, SOP_SC, second, 0, True, operand=2, expect_sc=1))
+
+    # A second SC after a successful one
+    items.append(env.atomic(0, SOP_LR, first, 0, True))
+    items.append(env.atomic(0, SOP_SC, first, 0, True, operand=3, expect_sc=0))
+    items.append(env.atomic(0, SOP_SC, first, 0, True, operand=4, expect_sc=1))
+
+    # The other thread's SC does not use this thread's reservation
+    items.append(env.atomic(0, SOP_LR, first, 8, True))
+    await run_atomics(env, items)
+    other = env.atomic(1, SOP_SC, first, 8, True, operand=5, expect_sc=1)
+    await run_atomics(env, [other])
+    own = env.atomic(0, SOP_SC, first, 8, True, operand=6, expect_sc=0)
+    await run_atomics(env, [own])
+
+    # A write by the other thread after the window ends the reservation
+    lr = env.atomic(0, SOP_LR, first, 16, True)
+    await run_atomics(env, [lr])
+    await env.cycles(70)
+    env.store(1, first, mask=0xFF << 16, data=0x77 << (16 * 8))
+    await env.drain_all()
+    sc = env.atomic(0, SOP_SC, first, 16, True, operand=8, expect_sc=1)
+    await run_atomics(env, [sc])
+
+    # Inside the window the other thread's drain waits for the SC
+    lr = env.atomic(0, SOP_LR, first, 24, True)
+    await run_atomics(env, [lr])
+    drain = env.store(1, first, mask=0xFF << 24, data=0x99 << (24 * 8))
+    await env.cycles(3)
+    assert drain.state != "done", "the other thread's drain wrote a locked line"
+    sc = env.atomic(0, SOP_SC, first, 24, True, operand=9, expect_sc=0)
+    await run_atomics(env, [sc])
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def dr19_lr_sc_against_same_set_misses(dut):
+    snoop_lines = [line_of(23, 0x800 + t) for t in range(1, 4)]
+    env = await setup(dut, seed=6, latency=(2, 8), snoop_rate=0.1, snoop_lines=snoop_lines)
+    target = line_of(23, 0x800)
+    stream = [line_of(23, 0x900 + t) for t in range(24)]
+    for round_index in range(40):
+        for _ in range(4):
+            env.load(1, env.rng.choice(stream + snoop_lines))
+        lr = env.atomic(0, SOP_LR, target, 0, True)
+        await run_atomics(env, [lr])
+        sc = env.atomic(0, SOP_SC, target, 0, True, operand=round_index, expect_sc=0)
+        await run_atomics(env, [sc])
+    dut._log.info(f"40 LR/SC pairs succeeded against a same-set miss stream, L2 {env.l2.stats}")
+    await env.final_check(limit=WATCHDOG)
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def atomic_ownership_error(dut):
+    line = line_of(24, 0x900)
+    env = await setup(dut, latency=(3, 6), error_lines={line})
+    amo = env.atomic(0, SOP_AMO, line, 0, True, 1, 1)
+    lr = env.atomic(1, SOP_LR, line, 8, True)
+    await run_atomics(env, [amo, lr])
+    assert amo.error and lr.error, "an atomic whose ownership request failed did not fault"
+    assert not env.store_errors, "an atomic's failed request set the sticky store error"
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def held_atomic_and_drain_vs_snoop_storm(dut):
+    env = await setup(dut, latency=(3, 3))
+    env.hold_strict = True
+    set_index = 28
+    await fill_set(env, set_index, range(1, 6))
+    others = [line_of(set_index, tag) for tag in range(1, 6)]
+    atomic_line = line_of(set_index, 0x40)
+    drain_line = line_of(set_index, 0x41)
+    amo = env.atomic(0, SOP_AMO, atomic_line, 0, True, 1, 3)
+    entry = env.store(1, drain_line, mask=0xFF)
+    for step in range(400):
+        if len(env.l2.snoop_queue) < 2:
+            env.l2.snoop_queue.append((SNP_SHARED, others[step % len(others)], False))
+        await RisingEdge(dut.clk)
+        if entry.state == "done" and amo.state == "done":
+            break
+    env.l2.snoop_queue.clear()
+    await env.drain_all()
+    for line, what in ((atomic_line, "AMO"), (drain_line, "drain")):
+        owns = requests_for(env, line, (REQ_READ_UNIQUE, REQ_UPGRADE))
+        dut._log.info(f"{what} line {line:#x}: ownership requests {owns}")
+        assert len(owns) == 1, f"the {what} lost its held line and asked again: {owns}"
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def lr_after_upgrade_then_snoop(dut):
+    env = await setup(dut, latency=(3, 6), grant_exclusive=0.0)
+    line = line_of(29, 0x60)
+    env.load(0, line)
+    await env.drain_all()
+    lr = env.atomic(0, SOP_LR, line, 0, True)
+    await run_atomics(env, [lr])
+    upgrades = requests_for(env, line, (REQ_UPGRADE,))
+    assert upgrades, "the LR found no shared copy to upgrade"
+    await env.cycles(70)
+    await snoop_wait(env, line)
+    env.check()
+    await env.final_check()
+
+
+async def random_atomic_traffic(env, cycles, lines):
+    for _ in range(cycles):
+        for tid in range(2):
+            roll = env.rng.random()
+            if roll < 0.2 and not env.csb_full(tid) and not env.atomics[tid]:
+                env.store(tid, env.rng.choice(lines))
+            elif roll < 0.26 and len(env.atomics[tid]) < 2:
+                line = env.rng.choice(lines)
+                dword = env.rng.random() < 0.5
+                offset = env.rng.randrange(0, 64, 8 if dword else 4)
+                op = env.rng.choice([SOP_AMO, SOP_AMO, SOP_LR, SOP_SC])
+                env.atomic(tid, op, line, offset, dword, env.rng.randrange(9), env.rng.getrandbits(64))
+        if env.rng.random() < 0.5 and len(env.ready_loads) < 8:
+            env.load(env.rng.randrange(2), env.rng.choice(lines))
+        await RisingEdge(env.dut.clk)
+        if env.errors:
+            env.check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def atomics_random_with_snoops(dut):
+    snoop_lines = [line_of(s, t) for s in (25, 26) for t in range(4)]
+    env = await setup(dut, seed=7, latency=(2, 12), req_ready=0.8, srsp_ready=0.8, rsp_gap=0.2,
+                      snp_gap=0.3, snoop_rate=0.05, snoop_lines=snoop_lines)
+    lines = snoop_lines + [line_of(s, t) for s in (25, 26) for t in range(4, 12)]
+    await random_atomic_traffic(env, 3000, lines)
+    done = len(env.atomic_done)
+    dut._log.info(f"{done} atomics completed in random traffic")
+    assert done > 100, f"only {done} atomics completed"
+    await env.final_check(limit=WATCHDOG)
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def reset_mid_atomic(dut):
+    env = await setup(dut, seed=8, latency=(2, 8), req_ready=0.8)
+    lines = [line_of(27, t) for t in range(10)]
+    await random_atomic_traffic(env, 300, lines)
+    for tid in range(2):
+        env.atomic(tid, SOP_LR, lines[tid], 0, True)
+        env.atomic(tid, SOP_AMO, lines[tid], 8, True, 1, 1)
+    await env.cycles(5)
+    await env.reset()
+    first = env.atomic(0, SOP_AMO, lines[2], 0, True, 0, 0x42)
+    sc = env.atomic(1, SOP_SC, lines[0], 0, True, operand=1, expect_sc=1)
+    await env.wait_for(lambda: first.taken_cycle is not None, 50, "first atomic after reset")
+    dut._log.info(f"first cycle after reset {env.first_cycle}: atomic taken in {first.taken_cycle}")
+    assert first.taken_cycle == env.first_cycle, "atomic offered in the first cycle was not taken"
+    await run_atomics(env, [first, sc])
+    await random_atomic_traffic(env, 300, lines)
+    await env.final_check()
+
+
 # Runner
 
 def sources():
     repo = HERE.parents[2]
     rtl = repo / "rtl"
     modules = ["tky_ram_1r1w", "tky_l1_tag", "tky_l1_data", "tky_l1_state", "tky_l1_ctrl", "tky_l1_ctrl_arb",
-               "tky_mshr", "tky_wbb", "tky_l2_if"]
+               "tky_mshr", "tky_wbb", "tky_l2_if", "tky_amo_alu", "tky_amo"]
     files = [rtl / f"{name}.v" for name in modules + ["tky_l1_cache"]]
     checkers = repo / "dv" / "sva"
     files += [checkers / f"{name}_sva.sv" for name in modules if (checkers / f"{name}_sva.sv").exists()]

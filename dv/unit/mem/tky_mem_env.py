@@ -71,6 +71,75 @@ class Load:
         return self.line >> SET_W
 
 
+SOP_AMO, SOP_LR, SOP_SC = 1, 2, 3
+AMO_SWAP, AMO_ADD, AMO_XOR, AMO_AND, AMO_OR, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU = range(9)
+AMO_NAMES = ["swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu"]
+
+
+def amo_compute(func, old, operand, dword):
+    """New memory value of an AMO, computed on the access width as the ISA defines it."""
+    bits = 64 if dword else 32
+    mask = (1 << bits) - 1
+    a = old & mask
+    b = operand & mask
+
+    def signed(value):
+        return value - (1 << bits) if value >> (bits - 1) else value
+
+    if func == AMO_SWAP:
+        return b
+    if func == AMO_ADD:
+        return (a + b) & mask
+    if func == AMO_XOR:
+        return a ^ b
+    if func == AMO_AND:
+        return a & b
+    if func == AMO_OR:
+        return a | b
+    if func == AMO_MIN:
+        return a if signed(a) <= signed(b) else b
+    if func == AMO_MAX:
+        return a if signed(a) >= signed(b) else b
+    if func == AMO_MINU:
+        return min(a, b)
+    if func == AMO_MAXU:
+        return max(a, b)
+    raise ValueError(f"AMO function {func}")
+
+
+def sign_extend(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Atomic:
+    """One committed AMO, LR or SC as the store queue hands it over."""
+
+    def __init__(self, tid, op, line, offset, dword, func, operand, expect_sc):
+        self.tid = tid
+        self.op = op
+        self.line = line
+        self.offset = offset
+        self.dword = dword
+        self.func = func
+        self.operand = operand
+        self.expect_sc = expect_sc
+        self.state = "queued"
+        self.result = None
+        self.error = False
+        self.taken_cycle = None
+        self.done_cycle = None
+
+    @property
+    def pa(self):
+        return (self.line << 6) | self.offset
+
+    @property
+    def name(self):
+        kind = {SOP_AMO: "AMO" + AMO_NAMES[self.func], SOP_LR: "LR", SOP_SC: "SC"}[self.op]
+        return f"{kind}.{'D' if self.dword else 'W'} thread {self.tid} line {self.line:#x} offset {self.offset}"
+
+
 class DrainEntry:
     """One committed-store-buffer entry of a thread."""
 
@@ -134,6 +203,9 @@ class MemEnv:
         self.hold_strict = False
         self.hold_violations = []
         self.progress_every = 2000
+        self.atomics = [deque(), deque()]
+        self.atomic_offer = [None, None]
+        self.atomic_done = []
 
     # Scoreboard
 
@@ -187,6 +259,11 @@ class MemEnv:
         self.csb[tid].append(entry)
         return entry
 
+    def atomic(self, tid, op, line, offset=0, dword=True, func=AMO_SWAP, operand=0, expect_sc=None):
+        item = Atomic(tid, op, line, offset, dword, func, operand, expect_sc)
+        self.atomics[tid].append(item)
+        return item
+
     def csb_full(self, tid):
         return len(self.csb[tid]) >= CSB_ENTRIES
 
@@ -227,13 +304,17 @@ class MemEnv:
         self.snoop_accept = {}
         self.gack_offered = None
         self.last_fill = {}
+        for tid in range(2):
+            self.atomics[tid].clear()
+        self.atomic_offer = [None, None]
 
     def _drive_zero(self):
         dut = self.dut
         for name in ("ld_tag_rd_en", "ld_tag_rd_set", "ld_data_rd_en", "ld_data_rd_bank", "ld_data_rd_set",
                      "ld_mesi_set", "ld_plru_valid", "ld_plru_set", "ld_plru_way", "miss_valid", "miss_tid",
                      "miss_line", "miss_kill", "hit_valid", "hit_tid", "hit_line", "drain_valid",
-                     "drain_csb_idx", "drain_line", "drain_mask", "drain_data"):
+                     "drain_csb_idx", "drain_line", "drain_mask", "drain_data", "s_amo_valid", "s_amo_op",
+                     "s_amo_func", "s_amo_dword", "s_amo_pa", "s_amo_data"):
             getattr(dut, name).value = 0
         dut.mshr_credit.value = 0
 
@@ -337,6 +418,27 @@ class MemEnv:
         dut.drain_line.value = pack(line, LINE_W)
         dut.drain_mask.value = pack(mask, LINE_BYTES)
         dut.drain_data.value = pack(data, LINE_BYTES * 8)
+
+        # Hand over a thread's atomic once its stores have drained
+        avalid, aop, afunc, adword, apa, adata = [0, 0], [0, 0], [0, 0], [0, 0], [0, 0], [0, 0]
+        for tid in range(self.threads):
+            self.atomic_offer[tid] = None
+            if self.csb[tid] or not self.atomics[tid] or self.atomics[tid][0].state != "queued":
+                continue
+            item = self.atomics[tid][0]
+            self.atomic_offer[tid] = item
+            avalid[tid] = 1
+            aop[tid] = item.op
+            afunc[tid] = item.func
+            adword[tid] = int(item.dword)
+            apa[tid] = item.pa
+            adata[tid] = item.operand
+        dut.s_amo_valid.value = pack(avalid, 1)
+        dut.s_amo_op.value = pack(aop, 3)
+        dut.s_amo_func.value = pack(afunc, 4)
+        dut.s_amo_dword.value = pack(adword, 1)
+        dut.s_amo_pa.value = pack(apa, 56)
+        dut.s_amo_data.value = pack(adata, 64)
 
     def _pick_loads(self, now):
         """Fill E0 of both pipes, keeping loads off published control-pipe writes and bank reads."""
@@ -462,7 +564,58 @@ class MemEnv:
                     self.ready_loads.append(item)
 
         self._sample_drains(now)
+        self._sample_atomics(now)
         self._sample_l2(now)
+
+    def _sample_atomics(self, now):
+        dut = self.dut
+        ready = int(dut.s_amo_ready.value)
+        for tid in range(self.threads):
+            item = self.atomic_offer[tid]
+            if item is not None and (ready >> tid) & 1:
+                item.state = "taken"
+                item.taken_cycle = now
+        if not int(dut.m_amo_valid.value):
+            return
+        tid = int(dut.m_amo_tid.value)
+        queue = self.atomics[tid]
+        if not queue or queue[0].state != "taken":
+            self.fail(f"atomic completion for thread {tid} with no atomic taken")
+            return
+        item = queue.popleft()
+        item.state = "done"
+        item.done_cycle = now
+        item.error = bool(int(dut.m_amo_error.value))
+        item.result = int(dut.m_amo_data.value)
+        self.atomic_done.append(item)
+        if item.error:
+            self.log.info(f"cycle {now}: {item.name} ended with an access fault")
+            return
+
+        # Check against the scoreboard's latest value, then apply the write
+        data = self.line_value(item.line)
+        width = 8 if item.dword else 4
+        if item.offset % width:
+            self.fail(f"{item.name} is misaligned and must never reach the cache")
+            return
+        old = int.from_bytes(data[item.offset:item.offset + width], "little")
+        old_ext = sign_extend(old, width * 8) & ((1 << 64) - 1)
+        new = None
+        if item.op in (SOP_AMO, SOP_LR):
+            if item.result != old_ext:
+                self.fail(f"{item.name} returned {item.result:#018x}, memory held {old_ext:#018x}")
+            if item.op == SOP_AMO:
+                new = amo_compute(item.func, old, item.operand, item.dword)
+        else:
+            if item.result not in (0, 1):
+                self.fail(f"{item.name} returned {item.result:#x}, not 0 or 1")
+            elif item.expect_sc is not None and item.result != item.expect_sc:
+                self.fail(f"{item.name} returned {item.result}, expected {item.expect_sc}")
+            if item.result == 0:
+                new = item.operand & ((1 << (width * 8)) - 1)
+        if new is not None:
+            data[item.offset:item.offset + width] = new.to_bytes(width, "little")
+        self.log.info(f"cycle {now}: {item.name} done with {item.result:#x}")
 
     def _sample_drains(self, now):
         dut = self.dut
@@ -581,7 +734,7 @@ class MemEnv:
 
     def quiet(self):
         return (not self.ready_loads and not self.parked and all(s is None for p in self.stage for s in p)
-                and not self.csb[0] and not self.csb[1])
+                and not self.csb[0] and not self.csb[1] and not self.atomics[0] and not self.atomics[1])
 
     async def drain_all(self, limit=4000):
         await self.wait_for(self.quiet, limit, "all loads and drains done")

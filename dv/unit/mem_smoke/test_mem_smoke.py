@@ -625,6 +625,7 @@ class Bench:
 
 async def start(dut, seed):
     dut.rst_n.value = 0
+    dut.s_amo_valid.value = 0
     bench = Bench(dut, seed)
     bench.drive()
     dut.clk.value = 0
@@ -994,6 +995,8 @@ def test_mem_smoke(threads, mshrs):
         rtl / "tky_mshr.v",
         rtl / "tky_wbb.v",
         rtl / "tky_l2_if.v",
+        rtl / "tky_amo_alu.v",
+        rtl / "tky_amo.v",
     ]
     sva = repo / "dv" / "sva"
     for name in ("tky_l1_ctrl_sva.sv", "tky_mshr_sva.sv", "tky_wbb_sva.sv", "tky_l2_if_sva.sv"):

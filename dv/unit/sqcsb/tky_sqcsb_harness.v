@@ -156,6 +156,18 @@ module tky_sqcsb_harness #(
   wire [      `TKY_MAX_THREADS*2*`TKY_XLEN-1:0] sq2csb_data;
   wire [                  `TKY_MAX_THREADS-1:0] csb2sq_ready;
 
+  // Leave the atomic hand-over unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`TKY_MAX_THREADS-1:0] amo_valid;
+  wire [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] amo_op;
+  wire [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] amo_func;
+  wire [`TKY_MAX_THREADS-1:0] amo_dword;
+  wire [`TKY_MAX_THREADS*`TKY_PA_W-1:0] amo_pa;
+  wire [`TKY_MAX_THREADS*`TKY_XLEN-1:0] amo_data;
+  wire [`TKY_MAX_THREADS-1:0] atomic_pending;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] atomic_rob;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tky_sq #(
       .THREADS (THREADS),
       .SQ_DEPTH(SQ_DEPTH)
@@ -167,6 +179,7 @@ module tky_sqcsb_harness #(
       .s_disp_st_rob    (s_disp_st_rob),
       .s_disp_st_size   (s_disp_st_size),
       .s_disp_st_op     (s_disp_st_op),
+      .s_disp_st_amo    ({`TKY_AMO_W{1'b0}}),
       .disp_sq_idx      (disp_sq_idx),
       .look_sq_idx      (look_sq_idx),
       .look_tid         (look_tid),
@@ -218,6 +231,19 @@ module tky_sqcsb_harness #(
       .m_stc_sq_idx     (m_stc_sq_idx),
       .m_stc_fault      (m_stc_fault),
       .m_stc_data       (m_stc_data),
+      .m_amo_valid      (amo_valid),
+      .m_amo_ready      ({`TKY_MAX_THREADS{1'b0}}),
+      .m_amo_op         (amo_op),
+      .m_amo_func       (amo_func),
+      .m_amo_dword      (amo_dword),
+      .m_amo_pa         (amo_pa),
+      .m_amo_data       (amo_data),
+      .s_amo_valid      (1'b0),
+      .s_amo_tid        ({`TKY_TID_W{1'b0}}),
+      .s_amo_error      (1'b0),
+      .s_amo_data       ({`TKY_XLEN{1'b0}}),
+      .sq_atomic_pending(atomic_pending),
+      .sq_atomic_rob    (atomic_rob),
       .sq_valid_vec     (sq_valid_vec),
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),

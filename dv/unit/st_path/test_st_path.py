@@ -8,6 +8,7 @@ import tky_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
+    REPO / "rtl/tky_amo_sq.v",
     REPO / "rtl/tky_sq.v",
     REPO / "rtl/tky_sq_fwd.v",
     REPO / "rtl/tky_sq_copy.v",

@@ -1,0 +1,141 @@
+// Atomic unit checker
+
+`include "tky_lsu_defs.vh"
+`include "tky_mem_defs.vh"
+
+module tky_amo_sva (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        lock_valid,
+    input wire                        lock_amo,
+    input wire [      `TKY_TID_W-1:0] lock_tid,
+    input wire [`TKY_LINE_ADDR_W-1:0] lock_line,
+    input wire                        snoop_valid,
+    input wire [`TKY_LINE_ADDR_W-1:0] snoop_line,
+    input wire                        atom_take,
+    input wire [    `TKY_APASS_W-1:0] atom_pass,
+    input wire [`TKY_LINE_ADDR_W-1:0] atom_line,
+    input wire                        c3_valid,
+    input wire [      `TKY_TID_W-1:0] c3_tid,
+    input wire                        c3_lock,
+    input wire                        c3_write,
+    input wire                        c3_sc,
+    input wire [`TKY_MAX_THREADS-1:0] resv_valid,
+    input wire [`TKY_LINE_ADDR_W-1:0] resv_line0,
+    input wire [`TKY_LINE_ADDR_W-1:0] resv_line1,
+    input wire                        ldord_valid,
+    input wire [`TKY_LINE_ADDR_W-1:0] ldord_line,
+    input wire                        dwrite_valid,
+    input wire [      `TKY_TID_W-1:0] dwrite_tid,
+    input wire [`TKY_LINE_ADDR_W-1:0] dwrite_line,
+    input wire                        xwr_valid,
+    input wire [      `TKY_TID_W-1:0] xwr_tid,
+    input wire [`TKY_LINE_ADDR_W-1:0] xwr_line,
+    input wire                        m_amo_valid
+);
+
+  // Check only after a reset, because flops start random
+  reg  reset_seen;
+  wire checks_on = rst_n & reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // Count the cycles a snoop has waited on the lock, across any new lock of its line
+  reg [7:0] held_count;
+  wire snoop_held = snoop_valid & lock_valid & (lock_line == snoop_line);
+
+  always @(posedge clk) begin
+    if (!rst_n || !snoop_held) begin
+      held_count <= 8'd0;
+    end else if (held_count != 8'hff) begin
+      held_count <= held_count + 8'd1;
+    end
+  end
+
+  // A snoop waits no longer than the lock that holds it
+  a_snoop_bound_amo :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      snoop_held && lock_amo |-> held_count <= {2'b00, `TKY_LOCK_AMO_LAST});
+  a_snoop_bound_lr :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      snoop_held |-> held_count <= {2'b00, `TKY_LOCK_LR_LAST});
+
+  // No lock is taken on a line whose snoop waits
+  a_no_renewal :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      atom_take && (atom_pass == `TKY_APASS_ACQUIRE) |-> !(snoop_valid && (snoop_line == atom_line)));
+
+  // One result per C3 pass at most, and only one lock at a time
+  a_c3_result :
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0({c3_lock, c3_write}));
+  a_lock_owner :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      c3_valid && c3_lock && lock_valid |-> lock_tid == c3_tid);
+
+  // Reservations end on a snoop or eviction of the line, the other thread's write, and the SC
+  genvar thread;
+  generate
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_resv
+      wire [`TKY_LINE_ADDR_W-1:0] line = (thread == 0) ? resv_line0 : resv_line1;
+
+      a_resv_lost :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          resv_valid[thread] && ldord_valid && (ldord_line == line) |=> !resv_valid[thread]);
+      a_resv_drain :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          resv_valid[thread] && dwrite_valid && (dwrite_tid != thread) && (dwrite_line == line)
+          |=> !resv_valid[thread]);
+      a_resv_atomic :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          resv_valid[thread] && xwr_valid && (xwr_tid != thread) && (xwr_line == line)
+          |=> !resv_valid[thread]);
+      a_resv_sc :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          c3_valid && c3_sc && (c3_tid == thread) |=> !resv_valid[thread]);
+    end
+  endgenerate
+
+  // Reach a held snoop and an SC that completes while one waits
+  c_snoop_held :
+  cover property (@(posedge clk) disable iff (!checks_on) snoop_held && (held_count == 8'd20));
+  c_sc_past_snoop :
+  cover property (@(posedge clk) disable iff (!checks_on) snoop_held && c3_valid && c3_sc && c3_write);
+
+endmodule
+
+bind tky_amo tky_amo_sva u_tky_amo_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lock_valid  (lock_valid_reg),
+    .lock_amo    (lock_amo_reg),
+    .lock_tid    (lock_tid_reg),
+    .lock_line   (lock_line_reg),
+    .snoop_valid (snoop_valid),
+    .snoop_line  (snoop_line),
+    .atom_take   (atom_take),
+    .atom_pass   (atom_pass),
+    .atom_line   (atom_line),
+    .c3_valid    (c3_valid),
+    .c3_tid      (c3_tid),
+    .c3_lock     (c3_lock),
+    .c3_write    (c3_write),
+    .c3_sc       (c3_sc),
+    .resv_valid  (resv_valid_reg),
+    .resv_line0  (resv_line_reg[0]),
+    .resv_line1  (resv_line_reg[`TKY_MAX_THREADS-1]),
+    .ldord_valid (ldord_valid),
+    .ldord_line  (ldord_line),
+    .dwrite_valid(dwrite_valid),
+    .dwrite_tid  (dwrite_tid),
+    .dwrite_line (dwrite_line),
+    .xwr_valid   (xwr_valid),
+    .xwr_tid     (xwr_tid),
+    .xwr_line    (xwr_line),
+    .m_amo_valid (m_amo_valid)
+);
