@@ -94,7 +94,7 @@ module tky_amo #(
   localparam [ST_W-1:0] ST_PIPE = 2'd2;
   localparam [ST_W-1:0] ST_WAIT = 2'd3;
 
-  // Per-thread atomic
+  // Atomic of each thread
   reg  [            ST_W-1:0] st_reg         [0:T-1];
   reg  [    `TKY_APASS_W-1:0] pass_reg       [0:T-1];
   reg                         held_reg       [0:T-1];
@@ -226,7 +226,7 @@ module tky_amo #(
   assign fail_send = ~c3_done & (|fail_reg);
   assign fail_tid = ~fail_reg[0];
 
-  // Per-thread state
+  // Advance each thread's atomic
   generate
     for (thread = 0; thread < T; thread = thread + 1) begin : g_thread
       wire take_here = atom_take & (atom_tid == thread);
@@ -287,8 +287,8 @@ module tky_amo #(
         end
       end
 
-      // Reservation: set by LR, cleared by its SC, by a snoop or eviction that takes the line, and
-      // by the other thread's drain or atomic write to it
+      // Set the reservation on LR, and clear it on the SC, on a snoop or eviction of the line and
+      // on the other thread's drain or atomic write to it
       always @(posedge clk) begin
         if (!rst_n) begin
           resv_valid_reg[thread] <= 1'b0;
@@ -310,7 +310,7 @@ module tky_amo #(
     end
   endgenerate
 
-  // Lock: taken by LR or an AMO read, ended by the owner's AMO write or SC, or at its last cycle
+  // Take the lock on a read pass, and drop it on the owner's write or SC or at its last cycle
   assign lock_set = c3_valid & c3_lock & ~c3_snooped;
   assign lock_last = lock_amo_reg ? (lock_count_reg == `TKY_LOCK_AMO_LAST) :
                                     (lock_count_reg == `TKY_LOCK_LR_LAST);
