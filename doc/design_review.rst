@@ -198,6 +198,21 @@ covers it and says plainly where that has not been run yet.
        it predicts. All pass. The top-level ``mdp_cross_context``,
        ``mdp_context_switch`` and ``mdp_context_flush`` pass on both
        builds.
+   * - DR-17
+     - A load was launched on its predicted address while an older FENCE,
+       AMO.aq or LR.aq of its thread waited for the CSB to drain. A remote
+       store snooped the line, no older load was unread, and the load kept
+       its stale value, so the fenced store-buffering outcome appeared.
+     - Ordering violation
+     - Predicted launches obey the fence and atomic block of issues. The
+       ordering search counts an incomplete older fence, AMO or LR of the
+       thread as an unread older load.
+     - Atomic half: every atomic and fence holds younger loads until it
+       completes through the SQ's blocking vector, and the SQ exports the
+       oldest incomplete fence, AMO or LR per thread (``sq_atomic_pending``,
+       ``sq_atomic_rob``). The predicted launch and the ordering search are
+       not built yet. Test plan: fenced litmus tests with the predictor in
+       the steady state, and AMO.aq and LR.aq variants.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -216,6 +231,19 @@ covers it and says plainly where that has not been run yet.
        ``violation_split_forward``, whose stimulus misses its own
        precondition in a few rounds. The rounds that meet it pass, and it is
        kept as an expected failure.
+   * - DR-19
+     - Thread 0 spun in an LR/SC loop while thread 1 missed to the same set.
+       Thread 1's fills chose the reserved line as the PLRU victim, the
+       eviction cleared the reservation, and every SC failed.
+     - Livelock across threads
+     - The locked way of an LR window is excluded from victim choice like a
+       fill-reserved way. A snoop waiting on the lock cannot hold off the SC,
+       and no lock is renewed while a snoop to its line waits.
+     - Memory-side tests ``dr19_lr_sc_against_same_set_misses`` (40 LR/SC
+       pairs against a same-set miss stream and snoops, every SC must
+       succeed), ``lr_sc_with_intervening_snoop`` and
+       ``lock_holds_snoop_within_bound``, the ``tky_amo_sva`` checker, and
+       the pipeline model ``tky_ctrl_pipe``. All pass.
    * - DR-20
      - A store set held a load, its true alias S_a with a late address, and
        S_b that joined once. The last-store table named S_b only, so the

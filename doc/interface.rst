@@ -249,6 +249,77 @@ committed stores have drained and then reports its completion. You retire it
 after that completion. Until it completes, younger loads of its thread do
 not enter a pipe.
 
+Atomics and fences
+------------------
+
+A committed AMO, LR or SC goes to the L1 once every older store of its
+thread has been written to the cache. It runs in the cache control pipe on a
+line that the L1 holds in E or M, and asks the L2 for ownership (ReadUnique,
+or Upgrade from S) when it does not. No younger store of the thread leaves
+the store queue and no younger load enters a pipe until the atomic has
+completed. Every atomic therefore behaves as if both ``aq`` and ``rl`` were
+set, and ``s_disp_st_aqrl`` does not change its execution. A FENCE completes
+once the thread's older stores have drained and holds younger loads the same
+way, which orders every predecessor set against every successor set.
+
+The completion carries the result on ``m_stc_data``:
+
+=========  =====================================================================
+Operation  ``m_stc_data``
+=========  =====================================================================
+AMO        Memory value before the operation (sign-extended from bit 31 for .W)
+LR         Memory value (sign-extended from bit 31 for .W)
+SC         0 when the store was written, 1 when it failed
+FENCE      0
+=========  =====================================================================
+
+An AMO, LR or SC whose address is not aligned to its size completes with the
+misaligned-atomic fault without reaching the cache. When the L2 answers an
+atomic's ownership request with the error flag, the atomic completes with an
+access fault and the faulting virtual address, memory is not changed and the
+sticky store error is not set.
+
+The AMO functions are computed on the access width, so a .W operation
+changes only its four bytes. MIN and MAX compare as signed numbers, MINU and
+MAXU as unsigned.
+
+Line lock and reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AMO reads its line, then writes it in a second pass through the control
+pipe. Between the two passes the line is locked. An LR locks its line for a
+window that its SC normally ends. While a line is locked:
+
+* A snoop to the line waits, at most 32 cycles behind an AMO and at most 64
+  cycles behind an LR, counted from the cycle the snoop reaches the L1.
+* The other thread's store drains to the line and the other thread's atomics
+  wait.
+* The locked way is never chosen as a victim, like a way reserved for a fill.
+* The lock is never renewed while a snoop to the line waits, so the snoop
+  always gets the line within the bound.
+
+The block holds one lock at a time. An LR or AMO that reads its line while a
+snoop to that line waits completes without the lock (LR) or reads again
+after the snoop (AMO). An AMO whose lock ran out before its write pass also
+reads again, so its write is always atomic. A locked line is marked M, so a
+line that an LR obtained by Upgrade is answered as M to a later snoop.
+
+Each thread has one reservation. LR sets it on its line. It is cleared by
+the thread's SC, by a snoop that finds the line (SnoopShared included), by
+an eviction of the line, and by a drain, AMO or successful SC of the other
+thread to the line. An SC succeeds only with a live reservation on its own
+line. A snoop that waits on the LR window never holds off the SC.
+
+The LR window lasts 60 cycles from the LR's read of the line, and the LR's
+completion appears on ``m_stc_valid`` no earlier than 3 cycles after that
+read. An SC that
+you commit within 48 cycles of its LR's completion, with its address and
+data already known and no committed store of its thread waiting, reaches
+the line inside the window. It succeeds unless the other thread wrote the
+line after the LR, whatever the other thread misses to the same set and
+whatever snoops arrive for the line. A constrained LR/SC loop that you commit
+this quickly therefore always makes progress.
+
 Flush
 -----
 
@@ -458,6 +529,7 @@ Walker access fault                                        Access fault
 Error response on a load's fill                            Access fault
 Bare address with any of bits 63:56 set                    Access fault
 Misaligned AMO, LR or SC                                   Misaligned atomic
+Error on an atomic's ownership request                     Access fault
 Error on a committed store's ownership request             Sticky store error
 =========================================================  ===================
 
@@ -587,9 +659,9 @@ These rules bind both sides. The testbench's L2 model checks the L1 side.
   snoop of that line is open and holds such a request back. Because the L1
   answers snoops and sends grant acks without waiting for its requests, this
   cannot deadlock.
-* UpgradeAck grants E. The store drain that asked for it then makes the line
-  M without a further message. An Upgrade answered with an error leaves the
-  shared copy in place.
+* UpgradeAck grants E. The store drain or atomic that asked for it then makes
+  the line M without a further message. An Upgrade answered with an error
+  leaves the shared copy in place.
 
 TLB miss port
 -------------
@@ -744,10 +816,21 @@ Snoop against an MSHR in flight                  The snoop is answered from the 
                                                  state. The MSHR's response installs afterwards.
 Snoop against the write-back buffer              Answered with the buffer's data (AckData). The
                                                  later WriteBack is stale at the L2.
-Snoop against an AMO lock or LR reservation      Not built in this release. An AMO will delay the
-                                                 snoop for at most 32 cycles, LR for at most 64.
-                                                 A snoop that takes the line clears the
+Snoop against an AMO lock or LR window           The snoop waits, at most 32 cycles behind an AMO
+                                                 and 64 behind an LR. It then finds the line in
+                                                 M. A snoop that finds the line clears the
                                                  reservation.
+SC while a snoop to its line waits on the LR     The SC goes first and succeeds. The snoop then
+window                                           sees the SC's data.
+Drain of one thread to a line the other thread   The drain waits for the lock to end. A drain
+has locked or reserved                           that writes a reserved line clears the
+                                                 reservation.
+Atomics of both threads                          One lock at a time. The other thread's atomic
+                                                 waits until the lock ends, and the threads
+                                                 alternate when both are ready.
+Miss to the set of a locked line                 The locked way is not a victim. A miss whose
+                                                 set has no other usable way waits for the lock
+                                                 to end.
 Snoop, fill or eviction waiting while drains     No new drain to that set enters the control pipe
 keep coming to the same set                      until the waiting operation has entered it. Two
                                                  drains may still pass a waiting snoop or eviction,
@@ -800,9 +883,8 @@ predictor, and it has no load-address predictor. The violation search raises
 order-violation replays. There is no load-load ordering search on snoops,
 evictions or the other thread's writes, so two loads of one thread to one
 address can return values out of coherence order. No address-mispredict
-replay is raised. It does not execute AMO, LR or SC: an aligned atomic
-never completes, so you must not dispatch one. It raises no reclaim replay
-after a floor or cap change. The registers for those features
+replay is raised. It raises no reclaim replay after a floor or cap change.
+The registers for those features
 exist and hold their values. The README lists every limit.
 
 Every drain, AMO and successful SC write will search the other thread's

@@ -811,6 +811,10 @@ interface module turns requests, responses, snoops and grant acks into the L2 ch
      - Four dirty victims until their WriteBackAck, snoop lookup
    * - ``tky_l2_if``
      - Request, response, snoop, snoop-response and grant-ack channels
+   * - ``tky_amo``
+     - Atomic of each thread, its passes through the control pipe, reservations, the line lock
+   * - ``tky_amo_alu``
+     - AMO arithmetic on 32 and 64 bits
 
 Control pipe
 ~~~~~~~~~~~~
@@ -835,9 +839,12 @@ hands victims to the write-back buffer and answers the MSHRs, the snoop channel 
      - State lowered to S or I, Ack with the prior state or AckData with the line
    * - Drain
      - Bytes written under the mask and the state set to M, or a retry with an ownership request
+   * - Atomic
+     - Old value from the banks and the lock (read pass), the new word and the state M (write pass
+       or SC), or a retry with an ownership request
 
-The ops are chosen in this order: fill, snoop, eviction, drain. Drains alternate between the
-threads. Atomics would rank after snoops and are not built in this release.
+The ops are chosen in this order: fill, snoop, atomic, eviction, drain. Drains alternate between
+the threads.
 
 Two kinds of drain are placed ahead of snoops and evictions, though never
 ahead of a fill. The first is the drain that a thread offers again after the
@@ -845,11 +852,13 @@ fill it asked ownership for, whose line's grant ack is held for it. Without
 this rule a stream of snoops to other lines of the set could hold the drain
 back until the hold ran out and the L2 took the line away. The second is any
 drain once drains have been offered and refused for 15 cycles in a row,
-whatever the reason for the refusal.
+whatever the reason for the refusal. An atomic whose ownership fill has
+landed ranks with these drains, and the two go in the order their fills
+landed, because both lines' grant acks wait for their users.
 
-A fill, snoop or eviction waits while any op to its set is in C1 to C3, because it reads state that
-the op ahead may still change. A drain waits only for fills, snoops and evictions there. No drain
-is taken to a set that a waiting fill, snoop or eviction names, so a drain stream cannot starve
+A fill, snoop, atomic or eviction waits while any op to its set is in C1 to C3, because it reads
+state that the op ahead may still change. A drain waits only for those ops there. No drain is taken
+to a set that a waiting fill, snoop, atomic or eviction names, so a drain stream cannot starve
 them. After seven back-to-back drains to one set, the next one waits until the set has left C3.
 This gives the load pipes two write-free cycles to read that set.
 
@@ -915,10 +924,57 @@ line in M answers with AckData, and a line that is only in the write-back buffer
 buffer's data and prior state M. The WriteBack is still sent later. An Upgrade whose S copy a snoop
 took away is answered with Data by the L2, which the fill writes into the reserved way.
 
+Atomics
+~~~~~~~
+
+``tky_amo`` takes one committed atomic per thread from the SQ and keeps its operand, address and
+function. It offers one pass at a time to the control pipe, so at most one atomic is in C1 to C3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Used by
+     - C2 decision
+     - C3 result
+   * - Read
+     - LR, AMO
+     - Line in E or M: read its bank. Otherwise an ownership request on the drain port of the
+       MSHRs, tagged with CSB index 7.
+     - Old value, lock and (LR) reservation, state M. LR completes here.
+   * - Write
+     - AMO
+     - Lock of this thread still held on the line: the ALU combines the old value and the operand
+       and the word is written. Otherwise read again.
+     - New word and completion with the old value
+   * - SC
+     - SC
+     - Reservation of this thread live on the line: the operand is written
+     - Completion with 0 or 1, reservation and LR lock cleared
+
+The lock register holds the line, its way, its owner and a count. It runs out 28 cycles (AMO) or
+60 cycles (LR) after the read pass and is cleared earlier by the owner's write or SC. The lock
+holds back snoops to the line and the other thread's drains to it in C0, and removes its way from
+victim choice in C1. A read pass is not offered while a snoop to its line waits, and one that
+meets such a snoop in C3 takes no lock. The 4 cycles between the lock length and the bounds at
+the ports cover a write decided in C2 under the lock, which completes before the held snoop can
+enter C1.
+
+An atomic that waits for an MSHR wakes on that MSHR's fill broadcast. An errored broadcast
+completes it with an access fault, which ``tky_l1_cache`` keeps out of the drain error and the
+sticky store error. In the SQ a committed atomic is handed over once it is the thread's oldest
+entry, its address and data are known and the thread's CSB is empty. The result replaces the
+operand in the entry, which completes on ``m_stc`` and is freed like a fence.
+
+The SQ exports ``sq_atomic_pending`` and ``sq_atomic_rob``, the oldest incomplete fence, AMO or LR
+of each thread, and ``tky_amo`` exports each AMO and successful SC write from C3 on ``xwr_valid``,
+``xwr_tid`` and ``xwr_line``, for the load-load ordering search. Its event pulses count AMOs and
+failed SCs per thread.
+
 Verification
 ~~~~~~~~~~~~
 
-The memory side is checked by bound assertions (``tky_l1_ctrl_sva``, ``tky_mshr_sva``,
+The memory side is checked by bound assertions (``tky_l1_ctrl_sva``, ``tky_amo_sva``, ``tky_mshr_sva``,
 ``tky_wbb_sva``, ``tky_l2_if_sva``) and by a smoke testbench on ``tky_mem_harness`` with a simple
 L2 responder and a byte-level memory model.
 
@@ -929,6 +985,9 @@ L2 responder and a byte-level memory model.
      - Where
    * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
      - ``tky_l1_ctrl_sva``
+   * - Snoop wait behind the lock, no read pass taken while a snoop to its line waits, one lock
+       owner, reservations cleared by snoops, evictions, the other thread's writes and the SC
+     - ``tky_amo_sva``
    * - One owner and one request per line, one reservation per way, grant-ack hold bound
      - ``tky_mshr_sva``
    * - One buffer entry per line, room for every victim, acks only for sent entries

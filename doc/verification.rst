@@ -305,10 +305,13 @@ Protocol models
 ---------------
 
 Two Rumur models in ``dv/rumur`` were checked before the miss-handling RTL
-was written, at the smallest sizes at which requests collide. Both check
-that a line has one writer, that every load and every L2 grant returns the
-latest value, that there is at most one request per line, and that the
-system cannot deadlock.
+was written, at the smallest sizes at which requests collide, and extended
+with the line lock and the reservations before the atomics were written.
+Both check that a line has one writer, that every load and every L2 grant
+returns the latest value, that there is at most one request per line, and
+that the system cannot deadlock. They also check that a reservation and a
+lock always sit on a line the L1 holds in E or M, that nothing writes an AMO
+line between the AMO's read and its write, and that every atomic completes.
 
 .. list-table::
    :header-rows: 1
@@ -319,25 +322,32 @@ system cannot deadlock.
      - States
      - Result
    * - ``tky_l2_msg``
-     - 2 lines in one 1-way set, 2 threads, 2 MSHRs, 1 write-back buffer entry, a second requester, channel depth 1 or 2
-     - 753,103
+     - 2 lines in one 1-way set, 2 threads, 2 MSHRs, 1 write-back buffer entry, a second requester, channel depth 1 or 2, AMO, LR and SC of thread 0
+     - 3,324,970
      - No error
    * - ``tky_ctrl_pipe``
-     - 1 set of 2 ways, 3 lines, 2 MSHRs, 2 LQ entries in two load pipes, one drain stream, one snoop at a time, hold limit 8
-     - 1,255,836
+     - 1 set of 2 ways, 3 lines, 2 MSHRs, 2 LQ entries in two load pipes, one drain stream, one snoop at a time, hold limit 8, in a third start state one atomic of thread 1 against one load, lock lengths 2 (AMO) and 5 (LR)
+     - 3,625,756
      - No error
 
-``make model`` checks the message model in about 41 s and the pipeline
-model in about 69 s on two threads, including their liveness properties.
+``make model`` checks the message model in about 110 s and the pipeline
+model in about 230 s on two threads on a loaded machine, including their
+liveness properties.
 
 The message model treats every message as atomic and tracks one "latest"
 bit per copy instead of bytes. It leaves out the control pipe and its
-timing, PLRU, more than one way, MSHR credits, flush, drains of thread 1
-and atomics. The pipeline model leaves out the data banks and bank
-conflicts, the write-back buffer, bytes and masks, a second drain stream,
-the CSB's kill of younger drains, flush, split loads and atomics. It uses a
+timing, PLRU, more than one way, MSHR credits, flush, drains and atomics of
+thread 1, and the lock lengths: a lock may run out at any step. The
+pipeline model leaves out the data banks and bank conflicts, the
+write-back buffer, bytes and masks, a second drain stream, the CSB's kill of
+younger drains, flush, split loads, atomics on more than one line or of
+both threads, errors on an atomic's ownership request, and the RTL's check
+that a read pass meeting a waiting snoop in C3 takes no lock. It uses a
 grant-ack hold of 8 cycles, half the specified 16, so a pass is
-conservative.
+conservative. Rumur's liveness properties only say that the goal can
+always still be reached, so neither model shows the snoop-wait bound or
+that a lock is never renewed while a snoop waits. The ``tky_amo_sva``
+checker asserts both in every simulation.
 
 The models found these cases. Each is a directed test of the memory-side
 testbench, and each decision is part of ``doc/interface.rst`` or
@@ -363,6 +373,18 @@ P-2   Snoops to other lines of a set starve a      A drain to a line whose grant
 P-3   A drain stream to one set keeps loads off    After seven back-to-back drains    ``drain_stream_starves_set``
       that set (found by analysis)                 to one set, the next waits until
                                                    the set has left C3
+P-4   An AMO's write pass passes its C2 check in   A write decided in C2 under the    ``lock_holds_snoop_within_bound``
+      the last cycle of the lock and writes in C3  lock completes. The held snoop     and the ``tky_amo_sva`` bound,
+      after the lock has run out                   enters C1 only after it, and the   no test forces the exact cycle
+                                                   lock ends 4 cycles before the
+                                                   bound at the ports
+P-5   An atomic and a drain both wait on filled    Held atomics and held drains go    ``held_atomic_and_drain_vs_snoop_storm``
+      lines. Whichever is ranked first delays the  in the order their fills landed
+      other past its grant-ack hold
+R-1   An LR that upgraded an S copy locks the      A locked line is marked M          ``lr_after_upgrade_then_snoop``,
+      line in E. The L2 records an Upgrade as a                                       first seen in
+      write, so a later snoop answered with E is                                      ``atomics_random_with_snoops``
+      a protocol error (found by the random test)
 ====  ===========================================  =================================  ==============================
 
 Changed copies of the pipeline model show which rules matter. Without the E0
@@ -373,11 +395,23 @@ no error, because a filled MSHR stays visible through its grant-ack hold, so
 the RTL may rely on either mechanism. An interlock over C1 and C2 only also
 gives no error, so the specified window is one cycle longer than needed.
 
+Changed copies of the RTL show that the atomic tests catch the rules they
+are written for. With the locked way left in victim choice,
+``dr19_lr_sc_against_same_set_misses`` fails at its first SC, and without
+marking a locked line M, ``lr_after_upgrade_then_snoop`` fails on the L2
+model's snoop-state check.
+
 Other decisions the models needed: the L2 serializes each line, so a request
 for a line with an open snoop waits; a drain never joins a ReadShared MSHR of
 its own thread and drains again after that fill; a miss that finds every
 way of its set reserved answers FULL and waits for an MSHR to free; and a
-victim stays valid and snoopable until a buffer entry frees for it.
+victim stays valid and snoopable until a buffer entry frees for it. For the
+atomics: a locked way is never a victim, so in a one-way set a miss waits for
+the lock; a held snoop is not eligible in C0, so an SC passes it instead of
+waiting behind it; an AMO whose lock has run out reads again before it
+writes; an atomic uses the drain's ownership path and waits on the MSHR's
+fill like a drain; and an errored ownership fill ends the atomic without a
+lock.
 
 Design review coverage
 ----------------------

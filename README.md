@@ -41,7 +41,10 @@ on ASAP7.
   into one partition per thread and context slot (four slots per thread), with a
   one-cycle partition flush, a programmable clear interval and speculative-store-bypass
   disable per thread and privilege.
-- FENCE. Accesses that cross an 8-byte word, a line or a page.
+- AMO (swap, add, xor, and, or, min, max, minu, maxu on 32 and 64 bits), LR and SC
+  executed in the control pipe under a line lock of at most 32 (AMO) or 64 (LR)
+  cycles, with one reservation per thread. FENCE. Accesses that cross an 8-byte
+  word, a line or a page.
 
 ## Using it
 
@@ -132,15 +135,6 @@ Features not built in this release, each also in `doc/interface.rst`:
   writes. Two loads of one thread to one address can return values out of
   coherence order, which RVWMO forbids (`litmus_same_address_loads` and
   `ldld_snoop_between_return_and_commit` are expected failures).
-- No AMO, LR or SC execution. A misaligned atomic faults, but an aligned
-  one never completes, so the core must not dispatch one. The store queue
-  checker stops a simulation in which an aligned atomic is committed. The
-  tests of atomics (`amo_all_ops`, `amo_counter_two_threads`,
-  `amo_snoop_lock_bound`, `amo_wbb_and_fill`, `amo_reset_mid`, `lrsc_snoop`,
-  `sc_no_reservation`, `sc_other_line`, `sc_after_other_thread_write`,
-  `lrsc_loop_vs_miss_stream`, `litmus_mp_acq_rel`, `litmus_sb_amo` and
-  `trace_atomics`) are expected failures, and none of them has run past its
-  first atomic.
 - No reclaim replay after a floor or cap change. A thread below a raised LQ
   floor waited 187 cycles against the 64-cycle bound while the other thread
   held the entries (`partition_floor_raise` and `reclaim_random` are
@@ -190,6 +184,13 @@ Targets and checks not met, and weaknesses found:
   turns out clean, and a one-set drain stream is paused after seven drains
   so that loads to that set get in, which limits it to about 0.63 drains
   per cycle.
+- An AMO's write pass ranks after fills and snoops. A stream of fills and
+  snoops to other lines that delays it past its 28-cycle lock makes it read
+  again, and no bound on the number of such retries has been shown. The
+  other thread's atomics wait for any lock to end, up to 64 cycles each time.
+- The pipeline protocol model runs atomics on one line only, and neither
+  protocol model can show the snoop-wait bound. That bound rests on the
+  `tky_amo_sva` checker in simulation.
 - Of the 30 mutants, 21 are killed by their catching tests, two are waived
   with a reason (`dv/mutants/waivers.tsv`) and seven survive
   (`dv/mutants/open.tsv`). The seven are reset values or defaults that no
