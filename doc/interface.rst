@@ -884,8 +884,8 @@ order-violation replays. There is no load-load ordering search on snoops,
 evictions or the other thread's writes, so two loads of one thread to one
 address can return values out of coherence order. No address-mispredict
 replay is raised. It raises no reclaim replay after a floor or cap change.
-The registers for those features
-exist and hold their values. The README lists every limit.
+The registers for those features exist and hold their values. The README
+lists every limit.
 
 Every drain, AMO and successful SC write will search the other thread's
 executed loads of that line with the snoop-invalidation rule.

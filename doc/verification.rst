@@ -24,7 +24,7 @@ Testbenches
      - Core model with in-order dispatch and commit and out-of-order issue on both threads, every committed load against the reference model, QEMU trace replay, directed cases, throughput and load-to-use
    * - ``dv/unit/mem``
      - ``tky_l1_cache``
-     - Control pipe, MSHRs, write-back buffer and L2 interface through the load-pipe and drain interfaces, with the shared L2 model
+     - Control pipe, MSHRs, write-back buffer, atomic unit and L2 interface through the load-pipe, drain and atomic interfaces, with the shared L2 model. AMO results are checked against the testbench's own computation on a byte-level memory image
    * - ``dv/unit/mem_smoke``
      - ``tky_l1_cache``
      - Short end-to-end checks of the memory side
