@@ -34,7 +34,7 @@ on ASAP7.
   Sv39 permission checks, two outstanding walks and SFENCE.VMA.
 - 32 KiB, 8-way, virtually indexed and physically tagged L1 with three tag copies,
   eight data banks and MESI states, mapped onto the ASAP7 64 x 64 register-file macro.
-- Cache control pipe (C0 to C3) serializing fills, evictions, snoops and store drains,
+- Cache control pipe (C0 to C3) serializing fills, evictions, snoops, atomics and store drains,
   a four-entry write-back buffer and the L2 protocol with grant acks and error
   responses.
 - Memory dependence prediction: PC-indexed store sets and a sticky alias table, split
@@ -184,6 +184,8 @@ Targets and checks not met, and weaknesses found:
   turns out clean, and a one-set drain stream is paused after seven drains
   so that loads to that set get in, which limits it to about 0.63 drains
   per cycle.
+- Atomics are checked by the memory-side testbench only. No top-level test
+  dispatches an AMO, LR or SC yet.
 - An AMO's write pass ranks after fills and snoops. A stream of fills and
   snoops to other lines that delays it past its 28-cycle lock makes it read
   again, and no bound on the number of such retries has been shown. The
