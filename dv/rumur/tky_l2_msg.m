@@ -107,7 +107,7 @@ type
     write: boolean;
   end;
 
-  -- One lock for the L1; the owner is thread 0, the only thread with atomics here
+  -- One lock for the L1, owned by thread 0, the only thread with atomics here
   Lock: record
     valid: boolean;
     addr:  Addr;
@@ -411,7 +411,7 @@ begin
   line.state := MESI_M;
 end;
 
--- Atomic of thread 0 on a line it may hold; done is false when it needs an MSHR
+-- Run the atomic of thread 0 on its line, or leave done false when it needs an MSHR
 procedure atom_try(x: Addr; var done: boolean);
 var a: AtomKind;
 begin
