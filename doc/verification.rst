@@ -330,9 +330,9 @@ line between the AMO's read and its write, and that every atomic completes.
      - 3,625,756
      - No error
 
-``make model`` checks the message model in about 110 s and the pipeline
-model in about 230 s on two threads on a loaded machine, including their
-liveness properties.
+``make model`` checks the message model in 110 to 220 s and the pipeline
+model in 160 to 230 s on two threads, depending on the load of the
+machine, including their liveness properties.
 
 The message model treats every message as atomic and tracks one "latest"
 bit per copy instead of bytes. It leaves out the control pipe and its
