@@ -310,15 +310,17 @@ an eviction of the line, and by a drain, AMO or successful SC of the other
 thread to the line. An SC succeeds only with a live reservation on its own
 line. A snoop that waits on the LR window never holds off the SC.
 
-The LR window lasts 60 cycles from the LR's read of the line, and the LR's
-completion appears on ``m_stc_valid`` no earlier than 3 cycles after that
-read. An SC that
-you commit within 48 cycles of its LR's completion, with its address and
-data already known and no committed store of its thread waiting, reaches
+The LR window lasts 60 cycles from the LR's read of the line and ends at
+most 57 cycles after the LR's completion appears on ``m_stc_valid``. A
+committed SC whose address and data are known, with no committed store of
+its thread waiting, reaches the line about 5 cycles after its commit, later
+only when fills or snoops to other lines take the control pipe first. An SC
+that you commit within 48 cycles of its LR's completion therefore reaches
 the line inside the window. It succeeds unless the other thread wrote the
 line after the LR, whatever the other thread misses to the same set and
-whatever snoops arrive for the line. A constrained LR/SC loop that you commit
-this quickly therefore always makes progress.
+whatever snoops arrive for the line, so a constrained LR/SC loop that you
+commit this quickly always makes progress. After the window an SC still
+succeeds if nothing has cleared the reservation.
 
 Flush
 -----
