@@ -64,6 +64,8 @@ module tky_sq_formal_sva #(
     input wire [                 N-1:0] cmt_reg,
     input wire [                 N-1:0] fence_reg,
     input wire [                 N-1:0] atomic_reg,
+    input wire [                 N-1:0] issued_reg,
+    input wire [                 N-1:0] answered_reg,
     input wire [               N*3-1:0] addr_state_reg,
     input wire [                 N-1:0] data_valid_reg,
     input wire [                 N-1:0] staged_reg,
@@ -572,7 +574,8 @@ module tky_sq_formal_sva #(
             (ref_copied[i] && !ref_cmt[i]) || (staged_reg[i] && !(ref_cmt[i] && ref_store[i])) ||
             (ref_copied[i] && !staged_reg[i]) || (ref_cmt[i] && !ref_fence[i] && !(ref_known[i] && ref_dv[i])) ||
             (ref_half[i] && !ref_copied[i] && (!cross_line[i] || !staged_reg[i])) ||
-            (ref_fence[i] && (staged_reg[i] || ref_known[i] || ref_dv[i]))) begin
+            (ref_fence[i] && (staged_reg[i] || ref_known[i] || ref_dv[i])) ||
+            issued_reg[i] || answered_reg[i]) begin
           entries_ok = 1'b0;
         end
         if (ref_dv[i] && (data_reg[i*`TKY_XLEN+:`TKY_XLEN] != ref_data[i*`TKY_XLEN+:`TKY_XLEN]))
@@ -820,6 +823,8 @@ bind tky_sq tky_sq_formal_sva #(
     .cmt_reg        (cmt_reg),
     .fence_reg      (fence_reg),
     .atomic_reg     (atomic_reg),
+    .issued_reg     (issued_reg),
+    .answered_reg   (answered_reg),
     .addr_state_reg (addr_state_reg),
     .data_valid_reg (data_valid_reg),
     .staged_reg     (staged_reg),
