@@ -274,7 +274,10 @@ FENCE      0
 =========  =====================================================================
 
 An AMO, LR or SC whose address is not aligned to its size completes with the
-misaligned-atomic fault without reaching the cache. When the L2 answers an
+misaligned-atomic fault without reaching the cache. You may commit an atomic
+as soon as its address and operand have been accepted, before that fault can
+be reported. A committed atomic that faults leaves the store queue with its
+completion, and you then take the fault. When the L2 answers an
 atomic's ownership request with the error flag, the atomic completes with an
 access fault and the faulting virtual address, memory is not changed and the
 sticky store error is not set.

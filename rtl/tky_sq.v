@@ -232,6 +232,7 @@ module tky_sq #(
   reg  [                 N-1:0] complete_hot;
   reg  [                 N-1:0] replay_ready;
   reg  [                 N-1:0] fence_release;
+  reg  [                 N-1:0] fault_release;
   wire [                 N-1:0] atomic_ready;
   wire [                 N-1:0] addr_done_vec;
   reg  [                 N-1:0] atomic_take_hot;
@@ -428,7 +429,17 @@ module tky_sq #(
     end
   end
 
-  assign sq_release = flush_hit | post_copy_release | fence_release;
+  // Release a committed atomic once its address fault is reported. The core commits an atomic as
+  // soon as its address is taken, which can be before a misaligned fault is reported.
+  always @(*) begin : fault_release_find
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      fault_release[i] = valid_reg[i] && atomic_reg[i] && cmt_reg[i] && done_reg[i] &&
+          (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT);
+    end
+  end
+
+  assign sq_release = flush_hit | post_copy_release | fence_release | fault_release;
 
   // Next entry state
   always @(*) begin : entry_next

@@ -12,6 +12,7 @@ module tky_sq_sva #(
     input wire [                                 N-1:0] cmt_reg,
     input wire [                                 N-1:0] done_reg,
     input wire [                                 N-1:0] fence_reg,
+    input wire [                                 N-1:0] atomic_reg,
     input wire [                                 N-1:0] copied_reg,
     input wire [                               N*N-1:0] age_reg,
     input wire [                                 N-1:0] flush_hit,
@@ -49,7 +50,7 @@ module tky_sq_sva #(
   localparam [`TKY_SQ_IDX_W:0] DEPTH = N[`TKY_SQ_IDX_W:0];
   wire [IDX_RANGE-1:0] valid_wide = {{(IDX_RANGE - N) {1'b0}}, valid_reg};
   wire [IDX_RANGE-1:0] done_wide = {{(IDX_RANGE - N) {1'b0}}, done_reg};
-  wire [IDX_RANGE-1:0] fence_wide = {{(IDX_RANGE - N) {1'b0}}, fence_reg};
+  wire [IDX_RANGE-1:0] fence_wide = {{(IDX_RANGE - N) {1'b0}}, fence_reg | atomic_reg};
 
   // Count committed entries of one thread
   function automatic [6:0] count_cmt;
@@ -71,7 +72,7 @@ module tky_sq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_disp_st_valid |-> ({1'b0, disp_sq_idx} < DEPTH) && !valid_wide[disp_sq_idx]);
 
-  // Commit only live, completed stores or fences
+  // Commit only live, completed stores, fences or atomics
   a_commit0_live :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_stcmt_valid[0] |-> valid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] &&
@@ -203,6 +204,7 @@ bind tky_sq tky_sq_sva #(
     .cmt_reg          (cmt_reg),
     .done_reg         (done_reg),
     .fence_reg        (fence_reg),
+    .atomic_reg       (atomic_reg),
     .copied_reg       (copied_reg),
     .age_reg          (age_reg),
     .flush_hit        (flush_hit),

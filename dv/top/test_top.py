@@ -35,14 +35,17 @@ TESTS = {
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
-                "controls_effect", "partition_floor_latency"],
+                "controls_effect", "partition_floor_latency", "amo_all_ops", "amo_counter_two_threads",
+                "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
+                "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
               "violation_younger_source", "violation_completion_order", "random_speculative",
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
-              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect"],
+              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect",
+              "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics"],
 }
 
 
@@ -54,8 +57,8 @@ ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedenc
                "that violated once waits for every older store until the next clear: the early-issue share is "
                "24.9% default and 39.3% small against 85%, with 0.74 and 0.70 replays per 1,000 loads")
 LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"
-LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, and AMO and LR are not executed, so the launches held "
-                    "by AMO.aq and LR.aq cannot be run")
+LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, so no launch exists for AMO.aq or LR.aq to hold "
+                    "back")
 LAP_ORDER_ISSUE = ("the load-address predictor and the load-load ordering search are not built, so two loads of one "
                    "thread to one address can return values out of coherence order")
 SPECULATION_TESTS = {
@@ -68,8 +71,14 @@ SPECULATION_TESTS = {
     "lap_fence_block": LAP_ATOMIC_ISSUE,
     "lap_snoop_wrong_address": LAP_ORDER_ISSUE,
 }
-ATOMIC_ISSUE = ("AMO, LR and SC are not executed, so the store queue checker stops the run when an aligned atomic "
-                "is committed, and the atomic would never complete")
+SNOOP_TIMER_ISSUE = ("the snoop timer records no snoop of the target line in any phase, the phase with only loads "
+                     "and stores included, so the test stops before it compares a wait with the bound")
+WBB_COVER_ISSUE = ("no atomic is committed while its line is in the write-back buffer, so the stimulus coverage "
+                   "check fails; every data check of the run passes")
+RACE_ISSUE = ("in the race rounds the remote write reaches the L2 image before the LR's fill, the LR returns the "
+              "remote value and the SC succeeds, which the test counts as a remote write ordered before a "
+              "successful SC")
+
 LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
               "snoop is not replayed when an older same-address load reads the new value")
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
@@ -79,29 +88,14 @@ COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built
 KNOWN_ISSUES = {
     ("default", "partition_floor_raise"): FLOOR_ISSUE,
     ("default", "reclaim_random"): RECLAIM_ISSUE,
-    ("default", "amo_all_ops"): ATOMIC_ISSUE,
-    ("default", "amo_counter_two_threads"): ATOMIC_ISSUE,
-    ("default", "amo_snoop_lock_bound"): ATOMIC_ISSUE,
-    ("default", "amo_wbb_and_fill"): ATOMIC_ISSUE,
-    ("default", "amo_reset_mid"): ATOMIC_ISSUE,
-    ("default", "lrsc_snoop"): ATOMIC_ISSUE,
-    ("default", "sc_no_reservation"): ATOMIC_ISSUE,
-    ("default", "sc_other_line"): ATOMIC_ISSUE,
-    ("default", "sc_after_other_thread_write"): ATOMIC_ISSUE,
-    ("default", "lrsc_loop_vs_miss_stream"): ATOMIC_ISSUE,
-    ("default", "litmus_mp_acq_rel"): ATOMIC_ISSUE,
-    ("default", "litmus_sb_amo"): ATOMIC_ISSUE,
-    ("default", "trace_atomics"): ATOMIC_ISSUE,
+    ("default", "amo_snoop_lock_bound"): SNOOP_TIMER_ISSUE,
+    ("default", "amo_wbb_and_fill"): WBB_COVER_ISSUE,
+    ("default", "lrsc_snoop"): RACE_ISSUE,
     ("default", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("default", "counters_exact"): COUNTER_ISSUE,
-    ("small", "amo_all_ops"): ATOMIC_ISSUE,
-    ("small", "amo_snoop_lock_bound"): ATOMIC_ISSUE,
-    ("small", "amo_wbb_and_fill"): ATOMIC_ISSUE,
-    ("small", "amo_reset_mid"): ATOMIC_ISSUE,
-    ("small", "lrsc_snoop"): ATOMIC_ISSUE,
-    ("small", "sc_no_reservation"): ATOMIC_ISSUE,
-    ("small", "sc_other_line"): ATOMIC_ISSUE,
-    ("small", "trace_atomics"): ATOMIC_ISSUE,
+    ("small", "amo_snoop_lock_bound"): SNOOP_TIMER_ISSUE,
+    ("small", "amo_wbb_and_fill"): WBB_COVER_ISSUE,
+    ("small", "lrsc_snoop"): RACE_ISSUE,
     ("small", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("small", "counters_exact"): COUNTER_ISSUE,
 }

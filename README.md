@@ -184,8 +184,12 @@ Targets and checks not met, and weaknesses found:
   turns out clean, and a one-set drain stream is paused after seven drains
   so that loads to that set get in, which limits it to about 0.63 drains
   per cycle.
-- Atomics are checked by the memory-side testbench only. No top-level test
-  dispatches an AMO, LR or SC yet.
+- Three top-level atomic tests fail on both builds and are kept as expected
+  failures. `amo_snoop_lock_bound` records no snoop in any phase, the phase
+  without atomics included, `amo_wbb_and_fill` never commits an atomic while
+  its line is in the write-back buffer, and in `lrsc_snoop` an LR that read
+  the remote write is followed by a successful SC, which the test counts as
+  wrong.
 - An AMO's write pass ranks after fills and snoops. A stream of fills and
   snoops to other lines that delays it past its 28-cycle lock makes it read
   again, and no bound on the number of such retries has been shown. The
