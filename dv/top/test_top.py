@@ -37,7 +37,8 @@ TESTS = {
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
                 "controls_effect", "partition_floor_latency", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
-                "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics"],
+                "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
+                "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
@@ -45,7 +46,8 @@ TESTS = {
               "violation_younger_source", "violation_completion_order", "random_speculative",
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
               "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect",
-              "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics"],
+              "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics",
+              "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop"],
 }
 
 
@@ -71,14 +73,6 @@ SPECULATION_TESTS = {
     "lap_fence_block": LAP_ATOMIC_ISSUE,
     "lap_snoop_wrong_address": LAP_ORDER_ISSUE,
 }
-SNOOP_TIMER_ISSUE = ("the snoop timer records no snoop of the target line in any phase, the phase with only loads "
-                     "and stores included, so the test stops before it compares a wait with the bound")
-WBB_COVER_ISSUE = ("no atomic is committed while its line is in the write-back buffer, so the stimulus coverage "
-                   "check fails; every data check of the run passes")
-RACE_ISSUE = ("in the race rounds the remote write reaches the L2 image before the LR's fill, the LR returns the "
-              "remote value and the SC succeeds, which the test counts as a remote write ordered before a "
-              "successful SC")
-
 LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
               "snoop is not replayed when an older same-address load reads the new value")
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
@@ -88,14 +82,8 @@ COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built
 KNOWN_ISSUES = {
     ("default", "partition_floor_raise"): FLOOR_ISSUE,
     ("default", "reclaim_random"): RECLAIM_ISSUE,
-    ("default", "amo_snoop_lock_bound"): SNOOP_TIMER_ISSUE,
-    ("default", "amo_wbb_and_fill"): WBB_COVER_ISSUE,
-    ("default", "lrsc_snoop"): RACE_ISSUE,
     ("default", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("default", "counters_exact"): COUNTER_ISSUE,
-    ("small", "amo_snoop_lock_bound"): SNOOP_TIMER_ISSUE,
-    ("small", "amo_wbb_and_fill"): WBB_COVER_ISSUE,
-    ("small", "lrsc_snoop"): RACE_ISSUE,
     ("small", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("small", "counters_exact"): COUNTER_ISSUE,
 }

@@ -128,7 +128,7 @@ Features not built in this release, each also in `doc/interface.rst`:
 
 - No load-address predictor. The launch tests `lap_stride_steady`,
   `lap_mismatch_sent`, `lap_mismatch_unsent`, `lap_flush_repair`,
-  `lap_cross_context`, `lap_fence_block` (which also needs atomics) and
+  `lap_cross_context`, `lap_fence_block` and
   `lap_snoop_wrong_address` (which also needs the load-load ordering
   search) are expected failures on both builds.
 - No load-load ordering search on snoops, evictions or the other thread's
@@ -184,12 +184,6 @@ Targets and checks not met, and weaknesses found:
   turns out clean, and a one-set drain stream is paused after seven drains
   so that loads to that set get in, which limits it to about 0.63 drains
   per cycle.
-- Three top-level atomic tests fail on both builds and are kept as expected
-  failures. `amo_snoop_lock_bound` records no snoop in any phase, the phase
-  without atomics included, `amo_wbb_and_fill` never commits an atomic while
-  its line is in the write-back buffer, and in `lrsc_snoop` an LR that read
-  the remote write is followed by a successful SC, which the test counts as
-  wrong.
 - An AMO's write pass ranks after fills and snoops. A stream of fills and
   snoops to other lines that delays it past its 28-cycle lock makes it read
   again, and no bound on the number of such retries has been shown. The
