@@ -45,6 +45,7 @@ module tky_l1_ctrl #(
     output wire                       drain_done_valid,
     output wire [     `TKY_TID_W-1:0] drain_done_tid,
     output wire [ `TKY_CSB_IDX_W-1:0] drain_done_csb_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] drain_done_line,
     output wire                       drain_retry_valid,
     output wire [     `TKY_TID_W-1:0] drain_retry_tid,
     output wire [ `TKY_CSB_IDX_W-1:0] drain_retry_csb_idx,
@@ -640,6 +641,7 @@ module tky_l1_ctrl #(
   assign drain_done_valid = c3_done_reg;
   assign drain_done_tid = tid_reg[2];
   assign drain_done_csb_idx = csb_reg[2];
+  assign drain_done_line = line_reg[2];
   assign drain_retry_valid = c3_retry_reg;
   assign drain_retry_tid = tid_reg[2];
   assign drain_retry_csb_idx = csb_reg[2];
