@@ -1,0 +1,341 @@
+"""Load-load ordering search against a model of the rule, written from the specification."""
+
+import functools
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+THREADS = int(os.environ.get("TB_THREADS", "2"))
+LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
+
+ROB_W = 8
+IDX_W = 6
+WORD_W = 53
+LINE_W = 50
+MAX_THREADS = 2
+MAX_IN_FLIGHT = 100
+LINES = [0x1234_5678_9A + 7 * k for k in range(5)]
+
+
+def older(a, b):
+    """ROB index a is older than b (modulo-256 age rule)."""
+    return a != b and ((a - b) & 0xFF) >= 0x80
+
+
+def word_of(line, word=0):
+    return (line << 3) | word
+
+
+def pack(values, width):
+    out = 0
+    for index, value in enumerate(values):
+        out |= (value & ((1 << width) - 1)) << (index * width)
+    return out
+
+
+class Entry:
+    def __init__(self, tid, rob, seq):
+        self.tid = tid
+        self.rob = rob
+        self.seq = seq
+        self.exec = False
+        self.lines = (0, 0)
+        self.split = False
+        self.pred = False
+
+
+class Cycle:
+    """Everything driven in one cycle, as the model needs it later."""
+
+    def __init__(self):
+        self.alloc = set()
+        self.release = set()
+        self.entries = {}
+        self.e2 = []
+        self.e3 = []
+        self.ldord = None
+        self.write = None
+        self.atomic = {}
+        self.live = set()
+
+
+class Bench:
+    def __init__(self, dut, seed, name, event_rate=0.35, exec_rate=0.08, flush_rate=0.01, commit_rate=0.5,
+                 pred_rate=0.0, atomic_rate=0.0):
+        self.dut = dut
+        self.name = name
+        self.rng = random.Random(seed)
+        self.event_rate = event_rate
+        self.exec_rate = exec_rate
+        self.flush_rate = flush_rate
+        self.commit_rate = commit_rate
+        self.pred_rate = pred_rate
+        self.atomic_rate = atomic_rate
+        self.cycle = 0
+        self.history = {}
+        self.entries = {}
+        self.live = set()
+        self.order = [[] for _ in range(THREADS)]
+        self.next_rob = [self.rng.randrange(256) for _ in range(THREADS)]
+        self.seq = 0
+        self.atomic = {}
+        self.mat_key = None
+        self.mat = 0
+        self.stats = dict(searches=0, candidates=0, fallbacks=0, checked=0, e2_hits=0)
+        self.stats.update({f"cand_t{t}": 0 for t in range(THREADS)})
+
+    # Stimulus
+
+    def make_cycle(self):
+        rng = self.rng
+        cyc = Cycle()
+        cyc.live = set(self.live)
+
+        # Commit in order and flush now and then
+        commits = 0
+        for tid in rng.sample(range(THREADS), THREADS):
+            while self.order[tid] and commits < 2 and rng.random() < self.commit_rate:
+                head = self.entries[self.order[tid][0]]
+                if not head.exec or head.pred or (tid in self.atomic and older(self.atomic[tid], head.rob)):
+                    break
+                cyc.release.add(self.order[tid].pop(0))
+                commits += 1
+        for tid in range(THREADS):
+            if self.order[tid] and rng.random() < self.flush_rate:
+                cut = rng.randrange(len(self.order[tid]))
+                flushed = self.order[tid][cut:]
+                self.next_rob[tid] = self.entries[flushed[0]].rob
+                del self.order[tid][cut:]
+                cyc.release.update(flushed)
+                self.atomic.pop(tid, None)
+
+        # Allocate up to two loads into entries free since last cycle
+        free = [i for i in range(LQ_DEPTH) if i not in self.live]
+        rng.shuffle(free)
+        for _ in range(rng.choice([0, 0, 1, 1, 2])):
+            if not free:
+                break
+            tid = rng.randrange(THREADS)
+            if len(self.order[tid]) >= MAX_IN_FLIGHT:
+                continue
+            idx = free.pop()
+            self.entries[idx] = Entry(tid, self.next_rob[tid], self.seq)
+            self.seq += 1
+            self.next_rob[tid] = (self.next_rob[tid] + rng.choice([1, 1, 2, 3])) & 0xFF
+            self.order[tid].append(idx)
+            cyc.alloc.add(idx)
+
+        # Read data for some live loads, and put a few in the pipe stages
+        live_now = [i for i in self.live if i not in cyc.release]
+        for idx in live_now:
+            entry = self.entries[idx]
+            if not entry.exec and rng.random() < self.exec_rate:
+                entry.exec = True
+                line = rng.choice(LINES)
+                entry.split = rng.random() < 0.2
+                entry.lines = (line, rng.choice(LINES) if entry.split else rng.randrange(1 << LINE_W))
+                entry.pred = rng.random() < self.pred_rate
+            elif entry.pred and rng.random() < 0.1:
+                entry.pred = False
+        for stage in (cyc.e2, cyc.e3):
+            for _ in range(2):
+                if live_now and rng.random() < 0.4:
+                    stage.append((rng.choice(live_now), rng.choice(LINES)))
+                else:
+                    stage.append(None)
+
+        # Atomics pending ahead of some loads
+        for tid in range(THREADS):
+            if tid in self.atomic and rng.random() < 0.05:
+                del self.atomic[tid]
+            elif tid not in self.atomic and self.order[tid] and rng.random() < self.atomic_rate:
+                self.atomic[tid] = (self.entries[rng.choice(self.order[tid])].rob - 1) & 0xFF
+        cyc.atomic = dict(self.atomic)
+
+        # Searches
+        if rng.random() < self.event_rate:
+            cyc.ldord = rng.choice(LINES)
+        if rng.random() < self.event_rate:
+            cyc.write = (rng.choice(["drain", "amo"]), rng.randrange(THREADS), rng.choice(LINES))
+
+        for idx, entry in self.entries.items():
+            cyc.entries[idx] = (entry.tid, entry.rob, entry.seq, entry.exec, entry.lines, entry.split, entry.pred)
+        self.live = (self.live - cyc.release) | cyc.alloc
+        return cyc
+
+    def drive(self, cyc):
+        d = self.dut
+        tids = [0] * LQ_DEPTH
+        robs = [0] * LQ_DEPTH
+        seqs = [-1] * LQ_DEPTH
+        execs = [0] * LQ_DEPTH
+        pa0 = [0] * LQ_DEPTH
+        pa1 = [0] * LQ_DEPTH
+        split = [0] * LQ_DEPTH
+        pred = [0] * LQ_DEPTH
+        for idx, (tid, rob, seq, ex, lines, sp, pr) in cyc.entries.items():
+            tids[idx], robs[idx], seqs[idx] = tid, rob, seq
+            execs[idx], split[idx], pred[idx] = int(ex), int(sp), int(pr)
+            pa0[idx] = word_of(lines[0], self.rng.randrange(8))
+            pa1[idx] = word_of(lines[1], self.rng.randrange(8))
+        key = tuple(seqs)
+        if key != self.mat_key:
+            self.mat_key = key
+            self.mat = 0
+            for i in range(LQ_DEPTH):
+                row = sum(1 << j for j in range(LQ_DEPTH) if seqs[j] < seqs[i])
+                self.mat |= row << (i * LQ_DEPTH)
+        older_mat = self.mat
+        d.lq_alloc.value = pack([int(i in cyc.alloc) for i in range(LQ_DEPTH)], 1)
+        d.lq_release.value = pack([int(i in cyc.release) for i in range(LQ_DEPTH)], 1)
+        d.tid_vec.value = pack(tids, 1)
+        d.rob_vec.value = pack(robs, ROB_W)
+        d.older_mat.value = older_mat
+        d.exec_vec.value = pack(execs, 1)
+        d.exec_pa0.value = pack(pa0, WORD_W)
+        d.exec_pa1.value = pack(pa1, WORD_W)
+        d.exec_split.value = pack(split, 1)
+        d.pred_unread_vec.value = pack(pred, 1)
+        for name, stage in (("e2", cyc.e2), ("e3", cyc.e3)):
+            getattr(d, f"stg_{name}_valid").value = pack([int(p is not None) for p in stage], 1)
+            getattr(d, f"stg_{name}_lq_idx").value = pack([p[0] if p else 0 for p in stage], IDX_W)
+            getattr(d, f"stg_{name}_pa").value = pack([word_of(p[1], 5) if p else 0 for p in stage], WORD_W)
+        d.ldord_valid.value = int(cyc.ldord is not None)
+        d.ldord_line.value = cyc.ldord or 0
+        kind, tid, line = cyc.write or (None, 0, 0)
+        d.dwr_valid.value = int(kind == "drain")
+        d.dwr_tid.value = tid
+        d.dwr_line.value = line if kind == "drain" else self.rng.choice(LINES)
+        d.xwr_valid.value = int(kind == "amo")
+        d.xwr_tid.value = tid
+        d.xwr_line.value = line if kind == "amo" else self.rng.choice(LINES)
+        d.sq_atomic_pending.value = pack([int(t in cyc.atomic) for t in range(MAX_THREADS)], 1)
+        d.sq_atomic_rob.value = pack([cyc.atomic.get(t, 0) for t in range(MAX_THREADS)], ROB_W)
+
+    # Model
+
+    def expected(self, n):
+        """Candidates per thread in cycle n: the search ran in n-2 on the events of n-3."""
+        h = self.history
+        if any(k not in h for k in (n - 3, n - 2, n - 1, n)):
+            return [None] * MAX_THREADS
+        event, search, pick, out = h[n - 3], h[n - 2], h[n - 1], h[n]
+        searches = []
+        if event.ldord is not None:
+            searches.append((event.ldord, set(range(THREADS))))
+        if event.write is not None:
+            searches.append((event.write[2], set(range(THREADS)) - {event.write[1]}))
+        if searches:
+            self.stats["searches"] += 1
+        probes = [p for p in search.e2 + search.e3 + event.e3 if p is not None]
+        live = search.live
+        ent = search.entries
+
+        def unread(j):
+            return j in live and (not ent[j][3] or ent[j][6])
+
+        hits = set()
+        for i in live:
+            tid, rob, _, ex, lines, split, _ = ent[i]
+            touched = False
+            for line, threads in searches:
+                if tid not in threads:
+                    continue
+                if ex and (lines[0] == line or (split and lines[1] == line)):
+                    touched = True
+                if any(p == (i, line) for p in probes):
+                    touched = True
+                    self.stats["e2_hits"] += 1
+            if not touched or i in search.release:
+                continue
+            waits = any(unread(j) and ent[j][0] == tid and older(ent[j][1], rob) for j in live)
+            if tid in search.atomic and older(search.atomic[tid], rob):
+                waits = True
+            if waits:
+                hits.add(i)
+        pool = hits - pick.release
+        result = []
+        for tid in range(MAX_THREADS):
+            mine = sorted((i for i in pool if pick.entries[i][0] == tid),
+                          key=functools.cmp_to_key(
+                              lambda a, b: -1 if older(pick.entries[a][1], pick.entries[b][1]) else 1))
+            picks = [i for i in mine[:3] if i not in out.release]
+            if picks and picks[0] != mine[0]:
+                self.stats["fallbacks"] += 1
+            result.append(pick.entries[picks[0]][1] if picks else None)
+        return result
+
+    # Run
+
+    async def step(self):
+        d = self.dut
+        await RisingEdge(d.clk)
+        self.cycle += 1
+        cyc = self.make_cycle()
+        self.history[self.cycle] = cyc
+        self.history.pop(self.cycle - 6, None)
+        self.drive(cyc)
+        await ReadOnly()
+        valid = int(d.ldld_cand_valid.value)
+        robs = int(d.ldld_cand_rob.value)
+        expect = self.expected(self.cycle)
+        for tid in range(MAX_THREADS):
+            seen = (robs >> (tid * ROB_W)) & 0xFF if (valid >> tid) & 1 else None
+            assert seen == expect[tid], (f"{self.name} cycle {self.cycle} thread {tid}: candidate "
+                                         f"{seen if seen is None else hex(seen)}, model "
+                                         f"{expect[tid] if expect[tid] is None else hex(expect[tid])}")
+            if seen is not None:
+                self.stats["candidates"] += 1
+                self.stats[f"cand_t{tid}"] += 1
+        self.stats["checked"] += 1
+
+
+async def start(dut, seed, name, **kwargs):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut, seed, name, **kwargs)
+    bench.drive(Cycle())
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return bench
+
+
+async def run(bench, cycles):
+    for index in range(cycles):
+        await bench.step()
+        if index % 2000 == 1999:
+            bench.dut._log.info(f"{bench.name}: {index + 1} cycles, {bench.stats}")
+    bench.dut._log.info(f"{bench.name}: done, {bench.stats}")
+
+
+@cocotb.test()
+async def random_searches(dut):
+    """Snoops, evictions, drains and AMO writes against loads of both threads."""
+    bench = await start(dut, 4101, "random_searches")
+    await run(bench, 6000)
+    assert bench.stats["candidates"] > 200, f"too few candidates: {bench.stats}"
+    for tid in range(THREADS):
+        assert bench.stats[f"cand_t{tid}"] > 50, f"too few candidates of thread {tid}: {bench.stats}"
+
+
+@cocotb.test()
+async def predicted_and_atomic_waits(dut):
+    """Older loads launched on a predicted address and older atomics count as unread."""
+    bench = await start(dut, 4102, "predicted_and_atomic_waits", exec_rate=0.2, pred_rate=0.3,
+                        atomic_rate=0.05)
+    await run(bench, 4000)
+    assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
+
+
+@cocotb.test()
+async def commit_race(dut):
+    """Fast in-order commits and atomics make the oldest picks leave in the cycle they are offered."""
+    bench = await start(dut, 4103, "commit_race", exec_rate=0.5, commit_rate=0.9, event_rate=0.6,
+                        atomic_rate=0.05)
+    await run(bench, 4000)
+    assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
+    assert bench.stats["fallbacks"] > 5, f"too few offers past a committing pick: {bench.stats}"
