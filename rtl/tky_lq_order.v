@@ -97,6 +97,14 @@ module tky_lq_order #(
   reg [LQ_DEPTH-1:0] found_vec;
   reg [LQ_DEPTH-1:0] pick_vec[0:PICKS-1];
 
+  // Pad the release vector to the index range
+  reg [(1<<IDX_W)-1:0] release_wide;
+
+  always @(*) begin
+    release_wide = {(1 << IDX_W) {1'b0}};
+    release_wide[LQ_DEPTH-1:0] = lq_release;
+  end
+
   // Search every thread but the writer
   always @(*) begin : thread_mask
     integer t;
@@ -263,7 +271,7 @@ module tky_lq_order #(
         ldld_cand_valid[thread] = 1'b0;
         ldld_cand_rob[thread*`TKY_ROB_W+:`TKY_ROB_W] = {`TKY_ROB_W{1'b0}};
         for (r = PICKS - 1; r >= 0; r = r - 1) begin
-          live[r] = pick_valid_reg[thread][r] & ~lq_release[pick_idx_reg[thread*PICKS+r]];
+          live[r] = pick_valid_reg[thread][r] & ~release_wide[pick_idx_reg[thread*PICKS+r]];
           if (live[r]) begin
             ldld_cand_valid[thread] = 1'b1;
             ldld_cand_rob[thread*`TKY_ROB_W+:`TKY_ROB_W] = pick_rob_reg[thread*PICKS+r];
