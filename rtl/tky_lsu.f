@@ -17,6 +17,7 @@ rtl/tky_alloc.v
 rtl/tky_lq_pick.v
 rtl/tky_lq_exec.v
 rtl/tky_lq_viol.v
+rtl/tky_lq_order.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_dtlb.v

@@ -514,6 +514,7 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS-1:0] rpl_pending;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
   wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
+  wire [`TKY_MAX_THREADS-1:0] ldld_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Predictor training from the violation pick
@@ -532,6 +533,7 @@ module tky_lsu #(
   wire drain_done_valid;
   wire [`TKY_TID_W-1:0] drain_done_tid;
   wire [`TKY_CSB_IDX_W-1:0] drain_done_csb_idx;
+  wire [`TKY_LINE_ADDR_W-1:0] drain_done_line;
   wire drain_retry_valid;
   wire [`TKY_TID_W-1:0] drain_retry_tid;
   wire [`TKY_CSB_IDX_W-1:0] drain_retry_csb_idx;
@@ -1050,9 +1052,47 @@ module tky_lsu #(
       .train_sq_idx   (train_sq_idx)
   );
 
+  // Load-load ordering search
+  // Tie off the AMO and SC writes, the atomics ahead of loads and the loads launched on a predicted
+  // address, because this release builds none of them.
+  tky_lq_order #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_lq_order (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ldord_valid      (ldord_valid),
+      .ldord_line       (ldord_line),
+      .dwr_valid        (drain_done_valid),
+      .dwr_tid          (drain_done_tid),
+      .dwr_line         (drain_done_line),
+      .xwr_valid        (1'b0),
+      .xwr_tid          ({`TKY_TID_W{1'b0}}),
+      .xwr_line         ({`TKY_LINE_ADDR_W{1'b0}}),
+      .lq_alloc         (lq_alloc),
+      .lq_release       (lq_release),
+      .tid_vec          (lq_tid_vec),
+      .rob_vec          (lq_rob_vec),
+      .older_mat        (lq_older_vec),
+      .exec_vec         (exec_vec),
+      .exec_pa0         (exec_pa0),
+      .exec_pa1         (exec_pa1),
+      .exec_split       (exec_split),
+      .stg_e2_valid     (stg_e2_valid),
+      .stg_e2_lq_idx    (stg_e2_lq_idx),
+      .stg_e2_pa        (stg_e2_pa),
+      .stg_e3_valid     (stg_e3_valid),
+      .stg_e3_lq_idx    (stg_e3_lq_idx),
+      .stg_e3_pa        (stg_e3_pa),
+      .pred_unread_vec  ({LQ_DEPTH{1'b0}}),
+      .sq_atomic_pending({`TKY_MAX_THREADS{1'b0}}),
+      .sq_atomic_rob    ({(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}}),
+      .ldld_cand_valid  (ldld_cand_valid),
+      .ldld_cand_rob    (ldld_cand_rob),
+      .ldld_evt         (ldld_evt)
+  );
+
   // Other replay sources are not connected in this release
-  assign ldld_cand_valid = {`TKY_MAX_THREADS{1'b0}};
-  assign ldld_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
   assign addr_cand_valid = {`TKY_MAX_THREADS{1'b0}};
   assign addr_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
   assign recl_cand_valid = {`TKY_MAX_THREADS{1'b0}};
@@ -1502,6 +1542,7 @@ module tky_lsu #(
       .drain_done_valid      (drain_done_valid),
       .drain_done_tid        (drain_done_tid),
       .drain_done_csb_idx    (drain_done_csb_idx),
+      .drain_done_line       (drain_done_line),
       .drain_retry_valid     (drain_retry_valid),
       .drain_retry_tid       (drain_retry_tid),
       .drain_retry_csb_idx   (drain_retry_csb_idx),
