@@ -1009,16 +1009,12 @@ async def same_address_rounds(dut):
     return forbidden, stale
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def litmus_same_address_loads(dut):
-    """Same-address loads of one thread keep coherence order while the line is written.
-
-    Expected to fail: the specification's Limits of this release lists no load-load ordering
-    search on snoops, evictions and the other thread's drains, so two same-address loads of one
-    thread can return values in the opposite of coherence order.
-    """
+    """Same-address loads of one thread keep coherence order while the line is written by the second
+    requester and, on the two-thread build, by the other thread's drains."""
     forbidden, _ = await same_address_rounds(dut)
-    assert not forbidden, f"same-address load-load order broken (no load-load ordering search): {forbidden[0]}"
+    assert not forbidden, f"same-address load-load order broken: {forbidden[0]}"
 
 
 @cocotb.test()
