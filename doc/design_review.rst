@@ -5,8 +5,8 @@ The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan, recomputed its budgets and reported only faults they could show. A
 second reading of the plan against the requirements added DR-11 to DR-16,
-and a review of the violation search and the predictors before their design
-added DR-18 and DR-20.
+and a review of the later units before their design added the rows from
+DR-17 on.
 Every fault below was fixed in the plan or, where the affected unit is not
 built yet, in the specification. The last column names the test or run that
 covers it and says plainly where that has not been run yet.
@@ -149,9 +149,13 @@ covers it and says plainly where that has not been run yet.
      - RVWMO violation
      - Every drain, AMO and successful SC write searches the other thread's
        LQ and pipes for the line, with the snoop-invalidation replay rule.
-     - Specified, not built (no load-load ordering search in this release).
-       The top-level test ``litmus_same_address_loads`` shows the forbidden
-       outcome and is kept as an expected failure.
+       The search (``tky_lq_order``) runs in the cycle after the control
+       pipe's C3 and covers loads in E2, E3 and the record, which are all
+       the loads that read the line before the write.
+     - Unit testbench ``dv/unit/lq_order`` against a model of the rule and
+       the bound checker ``tky_lq_order_sva``, which pass. Top-level tests
+       ``litmus_same_address_loads`` and ``ldld_snoop_between_return_and_commit``:
+       see the README for their state. AMO and SC writes are not built yet.
    * - DR-13
      - A drain to a set entered the control pipe at least every third cycle.
        A snoop or fill waiting for that set never found it free, because
@@ -198,6 +202,18 @@ covers it and says plainly where that has not been run yet.
        it predicts. All pass. The top-level ``mdp_cross_context``,
        ``mdp_context_switch`` and ``mdp_context_flush`` pass on both
        builds.
+   * - DR-17
+     - A load launched on its predicted address while an older FENCE, AMO.aq
+       or LR.aq of its thread waited for the CSB kept its stale value after a
+       remote store snooped the line, because no older load was unread.
+     - Ordering violation
+     - Predicted launches obey the fence and atomic block. The ordering
+       search counts the oldest incomplete fence, AMO or LR of the thread as
+       an unread older load.
+     - The search part passes the unit test ``predicted_and_atomic_waits``
+       of ``dv/unit/lq_order``. Atomic execution and predicted launches are
+       not built, so the top-level fenced litmus tests with the predictor in
+       the steady state have not run.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -232,3 +248,13 @@ covers it and says plainly where that has not been run yet.
        and ``mdp_clear_with_update``. All pass on both builds. The
        top-level ``alias_traces`` measures 0.74 replays per 1,000 loads but
        misses the early-issue target, see the README.
+   * - DR-21
+     - An older load launched on a wrong predicted address counted as having
+       read data. A snoop to the younger load's line kept the younger load,
+       the older one mismatched, re-ran and read the newer value.
+     - Ordering violation
+     - A load launched on a predicted address counts as unread for the
+       ordering search until its address has matched.
+     - The search part passes the unit test ``predicted_and_atomic_waits``
+       of ``dv/unit/lq_order``. Predicted launches are not built, so the
+       top-level test has not run.

@@ -438,12 +438,42 @@ store's address write (S2), and the store's completion comes no earlier.
 A load is not a violator when every overlapping part of it took its bytes
 from a store that is younger than the resolving store. A part forwarded from
 a committed store, or from the committed store buffer, counts as older than
-every uncommitted operation. Causes 1 to 3 are specified but not raised in
+every uncommitted operation. Causes 2 and 3 are specified but not raised in
 this release (see `Limits of this release`_).
 
 When several causes name operations of one thread, the request names the
 oldest of them. Between causes that name the same operation, the held
 request is kept, and otherwise the lower cause number is reported.
+
+Load-load order
+~~~~~~~~~~~~~~~
+
+The block raises a replay with cause load-load order (1) to keep two loads of
+one thread to overlapping bytes in coherence order. The search runs when a
+64-byte line may change under loads that have already read it:
+
+* a SnoopInvalidate that hits the line, or a SnoopShared that finds it in E
+  or M,
+* an eviction of the line,
+* a write of the line by the other thread (a store drained from its CSB, an
+  AMO or a successful SC). A thread's own writes start no search.
+
+The search finds every load of the affected threads that has read data of the
+line from the cache or from a forward, including loads still in a load pipe.
+A load found is named by a request when an older operation of its thread has
+not read its data yet. Such an operation is a load that has not read data, a
+load launched on a predicted address whose address has not matched yet, or a
+FENCE, AMO or LR that has not completed. ``m_rpl_rob`` names the oldest load
+found in that search, unless an older request is already held. The request
+is visible no later than the cycle before any older load that reads the
+changed line returns its result, so you see it before you could commit the
+younger load.
+
+The search works on whole lines and does not know which value the older load
+will read, so you can see this cause for loads that would have kept a legal
+value, and for loads of other bytes of the line. Each such replay is legal.
+What you never see is two committed loads of one thread to one address whose
+values are in the opposite order of the writes to that address.
 
 Faults
 ------
@@ -797,13 +827,9 @@ Limits of this release
 
 This release disambiguates speculatively with the memory dependence
 predictor, and it has no load-address predictor. The violation search raises
-order-violation replays. There is no load-load ordering search on snoops,
-evictions or the other thread's writes, so two loads of one thread to one
-address can return values out of coherence order. No address-mispredict
-replay is raised. It does not execute AMO, LR or SC: an aligned atomic
-never completes, so you must not dispatch one. It raises no reclaim replay
-after a floor or cap change. The registers for those features
-exist and hold their values. The README lists every limit.
-
-Every drain, AMO and successful SC write will search the other thread's
-executed loads of that line with the snoop-invalidation rule.
+order-violation replays, and the load-load ordering search raises load-load
+order replays on snoops, evictions and the other thread's drains. No
+address-mispredict replay is raised. It does not execute AMO, LR or SC: an
+aligned atomic never completes, so you must not dispatch one. It raises no
+reclaim replay after a floor or cap change. The registers for those
+features exist and hold their values. The README lists every limit.

@@ -935,3 +935,116 @@ L2 responder and a byte-level memory model.
      - ``tky_wbb_sva``
    * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
      - ``tky_l2_if_sva``
+
+Load-load ordering search
+-------------------------
+
+``tky_lq_order`` keeps two loads of one thread to one address in coherence
+order. It searches the LQ and both load pipes whenever a line may change
+under loads that have already read it, and asks for a replay of a load that
+read the line before the change while an older load of its thread has not
+read data yet.
+
+These control-pipe operations start a search in the cycle after their C3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Source
+     - Loads searched
+   * - SnoopInvalidate that hits, SnoopShared on an E or M line, eviction of a valid line
+     - ``ldord_valid``, ``ldord_line``
+     - Both threads
+   * - Drain write
+     - ``drain_done_valid``, ``drain_done_tid``, ``drain_done_line``
+     - The other thread
+   * - AMO or successful SC write
+     - ``xwr_valid``, ``xwr_tid``, ``xwr_line``
+     - The other thread
+
+The control pipe finishes at most one operation per cycle, but the search has
+one port for coherence events and one for writes of a thread, so it keeps up
+with one of each in every cycle. A thread's own drains and atomics need no
+search, because its loads are ordered against its own stores by the SQ and
+the CSB.
+
+Stages
+~~~~~~
+
+======  ====================================================================
+Cycle   Work
+======  ====================================================================
+C3      The control pipe writes the set and presents the event
+S0      Compare the line with the executed-load record (both parts of a
+        split load) and with E2, E3 and the previous cycle's E3 of both
+        pipes. Keep the loads of the searched threads that have an older
+        unread load, fence or atomic of their thread. Register the hits.
+S1      Pick the three oldest hits of each thread with the LQ age matrix
+S2      Offer the oldest pick that is not released in this cycle to
+        ``tky_rpl`` as the thread's ldld candidate
+S2+1    ``m_rpl_*`` shows the request, if no older one is held
+======  ====================================================================
+
+A load counts as unread while its LQ entry is allocated and has not read
+data (``exec_vec`` clear), or while it was launched on a predicted address
+that has not matched yet (``pred_unread_vec``). The oldest incomplete fence,
+AMO or LR of each thread (``sq_atomic_pending``, ``sq_atomic_rob``) counts
+as an unread load at its ROB index. Older is taken from the LQ age matrix,
+which orders a thread's entries by dispatch and so by ROB index.
+
+Loads that read before the write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load reads the RAM row at the end of E0 and samples MESI in E1. The
+arbiter keeps every load off a set in the cycle the control pipe writes it
+(only off the written banks for a drain), so no load is in E0 on the changed
+line in C3. A load that read the line before the write was therefore in E0
+in C2 or earlier, and in S0 (C3+1) it is in E2 or E3, was in E3 one cycle
+before, or has its executed-load record. S0 compares all four, so the search
+does not depend on the cycle in which the record is written. A load in E1 or
+earlier in S0 reads the new line or misses. A load found in E2 or E3 that
+then misses is replayed needlessly at worst.
+
+The request reaches ``m_rpl_*`` in C3+4. An older load that reads the new
+value enters E0 in C3+1 at the earliest and gives its result in C3+5, so the
+request is visible before the core can see the older load's data and commit
+the younger one.
+
+Between S1 and S2 the core may commit up to two loads. The first pick can
+commit only once its own older unread load has read data before the write,
+so that pick was a false alarm, but a younger hit may still need its replay.
+S2 therefore offers the second or third pick when the ones ahead of it are
+released. Two commits per cycle can never take all three.
+
+Inputs not driven yet
+~~~~~~~~~~~~~~~~~~~~~
+
+The top level ties ``xwr_valid``, ``sq_atomic_pending`` and
+``pred_unread_vec`` to zero until AMO and SC execution and loads launched on
+a predicted address are built. Today a load enters a pipe only after every
+older fence and atomic of its thread has completed, so no found load can
+have an incomplete fence or atomic ahead of it.
+
+Verification
+~~~~~~~~~~~~
+
+The bound checker ``tky_lq_order_sva`` registers the events itself, decides
+by ROB index which loads need a replay, and asserts that each such load that
+is still in the LQ two cycles later has a candidate at or before it. It also
+asserts that every candidate names a live load of its thread. The unit
+testbench in ``dv/unit/lq_order`` drives random LQ contents, records, stage
+exports, commits, flushes and events, and compares the candidates cycle by
+cycle with a Python model of the rule. It runs with two threads and 64
+entries and with one thread and 32 entries.
+
+==========================  ===============================================
+Test                        Stimulus
+==========================  ===============================================
+random_searches             Snoops, evictions, drains and AMO writes
+                            against loads of both threads
+predicted_and_atomic_waits  Older loads on predicted addresses and older
+                            fences or atomics as the unread op
+commit_race                 Fast in-order commits that release the first
+                            picks in the cycle they are offered
+==========================  ===============================================

@@ -43,6 +43,9 @@ Testbenches
    * - ``dv/unit/viol``
      - ``tky_lq_viol``, ``tky_rpl``
      - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, and the replay request rule, against Python models
+   * - ``dv/unit/lq_order``
+     - ``tky_lq_order``
+     - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
    * - ``dv/unit/alloc``
      - ``tky_alloc``
      - Credits, floors and caps, store-commit ready

@@ -42,6 +42,9 @@ on ASAP7.
   one-cycle partition flush, a programmable clear interval and speculative-store-bypass
   disable per thread and privilege.
 - FENCE. Accesses that cross an 8-byte word, a line or a page.
+- Load-load ordering search: snoops that take a line or its write permission,
+  evictions and the other thread's drains replay a load that read the line
+  while an older load of its thread had not read data yet.
 
 ## Using it
 
@@ -126,12 +129,7 @@ Features not built in this release, each also in `doc/interface.rst`:
 - No load-address predictor. The launch tests `lap_stride_steady`,
   `lap_mismatch_sent`, `lap_mismatch_unsent`, `lap_flush_repair`,
   `lap_cross_context`, `lap_fence_block` (which also needs atomics) and
-  `lap_snoop_wrong_address` (which also needs the load-load ordering
-  search) are expected failures on both builds.
-- No load-load ordering search on snoops, evictions or the other thread's
-  writes. Two loads of one thread to one address can return values out of
-  coherence order, which RVWMO forbids (`litmus_same_address_loads` and
-  `ldld_snoop_between_return_and_commit` are expected failures).
+  `lap_snoop_wrong_address` are expected failures on both builds.
 - No AMO, LR or SC execution. A misaligned atomic faults, but an aligned
   one never completes, so the core must not dispatch one. The store queue
   checker stops a simulation in which an aligned atomic is committed. The
@@ -210,6 +208,11 @@ Targets and checks not met, and weaknesses found:
   parks and comes back as an LQ replay a few cycles later.
 - The order-violation and other replay events are exported per cause
   (`rpl_evt`) but not yet counted by `tky_csr`.
+- The load-load ordering search (`tky_lq_order`) has not been synthesized.
+  Its pick stage chains three oldest-first selections over the 64-entry age
+  matrix and an encode in one cycle, which may not meet 400 MHz. It finds
+  loads by line, so a write to other bytes of the line, or a snoop that
+  leaves the older load's value unchanged, also replays.
 - CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
   8-core machine, above the ten-minute aim. The top-level builds and the
   mutant runs take most of it.
