@@ -153,9 +153,13 @@ covers it and says plainly where that has not been run yet.
        pipe's C3 and covers loads in E2, E3 and the record, which are all
        the loads that read the line before the write.
      - Unit testbench ``dv/unit/lq_order`` against a model of the rule and
-       the bound checker ``tky_lq_order_sva``, which pass. Top-level tests
-       ``litmus_same_address_loads`` and ``ldld_snoop_between_return_and_commit``:
-       see the README for their state. AMO and SC writes are not built yet.
+       the bound checker ``tky_lq_order_sva``, which pass. The top-level
+       ``litmus_same_address_loads`` passes on both builds, and with the
+       drain search removed from a copy of the RTL it shows the forbidden
+       outcome in 5 of 25 rounds. The directed test of a snoop between a
+       younger load's data and its commit
+       (``ldld_snoop_between_return_and_commit``) passes. AMO and SC writes
+       are not built yet.
    * - DR-13
      - A drain to a set entered the control pipe at least every third cycle.
        A snoop or fill waiting for that set never found it free, because
