@@ -981,7 +981,7 @@ S0      Compare the line with the executed-load record (both parts of a
         pipes. Keep the loads of the searched threads that have an older
         unread load, fence or atomic of their thread. Register the hits.
 S1      Pick the three oldest hits of each thread with the LQ age matrix
-S2      Offer the oldest pick that is not released in this cycle to
+S2      Offer the oldest pick that does not commit in this cycle to
         ``tky_rpl`` as the thread's ldld candidate
 S2+1    ``m_rpl_*`` shows the request, if no older one is held
 ======  ====================================================================
@@ -1014,8 +1014,11 @@ the younger one.
 Between S1 and S2 the core may commit up to two loads. The first pick can
 commit only once its own older unread load has read data before the write,
 so that pick was a false alarm, but a younger hit may still need its replay.
-S2 therefore offers the second or third pick when the ones ahead of it are
-released. Two commits per cycle can never take all three.
+S2 therefore offers the second or third pick when the ones ahead of it
+commit in that cycle. Two commits per cycle can never take all three. S2
+compares the picks with the commit ports rather than with the LQ release
+vector, because that keeps the flush compare off the path to ``tky_rpl``. A
+pick flushed in S2 is still offered, and ``tky_rpl`` drops it.
 
 Inputs not driven yet
 ~~~~~~~~~~~~~~~~~~~~~

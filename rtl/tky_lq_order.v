@@ -30,6 +30,10 @@ module tky_lq_order #(
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     input wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_mat,
 
+    // Load commit
+    input wire [                1:0] s_ldcmt_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
+
     // Executed-load record
     input wire [               LQ_DEPTH-1:0] exec_vec,
     input wire [LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
@@ -96,14 +100,6 @@ module tky_lq_order #(
   reg [LQ_DEPTH-1:0] waits_vec;
   reg [LQ_DEPTH-1:0] found_vec;
   reg [LQ_DEPTH-1:0] pick_vec[0:PICKS-1];
-
-  // Pad the release vector to the index range
-  reg [(1<<IDX_W)-1:0] release_wide;
-
-  always @(*) begin
-    release_wide = {(1 << IDX_W) {1'b0}};
-    release_wide[LQ_DEPTH-1:0] = lq_release;
-  end
 
   // Search every thread but the writer
   always @(*) begin : thread_mask
@@ -265,13 +261,16 @@ module tky_lq_order #(
       end
 
       // Offer the oldest pick that does not commit in this cycle. Two loads commit per cycle, so
-      // one of three picks, or the searched load itself, is always left.
+      // one of three picks, or the searched load itself, is always left. A flush in this cycle
+      // needs no check here, because the replay port drops a candidate flushed with it.
       always @(*) begin : offer
         integer r;
         ldld_cand_valid[thread] = 1'b0;
         ldld_cand_rob[thread*`TKY_ROB_W+:`TKY_ROB_W] = {`TKY_ROB_W{1'b0}};
         for (r = PICKS - 1; r >= 0; r = r - 1) begin
-          live[r] = pick_valid_reg[thread][r] & ~release_wide[pick_idx_reg[thread*PICKS+r]];
+          live[r] = pick_valid_reg[thread][r] &
+              ~(s_ldcmt_valid[0] & (s_ldcmt_lq_idx[0+:IDX_W] == pick_idx_reg[thread*PICKS+r])) &
+              ~(s_ldcmt_valid[1] & (s_ldcmt_lq_idx[IDX_W+:IDX_W] == pick_idx_reg[thread*PICKS+r]));
           if (live[r]) begin
             ldld_cand_valid[thread] = 1'b1;
             ldld_cand_rob[thread*`TKY_ROB_W+:`TKY_ROB_W] = pick_rob_reg[thread*PICKS+r];

@@ -1074,6 +1074,8 @@ module tky_lsu #(
       .tid_vec          (lq_tid_vec),
       .rob_vec          (lq_rob_vec),
       .older_mat        (lq_older_vec),
+      .s_ldcmt_valid    (s_ldcmt_valid),
+      .s_ldcmt_lq_idx   (s_ldcmt_lq_idx),
       .exec_vec         (exec_vec),
       .exec_pa0         (exec_pa0),
       .exec_pa1         (exec_pa1),

@@ -20,6 +20,8 @@ module tky_lq_order_sva #(
     input logic [                   LQ_DEPTH-1:0] lq_release,
     input logic [                   LQ_DEPTH-1:0] tid_vec,
     input logic [        LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
+    input logic [                            1:0] s_ldcmt_valid,
+    input logic [          2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
     input logic [                   LQ_DEPTH-1:0] exec_vec,
     input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
     input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
@@ -177,7 +179,7 @@ module tky_lq_order_sva #(
   a_ldld_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) &covered);
 
-  // A candidate names a live load of its thread
+  // A candidate names a live load of its thread that does not commit in this cycle
   genvar gt;
   generate
     for (gt = 0; gt < `TKY_MAX_THREADS; gt = gt + 1) begin : g_thread
@@ -185,7 +187,10 @@ module tky_lq_order_sva #(
       always_comb begin
         named = 1'b0;
         for (int i = 0; i < LQ_DEPTH; i++) begin
-          if (live_q[i] && !lq_release[i] && tid_vec[i] == gt &&
+          logic commits;
+          commits = (s_ldcmt_valid[0] && s_ldcmt_lq_idx[0+:IDX_W] == IDX_W'(i)) ||
+              (s_ldcmt_valid[1] && s_ldcmt_lq_idx[IDX_W+:IDX_W] == IDX_W'(i));
+          if (live_q[i] && !commits && tid_vec[i] == gt &&
               rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] == ldld_cand_rob[gt*`TKY_ROB_W+:`TKY_ROB_W])
             named = 1'b1;
         end
@@ -225,6 +230,8 @@ bind tky_lq_order tky_lq_order_sva #(
     .lq_release       (lq_release),
     .tid_vec          (tid_vec),
     .rob_vec          (rob_vec),
+    .s_ldcmt_valid    (s_ldcmt_valid),
+    .s_ldcmt_lq_idx   (s_ldcmt_lq_idx),
     .exec_vec         (exec_vec),
     .exec_pa0         (exec_pa0),
     .exec_pa1         (exec_pa1),

@@ -53,6 +53,7 @@ class Cycle:
     def __init__(self):
         self.alloc = set()
         self.release = set()
+        self.commits = []
         self.entries = {}
         self.e2 = []
         self.e3 = []
@@ -101,7 +102,9 @@ class Bench:
                 head = self.entries[self.order[tid][0]]
                 if not head.exec or head.pred or (tid in self.atomic and older(self.atomic[tid], head.rob)):
                     break
-                cyc.release.add(self.order[tid].pop(0))
+                idx = self.order[tid].pop(0)
+                cyc.release.add(idx)
+                cyc.commits.append(idx)
                 commits += 1
         for tid in range(THREADS):
             if self.order[tid] and rng.random() < self.flush_rate:
@@ -191,6 +194,8 @@ class Bench:
         older_mat = self.mat
         d.lq_alloc.value = pack([int(i in cyc.alloc) for i in range(LQ_DEPTH)], 1)
         d.lq_release.value = pack([int(i in cyc.release) for i in range(LQ_DEPTH)], 1)
+        d.s_ldcmt_valid.value = (1 << len(cyc.commits)) - 1
+        d.s_ldcmt_lq_idx.value = pack(cyc.commits + [self.rng.randrange(LQ_DEPTH)] * (2 - len(cyc.commits)), IDX_W)
         d.tid_vec.value = pack(tids, 1)
         d.rob_vec.value = pack(robs, ROB_W)
         d.older_mat.value = older_mat
@@ -262,7 +267,7 @@ class Bench:
             mine = sorted((i for i in pool if pick.entries[i][0] == tid),
                           key=functools.cmp_to_key(
                               lambda a, b: -1 if older(pick.entries[a][1], pick.entries[b][1]) else 1))
-            picks = [i for i in mine[:3] if i not in out.release]
+            picks = [i for i in mine[:3] if i not in out.commits]
             if picks and picks[0] != mine[0]:
                 self.stats["fallbacks"] += 1
             result.append(pick.entries[picks[0]][1] if picks else None)
