@@ -208,11 +208,14 @@ Targets and checks not met, and weaknesses found:
   parks and comes back as an LQ replay a few cycles later.
 - The order-violation and other replay events are exported per cause
   (`rpl_evt`) but not yet counted by `tky_csr`.
-- The load-load ordering search (`tky_lq_order`) has not been synthesized.
-  Its pick stage chains three oldest-first selections over the 64-entry age
-  matrix and an encode in one cycle, which may not meet 400 MHz. It finds
-  loads by line, so a write to other bytes of the line, or a snoop that
-  leaves the older load's value unchanged, also replays.
+- `make synth DESIGN=tky_lq_order` gave 49,338 cells, 436 flops and
+  6,005 um2, with a worst setup slack before placement of +37 ps at the WC
+  corner, on the path from a load-commit input to the candidate output under
+  the 40% input and output delays, and +1,175 ps register to register. The
+  unit has not been placed, so the small in-to-out margin is unconfirmed.
+- The load-load ordering search finds loads by line, so a write to other
+  bytes of the line, or a snoop after which the older load still reads the
+  old value, also replays the younger load.
 - CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
   8-core machine, above the ten-minute aim. The top-level builds and the
   mutant runs take most of it.
