@@ -217,7 +217,7 @@ covers it and says plainly where that has not been run yet.
      - The search part passes the unit test ``predicted_and_atomic_waits``
        of ``dv/unit/lq_order``. Atomic execution and predicted launches are
        not built, so the top-level fenced litmus tests with the predictor in
-       the steady state have not run.
+       the steady state (``lap_fence_block``) have not run.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -261,4 +261,4 @@ covers it and says plainly where that has not been run yet.
        ordering search until its address has matched.
      - The search part passes the unit test ``predicted_and_atomic_waits``
        of ``dv/unit/lq_order``. Predicted launches are not built, so the
-       top-level test has not run.
+       top-level test ``lap_snoop_wrong_address`` has not run.
