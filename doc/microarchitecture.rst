@@ -1002,9 +1002,10 @@ arbiter keeps every load off a set in the cycle the control pipe writes it
 line in C3. A load that read the line before the write was therefore in E0
 in C2 or earlier, and in S0 (C3+1) it is in E2 or E3, was in E3 one cycle
 before, or has its executed-load record. S0 compares all four, so the search
-does not depend on the cycle in which the record is written. A load in E1 or
-earlier in S0 reads the new line or misses. A load found in E2 or E3 that
-then misses is replayed needlessly at worst.
+does not depend on the cycle in which the record is written. A load in E1 in
+S0 was kept off the written banks in its E0, and a load that enters E0 in S0
+or later reads the new line or misses. A load found in E2 or E3 that then
+misses is replayed needlessly at worst.
 
 The request reaches ``m_rpl_*`` in C3+4. An older load that reads the new
 value enters E0 in C3+1 at the earliest and gives its result in C3+5, so the
