@@ -215,7 +215,12 @@ Targets and checks not met, and weaknesses found:
   unit has not been placed, so the small in-to-out margin is unconfirmed.
 - The load-load ordering search finds loads by line, so a write to other
   bytes of the line, or a snoop after which the older load still reads the
-  old value, also replays the younger load.
+  old value, also replays the younger load. An eviction made for an older
+  load's own miss replays the thread's younger loads that had read the
+  victim line, so conflict misses in one set cost extra replays. Neither
+  cost has been measured.
+- The load-load replay pulses (`ldld_evt` of `tky_lq_order`) are not
+  counted yet, so counter 5 stays at zero.
 - CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
   8-core machine, above the ten-minute aim. The top-level builds and the
   mutant runs take most of it.
