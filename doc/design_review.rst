@@ -260,5 +260,7 @@ covers it and says plainly where that has not been run yet.
      - A load launched on a predicted address counts as unread for the
        ordering search until its address has matched.
      - The search part passes the unit test ``predicted_and_atomic_waits``
-       of ``dv/unit/lq_order``. Predicted launches are not built, so the
-       top-level test ``lap_snoop_wrong_address`` has not run.
+       of ``dv/unit/lq_order``. The top-level test
+       ``lap_snoop_wrong_address`` passes, but predicted launches are not
+       built, so it checks only the snoop between the two loads and not the
+       wrong launch.

@@ -35,14 +35,16 @@ TESTS = {
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
-                "controls_effect", "partition_floor_latency"],
+                "controls_effect", "partition_floor_latency", "ldld_snoop_between_return_and_commit",
+                "lap_snoop_wrong_address"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
               "violation_younger_source", "violation_completion_order", "random_speculative",
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
-              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect"],
+              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect",
+              "ldld_snoop_between_return_and_commit", "lap_snoop_wrong_address"],
 }
 
 
@@ -56,8 +58,6 @@ ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedenc
 LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"
 LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, and AMO and LR are not executed, so the launches held "
                     "by AMO.aq and LR.aq cannot be run")
-LAP_ORDER_ISSUE = ("the load-address predictor and the load-load ordering search are not built, so two loads of one "
-                   "thread to one address can return values out of coherence order")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
     "lap_stride_steady": LAP_ISSUE,
@@ -66,12 +66,9 @@ SPECULATION_TESTS = {
     "lap_flush_repair": LAP_ISSUE,
     "lap_cross_context": LAP_ISSUE,
     "lap_fence_block": LAP_ATOMIC_ISSUE,
-    "lap_snoop_wrong_address": LAP_ORDER_ISSUE,
 }
 ATOMIC_ISSUE = ("AMO, LR and SC are not executed, so the store queue checker stops the run when an aligned atomic "
                 "is committed, and the atomic would never complete")
-LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
-              "snoop is not replayed when an older same-address load reads the new value")
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
 COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built; the eight counters count at most "
                  "one event per cycle, so two loads or two stores of a thread in one cycle count once, and the "
@@ -92,7 +89,6 @@ KNOWN_ISSUES = {
     ("default", "litmus_mp_acq_rel"): ATOMIC_ISSUE,
     ("default", "litmus_sb_amo"): ATOMIC_ISSUE,
     ("default", "trace_atomics"): ATOMIC_ISSUE,
-    ("default", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("default", "counters_exact"): COUNTER_ISSUE,
     ("small", "amo_all_ops"): ATOMIC_ISSUE,
     ("small", "amo_snoop_lock_bound"): ATOMIC_ISSUE,
@@ -102,7 +98,6 @@ KNOWN_ISSUES = {
     ("small", "sc_no_reservation"): ATOMIC_ISSUE,
     ("small", "sc_other_line"): ATOMIC_ISSUE,
     ("small", "trace_atomics"): ATOMIC_ISSUE,
-    ("small", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("small", "counters_exact"): COUNTER_ISSUE,
 }
 for _build in BUILDS:

@@ -128,8 +128,10 @@ Features not built in this release, each also in `doc/interface.rst`:
 
 - No load-address predictor. The launch tests `lap_stride_steady`,
   `lap_mismatch_sent`, `lap_mismatch_unsent`, `lap_flush_repair`,
-  `lap_cross_context`, `lap_fence_block` (which also needs atomics) and
-  `lap_snoop_wrong_address` are expected failures on both builds.
+  `lap_cross_context` and `lap_fence_block` (which also needs atomics) are
+  expected failures on both builds. `lap_snoop_wrong_address` passes, but
+  without launches it checks only a snoop between two same-address loads,
+  not the wrong-address launch it is written for.
 - No AMO, LR or SC execution. A misaligned atomic faults, but an aligned
   one never completes, so the core must not dispatch one. The store queue
   checker stops a simulation in which an aligned atomic is committed. The
