@@ -5,8 +5,8 @@ The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan, recomputed its budgets and reported only faults they could show. A
 second reading of the plan against the requirements added DR-11 to DR-16,
-and a review of the violation search and the predictors before their design
-added DR-18 and DR-20.
+and a review of the later units before their design added the rows from
+DR-17 on.
 Every fault below was fixed in the plan or, where the affected unit is not
 built yet, in the specification. The last column names the test or run that
 covers it and says plainly where that has not been run yet.
@@ -149,9 +149,17 @@ covers it and says plainly where that has not been run yet.
      - RVWMO violation
      - Every drain, AMO and successful SC write searches the other thread's
        LQ and pipes for the line, with the snoop-invalidation replay rule.
-     - Specified, not built (no load-load ordering search in this release).
-       The top-level test ``litmus_same_address_loads`` shows the forbidden
-       outcome and is kept as an expected failure.
+       The search (``tky_lq_order``) runs in the cycle after the control
+       pipe's C3 and covers loads in E2, E3 and the record, which are all
+       the loads that read the line before the write.
+     - Unit testbench ``dv/unit/lq_order`` against a model of the rule and
+       the bound checker ``tky_lq_order_sva``, which pass. The top-level
+       ``litmus_same_address_loads`` passes on both builds, and with the
+       drain search removed from a copy of the RTL it shows the forbidden
+       outcome in 5 of 25 rounds. The directed test of a snoop between a
+       younger load's data and its commit
+       (``ldld_snoop_between_return_and_commit``) passes. AMO and SC writes
+       are not built yet.
    * - DR-13
      - A drain to a set entered the control pipe at least every third cycle.
        A snoop or fill waiting for that set never found it free, because
@@ -199,20 +207,20 @@ covers it and says plainly where that has not been run yet.
        ``mdp_context_switch`` and ``mdp_context_flush`` pass on both
        builds.
    * - DR-17
-     - A load was launched on its predicted address while an older FENCE,
-       AMO.aq or LR.aq of its thread waited for the CSB to drain. A remote
-       store snooped the line, no older load was unread, and the load kept
-       its stale value, so the fenced store-buffering outcome appeared.
+     - A load launched on its predicted address while an older FENCE, AMO.aq
+       or LR.aq of its thread waited for the CSB kept its stale value after a
+       remote store snooped the line, because no older load was unread.
      - Ordering violation
-     - Predicted launches obey the fence and atomic block of issues. The
-       ordering search counts an incomplete older fence, AMO or LR of the
-       thread as an unread older load.
-     - Atomic half: every atomic and fence holds younger loads until it
-       completes through the SQ's blocking vector, and the SQ exports the
-       oldest incomplete fence, AMO or LR per thread (``sq_atomic_pending``,
-       ``sq_atomic_rob``). The predicted launch and the ordering search are
-       not built yet. Test plan: fenced litmus tests with the predictor in
-       the steady state, and AMO.aq and LR.aq variants.
+     - Predicted launches obey the fence and atomic block. The ordering
+       search counts the oldest incomplete fence, AMO or LR of the thread as
+       an unread older load.
+     - Every atomic and fence holds younger loads until it completes through
+       the SQ's blocking vector, and the SQ exports the oldest incomplete
+       fence, AMO or LR per thread (``sq_atomic_pending``,
+       ``sq_atomic_rob``). The search part passes the unit test
+       ``predicted_and_atomic_waits`` of ``dv/unit/lq_order``. Predicted
+       launches are not built, so the top-level fenced litmus tests with the
+       predictor in the steady state (``lap_fence_block``) have not run.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -260,3 +268,15 @@ covers it and says plainly where that has not been run yet.
        and ``mdp_clear_with_update``. All pass on both builds. The
        top-level ``alias_traces`` measures 0.74 replays per 1,000 loads but
        misses the early-issue target, see the README.
+   * - DR-21
+     - An older load launched on a wrong predicted address counted as having
+       read data. A snoop to the younger load's line kept the younger load,
+       the older one mismatched, re-ran and read the newer value.
+     - Ordering violation
+     - A load launched on a predicted address counts as unread for the
+       ordering search until its address has matched.
+     - The search part passes the unit test ``predicted_and_atomic_waits``
+       of ``dv/unit/lq_order``. The top-level test
+       ``lap_snoop_wrong_address`` passes, but predicted launches are not
+       built, so it checks only the snoop between the two loads and not the
+       wrong launch.

@@ -15,8 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
 
 // The atomic writes, the oldest incomplete fence, AMO or LR, and the atomic events are exports for
 // the load-load ordering search and the counters, which do not read them yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'xwr_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'sq_atomic_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'evt_amo'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'evt_sc_fail'*"
 

@@ -61,6 +61,7 @@ module tky_l1_cache #(
     output wire                        drain_done_valid,
     output wire [      `TKY_TID_W-1:0] drain_done_tid,
     output wire [  `TKY_CSB_IDX_W-1:0] drain_done_csb_idx,
+    output wire [`TKY_LINE_ADDR_W-1:0] drain_done_line,
     output wire                        drain_retry_valid,
     output wire [      `TKY_TID_W-1:0] drain_retry_tid,
     output wire [  `TKY_CSB_IDX_W-1:0] drain_retry_csb_idx,
@@ -273,7 +274,6 @@ module tky_l1_cache #(
   wire [                  `TKY_MSHR_IDX_W-1:0] atom_c3_miss_idx;
   wire                                         mshr_store_err_valid;
   wire                                         mshr_drain_error_valid;
-  wire [                 `TKY_LINE_ADDR_W-1:0] drain_done_line;
   wire                                         srsp_push;
   wire [                   `TKY_L2_SRSP_W-1:0] srsp_op;
   wire [                      `TKY_MESI_W-1:0] srsp_state;

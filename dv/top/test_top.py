@@ -38,7 +38,8 @@ TESTS = {
                 "controls_effect", "partition_floor_latency", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
-                "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop"],
+                "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
+                "lap_snoop_wrong_address"],
     "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
@@ -47,7 +48,8 @@ TESTS = {
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
               "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect",
               "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics",
-              "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop"],
+              "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
+              "lap_snoop_wrong_address"],
 }
 
 
@@ -61,8 +63,6 @@ ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedenc
 LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"
 LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, so no launch exists for AMO.aq or LR.aq to hold "
                     "back")
-LAP_ORDER_ISSUE = ("the load-address predictor and the load-load ordering search are not built, so two loads of one "
-                   "thread to one address can return values out of coherence order")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
     "lap_stride_steady": LAP_ISSUE,
@@ -71,10 +71,7 @@ SPECULATION_TESTS = {
     "lap_flush_repair": LAP_ISSUE,
     "lap_cross_context": LAP_ISSUE,
     "lap_fence_block": LAP_ATOMIC_ISSUE,
-    "lap_snoop_wrong_address": LAP_ORDER_ISSUE,
 }
-LDLD_ISSUE = ("there is no load-load ordering search on snoops, so a younger load that returned data before a "
-              "snoop is not replayed when an older same-address load reads the new value")
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
 COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built; the eight counters count at most "
                  "one event per cycle, so two loads or two stores of a thread in one cycle count once, and the "
@@ -82,9 +79,7 @@ COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built
 KNOWN_ISSUES = {
     ("default", "partition_floor_raise"): FLOOR_ISSUE,
     ("default", "reclaim_random"): RECLAIM_ISSUE,
-    ("default", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("default", "counters_exact"): COUNTER_ISSUE,
-    ("small", "ldld_snoop_between_return_and_commit"): LDLD_ISSUE,
     ("small", "counters_exact"): COUNTER_ISSUE,
 }
 for _build in BUILDS:

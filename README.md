@@ -45,6 +45,9 @@ on ASAP7.
   executed in the control pipe under a line lock of at most 32 (AMO) or 64 (LR)
   cycles, with one reservation per thread. FENCE. Accesses that cross an 8-byte
   word, a line or a page.
+- Load-load ordering search: snoops that take a line or its write permission,
+  evictions and the other thread's drains replay a load that read the line
+  while an older load of its thread had not read data yet.
 
 ## Using it
 
@@ -128,13 +131,10 @@ Features not built in this release, each also in `doc/interface.rst`:
 
 - No load-address predictor. The launch tests `lap_stride_steady`,
   `lap_mismatch_sent`, `lap_mismatch_unsent`, `lap_flush_repair`,
-  `lap_cross_context`, `lap_fence_block` and
-  `lap_snoop_wrong_address` (which also needs the load-load ordering
-  search) are expected failures on both builds.
-- No load-load ordering search on snoops, evictions or the other thread's
-  writes. Two loads of one thread to one address can return values out of
-  coherence order, which RVWMO forbids (`litmus_same_address_loads` and
-  `ldld_snoop_between_return_and_commit` are expected failures).
+  `lap_cross_context` and `lap_fence_block` are expected failures on both
+  builds. `lap_snoop_wrong_address` passes, but without launches it checks
+  only a snoop between two same-address loads, not the wrong-address launch
+  it is written for.
 - No reclaim replay after a floor or cap change. A thread below a raised LQ
   floor waited 187 cycles against the 64-cycle bound while the other thread
   held the entries (`partition_floor_raise` and `reclaim_random` are
@@ -211,6 +211,19 @@ Targets and checks not met, and weaknesses found:
   parks and comes back as an LQ replay a few cycles later.
 - The order-violation and other replay events are exported per cause
   (`rpl_evt`) but not yet counted by `tky_csr`.
+- `make synth DESIGN=tky_lq_order` gave 49,338 cells, 436 flops and
+  6,005 um2, with a worst setup slack before placement of +37 ps at the WC
+  corner, on the path from a load-commit input to the candidate output under
+  the 40% input and output delays, and +1,175 ps register to register. The
+  unit has not been placed, so the small in-to-out margin is unconfirmed.
+- The load-load ordering search finds loads by line, so a write to other
+  bytes of the line, or a snoop after which the older load still reads the
+  old value, also replays the younger load. An eviction made for an older
+  load's own miss replays the thread's younger loads that had read the
+  victim line, so conflict misses in one set cost extra replays. Neither
+  cost has been measured.
+- The load-load replay pulses (`ldld_evt` of `tky_lq_order`) are not
+  counted yet, so counter 5 stays at zero.
 - CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
   8-core machine, above the ten-minute aim. The top-level builds and the
   mutant runs take most of it.
