@@ -60,7 +60,8 @@ module tky_mdp #(
   localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
   localparam INDEX_W = `TKY_MDP_IDX_W;
   localparam SET_W = `TKY_SSID_W - `TKY_CTX_W;
-  localparam TAG_W = PART_W + SET_W;
+  localparam SQ_TAG_W = PART_W + SET_W;
+  localparam PC_TAG_W = 8;
   localparam LQ_W = `TKY_LQ_IDX_W;
   localparam SQ_W = `TKY_SQ_IDX_W;
   localparam DATA_W = `TKY_APB_DATA_W;
@@ -73,16 +74,26 @@ module tky_mdp #(
     end
   endfunction
 
+  // Keep PC bits 10:6 and a fold of bits 19:11 as the entry tag
+  function automatic [PC_TAG_W-1:0] pc_tag;
+    input [19:6] pc;
+    begin
+      pc_tag = {pc[13:11] ^ pc[16:14] ^ pc[19:17], pc[10:6]};
+    end
+  endfunction
+
   // Load and store lookup, stage 1
   reg  [              1:0] ld1_valid_reg;
   reg  [ 2*`TKY_TID_W-1:0] ld1_tid_reg;
   reg  [     2*HASH_W-1:0] ld1_hash_reg;
+  reg  [   2*PC_TAG_W-1:0] ld1_tag_reg;
   reg  [       2*LQ_W-1:0] ld1_lq_reg;
   reg  [2*`TKY_PRIV_W-1:0] ld1_priv_reg;
   reg                      st1_valid_reg;
   reg                      st1_store_reg;
   reg  [   `TKY_TID_W-1:0] st1_tid_reg;
   reg  [       HASH_W-1:0] st1_hash_reg;
+  reg  [     PC_TAG_W-1:0] st1_tag_reg;
   reg  [         SQ_W-1:0] st1_sq_reg;
 
   // Load lookup, stage 2
@@ -91,18 +102,22 @@ module tky_mdp #(
   reg  [ 2*`TKY_TID_W-1:0] ld2_tid_reg;
   reg  [              1:0] ld2_all_reg;
   reg  [              1:0] ld2_set_valid_reg;
-  reg  [      2*TAG_W-1:0] ld2_tag_reg;
+  reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
 
-  // PC index and partition of every LQ and SQ entry, for training
-  reg  [       HASH_W-1:0] lq_hash_reg       [0:LQ_DEPTH-1];
-  reg  [       PART_W-1:0] lq_part_reg       [0:LQ_DEPTH-1];
-  reg  [       HASH_W-1:0] sq_hash_reg       [0:SQ_DEPTH-1];
-  reg  [       PART_W-1:0] sq_part_reg       [0:SQ_DEPTH-1];
+  // PC index, tag and partition of every LQ and SQ entry, for training
+  reg  [       HASH_W-1:0] lq_hash_reg          [0:LQ_DEPTH-1];
+  reg  [     PC_TAG_W-1:0] lq_tag_reg           [0:LQ_DEPTH-1];
+  reg  [       PART_W-1:0] lq_part_reg          [0:LQ_DEPTH-1];
+  reg  [       HASH_W-1:0] sq_hash_reg          [0:SQ_DEPTH-1];
+  reg  [     PC_TAG_W-1:0] sq_tag_reg           [0:SQ_DEPTH-1];
+  reg  [       PART_W-1:0] sq_part_reg          [0:SQ_DEPTH-1];
 
   // Training stage
   reg                      train1_valid_reg;
   reg  [      INDEX_W-1:0] train1_load_reg;
+  reg  [     PC_TAG_W-1:0] train1_load_tag_reg;
   reg  [      INDEX_W-1:0] train1_store_reg;
+  reg  [     PC_TAG_W-1:0] train1_store_tag_reg;
 
   // Clear timer
   reg  [       DATA_W-1:0] timer_reg;
@@ -151,20 +166,25 @@ module tky_mdp #(
       .ENTRIES(`TKY_MDP_ENTRIES),
       .INDEX_W(INDEX_W),
       .PART_W (PART_W),
-      .SET_W  (SET_W)
+      .SET_W  (SET_W),
+      .TAG_W  (PC_TAG_W)
   ) u_table (
       .clk              (clk),
       .rst_n            (rst_n),
       .ld_index         (ld1_index),
+      .ld_tag           (ld1_tag_reg),
       .ld_alias         (tbl_ld_alias),
       .ld_set_valid     (tbl_ld_set_valid),
       .ld_set           (tbl_ld_set),
       .st_index         ({st1_part, st1_hash_reg}),
+      .st_tag           (st1_tag_reg),
       .st_set_valid     (tbl_st_set_valid),
       .st_set           (tbl_st_set),
       .train_valid      (train1_valid_reg),
       .train_load_index (train1_load_reg),
+      .train_load_tag   (train1_load_tag_reg),
       .train_store_index(train1_store_reg),
+      .train_store_tag  (train1_store_tag_reg),
       .flush_valid      (pflush_valid),
       .flush_part       ({pflush_tid, pflush_slot}),
       .clear            (clear_now)
@@ -172,17 +192,17 @@ module tky_mdp #(
 
   // Store-set tags of SQ entries, rewritten by every SQ dispatch
   wire st1_write = st1_valid_reg && !sq_release_wide[st1_sq_reg];
-  wire st1_tag = st1_store_reg && st1_ready && tbl_st_set_valid;
+  wire st1_live = st1_store_reg && st1_ready && tbl_st_set_valid;
   wire [2*SQ_DEPTH-1:0] sq_match;
 
   tky_mdp_sq #(
       .SQ_DEPTH(SQ_DEPTH),
-      .TAG_W   (TAG_W)
+      .TAG_W   (SQ_TAG_W)
   ) u_sq (
       .clk        (clk),
       .rst_n      (rst_n),
       .tag_valid  (st1_write),
-      .tag_live   (st1_tag),
+      .tag_live   (st1_live),
       .tag_sq_idx (st1_sq_reg),
       .tag        ({st1_part, tbl_st_set}),
       .srch_valid (srch_valid),
@@ -215,18 +235,20 @@ module tky_mdp #(
     for (k = 0; k < 2; k = k + 1) begin
       ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
       ld1_hash_reg[k*HASH_W+:HASH_W] <= pc_hash(s_disp_ld_pc[k*`TKY_PC_W+1+:2*HASH_W]);
+      ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= pc_tag(s_disp_ld_pc[k*`TKY_PC_W+6+:14]);
       ld1_priv_reg[k*`TKY_PRIV_W+:`TKY_PRIV_W] <=
           ctx_priv[s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W]*`TKY_PRIV_W+:`TKY_PRIV_W];
       ld2_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
       ld2_all_reg[k] <= tbl_ld_alias[k] || ld1_ssbd[k] || !ld1_ready[k];
       ld2_set_valid_reg[k] <= tbl_ld_set_valid[k];
-      ld2_tag_reg[k*TAG_W+:TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
+      ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
     end
     ld1_lq_reg <= disp_ld_lq_idx;
     ld2_lq_reg <= ld1_lq_reg;
     st1_store_reg <= s_disp_st_op == `TKY_SOP_STORE;
     st1_tid_reg <= s_disp_st_tid;
     st1_hash_reg <= pc_hash(s_disp_st_pc[2*HASH_W:1]);
+    st1_tag_reg <= pc_tag(s_disp_st_pc[19:6]);
     st1_sq_reg <= disp_st_sq_idx;
   end
 
@@ -239,6 +261,7 @@ module tky_mdp #(
       for (k = 0; k < 2; k = k + 1) begin
         if (ld1_valid_reg[k] && ld1_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
           lq_hash_reg[i] <= ld1_hash_reg[k*HASH_W+:HASH_W];
+          lq_tag_reg[i]  <= ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W];
           lq_part_reg[i] <= ld1_part[k*PART_W+:PART_W];
         end
       end
@@ -246,32 +269,39 @@ module tky_mdp #(
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
       if (st1_valid_reg && st1_sq_reg == i[SQ_W-1:0]) begin
         sq_hash_reg[i] <= st1_hash_reg;
+        sq_tag_reg[i]  <= st1_tag_reg;
         sq_part_reg[i] <= st1_part;
       end
     end
   end
 
   // Read the records of the violating pair
-  reg [HASH_W-1:0] train_load_hash;
-  reg [PART_W-1:0] train_load_part;
-  reg [HASH_W-1:0] train_store_hash;
-  reg [PART_W-1:0] train_store_part;
+  reg [  HASH_W-1:0] train_load_hash;
+  reg [PC_TAG_W-1:0] train_load_tag;
+  reg [  PART_W-1:0] train_load_part;
+  reg [  HASH_W-1:0] train_store_hash;
+  reg [PC_TAG_W-1:0] train_store_tag;
+  reg [  PART_W-1:0] train_store_part;
   always @* begin : read_records
     integer i;
 
     train_load_hash  = {HASH_W{1'b0}};
+    train_load_tag   = {PC_TAG_W{1'b0}};
     train_load_part  = {PART_W{1'b0}};
     train_store_hash = {HASH_W{1'b0}};
+    train_store_tag  = {PC_TAG_W{1'b0}};
     train_store_part = {PART_W{1'b0}};
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       if (train_lq_idx == i[LQ_W-1:0]) begin
         train_load_hash = lq_hash_reg[i];
+        train_load_tag  = lq_tag_reg[i];
         train_load_part = lq_part_reg[i];
       end
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
       if (train_sq_idx == i[SQ_W-1:0]) begin
         train_store_hash = sq_hash_reg[i];
+        train_store_tag  = sq_tag_reg[i];
         train_store_part = sq_part_reg[i];
       end
     end
@@ -284,8 +314,10 @@ module tky_mdp #(
   always @(posedge clk) begin : update_train
     if (!rst_n) train1_valid_reg <= 1'b0;
     else train1_valid_reg <= train_ok;
-    train1_load_reg  <= {train_load_part, train_load_hash};
+    train1_load_reg <= {train_load_part, train_load_hash};
     train1_store_reg <= {train_store_part, train_store_hash};
+    train1_load_tag_reg <= train_load_tag;
+    train1_store_tag_reg <= train_store_tag;
   end
 
   // Clear both tables every interval, never when the interval is zero

@@ -6,24 +6,29 @@ module tky_mdp_table #(
     parameter ENTRIES = `TKY_MDP_ENTRIES,
     parameter INDEX_W = `TKY_MDP_IDX_W,
     parameter PART_W  = `TKY_TID_W + `TKY_CTX_W,
-    parameter SET_W   = 3
+    parameter SET_W   = 3,
+    parameter TAG_W   = 8
 ) (
     input wire clk,
     input wire rst_n,
 
     // Dispatch lookups, two loads and one store
     input  wire [2*INDEX_W-1:0] ld_index,
+    input  wire [  2*TAG_W-1:0] ld_tag,
     output wire [          1:0] ld_alias,
     output wire [          1:0] ld_set_valid,
     output wire [  2*SET_W-1:0] ld_set,
     input  wire [  INDEX_W-1:0] st_index,
+    input  wire [    TAG_W-1:0] st_tag,
     output wire                 st_set_valid,
     output wire [    SET_W-1:0] st_set,
 
     // Training, read and written in one cycle
     input wire               train_valid,
     input wire [INDEX_W-1:0] train_load_index,
+    input wire [  TAG_W-1:0] train_load_tag,
     input wire [INDEX_W-1:0] train_store_index,
+    input wire [  TAG_W-1:0] train_store_tag,
 
     // Partition flush and interval clear
     input wire              flush_valid,
@@ -35,28 +40,38 @@ module tky_mdp_table #(
   localparam PART_ENTRIES = ENTRIES >> PART_W;
 
   // Valid bits and alias bits are flops so that a flush or clear takes one cycle
-  reg [ENTRIES-1:0] set_valid_reg;
-  reg [ENTRIES-1:0] set_valid_next;
-  reg [  SET_W-1:0] set_reg        [0:ENTRIES-1];
-  reg [ENTRIES-1:0] alias_reg;
-  reg [ENTRIES-1:0] alias_next;
+  reg  [ENTRIES-1:0] set_valid_reg;
+  reg  [ENTRIES-1:0] set_valid_next;
+  reg  [  SET_W-1:0] set_reg                              [0:ENTRIES-1];
+  reg  [  TAG_W-1:0] tag_reg                              [0:ENTRIES-1];
+  reg  [ENTRIES-1:0] alias_reg;
+  reg  [ENTRIES-1:0] alias_next;
 
-  // Read the dispatch ports
-  assign ld_alias[0] = alias_reg[ld_index[0+:INDEX_W]];
-  assign ld_alias[1] = alias_reg[ld_index[INDEX_W+:INDEX_W]];
-  assign ld_set_valid[0] = set_valid_reg[ld_index[0+:INDEX_W]];
-  assign ld_set_valid[1] = set_valid_reg[ld_index[INDEX_W+:INDEX_W]];
-  assign ld_set[0+:SET_W] = set_reg[ld_index[0+:INDEX_W]];
-  assign ld_set[SET_W+:SET_W] = set_reg[ld_index[INDEX_W+:INDEX_W]];
-  assign st_set_valid = set_valid_reg[st_index];
+  // Read the dispatch ports, where an entry of another PC reads as empty
+  wire [        1:0] ld_hit;
+  wire               st_hit = tag_reg[st_index] == st_tag;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld
+      wire [INDEX_W-1:0] index = ld_index[g*INDEX_W+:INDEX_W];
+
+      assign ld_hit[g] = tag_reg[index] == ld_tag[g*TAG_W+:TAG_W];
+      assign ld_alias[g] = alias_reg[index] && ld_hit[g];
+      assign ld_set_valid[g] = set_valid_reg[index] && ld_hit[g];
+      assign ld_set[g*SET_W+:SET_W] = set_reg[index];
+    end
+  endgenerate
+
+  assign st_set_valid = set_valid_reg[st_index] && st_hit;
   assign st_set = set_reg[st_index];
 
   // Merge the load and the store into the lower of their sets, or a new set named by the load
-  wire             load_valid = set_valid_reg[train_load_index];
-  wire             store_valid = set_valid_reg[train_store_index];
+  wire load_valid = set_valid_reg[train_load_index] && tag_reg[train_load_index] == train_load_tag;
+  wire store_valid = set_valid_reg[train_store_index] && tag_reg[train_store_index] == train_store_tag;
   wire [SET_W-1:0] load_set = set_reg[train_load_index];
   wire [SET_W-1:0] store_set = set_reg[train_store_index];
-  reg  [SET_W-1:0] merged_set;
+  reg [SET_W-1:0] merged_set;
   always @* begin : merge_sets
     if (load_valid && store_valid) merged_set = (load_set < store_set) ? load_set : store_set;
     else if (load_valid) merged_set = load_set;
@@ -80,9 +95,11 @@ module tky_mdp_table #(
         alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
       end
     end
+    // The store's entry may have belonged to a load of another PC, whose alias bit goes with it
     if (train_write) begin
       set_valid_next[train_load_index] = 1'b1;
       set_valid_next[train_store_index] = 1'b1;
+      alias_next[train_store_index] = 1'b0;
       alias_next[train_load_index] = 1'b1;
     end
   end
@@ -97,11 +114,19 @@ module tky_mdp_table #(
     end
   end
 
-  // Set numbers are datapath, written only with their valid bit
+  // Set numbers and tags are datapath, written only with their valid bit
   always @(posedge clk) begin : update_sets
     if (train_write) begin
-      set_reg[train_load_index]  <= merged_set;
       set_reg[train_store_index] <= merged_set;
+      set_reg[train_load_index]  <= merged_set;
+    end
+  end
+
+  // Write the load's tag last, so it owns an entry that the pair shares
+  always @(posedge clk) begin : update_tags
+    if (train_write) begin
+      tag_reg[train_store_index] <= train_store_tag;
+      tag_reg[train_load_index]  <= train_load_tag;
     end
   end
 

@@ -5,19 +5,29 @@
 module tky_mdp_table_sva #(
     parameter ENTRIES = `TKY_MDP_ENTRIES,
     parameter INDEX_W = `TKY_MDP_IDX_W,
-    parameter PART_W  = `TKY_TID_W + `TKY_CTX_W
+    parameter PART_W  = `TKY_TID_W + `TKY_CTX_W,
+    parameter TAG_W   = 8
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire               train_valid,
-    input wire               train_write,
-    input wire [INDEX_W-1:0] train_load_index,
-    input wire [INDEX_W-1:0] train_store_index,
-    input wire               flush_valid,
-    input wire [ PART_W-1:0] flush_part,
-    input wire               clear,
-    input wire [ENTRIES-1:0] set_valid_reg,
-    input wire [ENTRIES-1:0] alias_reg
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [2*INDEX_W-1:0] ld_index,
+    input wire [  2*TAG_W-1:0] ld_tag,
+    input wire [          1:0] ld_alias,
+    input wire [          1:0] ld_set_valid,
+    input wire [  INDEX_W-1:0] st_index,
+    input wire [    TAG_W-1:0] st_tag,
+    input wire                 st_set_valid,
+    input wire                 train_valid,
+    input wire                 train_write,
+    input wire [  INDEX_W-1:0] train_load_index,
+    input wire [    TAG_W-1:0] train_load_tag,
+    input wire [  INDEX_W-1:0] train_store_index,
+    input wire [    TAG_W-1:0] train_store_tag,
+    input wire                 flush_valid,
+    input wire [   PART_W-1:0] flush_part,
+    input wire                 clear,
+    input wire [  ENTRIES-1:0] set_valid_reg,
+    input wire [  ENTRIES-1:0] alias_reg
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
@@ -58,6 +68,40 @@ module tky_mdp_table_sva #(
     end
   end
 
+  // Shadow the tag of every trained entry, the load's written last
+  reg [  TAG_W-1:0] tag_shadow_reg    [0:ENTRIES-1];
+  reg               train_d1_reg;
+  reg [INDEX_W-1:0] train_load_d1_reg;
+  always @(posedge clk) begin
+    if (train_write) begin
+      tag_shadow_reg[train_store_index] <= train_store_tag;
+      tag_shadow_reg[train_load_index]  <= train_load_tag;
+    end
+    train_d1_reg <= train_write;
+    train_load_d1_reg <= train_load_index;
+  end
+
+  // Report a hit only for the PC that trained the entry
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld
+      wire [INDEX_W-1:0] index = ld_index[g*INDEX_W+:INDEX_W];
+
+      assert property (@(posedge clk) disable iff (off)
+                       ld_alias[g] || ld_set_valid[g] |-> tag_shadow_reg[index] == ld_tag[g*TAG_W+:TAG_W])
+      else $error("mdp table: load port %0d hit on entry %0d of another tag", g, index);
+    end
+  endgenerate
+
+  assert property (@(posedge clk) disable iff (off)
+                   st_set_valid |-> tag_shadow_reg[st_index] == st_tag)
+  else $error("mdp table: store port hit on entry %0d of another tag", st_index);
+
+  // Leave the load's alias bit set after its update
+  assert property (@(posedge clk) disable iff (off)
+                   live_d1_reg && train_d1_reg |-> alias_reg[train_load_d1_reg])
+  else $error("mdp table: alias bit %0d not set by its update", train_load_d1_reg);
+
   // Train inside one partition
   assert property (@(posedge clk) disable iff (off)
                    train_valid |-> train_load_index[INDEX_W-1:LOCAL_W] == train_store_index[INDEX_W-1:LOCAL_W])
@@ -84,14 +128,24 @@ endmodule
 bind tky_mdp_table tky_mdp_table_sva #(
     .ENTRIES(ENTRIES),
     .INDEX_W(INDEX_W),
-    .PART_W (PART_W)
+    .PART_W (PART_W),
+    .TAG_W  (TAG_W)
 ) u_tky_mdp_table_sva (
     .clk              (clk),
     .rst_n            (rst_n),
+    .ld_index         (ld_index),
+    .ld_tag           (ld_tag),
+    .ld_alias         (ld_alias),
+    .ld_set_valid     (ld_set_valid),
+    .st_index         (st_index),
+    .st_tag           (st_tag),
+    .st_set_valid     (st_set_valid),
     .train_valid      (train_valid),
     .train_write      (train_write),
     .train_load_index (train_load_index),
+    .train_load_tag   (train_load_tag),
     .train_store_index(train_store_index),
+    .train_store_tag  (train_store_tag),
     .flush_valid      (flush_valid),
     .flush_part       (flush_part),
     .clear            (clear),

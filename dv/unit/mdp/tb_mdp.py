@@ -23,6 +23,12 @@ def pc_index(pc):
     return ((pc >> 1) ^ (pc >> 6)) & (PART_ENTRIES - 1)
 
 
+def pc_tag(pc):
+    """Entry tag: PC bits 10:6, with bits 19:11 folded into three more bits."""
+    fold = (pc >> 11 ^ pc >> 14 ^ pc >> 17) & 7
+    return fold << 5 | (pc >> 6) & 31
+
+
 def table_index(thread, slot, pc):
     return (thread * SLOTS + slot) * PART_ENTRIES + pc_index(pc)
 
@@ -37,8 +43,9 @@ class MdpModel:
         self.set_valid = [0] * 256
         self.set_id = [0] * 256
         self.alias = [0] * 256
+        self.tag = [None] * 256
         self.tags = {}            # SQ index -> (partition, set) of a live tagged store
-        self.lq_record = {}       # LQ index -> (partition, PC index)
+        self.lq_record = {}       # LQ index -> (partition, PC index, tag)
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
         self.stage1_store = None
@@ -48,7 +55,7 @@ class MdpModel:
         self.stats = {"all_alias": 0, "all_ssbd": 0, "all_unready": 0, "set_wait": 0,
                       "zero": 0, "dropped": 0, "trained": 0,
                       "train_in_clear": 0, "train_flushed": 0, "train_cross": 0, "clears": 0,
-                      "tagged": 0}
+                      "tagged": 0, "tag_miss": 0}
 
     def clear_now(self, interval):
         return interval != 0 and self.timer + 1 >= interval
@@ -90,17 +97,21 @@ class MdpModel:
             tid = load["tid"]
             part = tid * SLOTS + inp["ctx_slot"][tid]
             index = part * PART_ENTRIES + pc_index(load["pc"])
-            load["record"] = (part, pc_index(load["pc"]))
+            load["record"] = (part, pc_index(load["pc"]), pc_tag(load["pc"]))
             if load["lq"] in inp["lq_release"]:
                 st["dropped"] += 1
                 continue
             ssbd = inp["ssbd"] >> (4 * tid + load["priv"]) & 1
             ready = inp["ctx_ready"][tid]
             entry = {"lq": load["lq"], "tid": tid, "all": False, "set": None}
-            if self.alias[index] or ssbd or not ready:
+            hit = self.tag[index] == pc_tag(load["pc"])
+            if (self.alias[index] or self.set_valid[index]) and not hit:
+                st["tag_miss"] += 1
+            alias = self.alias[index] and hit
+            if alias or ssbd or not ready:
                 entry["all"] = True
-                st["all_alias" if self.alias[index] else "all_ssbd" if ssbd else "all_unready"] += 1
-            elif self.set_valid[index]:
+                st["all_alias" if alias else "all_ssbd" if ssbd else "all_unready"] += 1
+            elif self.set_valid[index] and hit:
                 entry["set"] = (part, self.set_id[index])
                 st["set_wait"] += 1
             else:
@@ -113,9 +124,9 @@ class MdpModel:
             tid = store["tid"]
             part = tid * SLOTS + inp["ctx_slot"][tid]
             index = part * PART_ENTRIES + pc_index(store["pc"])
-            store["record"] = (part, pc_index(store["pc"]))
+            store["record"] = (part, pc_index(store["pc"]), pc_tag(store["pc"]))
             if (store["op"] == SOP_STORE and inp["ctx_ready"][tid] and self.set_valid[index]
-                    and store["sq"] not in inp["sq_release"]):
+                    and self.tag[index] == pc_tag(store["pc"]) and store["sq"] not in inp["sq_release"]):
                 new_tag = (store["sq"], (part, self.set_id[index]))
             else:
                 # A dispatch without a set leaves its SQ entry in no set
@@ -124,14 +135,15 @@ class MdpModel:
         # Training presented last cycle: merge against the tables of this cycle
         train_write = None
         if self.train_stage is not None:
-            (lpart, lidx), (spart, sidx) = self.train_stage
+            (lpart, lidx, ltag), (spart, sidx, stag) = self.train_stage
             load_index = lpart * PART_ENTRIES + lidx
             store_index = spart * PART_ENTRIES + sidx
             flush_part = inp["flush"]
             if flush_part == lpart:
                 st["train_flushed"] += 1
             else:
-                lv, sv = self.set_valid[load_index], self.set_valid[store_index]
+                lv = self.set_valid[load_index] and self.tag[load_index] == ltag
+                sv = self.set_valid[store_index] and self.tag[store_index] == stag
                 ls, ss = self.set_id[load_index], self.set_id[store_index]
                 if lv and sv:
                     merged = min(ls, ss)
@@ -141,7 +153,7 @@ class MdpModel:
                     merged = ss
                 else:
                     merged = lidx % SETS_PER_PART
-                train_write = (load_index, store_index, merged)
+                train_write = (load_index, ltag, store_index, stag, merged)
                 st["trained"] += 1
                 if clear:
                     st["train_in_clear"] += 1
@@ -175,10 +187,13 @@ class MdpModel:
                 self.set_valid[i] = 0
                 self.alias[i] = 0
         if train_write is not None:
-            load_index, store_index, merged = train_write
-            for i in (load_index, store_index):
+            # The store's entry is written first, so the load owns an entry that both share
+            load_index, ltag, store_index, stag, merged = train_write
+            for i, tag in ((store_index, stag), (load_index, ltag)):
                 self.set_valid[i] = 1
                 self.set_id[i] = merged
+                self.tag[i] = tag
+            self.alias[store_index] = 0
             self.alias[load_index] = 1
 
         # Store-set tags
@@ -540,45 +555,61 @@ async def reset_mid_traffic(dut):
     report(dut, "reset_mid_traffic", bench)
 
 
+class Directed:
+    """Single dispatches and training steps on thread 0 for the directed tests."""
+
+    def __init__(self, bench):
+        self.bench = bench
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.bench.step(self.bench.quiet_inputs())
+
+    async def store(self, sq, pc):
+        inp = self.bench.quiet_inputs()
+        inp["store"] = (sq, 0, pc, SOP_STORE)
+        await self.bench.step(inp)
+
+    async def load(self, lq, pc):
+        """Dispatch one load and return its wait mask two cycles later."""
+        inp = self.bench.quiet_inputs()
+        inp["loads"][0] = (lq, 0, pc)
+        await self.bench.step(inp)
+        await self.idle(1)
+        preds = await self.bench.step(self.bench.quiet_inputs())
+        assert preds[0] is not None and preds[0][0] == lq, "no prediction two cycles after dispatch"
+        return preds[0][1]
+
+    async def train(self, lq, sq):
+        inp = self.bench.quiet_inputs()
+        inp["train"] = (0, lq, sq)
+        await self.bench.step(inp)
+        await self.idle(2)
+
+
+def pc_with(index, avoid=()):
+    pc = 0x6000
+    while pc_index(pc) != index or pc in avoid:
+        pc += 2
+    return pc
+
+
+# PC bits 11 and 14 fold into the same tag bit, so this change keeps both the index and the tag
+SAME_ENTRY = (1 << 11) | (1 << 14)
+
+
 @cocotb.test()
 async def every_store_of_the_set(dut):
     """A load of a set waits for every live store of that set, not only the youngest."""
     bench = await start(dut, 25)
+    run = Directed(bench)
+    dispatch_store, dispatch_load, train = run.store, run.load, run.train
 
-    def pc_with(index, avoid):
-        pc = 0x6000
-        while pc_index(pc) != index or pc in avoid:
-            pc += 2
-        return pc
-
-    load_a = pc_with(3, ())
-    store_a = pc_with(9, ())
-    store_b = pc_with(17, ())
-    load_b = pc_with(9, (store_a,))
-
-    async def idle(cycles):
-        for _ in range(cycles):
-            await bench.step(bench.quiet_inputs())
-
-    async def dispatch_store(sq, pc):
-        inp = bench.quiet_inputs()
-        inp["store"] = (sq, 0, pc, SOP_STORE)
-        await bench.step(inp)
-
-    async def dispatch_load(lq, pc):
-        inp = bench.quiet_inputs()
-        inp["loads"][0] = (lq, 0, pc)
-        await bench.step(inp)
-        await idle(1)
-        preds = await bench.step(bench.quiet_inputs())
-        assert preds[0] is not None and preds[0][0] == lq, "no prediction two cycles after dispatch"
-        return preds[0][1]
-
-    async def train(lq, sq):
-        inp = bench.quiet_inputs()
-        inp["train"] = (0, lq, sq)
-        await bench.step(inp)
-        await idle(2)
+    load_a = pc_with(3)
+    store_a = pc_with(9)
+    store_b = pc_with(17)
+    load_b = store_a ^ SAME_ENTRY
+    assert pc_index(load_b) == pc_index(store_a) and pc_tag(load_b) == pc_tag(store_a)
 
     # Train load A against store A, then against store B: one set holds all three PCs
     await dispatch_store(3, store_a)
@@ -587,7 +618,7 @@ async def every_store_of_the_set(dut):
     await train(1, 3)
     await train(1, 4)
 
-    # Load B shares store A's index, so it has the set but no alias bit
+    # Load B reads store A's entry, so it has the set but no alias bit
     await dispatch_store(10, store_a)
     await dispatch_store(11, store_b)
     mask = await dispatch_load(5, load_b)
@@ -674,3 +705,43 @@ async def adversary_retraining(dut):
         assert await predict(22 + n, 0, pc) == 0, f"victim load {pc:#x} steered by the adversary"
     report(dut, "adversary_retraining", bench)
     assert bench.model.stats["trained"] > 250, "too little adversary training"
+
+
+@cocotb.test()
+async def tagged_entries(dut):
+    """PCs that share an index but not a tag never read each other's alias bit or store set."""
+    bench = await start(dut, 27)
+    run = Directed(bench)
+    load_a = pc_with(5)
+    load_b = load_a + 0x800
+    store_a = pc_with(12)
+    store_b = store_a + 0x800
+    assert pc_index(load_a) == pc_index(load_b) and pc_tag(load_a) != pc_tag(load_b)
+    assert pc_index(store_a) == pc_index(store_b) and pc_tag(store_a) != pc_tag(store_b)
+
+    # Train load A against store A: load B and store B miss on the tags
+    await run.store(1, store_a)
+    assert await run.load(1, load_a) == 0, "untrained load must not wait"
+    await run.train(1, 1)
+    assert await run.load(2, load_a) == ALL_ONES, "trained load must wait for every older store"
+    assert await run.load(3, load_b) == 0, "load of another PC read load A's alias bit"
+    # A load that reads store A's entry sees which stores joined the set
+    await run.store(2, store_b)
+    await run.store(3, store_a)
+    mask = await run.load(8, store_a ^ SAME_ENTRY)
+    assert mask == 1 << 3, f"set mask {mask:#x}, expected store A's SQ entry 3 only"
+
+    # Train load B: it takes the entry over, and load A no longer waits
+    await run.train(3, 2)
+    assert await run.load(4, load_b) == ALL_ONES, "trained load B must wait for every older store"
+    assert await run.load(5, load_a) == 0, "replaced entry still holds load A"
+
+    # A store of another PC trained into load B's entry takes it over and drops its alias bit
+    store_c = load_b ^ (1 << 12)
+    assert pc_index(store_c) == pc_index(load_b) and pc_tag(store_c) != pc_tag(load_b)
+    await run.store(4, store_c)
+    await run.load(6, pc_with(20))
+    await run.train(6, 4)
+    assert await run.load(7, load_b) == 0, "load B kept an alias bit in a store's entry"
+    assert bench.model.stats["tag_miss"] >= 3, "too few tag misses exercised"
+    dut._log.info("tagged_entries: checked %s, model %s", bench.checked, bench.model.stats)
