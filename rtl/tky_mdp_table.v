@@ -42,23 +42,24 @@ module tky_mdp_table #(
   // Valid bits and alias bits are flops so that a flush or clear takes one cycle
   reg  [ENTRIES-1:0] set_valid_reg;
   reg  [ENTRIES-1:0] set_valid_next;
-  reg  [  SET_W-1:0] set_reg                              [0:ENTRIES-1];
-  reg  [  TAG_W-1:0] tag_reg                              [0:ENTRIES-1];
+  reg  [  SET_W-1:0] set_reg                                  [0:ENTRIES-1];
+  reg  [  TAG_W-1:0] set_tag_reg                              [0:ENTRIES-1];
   reg  [ENTRIES-1:0] alias_reg;
   reg  [ENTRIES-1:0] alias_next;
+  reg  [  TAG_W-1:0] alias_tag_reg                            [0:ENTRIES-1];
 
   // Read the dispatch ports, where an entry of another PC reads as empty
-  wire [        1:0] ld_hit;
-  wire               st_hit = tag_reg[st_index] == st_tag;
+  wire               st_hit = set_tag_reg[st_index] == st_tag;
 
   genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld
       wire [INDEX_W-1:0] index = ld_index[g*INDEX_W+:INDEX_W];
 
-      assign ld_hit[g] = tag_reg[index] == ld_tag[g*TAG_W+:TAG_W];
-      assign ld_alias[g] = alias_reg[index] && ld_hit[g];
-      assign ld_set_valid[g] = set_valid_reg[index] && ld_hit[g];
+      wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
+
+      assign ld_alias[g] = alias_reg[index] && alias_tag_reg[index] == tag;
+      assign ld_set_valid[g] = set_valid_reg[index] && set_tag_reg[index] == tag;
       assign ld_set[g*SET_W+:SET_W] = set_reg[index];
     end
   endgenerate
@@ -67,8 +68,9 @@ module tky_mdp_table #(
   assign st_set = set_reg[st_index];
 
   // Merge the load and the store into the lower of their sets, or a new set named by the load
-  wire load_valid = set_valid_reg[train_load_index] && tag_reg[train_load_index] == train_load_tag;
-  wire store_valid = set_valid_reg[train_store_index] && tag_reg[train_store_index] == train_store_tag;
+  wire load_valid = set_valid_reg[train_load_index] && set_tag_reg[train_load_index] == train_load_tag;
+  wire store_valid = set_valid_reg[train_store_index] &&
+      set_tag_reg[train_store_index] == train_store_tag;
   wire [SET_W-1:0] load_set = set_reg[train_load_index];
   wire [SET_W-1:0] store_set = set_reg[train_store_index];
   reg [SET_W-1:0] merged_set;
@@ -95,11 +97,9 @@ module tky_mdp_table #(
         alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
       end
     end
-    // The store's entry may have belonged to a load of another PC, whose alias bit goes with it
     if (train_write) begin
       set_valid_next[train_load_index] = 1'b1;
       set_valid_next[train_store_index] = 1'b1;
-      alias_next[train_store_index] = 1'b0;
       alias_next[train_load_index] = 1'b1;
     end
   end
@@ -114,19 +114,20 @@ module tky_mdp_table #(
     end
   end
 
-  // Set numbers and tags are datapath, written only with their valid bit
+  // Set numbers and tags are datapath, written only with their valid bits
   always @(posedge clk) begin : update_sets
     if (train_write) begin
-      set_reg[train_store_index] <= merged_set;
       set_reg[train_load_index]  <= merged_set;
+      set_reg[train_store_index] <= merged_set;
     end
   end
 
-  // Write the load's tag last, so it owns an entry that the pair shares
+  // Write the store's set tag last, because the load is held by its alias bit anyway
   always @(posedge clk) begin : update_tags
     if (train_write) begin
-      tag_reg[train_store_index] <= train_store_tag;
-      tag_reg[train_load_index]  <= train_load_tag;
+      set_tag_reg[train_load_index]   <= train_load_tag;
+      set_tag_reg[train_store_index]  <= train_store_tag;
+      alias_tag_reg[train_load_index] <= train_load_tag;
     end
   end
 

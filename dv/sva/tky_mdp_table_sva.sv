@@ -68,14 +68,16 @@ module tky_mdp_table_sva #(
     end
   end
 
-  // Shadow the tag of every trained entry, the load's written last
-  reg [  TAG_W-1:0] tag_shadow_reg    [0:ENTRIES-1];
+  // Shadow the tags of every trained entry, the store's set tag written last
+  reg [  TAG_W-1:0] set_tag_shadow_reg  [0:ENTRIES-1];
+  reg [  TAG_W-1:0] alias_tag_shadow_reg[0:ENTRIES-1];
   reg               train_d1_reg;
   reg [INDEX_W-1:0] train_load_d1_reg;
   always @(posedge clk) begin
     if (train_write) begin
-      tag_shadow_reg[train_store_index] <= train_store_tag;
-      tag_shadow_reg[train_load_index]  <= train_load_tag;
+      set_tag_shadow_reg[train_load_index]   <= train_load_tag;
+      set_tag_shadow_reg[train_store_index]  <= train_store_tag;
+      alias_tag_shadow_reg[train_load_index] <= train_load_tag;
     end
     train_d1_reg <= train_write;
     train_load_d1_reg <= train_load_index;
@@ -86,15 +88,20 @@ module tky_mdp_table_sva #(
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld
       wire [INDEX_W-1:0] index = ld_index[g*INDEX_W+:INDEX_W];
+      wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
 
       assert property (@(posedge clk) disable iff (off)
-                       ld_alias[g] || ld_set_valid[g] |-> tag_shadow_reg[index] == ld_tag[g*TAG_W+:TAG_W])
-      else $error("mdp table: load port %0d hit on entry %0d of another tag", g, index);
+                       ld_alias[g] |-> alias_tag_shadow_reg[index] == tag)
+      else $error("mdp table: load port %0d alias hit on entry %0d of another tag", g, index);
+
+      assert property (@(posedge clk) disable iff (off)
+                       ld_set_valid[g] |-> set_tag_shadow_reg[index] == tag)
+      else $error("mdp table: load port %0d set hit on entry %0d of another tag", g, index);
     end
   endgenerate
 
   assert property (@(posedge clk) disable iff (off)
-                   st_set_valid |-> tag_shadow_reg[st_index] == st_tag)
+                   st_set_valid |-> set_tag_shadow_reg[st_index] == st_tag)
   else $error("mdp table: store port hit on entry %0d of another tag", st_index);
 
   // Leave the load's alias bit set after its update

@@ -43,7 +43,8 @@ class MdpModel:
         self.set_valid = [0] * 256
         self.set_id = [0] * 256
         self.alias = [0] * 256
-        self.tag = [None] * 256
+        self.set_tag = [None] * 256
+        self.alias_tag = [None] * 256
         self.tags = {}            # SQ index -> (partition, set) of a live tagged store
         self.lq_record = {}       # LQ index -> (partition, PC index, tag)
         self.sq_record = {}
@@ -104,14 +105,15 @@ class MdpModel:
             ssbd = inp["ssbd"] >> (4 * tid + load["priv"]) & 1
             ready = inp["ctx_ready"][tid]
             entry = {"lq": load["lq"], "tid": tid, "all": False, "set": None}
-            hit = self.tag[index] == pc_tag(load["pc"])
-            if (self.alias[index] or self.set_valid[index]) and not hit:
+            tag = pc_tag(load["pc"])
+            alias = self.alias[index] and self.alias_tag[index] == tag
+            has_set = self.set_valid[index] and self.set_tag[index] == tag
+            if (self.alias[index] and not alias) or (self.set_valid[index] and not has_set):
                 st["tag_miss"] += 1
-            alias = self.alias[index] and hit
             if alias or ssbd or not ready:
                 entry["all"] = True
                 st["all_alias" if alias else "all_ssbd" if ssbd else "all_unready"] += 1
-            elif self.set_valid[index] and hit:
+            elif has_set:
                 entry["set"] = (part, self.set_id[index])
                 st["set_wait"] += 1
             else:
@@ -126,7 +128,7 @@ class MdpModel:
             index = part * PART_ENTRIES + pc_index(store["pc"])
             store["record"] = (part, pc_index(store["pc"]), pc_tag(store["pc"]))
             if (store["op"] == SOP_STORE and inp["ctx_ready"][tid] and self.set_valid[index]
-                    and self.tag[index] == pc_tag(store["pc"]) and store["sq"] not in inp["sq_release"]):
+                    and self.set_tag[index] == pc_tag(store["pc"]) and store["sq"] not in inp["sq_release"]):
                 new_tag = (store["sq"], (part, self.set_id[index]))
             else:
                 # A dispatch without a set leaves its SQ entry in no set
@@ -142,8 +144,8 @@ class MdpModel:
             if flush_part == lpart:
                 st["train_flushed"] += 1
             else:
-                lv = self.set_valid[load_index] and self.tag[load_index] == ltag
-                sv = self.set_valid[store_index] and self.tag[store_index] == stag
+                lv = self.set_valid[load_index] and self.set_tag[load_index] == ltag
+                sv = self.set_valid[store_index] and self.set_tag[store_index] == stag
                 ls, ss = self.set_id[load_index], self.set_id[store_index]
                 if lv and sv:
                     merged = min(ls, ss)
@@ -187,14 +189,14 @@ class MdpModel:
                 self.set_valid[i] = 0
                 self.alias[i] = 0
         if train_write is not None:
-            # The store's entry is written first, so the load owns an entry that both share
+            # The store's set entry is written last, so it owns a set entry that both share
             load_index, ltag, store_index, stag, merged = train_write
-            for i, tag in ((store_index, stag), (load_index, ltag)):
+            for i, tag in ((load_index, ltag), (store_index, stag)):
                 self.set_valid[i] = 1
                 self.set_id[i] = merged
-                self.tag[i] = tag
-            self.alias[store_index] = 0
+                self.set_tag[i] = tag
             self.alias[load_index] = 1
+            self.alias_tag[load_index] = ltag
 
         # Store-set tags
         for sq in resolved:
@@ -326,7 +328,8 @@ class Bench:
             idx = self.sq_free.pop(rng.randrange(len(self.sq_free)))
             t = rng.choice(threads)
             op = SOP_STORE if rng.random() < 0.9 else rng.choice((SOP_AMO, SOP_FENCE))
-            pc = rng.choice(self.st_pcs + self.ld_pcs[:2])
+            # Give some stores a load PC, so that loads read store-set entries without an alias bit
+            pc = rng.choice(self.st_pcs + self.ld_pcs[:6])
             inp["store"] = (idx, t, pc, op)
 
         inp["ctx_slot"] = list(self.ctx_slot)
@@ -503,7 +506,7 @@ async def train_and_predict(dut):
     """Random dispatch, resolution, release and training with colliding PCs, no clear."""
     bench = await start(dut, 21)
     bench.pick_pcs(24, 12)
-    await bench.run(6000)
+    await bench.run(8000)
     report(dut, "train_and_predict", bench)
     st = bench.model.stats
     assert bench.checked["nonzero"] > 50, "too few store-set waits exercised"
@@ -736,12 +739,15 @@ async def tagged_entries(dut):
     assert await run.load(4, load_b) == ALL_ONES, "trained load B must wait for every older store"
     assert await run.load(5, load_a) == 0, "replaced entry still holds load A"
 
-    # A store of another PC trained into load B's entry takes it over and drops its alias bit
+    # A store of another PC trained at load B's index takes the set entry but leaves the alias bit
     store_c = load_b ^ (1 << 12)
     assert pc_index(store_c) == pc_index(load_b) and pc_tag(store_c) != pc_tag(load_b)
     await run.store(4, store_c)
     await run.load(6, pc_with(20))
     await run.train(6, 4)
-    assert await run.load(7, load_b) == 0, "load B kept an alias bit in a store's entry"
+    assert await run.load(7, load_b) == ALL_ONES, "a store's training dropped load B's alias bit"
+    await run.store(5, store_c)
+    mask = await run.load(9, store_c ^ SAME_ENTRY)
+    assert mask == 1 << 5, f"set mask {mask:#x}, expected store C's SQ entry 5 only"
     assert bench.model.stats["tag_miss"] >= 3, "too few tag misses exercised"
     dut._log.info("tagged_entries: checked %s, model %s", bench.checked, bench.model.stats)
