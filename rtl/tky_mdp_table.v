@@ -46,6 +46,8 @@ module tky_mdp_table #(
   reg  [  TAG_W-1:0] set_tag_reg                              [0:ENTRIES-1];
   reg  [ENTRIES-1:0] alias_reg;
   reg  [ENTRIES-1:0] alias_next;
+  reg  [ENTRIES-1:0] shared_reg;
+  reg  [ENTRIES-1:0] shared_next;
   reg  [  TAG_W-1:0] alias_tag_reg                            [0:ENTRIES-1];
 
   // Read the dispatch ports, where an entry of another PC reads as empty
@@ -55,10 +57,9 @@ module tky_mdp_table #(
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld
       wire [INDEX_W-1:0] index = ld_index[g*INDEX_W+:INDEX_W];
-
       wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
 
-      assign ld_alias[g] = alias_reg[index] && alias_tag_reg[index] == tag;
+      assign ld_alias[g] = alias_reg[index] && (shared_reg[index] || alias_tag_reg[index] == tag);
       assign ld_set_valid[g] = set_valid_reg[index] && set_tag_reg[index] == tag;
       assign ld_set[g*SET_W+:SET_W] = set_reg[index];
     end
@@ -81,6 +82,11 @@ module tky_mdp_table #(
     else merged_set = train_load_index[SET_W-1:0];
   end
 
+  // Share an alias entry that a second PC trains while the first one's bit is set
+  wire load_alias = alias_reg[train_load_index];
+  wire load_owner = alias_tag_reg[train_load_index] == train_load_tag;
+  wire load_shared = load_alias && (shared_reg[train_load_index] || !load_owner);
+
   // Drop an update that lands on a partition being flushed
   wire train_write = train_valid &&
       !(flush_valid && train_load_index[INDEX_W-1:LOCAL_W] == flush_part);
@@ -91,16 +97,21 @@ module tky_mdp_table #(
 
     set_valid_next = clear ? {ENTRIES{1'b0}} : set_valid_reg;
     alias_next = clear ? {ENTRIES{1'b0}} : alias_reg;
+    shared_next = clear ? {ENTRIES{1'b0}} : shared_reg;
     if (flush_valid) begin
       for (i = 0; i < PART_ENTRIES; i = i + 1) begin
         set_valid_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
         alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
+        shared_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
       end
     end
+
+    // A clear in the update cycle has already dropped the bit, so the entry is not shared
     if (train_write) begin
       set_valid_next[train_load_index] = 1'b1;
       set_valid_next[train_store_index] = 1'b1;
       alias_next[train_load_index] = 1'b1;
+      shared_next[train_load_index] = load_shared && !clear;
     end
   end
 
@@ -108,9 +119,11 @@ module tky_mdp_table #(
     if (!rst_n) begin
       set_valid_reg <= {ENTRIES{1'b0}};
       alias_reg <= {ENTRIES{1'b0}};
+      shared_reg <= {ENTRIES{1'b0}};
     end else begin
       set_valid_reg <= set_valid_next;
       alias_reg <= alias_next;
+      shared_reg <= shared_next;
     end
   end
 
@@ -125,9 +138,9 @@ module tky_mdp_table #(
   // Write the store's set tag last, because the load is held by its alias bit anyway
   always @(posedge clk) begin : update_tags
     if (train_write) begin
-      set_tag_reg[train_load_index]   <= train_load_tag;
-      set_tag_reg[train_store_index]  <= train_store_tag;
-      alias_tag_reg[train_load_index] <= train_load_tag;
+      set_tag_reg[train_load_index]  <= train_load_tag;
+      set_tag_reg[train_store_index] <= train_store_tag;
+      if (!load_shared || clear) alias_tag_reg[train_load_index] <= train_load_tag;
     end
   end
 

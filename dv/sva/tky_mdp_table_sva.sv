@@ -27,7 +27,8 @@ module tky_mdp_table_sva #(
     input wire [   PART_W-1:0] flush_part,
     input wire                 clear,
     input wire [  ENTRIES-1:0] set_valid_reg,
-    input wire [  ENTRIES-1:0] alias_reg
+    input wire [  ENTRIES-1:0] alias_reg,
+    input wire [  ENTRIES-1:0] shared_reg
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
@@ -68,19 +69,23 @@ module tky_mdp_table_sva #(
     end
   end
 
-  // Shadow the tags of every trained entry, the store's set tag written last
-  reg [  TAG_W-1:0] set_tag_shadow_reg  [0:ENTRIES-1];
-  reg [  TAG_W-1:0] alias_tag_shadow_reg[0:ENTRIES-1];
-  reg               train_d1_reg;
+  // Shadow the store-set tags, the store's written last, and the first tag of each alias bit
+  reg [TAG_W-1:0] set_tag_shadow_reg[0:ENTRIES-1];
+  reg [TAG_W-1:0] alias_tag_shadow_reg[0:ENTRIES-1];
+  reg train_d1_reg;
   reg [INDEX_W-1:0] train_load_d1_reg;
+  reg second_d1_reg;
+  wire first_tag = alias_tag_shadow_reg[train_load_index] == train_load_tag;
+  wire fresh = !alias_reg[train_load_index] || clear;
   always @(posedge clk) begin
     if (train_write) begin
-      set_tag_shadow_reg[train_load_index]   <= train_load_tag;
-      set_tag_shadow_reg[train_store_index]  <= train_store_tag;
-      alias_tag_shadow_reg[train_load_index] <= train_load_tag;
+      set_tag_shadow_reg[train_load_index]  <= train_load_tag;
+      set_tag_shadow_reg[train_store_index] <= train_store_tag;
+      if (fresh) alias_tag_shadow_reg[train_load_index] <= train_load_tag;
     end
     train_d1_reg <= train_write;
     train_load_d1_reg <= train_load_index;
+    second_d1_reg <= train_write && !fresh && !first_tag;
   end
 
   // Report a hit only for the PC that trained the entry
@@ -91,7 +96,7 @@ module tky_mdp_table_sva #(
       wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
 
       assert property (@(posedge clk) disable iff (off)
-                       ld_alias[g] |-> alias_tag_shadow_reg[index] == tag)
+                       ld_alias[g] && !shared_reg[index] |-> alias_tag_shadow_reg[index] == tag)
       else $error("mdp table: load port %0d alias hit on entry %0d of another tag", g, index);
 
       assert property (@(posedge clk) disable iff (off)
@@ -103,6 +108,11 @@ module tky_mdp_table_sva #(
   assert property (@(posedge clk) disable iff (off)
                    st_set_valid |-> set_tag_shadow_reg[st_index] == st_tag)
   else $error("mdp table: store port hit on entry %0d of another tag", st_index);
+
+  // Share an alias bit once a second PC trains it
+  assert property (@(posedge clk) disable iff (off)
+                   live_d1_reg && second_d1_reg |-> shared_reg[train_load_d1_reg])
+  else $error("mdp table: alias bit %0d trained by a second PC is not shared", train_load_d1_reg);
 
   // Leave the load's alias bit set after its update
   assert property (@(posedge clk) disable iff (off)
@@ -157,5 +167,6 @@ bind tky_mdp_table tky_mdp_table_sva #(
     .flush_part       (flush_part),
     .clear            (clear),
     .set_valid_reg    (set_valid_reg),
-    .alias_reg        (alias_reg)
+    .alias_reg        (alias_reg),
+    .shared_reg       (shared_reg)
 );

@@ -45,6 +45,7 @@ class MdpModel:
         self.alias = [0] * 256
         self.set_tag = [None] * 256
         self.alias_tag = [None] * 256
+        self.shared = [0] * 256
         self.tags = {}            # SQ index -> (partition, set) of a live tagged store
         self.lq_record = {}       # LQ index -> (partition, PC index, tag)
         self.sq_record = {}
@@ -56,7 +57,7 @@ class MdpModel:
         self.stats = {"all_alias": 0, "all_ssbd": 0, "all_unready": 0, "set_wait": 0,
                       "zero": 0, "dropped": 0, "trained": 0,
                       "train_in_clear": 0, "train_flushed": 0, "train_cross": 0, "clears": 0,
-                      "tagged": 0, "tag_miss": 0}
+                      "tagged": 0, "tag_miss": 0, "shared": 0}
 
     def clear_now(self, interval):
         return interval != 0 and self.timer + 1 >= interval
@@ -106,7 +107,7 @@ class MdpModel:
             ready = inp["ctx_ready"][tid]
             entry = {"lq": load["lq"], "tid": tid, "all": False, "set": None}
             tag = pc_tag(load["pc"])
-            alias = self.alias[index] and self.alias_tag[index] == tag
+            alias = self.alias[index] and (self.shared[index] or self.alias_tag[index] == tag)
             has_set = self.set_valid[index] and self.set_tag[index] == tag
             if (self.alias[index] and not alias) or (self.set_valid[index] and not has_set):
                 st["tag_miss"] += 1
@@ -155,7 +156,11 @@ class MdpModel:
                     merged = ss
                 else:
                     merged = lidx % SETS_PER_PART
-                train_write = (load_index, ltag, store_index, stag, merged)
+                # A second PC that trains a live alias bit makes it hold every PC of the index
+                shared = bool(self.alias[load_index] and not clear
+                              and (self.shared[load_index] or self.alias_tag[load_index] != ltag))
+                train_write = (load_index, ltag, store_index, stag, merged, shared)
+                st["shared"] += int(shared)
                 st["trained"] += 1
                 if clear:
                     st["train_in_clear"] += 1
@@ -183,20 +188,24 @@ class MdpModel:
             st["clears"] += 1
             self.set_valid = [0] * 256
             self.alias = [0] * 256
+            self.shared = [0] * 256
         if inp["flush"] is not None:
             base = inp["flush"] * PART_ENTRIES
             for i in range(base, base + PART_ENTRIES):
                 self.set_valid[i] = 0
                 self.alias[i] = 0
+                self.shared[i] = 0
         if train_write is not None:
             # The store's set entry is written last, so it owns a set entry that both share
-            load_index, ltag, store_index, stag, merged = train_write
+            load_index, ltag, store_index, stag, merged, shared = train_write
             for i, tag in ((load_index, ltag), (store_index, stag)):
                 self.set_valid[i] = 1
                 self.set_id[i] = merged
                 self.set_tag[i] = tag
             self.alias[load_index] = 1
-            self.alias_tag[load_index] = ltag
+            self.shared[load_index] = int(shared)
+            if not shared:
+                self.alias_tag[load_index] = ltag
 
         # Store-set tags
         for sq in resolved:
@@ -426,10 +435,12 @@ class Bench:
         table = self.dut.u_table
         valid = int(table.set_valid_reg.value)
         alias = int(table.alias_reg.value)
+        shared = int(table.shared_reg.value)
         m = self.model
         for i in range(256):
             assert (valid >> i & 1) == m.set_valid[i], f"cycle {self.cycle}: set valid {i} differs"
             assert (alias >> i & 1) == m.alias[i], f"cycle {self.cycle}: alias {i} differs"
+            assert (shared >> i & 1) == m.shared[i], f"cycle {self.cycle}: shared {i} differs"
         self.checked["tables"] += 1
 
     def retire(self, inp):
@@ -734,20 +745,23 @@ async def tagged_entries(dut):
     mask = await run.load(8, store_a ^ SAME_ENTRY)
     assert mask == 1 << 3, f"set mask {mask:#x}, expected store A's SQ entry 3 only"
 
-    # Train load B: it takes the entry over, and load A no longer waits
-    await run.train(3, 2)
-    assert await run.load(4, load_b) == ALL_ONES, "trained load B must wait for every older store"
-    assert await run.load(5, load_a) == 0, "replaced entry still holds load A"
-
-    # A store of another PC trained at load B's index takes the set entry but leaves the alias bit
-    store_c = load_b ^ (1 << 12)
-    assert pc_index(store_c) == pc_index(load_b) and pc_tag(store_c) != pc_tag(load_b)
+    # A store of another PC trained at load A's index takes the set entry but leaves the alias bit
+    store_c = load_a ^ (1 << 12)
+    assert pc_index(store_c) == pc_index(load_a) and pc_tag(store_c) not in (pc_tag(load_a), pc_tag(load_b))
     await run.store(4, store_c)
     await run.load(6, pc_with(20))
     await run.train(6, 4)
-    assert await run.load(7, load_b) == ALL_ONES, "a store's training dropped load B's alias bit"
+    assert await run.load(7, load_a) == ALL_ONES, "a store's training dropped load A's alias bit"
+    assert await run.load(10, load_b) == 0, "a store's training made load B wait"
     await run.store(5, store_c)
     mask = await run.load(9, store_c ^ SAME_ENTRY)
     assert mask == 1 << 5, f"set mask {mask:#x}, expected store C's SQ entry 5 only"
+
+    # Train load B while load A's bit is set: the bit is shared, and every PC of the index waits
+    await run.train(3, 2)
+    assert await run.load(4, load_b) == ALL_ONES, "trained load B must wait for every older store"
+    assert await run.load(5, load_a) == ALL_ONES, "load A lost its alias bit to load B"
+    assert await run.load(11, load_a ^ (1 << 13)) == ALL_ONES, "a shared alias bit must hold every PC"
     assert bench.model.stats["tag_miss"] >= 3, "too few tag misses exercised"
+    assert bench.model.stats["shared"] == 1, "the second PC did not share the alias bit"
     dut._log.info("tagged_entries: checked %s, model %s", bench.checked, bench.model.stats)
