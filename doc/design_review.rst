@@ -266,7 +266,7 @@ covers it and says plainly where that has not been run yet.
        ``clear_meets_training`` (tables compared with the model in every
        cycle across clears), and the top-level ``mdp_two_stores_one_set``
        and ``mdp_clear_with_update``. All pass on both builds. The
-       top-level ``alias_traces`` measures 0.74 replays per 1,000 loads but
+       top-level ``alias_traces`` measures 1.05 replays per 1,000 loads but
        misses the early-issue target, see the README.
    * - DR-21
      - An older load launched on a wrong predicted address counted as having

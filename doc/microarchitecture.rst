@@ -517,28 +517,65 @@ in the queue, and the predictors then neither predict nor tag for that
 thread.
 
 ``tky_mdp`` runs three lookups per cycle (two loads and one store) in two
-stages. Stage 1, in the cycle after dispatch, reads the alias bit and the
+stages. Stage 1, in the cycle after dispatch, reads the alias entry and the
 store-set entry of the load's PC index in the partition of its thread's
-current slot, and checks SSBD. Stage 2 compares the set with the store-set
-tags of all SQ entries in ``tky_mdp_sq`` and drives ``mdp_ld_valid``,
-``mdp_ld_lq_idx`` and ``mdp_ld_wait_mask`` to the LQ. A store's stage 1
-writes the tag of its SQ entry. Training takes two stages as well. The
-first reads the PC index and partition that ``tky_mdp`` recorded for the LQ
-and SQ entries of the violating pair, and the second reads both store-set
-entries, merges them and writes them back in one cycle, so back-to-back
-updates need no forwarding. The clear timer is a 32-bit counter with one
-increment and one compare per cycle.
+current slot, compares their PC tags, and checks SSBD. Stage 2 compares the
+set with the store-set tags of all SQ entries in ``tky_mdp_sq`` and drives
+``mdp_ld_valid``, ``mdp_ld_lq_idx`` and ``mdp_ld_wait_mask`` to the LQ. A
+store's stage 1 writes the tag of its SQ entry. Training takes two stages as
+well. The first reads the PC index, PC tag and partition that ``tky_mdp``
+recorded for the LQ and SQ entries of the violating pair, and the second
+reads both store-set entries, merges them and writes them back in one cycle,
+so back-to-back updates need no forwarding. The clear timer is a 32-bit
+counter with one increment and one compare per cycle.
 
 The tables have 256 entries each, split into eight equal partitions of 32
 entries, one per thread and slot. A static split is the simplest way to make
 sure that training in one context never replaces another context's entries
-(DR-16), and a context's hot loop rarely holds more than 32 loads and stores
-that have ever met a violation. Two PCs that share an index inside a
-partition only cost extra waits or merged sets, because the violation
-search still catches every real alias. The 32 store sets of a thread are
-split the same way, eight per partition. A new set is named by the low three
-bits of the load's index, so no set allocator is needed. Two unrelated pairs
-that pick the same number share a set, which again costs only waits.
+(DR-16). The 32 store sets of a thread are split the same way, eight per
+partition. A new set is named by the low three bits of the load's index, so
+no set allocator is needed. Two unrelated pairs that pick the same number
+share a set, which costs only waits.
+
+Each store-set entry and each alias entry also holds an 8-bit PC tag, PC
+bits 10:6 and a three-bit fold of bits 19:11, as the load forwarding history
+table of *Load Speculation* (section 3.3) keeps part of the PC as a tag.
+With the index, the tag tells apart any two PCs less than 2 KiB apart. A PC
+whose tag differs reads the entry as empty. The last PC trained at an index
+owns its store-set entry. An alias entry is owned by the first load trained
+after its bit was last cleared. When a second load PC of that index violates
+while the bit is set, the entry is marked shared and holds every load of the
+index until the next clear, as an untagged entry would. Replacing the owner
+instead let two aliasing loads of one index take the entry from each other,
+with a violation each time, and measured 3.50 violation replays per 1,000
+loads on the default build. The two tables have separate PC tags so that a
+store trained at a load's index takes only the store-set entry and leaves
+the load's alias bit in place. The PC tags and shared bits cost 4,352 flops
+in the tables and 8 bits in the training record of every LQ and SQ entry.
+
+The tags were added after a measurement of the untagged tables on the
+aliasing trace set (``alias_traces``). Its programs have 13 to 84 load PCs
+and up to 56 store PCs each, far more than fit in 32 entries without
+collisions. The table counts the loads without a true older alias that met
+an unknown older store address and were held, by the state of their entry
+at lookup.
+
+==========================================================  ========  ======
+Cause of the wait (untagged tables)                         Default   Small
+==========================================================  ========  ======
+Alias bit set by another PC at the same index               8,523     7,021
+Alias bit set by a violation of the load's own PC           2,201     2,036
+Store set trained by another PC at the same index           144       87
+Store set trained by the load's own PC                      7         8
+Prediction not yet arrived when the load issued             15        5
+No wait predicted, held by other rules                      54        13
+Loads that issued early                                     3,627     5,942
+==========================================================  ========  ======
+
+With tags and shared entries, most loads still held on these traces wait
+on their own alias bit, and most of the rest on a shared entry. The sticky
+alias bit keeps them waiting until the next clear, so the early-issue target
+is still missed (see the README for the figures).
 
 There is no separate last-store table. Its one job, knowing which stores of
 a set are still unresolved, is done by the SQ tags, which see every older
@@ -548,9 +585,9 @@ violating against the older one (DR-20).
 
 Every violation sets the load's alias bit as well as merging its set, and the
 alias bit takes precedence. A trained load therefore waits for every older
-store until the next clear. The store-set wait applies to loads whose alias
-bit is clear but whose index holds a set, such as a load that shares an index
-with a trained store.
+store until the next clear. The store-set wait applies to a load whose entry
+holds a set but no alias bit. With tags, that is in practice only a load
+whose PC shares index and tag with a trained store's PC.
 
 Event pulses for the counters are registered, one cycle after the event:
 ``evt_hold`` with ``evt_hold_tid`` per dispatch slot for a load whose mask is
@@ -562,7 +599,7 @@ unit's own files) and timed at the WC corner before placement:
 ============  ======  =====  =======================================
 Unit          Cells   Flops  Register-to-register slack at 400 MHz
 ============  ======  =====  =======================================
-``tky_mdp``   25,429  2,640  +1,572 ps (clear timer to valid bits)
+``tky_mdp``   79,752  7,928  +1,497 ps (training stage to alias tags)
 ``tky_ctx``   1,835   191    +1,708 ps
 ============  ======  =====  =======================================
 

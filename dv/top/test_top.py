@@ -59,7 +59,7 @@ FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a
                "thread's entries are not reclaimed")
 ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedence over its store set, so a load "
                "that violated once waits for every older store until the next clear: the early-issue share is "
-               "24.9% default and 39.3% small against 85%, with 0.74 and 0.70 replays per 1,000 loads")
+               "65.1% default and 63.5% small against 85%, with 1.05 and 0.99 replays per 1,000 loads")
 LAP_ISSUE = "the load-address predictor is not built, so no load is launched on a predicted address"
 LAP_ATOMIC_ISSUE = ("the load-address predictor is not built, so no launch exists for AMO.aq or LR.aq to hold "
                     "back")

@@ -37,10 +37,10 @@ on ASAP7.
 - Cache control pipe (C0 to C3) serializing fills, evictions, snoops, atomics and store drains,
   a four-entry write-back buffer and the L2 protocol with grant acks and error
   responses.
-- Memory dependence prediction: PC-indexed store sets and a sticky alias table, split
-  into one partition per thread and context slot (four slots per thread), with a
-  one-cycle partition flush, a programmable clear interval and speculative-store-bypass
-  disable per thread and privilege.
+- Memory dependence prediction: PC-indexed store sets and a sticky alias table with PC
+  tags, split into one partition per thread and context slot (four slots per thread),
+  with a one-cycle partition flush, a programmable clear interval and
+  speculative-store-bypass disable per thread and privilege.
 - AMO (swap, add, xor, and, or, min, max, minu, maxu on 32 and 64 bits), LR and SC
   executed in the control pipe under a line lock of at most 32 (AMO) or 64 (LR)
   cycles, with one reservation per thread. FENCE. Accesses that cross an 8-byte
@@ -92,8 +92,8 @@ build unless the row says otherwise.
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
 | Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.873 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 51 cycles, and 187 cycles with a raised floor (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 24.9% of 14,571 loads (missed, see known issues); 39.3% on the small build | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 0.74; 0.70 on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 65.1% of 14,555 loads (missed, see known issues); 63.5% of 15,034 on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
@@ -145,14 +145,16 @@ Features not built in this release, each also in `doc/interface.rst`:
 
 Targets and checks not met, and weaknesses found:
 
-- On the aliasing traces only 24.9% (default build) and 39.3% (small build)
+- On the aliasing traces only 65.1% (default build) and 63.5% (small build)
   of the loads without a true older alias issue before all older store
   addresses are known, against at least 85%, while violation replays stay
-  at 0.74 and 0.70 per 1,000 loads (`alias_traces` is an expected failure on
-  both builds). Every violation sets the load's alias bit, and the alias bit
-  takes precedence over the store set, so a load that violated once waits
-  for every older store until the next clear. The store sets narrow the wait
-  only for loads whose alias bit is clear.
+  at 1.05 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
+  both builds, `make test`). PC tags keep loads that only share a table index
+  from waiting on each other's alias bits, but every violation sets the
+  load's own alias bit, which takes precedence over the store set, so a load
+  that violated once waits for every older store until the next clear. A
+  second load PC that violates at the same index shares the bit, and then
+  every load of that index waits.
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
 
