@@ -18,6 +18,13 @@ export ADDER_MAP_FILE    :=
 
 # Skip FSM extraction, because it stalls on the full block
 export SYNTH_ARGS = -noabc -nofsm
+export SYNTH_CANONICALIZE_TCL = $(TKY_REPO)/syn/scripts/synth_no_fsm.tcl
+
+# Keep the large units as modules so that ABC maps each one alone
+ifeq ($(DESIGN_NAME),tky_lsu)
+export SYNTH_HIERARCHICAL      ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 5000
+endif
 
 # Raise the unroll budget, because the queue searches unroll past 4,000 steps
 export SYNTH_SLANG_ARGS = --unroll-limit=200000
