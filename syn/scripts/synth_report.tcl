@@ -3,11 +3,15 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+set block [ord::get_db_block]
+set max_fanout 16
+set path_count 20000
+
 # Count cells, flops and macros
 set cells 0
 set flops 0
 set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
+foreach inst [$block getInsts] {
   set master [$inst getMaster]
   incr cells
   if {[$master isBlock]} {
@@ -19,96 +23,131 @@ foreach inst [[ord::get_db_block] getInsts] {
 puts "design $::env(DESIGN_NAME): $cells cells, $flops flops, $macros macros"
 report_design_area
 
+# Buffer every signal net above the fanout limit in trees of BUFx4f. ABC
+# buffers the nets it maps, but not flop outputs that fan out across kept
+# modules or into macro pins, and repair_design takes hours on the full block
+# before placement. The clock stays ideal.
+set added 0
+set failed 0
+for {set level 0} {$level < 4} {incr level} {
+  set wide {}
+  foreach net [$block getNets] {
+    if {[$net getName] == "clk" || [$net getSigType] != "SIGNAL"} {
+      continue
+    }
+    set loads {}
+    foreach iterm [$net getITerms] {
+      if {[$iterm isInputSignal]} {
+        lappend loads [$iterm getName]
+      }
+    }
+    if {[llength $loads] > $max_fanout} {
+      lappend wide [list [$net getName] $loads]
+    }
+  }
+  puts "buffer level $level: [llength $wide] nets above a fanout of $max_fanout"
+  if {[llength $wide] == 0} {
+    break
+  }
+  foreach item $wide {
+    lassign $item net_name loads
+    for {set first 0} {$first < [llength $loads]} {incr first $max_fanout} {
+      set pins [get_pins [lrange $loads $first [expr {$first + $max_fanout - 1}]]]
+      if {[catch {
+        insert_buffer -buffer_cell BUFx4f_ASAP7_75t_R -net [get_nets $net_name] -load_pins $pins \
+          -buffer_name "fanout_buf_$added" -net_name "fanout_net_$added"
+      } message]} {
+        puts "could not buffer $net_name: $message"
+        incr failed
+      } else {
+        incr added
+      }
+    }
+  }
+}
+puts "added $added fanout buffers, $failed groups left unbuffered"
+
 # Leave reset out until placement buffers its fan-out
 set_false_path -from [get_ports rst_n]
 
-# Buffer high-fanout nets as the floorplan stage would, so that no path is
-# timed through an unbuffered net with hundreds of sinks
-set max_fanout 16
-puts "buffering nets above a fanout of $max_fanout"
-set_max_fanout $max_fanout [current_design]
-repair_design -pre_placement
-set buffered [expr {[llength [[ord::get_db_block] getInsts]] - $cells}]
-puts "repair_design added $buffered cells"
+# Put port paths in groups of their own, so that the clock group holds only register-to-register paths
+group_path -name input_ports -from [all_inputs -no_clocks]
+group_path -name output_ports -to [all_outputs]
 
 # Report setup at the slow corner
 report_worst_slack -max
 report_tns -max
-report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
+report_checks -path_delay max -corner WC -group_path_count 1 -fields {fanout cap slew} -digits 1
 
 # Report hold at the fast corner, before the flow repairs it after clock tree synthesis
 report_worst_slack -min
-report_checks -path_delay min -corner BC -digits 1
 
 # Report register-to-register setup apart from the port budgets
-set reg_cells [all_registers -cells]
 puts "register to register:"
-report_checks -path_delay max -corner WC -from $reg_cells -to $reg_cells -fields {fanout cap slew} -digits 1
-report_checks -path_delay max -corner WC -from $reg_cells -to $reg_cells -format end -group_path_count 20 -endpoint_path_count 1
+report_checks -path_delay max -corner WC -path_group core_clock -fields {fanout cap slew} -digits 1
+report_checks -path_delay max -corner WC -path_group core_clock -format end -group_path_count 20 -endpoint_path_count 1
 
-# Collect the registers whose instance path matches one of the patterns
-proc unit_registers { patterns } {
-  set matched {}
-  foreach reg $::reg_cells {
-    set name [get_full_name $reg]
-    foreach pattern $patterns {
-      if {[string match $pattern $name]} {
-        lappend matched $reg
-        break
+# Name the path groups of the full design by start and end register
+set path_groups {
+  lq_offer_to_e1   {u_lq[./]*}                            {*u_ld_pipe[./]*}
+  sq_csb_search_e1 {*u_ld_pipe[./]*}                      {u_sq[./]g_fwd*u_fwd[./]* u_csb[./]*}
+  sq_csb_search_e2 {u_sq[./]g_fwd*u_fwd[./]* u_csb[./]*}  {*u_ld_pipe[./]*}
+  viol_s2          {*}                                    {u_lq_viol[./]*}
+  viol_s3_to_rpl   {u_lq_viol[./]*}                       {u_rpl[./]*}
+  mdp_lookup       {*}                                    {*u_mdp*}
+  lap_lookup       {*}                                    {*u_lap*}
+  lq_order_search  {*}                                    {*u_lq_order*}
+  l1_ctrl_pipe     {u_l1_cache[./]u_ctrl[./]*}            {u_l1_cache[./]u_ctrl[./]*}
+}
+
+# Test a pin name against a list of patterns
+proc matches_any { name patterns } {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Take the worst path of each group from the worst path of every register endpoint
+if {$::env(DESIGN_NAME) == "tky_lsu"} {
+  set paths [find_timing_paths -path_delay max -corner WC -path_group core_clock \
+    -group_path_count $path_count -endpoint_path_count 4 -sort_by_slack]
+  puts "classifying [llength $paths] register-to-register paths"
+  set worst [dict create]
+  set last_slack ""
+  foreach path $paths {
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set last_slack [get_property $path slack]
+    foreach {group from_patterns to_patterns} $path_groups {
+      if {![dict exists $worst $group] && [matches_any $start $from_patterns] &&
+        [matches_any $end $to_patterns]} {
+        dict set worst $group $path
       }
     }
   }
-  return $matched
-}
 
-# Time each named path group of the full design from its start registers to its end registers
-set path_groups {
-  lq_offer_to_e1   {u_lq[./]*}                        {*u_ld_pipe[./]*}
-  sq_csb_search_e1 {*u_ld_pipe[./]*}                  {u_sq[./]g_fwd*u_fwd[./]* u_csb[./]*}
-  sq_csb_search_e2 {u_sq[./]g_fwd*u_fwd[./]* u_csb[./]*} {*u_ld_pipe[./]*}
-  viol_s2          {*}                                {u_lq_viol[./]*}
-  viol_s3_to_rpl   {u_lq_viol[./]*}                   {u_rpl[./]*}
-  mdp_lookup       {*}                                {*u_mdp*}
-  lap_lookup       {*}                                {*u_lap*}
-  lq_order_search  {*}                                {*u_lq_order*}
-  l1_ctrl_pipe     {u_l1_cache[./]u_ctrl[./]*}        {u_l1_cache[./]u_ctrl[./]*}
-}
-  sq_csb_search_e1 {*u_ld_pipe/*}               {u_sq/g_fwd*u_fwd/* u_csb/*}
-  sq_csb_search_e2 {u_sq/g_fwd*u_fwd/* u_csb/*} {*u_ld_pipe/*}
-  viol_s2          {*}                          {u_lq_viol/*}
-  viol_s3_to_rpl   {u_lq_viol/*}                {u_rpl/*}
-  mdp_lookup       {*}                          {*u_mdp*}
-  lap_lookup       {*}                          {*u_lap*}
-  lq_order_search  {*}                          {*u_lq_order*}
-  l1_ctrl_pipe     {u_l1_cache/u_ctrl/*}        {u_l1_cache/u_ctrl/*}
-}
-
-if {$::env(DESIGN_NAME) == "tky_lsu"} {
-  set summary {}
+  # Print each group's worst path, then the summary
   foreach {group from_patterns to_patterns} $path_groups {
-    set from_regs [unit_registers $from_patterns]
-    set to_regs [unit_registers $to_patterns]
-    if {[llength $from_regs] == 0 || [llength $to_regs] == 0} {
-      puts "path group $group: no registers match, not timed"
-      lappend summary [format "%-18s %10s" $group "absent"]
-      continue
+    if {[dict exists $worst $group]} {
+      puts "path group $group:"
+      sta::report_path_end [dict get $worst $group]
     }
-    puts "path group $group: [llength $from_regs] start and [llength $to_regs] end registers"
-    set paths [find_timing_paths -path_delay max -corner WC -from $from_regs -to $to_regs -group_path_count 1]
-    if {[llength $paths] == 0} {
-      puts "path group $group: no constrained path"
-      lappend summary [format "%-18s %10s" $group "no path"]
-      continue
-    }
-    report_checks -path_delay max -corner WC -from $from_regs -to $to_regs -fields {fanout cap slew} -digits 1
-    lappend summary [format "%-18s %10.1f" $group [get_property [lindex $paths 0] slack]]
   }
-
   puts "worst register-to-register setup slack per path group (ps, WC corner):"
-  foreach line $summary {
-    puts $line
+  foreach {group from_patterns to_patterns} $path_groups {
+    if {[dict exists $worst $group]} {
+      puts [format "%-18s %10.1f" $group [get_property [dict get $worst $group] slack]]
+    } elseif {[llength $paths] < $path_count} {
+      puts [format "%-18s %10s" $group "none"]
+    } else {
+      puts [format "%-18s %10s" $group "> [format %.1f $last_slack]"]
+    }
   }
 }
 
-puts "input to output:"
-report_checks -path_delay max -corner WC -from [all_inputs -no_clocks] -to [all_outputs] -format end -group_path_count 3 -endpoint_path_count 1
+# List the worst port paths
+report_checks -path_delay max -corner WC -path_group input_ports -format end -group_path_count 5 -endpoint_path_count 1
+report_checks -path_delay max -corner WC -path_group output_ports -format end -group_path_count 5 -endpoint_path_count 1
