@@ -67,22 +67,11 @@ for {set level 0} {$level < 4} {incr level} {
 }
 puts "added $added fanout buffers, $failed groups left unbuffered"
 
-# Leave reset out until placement buffers its fan-out
-set_false_path -from [get_ports rst_n]
-
-# Put port paths in groups of their own, so that the clock group holds only register-to-register paths
-group_path -name input_ports -from [all_inputs -no_clocks]
+# Time register-to-register paths first with the input delays taken off.
+# Every input port with a delay carries tags of its own through its whole
+# cone, which slows the timing update by two orders of magnitude here.
+unset_input_delay -clock core_clock [all_inputs -no_clocks]
 group_path -name output_ports -to [all_outputs]
-
-# Report setup at the slow corner
-report_worst_slack -max
-report_tns -max
-report_checks -path_delay max -corner WC -group_path_count 1 -fields {fanout cap slew} -digits 1
-
-# Report hold at the fast corner, before the flow repairs it after clock tree synthesis
-report_worst_slack -min
-
-# Report register-to-register setup apart from the port budgets
 puts "register to register:"
 report_checks -path_delay max -corner WC -path_group core_clock -fields {fanout cap slew} -digits 1
 report_checks -path_delay max -corner WC -path_group core_clock -format end -group_path_count 20 -endpoint_path_count 1
@@ -147,6 +136,18 @@ if {$::env(DESIGN_NAME) == "tky_lsu"} {
     }
   }
 }
+
+# Put the port budgets back, leaving reset out until placement buffers its fan-out
+read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+set_false_path -from [get_ports rst_n]
+group_path -name input_ports -from [all_inputs -no_clocks]
+
+# Report setup at the slow corner and hold at the fast corner, before the
+# flow repairs hold after clock tree synthesis
+report_worst_slack -max
+report_tns -max
+report_checks -path_delay max -corner WC -group_path_count 1 -fields {fanout cap slew} -digits 1
+report_worst_slack -min
 
 # List the worst port paths
 report_checks -path_delay max -corner WC -path_group input_ports -format end -group_path_count 5 -endpoint_path_count 1
