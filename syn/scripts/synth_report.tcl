@@ -28,44 +28,45 @@ report_design_area
 # modules or into macro pins, and repair_design takes hours on the full block
 # before placement. The clock stays ideal.
 set added 0
-set failed 0
+set failed {}
 for {set level 0} {$level < 4} {incr level} {
   set wide {}
   foreach net [$block getNets] {
-    if {[$net getName] == "clk" || [$net getSigType] != "SIGNAL"} {
+    if {[$net getName] == "clk" || [$net getSigType] != "SIGNAL" ||
+      [lsearch -exact $failed [$net getName]] >= 0} {
       continue
     }
-    set loads {}
+    set count 0
     foreach iterm [$net getITerms] {
       if {[$iterm isInputSignal]} {
-        lappend loads [$iterm getName]
+        incr count
       }
     }
-    if {[llength $loads] > $max_fanout} {
-      lappend wide [list [$net getName] $loads]
+    if {$count > $max_fanout} {
+      lappend wide [$net getName]
     }
   }
   puts "buffer level $level: [llength $wide] nets above a fanout of $max_fanout"
   if {[llength $wide] == 0} {
     break
   }
-  foreach item $wide {
-    lassign $item net_name loads
+  foreach net_name $wide {
+    set net [get_nets -quiet $net_name]
+    set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+    if {[llength $net] != 1 || [llength $loads] <= $max_fanout} {
+      puts "could not find the loads of $net_name"
+      lappend failed $net_name
+      continue
+    }
     for {set first 0} {$first < [llength $loads]} {incr first $max_fanout} {
-      set pins [get_pins [lrange $loads $first [expr {$first + $max_fanout - 1}]]]
-      if {[catch {
-        insert_buffer -buffer_cell BUFx4f_ASAP7_75t_R -net [get_nets $net_name] -load_pins $pins \
-          -buffer_name "fanout_buf_$added" -net_name "fanout_net_$added"
-      } message]} {
-        puts "could not buffer $net_name: $message"
-        incr failed
-      } else {
-        incr added
-      }
+      set pins [lrange $loads $first [expr {$first + $max_fanout - 1}]]
+      insert_buffer -buffer_cell BUFx4f_ASAP7_75t_R -net $net -load_pins $pins \
+        -buffer_name "fanout_buf_$added" -net_name "fanout_net_$added"
+      incr added
     }
   }
 }
-puts "added $added fanout buffers, $failed groups left unbuffered"
+puts "added $added fanout buffers, [llength $failed] nets left unbuffered"
 
 # Time register-to-register paths first with the input delays taken off.
 # Every input port with a delay carries tags of its own through its whole
