@@ -106,11 +106,10 @@ if {$::env(DESIGN_NAME) == "tky_lsu"} {
     -group_path_count $path_count -endpoint_path_count 4 -sort_by_slack]
   puts "classifying [llength $paths] register-to-register paths"
   set worst [dict create]
-  set last_slack ""
+  set absent [dict create]
   foreach path $paths {
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
-    set last_slack [get_property $path slack]
     foreach {group from_patterns to_patterns} $path_groups {
       if {![dict exists $worst $group] && [matches_any $start $from_patterns] &&
         [matches_any $end $to_patterns]} {
@@ -119,7 +118,36 @@ if {$::env(DESIGN_NAME) == "tky_lsu"} {
     }
   }
 
+  # Search the end registers of each group that the worst paths missed
+  set data_pins [all_registers -data_pins]
+  foreach {group from_patterns to_patterns} $path_groups {
+    if {[dict exists $worst $group]} {
+      continue
+    }
+    set end_pins {}
+    foreach pin $data_pins {
+      if {[matches_any [get_full_name $pin] $to_patterns]} {
+        lappend end_pins $pin
+      }
+    }
+    if {[llength $end_pins] == 0} {
+      continue
+    }
+    set group_paths [find_timing_paths -path_delay max -corner WC -path_group core_clock -to $end_pins \
+      -group_path_count 2000 -endpoint_path_count 8 -sort_by_slack]
+    foreach path $group_paths {
+      if {[matches_any [get_full_name [get_property $path startpoint]] $from_patterns]} {
+        dict set worst $group $path
+        break
+      }
+    }
+    if {![dict exists $worst $group]} {
+      dict set absent $group "not found"
+    }
+  }
+
   # Print each group's worst path, then the summary
+  sta::set_report_path_format full
   foreach {group from_patterns to_patterns} $path_groups {
     if {[dict exists $worst $group]} {
       puts "path group $group:"
@@ -130,10 +158,10 @@ if {$::env(DESIGN_NAME) == "tky_lsu"} {
   foreach {group from_patterns to_patterns} $path_groups {
     if {[dict exists $worst $group]} {
       puts [format "%-18s %10.1f" $group [get_property [dict get $worst $group] slack]]
-    } elseif {[llength $paths] < $path_count} {
-      puts [format "%-18s %10s" $group "none"]
+    } elseif {[dict exists $absent $group]} {
+      puts [format "%-18s %10s" $group [dict get $absent $group]]
     } else {
-      puts [format "%-18s %10s" $group "> [format %.1f $last_slack]"]
+      puts [format "%-18s %10s" $group "absent"]
     }
   }
 }
@@ -147,6 +175,7 @@ group_path -name input_ports -from [all_inputs -no_clocks]
 # flow repairs hold after clock tree synthesis
 report_worst_slack -max
 report_tns -max
+puts "setup violations: [sta::endpoint_violation_count max]"
 report_checks -path_delay max -corner WC -group_path_count 1 -fields {fanout cap slew} -digits 1
 report_worst_slack -min
 
