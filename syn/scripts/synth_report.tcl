@@ -100,28 +100,38 @@ proc matches_any { name patterns } {
   return 0
 }
 
-# Take the worst path of each group from the worst path of every register endpoint
+# Print a group's worst path and keep its slack. A later search frees the
+# path, so it is printed at once.
+proc keep_group_path { group path } {
+  puts "path group $group:"
+  sta::report_path_end $path
+  dict set ::group_slack $group [get_property $path slack]
+}
+
+# Take the worst path of each group from the worst paths into every register endpoint
 if {$::env(DESIGN_NAME) == "tky_lsu"} {
+  sta::set_report_path_format full
+  set group_slack [dict create]
+  set group_note [dict create]
   set paths [find_timing_paths -path_delay max -corner WC -path_group core_clock \
     -group_path_count $path_count -endpoint_path_count 4 -sort_by_slack]
   puts "classifying [llength $paths] register-to-register paths"
-  set worst [dict create]
-  set absent [dict create]
   foreach path $paths {
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
     foreach {group from_patterns to_patterns} $path_groups {
-      if {![dict exists $worst $group] && [matches_any $start $from_patterns] &&
+      if {![dict exists $group_slack $group] && [matches_any $start $from_patterns] &&
         [matches_any $end $to_patterns]} {
-        dict set worst $group $path
+        keep_group_path $group $path
       }
     }
   }
 
-  # Search the end registers of each group that the worst paths missed
+  # Search the end registers of each group that the worst paths missed. A
+  # group still not found is bounded by the worst path into its end registers.
   set data_pins [all_registers -data_pins]
   foreach {group from_patterns to_patterns} $path_groups {
-    if {[dict exists $worst $group]} {
+    if {[dict exists $group_slack $group]} {
       continue
     }
     set end_pins {}
@@ -131,37 +141,30 @@ if {$::env(DESIGN_NAME) == "tky_lsu"} {
       }
     }
     if {[llength $end_pins] == 0} {
+      dict set group_note $group "absent"
       continue
     }
     set group_paths [find_timing_paths -path_delay max -corner WC -path_group core_clock -to $end_pins \
       -group_path_count 2000 -endpoint_path_count 8 -sort_by_slack]
     foreach path $group_paths {
       if {[matches_any [get_full_name [get_property $path startpoint]] $from_patterns]} {
-        dict set worst $group $path
+        keep_group_path $group $path
         break
       }
     }
-    if {![dict exists $worst $group]} {
-      dict set absent $group "not found"
+    if {![dict exists $group_slack $group] && [llength $group_paths] > 0} {
+      dict set group_note $group [format "at least %.1f" [get_property [lindex $group_paths 0] slack]]
+    } elseif {![dict exists $group_slack $group]} {
+      dict set group_note $group "no path"
     }
   }
 
-  # Print each group's worst path, then the summary
-  sta::set_report_path_format full
-  foreach {group from_patterns to_patterns} $path_groups {
-    if {[dict exists $worst $group]} {
-      puts "path group $group:"
-      sta::report_path_end [dict get $worst $group]
-    }
-  }
   puts "worst register-to-register setup slack per path group (ps, WC corner):"
   foreach {group from_patterns to_patterns} $path_groups {
-    if {[dict exists $worst $group]} {
-      puts [format "%-18s %10.1f" $group [get_property [dict get $worst $group] slack]]
-    } elseif {[dict exists $absent $group]} {
-      puts [format "%-18s %10s" $group [dict get $absent $group]]
+    if {[dict exists $group_slack $group]} {
+      puts [format "%-18s %10.1f" $group [dict get $group_slack $group]]
     } else {
-      puts [format "%-18s %10s" $group "absent"]
+      puts [format "%-18s %10s" $group [dict get $group_note $group]]
     }
   }
 }
