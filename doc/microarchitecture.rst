@@ -810,10 +810,60 @@ Design           Cells   Flops  Macros Area (um2)  Setup slack WC (ps)  Hold sla
 ================ ======= ====== ====== =========== ==================== ==================
 ``tky_l1_tag``   20      0      18     4,128       1,232                -40 (before CTS)
 ``tky_l1_data``  13,961  6      64     15,978      916                  -40 (before CTS)
+``tky_lsu``      585,840 65,605 82     95,675      -589                 -3 (before CTS)
 ================ ======= ====== ====== =========== ==================== ==================
 
 Most cells of ``tky_l1_data`` form the two 512-bit 8:1 bank selects of the
-load pipes.
+load pipes. The ``tky_lsu`` row was measured on the RTL of commit 14e5ec7,
+before the 895 fanout buffers that the report adds. Its setup slack is set
+by the 1,000 ps input budget (from ``s_ldis_lq_idx`` to the data-array read
+address in E0), and its register-to-register paths alone have +191 ps.
+
+Whole block
+~~~~~~~~~~~
+
+For ``tky_lsu`` the configuration synthesizes hierarchically. Every module
+above 5,000 NAND2 equivalents is kept as a module of its own, so that ABC
+maps each one alone, and smaller modules are flattened into their parent.
+Every register is marked so that no pass extracts a state machine, because
+FSM extraction stalls on the whole block. Note that the flow's first
+hierarchical pass ignores ``SYNTH_ARGS``, so ``-nofsm`` alone does not reach
+it. Synthesis of the whole block with ABC speed mapping takes about 70
+minutes on an 8-core machine under load, and the report about 5 more. You
+can pass ``ABC_AREA=1`` for a quicker run with slower gates.
+
+Before timing, the report buffers every signal net with more than 16 loads
+in a tree of ``BUFx4f`` cells. ABC buffers the nets it maps, but a register
+output that fans out across kept modules or into macro pins reaches them
+unbuffered, and ``repair_design`` before placement takes hours on the whole
+block. The report then times register-to-register paths with the input
+delays removed, because an input port with a delay carries timing tags of its
+own through its whole cone and the timing update becomes a hundred times
+slower. It puts the port budgets back for the overall worst slack. Wire
+delay is not included before placement.
+
+The report names the worst register-to-register path of each path group
+below. It takes them from the worst four paths into each of the worst
+endpoints (20,000 paths), and searches the end registers of a group that
+does not appear among them on their own. A group still not found is given
+the slack of the worst path into its end registers as a lower bound, and a
+group whose registers are not in the design is reported as absent. The
+slacks below were measured by ``make synth`` on the RTL of commit 14e5ec7 at
+the WC corner before placement.
+
+==================== ============================== ==================================== =============
+Path group           Start registers                End registers                        Slack (ps)
+==================== ============================== ==================================== =============
+``lq_offer_to_e1``   ``tky_lq`` (replay offer)      Load pipes, through ``tky_pipe_arb`` +913
+``sq_csb_search_e1`` Load pipes (E1)                SQ and CSB forward search (E2)       +860
+``sq_csb_search_e2`` SQ and CSB forward search (E2) Load pipes                           at least +191
+``viol_s2``          Any                            ``tky_lq_viol`` (S3)                 +1,517
+``viol_s3_to_rpl``   ``tky_lq_viol`` (S3)           ``tky_rpl``                          +1,214
+``mdp_lookup``       Any                            ``tky_mdp``                          absent
+``lap_lookup``       Any                            ``tky_lap``                          absent
+``lq_order_search``  Any                            ``tky_lq_order``                     absent
+``l1_ctrl_pipe``     ``tky_l1_ctrl``                ``tky_l1_ctrl`` (C1 to C3)           at least +191
+==================== ============================== ==================================== =============
 
 Verification
 ~~~~~~~~~~~~

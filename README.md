@@ -115,11 +115,34 @@ DESIGN=<unit>`:
 | `tky_dtlb` | 41,692 | 4,758 | +1,489 ps |
 | `tky_alloc` | 6,142 | 435 | +1,369 ps |
 | `tky_lq` (area mapping) | 110,092 | 11,428 | +1,522 ps |
+| `tky_lq_exec` | 67,468 | 9,856 | +1,846 ps |
+| `tky_lq_viol` | 32,269 | 204 | no path inside the unit |
+| `tky_rpl` | 1,211 | 22 | +1,772 ps |
 
-Paths that cross units are not timed yet. The worst combinational path
-through a unit alone runs from the load queue's replay offer through the
-arbiter's 61-bit increment into the E1 register (1,049 ps in the arbiter
-alone), and its load-queue part has not been timed.
+The last three rows were measured on the RTL of commit 14e5ec7. Alone,
+`tky_lq_viol` has registers only at its S3 boundary, so its search paths
+start or end at ports there.
+
+The whole block is synthesized hierarchically by `make synth`
+(`DESIGN=tky_lsu`, ABC speed mapping), and the report adds a buffer tree to
+every net above 16 loads before timing (895 buffers). On the RTL of commit
+14e5ec7 it has 585,840 cells, 65,605 flops and 82 macros in 95,675 um2.
+Every register-to-register path meets 2,500 ps at the WC corner before
+placement. The worst runs from an MSHR state register into an MSHR
+occupancy count (+191 ps). The path groups of `doc/microarchitecture.rst`
+gave these worst register-to-register slacks:
+
+| Path group | Slack at 400 MHz |
+|---|---|
+| LQ replay offer through `tky_pipe_arb` into the load pipes (`lq_offer_to_e1`) | +913 ps |
+| Load pipe E1 into the SQ and CSB forward search (`sq_csb_search_e1`) | +860 ps |
+| SQ and CSB search into the load pipes (`sq_csb_search_e2`) | at least +191 ps (not among the worst paths into the load pipes) |
+| Violation search S2 into `tky_lq_viol` (`viol_s2`) | +1,517 ps |
+| Violation pick S3 into `tky_rpl` (`viol_s3_to_rpl`) | +1,214 ps |
+| Cache control pipe C1 to C3 (`l1_ctrl_pipe`) | at least +191 ps (not among the worst paths into the pipe) |
+| Dependence predictor, load-address predictor, ordering search | not in this RTL |
+
+The port budgets of the SDC are missed, as the known issues say.
 
 QEMU's user-mode emulator (`qemu-riscv64`) stands in for Spike, which no
 registry these machines reach serves. It supplies each load's address and
@@ -161,14 +184,23 @@ Targets and checks not met, and weaknesses found:
 - The allocator proofs of `make formal` do not finish within their
   five-minute budget, so `make formal` fails. The SQ forwarding proof holds
   only at four entries; at eight it timed out.
-- The full design misses 400 MHz before placement. `make synth` on
-  `tky_lsu`, run on an earlier revision of this RTL (before the memory-side
-  and allocator fixes), gave 447,868 cells, 54,635 flops, 82 macros,
-  77,715 um2 and a worst setup slack of -917 ps at the WC corner. The worst
-  path is an unbuffered net from an MSHR way register to 141 data-array
-  write-mask pins, which synthesis leaves to the placement repair. The
-  current RTL has not been synthesized whole, and no unit has been placed
-  and routed: a layout of `tky_l1_data` stopped at power-grid generation.
+- The whole block misses its port budgets at 400 MHz before placement
+  (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
+  into the cycle, the worst setup slack is -589 ps and the total -571,201
+  ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
+  through the LQ entry read (size and thread), the AGU's low bits and the
+  bank pick to the data-array read address in E0. Carrying the size and
+  thread on the issue port would take the LQ read off this path. The flush
+  input reaches the cancel output in the same cycle and misses its output
+  budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and `m_ldwk_valid`
+  misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
+  178 ps from the store's ROB index to the E2 retry (`srch_rob` to
+  `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
+  pulses (`rpl_evt`). In the whole block the first runs between registers
+  and meets 2,500 ps, and the pulses are not yet connected.
+- Every register-to-register path of the whole block meets 2,500 ps only
+  before placement, without wire delay. No unit has been placed and routed:
+  a layout of `tky_l1_data` stopped at power-grid generation.
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
@@ -198,15 +230,9 @@ Targets and checks not met, and weaknesses found:
   (`dv/mutants/open.tsv`). The seven are reset values or defaults that no
   test observes. They still need a new test or an equivalence proof with
   eqy, and `make mutants` fails if any other row stops being killed.
-- `tky_lq` synthesized only with area mapping within 15 minutes, so its
-  timing figure is not comparable with the other units'. The path from the
-  load queue's replay offer through the arbiter's 61-bit increment into E1
-  is estimated at about 1,925 ps but has not been timed as one path.
-- The violation search (`tky_lq_exec`, `tky_lq_viol`, `tky_rpl`) has not
-  been synthesized. Its S2 stage compares each store word with four word
-  addresses per LQ entry and selects the SQ ROB index of each E3 load's
-  forward source; its S3 stage runs the age-matrix pick, the ROB mux and the
-  replay-port compare in one cycle. Both are unverified against 400 MHz.
+- `tky_lq` synthesized alone only with area mapping within 15 minutes, so
+  its unit figure is not comparable with the other units'. In the whole
+  block it is mapped for speed.
 - Until a dependence prediction arrives, one cycle after dispatch with the
   placeholder in `tky_lsu`, a load waits for every older store address, so a
   load issued in the cycle after its dispatch behind an unknown store address
