@@ -835,8 +835,8 @@ can pass ``ABC_AREA=1`` for a quicker run with slower gates.
 Before timing, the report buffers every signal net with more than 16 loads
 in a tree of ``BUFx4f`` cells. ABC buffers the nets it maps, but a register
 output that fans out across kept modules or into macro pins reaches them
-unbuffered, and ``repair_design`` before placement takes hours on the whole
-block. The report then times register-to-register paths with the input
+unbuffered, and ``repair_design`` before placement took 13 minutes on the
+32,000 cells of ``tky_lq_viol`` alone. The report then times register-to-register paths with the input
 delays removed, because an input port with a delay carries timing tags of its
 own through its whole cone and the timing update becomes a hundred times
 slower. It puts the port budgets back for the overall worst slack. Wire

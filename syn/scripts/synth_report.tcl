@@ -25,8 +25,9 @@ report_design_area
 
 # Buffer every signal net above the fanout limit in trees of BUFx4f. ABC
 # buffers the nets it maps, but not flop outputs that fan out across kept
-# modules or into macro pins, and repair_design takes hours on the full block
-# before placement. The clock stays ideal.
+# modules or into macro pins. repair_design is not used, because before
+# placement it took 13 minutes on the 32,000 cells of tky_lq_viol alone.
+# The clock stays ideal.
 set added 0
 set failed {}
 for {set level 0} {$level < 4} {incr level} {
