@@ -140,7 +140,7 @@ gave these worst register-to-register slacks:
 | Violation search S2 into `tky_lq_viol` (`viol_s2`) | +1,517 ps |
 | Violation pick S3 into `tky_rpl` (`viol_s3_to_rpl`) | +1,214 ps |
 | Cache control pipe C1 to C3 (`l1_ctrl_pipe`) | at least +191 ps (not among the worst paths into the pipe) |
-| Dependence predictor, load-address predictor, ordering search | not in this RTL |
+| Dependence predictor, load-address predictor, ordering search | not in the RTL of commit 14e5ec7 |
 
 The port budgets of the SDC are missed, as the known issues say.
 
