@@ -811,13 +811,17 @@ Design           Cells   Flops  Macros Area (um2)  Setup slack WC (ps)  Hold sla
 ``tky_l1_tag``   20      0      18     4,128       1,232                -40 (before CTS)
 ``tky_l1_data``  13,961  6      64     15,978      916                  -40 (before CTS)
 ``tky_lsu``      585,840 65,605 82     95,675      -589                 -3 (before CTS)
+``tky_lsu`` area 701,139 68,421 82     106,999     -1,498               -7 (before CTS)
 ================ ======= ====== ====== =========== ==================== ==================
 
 Most cells of ``tky_l1_data`` form the two 512-bit 8:1 bank selects of the
-load pipes. The ``tky_lsu`` row was measured on the RTL of commit 14e5ec7,
-before the 895 fanout buffers that the report adds. Its setup slack is set
-by the 1,000 ps input budget (from ``s_ldis_lq_idx`` to the data-array read
-address in E0), and its register-to-register paths alone have +191 ps.
+load pipes. The first ``tky_lsu`` row was measured with speed mapping on
+the RTL of commit 14e5ec7, before the 895 fanout buffers that the report
+adds. Its setup slack is set by the 1,000 ps input budget (from
+``s_ldis_lq_idx`` to the data-array read address in E0), and its
+register-to-register paths alone have +191 ps. The second row was measured
+with ``ABC_AREA=1`` on the RTL of commit 985af7e, where register-to-register
+paths alone have -759 ps.
 
 Whole block
 ~~~~~~~~~~~
@@ -848,22 +852,24 @@ endpoints (20,000 paths), and searches the end registers of a group that
 does not appear among them on their own. A group still not found is given
 the slack of the worst path into its end registers as a lower bound, and a
 group whose registers are not in the design is reported as absent. The
-slacks below were measured by ``make synth`` on the RTL of commit 14e5ec7 at
-the WC corner before placement.
+slacks below were measured by ``make synth`` at the WC corner before
+placement, with speed mapping on the RTL of commit 14e5ec7 and with
+``ABC_AREA=1`` on the RTL of commit 985af7e, which adds the dependence
+predictor.
 
-==================== ============================== ==================================== =============
-Path group           Start registers                End registers                        Slack (ps)
-==================== ============================== ==================================== =============
-``lq_offer_to_e1``   ``tky_lq`` (replay offer)      Load pipes, through ``tky_pipe_arb`` +913
-``sq_csb_search_e1`` Load pipes (E1)                SQ and CSB forward search (E2)       +860
-``sq_csb_search_e2`` SQ and CSB forward search (E2) Load pipes                           at least +191
-``viol_s2``          Any                            ``tky_lq_viol`` (S3)                 +1,517
-``viol_s3_to_rpl``   ``tky_lq_viol`` (S3)           ``tky_rpl``                          +1,214
-``mdp_lookup``       Any                            ``tky_mdp``                          absent
-``lap_lookup``       Any                            ``tky_lap``                          absent
-``lq_order_search``  Any                            ``tky_lq_order``                     absent
-``l1_ctrl_pipe``     ``tky_l1_ctrl``                ``tky_l1_ctrl`` (C1 to C3)           at least +191
-==================== ============================== ==================================== =============
+==================== ============================== ==================================== =================== ==================
+Path group           Start registers                End registers                        Speed, 14e5ec7 (ps) Area, 985af7e (ps)
+==================== ============================== ==================================== =================== ==================
+``lq_offer_to_e1``   ``tky_lq`` (replay offer)      Load pipes, through ``tky_pipe_arb`` +913                +935
+``sq_csb_search_e1`` Load pipes (E1)                SQ and CSB forward search (E2)       +860                +1,309
+``sq_csb_search_e2`` SQ and CSB forward search (E2) Load pipes                           at least +191       at least +935
+``viol_s2``          Any                            ``tky_lq_viol`` (S3)                 +1,517              +1,509
+``viol_s3_to_rpl``   ``tky_lq_viol`` (S3)           ``tky_rpl``                          +1,214              +1,281
+``mdp_lookup``       Any                            ``tky_mdp``                          absent              +684
+``lap_lookup``       Any                            ``tky_lap``                          absent              absent
+``lq_order_search``  Any                            ``tky_lq_order``                     absent              absent
+``l1_ctrl_pipe``     ``tky_l1_ctrl``                ``tky_l1_ctrl`` (C1 to C3)           at least +191       at least +864
+==================== ============================== ==================================== =================== ==================
 
 Verification
 ~~~~~~~~~~~~

@@ -124,25 +124,31 @@ The last three rows were measured on the RTL of commit 14e5ec7. Alone,
 start or end at ports there.
 
 The whole block is synthesized hierarchically by `make synth`
-(`DESIGN=tky_lsu`, ABC speed mapping), and the report adds a buffer tree to
-every net above 16 loads before timing (895 buffers). On the RTL of commit
-14e5ec7 it has 585,840 cells, 65,605 flops and 82 macros in 95,675 um2.
-Every register-to-register path meets 2,500 ps at the WC corner before
-placement. The worst runs from an MSHR state register into an MSHR
-occupancy count (+191 ps). The path groups of `doc/microarchitecture.rst`
-gave these worst register-to-register slacks:
+(`DESIGN=tky_lsu`), and the report adds a buffer tree to every net above 16
+loads before timing. With ABC speed mapping on the RTL of commit 14e5ec7 it
+has 585,840 cells, 65,605 flops and 82 macros in 95,675 um2 (895 buffers
+added). Every register-to-register path meets 2,500 ps at the WC corner
+before placement, and the worst runs from an MSHR state register into an
+MSHR occupancy count (+191 ps). With `ABC_AREA=1` on the RTL of commit
+985af7e, which adds the dependence predictor, it has 701,139 cells, 68,421
+flops and 82 macros in 106,999 um2 (393 buffers added), and register paths
+miss, as the known issues say. The path groups of `doc/microarchitecture.rst`
+gave these worst register-to-register slacks at 400 MHz:
 
-| Path group | Slack at 400 MHz |
-|---|---|
-| LQ replay offer through `tky_pipe_arb` into the load pipes (`lq_offer_to_e1`) | +913 ps |
-| Load pipe E1 into the SQ and CSB forward search (`sq_csb_search_e1`) | +860 ps |
-| SQ and CSB search into the load pipes (`sq_csb_search_e2`) | at least +191 ps (not among the worst paths into the load pipes) |
-| Violation search S2 into `tky_lq_viol` (`viol_s2`) | +1,517 ps |
-| Violation pick S3 into `tky_rpl` (`viol_s3_to_rpl`) | +1,214 ps |
-| Cache control pipe C1 to C3 (`l1_ctrl_pipe`) | at least +191 ps (not among the worst paths into the pipe) |
-| Dependence predictor, load-address predictor, ordering search | not in the RTL of commit 14e5ec7 |
+| Path group | Speed mapping, 14e5ec7 | Area mapping, 985af7e |
+|---|---|---|
+| LQ replay offer through `tky_pipe_arb` into the load pipes (`lq_offer_to_e1`) | +913 ps | +935 ps |
+| Load pipe E1 into the SQ and CSB forward search (`sq_csb_search_e1`) | +860 ps | +1,309 ps |
+| SQ and CSB search into the load pipes (`sq_csb_search_e2`) | at least +191 ps | at least +935 ps |
+| Violation search S2 into `tky_lq_viol` (`viol_s2`) | +1,517 ps | +1,509 ps |
+| Violation pick S3 into `tky_rpl` (`viol_s3_to_rpl`) | +1,214 ps | +1,281 ps |
+| Any path into the dependence predictor (`mdp_lookup`) | not in the RTL | +684 ps |
+| Load-address predictor and ordering search | not in the RTL | not in the RTL |
+| Cache control pipe C1 to C3 (`l1_ctrl_pipe`) | at least +191 ps | at least +864 ps |
 
-The port budgets of the SDC are missed, as the known issues say.
+A figure given as at least is the worst slack into the group's end
+registers, because no path from its start registers was among the worst
+paths searched.
 
 QEMU's user-mode emulator (`qemu-riscv64`) stands in for Spike, which no
 registry these machines reach serves. It supplies each load's address and
@@ -198,9 +204,18 @@ Targets and checks not met, and weaknesses found:
   `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
   pulses (`rpl_evt`). In the whole block the first runs between registers
   and meets 2,500 ps, and the pulses are not yet connected.
+- With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
+  register paths of the whole block miss 2,500 ps. The SQ's committed-store
+  count per thread, from the CSB valid bits through the count into
+  `sq_cmt_count_t0`, misses by 759 ps, and the store pipe's 64-bit address
+  add into the S1 VA register by 460 ps. With speed mapping on commit
+  14e5ec7 the same paths meet with +242 ps and +222 ps, which are their best
+  figures. With the port budgets, 4,007 endpoints of the area-mapped block
+  miss, the worst by 1,498 ps from `s_flush_rob` into the same count.
 - Every register-to-register path of the whole block meets 2,500 ps only
-  before placement, without wire delay. No unit has been placed and routed:
-  a layout of `tky_l1_data` stopped at power-grid generation.
+  with speed mapping and before placement, without wire delay. No unit has
+  been placed and routed: a layout of `tky_l1_data` stopped at power-grid
+  generation.
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
