@@ -194,9 +194,9 @@ Targets and checks not met, and weaknesses found:
   (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
   into the cycle, the worst setup slack is -589 ps and the total -571,201
   ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
-  through the LQ entry read (size and thread), the AGU's low bits and the
-  bank pick to the data-array read address in E0. Carrying the size and
-  thread on the issue port would take the LQ read off this path. The flush
+  through the LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the
+  data-array read address in E0. Carrying the fields that the arbiter reads
+  from the LQ on the issue port would take the LQ read off this path. The flush
   input reaches the cancel output in the same cycle and misses its output
   budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and `m_ldwk_valid`
   misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
