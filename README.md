@@ -196,10 +196,10 @@ Targets and checks not met, and weaknesses found:
   ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
   through the LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the
   data-array read address in E0. Carrying the fields that the arbiter reads
-  from the LQ on the issue port would take the LQ read off this path. The flush
-  input reaches the cancel output in the same cycle and misses its output
-  budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and `m_ldwk_valid`
-  misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
+  from the LQ on the issue port would take the LQ read off this path. The
+  flush input reaches the cancel output in the same cycle and misses its
+  output budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and
+  `m_ldwk_valid` misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
   178 ps from the store's ROB index to the E2 retry (`srch_rob` to
   `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
   pulses (`rpl_evt`). In the whole block the first runs between registers
