@@ -177,6 +177,209 @@ faulting address is the first byte of the second part.
 A load result is final unless the thread is flushed before the load commits.
 You commit loads in program order with ``s_ldcmt_*``.
 
+Loads launched on a predicted address
+-------------------------------------
+
+The load-address predictor is the stride predictor of the load-speculation
+study (section 3.2), with its init, transient and steady confidence states.
+It predicts the virtual address of a load at dispatch. A load whose
+prediction is trusted is launched from the LQ on that address before you
+issue it, into a load-pipe slot that no issue and no replay claims. When you
+issue the load, its real address is compared with the prediction. A load
+launched on a predicted address is complete only once that comparison has
+matched. Nothing that a launch on a predicted address does changes
+architectural state, reports a fault, sends a walk or sends an L2 request.
+
+Table
+~~~~~
+
+The table has 64 entries. It is split into 8 partitions of 8 entries, one per
+thread and context slot, so an entry is named by its number
+``n = 16 t + 8 s + k`` for thread ``t``, context slot ``s`` (``ctx_slot`` of
+the thread in the cycle of the dispatch) and set ``k``. A load with PC ``pc``
+uses set ``k = pc[3:1] ^ pc[6:4]`` and tag ``pc[15:4]``. A dispatch and a
+training update reach only their own partition, so no prediction crosses
+threads, privileges or ASIDs.
+
+==================  ======  ====================================================
+Entry field         Bits    Meaning
+==================  ======  ====================================================
+valid               1       Entry holds a PC (flop, cleared by reset and by a
+                            context flush of its partition)
+tag                 12      ``pc[15:4]`` of that PC
+last                64      Last committed address
+stride              16      Signed stride, sign-extended to 64 bits when used
+state               2       Init (0), transient (1) or steady (2)
+spec                64      Speculative next address: the prediction for the
+                            next dispatched instance
+synced              1       ``spec`` is known to be on the committed stream
+pending             1       Waiting for a repair after a flush
+youngest            7       LQ index of the youngest tracked instance, and
+                            its valid bit
+==================  ======  ====================================================
+
+Every dispatched load is an instance with a record kept in its LQ entry until
+it commits or is flushed.
+
+==================  ======  ====================================================
+Instance field      Bits    Meaning
+==================  ======  ====================================================
+entry, tag          6, 12   Entry number and tag computed at dispatch
+trainable           1       The commit of this instance trains the table
+tracked             1       The instance is on the entry's chain of
+                            speculative addresses
+predicted           64      Its speculative address ``E``, valid when tracked
+next                7       LQ index of the next tracked instance of the same
+                            entry, and its valid bit
+marked              1       Youngest surviving instance after a flush, waiting
+                            to repair its entry
+==================  ======  ====================================================
+
+Dispatch
+~~~~~~~~
+
+The predictor handles both dispatch slots in the cycle of the dispatch, slot 0
+first. A dispatched load hits entry ``n`` when ``n`` is valid and its tag
+matches. Every dispatched load gets a trainable record. A hit is tracked
+unless one of the conflicts below applies. A tracked instance takes
+``E = spec`` and advances ``spec`` by the stride, so two tracked instances of
+one entry in one cycle get ``spec`` and ``spec + stride`` and leave
+``spec + 2 stride``. The instance becomes the entry's youngest, and the
+previous youngest, if valid, points its ``next`` at it.
+
+A tracked instance is predicted when the entry, as it stood at the start of
+the cycle, is steady and synced. The LQ entry receives the predicted address
+in the cycle after the dispatch.
+
+A hit is not tracked, takes no address and does not advance ``spec`` when, in
+the cycle of the dispatch, a training update allocates the entry, changes its
+stride or corrects its ``spec``, a repair writes the entry, a context flush
+clears its partition, or the entry is pending. A dispatch to a pending entry
+also cancels the repair: ``pending`` is cleared and every instance of the
+entry is untracked.
+
+Training
+~~~~~~~~
+
+Loads train the table in commit order, one cycle after their commit, slot 0
+before slot 1 when both commit in one cycle. Only trainable records train.
+``A`` is the address that you issued the load with. For a record of entry
+``n``:
+
+#. If ``n`` is invalid or its tag differs, the entry is allocated: valid set,
+   tag written, ``last = A``, stride 0, init, not synced, not pending,
+   ``youngest`` invalid, and every instance of ``n`` is untracked.
+#. Otherwise ``d = A - last`` and ``last`` becomes ``A``. If ``d`` fits in 16
+   signed bits and equals the stride, the state steps from init to transient
+   or from transient to steady, and steady stays steady. Then, if the
+   instance is tracked and its thread has no marked instance, the entry
+   becomes synced, and if ``A`` differs from ``E``, ``spec`` becomes
+   ``spec + (A - E)`` (a correction) and every other instance of the entry is
+   untracked.
+#. If ``d`` does not equal the stride, the stride becomes ``d``, or 0 when
+   ``d`` does not fit in 16 signed bits. The state goes to init, the entry is
+   neither synced nor pending, and every other instance of the entry is
+   untracked.
+#. If the entry's youngest instance is this one, ``youngest`` becomes
+   invalid.
+
+The correction makes ``spec`` exact because every tracked instance of an
+entry lies on one arithmetic sequence that ends at ``spec``. A stride change
+breaks the sequence, so the entry stops predicting until its first tracked
+instance dispatched after the change commits.
+
+Updates in one cycle apply in this order: the trainings of the cycle, the
+mismatches reported by address verification, the repair step, then a
+context flush. A context flush of partition ``(t, s)`` clears the valid bits
+of its 8 entries and clears trainable and tracked in every record of those
+entries, so loads of a flushed context never train it.
+
+Flush and repair
+~~~~~~~~~~~~~~~~
+
+A flush of thread ``t`` removes records like any LQ entry. For every entry
+of thread ``t`` whose youngest tracked instance is removed, ``youngest``
+becomes invalid and:
+
+* if the entry is synced, it becomes pending and not synced;
+* otherwise every surviving instance of the entry is untracked.
+
+A surviving tracked instance whose ``next`` instance is removed is marked.
+The repair unit takes the marked record with the lowest LQ index, one per
+cycle. It clears the mark and ``next``, and if the record is still tracked
+and its entry is still pending, it sets ``spec = E + stride``, makes the
+entry synced and no longer pending, and makes this instance the youngest. A
+marked record that commits or is removed loses its mark. In every cycle in
+which thread ``t`` has no marked record, every pending entry of thread ``t``
+stops pending and stays not synced. While an entry is pending it predicts
+nothing, and while thread ``t`` has a marked record, trainings of thread
+``t`` neither sync nor correct. A repair takes one cycle per marked record,
+at most 32 cycles for a thread.
+
+Launch
+~~~~~~
+
+A predicted load is armed for a launch when its prediction arrives while the
+load is dispatched and not yet issued, and not in the cycle of its issue. A
+prediction whose access would cross an aligned 8-byte boundary is not
+armed. An armed load is launched at most once. It is offered to the pipe
+arbiter only while it may enter a pipe under the issue rule of its thread,
+which covers the dependence prediction, speculative store bypass disable and
+an older incomplete fence or atomic. The arbiter gives a launch only a pipe
+slot that no issue and no replay takes, and a launch that loses is offered
+again later. Launches do not take part in the 16-cycle starvation count.
+Among launches the order is free.
+
+A launch that enters pipe ``p`` in cycle ``t`` drives the wakeup in t+1 with
+the load's thread and ROB index. If the launch hits the L1 or forwards in
+full from one older store, the result comes in t+4 with ``m_ldres_pred``
+set. In every other case, a DTLB miss, a translation that would fault, a
+miss in the L1, a partial-overlap, data-wait, 4 KiB alias or CSB stall, the
+launch is dropped: it cancels in t+3, sends no walk and no L2 request,
+reports no fault, and is not launched again. A flush that removes the load
+removes its launch like any load in a pipe.
+
+Issue against a launch
+~~~~~~~~~~~~~~~~~~~~~~
+
+When you issue a predicted load whose prediction reached its LQ entry before
+the issue, the issued address is compared with the prediction in the cycle
+after the issue. A mismatch sets the entry's state to init if the record is
+still tracked.
+
+=========================================  ==========================================
+Your issue arrives                         Outcome
+=========================================  ==========================================
+Before the prediction reaches the LQ       No launch. The load runs as issued.
+entry, or in the same cycle
+While armed and not yet launched,          The launch is withdrawn. The load runs as
+including the cycle of its launch pick     issued and takes a pipe slot.
+After a launch that was dropped            The load runs as issued.
+While the launch is in E0 to E3            The issue is recorded without a pipe slot.
+                                           The outcome waits for the launch, as in the
+                                           rows below.
+After the launch sent its data, address    ``m_ldvf_*`` reports the load complete. No
+matches                                    second access is made.
+After the launch sent its data, address    A replay request with cause address
+differs                                    mispredict (2) names the load, and the load
+                                           runs again with its real address.
+Launch in flight is dropped afterwards     The load runs again with its real address.
+                                           No replay request.
+=========================================  ==========================================
+
+The completion on ``m_ldvf_*`` comes at the earliest in the second cycle after
+the issue, and at most two loads complete per cycle. You may commit a load
+that had a result with ``m_ldres_pred`` set only after its ``m_ldvf_*``
+report. A result with ``m_ldres_pred`` clear after a mismatch is the load's
+real result, subject to the replay request that you must honour first.
+
+A load launched on a predicted address counts as not having read data for
+the load-load ordering search from its launch until its address matches, so
+a younger load of the thread to a snooped line is replayed. It takes part in
+the violation search like any load that has read data. Three events per
+thread are counted for the counters: a predicted dispatch, a launch, and an
+address mismatch of a predicted load.
+
 Store address and store data
 ----------------------------
 
