@@ -195,7 +195,7 @@ Table
 
 The table has 64 entries. It is split into 8 partitions of 8 entries, one per
 thread and context slot, so an entry is named by its number
-``n = 16 t + 8 s + k`` for thread ``t``, context slot ``s`` (``ctx_slot`` of
+``n = 32 t + 8 s + k`` for thread ``t``, context slot ``s`` (``ctx_slot`` of
 the thread in the cycle of the dispatch) and set ``k``. A load with PC ``pc``
 uses set ``k = pc[3:1] ^ pc[6:4]`` and tag ``pc[15:4]``. A dispatch and a
 training update reach only their own partition, so no prediction crosses
@@ -253,10 +253,11 @@ in the cycle after the dispatch.
 
 A hit is not tracked, takes no address and does not advance ``spec`` when, in
 the cycle of the dispatch, a training update allocates the entry, changes its
-stride or corrects its ``spec``, a repair writes the entry, a context flush
-clears its partition, or the entry is pending. A dispatch to a pending entry
-also cancels the repair: ``pending`` is cleared and every instance of the
-entry is untracked.
+stride or corrects its ``spec``, a context flush clears its partition, or the
+entry is pending at the start of the cycle. A dispatch to a pending entry
+also cancels the repair after any repair step of that cycle: the entry
+becomes neither pending nor synced, and every instance of the entry is
+untracked.
 
 Training
 ~~~~~~~~
@@ -288,9 +289,11 @@ entry lies on one arithmetic sequence that ends at ``spec``. A stride change
 breaks the sequence, so the entry stops predicting until its first tracked
 instance dispatched after the change commits.
 
-Updates in one cycle apply in this order: the trainings of the cycle, the
-mismatches reported by address verification, the repair step, then a
-context flush. A context flush of partition ``(t, s)`` clears the valid bits
+Updates in one cycle apply in this order: the dispatches, the trainings of
+the cycle, the mismatches reported by address verification, the repair
+step, the cancellations by dispatches to pending entries, a flush, then a
+context flush. Each reads the entry as the step before left it, except that
+a dispatch reads the entry as it stood at the start of the cycle. A context flush of partition ``(t, s)`` clears the valid bits
 of its 8 entries and clears trainable and tracked in every record of those
 entries, so loads of a flushed context never train it.
 
@@ -309,9 +312,9 @@ The repair unit takes the marked record with the lowest LQ index, one per
 cycle. It clears the mark and ``next``, and if the record is still tracked
 and its entry is still pending, it sets ``spec = E + stride``, makes the
 entry synced and no longer pending, and makes this instance the youngest. A
-marked record that commits or is removed loses its mark. In every cycle in
-which thread ``t`` has no marked record, every pending entry of thread ``t``
-stops pending and stays not synced. While an entry is pending it predicts
+marked record that commits or is removed loses its mark. In every cycle that
+starts with no marked record of thread ``t``, every entry of thread ``t`` that
+was pending at the start of the cycle stops pending and stays not synced. While an entry is pending it predicts
 nothing, and while thread ``t`` has a marked record, trainings of thread
 ``t`` neither sync nor correct. A repair takes one cycle per marked record,
 at most 32 cycles for a thread.
