@@ -245,7 +245,8 @@ unless one of the conflicts below applies. A tracked instance takes
 ``E = spec`` and advances ``spec`` by the stride, so two tracked instances of
 one entry in one cycle get ``spec`` and ``spec + stride`` and leave
 ``spec + 2 stride``. The instance becomes the entry's youngest, and the
-previous youngest, if valid, points its ``next`` at it.
+previous youngest, if valid and not yet committed, points its ``next`` at
+it.
 
 A tracked instance is predicted when the entry, as it stood at the start of
 the cycle, is steady and synced. The LQ entry receives the predicted address
@@ -268,7 +269,7 @@ before slot 1 when both commit in one cycle. Only trainable records train.
 ``n``:
 
 #. If ``n`` is invalid or its tag differs, the entry is allocated: valid set,
-   tag written, ``last = A``, stride 0, init, not synced, not pending,
+   tag written, ``last = spec = A``, stride 0, init, not synced, not pending,
    ``youngest`` invalid, and every instance of ``n`` is untracked.
 #. Otherwise ``d = A - last`` and ``last`` becomes ``A``. If ``d`` fits in 16
    signed bits and equals the stride, the state steps from init to transient
@@ -284,6 +285,11 @@ before slot 1 when both commit in one cycle. Only trainable records train.
 #. If the entry's youngest instance is this one, ``youngest`` becomes
    invalid.
 
+A dispatch that hits an entry whose ``spec`` is corrected in that cycle is
+not tracked, but it advances ``spec`` by the stride (as the entry stood at
+the start of the cycle) after the correction, unless a context flush clears
+its partition in that cycle.
+
 The correction makes ``spec`` exact because every tracked instance of an
 entry lies on one arithmetic sequence that ends at ``spec``. A stride change
 breaks the sequence, so the entry stops predicting until its first tracked
@@ -291,8 +297,8 @@ instance dispatched after the change commits.
 
 Updates in one cycle apply in this order: the dispatches, the trainings of
 the cycle, the mismatches reported by address verification, the repair
-step, the cancellations by dispatches to pending entries, a flush, then a
-context flush. Each reads the entry as the step before left it, except that
+step, the cancellations by dispatches to pending entries, the end of repairs
+that found no survivor, a flush, then a context flush. Each reads the entry as the step before left it, except that
 a dispatch reads the entry as it stood at the start of the cycle. A context flush of partition ``(t, s)`` clears the valid bits
 of its 8 entries and clears trainable and tracked in every record of those
 entries, so loads of a flushed context never train it.

@@ -1,0 +1,20 @@
+"""Load-address predictor unit testbench."""
+
+from pathlib import Path
+
+import tky_runner
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+SOURCES = [
+    REPO / "rtl/tky_lap.v",
+]
+
+
+def test_lap():
+    tky_runner.run("tky_lap", SOURCES, "tb_lap", HERE, seed=41)
+
+
+def test_lap_lq32():
+    tky_runner.run("tky_lap", SOURCES, "tb_lap", HERE, parameters={"LQ_DEPTH": 32},
+                   tag="lq32", seed=42, extra_env={"TB_LQ_DEPTH": "32"})
