@@ -53,7 +53,7 @@ module tky_lap #(
   localparam SET_W = 3;
   localparam STRIDE_W = 16;
   localparam PARTITION_W = ENTRY_W - SET_W;
-  localparam ROB_HALF = 1 << (`TKY_ROB_W - 1);
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Table entries
   reg  [              ENTRIES-1:0] valid_reg;

@@ -192,9 +192,31 @@ class Bench:
         outputs = self.model.step(disp_t, self.ctx_slot, pflush, cmt_t, flush, mis_t)
         await RisingEdge(dut.clk)
         await ReadOnly()
+        if os.environ.get("TB_LAP_DEBUG"):
+            self.compare_state()
         self.check(outputs, disp)
         await Timer(100, unit="ps")
         self.cycle += 1
+
+    def compare_state(self):
+        dut = self.dut
+        for n, e in enumerate(self.model.entries):
+            got = (int(dut.valid_reg.value) >> n) & 1
+            assert got == int(e.valid), f"cycle {self.cycle} entry {n} valid"
+            if not e.valid:
+                continue
+            pairs = dict(spec=(int(dut.spec_reg[n].value), e.spec),
+                         state=(int(dut.state_reg[n].value), e.state),
+                         synced=((int(dut.synced_reg.value) >> n) & 1, int(e.synced)),
+                         pending=((int(dut.pending_reg.value) >> n) & 1, int(e.pending)),
+                         young=((int(dut.young_valid_reg.value) >> n) & 1, int(e.young is not None)))
+            for name, (got, want) in pairs.items():
+                assert got == want, f"cycle {self.cycle} entry {n} {name}: rtl {got:#x} model {want:#x}"
+        for i, r in enumerate(self.model.records):
+            got = (int(dut.track_reg.value) >> i) & 1
+            assert got == int(r.track and r.live), f"cycle {self.cycle} record {i} track"
+            got = (int(dut.mark_reg.value) >> i) & 1
+            assert got == int(r.marked and r.live), f"cycle {self.cycle} record {i} mark"
 
     def check(self, outputs, disp):
         dut = self.dut
