@@ -56,59 +56,59 @@ module tky_lap #(
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Table entries
-  reg  [              ENTRIES-1:0] valid_reg;
-  reg  [              ENTRIES-1:0] valid_next;
-  reg  [                TAG_W-1:0] tag_reg          [0:ENTRIES-1];
-  reg  [                TAG_W-1:0] tag_next         [0:ENTRIES-1];
-  reg  [            `TKY_VA_W-1:0] last_reg         [0:ENTRIES-1];
-  reg  [            `TKY_VA_W-1:0] last_next        [0:ENTRIES-1];
-  reg  [             STRIDE_W-1:0] stride_reg       [0:ENTRIES-1];
-  reg  [             STRIDE_W-1:0] stride_next      [0:ENTRIES-1];
-  reg  [         `TKY_LAP_ST_W-1:0] state_reg        [0:ENTRIES-1];
-  reg  [         `TKY_LAP_ST_W-1:0] state_next       [0:ENTRIES-1];
-  reg  [            `TKY_VA_W-1:0] spec_reg         [0:ENTRIES-1];
-  reg  [            `TKY_VA_W-1:0] spec_next        [0:ENTRIES-1];
-  reg  [              ENTRIES-1:0] synced_reg;
-  reg  [              ENTRIES-1:0] synced_next;
-  reg  [              ENTRIES-1:0] pending_reg;
-  reg  [              ENTRIES-1:0] pending_next;
-  reg  [              ENTRIES-1:0] young_valid_reg;
-  reg  [              ENTRIES-1:0] young_valid_next;
-  reg  [                IDX_W-1:0] young_reg        [0:ENTRIES-1];
-  reg  [                IDX_W-1:0] young_next       [0:ENTRIES-1];
+  reg [      ENTRIES-1:0] valid_reg;
+  reg [      ENTRIES-1:0] valid_next;
+  reg [        TAG_W-1:0] tag_reg          [ 0:ENTRIES-1];
+  reg [        TAG_W-1:0] tag_next         [ 0:ENTRIES-1];
+  reg [    `TKY_VA_W-1:0] last_reg         [ 0:ENTRIES-1];
+  reg [    `TKY_VA_W-1:0] last_next        [ 0:ENTRIES-1];
+  reg [     STRIDE_W-1:0] stride_reg       [ 0:ENTRIES-1];
+  reg [     STRIDE_W-1:0] stride_next      [ 0:ENTRIES-1];
+  reg [`TKY_LAP_ST_W-1:0] state_reg        [ 0:ENTRIES-1];
+  reg [`TKY_LAP_ST_W-1:0] state_next       [ 0:ENTRIES-1];
+  reg [    `TKY_VA_W-1:0] spec_reg         [ 0:ENTRIES-1];
+  reg [    `TKY_VA_W-1:0] spec_next        [ 0:ENTRIES-1];
+  reg [      ENTRIES-1:0] synced_reg;
+  reg [      ENTRIES-1:0] synced_next;
+  reg [      ENTRIES-1:0] pending_reg;
+  reg [      ENTRIES-1:0] pending_next;
+  reg [      ENTRIES-1:0] young_valid_reg;
+  reg [      ENTRIES-1:0] young_valid_next;
+  reg [        IDX_W-1:0] young_reg        [ 0:ENTRIES-1];
+  reg [        IDX_W-1:0] young_next       [ 0:ENTRIES-1];
 
   // Instance records, one per LQ entry
-  reg  [             LQ_DEPTH-1:0] live_reg;
-  reg  [             LQ_DEPTH-1:0] live_next;
-  reg  [             LQ_DEPTH-1:0] train_reg;
-  reg  [             LQ_DEPTH-1:0] train_next;
-  reg  [             LQ_DEPTH-1:0] track_reg;
-  reg  [             LQ_DEPTH-1:0] track_next;
-  reg  [             LQ_DEPTH-1:0] mark_reg;
-  reg  [             LQ_DEPTH-1:0] mark_next;
-  reg  [             LQ_DEPTH-1:0] link_valid_reg;
-  reg  [             LQ_DEPTH-1:0] link_valid_next;
-  reg  [             LQ_DEPTH-1:0] inst_tid_reg;
-  reg  [             LQ_DEPTH-1:0] inst_tid_next;
-  reg  [                IDX_W-1:0] link_reg         [0:LQ_DEPTH-1];
-  reg  [                IDX_W-1:0] link_next        [0:LQ_DEPTH-1];
-  reg  [              ENTRY_W-1:0] inst_entry_reg   [0:LQ_DEPTH-1];
-  reg  [              ENTRY_W-1:0] inst_entry_next  [0:LQ_DEPTH-1];
-  reg  [                TAG_W-1:0] inst_tag_reg     [0:LQ_DEPTH-1];
-  reg  [                TAG_W-1:0] inst_tag_next    [0:LQ_DEPTH-1];
-  reg  [           `TKY_ROB_W-1:0] inst_rob_reg     [0:LQ_DEPTH-1];
-  reg  [           `TKY_ROB_W-1:0] inst_rob_next    [0:LQ_DEPTH-1];
-  reg  [            `TKY_VA_W-1:0] inst_va_reg      [0:LQ_DEPTH-1];
-  reg  [            `TKY_VA_W-1:0] inst_va_next     [0:LQ_DEPTH-1];
+  reg [     LQ_DEPTH-1:0] live_reg;
+  reg [     LQ_DEPTH-1:0] live_next;
+  reg [     LQ_DEPTH-1:0] train_reg;
+  reg [     LQ_DEPTH-1:0] train_next;
+  reg [     LQ_DEPTH-1:0] track_reg;
+  reg [     LQ_DEPTH-1:0] track_next;
+  reg [     LQ_DEPTH-1:0] mark_reg;
+  reg [     LQ_DEPTH-1:0] mark_next;
+  reg [     LQ_DEPTH-1:0] link_valid_reg;
+  reg [     LQ_DEPTH-1:0] link_valid_next;
+  reg [     LQ_DEPTH-1:0] inst_tid_reg;
+  reg [     LQ_DEPTH-1:0] inst_tid_next;
+  reg [        IDX_W-1:0] link_reg         [0:LQ_DEPTH-1];
+  reg [        IDX_W-1:0] link_next        [0:LQ_DEPTH-1];
+  reg [      ENTRY_W-1:0] inst_entry_reg   [0:LQ_DEPTH-1];
+  reg [      ENTRY_W-1:0] inst_entry_next  [0:LQ_DEPTH-1];
+  reg [        TAG_W-1:0] inst_tag_reg     [0:LQ_DEPTH-1];
+  reg [        TAG_W-1:0] inst_tag_next    [0:LQ_DEPTH-1];
+  reg [   `TKY_ROB_W-1:0] inst_rob_reg     [0:LQ_DEPTH-1];
+  reg [   `TKY_ROB_W-1:0] inst_rob_next    [0:LQ_DEPTH-1];
+  reg [    `TKY_VA_W-1:0] inst_va_reg      [0:LQ_DEPTH-1];
+  reg [    `TKY_VA_W-1:0] inst_va_next     [0:LQ_DEPTH-1];
 
   // Training stage, one cycle after commit
-  reg  [                      1:0] trn_valid_reg;
-  reg  [                      1:0] trn_track_reg;
-  reg  [              ENTRY_W-1:0] trn_entry_reg    [        0:1];
-  reg  [                TAG_W-1:0] trn_tag_reg      [        0:1];
-  reg  [                IDX_W-1:0] trn_idx_reg      [        0:1];
-  reg  [            `TKY_VA_W-1:0] trn_pred_reg     [        0:1];
-  reg  [            `TKY_VA_W-1:0] trn_addr_reg     [        0:1];
+  reg [              1:0] trn_valid_reg;
+  reg [              1:0] trn_track_reg;
+  reg [      ENTRY_W-1:0] trn_entry_reg    [         0:1];
+  reg [        TAG_W-1:0] trn_tag_reg      [         0:1];
+  reg [        IDX_W-1:0] trn_idx_reg      [         0:1];
+  reg [    `TKY_VA_W-1:0] trn_pred_reg     [         0:1];
+  reg [    `TKY_VA_W-1:0] trn_addr_reg     [         0:1];
 
   // Index a PC into its partition
   function automatic [ENTRY_W-1:0] entry_of;
@@ -140,10 +140,10 @@ module tky_lap #(
   end
 
   // Find the entry of both dispatch slots
-  reg [        1:0] disp_hit;
-  reg [        1:0] disp_pflush;
-  reg [ENTRY_W-1:0] disp_entry   [0:1];
-  reg [  TAG_W-1:0] disp_tag     [0:1];
+  reg [           1:0] disp_hit;
+  reg [           1:0] disp_pflush;
+  reg [   ENTRY_W-1:0] disp_entry  [0:1];
+  reg [     TAG_W-1:0] disp_tag    [0:1];
   reg [`TKY_CTX_W-1:0] disp_slot;
 
   always @* begin : find_entries
@@ -166,20 +166,20 @@ module tky_lap #(
   reg [              1:0] t_sync;
   reg [              1:0] t_untrack;
   reg [              1:0] t_young_clear;
-  reg [ STRIDE_W-1:0] t_stride      [0:1];
-  reg [`TKY_LAP_ST_W-1:0] t_state   [0:1];
-  reg [`TKY_VA_W-1:0] t_spec        [0:1];
+  reg [     STRIDE_W-1:0] t_stride      [0:1];
+  reg [`TKY_LAP_ST_W-1:0] t_state       [0:1];
+  reg [    `TKY_VA_W-1:0] t_spec        [0:1];
   reg                     same_train;
 
   reg                     view_valid;
-  reg [    TAG_W-1:0]     view_tag;
-  reg [`TKY_VA_W-1:0]     view_last;
-  reg [ STRIDE_W-1:0]     view_stride;
+  reg [        TAG_W-1:0] view_tag;
+  reg [    `TKY_VA_W-1:0] view_last;
+  reg [     STRIDE_W-1:0] view_stride;
   reg [`TKY_LAP_ST_W-1:0] view_state;
   reg                     view_track;
-  reg [`TKY_VA_W-1:0]     delta;
-  reg [`TKY_VA_W-1:0]     advance;
-  reg [1:0]               advance_count;
+  reg [    `TKY_VA_W-1:0] delta;
+  reg [    `TKY_VA_W-1:0] advance;
+  reg [              1:0] advance_count;
   reg                     delta_fits;
 
   always @* begin : train
@@ -282,10 +282,10 @@ module tky_lap #(
   end
 
   // Track, predict or cancel each dispatch
-  reg [        1:0] disp_track;
-  reg [        1:0] disp_pred;
-  reg [        1:0] disp_cancel;
-  reg [`TKY_VA_W-1:0] disp_va    [0:1];
+  reg [          1:0] disp_track;
+  reg [          1:0] disp_pred;
+  reg [          1:0] disp_cancel;
+  reg [`TKY_VA_W-1:0] disp_va     [0:1];
   reg                 same_disp;
 
   always @* begin : lookup
@@ -305,7 +305,7 @@ module tky_lap #(
   end
 
   // Find removed records
-  reg [LQ_DEPTH-1:0] killed;
+  reg [  LQ_DEPTH-1:0] killed;
   reg [`TKY_ROB_W-1:0] kill_rob;
 
   always @* begin : find_killed
@@ -377,8 +377,8 @@ module tky_lap #(
         inst_va_next[rec_idx] = disp_va[k];
       end
       if (disp_track[k]) begin
-        spec_next[ent] = spec_reg[ent] + ((k == 1 && same_disp) ? widen(stride_reg[ent]) << 1 :
-            widen(stride_reg[ent]));
+        spec_next[ent] = spec_reg[ent] +
+            ((k == 1 && same_disp) ? widen(stride_reg[ent]) << 1 : widen(stride_reg[ent]));
         young_valid_next[ent] = 1'b1;
         young_next[ent] = rec_idx;
         if (k == 1 && same_disp) begin
@@ -518,10 +518,10 @@ module tky_lap #(
 
     for (k = 0; k < 2; k = k + 1) begin
       trn_entry_reg[k] <= inst_entry_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-      trn_tag_reg[k] <= inst_tag_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-      trn_idx_reg[k] <= s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
-      trn_pred_reg[k] <= inst_va_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-      trn_addr_reg[k] <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
+      trn_tag_reg[k]   <= inst_tag_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+      trn_idx_reg[k]   <= s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
+      trn_pred_reg[k]  <= inst_va_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+      trn_addr_reg[k]  <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
     end
   end
 

@@ -18,6 +18,7 @@ module tky_ld_pipe (
     input wire [    `TKY_SIZE_W-1:0] sel_size,
     input wire                       sel_signed,
     input wire [   `TKY_FAULT_W-1:0] sel_prefault,
+    input wire                       sel_pred,
 
     // Flush per thread
     input wire [           `TKY_MAX_THREADS-1:0] flush_valid,
@@ -168,6 +169,8 @@ module tky_ld_pipe (
     output wire [`TKY_WORD_BYTES-1:0] wb_mask1,
     output wire                       wb_fwd1,
     output wire [  `TKY_SQ_IDX_W-1:0] wb_fwd_idx1,
+    output wire                       wb_pred,
+    output wire                       wb_pred_sent,
 
     // Event pulses (E3)
     output wire [`TKY_TID_W-1:0] evt_tid,
@@ -182,7 +185,8 @@ module tky_ld_pipe (
     output reg  [   `TKY_ROB_W-1:0] m_ldres_rob,
     output reg  [`TKY_LQ_IDX_W-1:0] m_ldres_lq_idx,
     output reg  [ `TKY_FAULT_W-1:0] m_ldres_fault,
-    output reg  [    `TKY_XLEN-1:0] m_ldres_data
+    output reg  [    `TKY_XLEN-1:0] m_ldres_data,
+    output reg                      m_ldres_pred
 );
 
   localparam WORD_OFFSET_W = 3;
@@ -203,6 +207,9 @@ module tky_ld_pipe (
   reg  [          `TKY_SIZE_W-1:0] e1_size_reg;
   reg                              e1_signed_reg;
   reg  [         `TKY_FAULT_W-1:0] e1_prefault_reg;
+  reg                              e1_pred_reg;
+  reg                              e2_pred_reg;
+  reg                              e3_pred_reg;
 
   // E2 registers
   reg                              e2_valid_reg;
@@ -290,6 +297,7 @@ module tky_ld_pipe (
   reg  [            `TKY_XLEN-1:0] extended;
   reg  [           `TKY_WAY_W-1:0] e3_way_index;
   wire                             result_next;
+  wire                             pred_drop;
   wire                             use_peer;
 
 
@@ -300,6 +308,7 @@ module tky_ld_pipe (
       e1_split_reg <= 1'b0;
       e1_high_reg <= 1'b0;
       e1_prefault_reg <= `TKY_FAULT_NONE;
+      e1_pred_reg <= 1'b0;
       e1_tid_reg <= {`TKY_TID_W{1'b0}};
       e1_rob_reg <= {`TKY_ROB_W{1'b0}};
     end else begin
@@ -309,6 +318,7 @@ module tky_ld_pipe (
       e1_split_reg <= sel_split;
       e1_high_reg <= sel_high;
       e1_prefault_reg <= sel_prefault;
+      e1_pred_reg <= sel_pred;
     end
   end
 
@@ -348,6 +358,7 @@ module tky_ld_pipe (
       e2_split_reg <= 1'b0;
       e2_high_reg <= 1'b0;
       e2_prefault_reg <= `TKY_FAULT_NONE;
+      e2_pred_reg <= 1'b0;
       e2_tlb_hit_reg <= 1'b0;
       e2_tlb_miss_reg <= 1'b0;
       e2_tlb_fault_reg <= `TKY_FAULT_NONE;
@@ -357,6 +368,7 @@ module tky_ld_pipe (
       e2_split_reg <= e1_split_reg;
       e2_high_reg <= e1_high_reg;
       e2_prefault_reg <= e1_prefault_reg;
+      e2_pred_reg <= e1_pred_reg;
       e2_tlb_hit_reg <= dtlb_hit;
       e2_tlb_miss_reg <= dtlb_miss;
       e2_tlb_fault_reg <= dtlb_fault;
@@ -443,17 +455,18 @@ module tky_ld_pipe (
   // Request a line or a walk
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
 
-  assign miss_valid = e2_live & e2_miss;
+  // A launch on a predicted address sends no miss and no walk
+  assign miss_valid = e2_live & e2_miss & ~e2_pred_reg;
   assign miss_tid = e2_tid_reg;
   assign miss_lq_idx = e2_lq_idx_reg;
   assign miss_line = e2_line;
   assign miss_set = e2_va_reg[SET_LSB+:`TKY_SET_W];
 
-  assign hit_valid = e2_live & e2_hit;
+  assign hit_valid = e2_live & e2_hit & ~e2_pred_reg;
   assign hit_tid = e2_tid_reg;
   assign hit_line = e2_line;
 
-  assign walk_req_valid = e2_live & e2_walk;
+  assign walk_req_valid = e2_live & e2_walk & ~e2_pred_reg;
   assign walk_req_tid = e2_tid_reg;
   assign walk_req_vpn = e2_va_reg[`TKY_PAGE_OFF_W+:`TKY_VPN_W];
   assign walk_req_asid = ctx_asid[e2_tid_reg*`TKY_ASID_W+:`TKY_ASID_W];
@@ -465,6 +478,7 @@ module tky_ld_pipe (
       e3_split_reg <= 1'b0;
       e3_high_reg <= 1'b0;
       e3_fault_reg <= `TKY_FAULT_NONE;
+      e3_pred_reg <= 1'b0;
       e3_cause_reg <= `TKY_PARK_NONE;
       e3_walk_reg <= 1'b0;
       e3_miss_reg <= 1'b0;
@@ -479,6 +493,7 @@ module tky_ld_pipe (
       e3_split_reg <= e2_split_reg;
       e3_high_reg <= e2_high_reg;
       e3_fault_reg <= e2_fault;
+      e3_pred_reg <= e2_pred_reg;
       e3_cause_reg <= e2_cause;
       e3_walk_reg <= e2_walk;
       e3_miss_reg <= e2_miss;
@@ -510,7 +525,7 @@ module tky_ld_pipe (
   assign e3_live   = e3_valid_reg & ~e3_kill;
 
   // Drop the MSHR request of a load flushed after E2
-  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill;
+  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill & ~e3_pred_reg;
 
   // Select the hit way
   always @* begin : b_way_select
@@ -615,7 +630,9 @@ module tky_ld_pipe (
   end
 
   // Write back to the LQ and cancel loads that give no result
-  assign result_next = e3_live & ~e3_high_reg & ~final_park;
+  // A launch on a predicted address that would fault is dropped with a cancel instead.
+  assign pred_drop = e3_pred_reg & (final_fault != `TKY_FAULT_NONE);
+  assign result_next = e3_live & ~e3_high_reg & ~final_park & ~pred_drop;
 
   assign wb_valid = e3_live & ~e3_high_reg;
   assign wb_lq_idx = e3_lq_idx_reg;
@@ -623,6 +640,8 @@ module tky_ld_pipe (
   assign wb_cause = final_cause;
   assign wb_wait = final_wait;
   assign wb_high = final_high;
+  assign wb_pred = e3_pred_reg;
+  assign wb_pred_sent = result_next;
 
   // Record what the load read for the violation search
   assign wb_exec = result_next & (final_fault == `TKY_FAULT_NONE);
@@ -655,7 +674,7 @@ module tky_ld_pipe (
   assign stg_e3_fwd = e3_fwd_sq_reg;
   assign stg_e3_fwd_idx = e3_fwd_idx_reg;
 
-  assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | e3_kill);
+  assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | e3_kill | pred_drop);
 
   // Touch the PLRU bits on a cache hit
   assign plru_valid = e3_live & e3_hit_reg;
@@ -664,9 +683,9 @@ module tky_ld_pipe (
 
   // Count completions, misses and forwards
   assign evt_tid = e3_tid_reg;
-  assign evt_done = result_next & (final_fault == `TKY_FAULT_NONE);
-  assign evt_miss = e3_live & e3_miss_reg;
-  assign evt_fwd = result_next & (final_fault == `TKY_FAULT_NONE) & e3_fwd_reg;
+  assign evt_done = result_next & (final_fault == `TKY_FAULT_NONE) & ~e3_pred_reg;
+  assign evt_miss = e3_live & e3_miss_reg & ~e3_pred_reg;
+  assign evt_fwd = result_next & (final_fault == `TKY_FAULT_NONE) & e3_fwd_reg & ~e3_pred_reg;
 
   // Register the result
   always @(posedge clk) begin
@@ -676,12 +695,14 @@ module tky_ld_pipe (
       m_ldres_rob <= {`TKY_ROB_W{1'b0}};
       m_ldres_lq_idx <= {`TKY_LQ_IDX_W{1'b0}};
       m_ldres_fault <= `TKY_FAULT_NONE;
+      m_ldres_pred <= 1'b0;
     end else begin
       m_ldres_valid <= result_next;
       m_ldres_tid <= e3_tid_reg;
       m_ldres_rob <= e3_rob_reg;
       m_ldres_lq_idx <= e3_lq_idx_reg;
       m_ldres_fault <= final_fault;
+      m_ldres_pred <= result_next & e3_pred_reg;
     end
   end
 

@@ -91,6 +91,11 @@ module tky_lq #(
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
+    // Predicted launches
+    input  wire [   LQ_DEPTH-1:0] vf_done_vec,
+    input  wire [   LQ_DEPTH-1:0] vf_rerun_vec,
+    output reg  [2*`TKY_VA_W-1:0] cmt_va,
+
     // Entry release
     output reg [LQ_DEPTH-1:0] lq_release,
 
@@ -114,6 +119,7 @@ module tky_lq #(
   localparam [STATE_W-1:0] ST_PARK = 3'd3;
   localparam [STATE_W-1:0] ST_READY = 3'd4;
   localparam [STATE_W-1:0] ST_DONE = 3'd5;
+  localparam [STATE_W-1:0] ST_VERIFY = 3'd6;
 
   // Entry fields
   reg [                        STATE_W-1:0] state_reg          [0:LQ_DEPTH-1];
@@ -411,6 +417,7 @@ module tky_lq #(
             high_next[i]  = 1'b0;
             case (rec_cause[k*`TKY_PARK_W+:`TKY_PARK_W])
               `TKY_PARK_STORES, `TKY_PARK_FENCE: state_next[i] = ST_PARK;
+              `TKY_PARK_VERIFY: state_next[i] = ST_VERIFY;
               default: state_next[i] = ST_READY;
             endcase
           end else begin
@@ -434,6 +441,10 @@ module tky_lq #(
           end
         end
       end
+
+      // Finish a load whose predicted launch was verified, or run it again
+      if (state_reg[i] == ST_VERIFY && vf_done_vec[i]) state_next[i] = ST_DONE;
+      if (state_reg[i] == ST_VERIFY && vf_rerun_vec[i]) state_next[i] = ST_READY;
 
       // Allocate on dispatch
       for (k = 0; k < 2; k = k + 1) begin
@@ -581,6 +592,20 @@ module tky_lq #(
             ({`TKY_SIZE_W{hit}} & size_reg[i]);
         look_signed[k] = look_signed[k] | (hit & signed_reg[i]);
         look_issue_ok[k] = look_issue_ok[k] | (hit & (state_reg[i] != ST_FREE) & !blocked_reg[i]);
+      end
+    end
+  end
+
+  // Read the issued addresses of committed loads
+  always @* begin : commit_lookup
+    integer i;
+    integer k;
+
+    cmt_va = {(2 * `TKY_VA_W) {1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+          cmt_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[i];
       end
     end
   end

@@ -22,6 +22,8 @@ rtl/tky_lq_viol.v
 rtl/tky_lq_order.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
+rtl/tky_lap.v
+rtl/tky_lq_pred.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v
 rtl/tky_ctx.v

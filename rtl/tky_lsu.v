@@ -225,6 +225,7 @@ module tky_lsu #(
   wire [2*`TKY_SIZE_W-1:0] look_size;
   wire [1:0] look_signed;
   wire [1:0] look_issue_ok;
+  wire [1:0] look_verify;
   wire [1:0] rec_valid;
   wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx;
   wire [2*`TKY_VA_W-1:0] rec_va;
@@ -255,6 +256,7 @@ module tky_lsu #(
   wire [2*`TKY_SIZE_W-1:0] sel_size;
   wire [1:0] sel_signed;
   wire [2*`TKY_FAULT_W-1:0] sel_prefault;
+  wire [1:0] sel_pred;
 
   // Load-pipe array ports
   wire [1:0] ld_rd_en;
@@ -344,6 +346,8 @@ module tky_lsu #(
   wire [2*`TKY_PARK_W-1:0] wb_cause;
   wire [2*`TKY_SQ_IDX_W-1:0] wb_wait;
   wire [1:0] wb_high;
+  wire [1:0] wb_pred;
+  wire [1:0] wb_pred_sent;
 
   // Split-load hand-over, pipe 1 to pipe 0
   wire peer_valid;
@@ -603,15 +607,6 @@ module tky_lsu #(
 
   assign s_disp_ld_lq_idx = disp_ld_lq_idx;
 
-  // Launch no load on a predicted address
-  assign m_ldres_pred = 2'b00;
-  assign m_ldvf_valid = 2'b00;
-  assign m_ldvf_tid = {2 * `TKY_TID_W{1'b0}};
-  assign m_ldvf_rob = {2 * `TKY_ROB_W{1'b0}};
-  assign m_ldvf_lq_idx = {2 * `TKY_LQ_IDX_W{1'b0}};
-
-  assign s_disp_st_sq_idx = disp_st_sq_idx;
-
   // Predictor context slots
   wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot;
   wire [`TKY_MAX_THREADS-1:0] ctx_ready;
@@ -634,6 +629,117 @@ module tky_lsu #(
       .pflush_tid  (pflush_tid),
       .pflush_slot (pflush_slot)
   );
+
+  // Load-address predictor
+  wire [                1:0] lap_ld_valid;
+  wire [                1:0] lap_ld_launch;
+  wire [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx;
+  wire [    2*`TKY_VA_W-1:0] lap_ld_va;
+  wire [                1:0] lap_mis_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] lap_mis_lq_idx;
+  wire [    2*`TKY_VA_W-1:0] cmt_va;
+  wire [                1:0] lch_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx;
+  wire [   2*`TKY_TID_W-1:0] lch_tid;
+  wire [   2*`TKY_ROB_W-1:0] lch_rob;
+  wire [    2*`TKY_VA_W-1:0] lch_va;
+  wire [  2*`TKY_SIZE_W-1:0] lch_size;
+  wire [                1:0] lch_signed;
+  wire [                1:0] lch_take;
+  wire [       LQ_DEPTH-1:0] vf_done_vec;
+  wire [       LQ_DEPTH-1:0] vf_rerun_vec;
+  // The ordering search and the counters read these once they are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       LQ_DEPTH-1:0] pred_unread_vec;
+  wire [                1:0] lap_evt_pred_valid;
+  wire [   2*`TKY_TID_W-1:0] lap_evt_pred_tid;
+  wire [                1:0] lap_evt_launch_valid;
+  wire [   2*`TKY_TID_W-1:0] lap_evt_launch_tid;
+  wire [                1:0] lap_evt_mis_valid;
+  wire [   2*`TKY_TID_W-1:0] lap_evt_mis_tid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tky_lap #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_lap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_disp_ld_valid(s_disp_ld_valid),
+      .s_disp_ld_tid  (s_disp_ld_tid),
+      .s_disp_ld_rob  (s_disp_ld_rob),
+      .s_disp_ld_pc   (s_disp_ld_pc),
+      .disp_ld_lq_idx (disp_ld_lq_idx),
+      .ctx_slot       (ctx_slot),
+      .pflush_valid   (pflush_valid),
+      .pflush_tid     (pflush_tid),
+      .pflush_slot    (pflush_slot),
+      .s_ldcmt_valid  (s_ldcmt_valid),
+      .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
+      .cmt_va         (cmt_va),
+      .s_flush_valid  (s_flush_valid),
+      .s_flush_rob    (s_flush_rob),
+      .mis_valid      (lap_mis_valid),
+      .mis_lq_idx     (lap_mis_lq_idx),
+      .lap_ld_valid   (lap_ld_valid),
+      .lap_ld_launch  (lap_ld_launch),
+      .lap_ld_lq_idx  (lap_ld_lq_idx),
+      .lap_ld_va      (lap_ld_va),
+      .evt_pred_valid (lap_evt_pred_valid),
+      .evt_pred_tid   (lap_evt_pred_tid)
+  );
+
+  // Predicted launches and their verification
+  tky_lq_pred #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_lq_pred (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_disp_ld_valid (s_disp_ld_valid),
+      .s_disp_ld_tid   (s_disp_ld_tid),
+      .s_disp_ld_rob   (s_disp_ld_rob),
+      .s_disp_ld_size  (s_disp_ld_size),
+      .s_disp_ld_signed(s_disp_ld_signed),
+      .disp_ld_lq_idx  (disp_ld_lq_idx),
+      .lap_ld_valid    (lap_ld_valid),
+      .lap_ld_launch   (lap_ld_launch),
+      .lap_ld_lq_idx   (lap_ld_lq_idx),
+      .lap_ld_va       (lap_ld_va),
+      .blocked_vec     (blocked_vec),
+      .lq_release      (lq_release),
+      .lch_valid       (lch_valid),
+      .lch_lq_idx      (lch_lq_idx),
+      .lch_tid         (lch_tid),
+      .lch_rob         (lch_rob),
+      .lch_va          (lch_va),
+      .lch_size        (lch_size),
+      .lch_signed      (lch_signed),
+      .lch_take        (lch_take),
+      .look_lq_idx     (s_ldis_lq_idx),
+      .look_verify     (look_verify),
+      .rec_valid       (rec_valid),
+      .rec_lq_idx      (rec_lq_idx),
+      .rec_va          (rec_va),
+      .wbp_valid       (wb_valid & wb_pred),
+      .wbp_lq_idx      (wb_lq_idx),
+      .wbp_sent        (wb_pred_sent),
+      .vf_done_vec     (vf_done_vec),
+      .vf_rerun_vec    (vf_rerun_vec),
+      .m_ldvf_valid    (m_ldvf_valid),
+      .m_ldvf_tid      (m_ldvf_tid),
+      .m_ldvf_rob      (m_ldvf_rob),
+      .m_ldvf_lq_idx   (m_ldvf_lq_idx),
+      .addr_cand_valid (addr_cand_valid),
+      .addr_cand_rob   (addr_cand_rob),
+      .mis_valid       (lap_mis_valid),
+      .mis_lq_idx      (lap_mis_lq_idx),
+      .pred_unread_vec (pred_unread_vec),
+      .evt_launch_valid(lap_evt_launch_valid),
+      .evt_launch_tid  (lap_evt_launch_tid),
+      .evt_mis_valid   (lap_evt_mis_valid),
+      .evt_mis_tid     (lap_evt_mis_tid)
+  );
+
+  assign s_disp_st_sq_idx = disp_st_sq_idx;
 
   // Memory dependence predictor
   wire [1:0] mdp_evt_hold;
@@ -725,7 +831,7 @@ module tky_lsu #(
       .rpl_prefault    (rpl_prefault),
       .rpl_prefault_va (rpl_prefault_va),
       .rpl_take        (rpl_take),
-      .wb_valid        (wb_valid),
+      .wb_valid        (wb_valid & ~wb_pred),
       .wb_lq_idx       (wb_lq_idx),
       .wb_park         (wb_park),
       .wb_cause        (wb_cause),
@@ -749,6 +855,9 @@ module tky_lsu #(
       .mdp_ld_wait_mask(mdp_ld_wait_mask),
       .sq_order_vec    (sq_order_vec),
       .s_flush_rob     (s_flush_rob),
+      .vf_done_vec     (vf_done_vec),
+      .vf_rerun_vec    (vf_rerun_vec),
+      .cmt_va          (cmt_va),
       .lq_release      (lq_release),
       .tid_vec         (lq_tid_vec),
       .rob_vec         (lq_rob_vec),
@@ -772,6 +881,7 @@ module tky_lsu #(
       .look_size             (look_size),
       .look_signed           (look_signed),
       .look_issue_ok         (look_issue_ok),
+      .look_verify           (look_verify),
       .rec_valid             (rec_valid),
       .rec_lq_idx            (rec_lq_idx),
       .rec_va                (rec_va),
@@ -787,6 +897,14 @@ module tky_lsu #(
       .rpl_prefault          (rpl_prefault),
       .rpl_prefault_va       (rpl_prefault_va),
       .rpl_take              (rpl_take),
+      .lch_valid             (lch_valid),
+      .lch_lq_idx            (lch_lq_idx),
+      .lch_tid               (lch_tid),
+      .lch_rob               (lch_rob),
+      .lch_va                (lch_va),
+      .lch_size              (lch_size),
+      .lch_signed            (lch_signed),
+      .lch_take              (lch_take),
       .ctrl_bank_busy_next   (ctrl_bank_busy_next),
       .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
       .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
@@ -804,6 +922,7 @@ module tky_lsu #(
       .sel_size              (sel_size),
       .sel_signed            (sel_signed),
       .sel_prefault          (sel_prefault),
+      .sel_pred              (sel_pred),
       .rd_en                 (ld_rd_en),
       .rd_set                (ld_rd_set),
       .rd_bank               (ld_rd_bank)
@@ -839,6 +958,7 @@ module tky_lsu #(
           .sel_size         (sel_size[pipe*`TKY_SIZE_W+:`TKY_SIZE_W]),
           .sel_signed       (sel_signed[pipe]),
           .sel_prefault     (sel_prefault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .sel_pred         (sel_pred[pipe]),
           .flush_valid      (s_flush_valid),
           .flush_rob        (s_flush_rob),
           .m_ldwk_valid     (m_ldwk_valid[pipe]),
@@ -952,6 +1072,8 @@ module tky_lsu #(
           .wb_mask1         (wb_mask1[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
           .wb_fwd1          (wb_fwd1[pipe]),
           .wb_fwd_idx1      (wb_fwd_idx1[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
+          .wb_pred          (wb_pred[pipe]),
+          .wb_pred_sent     (wb_pred_sent[pipe]),
           .evt_tid          (ld_evt_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
           .evt_done         (ld_evt_done[pipe]),
           .evt_miss         (ld_evt_miss[pipe]),
@@ -962,7 +1084,8 @@ module tky_lsu #(
           .m_ldres_rob      (m_ldres_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
           .m_ldres_lq_idx   (m_ldres_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
           .m_ldres_fault    (m_ldres_fault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
-          .m_ldres_data     (m_ldres_data[pipe*`TKY_XLEN+:`TKY_XLEN])
+          .m_ldres_data     (m_ldres_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
+          .m_ldres_pred     (m_ldres_pred[pipe])
       );
     end
   endgenerate
@@ -1073,7 +1196,6 @@ module tky_lsu #(
   );
 
   // Load-load ordering search
-  // Tie off the loads launched on a predicted address, because this release launches none.
   tky_lq_order #(
       .THREADS (THREADS),
       .LQ_DEPTH(LQ_DEPTH)
@@ -1105,7 +1227,7 @@ module tky_lsu #(
       .stg_e3_valid     (stg_e3_valid),
       .stg_e3_lq_idx    (stg_e3_lq_idx),
       .stg_e3_pa        (stg_e3_pa),
-      .pred_unread_vec  ({LQ_DEPTH{1'b0}}),
+      .pred_unread_vec  (pred_unread_vec),
       .sq_atomic_pending(sq_atomic_pending),
       .sq_atomic_rob    (sq_atomic_rob),
       .ldld_cand_valid  (ldld_cand_valid),
@@ -1113,9 +1235,7 @@ module tky_lsu #(
       .ldld_evt         (ldld_evt)
   );
 
-  // Other replay sources are not connected in this release
-  assign addr_cand_valid = {`TKY_MAX_THREADS{1'b0}};
-  assign addr_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+  // Reclaim is not connected in this release
   assign recl_cand_valid = {`TKY_MAX_THREADS{1'b0}};
   assign recl_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
 

@@ -21,6 +21,7 @@ module tky_pipe_arb #(
     input wire [2*`TKY_SIZE_W-1:0] look_size,
     input wire [              1:0] look_signed,
     input wire [              1:0] look_issue_ok,
+    input wire [              1:0] look_verify,
 
     // Issue record to the LQ
     output reg [                1:0] rec_valid,
@@ -40,6 +41,16 @@ module tky_pipe_arb #(
     input  wire [ 2*`TKY_FAULT_W-1:0] rpl_prefault,
     input  wire [    2*`TKY_VA_W-1:0] rpl_prefault_va,
     output reg  [                1:0] rpl_take,
+
+    // LQ launches on predicted addresses
+    input  wire [                1:0] lch_valid,
+    input  wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    input  wire [   2*`TKY_TID_W-1:0] lch_tid,
+    input  wire [   2*`TKY_ROB_W-1:0] lch_rob,
+    input  wire [    2*`TKY_VA_W-1:0] lch_va,
+    input  wire [  2*`TKY_SIZE_W-1:0] lch_size,
+    input  wire [                1:0] lch_signed,
+    output reg  [                1:0] lch_take,
 
     // Control pipe, published one cycle ahead
     input wire [`TKY_BANKS-1:0] ctrl_bank_busy_next,
@@ -63,6 +74,7 @@ module tky_pipe_arb #(
     output reg [    2*`TKY_SIZE_W-1:0] sel_size,
     output reg [                  1:0] sel_signed,
     output reg [   2*`TKY_FAULT_W-1:0] sel_prefault,
+    output reg [                  1:0] sel_pred,
 
     // Tag and data read requests
     output reg [              1:0] rd_en,
@@ -70,7 +82,8 @@ module tky_pipe_arb #(
     output reg [2*`TKY_BANK_W-1:0] rd_bank
 );
 
-  localparam CANDIDATES = 4;
+  localparam CANDIDATES = 6;
+  localparam REGULAR = 4;
   localparam ISSUE_PORTS = 2;
   localparam WORD_OFFSET_W = 3;
   localparam WORD_ADDR_W = `TKY_VA_W - WORD_OFFSET_W;
@@ -173,7 +186,7 @@ module tky_pipe_arb #(
       assign candidate_signed[p] = look_signed[p];
       assign candidate_prefault[p] = `TKY_FAULT_NONE;
       assign candidate_prefault_va[p] = agu_va;
-      assign candidate_issue_ok[p] = look_issue_ok[p];
+      assign candidate_issue_ok[p] = look_issue_ok[p] & ~look_verify[p];
     end
   endgenerate
 
@@ -211,6 +224,48 @@ module tky_pipe_arb #(
       assign candidate_prefault[ISSUE_PORTS+p] = rpl_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W];
       assign candidate_prefault_va[ISSUE_PORTS+p] = rpl_prefault_va[p*`TKY_VA_W+:`TKY_VA_W];
       assign candidate_issue_ok[ISSUE_PORTS+p] = 1'b1;
+    end
+  endgenerate
+
+  // Unpack the launches, which an issue of the same entry in this cycle withdraws
+  generate
+    for (p = 0; p < ISSUE_PORTS; p = p + 1) begin : g_launch
+      wire [`TKY_VA_W-1:0] launch_va;
+      wire [`TKY_LQ_IDX_W-1:0] launch_idx;
+      reg [`TKY_WORD_BYTES-1:0] size_mask;
+      wire [2*`TKY_WORD_BYTES-1:0] span;
+      wire withdrawn;
+
+      assign launch_va  = lch_va[p*`TKY_VA_W+:`TKY_VA_W];
+      assign launch_idx = lch_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
+
+      always @* begin
+        case (lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W])
+          `TKY_SIZE_B:   size_mask = 8'h01;
+          `TKY_SIZE_H:   size_mask = 8'h03;
+          `TKY_SIZE_W32: size_mask = 8'h0f;
+          default:       size_mask = 8'hff;
+        endcase
+      end
+
+      assign span = {{`TKY_WORD_BYTES{1'b0}}, size_mask} << launch_va[WORD_OFFSET_W-1:0];
+      assign withdrawn = (s_ldis_valid[0] && s_ldis_lq_idx[0+:`TKY_LQ_IDX_W] == launch_idx) ||
+          (s_ldis_valid[1] && s_ldis_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == launch_idx);
+
+      assign candidate_valid[REGULAR+p] = lch_valid[p] & ~withdrawn;
+      assign candidate_lq_idx[REGULAR+p] = launch_idx;
+      assign candidate_tid[REGULAR+p] = lch_tid[p*`TKY_TID_W+:`TKY_TID_W];
+      assign candidate_rob[REGULAR+p] = lch_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
+      assign candidate_va[REGULAR+p] = launch_va;
+      assign candidate_next_word[REGULAR+p] = launch_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
+      assign candidate_split[REGULAR+p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_mask[REGULAR+p] = span[`TKY_WORD_BYTES-1:0];
+      assign candidate_high_mask[REGULAR+p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_size[REGULAR+p] = lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
+      assign candidate_signed[REGULAR+p] = lch_signed[p];
+      assign candidate_prefault[REGULAR+p] = `TKY_FAULT_NONE;
+      assign candidate_prefault_va[REGULAR+p] = launch_va;
+      assign candidate_issue_ok[REGULAR+p] = ~candidate_split[REGULAR+p];
     end
   endgenerate
 
@@ -289,7 +344,10 @@ module tky_pipe_arb #(
     end
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       for (j = i + 1; j < CANDIDATES; j = j + 1) begin
-        if (candidate_tid[i] != candidate_tid[j]) begin
+        // Launches take only what issues and replays leave
+        if (i < REGULAR && j >= REGULAR) begin
+          ahead[i][j] = 1'b1;
+        end else if (candidate_tid[i] != candidate_tid[j]) begin
           ahead[i][j] = candidate_tid[i] == lead_thread;
         end else begin
           ahead[i][j] = rob_older(candidate_rob[i], candidate_rob[j]);
@@ -347,7 +405,9 @@ module tky_pipe_arb #(
       rec_lq_idx[i*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
       rec_va[i*`TKY_VA_W+:`TKY_VA_W] = candidate_va[i];
       rec_park[i] = ~grant[i];
-      if (!candidate_issue_ok[i]) begin
+      if (look_verify[i]) begin
+        rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_VERIFY;
+      end else if (!candidate_issue_ok[i]) begin
         rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_STORES;
       end else if (candidate_blocked[i] || lost_bank[i]) begin
         rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_BANK;
@@ -357,6 +417,7 @@ module tky_pipe_arb #(
         rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_NONE;
       end
       rpl_take[i] = grant[ISSUE_PORTS+i];
+      lch_take[i] = grant[REGULAR+i];
     end
   end
 
@@ -374,6 +435,7 @@ module tky_pipe_arb #(
     sel_size = {2 * `TKY_SIZE_W{1'b0}};
     sel_signed = 2'b00;
     sel_prefault = {2 * `TKY_FAULT_W{1'b0}};
+    sel_pred = 2'b00;
     rd_en = 2'b00;
     rd_set = {2 * `TKY_SET_W{1'b0}};
     rd_bank = {2 * `TKY_BANK_W{1'b0}};
@@ -389,6 +451,7 @@ module tky_pipe_arb #(
         sel_size[0+:`TKY_SIZE_W] = candidate_size[i];
         sel_signed[0] = candidate_signed[i];
         sel_prefault[0+:`TKY_FAULT_W] = candidate_prefault[i];
+        sel_pred[0] = i >= REGULAR;
         rd_en[0] = candidate_need_ram[i];
         rd_set[0+:`TKY_SET_W] = candidate_low_set[i];
         rd_bank[0+:`TKY_BANK_W] = candidate_low_bank[i];
@@ -412,6 +475,7 @@ module tky_pipe_arb #(
       end
       if (second[i]) begin
         sel_valid[1] = 1'b1;
+        sel_pred[1] = i >= REGULAR;
         sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
         sel_tid[`TKY_TID_W+:`TKY_TID_W] = candidate_tid[i];
         sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = candidate_rob[i];
@@ -434,7 +498,7 @@ module tky_pipe_arb #(
     integer t;
     thread_ready = {`TKY_MAX_THREADS{1'b0}};
     thread_grant = {`TKY_MAX_THREADS{1'b0}};
-    for (i = 0; i < CANDIDATES; i = i + 1) begin
+    for (i = 0; i < REGULAR; i = i + 1) begin
       thread_ready[candidate_tid[i]] = thread_ready[candidate_tid[i]] | candidate_ready[i];
       thread_grant[candidate_tid[i]] = thread_grant[candidate_tid[i]] | grant[i];
     end
@@ -445,7 +509,7 @@ module tky_pipe_arb #(
         refusal_count_next[t] = {REFUSAL_W{1'b0}};
       end
     end
-    turn_next = (|grant) ? ~lead_thread : turn_reg;
+    turn_next = (|grant[REGULAR-1:0]) ? ~lead_thread : turn_reg;
   end
 
   always @(posedge clk) begin : b_refusal_reg

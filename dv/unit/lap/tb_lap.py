@@ -326,8 +326,8 @@ async def test_deep_loops_against_model(dut):
 
 @cocotb.test()
 async def test_many_in_flight_and_flush(dut):
-    """One strided load with 40 instances in flight: every prediction after warm-up and after a
-    flush must equal the load's real address."""
+    """One strided load with up to 40 instances in flight: every prediction after warm-up and
+    after a flush must equal the load's real address."""
     bench = Bench(dut, 13)
     await bench.reset()
     pc = 0x2468
@@ -335,7 +335,8 @@ async def test_many_in_flight_and_flush(dut):
     base = 0x40_0000_1000
     rng = bench.rng
     streams = {pc: AddressStream(rng, base, stride, 0.0)}
-    core = Core(rng, [[pc], [0x9990]], streams, 40)
+    depth = min(40, LQ_DEPTH - 4)
+    core = Core(rng, [[pc], [0x9990]], streams, depth)
     streams[0x9990] = AddressStream(rng, 0, 8, 0.0)
     refetch_gap = 3
     first_after_flush = None
@@ -347,7 +348,7 @@ async def test_many_in_flight_and_flush(dut):
             flush[0] = (True, core.flight[0][position].rob)
             core.release(core.flush(0, position))
         commits = []
-        if len(core.flight[0]) >= 40:
+        if len(core.flight[0]) >= depth:
             commits = [core.flight[0].pop(0) for _ in range(2)]
             core.release(commits)
         gap = 600 <= n <= 600 + refetch_gap

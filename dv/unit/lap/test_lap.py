@@ -8,6 +8,7 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
     REPO / "rtl/tky_lap.v",
+    REPO / "dv/sva/tky_lap_sva.sv",
 ]
 
 

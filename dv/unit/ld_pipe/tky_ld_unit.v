@@ -147,6 +147,15 @@ module tky_ld_unit #(
   wire [    2*`TKY_SIZE_W-1:0] sel_size;
   wire [                  1:0] sel_signed;
   wire [   2*`TKY_FAULT_W-1:0] sel_prefault;
+  wire [                  1:0] sel_pred;
+
+  // Nothing is launched on a predicted address here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                  1:0] lch_take;
+  wire [                  1:0] wb_pred;
+  wire [                  1:0] wb_pred_sent;
+  wire [                  1:0] m_ldres_pred;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [                  1:0] peer_valid;
   wire [                  1:0] peer_park;
@@ -171,6 +180,7 @@ module tky_ld_unit #(
       .look_size             (look_size),
       .look_signed           (look_signed),
       .look_issue_ok         (look_issue_ok),
+      .look_verify           (2'b00),
       .rec_valid             (rec_valid),
       .rec_lq_idx            (rec_lq_idx),
       .rec_va                (rec_va),
@@ -186,6 +196,14 @@ module tky_ld_unit #(
       .rpl_prefault          (rpl_prefault),
       .rpl_prefault_va       (rpl_prefault_va),
       .rpl_take              (rpl_take),
+      .lch_valid             (2'b00),
+      .lch_lq_idx            ({2 * `TKY_LQ_IDX_W{1'b0}}),
+      .lch_tid               ({2 * `TKY_TID_W{1'b0}}),
+      .lch_rob               ({2 * `TKY_ROB_W{1'b0}}),
+      .lch_va                ({2 * `TKY_VA_W{1'b0}}),
+      .lch_size              ({2 * `TKY_SIZE_W{1'b0}}),
+      .lch_signed            (2'b00),
+      .lch_take              (lch_take),
       .ctrl_bank_busy_next   (ctrl_bank_busy_next),
       .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
       .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
@@ -203,6 +221,7 @@ module tky_ld_unit #(
       .sel_size              (sel_size),
       .sel_signed            (sel_signed),
       .sel_prefault          (sel_prefault),
+      .sel_pred              (sel_pred),
       .rd_en                 (rd_en),
       .rd_set                (rd_set),
       .rd_bank               (rd_bank)
@@ -245,6 +264,7 @@ module tky_ld_unit #(
           .sel_size         (sel_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]),
           .sel_signed       (sel_signed[p]),
           .sel_prefault     (sel_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .sel_pred         (sel_pred[p]),
           .flush_valid      (flush_valid),
           .flush_rob        (flush_rob),
           .m_ldwk_valid     (m_ldwk_valid[p]),
@@ -328,6 +348,8 @@ module tky_ld_unit #(
           .wb_cause         (wb_cause[p*`TKY_PARK_W+:`TKY_PARK_W]),
           .wb_wait          (wb_wait[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
           .wb_high          (wb_high[p]),
+          .wb_pred          (wb_pred[p]),
+          .wb_pred_sent     (wb_pred_sent[p]),
           .evt_tid          (evt_tid[p*`TKY_TID_W+:`TKY_TID_W]),
           .evt_done         (evt_done[p]),
           .evt_miss         (evt_miss[p]),
@@ -338,7 +360,8 @@ module tky_ld_unit #(
           .m_ldres_rob      (m_ldres_rob[p*`TKY_ROB_W+:`TKY_ROB_W]),
           .m_ldres_lq_idx   (m_ldres_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
           .m_ldres_fault    (m_ldres_fault[p*`TKY_FAULT_W+:`TKY_FAULT_W]),
-          .m_ldres_data     (m_ldres_data[p*`TKY_XLEN+:`TKY_XLEN])
+          .m_ldres_data     (m_ldres_data[p*`TKY_XLEN+:`TKY_XLEN]),
+          .m_ldres_pred     (m_ldres_pred[p])
       );
 
       if (p == 1) begin : g_peer

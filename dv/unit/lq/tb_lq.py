@@ -155,7 +155,8 @@ class Bench:
                      "mshr_free_any", "walk_done_valid", "walk_done_id", "walk_done_fault",
                      "walk_free", "csb_free_valid", "csb_free_idx", "s_ldcmt_valid",
                      "s_ldcmt_lq_idx", "s_flush_valid", "s_flush_rob", "mdp_ld_valid",
-                     "mdp_ld_lq_idx", "mdp_ld_wait_mask", "sq_order_vec"):
+                     "mdp_ld_lq_idx", "mdp_ld_wait_mask", "sq_order_vec", "vf_done_vec",
+                     "vf_rerun_vec"):
             getattr(d, name).value = 0
 
     def in_flight(self, tid):

@@ -1,0 +1,424 @@
+// Predicted launches and their address verification
+
+`include "tky_lsu_defs.vh"
+
+module tky_lq_pred #(
+    parameter LQ_DEPTH = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load dispatch
+    input wire [                1:0] s_disp_ld_valid,
+    input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input wire [  2*`TKY_SIZE_W-1:0] s_disp_ld_size,
+    input wire [                1:0] s_disp_ld_signed,
+    input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+
+    // Predictions
+    input wire [                1:0] lap_ld_valid,
+    input wire [                1:0] lap_ld_launch,
+    input wire [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
+    input wire [    2*`TKY_VA_W-1:0] lap_ld_va,
+
+    // Issue rule and entry release from the LQ
+    input wire [LQ_DEPTH-1:0] blocked_vec,
+    input wire [LQ_DEPTH-1:0] lq_release,
+
+    // Launch offers to the arbiter
+    output reg  [                1:0] lch_valid,
+    output reg  [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    output reg  [   2*`TKY_TID_W-1:0] lch_tid,
+    output reg  [   2*`TKY_ROB_W-1:0] lch_rob,
+    output reg  [    2*`TKY_VA_W-1:0] lch_va,
+    output reg  [  2*`TKY_SIZE_W-1:0] lch_size,
+    output reg  [                1:0] lch_signed,
+    input  wire [                1:0] lch_take,
+
+    // Issue lookup and issue record
+    input  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
+    output reg  [                1:0] look_verify,
+    input  wire [                1:0] rec_valid,
+    input  wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
+    input  wire [    2*`TKY_VA_W-1:0] rec_va,
+
+    // Predicted-launch writeback from E3
+    input wire [                1:0] wbp_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wbp_lq_idx,
+    input wire [                1:0] wbp_sent,
+
+    // Verification results
+    output reg  [                   LQ_DEPTH-1:0] vf_done_vec,
+    output reg  [                   LQ_DEPTH-1:0] vf_rerun_vec,
+    output reg  [                            1:0] m_ldvf_valid,
+    output reg  [               2*`TKY_TID_W-1:0] m_ldvf_tid,
+    output reg  [               2*`TKY_ROB_W-1:0] m_ldvf_rob,
+    output reg  [            2*`TKY_LQ_IDX_W-1:0] m_ldvf_lq_idx,
+    output reg  [           `TKY_MAX_THREADS-1:0] addr_cand_valid,
+    output reg  [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob,
+    output reg  [                            1:0] mis_valid,
+    output reg  [            2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
+    output wire [                   LQ_DEPTH-1:0] pred_unread_vec,
+
+    // Launches and mismatches for the counters
+    output reg [             1:0] evt_launch_valid,
+    output reg [2*`TKY_TID_W-1:0] evt_launch_tid,
+    output reg [             1:0] evt_mis_valid,
+    output reg [2*`TKY_TID_W-1:0] evt_mis_tid
+);
+
+  localparam IDX_W = `TKY_LQ_IDX_W;
+  localparam WORD_OFFSET_W = 3;
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
+
+  // Launch states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] PS_NONE = 3'd0;
+  localparam [STATE_W-1:0] PS_ARMED = 3'd1;
+  localparam [STATE_W-1:0] PS_FLIGHT = 3'd2;
+  localparam [STATE_W-1:0] PS_SENT = 3'd3;
+  localparam [STATE_W-1:0] PS_DROPPED = 3'd4;
+
+  // Entry fields
+  reg [    STATE_W-1:0] pstate_reg      [0:LQ_DEPTH-1];
+  reg [    STATE_W-1:0] pstate_next     [0:LQ_DEPTH-1];
+  reg [   LQ_DEPTH-1:0] has_pred_reg;
+  reg [   LQ_DEPTH-1:0] has_pred_next;
+  reg [   LQ_DEPTH-1:0] verify_reg;
+  reg [   LQ_DEPTH-1:0] verify_next;
+  reg [   LQ_DEPTH-1:0] known_reg;
+  reg [   LQ_DEPTH-1:0] known_next;
+  reg [   LQ_DEPTH-1:0] match_reg;
+  reg [   LQ_DEPTH-1:0] match_next;
+  reg [   LQ_DEPTH-1:0] unread_reg;
+  reg [   LQ_DEPTH-1:0] unread_next;
+  reg [   LQ_DEPTH-1:0] tid_reg;
+  reg [   LQ_DEPTH-1:0] signed_reg;
+  reg [ `TKY_ROB_W-1:0] rob_reg         [0:LQ_DEPTH-1];
+  reg [`TKY_SIZE_W-1:0] size_reg        [0:LQ_DEPTH-1];
+  reg [  `TKY_VA_W-1:0] va_reg          [0:LQ_DEPTH-1];
+
+  // Issue compare stage
+  reg [            1:0] cmp_valid_reg;
+  reg [      IDX_W-1:0] cmp_idx_reg     [         0:1];
+  reg [  `TKY_VA_W-1:0] cmp_va_reg      [         0:1];
+
+  // Launch offer registers
+  reg [            1:0] offer_valid_reg;
+  reg [      IDX_W-1:0] offer_idx_reg   [         0:1];
+
+  // Tell whether an access crosses an aligned word
+  function automatic crosses_word;
+    input [WORD_OFFSET_W-1:0] offset;
+    input [`TKY_SIZE_W-1:0] size;
+    reg [WORD_OFFSET_W:0] last_byte;
+    begin
+      last_byte = {1'b0, offset} + ((4'd1 << size) - 4'd1);
+      crosses_word = last_byte[WORD_OFFSET_W];
+    end
+  endfunction
+
+  // Find the entries ready to launch and ready to resolve
+  reg [LQ_DEPTH-1:0] launchable;
+  reg [LQ_DEPTH-1:0] resolvable;
+  reg [LQ_DEPTH-1:0] offered;
+
+  always @* begin : find_ready
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      offered[i] = 1'b0;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
+      end
+      launchable[i] = pstate_reg[i] == PS_ARMED && !blocked_vec[i] && !lq_release[i];
+      resolvable[i] = verify_reg[i] && known_reg[i] && !lq_release[i] &&
+          (pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED);
+    end
+  end
+
+  // Pick the two lowest entries of a vector
+  reg             pick_launch_valid [0:1];
+  reg [IDX_W-1:0] pick_launch_idx   [0:1];
+  reg             pick_resolve_valid[0:1];
+  reg [IDX_W-1:0] pick_resolve_idx  [0:1];
+
+  always @* begin : pick_two
+    integer i;
+
+    pick_launch_valid[0] = 1'b0;
+    pick_launch_valid[1] = 1'b0;
+    pick_launch_idx[0] = {IDX_W{1'b0}};
+    pick_launch_idx[1] = {IDX_W{1'b0}};
+    pick_resolve_valid[0] = 1'b0;
+    pick_resolve_valid[1] = 1'b0;
+    pick_resolve_idx[0] = {IDX_W{1'b0}};
+    pick_resolve_idx[1] = {IDX_W{1'b0}};
+    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (launchable[i] && !offered[i]) begin
+        pick_launch_valid[1] = pick_launch_valid[0];
+        pick_launch_idx[1]   = pick_launch_idx[0];
+        pick_launch_valid[0] = 1'b1;
+        pick_launch_idx[0]   = i[IDX_W-1:0];
+      end
+      if (resolvable[i]) begin
+        pick_resolve_valid[1] = pick_resolve_valid[0];
+        pick_resolve_idx[1]   = pick_resolve_idx[0];
+        pick_resolve_valid[0] = 1'b1;
+        pick_resolve_idx[0]   = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // Drive the registered offers while their entry can still launch
+  always @* begin : drive_offers
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
+      lch_lq_idx[k*IDX_W+:IDX_W] = offer_idx_reg[k];
+      lch_tid[k] = tid_reg[offer_idx_reg[k]];
+      lch_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[offer_idx_reg[k]];
+      lch_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[offer_idx_reg[k]];
+      lch_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = size_reg[offer_idx_reg[k]];
+      lch_signed[k] = signed_reg[offer_idx_reg[k]];
+    end
+  end
+
+  // Tell the arbiter which issued loads wait for their launch
+  always @* begin : issue_lookup
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      look_verify[k] = pstate_reg[look_lq_idx[k*IDX_W+:IDX_W]] == PS_FLIGHT ||
+          pstate_reg[look_lq_idx[k*IDX_W+:IDX_W]] == PS_SENT;
+    end
+  end
+
+  // Compare issued addresses with the predictions
+  reg [1:0] cmp_match;
+
+  always @* begin : compare
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      cmp_match[k] = va_reg[cmp_idx_reg[k]] == cmp_va_reg[k];
+      mis_valid[k] = cmp_valid_reg[k] && has_pred_reg[cmp_idx_reg[k]] && !cmp_match[k] &&
+          !lq_release[cmp_idx_reg[k]];
+      mis_lq_idx[k*IDX_W+:IDX_W] = cmp_idx_reg[k];
+      evt_mis_valid[k] = mis_valid[k];
+      evt_mis_tid[k] = tid_reg[cmp_idx_reg[k]];
+    end
+  end
+
+  // Compute the next state of every entry
+  reg [IDX_W-1:0] idx;
+
+  always @* begin : next_state
+    integer i;
+    integer k;
+
+    has_pred_next = has_pred_reg;
+    verify_next = verify_reg;
+    known_next = known_reg;
+    match_next = match_reg;
+    unread_next = unread_reg;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_next[i] = pstate_reg[i];
+
+    // Arm loads whose prediction arrives before their issue
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
+      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] &&
+          !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
+          !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx)) begin
+        has_pred_next[idx] = 1'b1;
+        if (!crosses_word(lap_ld_va[k*`TKY_VA_W+:WORD_OFFSET_W], size_reg[idx]))
+          pstate_next[idx] = PS_ARMED;
+      end
+    end
+
+    // Start launches the arbiter took
+    for (k = 0; k < 2; k = k + 1) begin
+      if (lch_take[k]) begin
+        pstate_next[offer_idx_reg[k]] = PS_FLIGHT;
+        unread_next[offer_idx_reg[k]] = 1'b1;
+      end
+    end
+
+    // Withdraw unlaunched predictions on issue, hold launched ones for the compare
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = rec_lq_idx[k*IDX_W+:IDX_W];
+      if (rec_valid[k]) begin
+        if (pstate_reg[idx] == PS_ARMED) pstate_next[idx] = PS_NONE;
+        if (pstate_reg[idx] == PS_FLIGHT || pstate_reg[idx] == PS_SENT) verify_next[idx] = 1'b1;
+      end
+    end
+
+    // Record the compare results
+    for (k = 0; k < 2; k = k + 1) begin
+      if (cmp_valid_reg[k]) begin
+        known_next[cmp_idx_reg[k]] = 1'b1;
+        match_next[cmp_idx_reg[k]] = cmp_match[k];
+      end
+    end
+
+    // End launches at their writeback
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = wbp_lq_idx[k*IDX_W+:IDX_W];
+      if (wbp_valid[k] && pstate_reg[idx] == PS_FLIGHT)
+        pstate_next[idx] = wbp_sent[k] ? PS_SENT : PS_DROPPED;
+    end
+
+    // Retire resolved entries
+    for (k = 0; k < 2; k = k + 1) begin
+      if (pick_resolve_valid[k]) begin
+        idx = pick_resolve_idx[k];
+        verify_next[idx] = 1'b0;
+        pstate_next[idx] = PS_NONE;
+        if (pstate_reg[idx] == PS_SENT && match_reg[idx]) unread_next[idx] = 1'b0;
+      end
+    end
+
+    // Clear released entries and set up dispatched ones
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (lq_release[i]) begin
+        pstate_next[i] = PS_NONE;
+        has_pred_next[i] = 1'b0;
+        verify_next[i] = 1'b0;
+        known_next[i] = 1'b0;
+        unread_next[i] = 1'b0;
+      end
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
+      if (s_disp_ld_valid[k]) begin
+        pstate_next[idx] = PS_NONE;
+        has_pred_next[idx] = 1'b0;
+        verify_next[idx] = 1'b0;
+        known_next[idx] = 1'b0;
+        unread_next[idx] = 1'b0;
+      end
+    end
+  end
+
+  assign pred_unread_vec = unread_reg;
+
+  // Update control state
+  always @(posedge clk) begin : update_control
+    integer i;
+    integer k;
+
+    if (!rst_n) begin
+      has_pred_reg <= {LQ_DEPTH{1'b0}};
+      verify_reg <= {LQ_DEPTH{1'b0}};
+      known_reg <= {LQ_DEPTH{1'b0}};
+      match_reg <= {LQ_DEPTH{1'b0}};
+      unread_reg <= {LQ_DEPTH{1'b0}};
+      cmp_valid_reg <= 2'b00;
+      offer_valid_reg <= 2'b00;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
+      for (k = 0; k < 2; k = k + 1) begin
+        cmp_idx_reg[k]   <= {IDX_W{1'b0}};
+        offer_idx_reg[k] <= {IDX_W{1'b0}};
+      end
+    end else begin
+      has_pred_reg <= has_pred_next;
+      verify_reg <= verify_next;
+      known_reg <= known_next;
+      match_reg <= match_next;
+      unread_reg <= unread_next;
+      cmp_valid_reg <= rec_valid;
+      offer_valid_reg <= {pick_launch_valid[1], pick_launch_valid[0]};
+      for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];
+      for (k = 0; k < 2; k = k + 1) begin
+        cmp_idx_reg[k]   <= rec_lq_idx[k*IDX_W+:IDX_W];
+        offer_idx_reg[k] <= pick_launch_idx[k];
+      end
+    end
+  end
+
+  // Keep entry fields without reset because the launch state guards them
+  always @(posedge clk) begin : update_fields
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      cmp_va_reg[k] <= rec_va[k*`TKY_VA_W+:`TKY_VA_W];
+      if (s_disp_ld_valid[k]) begin
+        tid_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_tid[k];
+        rob_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
+        size_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_size[k*`TKY_SIZE_W+:`TKY_SIZE_W];
+        signed_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_signed[k];
+      end
+      if (lap_ld_valid[k] && lap_ld_launch[k])
+        va_reg[lap_ld_lq_idx[k*IDX_W+:IDX_W]] <= lap_ld_va[k*`TKY_VA_W+:`TKY_VA_W];
+    end
+  end
+
+  // Sort resolved entries into completions, re-runs and replay candidates
+  reg [                            1:0] resolve_done;
+  reg [                            1:0] resolve_replay;
+  reg [                 `TKY_ROB_W-1:0] resolve_rob     [0:1];
+  reg [                 `TKY_TID_W-1:0] resolve_tid     [0:1];
+  reg [                   LQ_DEPTH-1:0] done_next;
+  reg [                   LQ_DEPTH-1:0] rerun_next;
+  reg [           `TKY_MAX_THREADS-1:0] cand_valid_next;
+  reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] cand_rob_next;
+
+  always @* begin : sort_resolved
+    integer k;
+
+    done_next = {LQ_DEPTH{1'b0}};
+    rerun_next = {LQ_DEPTH{1'b0}};
+    cand_valid_next = {`TKY_MAX_THREADS{1'b0}};
+    cand_rob_next = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      resolve_rob[k] = rob_reg[pick_resolve_idx[k]];
+      resolve_tid[k] = tid_reg[pick_resolve_idx[k]];
+      resolve_done[k] = pick_resolve_valid[k] && pstate_reg[pick_resolve_idx[k]] == PS_SENT &&
+          match_reg[pick_resolve_idx[k]];
+      resolve_replay[k] = pick_resolve_valid[k] && pstate_reg[pick_resolve_idx[k]] == PS_SENT &&
+          !match_reg[pick_resolve_idx[k]];
+      if (resolve_done[k]) done_next[pick_resolve_idx[k]] = 1'b1;
+      if (pick_resolve_valid[k] && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
+    end
+
+    // Name the older of two mismatches of one thread
+    for (k = 0; k < 2; k = k + 1) begin
+      if (resolve_replay[k] && !(k == 1 && resolve_replay[0] && resolve_tid[0] == resolve_tid[1] &&
+                                 resolve_rob[0] - resolve_rob[1] >= ROB_HALF)) begin
+        cand_valid_next[resolve_tid[k]] = 1'b1;
+        cand_rob_next[resolve_tid[k]*`TKY_ROB_W+:`TKY_ROB_W] = resolve_rob[k];
+      end
+    end
+  end
+
+  // Register the reports
+  always @(posedge clk) begin : report
+    if (!rst_n) begin
+      vf_done_vec <= {LQ_DEPTH{1'b0}};
+      vf_rerun_vec <= {LQ_DEPTH{1'b0}};
+      m_ldvf_valid <= 2'b00;
+      m_ldvf_tid <= {(2 * `TKY_TID_W) {1'b0}};
+      m_ldvf_rob <= {(2 * `TKY_ROB_W) {1'b0}};
+      m_ldvf_lq_idx <= {(2 * IDX_W) {1'b0}};
+      addr_cand_valid <= {`TKY_MAX_THREADS{1'b0}};
+      addr_cand_rob <= {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+      evt_launch_valid <= 2'b00;
+      evt_launch_tid <= {(2 * `TKY_TID_W) {1'b0}};
+    end else begin
+      vf_done_vec <= done_next;
+      vf_rerun_vec <= rerun_next;
+      m_ldvf_valid <= resolve_done;
+      m_ldvf_tid <= {resolve_tid[1], resolve_tid[0]};
+      m_ldvf_rob <= {resolve_rob[1], resolve_rob[0]};
+      m_ldvf_lq_idx <= {pick_resolve_idx[1], pick_resolve_idx[0]};
+      addr_cand_valid <= cand_valid_next;
+      addr_cand_rob <= cand_rob_next;
+      evt_launch_valid <= lch_take;
+      evt_launch_tid <= lch_tid;
+    end
+  end
+
+endmodule
