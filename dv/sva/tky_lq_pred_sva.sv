@@ -1,0 +1,127 @@
+// Predicted-launch assertions
+
+`include "tky_lsu_defs.vh"
+
+module tky_lq_pred_sva #(
+    parameter LQ_DEPTH = 64
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                            1:0] lch_valid,
+    input logic [                            1:0] lch_take,
+    input logic [            2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    input logic [                   LQ_DEPTH-1:0] blocked_vec,
+    input logic [                   LQ_DEPTH-1:0] lq_release,
+    input logic [                   LQ_DEPTH-1:0] vf_done_vec,
+    input logic [                   LQ_DEPTH-1:0] vf_rerun_vec,
+    input logic [                   LQ_DEPTH-1:0] unread_reg,
+    input logic [                   LQ_DEPTH-1:0] verify_reg,
+    input logic [                            1:0] m_ldvf_valid,
+    input logic [          `TKY_MAX_THREADS-1:0] addr_cand_valid,
+    input logic [                            1:0] resolve_replay,
+    input logic [                            1:0] resolve_done,
+    input logic [                            2:0] pstate_port    [LQ_DEPTH]
+);
+
+  localparam logic [2:0] PS_NONE = 3'd0;
+  localparam logic [2:0] PS_ARMED = 3'd1;
+  localparam logic [2:0] PS_FLIGHT = 3'd2;
+  localparam logic [2:0] PS_SENT = 3'd3;
+
+  // Arm the checks at the first reset because inputs are random before it
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // The arbiter takes only live offers of entries free to issue
+  a_take0_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) lch_take[0] |-> lch_valid[0]);
+  a_take1_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) lch_take[1] |-> lch_valid[1]);
+  a_take0_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    lch_take[0] |-> !blocked_vec[lch_lq_idx[0+:`TKY_LQ_IDX_W]]);
+  a_take1_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    lch_take[1] |-> !blocked_vec[lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
+  a_take_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    &lch_take |-> lch_lq_idx[0+:`TKY_LQ_IDX_W] != lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]);
+
+  // A load completes or runs again, never both
+  a_done_rerun_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (vf_done_vec & vf_rerun_vec) == '0);
+
+  // A replay is raised only for data that was sent, and a completion only on a match
+  a_replay_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    |addr_cand_valid |-> $past(|resolve_replay));
+  a_ldvf_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    m_ldvf_valid == $past(resolve_done));
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < LQ_DEPTH; gi++) begin : g_entry
+      // Each load is launched at most once, from the armed state
+      a_flight_from_armed :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        pstate_port[gi] == PS_FLIGHT && $past(pstate_port[gi]) != PS_FLIGHT |->
+          $past(pstate_port[gi]) == PS_ARMED);
+      a_armed_once :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        pstate_port[gi] == PS_ARMED && $past(pstate_port[gi]) != PS_ARMED |->
+          $past(pstate_port[gi]) == PS_NONE);
+
+      // An unread launch keeps its mark until it matches or leaves
+      a_unread_launched :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        unread_reg[gi] && !$past(unread_reg[gi]) |-> pstate_port[gi] == PS_FLIGHT);
+
+      // A verified entry waits on a launch that was taken
+      a_verify_launched :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        verify_reg[gi] |-> pstate_port[gi] != PS_NONE && pstate_port[gi] != PS_ARMED);
+
+      // Released entries forget their launch
+      a_release_clears :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        lq_release[gi] |=> pstate_port[gi] inside {PS_NONE, PS_ARMED} && !verify_reg[gi]);
+    end
+  endgenerate
+
+  c_ldvf :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) |m_ldvf_valid);
+  c_addr_replay :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) |addr_cand_valid);
+  c_rerun :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) |vf_rerun_vec);
+  c_two_launches :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) &lch_take);
+
+endmodule
+
+bind tky_lq_pred tky_lq_pred_sva #(
+    .LQ_DEPTH(LQ_DEPTH)
+) u_tky_lq_pred_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lch_valid      (lch_valid),
+    .lch_take       (lch_take),
+    .lch_lq_idx     (lch_lq_idx),
+    .blocked_vec    (blocked_vec),
+    .lq_release     (lq_release),
+    .vf_done_vec    (vf_done_vec),
+    .vf_rerun_vec   (vf_rerun_vec),
+    .unread_reg     (unread_reg),
+    .verify_reg     (verify_reg),
+    .m_ldvf_valid   (m_ldvf_valid),
+    .addr_cand_valid(addr_cand_valid),
+    .resolve_replay (resolve_replay),
+    .resolve_done   (resolve_done),
+    .pstate_port    (pstate_reg)
+);
