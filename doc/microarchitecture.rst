@@ -40,6 +40,9 @@ Module              Contents
 ``tky_lq_exec``     Executed-load record for the violation search
 ``tky_lq_viol``     Violation search on every resolving store address
 ``tky_rpl``         Replay request per thread
+``tky_lap``         Load-address predictor: stride table, per-load
+                    records, training, flush repair
+``tky_lq_pred``     Launches on predicted addresses and their verification
 ``tky_dtlb``        48-entry fully associative DTLB, three lookup ports
 ``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
 ``tky_st_pipe``     Store pipe S0 to S3
@@ -297,6 +300,8 @@ STORES     The LQ reports an older store of the thread with an unknown address
 BANK       Its bank or set is held by the control pipe, or it lost a bank
            conflict to the first pick
 ARB        No pipe was left for it
+VERIFY     It was launched on a predicted address, and that launch decides
+           the outcome (no pipe slot is used)
 =========  ===================================================================
 
 The control pipe announces its bank reads and set writes one cycle ahead,
@@ -383,6 +388,102 @@ test_reset       Reset with loads in flight, loads issued in the first cycle
                  after it
 test_starvation  One thread refused until its refusal counter wins
 ===============  =============================================================
+
+Load-address prediction
+-----------------------
+
+``tky_lap`` holds the stride table and one record per LQ index, and
+``tky_lq_pred`` runs the launches. The rules they follow, and every case
+where your issue meets a launch, are given in the interface guide, section
+Loads launched on a predicted address. This section describes how the two
+modules are built.
+
+Predictor
+~~~~~~~~~
+
+All 64 table entries and all records are flops. Two loads can be predicted
+and two trained in every cycle, which a single-ported RAM could not serve,
+so the table does not use ``tky_ram_1r1w``.
+
+=============  ==============================================================
+Stage          Work
+=============  ==============================================================
+Dispatch       Entry select from thread, context slot and PC, tag compare,
+               ``spec`` read and advance (one 64-bit add after the 64-way
+               select), record write, prediction registered for the LQ
+Commit         Record and issued address of each committed load captured
+Training       ``A - last`` and the correction ``spec + A - E`` (one
+               four-operand add), state and stride update, untracking of
+               the entry's other records
+Repair         One marked record per cycle, ``spec = E + stride``
+=============  ==============================================================
+
+The records form a chain per entry through their ``next`` fields, so a flush
+finds the youngest survivor of every entry in one cycle with a 64-way select
+per record, and no search runs over the table. The repair unit then needs
+one cycle per entry that lost instances.
+
+Launch and verification
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``tky_lq_pred`` keeps a launch state per LQ entry.
+
+=========  ==================================================================
+State      Meaning
+=========  ==================================================================
+NONE       No launch, or the launch was withdrawn by your issue
+ARMED      Prediction received before the issue, may be offered
+FLIGHT     In a load pipe
+SENT       Result sent with ``m_ldres_pred``
+DROPPED    Ended without data (miss, walk, fault or any stall)
+=========  ==================================================================
+
+Offers are picked from the armed entries that are free to issue, two per
+cycle by lowest LQ index, and registered. The arbiter treats them as two more
+candidates that always come after the issue ports and replays, so a launch
+only fills a pipe slot that would otherwise stay empty, and an issue of the
+same entry in the same cycle withdraws the offer. A launch carries a
+predicted flag through E1 to E3. The flag suppresses the miss request, the
+walk request, the grant-ack use report and the load events, and turns a
+fault into a cancel. Its writeback goes to ``tky_lq_pred`` only.
+
+When you issue a load whose launch is in FLIGHT or SENT, the arbiter records
+it in ``tky_lq`` with cause VERIFY and the entry waits in its VERIFY state.
+The issued address is compared with the prediction one cycle later. Up to
+two waiting entries resolve per cycle: a match completes the entry and
+drives ``m_ldvf_*``, a mismatch with data sent raises the address-mispredict
+replay candidate of its thread and re-runs the load, and a dropped launch
+re-runs the load.
+
+Until the context-slot table is built, every context of a thread uses slot
+0 and no partition flush is sent, so predictions are isolated per thread
+only. Until the replay port is built, the top level holds the oldest
+address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
+
+The predictor holds about 17,000 flops and ``tky_lq_pred`` about 5,000,
+which is more than the plan gives both predictors together.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against a cycle model
+written from the interface guide and compares every prediction, its address
+and the event pulse. It checks every predicted address against the load's
+real address as well, which the model does not supply.
+
+==============================  ===============================================
+Test                            Stimulus
+==============================  ===============================================
+test_random_against_model       Random dispatch, commit, flush, mismatch,
+                                context flush and context-slot traffic
+test_deep_loops_against_model   48 instances in flight, rare stride changes,
+                                frequent flushes
+test_many_in_flight_and_flush   One strided load with 40 instances in flight,
+                                a flush of the youngest 10 and a refetch gap of
+                                3 cycles: every prediction must be the real
+                                address, and the first load after the flush
+                                must be predicted
+==============================  ===============================================
 
 Store path
 ----------
