@@ -5,22 +5,22 @@
 module tky_lq_pred_sva #(
     parameter LQ_DEPTH = 64
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [                            1:0] lch_valid,
-    input logic [                            1:0] lch_take,
-    input logic [            2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
-    input logic [                   LQ_DEPTH-1:0] blocked_vec,
-    input logic [                   LQ_DEPTH-1:0] lq_release,
-    input logic [                   LQ_DEPTH-1:0] vf_done_vec,
-    input logic [                   LQ_DEPTH-1:0] vf_rerun_vec,
-    input logic [                   LQ_DEPTH-1:0] unread_reg,
-    input logic [                   LQ_DEPTH-1:0] verify_reg,
-    input logic [                            1:0] m_ldvf_valid,
-    input logic [          `TKY_MAX_THREADS-1:0] addr_cand_valid,
-    input logic [                            1:0] resolve_replay,
-    input logic [                            1:0] resolve_done,
-    input logic [                            2:0] pstate_port    [LQ_DEPTH]
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [                 1:0] lch_valid,
+    input logic [                 1:0] lch_take,
+    input logic [ 2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    input logic [        LQ_DEPTH-1:0] blocked_vec,
+    input logic [        LQ_DEPTH-1:0] lq_release,
+    input logic [        LQ_DEPTH-1:0] vf_done_vec,
+    input logic [        LQ_DEPTH-1:0] vf_rerun_vec,
+    input logic [        LQ_DEPTH-1:0] unread_reg,
+    input logic [        LQ_DEPTH-1:0] verify_reg,
+    input logic [                 1:0] m_ldvf_valid,
+    input logic [`TKY_MAX_THREADS-1:0] addr_cand_valid,
+    input logic [                 1:0] resolve_replay,
+    input logic [                 1:0] resolve_done,
+    input logic [                 2:0] pstate_port    [LQ_DEPTH]
 );
 
   localparam logic [2:0] PS_NONE = 3'd0;
@@ -58,39 +58,47 @@ module tky_lq_pred_sva #(
 
   // A replay is raised only for data that was sent, and a completion only on a match
   a_replay_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    |addr_cand_valid |-> $past(|resolve_replay));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) |addr_cand_valid |-> $past(
+      |resolve_replay
+  ));
   a_ldvf_done :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    m_ldvf_valid == $past(resolve_done));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_ldvf_valid == $past(
+      resolve_done
+  ));
 
   genvar gi;
   generate
     for (gi = 0; gi < LQ_DEPTH; gi++) begin : g_entry
+      logic [2:0] state_now;
+      logic [2:0] state_last;
+
+      assign state_now = pstate_port[gi];
+
+      always_ff @(posedge clk) state_last <= state_now;
+
       // Each load is launched at most once, from the armed state
       a_flight_from_armed :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        pstate_port[gi] == PS_FLIGHT && $past(pstate_port[gi]) != PS_FLIGHT |->
-          $past(pstate_port[gi]) == PS_ARMED);
+        state_now == PS_FLIGHT && state_last != PS_FLIGHT |-> state_last == PS_ARMED);
       a_armed_once :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        pstate_port[gi] == PS_ARMED && $past(pstate_port[gi]) != PS_ARMED |->
-          $past(pstate_port[gi]) == PS_NONE);
+        state_now == PS_ARMED && state_last != PS_ARMED |-> state_last == PS_NONE);
 
       // An unread launch keeps its mark until it matches or leaves
       a_unread_launched :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        unread_reg[gi] && !$past(unread_reg[gi]) |-> pstate_port[gi] == PS_FLIGHT);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) unread_reg[gi] && !$past(
+          unread_reg[gi]
+      ) |-> state_now == PS_FLIGHT);
 
       // A verified entry waits on a launch that was taken
       a_verify_launched :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        verify_reg[gi] |-> pstate_port[gi] != PS_NONE && pstate_port[gi] != PS_ARMED);
+        verify_reg[gi] |-> state_now != PS_NONE && state_now != PS_ARMED);
 
       // Released entries forget their launch
       a_release_clears :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        lq_release[gi] |=> pstate_port[gi] inside {PS_NONE, PS_ARMED} && !verify_reg[gi]);
+        lq_release[gi] |=> state_now == PS_NONE && !verify_reg[gi]);
     end
   endgenerate
 
