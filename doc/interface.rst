@@ -737,8 +737,9 @@ store's address write (S2), and the store's completion comes no earlier.
 A load is not a violator when every overlapping part of it took its bytes
 from a store that is younger than the resolving store. A part forwarded from
 a committed store, or from the committed store buffer, counts as older than
-every uncommitted operation. Causes 2 and 3 are specified but not raised in
-this release (see `Limits of this release`_).
+every uncommitted operation. An address mispredict (cause 2) is raised as
+`Loads launched on a predicted address`_ describes. Cause 3 is specified
+but not raised in this release (see `Limits of this release`_).
 
 When several causes name operations of one thread, the request names the
 oldest of them. Between causes that name the same operation, the held
@@ -1137,9 +1138,8 @@ Limits of this release
 ----------------------
 
 This release disambiguates speculatively with the memory dependence
-predictor, and it has no load-address predictor. The violation search raises
-order-violation replays, and the load-load ordering search raises load-load
-order replays on snoops, evictions and the other thread's drains. No
-address-mispredict replay is raised. It raises no reclaim replay after a
-floor or cap change. The registers for those features exist and hold their
-values. The README lists every limit.
+predictor. The violation search raises order-violation replays, and the
+load-load ordering search raises load-load order replays on snoops,
+evictions and the other thread's drains. It raises no reclaim replay after
+a floor or cap change. The registers for those features exist and hold
+their values. The README lists every limit.

@@ -17,6 +17,10 @@ module tky_pipe_arb_sva #(
     input wire [    2*`TKY_TID_W-1:0] rpl_tid,
     input wire [ 2*`TKY_LQ_IDX_W-1:0] rpl_lq_idx,
     input wire [                 1:0] rpl_take,
+    input wire [                 1:0] lch_valid,
+    input wire [ 2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    input wire [                 1:0] lch_take,
+    input wire [                 1:0] sel_pred,
     input wire [      `TKY_BANKS-1:0] ctrl_bank_busy_next,
     input wire                        ctrl_set_wr_next_valid,
     input wire [      `TKY_SET_W-1:0] ctrl_set_wr_next_set,
@@ -57,7 +61,9 @@ module tky_pipe_arb_sva #(
   wire [3:0] candidate_tid = {rpl_tid, look_tid};
   wire [ROB_W-1:0] rob_distance = sel_rob[ROB_W-1:0] - sel_rob[2*ROB_W-1:ROB_W];
   wire [2:0] grants = {2'b00, rec_valid[0] & ~rec_park[0]} + {2'b00, rec_valid[1] & ~rec_park[1]} +
-      {2'b00, rpl_take[0]} + {2'b00, rpl_take[1]};
+      {2'b00, rpl_take[0]} + {2'b00, rpl_take[1]} + {2'b00, lch_take[0]} + {2'b00, lch_take[1]};
+  wire [2:0] regular_grants = {2'b00, rec_valid[0] & ~rec_park[0]} +
+      {2'b00, rec_valid[1] & ~rec_park[1]} + {2'b00, rpl_take[0]} + {2'b00, rpl_take[1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -84,6 +90,22 @@ module tky_pipe_arb_sva #(
   assert property (@(posedge clk) disable iff (!armed) (rpl_take & ~rpl_valid) == 2'b00)
   else $error("arb: take without a replay offer");
 
+  // Take only offered launches, flag them, and never in place of an issue or replay
+  assert property (@(posedge clk) disable iff (!armed) (lch_take & ~lch_valid) == 2'b00)
+  else $error("arb: take without a launch offer");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   {2'b00, sel_pred[0] & sel_valid[0]} + {2'b00, sel_pred[1] & sel_valid[1]} ==
+                   {2'b00, lch_take[0]} + {2'b00, lch_take[1]})
+  else $error("arb: predicted flag does not match the launches taken");
+
+  assert property (@(posedge clk) disable iff (!armed) |lch_take |-> !sel_high[1])
+  else $error("arb: launch beside a split load");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   lch_take[0] && lch_take[1] |-> regular_grants == 3'd0)
+  else $error("arb: two launches beside an issue or replay");
+
   // Fill at most two pipes, and pipe 1 only beside a split in pipe 0 or with its own load
   assert property (@(posedge clk) disable iff (!armed) grants == {2'b00, sel_valid[0]} +
                    {2'b00, sel_valid[1] & ~sel_high[1]})
@@ -103,8 +125,8 @@ module tky_pipe_arb_sva #(
 
   // Keep each thread in age order across the pipes
   assert property (@(posedge clk) disable iff (!armed)
-                   sel_valid[0] && sel_valid[1] && !sel_high[1] && sel_tid[0] == sel_tid[1]
-                   |-> rob_distance[ROB_W-1])
+                   sel_valid[0] && sel_valid[1] && !sel_high[1] && sel_tid[0] == sel_tid[1] &&
+                   sel_pred == 2'b00 |-> rob_distance[ROB_W-1])
   else $error("arb: younger load of a thread in pipe 0");
 
   // Read one set per bank across the pipes
@@ -136,6 +158,13 @@ module tky_pipe_arb_sva #(
                        (sel_valid[0] && sel_lq_idx[LQ_W-1:0] == rpl_lq_idx[p*LQ_W+:LQ_W]) ||
                        (sel_valid[1] && sel_lq_idx[2*LQ_W-1:LQ_W] == rpl_lq_idx[p*LQ_W+:LQ_W]))
       else $error("arb: replay %0d entered no pipe", p);
+
+      assert property (@(posedge clk) disable iff (!armed)
+                       lch_take[p] |->
+                       (sel_valid[0] && sel_pred[0] && sel_lq_idx[LQ_W-1:0] == lch_lq_idx[p*LQ_W+:LQ_W]) ||
+                       (sel_valid[1] && sel_pred[1] &&
+                        sel_lq_idx[2*LQ_W-1:LQ_W] == lch_lq_idx[p*LQ_W+:LQ_W]))
+      else $error("arb: launch %0d entered no pipe", p);
     end
   endgenerate
 
@@ -168,6 +197,10 @@ bind tky_pipe_arb tky_pipe_arb_sva #(
     .rpl_tid(rpl_tid),
     .rpl_lq_idx(rpl_lq_idx),
     .rpl_take(rpl_take),
+    .lch_valid(lch_valid),
+    .lch_lq_idx(lch_lq_idx),
+    .lch_take(lch_take),
+    .sel_pred(sel_pred),
     .ctrl_bank_busy_next(ctrl_bank_busy_next),
     .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
     .ctrl_set_wr_next_set(ctrl_set_wr_next_set),
@@ -181,7 +214,7 @@ bind tky_pipe_arb tky_pipe_arb_sva #(
     .rd_en(rd_en),
     .rd_set(rd_set),
     .rd_bank(rd_bank),
-    .candidate_eligible(candidate_eligible),
+    .candidate_eligible(candidate_eligible[3:0]),
     .starving(starving),
     .thread_grant(thread_grant)
 );
