@@ -239,8 +239,9 @@ Dispatch
 ~~~~~~~~
 
 The predictor handles both dispatch slots in the cycle of the dispatch, slot 0
-first. A dispatched load hits entry ``n`` when ``n`` is valid and its tag
-matches. Every dispatched load gets a trainable record. A hit is tracked
+first. A dispatched load hits entry ``n`` when ``n`` is valid, its tag
+matches, and the partition of its thread's current slot is not waiting for
+its flush. Every dispatched load gets a trainable record. A hit is tracked
 unless one of the conflicts below applies. A tracked instance takes
 ``E = spec`` and advances ``spec`` by the stride, so two tracked instances of
 one entry in one cycle get ``spec`` and ``spec + stride`` and leave

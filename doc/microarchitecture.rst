@@ -455,9 +455,8 @@ drives ``m_ldvf_*``, a mismatch with data sent raises the address-mispredict
 replay candidate of its thread and re-runs the load, and a dropped launch
 re-runs the load.
 
-Until the context-slot table is built, every context of a thread uses slot
-0 and no partition flush is sent, so predictions are isolated per thread
-only. Until the replay port is built, the top level holds the oldest
+The context slot and partition flushes come from ``tky_ctx``. Until the
+replay port is built, the top level holds the oldest
 address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
 
 The predictor holds about 17,000 flops and ``tky_lq_pred`` about 5,000,

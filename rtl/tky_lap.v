@@ -17,6 +17,7 @@ module tky_lap #(
 
     // Context slots
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
+    input wire [           `TKY_MAX_THREADS-1:0] ctx_ready,
     input wire                                   pflush_valid,
     input wire [                 `TKY_TID_W-1:0] pflush_tid,
     input wire [                 `TKY_CTX_W-1:0] pflush_slot,
@@ -154,8 +155,8 @@ module tky_lap #(
       disp_entry[k] = entry_of(s_disp_ld_tid[k], disp_slot, s_disp_ld_pc[k*`TKY_PC_W+1+:6]);
       disp_tag[k] = s_disp_ld_pc[k*`TKY_PC_W+TAG_LSB+:TAG_W];
       disp_pflush[k] = pflush_valid && pflush_tid == s_disp_ld_tid[k] && pflush_slot == disp_slot;
-      disp_hit[k] = s_disp_ld_valid[k] && valid_reg[disp_entry[k]] &&
-          tag_reg[disp_entry[k]] == disp_tag[k];
+      disp_hit[k] = s_disp_ld_valid[k] && ctx_ready[s_disp_ld_tid[k]] &&
+          valid_reg[disp_entry[k]] && tag_reg[disp_entry[k]] == disp_tag[k];
     end
   end
 

@@ -670,6 +670,7 @@ module tky_lsu #(
       .s_disp_ld_pc   (s_disp_ld_pc),
       .disp_ld_lq_idx (disp_ld_lq_idx),
       .ctx_slot       (ctx_slot),
+      .ctx_ready      (ctx_ready),
       .pflush_valid   (pflush_valid),
       .pflush_tid     (pflush_tid),
       .pflush_slot    (pflush_slot),

@@ -68,12 +68,12 @@ class LapModel:
                 r.track = False
         self.entries[n].young = None
 
-    def step(self, disp, ctx_slot, pflush, commits, flush, mismatches):
+    def step(self, disp, ctx_slot, pflush, commits, flush, mismatches, ctx_ready=(True, True)):
         """Advance one cycle. Returns the registered outputs seen in the next cycle.
 
         disp: two (valid, tid, rob, pc, lq_idx); ctx_slot: per-thread slot; pflush: (valid, tid,
         slot); commits: two (valid, lq_idx, va); flush: per-thread (valid, rob); mismatches: two
-        (valid, lq_idx).
+        (valid, lq_idx); ctx_ready: per thread, low while the current slot waits for its flush.
         """
         start = [self._copy_entry(n) for n in range(ENTRIES)]
         marked_threads = {r.tid for r in self.records if r.live and r.marked}
@@ -98,7 +98,7 @@ class LapModel:
             slot = ctx_slot[tid]
             n = entry_of(tid, slot, pc)
             e0 = start[n]
-            hit = e0.valid and e0.tag == tag_of(pc)
+            hit = ctx_ready[tid] and e0.valid and e0.tag == tag_of(pc)
             track = (hit and n not in rewritten and pflush_partition != (tid, slot)
                      and not e0.pending)
             if hit and e0.pending:

@@ -130,6 +130,7 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = LapModel(LQ_DEPTH)
         self.ctx_slot = [0, 0]
+        self.ctx_ready = [True, True]
         self.expected = None
         self.cycle = 0
         self.stats = dict(predicted=0, tracked=0, checked=0, right=0, wrong=0)
@@ -152,6 +153,7 @@ class Bench:
         dut.s_disp_ld_pc.value = 0
         dut.disp_ld_lq_idx.value = 0
         dut.ctx_slot.value = 0
+        dut.ctx_ready.value = 3
         dut.pflush_valid.value = 0
         dut.pflush_tid.value = 0
         dut.pflush_slot.value = 0
@@ -179,6 +181,7 @@ class Bench:
         dut.s_disp_ld_pc.value = pack([d[3] for d in disp_t], PC_W)
         dut.disp_ld_lq_idx.value = pack([d[4] for d in disp_t], IDX_W)
         dut.ctx_slot.value = pack(self.ctx_slot, 2)
+        dut.ctx_ready.value = pack([int(r) for r in self.ctx_ready], 1)
         dut.pflush_valid.value = int(pflush[0])
         dut.pflush_tid.value = pflush[1]
         dut.pflush_slot.value = pflush[2]
@@ -189,7 +192,7 @@ class Bench:
         dut.s_flush_rob.value = pack([f[1] for f in flush], ROB_W)
         dut.mis_valid.value = pack([m[0] for m in mis_t], 1)
         dut.mis_lq_idx.value = pack([m[1] for m in mis_t], IDX_W)
-        outputs = self.model.step(disp_t, self.ctx_slot, pflush, cmt_t, flush, mis_t)
+        outputs = self.model.step(disp_t, self.ctx_slot, pflush, cmt_t, flush, mis_t, self.ctx_ready)
         await RisingEdge(dut.clk)
         await ReadOnly()
         if os.environ.get("TB_LAP_DEBUG"):
@@ -295,6 +298,8 @@ async def run_random(dut, seed, cycles, max_flight, change_rate, flush_rate, pfl
             pflush = (True, rng.randrange(THREADS), rng.randrange(4))
         if rng.random() < slot_rate:
             bench.ctx_slot[rng.randrange(THREADS)] = rng.randrange(4)
+        for t in range(THREADS):
+            bench.ctx_ready[t] = rng.random() >= slot_rate * 20
         await bench.cycle_step(disp, commits, flush, mismatches, pflush)
         for load in disp:
             live[load.idx] = load
