@@ -205,8 +205,7 @@ module tky_lq_pred #(
 
     for (k = 0; k < 2; k = k + 1) begin
       cmp_match[k] = va_reg[cmp_idx_reg[k]] == cmp_va_reg[k];
-      mis_valid[k] = cmp_valid_reg[k] && has_pred_reg[cmp_idx_reg[k]] && !cmp_match[k] &&
-          !lq_release[cmp_idx_reg[k]];
+      mis_valid[k] = cmp_valid_reg[k] && has_pred_reg[cmp_idx_reg[k]] && !cmp_match[k];
       mis_lq_idx[k*IDX_W+:IDX_W] = cmp_idx_reg[k];
       evt_mis_valid[k] = mis_valid[k];
       evt_mis_tid[k] = tid_reg[cmp_idx_reg[k]];
