@@ -258,8 +258,8 @@ the cycle of the dispatch, a training update allocates the entry, changes its
 stride or corrects its ``spec``, a context flush clears its partition, or the
 entry is pending at the start of the cycle. A dispatch to a pending entry
 also cancels the repair after any repair step of that cycle: the entry
-becomes neither pending nor synced, and every instance of the entry is
-untracked.
+becomes neither pending nor synced, every instance of the entry is
+untracked and ``youngest`` becomes invalid.
 
 Training
 ~~~~~~~~
@@ -277,12 +277,12 @@ before slot 1 when both commit in one cycle. Only trainable records train.
    or from transient to steady, and steady stays steady. Then, if the
    instance is tracked and its thread has no marked instance, the entry
    becomes synced, and if ``A`` differs from ``E``, ``spec`` becomes
-   ``spec + (A - E)`` (a correction) and every other instance of the entry is
-   untracked.
+   ``spec + (A - E)`` (a correction), every other instance of the entry is
+   untracked and ``youngest`` becomes invalid.
 #. If ``d`` does not equal the stride, the stride becomes ``d``, or 0 when
    ``d`` does not fit in 16 signed bits. The state goes to init, the entry is
-   neither synced nor pending, and every other instance of the entry is
-   untracked.
+   neither synced nor pending, every other instance of the entry is
+   untracked and ``youngest`` becomes invalid.
 #. If the entry's youngest instance is this one, ``youngest`` becomes
    invalid.
 
