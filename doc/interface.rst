@@ -321,7 +321,9 @@ and its entry is still pending, it sets ``spec = E + stride``, makes the
 entry synced and no longer pending, and makes this instance the youngest. A
 marked record that commits or is removed loses its mark. In every cycle that
 starts with no marked record of thread ``t``, every entry of thread ``t`` that
-was pending at the start of the cycle stops pending and stays not synced. While an entry is pending it predicts
+was pending at the start of the cycle stops pending and is not synced, even
+when a training of that cycle synced it, because its ``spec`` still counts
+the removed instances. While an entry is pending it predicts
 nothing, and while thread ``t`` has a marked record, trainings of thread
 ``t`` neither sync nor correct. A repair takes one cycle per marked record,
 at most 32 cycles for a thread.
