@@ -452,7 +452,10 @@ module tky_lap #(
       end
     end
     for (n = 0; n < ENTRIES; n = n + 1) begin
-      if (pending_reg[n] && !thread_marked[n[ENTRY_W-1]]) pending_next[n] = 1'b0;
+      if (pending_reg[n] && !thread_marked[n[ENTRY_W-1]]) begin
+        pending_next[n] = 1'b0;
+        synced_next[n]  = 1'b0;
+      end
     end
 
     // Flush: hold synced entries for repair, untrack the rest

@@ -159,6 +159,7 @@ class LapModel:
         for n in range(ENTRIES):
             if start[n].pending and (n >> 5) not in marked_threads:
                 self.entries[n].pending = False
+                self.entries[n].synced = False
 
         # Flush
         killed = set()
