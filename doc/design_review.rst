@@ -133,10 +133,11 @@ covers it and says plainly where that has not been run yet.
        mismatch reruns the load with a replay only if data was already sent.
      - Unit test ``test_many_in_flight_and_flush`` of ``dv/unit/lap`` (40
        instances in flight, a flush of the youngest 10, every prediction
-       checked against the real address), which passes. Top-level tests
-       ``lap_stride_steady`` and ``lap_flush_repair``, which pass, and
-       ``throughput`` with the predictor on, which passes. See the README for
-       the launch rate.
+       checked against the real address), which passes, and ``throughput``
+       with the predictor on, which passes. The top-level tests
+       ``lap_stride_steady`` and ``lap_flush_repair`` pass against an
+       environment whose predictor model follows the interface guide. They
+       are not in ``dv/top`` yet (see the README).
    * - DR-11
      - The DTLB had no thread tag. Thread 0 with ASID 5 installed VA 0x10000.
        Thread 1, also ASID 5 but with its own page table, hit that entry and
