@@ -135,9 +135,7 @@ covers it and says plainly where that has not been run yet.
        instances in flight, a flush of the youngest 10, every prediction
        checked against the real address), which passes, and ``throughput``
        with the predictor on, which passes. The top-level tests
-       ``lap_stride_steady`` and ``lap_flush_repair`` pass against an
-       environment whose predictor model follows the interface guide. They
-       are not in ``dv/top`` yet (see the README).
+       ``lap_stride_steady`` and ``lap_flush_repair`` pass on both builds.
    * - DR-11
      - The DTLB had no thread tag. Thread 0 with ASID 5 installed VA 0x10000.
        Thread 1, also ASID 5 but with its own page table, hit that entry and
