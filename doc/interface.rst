@@ -299,10 +299,12 @@ instance dispatched after the change commits.
 Updates in one cycle apply in this order: the dispatches, the trainings of
 the cycle, the mismatches reported by address verification, the repair
 step, the cancellations by dispatches to pending entries, the end of repairs
-that found no survivor, a flush, then a context flush. Each reads the entry as the step before left it, except that
-a dispatch reads the entry as it stood at the start of the cycle. A context flush of partition ``(t, s)`` clears the valid bits
-of its 8 entries and clears trainable and tracked in every record of those
-entries, so loads of a flushed context never train it.
+that found no survivor, a flush, then a context flush. Each reads the entry
+as the step before left it, except that a dispatch reads the entry as it
+stood at the start of the cycle. A context flush of partition ``(t, s)``
+clears the valid bits of its 8 entries and clears trainable and tracked in
+every record of those entries, so loads of a flushed context never train
+it.
 
 Flush and repair
 ~~~~~~~~~~~~~~~~
@@ -323,9 +325,9 @@ marked record that commits or is removed loses its mark. In every cycle that
 starts with no marked record of thread ``t``, every entry of thread ``t`` that
 was pending at the start of the cycle stops pending and is not synced, even
 when a training of that cycle synced it, because its ``spec`` still counts
-the removed instances. While an entry is pending it predicts
-nothing, and while thread ``t`` has a marked record, trainings of thread
-``t`` neither sync nor correct. A repair takes one cycle per marked record,
+the removed instances. While an entry is pending it predicts nothing, and
+while thread ``t`` has a marked record, trainings of thread ``t`` neither
+sync nor correct. A repair takes one cycle per marked record,
 at most 32 cycles for a thread.
 
 Launch
