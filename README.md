@@ -7,7 +7,7 @@ on ASAP7.
 ```
  dispatch ──> tky_alloc ──> tky_lq / tky_sq
  load issue x2 ─> tky_agu ─> tky_pipe_arb ─> tky_ld_pipe 0 ─┐        ┌─> load data, wakeup, cancel
-                      LQ replays ─────────> tky_ld_pipe 1 ─┤ L1 tag x3, data x8 banks ├─> faults
+           LQ replays, predicted launches ─> tky_ld_pipe 1 ─┤ L1 tag x3, data x8 banks ├─> faults
  store addr ─> tky_st_pipe ─> tky_sq ─ commit ─> tky_csb ─┐ │                          │
  store data ──────────────────> tky_sq                    └─> tky_l1_cache: tky_l1_ctrl ─> tky_mshr, tky_wbb ─> tky_l2_if ─> L2
  tky_dtlb (3 ports) ─> tky_tlb_miss ─> L2 TLB / walker
@@ -27,6 +27,12 @@ on ASAP7.
   searches the executed younger loads, with the forward source kept per part. The
   oldest violator is named on the replay port. Loads that cannot finish park in the
   load queue and replay on their wake event.
+- Load-address prediction: a 64-entry stride table with init, transient and steady
+  states, partitioned by thread and context slot, with a speculative next address
+  per entry that advances with each prediction and is repaired from the surviving
+  loads after a flush. A steady-state load is launched on its predicted address in a
+  pipe slot that no issue or replay takes, and completes without a second access
+  when its issued address matches.
 - Byte-mask forwarding from the youngest older store of the thread, searched in the
   store queue and then the committed store buffer (six line-granular entries per
   thread), with data-wait, partial-overlap and 4 KiB alias stalls.
@@ -158,12 +164,42 @@ value for the RV64 programs in `dv/tests/cases`.
 
 Features not built in this release, each also in `doc/interface.rst`:
 
-- No load-address predictor. The launch tests `lap_stride_steady`,
-  `lap_mismatch_sent`, `lap_mismatch_unsent`, `lap_flush_repair`,
-  `lap_cross_context` and `lap_fence_block` are expected failures on both
-  builds. `lap_snoop_wrong_address` passes, but without launches it checks
-  only a snoop between two same-address loads, not the wrong-address launch
-  it is written for.
+- `trace_replay` is an expected failure on the default build. The
+  top-level environment's predictor model keeps a youngest instance for an
+  entry after every instance of the entry was untracked, where the
+  interface guide gives the entry none, so after a later flush the model
+  stops predicting where the design launches. Run against a copy of the
+  environment whose model follows the guide, `trace_replay` passes with
+  every predictor entry and record compared against the model in every
+  cycle.
+- `lap_snoop_wrong_address` and `lap_fence_block` are listed as expected
+  failures on both builds. They failed before the load-load ordering search
+  and atomic execution were merged, and have not been run since, so
+  `pred_unread_vec` is not yet known to reach the ordering search (DR-21).
+- Few loads complete from a predicted address. A launch takes only a pipe
+  slot that no issue or replay claims, and a core that issues close to two
+  loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
+  `lap_stride_steady`.
+- A launch that misses the DTLB or the L1 is dropped for good, without a
+  walk or a fill. Launches that run far ahead of their issue after an
+  SFENCE.VMA, or over cold lines, therefore gain nothing.
+- A new PC predicts only after one of its tracked instances commits, which
+  anchors the speculative next address. A short stream whose loads are all
+  dispatched before its first commit is never predicted.
+- After a correction, the entry's older instances are untracked but still
+  counted in its speculative next address. A flush that removes only such
+  instances leaves the entry synced with an address that is too far ahead,
+  so its next predictions mismatch until it synchronizes again.
+- The load-address predictor holds about 17,000 flops and `tky_lq_pred`
+  about 5,000, more than the plan gives both predictors. Neither has been
+  synthesized, so the training stage (a 64-bit subtract beside a
+  four-operand add and a compare) is not timed.
+- The predictor's event pulses (predictions, launches and address
+  mismatches per thread) are not yet counted by the event counters.
+- No load-load ordering search on snoops, evictions or the other thread's
+  writes. Two loads of one thread to one address can return values out of
+  coherence order, which RVWMO forbids (`litmus_same_address_loads` and
+  `ldld_snoop_between_return_and_commit` are expected failures).
 - No reclaim replay after a floor or cap change. A thread below a raised LQ
   floor waited 187 cycles against the 64-cycle bound while the other thread
   held the entries (`partition_floor_raise` and `reclaim_random` are
