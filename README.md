@@ -172,10 +172,12 @@ Features not built in this release, each also in `doc/interface.rst`:
   environment whose model follows the guide, `trace_replay` passes with
   every predictor entry and record compared against the model in every
   cycle.
-- `lap_snoop_wrong_address` and `lap_fence_block` are listed as expected
-  failures on both builds. They failed before the load-load ordering search
-  and atomic execution were merged, and have not been run since, so
-  `pred_unread_vec` is not yet known to reach the ordering search (DR-21).
+- `lap_fence_block` is an expected failure on both builds because no load
+  is launched in it: its loads wait behind fences, SSBD and atomics until
+  the core issues them, so the case of a launch held by the block (DR-17)
+  is not reached. `lap_snoop_wrong_address` now runs with launches and with
+  `pred_unread_vec` connected to the load-load ordering search, which has
+  not been run after that connection was made.
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
   loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
