@@ -280,5 +280,6 @@ covers it and says plainly where that has not been run yet.
        ordering search until its address has matched.
      - The search part passes the unit test ``predicted_and_atomic_waits``
        of ``dv/unit/lq_order``. The launch side
-       drives ``pred_unread_vec`` into the search. The top-level
-       ``lap_snoop_wrong_address`` state is given in the README.
+       drives ``pred_unread_vec`` into the search, and the top-level
+       ``lap_snoop_wrong_address`` passes on the default build with launches
+       on.

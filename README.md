@@ -175,9 +175,9 @@ Features not built in this release, each also in `doc/interface.rst`:
 - `lap_fence_block` is an expected failure on both builds because no load
   is launched in it: its loads wait behind fences, SSBD and atomics until
   the core issues them, so the case of a launch held by the block (DR-17)
-  is not reached. `lap_snoop_wrong_address` now runs with launches and with
-  `pred_unread_vec` connected to the load-load ordering search, which has
-  not been run after that connection was made.
+  is not reached. `lap_snoop_wrong_address` passes on the default build
+  with launches on and `pred_unread_vec` connected to the load-load
+  ordering search (DR-21); the small build has not been run since.
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
   loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
