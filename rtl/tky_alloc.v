@@ -14,8 +14,10 @@ module tky_alloc #(
     // Dispatch
     input  wire [                   1:0] s_disp_ld_valid,
     input  wire [      2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input  wire [      2*`TKY_ROB_W-1:0] s_disp_ld_rob,
     input  wire                          s_disp_st_valid,
     input  wire [        `TKY_TID_W-1:0] s_disp_st_tid,
+    input  wire [        `TKY_ROB_W-1:0] s_disp_st_rob,
     output wire [   2*`TKY_LQ_IDX_W-1:0] s_disp_ld_lq_idx,
     output wire [     `TKY_SQ_IDX_W-1:0] s_disp_st_sq_idx,
     output wire [2*`TKY_MAX_THREADS-1:0] s_disp_ld_credit,
@@ -34,6 +36,11 @@ module tky_alloc #(
     input  wire [                 3:0] sq_cmt_count_t1,
     output wire [`TKY_MAX_THREADS-1:0] s_stcmt_ready,
 
+    // Flush and reclaim replay candidates
+    input  wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    output wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
+
     // MSHR share
     input  wire [`TKY_MAX_THREADS*5-1:0] mshr_used,
     output wire [`TKY_MAX_THREADS*2-1:0] mshr_credit,
@@ -51,9 +58,12 @@ module tky_alloc #(
   localparam COUNT_W = `TKY_CNT_W + 1;
   localparam [31:0] MSHR_WORD = MSHR_COUNT;
   localparam [COUNT_W-1:0] MSHR_TOTAL = MSHR_WORD[COUNT_W-1:0];
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam [4:0] COMMIT_READY_MAX = `TKY_CMT_STORE_MAX - 2;
 
   wire [SQ_DEPTH-1:0] sq_owner;
+  wire [`TKY_MAX_THREADS*(`TKY_CNT_W+1)-1:0] lq_recl_need;
+  wire [`TKY_MAX_THREADS*(`TKY_CNT_W+1)-1:0] sq_recl_need;
   wire [LQ_DEPTH-1:0] lq_owner_unused;
 
   // Load queue pool
@@ -73,7 +83,8 @@ module tky_alloc #(
       .owner_vec  (lq_owner_unused),
       .floor_count(part_lq_floor),
       .cap_count  (part_lq_cap),
-      .credit     (s_disp_ld_credit)
+      .credit     (s_disp_ld_credit),
+      .need       (lq_recl_need)
   );
 
   // Store queue pool
@@ -95,13 +106,80 @@ module tky_alloc #(
       .owner_vec  (sq_owner),
       .floor_count(part_sq_floor),
       .cap_count  (part_sq_cap),
-      .credit     (sq_credit)
+      .credit     (sq_credit),
+      .need       (sq_recl_need)
   );
 
   // Keep only bit 0 of each store credit because one slot never grants more than one
   wire [1:0] sq_credit_unused = {sq_credit[3], sq_credit[1]};
 
   assign s_disp_st_credit = {sq_credit[2], sq_credit[0]};
+
+  // Reclaim the youngest entries of a thread that holds the other's floor
+  wire [           `TKY_MAX_THREADS-1:0] lq_cand_valid;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] lq_cand_rob;
+  wire [           `TKY_MAX_THREADS-1:0] sq_cand_valid;
+  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_cand_rob;
+
+  tky_lq_reclaim #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_lq_reclaim (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_disp_ld_valid(s_disp_ld_valid),
+      .s_disp_ld_tid  (s_disp_ld_tid),
+      .s_disp_ld_rob  (s_disp_ld_rob),
+      .disp_ld_lq_idx (s_disp_ld_lq_idx),
+      .lq_release     (lq_release),
+      .s_flush_valid  (s_flush_valid),
+      .need           (lq_recl_need),
+      .cand_valid     (lq_cand_valid),
+      .cand_rob       (lq_cand_rob)
+  );
+
+  tky_sq_reclaim #(
+      .THREADS (THREADS),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_sq_reclaim (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_disp_st_valid(s_disp_st_valid),
+      .s_disp_st_tid  (s_disp_st_tid),
+      .s_disp_st_rob  (s_disp_st_rob),
+      .disp_st_sq_idx (s_disp_st_sq_idx),
+      .s_stcmt_valid  (s_stcmt_valid),
+      .s_stcmt_sq_idx (s_stcmt_sq_idx),
+      .sq_release     (sq_release),
+      .s_flush_valid  (s_flush_valid),
+      .need           (sq_recl_need),
+      .cand_valid     (sq_cand_valid),
+      .cand_rob       (sq_cand_rob)
+  );
+
+  // Offer the older of the two candidates of each thread
+  reg [           `TKY_MAX_THREADS-1:0] recl_valid_mux;
+  reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_rob_mux;
+
+  always @* begin : pick_candidate
+    integer t;
+    reg [`TKY_ROB_W-1:0] lq_rob;
+    reg [`TKY_ROB_W-1:0] sq_rob;
+    reg lq_older;
+
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      lq_rob = lq_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
+      sq_rob = sq_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
+      lq_older = ((lq_rob - sq_rob) & ROB_HALF) != {`TKY_ROB_W{1'b0}};
+      recl_valid_mux[t] = lq_cand_valid[t] || sq_cand_valid[t];
+      if (lq_cand_valid[t] && (!sq_cand_valid[t] || lq_older))
+        recl_rob_mux[t*`TKY_ROB_W+:`TKY_ROB_W] = lq_rob;
+      else recl_rob_mux[t*`TKY_ROB_W+:`TKY_ROB_W] = sq_rob;
+    end
+  end
+
+  assign recl_cand_valid = recl_valid_mux;
+  assign recl_cand_rob   = recl_rob_mux;
 
   // Count commits against the per-thread limit
   reg [                 4:0] commit_total      [0:`TKY_MAX_THREADS-1];

@@ -24,10 +24,15 @@ module tky_alloc_pool #(
     // Partition and credit
     input  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] floor_count,
     input  wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] cap_count,
-    output wire [         `TKY_MAX_THREADS*2-1:0] credit
+    output wire [         `TKY_MAX_THREADS*2-1:0] credit,
+
+    // Entries each thread must give back to the other thread's floor
+    output wire [`TKY_MAX_THREADS*(`TKY_CNT_W+1)-1:0] need
 );
 
   localparam COUNT_W = `TKY_CNT_W + 1;
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [COUNT_W:0] POOL = DEPTH_WORD[COUNT_W:0];
 
   // Free entries and the offers taken from them
   reg  [                   DEPTH-1:0] free_reg;
@@ -48,6 +53,8 @@ module tky_alloc_pool #(
   reg  [      `TKY_MAX_THREADS*2-1:0] credit_reg;
   wire [      `TKY_MAX_THREADS*2-1:0] credit_next;
   reg                                 prio_reg;
+  reg  [`TKY_MAX_THREADS*COUNT_W-1:0] need_reg;
+  reg  [`TKY_MAX_THREADS*COUNT_W-1:0] need_next;
 
   // Pool search results
   reg  [                   IDX_W-1:0] low_idx;
@@ -214,6 +221,23 @@ module tky_alloc_pool #(
     avail_bound = {{(COUNT_W - 3) {1'b0}}, offers_bound};
   end
 
+  // Find the shortfall of a thread below its floor that the free entries cannot cover
+  always @* begin : reclaim_need
+    integer t;
+    reg [COUNT_W:0] free_count;
+    reg [COUNT_W-1:0] floor_other;
+    reg [COUNT_W-1:0] deficit;
+
+    free_count = POOL - {1'b0, kept_count[0]} - {1'b0, kept_count[1]};
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      floor_other = {1'b0, floor_count[(1-t)*`TKY_CNT_W+:`TKY_CNT_W]};
+      deficit = (floor_other > kept_count[1-t]) ? floor_other - kept_count[1-t] : {COUNT_W{1'b0}};
+      need_next[t*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      if ((THREADS > 1) && !free_count[COUNT_W] && ({1'b0, deficit} > free_count))
+        need_next[t*COUNT_W+:COUNT_W] = deficit - free_count[COUNT_W-1:0];
+    end
+  end
+
   tky_alloc_credit #(
       .THREADS(THREADS),
       .DEPTH  (DEPTH),
@@ -241,6 +265,7 @@ module tky_alloc_pool #(
       used_reg <= {(`TKY_MAX_THREADS * COUNT_W) {1'b0}};
       credit_reg <= (THREADS > 1) ? {2{SLOTS[1:0]}} : {2'd0, SLOTS[1:0]};
       prio_reg <= 1'b0;
+      need_reg <= {(`TKY_MAX_THREADS * COUNT_W) {1'b0}};
     end else begin
       free_reg <= free_next;
       offer_valid_reg <= offer_valid_next;
@@ -251,6 +276,7 @@ module tky_alloc_pool #(
       used_reg <= used_next;
       credit_reg <= credit_next;
       prio_reg <= (THREADS > 1) ? !prio_reg : 1'b0;
+      need_reg <= need_next;
     end
   end
 
@@ -259,5 +285,6 @@ module tky_alloc_pool #(
   assign alloc_vec = alloc_bits;
   assign owner_vec = owner_reg;
   assign credit = rst_n ? credit_reg : {(`TKY_MAX_THREADS * 2) {1'b0}};
+  assign need = need_reg;
 
 endmodule

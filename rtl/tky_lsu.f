@@ -15,6 +15,9 @@ rtl/tky_pipe_arb.v
 rtl/tky_ld_pipe.v
 rtl/tky_alloc_pool.v
 rtl/tky_alloc_credit.v
+rtl/tky_alloc_reclaim.v
+rtl/tky_lq_reclaim.v
+rtl/tky_sq_reclaim.v
 rtl/tky_alloc.v
 rtl/tky_lq_pick.v
 rtl/tky_lq_exec.v

@@ -575,8 +575,10 @@ module tky_lsu #(
       .rst_n             (rst_n),
       .s_disp_ld_valid   (s_disp_ld_valid),
       .s_disp_ld_tid     (s_disp_ld_tid),
+      .s_disp_ld_rob     (s_disp_ld_rob),
       .s_disp_st_valid   (s_disp_st_valid),
       .s_disp_st_tid     (s_disp_st_tid),
+      .s_disp_st_rob     (s_disp_st_rob),
       .s_disp_ld_lq_idx  (disp_ld_lq_idx),
       .s_disp_st_sq_idx  (disp_st_sq_idx),
       .s_disp_ld_credit  (s_disp_ld_credit),
@@ -590,6 +592,9 @@ module tky_lsu #(
       .sq_cmt_count_t0   (sq_cmt_count_t0),
       .sq_cmt_count_t1   (sq_cmt_count_t1),
       .s_stcmt_ready     (s_stcmt_ready),
+      .s_flush_valid     (s_flush_valid),
+      .recl_cand_valid   (recl_cand_valid),
+      .recl_cand_rob     (recl_cand_rob),
       .mshr_used         (mshr_used),
       .mshr_credit       (mshr_credit),
       .mshr_floor_pending(mshr_floor_pending),
@@ -1116,8 +1121,6 @@ module tky_lsu #(
   // Other replay sources are not connected in this release
   assign addr_cand_valid = {`TKY_MAX_THREADS{1'b0}};
   assign addr_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
-  assign recl_cand_valid = {`TKY_MAX_THREADS{1'b0}};
-  assign recl_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
 
   // Replay request port
   tky_rpl #(

@@ -28,8 +28,12 @@ module tky_alloc_sva #(
     input logic [         `TKY_MAX_THREADS*5-1:0] mshr_used,
     input logic [         `TKY_MAX_THREADS*2-1:0] mshr_credit,
     input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor,
-    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_cap
+    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_cap,
+    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_floor
 );
+
+  // A thread below its floor gets a credit within this many cycles
+  localparam int FLOOR_BOUND = 64;
 
   // Arm the checks at the first reset because inputs are random before it
   logic armed;
@@ -47,10 +51,13 @@ module tky_alloc_sva #(
 
   assign lq_alloc_wide = {{((1 << `TKY_LQ_IDX_W) - LQ_DEPTH) {1'b0}}, lq_alloc};
   logic [SQ_DEPTH-1:0] sq_live;
-  int                  lq_used [2];
-  int                  lq_new  [2];
-  int                  lq_gone [2];
-  int                  st_new  [2];
+  logic [SQ_DEPTH-1:0] sq_owner;
+  int                  lq_used  [2];
+  int                  sq_used  [2];
+  int                  sq_gone  [2];
+  int                  lq_new   [2];
+  int                  lq_gone  [2];
+  int                  st_new   [2];
 
   always_comb begin
     for (int t = 0; t < 2; t++) begin
@@ -64,6 +71,10 @@ module tky_alloc_sva #(
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (lq_release[i] && lq_live[i] && lq_owner[i] == t[0]) lq_gone[t]++;
       end
+      sq_gone[t] = 0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (sq_release[i] && sq_live[i] && sq_owner[i] == t[0]) sq_gone[t]++;
+      end
     end
   end
 
@@ -72,7 +83,9 @@ module tky_alloc_sva #(
       lq_live  <= '0;
       lq_owner <= '0;
       sq_live  <= '0;
+      sq_owner <= '0;
       lq_used  <= '{0, 0};
+      sq_used  <= '{0, 0};
     end else begin
       lq_live <= (lq_live & ~lq_release) | lq_alloc;
       sq_live <= (sq_live & ~sq_release) | sq_alloc;
@@ -80,7 +93,13 @@ module tky_alloc_sva #(
         if (s_disp_ld_valid[k])
           lq_owner[s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]] <= s_disp_ld_tid[k];
       end
-      for (int t = 0; t < 2; t++) lq_used[t] <= lq_used[t] + lq_new[t] - lq_gone[t];
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (sq_alloc[i]) sq_owner[i] <= s_disp_st_tid;
+      end
+      for (int t = 0; t < 2; t++) begin
+        lq_used[t] <= lq_used[t] + lq_new[t] - lq_gone[t];
+        sq_used[t] <= sq_used[t] + st_new[t] - sq_gone[t];
+      end
     end
   end
 
@@ -141,6 +160,29 @@ module tky_alloc_sva #(
     assert property (@(posedge clk) disable iff (!rst_n || !armed) $stable(
         part_lq_floor
     ) && credit_t > 0 |-> LQ_DEPTH - lq_used[0] - lq_used[1] - credit_t >= deficit_other);
+    // Count the cycles a thread below its floor goes without a credit
+    int   lq_starve;
+    int   sq_starve;
+    logic lq_below;
+    logic sq_below;
+    assign lq_below = (gt < THREADS) && (lq_used[gt] < int'(part_lq_floor[gt*`TKY_CNT_W+:`TKY_CNT_W]));
+    assign sq_below = (gt < THREADS) && (sq_used[gt] < int'(part_sq_floor[gt*`TKY_CNT_W+:`TKY_CNT_W]));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lq_starve <= 0;
+        sq_starve <= 0;
+      end else begin
+        lq_starve <= (lq_below && credit_t == 0) ? lq_starve + 1 : 0;
+        sq_starve <= (sq_below && !s_disp_st_credit[gt]) ? sq_starve + 1 : 0;
+      end
+    end
+
+    a_lq_floor_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_starve <= FLOOR_BOUND);
+    a_sq_floor_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_starve <= FLOOR_BOUND);
+
     if (gt >= THREADS) begin : g_absent
       a_absent_idle :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -191,5 +233,6 @@ bind tky_alloc tky_alloc_sva #(
     .mshr_used       (mshr_used),
     .mshr_credit     (mshr_credit),
     .part_lq_floor   (part_lq_floor),
-    .part_lq_cap     (part_lq_cap)
+    .part_lq_cap     (part_lq_cap),
+    .part_sq_floor   (part_sq_floor)
 );

@@ -1,4 +1,4 @@
-"""Allocator unit tests: offers, credits, floors and caps, store-commit ready, MSHR credit."""
+"""Allocator unit tests: offers, credits, floors and caps, store-commit ready, MSHR credit, reclaim."""
 
 import os
 import random
@@ -15,6 +15,9 @@ IDX_W = 6
 CNT_W = 7
 CMT_MAX = 8
 FLOOR_BOUND = 64
+FLUSH_BOUND = 16
+ROB_WINDOW = 120
+ROB_W = 8
 WATCHDOG_CYCLES = 40000
 
 
@@ -30,14 +33,14 @@ def pack(values, width):
 
 
 class Pool:
-    """Live entries of one queue with their owner and the cycle they go."""
+    """Live entries of one queue with their owner, the cycle they go and their program-order number."""
 
     def __init__(self, depth):
         self.depth = depth
         self.live = {}
 
     def used(self, tid):
-        return sum(1 for owner, _ in self.live.values() if owner == tid)
+        return sum(1 for entry in self.live.values() if entry[0] == tid)
 
 
 class Bench:
@@ -62,6 +65,13 @@ class Bench:
                            [2, 2], [MSHRS, MSHRS])
         self.prev_mshr_used = [0, 0]
         self.prev_parts = None
+        self.seq = [0, 0]
+        self.pending = [None, None]  # (seq, flush cycle) of an unanswered reclaim request
+        self.flushes = [0, 0]
+        self.peak = [0, 0]
+        self.short_history = {"lq": [], "sq": []}
+        self.starve = {(t, name): 0 for t in range(2) for name in ("lq", "sq")}
+        self.stats.update({"reclaims": 0, "reclaimed": 0, "worst_starve": 0})
 
     def set_partition(self, lq_floor, lq_cap, sq_floor, sq_cap, mshr_floor, mshr_cap):
         self.part = {"lq_floor": lq_floor, "lq_cap": lq_cap, "sq_floor": sq_floor,
@@ -85,6 +95,68 @@ class Bench:
         for key, value in self.part.items():
             getattr(d, "part_" + key).value = pack(value, CNT_W)
 
+    def shortfall(self, name, pool, holder):
+        """Entries the holder must give back so that the other thread can reach its floor."""
+        if THREADS < 2:
+            return 0
+        used = [pool.used(t) for t in range(2)]
+        other = 1 - holder
+        deficit = max(0, self.part[name + "_floor"][other] - used[other])
+        return max(0, deficit - (pool.depth - used[0] - used[1]))
+
+    def flushable(self, pool, tid, first):
+        """Live entries of a thread at or after a program-order number that a flush frees."""
+        return [i for i, entry in pool.live.items()
+                if entry[0] == tid and entry[2] >= first and i not in (self.sq_cmt if pool is self.sq else ())]
+
+    def check_candidates(self, valid, robs, c):
+        """Match each reclaim request against the model and schedule the flush that answers it."""
+        for t in range(2):
+            if not valid[t]:
+                continue
+            assert t < THREADS, f"{self.name}: reclaim request for an absent thread"
+            found = None
+            for name, pool in (("lq", self.lq), ("sq", self.sq)):
+                for i in self.flushable(pool, t, 0):
+                    if pool.live[i][2] % 256 == robs[t]:
+                        found = (name, pool, pool.live[i][2])
+            assert found, f"{self.name}: cycle {c} reclaim ROB {robs[t]} of thread {t} names no flushable entry"
+            name, pool, first = found
+            freed = len(self.flushable(pool, t, first))
+            history = [h[t] for h in self.short_history[name]]
+            assert max(history, default=0) > 0, \
+                f"{self.name}: cycle {c} reclaim of thread {t} with no {name} shortfall"
+            assert freed <= max(history), \
+                f"{self.name}: cycle {c} reclaim frees {freed} {name} entries for a shortfall of {max(history)}"
+            self.stats["reclaims"] += 1
+            if self.pending[t] is None:
+                self.pending[t] = (first, c + self.rng.randint(1, FLUSH_BOUND))
+            elif first < self.pending[t][0]:
+                self.pending[t] = (first, self.pending[t][1])
+
+    def check_starvation(self, ld_credit, st_credit, c):
+        """Fail when a thread below its floor goes 64 cycles without a credit."""
+        for t in range(THREADS):
+            for name, pool, credit in (("lq", self.lq, ld_credit[t]), ("sq", self.sq, st_credit[t])):
+                key = (t, name)
+                below = pool.used(t) < self.part[name + "_floor"][t]
+                self.starve[key] = self.starve[key] + 1 if below and not credit else 0
+                self.stats["worst_starve"] = max(self.stats["worst_starve"], self.starve[key])
+                assert self.starve[key] <= FLOOR_BOUND, \
+                    f"{self.name}: cycle {c} thread {t} below its {name} floor had no credit for {FLOOR_BOUND} cycles"
+
+    def take_seq(self, tid):
+        self.seq[tid] += 1
+        return self.seq[tid] - 1
+
+    def window_full(self, tid):
+        oldest = [e[2] for pool in (self.lq, self.sq) for e in pool.live.values() if e[0] == tid]
+        return bool(oldest) and self.seq[tid] - min(oldest) >= ROB_WINDOW
+
+    def frozen(self, tid, seq):
+        """The core commits nothing at or past a pending reclaim request."""
+        return self.pending[tid] is not None and seq >= self.pending[tid][0]
+
     async def step(self, demand, hold, reset=False):
         """demand[t]: probability a slot carries thread t; hold[t]: entry lifetime range."""
         d = self.dut
@@ -99,7 +171,8 @@ class Bench:
         if reset:
             for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_release", "sq_release",
                          "s_stcmt_valid", "s_stcmt_sq_idx", "sq_cmt_count_t0",
-                         "sq_cmt_count_t1", "mshr_used", "s_disp_ld_tid", "s_disp_st_tid"):
+                         "sq_cmt_count_t1", "mshr_used", "s_disp_ld_tid", "s_disp_st_tid",
+                         "s_disp_ld_rob", "s_disp_st_rob", "s_flush_valid"):
                 getattr(d, name).value = 0
             return
 
@@ -111,9 +184,19 @@ class Bench:
         ready = [field(int(d.s_stcmt_ready.value), t, 1) for t in range(2)]
         mshr_credit = [field(int(d.mshr_credit.value), t, 2) for t in range(2)]
         pending = [field(int(d.mshr_floor_pending.value), t, 1) for t in range(2)]
+        recl_valid = [field(int(d.recl_cand_valid.value), t, 1) for t in range(2)]
+        recl_rob = [field(int(d.recl_cand_rob.value), t, ROB_W) for t in range(2)]
         for t in range(THREADS, 2):
             assert ld_credit[t] == 0 and st_credit[t] == 0 and ready[t] == 0 \
                 and mshr_credit[t] == 0 and pending[t] == 0, f"{self.name}: absent thread active"
+
+        # Check reclaim requests and the floor bound
+        for name, pool in (("lq", self.lq), ("sq", self.sq)):
+            self.short_history[name] = (self.short_history[name] +
+                                        [[self.shortfall(name, pool, t) for t in range(2)]])[-24:]
+        self.check_candidates(recl_valid, recl_rob, c)
+        if self.prev_parts is not None:
+            self.check_starvation(ld_credit, st_credit, c)
 
         # Check both credits against the caps and the other thread's floor reserve
         if self.prev_parts == self.part:
@@ -140,14 +223,32 @@ class Bench:
                 assert pending[t] == expect, f"{self.name}: cycle {c} pending {pending[t]}"
                 self.stats["pending"] += pending[t]
 
+        # Answer a reclaim request with a flush of the thread from its ROB index
+        flush = 0
+        flushed_lq = []
+        flushed_sq = []
+        for t in range(2):
+            if self.pending[t] is not None and self.pending[t][1] <= c:
+                first = self.pending[t][0]
+                flushed_lq += self.flushable(self.lq, t, first)
+                flushed_sq += self.flushable(self.sq, t, first)
+                self.stats["reclaimed"] += len(self.flushable(self.lq, t, first)) + \
+                    len(self.flushable(self.sq, t, first))
+                self.seq[t] = first
+                self.pending[t] = None
+                self.flushes[t] += 1
+                flush |= 1 << t
+        d.s_flush_valid.value = flush
+
         # Release entries at the end of their life
-        lq_release = [i for i, (_, end) in self.lq.live.items() if end <= c]
-        sq_release = [i for i, end in self.committed.items() if end <= c]
+        lq_release = [i for i, entry in self.lq.live.items()
+                      if entry[1] <= c and not self.frozen(entry[0], entry[2])] + flushed_lq
+        sq_release = [i for i, end in self.committed.items() if end <= c] + flushed_sq
         for i in lq_release:
             del self.lq.live[i]
         for i in sq_release:
             del self.sq.live[i]
-            del self.committed[i]
+            self.committed.pop(i, None)
             self.sq_cmt.discard(i)
         d.lq_release.value = sum(1 << i for i in lq_release)
         d.sq_release.value = sum(1 << i for i in sq_release)
@@ -161,18 +262,22 @@ class Bench:
         loads = []
         for t in rng.sample(range(THREADS), THREADS):
             while self.requests[t] > 0 and len(loads) < 2 and \
-                    sum(1 for x in loads if x == t) < ld_credit[t]:
+                    sum(1 for x in loads if x == t) < ld_credit[t] and not self.window_full(t):
                 loads.append(t)
                 self.requests[t] -= 1
         d.s_disp_ld_valid.value = (1 << len(loads)) - 1
         d.s_disp_ld_tid.value = pack(loads, 1)
         if len(loads) == 2:
             assert ld_offer[0] != ld_offer[1], f"{self.name}: same LQ index offered twice"
+        robs = []
         for k, tid in enumerate(loads):
             assert ld_offer[k] not in self.lq.live, f"{self.name}: live LQ entry offered"
             assert ld_offer[k] < LQ_DEPTH
-            self.lq.live[ld_offer[k]] = (tid, c + rng.randrange(*hold[tid]))
+            seq = self.take_seq(tid)
+            robs.append(seq % 256)
+            self.lq.live[ld_offer[k]] = (tid, c + rng.randrange(*hold[tid]), seq)
             self.stats["loads"] += 1
+        d.s_disp_ld_rob.value = pack(robs, ROB_W)
 
         # Measure how long a request below the LQ floor waits
         for t in set(loads):
@@ -188,16 +293,18 @@ class Bench:
         # Dispatch a store-slot op within the credit
         store = None
         tid = 1 if THREADS > 1 and rng.random() < demand[1] else 0
-        if rng.random() < demand[0] + demand[1] and st_credit[tid]:
+        if rng.random() < demand[0] + demand[1] and st_credit[tid] and not self.window_full(tid):
             assert st_offer not in self.sq.live and st_offer < SQ_DEPTH, \
                 f"{self.name}: live SQ entry offered"
             store = (st_offer, tid)
-            self.sq.live[st_offer] = (tid, None)
+            seq = self.take_seq(tid)
+            self.sq.live[st_offer] = (tid, None, seq)
+            d.s_disp_st_rob.value = seq % 256
             self.stats["stores"] += 1
         d.s_disp_st_valid.value = int(store is not None)
         d.s_disp_st_tid.value = store[1] if store else 0
 
-        # Commit stores only while the thread is ready
+        # Commit stores in program order only while the thread is ready
         counts = [sum(1 for i in self.sq_cmt if self.sq.live[i][0] == t) for t in range(2)]
         assert max(counts) <= CMT_MAX, f"{self.name}: cycle {c} committed stores {counts}"
         self.stats["max_committed"] = max(self.stats.get("max_committed", 0), max(counts))
@@ -207,8 +314,9 @@ class Bench:
         for t in range(THREADS):
             if not ready[t]:
                 continue
-            mine = [i for i, (owner, _) in self.sq.live.items()
-                    if owner == t and i not in self.sq_cmt and (store is None or i != store[0])]
+            mine = sorted((entry[2], i) for i, entry in self.sq.live.items()
+                          if entry[0] == t and i not in self.sq_cmt and (store is None or i != store[0]))
+            mine = [i for seq, i in mine if not self.frozen(t, seq)]
             for i in mine[:rng.randrange(self.commit_burst[0], self.commit_burst[1])]:
                 if len(commits) < 2:
                     commits.append(i)
@@ -234,6 +342,7 @@ class Bench:
                 self.stats["mshrs"] += 1
         self.prev_mshr_used = mshr_used
         self.prev_parts = dict(self.part)
+        self.peak = [max(self.peak[0], self.lq.used(0)), max(self.peak[1], self.sq.used(0))]
 
         # Check the allocation vectors
         await Timer(1, "ns")
@@ -332,9 +441,66 @@ async def reset_mid_traffic(dut):
     bench.prev_parts = None
     bench.requests = [0, 0]
     bench.request_since = [None, None]
+    bench.seq = [0, 0]
+    bench.pending = [None, None]
+    bench.short_history = {"lq": [], "sq": []}
+    bench.starve = {key: 0 for key in bench.starve}
     await bench.step([0.5, 0.5], [(2, 60), (2, 60)])
     assert bench.stats["loads"] > 0
     first = int(dut.s_disp_ld_credit.value)
     assert first != 0, "no credit in the first cycle after reset"
     await run(bench, 800, [0.5, 0.5], [(2, 60), (2, 60)])
     bench.report()
+
+
+@cocotb.test()
+async def reclaim_floor_raise(dut):
+    """Thread 1 fills both queues with entries that never commit, then thread 0's floors are raised;
+    reclaim requests and the flushes that answer them must give thread 0 a credit within 64 cycles."""
+    bench = await start(dut, 2007, "reclaim_floor_raise")
+    if THREADS < 2:
+        await run(bench, 200, [0.5, 0.0], [(2, 30), (2, 30)])
+        assert bench.stats["reclaims"] == 0
+        return
+    rng = bench.rng
+    for trial in range(6):
+        bench.commit_burst = (0, 1)
+        bench.set_partition([0, 8], [LQ_DEPTH, LQ_DEPTH], [0, 8], [SQ_DEPTH - 8, SQ_DEPTH],
+                            [2, 2], [MSHRS, MSHRS])
+        await run(bench, 300, [0.0, 0.9], [(2, 4), (2000, 3000)])
+        held = [bench.lq.used(1), bench.sq.used(1)]
+        lq_floor = rng.randrange(4, LQ_DEPTH // 2 + 1)
+        sq_floor = rng.randrange(4, SQ_DEPTH // 2 - 4 + 1)
+        before = bench.stats["reclaims"]
+        bench.peak = [0, 0]
+        bench.set_partition([lq_floor, 8], [LQ_DEPTH, LQ_DEPTH], [sq_floor, 8], [SQ_DEPTH - 8, SQ_DEPTH],
+                            [2, 2], [MSHRS, MSHRS])
+        await run(bench, 400, [0.6, 0.9], [(200, 400), (2000, 3000)])
+        dut._log.info(f"trial {trial}: thread 1 held {held[0]} LQ and {held[1]} SQ entries, floors raised to "
+                      f"{lq_floor} and {sq_floor}, thread 0 reached {bench.peak[0]} and {bench.peak[1]}, "
+                      f"{bench.stats['reclaims'] - before} reclaim requests")
+        assert bench.stats["reclaims"] > before, "a floor raise over a full pool raised no reclaim request"
+        assert bench.peak[0] >= lq_floor and bench.peak[1] >= sq_floor, "thread 0 never reached its floors"
+
+        # Drain everything before the next trial
+        bench.commit_burst = (1, 3)
+        bench.set_partition([0, 0], [LQ_DEPTH, LQ_DEPTH], [0, 0], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                            [2, 2], [MSHRS, MSHRS])
+        for entry in list(bench.lq.live):
+            tid, end, seq = bench.lq.live[entry]
+            bench.lq.live[entry] = (tid, min(end, bench.cycle + 5), seq)
+        await run(bench, 300, [0.0, 0.0], [(2, 4), (2, 4)])
+    bench.report()
+    assert bench.stats["worst_starve"] > 8, "no thread waited below its floor"
+
+
+@cocotb.test()
+async def reclaim_random_partition(dut):
+    """Floors and caps change often while both threads hold long-lived entries; every thread below
+    its floor gets a credit within 64 cycles."""
+    bench = await start(dut, 2008, "reclaim_random_partition")
+    bench.commit_hold = (2, 20)
+    await run(bench, 6000, [0.7, 0.7], [(20, 300), (20, 300)], change_rate=0.02)
+    bench.report()
+    if THREADS > 1:
+        assert bench.stats["reclaims"] > 0, "no reclaim request in the run"

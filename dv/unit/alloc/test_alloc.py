@@ -9,6 +9,9 @@ REPO = HERE.parents[2]
 SOURCES = [
     REPO / "rtl/tky_alloc_credit.v",
     REPO / "rtl/tky_alloc_pool.v",
+    REPO / "rtl/tky_alloc_reclaim.v",
+    REPO / "rtl/tky_lq_reclaim.v",
+    REPO / "rtl/tky_sq_reclaim.v",
     REPO / "rtl/tky_alloc.v",
     REPO / "dv/sva/tky_alloc_sva.sv",
 ]
