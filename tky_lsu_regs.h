@@ -23,7 +23,7 @@
 #define TKY_REG_T1_SQ_PART        0x054u
 #define TKY_REG_T1_MSHR_PART      0x058u
 #define TKY_REG_CNT_BASE          0x100u
-#define TKY_REG_CNT_THREAD_STRIDE 0x080u
+#define TKY_REG_CNT_THREAD_STRIDE 0x100u
 
 #define TKY_ID_VALUE              0x544B0100u
 
@@ -68,23 +68,31 @@
 #define TKY_EVT_RPL_LDLD          5u
 #define TKY_EVT_FWD               6u
 #define TKY_EVT_DTLB_MISS         7u
-#define TKY_CNT_EVENTS            8u
+#define TKY_EVT_RPL_ADDR          8u
+#define TKY_EVT_RPL_RECLAIM       9u
+#define TKY_EVT_LOAD_EARLY        10u
+#define TKY_EVT_LOAD_HELD         11u
+#define TKY_EVT_PRED_LAUNCH       12u
+#define TKY_EVT_ADDR_MISPRED      13u
+#define TKY_EVT_SNOOP             14u
+#define TKY_EVT_AMO               15u
+#define TKY_EVT_SC_FAIL           16u
+#define TKY_EVT_RECLAIM_REQ       17u
+#define TKY_EVT_LQ_NO_CREDIT      18u
+#define TKY_EVT_SQ_NO_CREDIT      19u
+#define TKY_CNT_EVENTS            20u
 
 #define TKY_REG_CNT_LO(thread, event) \
     (TKY_REG_CNT_BASE + TKY_REG_CNT_THREAD_STRIDE * (thread) + 8u * (event))
 #define TKY_REG_CNT_HI(thread, event) (TKY_REG_CNT_LO(thread, event) + 4u)
 
-/* Read a 64-bit counter, retrying when the low word wraps between the reads */
+/* Read a 64-bit counter; the low-word read latches the high word, so read it first */
 static inline uint64_t tky_read_counter(volatile const uint32_t *base, unsigned thread,
                                         unsigned event)
 {
-    uint32_t high, low, again;
+    uint32_t low = base[TKY_REG_CNT_LO(thread, event) / 4u];
+    uint32_t high = base[TKY_REG_CNT_HI(thread, event) / 4u];
 
-    do {
-        high = base[TKY_REG_CNT_HI(thread, event) / 4u];
-        low = base[TKY_REG_CNT_LO(thread, event) / 4u];
-        again = base[TKY_REG_CNT_HI(thread, event) / 4u];
-    } while (high != again);
     return ((uint64_t)high << 32) | low;
 }
 

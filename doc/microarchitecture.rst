@@ -29,7 +29,10 @@ Units
 Module              Contents
 ==================  =========================================================
 ``tky_alloc``       LQ and SQ free pools, per-thread occupancy, floors and
-                    caps, dispatch credits, MSHR credits, store-commit ready
+                    caps, dispatch credits, MSHR credits, store-commit ready,
+                    reclaim requests
+``tky_lq_reclaim``  Reclaim search over the LQ entries
+``tky_sq_reclaim``  Reclaim search over the uncommitted SQ entries
 ``tky_agu``         64-bit address add, Sv39 sign check, 8-byte boundary
                     split (three instances)
 ``tky_pipe_arb``    Fills the two load pipes from the issue ports and LQ
@@ -82,6 +85,22 @@ count only by what the dispatch slots leave over. Raising both counts by their
 full credits would hide a floor deficit of the other thread, which is why the
 pools bound the two counts separately for each thread. The MSHR credits never
 sum to more than the free MSHRs, so both MSHR counts are raised in full.
+
+Each pool also registers, per thread, the shortfall it would have to give
+back: the other thread's deficit below its floor minus the free entries,
+when that is positive. ``tky_lq_reclaim`` and ``tky_sq_reclaim`` keep their
+own copy of each entry's thread and ROB index, written at dispatch, and of
+each SQ entry's commit, and the youngest ROB index dispatched per thread.
+For the thread with a shortfall, ``tky_alloc_reclaim`` counts its entries
+within a distance of that youngest index and finds the smallest distance
+that covers the shortfall by a binary search over the seven distance bits,
+one bit every two cycles (mark, then count with an adder tree). The first
+step counts every entry, so the request never asks for more than the thread
+holds. A last cycle checks that the entry at the found distance is still
+live, and the request names its ROB index. ``tky_alloc`` offers the older of
+the LQ and SQ requests of a thread to the replay port. A flush of the
+thread holds off the next search for six cycles, until the pool counts have
+caught up, so one shortfall is not reclaimed twice.
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
@@ -257,7 +276,10 @@ Registers
 response, so every access completes without a wait state. It holds the
 partition floors and caps, the store-bypass-disable bits, the clear
 interval, the sticky store error with its line address, the interrupt
-enable and 64-bit event counters per thread.
+enable and 64-bit event counters per thread. The event counts of a cycle,
+two bits per event and thread, are registered before they are added, so
+each counter has one 64-bit add per cycle. A low-word read latches the
+counter's high word for the high-word read that follows.
 
 Load pipes
 ----------

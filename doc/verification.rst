@@ -48,7 +48,7 @@ Testbenches
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
    * - ``dv/unit/alloc``
      - ``tky_alloc``
-     - Credits, floors and caps, store-commit ready
+     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, the 64-cycle floor bound
    * - ``dv/unit/dtlb``
      - ``tky_dtlb``
      - Lookups, permissions, installs, SFENCE.VMA
@@ -57,7 +57,7 @@ Testbenches
      - Walk merging, two slots, cancel on SFENCE.VMA
    * - ``dv/unit/csr``
      - ``tky_csr``
-     - Register map, refused writes, counters
+     - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot
    * - ``dv/unit/l1_arrays``
      - Tag, data and state arrays
      - Both RAM builds against array models

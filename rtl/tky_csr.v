@@ -41,9 +41,9 @@ module tky_csr #(
     input wire [      `TKY_TID_W-1:0] store_err_tid,
     input wire [`TKY_LINE_ADDR_W-1:0] store_err_line,
 
-    // Event pulses
-    input wire [`TKY_CNT_EVENTS-1:0] evt_t0,
-    input wire [`TKY_CNT_EVENTS-1:0] evt_t1,
+    // Event counts of this cycle, 2 bits per event
+    input wire [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] evt_count_t0,
+    input wire [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] evt_count_t1,
 
     output wire err_irq
 );
@@ -54,8 +54,11 @@ module tky_csr #(
   localparam SSBD_PER_THREAD = `TKY_PRIV_M + 1;
   localparam SSBD_W = 2 * SSBD_PER_THREAD;
   localparam FLUSH_W = 2 * CTX_SLOTS;
-  localparam COUNTERS = `TKY_MAX_THREADS * `TKY_CNT_EVENTS;
+  localparam EVENTS = `TKY_CNT_EVENTS;
+  localparam EVT_COUNT_W = `TKY_EVT_COUNT_W;
+  localparam COUNTERS = `TKY_MAX_THREADS * EVENTS;
   localparam COUNT_W = 64;
+  localparam COUNTER_ID_W = `TKY_EVT_W + 1;
 
   // Register fields
   localparam IRQ_STORE = 0;
@@ -67,7 +70,9 @@ module tky_csr #(
   localparam [FLUSH_W-1:0] FLUSH_MASK = (THREADS > 1) ? {FLUSH_W{1'b1}} :
       {{CTX_SLOTS{1'b0}}, {CTX_SLOTS{1'b1}}};
   localparam [DATA_W-1:0] CLEAR_INTERVAL_RESET = 32'd50000;
-  localparam [3:0] CNT_WINDOW = 4'h1;
+  localparam [3:0] CNT_WINDOW_T0 = 4'h1;
+  localparam [3:0] CNT_WINDOW_T1 = 4'h2;
+  localparam [`TKY_EVT_W-1:0] EVENT_LIMIT = EVENTS;
 
   // Pool limits
   localparam [FLOOR_W:0] LQ_LIMIT = LQ_DEPTH[FLOOR_W:0];
@@ -91,13 +96,13 @@ module tky_csr #(
   reg     [      `TKY_TID_W-1:0] err_tid_reg;
   reg     [`TKY_LINE_ADDR_W-1:0] err_line_reg;
   reg                            irq_en_reg;
-  reg     [         FLOOR_W-1:0] lq_floor_reg   [         0:1];
-  reg     [         FLOOR_W-1:0] lq_cap_reg     [         0:1];
-  reg     [         FLOOR_W-1:0] sq_floor_reg   [         0:1];
-  reg     [         FLOOR_W-1:0] sq_cap_reg     [         0:1];
-  reg     [         FLOOR_W-1:0] mshr_floor_reg [         0:1];
-  reg     [         FLOOR_W-1:0] mshr_cap_reg   [         0:1];
-  reg     [         COUNT_W-1:0] count_reg      [0:COUNTERS-1];
+  reg     [         FLOOR_W-1:0] lq_floor_reg         [         0:1];
+  reg     [         FLOOR_W-1:0] lq_cap_reg           [         0:1];
+  reg     [         FLOOR_W-1:0] sq_floor_reg         [         0:1];
+  reg     [         FLOOR_W-1:0] sq_cap_reg           [         0:1];
+  reg     [         FLOOR_W-1:0] mshr_floor_reg       [         0:1];
+  reg     [         FLOOR_W-1:0] mshr_cap_reg         [         0:1];
+  reg     [         COUNT_W-1:0] count_reg            [0:COUNTERS-1];
 
   // Setup-phase decode, registered for the access phase
   reg     [          DATA_W-1:0] rdata_reg;
@@ -117,8 +122,14 @@ module tky_csr #(
   wire    [         COUNT_W-1:0] counter_value;
   wire                           part_thread;
   wire                           thread_present;
-  wire    [        COUNTERS-1:0] events;
   wire                           err_clear;
+  wire    [    COUNTER_ID_W-1:0] counter_id;
+  wire                           counter_low_read;
+
+  // High word of the counter whose low word was read last
+  reg     [          DATA_W-1:0] high_latch_reg;
+  reg     [    COUNTER_ID_W-1:0] high_latch_id_reg;
+  reg                            high_latch_valid_reg;
 
   integer                        i;
 
@@ -129,11 +140,15 @@ module tky_csr #(
   assign new_floor = wdata[PART_FLOOR_LSB+:FLOOR_W];
   assign new_cap = wdata[PART_CAP_LSB+:FLOOR_W];
 
-  // Decode the counter window
-  assign counter_addr = (addr[ADDR_W-1:8] == CNT_WINDOW) && !addr[6] && (addr[1:0] == 2'b00);
-  assign counter_thread = addr[7];
-  assign counter_event = addr[5:3];
-  assign counter_value = count_reg[{counter_thread, counter_event}];
+  // Decode the counter windows, one per thread
+  assign counter_addr = ((addr[ADDR_W-1:8] == CNT_WINDOW_T0) || (addr[ADDR_W-1:8] == CNT_WINDOW_T1)) &&
+      (addr[7:3] < EVENT_LIMIT) && (addr[1:0] == 2'b00);
+  assign counter_thread = (addr[ADDR_W-1:8] == CNT_WINDOW_T1);
+  assign counter_event = addr[7:3];
+  assign counter_id = {counter_thread, counter_event};
+  assign counter_value = count_reg[counter_thread*EVENTS+counter_event];
+  assign counter_low_read = setup && counter_addr && !s_apb_pwrite && !addr[2] &&
+      (!counter_thread || (THREADS > 1));
   assign part_thread = addr[4];
   assign thread_present = (THREADS > 1) || !part_thread;
 
@@ -160,7 +175,10 @@ module tky_csr #(
         error_next = 1'b1;
       end else begin
         error_next = s_apb_pwrite;
-        rdata_next = addr[2] ? counter_value[COUNT_W-1:DATA_W] : counter_value[DATA_W-1:0];
+        if (!addr[2]) rdata_next = counter_value[DATA_W-1:0];
+        else if (high_latch_valid_reg && (high_latch_id_reg == counter_id))
+          rdata_next = high_latch_reg;
+        else rdata_next = counter_value[COUNT_W-1:DATA_W];
       end
     end else begin
       case (addr)
@@ -333,20 +351,46 @@ module tky_csr #(
 
   assign err_irq = err_reg && irq_en_reg;
 
-  // Count events
-  assign events  = {evt_t1 & {`TKY_CNT_EVENTS{THREADS > 1}}, evt_t0};
+  // Register the event counts to keep the event logic out of the counter adders
+  reg [EVENTS*EVT_COUNT_W-1:0] evt_t0_reg;
+  reg [EVENTS*EVT_COUNT_W-1:0] evt_t1_reg;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_t0_reg <= {(EVENTS * EVT_COUNT_W) {1'b0}};
+      evt_t1_reg <= {(EVENTS * EVT_COUNT_W) {1'b0}};
+    end else begin
+      evt_t0_reg <= evt_count_t0;
+      evt_t1_reg <= (THREADS > 1) ? evt_count_t1 : {(EVENTS * EVT_COUNT_W) {1'b0}};
+    end
+  end
+
+  // Add each cycle's event counts
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < COUNTERS; i = i + 1) begin
         count_reg[i] <= {COUNT_W{1'b0}};
       end
     end else begin
-      for (i = 0; i < COUNTERS; i = i + 1) begin
-        if (events[i]) begin
-          count_reg[i] <= count_reg[i] + 1'b1;
-        end
+      for (i = 0; i < EVENTS; i = i + 1) begin
+        count_reg[i] <= count_reg[i] +
+            {{(COUNT_W - EVT_COUNT_W) {1'b0}}, evt_t0_reg[i*EVT_COUNT_W+:EVT_COUNT_W]};
+        count_reg[EVENTS+i] <= count_reg[EVENTS+i] +
+            {{(COUNT_W - EVT_COUNT_W) {1'b0}}, evt_t1_reg[i*EVT_COUNT_W+:EVT_COUNT_W]};
       end
+    end
+  end
+
+  // Latch the high word at a low-word read so that the pair reads one 64-bit value
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      high_latch_valid_reg <= 1'b0;
+      high_latch_id_reg <= {COUNTER_ID_W{1'b0}};
+      high_latch_reg <= {DATA_W{1'b0}};
+    end else if (counter_low_read) begin
+      high_latch_valid_reg <= 1'b1;
+      high_latch_id_reg <= counter_id;
+      high_latch_reg <= counter_value[COUNT_W-1:DATA_W];
     end
   end
 

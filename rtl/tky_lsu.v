@@ -209,8 +209,8 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS*4-1:0] ssbd;
   wire [31:0] clear_interval;
   wire [`TKY_MAX_THREADS*4-1:0] ctx_flush;
-  wire [`TKY_CNT_EVENTS-1:0] evt_t0;
-  wire [`TKY_CNT_EVENTS-1:0] evt_t1;
+  wire [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] evt_t0;
+  wire [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] evt_t1;
 
   // SQ status
   wire [SQ_DEPTH-1:0] sq_valid_vec;
@@ -1469,35 +1469,62 @@ module tky_lsu #(
     {((1 << `TKY_SQ_IDX_W) - SQ_DEPTH) {1'b0}}, sq_tid_vec
   };
 
-  function automatic [`TKY_CNT_EVENTS-1:0] thread_events;
+  // Tie off the events of units this build does not have; their owners drive them
+  wire [`TKY_MAX_THREADS*2-1:0] ld_early_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+  wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+  wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+  wire [`TKY_MAX_THREADS*2-1:0] lap_mispred_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+  wire [`TKY_MAX_THREADS*2-1:0] amo_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+  wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+
+  wire snoop_taken = s_l2_snp_valid && s_l2_snp_ready;
+
+  function automatic [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] thread_events;
     input thread;
+    reg [1:0] thread_id;
     begin
+      thread_id = {1'b0, thread};
       thread_events = {
-        evt_walk[thread],
-        ld_event(ld_evt_fwd, thread),
-        1'b0,
-        1'b0,
-        drain_retry_mshr_valid & (drain_retry_tid == thread),
-        ld_event(ld_evt_miss, thread),
-        store_commit_event(thread),
-        ld_event(ld_evt_done, thread)
+        {1'b0, !s_disp_st_credit[thread]},
+        {1'b0, s_disp_ld_credit[thread_id*2+:2] == 2'd0},
+        {1'b0, recl_cand_valid[thread]},
+        sc_fail_count[thread_id*2+:2],
+        amo_count[thread_id*2+:2],
+        {1'b0, snoop_taken},
+        lap_mispred_count[thread_id*2+:2],
+        lap_launch_count[thread_id*2+:2],
+        mdp_held_count[thread_id*2+:2],
+        ld_early_count[thread_id*2+:2],
+        {1'b0, rpl_evt[thread_id*4+3]},
+        {1'b0, rpl_evt[thread_id*4+2]},
+        {1'b0, evt_walk[thread]},
+        ld_count(ld_evt_fwd, thread),
+        {1'b0, rpl_evt[thread_id*4+1]},
+        {1'b0, rpl_evt[thread_id*4+0]},
+        {1'b0, drain_retry_mshr_valid & (drain_retry_tid == thread)},
+        ld_count(ld_evt_miss, thread),
+        store_commit_count(thread),
+        ld_count(ld_evt_done, thread)
       };
     end
   endfunction
 
-  function automatic ld_event;
+  // Count the load pipes that report an event for the thread
+  function automatic [1:0] ld_count;
     input [1:0] pulses;
     input thread;
     begin
-      ld_event = (pulses[0] & (ld_evt_tid[0] == thread)) | (pulses[1] & (ld_evt_tid[1] == thread));
+      ld_count = {1'b0, pulses[0] & (ld_evt_tid[0] == thread)} +
+          {1'b0, pulses[1] & (ld_evt_tid[1] == thread)};
     end
   endfunction
 
-  function automatic store_commit_event;
+  function automatic [1:0] store_commit_count;
     input thread;
     begin
-      store_commit_event = (s_stcmt_valid[0] & (sq_tid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] == thread))
-                         | (s_stcmt_valid[1] & (sq_tid_wide[s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]] == thread));
+      store_commit_count =
+          {1'b0, s_stcmt_valid[0] & (sq_tid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] == thread)} +
+          {1'b0, s_stcmt_valid[1] & (sq_tid_wide[s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]] == thread)};
     end
   endfunction
 
@@ -1534,8 +1561,8 @@ module tky_lsu #(
       .store_err_valid   (store_err_valid),
       .store_err_tid     (drain_error_tid),
       .store_err_line    (store_err_line),
-      .evt_t0            (evt_t0),
-      .evt_t1            (evt_t1),
+      .evt_count_t0      (evt_t0),
+      .evt_count_t1      (evt_t1),
       .err_irq           (err_irq)
   );
 

@@ -206,20 +206,33 @@
 `define TKY_REG_T1_SQ_PART      12'h054
 `define TKY_REG_T1_MSHR_PART    12'h058
 `define TKY_REG_CNT_BASE        12'h100
-`define TKY_REG_CNT_THREAD_STRIDE 12'h080
+`define TKY_REG_CNT_THREAD_STRIDE 12'h100
 `define TKY_ID_VALUE            32'h544B_0100
 
 // Event counters per thread, each 64 bits read as two words
-`define TKY_CNT_EVENTS          8
-`define TKY_EVT_W               3
-`define TKY_EVT_LOAD_DONE       3'd0
-`define TKY_EVT_STORE_CMT       3'd1
-`define TKY_EVT_LOAD_MISS       3'd2
-`define TKY_EVT_STORE_MISS      3'd3
-`define TKY_EVT_RPL_ORDER       3'd4
-`define TKY_EVT_RPL_LDLD        3'd5
-`define TKY_EVT_FWD             3'd6
-`define TKY_EVT_DTLB_MISS       3'd7
+`define TKY_CNT_EVENTS          20
+`define TKY_EVT_W               5
+`define TKY_EVT_COUNT_W         2
+`define TKY_EVT_LOAD_DONE       5'd0
+`define TKY_EVT_STORE_CMT       5'd1
+`define TKY_EVT_LOAD_MISS       5'd2
+`define TKY_EVT_STORE_MISS      5'd3
+`define TKY_EVT_RPL_ORDER       5'd4
+`define TKY_EVT_RPL_LDLD        5'd5
+`define TKY_EVT_FWD             5'd6
+`define TKY_EVT_DTLB_MISS       5'd7
+`define TKY_EVT_RPL_ADDR        5'd8
+`define TKY_EVT_RPL_RECLAIM     5'd9
+`define TKY_EVT_LOAD_EARLY      5'd10
+`define TKY_EVT_LOAD_HELD       5'd11
+`define TKY_EVT_PRED_LAUNCH     5'd12
+`define TKY_EVT_ADDR_MISPRED    5'd13
+`define TKY_EVT_SNOOP           5'd14
+`define TKY_EVT_AMO             5'd15
+`define TKY_EVT_SC_FAIL         5'd16
+`define TKY_EVT_RECLAIM_REQ     5'd17
+`define TKY_EVT_LQ_NO_CREDIT    5'd18
+`define TKY_EVT_SQ_NO_CREDIT    5'd19
 
 // MSHR miss port response
 `define TKY_MISS_RSP_W      2

@@ -1035,6 +1035,8 @@ REG_ERR_ADDR_HI = 0x020
 REG_PART = {(0, "lq"): 0x040, (0, "sq"): 0x044, (0, "mshr"): 0x048,
             (1, "lq"): 0x050, (1, "sq"): 0x054, (1, "mshr"): 0x058}
 REG_COUNTERS = 0x100
+COUNTER_STRIDE = 0x100
+COUNTER_EVENTS = 20
 POOL_SIZE = {"lq": LQ_DEPTH, "sq": SQ_DEPTH, "mshr": MSHR_COUNT}
 
 
@@ -1069,8 +1071,8 @@ def register_expectations(threads):
         if tid < threads:
             expected[REG_PART[(tid, pool)]] = part_word(floor, cap)
     for tid in range(threads):
-        for word in range(16):
-            expected[REG_COUNTERS + 0x80 * tid + 4 * word] = 0
+        for word in range(2 * COUNTER_EVENTS):
+            expected[REG_COUNTERS + COUNTER_STRIDE * tid + 4 * word] = 0
     return expected
 
 
@@ -1086,7 +1088,7 @@ async def registers_reset(dut):
         if data != value or error:
             failures.append(f"{address:#05x}: read {data:#x} error {error}, expected {value:#x}")
     env.log.info(f"read {len(register_expectations(env.threads))} registers after reset")
-    for address in (0x028, 0x03C, 0x04C, 0x05C, 0x060, 0x200, 0xFFC):
+    for address in (0x028, 0x03C, 0x04C, 0x05C, 0x060, 0x1A0, 0x300, 0xFFC):
         data, error = await env.apb(address)
         if data != 0 or not error:
             failures.append(f"unknown {address:#05x}: read {data:#x} error {error}, expected 0 with PSLVERR")
@@ -1118,7 +1120,7 @@ async def registers_refused(dut):
     # Refuse writes to read-only and unknown registers
     for address in (REG_ID, REG_STATUS, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_COUNTERS, REG_COUNTERS + 4):
         await write(address, 0x5555_AAAA, accept=False)
-    for address in (0x028, 0x04C, 0x200):
+    for address in (0x028, 0x04C, 0x300):
         _, error = await env.apb(address, 0x1234)
         if not error:
             failures.append(f"write to unknown {address:#05x} without PSLVERR")

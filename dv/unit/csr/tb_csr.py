@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 THREADS = int(os.environ.get("TB_THREADS", "2"))
 LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
@@ -21,12 +21,21 @@ PART_BASE = {0: 0x040, 1: 0x050}
 KINDS = ("lq", "sq", "mshr")
 DEPTH = {"lq": LQ_DEPTH, "sq": SQ_DEPTH, "mshr": MSHR_COUNT}
 FLOOR_LIMIT = {"lq": LQ_DEPTH, "sq": SQ_DEPTH - 8, "mshr": MSHR_COUNT}
-EVENTS = 8
+EVENTS = 20
+EVT_COUNT_W = 2
 MASK32 = (1 << 32) - 1
+MASK64 = (1 << 64) - 1
+
+
+def pack(values, width):
+    out = 0
+    for k, v in enumerate(values):
+        out |= v << (k * width)
+    return out
 
 
 def counter_addr(thread, event, high):
-    return 0x100 + 0x80 * thread + 8 * event + 4 * high
+    return 0x100 + 0x100 * thread + 8 * event + 4 * high
 
 
 class CsrModel:
@@ -47,6 +56,8 @@ class CsrModel:
         self.part = {t: {k: (defaults[k] if t < THREADS else (0, 0)) for k in KINDS}
                      for t in range(2)}
         self.counts = [[0] * EVENTS for _ in range(2)]
+        self.events_1 = [0, 0]
+        self.latch = None
         self.rdata = 0
         self.error = 0
 
@@ -59,12 +70,18 @@ class CsrModel:
 
     def access(self, addr, write, data, pending):
         """Return (read data, error) for an access decoded now."""
-        if 0x100 <= addr < 0x200:
-            thread, offset = (addr >> 7) & 1, addr & 0x7F
-            if offset >= 0x40 or addr & 3 or (thread and THREADS < 2):
+        if 0x100 <= addr < 0x300:
+            thread, offset = (addr >> 8) - 1, addr & 0xFF
+            if offset >= 8 * EVENTS or addr & 3 or (thread and THREADS < 2):
                 return 0, 1
-            value = self.counts[thread][offset >> 3]
-            word = (value >> 32) if offset & 4 else value & MASK32
+            event = offset >> 3
+            value = self.counts[thread][event]
+            if offset & 4:
+                word = self.latch[1] if self.latch and self.latch[0] == (thread, event) else value >> 32
+            else:
+                word = value & MASK32
+                if not write:
+                    self.latch = ((thread, event), value >> 32)
             return word, int(write)
         if addr == REG_ID:
             return ID_VALUE, int(write)
@@ -129,11 +146,12 @@ class CsrModel:
         elif err_clear:
             self.err = 0
 
-        # Counters
-        for t in range(2):
+        # Counters add the counts of the cycle before
+        for t in range(THREADS):
             for e in range(EVENTS):
-                if events[t] >> e & 1 and t < THREADS:
-                    self.counts[t][e] = (self.counts[t][e] + 1) & ((1 << 64) - 1)
+                amount = self.events_1[t] >> (EVT_COUNT_W * e) & 3
+                self.counts[t][e] = (self.counts[t][e] + amount) & MASK64
+        self.events_1 = list(events)
 
         # Registered response of a setup phase
         if psel and not penable:
@@ -162,8 +180,8 @@ class Bench:
         d.store_err_valid.value = 0
         d.store_err_tid.value = 0
         d.store_err_line.value = 0
-        d.evt_t0.value = 0
-        d.evt_t1.value = 0
+        d.evt_count_t0.value = 0
+        d.evt_count_t1.value = 0
 
     async def cycle_step(self, apb=(0, 0, 0, 0, 0), reset=False):
         """Run one cycle with the given APB phase; check the outputs against the model."""
@@ -181,9 +199,9 @@ class Bench:
         d.s_apb_pwdata.value = data
         pending = rng.getrandbits(2) if THREADS > 1 else rng.getrandbits(1)
         d.mshr_floor_pending.value = pending
-        events = [rng.getrandbits(EVENTS) if self.events_on else 0 for _ in range(2)]
-        d.evt_t0.value = events[0]
-        d.evt_t1.value = events[1]
+        events = [self.random_events() if self.events_on else 0 for _ in range(2)]
+        d.evt_count_t0.value = events[0]
+        d.evt_count_t1.value = events[1]
         store_err = None
         if self.errors_on and rng.random() < 0.05:
             store_err = (rng.randrange(THREADS), rng.getrandbits(50))
@@ -242,14 +260,35 @@ class Bench:
             await self.cycle_step()
         return result
 
+    def random_events(self):
+        """Draw a count of 0 to 3 per event, mostly at the ends of the range."""
+        rng = self.rng
+        return pack([rng.choice((0, 0, 1, 2, 3, 3)) for _ in range(EVENTS)], EVT_COUNT_W)
+
     async def read_counter(self, thread, event):
-        """Read high, low, high and retry when the high word moved."""
-        while True:
-            high, _ = await self.access(counter_addr(thread, event, 1))
-            low, _ = await self.access(counter_addr(thread, event, 0))
-            again, _ = await self.access(counter_addr(thread, event, 1))
-            if high == again:
-                return high << 32 | low
+        """Read the low word, then the high word, and check the pair is one snapshot."""
+        await self.cycle_step((1, 0, 0, counter_addr(thread, event, 0), 0))
+        snapshot = self.model.latch[1] << 32 | self.model.rdata
+        low, _ = await self.cycle_step((1, 1, 0, counter_addr(thread, event, 0), 0))
+        for _ in range(self.rng.randrange(0, 4)):
+            await self.cycle_step()
+        high, _ = await self.access(counter_addr(thread, event, 1))
+        value = high << 32 | low
+        assert value == snapshot, f"thread {thread} event {event}: read {value:#x}, snapshot {snapshot:#x}"
+        self.stats["reads"] += 2
+        return value
+
+    async def preset_counters(self, values):
+        """Deposit values in counter flops, with no counts in flight."""
+        events_on = self.events_on
+        self.events_on = False
+        for _ in range(2):
+            await self.cycle_step()
+        await Timer(1, "ps")
+        for (thread, event), value in values.items():
+            self.dut.count_reg[thread * EVENTS + event].value = value
+            self.model.counts[thread][event] = value
+        self.events_on = events_on
 
     def random_register_access(self):
         rng = self.rng
@@ -272,8 +311,8 @@ class Bench:
             addr = counter_addr(rng.randrange(2), rng.randrange(EVENTS), rng.getrandbits(1))
             data = rng.getrandbits(32)
         else:
-            addr = rng.choice([0x028, 0x03C, 0x04C, 0x05C, 0x060, 0x0FC, 0x140, 0x1C0, 0x101,
-                               0x200, 0xFFC, 0x006])
+            addr = rng.choice([0x028, 0x03C, 0x04C, 0x05C, 0x060, 0x0FC, 0x1A0, 0x1FC, 0x101,
+                               0x2A0, 0x300, 0xFFC, 0x006])
             data = rng.getrandbits(32)
         return addr, write, data
 
@@ -405,3 +444,47 @@ async def partition_limits(dut):
     for addr in (REG_ID, REG_STATUS, REG_ERR_LO, REG_ERR_HI, counter_addr(0, 3, 1), 0x028, 0x0FC):
         _, error = await bench.access(addr, 1, 0x1234)
         assert error == 1, f"write to {addr:#x} not refused"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def counter_carry_and_wrap(dut):
+    """Carry into the high word and wrap at 2**64 with three events a cycle, and read pairs that
+    straddle the carry."""
+    bench = await start(dut, 36)
+    rng = bench.rng
+    for round_number in range(4):
+        values = {}
+        for t in range(THREADS):
+            for e in range(EVENTS):
+                base = rng.choice((MASK32, MASK64, (5 << 32) | MASK32, rng.getrandbits(64)))
+                values[(t, e)] = (base - rng.randrange(0, 40)) & MASK64
+        await bench.preset_counters(values)
+        bench.events_on = True
+        for _ in range(rng.randrange(5, 30)):
+            await bench.cycle_step()
+        carries = 0
+        for t in range(THREADS):
+            for e in range(EVENTS):
+                value = await bench.read_counter(t, e)
+                carries += (value >> 32) != (values[(t, e)] >> 32)
+        bench.events_on = False
+        dut._log.info("round %d: %d of %d counters carried or wrapped", round_number, carries,
+                      THREADS * EVENTS)
+        assert carries > 0, "no counter crossed a word boundary"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def counter_high_without_low(dut):
+    """A high-word read of a counter other than the last low-word read returns the live high word."""
+    bench = await start(dut, 37)
+    await bench.preset_counters({(0, 0): MASK32 - 2, (0, 1): 7})
+    await bench.read_counter(0, 1)
+    bench.events_on = True
+    for _ in range(10):
+        await bench.cycle_step()
+    bench.events_on = False
+    await bench.cycle_step()
+    await bench.cycle_step()
+    high, _ = await bench.access(counter_addr(0, 0, 1))
+    assert high == bench.model.counts[0][0] >> 32, "high word of an unlatched counter is stale"
+    dut._log.info("counter 0 of thread 0 at %#x", bench.model.counts[0][0])

@@ -135,13 +135,13 @@ Features not built in this release, each also in `doc/interface.rst`:
   builds. `lap_snoop_wrong_address` passes, but without launches it checks
   only a snoop between two same-address loads, not the wrong-address launch
   it is written for.
-- No reclaim replay after a floor or cap change. A thread below a raised LQ
-  floor waited 187 cycles against the 64-cycle bound while the other thread
-  held the entries (`partition_floor_raise` and `reclaim_random` are
-  expected failures). `partition_floor_latency` stays within the bound in
-  this revision (51 cycles), but nothing guarantees the bound without the
-  reclaim replay. A raised MSHR floor that misses in flight leave no room
-  for is only shown in `STATUS`.
+- A raised MSHR floor that misses in flight leave no room for is only shown
+  in `STATUS` until room appears, so the 64-cycle floor bound does not cover
+  MSHRs.
+- Counters 5, 8 and 10 to 13 (load-load and address replays, early and held
+  loads, predicted launches and mispredictions) and 15 and 16 (AMOs and SC
+  failures) stay at zero because the units that raise them are not built or
+  do not report the event yet.
 
 Targets and checks not met, and weaknesses found:
 
@@ -172,11 +172,6 @@ Targets and checks not met, and weaknesses found:
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
-- An event counter adds at most one per cycle, so two loads of one thread
-  completing in one cycle count once, and so do two stores committed in one
-  cycle. The store-commit counter also counts committed fences.
-  `counters_exact` already expects twenty counters per thread at a 0x100
-  thread stride and is an expected failure.
 - A store that misses the DTLB while a load's walk of the same page is
   outstanding sends a second walk, with write intent, although a miss to a
   page that is being walked for the same thread should wait for that walk.
