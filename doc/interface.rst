@@ -768,8 +768,8 @@ Offset     Name                  Access  Contents
 0x050      ``T1_LQ_PART``        RW      Thread 1 LQ floor and cap
 0x054      ``T1_SQ_PART``        RW      Thread 1 SQ floor and cap
 0x058      ``T1_MSHR_PART``      RW      Thread 1 MSHR floor and cap
-0x100      ``T0_COUNTERS``       RO      Eight 64-bit event counters of thread 0
-0x180      ``T1_COUNTERS``       RO      Eight 64-bit event counters of thread 1
+0x100      ``T0_COUNTERS``       RO      Twenty 64-bit event counters of thread 0
+0x200      ``T1_COUNTERS``       RO      Twenty 64-bit event counters of thread 1
 =========  ====================  ======  ============================================
 
 ``err_irq`` is high while ``ERR_STATUS`` bit 0 and ``IRQ_ENABLE`` bit 0 are
@@ -787,22 +787,59 @@ MSHR       2            ``MSHR_COUNT``
 
 A partition write is refused when the new floor exceeds the new cap, when the
 two threads' floors together exceed the pool, when an SQ floor exceeds
-``SQ_DEPTH`` - 8, or when a cap exceeds the pool. Counter ``n`` of thread
-``t`` sits at ``0x100 + 0x80 t + 8 n``, low word first. Counters wrap and are
-cleared by reset only.
+``SQ_DEPTH`` - 8, or when a cap exceeds the pool.
 
-==  ====================================
-n   Event
-==  ====================================
-0   Load completed with data
-1   Store committed
-2   Load missed in the L1
-3   Store drain needed ownership
-4   Replay for an order violation
-5   Replay for load-load order
-6   Load forwarded from a store
-7   DTLB miss
-==  ====================================
+Event counters
+--------------
+
+Counter ``n`` of thread ``t`` sits at ``0x100 + 0x100 t + 8 n``, low word
+first. Each counter is 64 bits wide, wraps to zero after 2^64 - 1, and is
+cleared by reset only. Writes are refused. Every event of a cycle is
+counted, so two loads of one thread that complete in one cycle add two. An
+event reaches its counter two cycles after the cycle in which it happens.
+
+Reading the low word latches the high word of the same counter. A read of
+that counter's high word then returns the latched value, so a low-word read
+followed by a high-word read gives the 64-bit value of one cycle, even when
+other accesses come between them. The latch holds one counter, the one whose
+low word was read last. A high-word read of any other counter returns its
+current high word. ``tky_read_counter()`` in ``tky_lsu_regs.h`` reads in
+this order.
+
+==  ========================  ==============================================
+n   Name                      Counts
+==  ========================  ==============================================
+0   ``LOAD_DONE``             Loads completed with data
+1   ``STORE_CMT``             Stores committed
+2   ``LOAD_MISS``             Loads that missed in the L1
+3   ``STORE_MISS``            Store drains that needed ownership
+4   ``RPL_ORDER``             Replays for an order violation
+5   ``RPL_LDLD``              Replays for load-load order
+6   ``FWD``                   Loads forwarded from a store
+7   ``DTLB_MISS``             DTLB misses that started or joined a walk
+8   ``RPL_ADDR``              Replays for an address misprediction
+9   ``RPL_RECLAIM``           Replays for a reclaim
+10  ``LOAD_EARLY``            Loads issued before every older store address
+                              of the thread was known
+11  ``LOAD_HELD``             Loads held back by the dependence predictor
+12  ``PRED_LAUNCH``           Loads launched on a predicted address
+13  ``ADDR_MISPRED``          Predicted addresses that did not match
+14  ``SNOOP``                 Snoops taken from the L2, counted in the
+                              counters of both threads
+15  ``AMO``                   AMOs executed
+16  ``SC_FAIL``               SC instructions that failed
+17  ``RECLAIM_REQ``           Reclaim requests raised against the thread
+                              (see `Sharing between threads`_)
+18  ``LQ_NO_CREDIT``          Cycles in which the thread had no load credit
+19  ``SQ_NO_CREDIT``          Cycles in which the thread had no store credit
+==  ========================  ==============================================
+
+``RPL_RECLAIM`` counts the reclaim replays that reach the replay port, and
+``RECLAIM_REQ`` every request that the allocator raises. A request that
+names an operation which is already pending, or that loses to an older
+replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 4, 5,
+8 to 13, 15 and 16 stay at zero because the units that raise those events are
+not built (see `Limits of this release`_).
 
 Sharing between threads
 -----------------------
@@ -812,12 +849,42 @@ pool. A thread may take an entry only while it is below its cap and the pool
 keeps enough free entries for the other thread to reach its floor. A floor or
 cap write takes effect for new allocations in the cycle after the write.
 
-A thread below its floor gets an entry within 64 cycles, counted from the
-cycle in which it has a dispatch waiting, under the floor in effect. A thread
-holds at most eight committed SQ entries, which is why an SQ floor may be at
-most ``SQ_DEPTH`` - 8. An MSHR cannot be taken back from the L2. A raised
-MSHR floor that the other thread's misses in flight leave no room for is
-held pending, shown in ``STATUS``, and takes effect as soon as room appears.
+A thread below its floor gets a credit within 64 cycles of the cycle in
+which it is below its floor without one, under the floor in effect. A floor
+raise or a cap cut can leave the other thread holding entries that the
+thread below its floor needs. The allocator then raises a replay request
+with cause reclaim for the holding thread's youngest uncommitted LQ or SQ
+entries, exactly enough of them to cover the shortfall, and the thread below
+its floor gets its credit once you flush them. The bound assumes that you
+flush the holding thread from ``m_rpl_rob`` within 16 cycles of the request
+first appearing or moving older.
+
+=============================================  ======================
+Step                                           Cycles, at most
+=============================================  ======================
+Shortfall seen by the allocator                3
+Search for the youngest entries to reclaim     18
+Request registered on ``m_rpl_valid``          1
+Your flush                                     16
+Entries released and counted free              5
+Credit registered                              2
+Total                                          45
+=============================================  ======================
+
+The table gives the path of one shortfall. When a second write raises the
+shortfall while the search for the first is under way, the second search
+starts when the first ends, which adds up to 18 cycles, and the whole stays
+within 64. A search runs on through a flush of the holding thread. A new
+search starts only six cycles after such a flush, once the freed entries are
+counted, so a flush that frees fewer entries than asked for is followed by a
+new request. Every LQ entry is uncommitted. A thread holds
+at most eight committed SQ entries, which is why an SQ floor may be at most
+``SQ_DEPTH`` - 8, and why a reclaim can always free an SQ entry.
+
+An MSHR cannot be taken back from the L2. A raised MSHR floor that the other
+thread's misses in flight leave no room for is held pending, shown in
+``STATUS``, and takes effect as soon as room appears. The 64-cycle bound
+does not cover it.
 
 Once the L2 has delivered the responses it needs, each thread's oldest
 uncommitted load completes, faults or is named by a replay request within

@@ -153,7 +153,7 @@ module tky_alloc_reclaim #(
         end
       end
       ST_MATCH: begin
-        state_next = flushed ? ST_IDLE : ST_COUNT;
+        state_next = ST_COUNT;
       end
       ST_CHECK: begin
         // Raise the request only if its entry is still live and the need is still there
@@ -162,10 +162,10 @@ module tky_alloc_reclaim #(
         cand_rob_next = young_reg - {1'b0, dist_reg};
       end
       ST_COUNT: begin
+        // Run on through a flush, which only removes entries, so that a shortfall that grows
+        // while an earlier request is answered is not delayed by a restart
         state_next = ST_MATCH;
-        if (flushed) begin
-          state_next = ST_IDLE;
-        end else if (step_reg == STEP_TOTAL) begin
+        if (step_reg == STEP_TOTAL) begin
           // Give back no more entries than the thread can free
           if (match_count == {COUNT_W{1'b0}}) state_next = ST_IDLE;
           else if (match_count < need_reg) need_next = match_count;
