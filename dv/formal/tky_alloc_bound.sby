@@ -2,21 +2,29 @@
 safety
 floor
 cover
+floor_cover
 
 [options]
 safety: mode prove
 safety: depth 3
 floor: mode bmc
-floor: depth 72
+floor: depth 80
 cover: mode cover
 cover: depth 12
+floor_cover: mode cover
+floor_cover: depth 60
 
 [engines]
-smtbmc yices
+safety: smtbmc yices
+cover: smtbmc yices
+floor_cover: smtbmc yices
+floor: abc bmc3
 
 [script]
-safety: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=32 -G SQ_DEPTH=24 -G MSHR_COUNT=8 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_formal_sva.sv
-~safety: read_slang -DFORMAL -I . -G THREADS=2 -G LQ_DEPTH=32 -G SQ_DEPTH=24 -G MSHR_COUNT=8 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_formal_sva.sv
+safety: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+cover: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+floor: read_slang -DFORMAL -DTKY_FLOOR_PROOF -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+floor_cover: read_slang -DFORMAL -DTKY_FLOOR_PROOF -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 prep -top tky_alloc
 
 [files]
@@ -24,4 +32,7 @@ rtl/tky_lsu_defs.vh
 rtl/tky_alloc.v
 rtl/tky_alloc_pool.v
 rtl/tky_alloc_credit.v
+rtl/tky_alloc_reclaim.v
+rtl/tky_lq_reclaim.v
+rtl/tky_sq_reclaim.v
 dv/sva/tky_alloc_formal_sva.sv

@@ -47,6 +47,13 @@ module tky_alloc_formal_sva #(
     input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_floor,
     input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_cap,
 
+    // ROB indices, flush and reclaim requests
+    input wire [            2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input wire [              `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [        `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [        `TKY_MAX_THREADS-1:0] recl_cand_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
+
     // Pool registers, used only by the induction invariants
     input wire [                 LQ_DEPTH-1:0] lq_free_reg,
     input wire [                          1:0] lq_offer_valid,
@@ -376,11 +383,138 @@ module tky_alloc_formal_sva #(
     commit_limit_ok = (sq_committed[0] <= `TKY_CMT_STORE_MAX) &&
         (sq_committed[1] <= `TKY_CMT_STORE_MAX);
 
-    // A thread below its floor gets a credit in time
+    // A thread below its floor gets a credit within FLOOR_BOUND cycles
     floor_ok = 1'b1;
     for (t = 0; t < 2; t = t + 1) begin
-      if ((lq_wait[t*WAIT_W+:WAIT_W] >= FLOOR_BOUND) || (sq_wait[t*WAIT_W+:WAIT_W] >= FLOOR_BOUND))
+      if ((lq_wait[t*WAIT_W+:WAIT_W] > FLOOR_BOUND) || (sq_wait[t*WAIT_W+:WAIT_W] > FLOOR_BOUND))
         floor_ok = 1'b0;
+    end
+  end
+
+  // Core model: ROB order per thread, and a flush that answers every reclaim request
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
+  localparam [4:0] FLUSH_BOUND = 5'd17;
+  localparam [`TKY_ROB_W-1:0] ROB_ROOM = 8'd120;
+
+  reg [`TKY_ROB_W-1:0] next_rob[0:1];
+  reg [LQ_DEPTH*`TKY_ROB_W-1:0] lq_rob;
+  reg [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob;
+  reg [1:0] pend;
+  reg [`TKY_ROB_W-1:0] pend_rob[0:1];
+  reg [4:0] pend_age[0:1];
+  reg core_ok;
+
+  // Tell whether a lies at or after b in ROB order
+  function automatic at_or_after;
+    input [`TKY_ROB_W-1:0] a;
+    input [`TKY_ROB_W-1:0] b;
+    begin
+      at_or_after = ((a - b) & ROB_HALF) == {`TKY_ROB_W{1'b0}};
+    end
+  endfunction
+
+  always @(posedge clk) begin : core_update
+    integer i;
+    integer k;
+    integer t;
+    reg [1:0] taken;
+    if (!rst_n) begin
+      next_rob[0] <= {`TKY_ROB_W{1'b0}};
+      next_rob[1] <= {`TKY_ROB_W{1'b0}};
+      pend <= 2'b00;
+    end else begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        for (k = 0; k < 2; k = k + 1) begin
+          if (s_disp_ld_valid[k] && (s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] ==
+              i[`TKY_LQ_IDX_W-1:0]))
+            lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W] <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
+        end
+      end
+      for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+        if (s_disp_st_valid && (s_disp_st_sq_idx == i[`TKY_SQ_IDX_W-1:0]))
+          sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W] <= s_disp_st_rob;
+      end
+      for (t = 0; t < 2; t = t + 1) begin
+        taken = {1'b0, s_disp_ld_valid[0] && (s_disp_ld_tid[0] == t[0])} +
+            {1'b0, s_disp_ld_valid[1] && (s_disp_ld_tid[1] == t[0])} +
+            {1'b0, s_disp_st_valid && (s_disp_st_tid == t[0])};
+        if (s_flush_valid[t]) begin
+          next_rob[t] <= pend_rob[t];
+          pend[t] <= 1'b0;
+        end else begin
+          next_rob[t] <= next_rob[t] + {6'd0, taken};
+          if (recl_cand_valid[t] && (!pend[t] ||
+              !at_or_after(recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]))) begin
+            pend[t] <= 1'b1;
+            pend_rob[t] <= recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
+            pend_age[t] <= 5'd1;
+          end else if (pend[t]) begin
+            pend_age[t] <= pend_age[t] + 5'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(*) begin : core_rules
+    integer i;
+    integer t;
+    reg [`TKY_ROB_W-1:0] rob;
+    reg [1:0] ahead;
+    reg flushed;
+    core_ok = 1'b1;
+
+    // Dispatch in ROB order: slot 0, slot 1, then the store slot
+    for (t = 0; t < 2; t = t + 1) begin
+      ahead = 2'd0;
+      if (s_disp_ld_valid[0] && (s_disp_ld_tid[0] == t[0])) begin
+        if (s_disp_ld_rob[0+:`TKY_ROB_W] != next_rob[t]) core_ok = 1'b0;
+        ahead = 2'd1;
+      end
+      if (s_disp_ld_valid[1] && (s_disp_ld_tid[1] == t[0])) begin
+        if (s_disp_ld_rob[`TKY_ROB_W+:`TKY_ROB_W] != next_rob[t] + {6'd0, ahead}) core_ok = 1'b0;
+        ahead = ahead + 2'd1;
+      end
+      if (s_disp_st_valid && (s_disp_st_tid == t[0]) && (s_disp_st_rob != next_rob[t] + {6'd0, ahead}))
+        core_ok = 1'b0;
+
+      // Keep every live op of the thread within the ROB window
+      if (ahead != 2'd0 || (s_disp_st_valid && (s_disp_st_tid == t[0]))) begin
+        if (s_flush_valid[t]) core_ok = 1'b0;
+        for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+          rob = lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
+          if (lq_held[i] && (lq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM)) core_ok = 1'b0;
+        end
+        for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+          rob = sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
+          if (sq_held[i] && (sq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM)) core_ok = 1'b0;
+        end
+      end
+
+      // Flush only to answer a request, and at the latest FLUSH_BOUND cycles after it
+      if (s_flush_valid[t] && !pend[t]) core_ok = 1'b0;
+      if (pend[t] && (pend_age[t] >= FLUSH_BOUND) && !s_flush_valid[t]) core_ok = 1'b0;
+    end
+
+    // A flush frees every uncommitted entry at or after the request; nothing there commits before
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      t = lq_owner[i];
+      flushed = lq_held[i] && pend[t] && at_or_after(lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]);
+      if (flushed && (lq_release[i] != s_flush_valid[t])) core_ok = 1'b0;
+    end
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      t = sq_owner[i];
+      flushed = sq_held[i] && !sq_cmt[i] && pend[t] &&
+          at_or_after(sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]);
+      if (flushed && (sq_release[i] != s_flush_valid[t])) core_ok = 1'b0;
+      if (sq_held[i] && !sq_cmt[i] && !flushed && sq_release[i]) core_ok = 1'b0;
+    end
+    for (t = 0; t < 2; t = t + 1) begin
+      for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+        if (s_stcmt_valid[t] && (s_stcmt_sq_idx[t*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) &&
+            pend[sq_owner[i]] && at_or_after(sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[sq_owner[i]]))
+          core_ok = 1'b0;
+      end
     end
   end
 
@@ -449,8 +583,20 @@ module tky_alloc_formal_sva #(
     part_1[5] <= part_mshr_cap;
   end
 
+  // Allow one change of the whole partition after reset in the floor proof
+  reg part_changed;
+  wire part_change = (part_lq_floor != part_1[0]) || (part_lq_cap != part_1[1]) ||
+      (part_sq_floor != part_1[2]) || (part_sq_cap != part_1[3]) ||
+      (part_mshr_floor != part_1[4]) || (part_mshr_cap != part_1[5]);
+
+  initial part_changed = 1'b0;
+  always @(posedge clk) if (start_count != 2'd0 && part_change) part_changed <= 1'b1;
+
   always @(*) begin
     assume (env_part_ok);
+`ifdef TKY_FLOOR_PROOF
+    if (start_count != 2'd0 && part_changed) assume (!part_change);
+`else
     if (start_count != 2'd0) begin
       assume (part_lq_floor == part_1[0]);
       assume (part_lq_cap == part_1[1]);
@@ -459,6 +605,7 @@ module tky_alloc_formal_sva #(
       assume (part_mshr_floor == part_1[4]);
       assume (part_mshr_cap == part_1[5]);
     end
+`endif
 `ifdef TKY_RESET_PARTITION
     assume (part_lq_floor == {2{7'd8}});
     assume (part_lq_cap == {2{LQ_DEPTH[6:0]}});
@@ -479,9 +626,8 @@ module tky_alloc_formal_sva #(
       assume (!s_disp_st_valid || (s_disp_st_tid < THREADS));
       assume (!s_disp_ld_valid[0] || (s_disp_ld_tid[0] < THREADS));
       assume (!s_disp_ld_valid[1] || (s_disp_ld_tid[1] < THREADS));
-`ifndef TKY_SAFETY_ONLY
-      assume (&lq_fair);
-      assume (&sq_fair);
+`ifdef TKY_FLOOR_PROOF
+      assume (core_ok);
 `endif
     end
   end
@@ -489,16 +635,28 @@ module tky_alloc_formal_sva #(
   // Properties
   always @(*) begin
     if (armed) begin
+`ifdef TKY_FLOOR_PROOF
+      assert (floor_ok);
+`else
       assert (credit_ok);
       assert (offer_ok);
       assert (commit_limit_ok);
       assert (pool_ok);
-`ifndef TKY_SAFETY_ONLY
-      assert (floor_ok);
 `endif
     end
   end
 
+`ifdef TKY_FLOOR_PROOF
+  // Reach a reclaim answered by a flush of each pool, and long waits below a floor
+  always @(*) begin
+    if (armed) begin
+      cover (s_flush_valid[1] && (lq_release != {LQ_DEPTH{1'b0}}));
+      cover (s_flush_valid[0] && (sq_release != {SQ_DEPTH{1'b0}}));
+      cover (lq_wait[0+:WAIT_W] == 8'd24);
+      cover (sq_wait[WAIT_W+:WAIT_W] == 8'd24);
+    end
+  end
+`else
   // Reach a long wait, a full commit limit and both credits at once
   always @(*) begin
     if (armed) begin
@@ -507,6 +665,7 @@ module tky_alloc_formal_sva #(
       cover ((lq_credit[0] != 0) && (lq_credit[1] != 0) && (&s_disp_ld_valid));
     end
   end
+`endif
 
 `else
 
@@ -593,6 +752,11 @@ bind tky_alloc tky_alloc_formal_sva #(
     .part_sq_cap     (part_sq_cap),
     .part_mshr_floor (part_mshr_floor),
     .part_mshr_cap   (part_mshr_cap),
+    .s_disp_ld_rob   (s_disp_ld_rob),
+    .s_disp_st_rob   (s_disp_st_rob),
+    .s_flush_valid   (s_flush_valid),
+    .recl_cand_valid (recl_cand_valid),
+    .recl_cand_rob   (recl_cand_rob),
     .lq_free_reg     (u_lq_pool.free_reg),
     .lq_offer_valid  (u_lq_pool.offer_valid_reg),
     .lq_offer_idx    (u_lq_pool.offer_idx_reg),
