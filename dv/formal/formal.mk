@@ -5,7 +5,7 @@ SBY_TIMEOUT  ?= 300
 SBY          ?= sby
 
 # Proof file and task, one target each
-PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover \
+PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover tky_alloc_reclaim.prove tky_alloc_reclaim.cover \
           tky_alloc_bound.safety tky_alloc_bound.cover tky_alloc_bound.floor
 
 .PHONY: formal $(PROOFS)

@@ -2,7 +2,6 @@
 safety
 floor
 cover
-floor_cover
 
 [options]
 safety: mode prove
@@ -11,20 +10,16 @@ floor: mode bmc
 floor: depth 80
 cover: mode cover
 cover: depth 12
-floor_cover: mode cover
-floor_cover: depth 60
 
 [engines]
 safety: smtbmc yices
 cover: smtbmc yices
-floor_cover: smtbmc yices
 floor: abc bmc3
 
 [script]
 safety: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 cover: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 floor: read_slang -DFORMAL -DTKY_FLOOR_PROOF -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
-floor_cover: read_slang -DFORMAL -DTKY_FLOOR_PROOF -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 prep -top tky_alloc
 
 [files]
@@ -36,3 +31,4 @@ rtl/tky_alloc_reclaim.v
 rtl/tky_lq_reclaim.v
 rtl/tky_sq_reclaim.v
 dv/sva/tky_alloc_formal_sva.sv
+

@@ -48,25 +48,25 @@ module tky_alloc_formal_sva #(
     input wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_mshr_cap,
 
     // ROB indices, flush and reclaim requests
-    input wire [            2*`TKY_ROB_W-1:0] s_disp_ld_rob,
-    input wire [              `TKY_ROB_W-1:0] s_disp_st_rob,
-    input wire [        `TKY_MAX_THREADS-1:0] s_flush_valid,
-    input wire [        `TKY_MAX_THREADS-1:0] recl_cand_valid,
+    input wire [               2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input wire [                 `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
 
     // Pool registers, used only by the induction invariants
-    input wire [                 LQ_DEPTH-1:0] lq_free_reg,
-    input wire [                          1:0] lq_offer_valid,
-    input wire [          2*`TKY_LQ_IDX_W-1:0] lq_offer_idx,
-    input wire [                 LQ_DEPTH-1:0] lq_owner_reg,
-    input wire [                 LQ_DEPTH-1:0] lq_release_reg,
+    input wire [                  LQ_DEPTH-1:0] lq_free_reg,
+    input wire [                           1:0] lq_offer_valid,
+    input wire [           2*`TKY_LQ_IDX_W-1:0] lq_offer_idx,
+    input wire [                  LQ_DEPTH-1:0] lq_owner_reg,
+    input wire [                  LQ_DEPTH-1:0] lq_release_reg,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] lq_release_count,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] lq_used_reg,
-    input wire [                 SQ_DEPTH-1:0] sq_free_reg,
-    input wire                                 sq_offer_valid,
-    input wire [            `TKY_SQ_IDX_W-1:0] sq_offer_idx,
-    input wire [                 SQ_DEPTH-1:0] sq_owner_reg,
-    input wire [                 SQ_DEPTH-1:0] sq_release_reg,
+    input wire [                  SQ_DEPTH-1:0] sq_free_reg,
+    input wire                                  sq_offer_valid,
+    input wire [             `TKY_SQ_IDX_W-1:0] sq_offer_idx,
+    input wire [                  SQ_DEPTH-1:0] sq_owner_reg,
+    input wire [                  SQ_DEPTH-1:0] sq_release_reg,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] sq_release_count,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] sq_used_reg
 );
@@ -227,9 +227,11 @@ module tky_alloc_formal_sva #(
 
       // Count the cycles a thread below its floor waits, and those the other side holds on
       for (t = 0; t < 2; t = t + 1) begin
-        if (lq_below[t] && (lq_credit[t] == 0)) lq_wait[t*WAIT_W+:WAIT_W] <= lq_wait[t*WAIT_W+:WAIT_W] + 1'b1;
+        if (lq_below[t] && (lq_credit[t] == 0))
+          lq_wait[t*WAIT_W+:WAIT_W] <= lq_wait[t*WAIT_W+:WAIT_W] + 1'b1;
         else lq_wait[t*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
-        if (sq_below[t] && (sq_credit[t] == 0)) sq_wait[t*WAIT_W+:WAIT_W] <= sq_wait[t*WAIT_W+:WAIT_W] + 1'b1;
+        if (sq_below[t] && (sq_credit[t] == 0))
+          sq_wait[t*WAIT_W+:WAIT_W] <= sq_wait[t*WAIT_W+:WAIT_W] + 1'b1;
         else sq_wait[t*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
         if (lq_below[t] && (lq_credit[t] == 0) && lq_over[1-t] && !lq_other_release[t])
           lq_idle[t*WAIT_W+:WAIT_W] <= lq_idle[t*WAIT_W+:WAIT_W] + 1'b1;
@@ -263,14 +265,15 @@ module tky_alloc_formal_sva #(
         if (s_disp_ld_valid[k] && (s_disp_ld_tid[k] == t[0])) loads = loads + 3'd1;
       end
       if (loads > {1'b0, s_disp_ld_credit[t*2+:2]}) env_dispatch_ok = 1'b0;
-      if (s_disp_st_valid && (s_disp_st_tid == t[0]) && !s_disp_st_credit[t]) env_dispatch_ok = 1'b0;
+      if (s_disp_st_valid && (s_disp_st_tid == t[0]) && !s_disp_st_credit[t])
+        env_dispatch_ok = 1'b0;
     end
 
     // Release only held entries
     env_release_ok = ~|(lq_release & ~lq_held) && ~|(sq_release & ~sq_held);
 
     // Commit held, uncommitted entries while the thread is ready, and report the count
-    env_commit_ok = 1'b1;
+    env_commit_ok  = 1'b1;
     if (s_stcmt_valid[0] && s_stcmt_valid[1] &&
         (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]))
       env_commit_ok = 1'b0;
@@ -304,7 +307,8 @@ module tky_alloc_formal_sva #(
     for (t = 0; t < THREADS; t = t + 1) begin
       if ((lq_floor[t] > lq_cap[t]) || (lq_cap[t] > LQ_DEPTH)) env_part_ok = 1'b0;
       if ((sq_floor[t] > sq_cap[t]) || (sq_cap[t] > SQ_DEPTH) ||
-          (sq_floor[t] > SQ_DEPTH - `TKY_CMT_STORE_MAX)) env_part_ok = 1'b0;
+          (sq_floor[t] > SQ_DEPTH - `TKY_CMT_STORE_MAX))
+        env_part_ok = 1'b0;
       if ((m_floor[t] > m_cap[t]) || (m_cap[t] > MSHR_COUNT)) env_part_ok = 1'b0;
     end
     if (lq_floor[0] + lq_floor[1] > LQ_DEPTH) env_part_ok = 1'b0;
@@ -331,7 +335,7 @@ module tky_alloc_formal_sva #(
     for (t = 0; t < 2; t = t + 1) begin
       lq_deficit = (lq_floor[1-t] > lq_used[1-t]) ? lq_floor[1-t] - lq_used[1-t] : 0;
       sq_deficit = (sq_floor[1-t] > sq_used[1-t]) ? sq_floor[1-t] - sq_used[1-t] : 0;
-      m_deficit = (m_floor[1-t] > m_used[1-t]) ? m_floor[1-t] - m_used[1-t] : 0;
+      m_deficit  = (m_floor[1-t] > m_used[1-t]) ? m_floor[1-t] - m_used[1-t] : 0;
       if ((t >= THREADS) && ((lq_credit[t] != 0) || (sq_credit[t] != 0) || (m_credit[t] != 0)))
         credit_ok = 1'b0;
 
@@ -369,7 +373,8 @@ module tky_alloc_formal_sva #(
         offer_ok = 1'b0;
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      if (sq_alloc[i] != (s_disp_st_valid && (s_disp_st_sq_idx == i[`TKY_SQ_IDX_W-1:0]))) offer_ok = 1'b0;
+      if (sq_alloc[i] != (s_disp_st_valid && (s_disp_st_sq_idx == i[`TKY_SQ_IDX_W-1:0])))
+        offer_ok = 1'b0;
     end
     if (s_disp_st_valid) begin
       if (s_disp_st_sq_idx >= SQ_DEPTH) offer_ok = 1'b0;
@@ -443,8 +448,9 @@ module tky_alloc_formal_sva #(
           pend[t] <= 1'b0;
         end else begin
           next_rob[t] <= next_rob[t] + {6'd0, taken};
-          if (recl_cand_valid[t] && (!pend[t] ||
-              !at_or_after(recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]))) begin
+          if (recl_cand_valid[t] && (!pend[t] || !at_or_after(
+                  recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]
+              ))) begin
             pend[t] <= 1'b1;
             pend_rob[t] <= recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
             pend_age[t] <= 5'd1;
@@ -483,11 +489,13 @@ module tky_alloc_formal_sva #(
         if (s_flush_valid[t]) core_ok = 1'b0;
         for (i = 0; i < LQ_DEPTH; i = i + 1) begin
           rob = lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
-          if (lq_held[i] && (lq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM)) core_ok = 1'b0;
+          if (lq_held[i] && (lq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM))
+            core_ok = 1'b0;
         end
         for (i = 0; i < SQ_DEPTH; i = i + 1) begin
           rob = sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
-          if (sq_held[i] && (sq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM)) core_ok = 1'b0;
+          if (sq_held[i] && (sq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM))
+            core_ok = 1'b0;
         end
       end
 
@@ -512,7 +520,9 @@ module tky_alloc_formal_sva #(
     for (t = 0; t < 2; t = t + 1) begin
       for (i = 0; i < SQ_DEPTH; i = i + 1) begin
         if (s_stcmt_valid[t] && (s_stcmt_sq_idx[t*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) &&
-            pend[sq_owner[i]] && at_or_after(sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[sq_owner[i]]))
+            pend[sq_owner[i]] && at_or_after(
+                sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[sq_owner[i]]
+            ))
           core_ok = 1'b0;
       end
     end
@@ -541,7 +551,8 @@ module tky_alloc_formal_sva #(
       if ((sq_held[i] || sq_release_reg[i]) && (sq_owner_reg[i] != sq_owner[i])) pool_ok = 1'b0;
     end
     if (lq_offer_valid[0] && (lq_offer_idx[0+:`TKY_LQ_IDX_W] >= LQ_DEPTH)) pool_ok = 1'b0;
-    if (lq_offer_valid[1] && (lq_offer_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] >= LQ_DEPTH)) pool_ok = 1'b0;
+    if (lq_offer_valid[1] && (lq_offer_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] >= LQ_DEPTH))
+      pool_ok = 1'b0;
     if (sq_offer_valid && (sq_offer_idx >= SQ_DEPTH)) pool_ok = 1'b0;
     for (t = 0; t < 2; t = t + 1) begin
       gone = count_lq(lq_release_reg, lq_owner_reg, t[0]);
@@ -646,17 +657,6 @@ module tky_alloc_formal_sva #(
     end
   end
 
-`ifdef TKY_FLOOR_PROOF
-  // Reach a reclaim answered by a flush of each pool, and long waits below a floor
-  always @(*) begin
-    if (armed) begin
-      cover (s_flush_valid[1] && (lq_release != {LQ_DEPTH{1'b0}}));
-      cover (s_flush_valid[0] && (sq_release != {SQ_DEPTH{1'b0}}));
-      cover (lq_wait[0+:WAIT_W] == 8'd24);
-      cover (sq_wait[WAIT_W+:WAIT_W] == 8'd24);
-    end
-  end
-`else
   // Reach a long wait, a full commit limit and both credits at once
   always @(*) begin
     if (armed) begin
@@ -665,7 +665,6 @@ module tky_alloc_formal_sva #(
       cover ((lq_credit[0] != 0) && (lq_credit[1] != 0) && (&s_disp_ld_valid));
     end
   end
-`endif
 
 `else
 
@@ -676,8 +675,9 @@ module tky_alloc_formal_sva #(
   wire [6*`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_now;
   wire part_settled;
 
-  assign part_now = {part_lq_floor, part_lq_cap, part_sq_floor, part_sq_cap, part_mshr_floor,
-                     part_mshr_cap};
+  assign part_now = {
+    part_lq_floor, part_lq_cap, part_sq_floor, part_sq_cap, part_mshr_floor, part_mshr_cap
+  };
   assign part_settled = (part_now == part_1) && (part_1 == part_2);
 
   always @(posedge clk) begin

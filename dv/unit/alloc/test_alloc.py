@@ -14,6 +14,7 @@ SOURCES = [
     REPO / "rtl/tky_sq_reclaim.v",
     REPO / "rtl/tky_alloc.v",
     REPO / "dv/sva/tky_alloc_sva.sv",
+    REPO / "dv/sva/tky_alloc_reclaim_sva.sv",
 ]
 
 
