@@ -810,7 +810,8 @@ this order.
 n   Name                      Counts
 ==  ========================  ==============================================
 0   ``LOAD_DONE``             Loads completed with data
-1   ``STORE_CMT``             Stores committed
+1   ``STORE_CMT``             Stores committed, not counting fences and
+                              atomics
 2   ``LOAD_MISS``             Loads that missed in the L1
 3   ``STORE_MISS``            Store drains that needed ownership
 4   ``RPL_ORDER``             Replays for an order violation
@@ -993,8 +994,8 @@ Limits of this release
 
 This release disambiguates speculatively with the memory dependence
 predictor, and it has no load-address predictor. The violation search raises
-order-violation replays, and the load-load ordering search raises load-load
-order replays on snoops, evictions and the other thread's drains. No
-address-mispredict replay is raised. It raises no reclaim replay after a
-floor or cap change. The registers for those features exist and hold their
-values. The README lists every limit.
+order-violation replays, the load-load ordering search raises load-load
+order replays on snoops, evictions and the other thread's drains, and the
+allocator raises reclaim replays. No address-mispredict replay is raised.
+The registers for those features exist and hold their values. The README
+lists every limit.

@@ -97,10 +97,12 @@ that covers the shortfall by a binary search over the seven distance bits,
 one bit every two cycles (mark, then count with an adder tree). The first
 step counts every entry, so the request never asks for more than the thread
 holds. A last cycle checks that the entry at the found distance is still
-live, and the request names its ROB index. ``tky_alloc`` offers the older of
-the LQ and SQ requests of a thread to the replay port. A flush of the
-thread holds off the next search for six cycles, until the pool counts have
-caught up, so one shortfall is not reclaimed twice.
+live and that the thread has dispatched nothing since the search started,
+because a flush would also take the new entries. The request then names the
+entry's ROB index, and otherwise the search runs again. ``tky_alloc`` offers
+the older of the LQ and SQ requests of a thread to the replay port. A flush
+of the thread holds off the next search for six cycles, until the pool
+counts have caught up, so one shortfall is not reclaimed twice.
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask

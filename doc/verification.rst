@@ -416,6 +416,41 @@ writes; an atomic uses the drain's ownership path and waits on the MSHR's
 fill like a drain; and an errored ownership fill ends the atomic without a
 lock.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks of ``dv/formal``, which
+``dv/formal/README.rst`` describes. Each property is also a concurrent
+assertion in the bound checker of its module, so it is checked in every
+simulation of that module as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Task
+     - Sizes
+     - Kind
+   * - ``tky_sq_fwd`` prove
+     - 4 SQ entries
+     - Unbounded, k-induction
+   * - ``tky_alloc_reclaim`` prove
+     - 3 entries
+     - Unbounded, k-induction at depth 4
+   * - ``tky_alloc_bound`` safety
+     - 2 LQ, 9 SQ, 2 MSHR entries
+     - Unbounded, k-induction at depth 3
+   * - ``tky_alloc_bound`` floor
+     - 2 LQ, 9 SQ, 2 MSHR entries
+     - Bounded, depth 80
+
+The 64-cycle floor bound is a bounded check. You should read it together
+with two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
+``tky_alloc_sva`` fail any simulation in which a thread below its LQ or SQ
+floor goes 65 cycles without a credit, and the allocator unit tests answer
+every reclaim request with a flush after a random 1 to 16 cycles and check
+each request against a model of the entries.
+
 Design review coverage
 ----------------------
 

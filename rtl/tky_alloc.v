@@ -18,6 +18,7 @@ module tky_alloc #(
     input  wire                          s_disp_st_valid,
     input  wire [        `TKY_TID_W-1:0] s_disp_st_tid,
     input  wire [        `TKY_ROB_W-1:0] s_disp_st_rob,
+    input  wire [        `TKY_SOP_W-1:0] s_disp_st_op,
     output wire [   2*`TKY_LQ_IDX_W-1:0] s_disp_ld_lq_idx,
     output wire [     `TKY_SQ_IDX_W-1:0] s_disp_st_sq_idx,
     output wire [2*`TKY_MAX_THREADS-1:0] s_disp_ld_credit,
@@ -40,6 +41,7 @@ module tky_alloc #(
     input  wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     output wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
     output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
+    output wire [         `TKY_MAX_THREADS*2-1:0] store_cmt_count,
 
     // MSHR share
     input  wire [`TKY_MAX_THREADS*5-1:0] mshr_used,
@@ -147,6 +149,7 @@ module tky_alloc #(
       .s_disp_st_valid(s_disp_st_valid),
       .s_disp_st_tid  (s_disp_st_tid),
       .s_disp_st_rob  (s_disp_st_rob),
+      .s_disp_st_op   (s_disp_st_op),
       .disp_st_sq_idx (s_disp_st_sq_idx),
       .s_stcmt_valid  (s_stcmt_valid),
       .s_stcmt_sq_idx (s_stcmt_sq_idx),
@@ -154,7 +157,8 @@ module tky_alloc #(
       .s_flush_valid  (s_flush_valid),
       .need           (sq_recl_need),
       .cand_valid     (sq_cand_valid),
-      .cand_rob       (sq_cand_rob)
+      .cand_rob       (sq_cand_rob),
+      .store_cmt_count(store_cmt_count)
   );
 
   // Offer the older of the two candidates of each thread

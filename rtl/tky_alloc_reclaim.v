@@ -156,9 +156,13 @@ module tky_alloc_reclaim #(
         state_next = ST_COUNT;
       end
       ST_CHECK: begin
-        // Raise the request only if its entry is still live and the need is still there
+        // Raise the request only if its entry is still live and the need is still there. A thread
+        // that dispatched during the search has had credits again, and a flush would also take its
+        // new entries, so search again instead.
         state_next = ST_IDLE;
-        cand_valid_next[thread_reg] = !flushed && (|hit) && (need_t[thread_reg] != {COUNT_W{1'b0}});
+        cand_valid_next[thread_reg] = !flushed && (|hit) &&
+            (young_rob[thread_reg*`TKY_ROB_W+:`TKY_ROB_W] == young_reg) &&
+            (need_t[thread_reg] != {COUNT_W{1'b0}});
         cand_rob_next = young_reg - {1'b0, dist_reg};
       end
       ST_COUNT: begin

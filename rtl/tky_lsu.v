@@ -198,6 +198,7 @@ module tky_lsu #(
   wire [3:0] sq_cmt_count_t0;
   wire [3:0] sq_cmt_count_t1;
   wire [`TKY_MAX_THREADS-1:0] mshr_floor_pending;
+  wire [`TKY_MAX_THREADS*2-1:0] store_cmt_count;
 
   // Partition controls
   wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor;
@@ -579,6 +580,7 @@ module tky_lsu #(
       .s_disp_st_valid   (s_disp_st_valid),
       .s_disp_st_tid     (s_disp_st_tid),
       .s_disp_st_rob     (s_disp_st_rob),
+      .s_disp_st_op      (s_disp_st_op),
       .s_disp_ld_lq_idx  (disp_ld_lq_idx),
       .s_disp_st_sq_idx  (disp_st_sq_idx),
       .s_disp_ld_credit  (s_disp_ld_credit),
@@ -595,6 +597,7 @@ module tky_lsu #(
       .s_flush_valid     (s_flush_valid),
       .recl_cand_valid   (recl_cand_valid),
       .recl_cand_rob     (recl_cand_rob),
+      .store_cmt_count   (store_cmt_count),
       .mshr_used         (mshr_used),
       .mshr_credit       (mshr_credit),
       .mshr_floor_pending(mshr_floor_pending),
@@ -1464,12 +1467,7 @@ module tky_lsu #(
       .csb_empty             (csb_empty)
   );
 
-  // Event counts per thread
-  wire [(1<<`TKY_SQ_IDX_W)-1:0] sq_tid_wide = {
-    {((1 << `TKY_SQ_IDX_W) - SQ_DEPTH) {1'b0}}, sq_tid_vec
-  };
-
-  // Tie off the events of units this build does not have; their owners drive them
+  // Tie off the events of units not built yet, which their owners will drive
   wire [`TKY_MAX_THREADS*2-1:0] ld_early_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
@@ -1503,7 +1501,7 @@ module tky_lsu #(
         {1'b0, rpl_evt[thread_id*4+0]},
         {1'b0, drain_retry_mshr_valid & (drain_retry_tid == thread)},
         ld_count(ld_evt_miss, thread),
-        store_commit_count(thread),
+        store_cmt_count[thread_id*2+:2],
         ld_count(ld_evt_done, thread)
       };
     end
@@ -1519,14 +1517,6 @@ module tky_lsu #(
     end
   endfunction
 
-  function automatic [1:0] store_commit_count;
-    input thread;
-    begin
-      store_commit_count =
-          {1'b0, s_stcmt_valid[0] & (sq_tid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] == thread)} +
-          {1'b0, s_stcmt_valid[1] & (sq_tid_wide[s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]] == thread)};
-    end
-  endfunction
 
   assign evt_t0 = thread_events(1'b0);
   assign evt_t1 = thread_events(1'b1);

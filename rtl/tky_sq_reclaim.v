@@ -13,6 +13,7 @@ module tky_sq_reclaim #(
     input wire                     s_disp_st_valid,
     input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
     // Store commit
@@ -28,7 +29,10 @@ module tky_sq_reclaim #(
 
     // Reclaim candidate
     output wire [           `TKY_MAX_THREADS-1:0] cand_valid,
-    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] cand_rob
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] cand_rob,
+
+    // Plain stores committed this cycle per thread
+    output reg [`TKY_MAX_THREADS*2-1:0] store_cmt_count
 );
 
   reg [                   SQ_DEPTH-1:0] valid_reg;
@@ -37,6 +41,8 @@ module tky_sq_reclaim #(
   reg [                   SQ_DEPTH-1:0] cmt_next;
   reg [                   SQ_DEPTH-1:0] tid_reg;
   reg [                   SQ_DEPTH-1:0] tid_next;
+  reg [                   SQ_DEPTH-1:0] store_reg;
+  reg [                   SQ_DEPTH-1:0] store_next;
   reg [        SQ_DEPTH*`TKY_ROB_W-1:0] rob_reg;
   reg [        SQ_DEPTH*`TKY_ROB_W-1:0] rob_next;
   reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] young_reg;
@@ -50,6 +56,7 @@ module tky_sq_reclaim #(
     valid_next = valid_reg & ~sq_release;
     cmt_next   = cmt_reg & ~sq_release;
     tid_next   = tid_reg;
+    store_next = store_reg;
     rob_next   = rob_reg;
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
@@ -61,9 +68,33 @@ module tky_sq_reclaim #(
         valid_next[i] = 1'b1;
         cmt_next[i] = 1'b0;
         tid_next[i] = s_disp_st_tid;
+        store_next[i] = (s_disp_st_op == `TKY_SOP_STORE);
         rob_next[i*`TKY_ROB_W+:`TKY_ROB_W] = s_disp_st_rob;
       end
     end
+  end
+
+  // Count the plain stores among this cycle's commits, leaving out fences and atomics
+  always @* begin : count_store_commits
+    integer k;
+    integer i;
+    reg [1:0] slot_store;
+    reg [1:0] slot_tid;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      slot_store[k] = 1'b0;
+      slot_tid[k]   = 1'b0;
+      for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+        if (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) begin
+          slot_store[k] = s_stcmt_valid[k] && store_reg[i];
+          slot_tid[k]   = tid_reg[i];
+        end
+      end
+    end
+    store_cmt_count = {
+      {1'b0, slot_store[0] && slot_tid[0]} + {1'b0, slot_store[1] && slot_tid[1]},
+      {1'b0, slot_store[0] && !slot_tid[0]} + {1'b0, slot_store[1] && !slot_tid[1]}
+    };
   end
 
   // Keep the youngest store-slot op dispatched per thread
@@ -92,8 +123,9 @@ module tky_sq_reclaim #(
 
   // Store the thread and ROB index without reset because the valid bit guards them
   always @(posedge clk) begin : update_entries
-    tid_reg <= tid_next;
-    rob_reg <= rob_next;
+    tid_reg   <= tid_next;
+    store_reg <= store_next;
+    rob_reg   <= rob_next;
   end
 
   // Search the uncommitted entries for the youngest ones that cover the need

@@ -16,6 +16,8 @@ CNT_W = 7
 CMT_MAX = 8
 FLOOR_BOUND = 64
 FLUSH_BOUND = 16
+SOP_STORE = 0
+SOP_FENCE = 4
 ROB_WINDOW = 120
 ROB_W = 8
 WATCHDOG_CYCLES = 40000
@@ -53,6 +55,7 @@ class Bench:
         self.sq = Pool(SQ_DEPTH)
         self.committed = {}  # SQ idx -> release cycle
         self.sq_cmt = set()
+        self.sq_op = {}
         self.mshr = []  # (tid, free cycle)
         self.stats = {"loads": 0, "stores": 0, "commits": 0, "mshrs": 0, "floor_wait": 0,
                       "pending": 0}
@@ -172,7 +175,7 @@ class Bench:
             for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_release", "sq_release",
                          "s_stcmt_valid", "s_stcmt_sq_idx", "sq_cmt_count_t0",
                          "sq_cmt_count_t1", "mshr_used", "s_disp_ld_tid", "s_disp_st_tid",
-                         "s_disp_ld_rob", "s_disp_st_rob", "s_flush_valid"):
+                         "s_disp_ld_rob", "s_disp_st_rob", "s_disp_st_op", "s_flush_valid"):
                 getattr(d, name).value = 0
             return
 
@@ -299,7 +302,10 @@ class Bench:
             store = (st_offer, tid)
             seq = self.take_seq(tid)
             self.sq.live[st_offer] = (tid, None, seq)
+            op = SOP_FENCE if rng.random() < 0.1 else SOP_STORE
+            self.sq_op[st_offer] = op
             d.s_disp_st_rob.value = seq % 256
+            d.s_disp_st_op.value = op
             self.stats["stores"] += 1
         d.s_disp_st_valid.value = int(store is not None)
         d.s_disp_st_tid.value = store[1] if store else 0
@@ -350,6 +356,11 @@ class Bench:
         assert int(d.lq_alloc.value) == expect_lq, f"{self.name}: cycle {c} lq_alloc"
         expect_sq = (1 << store[0]) if store else 0
         assert int(d.sq_alloc.value) == expect_sq, f"{self.name}: cycle {c} sq_alloc"
+        stored = [sum(1 for i in commits if self.sq_op[i] == SOP_STORE and self.sq.live[i][0] == t)
+                  for t in range(2)]
+        assert int(d.store_cmt_count.value) == pack(stored, 2), \
+            f"{self.name}: cycle {c} store commit count {int(d.store_cmt_count.value):#x}, expected {stored}"
+        self.stats["store_commits"] = self.stats.get("store_commits", 0) + sum(stored)
 
     def report(self):
         self.dut._log.info(f"{self.name} cycle {self.cycle}: {self.stats}")
