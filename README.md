@@ -27,6 +27,11 @@ on ASAP7.
   searches the executed younger loads, with the forward source kept per part. The
   oldest violator is named on the replay port. Loads that cannot finish park in the
   load queue and replay on their wake event.
+- Reclaim after a floor raise or a cap cut: the allocator finds the youngest
+  uncommitted LQ or SQ entries of the thread that holds the other thread's floor
+  reserve and asks the core to replay from the oldest of them.
+- Twenty 64-bit event counters per thread that count every event of a cycle and
+  read as one snapshot.
 - Byte-mask forwarding from the youngest older store of the thread, searched in the
   store queue and then the committed store buffer (six line-granular entries per
   thread), with data-wait, partial-overlap and 4 KiB alias stalls.
@@ -97,7 +102,9 @@ build unless the row says otherwise.
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
-| Allocator bound proof | proved | undecided within 5 minutes (fails) | `make formal` |
+| Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
+| Reclaim search proof, 3 entries | proved | proved, unbounded | `make formal` |
+| Allocator floor bound with reclaim, bounded check to depth 80 | passes | undecided within 5 minutes (fails) | `make formal` |
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
 
@@ -157,10 +164,10 @@ Targets and checks not met, and weaknesses found:
   every load of that index waits.
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
-
-- The allocator proofs of `make formal` do not finish within their
-  five-minute budget, so `make formal` fails. The SQ forwarding proof holds
-  only at four entries; at eight it timed out.
+- The bounded check of the 64-cycle floor bound in `make formal` does not
+  get past depth 67 within its five-minute budget, so `make formal` fails.
+  The allocator safety proof holds only at two LQ, nine SQ and two MSHR
+  entries, and the SQ forwarding proof only at four entries.
 - The full design misses 400 MHz before placement. `make synth` on
   `tky_lsu`, run on an earlier revision of this RTL (before the memory-side
   and allocator fixes), gave 447,868 cells, 54,635 flops, 82 macros,
