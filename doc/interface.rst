@@ -838,9 +838,9 @@ n   Name                      Counts
 ``RPL_RECLAIM`` counts the reclaim replays that reach the replay port, and
 ``RECLAIM_REQ`` every request that the allocator raises. A request that
 names an operation which is already pending, or that loses to an older
-replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 4, 5,
-8 to 13, 15 and 16 stay at zero because the units that raise those events are
-not built (see `Limits of this release`_).
+replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 5, 8,
+10 to 13, 15 and 16 stay at zero because the units that raise those events are
+not built or do not report them yet (see `Limits of this release`_).
 
 Sharing between threads
 -----------------------
@@ -856,9 +856,9 @@ raise or a cap cut can leave the other thread holding entries that the
 thread below its floor needs. The allocator then raises a replay request
 with cause reclaim for the holding thread's youngest uncommitted LQ or SQ
 entries, exactly enough of them to cover the shortfall, and the thread below
-its floor gets its credit once you flush them. The bound assumes that you
-flush the holding thread from ``m_rpl_rob`` within 16 cycles of the request
-first appearing or moving older.
+its floor gets its credit once you flush them. The bound assumes the flush
+response time of `Replay request`_ (16 cycles), and the steps add up as
+follows.
 
 =============================================  ======================
 Step                                           Cycles, at most
@@ -878,7 +878,10 @@ starts when the first ends, which adds up to 18 cycles, and the whole stays
 within 64. A search runs on through a flush of the holding thread. A new
 search starts only six cycles after such a flush, once the freed entries are
 counted, so a flush that frees fewer entries than asked for is followed by a
-new request. Every LQ entry is uncommitted. A thread holds
+new request. A search during which the holding thread dispatched is dropped
+and repeated, because a flush would also take the new entries. The holding
+thread can only dispatch once the shortfall is gone. Every LQ entry is
+uncommitted. A thread holds
 at most eight committed SQ entries, which is why an SQ floor may be at most
 ``SQ_DEPTH`` - 8, and why a reclaim can always free an SQ entry.
 

@@ -30,12 +30,13 @@ TESTS = {
                 "trace_replay", "throughput", "litmus_message_passing", "litmus_message_passing_fenced",
                 "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
-                "victim_throughput", "victim_throughput_capped", "violation_e1", "violation_e2",
+                "victim_throughput", "victim_throughput_capped", "partition_floor_latency",
+                "partition_floor_raise", "violation_e1", "violation_e2",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
-                "controls_effect", "partition_floor_latency", "amo_all_ops", "amo_counter_two_threads",
+                "controls_effect", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
@@ -55,8 +56,6 @@ TESTS = {
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
 # simulator and would take the tests after it down too
-FLOOR_ISSUE = ("a thread below a raised LQ floor waits more than 64 cycles for a credit, because the other "
-               "thread's entries are not reclaimed")
 ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedence over its store set, so a load "
                "that violated once waits for every older store until the next clear: the early-issue share is "
                "65.1% default and 63.5% small against 85%, with 1.05 and 0.99 replays per 1,000 loads")
@@ -73,11 +72,9 @@ SPECULATION_TESTS = {
     "lap_fence_block": LAP_ATOMIC_ISSUE,
 }
 RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
-COUNTER_ISSUE = ("the twenty-counter map with a 0x100 thread stride is not built; the eight counters count at most "
-                 "one event per cycle, so two loads or two stores of a thread in one cycle count once, and the "
-                 "store-commit counter also counts committed fences")
+COUNTER_ISSUE = ("the load, store and snoop counts match, but AMO, LR and SC are not executed, so the store queue "
+                 "checker stops the run at the first atomic of the AMO and SC phase")
 KNOWN_ISSUES = {
-    ("default", "partition_floor_raise"): FLOOR_ISSUE,
     ("default", "reclaim_random"): RECLAIM_ISSUE,
     ("default", "counters_exact"): COUNTER_ISSUE,
     ("small", "counters_exact"): COUNTER_ISSUE,
