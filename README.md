@@ -164,6 +164,17 @@ Targets and checks not met, and weaknesses found:
   every load of that index waits.
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
+- The reclaim units keep their own copy of the thread and ROB index of every
+  LQ and SQ entry (about 900 flops at the default sizes) instead of reading
+  them from the queues.
+- A reclaim request reaches `m_rpl_valid` two cycles after its search last
+  saw the named entry live. If the core commits that load or store in those
+  two cycles, the request names an operation that has already left, and the
+  flush takes more of the thread's operations than the shortfall needs.
+- One search runs per pool at a time, so a shortfall that appears while a
+  search for an earlier one runs waits up to 18 cycles for it. The bound in
+  `doc/interface.rst` allows for one such wait, and relies on the credit
+  that the earlier request frees to end the wait before a third search.
 - The bounded check of the 64-cycle floor bound in `make formal` does not
   get past depth 67 within its five-minute budget, so `make formal` fails.
   The allocator safety proof holds only at two LQ, nine SQ and two MSHR
