@@ -444,8 +444,9 @@ simulation of that module as well.
      - 2 LQ, 9 SQ, 2 MSHR entries
      - Bounded, depth 80
 
-The 64-cycle floor bound is a bounded check. You should read it together
-with two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
+The bounded check of the 64-cycle floor bound does not finish within its
+five minutes, so ``make formal`` fails on it. Until it does, the bound rests
+on the proved reclaim search and on two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
 ``tky_alloc_sva`` fail any simulation in which a thread below its LQ or SQ
 floor goes 65 cycles without a credit, and the allocator unit tests answer
 every reclaim request with a flush after a random 1 to 16 cycles and check
