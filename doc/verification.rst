@@ -440,13 +440,17 @@ simulation of that module as well.
    * - ``tky_alloc_bound`` safety
      - 2 LQ, 9 SQ, 2 MSHR entries
      - Unbounded, k-induction at depth 3
+   * - ``tky_alloc_bound`` credit
+     - 2 LQ, 9 SQ, 2 MSHR entries
+     - Unbounded, k-induction at depth 8
    * - ``tky_alloc_bound`` floor
      - 2 LQ, 9 SQ, 2 MSHR entries
      - Bounded, depth 80
 
 The bounded check of the 64-cycle floor bound does not finish within its
 five minutes, so ``make formal`` fails on it. Until it does, the bound rests
-on the proved reclaim search and on two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
+on an argument from the proved search and credit response, which
+``dv/formal/README.rst`` gives, and on two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
 ``tky_alloc_sva`` fail any simulation in which a thread below its LQ or SQ
 floor goes 65 cycles without a credit, and the allocator unit tests answer
 every reclaim request with a flush after a random 1 to 16 cycles and check

@@ -6,7 +6,7 @@ SBY          ?= sby
 
 # Proof file and task, one target each
 PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover tky_alloc_reclaim.prove tky_alloc_reclaim.cover \
-          tky_alloc_bound.safety tky_alloc_bound.cover tky_alloc_bound.floor
+          tky_alloc_bound.safety tky_alloc_bound.credit tky_alloc_bound.cover tky_alloc_bound.floor
 
 .PHONY: formal $(PROOFS)
 

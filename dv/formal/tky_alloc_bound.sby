@@ -1,11 +1,14 @@
 [tasks]
 safety
+credit
 floor
 cover
 
 [options]
 safety: mode prove
 safety: depth 3
+credit: mode prove
+credit: depth 8
 floor: mode bmc
 floor: depth 80
 cover: mode cover
@@ -13,13 +16,15 @@ cover: depth 12
 
 [engines]
 safety: smtbmc yices
+credit: smtbmc yices
 cover: smtbmc yices
 floor: abc bmc3
 
 [script]
 safety: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+credit: read_slang -DFORMAL -DTKY_CREDIT_PROOF -DTKY_PART_CHANGE -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 cover: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
-floor: read_slang -DFORMAL -DTKY_FLOOR_PROOF -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+floor: read_slang -DFORMAL -DTKY_FLOOR_PROOF -DTKY_PART_CHANGE -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 prep -top tky_alloc
 
 [files]

@@ -396,6 +396,37 @@ module tky_alloc_formal_sva #(
     end
   end
 
+  // Count the cycles a thread below its floor waits without a credit while the pool is not short
+  localparam [3:0] CALM_BOUND = 4'd5;
+
+  reg [3:0] lq_calm[0:1];
+  reg [3:0] sq_calm[0:1];
+  reg [1:0] lq_short;
+  reg [1:0] sq_short;
+  reg calm_ok;
+
+  always @(*) begin : shortage
+    integer t;
+    calm_ok = 1'b1;
+    for (t = 0; t < 2; t = t + 1) begin
+      lq_short[t] = (lq_floor[t] > lq_used[t]) &&
+          (lq_floor[t] - lq_used[t] > LQ_DEPTH - lq_used[0] - lq_used[1]);
+      sq_short[t] = (sq_floor[t] > sq_used[t]) &&
+          (sq_floor[t] - sq_used[t] > SQ_DEPTH - sq_used[0] - sq_used[1]);
+      if ((lq_calm[t] > CALM_BOUND) || (sq_calm[t] > CALM_BOUND)) calm_ok = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin : calm_count
+    integer t;
+    for (t = 0; t < 2; t = t + 1) begin
+      if (!rst_n || !lq_below[t] || (lq_credit[t] != 0) || lq_short[t]) lq_calm[t] <= 4'd0;
+      else if (lq_calm[t] != 4'hF) lq_calm[t] <= lq_calm[t] + 4'd1;
+      if (!rst_n || !sq_below[t] || (sq_credit[t] != 0) || sq_short[t]) sq_calm[t] <= 4'd0;
+      else if (sq_calm[t] != 4'hF) sq_calm[t] <= sq_calm[t] + 4'd1;
+    end
+  end
+
   // Core model: ROB order per thread, and a flush that answers every reclaim request
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam [4:0] FLUSH_BOUND = 5'd17;
@@ -605,7 +636,7 @@ module tky_alloc_formal_sva #(
 
   always @(*) begin
     assume (env_part_ok);
-`ifdef TKY_FLOOR_PROOF
+`ifdef TKY_PART_CHANGE
     if (start_count != 2'd0 && part_changed) assume (!part_change);
 `else
     if (start_count != 2'd0) begin
@@ -648,6 +679,11 @@ module tky_alloc_formal_sva #(
     if (armed) begin
 `ifdef TKY_FLOOR_PROOF
       assert (floor_ok);
+`elsif TKY_CREDIT_PROOF
+      assert (calm_ok);
+      assert (offer_ok);
+      assert (commit_limit_ok);
+      assert (pool_ok);
 `else
       assert (credit_ok);
       assert (offer_ok);

@@ -104,6 +104,7 @@ build unless the row says otherwise.
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
 | Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
 | Reclaim search proof, 3 entries | proved | proved, unbounded | `make formal` |
+| Credit within 6 cycles for a thread below its floor with enough free entries, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
 | Allocator floor bound with reclaim, bounded check to depth 80 | passes | undecided within 5 minutes (fails) | `make formal` |
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
