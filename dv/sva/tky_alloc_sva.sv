@@ -34,6 +34,7 @@ module tky_alloc_sva #(
 
   // A thread below its floor gets a credit within this many cycles
   localparam int FLOOR_BOUND = 64;
+  localparam int CALM_BOUND = 5;
 
   // Arm the checks at the first reset because inputs are random before it
   logic armed;
@@ -160,6 +161,7 @@ module tky_alloc_sva #(
     assert property (@(posedge clk) disable iff (!rst_n || !armed) $stable(
         part_lq_floor
     ) && credit_t > 0 |-> LQ_DEPTH - lq_used[0] - lq_used[1] - credit_t >= deficit_other);
+
     // Count the cycles a thread below its floor goes without a credit
     int   lq_starve;
     int   sq_starve;
@@ -182,6 +184,31 @@ module tky_alloc_sva #(
     assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_starve <= FLOOR_BOUND);
     a_sq_floor_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_starve <= FLOOR_BOUND);
+
+    // A thread below its floor with enough free entries gets a credit within six cycles
+    int   lq_calm;
+    int   sq_calm;
+    logic lq_short;
+    logic sq_short;
+    assign lq_short = int'(part_lq_floor[gt*`TKY_CNT_W+:`TKY_CNT_W]) - lq_used[gt] >
+        LQ_DEPTH - lq_used[0] - lq_used[1];
+    assign sq_short = int'(part_sq_floor[gt*`TKY_CNT_W+:`TKY_CNT_W]) - sq_used[gt] >
+        SQ_DEPTH - sq_used[0] - sq_used[1];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lq_calm <= 0;
+        sq_calm <= 0;
+      end else begin
+        lq_calm <= (lq_below && credit_t == 0 && !lq_short) ? lq_calm + 1 : 0;
+        sq_calm <= (sq_below && !s_disp_st_credit[gt] && !sq_short) ? sq_calm + 1 : 0;
+      end
+    end
+
+    a_lq_credit_response :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_calm <= CALM_BOUND);
+    a_sq_credit_response :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_calm <= CALM_BOUND);
 
     if (gt >= THREADS) begin : g_absent
       a_absent_idle :
