@@ -71,7 +71,9 @@ SPECULATION_TESTS = {
     "lap_cross_context": LAP_ISSUE,
     "lap_fence_block": LAP_ATOMIC_ISSUE,
 }
-RECLAIM_ISSUE = "there is no reclaim replay, so a thread below a raised floor can wait past 64 cycles for a credit"
+RECLAIM_ISSUE = ("every thread below its floor gets a credit within 31 cycles and every operation completes, but "
+                 "the flush of the L1 at the end of the test does not finish within 5,000 cycles, for a cause "
+                 "not yet found")
 COUNTER_ISSUE = ("the load, store and snoop counts match, but AMO, LR and SC are not executed, so the store queue "
                  "checker stops the run at the first atomic of the AMO and SC phase")
 KNOWN_ISSUES = {

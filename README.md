@@ -143,6 +143,15 @@ Features not built in this release, each also in `doc/interface.rst`:
   builds. `lap_snoop_wrong_address` passes, but without launches it checks
   only a snoop between two same-address loads, not the wrong-address launch
   it is written for.
+- `reclaim_random` is an expected failure. Its 60 random floor and cap
+  changes under misses, late store addresses and held ownership keep every
+  wait below a floor within 31 cycles and every operation completes, but the
+  flush of the L1 at the end of the test does not finish within 5,000
+  cycles. The cause has not been found.
+- `counters_exact` is an expected failure. Every counter matches after the
+  load, store and snoop phase on the default build, two events of a thread
+  in one cycle included, but the AMO and SC phase stops at the store queue
+  checker because atomics are not executed.
 - A raised MSHR floor that misses in flight leave no room for is only shown
   in `STATUS` until room appears, so the 64-cycle floor bound does not cover
   MSHRs.
