@@ -149,7 +149,7 @@ Features not built in this release, each also in `doc/interface.rst`:
   flush of the L1 at the end of the test does not finish within 5,000
   cycles. The cause has not been found.
 - `counters_exact` is an expected failure. Every counter matches after the
-  load, store and snoop phase on the default build, two events of a thread
+  load, store and snoop phase on both builds, two events of a thread
   in one cycle included, but the AMO and SC phase stops at the store queue
   checker because atomics are not executed.
 - A raised MSHR floor that misses in flight leave no room for is only shown
