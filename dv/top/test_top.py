@@ -72,8 +72,8 @@ SPECULATION_TESTS = {
     "lap_fence_block": LAP_ATOMIC_ISSUE,
 }
 RECLAIM_ISSUE = ("every thread below its floor gets a credit within 31 cycles and every operation completes, but "
-                 "the flush of the L1 at the end of the test does not finish within 5,000 cycles, for a cause "
-                 "not yet found")
+                 "the flush of the L1 at the end of the test, which snoops the valid lines one at a time, still "
+                 "has 118 lines to go at its limit of 5,000 cycles")
 COUNTER_ISSUE = ("the load, store and snoop counts match, but AMO, LR and SC are not executed, so the store queue "
                  "checker stops the run at the first atomic of the AMO and SC phase")
 KNOWN_ISSUES = {
