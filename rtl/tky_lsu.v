@@ -1469,13 +1469,20 @@ module tky_lsu #(
 
   // Tie off the events of units not built yet, which their owners will drive
   wire [`TKY_MAX_THREADS*2-1:0] ld_early_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
-  wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] lap_mispred_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] amo_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
 
   wire snoop_taken = s_l2_snp_valid && s_l2_snp_ready;
+
+  // Count the loads the dependence predictor holds back, per thread
+  wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count;
+
+  assign mdp_held_count[1:0] =
+      {1'b0, mdp_evt_hold[0] && !mdp_evt_hold_tid[0]} + {1'b0, mdp_evt_hold[1] && !mdp_evt_hold_tid[1]};
+  assign mdp_held_count[3:2] =
+      {1'b0, mdp_evt_hold[0] && mdp_evt_hold_tid[0]} + {1'b0, mdp_evt_hold[1] && mdp_evt_hold_tid[1]};
 
   function automatic [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] thread_events;
     input thread;
