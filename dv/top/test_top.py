@@ -71,9 +71,9 @@ SPECULATION_TESTS = {
     "lap_cross_context": LAP_ISSUE,
     "lap_fence_block": LAP_ATOMIC_ISSUE,
 }
-RECLAIM_ISSUE = ("every thread below its floor gets a credit within 31 cycles and every operation completes, but "
+RECLAIM_ISSUE = ("every thread below its floor gets a credit within 26 cycles and every operation completes, but "
                  "the flush of the L1 at the end of the test, which snoops the valid lines one at a time, still "
-                 "has 118 lines to go at its limit of 5,000 cycles")
+                 "has lines to go at its limit of 5,000 cycles (118 of them in an earlier run)")
 COUNTER_ISSUE = ("the load, store and snoop counts match, but AMO, LR and SC are not executed, so the store queue "
                  "checker stops the run at the first atomic of the AMO and SC phase")
 KNOWN_ISSUES = {
