@@ -839,8 +839,8 @@ n   Name                      Counts
 ``RECLAIM_REQ`` every request that the allocator raises. A request that
 names an operation which is already pending, or that loses to an older
 replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 5, 8,
-10, 12, 13, 15 and 16 stay at zero because the units that raise those events
-are not built or do not report them yet (see `Limits of this release`_).
+10, 12 and 13 stay at zero because the units that raise those events are not
+built or do not report them yet (see `Limits of this release`_).
 
 Sharing between threads
 -----------------------

@@ -4,7 +4,6 @@
 // The counter event list has no predictor events yet, so the predictor's event pulses have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'mdp_evt_*"
 
-
 // The violation search and the load-load ordering search are not built, so their inputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'srch_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ldord_*"
@@ -12,11 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ldord_*"
 // Every atomic runs after the older stores have drained and holds younger loads until it
 // completes, so it acts as if both aq and rl were set and the bits have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
-
-// The atomic writes, the oldest incomplete fence, AMO or LR, and the atomic events are exports for
-// the load-load ordering search and the counters, which do not read them yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'evt_amo'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'evt_sc_fail'*"
 
 // SFENCE.VMA needs only the VPN bits of its address
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_sfence_va'*"

@@ -1471,10 +1471,12 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS*2-1:0] ld_early_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
   wire [`TKY_MAX_THREADS*2-1:0] lap_mispred_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
-  wire [`TKY_MAX_THREADS*2-1:0] amo_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
-  wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
 
   wire snoop_taken = s_l2_snp_valid && s_l2_snp_ready;
+
+  // Count AMOs and failed SCs, at most one of each per thread and cycle
+  wire [`TKY_MAX_THREADS*2-1:0] amo_count = {1'b0, evt_amo[1], 1'b0, evt_amo[0]};
+  wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {1'b0, evt_sc_fail[1], 1'b0, evt_sc_fail[0]};
 
   // Count the loads the dependence predictor holds back, per thread
   wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count;
