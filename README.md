@@ -146,15 +146,14 @@ Features not built in this release, each also in `doc/interface.rst`:
 - `reclaim_random` is an expected failure. Its 60 random floor and cap
   changes under misses, late store addresses and held ownership keep every
   wait below a floor within 26 cycles and every operation completes, but the
-  flush of the L1 at the end of the test, which snoops the valid lines one at
-  a time, still has lines to go at its limit of 5,000 cycles (118 of them in
-  an earlier run). Whether the
-  limit is too short for a full cache or the snoops are slower than they
-  should be has not been found.
+  flush of the L1 at the end of the test, which snoops the valid lines one
+  at a time, still has lines to go at its limit of 5,000 cycles (118 of them
+  in an earlier run). Whether the limit is too short for a full cache or the
+  snoops are slower than they should be has not been found.
 - `counters_exact` is an expected failure. Every counter matches after the
-  load, store and snoop phase on both builds, two events of a thread
-  in one cycle included, but the AMO and SC phase stops at the store queue
-  checker because atomics are not executed.
+  load, store and snoop phase on both builds, two events of a thread in one
+  cycle included, but the AMO and SC phase stops at the store queue checker
+  because atomics are not executed.
 - A raised MSHR floor that misses in flight leave no room for is only shown
   in `STATUS` until room appears, so the 64-cycle floor bound does not cover
   MSHRs.
