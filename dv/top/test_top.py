@@ -31,7 +31,7 @@ TESTS = {
                 "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
                 "victim_throughput", "victim_throughput_capped", "partition_floor_latency",
-                "partition_floor_raise", "violation_e1", "violation_e2",
+                "partition_floor_raise", "counters_exact", "violation_e1", "violation_e2",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
@@ -41,7 +41,7 @@ TESTS = {
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
                 "lap_snoop_wrong_address"],
-    "small": ["smoke", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
+    "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
@@ -74,12 +74,8 @@ SPECULATION_TESTS = {
 RECLAIM_ISSUE = ("every thread below its floor gets a credit within 26 cycles and every operation completes, but "
                  "the flush of the L1 at the end of the test, which snoops the valid lines one at a time, still "
                  "has lines to go at its limit of 5,000 cycles (118 of them in an earlier run)")
-COUNTER_ISSUE = ("the load, store and snoop counts match, but AMO, LR and SC are not executed, so the store queue "
-                 "checker stops the run at the first atomic of the AMO and SC phase")
 KNOWN_ISSUES = {
     ("default", "reclaim_random"): RECLAIM_ISSUE,
-    ("default", "counters_exact"): COUNTER_ISSUE,
-    ("small", "counters_exact"): COUNTER_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})

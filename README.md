@@ -150,10 +150,6 @@ Features not built in this release, each also in `doc/interface.rst`:
   at a time, still has lines to go at its limit of 5,000 cycles (118 of them
   in an earlier run). Whether the limit is too short for a full cache or the
   snoops are slower than they should be has not been found.
-- `counters_exact` is an expected failure. Every counter matches after the
-  load, store and snoop phase on both builds, two events of a thread in one
-  cycle included, but the AMO and SC phase stops at the store queue checker
-  because atomics are not executed.
 - A raised MSHR floor that misses in flight leave no room for is only shown
   in `STATUS` until room appears, so the 64-cycle floor bound does not cover
   MSHRs.
