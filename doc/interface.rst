@@ -838,8 +838,8 @@ n   Name                      Counts
 ``RPL_RECLAIM`` counts the reclaim replays that reach the replay port, and
 ``RECLAIM_REQ`` every request that the allocator raises. A request that
 names an operation which is already pending, or that loses to an older
-replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 5, 8,
-10, 12 and 13 stay at zero because the units that raise those events are not
+replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 8, 10,
+12 and 13 stay at zero because the units that raise those events are not
 built or do not report them yet (see `Limits of this release`_).
 
 Sharing between threads

@@ -153,9 +153,9 @@ Features not built in this release, each also in `doc/interface.rst`:
 - A raised MSHR floor that misses in flight leave no room for is only shown
   in `STATUS` until room appears, so the 64-cycle floor bound does not cover
   MSHRs.
-- Counters 5, 8, 10, 12 and 13 (load-load and address replays, early loads,
-  predicted launches and mispredictions) stay at zero because the units that
-  raise them are not built or do not report the event yet.
+- Counters 8, 10, 12 and 13 (address replays, early loads, predicted
+  launches and mispredictions) stay at zero because the units that raise them
+  are not built or do not report the event yet.
 
 Targets and checks not met, and weaknesses found:
 
