@@ -48,7 +48,7 @@ Testbenches
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
    * - ``dv/unit/alloc``
      - ``tky_alloc``
-     - Credits, floors and caps, store-commit ready
+     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, the 64-cycle floor bound
    * - ``dv/unit/dtlb``
      - ``tky_dtlb``
      - Lookups, permissions, installs, SFENCE.VMA
@@ -57,7 +57,7 @@ Testbenches
      - Walk merging, two slots, cancel on SFENCE.VMA
    * - ``dv/unit/csr``
      - ``tky_csr``
-     - Register map, refused writes, counters
+     - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot
    * - ``dv/unit/l1_arrays``
      - Tag, data and state arrays
      - Both RAM builds against array models
@@ -415,6 +415,46 @@ waiting behind it; an AMO whose lock has run out reads again before it
 writes; an atomic uses the drain's ownership path and waits on the MSHR's
 fill like a drain; and an errored ownership fill ends the atomic without a
 lock.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks of ``dv/formal``, which
+``dv/formal/README.rst`` describes. Each property is also a concurrent
+assertion in the bound checker of its module, so it is checked in every
+simulation of that module as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Task
+     - Sizes
+     - Kind
+   * - ``tky_sq_fwd`` prove
+     - 4 SQ entries
+     - Unbounded, k-induction
+   * - ``tky_alloc_reclaim`` prove
+     - 3 entries
+     - Unbounded, k-induction at depth 4
+   * - ``tky_alloc_bound`` safety
+     - 2 LQ, 9 SQ, 2 MSHR entries
+     - Unbounded, k-induction at depth 3
+   * - ``tky_alloc_bound`` credit
+     - 2 LQ, 9 SQ, 2 MSHR entries
+     - Unbounded, k-induction at depth 8
+   * - ``tky_alloc_bound`` floor
+     - 2 LQ, 9 SQ, 2 MSHR entries
+     - Bounded, depth 80
+
+The bounded check of the 64-cycle floor bound does not finish within its
+five minutes, so ``make formal`` fails on it. Until it does, the bound rests
+on an argument from the proved search and credit response, which
+``dv/formal/README.rst`` gives, and on two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
+``tky_alloc_sva`` fail any simulation in which a thread below its LQ or SQ
+floor goes 65 cycles without a credit, and the allocator unit tests answer
+every reclaim request with a flush after a random 1 to 16 cycles and check
+each request against a model of the entries.
 
 Design review coverage
 ----------------------

@@ -198,6 +198,7 @@ module tky_lsu #(
   wire [3:0] sq_cmt_count_t0;
   wire [3:0] sq_cmt_count_t1;
   wire [`TKY_MAX_THREADS-1:0] mshr_floor_pending;
+  wire [`TKY_MAX_THREADS*2-1:0] store_cmt_count;
 
   // Partition controls
   wire [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor;
@@ -209,8 +210,8 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS*4-1:0] ssbd;
   wire [31:0] clear_interval;
   wire [`TKY_MAX_THREADS*4-1:0] ctx_flush;
-  wire [`TKY_CNT_EVENTS-1:0] evt_t0;
-  wire [`TKY_CNT_EVENTS-1:0] evt_t1;
+  wire [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] evt_t0;
+  wire [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] evt_t1;
 
   // SQ status
   wire [SQ_DEPTH-1:0] sq_valid_vec;
@@ -579,8 +580,11 @@ module tky_lsu #(
       .rst_n             (rst_n),
       .s_disp_ld_valid   (s_disp_ld_valid),
       .s_disp_ld_tid     (s_disp_ld_tid),
+      .s_disp_ld_rob     (s_disp_ld_rob),
       .s_disp_st_valid   (s_disp_st_valid),
       .s_disp_st_tid     (s_disp_st_tid),
+      .s_disp_st_rob     (s_disp_st_rob),
+      .s_disp_st_op      (s_disp_st_op),
       .s_disp_ld_lq_idx  (disp_ld_lq_idx),
       .s_disp_st_sq_idx  (disp_st_sq_idx),
       .s_disp_ld_credit  (s_disp_ld_credit),
@@ -594,6 +598,10 @@ module tky_lsu #(
       .sq_cmt_count_t0   (sq_cmt_count_t0),
       .sq_cmt_count_t1   (sq_cmt_count_t1),
       .s_stcmt_ready     (s_stcmt_ready),
+      .s_flush_valid     (s_flush_valid),
+      .recl_cand_valid   (recl_cand_valid),
+      .recl_cand_rob     (recl_cand_rob),
+      .store_cmt_count   (store_cmt_count),
       .mshr_used         (mshr_used),
       .mshr_credit       (mshr_credit),
       .mshr_floor_pending(mshr_floor_pending),
@@ -1236,9 +1244,6 @@ module tky_lsu #(
       .ldld_evt         (ldld_evt)
   );
 
-  // Reclaim is not connected in this release
-  assign recl_cand_valid = {`TKY_MAX_THREADS{1'b0}};
-  assign recl_cand_rob   = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
 
   // Replay request port
   tky_rpl #(
@@ -1582,42 +1587,76 @@ module tky_lsu #(
       .csb_empty             (csb_empty)
   );
 
-  // Event counts per thread
-  wire [(1<<`TKY_SQ_IDX_W)-1:0] sq_tid_wide = {
-    {((1 << `TKY_SQ_IDX_W) - SQ_DEPTH) {1'b0}}, sq_tid_vec
-  };
+  // Tie off the early-issue event, which no unit reports yet
+  wire [`TKY_MAX_THREADS*2-1:0] ld_early_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
 
-  function automatic [`TKY_CNT_EVENTS-1:0] thread_events;
+  // Count predicted launches and address mispredictions per thread
+  wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count;
+  wire [`TKY_MAX_THREADS*2-1:0] lap_mispred_count;
+
+  assign lap_launch_count[1:0] = {1'b0, lap_evt_launch_valid[0] && !lap_evt_launch_tid[0]} +
+      {1'b0, lap_evt_launch_valid[1] && !lap_evt_launch_tid[1]};
+  assign lap_launch_count[3:2] = {1'b0, lap_evt_launch_valid[0] && lap_evt_launch_tid[0]} +
+      {1'b0, lap_evt_launch_valid[1] && lap_evt_launch_tid[1]};
+  assign lap_mispred_count[1:0] = {1'b0, lap_evt_mis_valid[0] && !lap_evt_mis_tid[0]} +
+      {1'b0, lap_evt_mis_valid[1] && !lap_evt_mis_tid[1]};
+  assign lap_mispred_count[3:2] = {1'b0, lap_evt_mis_valid[0] && lap_evt_mis_tid[0]} +
+      {1'b0, lap_evt_mis_valid[1] && lap_evt_mis_tid[1]};
+
+  wire snoop_taken = s_l2_snp_valid && s_l2_snp_ready;
+
+  // Count AMOs and failed SCs, at most one of each per thread and cycle
+  wire [`TKY_MAX_THREADS*2-1:0] amo_count = {1'b0, evt_amo[1], 1'b0, evt_amo[0]};
+  wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {1'b0, evt_sc_fail[1], 1'b0, evt_sc_fail[0]};
+
+  // Count the loads the dependence predictor holds back, per thread
+  wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count;
+
+  assign mdp_held_count[1:0] =
+      {1'b0, mdp_evt_hold[0] && !mdp_evt_hold_tid[0]} + {1'b0, mdp_evt_hold[1] && !mdp_evt_hold_tid[1]};
+  assign mdp_held_count[3:2] =
+      {1'b0, mdp_evt_hold[0] && mdp_evt_hold_tid[0]} + {1'b0, mdp_evt_hold[1] && mdp_evt_hold_tid[1]};
+
+  function automatic [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] thread_events;
     input thread;
+    reg [1:0] thread_id;
     begin
+      thread_id = {1'b0, thread};
       thread_events = {
-        evt_walk[thread],
-        ld_event(ld_evt_fwd, thread),
-        1'b0,
-        1'b0,
-        drain_retry_mshr_valid & (drain_retry_tid == thread),
-        ld_event(ld_evt_miss, thread),
-        store_commit_event(thread),
-        ld_event(ld_evt_done, thread)
+        {1'b0, !s_disp_st_credit[thread]},
+        {1'b0, s_disp_ld_credit[thread_id*2+:2] == 2'd0},
+        {1'b0, recl_cand_valid[thread]},
+        sc_fail_count[thread_id*2+:2],
+        amo_count[thread_id*2+:2],
+        {1'b0, snoop_taken},
+        lap_mispred_count[thread_id*2+:2],
+        lap_launch_count[thread_id*2+:2],
+        mdp_held_count[thread_id*2+:2],
+        ld_early_count[thread_id*2+:2],
+        {1'b0, rpl_evt[thread_id*4+3]},
+        {1'b0, rpl_evt[thread_id*4+2]},
+        {1'b0, evt_walk[thread]},
+        ld_count(ld_evt_fwd, thread),
+        {1'b0, rpl_evt[thread_id*4+1]},
+        {1'b0, rpl_evt[thread_id*4+0]},
+        {1'b0, drain_retry_mshr_valid & (drain_retry_tid == thread)},
+        ld_count(ld_evt_miss, thread),
+        store_cmt_count[thread_id*2+:2],
+        ld_count(ld_evt_done, thread)
       };
     end
   endfunction
 
-  function automatic ld_event;
+  // Count the load pipes that report an event for the thread
+  function automatic [1:0] ld_count;
     input [1:0] pulses;
     input thread;
     begin
-      ld_event = (pulses[0] & (ld_evt_tid[0] == thread)) | (pulses[1] & (ld_evt_tid[1] == thread));
+      ld_count = {1'b0, pulses[0] & (ld_evt_tid[0] == thread)} +
+          {1'b0, pulses[1] & (ld_evt_tid[1] == thread)};
     end
   endfunction
 
-  function automatic store_commit_event;
-    input thread;
-    begin
-      store_commit_event = (s_stcmt_valid[0] & (sq_tid_wide[s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W]] == thread))
-                         | (s_stcmt_valid[1] & (sq_tid_wide[s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]] == thread));
-    end
-  endfunction
 
   assign evt_t0 = thread_events(1'b0);
   assign evt_t1 = thread_events(1'b1);
@@ -1652,8 +1691,8 @@ module tky_lsu #(
       .store_err_valid   (store_err_valid),
       .store_err_tid     (drain_error_tid),
       .store_err_line    (store_err_line),
-      .evt_t0            (evt_t0),
-      .evt_t1            (evt_t1),
+      .evt_count_t0      (evt_t0),
+      .evt_count_t1      (evt_t1),
       .err_irq           (err_irq)
   );
 

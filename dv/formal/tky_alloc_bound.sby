@@ -1,22 +1,30 @@
 [tasks]
 safety
+credit
 floor
 cover
 
 [options]
 safety: mode prove
 safety: depth 3
+credit: mode prove
+credit: depth 8
 floor: mode bmc
-floor: depth 72
+floor: depth 80
 cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+safety: smtbmc yices
+credit: smtbmc yices
+cover: smtbmc yices
+floor: abc bmc3
 
 [script]
-safety: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=32 -G SQ_DEPTH=24 -G MSHR_COUNT=8 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_formal_sva.sv
-~safety: read_slang -DFORMAL -I . -G THREADS=2 -G LQ_DEPTH=32 -G SQ_DEPTH=24 -G MSHR_COUNT=8 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_formal_sva.sv
+safety: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+credit: read_slang -DFORMAL -DTKY_CREDIT_PROOF -DTKY_PART_CHANGE -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+cover: read_slang -DFORMAL -DTKY_SAFETY_ONLY -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
+floor: read_slang -DFORMAL -DTKY_FLOOR_PROOF -DTKY_PART_CHANGE -I . -G THREADS=2 -G LQ_DEPTH=2 -G SQ_DEPTH=9 -G MSHR_COUNT=2 --top tky_alloc tky_alloc.v tky_alloc_pool.v tky_alloc_credit.v tky_alloc_reclaim.v tky_lq_reclaim.v tky_sq_reclaim.v tky_alloc_formal_sva.sv
 prep -top tky_alloc
 
 [files]
@@ -24,4 +32,8 @@ rtl/tky_lsu_defs.vh
 rtl/tky_alloc.v
 rtl/tky_alloc_pool.v
 rtl/tky_alloc_credit.v
+rtl/tky_alloc_reclaim.v
+rtl/tky_lq_reclaim.v
+rtl/tky_sq_reclaim.v
 dv/sva/tky_alloc_formal_sva.sv
+

@@ -33,6 +33,11 @@ on ASAP7.
   loads after a flush. A steady-state load is launched on its predicted address in a
   pipe slot that no issue or replay takes, and completes without a second access
   when its issued address matches.
+- Reclaim after a floor raise or a cap cut: the allocator finds the youngest
+  uncommitted LQ or SQ entries of the thread that holds the other thread's floor
+  reserve and asks the core to replay from the oldest of them.
+- Twenty 64-bit event counters per thread that count every event of a cycle and
+  read as one snapshot.
 - Byte-mask forwarding from the youngest older store of the thread, searched in the
   store queue and then the committed store buffer (six line-granular entries per
   thread), with data-wait, partial-overlap and 4 KiB alias stalls.
@@ -97,13 +102,16 @@ build unless the row says otherwise.
 | Loads per cycle, single-thread L1-resident stream | at least 1.8 | 1.86 | `make test` (`dv/top`, `throughput`) |
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
 | Victim load throughput beside an adversary, share of its solo figure | at least 40% | 44% (0.873 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
-| Wait of a thread below its LQ floor after a floor raise | at most 64 cycles | 51 cycles, and 187 cycles with a raised floor (missed, see known issues) | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
+| Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 36 (LQ) and 35 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 65.1% of 14,555 loads (missed, see known issues); 63.5% of 15,034 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
-| Allocator bound proof | proved | undecided within 5 minutes (fails) | `make formal` |
+| Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
+| Reclaim search proof, 3 entries | proved | proved, unbounded | `make formal` |
+| Credit within 6 cycles for a thread below its floor with enough free entries, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
+| Allocator floor bound with reclaim, bounded check to depth 80 | passes | undecided within 5 minutes (fails) | `make formal` |
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
 
@@ -164,14 +172,6 @@ value for the RV64 programs in `dv/tests/cases`.
 
 Features not built in this release, each also in `doc/interface.rst`:
 
-- `trace_replay` is an expected failure on the default build. The
-  top-level environment's predictor model keeps a youngest instance for an
-  entry after every instance of the entry was untracked, where the
-  interface guide gives the entry none, so after a later flush the model
-  stops predicting where the design launches. Run against a copy of the
-  environment whose model follows the guide, `trace_replay` passes with
-  every predictor entry and record compared against the model in every
-  cycle.
 - `lap_fence_block` is an expected failure on both builds because no load
   is launched in it: its loads wait behind fences, SSBD and atomics until
   the core issues them, so the case of a launch held by the block (DR-17)
@@ -196,19 +196,16 @@ Features not built in this release, each also in `doc/interface.rst`:
   about 5,000, more than the plan gives both predictors. Neither has been
   synthesized, so the training stage (a 64-bit subtract beside a
   four-operand add and a compare) is not timed.
-- The predictor's event pulses (predictions, launches and address
-  mismatches per thread) are not yet counted by the event counters.
-- No load-load ordering search on snoops, evictions or the other thread's
-  writes. Two loads of one thread to one address can return values out of
-  coherence order, which RVWMO forbids (`litmus_same_address_loads` and
-  `ldld_snoop_between_return_and_commit` are expected failures).
-- No reclaim replay after a floor or cap change. A thread below a raised LQ
-  floor waited 187 cycles against the 64-cycle bound while the other thread
-  held the entries (`partition_floor_raise` and `reclaim_random` are
-  expected failures). `partition_floor_latency` stays within the bound in
-  this revision (51 cycles), but nothing guarantees the bound without the
-  reclaim replay. A raised MSHR floor that misses in flight leave no room
-  for is only shown in `STATUS`.
+- `reclaim_random` is an expected failure. Its 60 random floor and cap
+  changes under misses, late store addresses and held ownership keep every
+  wait below a floor within 26 cycles and every operation completes, but the
+  flush of the L1 at the end of the test, which snoops the valid lines one
+  at a time, still has lines to go at its limit of 5,000 cycles (118 of them
+  in an earlier run). Whether the limit is too short for a full cache or the
+  snoops are slower than they should be has not been found.
+- A raised MSHR floor that misses in flight leave no room for is only shown
+  in `STATUS` until room appears, so the 64-cycle floor bound does not cover
+  MSHRs.
 
 Targets and checks not met, and weaknesses found:
 
@@ -225,9 +222,21 @@ Targets and checks not met, and weaknesses found:
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
 
-- The allocator proofs of `make formal` do not finish within their
-  five-minute budget, so `make formal` fails. The SQ forwarding proof holds
-  only at four entries; at eight it timed out.
+- The reclaim units keep their own copy of the thread and ROB index of every
+  LQ and SQ entry (about 900 flops at the default sizes) instead of reading
+  them from the queues.
+- A reclaim request reaches `m_rpl_valid` two cycles after its search last
+  saw the named entry live. If the core commits that load or store in those
+  two cycles, the request names an operation that has already left, and the
+  flush takes more of the thread's operations than the shortfall needs.
+- One search runs per pool at a time, so a shortfall that appears while a
+  search for an earlier one runs waits up to 18 cycles for it. The bound in
+  `doc/interface.rst` allows for one such wait, and relies on the credit
+  that the earlier request frees to end the wait before a third search.
+- The bounded check of the 64-cycle floor bound in `make formal` does not
+  get past depth 67 within its five-minute budget, so `make formal` fails.
+  The allocator safety proof holds only at two LQ, nine SQ and two MSHR
+  entries, and the SQ forwarding proof only at four entries.
 - The whole block misses its port budgets at 400 MHz before placement
   (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
   into the cycle, the worst setup slack is -589 ps and the total -571,201
@@ -257,11 +266,6 @@ Targets and checks not met, and weaknesses found:
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
-- An event counter adds at most one per cycle, so two loads of one thread
-  completing in one cycle count once, and so do two stores committed in one
-  cycle. The store-commit counter also counts committed fences.
-  `counters_exact` already expects twenty counters per thread at a 0x100
-  thread stride and is an expected failure.
 - A store that misses the DTLB while a load's walk of the same page is
   outstanding sends a second walk, with write intent, although a miss to a
   page that is being walked for the same thread should wait for that walk.
