@@ -1179,6 +1179,7 @@ class LapModel:
                         corrected.add(number)
                     if not dry:
                         self._untrack(number, keep=record)
+                        entry.youngest = None
         else:
             entry.stride = delta if fits_stride(delta) else 0
             entry.state = LAP_INIT
@@ -1187,6 +1188,7 @@ class LapModel:
             changed.add(number)
             if not dry:
                 self._untrack(number, keep=record)
+                entry.youngest = None
         if not dry and entry.youngest is record:
             entry.youngest = None
         return changed

@@ -27,7 +27,7 @@ TESTS = {
                 "page_cross_second_fault", "dtlb_miss_walks_busy", "sfence_walks_in_flight",
                 "same_asid_two_tables", "committed_store_rob_wrap", "flush_while_other_drains",
                 "store_commit_load_e1", "drain_same_row", "drain_sweep", "reset_mid_traffic", "l2_error_responses",
-                "throughput", "litmus_message_passing", "litmus_message_passing_fenced",
+                "trace_replay", "throughput", "litmus_message_passing", "litmus_message_passing_fenced",
                 "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
                 "victim_throughput", "victim_throughput_capped", "partition_floor_latency",
@@ -58,15 +58,11 @@ TESTS = {
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
 # simulator and would take the tests after it down too
-ALIAS_ISSUE = ("every violation sets the load's alias bit, which takes precedence over its store set, so a load "
-               "that violated once waits for every older store until the next clear: the early-issue share is "
-               "65.1% default and 63.5% small against 85%, with 1.05 and 0.99 replays per 1,000 loads")
+ALIAS_ISSUE = ("a load whose alias bit is set waits for every older store until the next clear, even when its "
+               "store set would cover it: the early-issue share is 65.1% default and 63.5% small against 85%, "
+               "with 1.05 and 0.99 replays per 1,000 loads")
 LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: its loads wait behind fences, SSBD "
                     "and atomics until the core issues them, so the case of a launch held by the block is not reached")
-LAP_MODEL_ISSUE = ("the environment's predictor model keeps a youngest instance for an entry after every instance "
-                   "of the entry was untracked, where the interface guide gives it none, so after a later flush the "
-                   "model stops predicting where the design launches; with the model following the guide this test "
-                   "passes")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
     "lap_fence_block": LAP_ATOMIC_ISSUE,
