@@ -5,13 +5,17 @@ RV64 out-of-order core. It is written in Verilog-2005 for one 400 MHz clock
 on ASAP7.
 
 ```
- dispatch ──> tky_alloc ──> tky_lq / tky_sq
+ dispatch ──> tky_alloc (floors, caps, reclaim) ──> tky_lq / tky_sq
+          └─> tky_ctx ──> tky_mdp (store sets, alias bits), tky_lap (strides)
  load issue x2 ─> tky_agu ─> tky_pipe_arb ─> tky_ld_pipe 0 ─┐        ┌─> load data, wakeup, cancel
-           LQ replays, predicted launches ─> tky_ld_pipe 1 ─┤ L1 tag x3, data x8 banks ├─> faults
+   tky_lq replays, tky_lq_pred launches ──> tky_ld_pipe 1 ─┤ L1 tag x3, data x8 banks ├─> faults
  store addr ─> tky_st_pipe ─> tky_sq ─ commit ─> tky_csb ─┐ │                          │
- store data ──────────────────> tky_sq                    └─> tky_l1_cache: tky_l1_ctrl ─> tky_mshr, tky_wbb ─> tky_l2_if ─> L2
+ store data ──────────────────> tky_sq                    └─> tky_l1_cache: tky_l1_ctrl, tky_amo ─> tky_mshr, tky_wbb ─> tky_l2_if ─> L2
+ store pipe S2 ──────────────> tky_lq_viol ──┐
+ snoops, evictions, drains ──> tky_lq_order ─┼─> tky_rpl ─> replay requests
+ address mismatches, reclaim ────────────────┘
  tky_dtlb (3 ports) ─> tky_tlb_miss ─> L2 TLB / walker
- APB ─> tky_csr
+ APB ─> tky_csr (controls, 20 event counters per thread)
 ```
 
 ## Features
@@ -74,8 +78,10 @@ on ASAP7.
 | `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block, unit by unit (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
-Debian and Python packages it needs and runs `make lint`, `make test`,
-`make -j 3 elab` and `make mutants`.
+Debian and Python packages it needs, runs `make lint` and `make elab` in the
+background beside `make test`, and then runs `make mutants`. Verilator's
+object files go through ccache, so mutant builds reuse the unchanged ones,
+and each simulation model is built once and shared by the runs that use it.
 
 The RTL file lists are in `rtl/`: `tky_lsu.f` is the default build, and
 `tky_lsu_lq32.f`, `tky_lsu_lq64.f`, `tky_lsu_sq24.f`, `tky_lsu_sq48.f`,
@@ -170,14 +176,84 @@ value for the RV64 programs in `dv/tests/cases`.
 
 ## Known issues
 
-Features not built in this release, each also in `doc/interface.rst`:
+Expected failures of `make test`, each listed with its reason in
+`dv/top/test_top.py`:
 
 - `lap_fence_block` is an expected failure on both builds because no load
   is launched in it: its loads wait behind fences, SSBD and atomics until
   the core issues them, so the case of a launch held by the block (DR-17)
-  is not reached. `lap_snoop_wrong_address` passes on the default build
-  with launches on and `pred_unread_vec` connected to the load-load
-  ordering search (DR-21); the small build has not been run since.
+  is not reached.
+- `reclaim_random` is an expected failure. Its 60 random floor and cap
+  changes under misses, late store addresses and held ownership keep every
+  wait below a floor within 26 cycles and every operation completes, but the
+  flush of the L1 at the end of the test, which snoops the valid lines one
+  at a time, still has lines to go at its limit of 5,000 cycles (118 of them
+  in an earlier run). Whether the limit is too short for a full cache or the
+  snoops are slower than they should be has not been found.
+- `alias_traces` on both builds misses the early-issue target (below).
+
+Features not built:
+
+- Counter 10 (loads issued before all older store addresses were known)
+  stays at zero, because no unit reports that event yet.
+- A raised MSHR floor that misses in flight leave no room for is only shown
+  in `STATUS` until room appears, so the 64-cycle floor bound does not cover
+  MSHRs.
+
+Targets and checks not met:
+
+- On the aliasing traces only 65.1% (default build) and 63.5% (small build)
+  of the loads without a true older alias issue before all older store
+  addresses are known, against at least 85%, while violation replays stay
+  at 1.05 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
+  both builds, `make test`). PC tags keep loads that only share a table index
+  from waiting on each other's alias bits, but every violation sets the
+  load's own alias bit, which takes precedence over the store set, so a load
+  that violated once waits for every older store until the next clear. A
+  second load PC that violates at the same index shares the bit, and then
+  every load of that index waits.
+- The bounded check of the 64-cycle floor bound in `make formal` does not
+  get past depth 67 within its five-minute budget, so `make formal` fails.
+  The allocator safety proof holds only at two LQ, nine SQ and two MSHR
+  entries, and the SQ forwarding proof only at four entries.
+- The whole block misses its port budgets at 400 MHz before placement
+  (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
+  into the cycle, the worst setup slack is -589 ps and the total -571,201
+  ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
+  through the LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the
+  data-array read address in E0. Carrying the fields that the arbiter reads
+  from the LQ on the issue port would take the LQ read off this path. The
+  flush input reaches the cancel output in the same cycle and misses its
+  output budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and
+  `m_ldwk_valid` misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
+  178 ps from the store's ROB index to the E2 retry (`srch_rob` to
+  `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
+  pulses (`rpl_evt`). In the whole block the first runs between registers
+  and meets 2,500 ps. The second has not been timed since the pulses were
+  connected to the event counters.
+- With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
+  register paths of the whole block miss 2,500 ps. The SQ's committed-store
+  count per thread, from the CSB valid bits through the count into
+  `sq_cmt_count_t0`, misses by 759 ps, and the store pipe's 64-bit address
+  add into the S1 VA register by 460 ps. With speed mapping on commit
+  14e5ec7 the same paths meet with +242 ps and +222 ps, which are their best
+  figures. With the port budgets, 4,007 endpoints of the area-mapped block
+  miss, the worst by 1,498 ps from `s_flush_rob` into the same count.
+- Every register-to-register path of the whole block meets 2,500 ps only
+  with speed mapping and before placement, without wire delay. No unit has
+  been placed and routed: a layout of `tky_l1_data` stopped at power-grid
+  generation.
+- Coverage is not measured yet.
+- Store throughput with two interleaved threads, the second half of the DR-7
+  check, has not been measured.
+- Of the 30 mutants, 21 are killed by their catching tests, two are waived
+  with a reason (`dv/mutants/waivers.tsv`) and seven survive
+  (`dv/mutants/open.tsv`). The seven are reset values or defaults that no
+  test observes. They still need a new test or an equivalence proof with
+  eqy, and `make mutants` fails if any other row stops being killed.
+
+Weaknesses found:
+
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
   loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
@@ -196,32 +272,8 @@ Features not built in this release, each also in `doc/interface.rst`:
   about 5,000, more than the plan gives both predictors. Neither has been
   synthesized, so the training stage (a 64-bit subtract beside a
   four-operand add and a compare) is not timed.
-- `reclaim_random` is an expected failure. Its 60 random floor and cap
-  changes under misses, late store addresses and held ownership keep every
-  wait below a floor within 26 cycles and every operation completes, but the
-  flush of the L1 at the end of the test, which snoops the valid lines one
-  at a time, still has lines to go at its limit of 5,000 cycles (118 of them
-  in an earlier run). Whether the limit is too short for a full cache or the
-  snoops are slower than they should be has not been found.
-- A raised MSHR floor that misses in flight leave no room for is only shown
-  in `STATUS` until room appears, so the 64-cycle floor bound does not cover
-  MSHRs.
-
-Targets and checks not met, and weaknesses found:
-
-- On the aliasing traces only 65.1% (default build) and 63.5% (small build)
-  of the loads without a true older alias issue before all older store
-  addresses are known, against at least 85%, while violation replays stay
-  at 1.05 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
-  both builds, `make test`). PC tags keep loads that only share a table index
-  from waiting on each other's alias bits, but every violation sets the
-  load's own alias bit, which takes precedence over the store set, so a load
-  that violated once waits for every older store until the next clear. A
-  second load PC that violates at the same index shares the bit, and then
-  every load of that index waits.
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
-
 - The reclaim units keep their own copy of the thread and ROB index of every
   LQ and SQ entry (about 900 flops at the default sizes) instead of reading
   them from the queues.
@@ -233,39 +285,6 @@ Targets and checks not met, and weaknesses found:
   search for an earlier one runs waits up to 18 cycles for it. The bound in
   `doc/interface.rst` allows for one such wait, and relies on the credit
   that the earlier request frees to end the wait before a third search.
-- The bounded check of the 64-cycle floor bound in `make formal` does not
-  get past depth 67 within its five-minute budget, so `make formal` fails.
-  The allocator safety proof holds only at two LQ, nine SQ and two MSHR
-  entries, and the SQ forwarding proof only at four entries.
-- The whole block misses its port budgets at 400 MHz before placement
-  (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
-  into the cycle, the worst setup slack is -589 ps and the total -571,201
-  ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
-  through the LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the
-  data-array read address in E0. Carrying the fields that the arbiter reads
-  from the LQ on the issue port would take the LQ read off this path. The
-  flush input reaches the cancel output in the same cycle and misses its
-  output budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and
-  `m_ldwk_valid` misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
-  178 ps from the store's ROB index to the E2 retry (`srch_rob` to
-  `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
-  pulses (`rpl_evt`). In the whole block the first runs between registers
-  and meets 2,500 ps, and the pulses are not yet connected.
-- With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
-  register paths of the whole block miss 2,500 ps. The SQ's committed-store
-  count per thread, from the CSB valid bits through the count into
-  `sq_cmt_count_t0`, misses by 759 ps, and the store pipe's 64-bit address
-  add into the S1 VA register by 460 ps. With speed mapping on commit
-  14e5ec7 the same paths meet with +242 ps and +222 ps, which are their best
-  figures. With the port budgets, 4,007 endpoints of the area-mapped block
-  miss, the worst by 1,498 ps from `s_flush_rob` into the same count.
-- Every register-to-register path of the whole block meets 2,500 ps only
-  with speed mapping and before placement, without wire delay. No unit has
-  been placed and routed: a layout of `tky_l1_data` stopped at power-grid
-  generation.
-- Coverage is not measured yet.
-- Store throughput with two interleaved threads, the second half of the DR-7
-  check, has not been measured.
 - A store that misses the DTLB while a load's walk of the same page is
   outstanding sends a second walk, with write intent, although a miss to a
   page that is being walked for the same thread should wait for that walk.
@@ -282,20 +301,9 @@ Targets and checks not met, and weaknesses found:
 - The pipeline protocol model runs atomics on one line only, and neither
   protocol model can show the snoop-wait bound. That bound rests on the
   `tky_amo_sva` checker in simulation.
-- Of the 30 mutants, 21 are killed by their catching tests, two are waived
-  with a reason (`dv/mutants/waivers.tsv`) and seven survive
-  (`dv/mutants/open.tsv`). The seven are reset values or defaults that no
-  test observes. They still need a new test or an equivalence proof with
-  eqy, and `make mutants` fails if any other row stops being killed.
 - `tky_lq` synthesized alone only with area mapping within 15 minutes, so
   its unit figure is not comparable with the other units'. In the whole
   block it is mapped for speed.
-- Until a dependence prediction arrives, one cycle after dispatch with the
-  placeholder in `tky_lsu`, a load waits for every older store address, so a
-  load issued in the cycle after its dispatch behind an unknown store address
-  parks and comes back as an LQ replay a few cycles later.
-- The order-violation and other replay events are exported per cause
-  (`rpl_evt`) but not yet counted by `tky_csr`.
 - `make synth DESIGN=tky_lq_order` gave 49,338 cells, 436 flops and
   6,005 um2, with a worst setup slack before placement of +37 ps at the WC
   corner, on the path from a load-commit input to the candidate output under
@@ -307,8 +315,3 @@ Targets and checks not met, and weaknesses found:
   load's own miss replays the thread's younger loads that had read the
   victim line, so conflict misses in one set cost extra replays. Neither
   cost has been measured.
-- The load-load replay pulses (`ldld_evt` of `tky_lq_order`) are not
-  counted yet, so counter 5 stays at zero.
-- CI (`.ci/run`) took 22 minutes on a clean clone with an empty HOME on an
-  8-core machine, above the ten-minute aim. The top-level builds and the
-  mutant runs take most of it.
