@@ -161,8 +161,9 @@ covers it and says plainly where that has not been run yet.
        drain search removed from a copy of the RTL it shows the forbidden
        outcome in 5 of 25 rounds. The directed test of a snoop between a
        younger load's data and its commit
-       (``ldld_snoop_between_return_and_commit``) passes. AMO and SC writes
-       are not built yet.
+       (``ldld_snoop_between_return_and_commit``) passes. AMO and successful
+       SC writes reach the same search through the control pipe's C3
+       (``xwr_valid``), which no directed test isolates yet.
    * - DR-13
      - A drain to a set entered the control pipe at least every third cycle.
        A snoop or fill waiting for that set never found it free, because

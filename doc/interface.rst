@@ -1174,7 +1174,7 @@ keep coming to the same set                      until the waiting operation has
                                                  row.
 Drain, AMO or SC by one thread on a line that    Specified rule: executed loads of the other thread
 the other thread has loaded                      to that line are searched like a snoop
-                                                 invalidation. Not built in this release.
+                                                 invalidation.
 Flush against loads in the pipes                 Removed loads produce no result and no LQ update.
                                                  A miss already sent completes and installs.
 Flush against a committed store                  The store is kept.

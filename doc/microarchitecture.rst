@@ -140,10 +140,7 @@ keep blocking. Until it arrives the entry waits for every older store
 address. The entry may issue while its mask is empty, and ``blocked_vec``
 exports the mask test for the predicted launch.
 
-In this release a placeholder in ``tky_lsu`` stands in for the predictor. One
-cycle after each load dispatch it returns all ones when the ``ssbd`` bit of
-the load's thread and privilege is set, and all zeros otherwise, which is
-what an empty predictor returns.
+The prediction comes from ``tky_mdp``, two cycles after the dispatch.
 
 Executed-load record
 ~~~~~~~~~~~~~~~~~~~~
