@@ -3,9 +3,11 @@
 
 import argparse
 import csv
+import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -53,19 +55,32 @@ UNITS = {
                   "dv/unit/l1_arrays/test_l1_arrays.py"),
     "mem": (["tky_l1_ctrl.v", "tky_l1_ctrl_arb.v", "tky_mshr.v", "tky_wbb.v", "tky_l2_if.v"],
             "dv/unit/mem/test_mem.py::test_mem"),
+    "viol": (["tky_lq_viol.v", "tky_rpl.v", "tky_lq_exec.v"], "dv/unit/viol"),
+    "mdp": (["tky_mdp*.v", "tky_ctx.v"], "dv/unit/mdp"),
+    "lap": (["tky_lap*.v", "tky_lq_pred.v"], "dv/unit/lap"),
+    "order": (["tky_lq_order.v"], "dv/unit/lq_order"),
+    "amo": (["tky_amo*.v"], "dv/unit/mem/test_mem.py"),
+    "reclaim": (["tky_lq_reclaim.v", "tky_sq_reclaim.v"], "dv/unit/alloc"),
 }
 
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|take|kill|flush|busy|state|park|wake|credit|done|"
                      r"retry|full|empty|grant|hold|stall|block|pick")
 
 
-def candidate_lines():
+def unit_files(unit):
+    """Return the RTL file names of a unit, expanding its wildcards."""
+    names = []
+    for pattern in UNITS[unit][0]:
+        found = sorted(Path(p).name for p in glob.glob(str(REPO / "rtl" / pattern)))
+        names += [n for n in found if n not in names]
+    return names
+
+
+def candidate_lines(units):
     """Yield (unit, kind, file, line number, text) for every line a fault operator applies to."""
-    for unit, (files, _) in UNITS.items():
-        for name in files:
+    for unit in units:
+        for name in unit_files(unit):
             path = REPO / "rtl" / name
-            if not path.exists():
-                continue
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0]
                 stripped = code.strip()
@@ -116,13 +131,31 @@ def read_table():
     return read_tsv(TABLE)
 
 
-def draw(count, seed):
+def draw(units, count, seed):
     rows = read_table()
+    drawn = sorted({r["unit"] for r in rows} & set(units))
+    if drawn:
+        print(f"mutants: rows already drawn for {', '.join(drawn)}, nothing added")
+        return 1
+    missing = [u for u in units if not unit_files(u)]
+    if missing:
+        print(f"mutants: no RTL file yet for {', '.join(missing)}, nothing added")
+        return 1
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidate_lines() if (c[2], str(c[3])) not in taken]
-    control = shuffled([c for c in pool if c[1] == "control"], seed + "-control")[: count // 2]
-    data = shuffled([c for c in pool if c[1] == "data"], seed + "-data")[: count - count // 2]
-    next_id = len(rows) + 1
+    pool = [c for c in candidate_lines(units) if (c[2], str(c[3])) not in taken]
+    control = shuffled([c for c in pool if c[1] == "control"], seed + "-control")
+    data = shuffled([c for c in pool if c[1] == "data"], seed + "-data")
+
+    # Fill a short kind from the other one, so that a small unit still gets its count
+    want_control = min(count // 2, len(control))
+    want_data = min(count - want_control, len(data))
+    want_control = min(count - want_data, len(control))
+    if (want_control, want_data) != (count // 2, count - count // 2):
+        print(f"mutants: pool holds {len(control)} control and {len(data)} data lines, "
+              f"drawing {want_control} and {want_data}")
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    control = control[:want_control]
+    data = data[:want_data]
     for unit, kind, name, number, text in control + data:
         new = apply_operator(text)
         rows.append({
@@ -135,6 +168,7 @@ def draw(count, seed):
             "new": new.strip(),
             "test": UNITS[unit][1],
         })
+        print(f"mutants: drew M{next_id:02d} {kind} {name}:{number}")
         next_id += 1
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
@@ -143,6 +177,7 @@ def draw(count, seed):
         writer.writeheader()
         writer.writerows(rows)
     print(f"mutants: table holds {len(rows)} rows")
+    return 0
 
 
 def run(units, ids, build, jobs):
@@ -199,10 +234,19 @@ def run_one(row, build):
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
     print(f"mutants: {row['id']} {row['file']}:{number} against {row['test']}", flush=True)
-    proc = subprocess.run([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-                           row["test"]], cwd=REPO, env=env, capture_output=True, text=True)
-    log = work / "pytest.log"
-    log.write_text(proc.stdout + proc.stderr)
+    proc = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+                             row["test"]], cwd=REPO, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        # Stop the simulator too, which runs in the same process group as pytest
+        os.killpg(proc.pid, signal.SIGKILL)
+        output, _ = proc.communicate()
+        (work / "pytest.log").write_text(output)
+        print(f"mutants: {row['id']} time-out after {TIME_LIMIT} s", flush=True)
+        return (row["id"], "time-out")
+    (work / "pytest.log").write_text(output)
     if proc.returncode == 0:
         verdict = "survived"
     elif any((work / "sim").rglob("BUILD_FAILED")):
@@ -217,6 +261,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--unit", action="append", default=[], choices=sorted(UNITS))
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="tokay")
     run_cmd = sub.add_parser("run")
@@ -226,8 +271,7 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
-        return 0
+        return draw(args.unit or list(UNITS), args.count, args.seed)
     return run(args.unit, args.id, Path(args.build), args.jobs)
 
 
