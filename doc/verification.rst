@@ -41,8 +41,8 @@ Testbenches
      - ``tky_lq``
      - Parking, wake, replay order, flush, dependence predictions narrowing the older-store wait
    * - ``dv/unit/viol``
-     - ``tky_lq_viol``, ``tky_rpl``
-     - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, and the replay request rule, against Python models
+     - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec``
+     - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, the replay request rule, and the executed-load record with its forward sources ageing as stores commit or leave, against Python models
    * - ``dv/unit/lq_order``
      - ``tky_lq_order``
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
