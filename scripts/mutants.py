@@ -16,8 +16,10 @@ REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
 OPEN = REPO / "dv" / "mutants" / "open.tsv"
+EQUIVALENT = REPO / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
 TIME_LIMIT = 1800
+PROOF_LIMIT = 1200
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -170,6 +172,41 @@ def draw(units, count, seed):
         })
         print(f"mutants: drew M{next_id:02d} {kind} {name}:{number}")
         next_id += 1
+    write_table(rows)
+    return 0
+
+
+def locate(row, lines):
+    """Return the line number that now holds the row's text, or None when it is gone."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0]
+    if not matches:
+        return None
+
+    # Tell repeated text apart by its rank in the file as it stood when the row got its number
+    table_lines = TABLE.read_text().splitlines()
+    where = [n for n, text in enumerate(table_lines, start=1) if text.startswith(row["id"] + "\t")]
+    blame = subprocess.run(["git", "blame", "--porcelain", "-L", f"{where[0]},{where[0]}",
+                            "--", str(TABLE)], cwd=REPO, capture_output=True, text=True)
+    commit = blame.stdout.split(" ", 1)[0] if blame.returncode == 0 else ""
+    if not commit or set(commit) == {"0"}:
+        return None
+    then = subprocess.run(["git", "show", f"{commit}:{row['file']}"], cwd=REPO,
+                          capture_output=True, text=True)
+    if then.returncode != 0:
+        return None
+    old_lines = then.stdout.splitlines()
+    old_matches = [n for n, text in enumerate(old_lines, start=1) if text.strip() == row["old"]]
+    if number not in old_matches or len(old_matches) != len(matches):
+        return None
+    return matches[old_matches.index(number)]
+
+
+def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE)
@@ -177,7 +214,23 @@ def draw(units, count, seed):
         writer.writeheader()
         writer.writerows(rows)
     print(f"mutants: table holds {len(rows)} rows")
-    return 0
+
+
+def follow():
+    """Move each row's line number to where its unchanged text now stands."""
+    rows = read_table()
+    gone = []
+    for row in rows:
+        path = REPO / row["file"]
+        found = locate(row, path.read_text().splitlines()) if path.exists() else None
+        if found is None:
+            print(f"mutants: {row['id']} line gone from {row['file']}:{row['line']}")
+            gone.append(row["id"])
+        elif found != int(row["line"]):
+            print(f"mutants: {row['id']} moved from {row['file']}:{row['line']} to {found}")
+            row["line"] = str(found)
+    write_table(rows)
+    return 1 if gone else 0
 
 
 def run(units, ids, build, jobs):
@@ -186,12 +239,15 @@ def run(units, ids, build, jobs):
         print("mutants: no row selected")
         return 1
     from concurrent.futures import ThreadPoolExecutor
+    proofs = read_reasons(EQUIVALENT)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build), rows))
+        results = list(pool.map(lambda row: run_one(row, build, proofs), rows))
     waived = read_reasons(WAIVERS)
     open_rows = read_reasons(OPEN)
-    survived = [r for r in results if r[1] != "killed"]
-    print(f"mutants: {len(results) - len(survived)} killed, {len(survived)} not killed")
+    killed = sum(1 for r in results if r[1] == "killed")
+    equivalent = sum(1 for r in results if r[1] == "equivalent")
+    survived = [r for r in results if r[1] not in ("killed", "equivalent")]
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {len(survived)} not killed")
     failing = []
     for mutant, verdict in survived:
         if verdict == "survived" and mutant in waived:
@@ -212,49 +268,85 @@ def read_reasons(path):
     return {r["id"]: r["reason"] for r in read_tsv(path)}
 
 
-def run_one(row, build):
-    """Apply one row to a copy of the RTL and run its catching test."""
+def apply_row(row, build):
+    """Copy the RTL and apply one row to the copy, returning the copy's folder or None."""
     work = build / row["id"]
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(REPO / "rtl", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Follow a line that edits above it have moved, as long as its text is still unique
-        matches = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            print(f"mutants: {row['id']} line gone from {row['file']}:{number}")
-            return (row["id"], "line gone")
-        print(f"mutants: {row['id']} line moved from {row['file']}:{number} to {matches[0]}")
-        number = matches[0]
+    number = locate(row, lines)
+    if number is None:
+        print(f"mutants: {row['id']} line gone from {row['file']}:{row['line']}")
+        return None
+    if number != int(row["line"]):
+        print(f"mutants: {row['id']} line moved from {row['file']}:{row['line']} to {number}")
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
+    return work
+
+
+def run_one(row, build, proofs):
+    """Apply one row to a copy of the RTL and run its catching test, then its proof if it has one."""
+    work = apply_row(row, build)
+    if work is None:
+        return (row["id"], "line gone")
     env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
-    print(f"mutants: {row['id']} {row['file']}:{number} against {row['test']}", flush=True)
-    proc = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-                             row["test"]], cwd=REPO, env=env, stdout=subprocess.PIPE,
+    print(f"mutants: {row['id']} {row['file']} against {row['test']}", flush=True)
+    verdict = run_limited(row["id"], [sys.executable, "-m", "pytest", "-q", "-x", "-p",
+                                      "no:cacheprovider", row["test"]], env, work / "pytest.log",
+                          TIME_LIMIT)
+    if verdict == "passed":
+        verdict = "survived"
+    elif verdict == "failed":
+        verdict = "build error" if any((work / "sim").rglob("BUILD_FAILED")) else "killed"
+    print(f"mutants: {row['id']} {verdict}", flush=True)
+    if verdict == "survived" and row["id"] in proofs:
+        verdict = prove(row, work)
+    return (row["id"], verdict)
+
+
+def run_limited(mutant, command, env, log, limit):
+    """Run a command under a wall-clock limit, returning passed, failed or time-out."""
+    proc = subprocess.Popen(command, cwd=REPO, env=env, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        output, _ = proc.communicate(timeout=TIME_LIMIT)
+        output, _ = proc.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
-        # Stop the simulator too, which runs in the same process group as pytest
+        # Stop the simulator or solver too, which run in the same process group
         os.killpg(proc.pid, signal.SIGKILL)
         output, _ = proc.communicate()
-        (work / "pytest.log").write_text(output)
-        print(f"mutants: {row['id']} time-out after {TIME_LIMIT} s", flush=True)
-        return (row["id"], "time-out")
-    (work / "pytest.log").write_text(output)
-    if proc.returncode == 0:
-        verdict = "survived"
-    elif any((work / "sim").rglob("BUILD_FAILED")):
-        verdict = "build error"
-    else:
-        verdict = "killed"
+        log.write_text(output)
+        print(f"mutants: {mutant} time-out after {limit} s", flush=True)
+        return "time-out"
+    log.write_text(output)
+    return "passed" if proc.returncode == 0 else "failed"
+
+
+def prove(row, work):
+    """Prove with eqy that the mutated module equals the original, at default parameters."""
+    module = Path(row["file"]).stem
+    gold = REPO / row["file"]
+    gate = work / row["file"]
+    config = work / "proof.eqy"
+    config.write_text(
+        "[gold]\n"
+        f"read_verilog -sv -I{REPO / 'rtl'} {gold}\n"
+        f"prep -top {module}\n\n"
+        "[gate]\n"
+        f"read_verilog -sv -I{work / 'rtl'} {gate}\n"
+        f"prep -top {module}\n\n"
+        "[strategy sat]\n"
+        "use sat\n"
+        "depth 5\n")
+    print(f"mutants: {row['id']} proving {module} equivalent with eqy", flush=True)
+    verdict = run_limited(row["id"], ["eqy", "-f", "-d", str(work / "proof"), str(config)],
+                          dict(os.environ), work / "eqy.log", PROOF_LIMIT)
+    verdict = "equivalent" if verdict == "passed" else f"survived, proof {verdict}"
     print(f"mutants: {row['id']} {verdict}", flush=True)
-    return (row["id"], verdict)
+    return verdict
 
 
 def main():
@@ -264,6 +356,7 @@ def main():
     draw_cmd.add_argument("--unit", action="append", default=[], choices=sorted(UNITS))
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="tokay")
+    sub.add_parser("follow")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--unit", action="append", default=[])
     run_cmd.add_argument("--id", action="append", default=[])
@@ -272,6 +365,8 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.unit or list(UNITS), args.count, args.seed)
+    if args.command == "follow":
+        return follow()
     return run(args.unit, args.id, Path(args.build), args.jobs)
 
 
