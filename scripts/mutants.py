@@ -328,15 +328,18 @@ def run_limited(mutant, command, env, log, limit):
 def prove(row, work):
     """Prove with eqy that the mutated module equals the original, at default parameters."""
     module = Path(row["file"]).stem
-    gold = REPO / row["file"]
-    gate = work / row["file"]
+
+    # Read every RTL file, so that a module's submodules are found
+    def sources(folder):
+        return " ".join(str(f) for f in sorted(folder.glob("*.v")))
+
     config = work / "proof.eqy"
     config.write_text(
         "[gold]\n"
-        f"read_verilog -sv -I{REPO / 'rtl'} {gold}\n"
+        f"read_verilog -sv -I{REPO / 'rtl'} {sources(REPO / 'rtl')}\n"
         f"prep -top {module}\n\n"
         "[gate]\n"
-        f"read_verilog -sv -I{work / 'rtl'} {gate}\n"
+        f"read_verilog -sv -I{work / 'rtl'} {sources(work / 'rtl')}\n"
         f"prep -top {module}\n\n"
         "[strategy sat]\n"
         "use sat\n"
