@@ -329,17 +329,14 @@ def prove(row, work):
     """Prove with eqy that the mutated module equals the original, at default parameters."""
     module = Path(row["file"]).stem
 
-    # Read every RTL file, so that a module's submodules are found
-    def sources(folder):
-        return " ".join(str(f) for f in sorted(folder.glob("*.v")))
-
+    # Read only the module's own file, because yosys needs many GB for some of the others
     config = work / "proof.eqy"
     config.write_text(
         "[gold]\n"
-        f"read_verilog -sv -I{REPO / 'rtl'} {sources(REPO / 'rtl')}\n"
+        f"read_verilog -sv -I{REPO / 'rtl'} {REPO / row['file']}\n"
         f"prep -top {module}\n\n"
         "[gate]\n"
-        f"read_verilog -sv -I{work / 'rtl'} {sources(work / 'rtl')}\n"
+        f"read_verilog -sv -I{work / 'rtl'} {work / row['file']}\n"
         f"prep -top {module}\n\n"
         "[strategy sat]\n"
         "use sat\n"
