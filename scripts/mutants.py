@@ -61,7 +61,8 @@ UNITS = {
     "mdp": (["tky_mdp*.v", "tky_ctx.v"], "dv/unit/mdp"),
     "lap": (["tky_lap*.v", "tky_lq_pred.v"], "dv/unit/lap"),
     "order": (["tky_lq_order.v"], "dv/unit/lq_order"),
-    "amo": (["tky_amo*.v"], "dv/unit/mem/test_mem.py"),
+    "amo": (["tky_amo*.v"],
+            "dv/unit/mem/test_mem.py::test_mem dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]"),
     "reclaim": (["tky_lq_reclaim.v", "tky_sq_reclaim.v"], "dv/unit/alloc"),
 }
 
@@ -296,8 +297,8 @@ def run_one(row, build, proofs):
     env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
     print(f"mutants: {row['id']} {row['file']} against {row['test']}", flush=True)
     verdict = run_limited(row["id"], [sys.executable, "-m", "pytest", "-q", "-x", "-p",
-                                      "no:cacheprovider", row["test"]], env, work / "pytest.log",
-                          TIME_LIMIT)
+                                      "no:cacheprovider", *row["test"].split()], env,
+                          work / "pytest.log", TIME_LIMIT)
     if verdict == "passed":
         verdict = "survived"
     elif verdict == "failed":
