@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -753,6 +753,41 @@ async def reset_mid_atomic(dut):
     assert first.taken_cycle == env.first_cycle, "atomic offered in the first cycle was not taken"
     await run_atomics(env, [first, sc])
     await random_atomic_traffic(env, 300, lines)
+    await env.final_check()
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def no_completion_across_reset(dut):
+    """Reset during atomics shows no valid L2 beat in reset and no completion at the first edge after it."""
+    env = await setup(dut, seed=9, latency=(2, 8), req_ready=0.8)
+    lines = [line_of(28, t) for t in range(8)]
+    await random_atomic_traffic(env, 200, lines)
+    for tid in range(2):
+        env.atomic(tid, SOP_LR, lines[tid], 0, True)
+        env.atomic(tid, SOP_AMO, lines[tid], 8, True, 1, 1)
+    await env.cycles(4)
+
+    # Hold reset for four cycles and look at the L2 ports after every edge
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for cycle in range(4):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("m_l2_req_valid", "m_l2_srsp_valid", "m_l2_gack_valid"):
+            assert not int(getattr(dut, name).value), f"{name} high in reset cycle {cycle}"
+        await FallingEdge(dut.clk)
+
+    # Release reset, then check what the first rising edge out of reset will sample
+    await Timer(1, unit="ps")
+    dut.rst_n.value = 1
+    await Timer(1, unit="ps")
+    assert not int(dut.m_amo_valid.value), "atomic completion at the first edge after reset"
+    dut._log.info("no completion at the first edge after reset")
+
+    # Check that the block still works
+    first = env.atomic(0, SOP_AMO, lines[2], 0, True, 0, 0x42)
+    await run_atomics(env, [first])
+    await random_atomic_traffic(env, 200, lines)
     await env.final_check()
 
 
