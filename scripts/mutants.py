@@ -63,7 +63,7 @@ UNITS = {
     "order": (["tky_lq_order.v"], "dv/unit/lq_order"),
     "amo": (["tky_amo*.v"],
             "dv/unit/mem/test_mem.py::test_mem dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]"),
-    "reclaim": (["tky_lq_reclaim.v", "tky_sq_reclaim.v"], "dv/unit/alloc"),
+    "reclaim": (["tky_alloc_reclaim.v", "tky_lq_reclaim.v", "tky_sq_reclaim.v"], "dv/unit/alloc"),
 }
 
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|take|kill|flush|busy|state|park|wake|credit|done|"
