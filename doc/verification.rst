@@ -456,6 +456,157 @@ floor goes 65 cycles without a credit, and the allocator unit tests answer
 every reclaim request with a flush after a random 1 to 16 cycles and check
 each request against a model of the entries.
 
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of ``rtl/`` to show that a
+test would catch it. These are deliberate test bugs and never reach the
+product RTL. ``dv/mutants/mutants.tsv`` holds one row per mutant with its
+unit, its kind (control or data), its file and line, the old and the new
+text of the line, and the test that must catch it.
+
+Drawing
+~~~~~~~
+
+``scripts/mutants.py`` lists every line of a unit's files that one of its
+fault operators applies to, leaving out declarations and loop headers. The
+operators swap ``==`` and ``!=``, ``&&`` and ``||``, ``&`` and ``|``,
+``+`` and ``-``, ``<`` and ``>=``, flip a one-bit constant, or drop an
+inversion, and the first that fits the line is used. A line is control
+logic when it holds an ``if`` or a ``case`` or a handshake, state or
+arbitration name (``valid``, ``ready``, ``state``, ``grant`` and similar),
+and data logic otherwise. The control and the data lines are each shuffled
+by ``shuf`` from a fixed random source, and half of the rows come from
+each.
+
+The first 30 rows were drawn once across the units of the first release.
+A unit added later gets four rows of its own, drawn once in the landing in
+which its own tests first pass on main:
+
+.. code-block:: console
+
+   $ python3 scripts/mutants.py draw --unit mdp --count 4
+
+The script refuses to draw again for a unit that already has rows. The
+table is committed before any of its rows is run, and later draws only add
+rows. A row leaves the table only when it does not build or its line is
+gone, and the commit that removes it says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Unit
+     - Files
+     - Catching test
+   * - ``alloc``
+     - ``tky_alloc``, ``tky_alloc_pool``, ``tky_alloc_credit``
+     - ``dv/unit/alloc/test_alloc.py::test_alloc``
+   * - ``lq``
+     - ``tky_lq``, ``tky_lq_pick``
+     - ``dv/unit/lq/test_lq.py::test_lq``
+   * - ``ld_pipe``
+     - ``tky_agu``, ``tky_pipe_arb``, ``tky_ld_pipe``
+     - ``dv/unit/ld_pipe/test_ld_pipe.py::test_ld_pipe[2]``
+   * - ``dtlb``
+     - ``tky_dtlb``
+     - ``dv/unit/dtlb/test_dtlb.py::test_dtlb``
+   * - ``tlb_miss``
+     - ``tky_tlb_miss``
+     - ``dv/unit/tlb_miss/test_tlb_miss.py::test_tlb_miss``
+   * - ``csr``
+     - ``tky_csr``
+     - ``dv/unit/csr/test_csr.py::test_csr``
+   * - ``st_pipe``
+     - ``tky_st_pipe``
+     - ``dv/unit/st_path/test_st_path.py::test_st_pipe``
+   * - ``sq_csb``
+     - ``tky_sq``, ``tky_sq_fwd``, ``tky_sq_copy``, ``tky_csb``, ``tky_csb_thread``
+     - ``dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]``
+   * - ``l1_arrays``
+     - ``tky_l1_tag``, ``tky_l1_data``, ``tky_l1_state``, ``tky_ram_1r1w``
+     - ``dv/unit/l1_arrays/test_l1_arrays.py``
+   * - ``mem``
+     - ``tky_l1_ctrl``, ``tky_l1_ctrl_arb``, ``tky_mshr``, ``tky_wbb``, ``tky_l2_if``
+     - ``dv/unit/mem/test_mem.py::test_mem``
+   * - ``viol``
+     - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec``
+     - ``dv/unit/viol``
+   * - ``mdp``
+     - ``tky_mdp*``, ``tky_ctx``
+     - ``dv/unit/mdp``
+   * - ``amo``
+     - ``tky_amo*``
+     - ``dv/unit/mem/test_mem.py::test_mem`` and ``dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]``
+
+Running
+~~~~~~~
+
+``make mutants`` runs every row. You can also run one unit or one row:
+
+.. code-block:: console
+
+   $ python3 scripts/mutants.py run --unit viol --jobs 2
+   $ python3 scripts/mutants.py run --id M31
+
+Each row is applied to its own copy in ``build/mutants/<id>``, and its
+catching test is run on that copy through ``TKY_RTL_DIR``. When edits
+above a row have moved its line, the run follows the unchanged text. Text
+that occurs more than once is told apart by its rank in the file as it
+stood when the row got its line number.
+``python3 scripts/mutants.py follow`` writes the new line numbers into the
+table.
+
+============  ================================================================
+Verdict       Meaning
+============  ================================================================
+killed        The catching test fails, which includes a stop by the
+              testbench's cycle watchdog
+equivalent    The test passes, and eqy proves the mutated module equal to the
+              original at its default parameters
+survived      The test passes and there is no such proof
+build error   The mutated copy does not build, which is not a kill
+time-out      The test ran for more than 30 minutes of wall-clock time, which
+              is not a kill
+line gone     The row's text is no longer in its file
+============  ================================================================
+
+A survivor gets a new test in its unit's testbench, with expected values
+from a model and never from the design, or an equivalence proof.
+``dv/mutants/equivalent.tsv`` lists the proved rows with the reason, and
+every run proves them again, so a stale entry fails. At most two survivors
+are waived, each with its reason in ``dv/mutants/waivers.tsv``. A survivor
+that has neither a test nor a proof yet is listed with its reason in
+``dv/mutants/open.tsv``. A run fails on any other survivor, on a build
+error, a time-out or a gone line, and on more than two waivers.
+
+Results
+~~~~~~~
+
+The table holds 46 rows: the first 30 and four each for ``viol``, ``mdp``,
+``amo`` and ``order``. Every row was run with
+``python3 scripts/mutants.py run``, one unit or one row at a time, and the
+rows of ``mem``, ``sq_csb`` and ``st_pipe`` were run again after the
+atomics changed their RTL and tests.
+
+========================  =====  =====================================================
+Verdict                   Count  Rows
+========================  =====  =====================================================
+Killed                    35     Every row not listed below
+Proved equivalent         1      M26
+Waived                    2      M10, M16
+Open                      8      M23, M24, M25, M27, M28, M29, M37, M38
+========================  =====  =====================================================
+
+Six open rows are reset values of flops that are written before they are
+read or are qualified by a valid bit, and two are defaults of the
+predictor's training read that only an index beyond the queue depth
+reaches. eqy compares flops by name, so it cannot prove a changed reset
+value, and yosys needed more than 6 GB to read ``tky_mdp``. Two survivors
+were killed by new tests: M31 by the executed-load record test in
+``dv/unit/viol`` and M40 by ``no_completion_across_reset`` in
+``dv/unit/mem``.
+
 Design review coverage
 ----------------------
 

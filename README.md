@@ -71,7 +71,7 @@ on ASAP7.
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on |
 | `make elab` | Yosys elaboration of the default build and the four lower parameter ends (the upper ends equal the default); fails on a latch, loop, undriven or multiply driven net |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
 | `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
