@@ -552,8 +552,9 @@ Running
 Each row is applied to its own copy in ``build/mutants/<id>``, and its
 catching test is run on that copy through ``TKY_RTL_DIR``. When edits
 above a row have moved its line, the run follows the unchanged text. Text
-that occurs more than once is told apart by its rank in the file as it
-stood when the row got its line number.
+that occurs more than once is told apart by its rank in the latest
+committed version of the file that still held the text at the row's line
+number.
 ``python3 scripts/mutants.py follow`` writes the new line numbers into the
 table.
 

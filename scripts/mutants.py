@@ -188,23 +188,21 @@ def locate(row, lines):
     if not matches:
         return None
 
-    # Tell repeated text apart by its rank in the file as it stood when the row got its number
-    table_lines = TABLE.read_text().splitlines()
-    where = [n for n, text in enumerate(table_lines, start=1) if text.startswith(row["id"] + "\t")]
-    blame = subprocess.run(["git", "blame", "--porcelain", "-L", f"{where[0]},{where[0]}",
-                            "--", str(TABLE)], cwd=REPO, capture_output=True, text=True)
-    commit = blame.stdout.split(" ", 1)[0] if blame.returncode == 0 else ""
-    if not commit or set(commit) == {"0"}:
-        return None
-    then = subprocess.run(["git", "show", f"{commit}:{row['file']}"], cwd=REPO,
-                          capture_output=True, text=True)
-    if then.returncode != 0:
-        return None
-    old_lines = then.stdout.splitlines()
-    old_matches = [n for n, text in enumerate(old_lines, start=1) if text.strip() == row["old"]]
-    if number not in old_matches or len(old_matches) != len(matches):
-        return None
-    return matches[old_matches.index(number)]
+    # Tell repeated text apart by its rank in the latest version of the file that still had
+    # the text at the row's line number
+    history = subprocess.run(["git", "log", "--format=%H", "-n", "200", "--", row["file"]],
+                             cwd=REPO, capture_output=True, text=True).stdout.split()
+    for commit in history:
+        then = subprocess.run(["git", "show", f"{commit}:{row['file']}"], cwd=REPO,
+                              capture_output=True, text=True)
+        old_lines = then.stdout.splitlines()
+        if number > len(old_lines) or old_lines[number - 1].strip() != row["old"]:
+            continue
+        old_matches = [n for n, text in enumerate(old_lines, start=1) if text.strip() == row["old"]]
+        if len(old_matches) != len(matches):
+            return None
+        return matches[old_matches.index(number)]
+    return None
 
 
 def write_table(rows):
