@@ -535,6 +535,12 @@ gone, and the commit that removes it says so.
    * - ``mdp``
      - ``tky_mdp*``, ``tky_ctx``
      - ``dv/unit/mdp``
+   * - ``lap``
+     - ``tky_lap*``, ``tky_lq_pred``
+     - ``dv/unit/lap``
+   * - ``order``
+     - ``tky_lq_order``
+     - ``dv/unit/lq_order``
    * - ``amo``
      - ``tky_amo*``
      - ``dv/unit/mem/test_mem.py::test_mem`` and ``dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]``
@@ -584,29 +590,31 @@ error, a time-out or a gone line, and on more than two waivers.
 Results
 ~~~~~~~
 
-The table holds 46 rows: the first 30 and four each for ``viol``, ``mdp``,
-``amo`` and ``order``. Every row was run with
-``python3 scripts/mutants.py run``, one unit or one row at a time, and the
-rows of ``mem``, ``sq_csb`` and ``st_pipe`` were run again after the
-atomics changed their RTL and tests.
+The table holds 50 rows: the first 30 and four each for ``viol``, ``mdp``,
+``amo``, ``order`` and ``lap``. Every row was run with
+``python3 scripts/mutants.py run``, one unit or one row at a time. The rows
+of a unit whose RTL changed in a later landing were run again on the new
+RTL: ``mem``, ``sq_csb`` and ``st_pipe`` after the atomics, ``mdp`` after
+the tagged predictor entries, and ``lq`` and ``ld_pipe`` after the
+predicted launch.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    35     Every row not listed below
+Killed                    36     Every row not listed below
 Proved equivalent         1      M26
 Waived                    2      M10, M16
-Open                      8      M23, M24, M25, M27, M28, M29, M37, M38
+Open                      11     M23, M24, M25, M27, M28, M29, M37, M38, M48, M49, M50
 ========================  =====  =====================================================
 
 Six open rows are reset values of flops that are written before they are
-read or are qualified by a valid bit, and two are defaults of the
-predictor's training read that only an index beyond the queue depth
-reaches. eqy compares flops by name, so it cannot prove a changed reset
-value, and yosys needed more than 6 GB to read ``tky_mdp``. Two survivors
-were killed by new tests: M31 by the executed-load record test in
-``dv/unit/viol`` and M40 by ``no_completion_across_reset`` in
-``dv/unit/mem``.
+read or are qualified by a valid bit, and three are defaults that only an
+out-of-range index or an idle cycle reaches. eqy compares flops by name, so
+it cannot prove a changed reset value, and yosys needed more than 6 GB to
+read ``tky_mdp``. M48 and M50 sit in ``tky_lq_pred``, which no unit
+testbench builds yet. Two survivors were killed by new tests: M31 by the
+executed-load record test in ``dv/unit/viol`` and M40 by
+``no_completion_across_reset`` in ``dv/unit/mem``.
 
 Design review coverage
 ----------------------
