@@ -246,11 +246,14 @@ Targets and checks not met:
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
-- Of the 30 mutants, 21 are killed by their catching tests, two are waived
-  with a reason (`dv/mutants/waivers.tsv`) and seven survive
-  (`dv/mutants/open.tsv`). The seven are reset values or defaults that no
-  test observes. They still need a new test or an equivalence proof with
-  eqy, and `make mutants` fails if any other row stops being killed.
+- Of the 50 mutants, 36 are killed by their catching tests, one is proved
+  equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
+  reason (`dv/mutants/waivers.tsv`) and eleven survive
+  (`dv/mutants/open.tsv`), as measured with `python3 scripts/mutants.py run`
+  unit by unit. Nine are reset values or defaults that no legal input makes
+  visible, and two sit in `tky_lq_pred`, which no unit testbench builds yet.
+  They still need a new test or an equivalence proof, and `make mutants`
+  fails if any other row stops being killed.
 
 Weaknesses found:
 
