@@ -544,6 +544,9 @@ gone, and the commit that removes it says so.
    * - ``amo``
      - ``tky_amo*``
      - ``dv/unit/mem/test_mem.py::test_mem`` and ``dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]``
+   * - ``reclaim``
+     - ``tky_alloc_reclaim``, ``tky_lq_reclaim``, ``tky_sq_reclaim``
+     - ``dv/unit/alloc``
 
 Running
 ~~~~~~~
@@ -590,18 +593,18 @@ error, a time-out or a gone line, and on more than two waivers.
 Results
 ~~~~~~~
 
-The table holds 50 rows: the first 30 and four each for ``viol``, ``mdp``,
-``amo``, ``order`` and ``lap``. Every row was run with
+The table holds 54 rows: the first 30 and four each for ``viol``, ``mdp``,
+``amo``, ``order``, ``lap`` and ``reclaim``. Every row was run with
 ``python3 scripts/mutants.py run``, one unit or one row at a time. The rows
 of a unit whose RTL changed in a later landing were run again on the new
 RTL: ``mem``, ``sq_csb`` and ``st_pipe`` after the atomics, ``mdp`` after
-the tagged predictor entries, and ``lq`` and ``ld_pipe`` after the
-predicted launch.
+the tagged predictor entries, ``lq`` and ``ld_pipe`` after the predicted
+launch, and ``alloc`` and ``csr`` after the reclaim and counter changes.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    36     Every row not listed below
+Killed                    40     Every row not listed below
 Proved equivalent         1      M26
 Waived                    2      M10, M16
 Open                      11     M23, M24, M25, M27, M28, M29, M37, M38, M48, M49, M50

@@ -246,7 +246,7 @@ Targets and checks not met:
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
-- Of the 50 mutants, 36 are killed by their catching tests, one is proved
+- Of the 54 mutants, 40 are killed by their catching tests, one is proved
   equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
   reason (`dv/mutants/waivers.tsv`) and eleven survive
   (`dv/mutants/open.tsv`), as measured with `python3 scripts/mutants.py run`
