@@ -1056,9 +1056,10 @@ n   Name                      Counts
 ``RPL_RECLAIM`` counts the reclaim replays that reach the replay port, and
 ``RECLAIM_REQ`` every request that the allocator raises. A request that
 names an operation which is already pending, or that loses to an older
-replay, is counted by ``RECLAIM_REQ`` only. In this release, counters 8, 10,
-12 and 13 stay at zero because the units that raise those events are not
-built or do not report them yet (see `Limits of this release`_).
+replay, is counted by ``RECLAIM_REQ`` only. ``LOAD_EARLY`` counts a load (a split load once) in
+the cycle after it enters a load pipe, from an issue port, a replay or a
+launch on a predicted address, when in that cycle an uncommitted store of
+its thread that is older than the load still has an unknown address.
 
 Sharing between threads
 -----------------------

@@ -1587,8 +1587,49 @@ module tky_lsu #(
       .csb_empty             (csb_empty)
   );
 
-  // Tie off the early-issue event, which no unit reports yet
-  wire [`TKY_MAX_THREADS*2-1:0] ld_early_count = {(`TKY_MAX_THREADS * 2) {1'b0}};
+  // Register the pipe selects for the early-issue event, to keep it off the arbiter's path
+  reg [             1:0] early_valid_reg;
+  reg [2*`TKY_TID_W-1:0] early_tid_reg;
+  reg [2*`TKY_ROB_W-1:0] early_rob_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      early_valid_reg <= 2'b00;
+      early_tid_reg   <= {(2 * `TKY_TID_W) {1'b0}};
+      early_rob_reg   <= {(2 * `TKY_ROB_W) {1'b0}};
+    end else begin
+      early_valid_reg <= sel_valid & ~sel_high;
+      early_tid_reg   <= sel_tid;
+      early_rob_reg   <= sel_rob;
+    end
+  end
+
+  // Count loads that entered a pipe while an older store address of their thread was unknown
+  reg  [                   1:0] early_load;
+  wire [`TKY_MAX_THREADS*2-1:0] ld_early_count;
+
+  always @* begin : find_early_loads
+    integer p;
+    integer s;
+    reg [`TKY_ROB_W-1:0] distance;
+
+    for (p = 0; p < 2; p = p + 1) begin
+      early_load[p] = 1'b0;
+      for (s = 0; s < SQ_DEPTH; s = s + 1) begin
+        distance = sq_rob_vec[s*`TKY_ROB_W+:`TKY_ROB_W] - early_rob_reg[p*`TKY_ROB_W+:`TKY_ROB_W];
+        if (sq_valid_vec[s] && sq_blocking_vec[s] && !sq_order_vec[s] && !sq_cmt_vec[s] &&
+            (sq_tid_vec[s] == early_tid_reg[p]) &&
+            (distance >= {1'b1, {(`TKY_ROB_W - 1) {1'b0}}}))
+          early_load[p] = 1'b1;
+      end
+      early_load[p] = early_load[p] && early_valid_reg[p];
+    end
+  end
+
+  assign ld_early_count[1:0] = {1'b0, early_load[0] && !early_tid_reg[0]} +
+      {1'b0, early_load[1] && !early_tid_reg[1]};
+  assign ld_early_count[3:2] = {1'b0, early_load[0] && early_tid_reg[0]} +
+      {1'b0, early_load[1] && early_tid_reg[1]};
 
   // Count predicted launches and address mispredictions per thread
   wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count;
