@@ -197,11 +197,13 @@ Expected failures of `make test`, each listed with its reason in
 
 Features not built:
 
-- Counter 10 (loads issued before all older store addresses were known)
-  stays at zero, because no unit reports that event yet.
 - A raised MSHR floor that misses in flight leave no room for is only shown
   in `STATUS` until room appears, so the 64-cycle floor bound does not cover
   MSHRs.
+
+- No event counter counts dependence predictions as such; counter 12
+  counts launches on a predicted address and counter 13 address
+  mismatches.
 
 Targets and checks not met:
 
@@ -259,6 +261,11 @@ Targets and checks not met:
   fails if any other row stops being killed.
 
 Weaknesses found:
+
+- `counters_exact` checks every counter, but its accesses raise no early
+  load, replay, predicted launch or misprediction, so counters 4, 5, 8, 10,
+  12 and 13 are only checked to stay at zero there. Counter 10 was
+  connected last and no test checks a non-zero count of it.
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
