@@ -213,6 +213,13 @@ Features not built:
 
 Targets and checks not met:
 
+- CI (`.ci/run`) took 1,210 s (20 minutes) on a clean clone with an empty
+  HOME on an 8-core machine, against a ten-minute aim: 14 minutes of
+  `make test` with lint and elab beside it, then 5 minutes of `make
+  mutants` for 54 rows. A four-core synthesis of the whole block ran on
+  the same machine during that run. The previous release took 22 minutes
+  for 30 mutant rows and fewer tests.
+
 - On the aliasing traces only 65.1% (default build) and 63.5% (small build)
   of the loads without a true older alias issue before all older store
   addresses are known, against at least 85%, while violation replays stay
