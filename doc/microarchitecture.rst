@@ -1174,7 +1174,9 @@ meets such a snoop in C3 takes no lock. The 4 cycles between the lock length and
 the ports cover a write decided in C2 under the lock, which completes before the held snoop can
 enter C1.
 
-An atomic that waits for an MSHR wakes on that MSHR's fill broadcast. An errored broadcast
+An atomic that waits for an MSHR wakes on that MSHR's fill broadcast. One whose ownership request
+is answered full waits until any MSHR frees, because offered again at once it would keep its set
+busy in C1 to C3 and hold off the evictions that free a way of the set. An errored broadcast
 completes it with an access fault, which ``tky_l1_cache`` keeps out of the drain error and the
 sticky store error. In the SQ a committed atomic is handed over once it is the thread's oldest
 entry, its address and data are known and the thread's CSB is empty. The result replaces the

@@ -62,6 +62,7 @@ module tky_amo #(
     input wire                       mshr_fill_valid,
     input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
     input wire                       mshr_fill_error,
+    input wire                       mshr_free_any,
 
     // Reservation kill events
     input wire                        ldord_valid,
@@ -98,6 +99,7 @@ module tky_amo #(
   reg  [            ST_W-1:0] st_reg         [0:T-1];
   reg  [    `TKY_APASS_W-1:0] pass_reg       [0:T-1];
   reg                         held_reg       [0:T-1];
+  reg                         full_reg       [0:T-1];
   reg  [ `TKY_MSHR_IDX_W-1:0] wait_idx_reg   [0:T-1];
   reg  [      `TKY_SOP_W-1:0] op_reg         [0:T-1];
   reg  [      `TKY_AMO_W-1:0] func_reg       [0:T-1];
@@ -136,6 +138,7 @@ module tky_amo #(
   wire                        c3_again;
   wire                        c3_sc_fail;
   wire                        c3_wait;
+  wire                        c3_full;
   wire                        lock_last;
   wire                        lock_set;
   wire                        lock_drop;
@@ -217,6 +220,10 @@ module tky_amo #(
   assign c3_sc_fail = c3_sc & ~c3_write;
   assign c3_wait = c3_miss & ((c3_miss_kind == `TKY_MISS_ALLOC) | (c3_miss_kind == `TKY_MISS_JOIN));
 
+  // Wait for an MSHR to free after a full answer. Offered again at once, the read pass would
+  // keep its set busy in C1 to C3 and hold off the evictions that free a way of it.
+  assign c3_full = c3_miss & (c3_miss_kind == `TKY_MISS_FULL);
+
   // A snoop to the line that arrived behind the acquire keeps it from taking the lock. An LR
   // completes unlocked, and an AMO reads again after the snoop.
   assign c3_snooped = snoop_valid & (snoop_line == c3_line);
@@ -232,7 +239,8 @@ module tky_amo #(
       wire take_here = atom_take & (atom_tid == thread);
       wire c3_here = c3_valid & (c3_tid == thread);
       wire wake_here = mshr_fill_valid & (st_reg[thread] == ST_WAIT) & ~fail_reg[thread] &
-                       (wait_idx_reg[thread] == mshr_fill_idx);
+                       ~full_reg[thread] & (wait_idx_reg[thread] == mshr_fill_idx);
+      wire free_here = mshr_free_any & (st_reg[thread] == ST_WAIT) & full_reg[thread];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -240,6 +248,7 @@ module tky_amo #(
           pass_reg[thread] <= `TKY_APASS_ACQUIRE;
           held_reg[thread] <= 1'b0;
           fail_reg[thread] <= 1'b0;
+          full_reg[thread] <= 1'b0;
         end else if (fail_send & (fail_tid == thread)) begin
           st_reg[thread]   <= ST_IDLE;
           fail_reg[thread] <= 1'b0;
@@ -261,8 +270,12 @@ module tky_amo #(
             st_reg[thread]   <= ST_READY;
             pass_reg[thread] <= `TKY_APASS_ACQUIRE;
           end else begin
-            st_reg[thread] <= c3_wait ? ST_WAIT : ST_READY;
+            st_reg[thread]   <= (c3_wait | c3_full) ? ST_WAIT : ST_READY;
+            full_reg[thread] <= c3_full;
           end
+        end else if (free_here) begin
+          st_reg[thread]   <= ST_READY;
+          full_reg[thread] <= 1'b0;
         end else if (wake_here) begin
           st_reg[thread]   <= mshr_fill_error ? ST_WAIT : ST_READY;
           held_reg[thread] <= ~mshr_fill_error;

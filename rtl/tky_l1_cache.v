@@ -667,6 +667,7 @@ module tky_l1_cache #(
       .mshr_fill_valid(mshr_fill_valid),
       .mshr_fill_idx  (mshr_fill_idx),
       .mshr_fill_error(mshr_fill_error),
+      .mshr_free_any  (mshr_free_any),
       .ldord_valid    (ldord_valid),
       .ldord_line     (ldord_line),
       .dwrite_valid   (drain_done_valid),
