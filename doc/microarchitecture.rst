@@ -564,7 +564,8 @@ every uncommitted operation of its thread, whatever its ROB index.
 A store completes once its address is known and its data is present, and a
 faulted store completes with its fault at once. One completion leaves per
 cycle, from a register, so it comes at least two cycles after the address
-write. A committed fence completes once no older entry of its thread is
+write. An answered atomic goes first, so that stores of the other thread
+cannot delay an LR's completion past the bound of its window. A committed fence completes once no older entry of its thread is
 left in the SQ and the thread's CSB is empty. Until then it blocks the
 thread's younger loads through ``sq_blocking_vec``.
 

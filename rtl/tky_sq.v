@@ -352,6 +352,10 @@ module tky_sq #(
     for (i = N - 1; i >= 0; i = i - 1) begin
       if (complete_ready[i]) complete_idx = i[`TKY_SQ_IDX_W-1:0];
     end
+    // Report an answered atomic first, because its write may already be visible
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (complete_ready[i] && answered_reg[i]) complete_idx = i[`TKY_SQ_IDX_W-1:0];
+    end
     complete_hot = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       complete_hot[i] = complete_any && (complete_idx == i[`TKY_SQ_IDX_W-1:0]);
