@@ -564,7 +564,8 @@ every uncommitted operation of its thread, whatever its ROB index.
 A store completes once its address is known and its data is present, and a
 faulted store completes with its fault at once. One completion leaves per
 cycle, from a register, so it comes at least two cycles after the address
-write. A committed fence completes once no older entry of its thread is
+write. An answered atomic goes first, so that stores of the other thread
+cannot delay an LR's completion past the bound of its window. A committed fence completes once no older entry of its thread is
 left in the SQ and the thread's CSB is empty. Until then it blocks the
 thread's younger loads through ``sq_blocking_vec``.
 
@@ -1174,7 +1175,9 @@ meets such a snoop in C3 takes no lock. The 4 cycles between the lock length and
 the ports cover a write decided in C2 under the lock, which completes before the held snoop can
 enter C1.
 
-An atomic that waits for an MSHR wakes on that MSHR's fill broadcast. An errored broadcast
+An atomic that waits for an MSHR wakes on that MSHR's fill broadcast. One whose ownership request
+is answered full waits until any MSHR frees, because offered again at once it would keep its set
+busy in C1 to C3 and hold off the evictions that free a way of the set. An errored broadcast
 completes it with an access fault, which ``tky_l1_cache`` keeps out of the drain error and the
 sticky store error. In the SQ a committed atomic is handed over once it is the thread's oldest
 entry, its address and data are known and the thread's CSB is empty. The result replaces the
