@@ -38,7 +38,7 @@ TESTS = {
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
                 "controls_effect", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
-                "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
+                "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
                 "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
                 "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context"],
@@ -66,15 +66,12 @@ LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: it
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
-LRSC_ISSUE = ("the LR/SC loop against the other thread's same-set miss stream hangs on the default build: thread 0's "
-              "LR and SC and four of thread 1's loads never complete while the L2 model has nothing pending")
 RECLAIM_ISSUE = ("every thread below its floor gets a credit within 26 cycles and every operation completes, but "
                  "the flush of the L1 at the end of the test, which snoops the valid lines one at a time, still "
                  "has lines to go at its limit of 5,000 cycles (118 of them in an earlier run)")
 KNOWN_ISSUES = {
     ("default", "reclaim_random"): RECLAIM_ISSUE,
     ("default", "lap_fence_block"): LAP_ATOMIC_ISSUE,
-    ("default", "lrsc_loop_vs_miss_stream"): LRSC_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})

@@ -182,12 +182,6 @@ value for the RV64 programs in `dv/tests/cases`.
 Expected failures of `make test`, each listed with its reason in
 `dv/top/test_top.py`:
 
-- `lrsc_loop_vs_miss_stream` hangs on the default build of the integrated
-  design: thread 0's LR and SC and four loads of thread 1 never complete
-  while the L2 model has nothing pending. It passed before the load-load
-  ordering search, the load-address predictor and reclaim were merged with
-  the atomics, and the cause has not been found. This is a hang, so the
-  DR-19 bound on SC success is not shown on this revision.
 - `lap_fence_block` is an expected failure on the default build (it passes
   on the small build) because no load is launched in it: its loads wait behind fences, SSBD and atomics until
   the core issues them, so the case of a launch held by the block (DR-17)
