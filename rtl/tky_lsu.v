@@ -1605,8 +1605,7 @@ module tky_lsu #(
   end
 
   // Count loads that entered a pipe while an older store address of their thread was unknown
-  reg  [                   1:0] early_load;
-  wire [`TKY_MAX_THREADS*2-1:0] ld_early_count;
+  reg [1:0] early_load;
 
   always @* begin : find_early_loads
     integer p;
@@ -1626,37 +1625,11 @@ module tky_lsu #(
     end
   end
 
-  assign ld_early_count[1:0] = {1'b0, early_load[0] && !early_tid_reg[0]} +
-      {1'b0, early_load[1] && !early_tid_reg[1]};
-  assign ld_early_count[3:2] = {1'b0, early_load[0] && early_tid_reg[0]} +
-      {1'b0, early_load[1] && early_tid_reg[1]};
-
-  // Count predicted launches and address mispredictions per thread
-  wire [`TKY_MAX_THREADS*2-1:0] lap_launch_count;
-  wire [`TKY_MAX_THREADS*2-1:0] lap_mispred_count;
-
-  assign lap_launch_count[1:0] = {1'b0, lap_evt_launch_valid[0] && !lap_evt_launch_tid[0]} +
-      {1'b0, lap_evt_launch_valid[1] && !lap_evt_launch_tid[1]};
-  assign lap_launch_count[3:2] = {1'b0, lap_evt_launch_valid[0] && lap_evt_launch_tid[0]} +
-      {1'b0, lap_evt_launch_valid[1] && lap_evt_launch_tid[1]};
-  assign lap_mispred_count[1:0] = {1'b0, lap_evt_mis_valid[0] && !lap_evt_mis_tid[0]} +
-      {1'b0, lap_evt_mis_valid[1] && !lap_evt_mis_tid[1]};
-  assign lap_mispred_count[3:2] = {1'b0, lap_evt_mis_valid[0] && lap_evt_mis_tid[0]} +
-      {1'b0, lap_evt_mis_valid[1] && lap_evt_mis_tid[1]};
-
   wire snoop_taken = s_l2_snp_valid && s_l2_snp_ready;
 
   // Count AMOs and failed SCs, at most one of each per thread and cycle
   wire [`TKY_MAX_THREADS*2-1:0] amo_count = {1'b0, evt_amo[1], 1'b0, evt_amo[0]};
   wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {1'b0, evt_sc_fail[1], 1'b0, evt_sc_fail[0]};
-
-  // Count the loads the dependence predictor holds back, per thread
-  wire [`TKY_MAX_THREADS*2-1:0] mdp_held_count;
-
-  assign mdp_held_count[1:0] =
-      {1'b0, mdp_evt_hold[0] && !mdp_evt_hold_tid[0]} + {1'b0, mdp_evt_hold[1] && !mdp_evt_hold_tid[1]};
-  assign mdp_held_count[3:2] =
-      {1'b0, mdp_evt_hold[0] && mdp_evt_hold_tid[0]} + {1'b0, mdp_evt_hold[1] && mdp_evt_hold_tid[1]};
 
   function automatic [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] thread_events;
     input thread;
@@ -1670,31 +1643,31 @@ module tky_lsu #(
         sc_fail_count[thread_id*2+:2],
         amo_count[thread_id*2+:2],
         {1'b0, snoop_taken},
-        lap_mispred_count[thread_id*2+:2],
-        lap_launch_count[thread_id*2+:2],
-        mdp_held_count[thread_id*2+:2],
-        ld_early_count[thread_id*2+:2],
+        pair_count(lap_evt_mis_valid, lap_evt_mis_tid, thread),
+        pair_count(lap_evt_launch_valid, lap_evt_launch_tid, thread),
+        pair_count(mdp_evt_hold, mdp_evt_hold_tid, thread),
+        pair_count(early_load, early_tid_reg, thread),
         {1'b0, rpl_evt[thread_id*4+3]},
         {1'b0, rpl_evt[thread_id*4+2]},
         {1'b0, evt_walk[thread]},
-        ld_count(ld_evt_fwd, thread),
+        pair_count(ld_evt_fwd, ld_evt_tid, thread),
         {1'b0, rpl_evt[thread_id*4+1]},
         {1'b0, rpl_evt[thread_id*4+0]},
         {1'b0, drain_retry_mshr_valid & (drain_retry_tid == thread)},
-        ld_count(ld_evt_miss, thread),
+        pair_count(ld_evt_miss, ld_evt_tid, thread),
         store_cmt_count[thread_id*2+:2],
-        ld_count(ld_evt_done, thread)
+        pair_count(ld_evt_done, ld_evt_tid, thread)
       };
     end
   endfunction
 
-  // Count the load pipes that report an event for the thread
-  function automatic [1:0] ld_count;
+  // Count the pulses of two slots that belong to the thread
+  function automatic [1:0] pair_count;
     input [1:0] pulses;
+    input [2*`TKY_TID_W-1:0] tids;
     input thread;
     begin
-      ld_count = {1'b0, pulses[0] & (ld_evt_tid[0] == thread)} +
-          {1'b0, pulses[1] & (ld_evt_tid[1] == thread)};
+      pair_count = {1'b0, pulses[0] & (tids[0] == thread)} + {1'b0, pulses[1] & (tids[1] == thread)};
     end
   endfunction
 
