@@ -395,6 +395,32 @@ def test_litmus_message_passing():
         assert litmus_mp(True, True, *seen) is None
 
 
+def litmus_pointer_mp(dependent, seen_pointer, seen_data):
+    x, z, pointer = 0x100, 0x300, 0x200
+    test = Litmus({x: 0, z: 5, pointer: z})
+    test.store(1, x, 1)
+    test.fence(1)
+    test.store(1, pointer, x)
+    first = test.load(0, pointer, seen_pointer)
+    test.load(0, seen_pointer, seen_data, depends=first if dependent else None)
+    return test.check()
+
+
+def test_litmus_address_dependency():
+    assert litmus_pointer_mp(True, 0x100, 0) is not None
+    assert litmus_pointer_mp(False, 0x100, 0) is None
+    assert litmus_pointer_mp(True, 0x100, 1) is None
+    assert litmus_pointer_mp(True, 0x300, 5) is None
+
+
+def test_readdress_translates_again():
+    model = RefModel(threads=1)
+    model.preload(0x4000, [0x11] * 8)
+    op = model.dispatch(Op("load", va=0x100))
+    model.readdress(op, 0x4000)
+    assert model.expected(op).value == 0x1111111111111111
+
+
 def test_litmus_store_buffering():
     for fenced in (False, True):
         test = Litmus({0x100: 0, 0x200: 0})

@@ -331,6 +331,18 @@ class RefModel:
         """Append op to its thread's program order and translate it."""
         op.seq = self.next_seq[op.tid]
         self.next_seq[op.tid] += 1
+        self._translate(op)
+        self.window[op.tid].append(op)
+        return op
+
+    def readdress(self, op, va):
+        """Give a dispatched load the address that its producer computed, before it executes."""
+        if op.committed or op.result is not None:
+            raise AssertionError(f"thread {op.tid} load seq {op.seq} readdressed after it executed")
+        op.va = va & MASK64
+        self._translate(op)
+
+    def _translate(self, op):
         op.parts = []
         op.fault = None
         if op.kind in ("amo", "lr", "sc") and op.va % op.size:
@@ -347,8 +359,6 @@ class RefModel:
                     op.parts = []
                     break
                 op.parts.append((pa, length))
-        self.window[op.tid].append(op)
-        return op
 
     def flush(self, tid, seq):
         """Remove every uncommitted op of tid at or younger than seq; return them."""
@@ -703,6 +713,7 @@ class MemEvent:
     written: int = None
     aq: bool = False
     rl: bool = False
+    depends: int = None
 
     @property
     def reads(self):
@@ -732,8 +743,9 @@ class Litmus:
         self.events = []
         self.ordered = set()
 
-    def load(self, hart, address, value, aq=False):
-        self._add(MemEvent("load", hart, address, value, aq=aq))
+    def load(self, hart, address, value, aq=False, depends=None):
+        """Add a load and return its event number; depends is the load whose value formed its address."""
+        return self._add(MemEvent("load", hart, address, value, aq=aq, depends=depends))
 
     def store(self, hart, address, value, rl=False):
         self._add(MemEvent("store", hart, address, value, rl=rl))
@@ -750,6 +762,7 @@ class Litmus:
     def _add(self, event):
         event.index = len(self.events)
         self.events.append(event)
+        return event.index
 
     def _program(self, hart):
         return [e for e in self.events if e.hart == hart]
@@ -774,6 +787,8 @@ class Litmus:
                         continue
                     between = program[i + 1:j]
                     if hart in self.ordered or any(e.kind == "fence" for e in between):
+                        edges.add((a.index, b.index))
+                    elif b.depends == a.index:
                         edges.add((a.index, b.index))
                     elif a.aq or b.rl:
                         edges.add((a.index, b.index))

@@ -19,7 +19,7 @@ BUILDS = {
     "small": dict(THREADS=1, LQ_DEPTH=32, SQ_DEPTH=24, MSHR_COUNT=8),
 }
 
-TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests"]
+TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests"]
 
 # One simulation per build runs these tests in order, so the model is compiled once
 TESTS = {
@@ -41,7 +41,9 @@ TESTS = {
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
                 "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
-                "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context"],
+                "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block",
+                "lap_dependent_loop", "lap_pointer_mp_drain", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction",
+                "ldld_unknown_address"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
@@ -52,7 +54,8 @@ TESTS = {
               "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics",
               "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
               "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
-              "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block"],
+              "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block",
+              "lap_dependent_loop", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction", "ldld_unknown_address"],
 }
 
 
@@ -61,8 +64,6 @@ TESTS = {
 ALIAS_ISSUE = ("a load whose alias bit is set waits for every older store until the next clear, even when its "
                "store set would cover it: the early-issue share is 65.1% default and 63.5% small against 85%, "
                "with 1.05 and 0.99 replays per 1,000 loads")
-LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: its loads wait behind fences, SSBD "
-                    "and atomics until the core issues them, so the case of a launch held by the block is not reached")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
@@ -71,10 +72,13 @@ RECLAIM_ISSUE = ("every thread below its floor gets a credit within 26 cycles an
                  "has lines to go at its limit of 5,000 cycles (118 of them in an earlier run)")
 KNOWN_ISSUES = {
     ("default", "reclaim_random"): RECLAIM_ISSUE,
-    ("default", "lap_fence_block"): LAP_ATOMIC_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
+LDLD_LINE_ISSUE = ("a snoop replays a younger load of the snooped line behind any older unread load, even one whose "
+                   "miss is known to be on another line")
+for _build in BUILDS:
+    KNOWN_ISSUES[(_build, "ldld_other_line_miss")] = LDLD_LINE_ISSUE
 
 
 def sources():

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from tky_top_env import AQ, STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
+from tky_top_env import STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
 from tky_l2_model import L2Config
 from tky_ref_model import PRIV_U, RPL_NAMES, RPL_ORDER
 from tky_top_tests import (PRIVATE_PA, SEED, THREADS, bare_setup, find_traces, junk_maker, lines_of,
@@ -684,99 +684,6 @@ async def lap_cross_context(dut):
                  "predicted on a wrong address")
     assert not mismatched, "a victim load was launched on a wrong address"
     assert matched > 0, "no victim load completed from a predicted address"
-
-
-@cocotb.test()
-async def lap_fence_block(dut):
-    """SSBD, an older FENCE, AMO.aq and LR.aq hold launches; fenced store-buffering and message-passing tests
-    with the predictor in the steady state."""
-    env = lap_env(dut)
-    await env.start()
-    rng = random.Random(SEED * 139)
-
-    # SSBD for each thread at its privilege, with older store addresses late
-    for tid in range(env.threads):
-        base = LAP_PA + tid * THREAD_STRIDE + 0x8_0000
-        await warm_lines(env, tid, [base + 64 * line for line in range(24)])
-        await env.set_ssbd(1 << (4 * tid + env.ref.ctx[tid].priv))
-        ops = []
-        for index in range(120):
-            ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9000, delay=14))
-            if index % 4 == 3:
-                ops.append(ProgOp("store", base + 0x800 + 8 * index, 8, data=index, pc=0x9004,
-                                  addr_delay=rng.randint(2, 30)))
-        await run_ops(env, tid, ops, max_cycles=20000)
-        await env.set_ssbd(0)
-        lap_report(env, f"SSBD thread {tid}")
-
-        # An older FENCE every eight loads
-        ops = []
-        for index in range(120):
-            ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9100, delay=14))
-            if index % 8 == 7:
-                ops.append(ProgOp("fence", pc=0x9104))
-        await run_ops(env, tid, ops, max_cycles=20000)
-        lap_report(env, f"fences thread {tid}")
-
-    launches = env.core.lap_stats["launches"]
-    if env.threads > 1:
-        await fenced_litmus(env, rng)
-
-    # An older AMO.aq or LR.aq every eight loads, on a word of its own, last because it needs atomics
-    for tid in range(env.threads):
-        base = LAP_PA + tid * THREAD_STRIDE + 0x8_0000
-        ops = []
-        for index in range(96):
-            ops.append(ProgOp("load", base + 8 * index, 8, pc=0x9200, delay=14))
-            if index % 16 == 7:
-                ops.append(ProgOp("amo", base + 0x1000, 8, data=index, amo="add", aqrl=AQ, pc=0x9204))
-            elif index % 16 == 15:
-                ops.append(ProgOp("lr", base + 0x1040, 8, aqrl=AQ, pc=0x9208))
-        await run_ops(env, tid, ops, max_cycles=20000)
-        lap_report(env, f"acquire atomics thread {tid}")
-    await env.finish()
-    assert launches > 0, "no load was launched on a predicted address"
-
-
-async def fenced_litmus(env, rng):
-    """Store buffering and message passing with fences, where every load address follows a stride across
-    rounds so that the predictor launches it."""
-    from tky_ref_model import Litmus
-    from tky_top_tests import add_thread_events, litmus_value, run_round
-    base = LAP_PA + 0xA_0000
-    forbidden = []
-    for kind in ("store buffering", "message passing"):
-        for index in range(24):
-            x = base + (0x4_0000 if kind == "message passing" else 0) + 0x200 * index
-            y = x + 0x100
-            initial = {x: env.ref.read(x, 8), y: env.ref.read(y, 8)}
-            if kind == "store buffering":
-                programs = []
-                for tid, (mine, other) in enumerate(((x, y), (y, x))):
-                    programs.append([ProgOp("store", mine, 8, data=litmus_value(index, tid, 0), pc=0xA000 + tid,
-                                            addr_delay=rng.randint(0, 10), data_delay=rng.randint(0, 10)),
-                                     ProgOp("fence", pc=0xA010),
-                                     ProgOp("load", other, 8, pc=0xA020 + 0x40 * tid, delay=rng.randint(8, 20))])
-            else:
-                reader = [ProgOp("load", y, 8, pc=0xA100, delay=rng.randint(8, 30)), ProgOp("fence", pc=0xA110),
-                          ProgOp("load", x, 8, pc=0xA120, delay=rng.randint(8, 30))]
-                writer = [ProgOp("store", x, 8, data=litmus_value(index, 1, 0), pc=0xA140,
-                                 addr_delay=rng.randint(0, 20), data_delay=rng.randint(0, 20)),
-                          ProgOp("fence", pc=0xA150),
-                          ProgOp("store", y, 8, data=litmus_value(index, 1, 1), pc=0xA160,
-                                 addr_delay=rng.randint(0, 20), data_delay=rng.randint(0, 20))]
-                programs = [reader, writer]
-            seen = await run_round(env, programs)
-            test = Litmus(initial)
-            for tid in range(2):
-                add_thread_events(test, tid, programs[tid], seen)
-            verdict = test.check()
-            if verdict:
-                forbidden.append(f"{kind} round {index}: {verdict}")
-        lap_report(env, f"fenced {kind}")
-    for text in forbidden:
-        env.log.error(text)
-    assert not forbidden, forbidden[0]
 
 
 @cocotb.test()

@@ -36,6 +36,9 @@ REG_CTX_FLUSH = 0x014
 # A store address is in the SQ two cycles after the port takes it (S2)
 STORE_ADDR_KNOWN = 2
 
+# Issue cycle of a load whose base is not produced yet
+OPERAND_NEVER = 1 << 62
+
 
 def bits(value, index, width):
     return (value >> (index * width)) & ((1 << width) - 1)
@@ -63,6 +66,9 @@ class ProgOp:
     index: int = -1
     amo: str = "swap"
     aqrl: int = 0
+    after: object = None
+    after_delay: int = 0
+    address_from: bool = False
 
 
 @dataclass(eq=False)
@@ -94,6 +100,9 @@ class Slot:
     pred_result: tuple = None
     verified: bool = False
     ssbd: bool = False
+    va: int = None
+    producer: object = None
+    launch_passes: list = None
 
 
 @dataclass(eq=False)
@@ -411,7 +420,7 @@ class CoreModel:
                         break
                     self._commit_load(slot)
                     self._committed_now.append(slot)
-                    self.lap_events["commits"].append((slot.lq_idx, slot.prog.va))
+                    self.lap_events["commits"].append((slot.lq_idx, slot.va))
                     ld_ports.append(slot.lq_idx)
                 elif kind == "store":
                     if (slot.completion is None or slot.completion[0] != FAULT_NONE or len(st_ports) == 2
@@ -490,7 +499,7 @@ class CoreModel:
         if error is None and slot.prog.expect is not None and value != slot.prog.expect:
             error = f"trace value {slot.prog.expect:#018x}, seen {value:#018x}"
         if error:
-            self.env.error(f"thread {slot.tid} ROB {slot.rob} load va {slot.prog.va:#x} size {slot.prog.size}: {error}")
+            self.env.error(f"thread {slot.tid} ROB {slot.rob} load va {slot.va:#x} size {slot.prog.size}: {error}")
         ref.commit(slot.ref)
         self.commit_log.append((self.env.cycle, slot.tid, slot.prog, value, slot.issue_cycle))
         self.inflight[slot.tid].remove(slot)
@@ -536,12 +545,63 @@ class CoreModel:
         slot.data_at = now + 1 + (op.data_delay if op.data_delay is not None else self.rng.randint(low, high))
         slot.offset = self.rng.randint(-2048, 2047)
         slot.base = (op.va - slot.offset) & MASK64
+        slot.va = op.va & MASK64
+        if op.after is not None:
+            self._chain(slot, tid, now)
         if op.kind == "load":
             slot.older_stores = [s for s in self.inflight[tid] if s.prog.kind == "store"]
             slot.ssbd = bool((self.ssbd >> (4 * tid + self.env.ref.ctx[tid].priv)) & 1)
         self.inflight[tid].append(slot)
         self.stats["dispatched"] += 1
         return slot
+
+    # Operands produced by an older op
+
+    def _chain(self, slot, tid, now):
+        """Hold a load whose base comes from an older op until that op produces it.
+
+        With address_from the base is the producer's loaded value and prog.va is added to it, otherwise
+        the base is ready after_delay cycles after the producer issued.
+        """
+        op = slot.prog
+        slot.issue_at = OPERAND_NEVER
+        for older in reversed(self.inflight[tid]):
+            if older.prog is op.after:
+                slot.producer = older
+                return
+        value = None
+        for _, _, logged, committed, _ in reversed(self.commit_log):
+            if logged is op.after:
+                value = committed
+                break
+        self._operand_ready(slot, value, now)
+
+    def _operand_ready(self, slot, value, now):
+        op = slot.prog
+        slot.producer = None
+        slot.issue_at = now + 1 + op.after_delay
+        if op.address_from:
+            if value is None:
+                self.env.error(f"thread {slot.tid} ROB {slot.rob}: producer of the base left no value")
+                value = 0
+            slot.va = (value + op.va) & MASK64
+            slot.base = (slot.va - slot.offset) & MASK64
+            self.env.ref.readdress(slot.ref, slot.va)
+            self.note(op, "address", slot.va)
+
+    def _resolve_operands(self, now):
+        for tid in range(self.threads):
+            for slot in self.inflight[tid]:
+                producer = slot.producer
+                if producer is None:
+                    continue
+                if slot.prog.address_from:
+                    seen = producer.pred_result or producer.result
+                    if seen is not None:
+                        self._operand_ready(slot, seen[1], now)
+                elif producer.issue_cycle is not None:
+                    slot.producer = None
+                    slot.issue_at = producer.issue_cycle + slot.prog.after_delay
 
     def _drive_dispatch(self, now, flushed):
         dut = self.dut
@@ -689,7 +749,7 @@ class CoreModel:
                 slot.unknown_at_issue = self._older_address_unknown(slot, now)
                 self.note(slot.prog, "issue", now)
                 if self._live(slot):
-                    self.lap_events["issues"].append((slot.lq_idx, slot.prog.va))
+                    self.lap_events["issues"].append((slot.lq_idx, slot.va))
                 self.stats["issued"] += 1
             else:
                 self._issue_held[port] = slot
@@ -704,6 +764,7 @@ class CoreModel:
         self._sample_completion(now)
         self._sample_replay()
         self._sample_verify(now)
+        self._resolve_operands(now)
         self.lap.step(now, **self.lap_events)
         self.lap_events = dict(dispatches=[], commits=[], issues=[], flushes=[], partition_flushes=[])
 
@@ -726,9 +787,11 @@ class CoreModel:
         if slot.prog.kind != "load" or (slot.issue_cycle is not None and slot.issue_cycle <= cycle):
             return
         record = self._lap_record(slot)
-        where = f"thread {tid} ROB {rob} pc {slot.prog.pc:#x} va {slot.prog.va:#x}"
+        where = f"thread {tid} ROB {rob} pc {slot.prog.pc:#x} va {slot.va:#x}"
+        # A launch that missed the L1 waits for its fill and enters a pipe again, still ahead of the issue
         if slot.launch_cycle is not None:
-            self.env.error(f"{where}: second launch")
+            if slot.pred_result is not None:
+                self.env.error(f"{where}: launched again after its predicted data was sent")
         elif record is None or not self.lap.armed(record) or cycle < record.arrive:
             self.env.error(f"{where}: launch in cycle {cycle} that the predictor model does not arm "
                            f"({'no record' if record is None else f'prediction {record.prediction}'})")
@@ -738,14 +801,18 @@ class CoreModel:
             if older.prog.kind in ("fence",) + ATOMIC_KINDS and older.completion is None:
                 self.env.error(f"{where}: launch past an incomplete older {older.prog.kind}")
                 break
+        slot.launch_passes = (slot.launch_passes or []) + [cycle]
+        if slot.launch_cycle is not None:
+            return
         slot.launch_cycle = cycle
         self.lap_stats["launches"] += 1
         self.note(slot.prog, "launch", cycle)
 
     def _take_pred_result(self, slot, fault, data, now):
         where = f"thread {slot.tid} ROB {slot.rob}"
-        if slot.launch_cycle is None or now != slot.launch_cycle + 4:
-            self.env.error(f"{where}: predicted result in cycle {now} without a launch four cycles earlier")
+        if slot.launch_cycle is None or now < slot.launch_cycle + 4:
+            self.env.error(f"{where}: predicted result in cycle {now} without a launch at least four cycles "
+                           "earlier")
         if fault != FAULT_NONE:
             self.env.error(f"{where}: predicted result reports fault {fault}")
         if slot.pred_result is not None or slot.result is not None:
@@ -776,9 +843,9 @@ class CoreModel:
                 continue
             if slot.issue_cycle is None or now < slot.issue_cycle + 2:
                 self.env.error(f"{where}: address match earlier than two cycles after the issue")
-            if record is None or record.prediction != slot.prog.va & MASK64:
+            if record is None or record.prediction != slot.va:
                 self.env.error(f"{where}: address match, but the predictor model predicted "
-                               f"{None if record is None else record.prediction} for va {slot.prog.va:#x}")
+                               f"{None if record is None else record.prediction} for va {slot.va:#x}")
             if slot.result is not None:
                 self.env.error(f"{where}: address match after a real result")
                 continue
@@ -796,7 +863,7 @@ class CoreModel:
         if slot.pred_result is None:
             self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay of a load that sent no "
                            "predicted data")
-        elif record is not None and record.prediction == slot.prog.va & MASK64:
+        elif record is not None and record.prediction == slot.va:
             self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay, but the predictor model "
                            "predicted the real address")
 
@@ -936,7 +1003,7 @@ class CoreModel:
             return
         if slot.pred_result is not None:
             record = self._lap_record(slot)
-            if record is None or record.prediction == slot.prog.va & MASK64:
+            if record is None or record.prediction == slot.va:
                 self.env.error(f"thread {tid} ROB {rob}: second access after a launch on a matching address")
             self.lap_stats["reruns"] += 1
         elif slot.result is not None:
@@ -975,6 +1042,7 @@ class CoreModel:
         elif not slot.commit_sent:
             self.env.error(f"fence thread {tid} ROB {rob} completed before its commit")
         slot.completion = (fault, data, now)
+        self.note(slot.prog, "completion", now)
 
     def _check_atomic_completion(self, slot, fault, now):
         """An atomic completes after its commit, with its address and, except for LR, its operand."""
@@ -1254,6 +1322,17 @@ class TopEnv:
             raise AssertionError(self.errors[0])
         self.l2.check_end()
         self.log.info(f"end: {self.core.stats} L2 {self.l2.stats} walker {self.walker.stats}")
+        self.report_ldld()
+
+    def ldld_rate(self):
+        """Load-load order replays that the core honoured, per 1,000 committed loads."""
+        loads = self.core.stats["loads_committed"]
+        replays = self.core.stats["replay_ldld"]
+        return replays, loads, 1000.0 * replays / loads if loads else 0.0
+
+    def report_ldld(self):
+        replays, loads, rate = self.ldld_rate()
+        self.log.info(f"load-load order replays: {replays} in {loads} committed loads, {rate:.2f} per 1,000 loads")
 
     # Register port
 
