@@ -540,8 +540,8 @@ async def lap_stride_steady(dut):
 
 
 async def mismatch_rounds(dut, sent):
-    """Steady streams whose address jumps; the prediction points to a warm line (data sent) or a cold one
-    (launch dropped)."""
+    """Steady streams whose address jumps; the prediction points to a warm line (data sent) or to a cold one
+    whose fill the L2 holds until the issue (launch dropped)."""
     env = lap_env(dut)
     await env.start()
     rng = random.Random(SEED * 137 + int(sent))
@@ -561,7 +561,14 @@ async def mismatch_rounds(dut, sent):
             # Issue the jumping load late, so that its launch has time to happen
             jump = ProgOp("load", far + 8 * rng.randrange(8), 8, pc=pc, delay=60)
             ops.append(jump)
+            release = None
+            if not sent:
+                predicted_line = (base + 8 * steady) // 64
+                env.l2.cfg.hold_lines.add(predicted_line)
+                release = cocotb.start_soon(release_after_issue(env, jump, predicted_line))
             await run_ops(env, tid, ops)
+            if release is not None:
+                await release
             rounds.count += 1
             tag = f"thread {tid} round {index}"
             launched = env.core.events(jump, "launch")
@@ -588,6 +595,13 @@ async def mismatch_rounds(dut, sent):
     rounds.check()
 
 
+async def release_after_issue(env, load, line):
+    """Let the L2 answer a held line once the core has issued the load."""
+    while first(env, load, "issue") is None:
+        await env.wait_cycles(1)
+    env.l2.release(line)
+
+
 @cocotb.test()
 async def lap_mismatch_sent(dut):
     """A launch on a wrong address sends its data; the load is replayed with cause address mispredict."""
@@ -596,7 +610,8 @@ async def lap_mismatch_sent(dut):
 
 @cocotb.test()
 async def lap_mismatch_unsent(dut):
-    """A launch on a wrong address misses and is dropped; the load runs as issued with no replay."""
+    """A launch on a wrong address waits for its fill when the core issues the load; the launch is dropped and
+    the load runs as issued with no replay."""
     await mismatch_rounds(dut, sent=False)
 
 
