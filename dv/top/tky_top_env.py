@@ -787,11 +787,9 @@ class CoreModel:
         if slot.prog.kind != "load" or (slot.issue_cycle is not None and slot.issue_cycle <= cycle):
             return
         record = self._lap_record(slot)
-        where = f"thread {tid} ROB {rob} pc {slot.prog.pc:#x} va {slot.va:#x}"
-        # A launch that missed the L1 waits for its fill and enters a pipe again, still ahead of the issue
-        if slot.launch_cycle is not None:
-            if slot.pred_result is not None:
-                self.env.error(f"{where}: launched again after its predicted data was sent")
+        where = f"thread {tid} ROB {rob} pc {slot.prog.pc:#x} va {slot.prog.va:#x}"
+        if slot.launch_cycle is not None and slot.pred_result is not None:
+            self.env.error(f"{where}: launch again after a predicted result")
         elif record is None or not self.lap.armed(record) or cycle < record.arrive:
             self.env.error(f"{where}: launch in cycle {cycle} that the predictor model does not arm "
                            f"({'no record' if record is None else f'prediction {record.prediction}'})")
@@ -801,6 +799,7 @@ class CoreModel:
             if older.prog.kind in ("fence",) + ATOMIC_KINDS and older.completion is None:
                 self.env.error(f"{where}: launch past an incomplete older {older.prog.kind}")
                 break
+        # Count a launch once, though it enters a pipe again after the fill of a miss
         slot.launch_passes = (slot.launch_passes or []) + [cycle]
         if slot.launch_cycle is not None:
             return
