@@ -484,7 +484,7 @@ def lap_report(env, label):
     counts = env.core.lap.counts
     env.log.info(f"{label}: model {counts}, launches {stats['launches']}, predicted results "
                  f"{stats['pred_results']}, matched {stats['verified']}, re-runs {stats['reruns']}, "
-                 f"address-mispredict replays {stats['addr_replays']}")
+                 f"address-mispredict replays {stats['addr_replays']} ({stats['discarded']} of discarded launches)")
 
 
 def stream(pc, base, stride, count, delay):

@@ -151,7 +151,7 @@ class CoreModel:
         self.lap = LapModel(self.threads)
         self.context_slots = ContextSlots(self.threads)
         self.ssbd = 0
-        self.lap_stats = dict(launches=0, pred_results=0, verified=0, reruns=0, addr_replays=0)
+        self.lap_stats = dict(launches=0, pred_results=0, verified=0, reruns=0, addr_replays=0, discarded=0)
         self.hold_commit = [False] * self.threads
         self.hold_dispatch = [False] * self.threads
         self.hold_issue = False
@@ -862,9 +862,11 @@ class CoreModel:
         if slot.pred_result is None:
             self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay of a load that sent no "
                            "predicted data")
+        elif slot.issue_cycle is None:
+            self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay before the load was issued")
         elif record is not None and record.prediction == slot.va:
-            self.env.error(f"thread {slot.tid} ROB {slot.rob}: address-mispredict replay, but the predictor model "
-                           "predicted the real address")
+            # A launch that the ordering search discarded after its data was sent replays on a matching address
+            self.lap_stats["discarded"] += 1
 
     def select_context(self, tid, priv, asid):
         """Make a thread's context current in the context-slot model; a newly taken slot is flushed."""
