@@ -1004,8 +1004,11 @@ class CoreModel:
             return
         if slot.pred_result is not None:
             record = self._lap_record(slot)
-            if record is None or record.prediction == slot.va:
-                self.env.error(f"thread {tid} ROB {rob}: second access after a launch on a matching address")
+            if record is None:
+                self.env.error(f"thread {tid} ROB {rob}: second access after a launch the model has no record of")
+
+            # A launch that the ordering search discarded runs again on a matching address, and the commit
+            # check still requires the replay that its sent data calls for
             self.lap_stats["reruns"] += 1
         elif slot.result is not None:
             self.env.error(f"second result for thread {tid} ROB {rob}")
