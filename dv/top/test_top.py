@@ -43,7 +43,7 @@ TESTS = {
                 "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
                 "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block",
                 "lap_dependent_loop", "lap_pointer_mp_drain", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction",
-                "ldld_unknown_address"],
+                "ldld_other_line_miss", "ldld_unknown_address"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
@@ -55,7 +55,8 @@ TESTS = {
               "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
               "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
               "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block",
-              "lap_dependent_loop", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction", "ldld_unknown_address"],
+              "lap_dependent_loop", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction", "ldld_other_line_miss",
+              "ldld_unknown_address"],
 }
 
 
@@ -75,10 +76,6 @@ KNOWN_ISSUES = {
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
-LDLD_LINE_ISSUE = ("a snoop replays a younger load of the snooped line behind any older unread load, even one whose "
-                   "miss is known to be on another line")
-for _build in BUILDS:
-    KNOWN_ISSUES[(_build, "ldld_other_line_miss")] = LDLD_LINE_ISSUE
 
 
 def sources():
