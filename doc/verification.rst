@@ -202,7 +202,8 @@ Violations, prediction and replay
 ---------------------------------
 
 The top-level tests of the violation search, both predictors and the
-replay response sit in ``dv/top/tky_spec_tests.py``. The core model answers
+replay response sit in ``dv/top/tky_spec_tests.py``, and those of launches
+against fences and of load-load order in ``dv/top/tky_order_tests.py``. The core model answers
 a replay request after a random delay of 1 to 16 cycles, drawn again when
 the request moves to an older operation, by flushing the thread from the
 named operation and dispatching it again. It commits nothing at or past a
@@ -218,10 +219,21 @@ of ``doc/interface.rst`` cycle by cycle from the dispatch, commit, issue and
 flush events at the ports, so it knows which loads are armed and on which
 address. A launch that it does not arm, a launch under SSBD ahead of an
 older store address or past an incomplete fence or atomic, an
-``m_ldvf_*`` match on an address that the model predicts wrongly, a
-second access after a matching launch, and an address-mispredict replay
-without wrong predicted data all fail the run. A result with
-``m_ldres_pred`` set is committed only after its match.
+``m_ldvf_*`` match on an address that the model predicts wrongly, a launch
+after its predicted data was sent, and an address-mispredict replay of a
+load that sent no predicted data or was not issued all fail the run. A
+launch that waits for its fill enters a pipe again before the issue and
+counts once. A result with ``m_ldres_pred`` set is committed only after its
+match, and a load whose predicted data was sent and never matched must be
+replayed before it commits, which also covers a launch that the ordering
+search discarded.
+
+The core model can hold a load's base until an older op produces it: a
+fixed number of cycles after the producer's issue (a loop's address
+chain), or the producer's loaded value plus a displacement (a pointer
+load). The reference model translates such a load again when its address
+becomes known, and the litmus checker takes an address dependency between
+two loads as preserved program order.
 
 For every committed load the core model records whether an older store of
 its thread in flight overlapped it, whether it met an older store address
@@ -283,16 +295,41 @@ met an unknown older store address and still entered a pipe first.
        completed from a predicted address
    * - ``lap_mismatch_sent``, ``lap_mismatch_unsent``
      - A steady stream jumps; with the predicted line in the L1 the wrong
-       data is sent and an address-mispredict replay must follow, with it
-       missing the launch is dropped and no replay may follow
+       data is sent and an address-mispredict replay must follow. With the
+       predicted line missing and its fill held in the L2 until the issue,
+       the launch is dropped and no replay may follow
    * - ``lap_flush_repair``
      - Random flushes in loops with many instances in flight
    * - ``lap_cross_context``
      - One PC trained with other strides by the other thread and by another
        ASID; no victim load is launched on a wrong address
    * - ``lap_fence_block``
-     - SSBD, fences, AMO.aq and LR.aq in steady streams, then fenced store-buffering and
+     - A steady-state load behind a FENCE, AMO.aq or LR.aq whose commit is
+       held 60 cycles; no launch before the blocker completes, a launch
+       after it and ahead of the issue. Then fenced store-buffering and
        message-passing rounds whose loads follow a stride across rounds
+   * - ``lap_dependent_loop``
+     - A stride stream per thread whose first base arrives 40 cycles late
+       and each later base 3 cycles after the one before, over L1-resident
+       and over cold lines. More than half of the resident stream's loads
+       after the first 128 must have predicted data before their issue. The
+       share and the mean issue-to-data cycles are reported for both
+   * - ``lap_pointer_mp_drain``, ``lap_pointer_mp_snoop``, ``lap_pointer_mp_eviction``
+     - ``ld r1,0(P)`` then ``ld r2,0(r1)``, the second on a steady PC that
+       predicts &X and sends the old X while the first waits. The writer
+       stores X, fences and stores &X to P: the other thread (its drain of
+       X finds the second load; the first load waits behind an older store
+       to the same page offset of another page) or the L2's second
+       requester (after a snoop of X, or after younger misses evict X's
+       dirty line; P's fill is held meanwhile). Each round against RVWMO
+       with the address dependency
+   * - ``ldld_other_line_miss``
+     - A remote write to line A after a younger load of A read it, while
+       the only older unread load misses on line B (held in the L2); no
+       load-load replay may follow
+   * - ``ldld_unknown_address``
+     - The same with the older load not yet issued, on line A or B; the
+       younger load must be named with cause load-load order
    * - ``lap_snoop_wrong_address``
      - An older load whose launch on a wrong address is dropped and a
        younger same-address load, with a remote write to the word; each
