@@ -102,7 +102,6 @@ class Slot:
     ssbd: bool = False
     va: int = None
     producer: object = None
-    launch_passes: list = None
 
 
 @dataclass(eq=False)
@@ -800,7 +799,6 @@ class CoreModel:
                 self.env.error(f"{where}: launch past an incomplete older {older.prog.kind}")
                 break
         # Count a launch once, though it enters a pipe again after the fill of a miss
-        slot.launch_passes = (slot.launch_passes or []) + [cycle]
         if slot.launch_cycle is not None:
             return
         slot.launch_cycle = cycle
