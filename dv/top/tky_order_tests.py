@@ -51,6 +51,11 @@ def slot_of(env, tid, prog):
     return next((s for s in env.core.inflight[tid] if s.prog is prog), None)
 
 
+def first_event(env, prog, event):
+    events = env.core.events(prog, event)
+    return events[0] if events else None
+
+
 def last_event(env, prog, event):
     events = env.core.events(prog, event)
     return events[-1] if events else None
@@ -205,11 +210,6 @@ async def block_round(env, rounds, tid, index, kind):
     return True
 
 
-def first_event(env, prog, event):
-    events = env.core.events(prog, event)
-    return events[0] if events else None
-
-
 @cocotb.test()
 async def lap_fence_block(dut):
     """A steady-state load behind an incomplete FENCE, AMO.aq or LR.aq is not launched until the blocker
@@ -279,7 +279,7 @@ async def fenced_litmus(env, rng):
 class PointerRound:
     """Addresses and values of one round: P holds &Z until the writer stores &X into it after X."""
 
-    def __init__(self, env, index, rng):
+    def __init__(self, index, rng):
         base = POINTER_PA + 0x8000 * index
         self.x = base + 0x40 * (index % 32) + 0x20
         self.pointer = base + 0x4000 + 0x40 * ((index + 11) % 32) + 8 * rng.randrange(8)
@@ -289,7 +289,7 @@ class PointerRound:
         self.new_x = litmus_value(index, 1, 0)
 
 
-def pointer_reader(env, round_data, tid=0):
+def pointer_reader(round_data):
     """ld r1,0(P) on a PC that never settles, then ld r2,0(r1) on a steady PC."""
     first = ProgOp("load", round_data.pointer, 8, pc=POINTER_LOAD_PC, delay=0)
     second = ProgOp("load", 0, 8, pc=POINTER_PC, after=first, after_delay=1, address_from=True)
@@ -327,7 +327,7 @@ async def pointer_rounds(dut, finder):
     waits, then a drain, a snoop or an eviction finds it; r1=&X with the old X must never commit."""
     env = lap_env(dut, max_cycles=POINTER_ROUNDS * 12000)
     rng = random.Random(SEED * 151 + len(finder))
-    plan = [PointerRound(env, index, rng) for index in range(POINTER_ROUNDS)]
+    plan = [PointerRound(index, rng) for index in range(POINTER_ROUNDS)]
     for round_data in plan:
         env.preload(round_data.pointer, list(round_data.z.to_bytes(8, "little")))
     await env.start()
@@ -352,7 +352,7 @@ async def pointer_rounds(dut, finder):
         initial = {round_data.x: env.ref.read(round_data.x, 8), round_data.pointer: env.ref.read(round_data.pointer, 8),
                    round_data.z: env.ref.read(round_data.z, 8)}
         assert initial[round_data.pointer] == round_data.z
-        first, second = pointer_reader(env, round_data)
+        first, second = pointer_reader(round_data)
         writer = "ext"
         if finder == "drain":
             writer = 1
