@@ -2,7 +2,7 @@
 
 import random
 import sys
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 from pathlib import Path
 
 import cocotb
@@ -66,7 +66,8 @@ class ProgOp:
     index: int = -1
     amo: str = "swap"
     aqrl: int = 0
-    after: object = None
+    # Compare ops without their producers, because a loop's chain of producers is long
+    after: object = field(default=None, compare=False)
     after_delay: int = 0
     address_from: bool = False
 
