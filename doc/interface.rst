@@ -645,14 +645,14 @@ traffic has these effects:
 Memory dependence prediction
 ----------------------------
 
-Each partition holds 32 store-set entries (a valid bit, a set number 0 to 7
-and a tag) and 32 alias entries (a sticky alias bit, a shared bit and a
-tag). A load or store with PC ``pc`` uses entry ``k = pc[5:1] ^ pc[10:6]``
-of the partition, so its table entry is ``128 t + 32 s + k`` for thread t
-and slot s, and its tag is ``{pc[13:11] ^ pc[16:14] ^ pc[19:17], pc[10:6]}``.
-A store-set entry whose tag differs from the PC's tag reads as empty. An
-alias entry whose tag differs reads as empty unless its shared bit is set.
-Store sets are numbered per partition, which gives 32 per thread.
+Each partition holds 128 store-set entries (a valid bit, a set number 0 to
+31 and a tag) and 128 alias entries (a sticky alias bit, a shared bit and a
+tag). A load or store with PC ``pc`` uses entry ``k = pc[7:1] ^ pc[14:8]``
+of the partition, so its table entry is ``512 t + 128 s + k`` for thread t
+and slot s, and its tag is ``{pc[15] ^ pc[23], pc[14:8] ^ pc[22:16]}``. A
+store-set entry whose tag differs from the PC's tag reads as empty. An alias
+entry whose tag differs reads as empty unless its shared bit is set. Store
+sets are numbered per partition, which gives 32 per context slot.
 
 A load dispatched in cycle d is looked up in cycle d+1, in the partition of
 its thread's slot in cycle d+1 and against the tables as they stand at the
@@ -667,13 +667,20 @@ Case at lookup                                    The load waits for
 ================================================  ======================================
 SSBD bit 4t+p is set, for thread t and the        Every older store address
 privilege p in effect at dispatch
-The load's alias bit is set, and its alias entry  Every older store address
-has its tag or is shared
 The partition of the slot waits for a flush       Every older store address
+A training read took the load's read port in      Every older store address
+cycle d (see below)
 The load's store-set entry has its tag and is     Every older store of set j whose
 valid with set j                                  address is still unknown in cycle d+2
+The load's alias bit is set, and its alias entry  Every older store address
+has its tag or is shared
 None of the above                                 Nothing, the load may issue at once
 ================================================  ======================================
+
+A load with a valid store-set entry therefore never looks at its alias bit,
+and it issues at once when no store of its set is in flight. The alias bit
+holds only a load whose store-set entry was never trained or has been taken
+by another PC.
 
 A store (``TKY_SOP_STORE``, not an atomic or a fence) dispatched in cycle d
 joins set j if in cycle d+1 its own store-set entry has its tag and is valid
@@ -683,19 +690,27 @@ faults stays in its set until its entry is released.
 
 Each violation trains the partition of its load. The load and the store must
 belong to the same thread and have been looked up in the same partition,
-otherwise the violation trains nothing. In the cycle after the violation
-pick the store-set entries of the load and the store take the merged set and
-the tag of their own PC, and the load's alias bit is set. A store-set entry
-that holds another PC's tag is replaced, and when the load and the store use
-the same store-set entry, it takes the store's tag. An alias entry whose bit
-is clear takes the load's tag. An alias entry whose bit is already set keeps
-its tag, and becomes shared if it is shared already or its tag differs from
-the load's. A bit cleared in the cycle of the update counts as clear. The
-merged set is the lower of the two set numbers when both store-set entries
-are valid and have their tags, the set of the one that does when one does,
-and ``k mod 8`` of the load otherwise. Other members of a merged-away set
-keep their number. The update is seen by loads dispatched in the cycle after
-the violation pick or later.
+otherwise the violation trains nothing. A violation picked in cycle p reads
+both tables in cycle p+1 and updates them in cycle p+2, so loads dispatched
+in cycle p+2 or later see the update. Because each update writes two
+entries, the tables accept one update every other cycle, and a violation
+picked in the cycle after one that trains is dropped. The read in cycle p+1
+takes the read ports of both load dispatch slots, so loads dispatched in
+that cycle wait for every older store address. A store dispatched in that
+cycle keeps its port, because a store left out of its set would let the
+loads of the set pass it.
+
+In the update cycle the store-set entries of the load and the store take the
+merged set and the tag of their own PC, and the load's alias bit is set. A
+store-set entry that holds another PC's tag is replaced, and when the load
+and the store use the same store-set entry, it takes the store's tag. An
+alias entry whose bit is clear takes the load's tag. An alias entry whose
+bit is already set keeps its tag, and becomes shared if it is shared already
+or its tag differs from the load's. A bit cleared in the cycle of the update
+counts as clear. The merged set is the lower of the two set numbers when
+both store-set entries are valid and have their tags, the set of the one
+that does when one does, and ``k mod 32`` of the load otherwise. Other
+members of a merged-away set keep their number.
 
 Both tables of every partition are cleared every ``CLEAR_INTERVAL`` cycles.
 A counter starts at zero after reset and counts every cycle. A clear happens

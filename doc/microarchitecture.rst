@@ -64,7 +64,7 @@ Module              Contents
 ``tky_ctx``         Context slots per thread, partition flush queue
 ``tky_mdp``         Dependence predictor: lookup and training pipelines,
                     per-entry PC indices, clear timer
-``tky_mdp_table``   Store-set and alias tables in flops
+``tky_mdp_table``   Store-set and alias tables, flop bits and RAM fields
 ``tky_mdp_sq``      Store-set tags of SQ entries, wait masks
 ``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
                     macro mapping
@@ -638,78 +638,87 @@ that cycle. ``ctx_ready`` is low while the current slot of the thread waits
 in the queue, and the predictors then neither predict nor tag for that
 thread.
 
-``tky_mdp`` runs three lookups per cycle (two loads and one store) in two
-stages. Stage 1, in the cycle after dispatch, reads the alias entry and the
-store-set entry of the load's PC index in the partition of its thread's
-current slot, compares their PC tags, and checks SSBD. Stage 2 compares the
-set with the store-set tags of all SQ entries in ``tky_mdp_sq`` and drives
-``mdp_ld_valid``, ``mdp_ld_lq_idx`` and ``mdp_ld_wait_mask`` to the LQ. A
-store's stage 1 writes the tag of its SQ entry. Training takes two stages as
-well. The first reads the PC index, PC tag and partition that ``tky_mdp``
-recorded for the LQ and SQ entries of the violating pair, and the second
-reads both store-set entries, merges them and writes them back in one cycle,
-so back-to-back updates need no forwarding. The clear timer is a 32-bit
-counter with one increment and one compare per cycle.
+``tky_mdp`` runs three lookups per cycle (two loads and one store) in three
+steps. In the dispatch cycle each op reads its table row, addressed by thread
+and PC index. In the cycle after, the slot field of the row is picked with
+the thread's current slot, the PC tags are compared with the valid, alias and
+shared flops of the entry, and SSBD and ``ctx_ready`` are checked. In the
+cycle after that, ``tky_mdp_sq`` compares the set with the store-set tags of
+all SQ entries and drives ``mdp_ld_valid``, ``mdp_ld_lq_idx`` and
+``mdp_ld_wait_mask`` to the LQ, two cycles after dispatch. A store's second
+step writes the tag of its SQ entry.
 
-The tables have 256 entries each, split into eight equal partitions of 32
-entries, one per thread and slot. A static split is the simplest way to make
-sure that training in one context never replaces another context's entries
-(DR-16). The 32 store sets of a thread are split the same way, eight per
-partition. A new set is named by the low three bits of the load's index, so
-no set allocator is needed. Two unrelated pairs that pick the same number
-share a set, which costs only waits.
+A load waits for every older store when SSBD is set, when its slot is not
+ready or when it lost its read port. Otherwise a store-set hit makes it wait
+for the live stores of its set, and only a load without a store-set hit
+looks at its alias bit. Because every violation trains both the alias bit
+and the store set of the load, a trained load keeps running early until one
+of its own stores is in flight, and the sticky alias bit comes into play
+only when another PC has taken the load's store-set entry.
 
-Each store-set entry and each alias entry also holds an 8-bit PC tag, PC
-bits 10:6 and a three-bit fold of bits 19:11, as the load forwarding history
-table of *Load Speculation* (section 3.3) keeps part of the PC as a tag.
-With the index, the tag tells apart any two PCs less than 2 KiB apart. A PC
+Table organization
+~~~~~~~~~~~~~~~~~~
+
+The tables have 1,024 entries each, eight partitions of 128, one per thread
+and slot. A static split makes sure that training in one context never
+replaces another context's entries (DR-16). The 32 store sets of a slot are
+numbered inside its partition. A new set is named by the low five bits of
+the load's index, so no set allocator is needed. Two unrelated pairs that
+pick the same number share a set, which costs only waits.
+
+Valid, alias and shared bits are flops (3,072 in all), so a partition flush
+or an interval clear takes one cycle. Set numbers and PC tags are written
+only by training and sit in RAM. A RAM row holds the four slots of one
+thread and PC index, so the row address is known in the dispatch cycle, and
+the slot that ``tky_ctx`` shows one cycle later only selects a field.
+
+=================  ====================  ======  ========================
+RAM                Row (per slot)        Copies  Read by
+=================  ====================  ======  ========================
+Store-set table    256 x 52 (set, tag)   3       Load slot 0, load slot 1,
+                                                 store slot
+Alias tag table    256 x 32 (tag)        2       Load slot 0, load slot 1
+=================  ====================  ======  ========================
+
+Each copy holds more than 4,096 bits, so ``tky_ram_1r1w`` maps it onto
+register-file macros: four ``fakeregfile_64x64`` tiles per copy, 20 in all,
+or two 128-row tiles per copy once the wrapper uses ``fakeregfile_128x64``.
+
+Training runs in three stages. The first reads the PC index, PC tag and
+partition that ``tky_mdp`` recorded for the LQ and SQ entries of the
+violating pair. The second reads the rows of the load and the store through
+the read ports of load slots 0 and 1, which is why loads dispatched in that
+cycle get a conservative prediction. A training update is rare (at most two
+per 1,000 loads on the trace set), so a third set of copies would cost more
+area than the waits it saves. Store lookups keep their own copy, because a
+store has no conservative answer. The third stage merges the sets, updates
+the flops at once and queues the load's row and the store's row in a
+two-entry write buffer. The buffer writes one row per cycle into every copy
+with a write mask for the slot's field, so the tables accept one update
+every other cycle.
+
+A lookup or a merge takes each field from the newest source that holds the
+entry: the write buffer, then the row written in the previous cycle (which
+a read in that cycle missed), then the RAM. This makes every read see the
+tables as they stand at the start of its lookup cycle, exactly as with flop
+tables, and a clear or flush that lands while rows are queued only has to
+drop the valid bits.
+
+Each store-set entry and each alias entry also holds an 8-bit PC tag. With
+the 7-bit index it tells apart any two PCs of one aligned 64 KiB block. A PC
 whose tag differs reads the entry as empty. The last PC trained at an index
 owns its store-set entry. An alias entry is owned by the first load trained
 after its bit was last cleared. When a second load PC of that index violates
 while the bit is set, the entry is marked shared and holds every load of the
-index until the next clear, as an untagged entry would. Replacing the owner
-instead let two aliasing loads of one index take the entry from each other,
-with a violation each time, and measured 3.50 violation replays per 1,000
-loads on the default build. The two tables have separate PC tags so that a
-store trained at a load's index takes only the store-set entry and leaves
-the load's alias bit in place. The PC tags and shared bits cost 4,352 flops
-in the tables and 8 bits in the training record of every LQ and SQ entry.
-
-The tags were added after a measurement of the untagged tables on the
-aliasing trace set (``alias_traces``). Its programs have 13 to 84 load PCs
-and up to 56 store PCs each, far more than fit in 32 entries without
-collisions. The table counts the loads without a true older alias that met
-an unknown older store address and were held, by the state of their entry
-at lookup.
-
-==========================================================  ========  ======
-Cause of the wait (untagged tables)                         Default   Small
-==========================================================  ========  ======
-Alias bit set by another PC at the same index               8,523     7,021
-Alias bit set by a violation of the load's own PC           2,201     2,036
-Store set trained by another PC at the same index           144       87
-Store set trained by the load's own PC                      7         8
-Prediction not yet arrived when the load issued             15        5
-No wait predicted, held by other rules                      54        13
-Loads that issued early                                     3,627     5,942
-==========================================================  ========  ======
-
-With tags and shared entries, most loads still held on these traces wait
-on their own alias bit, and most of the rest on a shared entry. The sticky
-alias bit keeps them waiting until the next clear, so the early-issue target
-is still missed (see the README for the figures).
+index without a store-set hit until the next clear. The two tables have
+separate PC tags so that a store trained at a load's index takes only the
+store-set entry and leaves the load's alias bit in place.
 
 There is no separate last-store table. Its one job, knowing which stores of
 a set are still unresolved, is done by the SQ tags, which see every older
 store of the set and not only the youngest one. With a last-store pointer a
 load whose set held two stores waited for the younger store only and kept
 violating against the older one (DR-20).
-
-Every violation sets the load's alias bit as well as merging its set, and the
-alias bit takes precedence. A trained load therefore waits for every older
-store until the next clear. The store-set wait applies to a load whose entry
-holds a set but no alias bit. With tags, that is in practice only a load
-whose PC shares index and tag with a trained store's PC.
 
 Event pulses for the counters are registered, one cycle after the event:
 ``evt_hold`` with ``evt_hold_tid`` per dispatch slot for a load whose mask is

@@ -118,9 +118,9 @@
 // Context slots and predictor geometry
 `define TKY_CTX_SLOTS       4
 `define TKY_CTX_W           2
-`define TKY_MDP_ENTRIES     256
-`define TKY_MDP_IDX_W       8
-`define TKY_SSID_W          5
+`define TKY_MDP_ENTRIES     1024
+`define TKY_MDP_IDX_W       10
+`define TKY_SSID_W          7
 `define TKY_STORE_SETS      32
 `define TKY_LAP_ENTRIES     64
 `define TKY_LAP_IDX_W       6

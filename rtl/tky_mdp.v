@@ -59,6 +59,7 @@ module tky_mdp #(
   localparam HASH_W = `TKY_MDP_IDX_W - `TKY_TID_W - `TKY_CTX_W;
   localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
   localparam INDEX_W = `TKY_MDP_IDX_W;
+  localparam ROW_W = `TKY_TID_W + HASH_W;
   localparam SET_W = `TKY_SSID_W - `TKY_CTX_W;
   localparam SQ_TAG_W = PART_W + SET_W;
   localparam PC_TAG_W = 8;
@@ -66,7 +67,7 @@ module tky_mdp #(
   localparam SQ_W = `TKY_SQ_IDX_W;
   localparam DATA_W = `TKY_APB_DATA_W;
 
-  // Fold PC bits 10:1 into the index inside a partition
+  // Fold PC bits 14:1 into the index inside a partition
   function automatic [HASH_W-1:0] pc_hash;
     input [2*HASH_W:1] pc;
     begin
@@ -74,13 +75,28 @@ module tky_mdp #(
     end
   endfunction
 
-  // Keep PC bits 10:6 and a fold of bits 19:11 as the entry tag
+  // Fold PC bits 23:8 into the entry tag
   function automatic [PC_TAG_W-1:0] pc_tag;
-    input [19:6] pc;
+    input [23:8] pc;
     begin
-      pc_tag = {pc[13:11] ^ pc[16:14] ^ pc[19:17], pc[10:6]};
+      pc_tag = {pc[15] ^ pc[23], pc[14:8] ^ pc[22:16]};
     end
   endfunction
+
+  // Table rows read in the dispatch cycle
+  wire [2*ROW_W-1:0] disp_ld_row;
+  wire [  ROW_W-1:0] disp_st_row;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_row
+      wire [`TKY_TID_W-1:0] tid = (THREADS > 1) ? s_disp_ld_tid[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
+
+      assign disp_ld_row[g*ROW_W+:ROW_W] = {tid, pc_hash(s_disp_ld_pc[g*`TKY_PC_W+1+:2*HASH_W])};
+    end
+  endgenerate
+
+  assign disp_st_row = {(THREADS > 1) ? s_disp_st_tid : 1'b0, pc_hash(s_disp_st_pc[2*HASH_W:1])};
 
   // Load and store lookup, stage 1
   reg  [              1:0] ld1_valid_reg;
@@ -130,7 +146,6 @@ module tky_mdp #(
   wire [       PART_W-1:0] st1_part;
   wire                     st1_ready;
 
-  genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld_part
       wire [ `TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid_reg[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
@@ -155,6 +170,7 @@ module tky_mdp #(
   wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
 
   // Tables
+  wire [          1:0] tbl_ld_lost;
   wire [          1:0] tbl_ld_alias;
   wire [          1:0] tbl_ld_set_valid;
   wire [  2*SET_W-1:0] tbl_ld_set;
@@ -167,12 +183,18 @@ module tky_mdp #(
       .INDEX_W(INDEX_W),
       .PART_W (PART_W),
       .SET_W  (SET_W),
-      .TAG_W  (PC_TAG_W)
+      .TAG_W  (PC_TAG_W),
+      .ROW_W  (ROW_W)
   ) u_table (
       .clk              (clk),
       .rst_n            (rst_n),
+      .ld_read          (s_disp_ld_valid),
+      .ld_row           (disp_ld_row),
+      .st_read          (s_disp_st_valid),
+      .st_row           (disp_st_row),
       .ld_index         (ld1_index),
       .ld_tag           (ld1_tag_reg),
+      .ld_lost          (tbl_ld_lost),
       .ld_alias         (tbl_ld_alias),
       .ld_set_valid     (tbl_ld_set_valid),
       .ld_set           (tbl_ld_set),
@@ -234,12 +256,15 @@ module tky_mdp #(
 
     for (k = 0; k < 2; k = k + 1) begin
       ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
-      ld1_hash_reg[k*HASH_W+:HASH_W] <= pc_hash(s_disp_ld_pc[k*`TKY_PC_W+1+:2*HASH_W]);
-      ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= pc_tag(s_disp_ld_pc[k*`TKY_PC_W+6+:14]);
+      ld1_hash_reg[k*HASH_W+:HASH_W] <= disp_ld_row[k*ROW_W+:HASH_W];
+      ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= pc_tag(s_disp_ld_pc[k*`TKY_PC_W+8+:16]);
       ld1_priv_reg[k*`TKY_PRIV_W+:`TKY_PRIV_W] <=
           ctx_priv[s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W]*`TKY_PRIV_W+:`TKY_PRIV_W];
       ld2_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
-      ld2_all_reg[k] <= tbl_ld_alias[k] || ld1_ssbd[k] || !ld1_ready[k];
+
+      // Let a valid set entry override the alias bit
+      ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
+          (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
       ld2_set_valid_reg[k] <= tbl_ld_set_valid[k];
       ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
     end
@@ -247,8 +272,8 @@ module tky_mdp #(
     ld2_lq_reg <= ld1_lq_reg;
     st1_store_reg <= s_disp_st_op == `TKY_SOP_STORE;
     st1_tid_reg <= s_disp_st_tid;
-    st1_hash_reg <= pc_hash(s_disp_st_pc[2*HASH_W:1]);
-    st1_tag_reg <= pc_tag(s_disp_st_pc[19:6]);
+    st1_hash_reg <= disp_st_row[HASH_W-1:0];
+    st1_tag_reg <= pc_tag(s_disp_st_pc[23:8]);
     st1_sq_reg <= disp_st_sq_idx;
   end
 

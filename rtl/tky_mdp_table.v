@@ -6,15 +6,23 @@ module tky_mdp_table #(
     parameter ENTRIES = `TKY_MDP_ENTRIES,
     parameter INDEX_W = `TKY_MDP_IDX_W,
     parameter PART_W  = `TKY_TID_W + `TKY_CTX_W,
-    parameter SET_W   = 3,
-    parameter TAG_W   = 8
+    parameter SET_W   = 5,
+    parameter TAG_W   = 8,
+    parameter ROW_W   = INDEX_W - `TKY_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Dispatch lookups, two loads and one store
+    // Dispatch reads, two loads and one store
+    input wire [        1:0] ld_read,
+    input wire [2*ROW_W-1:0] ld_row,
+    input wire               st_read,
+    input wire [  ROW_W-1:0] st_row,
+
+    // Lookups of last cycle's reads
     input  wire [2*INDEX_W-1:0] ld_index,
     input  wire [  2*TAG_W-1:0] ld_tag,
+    output wire [          1:0] ld_lost,
     output wire [          1:0] ld_alias,
     output wire [          1:0] ld_set_valid,
     output wire [  2*SET_W-1:0] ld_set,
@@ -23,7 +31,7 @@ module tky_mdp_table #(
     output wire                 st_set_valid,
     output wire [    SET_W-1:0] st_set,
 
-    // Training, read and written in one cycle
+    // Training, read in this cycle and merged in the next
     input wire               train_valid,
     input wire [INDEX_W-1:0] train_load_index,
     input wire [  TAG_W-1:0] train_load_tag,
@@ -38,58 +46,212 @@ module tky_mdp_table #(
 
   localparam LOCAL_W = INDEX_W - PART_W;
   localparam PART_ENTRIES = ENTRIES >> PART_W;
+  localparam SLOTS = 1 << `TKY_CTX_W;
+  localparam ROWS = 1 << ROW_W;
+  localparam FIELD_W = SET_W + TAG_W;
+  localparam SET_ROW_W = SLOTS * FIELD_W;
+  localparam ALIAS_ROW_W = SLOTS * TAG_W;
+  localparam PORTS = 5;
+  localparam TRAIN_LOAD = 3;
+  localparam TRAIN_STORE = 4;
+  localparam TID_LSB = LOCAL_W + `TKY_CTX_W;
 
-  // Valid bits and alias bits are flops so that a flush or clear takes one cycle
-  reg  [ENTRIES-1:0] set_valid_reg;
-  reg  [ENTRIES-1:0] set_valid_next;
-  reg  [  SET_W-1:0] set_reg                                  [0:ENTRIES-1];
-  reg  [  TAG_W-1:0] set_tag_reg                              [0:ENTRIES-1];
-  reg  [ENTRIES-1:0] alias_reg;
-  reg  [ENTRIES-1:0] alias_next;
-  reg  [ENTRIES-1:0] shared_reg;
-  reg  [ENTRIES-1:0] shared_next;
-  reg  [  TAG_W-1:0] alias_tag_reg                            [0:ENTRIES-1];
+  // Valid, alias and shared bits are flops, so a flush or a clear takes one cycle
+  reg [ENTRIES-1:0] set_valid_reg;
+  reg [ENTRIES-1:0] set_valid_next;
+  reg [ENTRIES-1:0] alias_reg;
+  reg [ENTRIES-1:0] alias_next;
+  reg [ENTRIES-1:0] shared_reg;
+  reg [ENTRIES-1:0] shared_next;
 
-  // Read the dispatch ports, where an entry of another PC reads as empty
-  wire               st_hit = set_tag_reg[st_index] == st_tag;
+  // Training stage after the table read
+  reg train2_valid_reg;
+  reg [INDEX_W-1:0] train2_load_index_reg;
+  reg [TAG_W-1:0] train2_load_tag_reg;
+  reg [INDEX_W-1:0] train2_store_index_reg;
+  reg [TAG_W-1:0] train2_store_tag_reg;
+
+  // Write buffer, drained one row per cycle from entry 0
+  reg [1:0] buffer_valid_reg;
+  reg [INDEX_W-1:0] buffer_index_reg[0:1];
+  reg [SET_W-1:0] buffer_set_reg[0:1];
+  reg [TAG_W-1:0] buffer_set_tag_reg[0:1];
+  reg [1:0] buffer_alias_write_reg;
+  reg [TAG_W-1:0] buffer_alias_tag_reg[0:1];
+
+  // Row written in the last cycle, which a read in that cycle missed
+  reg written_valid_reg;
+  reg [INDEX_W-1:0] written_index_reg;
+  reg [SET_W-1:0] written_set_reg;
+  reg [TAG_W-1:0] written_set_tag_reg;
+  reg written_alias_write_reg;
+  reg [TAG_W-1:0] written_alias_tag_reg;
+
+  // Drop the slot bits to form a row
+  wire [ROW_W-1:0] train_load_row = {
+    train_load_index[INDEX_W-1:TID_LSB], train_load_index[LOCAL_W-1:0]
+  };
+  wire [ROW_W-1:0] train_store_row = {
+    train_store_index[INDEX_W-1:TID_LSB], train_store_index[LOCAL_W-1:0]
+  };
+  wire [ROW_W-1:0] write_row = {
+    buffer_index_reg[0][INDEX_W-1:TID_LSB], buffer_index_reg[0][LOCAL_W-1:0]
+  };
+
+  // Take both load read ports for an accepted training update
+  wire train_take = train_valid && !train2_valid_reg;
+  reg [1:0] lost_reg;
+
+  always @(posedge clk) begin : update_lost
+    if (!rst_n) lost_reg <= 2'b00;
+    else lost_reg <= ld_read & {2{train_take}};
+  end
+
+  assign ld_lost = lost_reg;
+
+  // Table RAMs, one copy per read port
+  wire [      ROW_W-1:0] set_read_row  [0:2];
+  wire [            2:0] set_read_en;
+  wire [  SET_ROW_W-1:0] set_row_data  [0:2];
+  wire [      ROW_W-1:0] alias_read_row[0:1];
+  wire [            1:0] alias_read_en;
+  wire [ALIAS_ROW_W-1:0] alias_row_data[0:1];
+
+  assign set_read_en[0] = ld_read[0] || train_take;
+  assign set_read_row[0] = train_take ? train_load_row : ld_row[0+:ROW_W];
+  assign set_read_en[1] = ld_read[1] || train_take;
+  assign set_read_row[1] = train_take ? train_store_row : ld_row[ROW_W+:ROW_W];
+  assign set_read_en[2] = st_read;
+  assign set_read_row[2] = st_row;
+  assign alias_read_en[0] = set_read_en[0];
+  assign alias_read_row[0] = set_read_row[0];
+  assign alias_read_en[1] = ld_read[1] && !train_take;
+  assign alias_read_row[1] = ld_row[ROW_W+:ROW_W];
+
+  // Write the head of the buffer into the slot's field of every copy
+  wire [`TKY_CTX_W-1:0] write_slot = buffer_index_reg[0][LOCAL_W+:`TKY_CTX_W];
+  wire [  SET_ROW_W-1:0] set_write_mask = {{(SET_ROW_W - FIELD_W) {1'b0}}, {FIELD_W{1'b1}}} <<
+      (write_slot * FIELD_W);
+  wire [ALIAS_ROW_W-1:0] alias_write_mask = {{(ALIAS_ROW_W - TAG_W) {1'b0}}, {TAG_W{1'b1}}} <<
+      (write_slot * TAG_W);
+  wire [SET_ROW_W-1:0] set_write_data = {SLOTS{buffer_set_reg[0], buffer_set_tag_reg[0]}};
+  wire [ALIAS_ROW_W-1:0] alias_write_data = {SLOTS{buffer_alias_tag_reg[0]}};
 
   genvar g;
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_ld
-      wire [INDEX_W-1:0] index = ld_index[g*INDEX_W+:INDEX_W];
-      wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
+    for (g = 0; g < 3; g = g + 1) begin : g_set_ram
+      tky_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(SET_ROW_W)
+      ) u_ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rd_en  (set_read_en[g]),
+          .rd_addr(set_read_row[g]),
+          .rd_data(set_row_data[g]),
+          .wr_en  (buffer_valid_reg[0]),
+          .wr_addr(write_row),
+          .wr_mask(set_write_mask),
+          .wr_data(set_write_data)
+      );
+    end
 
-      assign ld_alias[g] = alias_reg[index] && (shared_reg[index] || alias_tag_reg[index] == tag);
-      assign ld_set_valid[g] = set_valid_reg[index] && set_tag_reg[index] == tag;
-      assign ld_set[g*SET_W+:SET_W] = set_reg[index];
+    for (g = 0; g < 2; g = g + 1) begin : g_alias_ram
+      tky_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(ALIAS_ROW_W)
+      ) u_ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rd_en  (alias_read_en[g]),
+          .rd_addr(alias_read_row[g]),
+          .rd_data(alias_row_data[g]),
+          .wr_en  (buffer_valid_reg[0] && buffer_alias_write_reg[0]),
+          .wr_addr(write_row),
+          .wr_mask(alias_write_mask),
+          .wr_data(alias_write_data)
+      );
     end
   endgenerate
 
-  assign st_set_valid = set_valid_reg[st_index] && st_hit;
-  assign st_set = set_reg[st_index];
+  // Index of each read port in the cycle its data returns
+  wire [INDEX_W-1:0] port_index[0:PORTS-1];
+
+  assign port_index[0] = ld_index[0+:INDEX_W];
+  assign port_index[1] = ld_index[INDEX_W+:INDEX_W];
+  assign port_index[2] = st_index;
+  assign port_index[TRAIN_LOAD] = train2_load_index_reg;
+  assign port_index[TRAIN_STORE] = train2_store_index_reg;
+
+  // Pick each port's field, newest first: write buffer, last write, then the RAM row
+  wire [SET_W-1:0] port_set      [0:PORTS-1];
+  wire [TAG_W-1:0] port_set_tag  [0:PORTS-1];
+  wire [TAG_W-1:0] port_alias_tag[0:PORTS-1];
+
+  generate
+    for (g = 0; g < PORTS; g = g + 1) begin : g_port
+      localparam SET_COPY = (g == TRAIN_LOAD) ? 0 : (g == TRAIN_STORE) ? 1 : g;
+      localparam ALIAS_COPY = (g == 1) ? 1 : 0;
+
+      wire [   INDEX_W-1:0] index = port_index[g];
+      wire [`TKY_CTX_W-1:0] slot = index[LOCAL_W+:`TKY_CTX_W];
+      wire [   FIELD_W-1:0] ram_field = set_row_data[SET_COPY][slot*FIELD_W+:FIELD_W];
+      wire [     TAG_W-1:0] ram_alias_tag = alias_row_data[ALIAS_COPY][slot*TAG_W+:TAG_W];
+      wire                  hit_buffer0 = buffer_valid_reg[0] && buffer_index_reg[0] == index;
+      wire                  hit_buffer1 = buffer_valid_reg[1] && buffer_index_reg[1] == index;
+      wire                  hit_written = written_valid_reg && written_index_reg == index;
+
+      assign port_set[g] = hit_buffer1 ? buffer_set_reg[1] : hit_buffer0 ? buffer_set_reg[0] :
+          hit_written ? written_set_reg : ram_field[TAG_W+:SET_W];
+      assign port_set_tag[g] = hit_buffer1 ? buffer_set_tag_reg[1] :
+          hit_buffer0 ? buffer_set_tag_reg[0] : hit_written ? written_set_tag_reg :
+          ram_field[0+:TAG_W];
+      assign port_alias_tag[g] = (hit_buffer1 && buffer_alias_write_reg[1]) ? buffer_alias_tag_reg[1] :
+          (hit_buffer0 && buffer_alias_write_reg[0]) ? buffer_alias_tag_reg[0] :
+          (hit_written && written_alias_write_reg) ? written_alias_tag_reg : ram_alias_tag;
+    end
+  endgenerate
+
+  // Read the dispatch lookups, where an entry of another PC reads as empty and a lost read as neither
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld
+      wire [INDEX_W-1:0] index = port_index[g];
+      wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
+
+      assign ld_alias[g] = !lost_reg[g] && alias_reg[index] &&
+          (shared_reg[index] || port_alias_tag[g] == tag);
+      assign ld_set_valid[g] = !lost_reg[g] && set_valid_reg[index] && port_set_tag[g] == tag;
+      assign ld_set[g*SET_W+:SET_W] = port_set[g];
+    end
+  endgenerate
+
+  assign st_set_valid = set_valid_reg[st_index] && port_set_tag[2] == st_tag;
+  assign st_set = port_set[2];
 
   // Merge the load and the store into the lower of their sets, or a new set named by the load
-  wire load_valid = set_valid_reg[train_load_index] && set_tag_reg[train_load_index] == train_load_tag;
-  wire store_valid = set_valid_reg[train_store_index] &&
-      set_tag_reg[train_store_index] == train_store_tag;
-  wire [SET_W-1:0] load_set = set_reg[train_load_index];
-  wire [SET_W-1:0] store_set = set_reg[train_store_index];
+  wire [INDEX_W-1:0] load_index = train2_load_index_reg;
+  wire [INDEX_W-1:0] store_index = train2_store_index_reg;
+  wire load_valid = set_valid_reg[load_index] && port_set_tag[TRAIN_LOAD] == train2_load_tag_reg;
+  wire store_valid = set_valid_reg[store_index] && port_set_tag[TRAIN_STORE] == train2_store_tag_reg;
+  wire [SET_W-1:0] load_set = port_set[TRAIN_LOAD];
+  wire [SET_W-1:0] store_set = port_set[TRAIN_STORE];
   reg [SET_W-1:0] merged_set;
+
   always @* begin : merge_sets
     if (load_valid && store_valid) merged_set = (load_set < store_set) ? load_set : store_set;
     else if (load_valid) merged_set = load_set;
     else if (store_valid) merged_set = store_set;
-    else merged_set = train_load_index[SET_W-1:0];
+    else merged_set = load_index[SET_W-1:0];
   end
 
   // Share an alias entry that a second PC trains while the first one's bit is set
-  wire load_alias = alias_reg[train_load_index];
-  wire load_owner = alias_tag_reg[train_load_index] == train_load_tag;
-  wire load_shared = load_alias && (shared_reg[train_load_index] || !load_owner);
+  wire load_alias = alias_reg[load_index];
+  wire load_owner = port_alias_tag[TRAIN_LOAD] == train2_load_tag_reg;
+  wire load_shared = load_alias && (shared_reg[load_index] || !load_owner);
 
   // Drop an update that lands on a partition being flushed
-  wire train_write = train_valid &&
-      !(flush_valid && train_load_index[INDEX_W-1:LOCAL_W] == flush_part);
+  wire train_write = train2_valid_reg && !(flush_valid && load_index[INDEX_W-1:LOCAL_W] == flush_part);
+  wire same_entry = load_index == store_index;
 
   // Clear and flush first, then apply the update, so an update in the clear cycle survives
   always @* begin : next_bits
@@ -108,10 +270,10 @@ module tky_mdp_table #(
 
     // A clear in the update cycle has already dropped the bit, so the entry is not shared
     if (train_write) begin
-      set_valid_next[train_load_index] = 1'b1;
-      set_valid_next[train_store_index] = 1'b1;
-      alias_next[train_load_index] = 1'b1;
-      shared_next[train_load_index] = load_shared && !clear;
+      set_valid_next[load_index] = 1'b1;
+      set_valid_next[store_index] = 1'b1;
+      alias_next[load_index] = 1'b1;
+      shared_next[load_index] = load_shared && !clear;
     end
   end
 
@@ -127,21 +289,58 @@ module tky_mdp_table #(
     end
   end
 
-  // Set numbers and tags are datapath, written only with their valid bits
-  always @(posedge clk) begin : update_sets
-    if (train_write) begin
-      set_reg[train_load_index]  <= merged_set;
-      set_reg[train_store_index] <= merged_set;
+  // Accept one training update every other cycle, because each one writes two rows
+  always @(posedge clk) begin : update_train
+    if (!rst_n) train2_valid_reg <= 1'b0;
+    else train2_valid_reg <= train_take;
+    train2_load_index_reg <= train_load_index;
+    train2_load_tag_reg <= train_load_tag;
+    train2_store_index_reg <= train_store_index;
+    train2_store_tag_reg <= train_store_tag;
+  end
+
+  // Queue the load's row, then the store's, and write one per cycle
+  always @(posedge clk) begin : update_buffer
+    if (!rst_n) begin
+      buffer_valid_reg <= 2'b00;
+    end else if (train_write) begin
+      buffer_valid_reg <= {!same_entry, 1'b1};
+    end else begin
+      buffer_valid_reg <= {1'b0, buffer_valid_reg[1]};
     end
   end
 
-  // Write the store's set tag last, because the load is held by its alias bit anyway
-  always @(posedge clk) begin : update_tags
+  // A store and load of one entry leave the store's set tag, as two writes in order would
+  always @(posedge clk) begin : update_buffer_data
     if (train_write) begin
-      set_tag_reg[train_load_index]  <= train_load_tag;
-      set_tag_reg[train_store_index] <= train_store_tag;
-      if (!load_shared || clear) alias_tag_reg[train_load_index] <= train_load_tag;
+      buffer_index_reg[0] <= load_index;
+      buffer_set_reg[0] <= merged_set;
+      buffer_set_tag_reg[0] <= same_entry ? train2_store_tag_reg : train2_load_tag_reg;
+      buffer_alias_write_reg[0] <= !load_shared || clear;
+      buffer_alias_tag_reg[0] <= train2_load_tag_reg;
+      buffer_index_reg[1] <= store_index;
+      buffer_set_reg[1] <= merged_set;
+      buffer_set_tag_reg[1] <= train2_store_tag_reg;
+      buffer_alias_write_reg[1] <= 1'b0;
+      buffer_alias_tag_reg[1] <= train2_store_tag_reg;
+    end else begin
+      buffer_index_reg[0] <= buffer_index_reg[1];
+      buffer_set_reg[0] <= buffer_set_reg[1];
+      buffer_set_tag_reg[0] <= buffer_set_tag_reg[1];
+      buffer_alias_write_reg[0] <= buffer_alias_write_reg[1];
+      buffer_alias_tag_reg[0] <= buffer_alias_tag_reg[1];
     end
+  end
+
+  // Keep the row written this cycle for the reads that missed it
+  always @(posedge clk) begin : update_written
+    if (!rst_n) written_valid_reg <= 1'b0;
+    else written_valid_reg <= buffer_valid_reg[0];
+    written_index_reg <= buffer_index_reg[0];
+    written_set_reg <= buffer_set_reg[0];
+    written_set_tag_reg <= buffer_set_tag_reg[0];
+    written_alias_write_reg <= buffer_alias_write_reg[0];
+    written_alias_tag_reg <= buffer_alias_tag_reg[0];
   end
 
 endmodule

@@ -420,10 +420,26 @@ ALIAS_REPLAY_TARGET = 2.0
 ALIAS_WARMUP_LOADS = 1000
 
 
+def program_figures(env, tid, first_cycle, last_cycle, warmup_loads):
+    """Early share and violation replays per 1,000 loads of one thread between two cycles, counted as
+    the totals are: committed loads past the warm-up, replays raised from the first of them on."""
+    log = env.core.speculation_log
+    start = max(first_cycle, log[warmup_loads][0] if len(log) > warmup_loads else last_cycle)
+    log = [entry for entry in log[warmup_loads:] if entry[1] == tid and first_cycle <= entry[0] < last_cycle]
+    candidates = [entry for entry in log if not entry[2] and entry[3]]
+    early = sum(1 for entry in candidates if entry[4])
+    violations = sum(1 for since, _, thread, _, cause in env.core.replay_log
+                     if thread == tid and start <= since < last_cycle and cause == RPL_ORDER)
+    return dict(loads=len(log), candidates=len(candidates), early=early, violations=violations,
+                share=early / len(candidates) if candidates else None,
+                per_thousand=1000.0 * violations / len(log) if log else None)
+
+
 @cocotb.test()
 async def alias_traces(dut):
     """Every RV64 trace with store addresses delayed: the share of loads without a true older alias that
-    run before every older store address is known, and order-violation replays per 1,000 loads."""
+    run before every older store address is known, and order-violation replays per 1,000 loads, in total
+    and per program."""
     traces = find_traces()
     assert traces, "no reference traces found (build them with make -f dv/tests/traces.mk)"
     core_cfg = CoreConfig(seed=SEED + 5, operand_delay=(0, 4))
@@ -436,6 +452,7 @@ async def alias_traces(dut):
     if env.threads > 1 and len(queue) % 2:
         queue.append(queue[0])
     round_index = 0
+    runs = []
     while queue:
         batch = [queue.pop(0) for _ in range(min(env.threads, len(queue)))]
         programs = []
@@ -457,10 +474,21 @@ async def alias_traces(dut):
         for tid in range(env.threads):
             env.core.load_program(tid, programs[tid] if tid < len(programs) else [])
         env.core.append_fences()
+        first_cycle = env.cycle
         await env.run_until_done(max_cycles=300000)
+        runs += [(round_index, tid, path.name, first_cycle, env.cycle) for tid, path in enumerate(batch)]
         round_index += 1
     await env.finish()
     figures = env.core.speculation_figures(ALIAS_WARMUP_LOADS)
+
+    # Report each program run, then the total
+    for round_number, tid, name, first_cycle, last_cycle in runs:
+        run = program_figures(env, tid, first_cycle, last_cycle, ALIAS_WARMUP_LOADS)
+        share = "n/a" if run["share"] is None else f"{100 * run['share']:.1f}%"
+        rate = "n/a" if run["per_thousand"] is None else f"{run['per_thousand']:.2f}"
+        env.log.info(f"alias program {name} (round {round_number}, thread {tid}): {run['loads']} loads, "
+                     f"{run['early']} of {run['candidates']} ran early ({share}), {run['violations']} "
+                     f"violation replays ({rate} per 1,000 loads)")
     env.log.info(f"alias traces: {figures['loads']} loads after warm-up, {figures['candidates']} without a true "
                  f"older alias met an unknown older store address, {figures['early']} of them ran early and "
                  f"{figures['held']} were held; {figures['aliased_held']} of {figures['aliased']} truly aliasing "

@@ -11,22 +11,28 @@ THREADS = int(os.environ.get("TB_THREADS", "2"))
 LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
 SQ_DEPTH = int(os.environ.get("TB_SQ_DEPTH", "48"))
 SLOTS = 4
-PART_ENTRIES = 32
-SETS_PER_PART = 8
+PART_ENTRIES = 128
+SETS_PER_PART = 32
+ENTRIES = 8 * PART_ENTRIES
 SOP_STORE, SOP_AMO, SOP_FENCE = 0, 1, 4
 ALL_ONES = (1 << SQ_DEPTH) - 1
 RELEASE_COOLDOWN = 2
 
+# Flipping PC bits 1, 8 and 16 together keeps both the index and the tag
+SAME_ENTRY = (1 << 1) | (1 << 8) | (1 << 16)
+# Flipping PC bit 16 or 17 keeps the index and changes the tag
+OTHER_TAG = 1 << 16
+THIRD_TAG = 1 << 17
+
 
 def pc_index(pc):
-    """Index inside a partition: PC bits 5:1 XOR PC bits 10:6."""
-    return ((pc >> 1) ^ (pc >> 6)) & (PART_ENTRIES - 1)
+    """Index inside a partition: PC bits 7:1 XOR PC bits 14:8."""
+    return ((pc >> 1) ^ (pc >> 8)) & (PART_ENTRIES - 1)
 
 
 def pc_tag(pc):
-    """Entry tag: PC bits 10:6, with bits 19:11 folded into three more bits."""
-    fold = (pc >> 11 ^ pc >> 14 ^ pc >> 17) & 7
-    return fold << 5 | (pc >> 6) & 31
+    """Entry tag: PC bits 14:8 XOR bits 22:16, and bit 15 XOR bit 23 on top."""
+    return ((pc >> 15 ^ pc >> 23) & 1) << 7 | (pc >> 8 ^ pc >> 16) & 127
 
 
 def table_index(thread, slot, pc):
@@ -40,22 +46,23 @@ class MdpModel:
         self.reset()
 
     def reset(self):
-        self.set_valid = [0] * 256
-        self.set_id = [0] * 256
-        self.alias = [0] * 256
-        self.set_tag = [None] * 256
-        self.alias_tag = [None] * 256
-        self.shared = [0] * 256
+        self.set_valid = [0] * ENTRIES
+        self.set_id = [0] * ENTRIES
+        self.alias = [0] * ENTRIES
+        self.set_tag = [None] * ENTRIES
+        self.alias_tag = [None] * ENTRIES
+        self.shared = [0] * ENTRIES
         self.tags = {}            # SQ index -> (partition, set) of a live tagged store
         self.lq_record = {}       # LQ index -> (partition, PC index, tag)
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
         self.stage1_store = None
         self.stage2_loads = []    # loads looked up last cycle
-        self.train_stage = None   # training presented last cycle
+        self.train_records = None  # records read last cycle, offered to the tables now
+        self.train_stage = None    # update accepted last cycle, merged now
         self.timer = 0
         self.stats = {"all_alias": 0, "all_ssbd": 0, "all_unready": 0, "set_wait": 0,
-                      "zero": 0, "dropped": 0, "trained": 0,
+                      "zero": 0, "dropped": 0, "trained": 0, "lost": 0, "train_busy": 0,
                       "train_in_clear": 0, "train_flushed": 0, "train_cross": 0, "clears": 0,
                       "tagged": 0, "tag_miss": 0, "shared": 0}
 
@@ -111,9 +118,11 @@ class MdpModel:
             has_set = self.set_valid[index] and self.set_tag[index] == tag
             if (self.alias[index] and not alias) or (self.set_valid[index] and not has_set):
                 st["tag_miss"] += 1
-            if alias or ssbd or not ready:
+            # A valid store-set entry overrides the alias bit
+            if ssbd or not ready or load["lost"] or (alias and not has_set):
                 entry["all"] = True
-                st["all_alias" if alias else "all_ssbd" if ssbd else "all_unready"] += 1
+                st["all_ssbd" if ssbd else "all_unready" if not ready else "lost" if load["lost"]
+                   else "all_alias"] += 1
             elif has_set:
                 entry["set"] = (part, self.set_id[index])
                 st["set_wait"] += 1
@@ -135,7 +144,7 @@ class MdpModel:
                 # A dispatch without a set leaves its SQ entry in no set
                 cleared_tag = store["sq"]
 
-        # Training presented last cycle: merge against the tables of this cycle
+        # Update accepted last cycle: merge against the tables of this cycle
         train_write = None
         if self.train_stage is not None:
             (lpart, lidx, ltag), (spart, sidx, stag) = self.train_stage
@@ -165,6 +174,12 @@ class MdpModel:
                 if clear:
                     st["train_in_clear"] += 1
 
+        # Records read last cycle: take both load read ports unless an update was accepted last cycle
+        take = self.train_records is not None and self.train_stage is None
+        if self.train_records is not None and not take:
+            st["train_busy"] += 1
+        next_stage = self.train_records if take else None
+
         # Training presented this cycle: read the records, train one partition only
         next_train = None
         if inp["train"] is not None:
@@ -186,9 +201,9 @@ class MdpModel:
         # Tables: clear, flush, then the training update
         if clear:
             st["clears"] += 1
-            self.set_valid = [0] * 256
-            self.alias = [0] * 256
-            self.shared = [0] * 256
+            self.set_valid = [0] * ENTRIES
+            self.alias = [0] * ENTRIES
+            self.shared = [0] * ENTRIES
         if inp["flush"] is not None:
             base = inp["flush"] * PART_ENTRIES
             for i in range(base, base + PART_ENTRIES):
@@ -225,14 +240,16 @@ class MdpModel:
         # Pipeline
         self.stage2_loads = next_stage2
         self.stage1_loads = [
-            {"lq": lq, "tid": tid, "pc": pc, "priv": inp["ctx_priv"][tid]} if lq is not None else None
+            {"lq": lq, "tid": tid, "pc": pc, "priv": inp["ctx_priv"][tid], "lost": take}
+            if lq is not None else None
             for (lq, tid, pc) in inp["loads"]
         ]
         self.stage1_store = None
         if inp["store"] is not None:
             sq, tid, pc, op = inp["store"]
             self.stage1_store = {"sq": sq, "tid": tid, "pc": pc, "op": op}
-        self.train_stage = next_train
+        self.train_stage = next_stage
+        self.train_records = next_train
 
 
 class Bench:
@@ -337,8 +354,9 @@ class Bench:
             idx = self.sq_free.pop(rng.randrange(len(self.sq_free)))
             t = rng.choice(threads)
             op = SOP_STORE if rng.random() < 0.9 else rng.choice((SOP_AMO, SOP_FENCE))
-            # Give some stores a load PC, so that loads read store-set entries without an alias bit
-            pc = rng.choice(self.st_pcs + self.ld_pcs[:6])
+            # Give some stores a load PC, and some a load's index with another tag, so that loads lose
+            # their store-set entries to stores and fall back on their alias bits
+            pc = rng.choice(self.st_pcs + self.ld_pcs[:6] + [pc ^ OTHER_TAG for pc in self.ld_pcs[:6]])
             inp["store"] = (idx, t, pc, op)
 
         inp["ctx_slot"] = list(self.ctx_slot)
@@ -437,7 +455,7 @@ class Bench:
         alias = int(table.alias_reg.value)
         shared = int(table.shared_reg.value)
         m = self.model
-        for i in range(256):
+        for i in range(ENTRIES):
             assert (valid >> i & 1) == m.set_valid[i], f"cycle {self.cycle}: set valid {i} differs"
             assert (alias >> i & 1) == m.alias[i], f"cycle {self.cycle}: alias {i} differs"
             assert (shared >> i & 1) == m.shared[i], f"cycle {self.cycle}: shared {i} differs"
@@ -521,7 +539,8 @@ async def train_and_predict(dut):
     report(dut, "train_and_predict", bench)
     st = bench.model.stats
     assert bench.checked["nonzero"] > 50, "too few store-set waits exercised"
-    assert st["all_alias"] > 200 and st["zero"] > 200, "too few alias or free predictions"
+    assert st["all_alias"] > 50 and st["zero"] > 200, "too few alias or free predictions"
+    assert st["set_wait"] > 500 and st["lost"] > 50, "too few set waits or lost lookups"
     assert st["trained"] > 300 and st["train_cross"] > 0, "too little training exercised"
 
 
@@ -550,7 +569,7 @@ async def flush_and_context(dut):
     bench.pick_pcs(16, 8)
     bench.rate.update({"flush": 0.1, "ctx": 0.05, "unready": 0.1, "ssbd": 0.05, "priv": 0.05,
                        "train": 0.4})
-    await bench.run(4000)
+    await bench.run(6000)
     report(dut, "flush_and_context", bench)
     st = bench.model.stats
     assert st["train_flushed"] > 5, "no training met a flush of its partition"
@@ -608,13 +627,9 @@ def pc_with(index, avoid=()):
     return pc
 
 
-# PC bits 11 and 14 fold into the same tag bit, so this change keeps both the index and the tag
-SAME_ENTRY = (1 << 11) | (1 << 14)
-
-
 @cocotb.test()
 async def every_store_of_the_set(dut):
-    """A load of a set waits for every live store of that set, not only the youngest."""
+    """A trained load waits for every live store of its set, not only the youngest, and not for others."""
     bench = await start(dut, 25)
     run = Directed(bench)
     dispatch_store, dispatch_load, train = run.store, run.load, run.train
@@ -622,6 +637,7 @@ async def every_store_of_the_set(dut):
     load_a = pc_with(3)
     store_a = pc_with(9)
     store_b = pc_with(17)
+    store_c = pc_with(33)
     load_b = store_a ^ SAME_ENTRY
     assert pc_index(load_b) == pc_index(store_a) and pc_tag(load_b) == pc_tag(store_a)
 
@@ -632,28 +648,27 @@ async def every_store_of_the_set(dut):
     await train(1, 3)
     await train(1, 4)
 
-    # Load B reads store A's entry, so it has the set but no alias bit
+    # Load A has its alias bit too, but its set entry decides: it waits for stores 10 and 11 only
     await dispatch_store(10, store_a)
     await dispatch_store(11, store_b)
-    mask = await dispatch_load(5, load_b)
+    await dispatch_store(12, store_c)
+    mask = await dispatch_load(5, load_a)
+    assert mask == (1 << 10) | (1 << 11), f"load A mask {mask:#x}, expected stores 10 and 11"
+    mask = await dispatch_load(2, load_b)
     assert mask == (1 << 10) | (1 << 11), f"load B mask {mask:#x}, expected stores 10 and 11"
 
     # Resolve the younger store of the set: the older one still holds the load
     inp = bench.quiet_inputs()
     inp["srch"] = 11
     await bench.step(inp)
-    mask = await dispatch_load(6, load_b)
-    assert mask == 1 << 10, f"load B mask {mask:#x}, expected store 10 only"
-
-    # Load A has its alias bit and waits for every older store
-    mask = await dispatch_load(7, load_a)
-    assert mask == ALL_ONES, "trained load must wait for every older store"
+    mask = await dispatch_load(6, load_a)
+    assert mask == 1 << 10, f"load A mask {mask:#x}, expected store 10 only"
 
     # Release the last store of the set: nothing left to wait for
     inp = bench.quiet_inputs()
     inp["sq_release"] = {10}
     await bench.step(inp)
-    assert await dispatch_load(8, load_b) == 0, "load B waits with no live store in its set"
+    assert await dispatch_load(8, load_a) == 0, "load A waits with no live store in its set"
     dut._log.info("every_store_of_the_set: checked %s", bench.checked)
 
 
@@ -666,7 +681,7 @@ async def adversary_retraining(dut):
     victim_slot, adversary = 1, (1 if THREADS > 1 else 0)
     bench.ctx_slot = [victim_slot, 2]
     pc_a = 0x7000
-    pc_b = pc_a + 0x800  # same index, different PC
+    pc_b = pc_a + OTHER_TAG
 
     async def step(loads=(), store=None, train=None, flush=None):
         inp = bench.quiet_inputs()
@@ -699,7 +714,7 @@ async def adversary_retraining(dut):
         else:
             bench.ctx_slot[0] = rng.choice([s for s in range(SLOTS) if s != victim_slot])
         lq, sq = 2 + round_index % 16, 2 + round_index % 16
-        pc = pc_b + 2 * rng.randrange(64)
+        pc = pc_b + 2 * rng.randrange(PART_ENTRIES)
         await step(store=(sq, adversary, pc + 0x20, SOP_STORE))
         await step(loads=[(lq, adversary, pc)])
         await step()
@@ -710,8 +725,11 @@ async def adversary_retraining(dut):
                 await step(flush=other)
     bench.ctx_slot[0] = victim_slot
 
-    # The victim's trained load still waits for everything, its untrained load for nothing
-    assert await predict(20, 0, pc_a) == ALL_ONES, "victim's alias bit lost to the adversary"
+    # The victim's store joins the victim's set, and its trained load waits for that store alone
+    await step(store=(20, 0, pc_a + 0x40, SOP_STORE))
+    await step()
+    mask = await predict(20, 0, pc_a)
+    assert mask == 1 << 20, f"victim's store set lost to the adversary, mask {mask:#x}"
     assert pc_index(pc_a + 0x2) != pc_index(pc_a)
     assert await predict(21, 0, pc_a + 0x2) == 0, "adversary training steered the victim"
     untouched = [pc_b + 2 * i for i in range(64) if pc_index(pc_b + 2 * i) != pc_index(pc_a)]
@@ -723,45 +741,97 @@ async def adversary_retraining(dut):
 
 @cocotb.test()
 async def tagged_entries(dut):
-    """PCs that share an index but not a tag never read each other's alias bit or store set."""
+    """PCs that share an index but not a tag never read each other's entries, and a load whose store-set
+    entry another PC took falls back on its alias bit."""
     bench = await start(dut, 27)
     run = Directed(bench)
     load_a = pc_with(5)
-    load_b = load_a + 0x800
+    load_b = load_a + OTHER_TAG
     store_a = pc_with(12)
-    store_b = store_a + 0x800
+    store_b = store_a + OTHER_TAG
     assert pc_index(load_a) == pc_index(load_b) and pc_tag(load_a) != pc_tag(load_b)
     assert pc_index(store_a) == pc_index(store_b) and pc_tag(store_a) != pc_tag(store_b)
 
-    # Train load A against store A: load B and store B miss on the tags
+    # Train load A against store A: with no store of its set in flight the load waits for nothing
     await run.store(1, store_a)
     assert await run.load(1, load_a) == 0, "untrained load must not wait"
     await run.train(1, 1)
-    assert await run.load(2, load_a) == ALL_ONES, "trained load must wait for every older store"
-    assert await run.load(3, load_b) == 0, "load of another PC read load A's alias bit"
-    # A load that reads store A's entry sees which stores joined the set
+    assert await run.load(2, load_a) == 0, "trained load waits with no store of its set in flight"
+    assert await run.load(3, load_b) == 0, "load of another PC read load A's entries"
+
+    # Only store A joins the set, so load A and a PC of store A's entry wait for it alone
     await run.store(2, store_b)
     await run.store(3, store_a)
-    mask = await run.load(8, store_a ^ SAME_ENTRY)
+    mask = await run.load(8, load_a)
+    assert mask == 1 << 3, f"load A mask {mask:#x}, expected store A's SQ entry 3 only"
+    mask = await run.load(12, store_a ^ SAME_ENTRY)
     assert mask == 1 << 3, f"set mask {mask:#x}, expected store A's SQ entry 3 only"
 
-    # A store of another PC trained at load A's index takes the set entry but leaves the alias bit
-    store_c = load_a ^ (1 << 12)
+    # A store of another PC trained at load A's index takes the set entry, and load A waits for all
+    store_c = load_a ^ THIRD_TAG
     assert pc_index(store_c) == pc_index(load_a) and pc_tag(store_c) not in (pc_tag(load_a), pc_tag(load_b))
     await run.store(4, store_c)
     await run.load(6, pc_with(20))
     await run.train(6, 4)
-    assert await run.load(7, load_a) == ALL_ONES, "a store's training dropped load A's alias bit"
+    assert await run.load(7, load_a) == ALL_ONES, "load A without its set entry must wait on its alias bit"
     assert await run.load(10, load_b) == 0, "a store's training made load B wait"
     await run.store(5, store_c)
     mask = await run.load(9, store_c ^ SAME_ENTRY)
     assert mask == 1 << 5, f"set mask {mask:#x}, expected store C's SQ entry 5 only"
 
-    # Train load B while load A's bit is set: the bit is shared, and every PC of the index waits
+    # Train load B while load A's bit is set: the bit is shared, and every PC of the index without a set waits.
+    # Load B's new set is numbered by its index like load A's first one, so store A is resolved first.
+    inp = bench.quiet_inputs()
+    inp["srch"] = 3
+    await bench.step(inp)
     await run.train(3, 2)
-    assert await run.load(4, load_b) == ALL_ONES, "trained load B must wait for every older store"
+    await run.store(6, store_b)
+    mask = await run.load(4, load_b)
+    assert mask == 1 << 6, f"load B mask {mask:#x}, expected store B's SQ entry 6 only"
     assert await run.load(5, load_a) == ALL_ONES, "load A lost its alias bit to load B"
-    assert await run.load(11, load_a ^ (1 << 13)) == ALL_ONES, "a shared alias bit must hold every PC"
+    assert await run.load(11, load_a ^ (1 << 18)) == ALL_ONES, "a shared alias bit must hold every PC"
     assert bench.model.stats["tag_miss"] >= 3, "too few tag misses exercised"
     assert bench.model.stats["shared"] == 1, "the second PC did not share the alias bit"
     dut._log.info("tagged_entries: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+@cocotb.test()
+async def training_conflicts(dut):
+    """A training read takes both load read ports, so loads dispatched then wait for every older store,
+    and a violation presented in the cycle after an accepted one trains nothing."""
+    bench = await start(dut, 28)
+    run = Directed(bench)
+    load_a, store_a = pc_with(9), pc_with(40)
+    load_b, store_b = pc_with(50), pc_with(60)
+    await run.store(1, store_a)
+    await run.store(2, store_b)
+    assert await run.load(1, load_a) == 0, "untrained load A must not wait"
+    assert await run.load(2, load_b) == 0, "untrained load B must not wait"
+
+    # Present two violations back to back; loads and a store are dispatched as the first reads the tables
+    inp = bench.quiet_inputs()
+    inp["train"] = (0, 1, 1)
+    await bench.step(inp)
+    inp = bench.quiet_inputs()
+    inp["train"] = (0, 2, 2)
+    inp["loads"] = [(5, 0, pc_with(70)), (6, 0, pc_with(71))]
+    inp["store"] = (7, 0, store_b, SOP_STORE)
+    await bench.step(inp)
+    await run.idle(1)
+    preds = await bench.step(bench.quiet_inputs())
+    assert preds[0] == (5, ALL_ONES, 0) and preds[1] == (6, ALL_ONES, 0), \
+        f"loads that lost their read ports got {preds}"
+    await run.idle(2)
+    assert bench.model.stats["lost"] == 2 and bench.model.stats["train_busy"] == 1
+
+    # The first violation trained load A, the second one nothing
+    await run.store(3, store_a)
+    assert await run.load(3, load_a) == 1 << 3, "the first violation did not train load A"
+    await run.store(4, store_b)
+    assert await run.load(4, load_b) == 0, "the violation presented right after the first one trained"
+
+    # Presented again with a free cycle between, it trains
+    await run.train(2, 2)
+    await run.store(8, store_b)
+    assert await run.load(9, load_b) == 1 << 8, "the repeated violation did not train load B"
+    dut._log.info("training_conflicts: checked %s, model %s", bench.checked, bench.model.stats)

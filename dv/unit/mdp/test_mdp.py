@@ -19,6 +19,7 @@ def test_ctx_one_thread():
 
 
 MDP_SOURCES = [
+    REPO / "rtl/tky_ram_1r1w.v",
     REPO / "rtl/tky_mdp_table.v",
     REPO / "rtl/tky_mdp_sq.v",
     REPO / "rtl/tky_mdp.v",
