@@ -46,6 +46,7 @@ module tky_mdp_table #(
 
   localparam LOCAL_W = INDEX_W - PART_W;
   localparam PART_ENTRIES = ENTRIES >> PART_W;
+  localparam PARTS = 1 << PART_W;
   localparam SLOTS = 1 << `TKY_CTX_W;
   localparam ROWS = 1 << ROW_W;
   localparam FIELD_W = SET_W + TAG_W;
@@ -228,9 +229,13 @@ module tky_mdp_table #(
   assign st_set_valid = set_valid_reg[st_index] && port_set_tag[2] == st_tag;
   assign st_set = port_set[2];
 
-  // Merge the load and the store into the lower of their sets, or a new set named by the load
+  // Next new set number of each partition
+  reg [SET_W-1:0] next_set_reg[0:PARTS-1];
+
+  // Merge the load and the store into the lower of their sets, or open the partition's next set
   wire [INDEX_W-1:0] load_index = train2_load_index_reg;
   wire [INDEX_W-1:0] store_index = train2_store_index_reg;
+  wire [PART_W-1:0] load_part = load_index[INDEX_W-1:LOCAL_W];
   wire load_valid = set_valid_reg[load_index] && port_set_tag[TRAIN_LOAD] == train2_load_tag_reg;
   wire store_valid = set_valid_reg[store_index] && port_set_tag[TRAIN_STORE] == train2_store_tag_reg;
   wire [SET_W-1:0] load_set = port_set[TRAIN_LOAD];
@@ -241,7 +246,7 @@ module tky_mdp_table #(
     if (load_valid && store_valid) merged_set = (load_set < store_set) ? load_set : store_set;
     else if (load_valid) merged_set = load_set;
     else if (store_valid) merged_set = store_set;
-    else merged_set = load_index[SET_W-1:0];
+    else merged_set = next_set_reg[load_part];
   end
 
   // Share an alias entry that a second PC trains while the first one's bit is set
@@ -250,7 +255,7 @@ module tky_mdp_table #(
   wire load_shared = load_alias && (shared_reg[load_index] || !load_owner);
 
   // Drop an update that lands on a partition being flushed
-  wire train_write = train2_valid_reg && !(flush_valid && load_index[INDEX_W-1:LOCAL_W] == flush_part);
+  wire train_write = train2_valid_reg && !(flush_valid && load_part == flush_part);
   wire same_entry = load_index == store_index;
 
   // Clear and flush first, then apply the update, so an update in the clear cycle survives
@@ -286,6 +291,17 @@ module tky_mdp_table #(
       set_valid_reg <= set_valid_next;
       alias_reg <= alias_next;
       shared_reg <= shared_next;
+    end
+  end
+
+  // Hand out set numbers in turn, so that a number comes back only after 32 new sets
+  always @(posedge clk) begin : update_next_set
+    integer p;
+
+    if (!rst_n) begin
+      for (p = 0; p < PARTS; p = p + 1) next_set_reg[p] <= {SET_W{1'b0}};
+    end else if (train_write && !load_valid && !store_valid) begin
+      next_set_reg[load_part] <= next_set_reg[load_part] + 1'b1;
     end
   end
 

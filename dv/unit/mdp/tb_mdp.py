@@ -52,6 +52,7 @@ class MdpModel:
         self.set_tag = [None] * ENTRIES
         self.alias_tag = [None] * ENTRIES
         self.shared = [0] * ENTRIES
+        self.next_set = [0] * 8
         self.tags = {}            # SQ index -> (partition, set) of a live tagged store
         self.lq_record = {}       # LQ index -> (partition, PC index, tag)
         self.sq_record = {}
@@ -164,7 +165,8 @@ class MdpModel:
                 elif sv:
                     merged = ss
                 else:
-                    merged = lidx % SETS_PER_PART
+                    merged = self.next_set[lpart]
+                    self.next_set[lpart] = (merged + 1) % SETS_PER_PART
                 # A second PC that trains a live alias bit makes it hold every PC of the index
                 shared = bool(self.alias[load_index] and not clear
                               and (self.shared[load_index] or self.alias_tag[load_index] != ltag))
@@ -780,10 +782,7 @@ async def tagged_entries(dut):
     assert mask == 1 << 5, f"set mask {mask:#x}, expected store C's SQ entry 5 only"
 
     # Train load B while load A's bit is set: the bit is shared, and every PC of the index without a set waits.
-    # Load B's new set is numbered by its index like load A's first one, so store A is resolved first.
-    inp = bench.quiet_inputs()
-    inp["srch"] = 3
-    await bench.step(inp)
+    # Load B opens a new set, so it does not wait for store A.
     await run.train(3, 2)
     await run.store(6, store_b)
     mask = await run.load(4, load_b)
