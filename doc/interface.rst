@@ -708,9 +708,11 @@ alias entry whose bit is clear takes the load's tag. An alias entry whose
 bit is already set keeps its tag, and becomes shared if it is shared already
 or its tag differs from the load's. A bit cleared in the cycle of the update
 counts as clear. The merged set is the lower of the two set numbers when
-both store-set entries are valid and have their tags, the set of the one
-that does when one does, and ``k mod 32`` of the load otherwise. Other
-members of a merged-away set keep their number.
+both store-set entries are valid and have their tags, and the set of the
+one that does when one does. When neither does, the pair opens a new set
+with the number held by the partition's set counter, which is zero after
+reset and steps by one, modulo 32, for every set opened. Other members of a
+merged-away set keep their number.
 
 Both tables of every partition are cleared every ``CLEAR_INTERVAL`` cycles.
 A counter starts at zero after reset and counts every cycle. A clear happens

@@ -662,9 +662,10 @@ Table organization
 The tables have 1,024 entries each, eight partitions of 128, one per thread
 and slot. A static split makes sure that training in one context never
 replaces another context's entries (DR-16). The 32 store sets of a slot are
-numbered inside its partition. A new set is named by the low five bits of
-the load's index, so no set allocator is needed. Two unrelated pairs that
-pick the same number share a set, which costs only waits.
+numbered inside its partition. A new set takes the next number from a
+five-bit counter of the partition, so a number comes back only after 32 new
+sets. An old set that still holds entries then shares the number with the
+new one, which costs only waits.
 
 Valid, alias and shared bits are flops (3,072 in all), so a partition flush
 or an interval clear takes one cycle. Set numbers and PC tags are written
@@ -673,7 +674,7 @@ thread and PC index, so the row address is known in the dispatch cycle, and
 the slot that ``tky_ctx`` shows one cycle later only selects a field.
 
 =================  ====================  ======  ========================
-RAM                Row (per slot)        Copies  Read by
+RAM                Rows x bits (fields)  Copies  Read by
 =================  ====================  ======  ========================
 Store-set table    256 x 52 (set, tag)   3       Load slot 0, load slot 1,
                                                  store slot
@@ -688,9 +689,9 @@ Training runs in three stages. The first reads the PC index, PC tag and
 partition that ``tky_mdp`` recorded for the LQ and SQ entries of the
 violating pair. The second reads the rows of the load and the store through
 the read ports of load slots 0 and 1, which is why loads dispatched in that
-cycle get a conservative prediction. A training update is rare (at most two
-per 1,000 loads on the trace set), so a third set of copies would cost more
-area than the waits it saves. Store lookups keep their own copy, because a
+cycle get a conservative prediction. Violations are rare (about one per
+1,000 loads on the trace set), so a third set of copies would cost more area
+than the waits it saves. Store lookups keep their own copy, because a
 store has no conservative answer. The third stage merges the sets, updates
 the flops at once and queues the load's row and the store's row in a
 two-entry write buffer. The buffer writes one row per cycle into every copy
@@ -720,6 +721,9 @@ store of the set and not only the youngest one. With a last-store pointer a
 load whose set held two stores waited for the younger store only and kept
 violating against the older one (DR-20).
 
+Events and synthesis
+~~~~~~~~~~~~~~~~~~~~
+
 Event pulses for the counters are registered, one cycle after the event:
 ``evt_hold`` with ``evt_hold_tid`` per dispatch slot for a load whose mask is
 not zero, and ``evt_clear`` for a table clear.
@@ -727,12 +731,54 @@ not zero, and ``evt_clear`` for a table clear.
 Each unit was synthesized alone (``make synth DESIGN=<unit>`` with the
 unit's own files) and timed at the WC corner before placement:
 
-============  ======  =====  =======================================
-Unit          Cells   Flops  Register-to-register slack at 400 MHz
-============  ======  =====  =======================================
-``tky_mdp``   79,752  7,928  +1,497 ps (training stage to alias tags)
-``tky_ctx``   1,835   191    +1,708 ps
-============  ======  =====  =======================================
+============  ======  =====  ======  =======================================
+Unit          Cells   Flops  Macros  Register-to-register slack at 400 MHz
+============  ======  =====  ======  =======================================
+``tky_mdp``   54,510  5,874  20      +1,511 ps (write buffer to shared bits)
+``tky_ctx``   1,835   191    0       +1,708 ps
+============  ======  =====  ======  =======================================
+
+With 1,000 ps of input and output delay, the worst ``tky_mdp`` path runs from
+``srch_sq_idx`` through the SQ tag match to ``mdp_ld_wait_mask`` with +161 ps
+of slack. The RAM reads in the dispatch cycle and the training merge are not
+among the worst paths.
+
+Measured on the trace set
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alias_traces`` (``make test``, ``dv/top``) runs every trace with store
+addresses delayed by 6 to 24 cycles and reports each program run. The share
+counts loads without a true older alias that met an unknown older store
+address and entered a pipe before every older store address was known. Both
+figures skip the first 1,000 committed loads. On the default build two
+programs run side by side, one per thread, and ``callee_saved`` runs twice to
+fill the last pair.
+
+======================  ===============  ===============  ============  ============
+Program                 Early, default   Replays/1,000    Early, small  Replays/1,000
+                                         default                        small
+======================  ===============  ===============  ============  ============
+``callee_saved``        93.8% and 90.4%  2.89 and 8.12    96.3%         0.00
+``histogram``           68.8%            0.70             65.5%         0.81
+``known_values``        none met         0.00             none met      0.00
+``linked_list``         40.5%            1.12             45.6%         0.93
+``memcpy_overlap``      95.6%            0.42             96.3%         0.42
+``memmove_short``       50.7%            1.32             57.2%         1.49
+``misaligned_records``  98.2%            0.00             99.0%         0.00
+``pointer_chase``       96.3%            0.88             97.0%         0.66
+``stack_spill``         81.6%            4.93             92.3%         4.93
+Total                   76.0%            1.37             76.7%         0.99
+======================  ===============  ===============  ============  ============
+
+The total shares are taken over 14,617 of the 28,531 loads counted on the
+default build and over 15,121 of 27,299 on the small build.
+
+The early-issue target of 85% is missed on both builds, and most of the
+loads still held belong to ``histogram``, ``linked_list`` and
+``memmove_short``. Their read-modify-write and overlapping-copy loops train
+a load and a store into one set, and the load aliases the store of an
+earlier iteration in only some of the iterations. A PC-indexed predictor
+cannot tell those iterations apart, so the load waits in all of them.
 
 L1 arrays and macro mapping
 ---------------------------

@@ -262,7 +262,8 @@ met an unknown older store address and still entered a pipe first.
    * - ``alias_traces``
      - Every RV64 trace with store addresses delayed 6 to 24 cycles; the
        early-issue share (at least 85%) and order-violation replays per
-       1,000 loads (at most 2), both after the first 1,000 committed loads
+       1,000 loads (at most 2), both after the first 1,000 committed loads,
+       logged for each program run and in total
    * - ``mdp_ssbd``
      - SSBD for each thread and privilege: no load of that thread and
        privilege runs before an older store address, the other thread does

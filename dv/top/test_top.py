@@ -58,9 +58,10 @@ TESTS = {
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
 # simulator and would take the tests after it down too
-ALIAS_ISSUE = ("a load whose alias bit is set waits for every older store until the next clear, even when its "
-               "store set would cover it: the early-issue share is 65.1% default and 63.5% small against 85%, "
-               "with 1.05 and 0.99 replays per 1,000 loads")
+ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a read-modify-write or overlapping-copy "
+               "loop in which its load aliases an earlier store, so the load waits in all of them: the early-issue "
+               "share is 76.0% default and 76.7% small against 85% (histogram, linked_list and memmove_short "
+               "lowest), with 1.37 and 0.99 replays per 1,000 loads")
 LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: its loads wait behind fences, SSBD "
                     "and atomics until the core issues them, so the case of a launch held by the block is not reached")
 SPECULATION_TESTS = {

@@ -112,8 +112,8 @@ build unless the row says otherwise.
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 1.7% (thread 0) and 0.8% (thread 1) of 480 loads each | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 101 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 65.1% of 14,555 loads (missed, see known issues); 63.5% of 15,034 on the small build | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 76.0% of 14,617 loads (missed, see known issues); 76.7% of 15,121 on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 1.37; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
@@ -214,16 +214,16 @@ Targets and checks not met:
   the same machine during that run. The previous release took 22 minutes
   for 30 mutant rows and fewer tests.
 
-- On the aliasing traces only 65.1% (default build) and 63.5% (small build)
+- On the aliasing traces only 76.0% (default build) and 76.7% (small build)
   of the loads without a true older alias issue before all older store
   addresses are known, against at least 85%, while violation replays stay
-  at 1.05 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
-  both builds, `make test`). PC tags keep loads that only share a table index
-  from waiting on each other's alias bits, but every violation sets the
-  load's own alias bit, which takes precedence over the store set, so a load
-  that violated once waits for every older store until the next clear. A
-  second load PC that violates at the same index shares the bit, and then
-  every load of that index waits.
+  at 1.37 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
+  both builds, `make test`; it logs the figures of every program). A load
+  with a store set now ignores its alias bit, and the tables hold 1,024
+  entries. Most loads still held are in `histogram`, `linked_list` and
+  `memmove_short` (40% to 69% early), whose loops alias the store of an
+  earlier iteration in only some iterations, which a PC-indexed store set
+  cannot tell apart.
 - The bounded check of the 64-cycle floor bound in `make formal` does not
   get past depth 67 within its five-minute budget, so `make formal` fails.
   The allocator safety proof holds only at two LQ, nine SQ and two MSHR
