@@ -690,13 +690,13 @@ faults stays in its set until its entry is released.
 
 Each violation trains the partition of its load. The load and the store must
 belong to the same thread and have been looked up in the same partition,
-otherwise the violation trains nothing. A violation picked in cycle p reads
-both tables in cycle p+1 and updates them in cycle p+2, so loads dispatched
-in cycle p+2 or later see the update. Because each update writes two
-entries, the tables accept one update every other cycle, and a violation
-picked in the cycle after one that trains is dropped. The read in cycle p+1
-takes the read ports of both load dispatch slots, so loads dispatched in
-that cycle wait for every older store address. A store dispatched in that
+otherwise the violation trains nothing. Any other violation picked in cycle
+p is accepted unless one was accepted in cycle p-1. Because each update
+writes two entries, this leaves the tables one update every other cycle. An
+accepted violation reads both tables in cycle p+1 and updates them in cycle
+p+2, so loads dispatched in cycle p+2 or later see the update. The read in
+cycle p+1 takes the read ports of both load dispatch slots, so loads
+dispatched in that cycle wait for every older store address. A store dispatched in that
 cycle keeps its port, because a store left out of its set would let the
 loads of the set pass it.
 
