@@ -15,6 +15,10 @@ module tky_lap #(
     input wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
 
+    // Load issue, which withdraws a prediction still on its way
+    input wire [                1:0] s_ldis_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
+
     // Context slots
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
     input wire [           `TKY_MAX_THREADS-1:0] ctx_ready,
@@ -35,7 +39,7 @@ module tky_lap #(
     input wire [                1:0] mis_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
 
-    // Prediction, one cycle after dispatch
+    // Prediction, two cycles after dispatch
     output reg [                1:0] lap_ld_valid,
     output reg [                1:0] lap_ld_launch,
     output reg [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
@@ -48,261 +52,186 @@ module tky_lap #(
 
   localparam ENTRIES = `TKY_LAP_ENTRIES;
   localparam ENTRY_W = `TKY_LAP_IDX_W;
+  localparam SET_W = `TKY_LAP_SET_W;
+  localparam TAG_W = `TKY_LAP_TAG_W;
+  localparam STRIDE_W = `TKY_LAP_STRIDE_W;
+  localparam TRIPLE_W = STRIDE_W + 2;
   localparam IDX_W = `TKY_LQ_IDX_W;
-  localparam TAG_W = 12;
-  localparam TAG_LSB = 4;
-  localparam SET_W = 3;
-  localparam STRIDE_W = 16;
-  localparam PARTITION_W = ENTRY_W - SET_W;
+  localparam COUNT_W = IDX_W + 1;
+  localparam PRODUCT_W = STRIDE_W + COUNT_W + 1;
+  localparam HIGH_W = `TKY_VA_W - PRODUCT_W;
+  localparam DIGITS = (COUNT_W + 2) / 2;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
-  // Table entries
+  // Table row fields
+  localparam TAG_LSB = 0;
+  localparam LAST_LSB = TAG_LSB + TAG_W;
+  localparam STRIDE_LSB = LAST_LSB + `TKY_VA_W;
+  localparam TRIPLE_LSB = STRIDE_LSB + STRIDE_W;
+  localparam ROW_W = TRIPLE_LSB + TRIPLE_W;
+
+  // Table read ports
+  localparam READS = 4;
+  localparam PORT_TRAIN = 2;
+
+  // Entry state kept in flops
   reg [      ENTRIES-1:0] valid_reg;
   reg [      ENTRIES-1:0] valid_next;
-  reg [        TAG_W-1:0] tag_reg          [ 0:ENTRIES-1];
-  reg [        TAG_W-1:0] tag_next         [ 0:ENTRIES-1];
-  reg [    `TKY_VA_W-1:0] last_reg         [ 0:ENTRIES-1];
-  reg [    `TKY_VA_W-1:0] last_next        [ 0:ENTRIES-1];
-  reg [     STRIDE_W-1:0] stride_reg       [ 0:ENTRIES-1];
-  reg [     STRIDE_W-1:0] stride_next      [ 0:ENTRIES-1];
-  reg [`TKY_LAP_ST_W-1:0] state_reg        [ 0:ENTRIES-1];
-  reg [`TKY_LAP_ST_W-1:0] state_next       [ 0:ENTRIES-1];
-  reg [    `TKY_VA_W-1:0] spec_reg         [ 0:ENTRIES-1];
-  reg [    `TKY_VA_W-1:0] spec_next        [ 0:ENTRIES-1];
   reg [      ENTRIES-1:0] synced_reg;
   reg [      ENTRIES-1:0] synced_next;
-  reg [      ENTRIES-1:0] pending_reg;
-  reg [      ENTRIES-1:0] pending_next;
-  reg [      ENTRIES-1:0] young_valid_reg;
-  reg [      ENTRIES-1:0] young_valid_next;
-  reg [        IDX_W-1:0] young_reg        [ 0:ENTRIES-1];
-  reg [        IDX_W-1:0] young_next       [ 0:ENTRIES-1];
+  reg [`TKY_LAP_ST_W-1:0] state_reg       [ 0:ENTRIES-1];
+  reg [`TKY_LAP_ST_W-1:0] state_next      [ 0:ENTRIES-1];
+  reg [      COUNT_W-1:0] count_reg       [ 0:ENTRIES-1];
+  reg [      COUNT_W-1:0] count_next      [ 0:ENTRIES-1];
 
   // Instance records, one per LQ entry
   reg [     LQ_DEPTH-1:0] live_reg;
   reg [     LQ_DEPTH-1:0] live_next;
   reg [     LQ_DEPTH-1:0] train_reg;
   reg [     LQ_DEPTH-1:0] train_next;
-  reg [     LQ_DEPTH-1:0] track_reg;
-  reg [     LQ_DEPTH-1:0] track_next;
-  reg [     LQ_DEPTH-1:0] mark_reg;
-  reg [     LQ_DEPTH-1:0] mark_next;
-  reg [     LQ_DEPTH-1:0] link_valid_reg;
-  reg [     LQ_DEPTH-1:0] link_valid_next;
+  reg [     LQ_DEPTH-1:0] counted_reg;
+  reg [     LQ_DEPTH-1:0] counted_next;
+  reg [     LQ_DEPTH-1:0] recount_reg;
+  reg [     LQ_DEPTH-1:0] recount_next;
   reg [     LQ_DEPTH-1:0] inst_tid_reg;
-  reg [     LQ_DEPTH-1:0] inst_tid_next;
-  reg [        IDX_W-1:0] link_reg         [0:LQ_DEPTH-1];
-  reg [        IDX_W-1:0] link_next        [0:LQ_DEPTH-1];
-  reg [      ENTRY_W-1:0] inst_entry_reg   [0:LQ_DEPTH-1];
-  reg [      ENTRY_W-1:0] inst_entry_next  [0:LQ_DEPTH-1];
-  reg [        TAG_W-1:0] inst_tag_reg     [0:LQ_DEPTH-1];
-  reg [        TAG_W-1:0] inst_tag_next    [0:LQ_DEPTH-1];
-  reg [   `TKY_ROB_W-1:0] inst_rob_reg     [0:LQ_DEPTH-1];
-  reg [   `TKY_ROB_W-1:0] inst_rob_next    [0:LQ_DEPTH-1];
-  reg [    `TKY_VA_W-1:0] inst_va_reg      [0:LQ_DEPTH-1];
-  reg [    `TKY_VA_W-1:0] inst_va_next     [0:LQ_DEPTH-1];
+  reg [      ENTRY_W-1:0] inst_entry_reg  [0:LQ_DEPTH-1];
+  reg [        TAG_W-1:0] inst_tag_reg    [0:LQ_DEPTH-1];
+  reg [   `TKY_ROB_W-1:0] inst_rob_reg    [0:LQ_DEPTH-1];
+
+  // Lookup stage, one cycle after dispatch
+  reg [              1:0] look_valid_reg;
+  reg [              1:0] look_ready_reg;
+  reg [              1:0] look_issued_reg;
+  reg                     look_step_reg;
+  reg [ 2*`TKY_TID_W-1:0] look_tid_reg;
+  reg [        IDX_W-1:0] look_idx_reg    [         0:1];
+  reg [      ENTRY_W-1:0] look_entry_reg  [         0:1];
+  reg [        TAG_W-1:0] look_tag_reg    [         0:1];
 
   // Training stage, one cycle after commit
   reg [              1:0] trn_valid_reg;
-  reg [              1:0] trn_track_reg;
-  reg [      ENTRY_W-1:0] trn_entry_reg    [         0:1];
-  reg [        TAG_W-1:0] trn_tag_reg      [         0:1];
-  reg [        IDX_W-1:0] trn_idx_reg      [         0:1];
-  reg [    `TKY_VA_W-1:0] trn_pred_reg     [         0:1];
-  reg [    `TKY_VA_W-1:0] trn_addr_reg     [         0:1];
+  reg [              1:0] trn_counted_reg;
+  reg [      ENTRY_W-1:0] trn_entry_reg   [         0:1];
+  reg [        TAG_W-1:0] trn_tag_reg     [         0:1];
+  reg [    `TKY_VA_W-1:0] trn_addr_reg    [         0:1];
 
   // Index a PC into its partition
   function automatic [ENTRY_W-1:0] entry_of;
     input [`TKY_TID_W-1:0] tid;
     input [`TKY_CTX_W-1:0] slot;
-    input [6:1] pc;
+    input [2*SET_W:1] pc;
     begin
-      entry_of = {tid, slot, pc[3:1] ^ pc[6:4]};
+      entry_of = {tid, slot, pc[SET_W:1] ^ pc[2*SET_W:SET_W+1]};
     end
   endfunction
 
-  function automatic [`TKY_VA_W-1:0] widen;
+  // Pick one of 0, 1, 2 or 3 strides by a two-bit digit
+  function automatic [PRODUCT_W-1:0] multiple;
+    input [1:0] digit;
     input [STRIDE_W-1:0] stride;
+    input [TRIPLE_W-1:0] triple;
     begin
-      widen = {{(`TKY_VA_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
+      case (digit)
+        2'd1: multiple = {{(PRODUCT_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
+        2'd2: multiple = {{(PRODUCT_W - STRIDE_W - 1) {stride[STRIDE_W-1]}}, stride, 1'b0};
+        2'd3: multiple = {{(PRODUCT_W - TRIPLE_W) {triple[TRIPLE_W-1]}}, triple};
+        default: multiple = {PRODUCT_W{1'b0}};
+      endcase
     end
   endfunction
 
-  // Marks present per thread at the start of the cycle
-  reg [`TKY_MAX_THREADS-1:0] thread_marked;
+  // Form last + stride x count from two-bit digits of the count
+  function automatic [`TKY_VA_W-1:0] advance;
+    input [`TKY_VA_W-1:0] last;
+    input [STRIDE_W-1:0] stride;
+    input [TRIPLE_W-1:0] triple;
+    input [COUNT_W:0] count;
+    reg [PRODUCT_W-1:0] product;
+    reg [PRODUCT_W:0] low;
+    reg [2*DIGITS-1:0] digits;
+    integer j;
+    begin
+      digits = {(2 * DIGITS) {1'b0}};
+      digits[COUNT_W:0] = count;
+      product = {PRODUCT_W{1'b0}};
+      for (j = 0; j < DIGITS; j = j + 1) begin
+        product = product + (multiple(digits[2*j+:2], stride, triple) << (2 * j));
+      end
 
-  always @* begin : find_marks
-    integer i;
-
-    thread_marked = {`TKY_MAX_THREADS{1'b0}};
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (mark_reg[i]) thread_marked[inst_tid_reg[i]] = 1'b1;
+      // Add the low part, then step the high part by the carry and the sign
+      low = {1'b0, last[PRODUCT_W-1:0]} + {1'b0, product};
+      case ({
+        low[PRODUCT_W], product[PRODUCT_W-1]
+      })
+        2'b10:
+        advance = {last[`TKY_VA_W-1:PRODUCT_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1}, low[PRODUCT_W-1:0]};
+        2'b01:
+        advance = {last[`TKY_VA_W-1:PRODUCT_W] - {{(HIGH_W - 1) {1'b0}}, 1'b1}, low[PRODUCT_W-1:0]};
+        default: advance = {last[`TKY_VA_W-1:PRODUCT_W], low[PRODUCT_W-1:0]};
+      endcase
     end
-  end
+  endfunction
+
+  // Table of training-written fields
+  reg  [        READS-1:0] rd_en;
+  reg  [READS*ENTRY_W-1:0] rd_entry;
+  wire [  READS*ROW_W-1:0] rd_data;
+  reg  [              1:0] wr_valid;
+  reg  [    2*ENTRY_W-1:0] wr_entry;
+  reg  [      2*ROW_W-1:0] wr_data;
+
+  tky_lap_table #(
+      .READS(READS),
+      .ROW_W(ROW_W)
+  ) u_table (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rd_en   (rd_en),
+      .rd_entry(rd_entry),
+      .rd_data (rd_data),
+      .wr_valid(wr_valid),
+      .wr_entry(wr_entry),
+      .wr_data (wr_data)
+  );
 
   // Find the entry of both dispatch slots
-  reg [           1:0] disp_hit;
-  reg [           1:0] disp_pflush;
-  reg [   ENTRY_W-1:0] disp_entry  [0:1];
-  reg [     TAG_W-1:0] disp_tag    [0:1];
+  reg [   ENTRY_W-1:0] disp_entry   [0:1];
+  reg [     TAG_W-1:0] disp_tag     [0:1];
+  reg [           1:0] disp_ready;
+  reg [           1:0] disp_flushed;
+  reg [           1:0] disp_issued;
+  reg                  disp_step;
   reg [`TKY_CTX_W-1:0] disp_slot;
 
   always @* begin : find_entries
     integer k;
+    integer j;
 
     for (k = 0; k < 2; k = k + 1) begin
       disp_slot = ctx_slot[s_disp_ld_tid[k]*`TKY_CTX_W+:`TKY_CTX_W];
-      disp_entry[k] = entry_of(s_disp_ld_tid[k], disp_slot, s_disp_ld_pc[k*`TKY_PC_W+1+:6]);
-      disp_tag[k] = s_disp_ld_pc[k*`TKY_PC_W+TAG_LSB+:TAG_W];
-      disp_pflush[k] = pflush_valid && pflush_tid == s_disp_ld_tid[k] && pflush_slot == disp_slot;
-      disp_hit[k] = s_disp_ld_valid[k] && ctx_ready[s_disp_ld_tid[k]] &&
-          valid_reg[disp_entry[k]] && tag_reg[disp_entry[k]] == disp_tag[k];
-    end
-  end
-
-  // Train both commit slots in order
-  reg [              1:0] t_alloc;
-  reg [              1:0] t_restride;
-  reg [              1:0] t_correct;
-  reg [              1:0] t_sync;
-  reg [              1:0] t_untrack;
-  reg [              1:0] t_young_clear;
-  reg [     STRIDE_W-1:0] t_stride      [0:1];
-  reg [`TKY_LAP_ST_W-1:0] t_state       [0:1];
-  reg [    `TKY_VA_W-1:0] t_spec        [0:1];
-  reg                     same_train;
-
-  reg                     view_valid;
-  reg [        TAG_W-1:0] view_tag;
-  reg [    `TKY_VA_W-1:0] view_last;
-  reg [     STRIDE_W-1:0] view_stride;
-  reg [`TKY_LAP_ST_W-1:0] view_state;
-  reg                     view_track;
-  reg [    `TKY_VA_W-1:0] delta;
-  reg [    `TKY_VA_W-1:0] advance;
-  reg [              1:0] advance_count;
-  reg                     delta_fits;
-
-  always @* begin : train
-    integer k;
-
-    same_train = trn_valid_reg[0] && trn_valid_reg[1] && trn_entry_reg[0] == trn_entry_reg[1];
-    for (k = 0; k < 2; k = k + 1) begin
-      // Read the entry as the older slot left it
-      if (k == 1 && same_train) begin
-        view_valid  = 1'b1;
-        view_tag    = trn_tag_reg[0];
-        view_last   = trn_addr_reg[0];
-        view_stride = t_stride[0];
-        view_state  = t_state[0];
-        view_track  = trn_track_reg[1] && !t_untrack[0];
-      end else begin
-        view_valid  = valid_reg[trn_entry_reg[k]];
-        view_tag    = tag_reg[trn_entry_reg[k]];
-        view_last   = last_reg[trn_entry_reg[k]];
-        view_stride = stride_reg[trn_entry_reg[k]];
-        view_state  = state_reg[trn_entry_reg[k]];
-        view_track  = trn_track_reg[k];
-      end
-
-      delta = trn_addr_reg[k] - view_last;
-      delta_fits = delta[`TKY_VA_W-1:STRIDE_W-1] == {(`TKY_VA_W - STRIDE_W + 1) {1'b0}} ||
-          delta[`TKY_VA_W-1:STRIDE_W-1] == {(`TKY_VA_W - STRIDE_W + 1) {1'b1}};
-
-      t_alloc[k] = 1'b0;
-      t_restride[k] = 1'b0;
-      t_correct[k] = 1'b0;
-      t_sync[k] = 1'b0;
-      t_stride[k] = view_stride;
-      t_state[k] = view_state;
-      // Count dispatches that hit the entry, because a correction lets them advance the chain
-      advance_count = {1'b0, disp_hit[0] && !disp_pflush[0] && disp_entry[0] == trn_entry_reg[k]} +
-          {1'b0, disp_hit[1] && !disp_pflush[1] && disp_entry[1] == trn_entry_reg[k]};
-      case (advance_count)
-        2'd1: advance = widen(stride_reg[trn_entry_reg[k]]);
-        2'd2: advance = widen(stride_reg[trn_entry_reg[k]]) << 1;
-        default: advance = {`TKY_VA_W{1'b0}};
-      endcase
-      t_spec[k] = spec_reg[trn_entry_reg[k]] + trn_addr_reg[k] - trn_pred_reg[k] + advance;
-      if (!view_valid || view_tag != trn_tag_reg[k]) begin
-        t_alloc[k]  = 1'b1;
-        t_stride[k] = {STRIDE_W{1'b0}};
-        t_state[k]  = `TKY_LAP_INIT;
-      end else if (delta_fits && delta[STRIDE_W-1:0] == view_stride) begin
-        t_state[k] = (view_state == `TKY_LAP_INIT) ? `TKY_LAP_TRANSIENT : `TKY_LAP_STEADY;
-        if (view_track && !thread_marked[trn_entry_reg[k][ENTRY_W-1]]) begin
-          t_sync[k] = 1'b1;
-          t_correct[k] = trn_addr_reg[k] != trn_pred_reg[k];
-        end
-      end else begin
-        t_restride[k] = 1'b1;
-        t_stride[k] = delta_fits ? delta[STRIDE_W-1:0] : {STRIDE_W{1'b0}};
-        t_state[k] = `TKY_LAP_INIT;
-      end
-      t_untrack[k] = trn_valid_reg[k] && (t_alloc[k] || t_restride[k] || t_correct[k]);
-      t_young_clear[k] = trn_valid_reg[k] && young_valid_reg[trn_entry_reg[k]] &&
-          young_reg[trn_entry_reg[k]] == trn_idx_reg[k];
-    end
-  end
-
-  // Entries whose chain a training update rewrites this cycle
-  reg [ENTRIES-1:0] train_hit;
-
-  always @* begin : find_train_hits
-    integer n;
-    integer k;
-
-    for (n = 0; n < ENTRIES; n = n + 1) begin
-      train_hit[n] = 1'b0;
-      for (k = 0; k < 2; k = k + 1) begin
-        if (t_untrack[k] && trn_entry_reg[k] == n[ENTRY_W-1:0]) train_hit[n] = 1'b1;
+      disp_entry[k] = entry_of(s_disp_ld_tid[k], disp_slot, s_disp_ld_pc[k*`TKY_PC_W+1+:2*SET_W]);
+      disp_tag[k] = s_disp_ld_pc[k*`TKY_PC_W+SET_W+1+:TAG_W];
+      disp_flushed[k] = pflush_valid && pflush_tid == s_disp_ld_tid[k] && pflush_slot == disp_slot;
+      disp_ready[k] = ctx_ready[s_disp_ld_tid[k]] && !disp_flushed[k];
+      disp_issued[k] = 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (s_ldis_valid[j] && s_ldis_lq_idx[j*IDX_W+:IDX_W] == disp_ld_lq_idx[k*IDX_W+:IDX_W])
+          disp_issued[k] = 1'b1;
       end
     end
+    disp_step = &s_disp_ld_valid && disp_entry[0] == disp_entry[1] && disp_tag[0] == disp_tag[1];
   end
 
-  // Pick the lowest marked record for the repair step
-  reg               repair_valid;
-  reg [  IDX_W-1:0] repair_idx;
-  reg [ENTRY_W-1:0] repair_entry;
-  reg               repair_do;
-
-  always @* begin : pick_repair
-    integer i;
-
-    repair_valid = 1'b0;
-    repair_idx   = {IDX_W{1'b0}};
-    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (mark_reg[i]) begin
-        repair_valid = 1'b1;
-        repair_idx   = i[IDX_W-1:0];
-      end
-    end
-    repair_entry = inst_entry_reg[repair_idx];
-    repair_do = repair_valid && track_reg[repair_idx] && !train_hit[repair_entry] &&
-        pending_reg[repair_entry];
-  end
-
-  // Track, predict or cancel each dispatch
-  reg [          1:0] disp_track;
-  reg [          1:0] disp_pred;
-  reg [          1:0] disp_cancel;
-  reg [`TKY_VA_W-1:0] disp_va     [0:1];
-  reg                 same_disp;
-
-  always @* begin : lookup
+  // Read the table for dispatches and commits
+  always @* begin : drive_reads
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      disp_track[k] = disp_hit[k] && !train_hit[disp_entry[k]] && !disp_pflush[k] &&
-          !pending_reg[disp_entry[k]];
-      disp_cancel[k] = disp_hit[k] && pending_reg[disp_entry[k]];
-      disp_pred[k] = disp_track[k] && state_reg[disp_entry[k]] == `TKY_LAP_STEADY &&
-          synced_reg[disp_entry[k]];
+      rd_en[k] = s_disp_ld_valid[k];
+      rd_entry[k*ENTRY_W+:ENTRY_W] = disp_entry[k];
+      rd_en[PORT_TRAIN+k] = s_ldcmt_valid[k];
+      rd_entry[(PORT_TRAIN+k)*ENTRY_W+:ENTRY_W] = inst_entry_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
     end
-    same_disp = disp_track[0] && disp_track[1] && disp_entry[0] == disp_entry[1];
-    disp_va[0] = spec_reg[disp_entry[0]];
-    disp_va[1] = same_disp ? spec_reg[disp_entry[1]] + widen(stride_reg[disp_entry[1]]) :
-        spec_reg[disp_entry[1]];
   end
 
   // Find removed records
@@ -319,76 +248,192 @@ module tky_lap #(
     end
   end
 
-  // Compute the next table and record state in update order
-  reg [ENTRIES-1:0] untrack_entry;
-  reg [ENTRIES-1:0] lost_young;
-  reg [ENTRIES-1:0] flush_untrack;
+  // Threads still recounting after a flush
+  reg [`TKY_MAX_THREADS-1:0] repairing;
+
+  always @* begin : find_repairs
+    integer i;
+
+    repairing = {`TKY_MAX_THREADS{1'b0}};
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (live_reg[i] && recount_reg[i]) repairing[inst_tid_reg[i]] = 1'b1;
+    end
+  end
+
+  // Count, predict and form the address of each looked-up dispatch
+  reg [          1:0] look_count;
+  reg [          1:0] look_pred;
+  reg [          1:0] look_issue;
+  reg [`TKY_VA_W-1:0] look_va    [0:1];
+  reg [  ENTRY_W-1:0] le;
+  reg [    ROW_W-1:0] look_row;
+  reg [    COUNT_W:0] look_mult;
+
+  always @* begin : lookup
+    integer k;
+    integer j;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      le = look_entry_reg[k];
+      look_row = rd_data[k*ROW_W+:ROW_W];
+      look_issue[k] = look_issued_reg[k];
+      for (j = 0; j < 2; j = j + 1) begin
+        if (s_ldis_valid[j] && s_ldis_lq_idx[j*IDX_W+:IDX_W] == look_idx_reg[k])
+          look_issue[k] = 1'b1;
+      end
+      look_count[k] = look_valid_reg[k] && look_ready_reg[k] && valid_reg[le] &&
+          look_row[TAG_LSB+:TAG_W] == look_tag_reg[k] && !killed[look_idx_reg[k]] &&
+          !(pflush_valid && le[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
+      look_pred[k] = look_count[k] && state_reg[le] == `TKY_LAP_STEADY && synced_reg[le] &&
+          !repairing[look_tid_reg[k*`TKY_TID_W+:`TKY_TID_W]] && !look_issue[k];
+      look_mult = {1'b0, count_reg[le]} + ((k == 1 && look_step_reg) ? 2 : 1);
+      look_va[k] = advance(
+        look_row[LAST_LSB+:`TKY_VA_W],
+        look_row[STRIDE_LSB+:STRIDE_W],
+        look_row[TRIPLE_LSB+:TRIPLE_W],
+        look_mult
+      );
+    end
+  end
+
+  // Train both commit slots in order
+  reg [              1:0] t_clear;
+  reg [              1:0] t_match;
+  reg [              1:0] t_counted;
+  reg [     STRIDE_W-1:0] t_stride    [0:1];
+  reg [     TRIPLE_W-1:0] t_triple    [0:1];
+  reg [`TKY_LAP_ST_W-1:0] t_state     [0:1];
+  reg                     same_train;
+
+  reg                     view_valid;
+  reg [        TAG_W-1:0] view_tag;
+  reg [    `TKY_VA_W-1:0] view_last;
+  reg [     STRIDE_W-1:0] view_stride;
+  reg [     TRIPLE_W-1:0] view_triple;
+  reg [`TKY_LAP_ST_W-1:0] view_state;
+  reg [        ROW_W-1:0] train_row;
+  reg [    `TKY_VA_W-1:0] delta;
+  reg                     delta_fits;
+
+  always @* begin : train
+    integer k;
+
+    same_train = &trn_valid_reg && trn_entry_reg[0] == trn_entry_reg[1];
+    for (k = 0; k < 2; k = k + 1) begin
+      // Read the entry as the older slot left it
+      train_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
+      if (k == 1 && same_train) begin
+        view_valid   = 1'b1;
+        view_tag     = trn_tag_reg[0];
+        view_last    = trn_addr_reg[0];
+        view_stride  = t_stride[0];
+        view_triple  = t_triple[0];
+        view_state   = t_state[0];
+        t_counted[k] = trn_counted_reg[1] && !t_clear[0];
+      end else begin
+        view_valid   = valid_reg[trn_entry_reg[k]];
+        view_tag     = train_row[TAG_LSB+:TAG_W];
+        view_last    = train_row[LAST_LSB+:`TKY_VA_W];
+        view_stride  = train_row[STRIDE_LSB+:STRIDE_W];
+        view_triple  = train_row[TRIPLE_LSB+:TRIPLE_W];
+        view_state   = state_reg[trn_entry_reg[k]];
+        t_counted[k] = trn_counted_reg[k];
+      end
+
+      delta = trn_addr_reg[k] - view_last;
+      delta_fits = delta[`TKY_VA_W-1:STRIDE_W-1] == {(`TKY_VA_W - STRIDE_W + 1) {1'b0}} ||
+          delta[`TKY_VA_W-1:STRIDE_W-1] == {(`TKY_VA_W - STRIDE_W + 1) {1'b1}};
+
+      t_match[k] = 1'b0;
+      t_clear[k] = 1'b1;
+      t_stride[k] = {STRIDE_W{1'b0}};
+      t_triple[k] = {TRIPLE_W{1'b0}};
+      t_state[k] = `TKY_LAP_INIT;
+      if (view_valid && view_tag == trn_tag_reg[k]) begin
+        if (delta_fits && delta[STRIDE_W-1:0] == view_stride) begin
+          t_match[k]  = 1'b1;
+          t_clear[k]  = 1'b0;
+          t_stride[k] = view_stride;
+          t_triple[k] = view_triple;
+          t_state[k]  = (view_state == `TKY_LAP_INIT) ? `TKY_LAP_TRANSIENT : `TKY_LAP_STEADY;
+        end else if (delta_fits) begin
+          t_stride[k] = delta[STRIDE_W-1:0];
+          t_triple[k] = {delta[STRIDE_W-1], delta[STRIDE_W-1:0], 1'b0} +
+              {{2{delta[STRIDE_W-1]}}, delta[STRIDE_W-1:0]};
+        end
+      end
+      t_clear[k] = t_clear[k] && trn_valid_reg[k];
+
+      wr_valid[k] = trn_valid_reg[k];
+      wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_reg[k];
+      wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr_reg[k], trn_tag_reg[k]};
+    end
+  end
+
+  // Pick the two lowest records waiting to be counted again
+  reg [      1:0] pick_valid;
+  reg [IDX_W-1:0] pick_idx   [0:1];
+
+  always @* begin : pick_recount
+    integer i;
+
+    pick_valid  = 2'b00;
+    pick_idx[0] = {IDX_W{1'b0}};
+    pick_idx[1] = {IDX_W{1'b0}};
+    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (live_reg[i] && recount_reg[i]) begin
+        pick_valid[1] = pick_valid[0];
+        pick_idx[1]   = pick_idx[0];
+        pick_valid[0] = 1'b1;
+        pick_idx[0]   = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // Compute the next entry and record state in update order
   reg [LQ_DEPTH-1:0] commit_vec;
-  reg [ENTRY_W-1:0] cancel_entry;
-  reg [PARTITION_W-1:0] pflush_partition;
+  reg [LQ_DEPTH-1:0] disp_vec;
   reg [IDX_W-1:0] rec_idx;
   reg [ENTRY_W-1:0] ent;
+  reg [ENTRY_W-1:0] rec_entry;
+  reg [1:0] add_count;
+  reg [1:0] sub_count;
+  reg clear_count;
+  reg drop_count;
 
   always @* begin : next_state
     integer n;
     integer i;
     integer k;
 
-    cancel_entry = {ENTRY_W{1'b0}};
+    disp_vec = {LQ_DEPTH{1'b0}};
+    commit_vec = {LQ_DEPTH{1'b0}};
+    ent = {ENTRY_W{1'b0}};
     valid_next = valid_reg;
     synced_next = synced_reg;
-    pending_next = pending_reg;
-    young_valid_next = young_valid_reg;
     live_next = live_reg;
     train_next = train_reg;
-    track_next = track_reg;
-    mark_next = mark_reg;
-    link_valid_next = link_valid_reg;
-    inst_tid_next = inst_tid_reg;
-    for (n = 0; n < ENTRIES; n = n + 1) begin
-      tag_next[n] = tag_reg[n];
-      last_next[n] = last_reg[n];
-      stride_next[n] = stride_reg[n];
-      state_next[n] = state_reg[n];
-      spec_next[n] = spec_reg[n];
-      young_next[n] = young_reg[n];
-    end
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      link_next[i] = link_reg[i];
-      inst_entry_next[i] = inst_entry_reg[i];
-      inst_tag_next[i] = inst_tag_reg[i];
-      inst_rob_next[i] = inst_rob_reg[i];
-      inst_va_next[i] = inst_va_reg[i];
-    end
+    counted_next = counted_reg;
+    recount_next = recount_reg;
+    for (n = 0; n < ENTRIES; n = n + 1) state_next[n] = state_reg[n];
 
-    // Write dispatched records and advance the chain
+    // Write dispatched records
     for (k = 0; k < 2; k = k + 1) begin
       rec_idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
-      ent = disp_entry[k];
       if (s_disp_ld_valid[k]) begin
+        disp_vec[rec_idx] = 1'b1;
         live_next[rec_idx] = 1'b1;
-        train_next[rec_idx] = 1'b1;
-        track_next[rec_idx] = disp_track[k];
-        mark_next[rec_idx] = 1'b0;
-        link_valid_next[rec_idx] = 1'b0;
-        inst_tid_next[rec_idx] = s_disp_ld_tid[k];
-        inst_entry_next[rec_idx] = ent;
-        inst_tag_next[rec_idx] = disp_tag[k];
-        inst_rob_next[rec_idx] = s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
-        inst_va_next[rec_idx] = disp_va[k];
+        train_next[rec_idx] = !disp_flushed[k];
+        counted_next[rec_idx] = 1'b0;
+        recount_next[rec_idx] = 1'b0;
       end
-      if (disp_track[k]) begin
-        spec_next[ent] = spec_reg[ent] +
-            ((k == 1 && same_disp) ? widen(stride_reg[ent]) << 1 : widen(stride_reg[ent]));
-        young_valid_next[ent] = 1'b1;
-        young_next[ent] = rec_idx;
-        if (k == 1 && same_disp) begin
-          link_valid_next[disp_ld_lq_idx[0+:IDX_W]] = 1'b1;
-          link_next[disp_ld_lq_idx[0+:IDX_W]] = rec_idx;
-        end else if (young_valid_reg[ent] && live_reg[young_reg[ent]]) begin
-          link_valid_next[young_reg[ent]] = 1'b1;
-          link_next[young_reg[ent]] = rec_idx;
-        end
+    end
+
+    // Count recounted records again
+    for (k = 0; k < 2; k = k + 1) begin
+      if (pick_valid[k]) begin
+        counted_next[pick_idx[k]] = 1'b1;
+        recount_next[pick_idx[k]] = 1'b0;
       end
     end
 
@@ -397,88 +442,39 @@ module tky_lap #(
       if (trn_valid_reg[k]) begin
         ent = trn_entry_reg[k];
         valid_next[ent] = 1'b1;
-        tag_next[ent] = trn_tag_reg[k];
-        last_next[ent] = trn_addr_reg[k];
-        stride_next[ent] = t_stride[k];
         state_next[ent] = t_state[k];
-        if (t_alloc[k] || t_restride[k]) begin
-          synced_next[ent]  = 1'b0;
-          pending_next[ent] = 1'b0;
-        end
-        if (t_alloc[k]) young_valid_next[ent] = 1'b0;
-        if (t_sync[k]) synced_next[ent] = 1'b1;
-        if (t_correct[k]) spec_next[ent] = t_spec[k];
-        if (t_alloc[k]) spec_next[ent] = trn_addr_reg[k];
-        if (t_young_clear[k] && !(disp_track[0] && disp_entry[0] == ent) &&
-            !(disp_track[1] && disp_entry[1] == ent))
-          young_valid_next[ent] = 1'b0;
+        if (t_clear[k]) synced_next[ent] = 1'b0;
+        if (t_match[k] && t_counted[k]) synced_next[ent] = 1'b1;
       end
     end
-    for (n = 0; n < ENTRIES; n = n + 1) begin
-      untrack_entry[n] = train_hit[n];
-      if (train_hit[n]) young_valid_next[n] = 1'b0;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (t_clear[k] && inst_entry_reg[i] == trn_entry_reg[k]) begin
+          counted_next[i] = 1'b0;
+          recount_next[i] = 1'b0;
+        end
+      end
+    end
+
+    // Count looked-up dispatches after the trainings
+    for (k = 0; k < 2; k = k + 1) begin
+      if (look_count[k]) counted_next[look_idx_reg[k]] = 1'b1;
     end
 
     // Send mispredicted entries back to init
     for (k = 0; k < 2; k = k + 1) begin
       rec_idx = mis_lq_idx[k*IDX_W+:IDX_W];
-      ent = inst_entry_reg[rec_idx];
-      if (mis_valid[k] && live_reg[rec_idx] && track_reg[rec_idx] && !untrack_entry[ent]) begin
-        state_next[ent] = `TKY_LAP_INIT;
-      end
+      if (mis_valid[k] && live_reg[rec_idx] && counted_reg[rec_idx])
+        state_next[inst_entry_reg[rec_idx]] = `TKY_LAP_INIT;
     end
 
-    // Repair one entry from its youngest survivor
-    if (repair_valid) begin
-      mark_next[repair_idx] = 1'b0;
-      link_valid_next[repair_idx] = 1'b0;
-    end
-    if (repair_do) begin
-      spec_next[repair_entry] = inst_va_reg[repair_idx] + widen(stride_reg[repair_entry]);
-      synced_next[repair_entry] = 1'b1;
-      pending_next[repair_entry] = 1'b0;
-      young_valid_next[repair_entry] = 1'b1;
-      young_next[repair_entry] = repair_idx;
-    end
-
-    // Cancel repairs hit by a dispatch, and end repairs that found no survivor
-    for (k = 0; k < 2; k = k + 1) begin
-      if (disp_cancel[k]) begin
-        cancel_entry = disp_entry[k];
-        pending_next[cancel_entry] = 1'b0;
-        synced_next[cancel_entry] = 1'b0;
-        untrack_entry[cancel_entry] = 1'b1;
-        young_valid_next[cancel_entry] = 1'b0;
-      end
-    end
-    for (n = 0; n < ENTRIES; n = n + 1) begin
-      if (pending_reg[n] && !thread_marked[n[ENTRY_W-1]]) begin
-        pending_next[n] = 1'b0;
-        synced_next[n]  = 1'b0;
-      end
-    end
-
-    // Flush: hold synced entries for repair, untrack the rest
-    for (n = 0; n < ENTRIES; n = n + 1) begin
-      lost_young[n] = young_valid_next[n] && killed[young_next[n]];
-      flush_untrack[n] = 1'b0;
-      if (lost_young[n]) begin
-        young_valid_next[n] = 1'b0;
-        if (synced_next[n]) begin
-          pending_next[n] = 1'b1;
-          synced_next[n]  = 1'b0;
-        end else begin
-          flush_untrack[n] = 1'b1;
-        end
-      end
-    end
-
-    // Update records: untrack, mark survivors, release
+    // Flush: recount the surviving records of the thread
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (untrack_entry[inst_entry_next[i]] || flush_untrack[inst_entry_next[i]])
-        track_next[i] = 1'b0;
-      if (track_next[i] && !killed[i] && link_valid_next[i] && killed[link_next[i]])
-        mark_next[i] = 1'b1;
+      if (s_flush_valid[inst_tid_reg[i]] && live_reg[i] && !killed[i] &&
+          (counted_next[i] || recount_next[i])) begin
+        counted_next[i] = 1'b0;
+        recount_next[i] = 1'b1;
+      end
       commit_vec[i] = 1'b0;
       for (k = 0; k < 2; k = k + 1) begin
         if (s_ldcmt_valid[k] && s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
@@ -487,18 +483,67 @@ module tky_lap #(
     end
 
     // Clear a flushed partition last
-    pflush_partition = {pflush_tid, pflush_slot};
     if (pflush_valid) begin
       for (n = 0; n < ENTRIES; n = n + 1) begin
-        if (n[ENTRY_W-1:SET_W] == pflush_partition) valid_next[n] = 1'b0;
+        if (n[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot}) valid_next[n] = 1'b0;
       end
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (inst_entry_next[i][ENTRY_W-1:SET_W] == pflush_partition) begin
-          train_next[i] = 1'b0;
-          track_next[i] = 1'b0;
+        if (!disp_vec[i] && inst_entry_reg[i][ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot}) begin
+          train_next[i]   = 1'b0;
+          counted_next[i] = 1'b0;
+          recount_next[i] = 1'b0;
         end
       end
     end
+  end
+
+  // Move the in-flight counts
+  always @* begin : next_counts
+    integer n;
+    integer k;
+
+    for (n = 0; n < ENTRIES; n = n + 1) begin
+      add_count = 2'd0;
+      sub_count = 2'd0;
+      clear_count = 1'b0;
+      drop_count = s_flush_valid[n[ENTRY_W-1:ENTRY_W-`TKY_TID_W]] ||
+          (pflush_valid && n[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
+      for (k = 0; k < 2; k = k + 1) begin
+        rec_entry = inst_entry_reg[pick_idx[k]];
+        if (pick_valid[k] && rec_entry == n[ENTRY_W-1:0]) add_count = add_count + 2'd1;
+        if (trn_valid_reg[k] && trn_entry_reg[k] == n[ENTRY_W-1:0]) begin
+          if (t_clear[k]) clear_count = 1'b1;
+          if (t_match[k] && t_counted[k]) sub_count = sub_count + 2'd1;
+        end
+      end
+      count_next[n] = clear_count ? {COUNT_W{1'b0}} :
+          count_reg[n] + {{(COUNT_W - 2) {1'b0}}, add_count} - {{(COUNT_W - 2) {1'b0}}, sub_count};
+      for (k = 0; k < 2; k = k + 1) begin
+        if (look_count[k] && look_entry_reg[k] == n[ENTRY_W-1:0])
+          count_next[n] = count_next[n] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (drop_count) count_next[n] = {COUNT_W{1'b0}};
+    end
+  end
+
+  // Capture dispatches for the lookup in the next cycle
+  always @(posedge clk) begin : capture_dispatches
+    integer k;
+
+    if (!rst_n) begin
+      look_valid_reg <= 2'b00;
+    end else begin
+      look_valid_reg <= s_disp_ld_valid;
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      look_ready_reg[k]  <= disp_ready[k];
+      look_issued_reg[k] <= disp_issued[k];
+      look_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
+      look_idx_reg[k]    <= disp_ld_lq_idx[k*IDX_W+:IDX_W];
+      look_entry_reg[k]  <= disp_entry[k];
+      look_tag_reg[k]    <= disp_tag[k];
+    end
+    look_step_reg <= disp_step;
   end
 
   // Capture committed records for training in the next cycle
@@ -506,91 +551,71 @@ module tky_lap #(
     integer k;
 
     if (!rst_n) begin
-      trn_valid_reg <= 2'b00;
-      trn_track_reg <= 2'b00;
+      trn_valid_reg   <= 2'b00;
+      trn_counted_reg <= 2'b00;
     end else begin
       for (k = 0; k < 2; k = k + 1) begin
         trn_valid_reg[k] <= s_ldcmt_valid[k] && live_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]] &&
             train_next[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-        trn_track_reg[k] <= track_next[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+        trn_counted_reg[k] <= counted_next[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
       end
     end
-  end
-
-  always @(posedge clk) begin : capture_fields
-    integer k;
-
     for (k = 0; k < 2; k = k + 1) begin
       trn_entry_reg[k] <= inst_entry_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
       trn_tag_reg[k]   <= inst_tag_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-      trn_idx_reg[k]   <= s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
-      trn_pred_reg[k]  <= inst_va_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
       trn_addr_reg[k]  <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
     end
   end
 
-  // Update control state
+  // Update entry and record state
   always @(posedge clk) begin : update_control
     integer n;
     integer i;
+    integer k;
 
     if (!rst_n) begin
       valid_reg <= {ENTRIES{1'b0}};
       synced_reg <= {ENTRIES{1'b0}};
-      pending_reg <= {ENTRIES{1'b0}};
-      young_valid_reg <= {ENTRIES{1'b0}};
       live_reg <= {LQ_DEPTH{1'b0}};
       train_reg <= {LQ_DEPTH{1'b0}};
-      track_reg <= {LQ_DEPTH{1'b0}};
-      mark_reg <= {LQ_DEPTH{1'b0}};
-      link_valid_reg <= {LQ_DEPTH{1'b0}};
+      counted_reg <= {LQ_DEPTH{1'b0}};
+      recount_reg <= {LQ_DEPTH{1'b0}};
       inst_tid_reg <= {LQ_DEPTH{1'b0}};
       for (n = 0; n < ENTRIES; n = n + 1) begin
         state_reg[n] <= `TKY_LAP_INIT;
-        young_reg[n] <= {IDX_W{1'b0}};
+        count_reg[n] <= {COUNT_W{1'b0}};
       end
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        link_reg[i] <= {IDX_W{1'b0}};
         inst_entry_reg[i] <= {ENTRY_W{1'b0}};
-        inst_rob_reg[i] <= {`TKY_ROB_W{1'b0}};
+        inst_rob_reg[i]   <= {`TKY_ROB_W{1'b0}};
       end
     end else begin
       valid_reg <= valid_next;
       synced_reg <= synced_next;
-      pending_reg <= pending_next;
-      young_valid_reg <= young_valid_next;
       live_reg <= live_next & ~commit_vec & ~killed;
       train_reg <= train_next & ~commit_vec & ~killed;
-      track_reg <= track_next & ~commit_vec & ~killed;
-      mark_reg <= mark_next & ~commit_vec & ~killed;
-      link_valid_reg <= link_valid_next;
-      inst_tid_reg <= inst_tid_next;
+      counted_reg <= counted_next & ~commit_vec & ~killed;
+      recount_reg <= recount_next & ~commit_vec & ~killed;
       for (n = 0; n < ENTRIES; n = n + 1) begin
         state_reg[n] <= state_next[n];
-        young_reg[n] <= young_next[n];
+        count_reg[n] <= count_next[n];
       end
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        link_reg[i] <= link_next[i];
-        inst_entry_reg[i] <= inst_entry_next[i];
-        inst_rob_reg[i] <= inst_rob_next[i];
+      for (k = 0; k < 2; k = k + 1) begin
+        if (s_disp_ld_valid[k]) begin
+          inst_tid_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]]   <= s_disp_ld_tid[k];
+          inst_entry_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= disp_entry[k];
+          inst_rob_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]]   <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
+        end
       end
     end
   end
 
-  // Keep addresses, strides and tags without reset because valid bits guard them
-  always @(posedge clk) begin : update_fields
-    integer n;
-    integer i;
+  // Keep record tags without reset because the live bits guard them
+  always @(posedge clk) begin : update_tags
+    integer k;
 
-    for (n = 0; n < ENTRIES; n = n + 1) begin
-      tag_reg[n] <= tag_next[n];
-      last_reg[n] <= last_next[n];
-      stride_reg[n] <= stride_next[n];
-      spec_reg[n] <= spec_next[n];
-    end
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      inst_tag_reg[i] <= inst_tag_next[i];
-      inst_va_reg[i]  <= inst_va_next[i];
+    for (k = 0; k < 2; k = k + 1) begin
+      if (s_disp_ld_valid[k]) inst_tag_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= disp_tag[k];
     end
   end
 
@@ -604,12 +629,12 @@ module tky_lap #(
       evt_pred_valid <= 2'b00;
       evt_pred_tid <= {(2 * `TKY_TID_W) {1'b0}};
     end else begin
-      lap_ld_valid <= disp_track;
-      lap_ld_launch <= disp_pred;
-      lap_ld_lq_idx <= disp_ld_lq_idx;
-      lap_ld_va <= {disp_va[1], disp_va[0]};
-      evt_pred_valid <= disp_pred;
-      evt_pred_tid <= s_disp_ld_tid;
+      lap_ld_valid <= look_count;
+      lap_ld_launch <= look_pred;
+      lap_ld_lq_idx <= {look_idx_reg[1], look_idx_reg[0]};
+      lap_ld_va <= {look_va[1], look_va[0]};
+      evt_pred_valid <= look_pred;
+      evt_pred_tid <= look_tid_reg;
     end
   end
 

@@ -25,6 +25,7 @@ rtl/tky_lq_viol.v
 rtl/tky_lq_order.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
+rtl/tky_lap_table.v
 rtl/tky_lap.v
 rtl/tky_lq_pred.v
 rtl/tky_dtlb.v

@@ -677,6 +677,8 @@ module tky_lsu #(
       .s_disp_ld_rob  (s_disp_ld_rob),
       .s_disp_ld_pc   (s_disp_ld_pc),
       .disp_ld_lq_idx (disp_ld_lq_idx),
+      .s_ldis_valid   (s_ldis_valid),
+      .s_ldis_lq_idx  (s_ldis_lq_idx),
       .ctx_slot       (ctx_slot),
       .ctx_ready      (ctx_ready),
       .pflush_valid   (pflush_valid),

@@ -122,8 +122,11 @@
 `define TKY_MDP_IDX_W       8
 `define TKY_SSID_W          5
 `define TKY_STORE_SETS      32
-`define TKY_LAP_ENTRIES     64
-`define TKY_LAP_IDX_W       6
+`define TKY_LAP_ENTRIES     256
+`define TKY_LAP_IDX_W       8
+`define TKY_LAP_SET_W       5
+`define TKY_LAP_TAG_W       12
+`define TKY_LAP_STRIDE_W    16
 
 // Load-address predictor confidence
 `define TKY_LAP_ST_W        2

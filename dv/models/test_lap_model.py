@@ -5,13 +5,13 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from tky_ref_model import ContextSlots, LapModel  # noqa: E402
+from tky_lap_model import LapModel  # noqa: E402
+from tky_ref_model import ContextSlots  # noqa: E402
 
 BASE = 0x4000
 PC = 0x1234
 
-# A repair is cancelled by a dispatch to the entry in its cycle, so the stream resumes a few cycles
-# after a flush, as a core front end does
+# Resume the stream a few cycles after a flush, as a core front end does
 RESUME = 4
 
 
@@ -30,7 +30,7 @@ def run_stream(model, count, stride=8, gap=2, slot=0, tid=0, pc=PC, base=BASE, f
         seq += 1
     if flush is not None:
         flush_cycle, first = flush
-        kept = [s for s in schedule if s[0] <= flush_cycle]
+        kept = [s for s in schedule if s[0] < flush_cycle]
         cycle = flush_cycle + RESUME
         resumed = []
         for index, address in plan[first:]:
@@ -44,7 +44,7 @@ def run_stream(model, count, stride=8, gap=2, slot=0, tid=0, pc=PC, base=BASE, f
         events.setdefault(dispatch, {}).setdefault("dispatches", []).append((lq, tid, seq_number, pc, 8, slot))
         issue = dispatch + 12
         commit = dispatch + 16
-        if flush is not None and dispatch <= flush[0] and index >= flush[1]:
+        if flush is not None and dispatch < flush[0] and index >= flush[1]:
             if issue <= flush[0]:
                 events.setdefault(issue, {}).setdefault("issues", []).append((lq, address))
             continue
@@ -53,15 +53,19 @@ def run_stream(model, count, stride=8, gap=2, slot=0, tid=0, pc=PC, base=BASE, f
     if flush is not None:
         events.setdefault(flush[0], {}).setdefault("flushes", []).append((tid, removed_seq))
     last = max(events)
+    looked = []
     for now in range(start, last + 2):
         step = events.get(now, {})
         model.step(now, **step)
-        for lq, _, seq_number, _, _, _ in step.get("dispatches", []):
+
+        # Read each prediction in the cycle after its dispatch, when the lookup has run
+        for lq, _, seq_number, _, _, _ in looked:
             record = model.records.get(lq)
             if record is None or record.seq != seq_number:
                 continue
             index = next(s[1] for s in schedule if s[3] == seq_number)
             out.setdefault(index, []).append((base + stride * index, record.prediction))
+        looked = step.get("dispatches", [])
     return out, last + 2
 
 
@@ -85,6 +89,7 @@ def test_back_to_back_dispatch_predicts_the_next_addresses():
 def test_two_instances_per_cycle_predict_the_next_addresses():
     model = LapModel()
     made = []
+    looked = []
     for now in range(100):
         step = {}
         if now < 60:
@@ -96,9 +101,10 @@ def test_two_instances_per_cycle_predict_the_next_addresses():
             first = 2 * (now - 20)
             step["commits"] = [(first % 64, BASE + 8 * first), ((first + 1) % 64, BASE + 8 * first + 8)]
         model.step(now, **step)
-        for lq, _, seq, _, _, _ in step.get("dispatches", []):
+        for lq, _, seq, _, _, _ in looked:
             if model.records[lq].prediction is not None:
                 made.append((BASE + 8 * seq, model.records[lq].prediction))
+        looked = step.get("dispatches", [])
     assert len(made) > 15
     assert all(a == p for a, p in made)
 
@@ -133,8 +139,9 @@ def test_partition_flush_stops_predictions():
     _, now = run_stream(model, 40)
     model.step(now, partition_flushes=[(0, 0)])
     model.step(now + 1, dispatches=[(10, 0, 1000, PC, 8, 0)])
+    model.step(now + 2)
     assert model.records[10].prediction is None
-    assert not model.records[10].tracked
+    assert not model.records[10].counted
 
 
 def test_contexts_and_threads_keep_their_own_entries():

@@ -12,8 +12,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "models"))
 
 from tky_l2_model import L2Config, L2Model  # noqa: E402
+from tky_lap_model import LapModel  # noqa: E402
 from tky_ref_model import (AMO_FUNCS, FAULT_NONE, MASK64, RPL_ADDR, RPL_NAMES, SIZE_CODE, Context,  # noqa: E402
-                           ContextSlots, LapModel, Op, RefModel, initial_byte)
+                           ContextSlots, Op, RefModel, initial_byte)
 from tky_walker_model import WalkerConfig, WalkerModel  # noqa: E402
 
 SOP_CODE = {"store": 0, "amo": 1, "lr": 2, "sc": 3, "fence": 4}

@@ -7,6 +7,8 @@ import tky_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
+    REPO / "rtl/tky_ram_1r1w.v",
+    REPO / "rtl/tky_lap_table.v",
     REPO / "rtl/tky_lap.v",
     REPO / "dv/sva/tky_lap_sva.sv",
 ]

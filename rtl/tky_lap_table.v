@@ -1,0 +1,128 @@
+// Load-address predictor training fields
+
+`include "tky_lsu_defs.vh"
+
+module tky_lap_table #(
+    parameter READS = 4,
+    parameter ROW_W = 110
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Reads, data in the next cycle
+    input  wire [               READS-1:0] rd_en,
+    input  wire [READS*`TKY_LAP_IDX_W-1:0] rd_entry,
+    output reg  [         READS*ROW_W-1:0] rd_data,
+
+    // Training writes, slot 1 younger
+    input wire [                 1:0] wr_valid,
+    input wire [2*`TKY_LAP_IDX_W-1:0] wr_entry,
+    input wire [         2*ROW_W-1:0] wr_data
+);
+
+  localparam ENTRIES = `TKY_LAP_ENTRIES;
+  localparam ENTRY_W = `TKY_LAP_IDX_W;
+  localparam SETS = 2;
+
+  // Write buffer: rows being written and rows written one cycle ago
+  reg  [        1:0] pend_valid_reg;
+  reg  [ENTRY_W-1:0] pend_entry_reg [           0:1];
+  reg  [  ROW_W-1:0] pend_data_reg  [           0:1];
+  reg  [        1:0] done_valid_reg;
+  reg  [ENTRY_W-1:0] done_entry_reg [           0:1];
+  reg  [  ROW_W-1:0] done_data_reg  [           0:1];
+
+  // Write set holding the newest copy of each row
+  reg  [ENTRIES-1:0] newest_reg;
+  reg  [ENTRIES-1:0] newest_next;
+
+  reg  [ENTRY_W-1:0] rd_entry_reg   [     0:READS-1];
+  wire [  ROW_W-1:0] ram_data       [0:READS*SETS-1];
+
+  // Keep only the younger of two writes to one row
+  wire [        1:0] wr_keep;
+
+  assign wr_keep[1] = wr_valid[1];
+  assign wr_keep[0] = wr_valid[0] &&
+      !(wr_valid[1] && wr_entry[0+:ENTRY_W] == wr_entry[ENTRY_W+:ENTRY_W]);
+
+  // Duplicate each write set for every read port
+  genvar port, set;
+  generate
+    for (port = 0; port < READS; port = port + 1) begin : g_port
+      for (set = 0; set < SETS; set = set + 1) begin : g_set
+        tky_ram_1r1w #(
+            .DEPTH(ENTRIES),
+            .WIDTH(ROW_W)
+        ) u_ram (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .rd_en  (rd_en[port]),
+            .rd_addr(rd_entry[port*ENTRY_W+:ENTRY_W]),
+            .rd_data(ram_data[port*SETS+set]),
+            .wr_en  (pend_valid_reg[set]),
+            .wr_addr(pend_entry_reg[set]),
+            .wr_mask({ROW_W{1'b1}}),
+            .wr_data(pend_data_reg[set])
+        );
+      end
+    end
+  endgenerate
+
+  // Merge the newest copy with the write buffer
+  always @* begin : bypass
+    integer p;
+    integer s;
+
+    for (p = 0; p < READS; p = p + 1) begin
+      rd_data[p*ROW_W+:ROW_W] = ram_data[p*SETS+newest_reg[rd_entry_reg[p]]];
+      for (s = 0; s < SETS; s = s + 1) begin
+        if (done_valid_reg[s] && done_entry_reg[s] == rd_entry_reg[p])
+          rd_data[p*ROW_W+:ROW_W] = done_data_reg[s];
+      end
+      for (s = 0; s < SETS; s = s + 1) begin
+        if (pend_valid_reg[s] && pend_entry_reg[s] == rd_entry_reg[p])
+          rd_data[p*ROW_W+:ROW_W] = pend_data_reg[s];
+      end
+    end
+  end
+
+  // Point each written row at its set
+  always @* begin : find_newest
+    integer s;
+
+    newest_next = newest_reg;
+    for (s = 0; s < SETS; s = s + 1) begin
+      if (pend_valid_reg[s]) newest_next[pend_entry_reg[s]] = s[0];
+    end
+  end
+
+  always @(posedge clk) begin : update_control
+    if (!rst_n) begin
+      pend_valid_reg <= 2'b00;
+      done_valid_reg <= 2'b00;
+      newest_reg <= {ENTRIES{1'b0}};
+    end else begin
+      pend_valid_reg <= wr_keep;
+      done_valid_reg <= pend_valid_reg;
+      newest_reg <= newest_next;
+    end
+  end
+
+  // Keep buffered rows without reset because their valid bits guard them
+  always @(posedge clk) begin : update_buffer
+    integer s;
+    integer p;
+
+    for (s = 0; s < SETS; s = s + 1) begin
+      pend_entry_reg[s] <= wr_entry[s*ENTRY_W+:ENTRY_W];
+      pend_data_reg[s]  <= wr_data[s*ROW_W+:ROW_W];
+      done_entry_reg[s] <= pend_entry_reg[s];
+      done_data_reg[s]  <= pend_data_reg[s];
+    end
+    for (p = 0; p < READS; p = p + 1) begin
+      if (rd_en[p]) rd_entry_reg[p] <= rd_entry[p*ENTRY_W+:ENTRY_W];
+    end
+  end
+
+endmodule
