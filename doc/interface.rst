@@ -193,73 +193,62 @@ architectural state, reports a fault, sends a walk or sends an L2 request.
 Table
 ~~~~~
 
-The table has 64 entries. It is split into 8 partitions of 8 entries, one per
-thread and context slot, so an entry is named by its number
-``n = 32 t + 8 s + k`` for thread ``t``, context slot ``s`` (``ctx_slot`` of
+The table has 256 entries. It is split into 8 partitions of 32 entries, one
+per thread and context slot, so an entry is named by its number
+``n = 128 t + 32 s + k`` for thread ``t``, context slot ``s`` (``ctx_slot`` of
 the thread in the cycle of the dispatch) and set ``k``. A load with PC ``pc``
-uses set ``k = pc[3:1] ^ pc[6:4]`` and tag ``pc[15:4]``. A dispatch and a
-training update reach only their own partition, so no prediction crosses
-threads, privileges or ASIDs.
+uses set ``k = pc[5:1] ^ pc[10:6]`` and tag ``pc[17:6]``, so two loads share an
+entry and a tag only when ``pc[17:1]`` is equal. A dispatch and a training
+update reach only their own partition, so no prediction crosses threads,
+privileges or ASIDs.
 
 ==================  ======  ====================================================
 Entry field         Bits    Meaning
 ==================  ======  ====================================================
-valid               1       Entry holds a PC (flop, cleared by reset and by a
-                            context flush of its partition)
-tag                 12      ``pc[15:4]`` of that PC
+valid               1       Entry holds a PC (cleared by reset and by a context
+                            flush of its partition)
+tag                 12      ``pc[17:6]`` of that PC
 last                64      Last committed address
 stride              16      Signed stride, sign-extended to 64 bits when used
 state               2       Init (0), transient (1) or steady (2)
-spec                64      Speculative next address: the prediction for the
-                            next dispatched instance
-synced              1       ``spec`` is known to be on the committed stream
-pending             1       Waiting for a repair after a flush
-youngest            7       LQ index of the youngest tracked instance, and
-                            its valid bit
+synced              1       ``count`` is known to cover every instance in flight
+count               7       Counted instances in flight
 ==================  ======  ====================================================
 
 Every dispatched load is an instance with a record kept in its LQ entry until
-it commits or is flushed.
+it commits or is flushed. A counted record is included in its entry's
+``count``, so ``count`` always equals the number of counted records of the
+entry, including committed ones that have not trained yet.
 
 ==================  ======  ====================================================
 Instance field      Bits    Meaning
 ==================  ======  ====================================================
-entry, tag          6, 12   Entry number and tag computed at dispatch
+entry, tag          8, 12   Entry number and tag computed at dispatch
 trainable           1       The commit of this instance trains the table
-tracked             1       The instance is on the entry's chain of
-                            speculative addresses
-predicted           64      Its speculative address ``E``, valid when tracked
-next                7       LQ index of the next tracked instance of the same
-                            entry, and its valid bit
-marked              1       Youngest surviving instance after a flush, waiting
-                            to repair its entry
+counted             1       The instance is included in its entry's ``count``
+recount             1       The instance waits to be counted again after a flush
 ==================  ======  ====================================================
 
 Dispatch
 ~~~~~~~~
 
-The predictor handles both dispatch slots in the cycle of the dispatch, slot 0
-first. A dispatched load hits entry ``n`` when ``n`` is valid, its tag
-matches, and the partition of its thread's current slot is not waiting for
-its flush. Every dispatched load gets a trainable record. A hit is tracked
-unless one of the conflicts below applies. A tracked instance takes
-``E = spec`` and advances ``spec`` by the stride, so two tracked instances of
-one entry in one cycle get ``spec`` and ``spec + stride`` and leave
-``spec + 2 stride``. The instance becomes the entry's youngest, and the
-previous youngest, if valid and not yet committed, points its ``next`` at
-it.
+A load dispatched in cycle d is looked up in cycle d+1 against the table as
+it stands at the start of cycle d+1, that is after every update of cycle d,
+and its prediction reaches its LQ entry in cycle d+2. The lookup hits when
+the entry is valid, its tag matches, and in cycle d the thread's ``ctx_ready``
+was high and no context flush cleared the partition. A hit is counted unless
+a flush removes the load or a context flush clears its partition in cycle
+d+1. A counted load takes the address
 
-A tracked instance is predicted when the entry, as it stood at the start of
-the cycle, is steady and synced. The LQ entry receives the predicted address
-in the cycle after the dispatch.
+    ``last + stride x (count + 1)``
 
-A hit is not tracked, takes no address and does not advance ``spec`` when, in
-the cycle of the dispatch, a training update allocates the entry, changes its
-stride or corrects its ``spec``, a context flush clears its partition, or the
-entry is pending at the start of the cycle. A dispatch to a pending entry
-also cancels the repair after any repair step of that cycle: the entry
-becomes neither pending nor synced, every instance of the entry is
-untracked and ``youngest`` becomes invalid.
+and its record becomes counted. When both dispatch slots of one cycle carry
+the same entry and tag, slot 1 takes one stride more, ``last + stride x
+(count + 2)``, so the two get consecutive addresses, and both are counted.
+
+A counted load is predicted when its entry is steady and synced, its thread
+has no record waiting for a recount, and you did not issue the load in cycle
+d or d+1. The LQ entry of a load that is not predicted receives nothing.
 
 Training
 ~~~~~~~~
@@ -270,65 +259,45 @@ before slot 1 when both commit in one cycle. Only trainable records train.
 ``n``:
 
 #. If ``n`` is invalid or its tag differs, the entry is allocated: valid set,
-   tag written, ``last = spec = A``, stride 0, init, not synced, not pending,
-   ``youngest`` invalid, and every instance of ``n`` is untracked.
+   tag written, ``last = A``, stride 0, init. The entry is cleared (below).
 #. Otherwise ``d = A - last`` and ``last`` becomes ``A``. If ``d`` fits in 16
    signed bits and equals the stride, the state steps from init to transient
-   or from transient to steady, and steady stays steady. Then, if the
-   instance is tracked and its thread has no marked instance, the entry
-   becomes synced, and if ``A`` differs from ``E``, ``spec`` becomes
-   ``spec + (A - E)`` (a correction), every other instance of the entry is
-   untracked and ``youngest`` becomes invalid.
+   or from transient to steady, and steady stays steady. If the record is
+   counted, ``count`` drops by one and the entry becomes synced.
 #. If ``d`` does not equal the stride, the stride becomes ``d``, or 0 when
-   ``d`` does not fit in 16 signed bits. The state goes to init, the entry is
-   neither synced nor pending, every other instance of the entry is
-   untracked and ``youngest`` becomes invalid.
-#. If the entry's youngest instance is this one, ``youngest`` becomes
-   invalid.
+   ``d`` does not fit in 16 signed bits, the state goes to init and the
+   entry is cleared.
 
-A dispatch that hits an entry whose ``spec`` is corrected in that cycle is
-not tracked, but it advances ``spec`` by the stride (as the entry stood at
-the start of the cycle) after the correction, unless a context flush clears
-its partition in that cycle.
+Clearing an entry sets ``count`` to 0 and makes it not synced, and every
+record of the entry, including the other training of the cycle, stops being
+counted and stops waiting for a recount. Because an entry becomes synced only
+when a counted record trains, and every load dispatched since then has been
+counted, a synced entry's ``count`` covers every instance in flight, and the
+address of the next instance follows from ``last``.
 
-The correction makes ``spec`` exact because every tracked instance of an
-entry lies on one arithmetic sequence that ends at ``spec``. A stride change
-breaks the sequence, so the entry stops predicting until its first tracked
-instance dispatched after the change commits.
+Updates in one cycle apply in this order: the recount step, the trainings,
+the counting of the loads looked up in the cycle, the mismatches reported by
+address verification, a flush, then a context flush. A mismatch on a record
+that was counted at the start of the cycle sets its entry to init. A context
+flush of partition ``(t, s)`` clears the valid bits and counts of its 32
+entries and clears trainable, counted and recount in every record of those
+entries, so loads of a flushed context never train it.
 
-Updates in one cycle apply in this order: the dispatches, the trainings of
-the cycle, the mismatches reported by address verification, the repair
-step, the cancellations by dispatches to pending entries, the end of repairs
-that found no survivor, a flush, then a context flush. Each reads the entry
-as the step before left it, except that a dispatch reads the entry as it
-stood at the start of the cycle. A context flush of partition ``(t, s)``
-clears the valid bits of its 8 entries and clears trainable and tracked in
-every record of those entries, so loads of a flushed context never train
-it.
+Flush and recount
+~~~~~~~~~~~~~~~~~
 
-Flush and repair
-~~~~~~~~~~~~~~~~
+A flush of thread ``t`` removes records like any LQ entry. A load dispatched
+in the cycle of the flush is not removed by it, so you must not dispatch in
+that cycle a load that the flush would remove. The flush sets ``count`` to 0
+in all 128 entries of thread ``t``, and every surviving record of the thread
+that is counted or waits for a recount stops being counted and waits for a
+recount. In every cycle the recount step takes the two records with the
+lowest LQ indices that wait, counts them and adds them to their entries'
+``count``. Loads dispatched during the recount are counted as usual.
 
-A flush of thread ``t`` removes records like any LQ entry. For every entry
-of thread ``t`` whose youngest tracked instance is removed, ``youngest``
-becomes invalid and:
-
-* if the entry is synced, it becomes pending and not synced;
-* otherwise every surviving instance of the entry is untracked.
-
-A surviving tracked instance whose ``next`` instance is removed is marked.
-The repair unit takes the marked record with the lowest LQ index, one per
-cycle. It clears the mark and ``next``, and if the record is still tracked
-and its entry is still pending, it sets ``spec = E + stride``, makes the
-entry synced and no longer pending, and makes this instance the youngest. A
-marked record that commits or is removed loses its mark. In every cycle that
-starts with no marked record of thread ``t``, every entry of thread ``t`` that
-was pending at the start of the cycle stops pending and is not synced, even
-when a training of that cycle synced it, because its ``spec`` still counts
-the removed instances. While an entry is pending it predicts nothing, and
-while thread ``t`` has a marked record, trainings of thread ``t`` neither
-sync nor correct. A repair takes one cycle per marked record,
-at most 32 cycles for a thread.
+Thread ``t`` gets no prediction while any of its records waits for a recount,
+so its predictions stop for at most ``LQ_DEPTH / 2`` cycles after a flush (32
+on the default build), and the entries come back synced with an exact count.
 
 Launch
 ~~~~~~
@@ -359,7 +328,7 @@ Issue against a launch
 When you issue a predicted load whose prediction reached its LQ entry before
 the issue, the issued address is compared with the prediction in the cycle
 after the issue. A mismatch sets the entry's state to init if the record is
-still tracked.
+still counted.
 
 =========================================  ==========================================
 Your issue arrives                         Outcome

@@ -44,7 +44,9 @@ Module              Contents
 ``tky_lq_viol``     Violation search on every resolving store address
 ``tky_rpl``         Replay request per thread
 ``tky_lap``         Load-address predictor: stride table, per-load
-                    records, training, flush repair
+                    records, in-flight counts, training, recount
+``tky_lap_table``   Training fields of the load-address predictor in
+                    RAMs, write buffer and bypass
 ``tky_lq_pred``     Launches on predicted addresses and their verification
 ``tky_dtlb``        48-entry fully associative DTLB, three lookup ports
 ``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
@@ -422,27 +424,51 @@ modules are built.
 Predictor
 ~~~~~~~~~
 
-All 64 table entries and all records are flops. Two loads can be predicted
-and two trained in every cycle, which a single-ported RAM could not serve,
-so the table does not use ``tky_ram_1r1w``.
+``tky_lap`` keeps in flops only the state that dispatch, verification or a
+flush writes: the valid bit, state, synced bit and in-flight count of each of
+the 256 entries, and one record per LQ index. The fields that only training
+writes (tag, ``last``, stride, and three times the stride) form a 110-bit row
+in ``tky_lap_table``, which holds them in ``tky_ram_1r1w`` instances.
+
+The table has four read ports (two dispatch slots, two training slots) and
+two write ports (two training slots). Each write port has its own set of
+copies, one copy per read port, so eight 256 x 110 RAMs are placed, and a
+256-bit table of flops names the set that holds the newest copy of each row.
+A training result is registered in the write buffer and written in the next
+cycle, and the buffer keeps it for one more cycle after the write. A read
+takes its row from the buffer when the row is there, newest first, because a
+RAM read returns the old row in the cycle of a write to it. A read in the
+cycle after a training therefore sees the trained row. When both trainings of
+a cycle name one entry, only the younger is written.
 
 =============  ==============================================================
 Stage          Work
 =============  ==============================================================
-Dispatch       Entry select from thread, context slot and PC, tag compare,
-               ``spec`` read and advance (one 64-bit add after the 64-way
-               select), record write, prediction registered for the LQ
-Commit         Record and issued address of each committed load captured
-Training       ``A - last`` and the correction ``spec + A - E`` (one
-               four-operand add), state and stride update, untracking of
-               the entry's other records
-Repair         One marked record per cycle, ``spec = E + stride``
+Dispatch (d)   Entry and tag from thread, context slot and PC, table read,
+               record write, same-PC check of the two slots
+Lookup (d+1)   Tag compare, ``count`` read from flops, ``last + stride x
+               (count + 1)`` (one more stride for slot 1 of a same-PC
+               pair), count update, prediction registered for the LQ
+Commit         Record entry selects the training read, issued address captured
+Training       ``A - last``, state and stride update, count decrement or
+               clear, write-buffer load, uncounting of the entry's records
+Recount        Two records per cycle after a flush, each adding one to its
+               entry's ``count``
 =============  ==============================================================
 
-The records form a chain per entry through their ``next`` fields, so a flush
-finds the youngest survivor of every entry in one cycle with a 64-way select
-per record, and no search runs over the table. The repair unit then needs
-one cycle per entry that lost instances.
+The product ``stride x (count + 1)`` is formed from two-bit digits of the
+multiplier, each selecting 0, 1, 2 or 3 strides, so the lookup adds four
+shifted multiples and the low 24 bits of ``last``, then steps the high 40
+bits by the carry and the sign. Training writes three times the stride into
+the row, so no multiple needs an adder in the lookup.
+
+A flush sets the counts of the thread to 0 and marks its surviving counted
+records for a recount, and the thread predicts nothing until the last of them
+is counted. No search runs over the table, and the recount takes at most
+``LQ_DEPTH / 2`` cycles.
+
+The RAMs are 8 x 2 x 4 = 64 ``fakeregfile_64x64`` macros, or 32 macros once
+the 128 x 64 tile is used. The flop count is given in the table below.
 
 Launch and verification
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -480,14 +506,20 @@ The context slot and partition flushes come from ``tky_ctx``. Until the
 replay port is built, the top level holds the oldest
 address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
 
-The predictor holds about 17,000 flops and ``tky_lq_pred`` about 5,000,
-which is more than the plan gives both predictors together.
+=======================  =======  ============================================
+Build                    Flops    Measured by
+=======================  =======  ============================================
+64 entries, all flops    17,000   Estimate from the RTL before the change
+256 entries, macros      FLOPS_NEW   ``make synth DESIGN=tky_lap``
+=======================  =======  ============================================
+
+``tky_lq_pred`` holds about 5,000 flops.
 
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against a cycle model
-written from the interface guide and compares every prediction, its address
+The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against the cycle model
+in ``dv/models/tky_lap_model.py``, written from the interface guide, and compares every prediction, its address
 and the event pulse. It checks every predicted address against the load's
 real address as well, which the model does not supply.
 
@@ -498,12 +530,22 @@ test_random_against_model       Random dispatch, commit, flush, mismatch,
                                 context flush and context-slot traffic
 test_deep_loops_against_model   48 instances in flight, rare stride changes,
                                 frequent flushes
-test_many_in_flight_and_flush   One strided load with 40 instances in flight,
-                                a flush of the youngest 10 and a refetch gap of
-                                3 cycles: every prediction must be the real
-                                address, and the first load after the flush
-                                must be predicted
+test_same_pc_pairs_and_flush    One strided load dispatched twice per cycle,
+                                back to back, 40 instances in flight and four
+                                flushes with survivors, the thread dispatching
+                                again in the cycle after each: every prediction
+                                must be the real address, a load dispatched
+                                after each recount must be predicted, and the
+                                write-buffer bypass must be taken
+test_partitions                 One PC with other strides on the other thread
+                                and on another context slot: every prediction
+                                must be the real address, and the first
+                                context must predict at once on its return
 ==============================  ===============================================
+
+The random tests also issue loads in the cycle of their dispatch and in the
+next one, which withdraws their prediction. The checker counts the records
+of every entry in every cycle and compares the sum with ``count``.
 
 Store path
 ----------

@@ -600,18 +600,21 @@ of a unit whose RTL changed in a later landing were run again on the new
 RTL: ``mem``, ``sq_csb`` and ``st_pipe`` after the atomics, ``mdp`` after
 the tagged predictor entries, ``lq`` and ``ld_pipe`` after the predicted
 launch, and ``alloc`` and ``csr`` after the reclaim and counter changes.
+M47 and M49 were drawn again on ``tky_lap_table`` and ``tky_lap`` when the
+load-address predictor grew to 256 entries, because their old lines were
+gone.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    40     Every row not listed below
+Killed                    41     Every row not listed below
 Proved equivalent         1      M26
 Waived                    2      M10, M16
-Open                      11     M23, M24, M25, M27, M28, M29, M37, M38, M48, M49, M50
+Open                      10     M23, M24, M25, M27, M28, M29, M37, M38, M48, M50
 ========================  =====  =====================================================
 
 Six open rows are reset values of flops that are written before they are
-read or are qualified by a valid bit, and three are defaults that only an
+read or are qualified by a valid bit, and two are defaults that only an
 out-of-range index or an idle cycle reaches. eqy compares flops by name, so
 it cannot prove a changed reset value, and yosys needed more than 6 GB to
 read ``tky_mdp``. M48 and M50 sit in ``tky_lq_pred``, which no unit

@@ -392,8 +392,8 @@ async def test_same_pc_pairs_and_flush(dut):
             flush_order[0] = core.flight[0][position].order
             core.release(core.flush(0, position))
         commits = []
-        if len(core.flight[0]) >= depth:
-            commits = [core.flight[0].pop(0) for _ in range(2)]
+        if len(core.flight[0]) >= depth or not core.free:
+            commits = [core.flight[0].pop(0) for _ in range(min(2, len(core.flight[0])))]
             core.release(commits)
 
         # Dispatch again in the cycle after a flush, so the first pairs meet the recount

@@ -110,8 +110,8 @@ build unless the row says otherwise.
 | Victim load throughput beside an adversary, share of its solo figure, with both predictors and reclaim, reset partition | at least 40% | 44% (0.870 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | The same with the adversary's LQ cap at 56 | at least 40% | 44% (0.860 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput_capped`) |
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 1.7% (thread 0) and 0.8% (thread 1) of 480 loads each | `make test` (`dv/top`, `lap_stride_steady`) |
-| The same, victim thread of the cross-context test | none set | 101 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
+| Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.8% (thread 0) and 0.8% (thread 1) of 480 loads each | `make test` (`dv/top`, `lap_stride_steady`) |
+| The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 65.1% of 14,555 loads (missed, see known issues); 63.5% of 15,034 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
@@ -276,18 +276,16 @@ Weaknesses found:
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
-  loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
+  loads per cycle leaves few such slots: 8 of 960 stride-stream loads in
   `lap_stride_steady`.
 - A launch that misses the DTLB or the L1 is dropped for good, without a
   walk or a fill. Launches that run far ahead of their issue after an
   SFENCE.VMA, or over cold lines, therefore gain nothing.
-- A new PC predicts only after one of its tracked instances commits, which
-  anchors the speculative next address. A short stream whose loads are all
+- A new PC predicts only after one of its counted instances commits, which
+  makes its in-flight count exact. A short stream whose loads are all
   dispatched before its first commit is never predicted.
-- After a correction, the entry's older instances are untracked but still
-  counted in its speculative next address. A flush that removes only such
-  instances leaves the entry synced with an address that is too far ahead,
-  so its next predictions mismatch until it synchronizes again.
+- A thread gets no address prediction while its records are recounted after
+  a flush, for up to 32 cycles on the default build.
 - The load-address predictor holds about 17,000 flops and `tky_lq_pred`
   about 5,000, more than the plan gives both predictors. Neither has been
   synthesized, so the training stage (a 64-bit subtract beside a
