@@ -111,6 +111,10 @@ module tky_lap #(
   // Training stage, one cycle after commit
   reg [              1:0] trn_valid_reg;
   reg [              1:0] trn_counted_reg;
+  reg [              1:0] trn_looked_reg;
+  reg [              3:0] trn_same_reg;
+  reg [              1:0] trn_clear_reg;
+  reg [              1:0] trn_counted;
   reg [      ENTRY_W-1:0] trn_entry_reg   [         0:1];
   reg [        TAG_W-1:0] trn_tag_reg     [         0:1];
   reg [    `TKY_VA_W-1:0] trn_addr_reg    [         0:1];
@@ -300,10 +304,11 @@ module tky_lap #(
   reg [              1:0] t_clear;
   reg [              1:0] t_match;
   reg [              1:0] t_counted;
-  reg [     STRIDE_W-1:0] t_stride    [0:1];
-  reg [     TRIPLE_W-1:0] t_triple    [0:1];
-  reg [`TKY_LAP_ST_W-1:0] t_state     [0:1];
+  reg [     STRIDE_W-1:0] t_stride         [0:1];
+  reg [     TRIPLE_W-1:0] t_triple         [0:1];
+  reg [`TKY_LAP_ST_W-1:0] t_state          [0:1];
   reg                     same_train;
+  reg [     TRIPLE_W-1:0] triple_addr      [0:1];
 
   reg                     view_valid;
   reg [        TAG_W-1:0] view_tag;
@@ -313,12 +318,16 @@ module tky_lap #(
   reg [`TKY_LAP_ST_W-1:0] view_state;
   reg [        ROW_W-1:0] train_row;
   reg [    `TKY_VA_W-1:0] delta;
+  reg [     TRIPLE_W-1:0] view_triple_last;
   reg                     delta_fits;
 
   always @* begin : train
     integer k;
 
     same_train = &trn_valid_reg && trn_entry_reg[0] == trn_entry_reg[1];
+    for (k = 0; k < 2; k = k + 1) begin
+      triple_addr[k] = {trn_addr_reg[k][TRIPLE_W-2:0], 1'b0} + trn_addr_reg[k][TRIPLE_W-1:0];
+    end
     for (k = 0; k < 2; k = k + 1) begin
       // Read the entry as the older slot left it
       train_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
@@ -329,7 +338,7 @@ module tky_lap #(
         view_stride  = t_stride[0];
         view_triple  = t_triple[0];
         view_state   = t_state[0];
-        t_counted[k] = trn_counted_reg[1] && !t_clear[0];
+        t_counted[k] = trn_counted[1] && !t_clear[0];
       end else begin
         view_valid   = valid_reg[trn_entry_reg[k]];
         view_tag     = train_row[TAG_LSB+:TAG_W];
@@ -337,10 +346,11 @@ module tky_lap #(
         view_stride  = train_row[STRIDE_LSB+:STRIDE_W];
         view_triple  = train_row[TRIPLE_LSB+:TRIPLE_W];
         view_state   = state_reg[trn_entry_reg[k]];
-        t_counted[k] = trn_counted_reg[k];
+        t_counted[k] = trn_counted[k];
       end
 
       delta = trn_addr_reg[k] - view_last;
+      view_triple_last = {view_last[TRIPLE_W-2:0], 1'b0} + view_last[TRIPLE_W-1:0];
       delta_fits = delta[`TKY_VA_W-1:STRIDE_W-1] == {(`TKY_VA_W - STRIDE_W + 1) {1'b0}} ||
           delta[`TKY_VA_W-1:STRIDE_W-1] == {(`TKY_VA_W - STRIDE_W + 1) {1'b1}};
 
@@ -358,8 +368,7 @@ module tky_lap #(
           t_state[k]  = (view_state == `TKY_LAP_INIT) ? `TKY_LAP_TRANSIENT : `TKY_LAP_STEADY;
         end else if (delta_fits) begin
           t_stride[k] = delta[STRIDE_W-1:0];
-          t_triple[k] = {delta[STRIDE_W-1], delta[STRIDE_W-1:0], 1'b0} +
-              {{2{delta[STRIDE_W-1]}}, delta[STRIDE_W-1:0]};
+          t_triple[k] = triple_addr[k] - view_triple_last;
         end
       end
       t_clear[k] = t_clear[k] && trn_valid_reg[k];
@@ -371,8 +380,9 @@ module tky_lap #(
   end
 
   // Pick the two lowest records waiting to be counted again
-  reg [      1:0] pick_valid;
-  reg [IDX_W-1:0] pick_idx   [0:1];
+  reg [        1:0] pick_valid;
+  reg [  IDX_W-1:0] pick_idx   [0:1];
+  reg [ENTRY_W-1:0] pick_entry [0:1];
 
   always @* begin : pick_recount
     integer i;
@@ -388,6 +398,8 @@ module tky_lap #(
         pick_idx[0]   = i[IDX_W-1:0];
       end
     end
+    pick_entry[0] = inst_entry_reg[pick_idx[0]];
+    pick_entry[1] = inst_entry_reg[pick_idx[1]];
   end
 
   // Compute the next entry and record state in update order
@@ -395,7 +407,8 @@ module tky_lap #(
   reg [LQ_DEPTH-1:0] disp_vec;
   reg [IDX_W-1:0] rec_idx;
   reg [ENTRY_W-1:0] ent;
-  reg [ENTRY_W-1:0] rec_entry;
+  reg [COUNT_W-1:0] count_keep;
+  reg [1:0] look_add;
   reg [1:0] add_count;
   reg [1:0] sub_count;
   reg clear_count;
@@ -498,31 +511,68 @@ module tky_lap #(
   end
 
   // Move the in-flight counts
+  // Form the count for each number of decrements, so the late training result only selects
   always @* begin : next_counts
     integer n;
     integer k;
 
     for (n = 0; n < ENTRIES; n = n + 1) begin
       add_count = 2'd0;
+      look_add = 2'd0;
       sub_count = 2'd0;
       clear_count = 1'b0;
       drop_count = s_flush_valid[n[ENTRY_W-1:ENTRY_W-`TKY_TID_W]] ||
           (pflush_valid && n[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
       for (k = 0; k < 2; k = k + 1) begin
-        rec_entry = inst_entry_reg[pick_idx[k]];
-        if (pick_valid[k] && rec_entry == n[ENTRY_W-1:0]) add_count = add_count + 2'd1;
+        if (pick_valid[k] && pick_entry[k] == n[ENTRY_W-1:0]) add_count = add_count + 2'd1;
+        if (look_count[k] && look_entry_reg[k] == n[ENTRY_W-1:0]) look_add = look_add + 2'd1;
         if (trn_valid_reg[k] && trn_entry_reg[k] == n[ENTRY_W-1:0]) begin
           if (t_clear[k]) clear_count = 1'b1;
           if (t_match[k] && t_counted[k]) sub_count = sub_count + 2'd1;
         end
       end
-      count_next[n] = clear_count ? {COUNT_W{1'b0}} :
-          count_reg[n] + {{(COUNT_W - 2) {1'b0}}, add_count} - {{(COUNT_W - 2) {1'b0}}, sub_count};
-      for (k = 0; k < 2; k = k + 1) begin
-        if (look_count[k] && look_entry_reg[k] == n[ENTRY_W-1:0])
-          count_next[n] = count_next[n] + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      end
+      count_keep = count_reg[n] + {{(COUNT_W - 2) {1'b0}}, add_count} +
+          {{(COUNT_W - 2) {1'b0}}, look_add};
+      case (sub_count)
+        2'd1: count_next[n] = count_keep - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        2'd2: count_next[n] = count_keep - {{(COUNT_W - 2) {1'b0}}, 2'd2};
+        default: count_next[n] = count_keep;
+      endcase
+      if (clear_count) count_next[n] = {{(COUNT_W - 2) {1'b0}}, look_add};
       if (drop_count) count_next[n] = {COUNT_W{1'b0}};
+    end
+  end
+
+  // Split the counted state of committing records from the late training clears
+  reg [LQ_DEPTH-1:0] counted_kept;
+  reg [LQ_DEPTH-1:0] counted_looked;
+  reg [LQ_DEPTH-1:0] count_dropped;
+
+  always @* begin : split_counted
+    integer i;
+    integer k;
+
+    counted_kept   = counted_reg;
+    counted_looked = {LQ_DEPTH{1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      if (pick_valid[k]) counted_kept[pick_idx[k]] = 1'b1;
+      if (look_count[k]) counted_looked[look_idx_reg[k]] = 1'b1;
+    end
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      count_dropped[i] = s_flush_valid[inst_tid_reg[i]] || (pflush_valid && !disp_vec[i] &&
+          inst_entry_reg[i][ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
+    end
+    counted_kept   = counted_kept & ~count_dropped;
+    counted_looked = counted_looked & ~count_dropped;
+  end
+
+  // Drop the count of a committed record whose entry a training cleared in its commit cycle
+  always @* begin : find_trn_counted
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      trn_counted[k] = trn_looked_reg[k] || (trn_counted_reg[k] &&
+          !(trn_same_reg[2*k] && trn_clear_reg[0]) && !(trn_same_reg[2*k+1] && trn_clear_reg[1]));
     end
   end
 
@@ -549,16 +599,26 @@ module tky_lap #(
   // Capture committed records for training in the next cycle
   always @(posedge clk) begin : capture_commits
     integer k;
+    integer j;
 
     if (!rst_n) begin
       trn_valid_reg   <= 2'b00;
       trn_counted_reg <= 2'b00;
+      trn_looked_reg  <= 2'b00;
+      trn_same_reg    <= 4'b0000;
+      trn_clear_reg   <= 2'b00;
     end else begin
       for (k = 0; k < 2; k = k + 1) begin
         trn_valid_reg[k] <= s_ldcmt_valid[k] && live_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]] &&
             train_next[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-        trn_counted_reg[k] <= counted_next[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+        trn_counted_reg[k] <= counted_kept[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+        trn_looked_reg[k] <= counted_looked[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+        for (j = 0; j < 2; j = j + 1) begin
+          trn_same_reg[2*k+j] <= trn_valid_reg[j] &&
+              inst_entry_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]] == trn_entry_reg[j];
+        end
       end
+      trn_clear_reg <= t_clear;
     end
     for (k = 0; k < 2; k = k + 1) begin
       trn_entry_reg[k] <= inst_entry_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];

@@ -198,7 +198,7 @@ bind tky_lap tky_lap_sva #(
     .look_count     (look_count),
     .look_step_reg  (look_step_reg),
     .trn_valid_reg  (trn_valid_reg),
-    .trn_counted_reg(trn_counted_reg),
+    .trn_counted_reg(trn_counted),
     .trn_entry      (trn_entry_reg),
     .inst_entry     (inst_entry_reg),
     .counts         (count_reg)
