@@ -269,7 +269,7 @@ module tky_lap #(
   reg [          1:0] look_pred;
   reg [          1:0] look_issue;
   reg [`TKY_VA_W-1:0] look_va    [0:1];
-  reg [  ENTRY_W-1:0] le;
+  reg [  ENTRY_W-1:0] look_entry;
   reg [    ROW_W-1:0] look_row;
   reg [    COUNT_W:0] look_mult;
 
@@ -278,19 +278,19 @@ module tky_lap #(
     integer j;
 
     for (k = 0; k < 2; k = k + 1) begin
-      le = look_entry_reg[k];
+      look_entry = look_entry_reg[k];
       look_row = rd_data[k*ROW_W+:ROW_W];
       look_issue[k] = look_issued_reg[k];
       for (j = 0; j < 2; j = j + 1) begin
         if (s_ldis_valid[j] && s_ldis_lq_idx[j*IDX_W+:IDX_W] == look_idx_reg[k])
           look_issue[k] = 1'b1;
       end
-      look_count[k] = look_valid_reg[k] && look_ready_reg[k] && valid_reg[le] &&
+      look_count[k] = look_valid_reg[k] && look_ready_reg[k] && valid_reg[look_entry] &&
           look_row[TAG_LSB+:TAG_W] == look_tag_reg[k] && !killed[look_idx_reg[k]] &&
-          !(pflush_valid && le[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
-      look_pred[k] = look_count[k] && state_reg[le] == `TKY_LAP_STEADY && synced_reg[le] &&
+          !(pflush_valid && look_entry[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
+      look_pred[k] = look_count[k] && state_reg[look_entry] == `TKY_LAP_STEADY && synced_reg[look_entry] &&
           !repairing[look_tid_reg[k*`TKY_TID_W+:`TKY_TID_W]] && !look_issue[k];
-      look_mult = {1'b0, count_reg[le]} + ((k == 1 && look_step_reg) ? 2 : 1);
+      look_mult = {1'b0, count_reg[look_entry]} + ((k == 1 && look_step_reg) ? 2 : 1);
       look_va[k] = advance(
         look_row[LAST_LSB+:`TKY_VA_W],
         look_row[STRIDE_LSB+:STRIDE_W],
@@ -510,8 +510,8 @@ module tky_lap #(
     end
   end
 
-  // Move the in-flight counts
-  // Form the count for each number of decrements, so the late training result only selects
+  // Move the in-flight counts. Each decremented count is formed ahead, so the late training
+  // result only selects one.
   always @* begin : next_counts
     integer n;
     integer k;
