@@ -506,12 +506,18 @@ The context slot and partition flushes come from ``tky_ctx``. Until the
 replay port is built, the top level holds the oldest
 address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
 
-=======================  =======  ============================================
-Build                    Flops    Measured by
-=======================  =======  ============================================
-64 entries, all flops    17,000   Estimate from the RTL before the change
-256 entries, macros      FLOPS_NEW   ``make synth DESIGN=tky_lap``
-=======================  =======  ============================================
+======================  ======  ===================================================
+Predictor               Flops   Counted by
+======================  ======  ===================================================
+64 entries, all flops   17,000  Estimate from the RTL of the 64-entry predictor
+256 entries, macros     6,087   Yosys ``stat`` of ``tky_lap`` elaborated with
+                                ``TKY_ASAP7_MACROS`` (``proc``, ``flatten``,
+                                ``memory_map``), before technology mapping
+======================  ======  ===================================================
+
+The flops of the 256-entry predictor are 2,816 of entry state, 2,112 of
+records, 764 in the write buffer and the newest-copy table, and the pipeline
+registers.
 
 ``tky_lq_pred`` holds about 5,000 flops.
 

@@ -286,10 +286,10 @@ Weaknesses found:
   dispatched before its first commit is never predicted.
 - A thread gets no address prediction while its records are recounted after
   a flush, for up to 32 cycles on the default build.
-- The load-address predictor holds about 17,000 flops and `tky_lq_pred`
-  about 5,000, more than the plan gives both predictors. Neither has been
-  synthesized, so the training stage (a 64-bit subtract beside a
-  four-operand add and a compare) is not timed.
+- The load-address predictor holds 6,087 flops and 64 `fakeregfile_64x64`
+  macros, because its training fields are copied once per read port and per
+  write port (eight 256 x 110 RAMs). Its training stage (a 64-bit subtract,
+  then the state, count and record updates) has not been timed.
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
 - The reclaim units keep their own copy of the thread and ROB index of every
