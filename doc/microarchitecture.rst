@@ -506,18 +506,26 @@ The context slot and partition flushes come from ``tky_ctx``. Until the
 replay port is built, the top level holds the oldest
 address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
 
-======================  ======  ===================================================
-Predictor               Flops   Counted by
-======================  ======  ===================================================
-64 entries, all flops   17,000  Estimate from the RTL of the 64-entry predictor
-256 entries, macros     6,087   Yosys ``stat`` of ``tky_lap`` elaborated with
-                                ``TKY_ASAP7_MACROS`` (``proc``, ``flatten``,
-                                ``memory_map``), before technology mapping
-======================  ======  ===================================================
+The figures below were measured by ``make synth DESIGN=tky_lap`` with
+``ABC_AREA=1`` on the RTL of commit 01675d5, at the WC corner before
+placement. The 17,000 flops of the 64-entry predictor are an estimate from
+its RTL.
 
-The flops of the 256-entry predictor are 2,816 of entry state, 2,112 of
-records, 764 in the write buffer and the newest-copy table, and the pipeline
-registers.
+=================================  =========================================
+Result                             Value
+=================================  =========================================
+Cells                              86,236
+Flops                              6,085
+Macros                             64 ``fakeregfile_64x64``
+Register-to-register worst slack   +426 ps, training read to ``count``
+Lookup (``lap_ld_va``)             +429 ps
+Input ports (1,000 ps delay)       -69 ps, ``s_flush_rob`` through the
+                                   removal check of a looked-up load to
+                                   ``count``
+=================================  =========================================
+
+The flops are 2,816 of entry state, 2,112 of records, 764 in the write buffer
+and the newest-copy table, and the pipeline registers.
 
 ``tky_lq_pred`` holds about 5,000 flops.
 

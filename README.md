@@ -286,10 +286,11 @@ Weaknesses found:
   dispatched before its first commit is never predicted.
 - A thread gets no address prediction while its records are recounted after
   a flush, for up to 32 cycles on the default build.
-- The load-address predictor holds 6,087 flops and 64 `fakeregfile_64x64`
+- The load-address predictor holds 6,085 flops and 64 `fakeregfile_64x64`
   macros, because its training fields are copied once per read port and per
-  write port (eight 256 x 110 RAMs). Its training stage (a 64-bit subtract,
-  then the state, count and record updates) has not been timed.
+  write port (eight 256 x 110 RAMs). Its input path from `s_flush_rob` to the
+  in-flight counts misses a 1,000 ps input delay by 69 ps (`make synth
+  DESIGN=tky_lap`).
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
 - The reclaim units keep their own copy of the thread and ROB index of every
