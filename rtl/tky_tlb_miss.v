@@ -153,8 +153,7 @@ module tky_tlb_miss #(
       for (s = WALKS - 1; s >= 0; s = s - 1) begin
         if (busy[s] && (tid_reg[s] == req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W]) &&
             (vpn_reg[s] == req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W]) &&
-            (asid_reg[s] == req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W]) &&
-            (write_reg[s] || !req_write_reg[r])) begin
+            (asid_reg[s] == req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W])) begin
           found    = 1'b1;
           found_id = s[`TKY_WALK_IDX_W-1:0];
         end
@@ -165,8 +164,7 @@ module tky_tlb_miss #(
         if (!found && allocated[q] &&
             (req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W] == req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W]) &&
             (req_vpn_reg[q*`TKY_VPN_W+:`TKY_VPN_W] == req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W]) &&
-            (req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W] == req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W]) &&
-            (req_write_reg[q] || !req_write_reg[r])) begin
+            (req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W] == req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W])) begin
           found    = 1'b1;
           found_id = alloc_id[q*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W];
         end

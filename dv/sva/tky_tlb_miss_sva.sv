@@ -28,7 +28,6 @@ module tky_tlb_miss_sva #(
     input wire [     `TKY_VPN_W-1:0] vpn_1,
     input wire [    `TKY_ASID_W-1:0] asid_0,
     input wire [    `TKY_ASID_W-1:0] asid_1,
-    input wire [                1:0] write_vec,
     input wire                       walk_done_valid,
     input wire [`TKY_WALK_IDX_W-1:0] walk_done_id,
     input wire                       fill_valid
@@ -83,12 +82,11 @@ module tky_tlb_miss_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> walk_done_valid)
   else $error("tlb_miss: install without a finished walk");
 
-  // Never run two identical walks
+  // Never run two walks of one page, whatever their intent
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_0 != WALK_IDLE) && (state_1 != WALK_IDLE) |->
-                   !((tid_0 == tid_1) && (vpn_0 == vpn_1) && (asid_0 == asid_1) &&
-                     (write_vec[0] == write_vec[1])))
-  else $error("tlb_miss: two walks for the same page and intent");
+                   !((tid_0 == tid_1) && (vpn_0 == vpn_1) && (asid_0 == asid_1)))
+  else $error("tlb_miss: two walks for the same page");
 
 endmodule
 
@@ -118,7 +116,6 @@ bind tky_tlb_miss tky_tlb_miss_sva #(
     .vpn_1(vpn_reg[1]),
     .asid_0(asid_reg[0]),
     .asid_1(asid_reg[1]),
-    .write_vec(write_reg),
     .walk_done_valid(walk_done_valid),
     .walk_done_id(walk_done_id),
     .fill_valid(fill_valid)

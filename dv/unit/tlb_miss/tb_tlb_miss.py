@@ -40,7 +40,8 @@ class Bench:
         self.waiters = {}  # walk id -> acceptance cycles
         self.sent = [0, 0]
         self.events = [0, 0]
-        self.stats = {"new": 0, "merged": 0, "full": 0, "done": 0, "cancelled": 0, "faulted": 0}
+        self.stats = {"new": 0, "merged": 0, "full": 0, "done": 0, "cancelled": 0, "faulted": 0,
+                      "write_joined_read": 0}
         self.vpns = [self.rng.getrandbits(27) for _ in range(5)]
 
     def idle(self):
@@ -60,7 +61,7 @@ class Bench:
         d.s_sfence_valid.value = 0
         d.s_sfence_tid.value = 0
 
-    async def step(self, miss_rate=0.3, fence_rate=0.02, ready_rate=0.7, reset=False):
+    async def step(self, miss_rate=0.3, fence_rate=0.02, ready_rate=0.7, reset=False, forced=None):
         d = self.dut
         rng = self.rng
         await RisingEdge(d.clk)
@@ -73,9 +74,14 @@ class Bench:
         misses = []
         valid = tid = vpn = asid = write = 0
         for p in range(PORTS):
-            if rng.random() < miss_rate:
+            if forced is not None:
+                key = forced.get(p)
+            elif rng.random() < miss_rate:
                 key = (rng.randrange(THREADS), rng.choice(self.vpns), rng.choice([1, 2]),
                        int(rng.random() < 0.3))
+            else:
+                key = None
+            if key is not None:
                 misses.append((p, key))
                 valid |= 1 << p
                 tid |= key[0] << p
@@ -177,7 +183,7 @@ class Bench:
             tid, vpn, asid, write = key
             compatible = [
                 n for n, walk in enumerate(self.slots)
-                if walk is not None and walk.key[:3] == key[:3] and (walk.key[3] or not write)
+                if walk is not None and walk.key[:3] == key[:3]
             ]
             if full >> p & 1:
                 assert not (accepted >> p & 1), f"{where}: port {p} both accepted and full"
@@ -196,6 +202,7 @@ class Bench:
             else:
                 assert walk_id in compatible, f"{where}: port {p} {key} joined walk {walk.key}"
                 self.stats["merged"] += 1
+                self.stats["write_joined_read"] += write and not walk.key[3]
             self.waiters.setdefault(walk_id, []).append(self.cycle)
         self.presented = misses
 
@@ -263,7 +270,7 @@ async def random_traffic(dut):
             dut._log.info("cycle %d: %s", bench.cycle, bench.stats)
     await drain(bench)
     dut._log.info("drained: %s, requests per thread %s", bench.stats, bench.sent)
-    for kind in ("new", "merged", "full", "cancelled", "faulted"):
+    for kind in ("new", "merged", "full", "cancelled", "faulted", "write_joined_read"):
         assert bench.stats[kind] > 20, f"too few {kind} cases: {bench.stats}"
 
 
@@ -292,3 +299,31 @@ async def reset_in_traffic(dut):
         await bench.step(miss_rate=0.6)
     await drain(bench)
     dut._log.info("after reset: %s", bench.stats)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def store_waits_for_load_walk(dut):
+    """A store missing on a page whose read walk is queued or sent joins that walk."""
+    bench = await start(dut, 10)
+    page = (THREADS - 1, bench.vpns[0], 2)
+    other = (0, bench.vpns[1], 2)
+    for round_index in range(12):
+        # Start a read walk, then miss a store on its page while the walk waits or runs
+        await bench.step(ready_rate=0.0, fence_rate=0.0, forced={0: page + (0,)})
+        ready = 0.0 if round_index % 2 else 1.0
+        for gap in range(round_index % 4):
+            await bench.step(ready_rate=ready, fence_rate=0.0, forced={})
+        await bench.step(ready_rate=ready, fence_rate=0.0, forced={2: page + (1,), 1: other + (1,)})
+        await bench.step(ready_rate=ready, fence_rate=0.0, forced={})
+        read_walks = [w for w in bench.slots if w is not None and w.key[:3] == page]
+        assert len(read_walks) == 1 and read_walks[0].key[3] == 0, (
+            f"round {round_index}: walks of the page {[w.key if w else None for w in bench.slots]}")
+        await drain(bench)
+        dut._log.info("round %d: %s", round_index, bench.stats)
+
+    # Also join a read walk started by an earlier port in the same cycle
+    await bench.step(ready_rate=0.0, fence_rate=0.0, forced={0: page + (0,), 1: page + (1,)})
+    await bench.step(ready_rate=0.0, fence_rate=0.0, forced={})
+    await drain(bench)
+    assert bench.stats["write_joined_read"] == 13, bench.stats
+    assert sum(bench.sent) == 2 * 12 + 1, f"requests per thread {bench.sent}"

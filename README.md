@@ -305,9 +305,6 @@ Weaknesses found:
   search for an earlier one runs waits up to 18 cycles for it. The bound in
   `doc/interface.rst` allows for one such wait, and relies on the credit
   that the earlier request frees to end the wait before a third search.
-- A store that misses the DTLB while a load's walk of the same page is
-  outstanding sends a second walk, with write intent, although a miss to a
-  page that is being walked for the same thread should wait for that walk.
 - The grant ack is offered at most 16 cycles after the install only while
   the L2 takes earlier acks; with `m_l2_gack_ready` low it reached 17.
 - An eviction waits for a free write-back buffer entry even when the victim
