@@ -901,9 +901,13 @@ These rules bind both sides. The testbench's L2 model checks the L1 side.
 * The L2 sends no snoop for a line between its Data or UpgradeAck and the
   matching grant ack, and keeps at most one snoop per line outstanding.
 * The L1 holds a grant ack until a load or store drain of the MSHR's thread
-  has used the line, and offers it no later than 16 cycles after the line is
-  installed, provided the L2 has taken the earlier grant acks. A line that
-  other cores keep writing therefore still serves its waiter.
+  has used the line, and for at most 16 cycles after the install. A line
+  that other cores keep writing therefore still serves its waiter.
+* Grant acks are offered in the order of the installs and errored responses
+  they answer. An ack is offered no later than 16 cycles after its install,
+  or, when the L2 has not yet taken an older ack by then, in the cycle after
+  it takes the last of them. This holds however long you hold
+  ``m_l2_gack_ready`` low.
 * A snoop that finds the line only in the write-back buffer is answered with
   the buffer's data. The L2 treats the WriteBack of that line that follows as
   stale and drops its data, and still answers it with WriteBackAck.

@@ -1108,10 +1108,12 @@ never merged across threads. The drain port uses the same matching, with ReadUni
 Upgrade, on the line's own reserved way, for a line found in S.
 
 A new entry first sends an eviction through the control pipe. The victim is an invalid way if
-there is one, otherwise the PLRU way, and never a way that another MSHR has reserved. An eviction is only taken when the
-write-back buffer has room for every eviction in flight, so the read request of a dirty victim
-leaves after its victim is in the buffer and no response ever waits for a buffer entry. A miss to
-a line in the write-back buffer sends its request after that line's WriteBackAck.
+there is one, otherwise the PLRU way, and never a way that another MSHR has reserved. A clean
+victim is dropped at once, whatever the write-back buffer holds. A dirty victim needs a buffer
+entry, so C2 gives the eviction up when the buffer has none left for it, and the MSHR offers the
+eviction again only once an entry is free. The read request leaves only after its victim is out,
+so no response ever waits for a buffer entry. A miss to a line in the write-back buffer sends its
+request after that line's WriteBackAck.
 
 A miss to a set whose eight ways are all reserved, counting allocations still choosing their
 victim, answers FULL and waits for an MSHR to free, so every eviction finds a way. A way stays
@@ -1128,8 +1130,11 @@ sees the line. The entry then holds the grant ack until a hit of its thread on t
 2 cycles and no more than 16 cycles after the install. An MSHR is freed when its grant ack enters
 the output register, so a new request with the same MSHR number waits until the L2 has taken that
 ack. An errored Data or UpgradeAck is not written. Its broadcast carries the
-error flag, a waiting drain is dropped with the sticky store error, and the grant ack goes out at
-once. The response ready is low for at most four cycles in a row.
+error flag, a waiting drain is dropped with the sticky store error, and the grant ack is released
+at once. Every install and errored broadcast also enters a 16-entry queue of MSHR numbers, and
+only the entry at its head may hand its ack to the output register. A younger ack that the L2
+stalls on the port therefore never holds an older one past its bound. The response ready is low
+for at most four cycles in a row.
 
 Snoops
 ~~~~~~

@@ -182,6 +182,7 @@ module tky_l1_cache #(
   wire                                         evict_valid;
   wire [                  `TKY_MSHR_IDX_W-1:0] evict_idx;
   wire [                 `TKY_LINE_ADDR_W-1:0] evict_line;
+  wire                                         evict_dirty;
   wire                                         evict_take;
   wire                                         evict_done_valid;
   wire [                  `TKY_MSHR_IDX_W-1:0] evict_done_idx;
@@ -354,6 +355,7 @@ module tky_l1_cache #(
       .evict_valid           (evict_valid),
       .evict_idx             (evict_idx),
       .evict_line            (evict_line),
+      .evict_dirty           (evict_dirty),
       .evict_take            (evict_take),
       .wbb_free_count        (wbb_free_count),
       .drain_valid           (drain_valid),
@@ -493,6 +495,7 @@ module tky_l1_cache #(
       .evict_valid        (evict_valid),
       .evict_idx          (evict_idx),
       .evict_line         (evict_line),
+      .evict_dirty        (evict_dirty),
       .evict_take         (evict_take),
       .evict_done_valid   (evict_done_valid),
       .evict_done_idx     (evict_done_idx),

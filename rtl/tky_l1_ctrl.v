@@ -30,6 +30,7 @@ module tky_l1_ctrl #(
     input  wire                        evict_valid,
     input  wire [ `TKY_MSHR_IDX_W-1:0] evict_idx,
     input  wire [`TKY_LINE_ADDR_W-1:0] evict_line,
+    input  wire                        evict_dirty,
     output wire                        evict_take,
     input  wire [                 2:0] wbb_free_count,
 
@@ -188,6 +189,8 @@ module tky_l1_ctrl #(
   reg [`TKY_TAG_W-1:0] c2_vic_tag_reg;
   reg c2_wbb_hit_reg;
   reg c2_read_reg;
+  wire c2_evict_room;
+  wire c2_evict_go;
 
   // C2 decisions held in C3
   reg c3_tag_wr_reg;
@@ -363,6 +366,7 @@ module tky_l1_ctrl #(
       .srsp_empty    (srsp_empty),
       .evict_valid   (evict_valid),
       .evict_set     (evict_line[`TKY_SET_W-1:0]),
+      .evict_dirty   (evict_dirty),
       .wbb_free_count(wbb_free_count),
       .drain_valid   (drain_valid),
       .drain_set     ({drain_line[`TKY_LINE_ADDR_W+:`TKY_SET_W], drain_line[0+:`TKY_SET_W]}),
@@ -543,6 +547,12 @@ module tky_l1_ctrl #(
   assign atom_c2_owned = c2_owned;
   assign c2_atom_lock = c2_is_atom & c2_owned & (pass_reg[1] == `TKY_APASS_ACQUIRE);
 
+  // C2: give the victim up when it is dirty and the buffer has no entry left for it. The
+  // eviction in C3 takes an entry this cycle that the free count does not show yet.
+  assign c2_evict_room = (wbb_free_count > {2'd0, c3_wbb_reg});
+  assign c2_evict_go = c2_is_evict & c2_vic_ok_reg &
+                       ((c2_vic_state_reg != `TKY_MESI_M) | c2_evict_room);
+
   // C2: decide the writes and responses of every op
   always @(*) begin
     c2_snoop_state = flag_reg[1] ? `TKY_MESI_I : `TKY_MESI_S;
@@ -563,7 +573,7 @@ module tky_l1_ctrl #(
       c2_mesi_wr    = 1'b1;
       c2_mesi_state = mesi_reg[1];
     end
-    if (c2_is_evict & c2_vic_ok_reg) begin
+    if (c2_evict_go) begin
       c2_mesi_wr = (c2_vic_state_reg != `TKY_MESI_I);
       c2_wbb     = (c2_vic_state_reg == `TKY_MESI_M);
       c2_ldord   = (c2_vic_state_reg != `TKY_MESI_I);
@@ -652,7 +662,7 @@ module tky_l1_ctrl #(
     c3_from_banks_reg <= c2_read_reg;
     c3_srsp_op_reg    <= c2_srsp_op;
     c3_srsp_state_reg <= c2_srsp_state;
-    c3_evict_ok_reg   <= c2_vic_ok_reg;
+    c3_evict_ok_reg   <= c2_evict_go;
     c3_line_reg       <= c2_line;
   end
 

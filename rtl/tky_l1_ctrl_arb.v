@@ -21,6 +21,7 @@ module tky_l1_ctrl_arb #(
     input wire                                   atom_held,
     input wire                                   evict_valid,
     input wire [                 `TKY_SET_W-1:0] evict_set,
+    input wire                                   evict_dirty,
     input wire [                            2:0] wbb_free_count,
     input wire [           `TKY_MAX_THREADS-1:0] drain_valid,
     input wire [`TKY_MAX_THREADS*`TKY_SET_W-1:0] drain_set,
@@ -146,7 +147,7 @@ module tky_l1_ctrl_arb #(
   assign fill_ok  = fill_valid & ~fill_busy;
   assign snoop_ok = snoop_valid & ~snoop_locked & ~snoop_busy & srsp_empty & ~snoop_inflight;
   assign atom_ok  = atom_valid & ~atom_busy;
-  assign evict_ok = evict_valid & ~evict_busy & (wbb_free_count > evicts_inflight);
+  assign evict_ok = evict_valid & ~evict_busy & (~evict_dirty | (wbb_free_count > evicts_inflight));
 
   // Ignore the absent thread of a one-thread build
   genvar thread;

@@ -44,6 +44,7 @@ module tky_mshr #(
     output wire                        evict_valid,
     output wire [ `TKY_MSHR_IDX_W-1:0] evict_idx,
     output wire [`TKY_LINE_ADDR_W-1:0] evict_line,
+    output wire                        evict_dirty,
     input  wire                        evict_take,
     input  wire                        evict_done_valid,
     input  wire [ `TKY_MSHR_IDX_W-1:0] evict_done_idx,
@@ -104,11 +105,10 @@ module tky_mshr #(
   localparam OP_READ_UNIQUE = 2'd1;
   localparam OP_UPGRADE = 2'd2;
 
-  // Count hold cycles from the install. An entry leaves HOLD at HOLD_LAST at the latest, and an
-  // ack still waiting at HOLD_DUE goes ahead of the others. With the L2 interface's output
-  // register it then reaches the port no later than TKY_GACK_HOLD_MAX cycles after the install.
+  // Count hold cycles from the install. An entry leaves HOLD at HOLD_LAST at the latest, and its ack
+  // then reaches the port through the L2 interface's output register TKY_GACK_HOLD_MAX cycles after
+  // the install, unless an ack of an earlier install still waits there.
   localparam [`TKY_GACK_HOLD_W-1:0] HOLD_LAST = `TKY_GACK_HOLD_MAX - 5'd2;
-  localparam [`TKY_GACK_HOLD_W-1:0] HOLD_DUE = `TKY_GACK_HOLD_MAX - 5'd1;
   localparam [4:0] WAY_COUNT = `TKY_WAYS;
 
 
@@ -137,6 +137,8 @@ module tky_mshr #(
   reg [`TKY_GACK_HOLD_W-1:0] hold_next      [           0:SLOTS-1];
   reg                        used_reg       [           0:SLOTS-1];
   reg                        used_next      [           0:SLOTS-1];
+  reg                        dirty_reg      [           0:SLOTS-1];
+  reg                        dirty_next     [           0:SLOTS-1];
 
   // Requests registered at the end of E2 and C2
   reg [            REQS-1:0] rq_valid_reg;
@@ -152,6 +154,7 @@ module tky_mshr #(
   reg [`TKY_LINE_ADDR_W-1:0] ht_line_reg    [            0:REQS-1];
 
   reg                        free_any_reg;
+  wire                       wbb_room;
   reg [                 4:0] used_count_reg [0:`TKY_MAX_THREADS-1];
 
   // Per-entry classes
@@ -161,12 +164,10 @@ module tky_mshr #(
   reg [           SLOTS-1:0] is_installed;
   reg [           SLOTS-1:0] is_evict;
   reg [           SLOTS-1:0] is_req_ready;
-  reg [           SLOTS-1:0] is_gack;
   reg [           SLOTS-1:0] is_bcast;
   reg [           SLOTS-1:0] freeing;
   reg [           SLOTS-1:0] built;
   reg [           SLOTS-1:0] claim;
-  reg [           SLOTS-1:0] is_urgent;
 
   // Broadcast pick
   reg                        bc_valid;
@@ -201,10 +202,14 @@ module tky_mshr #(
   reg [ `TKY_MSHR_IDX_W-1:0] evict_pick;
   reg                        req_found;
   reg [ `TKY_MSHR_IDX_W-1:0] req_pick;
-  reg                        gack_found;
-  reg [ `TKY_MSHR_IDX_W-1:0] gack_pick;
-  reg                        urgent_found;
-  reg [ `TKY_MSHR_IDX_W-1:0] urgent_pick;
+
+  // Grant acks in install order
+  reg [ `TKY_MSHR_IDX_W-1:0] order_reg      [           0:SLOTS-1];
+  reg [   `TKY_MSHR_IDX_W:0] order_head_reg;
+  reg [   `TKY_MSHR_IDX_W:0] order_tail_reg;
+  wire                       order_push;
+  wire                       order_empty;
+  wire [ `TKY_MSHR_IDX_W-1:0] gack_pick;
   reg                        bce_found;
   reg [ `TKY_MSHR_IDX_W-1:0] bce_pick;
   reg [                 4:0] used_count_next[0:`TKY_MAX_THREADS-1];
@@ -238,6 +243,9 @@ module tky_mshr #(
     ht_line_reg[2] <= dhit_line;
   end
 
+  // Hold back an eviction that found a dirty victim until the buffer has room
+  assign wbb_room = ~&wbb_valid;
+
   // Classify the entries
   always @(*) begin : entry_classify
     integer i;
@@ -249,10 +257,8 @@ module tky_mshr #(
       is_shadow[i] = (state_reg[i] == `TKY_MSHR_SHADOW);
       is_installed[i] = (state_reg[i] == `TKY_MSHR_HOLD) | (state_reg[i] == `TKY_MSHR_GACK) |
                         (state_reg[i] == `TKY_MSHR_WAKE);
-      is_evict[i] = (state_reg[i] == `TKY_MSHR_EVICT);
+      is_evict[i] = (state_reg[i] == `TKY_MSHR_EVICT) & (~dirty_reg[i] | wbb_room);
       is_req_ready[i] = (state_reg[i] == `TKY_MSHR_REQ) & (wbb_wait_reg[i] == {`TKY_WBB_ENTRIES{1'b0}});
-      is_gack[i] = (state_reg[i] == `TKY_MSHR_GACK);
-      is_urgent[i] = is_gack[i] & (hold_reg[i] >= HOLD_DUE);
       is_bcast[i] = (state_reg[i] == `TKY_MSHR_ERR) | (state_reg[i] == `TKY_MSHR_WAKE);
       claim[i] = (state_reg[i] == `TKY_MSHR_EVICT) | (state_reg[i] == `TKY_MSHR_EVICTING) |
                  (resv_reg[i] & ~is_free[i]);
@@ -266,10 +272,6 @@ module tky_mshr #(
     evict_pick  = {`TKY_MSHR_IDX_W{1'b0}};
     req_found   = 1'b0;
     req_pick    = {`TKY_MSHR_IDX_W{1'b0}};
-    gack_found  = 1'b0;
-    gack_pick   = {`TKY_MSHR_IDX_W{1'b0}};
-    urgent_found = 1'b0;
-    urgent_pick = {`TKY_MSHR_IDX_W{1'b0}};
     bce_found   = 1'b0;
     bce_pick    = {`TKY_MSHR_IDX_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
@@ -281,23 +283,10 @@ module tky_mshr #(
         req_found = 1'b1;
         req_pick  = i[`TKY_MSHR_IDX_W-1:0];
       end
-      if (is_gack[i]) begin
-        gack_found = 1'b1;
-        gack_pick  = i[`TKY_MSHR_IDX_W-1:0];
-      end
-      if (is_urgent[i]) begin
-        urgent_found = 1'b1;
-        urgent_pick  = i[`TKY_MSHR_IDX_W-1:0];
-      end
       if (is_bcast[i]) begin
         bce_found = 1'b1;
         bce_pick  = i[`TKY_MSHR_IDX_W-1:0];
       end
-    end
-
-    // Send an ack that has reached its limit first
-    if (urgent_found) begin
-      gack_pick = urgent_pick;
     end
   end
 
@@ -529,6 +518,7 @@ module tky_mshr #(
       dcsb_next[i]     = dcsb_reg[i];
       hold_next[i]     = hold_reg[i];
       used_next[i]     = used_reg[i];
+      dirty_next[i]    = dirty_reg[i];
       freeing[i]       = 1'b0;
 
       // Clear write-back waits on their acks
@@ -544,9 +534,14 @@ module tky_mshr #(
         end
         `TKY_MSHR_EVICTING: begin
           if (evict_done_valid & (evict_done_idx == i[`TKY_MSHR_IDX_W-1:0])) begin
-            state_next[i] = `TKY_MSHR_REQ;
-            way_next[i]   = evict_done_way;
-            resv_next[i]  = 1'b1;
+            if (evict_done_ok) begin
+              state_next[i] = `TKY_MSHR_REQ;
+              way_next[i]   = evict_done_way;
+              resv_next[i]  = 1'b1;
+            end else begin
+              state_next[i] = `TKY_MSHR_EVICT;
+              dirty_next[i] = 1'b1;
+            end
           end
         end
         `TKY_MSHR_REQ: begin
@@ -575,10 +570,6 @@ module tky_mshr #(
           end
         end
         `TKY_MSHR_GACK: begin
-          // Keep counting after an install, but not for an errored response, which has none
-          if ((hold_reg[i] != {`TKY_GACK_HOLD_W{1'b0}}) & (hold_reg[i] < HOLD_DUE)) begin
-            hold_next[i] = hold_reg[i] + 1'b1;
-          end
           if (gack_take & (gack_pick == i[`TKY_MSHR_IDX_W-1:0])) begin
             state_next[i] = `TKY_MSHR_FREE;
             freeing[i]    = 1'b1;
@@ -629,6 +620,7 @@ module tky_mshr #(
           dwait_next[i]    = 1'b0;
           hold_next[i]     = {`TKY_GACK_HOLD_W{1'b0}};
           used_next[i]     = 1'b0;
+          dirty_next[i]    = 1'b0;
           state_next[i]    = rq_shadow[r] ? `TKY_MSHR_SHADOW : `TKY_MSHR_EVICT;
           if (r == 2) begin
             op_next[i]    = dq_upgrade_reg ? OP_UPGRADE : OP_READ_UNIQUE;
@@ -642,6 +634,32 @@ module tky_mshr #(
           end
         end
       end
+    end
+  end
+
+  // Queue every install and errored response for its grant ack. Acks leave in this order, so a
+  // younger ack that the L2 stalls on the port never holds back an older one past its bound.
+  assign order_push  = fill_done_valid | bc_error;
+  assign order_empty = (order_head_reg == order_tail_reg);
+  assign gack_pick   = order_reg[order_head_reg[`TKY_MSHR_IDX_W-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_head_reg <= {(`TKY_MSHR_IDX_W + 1) {1'b0}};
+      order_tail_reg <= {(`TKY_MSHR_IDX_W + 1) {1'b0}};
+    end else begin
+      if (order_push) begin
+        order_tail_reg <= order_tail_reg + 1'b1;
+      end
+      if (gack_take) begin
+        order_head_reg <= order_head_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (order_push) begin
+      order_reg[order_tail_reg[`TKY_MSHR_IDX_W-1:0]] <= bc_idx;
     end
   end
 
@@ -671,6 +689,7 @@ module tky_mshr #(
         wbb_wait_reg[i] <= {`TKY_WBB_ENTRIES{1'b0}};
         hold_reg[i]     <= {`TKY_GACK_HOLD_W{1'b0}};
         used_reg[i]     <= 1'b0;
+        dirty_reg[i]    <= 1'b0;
         tid_reg[i]      <= {`TKY_TID_W{1'b0}};
         line_reg[i]     <= {`TKY_LINE_ADDR_W{1'b0}};
       end else begin
@@ -680,6 +699,7 @@ module tky_mshr #(
         wbb_wait_reg[i] <= wbb_wait_next[i];
         hold_reg[i]     <= hold_next[i];
         used_reg[i]     <= used_next[i];
+        dirty_reg[i]    <= dirty_next[i];
         tid_reg[i]      <= tid_next[i];
         line_reg[i]     <= line_next[i];
       end
@@ -741,6 +761,7 @@ module tky_mshr #(
   assign evict_valid = evict_found;
   assign evict_idx   = evict_pick;
   assign evict_line  = line_reg[evict_pick];
+  assign evict_dirty = dirty_reg[evict_pick];
 
   assign req_valid   = req_found;
   assign req_idx     = req_pick;
@@ -754,7 +775,7 @@ module tky_mshr #(
     endcase
   end
 
-  assign gack_valid  = gack_found;
+  assign gack_valid  = ~order_empty & (state_reg[gack_pick] == `TKY_MSHR_GACK);
   assign gack_idx    = gack_pick;
 
   assign lookup_line = line_reg[lookup_idx];

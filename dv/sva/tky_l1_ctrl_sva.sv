@@ -30,7 +30,11 @@ module tky_l1_ctrl_sva (
     input wire [      `TKY_SET_W-1:0] ctrl_set_wr_next_set,
     input wire [      `TKY_BANKS-1:0] ctrl_set_wr_next_banks,
     input wire                        drain_done_valid,
-    input wire                        drain_retry_valid
+    input wire                        drain_retry_valid,
+    input wire                        c2_is_evict,
+    input wire                        c2_vic_ok,
+    input wire [     `TKY_MESI_W-1:0] c2_vic_state,
+    input wire                        c2_evict_go
 );
 
   // Check only after a reset, because flops start random
@@ -109,6 +113,15 @@ module tky_l1_ctrl_sva (
   a_drain_result :
   assert property (@(posedge clk) disable iff (!checks_on) !(drain_done_valid && drain_retry_valid));
 
+  // Every eviction finds a way, because a miss to a set with no way left answers FULL
+  a_evict_finds_way :
+  assert property (@(posedge clk) disable iff (!checks_on) c2_is_evict |-> c2_vic_ok);
+
+  // A clean victim never waits for a buffer entry
+  a_clean_victim_goes :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      c2_is_evict && (c2_vic_state != `TKY_MESI_M) |-> c2_evict_go);
+
   // Reach back-to-back ops to one set
   c_fill_after_drain :
   cover property (@(posedge clk) disable iff (!checks_on)
@@ -145,5 +158,9 @@ bind tky_l1_ctrl tky_l1_ctrl_sva u_tky_l1_ctrl_sva (
     .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
     .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
     .drain_done_valid      (drain_done_valid),
-    .drain_retry_valid     (drain_retry_valid)
+    .drain_retry_valid     (drain_retry_valid),
+    .c2_is_evict           (c2_is_evict),
+    .c2_vic_ok             (c2_vic_ok_reg),
+    .c2_vic_state          (c2_vic_state_reg),
+    .c2_evict_go           (c2_evict_go)
 );

@@ -14,6 +14,7 @@ module tky_mshr_sva #(
     input wire [  `TKY_LINE_ADDR_W-1:0] line_reg        [0:SLOTS-1],
     input wire [        `TKY_WAY_W-1:0] way_reg         [0:SLOTS-1],
     input wire                          resv_reg        [0:SLOTS-1],
+    input wire                          dirty_reg       [0:SLOTS-1],
     input wire [  `TKY_GACK_HOLD_W-1:0] hold_reg        [0:SLOTS-1],
     input wire [                   2:0] rq_live,
     input wire [                   2:0] rq_no_way,
@@ -23,6 +24,8 @@ module tky_mshr_sva #(
     input wire [   `TKY_MSHR_IDX_W-1:0] dmiss_rsp_idx,
     input wire                          evict_valid,
     input wire                          evict_take,
+    input wire [   `TKY_MSHR_IDX_W-1:0] evict_idx,
+    input wire [  `TKY_WBB_ENTRIES-1:0] wbb_valid,
     input wire                          req_valid,
     input wire                          req_take,
     input wire [   `TKY_MSHR_IDX_W-1:0] req_idx,
@@ -76,9 +79,13 @@ module tky_mshr_sva #(
   assert property (@(posedge clk) disable iff (!checks_on)
       evict_done_valid |-> state_reg[evict_done_idx] == `TKY_MSHR_EVICTING);
 
-  // Every eviction finds a way, because a miss to a set with no way left answers FULL
-  a_evict_finds_way :
-  assert property (@(posedge clk) disable iff (!checks_on) evict_done_valid |-> evict_done_ok);
+  // A refused eviction is offered again, and only once the buffer has room
+  a_evict_refused_again :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      evict_done_valid && !evict_done_ok |=> state_reg[$past(evict_done_idx)] == `TKY_MSHR_EVICT);
+  a_evict_dirty_room :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      evict_take && dirty_reg[evict_idx] |-> !(&wbb_valid));
 
   // New entries come from free ones
   genvar port;
@@ -158,6 +165,7 @@ bind tky_mshr tky_mshr_sva #(
     .line_reg        (line_reg),
     .way_reg         (way_reg),
     .resv_reg        (resv_reg),
+    .dirty_reg       (dirty_reg),
     .hold_reg        (hold_reg),
     .rq_live         (rq_live),
     .rq_no_way       (rq_no_way),
@@ -167,6 +175,8 @@ bind tky_mshr tky_mshr_sva #(
     .dmiss_rsp_idx   (dmiss_rsp_idx),
     .evict_valid     (evict_valid),
     .evict_take      (evict_take),
+    .evict_idx       (evict_idx),
+    .wbb_valid       (wbb_valid),
     .req_valid       (req_valid),
     .req_take        (req_take),
     .req_idx         (req_idx),

@@ -233,6 +233,41 @@ async def dr8_dirty_cache_stalled_requests(dut):
     await env.final_check(limit=40000)
 
 
+# A clean victim leaves while every write-back buffer entry waits for its ack
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def clean_victim_full_buffer(dut):
+    env = await setup(dut, latency=(2, 6))
+    dirty_sets = [20, 21, 22, 23, 24]
+    clean_set = 30
+    for set_index in dirty_sets:
+        await fill_set(env, set_index, range(8), dirty=True)
+    await fill_set(env, clean_set, range(8))
+    dut._log.info(f"five sets dirty and one clean at cycle {env.cycle}")
+
+    # Fill the buffer with four dirty victims whose acks come late
+    env.l2.cfg.wb_ack_delay = 600
+    for set_index in dirty_sets[:4]:
+        env.load(0, line_of(set_index, 0x80))
+    await env.wait_for(lambda: int(dut.u_wbb.valid_reg.value) == 0xF, 200, "full write-back buffer")
+    full_at = env.cycle
+    dut._log.info(f"write-back buffer full at cycle {full_at}")
+
+    # Miss on a dirty victim, which must wait, and on a clean one, which must not
+    dirty_miss = env.load(1, line_of(dirty_sets[4], 0x80))
+    clean_line = line_of(clean_set, 0x80)
+    clean_miss = env.load(1, clean_line)
+    await env.wait_for(lambda: requests_for(env, clean_line), 60, "read request of the clean-victim miss")
+    sent_at = requests_for(env, clean_line)[0][0]
+    assert int(dut.u_wbb.valid_reg.value) == 0xF, "buffer drained before the clean-victim request"
+    assert not requests_for(env, line_of(dirty_sets[4], 0x80)), "dirty-victim miss sent with a full buffer"
+    dut._log.info(f"clean-victim request {sent_at - full_at} cycles after the buffer filled")
+    await env.wait_for(lambda: clean_miss.state == "done", 100, "clean-victim load")
+    await env.wait_for(lambda: dirty_miss.state == "done", 1000, "dirty-victim load")
+    env.l2.cfg.wb_ack_delay = 0
+    await env.final_check(limit=10000)
+
+
 # Control-pipe fairness: steady drains to one set while a snoop and a fill wait
 
 @cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
@@ -443,6 +478,25 @@ async def grant_ack_hold_bound(dut):
     await random_traffic(env, 1500, lines)
     await env.final_check(limit=10000)
     dut._log.info(f"grant-ack holds after good fills: {sorted(set(env.holds))}")
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def grant_ack_bound_ready_low(dut):
+    snoop_lines = [line_of(s, t) for s in (7, 8) for t in range(4)]
+    env = await setup(dut, seed=4, latency=(2, 10), snoop_rate=0.05, snoop_lines=snoop_lines, gack_bound=400)
+    lines = snoop_lines + [line_of(s, t) for s in (7, 8, 9, 10) for t in range(4, 12)]
+
+    # Hold the L2's ready low for stretches of up to 24 cycles, so acks queue behind the port
+    for phase in range(120):
+        env.l2.cfg.gack_ready = 0.0 if phase % 2 == 0 else 1.0
+        await random_traffic(env, env.rng.randint(8, 24) if phase % 2 == 0 else env.rng.randint(1, 4), lines)
+        if phase % 20 == 0:
+            dut._log.info(f"phase {phase}: {len(env.gacks)} grant acks taken, {len(env.fills)} fills")
+    env.l2.cfg.gack_ready = 1.0
+    await env.final_check(limit=10000)
+    late = [held for held in env.holds if held > 16]
+    dut._log.info(f"{len(env.holds)} grant acks, {len(late)} offered after 16 cycles behind a stalled one")
+    assert late, "no ack waited behind a stalled one, so the stalls did not bite"
 
 
 @cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
@@ -800,7 +854,8 @@ def sources():
                "tky_mshr", "tky_wbb", "tky_l2_if", "tky_amo_alu", "tky_amo"]
     files = [rtl / f"{name}.v" for name in modules + ["tky_l1_cache"]]
     checkers = repo / "dv" / "sva"
-    files += [checkers / f"{name}_sva.sv" for name in modules if (checkers / f"{name}_sva.sv").exists()]
+    files += [checkers / f"{name}_sva.sv" for name in modules + ["tky_l1_cache"]
+              if (checkers / f"{name}_sva.sv").exists()]
     return files
 
 
@@ -816,4 +871,5 @@ def test_mem():
         seed=int(os.environ.get("TKY_SEED", "1")),
         extra_env={"COCOTB_TEST_FILTER": os.environ.get("TKY_MEM_TESTS", "")} if os.environ.get("TKY_MEM_TESTS") else {},
     )
+
 

@@ -199,7 +199,7 @@ class MemEnv:
         self.last_fill = {}
         self.holds = []
         self.hold_min = 2
-        self.hold_max = 17
+        self.hold_max = 16
         self.hold_strict = False
         self.hold_violations = []
         self.progress_every = 2000

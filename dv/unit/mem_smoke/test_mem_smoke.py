@@ -999,7 +999,7 @@ def test_mem_smoke(threads, mshrs):
         rtl / "tky_amo.v",
     ]
     sva = repo / "dv" / "sva"
-    for name in ("tky_l1_ctrl_sva.sv", "tky_mshr_sva.sv", "tky_wbb_sva.sv", "tky_l2_if_sva.sv"):
+    for name in ("tky_l1_ctrl_sva.sv", "tky_mshr_sva.sv", "tky_wbb_sva.sv", "tky_l2_if_sva.sv", "tky_l1_cache_sva.sv"):
         sources.append(sva / name)
     print(f"memory side, THREADS={threads} MSHR_COUNT={mshrs}", flush=True)
     tky_runner.run(

@@ -305,12 +305,8 @@ Weaknesses found:
   search for an earlier one runs waits up to 18 cycles for it. The bound in
   `doc/interface.rst` allows for one such wait, and relies on the credit
   that the earlier request frees to end the wait before a third search.
-- The grant ack is offered at most 16 cycles after the install only while
-  the L2 takes earlier acks; with `m_l2_gack_ready` low it reached 17.
-- An eviction waits for a free write-back buffer entry even when the victim
-  turns out clean, and a one-set drain stream is paused after seven drains
-  so that loads to that set get in, which limits it to about 0.63 drains
-  per cycle.
+- A one-set drain stream is paused after seven drains so that loads to that
+  set get in, which limits it to about 0.63 drains per cycle.
 - An AMO's write pass ranks after fills and snoops. A stream of fills and
   snoops to other lines that delays it past its 28-cycle lock makes it read
   again, and no bound on the number of such retries has been shown. The
