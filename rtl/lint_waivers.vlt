@@ -1,12 +1,8 @@
 `verilator_config
 // Lint waivers, each with its reason
 
-// The counter event list has no predictor events yet, so the predictor's event pulses have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'mdp_evt_*"
-
-// The violation search and the load-load ordering search are not built, so their inputs have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'srch_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'ldord_*"
+// No event counter counts the dependence predictor's periodic clears, so its clear pulse has no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'mdp_evt_clear'*"
 
 // Every atomic runs after the older stores have drained and holds younger loads until it
 // completes, so it acts as if both aq and rl were set and the bits have no reader
@@ -32,10 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'drain_error_line'*"
 
 // Pipe 0 never hands a high part to pipe 1, so its split outputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'peer_out_*"
-
-// A miss answers FULL while every way of its set is taken, so an eviction always finds a way and
-// only the MSHR checker reads the found flag
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mshr.v" -match "*'evict_done_ok'*"
 
 // The dependence predictor indexes its tables with PC bits 10:1 only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp.v" -match "*'s_disp_ld_pc'*"
