@@ -524,6 +524,13 @@ after the snoop (AMO). An AMO whose lock ran out before its write pass also
 reads again, so its write is always atomic. A locked line is marked M, so a
 line that an LR obtained by Upgrade is answered as M to a later snoop.
 
+An AMO that has read again for that reason goes ahead of snoops, store
+drains and evictions in the cache control pipe until it completes, and while
+it waits no snoop, eviction or drain to its set enters the pipe. Only fills
+already requested for that set can then hold it back, and at most seven can
+be outstanding. Unless a snoop or an eviction takes its line, an AMO
+therefore reads its line at most three times.
+
 Each thread has one reservation. LR sets it on its line. It is cleared by
 the thread's SC, by a snoop that finds the line (SnoopShared included), by
 an eviction of the line, and by a drain, AMO or successful SC of the other

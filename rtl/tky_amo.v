@@ -30,6 +30,7 @@ module tky_amo #(
     output wire [`TKY_LINE_ADDR_W-1:0] atom_line,
     output wire [    `TKY_APASS_W-1:0] atom_pass,
     output wire                        atom_held,
+    output wire                        atom_urgent,
     input  wire                        atom_take,
 
     // Snoop waiting at the L2 interface
@@ -99,6 +100,7 @@ module tky_amo #(
   reg  [            ST_W-1:0] st_reg         [0:T-1];
   reg  [    `TKY_APASS_W-1:0] pass_reg       [0:T-1];
   reg                         held_reg       [0:T-1];
+  reg                         urgent_reg     [0:T-1];
   reg                         full_reg       [0:T-1];
   reg  [ `TKY_MSHR_IDX_W-1:0] wait_idx_reg   [0:T-1];
   reg  [      `TKY_SOP_W-1:0] op_reg         [0:T-1];
@@ -175,6 +177,7 @@ module tky_amo #(
   assign atom_line = pa_reg[pick][`TKY_PA_W-1:OFF_W];
   assign atom_pass = pass_reg[pick];
   assign atom_held = held_reg[pick];
+  assign atom_urgent = urgent_reg[pick];
 
   // C2: check the lock or reservation of the op's thread
   assign c2_lock_match = lock_valid_reg & lock_amo_reg & (lock_tid_reg == c2_tid) &
@@ -244,16 +247,18 @@ module tky_amo #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          st_reg[thread]   <= ST_IDLE;
+          st_reg[thread] <= ST_IDLE;
           pass_reg[thread] <= `TKY_APASS_ACQUIRE;
           held_reg[thread] <= 1'b0;
           fail_reg[thread] <= 1'b0;
           full_reg[thread] <= 1'b0;
+          urgent_reg[thread] <= 1'b0;
         end else if (fail_send & (fail_tid == thread)) begin
           st_reg[thread]   <= ST_IDLE;
           fail_reg[thread] <= 1'b0;
         end else if (s_amo_valid[thread] & s_amo_ready[thread]) begin
           st_reg[thread] <= ST_READY;
+          urgent_reg[thread] <= 1'b0;
           pass_reg[thread] <= (s_amo_op[thread*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_SC) ?
                               `TKY_APASS_SC : `TKY_APASS_ACQUIRE;
           held_reg[thread] <= 1'b0;
@@ -267,8 +272,9 @@ module tky_amo #(
           end else if (c3_lock | c3_write | c3_sc_fail) begin
             st_reg[thread] <= ST_IDLE;
           end else if (c3_again) begin
-            st_reg[thread]   <= ST_READY;
-            pass_reg[thread] <= `TKY_APASS_ACQUIRE;
+            st_reg[thread]     <= ST_READY;
+            pass_reg[thread]   <= `TKY_APASS_ACQUIRE;
+            urgent_reg[thread] <= 1'b1;
           end else begin
             st_reg[thread]   <= (c3_wait | c3_full) ? ST_WAIT : ST_READY;
             full_reg[thread] <= c3_full;

@@ -250,6 +250,7 @@ module tky_l1_cache #(
   wire [                 `TKY_LINE_ADDR_W-1:0] atom_line;
   wire [                     `TKY_APASS_W-1:0] atom_pass;
   wire                                         atom_held;
+  wire                                         atom_urgent;
   wire                                         atom_take;
   wire                                         lock_valid;
   wire [                       `TKY_TID_W-1:0] lock_tid;
@@ -369,6 +370,7 @@ module tky_l1_cache #(
       .atom_line             (atom_line),
       .atom_pass             (atom_pass),
       .atom_held             (atom_held),
+      .atom_urgent           (atom_urgent),
       .atom_take             (atom_take),
       .lock_valid            (lock_valid),
       .lock_tid              (lock_tid),
@@ -646,6 +648,7 @@ module tky_l1_cache #(
       .atom_line      (atom_line),
       .atom_pass      (atom_pass),
       .atom_held      (atom_held),
+      .atom_urgent    (atom_urgent),
       .atom_take      (atom_take),
       .snoop_valid    (snoop_valid),
       .snoop_line     (snoop_line),

@@ -19,6 +19,7 @@ module tky_l1_ctrl_arb #(
     input wire                                   atom_valid,
     input wire [                 `TKY_SET_W-1:0] atom_set,
     input wire                                   atom_held,
+    input wire                                   atom_urgent,
     input wire                                   evict_valid,
     input wire [                 `TKY_SET_W-1:0] evict_set,
     input wire                                   evict_dirty,
@@ -61,6 +62,7 @@ module tky_l1_ctrl_arb #(
   reg  [   `TKY_MAX_THREADS-1:0] drain_busy;
   reg  [   `TKY_MAX_THREADS-1:0] drain_yield;
   reg  [   `TKY_MAX_THREADS-1:0] drain_yield_fill;
+  reg  [   `TKY_MAX_THREADS-1:0] drain_yield_atom;
   reg  [   `TKY_MAX_THREADS-1:0] drain_hot;
   reg                            snoop_inflight;
   reg  [                    2:0] evicts_inflight;
@@ -70,6 +72,7 @@ module tky_l1_ctrl_arb #(
   wire                           evict_ok;
   wire                           atom_ok;
   wire                           atom_first;
+  wire                           atom_hold_set;
   wire                           pick_atom;
   wire [   `TKY_MAX_THREADS-1:0] drain_ok;
   wire [   `TKY_MAX_THREADS-1:0] drain_live;
@@ -137,6 +140,7 @@ module tky_l1_ctrl_arb #(
     integer t;
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       drain_yield_fill[t] = fill_valid & (fill_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W]);
+      drain_yield_atom[t] = atom_hold_set & (atom_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W]);
       drain_yield[t] = (snoop_valid & ~snoop_locked &
                         (snoop_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W])) |
                        (evict_valid & (evict_set == drain_set[t*`TKY_SET_W+:`TKY_SET_W])) |
@@ -144,10 +148,16 @@ module tky_l1_ctrl_arb #(
     end
   end
 
-  assign fill_ok  = fill_valid & ~fill_busy;
-  assign snoop_ok = snoop_valid & ~snoop_locked & ~snoop_busy & srsp_empty & ~snoop_inflight;
-  assign atom_ok  = atom_valid & ~atom_busy;
-  assign evict_ok = evict_valid & ~evict_busy & (~evict_dirty | (wbb_free_count > evicts_inflight));
+  // Keep snoops, evictions and drains off the set of an atomic that had to read again. Only fills
+  // already requested for that set can then hold it off, which bounds its retries.
+  assign atom_hold_set = atom_valid & atom_urgent;
+
+  assign fill_ok = fill_valid & ~fill_busy;
+  assign snoop_ok = snoop_valid & ~snoop_locked & ~snoop_busy & srsp_empty & ~snoop_inflight &
+                    ~(atom_hold_set & (snoop_set == atom_set));
+  assign atom_ok = atom_valid & ~atom_busy;
+  assign evict_ok = evict_valid & ~evict_busy & (~evict_dirty | (wbb_free_count > evicts_inflight)) &
+                    ~(atom_hold_set & (evict_set == atom_set));
 
   // Ignore the absent thread of a one-thread build
   genvar thread;
@@ -163,7 +173,7 @@ module tky_l1_ctrl_arb #(
   assign starved = (starve_reg == `TKY_DRAIN_STARVE_MAX);
   assign drain_priority = drain_held | {`TKY_MAX_THREADS{starved}};
   assign drain_ok = drain_live & drain_valid & ~drain_block & ~drain_busy & ~drain_yield_fill &
-                    ~drain_locked & (~drain_yield | drain_priority);
+                    ~drain_locked & (~drain_yield | drain_priority) & ~drain_yield_atom;
   assign drain_priority_ok = drain_ok & drain_priority;
   assign drain_any = |drain_ok;
   assign drain_priority_any = |drain_priority_ok;
@@ -171,7 +181,7 @@ module tky_l1_ctrl_arb #(
   // Fill first, then a priority drain or an atomic whose ownership fill has landed, in the
   // order their fills landed, then snoop, atomic, eviction and drain. The grant ack of each
   // held line waits for its user, so neither may pass the other indefinitely.
-  assign atom_first = atom_ok & atom_held & ~(drain_priority_any & drain_first_reg);
+  assign atom_first = atom_ok & (atom_urgent | (atom_held & ~(drain_priority_any & drain_first_reg)));
   assign pick_fill = fill_ok;
   assign pick_drain = ~pick_fill & ~atom_first &
                       (drain_priority_any | (drain_any & ~(snoop_ok | atom_ok | evict_ok)));

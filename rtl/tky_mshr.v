@@ -113,106 +113,106 @@ module tky_mshr #(
 
 
   // Entry state
-  reg [  `TKY_MSHR_ST_W-1:0] state_reg      [           0:SLOTS-1];
-  reg [  `TKY_MSHR_ST_W-1:0] state_next     [           0:SLOTS-1];
-  reg [      `TKY_TID_W-1:0] tid_reg        [           0:SLOTS-1];
-  reg [      `TKY_TID_W-1:0] tid_next       [           0:SLOTS-1];
-  reg [`TKY_LINE_ADDR_W-1:0] line_reg       [           0:SLOTS-1];
-  reg [`TKY_LINE_ADDR_W-1:0] line_next      [           0:SLOTS-1];
-  reg [      `TKY_WAY_W-1:0] way_reg        [           0:SLOTS-1];
-  reg [      `TKY_WAY_W-1:0] way_next       [           0:SLOTS-1];
-  reg                        resv_reg       [           0:SLOTS-1];
-  reg                        resv_next      [           0:SLOTS-1];
-  reg [                 1:0] op_reg         [           0:SLOTS-1];
-  reg [                 1:0] op_next        [           0:SLOTS-1];
-  reg [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg   [           0:SLOTS-1];
-  reg [`TKY_WBB_ENTRIES-1:0] wbb_wait_next  [           0:SLOTS-1];
-  reg [ `TKY_MSHR_IDX_W-1:0] owner_reg      [           0:SLOTS-1];
-  reg [ `TKY_MSHR_IDX_W-1:0] owner_next     [           0:SLOTS-1];
-  reg                        dwait_reg      [           0:SLOTS-1];
-  reg                        dwait_next     [           0:SLOTS-1];
-  reg [  `TKY_CSB_IDX_W-1:0] dcsb_reg       [           0:SLOTS-1];
-  reg [  `TKY_CSB_IDX_W-1:0] dcsb_next      [           0:SLOTS-1];
-  reg [`TKY_GACK_HOLD_W-1:0] hold_reg       [           0:SLOTS-1];
-  reg [`TKY_GACK_HOLD_W-1:0] hold_next      [           0:SLOTS-1];
-  reg                        used_reg       [           0:SLOTS-1];
-  reg                        used_next      [           0:SLOTS-1];
-  reg                        dirty_reg      [           0:SLOTS-1];
-  reg                        dirty_next     [           0:SLOTS-1];
+  reg  [  `TKY_MSHR_ST_W-1:0] state_reg      [           0:SLOTS-1];
+  reg  [  `TKY_MSHR_ST_W-1:0] state_next     [           0:SLOTS-1];
+  reg  [      `TKY_TID_W-1:0] tid_reg        [           0:SLOTS-1];
+  reg  [      `TKY_TID_W-1:0] tid_next       [           0:SLOTS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] line_reg       [           0:SLOTS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] line_next      [           0:SLOTS-1];
+  reg  [      `TKY_WAY_W-1:0] way_reg        [           0:SLOTS-1];
+  reg  [      `TKY_WAY_W-1:0] way_next       [           0:SLOTS-1];
+  reg                         resv_reg       [           0:SLOTS-1];
+  reg                         resv_next      [           0:SLOTS-1];
+  reg  [                 1:0] op_reg         [           0:SLOTS-1];
+  reg  [                 1:0] op_next        [           0:SLOTS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg   [           0:SLOTS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_next  [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] owner_reg      [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] owner_next     [           0:SLOTS-1];
+  reg                         dwait_reg      [           0:SLOTS-1];
+  reg                         dwait_next     [           0:SLOTS-1];
+  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_reg       [           0:SLOTS-1];
+  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_next      [           0:SLOTS-1];
+  reg  [`TKY_GACK_HOLD_W-1:0] hold_reg       [           0:SLOTS-1];
+  reg  [`TKY_GACK_HOLD_W-1:0] hold_next      [           0:SLOTS-1];
+  reg                         used_reg       [           0:SLOTS-1];
+  reg                         used_next      [           0:SLOTS-1];
+  reg                         dirty_reg      [           0:SLOTS-1];
+  reg                         dirty_next     [           0:SLOTS-1];
 
   // Requests registered at the end of E2 and C2
-  reg [            REQS-1:0] rq_valid_reg;
-  reg [      `TKY_TID_W-1:0] rq_tid_reg     [            0:REQS-1];
-  reg [`TKY_LINE_ADDR_W-1:0] rq_line_reg    [            0:REQS-1];
-  reg                        dq_upgrade_reg;
-  reg [      `TKY_WAY_W-1:0] dq_way_reg;
-  reg [  `TKY_CSB_IDX_W-1:0] dq_csb_reg;
+  reg  [            REQS-1:0] rq_valid_reg;
+  reg  [      `TKY_TID_W-1:0] rq_tid_reg     [            0:REQS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] rq_line_reg    [            0:REQS-1];
+  reg                         dq_upgrade_reg;
+  reg  [      `TKY_WAY_W-1:0] dq_way_reg;
+  reg  [  `TKY_CSB_IDX_W-1:0] dq_csb_reg;
 
   // Hits registered one cycle
-  reg [            REQS-1:0] ht_valid_reg;
-  reg [      `TKY_TID_W-1:0] ht_tid_reg     [            0:REQS-1];
-  reg [`TKY_LINE_ADDR_W-1:0] ht_line_reg    [            0:REQS-1];
+  reg  [            REQS-1:0] ht_valid_reg;
+  reg  [      `TKY_TID_W-1:0] ht_tid_reg     [            0:REQS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] ht_line_reg    [            0:REQS-1];
 
-  reg                        free_any_reg;
-  wire                       wbb_room;
-  reg [                 4:0] used_count_reg [0:`TKY_MAX_THREADS-1];
+  reg                         free_any_reg;
+  wire                        wbb_room;
+  reg  [                 4:0] used_count_reg [0:`TKY_MAX_THREADS-1];
 
   // Per-entry classes
-  reg [           SLOTS-1:0] is_free;
-  reg [           SLOTS-1:0] is_prefill;
-  reg [           SLOTS-1:0] is_shadow;
-  reg [           SLOTS-1:0] is_installed;
-  reg [           SLOTS-1:0] is_evict;
-  reg [           SLOTS-1:0] is_req_ready;
-  reg [           SLOTS-1:0] is_bcast;
-  reg [           SLOTS-1:0] freeing;
-  reg [           SLOTS-1:0] built;
-  reg [           SLOTS-1:0] claim;
+  reg  [           SLOTS-1:0] is_free;
+  reg  [           SLOTS-1:0] is_prefill;
+  reg  [           SLOTS-1:0] is_shadow;
+  reg  [           SLOTS-1:0] is_installed;
+  reg  [           SLOTS-1:0] is_evict;
+  reg  [           SLOTS-1:0] is_req_ready;
+  reg  [           SLOTS-1:0] is_bcast;
+  reg  [           SLOTS-1:0] freeing;
+  reg  [           SLOTS-1:0] built;
+  reg  [           SLOTS-1:0] claim;
 
   // Broadcast pick
-  reg                        bc_valid;
-  reg [ `TKY_MSHR_IDX_W-1:0] bc_idx;
-  reg                        bc_error;
-  reg                        bc_from_entry;
-  reg [           SLOTS-1:0] bc_onehot;
+  reg                         bc_valid;
+  reg  [ `TKY_MSHR_IDX_W-1:0] bc_idx;
+  reg                         bc_error;
+  reg                         bc_from_entry;
+  reg  [           SLOTS-1:0] bc_onehot;
 
   // Request decisions
-  reg [            REQS-1:0] rq_live;
-  reg [           SLOTS-1:0] match          [            0:REQS-1];
-  reg [            REQS-1:0] rq_retry;
-  reg [            REQS-1:0] rq_join;
-  reg [            REQS-1:0] rq_shadow;
-  reg [ `TKY_MSHR_IDX_W-1:0] rq_join_idx    [            0:REQS-1];
-  reg [ `TKY_MSHR_IDX_W-1:0] rq_owner_idx   [            0:REQS-1];
-  reg [            REQS-1:0] rq_alloc;
-  reg [ `TKY_MSHR_IDX_W-1:0] rq_alloc_idx   [            0:REQS-1];
-  reg [ `TKY_MISS_RSP_W-1:0] rq_kind        [            0:REQS-1];
-  reg [ `TKY_MSHR_IDX_W-1:0] rq_idx         [            0:REQS-1];
-  reg [                 1:0] credit_left    [0:`TKY_MAX_THREADS-1];
-  reg [           SLOTS-1:0] pick_mask;
-  reg [           SLOTS-1:0] pick_onehot    [            0:REQS-1];
-  reg [ `TKY_MSHR_IDX_W-1:0] pick_idx       [            0:REQS-1];
-  reg [            REQS-1:0] pick_ok;
-  reg [                 1:0] pick_used;
-  reg [`TKY_WBB_ENTRIES-1:0] rq_wbb_wait    [            0:REQS-1];
-  reg [                 4:0] rq_claims      [            0:REQS-1];
-  reg [            REQS-1:0] rq_no_way;
+  reg  [            REQS-1:0] rq_live;
+  reg  [           SLOTS-1:0] match          [            0:REQS-1];
+  reg  [            REQS-1:0] rq_retry;
+  reg  [            REQS-1:0] rq_join;
+  reg  [            REQS-1:0] rq_shadow;
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_join_idx    [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_owner_idx   [            0:REQS-1];
+  reg  [            REQS-1:0] rq_alloc;
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_alloc_idx   [            0:REQS-1];
+  reg  [ `TKY_MISS_RSP_W-1:0] rq_kind        [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_idx         [            0:REQS-1];
+  reg  [                 1:0] credit_left    [0:`TKY_MAX_THREADS-1];
+  reg  [           SLOTS-1:0] pick_mask;
+  reg  [           SLOTS-1:0] pick_onehot    [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] pick_idx       [            0:REQS-1];
+  reg  [            REQS-1:0] pick_ok;
+  reg  [                 1:0] pick_used;
+  reg  [`TKY_WBB_ENTRIES-1:0] rq_wbb_wait    [            0:REQS-1];
+  reg  [                 4:0] rq_claims      [            0:REQS-1];
+  reg  [            REQS-1:0] rq_no_way;
 
-  reg                        evict_found;
-  reg [ `TKY_MSHR_IDX_W-1:0] evict_pick;
-  reg                        req_found;
-  reg [ `TKY_MSHR_IDX_W-1:0] req_pick;
+  reg                         evict_found;
+  reg  [ `TKY_MSHR_IDX_W-1:0] evict_pick;
+  reg                         req_found;
+  reg  [ `TKY_MSHR_IDX_W-1:0] req_pick;
 
   // Grant acks in install order
-  reg [ `TKY_MSHR_IDX_W-1:0] order_reg      [           0:SLOTS-1];
-  reg [   `TKY_MSHR_IDX_W:0] order_head_reg;
-  reg [   `TKY_MSHR_IDX_W:0] order_tail_reg;
-  wire                       order_push;
-  wire                       order_empty;
+  reg  [ `TKY_MSHR_IDX_W-1:0] order_reg      [           0:SLOTS-1];
+  reg  [   `TKY_MSHR_IDX_W:0] order_head_reg;
+  reg  [   `TKY_MSHR_IDX_W:0] order_tail_reg;
+  wire                        order_push;
+  wire                        order_empty;
   wire [ `TKY_MSHR_IDX_W-1:0] gack_pick;
-  reg                        bce_found;
-  reg [ `TKY_MSHR_IDX_W-1:0] bce_pick;
-  reg [                 4:0] used_count_next[0:`TKY_MAX_THREADS-1];
+  reg                         bce_found;
+  reg  [ `TKY_MSHR_IDX_W-1:0] bce_pick;
+  reg  [                 4:0] used_count_next[0:`TKY_MAX_THREADS-1];
 
   // Register the incoming requests and hits
   always @(posedge clk) begin

@@ -31,7 +31,13 @@ module tky_amo_sva (
     input wire                        xwr_valid,
     input wire [      `TKY_TID_W-1:0] xwr_tid,
     input wire [`TKY_LINE_ADDR_W-1:0] xwr_line,
-    input wire                        m_amo_valid
+    input wire                        m_amo_valid,
+    input wire [`TKY_MAX_THREADS-1:0] accept,
+    input wire [`TKY_LINE_ADDR_W-1:0] amo_line0,
+    input wire [`TKY_LINE_ADDR_W-1:0] amo_line1,
+    input wire                        c3_again,
+    input wire                        c3_snooped,
+    input wire                        c3_miss
 );
 
   // Check only after a reset, because flops start random
@@ -45,6 +51,39 @@ module tky_amo_sva (
       reset_seen <= 1'b1;
     end
   end
+
+  // Count each atomic's late write passes, unless its line was taken from it
+  localparam [1:0] AGAIN_MAX = 2'd2;
+  reg [1:0] again_count[0:`TKY_MAX_THREADS-1];
+  reg       line_lost  [0:`TKY_MAX_THREADS-1];
+
+  genvar thread;
+  generate
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_again
+      wire [`TKY_LINE_ADDR_W-1:0] own_line = (thread == 0) ? amo_line0 : amo_line1;
+      wire c3_own = c3_valid && (c3_tid == thread);
+
+      always @(posedge clk) begin
+        if (!rst_n || accept[thread]) begin
+          again_count[thread] <= 2'd0;
+          line_lost[thread]   <= 1'b0;
+        end else begin
+          if (c3_own && c3_again && (again_count[thread] != 2'd3)) begin
+            again_count[thread] <= again_count[thread] + 2'd1;
+          end
+          if ((ldord_valid && (ldord_line == own_line)) || (c3_own && (c3_snooped || c3_miss))) begin
+            line_lost[thread] <= 1'b1;
+          end
+        end
+      end
+
+      // Read an AMO's line at most three times while it keeps the line
+      a_amo_retry_bound :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          c3_own && c3_again && !line_lost[thread] |-> again_count[thread] < AGAIN_MAX)
+      else $error("AMO of thread %0d sent back a third time behind fills and snoops", thread);
+    end
+  endgenerate
 
   // Count the cycles a snoop has waited on the lock, across any new lock of its line
   reg [7:0] held_count;
@@ -79,7 +118,6 @@ module tky_amo_sva (
       c3_valid && c3_lock && lock_valid |-> lock_tid == c3_tid);
 
   // Reservations end on a snoop or eviction of the line, the other thread's write, and the SC
-  genvar thread;
   generate
     for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_resv
       wire [`TKY_LINE_ADDR_W-1:0] line = (thread == 0) ? resv_line0 : resv_line1;
@@ -137,5 +175,11 @@ bind tky_amo tky_amo_sva u_tky_amo_sva (
     .xwr_valid   (xwr_valid),
     .xwr_tid     (xwr_tid),
     .xwr_line    (xwr_line),
-    .m_amo_valid (m_amo_valid)
+    .m_amo_valid (m_amo_valid),
+    .accept      (s_amo_valid & s_amo_ready),
+    .amo_line0   (pa_reg[0][`TKY_PA_W-1:OFF_W]),
+    .amo_line1   (pa_reg[`TKY_MAX_THREADS-1][`TKY_PA_W-1:OFF_W]),
+    .c3_again    (c3_again),
+    .c3_snooped  (c3_snooped),
+    .c3_miss     (c3_miss)
 );

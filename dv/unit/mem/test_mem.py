@@ -791,6 +791,46 @@ async def atomics_random_with_snoops(dut):
 
 
 @cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def amo_retry_bound_flood(dut):
+    """AMOs on both threads while fills and snoops to other lines of their set flood the control pipe."""
+    amo_set = 40
+    snoop_lines = [line_of(amo_set, t) for t in range(0x10, 0x14)]
+    env = await setup(dut, seed=9, latency=(1, 2), snoop_rate=0.5, snoop_lines=snoop_lines, max_snoops=4)
+    amo_lines = [line_of(amo_set, 0x1), line_of(amo_set, 0x2)]
+    miss_lines = [line_of(amo_set, t) for t in range(0x20, 0xA0)]
+
+    # Count the write passes that came back late
+    retries = [0]
+
+    async def count_retries():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.u_amo.c3_again.value):
+                retries[0] += 1
+
+    cocotb.start_soon(count_retries())
+    for cycle in range(6000):
+        for tid in range(2):
+            if not env.atomics[tid]:
+                env.atomic(tid, SOP_AMO, amo_lines[tid], 8 * env.rng.randrange(8), True,
+                           env.rng.randrange(9), env.rng.getrandbits(64))
+        for _pipe in range(2):
+            if len(env.ready_loads) < 16:
+                env.load(env.rng.randrange(2), env.rng.choice(miss_lines))
+        await RisingEdge(dut.clk)
+        if env.errors:
+            env.check()
+        if cycle % 1000 == 0:
+            dut._log.info(f"cycle {env.cycle}: {len(env.atomic_done)} atomics, {len(env.fills)} fills, "
+                          f"{len(env.snoop_latency)} snoops, {retries[0]} late write passes")
+    await env.final_check(limit=WATCHDOG)
+    dut._log.info(f"{len(env.atomic_done)} AMOs beside {len(env.fills)} fills and {len(env.snoop_latency)} "
+                  f"snoops, {retries[0]} late write passes")
+    assert len(env.atomic_done) > 50, "too few AMOs completed"
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def reset_mid_atomic(dut):
     env = await setup(dut, seed=8, latency=(2, 8), req_ready=0.8)
     lines = [line_of(27, t) for t in range(10)]

@@ -307,10 +307,11 @@ Weaknesses found:
   that the earlier request frees to end the wait before a third search.
 - A one-set drain stream is paused after seven drains so that loads to that
   set get in, which limits it to about 0.63 drains per cycle.
-- An AMO's write pass ranks after fills and snoops. A stream of fills and
-  snoops to other lines that delays it past its 28-cycle lock makes it read
-  again, and no bound on the number of such retries has been shown. The
-  other thread's atomics wait for any lock to end, up to 64 cycles each time.
+- The other thread's atomics wait for any lock to end, up to 64 cycles each
+  time.
+- The bound of three reads per AMO is checked by an assertion, but the flood
+  of fills and snoops in `amo_retry_bound_flood` (`make test`, `dv/unit/mem`)
+  never delayed a write pass past its lock, so no retry was seen there.
 - The pipeline protocol model runs atomics on one line only, and neither
   protocol model can show the snoop-wait bound. That bound rests on the
   `tky_amo_sva` checker in simulation.
