@@ -923,6 +923,11 @@ These rules bind both sides. The testbench's L2 model checks the L1 side.
 * An Upgrade whose shared copy was snooped away before the L2 ordered the
   Upgrade is answered with Data.
 * The L1 never makes a response wait on a request or on a snoop.
+* The L1 handles one snoop at a time. While the cache control pipe has no
+  other work, no lock holds the line and ``m_l2_srsp_ready`` is high, it
+  takes each snoop no later than 6 cycles after the one before. Flushing
+  every line that you record for the L1 therefore takes at most 6 cycles a
+  line.
 * A clean line is evicted without a message. The L2 therefore treats a
   ReadShared or ReadUnique from the requester it records as owner as a
   dropped clean copy, recalls nothing and answers from its own data, which

@@ -632,6 +632,7 @@ EVT_RPL_ORDER = 4
 EVT_RPL_LDLD = 5
 EVT_FWD = 6
 EVT_DTLB_MISS = 7
+EVT_LOAD_EARLY = 10
 EVT_SNOOP = 14
 EVT_AMO = 15
 EVT_SC_FAIL = 16
@@ -644,9 +645,10 @@ class EventModel:
 
     Lines are tracked as the L1 would hold them when the L2 grants ReadShared in S and
     ReadUnique in M, with no eviction. DTLB entries are tracked per thread and page, with
-    no capacity limit, so a test must touch fewer pages than the DTLB holds. Events that the
-    stimulus cannot raise (replays, predictions, reclaim) stay at zero; credit cycles are
-    counted by the testbench at the ports.
+    no capacity limit, so a test must touch fewer pages than the DTLB holds. A load marked
+    early enters a load pipe once, while an older store of its thread has no address, and
+    hits. Events that the stimulus cannot raise (replays, predictions, reclaim) stay at zero;
+    credit cycles are counted by the testbench at the ports.
     """
 
     def __init__(self, threads):
@@ -660,8 +662,10 @@ class EventModel:
             self.dtlb.add((tid, va >> 12))
             self.counts[tid][EVT_DTLB_MISS] += 1
 
-    def load(self, tid, va, pa, translated=True, forwarded=False):
+    def load(self, tid, va, pa, translated=True, forwarded=False, early=False):
         self._translate(tid, va, translated)
+        if early:
+            self.counts[tid][EVT_LOAD_EARLY] += 1
         if forwarded:
             self.counts[tid][EVT_FWD] += 1
         elif pa // LINE_BYTES not in self.lines:

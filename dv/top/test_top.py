@@ -27,11 +27,11 @@ TESTS = {
                 "page_cross_second_fault", "dtlb_miss_walks_busy", "sfence_walks_in_flight",
                 "same_asid_two_tables", "committed_store_rob_wrap", "flush_while_other_drains",
                 "store_commit_load_e1", "drain_same_row", "drain_sweep", "reset_mid_traffic", "l2_error_responses",
-                "trace_replay", "throughput", "litmus_message_passing", "litmus_message_passing_fenced",
+                "trace_replay", "throughput", "store_throughput_two_threads", "litmus_message_passing", "litmus_message_passing_fenced",
                 "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
                 "victim_throughput", "victim_throughput_capped", "partition_floor_latency",
-                "partition_floor_raise", "counters_exact", "violation_e1", "violation_e2",
+                "partition_floor_raise", "reclaim_random", "counters_exact", "violation_e1", "violation_e2",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
@@ -66,11 +66,7 @@ LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: it
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
-RECLAIM_ISSUE = ("every thread below its floor gets a credit within 26 cycles and every operation completes, but "
-                 "the flush of the L1 at the end of the test, which snoops the valid lines one at a time, still "
-                 "has lines to go at its limit of 5,000 cycles (118 of them in an earlier run)")
 KNOWN_ISSUES = {
-    ("default", "reclaim_random"): RECLAIM_ISSUE,
     ("default", "lap_fence_block"): LAP_ATOMIC_ISSUE,
 }
 for _build in BUILDS:

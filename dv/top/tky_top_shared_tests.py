@@ -981,6 +981,34 @@ def random_partition(rng, threads):
     return config
 
 
+# Limit the end-of-test flush from the snoop rate. The L1 takes one snoop at a time, and with the
+# control pipe idle and the snoop response channel ready it takes the next one at most 6 cycles after
+# the last (Tokay-LSU interface, Protocol rules). The L2 records every line it granted that the L1 may
+# still hold, clean lines dropped without a message included, and the flush snoops each of them once.
+# The last snoop needs 8 more cycles to be answered.
+SNOOP_PERIOD = 6
+SNOOP_LATENCY = 8
+
+
+async def flush_l1_bounded(env):
+    """Invalidate every line the L2 records for the L1, one snoop each, within SNOOP_PERIOD cycles a line."""
+    owed = [line for line, state in env.l2.directory.items() if state != 0 and line not in env.l2.locked]
+    assert not env.l2.locked and not env.l2.snoop_queue, "L2 busy at the start of the flush"
+    limit = SNOOP_PERIOD * len(owed) + SNOOP_LATENCY
+    env.l2.snoop_queue.extend((1, line, False) for line in owed)
+    start = env.cycle
+    done = 0
+    while done < len(owed) or not env.l2.idle():
+        while done < len(owed) and env.l2.directory.get(owed[done], 0) == 0:
+            done += 1
+        if env.cycle - start > limit:
+            raise AssertionError(f"L1 flush: {len(owed) - done} of {len(owed)} lines left after {limit} cycles")
+        await env.wait_cycles(1)
+    took = env.cycle - start
+    env.log.info(f"L1 flush: {len(owed)} lines recorded at the L2 invalidated in {took} cycles "
+                 f"({took / max(len(owed), 1):.2f} a line), limit {limit}")
+
+
 @cocotb.test()
 async def reclaim_random(dut):
     """Floors and caps change every few hundred cycles while both threads run misses, unresolved stores and
@@ -1043,6 +1071,7 @@ async def reclaim_random(dut):
     await env.run_until_done(max_cycles=40000)
     monitor.running = False
     await apply_partition(env, current, reset_partition(), failures, monitor)
+    await flush_l1_bounded(env)
     await env.finish()
     reclaims = sum(1 for _, _, _, reason in env.flushes if reason == "replay")
     env.log.info(f"{step} partition steps, {writes} writes ({refusals} refused), {reclaims} replay flushes, "
@@ -1213,6 +1242,20 @@ async def counters_exact(dut):
         env.core.hold_commit[tid] = False
         env.core.append_fences()
         await env.run_until_done(max_cycles=4000)
+
+    # Issue loads of lines the L1 holds behind stores of other lines whose addresses come late. Each
+    # pair has new PCs, so no prediction holds the load back once it has one.
+    for k in range(4):
+        programs = []
+        for tid in range(env.threads):
+            page = k % pages
+            store_va = COUNTER_VA + 0x1000 * page + 0x40 * page + 0x400 + 0x18
+            load_va = COUNTER_VA + 0x1000 * ((page + 1) % pages) + 0x40 * ((page + 1) % pages) + 0x20
+            programs.append([ProgOp("store", store_va, 8, data=0xE0 + k, addr_delay=40, data_delay=0, pc=next(pc)),
+                             ProgOp("load", load_va, 8, delay=0, pc=next(pc))])
+            events.store(tid, store_va, pa_of(tid, store_va))
+            events.load(tid, load_va, pa_of(tid, load_va), early=True)
+        await run_program_keep(env, programs, max_cycles=4000)
 
     # Snoop lines that the threads hold in M, one at a time
     for page in range(pages):

@@ -715,6 +715,49 @@ async def throughput(dut):
 
 
 @cocotb.test()
+async def store_throughput_two_threads(dut):
+    """Stores per cycle of two interleaved streams that never coalesce, against the single-thread target."""
+    assert THREADS == 2, "needs the two-thread build"
+    core_cfg = CoreConfig(seed=SEED + 29, operand_delay=(0, 0), max_inflight=120)
+    env = TopEnv(dut, threads=2, seed=SEED + 29, core_cfg=core_cfg, max_cycles=40000)
+    bare_setup(env)
+    await env.start()
+
+    # Own sixteen lines per thread, so every drain hits a line in M
+    bases = [PRIVATE_PA[tid] + 0x8000 for tid in range(2)]
+    for tid in range(2):
+        env.core.load_program(tid, [ProgOp("store", bases[tid] + 64 * line, 8, data=line) for line in range(16)])
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=4000)
+    env.log.info(f"store streams: lines owned at cycle {env.cycle}")
+
+    # Step each thread through its lines, so no store finds its line in the youngest CSB entry
+    count = 1500
+    stores_before = len(env.core.stc_log)
+    start = env.cycle
+    for tid in range(2):
+        env.core.load_program(tid, [
+            ProgOp("store", bases[tid] + 64 * (index % 16) + 8 * ((index // 16) % 8), 8,
+                   data=(tid << 32) | index, addr_delay=0, data_delay=0)
+            for index in range(count)])
+    await env.run_until_done(max_cycles=20000)
+    cycles = env.cycle - start
+    log = env.core.stc_log[stores_before:]
+    stores = len(log)
+    per_thread = [sum(1 for entry in log if entry[1] == tid) for tid in range(2)]
+    completions = sorted(entry[0] for entry in log)
+    low, high = completions[len(completions) // 10], completions[9 * len(completions) // 10]
+    middle = sum(low <= cycle < high for cycle in completions)
+    env.log.info(f"store streams: {stores} stores ({per_thread[0]} and {per_thread[1]}) in {cycles} cycles, "
+                 f"{stores / cycles:.2f} per cycle, middle 80% {middle / (high - low):.2f} per cycle")
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=4000)
+    await env.finish()
+    assert per_thread == [count, count], f"stores per thread {per_thread}"
+    assert stores / cycles >= 0.9, f"two-thread store throughput {stores / cycles:.2f} below 0.9 per cycle"
+
+
+@cocotb.test()
 async def l2_error_responses(dut):
     """Data with the error flag gives a load an access fault and a drain the sticky store error."""
     bad_load = ERROR_PA

@@ -107,6 +107,8 @@ build unless the row says otherwise.
 | Load-to-use, full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles | `make test` (`dv/top`, `load_to_use`) |
 | Loads per cycle, single-thread L1-resident stream | at least 1.8 | 1.86 | `make test` (`dv/top`, `throughput`) |
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
+| Stores per cycle, two interleaved non-coalescing store streams, both threads together | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`dv/top`, `store_throughput_two_threads`) |
+| End-of-test L1 flush after random partition changes, cycles per line the L2 records | at most 6 | 5.15 (1,140 lines in 5,869 cycles) | `make test` (`dv/top`, `reclaim_random`) |
 | Victim load throughput beside an adversary, share of its solo figure, with both predictors and reclaim, reset partition | at least 40% | 44% (0.870 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | The same with the adversary's LQ cap at 56 | at least 40% | 44% (0.860 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput_capped`) |
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
@@ -186,13 +188,6 @@ Expected failures of `make test`, each listed with its reason in
   on the small build) because no load is launched in it: its loads wait behind fences, SSBD and atomics until
   the core issues them, so the case of a launch held by the block (DR-17)
   is not reached.
-- `reclaim_random` is an expected failure. Its 60 random floor and cap
-  changes under misses, late store addresses and held ownership keep every
-  wait below a floor within 26 cycles and every operation completes, but the
-  flush of the L1 at the end of the test, which snoops the valid lines one
-  at a time, still has lines to go at its limit of 5,000 cycles (118 of them
-  in an earlier run). Whether the limit is too short for a full cache or the
-  snoops are slower than they should be has not been found.
 - `alias_traces` on both builds misses the early-issue target (below).
 
 Features not built:
@@ -256,8 +251,6 @@ Targets and checks not met:
   been placed and routed: a layout of `tky_l1_data` stopped at power-grid
   generation.
 - Coverage is not measured yet.
-- Store throughput with two interleaved threads, the second half of the DR-7
-  check, has not been measured.
 - Of the 54 mutants, 40 are killed by their catching tests, one is proved
   equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
   reason (`dv/mutants/waivers.tsv`) and eleven survive
@@ -269,10 +262,11 @@ Targets and checks not met:
 
 Weaknesses found:
 
-- `counters_exact` checks every counter, but its accesses raise no early
-  load, replay, predicted launch or misprediction, so counters 4, 5, 8, 10,
-  12 and 13 are only checked to stay at zero there. Counter 10 was
-  connected last and no test checks a non-zero count of it.
+- `counters_exact` checks a non-zero count of counter 10 (early loads), but
+  its accesses raise no replay, predicted launch or misprediction, so
+  counters 4, 5, 8, 12 and 13 are only checked to stay at zero there. The
+  event model has no rule yet for how often a replayed load completes,
+  forwards or is held, which a replay would need.
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
