@@ -169,11 +169,21 @@ event when it has the rl bit.
      - Random legal floors and caps written every 150 to 400 cycles while
        both threads run misses, late store addresses and stores behind held
        ownership misses. A thread below its floor that waits 65 cycles for
-       a credit fails the run at once
+       a credit fails the run at once. The L1 is then flushed with one
+       SnoopInvalidate for each line the L2 records, within 6 cycles a line
    * - ``counters_exact``
      - Accesses run one at a time where the count depends on order, then
-       back-to-back hits, forwards from held stores and snoops, with every
-       counter of every thread against the counts of the reference model
+       back-to-back hits, forwards from held stores, early loads behind
+       late store addresses and snoops, with every counter of every thread
+       against the counts of the reference model
+   * - ``counters_order_replay``
+     - Loads issued at once behind a store to the same word whose address
+       comes late, with commits held. Each load is early, is replayed for the
+       order violation and forwards when it runs again, and every counter is
+       compared with the reference model
+   * - ``store_throughput_two_threads``
+     - Both threads step through sixteen owned lines each, so no store
+       coalesces. Together they must complete at least 0.9 stores per cycle
    * - ``controls_effect``
      - An LQ cap bounds the entries a thread holds, partition writes under
        traffic are accepted or refused by the rules, SSBD holds loads behind
@@ -184,8 +194,11 @@ The reference model's counts assume that the L2 grants ReadShared in S,
 that a load joining no MSHR counts one miss, that a store drain to a line
 not held in M counts one ownership request, and that a DTLB miss counts
 once per access of a thread to a page not yet in the DTLB, stores included.
-Every PC is used once, so no prediction forms, and the replay, prediction
-and reclaim counters must stay at zero. The cycles without a load or store
+Every PC is used once, so no prediction forms before a violation. A load
+issued while an older store of its thread has no address counts once as
+early, and a load run again after its replay counts a second completion.
+The address-replay, load-load, prediction and reclaim counters must stay at
+zero. The cycles without a load or store
 credit are counted at the credit ports, and a counter must equal that count
 as it stood in one of the four cycles before its low word was read. AMOs
 and failed SCs are counted last, after the other counters are compared,

@@ -691,6 +691,9 @@ class EventModel:
     def amo(self, tid):
         self.counts[tid][EVT_AMO] += 1
 
+    def order_replay(self, tid):
+        self.counts[tid][EVT_RPL_ORDER] += 1
+
     def sc(self, tid, failed):
         self.counts[tid][EVT_SC_FAIL] += int(failed)
 

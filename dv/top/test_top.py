@@ -66,7 +66,12 @@ LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: it
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
+HELD_ISSUE = ("counter 11 counts each load that runs again after its order replay as held by the dependence "
+              "predictor, 4 per thread, although every older store address is known when it runs again, and the "
+              "model counts no hold; every other counter matches")
 KNOWN_ISSUES = {
+    ("default", "counters_order_replay"): HELD_ISSUE,
+    ("small", "counters_order_replay"): HELD_ISSUE,
     ("default", "lap_fence_block"): LAP_ATOMIC_ISSUE,
 }
 for _build in BUILDS:

@@ -1308,6 +1308,64 @@ async def counters_exact(dut):
     assert not failures, failures[0]
 
 
+@cocotb.test()
+async def counters_order_replay(dut):
+    """Order-violation replays and their loads' early issue, forwarding and completions counted exactly."""
+    core_cfg = CoreConfig(seed=SEED + 179, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED + 179, core_cfg=core_cfg, max_cycles=40000)
+    bare_setup(env)
+    credits = CreditWatch(env)
+    cocotb.start_soon(credits.run())
+    await env.start()
+    watch = ReplayWatch(env)
+    cocotb.start_soon(watch.run())
+    events = EventModel(env.threads)
+    pc = iter(range(0x30_0000, 0x40_0000, 4))
+
+    # Own the lines first, so that every later access hits
+    words = [[PRIVATE_PA[tid] + 0x6000 + 0x40 * k + 8 * k for k in range(4)] for tid in range(env.threads)]
+    await run_program_keep(env, [[ProgOp("store", va, 8, data=va, pc=next(pc)) for va in words[tid]]
+                                 for tid in range(env.threads)])
+    for tid in range(env.threads):
+        for va in words[tid]:
+            events.store(tid, va, va, translated=False)
+
+    # Load each word at once behind a store to it whose address comes late, with commits held so that
+    # the load run again after its replay forwards from the store. Every pair has new PCs.
+    for k in range(4):
+        for tid in range(env.threads):
+            va = words[tid][k]
+            env.core.hold_commit[tid] = True
+            env.core.load_program(tid, [
+                ProgOp("store", va, 8, data=0x5A00 + 16 * k + tid, addr_delay=40, data_delay=0, pc=next(pc)),
+                ProgOp("load", va, 8, delay=0, pc=next(pc))])
+            events.store(tid, va, va, translated=False)
+            events.load(tid, va, va, translated=False, early=True)
+            events.order_replay(tid)
+            events.load(tid, va, va, translated=False, forwarded=True)
+        for _ in range(400):
+            await env.wait_cycles(1)
+            if all(watch.count(tid, 0) == k + 1 for tid in range(env.threads)):
+                break
+        await env.wait_cycles(40)
+        for tid in range(env.threads):
+            env.core.hold_commit[tid] = False
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=4000)
+        env.log.info(f"round {k}: order replays {[watch.count(tid, 0) for tid in range(env.threads)]}")
+
+    watch.running = False
+    failures = await compare_counters(env, events, credits, "order replays")
+    credits.running = False
+    for tid in range(env.threads):
+        if watch.count(tid, 0) != 4:
+            failures.append(f"thread {tid}: {watch.count(tid, 0)} order replays at the port, 4 expected")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
 # Controls
 
 class ReplayWatch:
