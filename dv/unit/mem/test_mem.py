@@ -795,7 +795,7 @@ async def amo_retry_bound_flood(dut):
     """AMOs on both threads while fills and snoops to other lines of their set flood the control pipe."""
     amo_set = 40
     snoop_lines = [line_of(amo_set, t) for t in range(0x10, 0x14)]
-    env = await setup(dut, seed=9, latency=(1, 2), snoop_rate=0.5, snoop_lines=snoop_lines, max_snoops=4)
+    env = await setup(dut, seed=9, latency=(1, 1), snoop_rate=0.9, snoop_lines=snoop_lines, max_snoops=4)
     amo_lines = [line_of(amo_set, 0x1), line_of(amo_set, 0x2)]
     miss_lines = [line_of(amo_set, t) for t in range(0x20, 0xA0)]
 
@@ -817,7 +817,7 @@ async def amo_retry_bound_flood(dut):
                            env.rng.randrange(9), env.rng.getrandbits(64))
         for _pipe in range(2):
             if len(env.ready_loads) < 16:
-                env.load(env.rng.randrange(2), env.rng.choice(miss_lines))
+                env.load(env.rng.randrange(2), env.rng.choice(miss_lines + snoop_lines))
         await RisingEdge(dut.clk)
         if env.errors:
             env.check()
