@@ -178,9 +178,10 @@ module tky_l1_ctrl_arb #(
   assign drain_any = |drain_ok;
   assign drain_priority_any = |drain_priority_ok;
 
-  // Fill first, then a priority drain or an atomic whose ownership fill has landed, in the
-  // order their fills landed, then snoop, atomic, eviction and drain. The grant ack of each
-  // held line waits for its user, so neither may pass the other indefinitely.
+  // Fill first, then an atomic that had to read again, then a priority drain or an atomic whose
+  // ownership fill has landed, in the order their fills landed, then snoop, atomic, eviction and
+  // drain. The grant ack of each held line waits for its user, so neither may pass the other
+  // indefinitely.
   assign atom_first = atom_ok & (atom_urgent | (atom_held & ~(drain_priority_any & drain_first_reg)));
   assign pick_fill = fill_ok;
   assign pick_drain = ~pick_fill & ~atom_first &
