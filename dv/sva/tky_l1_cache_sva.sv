@@ -25,9 +25,9 @@ module tky_l1_cache_sva (
 
   // Acks owed, with the cycle of their install or errored response
   reg  [31:0] now_reg;
-  reg         owed_reg     [0:SLOTS-1];
-  reg         installed_reg[0:SLOTS-1];
-  reg  [31:0] stamp_reg    [0:SLOTS-1];
+  reg         owed_reg                                      [0:SLOTS-1];
+  reg         installed_reg                                 [0:SLOTS-1];
+  reg  [31:0] stamp_reg                                     [0:SLOTS-1];
   wire        gack_take = m_l2_gack_valid & m_l2_gack_ready;
 
   initial reset_seen = 1'b0;
@@ -80,7 +80,10 @@ module tky_l1_cache_sva (
       assert property (@(posedge clk) disable iff (!checks_on)
           m_l2_gack_valid && owed_reg[entry] && (m_l2_gack_id != entry) |->
           stamp_reg[entry] > stamp_reg[m_l2_gack_id])
-      else $error("grant ack of MSHR %0d offered ahead of the older one of MSHR %0d", m_l2_gack_id, entry);
+      else
+        $error(
+            "grant ack of MSHR %0d offered ahead of the older one of MSHR %0d", m_l2_gack_id, entry
+        );
 
       // Keep the port busy once an install is 16 cycles old, whatever the L2's ready does
       a_gack_bound :

@@ -82,7 +82,9 @@ module tky_mshr_sva #(
   // A refused eviction is offered again, and only once the buffer has room
   a_evict_refused_again :
   assert property (@(posedge clk) disable iff (!checks_on)
-      evict_done_valid && !evict_done_ok |=> state_reg[$past(evict_done_idx)] == `TKY_MSHR_EVICT);
+      evict_done_valid && !evict_done_ok |=> state_reg[$past(
+      evict_done_idx
+  )] == `TKY_MSHR_EVICT);
   a_evict_dirty_room :
   assert property (@(posedge clk) disable iff (!checks_on)
       evict_take && dirty_reg[evict_idx] |-> !(&wbb_valid));
