@@ -310,6 +310,13 @@ Weaknesses found:
   set get in, which limits it to about 0.63 drains per cycle.
 - The other thread's atomics wait for any lock to end, up to 64 cycles each
   time.
+- Grant acks leave in install order, so a line whose waiter has used it
+  keeps its MSHR until the older installs have sent their acks, up to 16
+  cycles more.
+- A dirty victim that finds the write-back buffer full takes one pass
+  through the control pipe before its MSHR waits for a free entry.
+- No event counter counts the dependence predictor's periodic clears, so its
+  clear pulse stays waived in `rtl/lint_waivers.vlt`.
 - The bound of three reads per AMO is checked by an assertion, but the flood
   of fills and snoops in `amo_retry_bound_flood` (`make test`, `dv/unit/mem`)
   never delayed a write pass past its lock, so no retry was seen there.
