@@ -181,6 +181,11 @@ event when it has the rl bit.
        comes late, with commits held. Each load is early, is replayed for the
        order violation and forwards when it runs again, and every counter is
        compared with the reference model
+   * - ``counters_ldld_replay``
+     - A younger load returns its data, a SnoopInvalidate rewrites the line,
+       then the older load to the same word issues. Each younger load is
+       replayed for load-load order, and every counter is compared with the
+       reference model
    * - ``store_throughput_two_threads``
      - Both threads step through sixteen owned lines each, so no store
        coalesces. Together they must complete at least 0.9 stores per cycle
@@ -197,8 +202,9 @@ once per access of a thread to a page not yet in the DTLB, stores included.
 Every PC is used once, so no prediction forms before a violation. A load
 issued while an older store of its thread has no address counts once as
 early, and a load run again after its replay counts a second completion.
-The address-replay, load-load, prediction and reclaim counters must stay at
-zero. The cycles without a load or store
+A load run again after a load-load replay counts the same way, and of the
+runs after the snoop only the first misses. The address-replay, prediction
+and reclaim counters must stay at zero. The cycles without a load or store
 credit are counted at the credit ports, and a counter must equal that count
 as it stood in one of the four cycles before its low word was read. AMOs
 and failed SCs are counted last, after the other counters are compared,

@@ -694,6 +694,9 @@ class EventModel:
     def order_replay(self, tid):
         self.counts[tid][EVT_RPL_ORDER] += 1
 
+    def ldld_replay(self, tid):
+        self.counts[tid][EVT_RPL_LDLD] += 1
+
     def sc(self, tid, failed):
         self.counts[tid][EVT_SC_FAIL] += int(failed)
 

@@ -1366,6 +1366,62 @@ async def counters_order_replay(dut):
     assert not failures, failures[0]
 
 
+@cocotb.test()
+async def counters_ldld_replay(dut):
+    """Load-load order replays after a snoop between a younger load's data and its older load, counted
+    exactly with the misses and completions they cause."""
+    core_cfg = CoreConfig(seed=SEED + 181, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED + 181, core_cfg=core_cfg, max_cycles=40000)
+    bare_setup(env)
+    credits = CreditWatch(env)
+    cocotb.start_soon(credits.run())
+    await env.start()
+    watch = ReplayWatch(env)
+    cocotb.start_soon(watch.run())
+    events = EventModel(env.threads)
+    pc = iter(range(0x40_0000, 0x50_0000, 4))
+    rounds = 4
+    for index in range(rounds * env.threads):
+        tid = index % env.threads
+        x = ORDER_PA + 0x20_0000 + 0x200 * index + 8 * (index % 8)
+        await run_program_keep(env, [[] for _ in range(tid)] + [[ProgOp("load", x, 8, pc=next(pc))]])
+        events.load(tid, x, x, translated=False)
+
+        # Return the younger load's data, then invalidate and rewrite the line before the older load issues
+        older = ProgOp("load", x, 8, delay=400, pc=next(pc))
+        younger = ProgOp("load", x, 8, delay=0, pc=next(pc))
+        env.core.load_program(tid, [older, younger])
+        first_write = len(env.l2.writes)
+        for _ in range(300):
+            await env.wait_cycles(1)
+            slot = next((s for s in env.core.inflight[tid] if s.prog is younger), None)
+            if slot is not None and slot.result is not None:
+                break
+        env.l2.ext_store(x // 64, {x % 64 + k: 0xC0 + k for k in range(8)})
+        await wait_ext_write(env, x // 64, first_write)
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=4000)
+
+        # The younger load hit, was replayed and ran again; one of the two runs after the snoop missed
+        events.load(tid, x, x, translated=False)
+        events.snoop(x // 64, invalidate=True)
+        events.ldld_replay(tid)
+        events.load(tid, x, x, translated=False)
+        events.load(tid, x, x, translated=False)
+        env.log.info(f"round {index} thread {tid}: load-load replays {watch.count(tid, 1)}")
+
+    watch.running = False
+    failures = await compare_counters(env, events, credits, "load-load replays")
+    credits.running = False
+    for tid in range(env.threads):
+        if watch.count(tid, 1) != rounds:
+            failures.append(f"thread {tid}: {watch.count(tid, 1)} load-load replays at the port, {rounds} expected")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
 # Controls
 
 class ReplayWatch:

@@ -269,11 +269,13 @@ Targets and checks not met:
 
 Weaknesses found:
 
-- `counters_exact` checks a non-zero count of counter 10 (early loads), but
-  its accesses raise no replay, predicted launch or misprediction, so
-  counters 4, 5, 8, 12 and 13 are only checked to stay at zero there. The
-  event model has no rule yet for how often a replayed load completes,
-  forwards or is held, which a replay would need.
+- Counters 4 (order replays), 5 (load-load replays) and 10 (early loads)
+  are checked at non-zero counts against the event model by
+  `counters_order_replay`, `counters_ldld_replay` and `counters_exact`, but
+  no test raises an address replay, a predicted launch or a misprediction
+  with counts from the model, so counters 8, 12 and 13 are only checked to
+  stay at zero. The model has no rule for the load-address predictor's
+  launches yet.
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
