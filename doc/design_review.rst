@@ -100,8 +100,8 @@ covers it and says plainly where that has not been run yet.
      - Drains do not interlock with drains, and the CSB has six entries per
        thread.
      - The top-level ``throughput`` test measures 0.93 stores per cycle on a
-       single-thread stream. A stream of two interleaved threads has not
-       been measured.
+       single-thread stream, and ``store_throughput_two_threads`` 1.00 on two
+       interleaved non-coalescing streams together.
    * - DR-8
      - With every line dirty and the L2 stalling requests, a fill could not
        install without a write-back buffer entry, so a response waited on a
