@@ -78,9 +78,9 @@ covers it and says plainly where that has not been run yet.
        not installed and its loads take access faults.
      - Memory-side tests ``dr5_snoop_storm_oldest_load``,
        ``dr5_error_responses``, ``dr5_upgrade_then_snoop``,
-       ``grant_ack_hold_bound`` and ``held_drain_vs_snoop_storm``, the
-       top-level ``l2_error_responses`` and the Rumur message model. All
-       pass.
+       ``grant_ack_hold_bound``, ``grant_ack_bound_ready_low`` and
+       ``held_drain_vs_snoop_storm``, the top-level ``l2_error_responses``
+       and the Rumur message model. All pass.
    * - DR-6
      - E2 held the PPN fan-out, a 44-bit compare, a 48-entry age-matrix pick,
        a one-hot select and the coverage check in series, about 28 gate levels
@@ -108,9 +108,10 @@ covers it and says plainly where that has not been run yet.
        request.
      - Hang
      - Victims are evicted when the MSHR is allocated, and the read request
-       waits for a buffer entry.
-     - Memory-side test ``dr8_dirty_cache_stalled_requests`` and the
-       memory smoke test ``dirty_set_stalled_requests``. Both pass.
+       waits for a buffer entry. Only a dirty victim needs one.
+     - Memory-side tests ``dr8_dirty_cache_stalled_requests`` and
+       ``clean_victim_full_buffer`` and the memory smoke test
+       ``dirty_set_stalled_requests``. All pass.
    * - DR-9
      - A thread's SQ entries could all be committed stores stuck behind an
        ownership miss, so a reclaim freed nothing and a floor raise waited on
