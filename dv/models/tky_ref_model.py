@@ -647,8 +647,11 @@ class EventModel:
     ReadUnique in M, with no eviction. DTLB entries are tracked per thread and page, with
     no capacity limit, so a test must touch fewer pages than the DTLB holds. A load marked
     early enters a load pipe once, while an older store of its thread has no address, and
-    hits. Events that the stimulus cannot raise (replays, predictions, reclaim) stay at zero;
-    credit cycles are counted by the testbench at the ports.
+    hits. A load counts as held only when its prediction names an older in-flight store of
+    its set or makes it wait for every older store, so a load run again after its order
+    replay, whose store joined no set, is not held. Events that the stimulus cannot raise
+    (address replays, predictions, reclaim) stay at zero; credit cycles are counted by the
+    testbench at the ports.
     """
 
     def __init__(self, threads):

@@ -31,7 +31,7 @@ TESTS = {
                 "litmus_store_buffering", "litmus_store_buffering_fenced", "litmus_same_address_loads",
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
                 "victim_throughput", "victim_throughput_capped", "partition_floor_latency",
-                "partition_floor_raise", "reclaim_random", "counters_exact", "counters_ldld_replay", "violation_e1", "violation_e2",
+                "partition_floor_raise", "reclaim_random", "counters_exact", "counters_ldld_replay", "counters_order_replay", "violation_e1", "violation_e2",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
@@ -42,7 +42,7 @@ TESTS = {
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
                 "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
                 "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context"],
-    "small": ["smoke", "counters_exact", "counters_ldld_replay", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
+    "small": ["smoke", "counters_exact", "counters_ldld_replay", "counters_order_replay", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
@@ -66,12 +66,7 @@ LAP_ATOMIC_ISSUE = ("no load is launched on a predicted address in this test: it
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
-HELD_ISSUE = ("counter 11 counts each load that runs again after its order replay as held by the dependence "
-              "predictor, 4 per thread, although every older store address is known when it runs again, and the "
-              "model counts no hold; every other counter matches")
 KNOWN_ISSUES = {
-    ("default", "counters_order_replay"): HELD_ISSUE,
-    ("small", "counters_order_replay"): HELD_ISSUE,
     ("default", "lap_fence_block"): LAP_ATOMIC_ISSUE,
 }
 for _build in BUILDS:

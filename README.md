@@ -189,13 +189,6 @@ Expected failures of `make test`, each listed with its reason in
   the core issues them, so the case of a launch held by the block (DR-17)
   is not reached.
 - `alias_traces` on both builds misses the early-issue target (below).
-- `counters_order_replay` is an expected failure on both builds. Every
-  counter matches the reference model, order replays, early loads and
-  forwards included, except counter 11 (`LOAD_HELD`): the load that runs
-  again after its order replay counts as held by the dependence predictor,
-  although every older store address is known by then, while the model
-  counts no hold. Whether a prediction that names only stores with known
-  addresses holds a load back is not settled.
 
 Features not built:
 
