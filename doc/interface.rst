@@ -493,6 +493,13 @@ after the snoop (AMO). An AMO whose lock ran out before its write pass also
 reads again, so its write is always atomic. A locked line is marked M, so a
 line that an LR obtained by Upgrade is answered as M to a later snoop.
 
+An AMO that has read again for that reason goes ahead of snoops, store
+drains and evictions in the cache control pipe until it completes, and while
+it waits no snoop, eviction or drain to its set enters the pipe. Only fills
+already requested for that set can then hold it back, and at most seven can
+be outstanding. Unless a snoop or an eviction takes its line, an AMO
+therefore reads its line at most three times.
+
 Each thread has one reservation. LR sets it on its line. It is cleared by
 the thread's SC, by a snoop that finds the line (SnoopShared included), by
 an eviction of the line, and by a drain, AMO or successful SC of the other
@@ -887,9 +894,13 @@ These rules bind both sides. The testbench's L2 model checks the L1 side.
 * The L2 sends no snoop for a line between its Data or UpgradeAck and the
   matching grant ack, and keeps at most one snoop per line outstanding.
 * The L1 holds a grant ack until a load or store drain of the MSHR's thread
-  has used the line, and offers it no later than 16 cycles after the line is
-  installed, provided the L2 has taken the earlier grant acks. A line that
-  other cores keep writing therefore still serves its waiter.
+  has used the line, and for at most 16 cycles after the install. A line
+  that other cores keep writing therefore still serves its waiter.
+* Grant acks are offered in the order of the installs and errored responses
+  they answer. An ack is offered no later than 16 cycles after its install,
+  or, when the L2 has not yet taken an older ack by then, in the cycle after
+  it takes the last of them. This holds however long you hold
+  ``m_l2_gack_ready`` low.
 * A snoop that finds the line only in the write-back buffer is answered with
   the buffer's data. The L2 treats the WriteBack of that line that follows as
   stale and drops its data, and still answers it with WriteBackAck.
@@ -898,6 +909,11 @@ These rules bind both sides. The testbench's L2 model checks the L1 side.
 * An Upgrade whose shared copy was snooped away before the L2 ordered the
   Upgrade is answered with Data.
 * The L1 never makes a response wait on a request or on a snoop.
+* The L1 handles one snoop at a time. While the cache control pipe has no
+  other work, no lock holds the line and ``m_l2_srsp_ready`` is high, it
+  takes each snoop no later than 6 cycles after the one before. Flushing
+  every line that you record for the L1 therefore takes at most 6 cycles a
+  line.
 * A clean line is evicted without a message. The L2 therefore treats a
   ReadShared or ReadUnique from the requester it records as owner as a
   dropped clean copy, recalls nothing and answers from its own data, which

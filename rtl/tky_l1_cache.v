@@ -182,6 +182,7 @@ module tky_l1_cache #(
   wire                                         evict_valid;
   wire [                  `TKY_MSHR_IDX_W-1:0] evict_idx;
   wire [                 `TKY_LINE_ADDR_W-1:0] evict_line;
+  wire                                         evict_dirty;
   wire                                         evict_take;
   wire                                         evict_done_valid;
   wire [                  `TKY_MSHR_IDX_W-1:0] evict_done_idx;
@@ -249,6 +250,7 @@ module tky_l1_cache #(
   wire [                 `TKY_LINE_ADDR_W-1:0] atom_line;
   wire [                     `TKY_APASS_W-1:0] atom_pass;
   wire                                         atom_held;
+  wire                                         atom_urgent;
   wire                                         atom_take;
   wire                                         lock_valid;
   wire [                       `TKY_TID_W-1:0] lock_tid;
@@ -354,6 +356,7 @@ module tky_l1_cache #(
       .evict_valid           (evict_valid),
       .evict_idx             (evict_idx),
       .evict_line            (evict_line),
+      .evict_dirty           (evict_dirty),
       .evict_take            (evict_take),
       .wbb_free_count        (wbb_free_count),
       .drain_valid           (drain_valid),
@@ -367,6 +370,7 @@ module tky_l1_cache #(
       .atom_line             (atom_line),
       .atom_pass             (atom_pass),
       .atom_held             (atom_held),
+      .atom_urgent           (atom_urgent),
       .atom_take             (atom_take),
       .lock_valid            (lock_valid),
       .lock_tid              (lock_tid),
@@ -493,6 +497,7 @@ module tky_l1_cache #(
       .evict_valid        (evict_valid),
       .evict_idx          (evict_idx),
       .evict_line         (evict_line),
+      .evict_dirty        (evict_dirty),
       .evict_take         (evict_take),
       .evict_done_valid   (evict_done_valid),
       .evict_done_idx     (evict_done_idx),
@@ -643,6 +648,7 @@ module tky_l1_cache #(
       .atom_line      (atom_line),
       .atom_pass      (atom_pass),
       .atom_held      (atom_held),
+      .atom_urgent    (atom_urgent),
       .atom_take      (atom_take),
       .snoop_valid    (snoop_valid),
       .snoop_line     (snoop_line),

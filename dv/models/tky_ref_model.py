@@ -642,6 +642,7 @@ EVT_RPL_ORDER = 4
 EVT_RPL_LDLD = 5
 EVT_FWD = 6
 EVT_DTLB_MISS = 7
+EVT_LOAD_EARLY = 10
 EVT_SNOOP = 14
 EVT_AMO = 15
 EVT_SC_FAIL = 16
@@ -654,9 +655,13 @@ class EventModel:
 
     Lines are tracked as the L1 would hold them when the L2 grants ReadShared in S and
     ReadUnique in M, with no eviction. DTLB entries are tracked per thread and page, with
-    no capacity limit, so a test must touch fewer pages than the DTLB holds. Events that the
-    stimulus cannot raise (replays, predictions, reclaim) stay at zero; credit cycles are
-    counted by the testbench at the ports.
+    no capacity limit, so a test must touch fewer pages than the DTLB holds. A load marked
+    early enters a load pipe once, while an older store of its thread has no address, and
+    hits. A load counts as held only when its prediction names an older in-flight store of
+    its set or makes it wait for every older store, so a load run again after its order
+    replay, whose store joined no set, is not held. Events that the stimulus cannot raise
+    (address replays, predictions, reclaim) stay at zero; credit cycles are counted by the
+    testbench at the ports.
     """
 
     def __init__(self, threads):
@@ -670,8 +675,10 @@ class EventModel:
             self.dtlb.add((tid, va >> 12))
             self.counts[tid][EVT_DTLB_MISS] += 1
 
-    def load(self, tid, va, pa, translated=True, forwarded=False):
+    def load(self, tid, va, pa, translated=True, forwarded=False, early=False):
         self._translate(tid, va, translated)
+        if early:
+            self.counts[tid][EVT_LOAD_EARLY] += 1
         if forwarded:
             self.counts[tid][EVT_FWD] += 1
         elif pa // LINE_BYTES not in self.lines:
@@ -696,6 +703,12 @@ class EventModel:
 
     def amo(self, tid):
         self.counts[tid][EVT_AMO] += 1
+
+    def order_replay(self, tid):
+        self.counts[tid][EVT_RPL_ORDER] += 1
+
+    def ldld_replay(self, tid):
+        self.counts[tid][EVT_RPL_LDLD] += 1
 
     def sc(self, tid, failed):
         self.counts[tid][EVT_SC_FAIL] += int(failed)

@@ -32,6 +32,7 @@ TESTS = {
                 "same_address_loads_current", "registers_reset", "registers_refused", "sticky_store_error",
                 "victim_throughput", "victim_throughput_capped", "partition_floor_latency",
                 "partition_floor_raise", "counters_exact", "violation_e1", "violation_e2",
+                "reclaim_random", "counters_ldld_replay", "counters_order_replay", "store_throughput_two_threads",
                 "violation_e3", "violation_wb", "violation_lq", "violation_committed_source_wrap",
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
@@ -45,6 +46,7 @@ TESTS = {
                 "lap_dependent_loop", "lap_pointer_mp_drain", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction",
                 "ldld_other_line_miss", "ldld_unknown_address"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
+              "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
               "sticky_store_error", "violation_e1", "violation_e2", "violation_e3", "violation_wb",
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
@@ -69,11 +71,7 @@ ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a rea
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
-RECLAIM_ISSUE = ("every thread below its floor gets a credit within 26 cycles and every operation completes, but "
-                 "the flush of the L1 at the end of the test, which snoops the valid lines one at a time, still "
-                 "has lines to go at its limit of 5,000 cycles (118 of them in an earlier run)")
 KNOWN_ISSUES = {
-    ("default", "reclaim_random"): RECLAIM_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})

@@ -981,6 +981,34 @@ def random_partition(rng, threads):
     return config
 
 
+# Limit the end-of-test flush from the snoop rate. The L1 takes one snoop at a time, and with the
+# control pipe idle and the snoop response channel ready it takes the next one at most 6 cycles after
+# the last (Tokay-LSU interface, Protocol rules). The L2 records every line it granted that the L1 may
+# still hold, clean lines dropped without a message included, and the flush snoops each of them once.
+# The last snoop needs 8 more cycles to be answered.
+SNOOP_PERIOD = 6
+SNOOP_LATENCY = 8
+
+
+async def flush_l1_bounded(env):
+    """Invalidate every line the L2 records for the L1, one snoop each, within SNOOP_PERIOD cycles a line."""
+    owed = [line for line, state in env.l2.directory.items() if state != 0 and line not in env.l2.locked]
+    assert not env.l2.locked and not env.l2.snoop_queue, "L2 busy at the start of the flush"
+    limit = SNOOP_PERIOD * len(owed) + SNOOP_LATENCY
+    env.l2.snoop_queue.extend((1, line, False) for line in owed)
+    start = env.cycle
+    done = 0
+    while done < len(owed) or not env.l2.idle():
+        while done < len(owed) and env.l2.directory.get(owed[done], 0) == 0:
+            done += 1
+        if env.cycle - start > limit:
+            raise AssertionError(f"L1 flush: {len(owed) - done} of {len(owed)} lines left after {limit} cycles")
+        await env.wait_cycles(1)
+    took = env.cycle - start
+    env.log.info(f"L1 flush: {len(owed)} lines recorded at the L2 invalidated in {took} cycles "
+                 f"({took / max(len(owed), 1):.2f} a line), limit {limit}")
+
+
 @cocotb.test()
 async def reclaim_random(dut):
     """Floors and caps change every few hundred cycles while both threads run misses, unresolved stores and
@@ -1043,6 +1071,7 @@ async def reclaim_random(dut):
     await env.run_until_done(max_cycles=40000)
     monitor.running = False
     await apply_partition(env, current, reset_partition(), failures, monitor)
+    await flush_l1_bounded(env)
     await env.finish()
     reclaims = sum(1 for _, _, _, reason in env.flushes if reason == "replay")
     env.log.info(f"{step} partition steps, {writes} writes ({refusals} refused), {reclaims} replay flushes, "
@@ -1214,6 +1243,20 @@ async def counters_exact(dut):
         env.core.append_fences()
         await env.run_until_done(max_cycles=4000)
 
+    # Issue loads of lines the L1 holds behind stores of other lines whose addresses come late. Each
+    # pair has new PCs, so no prediction holds the load back once it has one.
+    for k in range(4):
+        programs = []
+        for tid in range(env.threads):
+            page = k % pages
+            store_va = COUNTER_VA + 0x1000 * page + 0x40 * page + 0x400 + 0x18
+            load_va = COUNTER_VA + 0x1000 * ((page + 1) % pages) + 0x40 * ((page + 1) % pages) + 0x20
+            programs.append([ProgOp("store", store_va, 8, data=0xE0 + k, addr_delay=40, data_delay=0, pc=next(pc)),
+                             ProgOp("load", load_va, 8, delay=0, pc=next(pc))])
+            events.store(tid, store_va, pa_of(tid, store_va))
+            events.load(tid, load_va, pa_of(tid, load_va), early=True)
+        await run_program_keep(env, programs, max_cycles=4000)
+
     # Snoop lines that the threads hold in M, one at a time
     for page in range(pages):
         line = pa_of(0, COUNTER_VA + 0x1000 * page + 0x40 * page) // 64
@@ -1259,6 +1302,120 @@ async def counters_exact(dut):
             if value != events.counts[tid][event]:
                 failures.append(line)
     credits.running = False
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+@cocotb.test()
+async def counters_order_replay(dut):
+    """Order-violation replays and their loads' early issue, forwarding and completions counted exactly."""
+    core_cfg = CoreConfig(seed=SEED + 179, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED + 179, core_cfg=core_cfg, max_cycles=40000)
+    bare_setup(env)
+    credits = CreditWatch(env)
+    cocotb.start_soon(credits.run())
+    await env.start()
+    watch = ReplayWatch(env)
+    cocotb.start_soon(watch.run())
+    events = EventModel(env.threads)
+    pc = iter(range(0x30_0000, 0x40_0000, 4))
+
+    # Own the lines first, so that every later access hits
+    words = [[PRIVATE_PA[tid] + 0x6000 + 0x40 * k + 8 * k for k in range(4)] for tid in range(env.threads)]
+    await run_program_keep(env, [[ProgOp("store", va, 8, data=va, pc=next(pc)) for va in words[tid]]
+                                 for tid in range(env.threads)])
+    for tid in range(env.threads):
+        for va in words[tid]:
+            events.store(tid, va, va, translated=False)
+
+    # Load each word at once behind a store to it whose address comes late, with commits held so that
+    # the load run again after its replay forwards from the store. Every pair has new PCs.
+    for k in range(4):
+        for tid in range(env.threads):
+            va = words[tid][k]
+            env.core.hold_commit[tid] = True
+            env.core.load_program(tid, [
+                ProgOp("store", va, 8, data=0x5A00 + 16 * k + tid, addr_delay=40, data_delay=0, pc=next(pc)),
+                ProgOp("load", va, 8, delay=0, pc=next(pc))])
+            events.store(tid, va, va, translated=False)
+            events.load(tid, va, va, translated=False, early=True)
+            events.order_replay(tid)
+            events.load(tid, va, va, translated=False, forwarded=True)
+        for _ in range(400):
+            await env.wait_cycles(1)
+            if all(watch.count(tid, 0) == k + 1 for tid in range(env.threads)):
+                break
+        await env.wait_cycles(40)
+        for tid in range(env.threads):
+            env.core.hold_commit[tid] = False
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=4000)
+        env.log.info(f"round {k}: order replays {[watch.count(tid, 0) for tid in range(env.threads)]}")
+
+    watch.running = False
+    failures = await compare_counters(env, events, credits, "order replays")
+    credits.running = False
+    for tid in range(env.threads):
+        if watch.count(tid, 0) != 4:
+            failures.append(f"thread {tid}: {watch.count(tid, 0)} order replays at the port, 4 expected")
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
+
+
+@cocotb.test()
+async def counters_ldld_replay(dut):
+    """Load-load order replays after a snoop between a younger load's data and its older load, counted
+    exactly with the misses and completions they cause."""
+    core_cfg = CoreConfig(seed=SEED + 181, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED + 181, core_cfg=core_cfg, max_cycles=40000)
+    bare_setup(env)
+    credits = CreditWatch(env)
+    cocotb.start_soon(credits.run())
+    await env.start()
+    watch = ReplayWatch(env)
+    cocotb.start_soon(watch.run())
+    events = EventModel(env.threads)
+    pc = iter(range(0x40_0000, 0x50_0000, 4))
+    rounds = 4
+    for index in range(rounds * env.threads):
+        tid = index % env.threads
+        x = ORDER_PA + 0x20_0000 + 0x200 * index + 8 * (index % 8)
+        await run_program_keep(env, [[] for _ in range(tid)] + [[ProgOp("load", x, 8, pc=next(pc))]])
+        events.load(tid, x, x, translated=False)
+
+        # Return the younger load's data, then invalidate and rewrite the line before the older load issues
+        older = ProgOp("load", x, 8, delay=400, pc=next(pc))
+        younger = ProgOp("load", x, 8, delay=0, pc=next(pc))
+        env.core.load_program(tid, [older, younger])
+        first_write = len(env.l2.writes)
+        for _ in range(300):
+            await env.wait_cycles(1)
+            slot = next((s for s in env.core.inflight[tid] if s.prog is younger), None)
+            if slot is not None and slot.result is not None:
+                break
+        env.l2.ext_store(x // 64, {x % 64 + k: 0xC0 + k for k in range(8)})
+        await wait_ext_write(env, x // 64, first_write)
+        env.core.append_fences()
+        await env.run_until_done(max_cycles=4000)
+
+        # The younger load hit, was replayed and ran again; one of the two runs after the snoop missed
+        events.load(tid, x, x, translated=False)
+        events.snoop(x // 64, invalidate=True)
+        events.ldld_replay(tid)
+        events.load(tid, x, x, translated=False)
+        events.load(tid, x, x, translated=False)
+        env.log.info(f"round {index} thread {tid}: load-load replays {watch.count(tid, 1)}")
+
+    watch.running = False
+    failures = await compare_counters(env, events, credits, "load-load replays")
+    credits.running = False
+    for tid in range(env.threads):
+        if watch.count(tid, 1) != rounds:
+            failures.append(f"thread {tid}: {watch.count(tid, 1)} load-load replays at the port, {rounds} expected")
     await env.finish()
     for text in failures:
         env.log.error(text)

@@ -233,6 +233,41 @@ async def dr8_dirty_cache_stalled_requests(dut):
     await env.final_check(limit=40000)
 
 
+# A clean victim leaves while every write-back buffer entry waits for its ack
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def clean_victim_full_buffer(dut):
+    env = await setup(dut, latency=(2, 6))
+    dirty_sets = [20, 21, 22, 23, 24]
+    clean_set = 30
+    for set_index in dirty_sets:
+        await fill_set(env, set_index, range(8), dirty=True)
+    await fill_set(env, clean_set, range(8))
+    dut._log.info(f"five sets dirty and one clean at cycle {env.cycle}")
+
+    # Fill the buffer with four dirty victims whose acks come late
+    env.l2.cfg.wb_ack_delay = 600
+    for set_index in dirty_sets[:4]:
+        env.load(0, line_of(set_index, 0x80))
+    await env.wait_for(lambda: int(dut.u_wbb.valid_reg.value) == 0xF, 200, "full write-back buffer")
+    full_at = env.cycle
+    dut._log.info(f"write-back buffer full at cycle {full_at}")
+
+    # Miss on a dirty victim, which must wait, and on a clean one, which must not
+    dirty_miss = env.load(1, line_of(dirty_sets[4], 0x80))
+    clean_line = line_of(clean_set, 0x80)
+    clean_miss = env.load(1, clean_line)
+    await env.wait_for(lambda: requests_for(env, clean_line), 60, "read request of the clean-victim miss")
+    sent_at = requests_for(env, clean_line)[0][0]
+    assert int(dut.u_wbb.valid_reg.value) == 0xF, "buffer drained before the clean-victim request"
+    assert not requests_for(env, line_of(dirty_sets[4], 0x80)), "dirty-victim miss sent with a full buffer"
+    dut._log.info(f"clean-victim request {sent_at - full_at} cycles after the buffer filled")
+    await env.wait_for(lambda: clean_miss.state == "done", 100, "clean-victim load")
+    await env.wait_for(lambda: dirty_miss.state == "done", 1000, "dirty-victim load")
+    env.l2.cfg.wb_ack_delay = 0
+    await env.final_check(limit=10000)
+
+
 # Control-pipe fairness: steady drains to one set while a snoop and a fill wait
 
 @cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
@@ -443,6 +478,25 @@ async def grant_ack_hold_bound(dut):
     await random_traffic(env, 1500, lines)
     await env.final_check(limit=10000)
     dut._log.info(f"grant-ack holds after good fills: {sorted(set(env.holds))}")
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def grant_ack_bound_ready_low(dut):
+    snoop_lines = [line_of(s, t) for s in (7, 8) for t in range(4)]
+    env = await setup(dut, seed=4, latency=(2, 10), snoop_rate=0.05, snoop_lines=snoop_lines, gack_bound=400)
+    lines = snoop_lines + [line_of(s, t) for s in (7, 8, 9, 10) for t in range(4, 12)]
+
+    # Hold the L2's ready low for stretches of up to 24 cycles, so acks queue behind the port
+    for phase in range(120):
+        env.l2.cfg.gack_ready = 0.0 if phase % 2 == 0 else 1.0
+        await random_traffic(env, env.rng.randint(8, 24) if phase % 2 == 0 else env.rng.randint(1, 4), lines)
+        if phase % 20 == 0:
+            dut._log.info(f"phase {phase}: {len(env.gacks)} grant acks taken, {len(env.fills)} fills")
+    env.l2.cfg.gack_ready = 1.0
+    await env.final_check(limit=10000)
+    late = [held for held in env.holds if held > 16]
+    dut._log.info(f"{len(env.holds)} grant acks, {len(late)} offered after 16 cycles behind a stalled one")
+    assert late, "no ack waited behind a stalled one, so the stalls did not bite"
 
 
 @cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
@@ -737,6 +791,46 @@ async def atomics_random_with_snoops(dut):
 
 
 @cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def amo_retry_bound_flood(dut):
+    """AMOs on both threads while fills and snoops to other lines of their set flood the control pipe."""
+    amo_set = 40
+    snoop_lines = [line_of(amo_set, t) for t in range(0x10, 0x14)]
+    env = await setup(dut, seed=9, latency=(1, 1), snoop_rate=0.9, snoop_lines=snoop_lines, max_snoops=4)
+    amo_lines = [line_of(amo_set, 0x1), line_of(amo_set, 0x2)]
+    miss_lines = [line_of(amo_set, t) for t in range(0x20, 0xA0)]
+
+    # Count the write passes that came back late
+    retries = [0]
+
+    async def count_retries():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.u_amo.c3_again.value):
+                retries[0] += 1
+
+    cocotb.start_soon(count_retries())
+    for cycle in range(6000):
+        for tid in range(2):
+            if not env.atomics[tid]:
+                env.atomic(tid, SOP_AMO, amo_lines[tid], 8 * env.rng.randrange(8), True,
+                           env.rng.randrange(9), env.rng.getrandbits(64))
+        for _pipe in range(2):
+            if len(env.ready_loads) < 16:
+                env.load(env.rng.randrange(2), env.rng.choice(miss_lines + snoop_lines))
+        await RisingEdge(dut.clk)
+        if env.errors:
+            env.check()
+        if cycle % 1000 == 0:
+            dut._log.info(f"cycle {env.cycle}: {len(env.atomic_done)} atomics, {len(env.fills)} fills, "
+                          f"{len(env.snoop_latency)} snoops, {retries[0]} late write passes")
+    await env.final_check(limit=WATCHDOG)
+    dut._log.info(f"{len(env.atomic_done)} AMOs beside {len(env.fills)} fills and {len(env.snoop_latency)} "
+                  f"snoops, {retries[0]} late write passes")
+    assert len(env.atomic_done) > 50, "too few AMOs completed"
+
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
 async def reset_mid_atomic(dut):
     env = await setup(dut, seed=8, latency=(2, 8), req_ready=0.8)
     lines = [line_of(27, t) for t in range(10)]
@@ -800,7 +894,8 @@ def sources():
                "tky_mshr", "tky_wbb", "tky_l2_if", "tky_amo_alu", "tky_amo"]
     files = [rtl / f"{name}.v" for name in modules + ["tky_l1_cache"]]
     checkers = repo / "dv" / "sva"
-    files += [checkers / f"{name}_sva.sv" for name in modules if (checkers / f"{name}_sva.sv").exists()]
+    files += [checkers / f"{name}_sva.sv" for name in modules + ["tky_l1_cache"]
+              if (checkers / f"{name}_sva.sv").exists()]
     return files
 
 
@@ -816,4 +911,5 @@ def test_mem():
         seed=int(os.environ.get("TKY_SEED", "1")),
         extra_env={"COCOTB_TEST_FILTER": os.environ.get("TKY_MEM_TESTS", "")} if os.environ.get("TKY_MEM_TESTS") else {},
     )
+
 

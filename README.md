@@ -107,6 +107,8 @@ build unless the row says otherwise.
 | Load-to-use, full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles | `make test` (`dv/top`, `load_to_use`) |
 | Loads per cycle, single-thread L1-resident stream | at least 1.8 | 1.86 | `make test` (`dv/top`, `throughput`) |
 | Stores per cycle, same stream | at least 0.9 | 0.93 | `make test` (`dv/top`, `throughput`) |
+| Stores per cycle, two interleaved non-coalescing store streams, both threads together | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`dv/top`, `store_throughput_two_threads`) |
+| End-of-test L1 flush after random partition changes, cycles per line the L2 records | at most 6 | 5.15 (1,140 lines in 5,869 cycles) | `make test` (`dv/top`, `reclaim_random`) |
 | Victim load throughput beside an adversary, share of its solo figure, with both predictors and reclaim, reset partition | at least 40% | 44% (0.870 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | The same with the adversary's LQ cap at 56 | at least 40% | 44% (0.860 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput_capped`) |
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
@@ -186,13 +188,6 @@ Expected failures of `make test`, each listed with its reason in
   on the small build) because no load is launched in it: its loads wait behind fences, SSBD and atomics until
   the core issues them, so the case of a launch held by the block (DR-17)
   is not reached.
-- `reclaim_random` is an expected failure. Its 60 random floor and cap
-  changes under misses, late store addresses and held ownership keep every
-  wait below a floor within 26 cycles and every operation completes, but the
-  flush of the L1 at the end of the test, which snoops the valid lines one
-  at a time, still has lines to go at its limit of 5,000 cycles (118 of them
-  in an earlier run). Whether the limit is too short for a full cache or the
-  snoops are slower than they should be has not been found.
 - `alias_traces` on both builds misses the early-issue target (below).
 
 Features not built:
@@ -256,8 +251,6 @@ Targets and checks not met:
   been placed and routed: a layout of `tky_l1_data` stopped at power-grid
   generation.
 - Coverage is not measured yet.
-- Store throughput with two interleaved threads, the second half of the DR-7
-  check, has not been measured.
 - Of the 54 mutants, 40 are killed by their catching tests, one is proved
   equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
   reason (`dv/mutants/waivers.tsv`) and eleven survive
@@ -269,10 +262,13 @@ Targets and checks not met:
 
 Weaknesses found:
 
-- `counters_exact` checks every counter, but its accesses raise no early
-  load, replay, predicted launch or misprediction, so counters 4, 5, 8, 10,
-  12 and 13 are only checked to stay at zero there. Counter 10 was
-  connected last and no test checks a non-zero count of it.
+- Counters 4 (order replays), 5 (load-load replays) and 10 (early loads)
+  are checked at non-zero counts against the event model by
+  `counters_order_replay`, `counters_ldld_replay` and `counters_exact`, but
+  no test raises an address replay, a predicted launch or a misprediction
+  with counts from the model, so counters 8, 12 and 13 are only checked to
+  stay at zero. The model has no rule for the load-address predictor's
+  launches yet.
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
@@ -304,19 +300,20 @@ Weaknesses found:
   search for an earlier one runs waits up to 18 cycles for it. The bound in
   `doc/interface.rst` allows for one such wait, and relies on the credit
   that the earlier request frees to end the wait before a third search.
-- A store that misses the DTLB while a load's walk of the same page is
-  outstanding sends a second walk, with write intent, although a miss to a
-  page that is being walked for the same thread should wait for that walk.
-- The grant ack is offered at most 16 cycles after the install only while
-  the L2 takes earlier acks; with `m_l2_gack_ready` low it reached 17.
-- An eviction waits for a free write-back buffer entry even when the victim
-  turns out clean, and a one-set drain stream is paused after seven drains
-  so that loads to that set get in, which limits it to about 0.63 drains
-  per cycle.
-- An AMO's write pass ranks after fills and snoops. A stream of fills and
-  snoops to other lines that delays it past its 28-cycle lock makes it read
-  again, and no bound on the number of such retries has been shown. The
-  other thread's atomics wait for any lock to end, up to 64 cycles each time.
+- A one-set drain stream is paused after seven drains so that loads to that
+  set get in, which limits it to about 0.63 drains per cycle.
+- The other thread's atomics wait for any lock to end, up to 64 cycles each
+  time.
+- Grant acks leave in install order, so a line whose waiter has used it
+  keeps its MSHR until the older installs have sent their acks, up to 16
+  cycles more.
+- A dirty victim that finds the write-back buffer full takes one pass
+  through the control pipe before its MSHR waits for a free entry.
+- No event counter counts the dependence predictor's periodic clears, so its
+  clear pulse stays waived in `rtl/lint_waivers.vlt`.
+- The bound of three reads per AMO is checked by an assertion, but the flood
+  of fills and snoops in `amo_retry_bound_flood` (`make test`, `dv/unit/mem`)
+  never delayed a write pass past its lock, so no retry was seen there.
 - The pipeline protocol model runs atomics on one line only, and neither
   protocol model can show the snoop-wait bound. That bound rests on the
   `tky_amo_sva` checker in simulation.
