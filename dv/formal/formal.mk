@@ -5,7 +5,8 @@ SBY_TIMEOUT  ?= 300
 SBY          ?= sby
 
 # Proof file and task, one target each
-PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover tky_alloc_reclaim.prove tky_alloc_reclaim.cover \
+PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover tky_lq_viol.record tky_lq_viol.pick tky_lq_viol.cover \
+          tky_alloc_reclaim.prove tky_alloc_reclaim.cover \
           tky_alloc_bound.safety tky_alloc_bound.credit tky_alloc_bound.cover tky_alloc_bound.floor
 
 .PHONY: formal $(PROOFS)

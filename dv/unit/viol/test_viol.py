@@ -6,6 +6,8 @@ import tky_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
+VIOL_CHECKER = REPO / "dv/sva/tky_lq_viol_formal_sva.sv"
+EXEC_CHECKER = REPO / "dv/sva/tky_lq_exec_formal_sva.sv"
 
 
 def test_rpl():
@@ -20,20 +22,20 @@ def test_rpl_one_thread():
 
 
 def test_lq_viol():
-    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v"], "tb_lq_viol", HERE, seed=43)
+    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v", VIOL_CHECKER], "tb_lq_viol", HERE, seed=43)
 
 
 def test_lq_viol_small_one_thread():
-    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v"], "tb_lq_viol", HERE,
+    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v", VIOL_CHECKER], "tb_lq_viol", HERE,
                    parameters={"THREADS": 1, "LQ_DEPTH": 32, "SQ_DEPTH": 24}, tag="t1_lq32",
                    seed=44, extra_env={"TB_THREADS": "1", "TB_LQ_DEPTH": "32", "TB_SQ_DEPTH": "24"})
 
 
 def test_lq_exec():
-    tky_runner.run("tky_lq_exec", [REPO / "rtl/tky_lq_exec.v"], "tb_lq_exec", HERE, seed=45)
+    tky_runner.run("tky_lq_exec", [REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER], "tb_lq_exec", HERE, seed=45)
 
 
 def test_lq_exec_small():
-    tky_runner.run("tky_lq_exec", [REPO / "rtl/tky_lq_exec.v"], "tb_lq_exec", HERE,
+    tky_runner.run("tky_lq_exec", [REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER], "tb_lq_exec", HERE,
                    parameters={"LQ_DEPTH": 32, "SQ_DEPTH": 24}, tag="lq32_sq24", seed=46,
                    extra_env={"TB_LQ_DEPTH": "32", "TB_SQ_DEPTH": "24"})
