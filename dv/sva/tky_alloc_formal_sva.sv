@@ -68,7 +68,11 @@ module tky_alloc_formal_sva #(
     input wire [                  SQ_DEPTH-1:0] sq_owner_reg,
     input wire [                  SQ_DEPTH-1:0] sq_release_reg,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] sq_release_count,
-    input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] sq_used_reg
+    input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] sq_used_reg,
+
+    // Reclaim needs of the pools
+    input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] lq_need,
+    input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] sq_need
 );
 
   localparam WAIT_W = 8;
@@ -320,7 +324,6 @@ module tky_alloc_formal_sva #(
   reg credit_ok;
   reg offer_ok;
   reg commit_limit_ok;
-  reg floor_ok;
 
   always @(*) begin : checks
     integer t;
@@ -336,6 +339,13 @@ module tky_alloc_formal_sva #(
       lq_deficit = (lq_floor[1-t] > lq_used[1-t]) ? lq_floor[1-t] - lq_used[1-t] : 0;
       sq_deficit = (sq_floor[1-t] > sq_used[1-t]) ? sq_floor[1-t] - sq_used[1-t] : 0;
       m_deficit  = (m_floor[1-t] > m_used[1-t]) ? m_floor[1-t] - m_used[1-t] : 0;
+
+      // A single-thread build keeps no room for the absent thread
+      if (1 - t >= THREADS) begin
+        lq_deficit = 0;
+        sq_deficit = 0;
+        m_deficit  = 0;
+      end
       if ((t >= THREADS) && ((lq_credit[t] != 0) || (sq_credit[t] != 0) || (m_credit[t] != 0)))
         credit_ok = 1'b0;
 
@@ -388,12 +398,6 @@ module tky_alloc_formal_sva #(
     commit_limit_ok = (sq_committed[0] <= `TKY_CMT_STORE_MAX) &&
         (sq_committed[1] <= `TKY_CMT_STORE_MAX);
 
-    // A thread below its floor gets a credit within FLOOR_BOUND cycles
-    floor_ok = 1'b1;
-    for (t = 0; t < 2; t = t + 1) begin
-      if ((lq_wait[t*WAIT_W+:WAIT_W] > FLOOR_BOUND) || (sq_wait[t*WAIT_W+:WAIT_W] > FLOOR_BOUND))
-        floor_ok = 1'b0;
-    end
   end
 
   // Count the cycles a thread below its floor waits without a credit while the pool is not short
@@ -427,136 +431,30 @@ module tky_alloc_formal_sva #(
     end
   end
 
-  // Core model: ROB order per thread, and a flush that answers every reclaim request
-  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
-  localparam [4:0] FLUSH_BOUND = 5'd17;
-  localparam [`TKY_ROB_W-1:0] ROB_ROOM = 8'd120;
+  // Count the cycles a short thread waits for the other thread's reclaim need
+  localparam [3:0] SEEN_BOUND = 4'd2;
 
-  reg [`TKY_ROB_W-1:0] next_rob[0:1];
-  reg [LQ_DEPTH*`TKY_ROB_W-1:0] lq_rob;
-  reg [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob;
-  reg [1:0] pend;
-  reg [`TKY_ROB_W-1:0] pend_rob[0:1];
-  reg [4:0] pend_age[0:1];
-  reg core_ok;
+  reg [3:0] lq_unseen[0:1];
+  reg [3:0] sq_unseen[0:1];
+  reg seen_ok;
 
-  // Tell whether a lies at or after b in ROB order
-  function automatic at_or_after;
-    input [`TKY_ROB_W-1:0] a;
-    input [`TKY_ROB_W-1:0] b;
-    begin
-      at_or_after = ((a - b) & ROB_HALF) == {`TKY_ROB_W{1'b0}};
-    end
-  endfunction
-
-  always @(posedge clk) begin : core_update
-    integer i;
-    integer k;
+  always @(posedge clk) begin : unseen_count
     integer t;
-    reg [1:0] taken;
-    if (!rst_n) begin
-      next_rob[0] <= {`TKY_ROB_W{1'b0}};
-      next_rob[1] <= {`TKY_ROB_W{1'b0}};
-      pend <= 2'b00;
-    end else begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        for (k = 0; k < 2; k = k + 1) begin
-          if (s_disp_ld_valid[k] && (s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] ==
-              i[`TKY_LQ_IDX_W-1:0]))
-            lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W] <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
-        end
-      end
-      for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-        if (s_disp_st_valid && (s_disp_st_sq_idx == i[`TKY_SQ_IDX_W-1:0]))
-          sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W] <= s_disp_st_rob;
-      end
-      for (t = 0; t < 2; t = t + 1) begin
-        taken = {1'b0, s_disp_ld_valid[0] && (s_disp_ld_tid[0] == t[0])} +
-            {1'b0, s_disp_ld_valid[1] && (s_disp_ld_tid[1] == t[0])} +
-            {1'b0, s_disp_st_valid && (s_disp_st_tid == t[0])};
-        if (s_flush_valid[t]) begin
-          next_rob[t] <= pend_rob[t];
-          pend[t] <= 1'b0;
-        end else begin
-          next_rob[t] <= next_rob[t] + {6'd0, taken};
-          if (recl_cand_valid[t] && (!pend[t] || !at_or_after(
-                  recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]
-              ))) begin
-            pend[t] <= 1'b1;
-            pend_rob[t] <= recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
-            pend_age[t] <= 5'd1;
-          end else if (pend[t]) begin
-            pend_age[t] <= pend_age[t] + 5'd1;
-          end
-        end
-      end
+    for (t = 0; t < 2; t = t + 1) begin
+      if (!rst_n || (THREADS < 2) || !lq_short[t] || (lq_need[(1-t)*(CNT_W+1)+:CNT_W+1] != 0))
+        lq_unseen[t] <= 4'd0;
+      else if (lq_unseen[t] != 4'hF) lq_unseen[t] <= lq_unseen[t] + 4'd1;
+      if (!rst_n || (THREADS < 2) || !sq_short[t] || (sq_need[(1-t)*(CNT_W+1)+:CNT_W+1] != 0))
+        sq_unseen[t] <= 4'd0;
+      else if (sq_unseen[t] != 4'hF) sq_unseen[t] <= sq_unseen[t] + 4'd1;
     end
   end
 
-  always @(*) begin : core_rules
-    integer i;
-    integer t;
-    reg [`TKY_ROB_W-1:0] rob;
-    reg [1:0] ahead;
-    reg flushed;
-    core_ok = 1'b1;
-
-    // Dispatch in ROB order: slot 0, slot 1, then the store slot
-    for (t = 0; t < 2; t = t + 1) begin
-      ahead = 2'd0;
-      if (s_disp_ld_valid[0] && (s_disp_ld_tid[0] == t[0])) begin
-        if (s_disp_ld_rob[0+:`TKY_ROB_W] != next_rob[t]) core_ok = 1'b0;
-        ahead = 2'd1;
-      end
-      if (s_disp_ld_valid[1] && (s_disp_ld_tid[1] == t[0])) begin
-        if (s_disp_ld_rob[`TKY_ROB_W+:`TKY_ROB_W] != next_rob[t] + {6'd0, ahead}) core_ok = 1'b0;
-        ahead = ahead + 2'd1;
-      end
-      if (s_disp_st_valid && (s_disp_st_tid == t[0]) && (s_disp_st_rob != next_rob[t] + {6'd0, ahead}))
-        core_ok = 1'b0;
-
-      // Keep every live op of the thread within the ROB window
-      if (ahead != 2'd0 || (s_disp_st_valid && (s_disp_st_tid == t[0]))) begin
-        if (s_flush_valid[t]) core_ok = 1'b0;
-        for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-          rob = lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
-          if (lq_held[i] && (lq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM))
-            core_ok = 1'b0;
-        end
-        for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-          rob = sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
-          if (sq_held[i] && (sq_owner[i] == t[0]) && (next_rob[t] - rob >= ROB_ROOM))
-            core_ok = 1'b0;
-        end
-      end
-
-      // Flush only to answer a request, and at the latest FLUSH_BOUND cycles after it
-      if (s_flush_valid[t] && !pend[t]) core_ok = 1'b0;
-      if (pend[t] && (pend_age[t] >= FLUSH_BOUND) && !s_flush_valid[t]) core_ok = 1'b0;
-    end
-
-    // A flush frees every uncommitted entry at or after the request; nothing there commits before
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      t = lq_owner[i];
-      flushed = lq_held[i] && pend[t] && at_or_after(lq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]);
-      if (flushed && (lq_release[i] != s_flush_valid[t])) core_ok = 1'b0;
-    end
-    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      t = sq_owner[i];
-      flushed = sq_held[i] && !sq_cmt[i] && pend[t] &&
-          at_or_after(sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[t]);
-      if (flushed && (sq_release[i] != s_flush_valid[t])) core_ok = 1'b0;
-      if (sq_held[i] && !sq_cmt[i] && !flushed && sq_release[i]) core_ok = 1'b0;
-    end
-    for (t = 0; t < 2; t = t + 1) begin
-      for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-        if (s_stcmt_valid[t] && (s_stcmt_sq_idx[t*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) &&
-            pend[sq_owner[i]] && at_or_after(
-                sq_rob[i*`TKY_ROB_W+:`TKY_ROB_W], pend_rob[sq_owner[i]]
-            ))
-          core_ok = 1'b0;
-      end
-    end
+  always @(*) begin
+    seen_ok = (lq_unseen[0] <= SEEN_BOUND) && (lq_unseen[1] <= SEEN_BOUND) &&
+        (sq_unseen[0] <= SEEN_BOUND) && (sq_unseen[1] <= SEEN_BOUND) &&
+        ((lq_need[0+:CNT_W+1] == 0) || (lq_need[CNT_W+1+:CNT_W+1] == 0)) &&
+        ((sq_need[0+:CNT_W+1] == 0) || (sq_need[CNT_W+1+:CNT_W+1] == 0));
   end
 
   // Induction invariants: every entry is held, just released, free or offered
@@ -625,7 +523,7 @@ module tky_alloc_formal_sva #(
     part_1[5] <= part_mshr_cap;
   end
 
-  // Allow one change of the whole partition after reset in the floor proof
+  // Allow one change of the whole partition after reset
   reg part_changed;
   wire part_change = (part_lq_floor != part_1[0]) || (part_lq_cap != part_1[1]) ||
       (part_sq_floor != part_1[2]) || (part_sq_cap != part_1[3]) ||
@@ -668,17 +566,17 @@ module tky_alloc_formal_sva #(
       assume (!s_disp_st_valid || (s_disp_st_tid < THREADS));
       assume (!s_disp_ld_valid[0] || (s_disp_ld_tid[0] < THREADS));
       assume (!s_disp_ld_valid[1] || (s_disp_ld_tid[1] < THREADS));
-`ifdef TKY_FLOOR_PROOF
-      assume (core_ok);
-`endif
     end
   end
 
   // Properties
   always @(*) begin
     if (armed) begin
-`ifdef TKY_FLOOR_PROOF
-      assert (floor_ok);
+`ifdef TKY_SEEN_PROOF
+      assert (seen_ok);
+      assert (offer_ok);
+      assert (commit_limit_ok);
+      assert (pool_ok);
 `elsif TKY_CREDIT_PROOF
       assert (calm_ok);
       assert (offer_ok);
@@ -737,6 +635,10 @@ module tky_alloc_formal_sva #(
   a_commit_limit :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
       (s_stcmt_valid != 2'b00) |=> commit_limit_ok);
+
+  // A short thread's shortfall becomes the other thread's reclaim need within three cycles
+  a_shortfall_seen :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) seen_ok);
 
   // A thread below its floor, while the other side gives back entries, gets a credit in time
   genvar gt;
@@ -806,5 +708,7 @@ bind tky_alloc tky_alloc_formal_sva #(
     .sq_owner_reg    (u_sq_pool.owner_reg),
     .sq_release_reg  (u_sq_pool.release_reg),
     .sq_release_count(u_sq_pool.release_count_reg),
-    .sq_used_reg     (u_sq_pool.used_reg)
+    .sq_used_reg     (u_sq_pool.used_reg),
+    .lq_need         (lq_recl_need),
+    .sq_need         (sq_recl_need)
 );

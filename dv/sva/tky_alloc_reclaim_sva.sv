@@ -176,6 +176,8 @@ module tky_alloc_reclaim_sva #(
   reg [1:0] start_count = 2'd0;
   always @(posedge clk) if (start_count != 2'd3) start_count <= start_count + 2'd1;
   always @(*) assume (rst_n == (start_count != 2'd0));
+  always @(*) assert ((start_count == 2'd0) || reset_seen);
+  always @(*) assert ((start_count < 2'd2) || armed);
 
   // The searched thread's entries hold still during a search
   always @(*) begin

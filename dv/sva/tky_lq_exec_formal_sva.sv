@@ -205,6 +205,16 @@ module tky_lq_exec_formal_sva #(
 
 `ifdef FORMAL
 
+  // Keep the checks armed once reset has passed, also in the induction step
+  reg rst_n_1;
+
+  always @(posedge clk) rst_n_1 <= rst_n;
+
+  always @(*) begin
+    if (rst_n) assert (reset_seen);
+    if (rst_n && rst_n_1) assert (armed);
+  end
+
   // The pick proof takes the record as proved by the record proof
   always @(*) begin
     if (armed && rst_n) begin

@@ -15,6 +15,8 @@ SOURCES = [
     REPO / "rtl/tky_alloc.v",
     REPO / "dv/sva/tky_alloc_sva.sv",
     REPO / "dv/sva/tky_alloc_reclaim_sva.sv",
+    REPO / "dv/sva/tky_alloc_formal_sva.sv",
+    REPO / "dv/sva/tky_alloc_reclaim_formal_sva.sv",
 ]
 
 
