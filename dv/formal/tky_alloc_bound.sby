@@ -15,8 +15,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-safety: smtbmc yices
-credit: smtbmc yices
+safety: smtbmc bitwuzla
+credit: smtbmc bitwuzla
 seen: smtbmc bitwuzla
 cover: smtbmc yices
 

@@ -12,7 +12,7 @@ request: mode prove
 request: depth 4
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 request: smtbmc bitwuzla
 
