@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -I . -G SQ_DEPTH=4 -G THREADS=2 --top tky_sq tky_amo_sq.v tky_sq.v tky_sq_fwd.v tky_sq_copy.v tky_sq_formal_sva.sv
