@@ -421,8 +421,10 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal``, which
 ``dv/formal/README.rst`` describes. Each property is also a concurrent
-assertion in the bound checker of its module, so it is checked in every
-simulation of that module as well.
+assertion in the bound checker of its module, and the unit tests of that
+module in ``make test`` compile the checker, so the property is checked in
+simulation as well. ``dv/formal/README.rst`` lists the checkers and the
+tests that run them.
 
 .. list-table::
    :header-rows: 1
@@ -433,28 +435,51 @@ simulation of that module as well.
      - Kind
    * - ``tky_sq_fwd`` prove
      - 4 SQ entries
-     - Unbounded, k-induction
+     - Unbounded, k-induction at depth 3, smtbmc bitwuzla
+   * - ``tky_csb_fwd`` bmc
+     - 6 CSB entries per thread
+     - Bounded, depth 5, smtbmc bitwuzla
+   * - ``tky_lq_viol`` record and pick
+     - 4 LQ and 4 SQ entries
+     - Unbounded, k-induction at depth 2, smtbmc bitwuzla
    * - ``tky_alloc_reclaim`` prove
      - 3 entries
-     - Unbounded, k-induction at depth 4
+     - Unbounded, k-induction at depth 4, smtbmc bitwuzla
+   * - ``tky_alloc_reclaim`` request
+     - 3 entries
+     - Unbounded, k-induction at depth 4, smtbmc bitwuzla
    * - ``tky_alloc_bound`` safety
      - 2 LQ, 9 SQ, 2 MSHR entries
-     - Unbounded, k-induction at depth 3
+     - Unbounded, k-induction at depth 3, smtbmc bitwuzla
    * - ``tky_alloc_bound`` credit
      - 2 LQ, 9 SQ, 2 MSHR entries
-     - Unbounded, k-induction at depth 8
-   * - ``tky_alloc_bound`` floor
+     - Unbounded, k-induction at depth 8, smtbmc bitwuzla
+   * - ``tky_alloc_bound`` seen
      - 2 LQ, 9 SQ, 2 MSHR entries
-     - Bounded, depth 80
+     - Unbounded, k-induction at depth 4, smtbmc bitwuzla
 
-The bounded check of the 64-cycle floor bound does not finish within its
-five minutes, so ``make formal`` fails on it. Until it does, the bound rests
-on an argument from the proved search and credit response, which
-``dv/formal/README.rst`` gives, and on two other checks. ``a_lq_floor_bound`` and ``a_sq_floor_bound`` in
-``tky_alloc_sva`` fail any simulation in which a thread below its LQ or SQ
-floor goes 65 cycles without a credit, and the allocator unit tests answer
-every reclaim request with a flush after a random 1 to 16 cycles and check
-each request against a model of the entries.
+Every task runs with two threads and has five minutes. A task that fails,
+times out or ends undecided fails ``make formal``.
+
+The forwarding proof covers the SQ part of the forward search for both
+threads. The CSB part is a bounded check, to depth 5, that a load hitting in
+the CSB gets its thread's last copied value of every byte and nothing from
+the other thread. The choice in E2 between an SQ and a CSB candidate is
+checked only in simulation. The violation proof runs the executed-load record and the
+violation search with a model of the core and of the E2 and E3 pipe
+registers, and ``dv/formal/README.rst`` states what that model leaves out.
+
+The 64-cycle floor bound is not proved in one piece. It is composed from the
+proved steps (shortfall seen, search started, request raised, credit given)
+and the flush response time of the specification, which add up to 62
+cycles. The composition assumes that the holding thread commits nothing and
+is flushed only by the reclaim while the shortfall lasts, and that the
+floors and caps do not change again. ``dv/formal/README.rst`` gives the
+steps and every assumption. In simulation, ``a_lq_floor_bound`` and
+``a_sq_floor_bound`` of ``tky_alloc_sva`` fail any run in which a thread
+below its LQ or SQ floor goes 65 cycles without a credit, and the allocator
+unit tests answer every reclaim request with a flush after a random 1 to 16
+cycles.
 
 Mutants
 -------

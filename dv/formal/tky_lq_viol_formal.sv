@@ -39,13 +39,13 @@ module tky_lq_viol_formal #(
     input wire                       store_two,
 
     // Commit, drain and flush
-    input wire                                  ldcmt_valid,
-    input wire [             `TKY_LQ_IDX_W-1:0] ldcmt_idx,
-    input wire                                  stcmt_valid,
-    input wire [             `TKY_SQ_IDX_W-1:0] stcmt_idx,
-    input wire                                  drain_valid,
-    input wire [             `TKY_SQ_IDX_W-1:0] drain_idx,
-    input wire [          `TKY_MAX_THREADS-1:0] flush_valid,
+    input wire                                   ldcmt_valid,
+    input wire [              `TKY_LQ_IDX_W-1:0] ldcmt_idx,
+    input wire                                   stcmt_valid,
+    input wire [              `TKY_SQ_IDX_W-1:0] stcmt_idx,
+    input wire                                   drain_valid,
+    input wire [              `TKY_SQ_IDX_W-1:0] drain_idx,
+    input wire [           `TKY_MAX_THREADS-1:0] flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] flush_rob
 );
 
@@ -82,32 +82,32 @@ module tky_lq_viol_formal #(
   endfunction
 
   // Load and store queue entries of the core model
-  reg [         LQ_DEPTH-1:0] lq_valid;
-  reg [         LQ_DEPTH-1:0] lq_tid;
-  reg [   LQ_DEPTH*ROB_W-1:0] lq_rob;
-  reg [         LQ_DEPTH-1:0] lq_done;
-  reg [         SQ_DEPTH-1:0] sq_valid;
-  reg [         SQ_DEPTH-1:0] sq_tid;
-  reg [   SQ_DEPTH*ROB_W-1:0] sq_rob;
-  reg [         SQ_DEPTH-1:0] sq_cmt;
-  reg [         SQ_DEPTH-1:0] sq_known;
+  reg [      LQ_DEPTH-1:0] lq_valid;
+  reg [      LQ_DEPTH-1:0] lq_tid;
+  reg [LQ_DEPTH*ROB_W-1:0] lq_rob;
+  reg [      LQ_DEPTH-1:0] lq_done;
+  reg [      SQ_DEPTH-1:0] sq_valid;
+  reg [      SQ_DEPTH-1:0] sq_tid;
+  reg [SQ_DEPTH*ROB_W-1:0] sq_rob;
+  reg [      SQ_DEPTH-1:0] sq_cmt;
+  reg [      SQ_DEPTH-1:0] sq_known;
 
   // Pipe registers, E2 and E3 of two pipes
-  reg [         1:0] e2_valid;
-  reg [ 2*IDX_W-1:0] e2_idx;
-  reg [  2*PA_W-1:0] e2_pa;
-  reg [2*MASK_W-1:0] e2_mask;
-  reg [         1:0] e2_high;
-  reg                e2_split;
-  reg [         1:0] e3_valid;
-  reg [ 2*IDX_W-1:0] e3_idx;
-  reg [  2*PA_W-1:0] e3_pa;
-  reg [2*MASK_W-1:0] e3_mask;
-  reg [         1:0] e3_high;
-  reg                e3_split;
-  reg [         1:0] e3_fwd;
-  reg [2*SQ_IDX_W-1:0] e3_fwd_idx;
-  reg [         1:0] e3_retry;
+  reg [               1:0] e2_valid;
+  reg [       2*IDX_W-1:0] e2_idx;
+  reg [        2*PA_W-1:0] e2_pa;
+  reg [      2*MASK_W-1:0] e2_mask;
+  reg [               1:0] e2_high;
+  reg                      e2_split;
+  reg [               1:0] e3_valid;
+  reg [       2*IDX_W-1:0] e3_idx;
+  reg [        2*PA_W-1:0] e3_pa;
+  reg [      2*MASK_W-1:0] e3_mask;
+  reg [               1:0] e3_high;
+  reg                      e3_split;
+  reg [               1:0] e3_fwd;
+  reg [    2*SQ_IDX_W-1:0] e3_fwd_idx;
+  reg [               1:0] e3_retry;
 
   // Look up entries by index
   function automatic [TID_W-1:0] lq_tid_of;
@@ -148,18 +148,18 @@ module tky_lq_viol_formal #(
     integer p;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      lq_release[i] = lq_valid[i] && (killed(lq_tid[i], lq_rob[i*ROB_W+:ROB_W]) ||
-                                      (ldcmt_valid && (ldcmt_idx == i)));
+      lq_release[i] = lq_valid[i] &&
+          (killed(lq_tid[i], lq_rob[i*ROB_W+:ROB_W]) || (ldcmt_valid && (ldcmt_idx == i)));
     end
     for (n = 0; n < SQ_DEPTH; n = n + 1) begin
       sq_release[n] = sq_valid[n] && ((!sq_cmt[n] && killed(sq_tid[n], sq_rob[n*ROB_W+:ROB_W])) ||
                                       (drain_valid && (drain_idx == n)));
     end
     for (p = 0; p < 2; p = p + 1) begin
-      e2_live[p] = e2_valid[p] && !killed(lq_tid_of(e2_idx[p*IDX_W+:IDX_W]),
-                                          lq_rob_of(e2_idx[p*IDX_W+:IDX_W]));
-      e3_live[p] = e3_valid[p] && !killed(lq_tid_of(e3_idx[p*IDX_W+:IDX_W]),
-                                          lq_rob_of(e3_idx[p*IDX_W+:IDX_W]));
+      e2_live[p] = e2_valid[p] &&
+          !killed(lq_tid_of(e2_idx[p*IDX_W+:IDX_W]), lq_rob_of(e2_idx[p*IDX_W+:IDX_W]));
+      e3_live[p] = e3_valid[p] &&
+          !killed(lq_tid_of(e3_idx[p*IDX_W+:IDX_W]), lq_rob_of(e3_idx[p*IDX_W+:IDX_W]));
     end
   end
 
@@ -179,10 +179,10 @@ module tky_lq_viol_formal #(
   end
 
   // Drive the stage views
-  reg [      2*TID_W-1:0] stg_e2_tid;
-  reg [      2*ROB_W-1:0] stg_e2_rob;
-  reg [      2*TID_W-1:0] stg_e3_tid;
-  reg [      2*ROB_W-1:0] stg_e3_rob;
+  reg [       2*TID_W-1:0] stg_e2_tid;
+  reg [       2*ROB_W-1:0] stg_e2_rob;
+  reg [       2*TID_W-1:0] stg_e3_tid;
+  reg [       2*ROB_W-1:0] stg_e3_rob;
   reg [SQ_DEPTH*ROB_W-1:0] sq_rob_vec;
 
   always @* begin : stage_views
@@ -198,14 +198,14 @@ module tky_lq_viol_formal #(
   end
 
   // Write back from E3, the high part through pipe 0
-  wire [1:0] wb_valid = e3_live & ~e3_high;
-  wire       split_ok = !e3_split || (e3_done[1] && !e3_retry[1]);
-  wire [1:0] wb_exec = wb_valid & e3_done & ~e3_retry & {1'b1, split_ok};
-  wire [1:0] wb_split = {1'b0, e3_split};
+  wire [      1:0] wb_valid = e3_live & ~e3_high;
+  wire             split_ok = !e3_split || (e3_done[1] && !e3_retry[1]);
+  wire [      1:0] wb_exec = wb_valid & e3_done & ~e3_retry & {1'b1, split_ok};
+  wire [      1:0] wb_split = {1'b0, e3_split};
 
   // Resolving store
-  reg [TID_W-1:0] store_tid;
-  reg [ROB_W-1:0] store_rob;
+  reg  [TID_W-1:0] store_tid;
+  reg  [ROB_W-1:0] store_rob;
 
   always @* begin : store_lookup
     integer n;
@@ -221,24 +221,24 @@ module tky_lq_viol_formal #(
   end
 
   // Units under proof
-  wire [                LQ_DEPTH-1:0] exec_vec;
-  wire [ LQ_DEPTH*PA_W-1:0] exec_pa0;
-  wire [LQ_DEPTH*MASK_W-1:0] exec_mask0;
-  wire [ LQ_DEPTH*PA_W-1:0] exec_pa1;
-  wire [LQ_DEPTH*MASK_W-1:0] exec_mask1;
-  wire [                LQ_DEPTH-1:0] exec_split;
-  wire [                LQ_DEPTH-1:0] exec_sent;
-  wire [                LQ_DEPTH-1:0] exec_fwd0;
-  wire [     LQ_DEPTH*ROB_W-1:0] exec_fwd_rob0;
-  wire [                LQ_DEPTH-1:0] exec_fwd1;
-  wire [     LQ_DEPTH*ROB_W-1:0] exec_fwd_rob1;
-  wire [                     1:0] e2_retry;
-  wire [    `TKY_MAX_THREADS-1:0] viol_cand_valid;
+  wire [              LQ_DEPTH-1:0] exec_vec;
+  wire [         LQ_DEPTH*PA_W-1:0] exec_pa0;
+  wire [       LQ_DEPTH*MASK_W-1:0] exec_mask0;
+  wire [         LQ_DEPTH*PA_W-1:0] exec_pa1;
+  wire [       LQ_DEPTH*MASK_W-1:0] exec_mask1;
+  wire [              LQ_DEPTH-1:0] exec_split;
+  wire [              LQ_DEPTH-1:0] exec_sent;
+  wire [              LQ_DEPTH-1:0] exec_fwd0;
+  wire [        LQ_DEPTH*ROB_W-1:0] exec_fwd_rob0;
+  wire [              LQ_DEPTH-1:0] exec_fwd1;
+  wire [        LQ_DEPTH*ROB_W-1:0] exec_fwd_rob1;
+  wire [                       1:0] e2_retry;
+  wire [      `TKY_MAX_THREADS-1:0] viol_cand_valid;
   wire [`TKY_MAX_THREADS*ROB_W-1:0] viol_cand_rob;
-  wire                            train_valid;
-  wire [               TID_W-1:0] train_tid;
-  wire [               IDX_W-1:0] train_lq_idx;
-  wire [            SQ_IDX_W-1:0] train_sq_idx;
+  wire                              train_valid;
+  wire [                 TID_W-1:0] train_tid;
+  wire [                 IDX_W-1:0] train_lq_idx;
+  wire [              SQ_IDX_W-1:0] train_sq_idx;
 
   tky_lq_exec #(
       .LQ_DEPTH(LQ_DEPTH),
@@ -464,8 +464,7 @@ module tky_lq_viol_formal #(
     end
     if (issue_split && !(issue_valid == 2'b11 && issue_idx[0+:IDX_W] == issue_idx[IDX_W+:IDX_W]))
       env_ok = 1'b0;
-    if (!issue_split && (issue_valid == 2'b11) &&
-        (issue_idx[0+:IDX_W] == issue_idx[IDX_W+:IDX_W]))
+    if (!issue_split && (issue_valid == 2'b11) && (issue_idx[0+:IDX_W] == issue_idx[IDX_W+:IDX_W]))
       env_ok = 1'b0;
 
     // Forward only from a store of the load's thread with a known address that is older
@@ -502,8 +501,9 @@ module tky_lq_viol_formal #(
               env_ok = 1'b0;
           end
           for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-            if (sq_valid[n] && !sq_cmt[n] && (sq_tid[n] == lq_tid[i]) &&
-                is_younger(lq_rob[i*ROB_W+:ROB_W], sq_rob[n*ROB_W+:ROB_W]))
+            if (sq_valid[n] && !sq_cmt[n] && (sq_tid[n] == lq_tid[i]) && is_younger(
+                    lq_rob[i*ROB_W+:ROB_W], sq_rob[n*ROB_W+:ROB_W]
+                ))
               env_ok = 1'b0;
           end
         end
@@ -515,13 +515,15 @@ module tky_lq_viol_formal #(
         if (stcmt_idx == n) begin
           if (!sq_valid[n] || sq_cmt[n] || !sq_known[n] || sq_release[n]) env_ok = 1'b0;
           for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-            if (lq_valid[i] && (lq_tid[i] == sq_tid[n]) &&
-                is_younger(sq_rob[n*ROB_W+:ROB_W], lq_rob[i*ROB_W+:ROB_W]))
+            if (lq_valid[i] && (lq_tid[i] == sq_tid[n]) && is_younger(
+                    sq_rob[n*ROB_W+:ROB_W], lq_rob[i*ROB_W+:ROB_W]
+                ))
               env_ok = 1'b0;
           end
           for (j = 0; j < SQ_DEPTH; j = j + 1) begin
-            if (sq_valid[j] && !sq_cmt[j] && (j != n) && (sq_tid[j] == sq_tid[n]) &&
-                is_younger(sq_rob[n*ROB_W+:ROB_W], sq_rob[j*ROB_W+:ROB_W]))
+            if (sq_valid[j] && !sq_cmt[j] && (j != n) && (sq_tid[j] == sq_tid[n]) && is_younger(
+                    sq_rob[n*ROB_W+:ROB_W], sq_rob[j*ROB_W+:ROB_W]
+                ))
               env_ok = 1'b0;
           end
         end

@@ -49,10 +49,10 @@ module tky_alloc_reclaim_formal_sva #(
   end
 
   // Remember the previous cycle's inputs
-  reg [                          DEPTH-1:0] valid_1;
-  reg [                          DEPTH-1:0] tid_1;
-  reg [                    DEPTH*ROB_W-1:0] rob_1;
-  reg [       `TKY_MAX_THREADS*ROB_W-1:0] young_1;
+  reg [                   DEPTH-1:0] valid_1;
+  reg [                   DEPTH-1:0] tid_1;
+  reg [             DEPTH*ROB_W-1:0] rob_1;
+  reg [  `TKY_MAX_THREADS*ROB_W-1:0] young_1;
   reg [`TKY_MAX_THREADS*COUNT_W-1:0] need_1;
 
   always @(posedge clk) begin
@@ -67,10 +67,10 @@ module tky_alloc_reclaim_formal_sva #(
   reg [1:0] calm;
 
   always @* begin : hold_still
-    integer t;
-    integer i;
-    reg [ROB_W-1:0] gap;
-    reg             any;
+    integer             t;
+    integer             i;
+    reg     [ROB_W-1:0] gap;
+    reg                 any;
 
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       calm[t] = rst_n && (t < THREADS) && (need[t*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) &&
@@ -80,8 +80,7 @@ module tky_alloc_reclaim_formal_sva #(
       any = 1'b0;
       for (i = 0; i < DEPTH; i = i + 1) begin
         if ((ent_valid[i] && (ent_tid[i] == t)) != (valid_1[i] && (tid_1[i] == t))) calm[t] = 1'b0;
-        if (ent_valid[i] && (ent_tid[i] == t) &&
-            (ent_rob[i*ROB_W+:ROB_W] != rob_1[i*ROB_W+:ROB_W]))
+        if (ent_valid[i] && (ent_tid[i] == t) && (ent_rob[i*ROB_W+:ROB_W] != rob_1[i*ROB_W+:ROB_W]))
           calm[t] = 1'b0;
         gap = young_rob[t*ROB_W+:ROB_W] - ent_rob[i*ROB_W+:ROB_W];
         if (ent_valid[i] && (ent_tid[i] == t) && (gap < ROB_HALF)) any = 1'b1;
@@ -111,8 +110,7 @@ module tky_alloc_reclaim_formal_sva #(
     integer t;
 
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      start_due[t] <= rst_n && (state_reg == ST_IDLE) && calm[t] &&
-          (settle_reg[t*3+:3] == 3'd0);
+      start_due[t] <= rst_n && (state_reg == ST_IDLE) && calm[t] && (settle_reg[t*3+:3] == 3'd0);
     end
     check_due <= rst_n && (state_reg == ST_CHECK) && calm_search && calm[thread_reg];
     thread_1  <= thread_reg;

@@ -81,10 +81,10 @@ module tky_csb_formal_sva #(
   reg  [           2:0] watch_word;
   reg                   watch_set;
 
-  wire watch_on = watch_set;
+  wire                  watch_on = watch_set;
 
   // Skip bytes last copied before the watch started
-  wire strict = 1'b0;
+  wire                  strict = 1'b0;
 
   // Watch the first word that thread 0 copies after reset
   always @(posedge clk) begin
@@ -99,12 +99,12 @@ module tky_csb_formal_sva #(
 `endif
 
   // Keep the last value each byte of the watched word was copied with
-  reg [   WB-1:0] written;
-  reg [ WB*8-1:0] latest;
-  reg             set_touched;
-  reg [   WB-1:0] copy_bytes;
-  reg [ WB*8-1:0] copy_values;
-  reg             copy_set;
+  reg [  WB-1:0] written;
+  reg [WB*8-1:0] latest;
+  reg            set_touched;
+  reg [  WB-1:0] copy_bytes;
+  reg [WB*8-1:0] copy_values;
+  reg            copy_set;
 
   always @* begin : watch_copy
     integer b;
@@ -149,11 +149,11 @@ module tky_csb_formal_sva #(
   end
 
   // Take a snapshot of the watched word for each load in E1
-  reg [      1:0] e2_watch;
-  reg [   WB-1:0] e2_mask   [0:1];
-  reg [   WB-1:0] e2_written[0:1];
-  reg [ WB*8-1:0] e2_latest [0:1];
-  reg [      1:0] e2_fresh;
+  reg [     1:0] e2_watch;
+  reg [  WB-1:0] e2_mask   [0:1];
+  reg [  WB-1:0] e2_written[0:1];
+  reg [WB*8-1:0] e2_latest [0:1];
+  reg [     1:0] e2_fresh;
 
   always @(posedge clk) begin : snapshot
     integer p;

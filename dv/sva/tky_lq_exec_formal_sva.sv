@@ -80,7 +80,7 @@ module tky_lq_exec_formal_sva #(
   reg [LQ_DEPTH*SQ_IDX_W-1:0] ref_src1;
 
   // Mark the stores that are committed, commit now or leave the queue
-  reg [SQ_DEPTH-1:0] sq_old;
+  reg [         SQ_DEPTH-1:0] sq_old;
 
   always @* begin : mark_old
     integer n;

@@ -35,29 +35,29 @@ module tky_lq_viol_formal_sva #(
     input wire [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob1,
 
     // Loads in E2 and E3
-    input wire [                  1:0] stg_e2_valid,
-    input wire [     2*`TKY_TID_W-1:0] stg_e2_tid,
-    input wire [     2*`TKY_ROB_W-1:0] stg_e2_rob,
-    input wire [ 2*`TKY_PA_WORD_W-1:0] stg_e2_pa,
-    input wire [2*`TKY_WORD_BYTES-1:0] stg_e2_mask,
-    input wire [                  1:0] stg_e3_valid,
-    input wire [     2*`TKY_TID_W-1:0] stg_e3_tid,
-    input wire [     2*`TKY_ROB_W-1:0] stg_e3_rob,
-    input wire [  2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
-    input wire [ 2*`TKY_PA_WORD_W-1:0] stg_e3_pa,
-    input wire [2*`TKY_WORD_BYTES-1:0] stg_e3_mask,
-    input wire [                  1:0] stg_e3_fwd,
-    input wire [  2*`TKY_SQ_IDX_W-1:0] stg_e3_fwd_idx,
+    input wire [                    1:0] stg_e2_valid,
+    input wire [       2*`TKY_TID_W-1:0] stg_e2_tid,
+    input wire [       2*`TKY_ROB_W-1:0] stg_e2_rob,
+    input wire [   2*`TKY_PA_WORD_W-1:0] stg_e2_pa,
+    input wire [  2*`TKY_WORD_BYTES-1:0] stg_e2_mask,
+    input wire [                    1:0] stg_e3_valid,
+    input wire [       2*`TKY_TID_W-1:0] stg_e3_tid,
+    input wire [       2*`TKY_ROB_W-1:0] stg_e3_rob,
+    input wire [    2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
+    input wire [   2*`TKY_PA_WORD_W-1:0] stg_e3_pa,
+    input wire [  2*`TKY_WORD_BYTES-1:0] stg_e3_mask,
+    input wire [                    1:0] stg_e3_fwd,
+    input wire [    2*`TKY_SQ_IDX_W-1:0] stg_e3_fwd_idx,
     input wire [           SQ_DEPTH-1:0] sq_cmt_vec,
     input wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
 
     // Results
-    input wire [                           1:0] e2_retry,
-    input wire [          `TKY_MAX_THREADS-1:0] viol_cand_valid,
+    input wire [                            1:0] e2_retry,
+    input wire [           `TKY_MAX_THREADS-1:0] viol_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob,
-    input wire                                  train_valid,
-    input wire [                `TKY_TID_W-1:0] train_tid,
-    input wire [             `TKY_LQ_IDX_W-1:0] train_lq_idx
+    input wire                                   train_valid,
+    input wire [                 `TKY_TID_W-1:0] train_tid,
+    input wire [              `TKY_LQ_IDX_W-1:0] train_lq_idx
 );
 
   localparam ROB_W = `TKY_ROB_W;
@@ -107,11 +107,11 @@ module tky_lq_viol_formal_sva #(
 
   // Find the loads this store must name
   reg [LQ_DEPTH-1:0] must_name;
-  reg [       1:0] e2_meets_now;
-  reg [       1:0] e3_must;
-  reg              part0_bad;
-  reg              part1_bad;
-  reg              source_young;
+  reg [         1:0] e2_meets_now;
+  reg [         1:0] e3_must;
+  reg                part0_bad;
+  reg                part1_bad;
+  reg                source_young;
 
   always @* begin : find_loads
     integer i;
@@ -122,15 +122,30 @@ module tky_lq_viol_formal_sva #(
     must_name = {LQ_DEPTH{1'b0}};
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       part0_bad = meets(
-          exec_pa0[i*PA_W+:PA_W], exec_mask0[i*MASK_W+:MASK_W], srch_pa0, srch_mask0,
-          srch_pa1, srch_mask1, srch_two_words) &&
-          !(exec_fwd0[i] && is_younger(exec_fwd_rob0[i*ROB_W+:ROB_W], srch_rob));
+        exec_pa0[i*PA_W+:PA_W],
+        exec_mask0[i*MASK_W+:MASK_W],
+        srch_pa0,
+        srch_mask0,
+        srch_pa1,
+        srch_mask1,
+        srch_two_words
+      ) && !(exec_fwd0[i] && is_younger(
+        exec_fwd_rob0[i*ROB_W+:ROB_W], srch_rob
+      ));
       part1_bad = exec_split[i] && meets(
-          exec_pa1[i*PA_W+:PA_W], exec_mask1[i*MASK_W+:MASK_W], srch_pa0, srch_mask0,
-          srch_pa1, srch_mask1, srch_two_words) &&
-          !(exec_fwd1[i] && is_younger(exec_fwd_rob1[i*ROB_W+:ROB_W], srch_rob));
-      if (exec_vec[i] && (tid_vec[i] == srch_tid) &&
-          is_younger(rob_vec[i*ROB_W+:ROB_W], srch_rob) && (part0_bad || part1_bad))
+        exec_pa1[i*PA_W+:PA_W],
+        exec_mask1[i*MASK_W+:MASK_W],
+        srch_pa0,
+        srch_mask0,
+        srch_pa1,
+        srch_mask1,
+        srch_two_words
+      ) && !(exec_fwd1[i] && is_younger(
+        exec_fwd_rob1[i*ROB_W+:ROB_W], srch_rob
+      ));
+      if (exec_vec[i] && (tid_vec[i] == srch_tid) && is_younger(
+              rob_vec[i*ROB_W+:ROB_W], srch_rob
+          ) && (part0_bad || part1_bad))
         must_name[i] = 1'b1;
     end
 
@@ -138,22 +153,39 @@ module tky_lq_viol_formal_sva #(
       source = stg_e3_fwd_idx[p*SQ_IDX_W+:SQ_IDX_W];
       source_young = 1'b0;
       for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        if (stg_e3_fwd[p] && (source == n) && !sq_cmt_vec[n] &&
-            is_younger(sq_rob_vec[n*ROB_W+:ROB_W], srch_rob))
+        if (stg_e3_fwd[p] && (source == n) && !sq_cmt_vec[n] && is_younger(
+                sq_rob_vec[n*ROB_W+:ROB_W], srch_rob
+            ))
           source_young = 1'b1;
       end
       e3_must[p] = stg_e3_valid[p] && (stg_e3_tid[p*`TKY_TID_W+:`TKY_TID_W] == srch_tid) &&
-          is_younger(stg_e3_rob[p*ROB_W+:ROB_W], srch_rob) && !source_young && meets(
-          stg_e3_pa[p*PA_W+:PA_W], stg_e3_mask[p*MASK_W+:MASK_W], srch_pa0, srch_mask0,
-          srch_pa1, srch_mask1, srch_two_words);
+          is_younger(
+        stg_e3_rob[p*ROB_W+:ROB_W], srch_rob
+      ) && !source_young && meets(
+        stg_e3_pa[p*PA_W+:PA_W],
+        stg_e3_mask[p*MASK_W+:MASK_W],
+        srch_pa0,
+        srch_mask0,
+        srch_pa1,
+        srch_mask1,
+        srch_two_words
+      );
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         if (e3_must[p] && (stg_e3_lq_idx[p*IDX_W+:IDX_W] == i)) must_name[i] = 1'b1;
       end
 
       e2_meets_now[p] = stg_e2_valid[p] && (stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W] == srch_tid) &&
-          is_younger(stg_e2_rob[p*ROB_W+:ROB_W], srch_rob) && meets(
-          stg_e2_pa[p*PA_W+:PA_W], stg_e2_mask[p*MASK_W+:MASK_W], srch_pa0, srch_mask0,
-          srch_pa1, srch_mask1, srch_two_words);
+          is_younger(
+        stg_e2_rob[p*ROB_W+:ROB_W], srch_rob
+      ) && meets(
+        stg_e2_pa[p*PA_W+:PA_W],
+        stg_e2_mask[p*MASK_W+:MASK_W],
+        srch_pa0,
+        srch_mask0,
+        srch_pa1,
+        srch_mask1,
+        srch_two_words
+      );
     end
     if (!srch_valid) begin
       must_name = {LQ_DEPTH{1'b0}};
@@ -162,15 +194,15 @@ module tky_lq_viol_formal_sva #(
   end
 
   // Keep the store and its loads for the pick
-  reg                   last_valid;
-  reg  [`TKY_TID_W-1:0] last_tid;
-  reg  [     ROB_W-1:0] last_rob;
-  reg  [      PA_W-1:0] last_pa0;
-  reg  [    MASK_W-1:0] last_mask0;
-  reg  [      PA_W-1:0] last_pa1;
-  reg  [    MASK_W-1:0] last_mask1;
-  reg                   last_two;
-  reg  [  LQ_DEPTH-1:0] named_reg;
+  reg                  last_valid;
+  reg [`TKY_TID_W-1:0] last_tid;
+  reg [     ROB_W-1:0] last_rob;
+  reg [      PA_W-1:0] last_pa0;
+  reg [    MASK_W-1:0] last_mask0;
+  reg [      PA_W-1:0] last_pa1;
+  reg [    MASK_W-1:0] last_mask1;
+  reg                  last_two;
+  reg [  LQ_DEPTH-1:0] named_reg;
 
   always @(posedge clk) begin
     last_valid <= rst_n && srch_valid;
@@ -193,9 +225,17 @@ module tky_lq_viol_formal_sva #(
     for (p = 0; p < 2; p = p + 1) begin
       e2_meets_last[p] = last_valid && stg_e2_valid[p] &&
           (stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W] == last_tid) &&
-          is_younger(stg_e2_rob[p*ROB_W+:ROB_W], last_rob) && meets(
-          stg_e2_pa[p*PA_W+:PA_W], stg_e2_mask[p*MASK_W+:MASK_W], last_pa0, last_mask0,
-          last_pa1, last_mask1, last_two);
+          is_younger(
+        stg_e2_rob[p*ROB_W+:ROB_W], last_rob
+      ) && meets(
+        stg_e2_pa[p*PA_W+:PA_W],
+        stg_e2_mask[p*MASK_W+:MASK_W],
+        last_pa0,
+        last_mask0,
+        last_pa1,
+        last_mask1,
+        last_two
+      );
     end
   end
 

@@ -116,11 +116,15 @@ build unless the row says otherwise.
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
-| SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
-| Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
-| Reclaim search proof, 3 entries | proved | proved, unbounded | `make formal` |
-| Credit within 6 cycles for a thread below its floor with enough free entries, LQ 2, SQ 9, MSHR 2 | proved | proved, unbounded | `make formal` |
-| Allocator floor bound with reclaim, bounded check to depth 80 | passes | undecided within 5 minutes (fails) | `make formal` |
+| SQ forwarding proof, 4 entries, two threads | proved | proved, k-induction depth 3, 29 s | `make formal` (`tky_sq_fwd`) |
+| CSB forwarding per byte, 6 entries per thread, two threads | proved | passes, bounded to depth 5, 65 s | `make formal` (`tky_csb_fwd`) |
+| Violation search and executed-load record, LQ 4, SQ 4, two threads | proved | proved, k-induction depth 2, 10 s and 19 s | `make formal` (`tky_lq_viol`) |
+| Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 3, 16 s | `make formal` (`tky_alloc_bound`) |
+| Reclaim search proof, 3 entries | proved | proved, k-induction depth 4, 3 s | `make formal` (`tky_alloc_reclaim`) |
+| Reclaim request steps (start once settled, request after a calm search), 3 entries | proved | proved, k-induction depth 4, 6 s | `make formal` (`tky_alloc_reclaim`) |
+| Credit within 6 cycles for a thread below its floor with enough free entries, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 8, 26 s | `make formal` (`tky_alloc_bound`) |
+| Shortfall seen as a reclaim need within 3 cycles, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 4, 20 s | `make formal` (`tky_alloc_bound`) |
+| Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 62 cycles | `make formal` (`dv/formal/README.rst`) |
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
 
@@ -224,10 +228,16 @@ Targets and checks not met:
   that violated once waits for every older store until the next clear. A
   second load PC that violates at the same index shares the bit, and then
   every load of that index waits.
-- The bounded check of the 64-cycle floor bound in `make formal` does not
-  get past depth 67 within its five-minute budget, so `make formal` fails.
-  The allocator safety proof holds only at two LQ, nine SQ and two MSHR
-  entries, and the SQ forwarding proof only at four entries.
+- The 64-cycle floor bound is composed from proved steps in `make formal`
+  (62 cycles), not proved in one piece. The composition assumes that the
+  thread holding the entries commits nothing and is flushed only by the
+  reclaim while the shortfall lasts, and that the floors and caps do not
+  change again. The allocator proofs hold only at two LQ, nine SQ and two
+  MSHR entries, the SQ forwarding proof only at four entries and the
+  violation proof at four LQ and four SQ entries with a model of the E2 and
+  E3 pipe registers. The CSB part of the forward search is only a bounded
+  check to depth 5, and no proof covers the choice in E2 between an SQ and a
+  CSB candidate.
 - The whole block misses its port budgets at 400 MHz before placement
   (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
   into the cycle, the worst setup slack is -589 ps and the total -571,201
