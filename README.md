@@ -116,14 +116,14 @@ build unless the row says otherwise.
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
-| SQ forwarding proof, 4 entries, two threads | proved | proved, k-induction depth 3, 29 s | `make formal` (`tky_sq_fwd`) |
-| CSB forwarding per byte, 6 entries per thread, two threads | proved | passes, bounded to depth 5, 65 s | `make formal` (`tky_csb_fwd`) |
-| Violation search and executed-load record, LQ 4, SQ 4, two threads | proved | proved, k-induction depth 2, 10 s and 19 s | `make formal` (`tky_lq_viol`) |
-| Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 3, 16 s | `make formal` (`tky_alloc_bound`) |
-| Reclaim search proof, 3 entries | proved | proved, k-induction depth 4, 3 s | `make formal` (`tky_alloc_reclaim`) |
-| Reclaim request steps (start once settled, request after a calm search), 3 entries | proved | proved, k-induction depth 4, 6 s | `make formal` (`tky_alloc_reclaim`) |
-| Credit within 6 cycles for a thread below its floor with enough free entries, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 8, 26 s | `make formal` (`tky_alloc_bound`) |
-| Shortfall seen as a reclaim need within 3 cycles, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 4, 20 s | `make formal` (`tky_alloc_bound`) |
+| SQ forwarding proof, 4 entries, two threads | proved | proved, k-induction depth 3, 29-111 s | `make formal` (`tky_sq_fwd`) |
+| CSB forwarding per byte, 6 entries per thread, two threads | proved | passes, bounded to depth 5, 65-194 s | `make formal` (`tky_csb_fwd`) |
+| Violation search and executed-load record, LQ 4, SQ 4, two threads | proved | proved, k-induction depth 2, 10-21 s and 19-29 s | `make formal` (`tky_lq_viol`) |
+| Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 3, 16-21 s | `make formal` (`tky_alloc_bound`) |
+| Reclaim search proof, 3 entries | proved | proved, k-induction depth 4, 3-4 s | `make formal` (`tky_alloc_reclaim`) |
+| Reclaim request steps (start once settled, request after a calm search), 3 entries | proved | proved, k-induction depth 4, 6-8 s | `make formal` (`tky_alloc_reclaim`) |
+| Credit within 6 cycles for a thread below its floor with enough free entries, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 8, 26-42 s | `make formal` (`tky_alloc_bound`) |
+| Shortfall seen as a reclaim need within 3 cycles, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 4, 20-23 s | `make formal` (`tky_alloc_bound`) |
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 62 cycles | `make formal` (`dv/formal/README.rst`) |
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
