@@ -455,8 +455,8 @@ module tky_ld_pipe (
   // Request a line or a walk
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
 
-  // A launch on a predicted address sends no miss and no walk
-  assign miss_valid = e2_live & e2_miss & ~e2_pred_reg;
+  // A launch on a predicted address requests its line but sends no walk
+  assign miss_valid = e2_live & e2_miss;
   assign miss_tid = e2_tid_reg;
   assign miss_lq_idx = e2_lq_idx_reg;
   assign miss_line = e2_line;
@@ -525,7 +525,7 @@ module tky_ld_pipe (
   assign e3_live   = e3_valid_reg & ~e3_kill;
 
   // Drop the MSHR request of a load flushed after E2
-  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill & ~e3_pred_reg;
+  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill;
 
   // Select the hit way
   always @* begin : b_way_select

@@ -48,15 +48,19 @@ module tky_lq_order #(
     input wire [ 2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
     input wire [2*`TKY_PA_WORD_W-1:0] stg_e3_pa,
 
-    // Older operations that have not read data
+    // Older operations that have not read data, and launches not yet matched
     input wire [                   LQ_DEPTH-1:0] pred_unread_vec,
+    input wire [                   LQ_DEPTH-1:0] pred_open_vec,
     input wire [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
 
     // Replay candidates, oldest found per thread
     output reg  [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
     output reg  [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
-    output wire [           `TKY_MAX_THREADS-1:0] ldld_evt
+    output wire [           `TKY_MAX_THREADS-1:0] ldld_evt,
+
+    // Launches found before their address matched
+    output reg [LQ_DEPTH-1:0] discard_vec
 );
 
   localparam SEARCHES = 2;
@@ -65,6 +69,7 @@ module tky_lq_order #(
   localparam LINE_W = `TKY_LINE_ADDR_W;
   localparam IDX_W = `TKY_LQ_IDX_W;
   localparam LINE_LSB = `TKY_PA_WORD_W - LINE_W;
+  localparam KEY_W = `TKY_SET_W + 10;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Search registers, port 0 coherence events, port 1 writes of one thread
@@ -76,6 +81,10 @@ module tky_lq_order #(
   reg [1:0] late_valid_reg;
   reg [IDX_W-1:0] late_lq_idx_reg[0:1];
   reg [LINE_W-1:0] late_line_reg[0:1];
+
+  // Line key of each load's last translated run: the set index and the low page-number bits
+  reg [LQ_DEPTH-1:0] key_known_reg;
+  reg [KEY_W-1:0] key_reg[0:LQ_DEPTH-1];
 
   // Entry and pick state
   reg [LQ_DEPTH-1:0] live_reg;
@@ -97,6 +106,7 @@ module tky_lq_order #(
 
   // Search results
   reg [LQ_DEPTH-1:0] unread_vec;
+  reg [LQ_DEPTH-1:0] near_vec;
   reg [LQ_DEPTH-1:0] waits_vec;
   reg [LQ_DEPTH-1:0] found_vec;
   reg [LQ_DEPTH-1:0] pick_vec[0:PICKS-1];
@@ -154,9 +164,49 @@ module tky_lq_order #(
     end
   end
 
-  // Mark loads that have not read data
+  // Record the line key of every translated load at E3
+  wire split_e3 = stg_e3_lq_idx[0+:IDX_W] == stg_e3_lq_idx[IDX_W+:IDX_W];
+  wire [KEY_W-1:0] key_e3[0:1];
+
+  assign key_e3[0] = stg_e3_pa[LINE_LSB+:KEY_W];
+  assign key_e3[1] = stg_e3_pa[`TKY_PA_WORD_W+LINE_LSB+:KEY_W];
+
+  // A load over two lines stays unknown, and so does a split whose high part was not translated.
+  always @(posedge clk) begin : record_keys
+    if (!rst_n) begin
+      key_known_reg <= {LQ_DEPTH{1'b0}};
+    end else begin
+      key_known_reg <= key_known_reg & ~lq_alloc;
+      if (stg_e3_valid[0])
+        key_known_reg[stg_e3_lq_idx[0+:IDX_W]] <= !split_e3 ||
+            (stg_e3_valid[1] && key_e3[1] == key_e3[0]);
+      if (stg_e3_valid[1] && !split_e3) key_known_reg[stg_e3_lq_idx[IDX_W+:IDX_W]] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stg_e3_valid[0]) key_reg[stg_e3_lq_idx[0+:IDX_W]] <= key_e3[0];
+    if (stg_e3_valid[1] && !split_e3) key_reg[stg_e3_lq_idx[IDX_W+:IDX_W]] <= key_e3[1];
+  end
+
+  // Find loads that may be on a searched line
+  // Both searches share one vector, so a load on either line counts for both, which can only add
+  // replays.
+  always @(*) begin : find_near
+    integer i;
+    integer s;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      near_vec[i] = !key_known_reg[i];
+      for (s = 0; s < SEARCHES; s = s + 1) begin
+        if (srch_valid_reg[s] && key_reg[i] == srch_line_reg[s][KEY_W-1:0]) near_vec[i] = 1'b1;
+      end
+    end
+  end
+
+  // Mark loads that have not read data and may be on a searched line, and every launched load
+  // whose own data is not yet trusted
   always @(*) begin
-    unread_vec = live_reg & (~exec_vec | pred_unread_vec);
+    unread_vec = live_reg & ((~exec_vec & near_vec) | pred_unread_vec);
   end
 
   // Find entries with an older unread load, fence or atomic of their thread
@@ -197,12 +247,14 @@ module tky_lq_order #(
     end
   end
 
-  // Keep found loads that wait on an older unread one
+  // Keep found loads that wait on an older unread one, and discard found launches
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_reg <= {LQ_DEPTH{1'b0}};
+      discard_vec <= {LQ_DEPTH{1'b0}};
     end else begin
       hit_reg <= found_vec & waits_vec & live_reg & ~lq_release;
+      discard_vec <= found_vec & pred_open_vec & live_reg & ~lq_release;
     end
   end
 

@@ -47,6 +47,20 @@ module tky_lq_pred #(
     input wire [                1:0] wbp_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] wbp_lq_idx,
     input wire [                1:0] wbp_sent,
+    input wire [  2*`TKY_PARK_W-1:0] wbp_cause,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wbp_wait,
+
+    // Issued-load writeback from E3 with data read
+    input wire [                1:0] wbx_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wbx_lq_idx,
+
+    // Fills that wake launches waiting on an MSHR
+    input wire                       mshr_fill_valid,
+    input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
+    input wire                       mshr_fill_error,
+
+    // Launches found by the load-load ordering search
+    input wire [LQ_DEPTH-1:0] ord_discard_vec,
 
     // Verification results
     output reg  [                   LQ_DEPTH-1:0] vf_done_vec,
@@ -60,6 +74,7 @@ module tky_lq_pred #(
     output reg  [                            1:0] mis_valid,
     output reg  [            2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
     output wire [                   LQ_DEPTH-1:0] pred_unread_vec,
+    output reg  [                   LQ_DEPTH-1:0] pred_open_vec,
 
     // Launches and mismatches for the counters
     output reg [             1:0] evt_launch_valid,
@@ -69,7 +84,10 @@ module tky_lq_pred #(
 );
 
   localparam IDX_W = `TKY_LQ_IDX_W;
+  localparam MSHR_W = `TKY_MSHR_IDX_W;
+  localparam WAIT_W = `TKY_SQ_IDX_W;
   localparam WORD_OFFSET_W = 3;
+  localparam FILL_HISTORY = 2;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Launch states
@@ -79,18 +97,23 @@ module tky_lq_pred #(
   localparam [STATE_W-1:0] PS_FLIGHT = 3'd2;
   localparam [STATE_W-1:0] PS_SENT = 3'd3;
   localparam [STATE_W-1:0] PS_DROPPED = 3'd4;
+  localparam [STATE_W-1:0] PS_FILL = 3'd5;
 
   // Entry fields
   reg [    STATE_W-1:0] pstate_reg      [0:LQ_DEPTH-1];
   reg [    STATE_W-1:0] pstate_next     [0:LQ_DEPTH-1];
   reg [   LQ_DEPTH-1:0] has_pred_reg;
   reg [   LQ_DEPTH-1:0] has_pred_next;
+  reg [   LQ_DEPTH-1:0] issued_reg;
+  reg [   LQ_DEPTH-1:0] issued_next;
   reg [   LQ_DEPTH-1:0] verify_reg;
   reg [   LQ_DEPTH-1:0] verify_next;
   reg [   LQ_DEPTH-1:0] known_reg;
   reg [   LQ_DEPTH-1:0] known_next;
   reg [   LQ_DEPTH-1:0] match_reg;
   reg [   LQ_DEPTH-1:0] match_next;
+  reg [   LQ_DEPTH-1:0] stale_reg;
+  reg [   LQ_DEPTH-1:0] stale_next;
   reg [   LQ_DEPTH-1:0] unread_reg;
   reg [   LQ_DEPTH-1:0] unread_next;
   reg [   LQ_DEPTH-1:0] tid_reg;
@@ -98,6 +121,8 @@ module tky_lq_pred #(
   reg [ `TKY_ROB_W-1:0] rob_reg         [0:LQ_DEPTH-1];
   reg [`TKY_SIZE_W-1:0] size_reg        [0:LQ_DEPTH-1];
   reg [  `TKY_VA_W-1:0] va_reg          [0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_reg        [0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_next       [0:LQ_DEPTH-1];
 
   // Issue compare stage
   reg [            1:0] cmp_valid_reg;
@@ -107,6 +132,11 @@ module tky_lq_pred #(
   // Launch offer registers
   reg [            1:0] offer_valid_reg;
   reg [      IDX_W-1:0] offer_idx_reg   [         0:1];
+
+  // Fills of the last cycles, for launches that join an MSHR as it fills
+  reg [ FILL_HISTORY:1] fill_valid_hist;
+  reg [ FILL_HISTORY:1] fill_error_hist;
+  reg [     MSHR_W-1:0] fill_idx_hist   [1:FILL_HISTORY];
 
   // Tell whether an access crosses an aligned word
   function automatic crosses_word;
@@ -135,7 +165,9 @@ module tky_lq_pred #(
       end
       launchable[i] = pstate_reg[i] == PS_ARMED && !blocked_vec[i] && !lq_release[i];
       resolvable[i] = verify_reg[i] && known_reg[i] && !lq_release[i] &&
-          (pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED);
+          (pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL);
+      pred_open_vec[i] = pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT ||
+          pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL;
     end
   end
 
@@ -187,6 +219,28 @@ module tky_lq_pred #(
     end
   end
 
+  // Keep a refused offer in its slot and fill the free slots from the picks
+  reg [      1:0] offer_keep;
+  reg [      1:0] offer_valid_next;
+  reg [IDX_W-1:0] offer_idx_next   [0:1];
+
+  always @* begin : refill_offers
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) offer_keep[k] = lch_valid[k] && !lch_take[k];
+    offer_valid_next  = offer_keep;
+    offer_idx_next[0] = offer_idx_reg[0];
+    offer_idx_next[1] = offer_idx_reg[1];
+    if (!offer_keep[0]) begin
+      offer_valid_next[0] = pick_launch_valid[0];
+      offer_idx_next[0]   = pick_launch_idx[0];
+    end
+    if (!offer_keep[1]) begin
+      offer_valid_next[1] = offer_keep[0] ? pick_launch_valid[0] : pick_launch_valid[1];
+      offer_idx_next[1]   = offer_keep[0] ? pick_launch_idx[0] : pick_launch_idx[1];
+    end
+  end
+
   // Tell the arbiter which issued loads wait for their launch
   always @* begin : issue_lookup
     integer k;
@@ -212,6 +266,71 @@ module tky_lq_pred #(
     end
   end
 
+  // Match launch writebacks against recent fills
+  reg [1:0] wbp_filled;
+  reg [1:0] wbp_fill_error;
+
+  always @* begin : match_fills
+    integer h;
+    integer k;
+    reg [MSHR_W-1:0] wait_idx;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      wait_idx = wbp_wait[k*WAIT_W+:MSHR_W];
+      wbp_filled[k] = mshr_fill_valid && mshr_fill_idx == wait_idx;
+      wbp_fill_error[k] = wbp_filled[k] && mshr_fill_error;
+      for (h = 1; h <= FILL_HISTORY; h = h + 1) begin
+        if (fill_valid_hist[h] && fill_idx_hist[h] == wait_idx) begin
+          wbp_filled[k] = 1'b1;
+          wbp_fill_error[k] = wbp_fill_error[k] | fill_error_hist[h];
+        end
+      end
+    end
+  end
+
+  // Sort resolved entries into completions, re-runs and replay candidates
+  reg [                            1:0] resolve_done;
+  reg [                            1:0] resolve_replay;
+  reg [                 `TKY_ROB_W-1:0] resolve_rob     [0:1];
+  reg [                 `TKY_TID_W-1:0] resolve_tid     [0:1];
+  reg [                   LQ_DEPTH-1:0] done_next;
+  reg [                   LQ_DEPTH-1:0] rerun_next;
+  reg [           `TKY_MAX_THREADS-1:0] cand_valid_next;
+  reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] cand_rob_next;
+
+  always @* begin : sort_resolved
+    integer k;
+    reg sent;
+    reg trusted;
+
+    done_next = {LQ_DEPTH{1'b0}};
+    rerun_next = {LQ_DEPTH{1'b0}};
+    cand_valid_next = {`TKY_MAX_THREADS{1'b0}};
+    cand_rob_next = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      resolve_rob[k] = rob_reg[pick_resolve_idx[k]];
+      resolve_tid[k] = tid_reg[pick_resolve_idx[k]];
+
+      // Distrust data that the ordering search found, as if the address had differed
+      sent = pick_resolve_valid[k] && pstate_reg[pick_resolve_idx[k]] == PS_SENT;
+      trusted = match_reg[pick_resolve_idx[k]] && !stale_reg[pick_resolve_idx[k]] &&
+          !ord_discard_vec[pick_resolve_idx[k]];
+      resolve_done[k] = sent && trusted;
+      resolve_replay[k] = sent && !trusted;
+      if (resolve_done[k]) done_next[pick_resolve_idx[k]] = 1'b1;
+      if (pick_resolve_valid[k] && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
+    end
+
+    // Name the older of two replays of one thread
+    for (k = 0; k < 2; k = k + 1) begin
+      if (resolve_replay[k] && !(k == 1 && resolve_replay[0] && resolve_tid[0] == resolve_tid[1] &&
+                                 resolve_rob[0] - resolve_rob[1] >= ROB_HALF)) begin
+        cand_valid_next[resolve_tid[k]] = 1'b1;
+        cand_rob_next[resolve_tid[k]*`TKY_ROB_W+:`TKY_ROB_W] = resolve_rob[k];
+      end
+    end
+  end
+
   // Compute the next state of every entry
   reg [IDX_W-1:0] idx;
 
@@ -220,16 +339,21 @@ module tky_lq_pred #(
     integer k;
 
     has_pred_next = has_pred_reg;
+    issued_next = issued_reg;
     verify_next = verify_reg;
     known_next = known_reg;
     match_next = match_reg;
+    stale_next = stale_reg;
     unread_next = unread_reg;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_next[i] = pstate_reg[i];
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      pstate_next[i] = pstate_reg[i];
+      mshr_next[i]   = mshr_reg[i];
+    end
 
     // Arm loads whose prediction arrives before their issue
     for (k = 0; k < 2; k = k + 1) begin
       idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
-      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] &&
+      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] && !issued_reg[idx] &&
           !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
           !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx)) begin
         has_pred_next[idx] = 1'b1;
@@ -246,12 +370,49 @@ module tky_lq_pred #(
       end
     end
 
-    // Withdraw unlaunched predictions on issue, hold launched ones for the compare
+    // Mark launches whose line changed before their address matched
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (ord_discard_vec[i] && (pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT))
+        stale_next[i] = 1'b1;
+    end
+
+    // End launches at their writeback, parking a miss on its MSHR until the fill
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = wbp_lq_idx[k*IDX_W+:IDX_W];
+      if (wbp_valid[k] && pstate_reg[idx] == PS_FLIGHT) begin
+        if (wbp_sent[k]) begin
+          pstate_next[idx] = PS_SENT;
+        end else begin
+          stale_next[idx] = 1'b0;
+          mshr_next[idx]  = wbp_wait[k*WAIT_W+:MSHR_W];
+          if (wbp_cause[k*`TKY_PARK_W+:`TKY_PARK_W] != `TKY_PARK_MISS || wbp_fill_error[k]) begin
+            pstate_next[idx] = PS_DROPPED;
+          end else if (wbp_filled[k] && !verify_reg[idx]) begin
+            pstate_next[idx] = PS_ARMED;
+          end else begin
+            pstate_next[idx] = PS_FILL;
+          end
+        end
+      end
+    end
+
+    // Launch again on the fill, or drop the launch on an error
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (pstate_reg[i] == PS_FILL && !verify_reg[i] && mshr_fill_valid &&
+          mshr_reg[i] == mshr_fill_idx)
+        pstate_next[i] = mshr_fill_error ? PS_DROPPED : PS_ARMED;
+    end
+
+    // Withdraw launches without data on issue, hold the others for the compare
     for (k = 0; k < 2; k = k + 1) begin
       idx = rec_lq_idx[k*IDX_W+:IDX_W];
       if (rec_valid[k]) begin
-        if (pstate_reg[idx] == PS_ARMED) pstate_next[idx] = PS_NONE;
-        if (pstate_reg[idx] == PS_FLIGHT || pstate_reg[idx] == PS_SENT) verify_next[idx] = 1'b1;
+        issued_next[idx] = 1'b1;
+        case (pstate_reg[idx])
+          PS_ARMED, PS_FILL, PS_DROPPED: pstate_next[idx] = PS_NONE;
+          PS_FLIGHT, PS_SENT: verify_next[idx] = 1'b1;
+          default: ;
+        endcase
       end
     end
 
@@ -263,21 +424,20 @@ module tky_lq_pred #(
       end
     end
 
-    // End launches at their writeback
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = wbp_lq_idx[k*IDX_W+:IDX_W];
-      if (wbp_valid[k] && pstate_reg[idx] == PS_FLIGHT)
-        pstate_next[idx] = wbp_sent[k] ? PS_SENT : PS_DROPPED;
-    end
-
     // Retire resolved entries
     for (k = 0; k < 2; k = k + 1) begin
       if (pick_resolve_valid[k]) begin
         idx = pick_resolve_idx[k];
         verify_next[idx] = 1'b0;
+        stale_next[idx] = 1'b0;
         pstate_next[idx] = PS_NONE;
-        if (pstate_reg[idx] == PS_SENT && match_reg[idx]) unread_next[idx] = 1'b0;
+        if (resolve_done[k]) unread_next[idx] = 1'b0;
       end
+    end
+
+    // Count a launched load as read once its issued run reads data
+    for (k = 0; k < 2; k = k + 1) begin
+      if (wbx_valid[k]) unread_next[wbx_lq_idx[k*IDX_W+:IDX_W]] = 1'b0;
     end
 
     // Clear released entries and set up dispatched ones
@@ -285,8 +445,10 @@ module tky_lq_pred #(
       if (lq_release[i]) begin
         pstate_next[i] = PS_NONE;
         has_pred_next[i] = 1'b0;
+        issued_next[i] = 1'b0;
         verify_next[i] = 1'b0;
         known_next[i] = 1'b0;
+        stale_next[i] = 1'b0;
         unread_next[i] = 1'b0;
       end
     end
@@ -295,8 +457,10 @@ module tky_lq_pred #(
       if (s_disp_ld_valid[k]) begin
         pstate_next[idx] = PS_NONE;
         has_pred_next[idx] = 1'b0;
+        issued_next[idx] = 1'b0;
         verify_next[idx] = 1'b0;
         known_next[idx] = 1'b0;
+        stale_next[idx] = 1'b0;
         unread_next[idx] = 1'b0;
       end
     end
@@ -308,40 +472,54 @@ module tky_lq_pred #(
   always @(posedge clk) begin : update_control
     integer i;
     integer k;
+    integer h;
 
     if (!rst_n) begin
       has_pred_reg <= {LQ_DEPTH{1'b0}};
+      issued_reg <= {LQ_DEPTH{1'b0}};
       verify_reg <= {LQ_DEPTH{1'b0}};
       known_reg <= {LQ_DEPTH{1'b0}};
       match_reg <= {LQ_DEPTH{1'b0}};
+      stale_reg <= {LQ_DEPTH{1'b0}};
       unread_reg <= {LQ_DEPTH{1'b0}};
       cmp_valid_reg <= 2'b00;
       offer_valid_reg <= 2'b00;
+      fill_valid_hist <= {FILL_HISTORY{1'b0}};
+      fill_error_hist <= {FILL_HISTORY{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
       for (k = 0; k < 2; k = k + 1) begin
         cmp_idx_reg[k]   <= {IDX_W{1'b0}};
         offer_idx_reg[k] <= {IDX_W{1'b0}};
       end
+      for (h = 1; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= {MSHR_W{1'b0}};
     end else begin
       has_pred_reg <= has_pred_next;
+      issued_reg <= issued_next;
       verify_reg <= verify_next;
       known_reg <= known_next;
       match_reg <= match_next;
+      stale_reg <= stale_next;
       unread_reg <= unread_next;
       cmp_valid_reg <= rec_valid;
-      offer_valid_reg <= {pick_launch_valid[1], pick_launch_valid[0]};
+      offer_valid_reg <= offer_valid_next;
+      fill_valid_hist <= {fill_valid_hist[FILL_HISTORY-1:1], mshr_fill_valid};
+      fill_error_hist <= {fill_error_hist[FILL_HISTORY-1:1], mshr_fill_error};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];
       for (k = 0; k < 2; k = k + 1) begin
         cmp_idx_reg[k]   <= rec_lq_idx[k*IDX_W+:IDX_W];
-        offer_idx_reg[k] <= pick_launch_idx[k];
+        offer_idx_reg[k] <= offer_idx_next[k];
       end
+      fill_idx_hist[1] <= mshr_fill_idx;
+      for (h = 2; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= fill_idx_hist[h-1];
     end
   end
 
   // Keep entry fields without reset because the launch state guards them
   always @(posedge clk) begin : update_fields
+    integer i;
     integer k;
 
+    for (i = 0; i < LQ_DEPTH; i = i + 1) mshr_reg[i] <= mshr_next[i];
     for (k = 0; k < 2; k = k + 1) begin
       cmp_va_reg[k] <= rec_va[k*`TKY_VA_W+:`TKY_VA_W];
       if (s_disp_ld_valid[k]) begin
@@ -352,44 +530,6 @@ module tky_lq_pred #(
       end
       if (lap_ld_valid[k] && lap_ld_launch[k])
         va_reg[lap_ld_lq_idx[k*IDX_W+:IDX_W]] <= lap_ld_va[k*`TKY_VA_W+:`TKY_VA_W];
-    end
-  end
-
-  // Sort resolved entries into completions, re-runs and replay candidates
-  reg [                            1:0] resolve_done;
-  reg [                            1:0] resolve_replay;
-  reg [                 `TKY_ROB_W-1:0] resolve_rob     [0:1];
-  reg [                 `TKY_TID_W-1:0] resolve_tid     [0:1];
-  reg [                   LQ_DEPTH-1:0] done_next;
-  reg [                   LQ_DEPTH-1:0] rerun_next;
-  reg [           `TKY_MAX_THREADS-1:0] cand_valid_next;
-  reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] cand_rob_next;
-
-  always @* begin : sort_resolved
-    integer k;
-
-    done_next = {LQ_DEPTH{1'b0}};
-    rerun_next = {LQ_DEPTH{1'b0}};
-    cand_valid_next = {`TKY_MAX_THREADS{1'b0}};
-    cand_rob_next = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
-    for (k = 0; k < 2; k = k + 1) begin
-      resolve_rob[k] = rob_reg[pick_resolve_idx[k]];
-      resolve_tid[k] = tid_reg[pick_resolve_idx[k]];
-      resolve_done[k] = pick_resolve_valid[k] && pstate_reg[pick_resolve_idx[k]] == PS_SENT &&
-          match_reg[pick_resolve_idx[k]];
-      resolve_replay[k] = pick_resolve_valid[k] && pstate_reg[pick_resolve_idx[k]] == PS_SENT &&
-          !match_reg[pick_resolve_idx[k]];
-      if (resolve_done[k]) done_next[pick_resolve_idx[k]] = 1'b1;
-      if (pick_resolve_valid[k] && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
-    end
-
-    // Name the older of two mismatches of one thread
-    for (k = 0; k < 2; k = k + 1) begin
-      if (resolve_replay[k] && !(k == 1 && resolve_replay[0] && resolve_tid[0] == resolve_tid[1] &&
-                                 resolve_rob[0] - resolve_rob[1] >= ROB_HALF)) begin
-        cand_valid_next[resolve_tid[k]] = 1'b1;
-        cand_rob_next[resolve_tid[k]*`TKY_ROB_W+:`TKY_ROB_W] = resolve_rob[k];
-      end
     end
   end
 

@@ -656,6 +656,8 @@ module tky_lsu #(
   wire [                1:0] lch_take;
   wire [       LQ_DEPTH-1:0] vf_done_vec;
   wire [       LQ_DEPTH-1:0] vf_rerun_vec;
+  wire [       LQ_DEPTH-1:0] pred_open_vec;
+  wire [       LQ_DEPTH-1:0] ord_discard_vec;
   // The ordering search and the counters read these once they are built.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       LQ_DEPTH-1:0] pred_unread_vec;
@@ -731,6 +733,14 @@ module tky_lsu #(
       .wbp_valid       (wb_valid & wb_pred),
       .wbp_lq_idx      (wb_lq_idx),
       .wbp_sent        (wb_pred_sent),
+      .wbp_cause       (wb_cause),
+      .wbp_wait        (wb_wait),
+      .wbx_valid       (wb_valid & ~wb_pred & wb_exec),
+      .wbx_lq_idx      (wb_lq_idx),
+      .mshr_fill_valid (mshr_fill_valid),
+      .mshr_fill_idx   (mshr_fill_idx),
+      .mshr_fill_error (mshr_fill_error),
+      .ord_discard_vec (ord_discard_vec),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
       .m_ldvf_valid    (m_ldvf_valid),
@@ -742,6 +752,7 @@ module tky_lsu #(
       .mis_valid       (lap_mis_valid),
       .mis_lq_idx      (lap_mis_lq_idx),
       .pred_unread_vec (pred_unread_vec),
+      .pred_open_vec   (pred_open_vec),
       .evt_launch_valid(lap_evt_launch_valid),
       .evt_launch_tid  (lap_evt_launch_tid),
       .evt_mis_valid   (lap_evt_mis_valid),
@@ -1237,11 +1248,13 @@ module tky_lsu #(
       .stg_e3_lq_idx    (stg_e3_lq_idx),
       .stg_e3_pa        (stg_e3_pa),
       .pred_unread_vec  (pred_unread_vec),
+      .pred_open_vec    (pred_open_vec),
       .sq_atomic_pending(sq_atomic_pending),
       .sq_atomic_rob    (sq_atomic_rob),
       .ldld_cand_valid  (ldld_cand_valid),
       .ldld_cand_rob    (ldld_cand_rob),
-      .ldld_evt         (ldld_evt)
+      .ldld_evt         (ldld_evt),
+      .discard_vec      (ord_discard_vec)
   );
 
 
