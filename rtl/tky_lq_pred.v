@@ -410,7 +410,12 @@ module tky_lq_pred #(
         issued_next[idx] = 1'b1;
         case (pstate_reg[idx])
           PS_ARMED, PS_FILL, PS_DROPPED: pstate_next[idx] = PS_NONE;
-          PS_FLIGHT, PS_SENT: verify_next[idx] = 1'b1;
+          PS_FLIGHT, PS_SENT: begin
+            verify_next[idx] = 1'b1;
+
+            // A launch that ends in this cycle without data is not launched again
+            if (pstate_next[idx] == PS_ARMED) pstate_next[idx] = PS_DROPPED;
+          end
           default: ;
         endcase
       end

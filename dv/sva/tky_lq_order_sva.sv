@@ -33,10 +33,12 @@ module tky_lq_order_sva #(
     input logic [          2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
     input logic [         2*`TKY_PA_WORD_W-1:0] stg_e3_pa,
     input logic [                   LQ_DEPTH-1:0] pred_unread_vec,
+    input logic [                   LQ_DEPTH-1:0] pred_open_vec,
     input logic [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
     input logic [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
     input logic [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
-    input logic [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob
+    input logic [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
+    input logic [                   LQ_DEPTH-1:0] discard_vec
 );
 
   localparam int LINE_W = `TKY_LINE_ADDR_W;
@@ -92,8 +94,40 @@ module tky_lq_order_sva #(
     return word[LINE_LSB+:LINE_W];
   endfunction
 
-  // Decide, by ROB index, which loads the search must replay
+  // Own record of the lines each load touched at its last translated E3
+  logic [LQ_DEPTH-1:0] seen_q;
+  logic [LINE_W-1:0] low_line_q[LQ_DEPTH];
+  logic [LINE_W-1:0] high_line_q[LQ_DEPTH];
+
+  always @(posedge clk) begin
+    logic [IDX_W-1:0] idx0;
+    logic [IDX_W-1:0] idx1;
+    logic [LINE_W-1:0] line0;
+    logic [LINE_W-1:0] line1;
+    idx0  = stg_e3_lq_idx[0+:IDX_W];
+    idx1  = stg_e3_lq_idx[IDX_W+:IDX_W];
+    line0 = line_of(stg_e3_pa[0+:`TKY_PA_WORD_W]);
+    line1 = line_of(stg_e3_pa[`TKY_PA_WORD_W+:`TKY_PA_WORD_W]);
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else begin
+      seen_q <= seen_q & ~lq_alloc;
+      if (stg_e3_valid[0]) seen_q[idx0] <= idx0 != idx1 || stg_e3_valid[1];
+      if (stg_e3_valid[1] && idx0 != idx1) seen_q[idx1] <= 1'b1;
+    end
+    if (stg_e3_valid[0]) begin
+      low_line_q[idx0]  <= line0;
+      high_line_q[idx0] <= (idx0 == idx1) ? line1 : line0;
+    end
+    if (stg_e3_valid[1] && idx0 != idx1) begin
+      low_line_q[idx1]  <= line1;
+      high_line_q[idx1] <= line1;
+    end
+  end
+
+  // Decide, by ROB index, which loads the search must replay and which launches it discards
   logic [LQ_DEPTH-1:0] need;
+  logic [LQ_DEPTH-1:0] found;
   logic [LQ_DEPTH-1:0] atomic_wait;
 
   always_comb begin
@@ -101,18 +135,22 @@ module tky_lq_order_sva #(
       logic [LINE_W-1:0] lines[2];
       logic [1:0] parts;
       logic [`TKY_ROB_W-1:0] rob_i;
-      logic hit;
-      logic waits;
       rob_i = rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W];
       lines[0] = line_of(exec_pa0[i*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]);
       lines[1] = line_of(exec_pa1[i*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]);
       parts = {exec_split[i], 1'b1} & {2{exec_vec[i]}};
-      hit = 1'b0;
+      atomic_wait[i] = sq_atomic_pending[tid_vec[i]] &&
+          rob_older(sq_atomic_rob[tid_vec[i]*`TKY_ROB_W+:`TKY_ROB_W], rob_i);
+      found[i] = 1'b0;
+      need[i] = 1'b0;
       for (int s = 0; s < 2; s++) begin
         logic on;
+        logic hit;
+        logic waits;
         logic [LINE_W-1:0] line;
         on = (s == 0) ? srch_coh_q : (srch_wr_q && (tid_vec[i] != wr_tid_q));
         line = (s == 0) ? coh_line_q : wr_line_q;
+        hit = 1'b0;
         if (on) begin
           if ((parts[0] && lines[0] == line) || (parts[1] && lines[1] == line)) hit = 1'b1;
           for (int k = 0; k < 2; k++) begin
@@ -127,18 +165,28 @@ module tky_lq_order_sva #(
               hit = 1'b1;
           end
         end
+
+        // An older load counts when launched and not yet trusted, or unread and not known elsewhere
+        waits = atomic_wait[i];
+        for (int j = 0; j < LQ_DEPTH; j++) begin
+          logic elsewhere;
+          elsewhere = seen_q[j] && low_line_q[j] != line && high_line_q[j] != line;
+          if (live_q[j] && (pred_unread_vec[j] || (!exec_vec[j] && !elsewhere)) &&
+              tid_vec[j] == tid_vec[i] && rob_older(rob_vec[j*`TKY_ROB_W+:`TKY_ROB_W], rob_i))
+            waits = 1'b1;
+        end
+        found[i] = found[i] || hit;
+        need[i] = need[i] || (hit && waits);
       end
-      waits = 1'b0;
-      for (int j = 0; j < LQ_DEPTH; j++) begin
-        if (live_q[j] && (!exec_vec[j] || pred_unread_vec[j]) && tid_vec[j] == tid_vec[i] &&
-            rob_older(rob_vec[j*`TKY_ROB_W+:`TKY_ROB_W], rob_i))
-          waits = 1'b1;
-      end
-      atomic_wait[i] = sq_atomic_pending[tid_vec[i]] &&
-          rob_older(sq_atomic_rob[tid_vec[i]*`TKY_ROB_W+:`TKY_ROB_W], rob_i);
-      need[i] = hit && live_q[i] && !lq_release[i] && (waits || atomic_wait[i]);
+      found[i] = found[i] && live_q[i] && !lq_release[i];
+      need[i]  = need[i] && live_q[i] && !lq_release[i];
     end
   end
+
+  // Discard every found launch that has not matched, and nothing else
+  a_discard_found :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      discard_vec == $past(found & pred_open_vec));
 
   // Follow each load two cycles to the candidate output
   logic [LQ_DEPTH-1:0] need1_q;
@@ -243,8 +291,10 @@ bind tky_lq_order tky_lq_order_sva #(
     .stg_e3_lq_idx    (stg_e3_lq_idx),
     .stg_e3_pa        (stg_e3_pa),
     .pred_unread_vec  (pred_unread_vec),
+    .pred_open_vec    (pred_open_vec),
     .sq_atomic_pending(sq_atomic_pending),
     .sq_atomic_rob    (sq_atomic_rob),
     .ldld_cand_valid  (ldld_cand_valid),
-    .ldld_cand_rob    (ldld_cand_rob)
+    .ldld_cand_rob    (ldld_cand_rob),
+    .discard_vec      (discard_vec)
 );

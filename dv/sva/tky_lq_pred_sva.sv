@@ -16,6 +16,10 @@ module tky_lq_pred_sva #(
     input logic [        LQ_DEPTH-1:0] vf_rerun_vec,
     input logic [        LQ_DEPTH-1:0] unread_reg,
     input logic [        LQ_DEPTH-1:0] verify_reg,
+    input logic [        LQ_DEPTH-1:0] stale_reg,
+    input logic [        LQ_DEPTH-1:0] ord_discard_vec,
+    input logic [                 1:0] offer_valid_reg,
+    input logic [ `TKY_LQ_IDX_W-1:0] offer_idx_port [2],
     input logic [                 1:0] m_ldvf_valid,
     input logic [`TKY_MAX_THREADS-1:0] addr_cand_valid,
     input logic [                 1:0] resolve_replay,
@@ -27,6 +31,7 @@ module tky_lq_pred_sva #(
   localparam logic [2:0] PS_ARMED = 3'd1;
   localparam logic [2:0] PS_FLIGHT = 3'd2;
   localparam logic [2:0] PS_SENT = 3'd3;
+  localparam logic [2:0] PS_FILL = 3'd5;
 
   // Arm the checks at the first reset because inputs are random before it
   logic armed;
@@ -48,6 +53,17 @@ module tky_lq_pred_sva #(
   a_take1_unblocked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     lch_take[1] |-> !blocked_vec[lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
+  // A refused offer stays in its slot while its entry can launch
+  a_offer0_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    lch_valid[0] && !lch_take[0] |=> offer_valid_reg[0] && offer_idx_port[0] == $past(
+      lch_lq_idx[0+:`TKY_LQ_IDX_W]
+  ));
+  a_offer1_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    lch_valid[1] && !lch_take[1] |=> offer_valid_reg[1] && offer_idx_port[1] == $past(
+      lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]
+  ));
   a_take_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     &lch_take |-> lch_lq_idx[0+:`TKY_LQ_IDX_W] != lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]);
@@ -76,13 +92,26 @@ module tky_lq_pred_sva #(
 
       always_ff @(posedge clk) state_last <= state_now;
 
-      // Each load is launched at most once, from the armed state
+      // A load is launched from the armed state, and armed again only after a miss of its launch
       a_flight_from_armed :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
         state_now == PS_FLIGHT && state_last != PS_FLIGHT |-> state_last == PS_ARMED);
-      a_armed_once :
+      a_armed_from :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        state_now == PS_ARMED && state_last != PS_ARMED |-> state_last == PS_NONE);
+        state_now == PS_ARMED && state_last != PS_ARMED |->
+          state_last == PS_NONE || state_last == PS_FLIGHT || state_last == PS_FILL);
+      a_fill_from_flight :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        state_now == PS_FILL && state_last != PS_FILL |-> state_last == PS_FLIGHT);
+
+      // Only a launch that may send data is marked stale, and a stale or discarded launch never
+      // completes
+      a_stale_launch :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        stale_reg[gi] |-> state_now == PS_FLIGHT || state_now == PS_SENT);
+      a_stale_not_done :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        vf_done_vec[gi] |-> !$past(stale_reg[gi]) && !$past(ord_discard_vec[gi]));
 
       // An unread launch keeps its mark until it matches or leaves
       a_unread_launched :
@@ -127,6 +156,10 @@ bind tky_lq_pred tky_lq_pred_sva #(
     .vf_rerun_vec   (vf_rerun_vec),
     .unread_reg     (unread_reg),
     .verify_reg     (verify_reg),
+    .stale_reg      (stale_reg),
+    .ord_discard_vec(ord_discard_vec),
+    .offer_valid_reg(offer_valid_reg),
+    .offer_idx_port (offer_idx_reg),
     .m_ldvf_valid   (m_ldvf_valid),
     .addr_cand_valid(addr_cand_valid),
     .resolve_replay (resolve_replay),

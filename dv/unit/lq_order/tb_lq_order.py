@@ -17,10 +17,12 @@ WORD_W = 53
 LINE_W = 50
 MAX_THREADS = 2
 MAX_IN_FLIGHT = 100
-LINES = [0x1234_5678_9A + 7 * k for k in range(5)]
+KEY_MASK = (1 << 16) - 1
+# The last line shares its set index and low page-number bits with the first, so only its key matches
+LINES = [0x1234_5678_9A + 7 * k for k in range(5)] + [0x1234_5678_9A + (1 << 20)]
 
 
-def older(a, b):
+def older_rob(a, b):
     """ROB index a is older than b (modulo-256 age rule)."""
     return a != b and ((a - b) & 0xFF) >= 0x80
 
@@ -45,6 +47,7 @@ class Entry:
         self.lines = (0, 0)
         self.split = False
         self.pred = False
+        self.open = False
 
 
 class Cycle:
@@ -61,11 +64,13 @@ class Cycle:
         self.write = None
         self.atomic = {}
         self.live = set()
+        self.known = {}
+        self.keys = {}
 
 
 class Bench:
     def __init__(self, dut, seed, name, event_rate=0.35, exec_rate=0.08, flush_rate=0.01, commit_rate=0.5,
-                 pred_rate=0.0, atomic_rate=0.0):
+                 pred_rate=0.0, atomic_rate=0.0, open_rate=0.0, stage_rate=0.4):
         self.dut = dut
         self.name = name
         self.rng = random.Random(seed)
@@ -75,6 +80,10 @@ class Bench:
         self.commit_rate = commit_rate
         self.pred_rate = pred_rate
         self.atomic_rate = atomic_rate
+        self.open_rate = open_rate
+        self.stage_rate = stage_rate
+        self.known = {}
+        self.keys = {}
         self.cycle = 0
         self.history = {}
         self.entries = {}
@@ -85,7 +94,8 @@ class Bench:
         self.atomic = {}
         self.mat_key = None
         self.mat = 0
-        self.stats = dict(searches=0, candidates=0, fallbacks=0, checked=0, e2_hits=0)
+        self.stats = dict(searches=0, candidates=0, fallbacks=0, checked=0, e2_hits=0, spared=0, discards=0,
+                          lone_discards=0)
         self.stats.update({f"cand_t{t}": 0 for t in range(THREADS)})
 
     # Stimulus
@@ -94,13 +104,15 @@ class Bench:
         rng = self.rng
         cyc = Cycle()
         cyc.live = set(self.live)
+        cyc.known = dict(self.known)
+        cyc.keys = dict(self.keys)
 
         # Commit in order and flush now and then
         commits = 0
         for tid in rng.sample(range(THREADS), THREADS):
             while self.order[tid] and commits < 2 and rng.random() < self.commit_rate:
                 head = self.entries[self.order[tid][0]]
-                if not head.exec or head.pred or (tid in self.atomic and older(self.atomic[tid], head.rob)):
+                if not head.exec or head.pred or (tid in self.atomic and older_rob(self.atomic[tid], head.rob)):
                     break
                 idx = self.order[tid].pop(0)
                 cyc.release.add(idx)
@@ -141,14 +153,32 @@ class Bench:
                 entry.split = rng.random() < 0.2
                 entry.lines = (line, rng.choice(LINES) if entry.split else rng.randrange(1 << LINE_W))
                 entry.pred = rng.random() < self.pred_rate
+                entry.open = entry.pred and rng.random() < self.open_rate
             elif entry.pred and rng.random() < 0.1:
                 entry.pred = False
+                entry.open = False
+            elif entry.open and rng.random() < 0.1:
+                entry.open = False
         for stage in (cyc.e2, cyc.e3):
             for _ in range(2):
-                if live_now and rng.random() < 0.4:
+                if live_now and rng.random() < self.stage_rate:
                     stage.append((rng.choice(live_now), rng.choice(LINES)))
                 else:
                     stage.append(None)
+
+        # Record line keys at E3; a load over two lines, or a split without its high part, stays unknown
+        for idx in cyc.alloc:
+            self.known[idx] = False
+        idx0 = cyc.e3[0][0] if cyc.e3[0] else 0
+        idx1 = cyc.e3[1][0] if cyc.e3[1] else 0
+        split = idx0 == idx1
+        if cyc.e3[0]:
+            key0 = cyc.e3[0][1] & KEY_MASK
+            self.known[idx0] = not split or (cyc.e3[1] is not None and (cyc.e3[1][1] & KEY_MASK) == key0)
+            self.keys[idx0] = key0
+        if cyc.e3[1] and not split:
+            self.known[idx1] = True
+            self.keys[idx1] = cyc.e3[1][1] & KEY_MASK
 
         # Atomics pending ahead of some loads
         for tid in range(THREADS):
@@ -165,7 +195,8 @@ class Bench:
             cyc.write = (rng.choice(["drain", "amo"]), rng.randrange(THREADS), rng.choice(LINES))
 
         for idx, entry in self.entries.items():
-            cyc.entries[idx] = (entry.tid, entry.rob, entry.seq, entry.exec, entry.lines, entry.split, entry.pred)
+            cyc.entries[idx] = (entry.tid, entry.rob, entry.seq, entry.exec, entry.lines, entry.split, entry.pred,
+                                entry.open)
         self.live = (self.live - cyc.release) | cyc.alloc
         return cyc
 
@@ -179,9 +210,10 @@ class Bench:
         pa1 = [0] * LQ_DEPTH
         split = [0] * LQ_DEPTH
         pred = [0] * LQ_DEPTH
-        for idx, (tid, rob, seq, ex, lines, sp, pr) in cyc.entries.items():
+        opened = [0] * LQ_DEPTH
+        for idx, (tid, rob, seq, ex, lines, sp, pr, op) in cyc.entries.items():
             tids[idx], robs[idx], seqs[idx] = tid, rob, seq
-            execs[idx], split[idx], pred[idx] = int(ex), int(sp), int(pr)
+            execs[idx], split[idx], pred[idx], opened[idx] = int(ex), int(sp), int(pr), int(op)
             pa0[idx] = word_of(lines[0], self.rng.randrange(8))
             pa1[idx] = word_of(lines[1], self.rng.randrange(8))
         key = tuple(seqs)
@@ -204,6 +236,7 @@ class Bench:
         d.exec_pa1.value = pack(pa1, WORD_W)
         d.exec_split.value = pack(split, 1)
         d.pred_unread_vec.value = pack(pred, 1)
+        d.pred_open_vec.value = pack(opened, 1)
         for name, stage in (("e2", cyc.e2), ("e3", cyc.e3)):
             getattr(d, f"stg_{name}_valid").value = pack([int(p is not None) for p in stage], 1)
             getattr(d, f"stg_{name}_lq_idx").value = pack([p[0] if p else 0 for p in stage], IDX_W)
@@ -222,51 +255,79 @@ class Bench:
 
     # Model
 
-    def expected(self, n):
-        """Candidates per thread in cycle n: the search ran in n-2 on the events of n-3."""
-        h = self.history
-        if any(k not in h for k in (n - 3, n - 2, n - 1, n)):
-            return [None] * MAX_THREADS
-        event, search, pick, out = h[n - 3], h[n - 2], h[n - 1], h[n]
+    def searches_of(self, event):
         searches = []
         if event.ldord is not None:
             searches.append((event.ldord, set(range(THREADS))))
         if event.write is not None:
             searches.append((event.write[2], set(range(THREADS)) - {event.write[1]}))
-        if searches:
-            self.stats["searches"] += 1
+        return searches
+
+    def found(self, m, count=False):
+        """Loads found by the search of cycle m, which ran on the events of m-1."""
+        h = self.history
+        event, search = h[m - 1], h[m]
+        searches = self.searches_of(event)
         probes = [p for p in search.e2 + search.e3 + event.e3 if p is not None]
-        live = search.live
-        ent = search.entries
-
-        def unread(j):
-            return j in live and (not ent[j][3] or ent[j][6])
-
-        hits = set()
-        for i in live:
-            tid, rob, _, ex, lines, split, _ = ent[i]
-            touched = False
+        found = set()
+        for i in search.live:
+            tid, _, _, ex, lines, split = search.entries[i][:6]
             for line, threads in searches:
                 if tid not in threads:
                     continue
                 if ex and (lines[0] == line or (split and lines[1] == line)):
-                    touched = True
+                    found.add(i)
                 if any(p == (i, line) for p in probes):
-                    touched = True
-                    self.stats["e2_hits"] += 1
-            if not touched or i in search.release:
-                continue
-            waits = any(unread(j) and ent[j][0] == tid and older(ent[j][1], rob) for j in live)
-            if tid in search.atomic and older(search.atomic[tid], rob):
-                waits = True
-            if waits:
-                hits.add(i)
+                    found.add(i)
+                    if count:
+                        self.stats["e2_hits"] += 1
+        return found
+
+    def waits(self, m, i, count=False):
+        """An older load of the thread that counts as unread, or an older incomplete atomic."""
+        search = self.history[m]
+        ent = search.entries
+        keys = {line & KEY_MASK for line, threads in self.searches_of(self.history[m - 1]) if threads}
+        tid, rob = ent[i][0], ent[i][1]
+
+        def near(j):
+            return not search.known.get(j, False) or search.keys[j] in keys
+
+        def unread(j, lines=True):
+            return j in search.live and ((not ent[j][3] and (near(j) or not lines)) or ent[j][6])
+
+        older = [j for j in search.live if ent[j][0] == tid and older_rob(ent[j][1], rob)]
+        result = any(unread(j) for j in older)
+        if tid in search.atomic and older_rob(search.atomic[tid], rob):
+            result = True
+        if count and not result and any(unread(j, lines=False) for j in older):
+            self.stats["spared"] += 1
+        return result
+
+    def expected_discards(self, n):
+        """Launches found by the search of cycle n-1 that had not matched."""
+        if any(k not in self.history for k in (n - 2, n - 1)):
+            return None
+        search = self.history[n - 1]
+        found = self.found(n - 1)
+        return {i for i in found if search.entries[i][7] and i not in search.release}
+
+    def expected(self, n):
+        """Candidates per thread in cycle n: the search ran in n-2 on the events of n-3."""
+        h = self.history
+        if any(k not in h for k in (n - 3, n - 2, n - 1, n)):
+            return [None] * MAX_THREADS
+        search, pick, out = h[n - 2], h[n - 1], h[n]
+        if self.searches_of(h[n - 3]):
+            self.stats["searches"] += 1
+        hits = {i for i in self.found(n - 2, count=True)
+                if i not in search.release and self.waits(n - 2, i, count=True)}
         pool = hits - pick.release
         result = []
         for tid in range(MAX_THREADS):
             mine = sorted((i for i in pool if pick.entries[i][0] == tid),
                           key=functools.cmp_to_key(
-                              lambda a, b: -1 if older(pick.entries[a][1], pick.entries[b][1]) else 1))
+                              lambda a, b: -1 if older_rob(pick.entries[a][1], pick.entries[b][1]) else 1))
             picks = [i for i in mine[:3] if i not in out.commits]
             if picks and picks[0] != mine[0]:
                 self.stats["fallbacks"] += 1
@@ -295,6 +356,16 @@ class Bench:
             if seen is not None:
                 self.stats["candidates"] += 1
                 self.stats[f"cand_t{tid}"] += 1
+        discards = self.expected_discards(self.cycle)
+        seen_vec = int(d.discard_vec.value)
+        if discards is not None:
+            seen_set = {i for i in range(LQ_DEPTH) if (seen_vec >> i) & 1}
+            assert seen_set == discards, (f"{self.name} cycle {self.cycle}: discarded {sorted(seen_set)}, model "
+                                          f"{sorted(discards)}")
+            self.stats["discards"] += len(discards)
+            for i in discards:
+                if not self.waits(self.cycle - 1, i):
+                    self.stats["lone_discards"] += 1
         self.stats["checked"] += 1
 
 
@@ -344,3 +415,21 @@ async def commit_race(dut):
     await run(bench, 4000)
     assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
     assert bench.stats["fallbacks"] > 5, f"too few offers past a committing pick: {bench.stats}"
+
+
+@cocotb.test()
+async def other_line_loads(dut):
+    """An older unread load known to be on another line does not make a found load replay."""
+    bench = await start(dut, 4104, "other_line_loads", exec_rate=0.05, stage_rate=0.8)
+    await run(bench, 4000)
+    assert bench.stats["spared"] > 100, f"too few found loads behind loads on other lines: {bench.stats}"
+    assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
+
+
+@cocotb.test()
+async def discarded_launches(dut):
+    """A found launch that has not matched is discarded, also when nothing older is unread."""
+    bench = await start(dut, 4105, "discarded_launches", exec_rate=0.2, pred_rate=0.4, open_rate=0.7)
+    await run(bench, 4000)
+    assert bench.stats["discards"] > 100, f"too few discards: {bench.stats}"
+    assert bench.stats["lone_discards"] > 20, f"too few discards with nothing older unread: {bench.stats}"
