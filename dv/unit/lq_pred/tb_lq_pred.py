@@ -65,7 +65,7 @@ class Bench:
         self.trace = {}
         self.model_offer_taken = [None, None]
         self.stats = dict(launches=0, relaunches=0, done=0, reruns=0, replays=0, mismatches=0, fills=0,
-                          stale_replays=0, verify_issues=0, withdrawn_fills=0, kept_offers=0)
+                          verify_issues=0, withdrawn_fills=0, kept_offers=0)
 
     def make_inputs(self):
         rng = self.rng
