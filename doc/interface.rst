@@ -188,7 +188,8 @@ issue it, into a load-pipe slot that no issue and no replay claims. When you
 issue the load, its real address is compared with the prediction. A load
 launched on a predicted address is complete only once that comparison has
 matched. Nothing that a launch on a predicted address does changes
-architectural state, reports a fault, sends a walk or sends an L2 request.
+architectural state, reports a fault or sends a walk. A launch that misses
+the L1 requests its line as a load does.
 
 Table
 ~~~~~
@@ -336,22 +337,27 @@ Launch
 A predicted load is armed for a launch when its prediction arrives while the
 load is dispatched and not yet issued, and not in the cycle of its issue. A
 prediction whose access would cross an aligned 8-byte boundary is not
-armed. An armed load is launched at most once. It is offered to the pipe
-arbiter only while it may enter a pipe under the issue rule of its thread,
-which covers the dependence prediction, speculative store bypass disable and
-an older incomplete fence or atomic. The arbiter gives a launch only a pipe
-slot that no issue and no replay takes, and a launch that loses is offered
-again later. Launches do not take part in the 16-cycle starvation count.
-Among launches the order is free.
+armed. It is offered to the pipe arbiter only while it may enter a pipe
+under the issue rule of its thread, which covers the dependence prediction,
+speculative store bypass disable and an older incomplete fence, AMO or LR
+(with or without ``aq``). A load held by that rule is offered as soon as the
+rule lets it go. The arbiter gives a launch only a pipe slot that no issue
+and no replay takes. An offer that loses stays on offer in the next cycle
+while the load may still launch, so a launch takes the first free slot.
+Launches do not take part in the 16-cycle starvation count. Among launches
+the order is free.
 
 A launch that enters pipe ``p`` in cycle ``t`` drives the wakeup in t+1 with
 the load's thread and ROB index. If the launch hits the L1 or forwards in
 full from one older store, the result comes in t+4 with ``m_ldres_pred``
-set. In every other case, a DTLB miss, a translation that would fault, a
-miss in the L1, a partial-overlap, data-wait, 4 KiB alias or CSB stall, the
-launch is dropped: it cancels in t+3, sends no walk and no L2 request,
-reports no fault, and is not launched again. A flush that removes the load
-removes its launch like any load in a pipe.
+set. A launch that misses the L1 requests its line through an MSHR, under
+its thread's cap and the other thread's floor, exactly as a load miss does.
+It cancels in t+3, waits for the fill, and is launched again when the fill
+arrives. In every other case the launch is dropped: it cancels in t+3, sends
+no walk, reports no fault, and is not launched again. These cases are a DTLB
+miss, a translation that would fault, a miss that may take no MSHR, an error
+on the fill, and a partial-overlap, data-wait, 4 KiB alias or CSB stall. A
+flush that removes the load removes its launch like any load in a pipe.
 
 Issue against a launch
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -368,6 +374,9 @@ Before the prediction reaches the LQ       No launch. The load runs as issued.
 entry, or in the same cycle
 While armed and not yet launched,          The launch is withdrawn. The load runs as
 including the cycle of its launch pick     issued and takes a pipe slot.
+While the launch waits for its fill        The launch is withdrawn. The load runs as
+                                           issued, takes a pipe slot and joins the
+                                           launch's MSHR if it misses on that line.
 After a launch that was dropped            The load runs as issued.
 While the launch is in E0 to E3            The issue is recorded without a pipe slot.
                                            The outcome waits for the launch, as in the
@@ -377,8 +386,11 @@ matches                                    second access is made.
 After the launch sent its data, address    A replay request with cause address
 differs                                    mispredict (2) names the load, and the load
                                            runs again with its real address.
-Launch in flight is dropped afterwards     The load runs again with its real address.
-                                           No replay request.
+Launch in flight is dropped or misses      The load runs again with its real address.
+afterwards                                 No replay request.
+After the launch sent its data, and the    A replay request with cause address
+load-load ordering search found it before  mispredict (2) names the load, and the load
+its address matched                        runs again with its real address.
 =========================================  ==========================================
 
 The completion on ``m_ldvf_*`` comes at the earliest in the second cycle after
@@ -388,9 +400,10 @@ report. A result with ``m_ldres_pred`` clear after a mismatch is the load's
 real result, subject to the replay request that you must honour first.
 
 A load launched on a predicted address counts as not having read data for
-the load-load ordering search from its launch until its address matches, so
-a younger load of the thread to a snooped line is replayed. It takes part in
-the violation search like any load that has read data. Three events per
+the load-load ordering search from its launch until its address matches. If
+the launch is withdrawn, dropped or not trusted, the load counts as unread
+until a run of it with its real address reads data. It takes part in the
+violation search like any load that has read data. Three events per
 thread are counted for the counters: a predicted dispatch, a launch, and an
 address mismatch of a predicted load.
 
@@ -765,14 +778,32 @@ one thread to overlapping bytes in coherence order. The search runs when a
 
 The search finds every load of the affected threads that has read data of the
 line from the cache or from a forward, including loads still in a load pipe.
-A load found is named by a request when an older operation of its thread has
-not read its data yet. Such an operation is a load that has not read data, a
-load launched on a predicted address whose address has not matched yet, or a
-FENCE, AMO or LR that has not completed. ``m_rpl_rob`` names the oldest load
-found in that search, unless an older request is already held. The request
-is visible no later than the cycle before any older load that reads the
-changed line returns its result, so you see it before you could commit the
-younger load.
+A load found is named by a request when an older operation of its thread
+counts as unread. These operations count:
+
+* a load that has not read data, unless its line is known and is not the
+  searched line,
+* a load launched on a predicted address, as `Loads launched on a predicted
+  address`_ describes,
+* a FENCE, AMO or LR that has not completed.
+
+A load's line is known once a run of it has been translated in a load pipe.
+The search compares the set index and the low ten page-number bits (physical
+address bits 21:6), so a load on another line that shares these bits still
+counts. A load over two lines counts until it has read data. When a snoop
+and a write search one cycle together, a load on either line counts for
+both. ``m_rpl_rob`` names the oldest load found in that search, unless an
+older request is already held. The request is visible no later than the
+cycle before any older load that reads the changed line returns its result,
+so you see it before you could commit the younger load.
+
+A found load that was launched on a predicted address and has not matched is
+discarded, whatever is older. It never completes from that launch. When you
+issue it, it runs again with its real address, and if its launch had sent
+data, a replay request with cause address mispredict (2) names it. This
+keeps address-dependency order, because the older load that produces its
+address may be unread on another line. A discarded load is also named with
+cause load-load order (1) when the rule above names it.
 
 The search works on whole lines and does not know which value the older load
 will read, so you can see this cause for loads that would have kept a legal

@@ -456,25 +456,40 @@ NONE       No launch, or the launch was withdrawn by your issue
 ARMED      Prediction received before the issue, may be offered
 FLIGHT     In a load pipe
 SENT       Result sent with ``m_ldres_pred``
-DROPPED    Ended without data (miss, walk, fault or any stall)
+DROPPED    Ended without data (walk, fault, no MSHR, fill error or any stall)
+FILL       Missed the L1 and waits for the fill of its MSHR
 =========  ==================================================================
 
-Offers are picked from the armed entries that are free to issue, two per
-cycle by lowest LQ index, and registered. The arbiter treats them as two more
-candidates that always come after the issue ports and replays, so a launch
-only fills a pipe slot that would otherwise stay empty, and an issue of the
-same entry in the same cycle withdraws the offer. A launch carries a
-predicted flag through E1 to E3. The flag suppresses the miss request, the
-walk request, the grant-ack use report and the load events, and turns a
-fault into a cancel. Its writeback goes to ``tky_lq_pred`` only.
+Two offer registers hold the launches on offer. A register whose offer the
+arbiter took, or whose entry can no longer launch, is refilled in the next
+cycle from the armed entries that are free to issue, lowest LQ index first.
+A refused offer stays in its register, so it meets every free slot. The
+arbiter treats the offers as two more candidates that always come after the
+issue ports and replays, so a launch only fills a pipe slot that would
+otherwise stay empty, and an issue of the same entry in the same cycle
+withdraws the offer. A launch carries a predicted flag through E1 to E3. The
+flag suppresses the walk request, the grant-ack use report and the load
+events, and turns a fault into a cancel. A launch that misses sends its miss
+request like any load, and its writeback, which goes to ``tky_lq_pred``
+only, brings the park cause and the MSHR index. An entry in FILL compares
+its MSHR index with every fill and with the fills of the two cycles before
+its writeback, and goes back to ARMED on a fill without error.
+
+Entries found by the load-load ordering search while in FLIGHT or SENT are
+marked stale. A stale entry never completes. It resolves like a mismatch.
 
 When you issue a load whose launch is in FLIGHT or SENT, the arbiter records
 it in ``tky_lq`` with cause VERIFY and the entry waits in its VERIFY state.
 The issued address is compared with the prediction one cycle later. Up to
 two waiting entries resolve per cycle: a match completes the entry and
-drives ``m_ldvf_*``, a mismatch with data sent raises the address-mispredict
-replay candidate of its thread and re-runs the load, and a dropped launch
-re-runs the load.
+drives ``m_ldvf_*``, a mismatch or a stale entry with data sent raises the
+address-mispredict replay candidate of its thread and re-runs the load, and a
+dropped launch or one in FILL re-runs the load.
+
+``pred_unread_vec`` marks a launched entry from its take until it matches or,
+after a withdrawal, a drop or a re-run, until a run with its real address
+writes back data (``wbx_valid``). ``pred_open_vec`` marks the entries in
+FLIGHT, SENT, DROPPED and FILL, whose launch has not been resolved.
 
 The context slot and partition flushes come from ``tky_ctx``. Until the
 replay port is built, the top level holds the oldest
@@ -490,6 +505,24 @@ The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against a cycle model
 written from the interface guide and compares every prediction, its address
 and the event pulse. It checks every predicted address against the load's
 real address as well, which the model does not supply.
+
+The unit testbench in ``dv/unit/lq_pred`` runs ``tky_lq_pred`` against a
+cycle model of the launch rules in ``lq_pred_model.py``. The bench plays the
+arbiter, the load pipes, the MSHR fills and the ordering search, and compares
+the offers, the issue lookup, the compares, the completions, the re-runs, the
+replay candidates and both marks every cycle. It runs with 64 and 32 entries.
+
+=====================  ======================================================
+Test                   Stimulus
+=====================  ======================================================
+random_launches        Launches, issues, mismatches and resolutions in random
+                       order
+misses_and_fills       Most launches miss and wait for a fill, and some issues
+                       meet a launch in FILL
+discarded_launches     The ordering search discards launches, with no address
+                       mismatch
+idle_offers            The arbiter refuses most offers
+=====================  ======================================================
 
 ==============================  ===============================================
 Test                            Stimulus
@@ -1255,16 +1288,24 @@ C3      The control pipe writes the set and presents the event
 S0      Compare the line with the executed-load record (both parts of a
         split load) and with E2, E3 and the previous cycle's E3 of both
         pipes. Keep the loads of the searched threads that have an older
-        unread load, fence or atomic of their thread. Register the hits.
+        unread load, fence or atomic of their thread. Register the hits,
+        and register the found launches that have not matched as
+        ``discard_vec`` for ``tky_lq_pred``.
 S1      Pick the three oldest hits of each thread with the LQ age matrix
 S2      Offer the oldest pick that does not commit in this cycle to
         ``tky_rpl`` as the thread's ldld candidate
 S2+1    ``m_rpl_*`` shows the request, if no older one is held
 ======  ====================================================================
 
-A load counts as unread while its LQ entry is allocated and has not read
-data (``exec_vec`` clear), or while it was launched on a predicted address
-that has not matched yet (``pred_unread_vec``). The oldest incomplete fence,
+A load counts as unread while its LQ entry is allocated, it has not read data
+(``exec_vec`` clear) and its line may be the searched line, or while it was
+launched on a predicted address and its data is not yet trusted
+(``pred_unread_vec``). Each entry keeps a 16-bit line key (physical address
+bits 21:6) and a known bit, written at E3 of every translated run of the
+load and cleared at dispatch. A split load whose parts lie on two lines, or
+whose high part was not translated, stays unknown. An unknown load, or one
+whose key equals the key of either search in that cycle, may be on the
+searched line. The oldest incomplete fence,
 AMO or LR of each thread (``sq_atomic_pending``, ``sq_atomic_rob``) counts
 as an unread load at its ROB index. Older is taken from the LQ age matrix,
 which orders a thread's entries by dispatch and so by ROB index.
@@ -1297,14 +1338,13 @@ compares the picks with the commit ports rather than with the LQ release
 vector, because that keeps the flush compare off the path to ``tky_rpl``. A
 pick flushed in S2 is still offered, and ``tky_rpl`` drops it.
 
-Inputs not driven yet
-~~~~~~~~~~~~~~~~~~~~~
+Fences and atomics
+~~~~~~~~~~~~~~~~~~
 
-The top level ties ``xwr_valid``, ``sq_atomic_pending`` and
-``pred_unread_vec`` to zero until AMO and SC execution and loads launched on
-a predicted address are built. Today a load enters a pipe only after every
-older fence and atomic of its thread has completed, so no found load can
-have an incomplete fence or atomic ahead of it.
+Every input is driven at the top level. A load enters a pipe only after
+every older fence and atomic of its thread has completed, and so does a
+launch, so the fence and atomic term guards the rule rather than firing in
+normal operation.
 
 Verification
 ~~~~~~~~~~~~
@@ -1327,4 +1367,8 @@ predicted_and_atomic_waits  Older loads on predicted addresses and older
                             fences or atomics as the unread op
 commit_race                 Fast in-order commits that release the first
                             picks in the cycle they are offered
+other_line_loads            Older unread loads whose line is known from E3
+                            and is not the searched line
+discarded_launches          Found launches that have not matched, with and
+                            without an older unread load
 ==========================  ===============================================

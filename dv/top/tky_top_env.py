@@ -727,8 +727,8 @@ class CoreModel:
             return
         record = self._lap_record(slot)
         where = f"thread {tid} ROB {rob} pc {slot.prog.pc:#x} va {slot.prog.va:#x}"
-        if slot.launch_cycle is not None:
-            self.env.error(f"{where}: second launch")
+        if slot.launch_cycle is not None and slot.pred_result is not None:
+            self.env.error(f"{where}: launch again after a predicted result")
         elif record is None or not self.lap.armed(record) or cycle < record.arrive:
             self.env.error(f"{where}: launch in cycle {cycle} that the predictor model does not arm "
                            f"({'no record' if record is None else f'prediction {record.prediction}'})")
