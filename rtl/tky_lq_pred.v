@@ -100,8 +100,8 @@ module tky_lq_pred #(
   localparam [STATE_W-1:0] PS_FILL = 3'd5;
 
   // Entry fields
-  reg [    STATE_W-1:0] pstate_reg      [0:LQ_DEPTH-1];
-  reg [    STATE_W-1:0] pstate_next     [0:LQ_DEPTH-1];
+  reg [    STATE_W-1:0] pstate_reg      [  0:LQ_DEPTH-1];
+  reg [    STATE_W-1:0] pstate_next     [  0:LQ_DEPTH-1];
   reg [   LQ_DEPTH-1:0] has_pred_reg;
   reg [   LQ_DEPTH-1:0] has_pred_next;
   reg [   LQ_DEPTH-1:0] issued_reg;
@@ -118,20 +118,20 @@ module tky_lq_pred #(
   reg [   LQ_DEPTH-1:0] unread_next;
   reg [   LQ_DEPTH-1:0] tid_reg;
   reg [   LQ_DEPTH-1:0] signed_reg;
-  reg [ `TKY_ROB_W-1:0] rob_reg         [0:LQ_DEPTH-1];
-  reg [`TKY_SIZE_W-1:0] size_reg        [0:LQ_DEPTH-1];
-  reg [  `TKY_VA_W-1:0] va_reg          [0:LQ_DEPTH-1];
-  reg [     MSHR_W-1:0] mshr_reg        [0:LQ_DEPTH-1];
-  reg [     MSHR_W-1:0] mshr_next       [0:LQ_DEPTH-1];
+  reg [ `TKY_ROB_W-1:0] rob_reg         [  0:LQ_DEPTH-1];
+  reg [`TKY_SIZE_W-1:0] size_reg        [  0:LQ_DEPTH-1];
+  reg [  `TKY_VA_W-1:0] va_reg          [  0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_reg        [  0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_next       [  0:LQ_DEPTH-1];
 
   // Issue compare stage
   reg [            1:0] cmp_valid_reg;
-  reg [      IDX_W-1:0] cmp_idx_reg     [         0:1];
-  reg [  `TKY_VA_W-1:0] cmp_va_reg      [         0:1];
+  reg [      IDX_W-1:0] cmp_idx_reg     [           0:1];
+  reg [  `TKY_VA_W-1:0] cmp_va_reg      [           0:1];
 
   // Launch offer registers
   reg [            1:0] offer_valid_reg;
-  reg [      IDX_W-1:0] offer_idx_reg   [         0:1];
+  reg [      IDX_W-1:0] offer_idx_reg   [           0:1];
 
   // Fills of the last cycles, for launches that join an MSHR as it fills
   reg [ FILL_HISTORY:1] fill_valid_hist;
@@ -153,6 +153,7 @@ module tky_lq_pred #(
   reg [LQ_DEPTH-1:0] launchable;
   reg [LQ_DEPTH-1:0] resolvable;
   reg [LQ_DEPTH-1:0] offered;
+  reg [LQ_DEPTH-1:0] issuing;
 
   always @* begin : find_ready
     integer i;
@@ -160,8 +161,10 @@ module tky_lq_pred #(
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       offered[i] = 1'b0;
+      issuing[i] = 1'b0;
       for (k = 0; k < 2; k = k + 1) begin
         if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
+        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
       end
       launchable[i] = pstate_reg[i] == PS_ARMED && !blocked_vec[i] && !lq_release[i];
       resolvable[i] = verify_reg[i] && known_reg[i] && !lq_release[i] &&
@@ -189,7 +192,7 @@ module tky_lq_pred #(
     pick_resolve_idx[0] = {IDX_W{1'b0}};
     pick_resolve_idx[1] = {IDX_W{1'b0}};
     for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (launchable[i] && !offered[i]) begin
+      if (launchable[i] && !offered[i] && !issuing[i]) begin
         pick_launch_valid[1] = pick_launch_valid[0];
         pick_launch_idx[1]   = pick_launch_idx[0];
         pick_launch_valid[0] = 1'b1;
@@ -220,6 +223,7 @@ module tky_lq_pred #(
   end
 
   // Keep a refused offer in its slot and fill the free slots from the picks
+  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle.
   reg [      1:0] offer_keep;
   reg [      1:0] offer_valid_next;
   reg [IDX_W-1:0] offer_idx_next   [0:1];
@@ -227,7 +231,9 @@ module tky_lq_pred #(
   always @* begin : refill_offers
     integer k;
 
-    for (k = 0; k < 2; k = k + 1) offer_keep[k] = lch_valid[k] && !lch_take[k];
+    for (k = 0; k < 2; k = k + 1) begin
+      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
+    end
     offer_valid_next  = offer_keep;
     offer_idx_next[0] = offer_idx_reg[0];
     offer_idx_next[1] = offer_idx_reg[1];

@@ -11,6 +11,8 @@ module tky_lq_pred_sva #(
     input logic [                 1:0] lch_take,
     input logic [ 2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
     input logic [        LQ_DEPTH-1:0] blocked_vec,
+    input logic [                 1:0] rec_valid,
+    input logic [ 2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
     input logic [        LQ_DEPTH-1:0] lq_release,
     input logic [        LQ_DEPTH-1:0] vf_done_vec,
     input logic [        LQ_DEPTH-1:0] vf_rerun_vec,
@@ -19,7 +21,7 @@ module tky_lq_pred_sva #(
     input logic [        LQ_DEPTH-1:0] stale_reg,
     input logic [        LQ_DEPTH-1:0] ord_discard_vec,
     input logic [                 1:0] offer_valid_reg,
-    input logic [ `TKY_LQ_IDX_W-1:0] offer_idx_port [2],
+    input logic [   `TKY_LQ_IDX_W-1:0] offer_idx_port [       2],
     input logic [                 1:0] m_ldvf_valid,
     input logic [`TKY_MAX_THREADS-1:0] addr_cand_valid,
     input logic [                 1:0] resolve_replay,
@@ -53,17 +55,30 @@ module tky_lq_pred_sva #(
   a_take1_unblocked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     lch_take[1] |-> !blocked_vec[lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
-  // A refused offer stays in its slot while its entry can launch
+  // A refused offer stays in its slot unless an issue of its entry withdraws it
+  logic [1:0] offer_refused;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [`TKY_LQ_IDX_W-1:0] idx;
+      idx = lch_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
+      offer_refused[k] = lch_valid[k] && !lch_take[k] &&
+          !(rec_valid[0] && rec_lq_idx[0+:`TKY_LQ_IDX_W] == idx) &&
+          !(rec_valid[1] && rec_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == idx);
+    end
+  end
+
   a_offer0_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    lch_valid[0] && !lch_take[0] |=> offer_valid_reg[0] && offer_idx_port[0] == $past(
+    offer_refused[0] |=> offer_valid_reg[0] && offer_idx_port[0] == $past(
       lch_lq_idx[0+:`TKY_LQ_IDX_W]
   ));
   a_offer1_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    lch_valid[1] && !lch_take[1] |=> offer_valid_reg[1] && offer_idx_port[1] == $past(
+    offer_refused[1] |=> offer_valid_reg[1] && offer_idx_port[1] == $past(
       lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]
   ));
+
   a_take_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     &lch_take |-> lch_lq_idx[0+:`TKY_LQ_IDX_W] != lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]);
@@ -110,8 +125,11 @@ module tky_lq_pred_sva #(
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
         stale_reg[gi] |-> state_now == PS_FLIGHT || state_now == PS_SENT);
       a_stale_not_done :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        vf_done_vec[gi] |-> !$past(stale_reg[gi]) && !$past(ord_discard_vec[gi]));
+      assert property (@(posedge clk) disable iff (!rst_n || !armed) vf_done_vec[gi] |-> !$past(
+          stale_reg[gi]
+      ) && !$past(
+          ord_discard_vec[gi]
+      ));
 
       // An unread launch keeps its mark until it matches or leaves
       a_unread_launched :
@@ -151,6 +169,8 @@ bind tky_lq_pred tky_lq_pred_sva #(
     .lch_take       (lch_take),
     .lch_lq_idx     (lch_lq_idx),
     .blocked_vec    (blocked_vec),
+    .rec_valid      (rec_valid),
+    .rec_lq_idx     (rec_lq_idx),
     .lq_release     (lq_release),
     .vf_done_vec    (vf_done_vec),
     .vf_rerun_vec   (vf_rerun_vec),

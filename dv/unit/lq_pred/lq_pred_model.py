@@ -107,7 +107,8 @@ class LqPredModel:
     def step(self, inp):
         e = self.e
         nxt = [vars(x).copy() for x in e]
-        lowest = [i for i in range(self.depth) if self.launchable(i, inp) and i not in
+        recs = {idx for _, idx, _ in inp.rec}
+        lowest = [i for i in range(self.depth) if self.launchable(i, inp) and i not in recs and i not in
                   [k for k in self.offers if k is not None]][:2]
         resolving = [i for i in range(self.depth) if self.resolvable(i, inp)][:2]
 
@@ -137,7 +138,6 @@ class LqPredModel:
                 reports.addr_cand[tid] = e[idx].rob
 
         # Prediction arms a load that has not been issued and fits in one word
-        recs = {idx for _, idx, _ in inp.rec}
         for idx, launch, va in inp.lap:
             if launch and idx not in inp.release and not e[idx].issued and idx not in recs:
                 nxt[idx]["has_pred"] = True
@@ -220,7 +220,7 @@ class LqPredModel:
 
         # Offers: a refused offer keeps its slot, free slots take the lowest launchable entries
         now = self.offers_now(inp)
-        keep = [now[k] is not None and not inp.take[k] for k in range(2)]
+        keep = [now[k] is not None and not inp.take[k] and now[k] not in recs for k in range(2)]
         offers = [now[k] if keep[k] else None for k in range(2)]
         picks = list(lowest)
         for k in range(2):
