@@ -174,9 +174,11 @@ module tky_lq_pred #(
     end
   end
 
-  // Pick the two lowest entries of a vector
+  // Pick the two lowest entries of a vector, and the lowest launch of each thread
   reg             pick_launch_valid [0:1];
   reg [IDX_W-1:0] pick_launch_idx   [0:1];
+  reg             pick_thread_valid [0:1];
+  reg [IDX_W-1:0] pick_thread_idx   [0:1];
   reg             pick_resolve_valid[0:1];
   reg [IDX_W-1:0] pick_resolve_idx  [0:1];
 
@@ -187,6 +189,10 @@ module tky_lq_pred #(
     pick_launch_valid[1] = 1'b0;
     pick_launch_idx[0] = {IDX_W{1'b0}};
     pick_launch_idx[1] = {IDX_W{1'b0}};
+    pick_thread_valid[0] = 1'b0;
+    pick_thread_valid[1] = 1'b0;
+    pick_thread_idx[0] = {IDX_W{1'b0}};
+    pick_thread_idx[1] = {IDX_W{1'b0}};
     pick_resolve_valid[0] = 1'b0;
     pick_resolve_valid[1] = 1'b0;
     pick_resolve_idx[0] = {IDX_W{1'b0}};
@@ -194,9 +200,11 @@ module tky_lq_pred #(
     for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
       if (launchable[i] && !offered[i] && !issuing[i]) begin
         pick_launch_valid[1] = pick_launch_valid[0];
-        pick_launch_idx[1]   = pick_launch_idx[0];
+        pick_launch_idx[1] = pick_launch_idx[0];
         pick_launch_valid[0] = 1'b1;
-        pick_launch_idx[0]   = i[IDX_W-1:0];
+        pick_launch_idx[0] = i[IDX_W-1:0];
+        pick_thread_valid[tid_reg[i]] = 1'b1;
+        pick_thread_idx[tid_reg[i]] = i[IDX_W-1:0];
       end
       if (resolvable[i]) begin
         pick_resolve_valid[1] = pick_resolve_valid[0];
@@ -223,27 +231,36 @@ module tky_lq_pred #(
   end
 
   // Keep a refused offer in its slot and fill the free slots from the picks
-  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle.
+  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle. A
+  // free slot goes to the thread that the other slot does not offer, so both threads get launches.
   reg [      1:0] offer_keep;
   reg [      1:0] offer_valid_next;
   reg [IDX_W-1:0] offer_idx_next   [0:1];
 
   always @* begin : refill_offers
     integer k;
+    integer free_slot;
+    reg both_threads;
+    reg other;
 
     for (k = 0; k < 2; k = k + 1) begin
       offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
     end
-    offer_valid_next  = offer_keep;
+    both_threads = pick_thread_valid[0] && pick_thread_valid[1];
+    free_slot = offer_keep[0] ? 1 : 0;
+    other = !tid_reg[offer_idx_reg[1-free_slot]];
+    offer_valid_next = offer_keep;
     offer_idx_next[0] = offer_idx_reg[0];
     offer_idx_next[1] = offer_idx_reg[1];
-    if (!offer_keep[0]) begin
+    if (!offer_keep[0] && !offer_keep[1]) begin
       offer_valid_next[0] = pick_launch_valid[0];
-      offer_idx_next[0]   = pick_launch_idx[0];
-    end
-    if (!offer_keep[1]) begin
-      offer_valid_next[1] = offer_keep[0] ? pick_launch_valid[0] : pick_launch_valid[1];
-      offer_idx_next[1]   = offer_keep[0] ? pick_launch_idx[0] : pick_launch_idx[1];
+      offer_valid_next[1] = pick_launch_valid[1];
+      offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
+      offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
+    end else if (!offer_keep[free_slot]) begin
+      offer_valid_next[free_slot] = pick_launch_valid[0];
+      offer_idx_next[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
+          pick_launch_idx[0];
     end
   end
 

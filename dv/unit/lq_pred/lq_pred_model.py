@@ -108,8 +108,9 @@ class LqPredModel:
         e = self.e
         nxt = [vars(x).copy() for x in e]
         recs = {idx for _, idx, _ in inp.rec}
-        lowest = [i for i in range(self.depth) if self.launchable(i, inp) and i not in recs and i not in
-                  [k for k in self.offers if k is not None]][:2]
+        lowest_all = [i for i in range(self.depth) if self.launchable(i, inp) and i not in recs and i not in
+                      [k for k in self.offers if k is not None]]
+        lowest = lowest_all[:2]
         resolving = [i for i in range(self.depth) if self.resolvable(i, inp)][:2]
 
         # Resolve: completion only for sent data that matched and that the ordering search left alone
@@ -218,14 +219,22 @@ class LqPredModel:
             if launch:
                 nxt[idx]["va"] = va
 
-        # Offers: a refused offer keeps its slot, free slots take the lowest launchable entries
+        # Offers: a refused offer keeps its slot; free slots take the lowest launchable entry of each thread,
+        # or the lowest entries when only one thread has any, and a single free slot prefers the thread that
+        # the kept offer does not serve
         now = self.offers_now(inp)
         keep = [now[k] is not None and not inp.take[k] and now[k] not in recs for k in range(2)]
         offers = [now[k] if keep[k] else None for k in range(2)]
-        picks = list(lowest)
-        for k in range(2):
-            if not keep[k]:
-                offers[k] = picks.pop(0) if picks else None
+        per_thread = [[i for i in lowest_all if e[i].tid == t][:1] for t in range(2)]
+        if not keep[0] and not keep[1]:
+            if per_thread[0] and per_thread[1]:
+                offers = [per_thread[0][0], per_thread[1][0]]
+            else:
+                offers = (lowest + [None, None])[:2]
+        elif not all(keep):
+            free = 0 if not keep[0] else 1
+            other = 1 - e[offers[1 - free]].tid
+            offers[free] = per_thread[other][0] if per_thread[other] else (lowest[0] if lowest else None)
 
         self.cmp = [None, None]
         for port, idx, va in inp.rec:
