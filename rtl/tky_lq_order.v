@@ -69,7 +69,8 @@ module tky_lq_order #(
   localparam LINE_W = `TKY_LINE_ADDR_W;
   localparam IDX_W = `TKY_LQ_IDX_W;
   localparam LINE_LSB = `TKY_PA_WORD_W - LINE_W;
-  localparam KEY_W = `TKY_SET_W + 10;
+  localparam KEY_PAGE_W = 10;
+  localparam KEY_W = `TKY_SET_W + KEY_PAGE_W;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Search registers, port 0 coherence events, port 1 writes of one thread
@@ -82,7 +83,7 @@ module tky_lq_order #(
   reg [IDX_W-1:0] late_lq_idx_reg[0:1];
   reg [LINE_W-1:0] late_line_reg[0:1];
 
-  // Line key of each load's last translated run: the set index and the low page-number bits
+  // Line key of each load's last translated run, set index and low page-number bits
   reg [LQ_DEPTH-1:0] key_known_reg;
   reg [KEY_W-1:0] key_reg[0:LQ_DEPTH-1];
 

@@ -278,9 +278,11 @@ Weaknesses found:
   slot that no issue or replay claims, and a core that issues close to two
   loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
   `lap_stride_steady`.
-- A launch that misses the DTLB or the L1 is dropped for good, without a
-  walk or a fill. Launches that run far ahead of their issue after an
-  SFENCE.VMA, or over cold lines, therefore gain nothing.
+- A launch that misses the DTLB is dropped for good, without a walk, so
+  launches that run far ahead of their issue after an SFENCE.VMA gain
+  nothing. A launch that misses the L1 waits for its fill, but an issue that
+  comes before the fill withdraws it, so over cold lines a launch mostly
+  acts as an early miss request.
 - A new PC predicts only after one of its tracked instances commits, which
   anchors the speculative next address. A short stream whose loads are all
   dispatched before its first commit is never predicted.
