@@ -286,3 +286,19 @@ covers it and says plainly where that has not been run yet.
        drives ``pred_unread_vec`` into the search, and the top-level
        ``lap_snoop_wrong_address`` passes on the default build with launches
        on.
+   * - DR-22
+     - A load launched on a predicted address read stale data while the older
+       load that produced its address missed on another line. A drain of the
+       other thread found it, but under the same-line rule nothing older
+       counted, so it was kept, matched later and broke address-dependency
+       order.
+     - Ordering violation
+     - A found launch that has not matched is discarded whatever is older,
+       and runs again at issue, with an address-mispredict replay if its
+       data was sent.
+     - ``tky_lq_order`` registers the found launches as ``discard_vec``,
+       checked against its model by the unit test ``discarded_launches`` of
+       ``dv/unit/lq_order`` and by ``tky_lq_order_sva``. ``tky_lq_pred``
+       never completes a discarded launch, checked by ``discarded_launches``
+       of ``dv/unit/lq_pred``. The two-thread pointer tests at top level
+       belong to the verification plan.
