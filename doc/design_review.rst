@@ -300,5 +300,7 @@ covers it and says plainly where that has not been run yet.
        checked against its model by the unit test ``discarded_launches`` of
        ``dv/unit/lq_order`` and by ``tky_lq_order_sva``. ``tky_lq_pred``
        never completes a discarded launch, checked by ``discarded_launches``
-       of ``dv/unit/lq_pred``. The two-thread pointer tests at top level
-       belong to the verification plan.
+       of ``dv/unit/lq_pred``. The top-level pointer tests
+       ``lap_pointer_mp_drain``, ``lap_pointer_mp_snoop`` and
+       ``lap_pointer_mp_eviction`` come with the verification branch and
+       were not run on this one.
