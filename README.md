@@ -276,8 +276,8 @@ Weaknesses found:
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
-  loads per cycle leaves few such slots: 12 of 960 stride-stream loads in
-  `lap_stride_steady`.
+  loads per cycle leaves few such slots: 8 of 960 stride-stream loads in
+  `lap_stride_steady` on the default build.
 - A launch that misses the DTLB is dropped for good, without a walk, so
   launches that run far ahead of their issue after an SFENCE.VMA gain
   nothing. A launch that misses the L1 waits for its fill, but an issue that
