@@ -351,7 +351,7 @@ A launch that enters pipe ``p`` in cycle ``t`` drives the wakeup in t+1 with
 the load's thread and ROB index. If the launch hits the L1 or forwards in
 full from one older store, the result comes in t+4 with ``m_ldres_pred``
 set. A launch that misses the L1 requests its line through an MSHR, under
-its thread's cap and the other thread's floor, exactly as a load miss does.
+its thread's cap and the other thread's floor, as a load miss does.
 It cancels in t+3, waits for the fill, and is launched again when the fill
 arrives. In every other case the launch is dropped: it cancels in t+3, sends
 no walk, reports no fault, and is not launched again. These cases are a DTLB
@@ -405,7 +405,8 @@ the launch is withdrawn, dropped or not trusted, the load counts as unread
 until a run of it with its real address reads data. It takes part in the
 violation search like any load that has read data. Three events per
 thread are counted for the counters: a predicted dispatch, a launch, and an
-address mismatch of a predicted load.
+address mismatch of a predicted load. A load launched again after a fill
+counts as a second launch.
 
 Store address and store data
 ----------------------------
