@@ -461,9 +461,14 @@ FILL       Missed the L1 and waits for the fill of its MSHR
 =========  ==================================================================
 
 Two offer registers hold the launches on offer. A register whose offer the
-arbiter took, or whose entry can no longer launch, is refilled in the next
-cycle from the armed entries that are free to issue, lowest LQ index first.
-A refused offer stays in its register, so it meets every free slot. The
+arbiter took, whose entry can no longer launch, or whose entry you issue in
+that cycle, is refilled for the next cycle from the armed entries that are
+free to issue and not being issued. When both registers refill and both
+threads have such entries, each thread gets the register of its lowest
+entry, otherwise the two lowest entries are taken. A single register refills
+with the lowest entry of the thread that the other register does not offer,
+if it has one. A refused offer stays in its register, so it meets every free
+slot. The
 arbiter treats the offers as two more candidates that always come after the
 issue ports and replays, so a launch only fills a pipe slot that would
 otherwise stay empty, and an issue of the same entry in the same cycle
