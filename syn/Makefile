@@ -1,28 +1,42 @@
 # Synthesis and layout on ASAP7
 
 REPO     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-DESIGN   ?= tky_lsu
 BUILD    ?= $(REPO)/build/syn
+PYTHON   ?= python3
+
+include $(REPO)/syn/units.mk
+
+# make synth defaults to the whole block, make pnr to every unit of the list
+SYNTH_DESIGN := $(if $(DESIGN),$(DESIGN),tky_lsu)
+PNR_DESIGNS  := $(if $(DESIGN),$(DESIGN),$(PNR_UNITS))
 
 ORFS = $(MAKE) -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(REPO)/syn/config.mk \
-	DESIGN_NAME=$(DESIGN) \
-	WORK_HOME=$(BUILD)/$(DESIGN)
+	DESIGN_NAME=$(1) \
+	WORK_HOME=$(BUILD)/$(1)
 
-.PHONY: synth pnr clean
+.PHONY: synth pnr pnr-report gates clean check-flow $(PNR_DESIGNS:%=pnr-%)
+
+check-flow:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
 # Synthesize, then count cells and time the netlist
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@echo "synthesizing $(DESIGN) into $(BUILD)/$(DESIGN)"
-	$(ORFS) synth
-	$(ORFS) run RUN_SCRIPT=$(REPO)/syn/scripts/synth_report.tcl RUN_LOG_NAME_STEM=1_3_synth_report
+synth: check-flow
+	@echo "synthesizing $(SYNTH_DESIGN) into $(BUILD)/$(SYNTH_DESIGN)"
+	$(call ORFS,$(SYNTH_DESIGN)) synth
+	$(call ORFS,$(SYNTH_DESIGN)) run RUN_SCRIPT=$(REPO)/syn/scripts/synth_report.tcl RUN_LOG_NAME_STEM=1_3_synth_report
 
-# Run the whole flow to a routed block
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@echo "placing and routing $(DESIGN) into $(BUILD)/$(DESIGN)"
-	$(ORFS) finish
+# Run each unit through the whole flow to a routed block, one after another
+pnr: $(PNR_DESIGNS:%=pnr-%)
+	@echo "layouts done: $(PNR_DESIGNS)"
+
+$(PNR_DESIGNS:%=pnr-%): pnr-%: check-flow
+	@echo "placing and routing $* into $(BUILD)/$*"
+	$(call ORFS,$*) finish
+
+# Tabulate the layout reports of every unit that has them
+pnr-report:
+	$(PYTHON) $(REPO)/syn/scripts/pnr_table.py --build $(BUILD) $(PNR_DESIGNS)
 
 clean:
-	rm -rf $(BUILD)/$(DESIGN)
+	rm -rf $(BUILD)/$(SYNTH_DESIGN)

@@ -11,6 +11,7 @@ export VERILOG_FILES        ?= $(addprefix $(TKY_REPO)/,$(filter-out -% +%,$(she
 export VERILOG_INCLUDE_DIRS  = $(TKY_REPO)/rtl
 export VERILOG_DEFINES       = -D TKY_ASAP7_MACROS
 export SDC_FILE              = $(TKY_REPO)/syn/constraints.sdc
+export TKY_PORT_BUDGETS      = $(TKY_REPO)/syn/port_budgets.csv
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -29,9 +30,11 @@ endif
 # Raise the unroll budget, because the queue searches unroll past 4,000 steps
 export SYNTH_SLANG_ARGS = --unroll-limit=200000
 
-# Register file macro
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+# Register file macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
@@ -51,4 +54,4 @@ export CORE_UTILIZATION = 15
 endif
 
 # Flow threads
-export NUM_CORES ?= 4
+export NUM_CORES ?= 2

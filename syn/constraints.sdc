@@ -1,18 +1,76 @@
 # Tokay-LSU clock and port constraints
 
-set clock_period 2500
+set clk_period 2500
 set clock_port [get_ports clk]
 
-create_clock -name core_clock -period $clock_period $clock_port
+create_clock -name core_clock -period $clk_period $clock_port
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
+# Find the design being constrained
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design_name $::env(DESIGN_NAME)
+} else {
+  set design_name [get_name [current_design]]
+}
+
 set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
 
-# Inputs arrive from neighbouring units 40% into the cycle
-set_input_delay -max [expr {0.4 * $clock_period}] -clock core_clock $data_inputs
+# The block's own ports keep the budgets of the interface guide. A unit
+# port gets 60% of the cycle on the far side, so that the two units of a
+# boundary keep 40% each and the wire 20%.
+if {$design_name == "tky_lsu"} {
+  set port_delay [expr {0.4 * $clk_period}]
+} else {
+  set port_delay [expr {0.6 * $clk_period}]
+}
+
+# Set the default budgets
+set_input_delay -max $port_delay -clock core_clock $data_inputs
+set_output_delay -max $port_delay -clock core_clock $data_outputs
+
+# Set minimum delays for hold, a flop's clock-to-output on the near side
+# and 20 ps of hold on the far side
 set_input_delay -min 30 -clock core_clock $data_inputs
+set_output_delay -min -20 -clock core_clock $data_outputs
 
-# Receiving units need 40% of the cycle and 20 ps of hold
-set_output_delay -max [expr {0.4 * $clock_period}] -clock core_clock [all_outputs]
-set_output_delay -min -20 -clock core_clock [all_outputs]
+# Apply the traded budgets of flop-bounded ports
+if {$design_name != "tky_lsu"} {
+  if {[info exists ::env(TKY_PORT_BUDGETS)]} {
+    set budget_file $::env(TKY_PORT_BUDGETS)
+  } else {
+    set budget_file [file join [file dirname [info script]] port_budgets.csv]
+  }
+  if {![file exists $budget_file]} {
+    error "port budget table $budget_file not found"
+  }
+  set budget_channel [open $budget_file]
+  set budget_rows [split [read $budget_channel] "\n"]
+  close $budget_channel
+
+  set pair_total [expr {2 * $port_delay}]
+  foreach row [lrange $budget_rows 1 end] {
+    if {[string trim $row] == ""} {
+      continue
+    }
+    lassign [split $row ","] out_unit out_port out_delay in_unit in_port in_delay
+    if {$out_delay + $in_delay != $pair_total} {
+      error "port budget row '$row' does not add up to $pair_total ps"
+    }
+    if {$out_unit == $design_name} {
+      set ports [get_ports -quiet $out_port]
+      if {[llength $ports] == 0} {
+        error "port budget row names $out_port, which $design_name does not have"
+      }
+      set_output_delay -max $out_delay -clock core_clock $ports
+    }
+    if {$in_unit == $design_name} {
+      set ports [get_ports -quiet $in_port]
+      if {[llength $ports] == 0} {
+        error "port budget row names $in_port, which $design_name does not have"
+      }
+      set_input_delay -max $in_delay -clock core_clock $ports
+    }
+  }
+}
