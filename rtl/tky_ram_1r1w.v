@@ -55,9 +55,11 @@ module tky_ram_1r1w #(
 
     end else begin : g_macros
 
-      localparam TILE_ROWS = 64;
+      // Take the 128-row macro when whole tiles of it fill the depth
+      localparam TALL_TILES = (DEPTH % 128 == 0) ? 1 : 0;
+      localparam TILE_ROWS = (TALL_TILES == 1) ? 128 : 64;
       localparam TILE_BITS = 64;
-      localparam TILE_ADDR_W = 6;
+      localparam TILE_ADDR_W = (TALL_TILES == 1) ? 7 : 6;
       localparam ROW_TILES = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
       localparam COL_TILES = (WIDTH + TILE_BITS - 1) / TILE_BITS;
       localparam ROW_SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
@@ -109,17 +111,31 @@ module tky_ram_1r1w #(
             assign tile_data = {{(TILE_BITS - PART_BITS) {1'b0}}, wr_data[WIDTH-1:col*TILE_BITS]};
           end
 
-          fakeregfile_64x64 u_tile (
-              .rclk     (clk),
-              .ren_in   (row_rd),
-              .raddr_in (tile_rd_addr),
-              .rdata_out(tile_rd_data[row][col*TILE_BITS+:TILE_BITS]),
-              .wclk     (clk),
-              .wen_in   (row_wr),
-              .waddr_in (tile_wr_addr),
-              .wmask_in (tile_mask),
-              .wdata_in (tile_data)
-          );
+          if (TALL_TILES == 1) begin : g_tall
+            fakeregfile_128x64 u_tile (
+                .rclk     (clk),
+                .ren_in   (row_rd),
+                .raddr_in (tile_rd_addr),
+                .rdata_out(tile_rd_data[row][col*TILE_BITS+:TILE_BITS]),
+                .wclk     (clk),
+                .wen_in   (row_wr),
+                .waddr_in (tile_wr_addr),
+                .wmask_in (tile_mask),
+                .wdata_in (tile_data)
+            );
+          end else begin : g_short
+            fakeregfile_64x64 u_tile (
+                .rclk     (clk),
+                .ren_in   (row_rd),
+                .raddr_in (tile_rd_addr),
+                .rdata_out(tile_rd_data[row][col*TILE_BITS+:TILE_BITS]),
+                .wclk     (clk),
+                .wen_in   (row_wr),
+                .waddr_in (tile_wr_addr),
+                .wmask_in (tile_mask),
+                .wdata_in (tile_data)
+            );
+          end
 
         end
 

@@ -18,7 +18,9 @@ CYCLES = 4000
 HOT_ROWS = 6
 RESET_PERIOD = 997
 RESET_CYCLES = 3
-ARRAYS = ("a", "b", "c")
+ARRAYS = ("a", "b", "c", "d")
+TILE_BITS = 64
+FLOP_BITS = 4096
 
 
 class RamModel:
@@ -128,6 +130,48 @@ class ArrayDriver:
         self.pending_read = bool(step["rd_en"] and rst_n)
 
 
+def expected_tiles(depth, width):
+    """Macro kind and tile grid of one array, or None when it stays in flops."""
+    if depth * width <= FLOP_BITS:
+        return None
+    rows = 128 if depth % 128 == 0 else 64
+    return ("g_tall" if rows == 128 else "g_short", -(-depth // rows), -(-width // TILE_BITS))
+
+
+def tile_handle(ram, row, col, kind):
+    """Find one macro instance of the wrapper, or None."""
+    try:
+        return getattr(ram.g_macros.g_row[row].g_col[col], kind).u_tile
+    except (AttributeError, IndexError, KeyError):
+        return None
+
+
+@cocotb.test()
+async def tile_shapes(dut):
+    """The macro build maps each array onto the expected macro grid."""
+    if os.environ.get("TKY_RAM_BUILD") != "macros":
+        dut._log.info("flop build: no macros to check")
+        assert not hasattr(dut.u_ram_a, "g_macros"), "flop build holds macros"
+        return
+    for name in ARRAYS:
+        ram = getattr(dut, f"u_ram_{name}")
+        depth = int(getattr(dut, f"{name.upper()}_DEPTH").value)
+        width = int(getattr(dut, f"{name.upper()}_WIDTH").value)
+        shape = expected_tiles(depth, width)
+        if shape is None:
+            assert not hasattr(ram, "g_macros"), f"array {name}: {depth} x {width} should stay in flops"
+            dut._log.info(f"array {name}: flops")
+            continue
+        kind, rows, cols = shape
+        other = "g_short" if kind == "g_tall" else "g_tall"
+        for row in range(rows):
+            for col in range(cols):
+                assert tile_handle(ram, row, col, kind) is not None, f"array {name}: no {kind} tile at {row},{col}"
+                assert tile_handle(ram, row, col, other) is None, f"array {name}: {other} tile at {row},{col}"
+        assert tile_handle(ram, rows, 0, kind) is None, f"array {name}: more than {rows} row tiles"
+        dut._log.info(f"array {name}: {rows} x {cols} tiles ({kind})")
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def random_traffic(dut):
     """Random masked reads and writes on three shapes, checked against the model."""
@@ -188,6 +232,7 @@ def test_ram():
         if build == "macros":
             defines["TKY_ASAP7_MACROS"] = 1
             build_sources.append(REPO / "syn" / "asap7" / "fakeregfile_64x64_model.v")
+            build_sources.append(REPO / "syn" / "asap7" / "fakeregfile_128x64_model.v")
         trace = tky_runner.build_root() / "ram_traces" / f"{build}.json"
         trace.parent.mkdir(parents=True, exist_ok=True)
         if trace.exists():
@@ -201,7 +246,7 @@ def test_ram():
             defines=defines,
             tag=build,
             seed=5,
-            extra_env={"TKY_RAM_SEED": "5", "TKY_RAM_TRACE": str(trace)},
+            extra_env={"TKY_RAM_SEED": "5", "TKY_RAM_TRACE": str(trace), "TKY_RAM_BUILD": build},
         )
         traces[build] = json.loads(trace.read_text())
 

@@ -6,7 +6,9 @@ module tky_ram_tb #(
     parameter B_DEPTH = 200,
     parameter B_WIDTH = 70,
     parameter C_DEPTH = 16,
-    parameter C_WIDTH = 40
+    parameter C_WIDTH = 40,
+    parameter D_DEPTH = 256,
+    parameter D_WIDTH = 100
 ) (
     input wire clk,
     input wire rst_n,
@@ -36,7 +38,16 @@ module tky_ram_tb #(
     input  wire                       c_wr_en,
     input  wire [$clog2(C_DEPTH)-1:0] c_wr_addr,
     input  wire [        C_WIDTH-1:0] c_wr_mask,
-    input  wire [        C_WIDTH-1:0] c_wr_data
+    input  wire [        C_WIDTH-1:0] c_wr_data,
+
+    // Array on 128-row tiles with a partial column
+    input  wire                       d_rd_en,
+    input  wire [$clog2(D_DEPTH)-1:0] d_rd_addr,
+    output wire [        D_WIDTH-1:0] d_rd_data,
+    input  wire                       d_wr_en,
+    input  wire [$clog2(D_DEPTH)-1:0] d_wr_addr,
+    input  wire [        D_WIDTH-1:0] d_wr_mask,
+    input  wire [        D_WIDTH-1:0] d_wr_data
 );
 
   tky_ram_1r1w #(
@@ -82,6 +93,21 @@ module tky_ram_tb #(
       .wr_addr(c_wr_addr),
       .wr_mask(c_wr_mask),
       .wr_data(c_wr_data)
+  );
+
+  tky_ram_1r1w #(
+      .DEPTH(D_DEPTH),
+      .WIDTH(D_WIDTH)
+  ) u_ram_d (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (d_rd_en),
+      .rd_addr(d_rd_addr),
+      .rd_data(d_rd_data),
+      .wr_en  (d_wr_en),
+      .wr_addr(d_wr_addr),
+      .wr_mask(d_wr_mask),
+      .wr_data(d_wr_data)
   );
 
 endmodule

@@ -1,0 +1,35 @@
+// ASAP7 128x64 register file simulation model
+
+// The module takes the macro's own name, so the file name cannot match it
+/* verilator lint_off DECLFILENAME */
+module fakeregfile_128x64 (
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    output reg  [63:0] rdata_out,
+
+    input wire        wclk,
+    input wire        wen_in,
+    input wire [ 6:0] waddr_in,
+    input wire [63:0] wmask_in,
+    input wire [63:0] wdata_in
+);
+
+  reg [63:0] mem[0:127];
+
+  // Read on the read clock and hold between reads
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+  // Write the masked bits
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+endmodule
+/* verilator lint_on DECLFILENAME */
