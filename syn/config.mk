@@ -53,5 +53,10 @@ ifeq ($(DESIGN_NAME),tky_l1_data)
 export CORE_UTILIZATION = 15
 endif
 
+# Leave die edge for the ports of units that have few cells per pin
+ifneq ($(filter $(DESIGN_NAME),tky_ld_pipe),)
+export CORE_UTILIZATION = 25
+endif
+
 # Flow threads
 export NUM_CORES ?= 2
