@@ -11,6 +11,11 @@ The block has one clock (``clk``) and one synchronous, active-low reset
 synchronous to ``clk``, so there is no clock crossing. The target clock is
 400 MHz on ASAP7.
 
+The block is timed with every input arriving 1,000 ps (40% of the cycle)
+after the rising edge of ``clk`` and every output needed by your logic
+1,000 ps before the next edge. An input must not change earlier than 30 ps
+after the edge.
+
 Parameters
 ----------
 

@@ -730,8 +730,8 @@ L1 arrays and macro mapping
 
 The L1 data cache keeps its tags and data in RAM and its MESI and PLRU bits in
 flops. Every RAM is an instance of ``tky_ram_1r1w``, which is a behavioral
-model in simulation and a tiling of the ASAP7 ``fakeregfile_64x64`` register
-file in the layout build. The table gives the arrays of the default build.
+model in simulation and a tiling of the ASAP7 ``fakeregfile_64x64`` and
+``fakeregfile_128x64`` register files in the layout build. The table gives the arrays of the default build.
 
 ================ =============================== ======= ===============
 Module           Organization                    Storage ASAP7 macros
@@ -770,33 +770,37 @@ Macro build
 ^^^^^^^^^^^
 
 You select the macro build by defining ``TKY_ASAP7_MACROS``. An array of more
-than 4,096 bits is then built from 64 x 64 tiles. Column tiles of 64 bits
+than 4,096 bits is then built from 128 x 64 tiles when its depth is a
+multiple of 128, and from 64 x 64 tiles otherwise. Column tiles of 64 bits
 share the address and enables, and the wrapper pads the last column with
 masked-off bits, so a 352-bit tag row uses six tiles and leaves 32 bits of the
 last one unused. A deeper array adds row tiles. Only the addressed row tile is
 enabled, and the read data is selected by the row-tile number registered with
 the read. Arrays of 4,096 bits or less stay in flops in both builds.
 
-The macro's ports are listed below. Both clocks are tied to ``clk``.
+The ports of the two macros are listed below. They differ only in the row
+address, which is 7 bits wide on ``fakeregfile_128x64``. Both clocks are tied
+to ``clk``.
 
 ============= ========= ===== ==========================================
 Pin           Direction Width Meaning
 ============= ========= ===== ==========================================
 ``rclk``      in        1     Read clock
 ``ren_in``    in        1     Read enable, active high
-``raddr_in``  in        6     Read row
+``raddr_in``  in        6, 7  Read row
 ``rdata_out`` out       64    Read data, 218 ps after ``rclk``
 ``wclk``      in        1     Write clock
 ``wen_in``    in        1     Write enable, active high
-``waddr_in``  in        6     Write row
+``waddr_in``  in        6, 7  Write row
 ``wmask_in``  in        64    Bit write mask, active high
 ``wdata_in``  in        64    Write data
 ============= ========= ===== ==========================================
 
-The PDK supplies no simulation model of the macro, so the project keeps its
-own in ``syn/asap7/fakeregfile_64x64_model.v``. It is compiled only for
-simulations of the macro build and is never given to synthesis, which takes
-the macro from its Liberty view.
+The PDK supplies no simulation model of the macros, so the project keeps its
+own in ``syn/asap7/fakeregfile_64x64_model.v`` and
+``syn/asap7/fakeregfile_128x64_model.v``. They are compiled only for
+simulations of the macro build and are never given to synthesis, which takes
+the macros from their Liberty views.
 
 Tag array
 ~~~~~~~~~

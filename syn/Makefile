@@ -32,11 +32,21 @@ pnr: $(PNR_DESIGNS:%=pnr-%)
 
 $(PNR_DESIGNS:%=pnr-%): pnr-%: check-flow
 	@echo "placing and routing $* into $(BUILD)/$*"
+	@mkdir -p $(BUILD)/$*
+	@git -C $(REPO) describe --always --dirty --abbrev=7 > $(BUILD)/$*/commit.txt
 	$(call ORFS,$*) finish
+	$(call ORFS,$*) run RUN_SCRIPT=$(REPO)/syn/scripts/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 
 # Tabulate the layout reports of every unit that has them
 pnr-report:
 	$(PYTHON) $(REPO)/syn/scripts/pnr_table.py --build $(BUILD) $(PNR_DESIGNS)
+
+# Reset a synthesized netlist from X in Icarus and check its control outputs
+NETLIST ?= $(BUILD)/$(SYNTH_DESIGN)/results/asap7/$(SYNTH_DESIGN)/base/1_2_yosys.v
+
+gates: check-flow
+	$(PYTHON) $(REPO)/syn/scripts/gate_check.py --netlist $(NETLIST) --top $(SYNTH_DESIGN) \
+	  --work $(BUILD)/$(SYNTH_DESIGN)/gates
 
 clean:
 	rm -rf $(BUILD)/$(SYNTH_DESIGN)

@@ -1,0 +1,53 @@
+# Layout timing per corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# Time with the extracted wires of the routed block
+set spef_file $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef_file]} {
+  error "$spef_file not found, so the routed block cannot be timed"
+}
+read_spef $spef_file
+
+set report_file $::env(REPORTS_DIR)/6_corners.rpt
+set report [open $report_file w]
+puts $report "design $::env(DESIGN_NAME)"
+
+# Write the worst setup and hold path of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] == 0} {
+      set line "corner $corner $check slack none"
+    } else {
+      set path [lindex $paths 0]
+      set line [format "corner %s %s slack %.1f from %s to %s" $corner $check \
+        [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]]]
+    }
+    puts $line
+    puts $report $line
+  }
+}
+
+# Write the worst register-to-register setup path at the slow corner
+set paths [find_timing_paths -path_delay max -corner WC -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 1 -sort_by_slack]
+if {[llength $paths] == 0} {
+  set line "register setup slack none"
+} else {
+  set path [lindex $paths 0]
+  set line [format "register setup slack %.1f from %s to %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+puts $line
+puts $report $line
+
+# Count the endpoints that miss at any corner
+set setup_misses [sta::endpoint_violation_count max]
+set hold_misses [sta::endpoint_violation_count min]
+puts $report "violating endpoints setup $setup_misses hold $hold_misses"
+puts "violating endpoints: setup $setup_misses, hold $hold_misses"
+close $report
+puts "wrote $report_file"
