@@ -58,5 +58,11 @@ ifneq ($(filter $(DESIGN_NAME),tky_ld_pipe),)
 export CORE_UTILIZATION = 25
 endif
 
+# Repair the worst 5% of the failing endpoints, because port paths that cross
+# two unit boundaries cannot meet their budgets and full repair of them takes
+# ten minutes a step
+export TNS_END_PERCENT ?= 5
+export SKIP_LAST_GASP  ?= 1
+
 # Flow threads
 export NUM_CORES ?= 2
