@@ -44,6 +44,20 @@ if {[llength $paths] == 0} {
 puts $line
 puts $report $line
 
+# Count the signal nets with two or more pins that carry no routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] != "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+puts "unrouted nets: $unrouted"
+puts $report "unrouted nets $unrouted"
+
 # Count the endpoints that miss at any corner
 set setup_misses [sta::endpoint_violation_count max]
 set hold_misses [sta::endpoint_violation_count min]

@@ -43,6 +43,10 @@ def corner_slacks(path):
     if match is None:
         raise Missing(f"{path} has no register-to-register setup slack")
     slacks["register"] = None if match.group(1) == "none" else float(match.group(1))
+    match = re.search(r"^unrouted nets (\d+)", text, re.MULTILINE)
+    if match is None:
+        raise Missing(f"{path} has no unrouted net count")
+    slacks["unrouted"] = int(match.group(1))
     return slacks
 
 
@@ -71,21 +75,10 @@ def unit_row(folder):
     grt = read_json(grt_path)
     cells = int(metric(grt, "globalroute__design__instance__count__stdcell", grt_path))
     macros = int(metric(grt, "globalroute__design__instance__count__macros", grt_path))
-    unrouted = unrouted_nets(logs / "5_2_route.log")
     slacks = corner_slacks(reports / "6_corners.rpt")
+    unrouted = slacks.pop("unrouted")
     return dict(unit=unit, commit=commit, drc=drc, unrouted=unrouted, cells=cells, macros=macros,
                 area=area + macro_area, utilization=utilization, slacks=slacks)
-
-
-def unrouted_nets(path):
-    """Count the nets the detailed router left open."""
-    if not path.exists():
-        raise Missing(f"{path} not found")
-    text = path.read_text()
-    if "Complete detail routing" not in text and "DRT-0198" not in text:
-        raise Missing(f"{path} does not show a finished detailed route")
-    match = re.findall(r"(\d+) unrouted nets?|Unrouted nets:\s*(\d+)", text)
-    return sum(int(a or b) for a, b in match)
 
 
 def ps(value):
