@@ -33,7 +33,8 @@ pnr: $(PNR_DESIGNS:%=pnr-%)
 $(PNR_DESIGNS:%=pnr-%): pnr-%: check-flow
 	@echo "placing and routing $* into $(BUILD)/$*"
 	@mkdir -p $(BUILD)/$*
-	@git -C $(REPO) describe --always --dirty --abbrev=7 > $(BUILD)/$*/commit.txt
+	@git -C $(REPO) log -1 --format=%h -- rtl > $(BUILD)/$*/commit.txt
+	@git -C $(REPO) diff --quiet HEAD -- rtl || echo "RTL differs from the commit" >> $(BUILD)/$*/commit.txt
 	$(call ORFS,$*) finish
 	$(call ORFS,$*) run RUN_SCRIPT=$(REPO)/syn/scripts/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
 

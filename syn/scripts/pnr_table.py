@@ -60,7 +60,10 @@ def unit_row(folder):
     commit_file = folder / "commit.txt"
     if not commit_file.exists():
         raise Missing(f"{commit_file} not found")
-    commit = commit_file.read_text().strip()
+    lines = commit_file.read_text().split("\n")
+    if len(lines) > 2 and lines[1].strip():
+        raise Missing(f"{folder.name} was laid out from RTL that differs from commit {lines[0]}")
+    commit = lines[0].strip()
 
     # Read routing, area and timing
     route_path = logs / "5_2_route.json"

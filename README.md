@@ -75,7 +75,9 @@ on ASAP7.
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
 | `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
-| `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block, unit by unit (outside CI) |
+| `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block of one unit, or of every unit in `syn/units.mk` without `DESIGN` (outside CI) |
+| `make pnr-report` | The layout table below, from the reports of the units laid out by `make pnr` |
+| `make gates DESIGN=<module>` | Reset of the synthesized netlist from unknown values in Icarus, with the ASAP7 cell models and the macro models; fails on an unknown valid, ready or credit output after reset (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
 Debian and Python packages it needs, runs `make lint` and `make elab` in the
@@ -176,6 +178,33 @@ paths searched.
 QEMU's user-mode emulator (`qemu-riscv64`) stands in for Spike, which no
 registry these machines reach serves. It supplies each load's address and
 value for the RV64 programs in `dv/tests/cases`.
+
+## Layout
+
+`make pnr` takes each unit of `syn/units.mk` alone through the stock
+OpenROAD flow on ASAP7, from the one configuration `syn/config.mk` and the one
+SDC `syn/constraints.sdc`. `make pnr DESIGN=<unit>` lays out one unit.
+`syn/units.mk` also lists the modules that are not laid out alone, each with
+its reason. The whole block (about 600,000 cells) is too large for a routed
+run on these machines.
+
+The SDC clocks `clk` at 2,500 ps with 50 ps of setup and 20 ps of hold
+uncertainty. Every port of a unit gets 60% of the cycle (1,500 ps) as input
+or output delay, so the units on either side of a boundary keep 1,000 ps each
+and the wire 500 ps. Minimum delays are 30 ps on inputs and -20 ps on
+outputs. A port driven straight from a flop, or feeding straight into one, may
+give budget to its partner port. Each such pair is one row of
+`syn/port_budgets.csv` with its reason, and the SDC refuses a row whose two
+delays do not add up to 3,000 ps or that names a port the unit lacks.
+`tky_lsu` itself keeps the 40% budgets of the interface guide.
+
+`make pnr-report` (`syn/scripts/pnr_table.py`) reads the reports of each laid
+out unit and fails, naming the file, when a report or a figure in it is
+missing. Slacks are taken from the extracted parasitics of the routed block
+at each corner (`6_corners.rpt`) and include port paths. The last column is
+the worst path between registers. The commit is the one the run was made on.
+
+LAYOUT_TABLE
 
 ## Known issues
 
