@@ -16,7 +16,7 @@ WAIVERS    := rtl/lint_waivers.vlt
 # The builds at the upper parameter ends equal the default, so elab skips them
 ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
 
-.PHONY: all lint test elab mutants traces model formal synth pnr pnr-report gates clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
+.PHONY: all lint test elab mutants traces model formal synth pnr pnr-report gates gates-top clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -69,6 +69,9 @@ pnr-report:
 # Gate-level reset check of a synthesized netlist (outside CI)
 gates:
 	$(MAKE) -C syn gates BUILD=$(abspath $(BUILD))/syn
+
+gates-top:
+	$(MAKE) -C syn gates-top BUILD=$(abspath $(BUILD))/syn
 
 clean:
 	rm -rf $(BUILD)

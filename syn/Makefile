@@ -15,7 +15,7 @@ ORFS = $(MAKE) -C $(FLOW_HOME) \
 	DESIGN_NAME=$(1) \
 	WORK_HOME=$(BUILD)/$(1)
 
-.PHONY: synth pnr pnr-report gates clean check-flow $(PNR_DESIGNS:%=pnr-%)
+.PHONY: synth pnr pnr-report gates gates-top clean check-flow $(PNR_DESIGNS:%=pnr-%)
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -48,6 +48,13 @@ NETLIST ?= $(BUILD)/$(SYNTH_DESIGN)/results/asap7/$(SYNTH_DESIGN)/base/1_2_yosys
 gates: check-flow
 	$(PYTHON) $(REPO)/syn/scripts/gate_check.py --netlist $(NETLIST) --top $(SYNTH_DESIGN) \
 	  --work $(BUILD)/$(SYNTH_DESIGN)/gates
+
+# Run top-level cocotb tests on the synthesized netlist of the whole block
+TESTS ?= smoke
+
+gates-top: check-flow
+	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) \
+	  --work $(BUILD)/$(SYNTH_DESIGN)/gates_top
 
 clean:
 	rm -rf $(BUILD)/$(SYNTH_DESIGN)

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Top-level cocotb tests on the synthesized netlist of tky_lsu in Icarus."""
+
+import argparse
+import os
+import sys
+from pathlib import Path
+import xml.etree.ElementTree as ET
+
+REPO = Path(__file__).resolve().parents[2]
+TEST_MODULE = "tky_top_tests"
+DEFAULT_BUILD = dict(THREADS=2, LQ_DEPTH=64, SQ_DEPTH=48, MSHR_COUNT=16)
+
+
+def fail(message):
+    print(f"gate top test: FAIL: {message}", flush=True)
+    sys.exit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--work", required=True, type=Path)
+    parser.add_argument("--tests", default="smoke", help="comma-separated tests of tky_top_tests")
+    args = parser.parse_args()
+
+    # Check the inputs
+    if not args.netlist.exists():
+        fail(f"netlist {args.netlist} not found")
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        fail("FLOW_HOME is not set")
+    cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    macros = sorted((REPO / "syn" / "asap7").glob("*_model.v"))
+    if not macros or not (cells / "empty.v").exists():
+        fail("cell or macro models missing")
+
+    from cocotb_tools.runner import get_runner
+
+    for folder in ("common", "models", "top"):
+        sys.path.insert(0, str(REPO / "dv" / folder))
+    tests = args.tests.split(",")
+
+    # Build the netlist with the models
+    runner = get_runner("icarus")
+    print(f"gate top test: building {args.netlist}", flush=True)
+    runner.build(
+        sources=[str(args.netlist)] + [str(m) for m in models + macros],
+        hdl_toplevel="tky_lsu",
+        build_dir=str(args.work),
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+
+    # Run the selected tests on the default build's environment
+    results = args.work / "results.xml"
+    results.unlink(missing_ok=True)
+    print(f"gate top test: running {', '.join(tests)}", flush=True)
+    runner.test(
+        test_module=TEST_MODULE,
+        hdl_toplevel="tky_lsu",
+        build_dir=str(args.work),
+        test_dir=str(args.work),
+        results_xml=str(results),
+        extra_env={
+            "COCOTB_TEST_FILTER": f"^{TEST_MODULE}\\.({'|'.join(tests)})$",
+            "TKY_THREADS": str(DEFAULT_BUILD["THREADS"]),
+            "TKY_LQ_DEPTH": str(DEFAULT_BUILD["LQ_DEPTH"]),
+            "TKY_SQ_DEPTH": str(DEFAULT_BUILD["SQ_DEPTH"]),
+            "TKY_MSHR_COUNT": str(DEFAULT_BUILD["MSHR_COUNT"]),
+            "TKY_SEED": "1",
+            "PYTHONPATH": os.pathsep.join(str(REPO / "dv" / f) for f in ("common", "models", "top")),
+        },
+    )
+
+    # Read the verdict
+    if not results.exists():
+        fail(f"no results file {results}")
+    cases = list(ET.parse(results).getroot().iter("testcase"))
+    if len(cases) != len(tests):
+        fail(f"{len(cases)} results for {len(tests)} tests")
+    failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    if failed:
+        fail(f"failed on the netlist: {', '.join(failed)}")
+    print(f"gate top test: PASS, {', '.join(tests)} on the netlist", flush=True)
+
+
+if __name__ == "__main__":
+    main()
