@@ -30,9 +30,18 @@ if {$design_name == "tky_lsu"} {
 set_input_delay -max $port_delay -clock core_clock $data_inputs
 set_output_delay -max $port_delay -clock core_clock $data_outputs
 
-# Set minimum delays for hold, a flop's clock-to-output on the near side
-# and 20 ps of hold on the far side
-set_input_delay -min 30 -clock core_clock $data_inputs
+# Set minimum delays for hold. A unit input is launched by a partner flop on
+# a clock tree like this unit's, so it changes no earlier than the insertion
+# delay (150 ps estimated, 75 to 190 ps measured on unit trees) plus 30 ps of
+# clock-to-output. Without the insertion delay every input path into a flop
+# needs hold buffers that the assembled block does not. The block's own
+# inputs keep the 30 ps of the interface guide.
+if {$design_name == "tky_lsu"} {
+  set clock_insertion 0
+} else {
+  set clock_insertion 150
+}
+set_input_delay -min [expr {$clock_insertion + 30}] -clock core_clock $data_inputs
 set_output_delay -min -20 -clock core_clock $data_outputs
 
 # Apply the traded budgets of flop-bounded ports

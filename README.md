@@ -191,8 +191,10 @@ run on these machines.
 The SDC clocks `clk` at 2,500 ps with 50 ps of setup and 20 ps of hold
 uncertainty. Every port of a unit gets 60% of the cycle (1,500 ps) as input
 or output delay, so the units on either side of a boundary keep 1,000 ps each
-and the wire 500 ps. Minimum delays are 30 ps on inputs and -20 ps on
-outputs. A port driven straight from a flop, or feeding straight into one, may
+and the wire 500 ps. The minimum output delay is -20 ps. The minimum input
+delay is 180 ps, the 30 ps clock-to-output of a partner flop after an
+estimated clock insertion delay of 150 ps, because the flops inside the unit
+see its own insertion delay after clock tree synthesis. A port driven straight from a flop, or feeding straight into one, may
 give budget to its partner port. Each such pair is one row of
 `syn/port_budgets.csv` with its reason, and the SDC refuses a row whose two
 delays do not add up to 3,000 ps or that names a port the unit lacks.
