@@ -283,9 +283,18 @@ Targets and checks not met:
   figures. With the port budgets, 4,007 endpoints of the area-mapped block
   miss, the worst by 1,498 ps from `s_flush_rob` into the same count.
 - Every register-to-register path of the whole block meets 2,500 ps only
-  with speed mapping and before placement, without wire delay. No unit has
-  been placed and routed: a layout of `tky_l1_data` stopped at power-grid
-  generation.
+  with speed mapping and before placement, without wire delay.
+- No unit laid out by `make pnr` meets its port budgets (see Layout), because
+  combinational paths still cross two unit boundaries, which DR-23 forbids.
+  In `tky_rpl` the flush and candidate inputs reach the event pulses
+  (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reaches the
+  event outputs (`evt_fwd`), and in `tky_pipe_arb` the issue operands pass
+  through the AGU add into the L1 read set (`rd_set`). Each needs a register
+  at one of its boundaries. Their register-to-register paths meet.
+- Units past 40,000 cells are not laid out alone and must be split or move
+  arrays into macros: `tky_sq`, `tky_lq`, `tky_lq_exec`, `tky_csb`,
+  `tky_lq_order` and `tky_dtlb` (cell counts in the synthesis table above),
+  and `tky_lap`, which holds about 17,000 flops. `syn/units.mk` lists them.
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
