@@ -206,7 +206,27 @@ missing. Slacks are taken from the extracted parasitics of the routed block
 at each corner (`6_corners.rpt`) and include port paths. The last column is
 the worst path between registers. The commit is the one the run was made on.
 
-LAYOUT_TABLE
+| Unit | Commit | Cells | Macros | Area (um2) | Utilization | DRC | Unrouted | Setup WC | Hold WC | Setup BC | Hold BC | Register setup WC |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `tky_rpl` | 2d0676f | 1,762 | 0 | 179 | 51% | 0 | 0 | -306 ps | +5 ps | -63 ps | +4 ps | +1,726 ps |
+
+Commit 2d0676f differs from 53b0882 only in the RAM wrapper, which
+`tky_rpl` does not use. `tky_rpl` routes with every net connected and no
+violation left, and its registers meet at both corners, but its flush and
+candidate inputs reach the event pulses (`rpl_evt`) in the same cycle. That
+path misses by 306 ps at WC even with the traded budget of the pulses, and
+by 1,007 ps without it (first attempt, RTL of commit 53b0882).
+
+Two more units were started and are not routed. `tky_pipe_arb` (RTL of
+commit 2d0676f) was placed and globally routed with 9,556 cells in 903 um2
+at 53% utilization, no global routing overflow and hold met. After global
+routing its worst setup slack is -1,570 ps at WC and -1,039 ps at BC, from
+the issue operands through the AGU add to the L1 read set (`s_ldis_base` to
+`rd_set`), while its register-to-register paths meet with +1,360 ps. Its
+detailed route was stopped at 70% of the first pass for time. The first
+`tky_ld_pipe` run stopped in clock tree synthesis at the hold-buffer limit,
+because its input minimum delay did not yet include the partner's clock
+insertion delay (see above).
 
 ## Known issues
 
