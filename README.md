@@ -219,14 +219,19 @@ by 1,007 ps without it (first attempt, RTL of commit 53b0882).
 
 Two more units were started and are not routed. `tky_pipe_arb` (RTL of
 commit 2d0676f) was placed and globally routed with 9,556 cells in 903 um2
-at 53% utilization, no global routing overflow and hold met. After global
-routing its worst setup slack is -1,570 ps at WC and -1,039 ps at BC, from
+at 53% utilization, no global routing overflow and hold met. Timed with
+placement parasitics after global routing, its worst setup slack is -1,570 ps
+at WC and -1,039 ps at BC, from
 the issue operands through the AGU add to the L1 read set (`s_ldis_base` to
 `rd_set`), while its register-to-register paths meet with +1,360 ps. Its
-detailed route was stopped at 70% of the first pass for time. The first
-`tky_ld_pipe` run stopped in clock tree synthesis at the hold-buffer limit,
-because its input minimum delay did not yet include the partner's clock
-insertion delay (see above).
+detailed route was stopped at 70% of the first pass for time. Both
+`tky_ld_pipe` runs stopped in clock tree synthesis at the hold-buffer limit
+(1,440 buffers). The tag and data rows from the L1 arrays (`tag_rd_tags`,
+`data_rd_row`, 864 bits) go straight into E2 registers, and they missed hold
+by 180 ps with a 30 ps minimum input delay and still by 24 ps with 180 ps.
+These rows come from RAM macros, which answer no sooner than their read
+access after the clock, so a minimum-delay row for them would be the next
+step.
 
 ## Known issues
 
