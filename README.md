@@ -229,9 +229,9 @@ detailed route was stopped at 70% of the first pass for time. Both
 (1,440 buffers). The tag and data rows from the L1 arrays (`tag_rd_tags`,
 `data_rd_row`, 864 bits) go straight into E2 registers, and they missed hold
 by 180 ps with a 30 ps minimum input delay and still by 24 ps with 180 ps.
-These rows come from RAM macros, which answer no sooner than their read
-access after the clock, so a minimum-delay row for them would be the next
-step.
+These rows come from RAM macros, which change their outputs no sooner than
+their clock-to-output delay, so the minimum input delay of these two ports
+could be raised to it. That has not been done.
 
 ## Known issues
 
