@@ -315,7 +315,8 @@ Targets and checks not met:
   (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reaches the
   event outputs (`evt_fwd`), and in `tky_pipe_arb` the issue operands pass
   through the AGU add into the L1 read set (`rd_set`). Each needs a register
-  at one of its boundaries. Their register-to-register paths meet.
+  at one of its boundaries. The register-to-register paths of `tky_rpl` and
+  `tky_pipe_arb` meet.
 - Units past 40,000 cells are not laid out alone and must be split or move
   arrays into macros: `tky_sq`, `tky_lq`, `tky_lq_exec`, `tky_csb`,
   `tky_lq_order` and `tky_dtlb` (cell counts in the synthesis table above),
