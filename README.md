@@ -181,57 +181,57 @@ value for the RV64 programs in `dv/tests/cases`.
 
 ## Layout
 
-`make pnr` takes each unit of `syn/units.mk` alone through the stock
-OpenROAD flow on ASAP7, from the one configuration `syn/config.mk` and the one
-SDC `syn/constraints.sdc`. `make pnr DESIGN=<unit>` lays out one unit.
+`make pnr` takes each unit of `syn/units.mk` alone through the stock OpenROAD
+flow on ASAP7, from the one configuration `syn/config.mk` and the one SDC
+`syn/constraints.sdc`. `make pnr DESIGN=<unit>` lays out one unit.
 `syn/units.mk` also lists the modules that are not laid out alone, each with
 its reason. The whole block (about 600,000 cells) is too large for a routed
 run on these machines.
 
 The SDC clocks `clk` at 2,500 ps with 50 ps of setup and 20 ps of hold
-uncertainty. Every port of a unit gets 60% of the cycle (1,500 ps) as input
-or output delay, so the units on either side of a boundary keep 1,000 ps each
-and the wire 500 ps. The minimum output delay is -20 ps. The minimum input
-delay is 180 ps, the 30 ps clock-to-output of a partner flop after an
-estimated clock insertion delay of 150 ps, because the flops inside the unit
-see its own insertion delay after clock tree synthesis. A port driven straight from a flop, or feeding straight into one, may
-give budget to its partner port. Each such pair is one row of
-`syn/port_budgets.csv` with its reason, and the SDC refuses a row whose two
-delays do not add up to 3,000 ps or that names a port the unit lacks.
-`tky_lsu` itself keeps the 40% budgets of the interface guide.
+uncertainty. Every port of a unit gets 60% of the cycle (1,500 ps) as input or
+output delay, so the units on either side of a boundary keep 1,000 ps each and
+the wire 500 ps. The minimum output delay is -20 ps. The minimum input delay
+is 180 ps, the 30 ps clock-to-output of a partner flop after an estimated
+clock insertion delay of 150 ps, because the flops inside the unit see its own
+insertion delay after clock tree synthesis. A port driven straight from a
+flop, or feeding straight into one, may give budget to its partner port. Each
+such pair is one row of `syn/port_budgets.csv` with its reason, and the SDC
+refuses a row whose two delays do not add up to 3,000 ps or that names a port
+the unit lacks. `tky_lsu` itself keeps the 40% budgets of the interface guide.
 
 `make pnr-report` (`syn/scripts/pnr_table.py`) reads the reports of each laid
 out unit and fails, naming the file, when a report or a figure in it is
-missing. Slacks are taken from the extracted parasitics of the routed block
-at each corner (`6_corners.rpt`) and include port paths. The last column is
-the worst path between registers. The commit is the one the run was made on.
+missing. Slacks are taken from the extracted parasitics of the routed block at
+each corner (`6_corners.rpt`) and include port paths. The last column is the
+worst path between registers. The commit is the last commit that changed
+`rtl/` in the checkout the run was made from.
 
 | Unit | Commit | Cells | Macros | Area (um2) | Utilization | DRC | Unrouted | Setup WC | Hold WC | Setup BC | Hold BC | Register setup WC |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `tky_rpl` | 2d0676f | 1,762 | 0 | 179 | 51% | 0 | 0 | -306 ps | +5 ps | -63 ps | +4 ps | +1,726 ps |
 
-Commit 2d0676f differs from 53b0882 only in the RAM wrapper, which
-`tky_rpl` does not use. `tky_rpl` routes with every net connected and no
-violation left, and its registers meet at both corners, but its flush and
-candidate inputs reach the event pulses (`rpl_evt`) in the same cycle. That
-path misses by 306 ps at WC even with the traded budget of the pulses, and
-by 1,007 ps without it (first attempt, RTL of commit 53b0882).
+Commit 2d0676f differs from 53b0882 only in the RAM wrapper, which `tky_rpl`
+does not use. `tky_rpl` routes with every net connected and no violation left,
+and its registers meet at both corners, but its flush and candidate inputs
+reach the event pulses (`rpl_evt`) in the same cycle. That path misses by 306
+ps at WC even with the traded budget of the pulses, and by 1,007 ps without it
+(first attempt, RTL of commit 53b0882).
 
-Two more units were started and are not routed. `tky_pipe_arb` (RTL of
-commit 2d0676f) was placed and globally routed with 9,556 cells in 903 um2
-at 53% utilization, no global routing overflow and hold met. Timed with
-placement parasitics after global routing, its worst setup slack is -1,570 ps
-at WC and -1,039 ps at BC, from
-the issue operands through the AGU add to the L1 read set (`s_ldis_base` to
-`rd_set`), while its register-to-register paths meet with +1,360 ps. Its
-detailed route was stopped at 70% of the first pass for time. Both
-`tky_ld_pipe` runs stopped in clock tree synthesis at the hold-buffer limit
-(1,440 buffers). The tag and data rows from the L1 arrays (`tag_rd_tags`,
-`data_rd_row`, 864 bits) go straight into E2 registers, and they missed hold
-by 180 ps with a 30 ps minimum input delay and still by 24 ps with 180 ps.
-These rows come from RAM macros, which change their outputs no sooner than
-their clock-to-output delay, so the minimum input delay of these two ports
-could be raised to it. That has not been done.
+Two more units were started and are not routed. `tky_pipe_arb` (RTL of commit
+2d0676f) was placed and globally routed with 9,556 cells in 903 um2 at 53%
+utilization, no global routing overflow and hold met. Timed with placement
+parasitics after global routing, its worst setup slack is -1,570 ps at WC and
+-1,039 ps at BC, from the issue operands through the AGU add to the L1 read
+set (`s_ldis_base` to `rd_set`), while its register-to-register paths meet
+with +1,360 ps. Its detailed route was stopped at 70% of the first pass for
+time. Both `tky_ld_pipe` runs stopped in clock tree synthesis at the
+hold-buffer limit (1,440 buffers). The tag and data rows from the L1 arrays
+(`tag_rd_tags`, `data_rd_row`, 864 bits) go straight into E2 registers, and
+they missed hold by 180 ps with a 30 ps minimum input delay and still by 24 ps
+with 180 ps. These rows come from RAM macros, which change their outputs no
+sooner than their clock-to-output delay, so the minimum input delay of these
+two ports could be raised to it. That has not been done.
 
 ## Known issues
 
