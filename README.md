@@ -78,6 +78,7 @@ on ASAP7.
 | `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block of one unit, or of every unit in `syn/units.mk` without `DESIGN` (outside CI) |
 | `make pnr-report` | The layout table below, from the reports of the units laid out by `make pnr` |
 | `make gates DESIGN=<module>` | Reset of the synthesized netlist from unknown values in Icarus, with the ASAP7 cell models and the macro models; fails on an unknown valid, ready or credit output after reset (outside CI) |
+| `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus, with the same models (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
 Debian and Python packages it needs, runs `make lint` and `make elab` in the
@@ -319,8 +320,13 @@ Targets and checks not met:
   `tky_pipe_arb` meet.
 - Units past 40,000 cells are not laid out alone and must be split or move
   arrays into macros: `tky_sq`, `tky_lq`, `tky_lq_exec`, `tky_csb`,
-  `tky_lq_order` and `tky_dtlb` (cell counts in the synthesis table above),
+  `tky_lq_order` and `tky_dtlb` (cell counts above),
   and `tky_lap`, which holds about 17,000 flops. `syn/units.mk` lists them.
+- No synthesized netlist of the whole block has been checked by `make gates`
+  or `make gates-top`. The netlists of `tky_rpl`, `tky_ld_pipe` and
+  `tky_pipe_arb` pass `make gates`. Run on the RTL in Icarus, whose registers
+  start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
+  unknown snoop response payload while `m_l2_srsp_valid` is high.
 - Coverage is not measured yet.
 - Store throughput with two interleaved threads, the second half of the DR-7
   check, has not been measured.
