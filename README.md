@@ -219,9 +219,9 @@ reach the event pulses (`rpl_evt`) in the same cycle. That path misses by 306
 ps at WC even with the traded budget of the pulses, and by 1,007 ps without it
 (first attempt, RTL of commit 53b0882).
 
-Two more units were started and are not routed. `tky_pipe_arb` (RTL of commit
-2d0676f) was placed and globally routed with 9,556 cells in 903 um2 at 53%
-utilization, no global routing overflow and hold met. Timed with placement
+Three more units were started and are not routed. `tky_pipe_arb` (RTL of
+commit 2d0676f) was placed and globally routed with 9,556 cells in 903 um2 at
+53% utilization, no global routing overflow and hold met. Timed with placement
 parasitics after global routing, its worst setup slack is -1,570 ps at WC and
 -1,039 ps at BC, from the issue operands through the AGU add to the L1 read
 set (`s_ldis_base` to `rd_set`), while its register-to-register paths meet
@@ -232,7 +232,12 @@ hold-buffer limit (1,440 buffers). The tag and data rows from the L1 arrays
 they missed hold by 180 ps with a 30 ps minimum input delay and still by 24 ps
 with 180 ps. These rows come from RAM macros, which change their outputs no
 sooner than their clock-to-output delay, so the minimum input delay of these
-two ports could be raised to it. That has not been done.
+two ports could be raised to it. That has not been done. `tky_mdp_sq` (RTL of
+commit 2d0676f, 2,726 cells in 377 um2 at 45% utilization) was still in
+detailed routing when the figures were taken. Timed with placement parasitics
+after global routing, its search inputs reach its mask outputs in the same
+cycle (`srch_sq_idx` to `look_mask`) with -820 ps at WC and -684 ps at BC,
+while its registers meet with +2,249 ps and hold is met.
 
 ## Known issues
 
