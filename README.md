@@ -321,7 +321,7 @@ Targets and checks not met:
   (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reaches the
   event outputs (`evt_fwd`), in `tky_pipe_arb` the issue operands pass
   through the AGU add into the L1 read set (`rd_set`), and in `tky_mdp_sq`
-  the search index reaches the store-set mask (`look_mask`). Each needs a
+  the search index reaches the lookup mask (`look_mask`). Each needs a
   register at one of its boundaries. The register-to-register paths of
   `tky_rpl`, `tky_pipe_arb` and `tky_mdp_sq` meet.
 - Units past 40,000 cells are not laid out alone and must be split or move
