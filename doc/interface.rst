@@ -36,7 +36,10 @@ zero and every thread-1 output reads zero.
 Other sizes are fixed: 64-bit data, 56-bit physical addresses, Sv39 virtual
 memory, 8-bit ROB indices, 48 DTLB entries, six committed store buffer (CSB)
 entries per thread, four write-back buffer entries and at most eight
-committed stores per thread waiting in the store queue.
+committed stores per thread waiting in the store queue. The predictors hold
+1,024 store-set entries and 1,024 alias entries, with 32 store sets per
+context slot, and a 256-entry load-address table, split evenly over four
+context slots per thread.
 
 Conventions
 -----------
