@@ -1082,7 +1082,12 @@ n   Name                      Counts
 9   ``RPL_RECLAIM``           Replays for a reclaim
 10  ``LOAD_EARLY``            Loads issued before every older store address
                               of the thread was known
-11  ``LOAD_HELD``             Loads held back by the dependence predictor
+11  ``LOAD_HELD``             Loads whose dependence prediction holds them
+                              back: a store-set prediction that names at
+                              least one older in-flight store of the set,
+                              or a wait for every older store (SSBD,
+                              context slot not ready, alias bit without a
+                              set, or a prediction read lost to training)
 12  ``PRED_LAUNCH``           Loads launched on a predicted address
 13  ``ADDR_MISPRED``          Predicted addresses that did not match
 14  ``SNOOP``                 Snoops taken from the L2, counted in the
