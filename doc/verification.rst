@@ -92,6 +92,48 @@ and store's address, size and value. The top-level test replays the traces
 on both threads at once, out of order with random operand delays, and
 checks every committed load against the trace.
 
+Cross-check of the traces with Spike
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The QEMU traces were compared once with Spike's ``--log-commits`` output, to
+show that the trace path gives the addresses and values that Spike gives.
+Spike (riscv-isa-sim, revision ``55b4658dbf574ba0b714083ec436ce2cb5be1998``)
+and its proxy kernel (riscv-pk, revision
+``9c61d29846d8521d9487a57739330f9682d5b542``) were built outside the
+repository, and nothing of them is kept here. Each program was run as
+``spike --isa=rv64imac_zicclsm --log-commits pk <program>``. The ``zicclsm``
+extension lets Spike perform misaligned accesses in hardware, as the LSU
+does, instead of trapping to the proxy kernel. The proxy kernel faults when it
+loads a segment that has no file bytes, so each program's ``.bss`` was
+marked as loaded with ``objcopy --set-section-flags
+.bss=alloc,load,contents`` before the run, which changes no address. The
+user-level commits that access memory were then compared in program order
+with the trace records: the PC and address of every access, the value of
+every load, store and LR, the old value of every AMO and the result of every
+SC. A first attempt that faulted on a page and was executed again counts
+once.
+
+=========================  ========  =======  =====================  ===========
+Program                    Loads     Stores   AMO, LR, SC            Differences
+=========================  ========  =======  =====================  ===========
+``callee_saved``           1,232     1,328    none                   0
+``histogram``              6,140     5,185    none                   0
+``known_values``           13        4        none                   0
+``linked_list``            5,350     749      none                   0
+``memcpy_overlap``         2,369     7,031    none                   0
+``memmove_short``          6,043     6,043    none                   0
+``misaligned_records``     1,800     1,408    none                   0
+``pointer_chase``          4,541     3,169    none                   0
+``stack_spill``            811       811      none                   0
+``atomic_counters``        147       16       408 AMO                0
+``spinlock``               155       288      98 LR, 97 SC           0
+=========================  ========  =======  =====================  ===========
+
+Every access of every program matched, and each program made as many
+accesses under Spike as in its trace. This comparison is not part of
+``make test``, because no registry that the build machines reach serves
+Spike.
+
 Atomics, ordering, sharing and counters
 ---------------------------------------
 
