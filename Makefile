@@ -16,7 +16,7 @@ WAIVERS    := rtl/lint_waivers.vlt
 # The builds at the upper parameter ends equal the default, so elab skips them
 ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
 
-.PHONY: all lint test elab mutants traces model formal synth pnr clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
+.PHONY: all lint test elab coverage mutants traces model formal synth pnr clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -34,6 +34,19 @@ $(BUILDS:%=lint-%): lint-%:
 test: traces
 	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
 	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal dv
+
+# Line, branch and functional coverage of the unit and top-level tests (outside CI)
+COVERAGE   := $(abspath $(BUILD))/coverage
+COVER_JOBS ?= 3
+
+coverage: traces
+	rm -rf $(COVERAGE)/data $(COVERAGE)/bins
+	TKY_BUILD_DIR=$(COVERAGE)/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
+	  TKY_COVERAGE_DIR=$(COVERAGE)/data TKY_BINS_DIR=$(COVERAGE)/bins \
+	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(COVER_JOBS) --dist worksteal dv/unit dv/top; \
+	  status=$$?; \
+	  $(PYTHON) scripts/coverage_report.py --data $(COVERAGE)/data --bins $(COVERAGE)/bins \
+	    --out $(COVERAGE)/report && exit $$status
 
 elab: $(ELAB_BUILDS:%=elab-%)
 

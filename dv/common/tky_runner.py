@@ -15,6 +15,12 @@ def build_root() -> Path:
     return Path(os.environ.get("TKY_BUILD_DIR", REPO / "build"))
 
 
+def coverage_dir() -> Path | None:
+    """Folder for the line and branch coverage files, or None when coverage is off."""
+    folder = os.environ.get("TKY_COVERAGE_DIR")
+    return Path(folder) if folder else None
+
+
 def read_filelist(name: str) -> tuple[list[Path], dict]:
     """Return the sources and parameters of rtl/<name>, following nested -f lists."""
     sources, parameters = [], {}
@@ -75,13 +81,19 @@ def run(
     if filter_text:
         run_dir = run_dir / run_name
     run_dir.mkdir(parents=True, exist_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if coverage_dir():
+        coverage_dir().mkdir(parents=True, exist_ok=True)
+        coverage_file = coverage_dir() / f"{name}_{run_name}.dat"
+        coverage_file.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         test_dir=str(run_dir),
         build_dir=str(build_dir),
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=extra_env or {},
         results_xml=str(results_xml),
     )
@@ -110,6 +122,7 @@ def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args
             "--x-assign", "unique",
             "--x-initial", "unique",
             "-j", os.environ.get("TKY_JOBS", "4"),
+            *(["--coverage-line"] if coverage_dir() else []),
             *(build_args or []),
         ],
         timescale=("1ns", "1ps"),

@@ -1,5 +1,6 @@
 # Top-level testbench environment
 
+import os
 import random
 import sys
 from dataclasses import dataclass
@@ -1016,6 +1017,10 @@ class TopEnv:
         self.last_progress = 0
         self.progress_count = 0
         self.log = dut._log
+        self.cover = None
+        if os.environ.get("TKY_BINS_DIR"):
+            from tky_top_cover import TopCover
+            self.cover = TopCover(self, os.environ["TKY_BINS_DIR"])
 
     # Reporting
 
@@ -1164,6 +1169,8 @@ class TopEnv:
             self.core.drive()
             await ReadOnly()
             self.core.sample()
+            if self.cover is not None:
+                self.cover.sample()
             self.l2_walker_errors()
 
     def _check_quiet_in_reset(self):
@@ -1226,6 +1233,8 @@ class TopEnv:
 
     async def finish(self, check_memory=True):
         """Drain, flush the L1 into the L2 image and check the end state."""
+        if self.cover is not None:
+            self.cover.write()
         await self.wait_cycles(20)
         dut = self.dut
         full_ld = pack([2] * self.threads, 2)
