@@ -456,6 +456,96 @@ floor goes 65 cycles without a credit, and the allocator unit tests answer
 every reclaim request with a flush after a random 1 to 16 cycles and check
 each request against a model of the entries.
 
+Coverage
+--------
+
+``make coverage`` builds every simulation model of the unit and top-level
+tests once more with Verilator's line coverage (``--coverage-line``), each
+into its own folder under ``build/coverage/sim``, and runs the tests of
+both top-level builds and of every unit testbench on them. It runs outside
+CI because it compiles every model a second time. Each simulation writes
+its own coverage file to ``build/coverage/data``, ``verilator_coverage``
+merges them into ``build/coverage/report/merged.dat`` and writes the
+annotated sources to ``build/coverage/report/annotated``, and
+``scripts/coverage_report.py`` prints the figures of every file in
+``rtl/``. The target fails when a test fails, when a unit misses its goal
+or when a cover bin is empty.
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator counts a line point for every procedural block, ``case`` item
+and ``if`` arm, and a branch point for each arm of every ``if`` and
+``?:``, including the conditional operators of continuous assignments.
+Plain continuous assignments carry no point. The report adds up each
+point over instances, parameter sets and testbenches, so a point is hit
+when any test on any build reaches it. Every unit must reach 90% of its
+lines and 90% of its branches.
+
+A point that no test can reach may be left out of its unit's figure only
+by a row of ``dv/coverage/exclusions.tsv``, which names the file, the line,
+the kind and Verilator's comment for the point (``if``, ``else``,
+``block``, ``cond_then`` and so on) and gives the reason. A row without a
+reason stops the report, and a row that no longer matches an uncovered
+point is printed so that you can remove it. The uncovered points of the
+last run are listed in ``build/coverage/report/uncovered.txt``.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+When ``TKY_BINS_DIR`` is set, the top-level testbench samples the cover
+points below once a cycle with cocotb-coverage, after the core model has
+taken the outputs, and writes the hit counts to that folder. Most points
+are sampled at the ports. Park causes, the predictor clear and the CSB
+drains are not visible there, so those points read the LQ record and
+writeback inputs (``u_lq``), ``u_mdp.clear_now`` and ``u_mdp.train_valid``,
+and ``drain_valid`` of the top. Sampling never drives a signal, and
+``make test`` does not load it. Every bin must be hit at least once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Cover point
+     - Bins
+     - Sampled when
+   * - ``top.corner``
+     - ``page_cross_second_fault``
+     - A load that crosses a page returns a fault whose address lies in
+       its second page
+   * -
+     - ``snoop_between_return_and_commit``
+     - A SnoopInvalidate is taken for a line that a load of a thread has
+       read but not committed while an older load of that thread to the
+       same line has no result yet
+   * -
+     - ``flush_while_other_drains``
+     - One thread is flushed in a cycle in which the CSB of the other
+       thread offers a drain
+   * -
+     - ``clear_with_violation_update``
+     - The dependence predictor's periodic clear and a violation update
+       fall in one cycle
+   * -
+     - ``lrsc_intervening_snoop``
+     - An SC completes after a snoop of the line of its thread's LR was
+       taken since that LR completed
+   * - ``top.replay``
+     - Thread (0, 1) and cause (``order``, ``ldld``, ``addr``,
+       ``reclaim``)
+     - A new request appears on ``m_rpl_*``
+   * - ``top.fault``
+     - Thread and kind (``page``, ``access``, ``misaligned``)
+     - A load result or a store-slot completion carries a fault
+   * - ``top.park``
+     - Thread and each of the 14 park causes
+     - The arbiter's issue record or an E3 writeback parks a load in the
+       LQ
+   * - ``top.partition_change``
+     - Pool (``lq``, ``sq``, ``mshr``) and field (``floor``, ``cap``)
+     - An accepted partition write changes the field while both threads
+       have operations in flight
+
 Mutants
 -------
 

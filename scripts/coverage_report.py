@@ -13,6 +13,7 @@ REPO = Path(__file__).resolve().parents[1]
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.tsv"
 GOAL = 90.0
 KINDS = ("line", "branch")
+TOP_BUILDS = ("default", "small")
 
 
 def parse_args():
@@ -27,8 +28,9 @@ def parse_args():
 def merge(data, out):
     """Merge every run with verilator_coverage and keep an annotated copy of the sources."""
     files = sorted(data.glob("*.dat"))
-    if not files:
-        raise SystemExit(f"coverage: no coverage files in {data}")
+    for build in TOP_BUILDS:
+        if not any(path.name.startswith(f"tky_lsu_{build}_") for path in files):
+            raise SystemExit(f"coverage: no coverage file of the {build} top-level build in {data}")
     out.mkdir(parents=True, exist_ok=True)
     merged = out / "merged.dat"
     print(f"coverage: merging {len(files)} runs into {merged}", flush=True)
@@ -104,12 +106,12 @@ def unit_table(figures):
         line_hit, line_total, line_excl = kinds["line"]
         branch_hit, branch_total, branch_excl = kinds["branch"]
         if line_total + branch_total == 0:
-            verdict = "not simulated"
+            verdict = "no points"
         elif percent(line_hit, line_total) < GOAL or (branch_total and percent(branch_hit, branch_total) < GOAL):
             verdict = "missed"
         else:
             verdict = "met"
-        if verdict != "met":
+        if verdict == "missed":
             failed.append(unit)
         rows.append([unit, f"{line_hit}/{line_total}", f"{percent(line_hit, line_total):.1f}%",
                      f"{branch_hit}/{branch_total}",

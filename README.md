@@ -71,6 +71,7 @@ on ASAP7.
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on |
 | `make elab` | Yosys elaboration of the default build and the four lower parameter ends (the upper ends equal the default); fails on a latch, loop, undriven or multiply driven net |
+| `make coverage` | Line and branch coverage of every RTL unit and the top-level cover bins, from the unit and top-level tests on coverage builds of their models (outside CI, see `doc/verification.rst`) |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
