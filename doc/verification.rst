@@ -468,8 +468,10 @@ its own coverage file to ``build/coverage/data``, ``verilator_coverage``
 merges them into ``build/coverage/report/merged.dat`` and writes the
 annotated sources to ``build/coverage/report/annotated``, and
 ``scripts/coverage_report.py`` prints the figures of every file in
-``rtl/``. The target fails when a test fails, when a unit misses its goal
-or when a cover bin is empty.
+``rtl/`` and every cover bin with its hit count. Both tables are also
+written to ``build/coverage/report/report.rst``. The target fails when a
+test fails, when a unit misses its goal or when a cover bin is empty. Up to
+three simulations run at once (``COVER_JOBS``).
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -545,6 +547,98 @@ and ``drain_valid`` of the top. Sampling never drives a signal, and
      - Pool (``lq``, ``sq``, ``mshr``) and field (``floor``, ``cap``)
      - An accepted partition write changes the field while both threads
        have operations in flight
+
+Results
+~~~~~~~
+
+One run of ``make coverage`` on the RTL of commit 53b0882 gave the figures
+below. Every unit reaches 90% of its lines and of its branches without an
+exclusion. Over all units, 863 of 865 line points and 1,128 of 1,134
+branch points are hit. ``tky_csb.v``, ``tky_l1_cache.v`` and
+``tky_l1_tag.v`` contain only instances and continuous assignments, so they
+have no points.
+
+===================  =====  ======  ========  ========  ========  =========
+Unit                 Lines  Line %  Branches  Branch %  Excluded  Verdict
+===================  =====  ======  ========  ========  ========  =========
+tky_agu.v            5/5    100.0%  0/0       none      0         met
+tky_alloc.v          11/11  100.0%  14/14     100.0%    0         met
+tky_alloc_credit.v   6/6    100.0%  23/24     95.8%     0         met
+tky_alloc_pool.v     20/20  100.0%  40/40     100.0%    0         met
+tky_alloc_reclaim.v  18/19  94.7%   17/18     94.4%     0         met
+tky_amo.v            24/25  96.0%   54/54     100.0%    0         met
+tky_amo_alu.v        11/11  100.0%  14/14     100.0%    0         met
+tky_amo_sq.v         10/10  100.0%  4/4       100.0%    0         met
+tky_csb.v            0/0    0.0%    0/0       none      0         no points
+tky_csb_thread.v     34/34  100.0%  42/42     100.0%    0         met
+tky_csr.v            44/44  100.0%  40/40     100.0%    0         met
+tky_ctx.v            18/18  100.0%  28/28     100.0%    0         met
+tky_dtlb.v           15/15  100.0%  38/38     100.0%    0         met
+tky_l1_cache.v       0/0    0.0%    0/0       none      0         no points
+tky_l1_ctrl.v        30/30  100.0%  70/70     100.0%    0         met
+tky_l1_ctrl_arb.v    19/19  100.0%  36/36     100.0%    0         met
+tky_l1_data.v        2/2    100.0%  6/6       100.0%    0         met
+tky_l1_state.v       6/6    100.0%  12/12     100.0%    0         met
+tky_l1_tag.v         0/0    0.0%    0/0       none      0         no points
+tky_l2_if.v          19/19  100.0%  36/36     100.0%    0         met
+tky_lap.v            51/51  100.0%  70/70     100.0%    0         met
+tky_ld_pipe.v        40/40  100.0%  26/26     100.0%    0         met
+tky_lq.v             64/64  100.0%  58/58     100.0%    0         met
+tky_lq_exec.v        13/13  100.0%  14/14     100.0%    0         met
+tky_lq_order.v       25/25  100.0%  24/24     100.0%    0         met
+tky_lq_pick.v        25/25  100.0%  20/20     100.0%    0         met
+tky_lq_pred.v        33/33  100.0%  46/46     100.0%    0         met
+tky_lq_reclaim.v     8/8    100.0%  6/6       100.0%    0         met
+tky_lq_viol.v        19/19  100.0%  10/10     100.0%    0         met
+tky_lsu.v            6/6    100.0%  4/4       100.0%    0         met
+tky_mdp.v            20/20  100.0%  22/22     100.0%    0         met
+tky_mdp_sq.v         8/8    100.0%  4/4       100.0%    0         met
+tky_mdp_table.v      10/10  100.0%  20/20     100.0%    0         met
+tky_mshr.v           67/67  100.0%  86/88     97.7%     0         met
+tky_pipe_arb.v       43/43  100.0%  29/30     96.7%     0         met
+tky_ram_1r1w.v       4/4    100.0%  8/8       100.0%    0         met
+tky_rpl.v            8/8    100.0%  10/10     100.0%    0         met
+tky_sq.v             46/46  100.0%  57/58     98.3%     0         met
+tky_sq_copy.v        12/12  100.0%  22/22     100.0%    0         met
+tky_sq_fwd.v         8/8    100.0%  10/10     100.0%    0         met
+tky_sq_reclaim.v     10/10  100.0%  10/10     100.0%    0         met
+tky_st_pipe.v        25/25  100.0%  40/40     100.0%    0         met
+tky_tlb_miss.v       20/20  100.0%  42/42     100.0%    0         met
+tky_wbb.v            6/6    100.0%  16/16     100.0%    0         met
+===================  =====  ======  ========  ========  ========  =========
+
+These points were not reached:
+
+===================  ====  ======  =========
+Unit                 Line  Kind    Comment
+===================  ====  ======  =========
+tky_alloc_credit.v   63    branch  if
+tky_alloc_reclaim.v  174   line    elsif
+tky_alloc_reclaim.v  175   branch  if
+tky_amo.v            269   line    if
+tky_mshr.v           588   branch  else
+tky_mshr.v           598   branch  else
+tky_pipe_arb.v       507   branch  cond_then
+tky_sq.v             536   branch  cond_then
+===================  ====  ======  =========
+
+51 of the 53 cover bins are hit, so ``make coverage`` fails. The two empty
+bins are the ``fence`` park cause of both threads. No unit produces that
+cause: the arbiter records a load held back by an incomplete fence or
+atomic with cause ``STORES``, and ``tky_lq`` only decodes ``FENCE``. The
+bins stay until the arbiter reports the cause or the cause is removed.
+
+====================  ====  ===  ===========
+Cover point           Bins  Hit  Fewest hits
+====================  ====  ===  ===========
+top.corner            5     5    21
+top.replay            8     8    3
+top.fault             6     6    5
+top.park              28    26   0
+top.partition_change  6     6    108
+====================  ====  ===  ===========
+
+The design review findings have no bins of their own yet.
 
 Mutants
 -------

@@ -115,6 +115,8 @@ build unless the row says otherwise.
 | The same, victim thread of the cross-context test | none set | 101 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 65.1% of 14,555 loads (missed, see known issues); 63.5% of 15,034 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.05; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Line and branch coverage of every RTL unit, unit and top-level tests on both builds | at least 90% of lines and of branches in each unit | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches); 863 of 865 line and 1,128 of 1,134 branch points, no exclusion | `make coverage` |
+| Top-level cover bins: the five corner cases, replay causes, fault kinds and park causes of both threads, floor and cap changes | every bin hit | 51 of 53 (fails, see known issues) | `make coverage` |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries | proved | proved, unbounded | `make formal` |
@@ -208,6 +210,12 @@ Features not built:
 
 Targets and checks not met:
 
+- `make coverage` fails on its two `fence` park-cause bins. No unit raises
+  the `FENCE` park cause: a load held back by an incomplete fence or atomic
+  is recorded with cause `STORES`.
+- `make coverage` is not part of CI, because it compiles every simulation
+  model a second time. One run took about an hour on the 8-core machine
+  shared with other jobs, most of it compiling the two top-level models.
 - CI (`.ci/run`) took 1,210 s (20 minutes) on a clean clone with an empty
   HOME on an 8-core machine, against a ten-minute aim: 14 minutes of
   `make test` with lint and elab beside it, then 5 minutes of `make
