@@ -63,7 +63,7 @@ def sample_partition(pool, field):
 
 
 class TopCover:
-    """Samples the cover points from the ports once a cycle, beside the core model."""
+    """Samples the cover points once a cycle, beside the core model."""
 
     def __init__(self, env, folder):
         self.env = env
@@ -77,6 +77,8 @@ class TopCover:
         self.partition = {}
         self.missing = []
         self.reset_count = env.reset_count
+
+        # No port shows park causes, the predictor clear or CSB drains, so these few are read inside
         self.lq = self._handle("u_lq")
         self.mdp = self._handle("u_mdp")
         self.drain = self._handle("drain_valid")
@@ -101,9 +103,9 @@ class TopCover:
         self._sample_apb(dut)
         self.samples += 1
         if self.samples % WRITE_EVERY == 0:
-            self.write()
+            self.write(quiet=True)
 
-    def write(self):
+    def write(self, quiet=False):
         """Write the hit counts of every bin so far, so a stopped simulation keeps them."""
         table = {}
         for name in sorted(coverage_db):
@@ -112,6 +114,10 @@ class TopCover:
                 table[name] = [[list(key) if isinstance(key, tuple) else key, hits]
                                for key, hits in item.detailed_coverage.items()]
         self.path.write_text(json.dumps({"points": table, "missing": self.missing}))
+        if not quiet:
+            counts = [hits for bins in table.values() for _, hits in bins]
+            hit = sum(1 for hits in counts if hits)
+            self.dut._log.info(f"coverage: {hit} of {len(counts)} bins hit so far in this simulation")
 
     # Replay requests
 
