@@ -5,8 +5,11 @@ The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan, recomputed its budgets and reported only faults they could show. A
 second reading of the plan against the requirements added DR-11 to DR-16,
-and a review of the later units before their design added the rows from
-DR-17 on.
+a review of the later units before their design added DR-17 to DR-21, and a
+review of the changes for production strength (store sets ahead of the
+alias bit, server-sized predictor tables, fills for predicted launches,
+same-line load-load ordering and unit-by-unit layout budgets) added DR-22 to
+DR-25.
 Every fault below was fixed in the plan or, where the affected unit is not
 built yet, in the specification. The last column names the test or run that
 covers it and says plainly where that has not been run yet.
@@ -273,7 +276,7 @@ covers it and says plainly where that has not been run yet.
        ``clear_meets_training`` (tables compared with the model in every
        cycle across clears), and the top-level ``mdp_two_stores_one_set``
        and ``mdp_clear_with_update``. All pass on both builds. The
-       top-level ``alias_traces`` measures 1.05 replays per 1,000 loads but
+       top-level ``alias_traces`` stays within 2 replays per 1,000 loads but
        misses the early-issue target, see the README.
    * - DR-21
      - An older load launched on a wrong predicted address counted as having
@@ -305,3 +308,48 @@ covers it and says plainly where that has not been run yet.
        ``lap_pointer_mp_drain``, ``lap_pointer_mp_snoop`` and
        ``lap_pointer_mp_eviction`` come with the verification branch and
        were not run on this one.
+   * - DR-23
+     - Unit constraints gave 40% input and 40% output delay, so each side of
+       a boundary could use 60% of the cycle. The SQ's forward select and the
+       load pipe's coverage check each closed alone at 1.5 ns, and the joined
+       path needed 3.0 ns plus wire.
+     - Timing failure found only at the end
+     - Every unit port gets 60% of the cycle as input or output delay, so
+       the two sides of a boundary keep 40% each and the wire 20%. A
+       flop-bounded port may trade with its partner, listed in
+       ``syn/port_budgets.csv``. No combinational path crosses two unit
+       boundaries.
+     - ``syn/constraints.sdc`` applies the rule to every unit and checks
+       each trade row. Of the units laid out by ``make pnr``, ``tky_rpl``
+       routes with no DRC error and meets hold but misses setup by 306 ps
+       at the WC corner. ``tky_pipe_arb``, ``tky_ld_pipe`` and
+       ``tky_mdp_sq`` did not finish. The whole block was not synthesized
+       again. The README lists the misses.
+   * - DR-24
+     - A loop load dispatched in two successive cycles read the speculative
+       next address from a 1R1W RAM while the first instance wrote it back,
+       so the second launched on the first one's address and every
+       iteration replayed.
+     - Performance (replay storm)
+     - Each entry keeps its in-flight count in flops with a same-cycle step
+       for two dispatches of one PC. Only training writes the RAM, through a
+       write buffer that lookups bypass. A thread gets no address
+       prediction until the count repair after a flush is done.
+     - Unit tests ``test_same_pc_pairs_and_flush``,
+       ``test_random_against_model`` and ``test_deep_loops_against_model``
+       of ``dv/unit/lap`` (two same-PC dispatches per cycle, back to back
+       and across flushes, both bypass paths required), the
+       ``tky_lap_sva`` count check, and the top-level ``lap_flush_repair``
+       and ``lap_dependent_loop``. All pass.
+   * - DR-25
+     - The plan's parameter list still gave 256-entry store-set and alias
+       tables and a 64-entry load-address predictor, a quarter of the
+       prediction section's minimum.
+     - Target at risk
+     - The tables hold 1,024 store-set entries, 1,024 alias entries and a
+       256-entry load-address predictor, with 32 store sets per context
+       slot.
+     - ``dv/top/test_table_sizes.py`` checks the sizes stated in the
+       interface guide against the definitions file and the per-slot
+       minimum. The aliasing-trace measurement ``alias_traces`` runs on
+       both builds; see the README for its figures.

@@ -120,8 +120,8 @@ build unless the row says otherwise.
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 76.0% of 14,617 loads (missed, see known issues); 76.7% of 15,121 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.37; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
-| Line and branch coverage of every RTL unit, unit and top-level tests on both builds | at least 90% of lines and of branches in each unit | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches); 863 of 865 line and 1,128 of 1,134 branch points, no exclusion | `make coverage` |
-| Top-level cover bins: the five corner cases, replay causes, fault kinds and park causes of both threads, floor and cap changes | every bin hit | 51 of 53 (fails, see known issues) | `make coverage` |
+| Line and branch coverage of every RTL unit, unit and top-level tests on both builds (RTL of commit 53b0882) | at least 90% of lines and of branches in each unit | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches); 863 of 865 line and 1,128 of 1,134 branch points, no exclusion | `make coverage` |
+| Top-level cover bins: the five corner cases, replay causes, fault kinds and park causes of both threads, floor and cap changes (RTL of commit 53b0882) | every bin hit | 51 of 53 (fails, see known issues) | `make coverage` |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries, two threads | proved | proved, k-induction depth 3, 29-111 s | `make formal` (`tky_sq_fwd`) |
@@ -187,7 +187,9 @@ paths searched.
 
 QEMU's user-mode emulator (`qemu-riscv64`) stands in for Spike, which no
 registry these machines reach serves. It supplies each load's address and
-value for the RV64 programs in `dv/tests/cases`.
+value for the RV64 programs in `dv/tests/cases`. Spike and its proxy kernel,
+built once outside the repository, gave the same address and value for every
+access of all eleven programs (`doc/verification.rst` names the revisions).
 
 ## Layout
 
@@ -293,7 +295,14 @@ Targets and checks not met:
   entries. Most loads still held are in `histogram`, `linked_list` and
   `memmove_short` (40% to 69% early), whose loops alias the store of an
   earlier iteration in only some iterations, which a PC-indexed store set
-  cannot tell apart.
+  cannot tell apart. A second design, measured but not kept, gave each
+  store-set entry a confidence count that the load pipe lowers when a load
+  waited on its set without meeting an overlapping store. It reached 82.1%
+  (default) and 83.5% (small) but with 2.70 and 2.27 replays per 1,000
+  loads, over the limit, and 76.3% and 77.2% within the limit once a load
+  that violated after a skipped wait kept its count. Both attempts missed,
+  and the second gained 0.3 points within the limit for 5,120 more flops,
+  so the simpler first design is kept.
 - The 64-cycle floor bound is composed from proved steps in `make formal`
   (62 cycles), not proved in one piece. The composition assumes that the
   thread holding the entries commits nothing and is flushed only by the
