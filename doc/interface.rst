@@ -112,7 +112,17 @@ Signal                   Dir    Width     Meaning
 ``s_ldis_lq_idx``        in     2 x 6     LQ index of the load
 ``s_ldis_base``          in     2 x 64    Base register value
 ``s_ldis_offset``        in     2 x 12    Signed immediate offset
+``s_ldis_tid``           in     2 x 1     Thread of the load
+``s_ldis_rob``           in     2 x 8     ROB index of the load
+``s_ldis_size``          in     2 x 2     Size code of the load
+``s_ldis_signed``        in     2         Sign-extend the loaded value
 =======================  =====  ========  ==========================================
+
+You must drive ``s_ldis_tid``, ``s_ldis_rob``, ``s_ldis_size`` and
+``s_ldis_signed`` with exactly the values you dispatched for the load at
+``s_ldis_lq_idx``. The block does not read them back from its load queue
+before the load enters a pipe, so a mismatch is not detected and gives wrong
+results.
 
 Each load is issued exactly once. A load that cannot enter a load pipe at
 once, because an older store address of its thread is unknown, because it
@@ -165,7 +175,9 @@ Signal                      Dir    Width     Meaning
 
 A wakeup in cycle t+1 is followed by exactly one of a cancel in t+3 or a
 result in t+4 on the same pipe. A cancelled load comes back later as a
-replay, with a new wakeup. An L1 hit and a load forwarded in full from one
+replay, with a new wakeup. A load issued while it still has to wait (for older
+store addresses, or for the check of its launch on a predicted address) may
+enter a pipe, wake in t+1 and cancel in t+3. An L1 hit and a load forwarded in full from one
 older store both give the result in t+4, which is a load-to-use of four
 cycles.
 
@@ -556,6 +568,10 @@ A flush removes, in the cycle it is presented, every uncommitted load and
 store of the thread whose ROB index is equal to or younger than
 ``s_flush_rob``, including operations in the pipes. No result, wakeup, cancel
 or completion is reported for a removed operation from the next cycle on.
+Wakeups and cancels do not look at the flush of their own cycle: a load
+removed in cycle f can still show its wakeup or its cancel in cycle f, and a
+load removed in cycle t+3 gives no result in t+4, and its cancel in t+3 is
+shown only if the load would have cancelled without the flush.
 Committed stores are never removed. A flush also withdraws offers: on the
 load-issue, store-address and store-data ports you may drop ``valid`` in the
 cycle after a flush that removed the offered operation, even if the offer

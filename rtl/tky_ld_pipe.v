@@ -19,6 +19,12 @@ module tky_ld_pipe (
     input wire                       sel_signed,
     input wire [   `TKY_FAULT_W-1:0] sel_prefault,
     input wire                       sel_pred,
+    input wire                       sel_issue,
+    input wire                       sel_port,
+
+    // Issue check of the loads issued in the cycle before (E1)
+    input wire [1:0] issue_blocked,
+    input wire [1:0] issue_verify,
 
     // Flush per thread
     input wire [           `TKY_MAX_THREADS-1:0] flush_valid,
@@ -131,7 +137,7 @@ module tky_ld_pipe (
     input wire                       peer_in_fwd,
     input wire [  `TKY_SQ_IDX_W-1:0] peer_in_fwd_idx,
 
-    // Violation retry for the load in E2
+    // Violation retry for the load in E3
     input wire viol_retry,
 
     // Stage exports for the violation and ordering searches
@@ -208,6 +214,10 @@ module tky_ld_pipe (
   reg                              e1_signed_reg;
   reg  [         `TKY_FAULT_W-1:0] e1_prefault_reg;
   reg                              e1_pred_reg;
+  reg                              e1_issue_reg;
+  reg                              e1_port_reg;
+  reg                              e2_hold_reg;
+  reg                              e3_hold_reg;
   reg                              e2_pred_reg;
   reg                              e3_pred_reg;
 
@@ -246,7 +256,6 @@ module tky_ld_pipe (
   reg                              e3_translated_reg;
   reg                              e3_fwd_sq_reg;
   reg  [        `TKY_SQ_IDX_W-1:0] e3_fwd_idx_reg;
-  reg                              e3_retry_reg;
   reg  [         `TKY_FAULT_W-1:0] e3_fault_reg;
   reg  [          `TKY_PARK_W-1:0] e3_cause_reg;
   reg  [               WAIT_W-1:0] e3_wait_reg;
@@ -263,6 +272,7 @@ module tky_ld_pipe (
   wire                             e2_kill;
   wire                             e3_kill;
   wire                             e1_live;
+  wire                             e1_hold;
   wire                             e2_live;
   wire                             e3_live;
 
@@ -309,6 +319,8 @@ module tky_ld_pipe (
       e1_high_reg <= 1'b0;
       e1_prefault_reg <= `TKY_FAULT_NONE;
       e1_pred_reg <= 1'b0;
+      e1_issue_reg <= 1'b0;
+      e1_port_reg <= 1'b0;
       e1_tid_reg <= {`TKY_TID_W{1'b0}};
       e1_rob_reg <= {`TKY_ROB_W{1'b0}};
     end else begin
@@ -319,6 +331,8 @@ module tky_ld_pipe (
       e1_high_reg <= sel_high;
       e1_prefault_reg <= sel_prefault;
       e1_pred_reg <= sel_pred;
+      e1_issue_reg <= sel_issue;
+      e1_port_reg <= sel_port;
     end
   end
 
@@ -333,8 +347,13 @@ module tky_ld_pipe (
   assign e1_kill = flushed(e1_tid_reg, e1_rob_reg);
   assign e1_live = e1_valid_reg & ~e1_kill;
 
+  // Park an issued load that the LQ finds blocked or waiting for its launch
+  assign e1_hold = e1_issue_reg & (issue_blocked[e1_port_reg] | issue_verify[e1_port_reg]);
+
   // Wake dependents once per load
-  assign m_ldwk_valid = e1_live & ~e1_high_reg;
+  // Leave the flush out of the wakeup to keep the port flop-driven. A load removed in this cycle
+  // may still wake, which the flush rule of the core interface allows.
+  assign m_ldwk_valid = e1_valid_reg & ~e1_high_reg;
   assign m_ldwk_tid = e1_tid_reg;
   assign m_ldwk_rob = e1_rob_reg;
 
@@ -359,6 +378,7 @@ module tky_ld_pipe (
       e2_high_reg <= 1'b0;
       e2_prefault_reg <= `TKY_FAULT_NONE;
       e2_pred_reg <= 1'b0;
+      e2_hold_reg <= 1'b0;
       e2_tlb_hit_reg <= 1'b0;
       e2_tlb_miss_reg <= 1'b0;
       e2_tlb_fault_reg <= `TKY_FAULT_NONE;
@@ -369,6 +389,7 @@ module tky_ld_pipe (
       e2_high_reg <= e1_high_reg;
       e2_prefault_reg <= e1_prefault_reg;
       e2_pred_reg <= e1_pred_reg;
+      e2_hold_reg <= e1_hold;
       e2_tlb_hit_reg <= dtlb_hit;
       e2_tlb_miss_reg <= dtlb_miss;
       e2_tlb_fault_reg <= dtlb_fault;
@@ -450,23 +471,23 @@ module tky_ld_pipe (
 
   // Finish the SQ and CSB search
   assign fwd_e2_pa = e2_ppn_reg;
-  assign fwd_e2_kill = ~e2_live | ~e2_translated;
+  assign fwd_e2_kill = ~e2_live | ~e2_translated | e2_hold_reg;
 
   // Request a line or a walk
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
 
   // A launch on a predicted address sends no miss and no walk
-  assign miss_valid = e2_live & e2_miss & ~e2_pred_reg;
+  assign miss_valid = e2_live & e2_miss & ~e2_pred_reg & ~e2_hold_reg;
   assign miss_tid = e2_tid_reg;
   assign miss_lq_idx = e2_lq_idx_reg;
   assign miss_line = e2_line;
   assign miss_set = e2_va_reg[SET_LSB+:`TKY_SET_W];
 
-  assign hit_valid = e2_live & e2_hit & ~e2_pred_reg;
+  assign hit_valid = e2_live & e2_hit & ~e2_pred_reg & ~e2_hold_reg;
   assign hit_tid = e2_tid_reg;
   assign hit_line = e2_line;
 
-  assign walk_req_valid = e2_live & e2_walk & ~e2_pred_reg;
+  assign walk_req_valid = e2_live & e2_walk & ~e2_pred_reg & ~e2_hold_reg;
   assign walk_req_tid = e2_tid_reg;
   assign walk_req_vpn = e2_va_reg[`TKY_PAGE_OFF_W+:`TKY_VPN_W];
   assign walk_req_asid = ctx_asid[e2_tid_reg*`TKY_ASID_W+:`TKY_ASID_W];
@@ -479,6 +500,7 @@ module tky_ld_pipe (
       e3_high_reg <= 1'b0;
       e3_fault_reg <= `TKY_FAULT_NONE;
       e3_pred_reg <= 1'b0;
+      e3_hold_reg <= 1'b0;
       e3_cause_reg <= `TKY_PARK_NONE;
       e3_walk_reg <= 1'b0;
       e3_miss_reg <= 1'b0;
@@ -487,13 +509,13 @@ module tky_ld_pipe (
       e3_way_reg <= {`TKY_WAYS{1'b0}};
       e3_translated_reg <= 1'b0;
       e3_fwd_sq_reg <= 1'b0;
-      e3_retry_reg <= 1'b0;
     end else begin
       e3_valid_reg <= e2_live;
       e3_split_reg <= e2_split_reg;
       e3_high_reg <= e2_high_reg;
       e3_fault_reg <= e2_fault;
       e3_pred_reg <= e2_pred_reg;
+      e3_hold_reg <= e2_hold_reg;
       e3_cause_reg <= e2_cause;
       e3_walk_reg <= e2_walk;
       e3_miss_reg <= e2_miss;
@@ -502,7 +524,6 @@ module tky_ld_pipe (
       e3_way_reg <= e2_way_hit;
       e3_translated_reg <= e2_translated;
       e3_fwd_sq_reg <= e2_fwd & sq_fwd_cand;
-      e3_retry_reg <= viol_retry;
     end
   end
 
@@ -525,7 +546,7 @@ module tky_ld_pipe (
   assign e3_live   = e3_valid_reg & ~e3_kill;
 
   // Drop the MSHR request of a load flushed after E2
-  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill & ~e3_pred_reg;
+  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill & ~e3_pred_reg & ~e3_hold_reg;
 
   // Select the hit way
   always @* begin : b_way_select
@@ -568,7 +589,7 @@ module tky_ld_pipe (
     end
 
     // Send a load that met a resolving store in E2 back to the LQ, because its data is unsafe
-    if (!e3_park && e3_retry_reg && e3_fault_reg == `TKY_FAULT_NONE) begin
+    if (!e3_park && viol_retry && e3_fault_reg == `TKY_FAULT_NONE) begin
       e3_park  = 1'b1;
       e3_cause = `TKY_PARK_RETRY;
       e3_wait  = {WAIT_W{1'b0}};
@@ -632,9 +653,10 @@ module tky_ld_pipe (
   // Write back to the LQ and cancel loads that give no result
   // A launch on a predicted address that would fault is dropped with a cancel instead.
   assign pred_drop = e3_pred_reg & (final_fault != `TKY_FAULT_NONE);
-  assign result_next = e3_live & ~e3_high_reg & ~final_park & ~pred_drop;
+  assign result_next = e3_live & ~e3_high_reg & ~final_park & ~pred_drop & ~e3_hold_reg;
 
-  assign wb_valid = e3_live & ~e3_high_reg;
+  // The LQ parked a held load in E1 already
+  assign wb_valid = e3_live & ~e3_high_reg & ~e3_hold_reg;
   assign wb_lq_idx = e3_lq_idx_reg;
   assign wb_park = final_park;
   assign wb_cause = final_cause;
@@ -656,7 +678,7 @@ module tky_ld_pipe (
   assign wb_fwd_idx1 = peer_in_fwd_idx;
 
   // Export E2 and E3 once the physical address is known
-  assign stg_e2_valid = e2_live & e2_translated;
+  assign stg_e2_valid = e2_live & e2_translated & ~e2_hold_reg;
   assign stg_e2_tid = e2_tid_reg;
   assign stg_e2_rob = e2_rob_reg;
   assign stg_e2_lq_idx = e2_lq_idx_reg;
@@ -664,7 +686,7 @@ module tky_ld_pipe (
   assign stg_e2_mask = e2_mask_reg;
   assign stg_e2_high = e2_high_reg;
 
-  assign stg_e3_valid = e3_live & e3_translated_reg;
+  assign stg_e3_valid = e3_live & e3_translated_reg & ~e3_hold_reg;
   assign stg_e3_tid = e3_tid_reg;
   assign stg_e3_rob = e3_rob_reg;
   assign stg_e3_lq_idx = e3_lq_idx_reg;
@@ -674,17 +696,18 @@ module tky_ld_pipe (
   assign stg_e3_fwd = e3_fwd_sq_reg;
   assign stg_e3_fwd_idx = e3_fwd_idx_reg;
 
-  assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | e3_kill | pred_drop);
+  // Leave out a flush of this cycle, so the cancel does not depend on the flush input
+  assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | pred_drop | e3_hold_reg);
 
   // Touch the PLRU bits on a cache hit
-  assign plru_valid = e3_live & e3_hit_reg;
+  assign plru_valid = e3_live & e3_hit_reg & ~e3_hold_reg;
   assign plru_set = e3_va_reg[SET_LSB+:`TKY_SET_W];
   assign plru_way = e3_way_index;
 
   // Count completions, misses and forwards
   assign evt_tid = e3_tid_reg;
   assign evt_done = result_next & (final_fault == `TKY_FAULT_NONE) & ~e3_pred_reg;
-  assign evt_miss = e3_live & e3_miss_reg & ~e3_pred_reg;
+  assign evt_miss = e3_live & e3_miss_reg & ~e3_pred_reg & ~e3_hold_reg;
   assign evt_fwd = result_next & (final_fault == `TKY_FAULT_NONE) & e3_fwd_reg & ~e3_pred_reg;
 
   // Register the result

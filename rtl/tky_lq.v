@@ -32,13 +32,10 @@ module tky_lq #(
     input wire                     sq_data_valid,
     input wire [`TKY_SQ_IDX_W-1:0] sq_data_idx,
 
-    // Issue lookup
-    input  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
-    output reg  [   2*`TKY_TID_W-1:0] look_tid,
-    output reg  [   2*`TKY_ROB_W-1:0] look_rob,
-    output reg  [  2*`TKY_SIZE_W-1:0] look_size,
-    output reg  [                1:0] look_signed,
-    output reg  [                1:0] look_issue_ok,
+    // Issue check in E1
+    output wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
+    output reg  [                1:0] look_blocked,
+    input  wire [                1:0] look_verify,
 
     // Issue record from the arbiter
     input wire [                1:0] rec_valid,
@@ -146,6 +143,12 @@ module tky_lq #(
   reg [                       SQ_DEPTH-1:0] mask_next          [0:LQ_DEPTH-1];
   reg [                       LQ_DEPTH-1:0] blocked_reg;
   reg [                       LQ_DEPTH-1:0] blocked_next;
+
+  // Issue record stage
+  reg [                                1:0] rec_valid_reg;
+  reg [                2*`TKY_LQ_IDX_W-1:0] rec_lq_idx_reg;
+  reg [                                1:0] rec_park_reg;
+  reg [                  2*`TKY_PARK_W-1:0] rec_cause_reg;
 
   // Writeback stage
   reg [                                1:0] wb_valid_reg;
@@ -406,20 +409,28 @@ module tky_lq #(
       // Hand a ready entry to a pipe
       if (state_reg[i] == ST_READY && taken_vec[i]) state_next[i] = ST_FLIGHT;
 
-      // Record an issued load
+      // Keep the issued address
       for (k = 0; k < 2; k = k + 1) begin
         if (state_reg[i] == ST_WAIT && rec_valid[k] &&
-            rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
+            rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
           va_next[i] = rec_va[k*`TKY_VA_W+:`TKY_VA_W];
-          if (rec_park[k]) begin
-            cause_next[i] = rec_cause[k*`TKY_PARK_W+:`TKY_PARK_W];
-            wait_next[i]  = {WAIT_W{1'b0}};
-            high_next[i]  = 1'b0;
-            case (rec_cause[k*`TKY_PARK_W+:`TKY_PARK_W])
-              `TKY_PARK_STORES, `TKY_PARK_FENCE: state_next[i] = ST_PARK;
-              `TKY_PARK_VERIFY: state_next[i] = ST_VERIFY;
-              default: state_next[i] = ST_READY;
-            endcase
+      end
+
+      // Record an issued load in E1, parking it behind its launch or its older stores
+      for (k = 0; k < 2; k = k + 1) begin
+        if (state_reg[i] == ST_WAIT && rec_valid_reg[k] &&
+            rec_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
+          wait_next[i] = {WAIT_W{1'b0}};
+          high_next[i] = 1'b0;
+          if (look_verify[k]) begin
+            cause_next[i] = `TKY_PARK_VERIFY;
+            state_next[i] = ST_VERIFY;
+          end else if (blocked_reg[i]) begin
+            cause_next[i] = `TKY_PARK_STORES;
+            state_next[i] = ST_PARK;
+          end else if (rec_park_reg[k]) begin
+            cause_next[i] = rec_cause_reg[k*`TKY_PARK_W+:`TKY_PARK_W];
+            state_next[i] = ST_READY;
           end else begin
             state_next[i] = ST_FLIGHT;
           end
@@ -571,27 +582,33 @@ module tky_lq #(
     end
   end
 
-  // Read entries for the issue ports
-  always @* begin : issue_lookup
+  // Register the issue record for the check in E1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_reg <= 2'b00;
+      rec_lq_idx_reg <= {(2 * IDX_W) {1'b0}};
+      rec_park_reg <= 2'b00;
+      rec_cause_reg <= {(2 * `TKY_PARK_W) {1'b0}};
+    end else begin
+      rec_valid_reg <= rec_valid;
+      rec_lq_idx_reg <= rec_lq_idx;
+      rec_park_reg <= rec_park;
+      rec_cause_reg <= rec_cause;
+    end
+  end
+
+  // Read the issue rule of the recorded entries
+  assign look_lq_idx = rec_lq_idx_reg;
+
+  always @* begin : issue_check
     integer i;
     integer k;
-    reg hit;
 
-    look_tid = {(2 * `TKY_TID_W) {1'b0}};
-    look_rob = {(2 * `TKY_ROB_W) {1'b0}};
-    look_size = {(2 * `TKY_SIZE_W) {1'b0}};
-    look_signed = 2'b00;
-    look_issue_ok = 2'b00;
+    look_blocked = 2'b00;
     for (k = 0; k < 2; k = k + 1) begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        hit = look_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0];
-        look_tid[k] = look_tid[k] | (hit & tid_reg[i]);
-        look_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = look_rob[k*`TKY_ROB_W+:`TKY_ROB_W] |
-            ({`TKY_ROB_W{hit}} & rob_reg[i]);
-        look_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = look_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] |
-            ({`TKY_SIZE_W{hit}} & size_reg[i]);
-        look_signed[k] = look_signed[k] | (hit & signed_reg[i]);
-        look_issue_ok[k] = look_issue_ok[k] | (hit & (state_reg[i] != ST_FREE) & !blocked_reg[i]);
+        if (rec_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+          look_blocked[k] = rec_valid_reg[k] & blocked_reg[i];
       end
     end
   end

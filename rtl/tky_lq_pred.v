@@ -187,14 +187,11 @@ module tky_lq_pred #(
     end
   end
 
-  // Tell the arbiter which issued loads wait for their launch
+  // Tell E1 which loads issued in the cycle before wait for their launch
   always @* begin : issue_lookup
     integer k;
 
-    for (k = 0; k < 2; k = k + 1) begin
-      look_verify[k] = pstate_reg[look_lq_idx[k*IDX_W+:IDX_W]] == PS_FLIGHT ||
-          pstate_reg[look_lq_idx[k*IDX_W+:IDX_W]] == PS_SENT;
-    end
+    for (k = 0; k < 2; k = k + 1) look_verify[k] = verify_reg[look_lq_idx[k*IDX_W+:IDX_W]];
   end
 
   // Compare issued addresses with the predictions

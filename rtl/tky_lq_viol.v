@@ -59,8 +59,8 @@ module tky_lq_viol #(
     input wire [           SQ_DEPTH-1:0] sq_cmt_vec,
     input wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
 
-    // Retry of an E2 load that met a store in this or the previous cycle
-    output reg [1:0] e2_retry,
+    // Retry of the load now in E3, which met a store in its E2 or the cycle before
+    output reg [1:0] e3_retry,
 
     // Oldest violator per thread (S3)
     output reg [           `TKY_MAX_THREADS-1:0] viol_cand_valid,
@@ -226,6 +226,8 @@ module tky_lq_viol #(
   end
 
   // Retry E2 loads that met a store now or in the previous cycle
+  reg [1:0] e2_retry;
+
   always @* begin : search_e2
     integer p;
 
@@ -260,12 +262,14 @@ module tky_lq_viol #(
   always @(posedge clk) begin
     if (!rst_n) begin
       last_valid_reg <= 1'b0;
+      e3_retry <= 2'b00;
       s3_valid_reg <= 1'b0;
       s3_tid_reg <= {`TKY_TID_W{1'b0}};
       s3_sq_idx_reg <= {SQ_IDX_W{1'b0}};
       s3_hit_reg <= {LQ_DEPTH{1'b0}};
     end else begin
       last_valid_reg <= srch_valid;
+      e3_retry <= e2_retry;
       s3_valid_reg <= srch_valid;
       s3_tid_reg <= srch_tid;
       s3_sq_idx_reg <= srch_sq_idx;

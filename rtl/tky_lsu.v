@@ -41,6 +41,10 @@ module tky_lsu #(
     input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
     input  wire [    2*`TKY_XLEN-1:0] s_ldis_base,
     input  wire [2*`TKY_OFFSET_W-1:0] s_ldis_offset,
+    input  wire [   2*`TKY_TID_W-1:0] s_ldis_tid,
+    input  wire [   2*`TKY_ROB_W-1:0] s_ldis_rob,
+    input  wire [  2*`TKY_SIZE_W-1:0] s_ldis_size,
+    input  wire [                1:0] s_ldis_signed,
 
     // Store address
     input  wire                     s_sta_valid,
@@ -220,12 +224,9 @@ module tky_lsu #(
   wire sq_data_valid;
   wire [`TKY_SQ_IDX_W-1:0] sq_data_idx;
 
-  // LQ lookup and arbiter records
-  wire [2*`TKY_TID_W-1:0] look_tid;
-  wire [2*`TKY_ROB_W-1:0] look_rob;
-  wire [2*`TKY_SIZE_W-1:0] look_size;
-  wire [1:0] look_signed;
-  wire [1:0] look_issue_ok;
+  // Issue check in E1 and arbiter records
+  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx;
+  wire [1:0] look_blocked;
   wire [1:0] look_verify;
   wire [1:0] rec_valid;
   wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx;
@@ -258,6 +259,8 @@ module tky_lsu #(
   wire [1:0] sel_signed;
   wire [2*`TKY_FAULT_W-1:0] sel_prefault;
   wire [1:0] sel_pred;
+  wire [1:0] sel_issue;
+  wire [1:0] sel_port;
 
   // Load-pipe array ports
   wire [1:0] ld_rd_en;
@@ -723,7 +726,7 @@ module tky_lsu #(
       .lch_size        (lch_size),
       .lch_signed      (lch_signed),
       .lch_take        (lch_take),
-      .look_lq_idx     (s_ldis_lq_idx),
+      .look_lq_idx     (look_lq_idx),
       .look_verify     (look_verify),
       .rec_valid       (rec_valid),
       .rec_lq_idx      (rec_lq_idx),
@@ -819,12 +822,9 @@ module tky_lsu #(
       .sq_release      (sq_release),
       .sq_data_valid   (sq_data_valid),
       .sq_data_idx     (sq_data_idx),
-      .look_lq_idx     (s_ldis_lq_idx),
-      .look_tid        (look_tid),
-      .look_rob        (look_rob),
-      .look_size       (look_size),
-      .look_signed     (look_signed),
-      .look_issue_ok   (look_issue_ok),
+      .look_lq_idx     (look_lq_idx),
+      .look_blocked    (look_blocked),
+      .look_verify     (look_verify),
       .rec_valid       (rec_valid),
       .rec_lq_idx      (rec_lq_idx),
       .rec_va          (rec_va),
@@ -885,12 +885,10 @@ module tky_lsu #(
       .s_ldis_lq_idx         (s_ldis_lq_idx),
       .s_ldis_base           (s_ldis_base),
       .s_ldis_offset         (s_ldis_offset),
-      .look_tid              (look_tid),
-      .look_rob              (look_rob),
-      .look_size             (look_size),
-      .look_signed           (look_signed),
-      .look_issue_ok         (look_issue_ok),
-      .look_verify           (look_verify),
+      .s_ldis_tid            (s_ldis_tid),
+      .s_ldis_rob            (s_ldis_rob),
+      .s_ldis_size           (s_ldis_size),
+      .s_ldis_signed         (s_ldis_signed),
       .rec_valid             (rec_valid),
       .rec_lq_idx            (rec_lq_idx),
       .rec_va                (rec_va),
@@ -932,6 +930,8 @@ module tky_lsu #(
       .sel_signed            (sel_signed),
       .sel_prefault          (sel_prefault),
       .sel_pred              (sel_pred),
+      .sel_issue             (sel_issue),
+      .sel_port              (sel_port),
       .rd_en                 (ld_rd_en),
       .rd_set                (ld_rd_set),
       .rd_bank               (ld_rd_bank)
@@ -968,6 +968,10 @@ module tky_lsu #(
           .sel_signed       (sel_signed[pipe]),
           .sel_prefault     (sel_prefault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
           .sel_pred         (sel_pred[pipe]),
+          .sel_issue        (sel_issue[pipe]),
+          .sel_port         (sel_port[pipe]),
+          .issue_blocked    (look_blocked),
+          .issue_verify     (look_verify),
           .flush_valid      (s_flush_valid),
           .flush_rob        (s_flush_rob),
           .m_ldwk_valid     (m_ldwk_valid[pipe]),
@@ -1195,7 +1199,7 @@ module tky_lsu #(
       .stg_e3_fwd_idx (stg_e3_fwd_idx),
       .sq_cmt_vec     (sq_cmt_vec),
       .sq_rob_vec     (sq_rob_vec),
-      .e2_retry       (viol_retry),
+      .e3_retry       (viol_retry),
       .viol_cand_valid(viol_cand_valid),
       .viol_cand_rob  (viol_cand_rob),
       .train_valid    (train_valid),

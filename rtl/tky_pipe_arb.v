@@ -14,14 +14,10 @@ module tky_pipe_arb #(
     input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
     input  wire [    2*`TKY_XLEN-1:0] s_ldis_base,
     input  wire [2*`TKY_OFFSET_W-1:0] s_ldis_offset,
-
-    // LQ lookup of the issued entries
-    input wire [ 2*`TKY_TID_W-1:0] look_tid,
-    input wire [ 2*`TKY_ROB_W-1:0] look_rob,
-    input wire [2*`TKY_SIZE_W-1:0] look_size,
-    input wire [              1:0] look_signed,
-    input wire [              1:0] look_issue_ok,
-    input wire [              1:0] look_verify,
+    input  wire [   2*`TKY_TID_W-1:0] s_ldis_tid,
+    input  wire [   2*`TKY_ROB_W-1:0] s_ldis_rob,
+    input  wire [  2*`TKY_SIZE_W-1:0] s_ldis_size,
+    input  wire [                1:0] s_ldis_signed,
 
     // Issue record to the LQ
     output reg [                1:0] rec_valid,
@@ -75,6 +71,8 @@ module tky_pipe_arb #(
     output reg [                  1:0] sel_signed,
     output reg [   2*`TKY_FAULT_W-1:0] sel_prefault,
     output reg [                  1:0] sel_pred,
+    output reg [                  1:0] sel_issue,
+    output reg [                  1:0] sel_port,
 
     // Tag and data read requests
     output reg [              1:0] rd_en,
@@ -163,7 +161,7 @@ module tky_pipe_arb #(
       tky_agu u_agu (
           .base        (s_ldis_base[p*`TKY_XLEN+:`TKY_XLEN]),
           .offset      (s_ldis_offset[p*`TKY_OFFSET_W+:`TKY_OFFSET_W]),
-          .size        (look_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]),
+          .size        (s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]),
           .va          (agu_va),
           .next_word   (agu_next_word),
           .canonical_ok(),
@@ -175,18 +173,18 @@ module tky_pipe_arb #(
 
       assign candidate_valid[p] = s_ldis_valid[p] & rst_n;
       assign candidate_lq_idx[p] = s_ldis_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
-      assign candidate_tid[p] = look_tid[p*`TKY_TID_W+:`TKY_TID_W];
-      assign candidate_rob[p] = look_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
+      assign candidate_tid[p] = s_ldis_tid[p*`TKY_TID_W+:`TKY_TID_W];
+      assign candidate_rob[p] = s_ldis_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_va[p] = agu_va;
       assign candidate_next_word[p] = agu_next_word;
       assign candidate_split[p] = agu_split;
       assign candidate_low_mask[p] = agu_low_mask;
       assign candidate_high_mask[p] = agu_high_mask;
-      assign candidate_size[p] = look_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
-      assign candidate_signed[p] = look_signed[p];
+      assign candidate_size[p] = s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
+      assign candidate_signed[p] = s_ldis_signed[p];
       assign candidate_prefault[p] = `TKY_FAULT_NONE;
       assign candidate_prefault_va[p] = agu_va;
-      assign candidate_issue_ok[p] = look_issue_ok[p] & ~look_verify[p];
+      assign candidate_issue_ok[p] = 1'b1;
     end
   endgenerate
 
@@ -405,11 +403,7 @@ module tky_pipe_arb #(
       rec_lq_idx[i*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
       rec_va[i*`TKY_VA_W+:`TKY_VA_W] = candidate_va[i];
       rec_park[i] = ~grant[i];
-      if (look_verify[i]) begin
-        rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_VERIFY;
-      end else if (!candidate_issue_ok[i]) begin
-        rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_STORES;
-      end else if (candidate_blocked[i] || lost_bank[i]) begin
+      if (candidate_blocked[i] || lost_bank[i]) begin
         rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_BANK;
       end else if (!grant[i]) begin
         rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_ARB;
@@ -436,6 +430,8 @@ module tky_pipe_arb #(
     sel_signed = 2'b00;
     sel_prefault = {2 * `TKY_FAULT_W{1'b0}};
     sel_pred = 2'b00;
+    sel_issue = 2'b00;
+    sel_port = 2'b00;
     rd_en = 2'b00;
     rd_set = {2 * `TKY_SET_W{1'b0}};
     rd_bank = {2 * `TKY_BANK_W{1'b0}};
@@ -452,6 +448,8 @@ module tky_pipe_arb #(
         sel_signed[0] = candidate_signed[i];
         sel_prefault[0+:`TKY_FAULT_W] = candidate_prefault[i];
         sel_pred[0] = i >= REGULAR;
+        sel_issue[0] = i < ISSUE_PORTS;
+        sel_port[0] = i == 1;
         rd_en[0] = candidate_need_ram[i];
         rd_set[0+:`TKY_SET_W] = candidate_low_set[i];
         rd_bank[0+:`TKY_BANK_W] = candidate_low_bank[i];
@@ -466,6 +464,8 @@ module tky_pipe_arb #(
         sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = candidate_high_mask[i];
         sel_split[1] = 1'b1;
         sel_high[1] = 1'b1;
+        sel_issue[1] = i < ISSUE_PORTS;
+        sel_port[1] = i == 1;
         sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = candidate_size[i];
         sel_signed[1] = candidate_signed[i];
         sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = candidate_prefault[i];
@@ -476,6 +476,8 @@ module tky_pipe_arb #(
       if (second[i]) begin
         sel_valid[1] = 1'b1;
         sel_pred[1] = i >= REGULAR;
+        sel_issue[1] = i < ISSUE_PORTS;
+        sel_port[1] = i == 1;
         sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
         sel_tid[`TKY_TID_W+:`TKY_TID_W] = candidate_tid[i];
         sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = candidate_rob[i];

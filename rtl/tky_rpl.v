@@ -40,6 +40,7 @@ module tky_rpl #(
   reg [`TKY_MAX_THREADS-1:0] valid_next;
   reg [`TKY_MAX_THREADS*ROB_W-1:0] rob_next;
   reg [`TKY_MAX_THREADS*`TKY_RPL_W-1:0] cause_next;
+  reg [`TKY_MAX_THREADS*SOURCES-1:0] evt_next;
 
   // Test whether rob sits at or after a flush point
   function automatic at_or_after;
@@ -71,7 +72,7 @@ module tky_rpl #(
     valid_next = {`TKY_MAX_THREADS{1'b0}};
     rob_next   = {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
     cause_next = {(`TKY_MAX_THREADS * `TKY_RPL_W) {1'b0}};
-    rpl_evt    = {(`TKY_MAX_THREADS * SOURCES) {1'b0}};
+    evt_next   = {(`TKY_MAX_THREADS * SOURCES) {1'b0}};
     beats      = 1'b0;
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       flush_now = s_flush_valid[t];
@@ -121,21 +122,23 @@ module tky_rpl #(
                 entry_cause[a];
           end
         end
-        rpl_evt[t*SOURCES+:SOURCES] = winner[ENTRIES-1:1];
+        evt_next[t*SOURCES+:SOURCES] = winner[ENTRIES-1:1];
       end
     end
   end
 
-  // Register the request
+  // Register the request and its event pulses
   always @(posedge clk) begin
     if (!rst_n) begin
       m_rpl_valid <= {`TKY_MAX_THREADS{1'b0}};
       m_rpl_rob   <= {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
       m_rpl_cause <= {(`TKY_MAX_THREADS * `TKY_RPL_W) {1'b0}};
+      rpl_evt     <= {(`TKY_MAX_THREADS * SOURCES) {1'b0}};
     end else begin
       m_rpl_valid <= valid_next;
       m_rpl_rob   <= rob_next;
       m_rpl_cause <= cause_next;
+      rpl_evt     <= evt_next;
     end
   end
 

@@ -10,7 +10,10 @@ module tky_ld_pipe_sva (
     input wire                    m_ldres_valid,
     input wire [`TKY_FAULT_W-1:0] m_ldres_fault,
     input wire                    result_next,
+    input wire                    e1_kill,
     input wire                    e2_kill,
+    input wire                    e3_kill,
+    input wire                    e3_hold_reg,
     input wire                    e2_valid_reg,
     input wire                    e2_translated,
     input wire [   `TKY_WAYS-1:0] e2_way_hit,
@@ -54,10 +57,19 @@ module tky_ld_pipe_sva (
     end
   end
 
-  // Follow every wakeup with exactly one of a cancel or a result unless flushed in E2
+  // Follow every wakeup with exactly one of a cancel or a result unless flushed in E1 to E3
   assert property (@(posedge clk) disable iff (!armed)
-                   m_ldwk_valid ##1 !e2_kill |=> m_ldcan_valid != result_next)
+                   m_ldwk_valid && !e1_kill ##1 !e2_kill ##1 !e3_kill |-> m_ldcan_valid != result_next)
   else $error("ld_pipe: wakeup without exactly one cancel or result");
+
+  // Cancel a load held by the issue check and keep it from the LQ
+  assert property (@(posedge clk) disable iff (!armed)
+                   e3_valid_reg && e3_hold_reg && !e3_high_reg |-> m_ldcan_valid && !wb_valid)
+  else $error("ld_pipe: held load not cancelled, or written back");
+
+  assert property (@(posedge clk) disable iff (!armed)
+                   e3_hold_reg |-> !result_next)
+  else $error("ld_pipe: result for a held load");
 
   assert property (@(posedge clk) disable iff (!armed) m_ldcan_valid |-> !result_next)
   else $error("ld_pipe: cancel and result for one load");
@@ -132,7 +144,10 @@ bind tky_ld_pipe tky_ld_pipe_sva u_tky_ld_pipe_sva (
     .m_ldres_valid(m_ldres_valid),
     .m_ldres_fault(m_ldres_fault),
     .result_next(result_next),
+    .e1_kill(e1_kill),
     .e2_kill(e2_kill),
+    .e3_kill(e3_kill),
+    .e3_hold_reg(e3_hold_reg),
     .e2_valid_reg(e2_valid_reg),
     .e2_translated(e2_translated),
     .e2_way_hit(e2_way_hit),

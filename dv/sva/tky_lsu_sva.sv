@@ -9,6 +9,18 @@ module tky_lsu_sva #(
     input logic                          rst_n,
     input logic [2*`TKY_MAX_THREADS-1:0] s_disp_ld_credit,
     input logic [  `TKY_MAX_THREADS-1:0] s_disp_st_credit,
+    input logic [                   1:0] s_disp_ld_valid,
+    input logic [      2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input logic [      2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input logic [     2*`TKY_SIZE_W-1:0] s_disp_ld_size,
+    input logic [                   1:0] s_disp_ld_signed,
+    input logic [   2*`TKY_LQ_IDX_W-1:0] s_disp_ld_lq_idx,
+    input logic [                   1:0] s_ldis_valid,
+    input logic [   2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
+    input logic [      2*`TKY_TID_W-1:0] s_ldis_tid,
+    input logic [      2*`TKY_ROB_W-1:0] s_ldis_rob,
+    input logic [     2*`TKY_SIZE_W-1:0] s_ldis_size,
+    input logic [                   1:0] s_ldis_signed,
     input logic [                   1:0] s_ldis_ready,
     input logic                          s_sta_ready,
     input logic                          s_std_ready,
@@ -145,6 +157,44 @@ module tky_lsu_sva #(
   l2_rsp_accept_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_wait_reg <= 4'(RSP_ACCEPT_BOUND));
 
+  // Keep what was dispatched into each LQ index
+  localparam int LQ_SLOTS = 1 << `TKY_LQ_IDX_W;
+  localparam int ENTRY_W = `TKY_TID_W + `TKY_ROB_W + `TKY_SIZE_W + 1;
+
+  logic [ENTRY_W-1:0] dispatched_reg[LQ_SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (rst_n && s_disp_ld_valid[k]) begin
+        dispatched_reg[s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]] <= {
+          s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W],
+          s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W],
+          s_disp_ld_size[k*`TKY_SIZE_W+:`TKY_SIZE_W],
+          s_disp_ld_signed[k]
+        };
+      end
+    end
+  end
+
+  // Check the issue fields against the dispatch of their LQ index
+  genvar port;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_issue
+      wire [ENTRY_W-1:0] issued = {
+        s_ldis_tid[port*`TKY_TID_W+:`TKY_TID_W],
+        s_ldis_rob[port*`TKY_ROB_W+:`TKY_ROB_W],
+        s_ldis_size[port*`TKY_SIZE_W+:`TKY_SIZE_W],
+        s_ldis_signed[port]
+      };
+
+      issue_fields_match_dispatch :
+      assert property (@(posedge clk) disable iff (!rst_n) s_ldis_valid[port] |->
+          issued == dispatched_reg[s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]])
+      else $error("issue port %0d: fields differ from the dispatch of LQ index %0d", port,
+                  s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]);
+    end
+  endgenerate
+
   // Pair wakeups with cancels and results
   genvar pipe;
   generate
@@ -181,6 +231,18 @@ bind tky_lsu tky_lsu_sva #(
     .rst_n           (rst_n),
     .s_disp_ld_credit(s_disp_ld_credit),
     .s_disp_st_credit(s_disp_st_credit),
+    .s_disp_ld_valid (s_disp_ld_valid),
+    .s_disp_ld_tid   (s_disp_ld_tid),
+    .s_disp_ld_rob   (s_disp_ld_rob),
+    .s_disp_ld_size  (s_disp_ld_size),
+    .s_disp_ld_signed(s_disp_ld_signed),
+    .s_disp_ld_lq_idx(s_disp_ld_lq_idx),
+    .s_ldis_valid    (s_ldis_valid),
+    .s_ldis_lq_idx   (s_ldis_lq_idx),
+    .s_ldis_tid      (s_ldis_tid),
+    .s_ldis_rob      (s_ldis_rob),
+    .s_ldis_size     (s_ldis_size),
+    .s_ldis_signed   (s_ldis_signed),
     .s_ldis_ready    (s_ldis_ready),
     .s_sta_ready     (s_sta_ready),
     .s_std_ready     (s_std_ready),

@@ -10,7 +10,7 @@ module tky_pipe_arb_sva #(
     input wire [                 1:0] s_ldis_valid,
     input wire [                 1:0] s_ldis_ready,
     input wire [ 2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
-    input wire [    2*`TKY_TID_W-1:0] look_tid,
+    input wire [    2*`TKY_TID_W-1:0] s_ldis_tid,
     input wire [                 1:0] rec_valid,
     input wire [                 1:0] rec_park,
     input wire [                 1:0] rpl_valid,
@@ -58,7 +58,7 @@ module tky_pipe_arb_sva #(
   reg wr_now_valid;
   reg [`TKY_SET_W-1:0] wr_now_set;
   reg [`TKY_BANKS-1:0] wr_now_banks;
-  wire [3:0] candidate_tid = {rpl_tid, look_tid};
+  wire [3:0] candidate_tid = {rpl_tid, s_ldis_tid};
   wire [ROB_W-1:0] rob_distance = sel_rob[ROB_W-1:0] - sel_rob[2*ROB_W-1:ROB_W];
   wire [2:0] grants = {2'b00, rec_valid[0] & ~rec_park[0]} + {2'b00, rec_valid[1] & ~rec_park[1]} +
       {2'b00, rpl_take[0]} + {2'b00, rpl_take[1]} + {2'b00, lch_take[0]} + {2'b00, lch_take[1]};
@@ -190,7 +190,7 @@ bind tky_pipe_arb tky_pipe_arb_sva #(
     .s_ldis_valid(s_ldis_valid),
     .s_ldis_ready(s_ldis_ready),
     .s_ldis_lq_idx(s_ldis_lq_idx),
-    .look_tid(look_tid),
+    .s_ldis_tid(s_ldis_tid),
     .rec_valid(rec_valid),
     .rec_park(rec_park),
     .rpl_valid(rpl_valid),

@@ -642,6 +642,10 @@ class CoreModel:
         dut.s_ldis_lq_idx.value = pack([s.lq_idx if s else 0 for s in chosen], LQ_IDX_W)
         dut.s_ldis_base.value = pack([s.base if s else 0 for s in chosen], XLEN)
         dut.s_ldis_offset.value = pack([s.offset if s else 0 for s in chosen], 12)
+        dut.s_ldis_tid.value = pack([s.tid if s else 0 for s in chosen], 1)
+        dut.s_ldis_rob.value = pack([s.rob if s else 0 for s in chosen], ROB_W)
+        dut.s_ldis_size.value = pack([SIZE_CODE[s.prog.size] if s else 0 for s in chosen], 2)
+        dut.s_ldis_signed.value = pack([int(s.prog.signed) if s else 0 for s in chosen], 1)
 
     def _drive_store_ports(self, now, flushed):
         """Offer one store address and one store data; an offer not taken is held until it is."""
@@ -1075,7 +1079,8 @@ class TopEnv:
         for name in ("s_disp_ld_valid", "s_disp_ld_tid", "s_disp_ld_rob", "s_disp_ld_pc", "s_disp_ld_size",
                      "s_disp_ld_signed", "s_disp_st_valid", "s_disp_st_tid", "s_disp_st_rob", "s_disp_st_pc",
                      "s_disp_st_size", "s_disp_st_op", "s_disp_st_amo", "s_disp_st_aqrl", "s_ldis_valid",
-                     "s_ldis_lq_idx", "s_ldis_base", "s_ldis_offset", "s_sta_valid", "s_sta_sq_idx",
+                     "s_ldis_lq_idx", "s_ldis_base", "s_ldis_offset", "s_ldis_tid", "s_ldis_rob",
+                     "s_ldis_size", "s_ldis_signed", "s_sta_valid", "s_sta_sq_idx",
                      "s_sta_base", "s_sta_offset", "s_std_valid", "s_std_sq_idx", "s_std_data",
                      "s_ldcmt_valid", "s_ldcmt_lq_idx", "s_stcmt_valid", "s_stcmt_sq_idx", "s_flush_valid",
                      "s_flush_rob", "s_sfence_valid", "s_sfence_tid", "s_sfence_va_valid", "s_sfence_va",

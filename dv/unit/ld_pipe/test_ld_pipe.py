@@ -73,6 +73,7 @@ class Load:
         self.parts = []
         self.decisions = {}
         self.killed = False
+        self.issue_ok = 1
 
     def byte_span(self):
         return [self.va + k for k in range(SIZE_BYTES[self.size])]
@@ -416,6 +417,9 @@ class Bench:
         rng = self.rng
         cfg = self.cfg
 
+        # Answer the E1 issue check of the loads recorded last cycle
+        dut.issue_blocked.value = pack([int(ld is not None and not ld.issue_ok) for ld in self.recorded], 1)
+
         # Publish a queued set write one cycle ahead
         self.wr_now = self.wr_publish
         self.wr_publish = None
@@ -488,11 +492,10 @@ class Bench:
         dut.s_ldis_lq_idx.value = pack([ld.lq_idx if ld else 0 for ld in self.issues], 6)
         dut.s_ldis_base.value = pack(base, 64)
         dut.s_ldis_offset.value = pack(offset, 12)
-        dut.look_tid.value = pack([ld.tid if ld else 0 for ld in self.issues], 1)
-        dut.look_rob.value = pack([ld.rob if ld else 0 for ld in self.issues], 8)
-        dut.look_size.value = pack([ld.size if ld else 0 for ld in self.issues], 2)
-        dut.look_signed.value = pack([ld.signed if ld else 0 for ld in self.issues], 1)
-        dut.look_issue_ok.value = pack([ld.issue_ok if ld else 0 for ld in self.issues], 1)
+        dut.s_ldis_tid.value = pack([ld.tid if ld else 0 for ld in self.issues], 1)
+        dut.s_ldis_rob.value = pack([ld.rob if ld else 0 for ld in self.issues], 8)
+        dut.s_ldis_size.value = pack([ld.size if ld else 0 for ld in self.issues], 2)
+        dut.s_ldis_signed.value = pack([ld.signed if ld else 0 for ld in self.issues], 1)
 
     def drain_write(self):
         """A drain to an owned line of a random set: its banks only, E becomes M, data unchanged."""
@@ -535,11 +538,10 @@ class Bench:
         dut.s_ldis_lq_idx.value = pack([ld.lq_idx if ld else 0 for ld in self.issues], 6)
         dut.s_ldis_base.value = pack(base, 64)
         dut.s_ldis_offset.value = 0
-        dut.look_tid.value = pack([ld.tid if ld else 0 for ld in self.issues], 1)
-        dut.look_rob.value = pack([ld.rob if ld else 0 for ld in self.issues], 8)
-        dut.look_size.value = pack([3, 3], 2)
-        dut.look_signed.value = 0
-        dut.look_issue_ok.value = 0b11
+        dut.s_ldis_tid.value = pack([ld.tid if ld else 0 for ld in self.issues], 1)
+        dut.s_ldis_rob.value = pack([ld.rob if ld else 0 for ld in self.issues], 8)
+        dut.s_ldis_size.value = pack([3, 3], 2)
+        dut.s_ldis_signed.value = 0
 
     def killed_by(self, ld, flush):
         return flush[ld.tid] is not None and at_or_younger(ld.rob, flush[ld.tid])
@@ -585,6 +587,7 @@ class Bench:
                     self.count("read_beside_write")
 
         # Check the issue records
+        self.recorded = [None, None]
         for p in range(2):
             ld = self.issues[p]
             rec = get(dut.rec_valid, p, 1)
@@ -605,15 +608,15 @@ class Bench:
                 self.fail(f"record fields wrong on port {p}: va {get(dut.rec_va, p, 64):#x} want {ld.va:#x}")
             park = get(dut.rec_park, p, 1)
             cause = get(dut.rec_cause, p, 4)
-            if not ld.issue_ok:
-                if not park or cause != PARK["STORES"]:
-                    self.fail(f"blocked load lq {ld.lq_idx} not parked on STORES (park {park} cause {cause})")
-                self.count("park_STORES")
-                self.retire(ld)
-                continue
+            self.recorded[p] = ld
             if park:
                 if cause not in (PARK["ARB"], PARK["BANK"]):
                     self.fail(f"issue park cause {cause} for lq {ld.lq_idx}")
+                if not ld.issue_ok:
+                    # The LQ parks a blocked load in E1 whatever the arbiter decided
+                    self.count("park_issue_STORES")
+                    self.retire(ld)
+                    continue
                 self.count("park_issue_" + ("ARB" if cause == PARK["ARB"] else "BANK"))
                 self.ready.append(ld)
             else:
@@ -667,11 +670,16 @@ class Bench:
         for key in woken:
             self.fail(f"unexpected wakeup {key}")
 
-        # Check the E2 requests of every part
+        # Check the E2 requests of every part, and that a load held in E1 sends none
         miss_now = [None, None]
         walk_now = [None, None]
         for ld in list(self.live.values()):
             if ld.entered != now - 2 or ld.killed or ld.pipe is None:
+                continue
+            if not ld.issue_ok:
+                for p in {ld.pipe, 1 if len(ld.part_list()) > 1 else ld.pipe}:
+                    if get(dut.miss_valid, p, 1) or get(dut.walk_req_valid, p, 1) or get(dut.hit_valid, p, 1):
+                        self.fail(f"held load lq {ld.lq_idx} sent a request on pipe {p} in E2")
                 continue
             for part_index, outcome in enumerate(ld.parts):
                 p = ld.pipe if part_index == 0 else 1
@@ -705,6 +713,14 @@ class Bench:
             if ld.entered != now - 3 or ld.killed or ld.pipe is None:
                 continue
             p = ld.pipe
+            if not ld.issue_ok:
+                if get(dut.wb_valid, p, 1) and get(dut.wb_lq_idx, p, 6) == ld.lq_idx:
+                    self.fail(f"held load lq {ld.lq_idx} wrote back on pipe {p}")
+                if not get(dut.m_ldcan_valid, p, 1):
+                    self.fail(f"held load lq {ld.lq_idx} not cancelled on pipe {p}")
+                self.count("park_STORES")
+                self.retire(ld)
+                continue
             kind, cause, wait, fault, fault_va, high, value = self.combine(ld)
             if not get(dut.wb_valid, p, 1) or get(dut.wb_lq_idx, p, 6) != ld.lq_idx:
                 self.fail(f"no writeback for lq {ld.lq_idx} on pipe {p}")
@@ -870,6 +886,7 @@ async def reset_in_traffic(bench, dut, cycles):
     bench.wr_publish = None
     bench.wr_now = None
     bench.flush = [None, None]
+    bench.recorded = [None, None]
     bench.force_issue = True
     bench.evt_done = 0
     bench.results_no_fault = 0
@@ -883,7 +900,7 @@ async def run_bench(dut, seed, cfg):
         bench.add_stores(8)
     dut.rst_n.value = 0
     for name in ("s_ldis_valid", "rpl_valid", "flush_valid", "ctrl_set_wr_next_valid",
-                 "ctrl_set_wr_next_banks", "ctrl_bank_busy_next", "look_issue_ok", "dtlb_hit",
+                 "ctrl_set_wr_next_banks", "ctrl_bank_busy_next", "issue_blocked", "dtlb_hit",
                  "dtlb_miss", "dtlb_fault", "sq_fwd_cand", "csb_fwd_cand", "walk_rsp_accepted",
                  "walk_rsp_full"):
         getattr(dut, name).value = 0
@@ -899,6 +916,7 @@ async def run_bench(dut, seed, cfg):
     bench.flush = [None, None]
     bench.issues = [None, None]
     bench.offers = [None, None]
+    bench.recorded = [None, None]
     while True:
         await FallingEdge(dut.clk)
         bench.cycle += 1

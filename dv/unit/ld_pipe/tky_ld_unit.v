@@ -8,17 +8,17 @@ module tky_ld_unit #(
     input wire clk,
     input wire rst_n,
 
-    // Issue ports and LQ lookup
+    // Issue ports and the E1 issue check
     input  wire [                1:0] s_ldis_valid,
     output wire [                1:0] s_ldis_ready,
     input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
     input  wire [    2*`TKY_XLEN-1:0] s_ldis_base,
     input  wire [2*`TKY_OFFSET_W-1:0] s_ldis_offset,
-    input  wire [   2*`TKY_TID_W-1:0] look_tid,
-    input  wire [   2*`TKY_ROB_W-1:0] look_rob,
-    input  wire [  2*`TKY_SIZE_W-1:0] look_size,
-    input  wire [                1:0] look_signed,
-    input  wire [                1:0] look_issue_ok,
+    input  wire [   2*`TKY_TID_W-1:0] s_ldis_tid,
+    input  wire [   2*`TKY_ROB_W-1:0] s_ldis_rob,
+    input  wire [  2*`TKY_SIZE_W-1:0] s_ldis_size,
+    input  wire [                1:0] s_ldis_signed,
+    input  wire [                1:0] issue_blocked,
 
     // Issue record
     output wire [                1:0] rec_valid,
@@ -146,6 +146,8 @@ module tky_ld_unit #(
   wire [                  1:0] sel_high;
   wire [    2*`TKY_SIZE_W-1:0] sel_size;
   wire [                  1:0] sel_signed;
+  wire [                  1:0] sel_issue;
+  wire [                  1:0] sel_port;
   wire [   2*`TKY_FAULT_W-1:0] sel_prefault;
   wire [                  1:0] sel_pred;
 
@@ -175,12 +177,10 @@ module tky_ld_unit #(
       .s_ldis_lq_idx         (s_ldis_lq_idx),
       .s_ldis_base           (s_ldis_base),
       .s_ldis_offset         (s_ldis_offset),
-      .look_tid              (look_tid),
-      .look_rob              (look_rob),
-      .look_size             (look_size),
-      .look_signed           (look_signed),
-      .look_issue_ok         (look_issue_ok),
-      .look_verify           (2'b00),
+      .s_ldis_tid            (s_ldis_tid),
+      .s_ldis_rob            (s_ldis_rob),
+      .s_ldis_size           (s_ldis_size),
+      .s_ldis_signed         (s_ldis_signed),
       .rec_valid             (rec_valid),
       .rec_lq_idx            (rec_lq_idx),
       .rec_va                (rec_va),
@@ -222,6 +222,8 @@ module tky_ld_unit #(
       .sel_signed            (sel_signed),
       .sel_prefault          (sel_prefault),
       .sel_pred              (sel_pred),
+      .sel_issue             (sel_issue),
+      .sel_port              (sel_port),
       .rd_en                 (rd_en),
       .rd_set                (rd_set),
       .rd_bank               (rd_bank)
@@ -265,6 +267,10 @@ module tky_ld_unit #(
           .sel_signed       (sel_signed[p]),
           .sel_prefault     (sel_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W]),
           .sel_pred         (sel_pred[p]),
+          .sel_issue        (sel_issue[p]),
+          .sel_port         (sel_port[p]),
+          .issue_blocked    (issue_blocked),
+          .issue_verify     (2'b00),
           .flush_valid      (flush_valid),
           .flush_rob        (flush_rob),
           .m_ldwk_valid     (m_ldwk_valid[p]),

@@ -21,7 +21,7 @@ CSB_ENTRIES = 6
 
 PARK_NONE, PARK_STORES, PARK_ARB, PARK_BANK, PARK_TLB, PARK_WALK_FULL = 0, 1, 2, 3, 4, 5
 PARK_MISS, PARK_MSHR_FULL, PARK_FWD_DATA, PARK_PARTIAL, PARK_ALIAS = 6, 7, 8, 9, 10
-PARK_CSB, PARK_FENCE = 11, 12
+PARK_CSB, PARK_FENCE, PARK_VERIFY = 11, 12, 13
 LEVEL_CAUSES = (PARK_STORES, PARK_FENCE)
 EVENT_CAUSES = (PARK_MISS, PARK_MSHR_FULL, PARK_TLB, PARK_WALK_FULL, PARK_FWD_DATA,
                 PARK_PARTIAL, PARK_ALIAS, PARK_CSB)
@@ -69,6 +69,7 @@ class Load:
         self.park_from = None
         self.wb_cycle = None
         self.done_cycle = None
+        self.verify_from = None
         self.born = cycle
         self.offered_last = False
 
@@ -122,7 +123,8 @@ class Bench:
         self.cycle = 0
         self.stats = {"dispatched": 0, "committed": 0, "flushed": 0, "offers": 0, "replays": 0,
                       "parks": 0, "prefaults": 0, "bypass": 0, "max_ready_wait": 0,
-                      "predicted": 0, "released_by_prediction": 0}
+                      "predicted": 0, "released_by_prediction": 0, "issue_blocked": 0,
+                      "verified": 0, "reruns": 0}
         self.predict = False
         self.order_mask = 0
         self.clear()
@@ -140,6 +142,7 @@ class Bench:
         self.offer_hist = {}
         self.predictions = []
         self.arrivals = []
+        self.recorded = []
 
     # Drive helpers
 
@@ -149,7 +152,7 @@ class Bench:
                      "s_disp_ld_signed", "disp_ld_lq_idx", "s_disp_st_valid", "s_disp_st_tid",
                      "s_disp_st_rob", "disp_st_sq_idx", "sq_valid_vec", "sq_tid_vec",
                      "sq_blocking_vec", "sq_release", "sq_data_valid", "sq_data_idx",
-                     "look_lq_idx", "rec_valid", "rec_lq_idx", "rec_va", "rec_park", "rec_cause",
+                     "look_verify", "rec_valid", "rec_lq_idx", "rec_va", "rec_park", "rec_cause",
                      "rpl_take", "wb_valid", "wb_lq_idx", "wb_park", "wb_cause", "wb_wait",
                      "wb_high", "mshr_fill_valid", "mshr_fill_idx", "mshr_fill_error",
                      "mshr_free_any", "walk_done_valid", "walk_done_id", "walk_done_fault",
@@ -423,52 +426,74 @@ class Bench:
             d.s_disp_st_tid.value = st_disp[1]
             d.s_disp_st_rob.value = st_disp[2]
 
+        # Finish or re-run loads waiting for their launch
+        done_vec = rerun_vec = 0
+        for ld in self.loads.values():
+            if ld.state == "VERIFY" and ld.verify_from <= c and ld.idx not in killed \
+                    and rng.random() < 0.2:
+                if rng.random() < 0.5:
+                    done_vec |= 1 << ld.idx
+                    ld.state, ld.done_cycle = "DONE_WB", c
+                    self.stats["verified"] += 1
+                else:
+                    rerun_vec |= 1 << ld.idx
+                    ld.state, ld.ready_at = "READY", c + 1
+                    self.stats["reruns"] += 1
+        d.vf_done_vec.value = done_vec
+        d.vf_rerun_vec.value = rerun_vec
+
+        # Tell E1 which loads recorded last cycle wait for a launch
+        verify = 0
+        for k, ld, _ in self.recorded:
+            if rng.random() < 0.05:
+                verify |= 1 << k
+        d.look_verify.value = verify
+
         # Pick loads for the issue ports
         waiting = [ld for ld in self.loads.values()
                    if ld.state == "WAIT" and ld.born < c and ld.idx not in killed]
         issuing = rng.sample(waiting, min(len(waiting), rng.choice([0, 1, 1, 2])))
-        look = 0
-        for k, ld in enumerate(issuing):
-            look |= ld.idx << (IDX_W * k)
-        d.look_lq_idx.value = look
         await Timer(1, "ns")
 
-        # Check the lookups and record the issued loads
+        # Check the E1 issue check and settle the loads recorded last cycle
+        for k, ld, cause in self.recorded:
+            seen_idx = field(int(d.look_lq_idx.value), k, IDX_W)
+            assert seen_idx == ld.idx, f"{self.name}: cycle {c} E1 index {seen_idx}, model {ld.idx}"
+            seen = field(int(d.look_blocked.value), k, 1)
+            assert seen == int(self.blocked(ld)), \
+                f"{self.name}: cycle {c} entry {ld.idx} blocked {seen}, model {int(self.blocked(ld))}"
+            if ld.idx in killed:
+                continue
+            if (verify >> k) & 1:
+                ld.state, ld.cause, ld.verify_from = "VERIFY", PARK_VERIFY, c + 1
+            elif self.blocked(ld):
+                ld.state, ld.cause, ld.park_from = "PARK", PARK_STORES, c + 1
+                self.stats["issue_blocked"] += 1
+            elif cause is not None:
+                ld.state, ld.cause, ld.ready_at = "READY", cause, c + 1
+            else:
+                ld.state = "FLIGHT"
+                self.pipe.append((ld.idx, c + 2, False))
+            ld.wait, ld.high = 0, 0
+
+        # Record the issued loads
         pipe_slots = 2
         rec = {"valid": 0, "idx": 0, "va": 0, "park": 0, "cause": 0}
+        self.recorded = []
         for k, ld in enumerate(issuing):
-            ok = int(not self.blocked(ld))
-            assert field(int(d.look_tid.value), k, 1) == ld.tid, f"{self.name}: look_tid"
-            assert field(int(d.look_rob.value), k, ROB_W) == ld.rob, f"{self.name}: look_rob"
-            assert field(int(d.look_size.value), k, 2) == ld.size, f"{self.name}: look_size"
-            assert field(int(d.look_signed.value), k, 1) == ld.signed, f"{self.name}: look_signed"
-            seen = field(int(d.look_issue_ok.value), k, 1)
-            assert seen == ok, \
-                f"{self.name}: cycle {c} entry {ld.idx} issue_ok {seen}, model {ok}"
             ld.va = rng.getrandbits(VA_W)
             rec["valid"] |= 1 << k
             rec["idx"] |= ld.idx << (IDX_W * k)
             rec["va"] |= ld.va << (VA_W * k)
-            if not ok:
-                cause = rng.choice([PARK_STORES, PARK_STORES, PARK_FENCE])
-            elif rng.random() < 0.15 or pipe_slots == 0:
+            if rng.random() < 0.15 or pipe_slots == 0:
                 cause = rng.choice([PARK_ARB, PARK_BANK])
-            else:
-                cause = None
-            if cause is None:
-                pipe_slots -= 1
-                ld.state = "FLIGHT"
-                self.pipe.append((ld.idx, c + 3, False))
-            else:
                 rec["park"] |= 1 << k
                 rec["cause"] |= cause << (4 * k)
-                ld.cause, ld.wait, ld.high = cause, 0, 0
-                if cause in LEVEL_CAUSES:
-                    ld.state = "PARK"
-                    ld.park_from = c + 1
-                else:
-                    ld.state = "READY"
-                    ld.ready_at = c + 1
+            else:
+                cause = None
+                pipe_slots -= 1
+            ld.state = "ISSUED"
+            self.recorded.append((k, ld, cause))
         d.rec_valid.value = rec["valid"]
         d.rec_lq_idx.value = rec["idx"]
         d.rec_va.value = rec["va"]
@@ -659,6 +684,8 @@ async def random_traffic(dut):
     assert bench.stats["committed"] > 1000, "too few loads committed"
     assert bench.stats["replays"] > 500 and bench.stats["prefaults"] > 10
     assert bench.stats["bypass"] > 20, "no park met its wake event"
+    assert bench.stats["issue_blocked"] > 20, "too few issued loads parked on older stores in E1"
+    assert bench.stats["verified"] > 5 and bench.stats["reruns"] > 5, "too few launch waits ended"
 
 
 @cocotb.test()

@@ -268,12 +268,17 @@ class ViolBench:
 
     # Checks
 
-    def check_e2(self, store, e2):
-        got = int(self.dut.e2_retry.value)
+    def check_retry(self, want):
+        """The retry of an E2 load meeting a store in this or the previous cycle shows one cycle
+        later, when the load is in E3."""
+        got = int(self.dut.e3_retry.value)
         for p in range(2):
-            want = self.model.e2_hit(e2[p], store) or self.model.e2_hit(e2[p], self.last_store)
-            assert ((got >> p) & 1) == int(want), f"pipe {p}: e2_retry {(got >> p) & 1}, model {want}"
-            self.stats["e2_retries"] += int(want)
+            assert ((got >> p) & 1) == int(want[p]), f"pipe {p}: e3_retry {(got >> p) & 1}, model {want[p]}"
+            self.stats["e2_retries"] += int(want[p])
+
+    def retry_due(self, store, e2):
+        return [self.model.e2_hit(e2[p], store) or self.model.e2_hit(e2[p], self.last_store)
+                for p in range(2)]
 
     def check_pick(self):
         d = self.dut
@@ -322,6 +327,7 @@ async def random_search(dut):
     """Random stores against a changing queue, with loads in the record, E3 and E2."""
     bench = await start(dut)
     prev_e3 = None
+    retry_want = [False, False]
     for cycle in range(CYCLES):
         # Spread the addresses in the second half, so that most stores find no violator
         if cycle == CYCLES // 2:
@@ -343,7 +349,8 @@ async def random_search(dut):
         bench.drive(store, e2, e3)
         await ReadOnly()
         bench.check_pick()
-        bench.check_e2(store, e2)
+        bench.check_retry(retry_want)
+        retry_want = bench.retry_due(store, e2)
 
         # Work out what this store must catch at S3
         if store is not None:

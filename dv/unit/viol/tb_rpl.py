@@ -133,6 +133,7 @@ class RplBench:
         self.checked += 1
 
     def check_events(self, taken):
+        """The pulses of the sources that moved the request show with the request itself."""
         events = int(self.dut.rpl_evt.value)
         for tid in range(MAX_THREADS):
             for n, source in enumerate(SOURCES):
@@ -167,10 +168,10 @@ async def run_cycle(bench, stimulus):
             bench.moves[taken[tid]] += 1
         if before is not None and bench.model.request[tid] is None:
             bench.drops += 1
-    bench.check_events(taken)
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     bench.check_outputs()
+    bench.check_events(taken)
 
 
 async def run_phase(bench, cycles, density, flush_rate):
