@@ -140,6 +140,15 @@ keep blocking. Until it arrives the entry waits for every older store
 address. The entry may issue while its mask is empty, and ``blocked_vec``
 exports the mask test for the predicted launch.
 
+The issue ports carry the thread, ROB index, size and sign of the load, so
+the arbiter and E0 never read the LQ entry. The LQ registers each issue
+record and applies it in E1 (``rec_*_reg``). There it reads ``blocked_reg``
+and the launch state of ``tky_lq_pred`` (``look_verify``, read through the
+registered index ``look_lq_idx``) of the recorded entry. A blocked entry
+parks with cause STORES, and an entry whose launch is in flight or sent
+moves to VERIFY. ``look_blocked`` and ``look_verify`` also go to the pipes,
+which cancel such a load in E3 and write nothing back for it.
+
 The prediction comes from ``tky_mdp``, two cycles after the dispatch.
 
 Executed-load record
@@ -203,7 +212,8 @@ read stale data is caught by exactly one of these rules:
    in E3 is not named.
 #. A load in E2 in the S2 cycle, or in E1 in the S2 cycle and therefore in E2
    one cycle later, is compared with the store of the same and of the
-   previous cycle (``e2_retry``). Its data is not sent yet, so it is parked
+   previous cycle. The result is registered in ``tky_lq_viol`` and reaches
+   the pipe in E3 (``e3_retry``). Its data is not sent yet, so it is parked
    in E3 with cause ``RETRY``, cancelled, and offered again from the LQ at
    once, without a replay request.
 
@@ -217,7 +227,7 @@ oldest of what is left. Every pair is compared in parallel, so the held
 request wins a tie, and otherwise the lower cause. The result is registered
 and drives ``m_rpl_*``. The module also exports ``rpl_pending`` and
 ``rpl_rob_vec``, and ``rpl_evt`` with one pulse for every candidate that
-becomes the request. In this release the ``ldld``, ``addr`` and ``recl``
+becomes the request. The pulses are registered with the request. In this release the ``ldld``, ``addr`` and ``recl``
 inputs are tied to zero in ``tky_lsu``.
 
 A store's completion leaves the SQ from a register in the second cycle
@@ -317,13 +327,16 @@ as parked, with one of these causes:
 =========  ===================================================================
 Cause      Condition
 =========  ===================================================================
-STORES     The LQ reports an older store of the thread with an unknown address
 BANK       Its bank or set is held by the control pipe, or it lost a bank
            conflict to the first pick
 ARB        No pipe was left for it
-VERIFY     It was launched on a predicted address, and that launch decides
-           the outcome (no pipe slot is used)
 =========  ===================================================================
+
+The E1 check of the LQ (see `Issue rule`_) overrides either cause, and parks
+a picked load too, with STORES when an older store of the thread has an
+unknown address and VERIFY when the load's launch on a predicted address
+decides the outcome. A picked load parked this way uses its pipe slot, wakes
+in E1 and cancels in E3.
 
 The control pipe announces its bank reads and set writes one cycle ahead,
 and the arbiter registers both. A load is kept off a bank in the cycle the
@@ -387,7 +400,9 @@ A wakeup in E1 is followed by a cancel in E3 when the load parks, and by a
 result in the next cycle otherwise. A flush kills a load in any stage in the
 cycle it is presented. A killed load writes nothing back and sends no
 result, and a miss request that it sent in E2 is withdrawn with
-``miss_kill``.
+``miss_kill``. The wakeup and the cancel are driven without the flush of
+their own cycle, so both outputs come from registers and the pipe's E3
+state, and a load killed in E1 or E3 can still show them in that cycle.
 
 Verification
 ~~~~~~~~~~~~
@@ -527,6 +542,10 @@ S2     SQ address write, resolving-store outputs for the LQ, walk request
 S3     Walk answer passed to the SQ entry
 =====  ======================================================================
 
+The store AGU adds the offset to the low 12 bits only. The page number and
+its two neighbours are formed beside that add, and the carry and the sign of
+the offset select one of them, so no 64-bit carry chain runs into S1.
+
 A store that crosses an aligned 8-byte boundary stays in S1 for two cycles,
 low part first, and ``s_sta_ready`` is low in the second. Its entry gets two
 word addresses. The outcome is chosen in this order: a misaligned atomic,
@@ -565,7 +584,16 @@ A store completes once its address is known and its data is present, and a
 faulted store completes with its fault at once. One completion leaves per
 cycle, from a register, so it comes at least two cycles after the address
 write. An answered atomic goes first, so that stores of the other thread
-cannot delay an LR's completion past the bound of its window. A committed fence completes once no older entry of its thread is
+cannot delay an LR's completion past the bound of its window. The pick is
+one lowest-index pick over the answered atomics when there are any, and over
+every ready entry otherwise.
+
+The committed entries of each thread are counted in a register
+(``sq_cmt_count_t0``, ``sq_cmt_count_t1``) that steps up by the commits of
+the cycle and down by the releases of committed entries. Each release source
+(a copy leaving its hold, a completed fence or answered atomic, a faulted
+atomic) frees at most one committed entry of a thread per cycle, and the
+checker compares the register with a count of the entries every cycle. A committed fence completes once no older entry of its thread is
 left in the SQ and the thread's CSB is empty. Until then it blocks the
 thread's younger loads through ``sq_blocking_vec``.
 

@@ -337,7 +337,10 @@ module tky_sq #(
     end
   end
 
-  // Pick one completion
+  // Pick one completion, an answered atomic first because its write may already be visible
+  reg [N-1:0] complete_answered;
+  reg [N-1:0] complete_pool;
+
   always @(*) begin : completion_pick
     integer i;
     for (i = 0; i < N; i = i + 1) begin
@@ -347,21 +350,27 @@ module tky_sq #(
            (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready[i] ||
            answered_reg[i]);
     end
+    complete_answered = complete_ready & answered_reg;
+    complete_pool = (|complete_answered) ? complete_answered : complete_ready;
     complete_any = |complete_ready;
+
+    // Take the lowest entry of the pool
     complete_idx = {`TKY_SQ_IDX_W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (complete_ready[i]) complete_idx = i[`TKY_SQ_IDX_W-1:0];
-    end
-    // Report an answered atomic first, because its write may already be visible
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (complete_ready[i] && answered_reg[i]) complete_idx = i[`TKY_SQ_IDX_W-1:0];
-    end
-    complete_hot = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      complete_hot[i] = complete_any && (complete_idx == i[`TKY_SQ_IDX_W-1:0]);
+      complete_hot[i] = complete_pool[i] && !(|(complete_pool & lower_mask(i)));
+      if (complete_hot[i]) complete_idx = complete_idx | i[`TKY_SQ_IDX_W-1:0];
     end
     fence_release = complete_hot & (fence_reg | answered_reg);
   end
+
+  // Mask of the entries below one index
+  function automatic [N-1:0] lower_mask;
+    input integer index;
+    integer n;
+    begin
+      for (n = 0; n < N; n = n + 1) lower_mask[n] = n < index;
+    end
+  endfunction
 
   // Offer one address replay
   always @(*) begin : replay_pick
@@ -591,18 +600,54 @@ module tky_sq #(
     end
   end
 
-  // Count committed entries per thread
+  // Step the committed count of each thread by its commits and releases
+  // Each release source frees at most one committed entry of a thread per cycle: copies finish
+  // one per cycle, completions are picked one at a time and an atomic fault releases the cycle
+  // after its completion. The checker holds the count against the entries.
+  reg [N-1:0] commit_new     [0:1];
+  reg [N-1:0] thread_entries;
+  reg [  1:0] count_add;
+  reg [  1:0] count_sub;
+  reg [  3:0] count_reg      [0:`TKY_MAX_THREADS-1];
+
   always @(*) begin : committed_count
     integer i;
+    integer k;
     integer t;
-    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      count_next[t] = 4'd0;
+    for (k = 0; k < 2; k = k + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        if (valid_next[i] && cmt_next[i] && (tid_next[i] == t[`TKY_TID_W-1:0])) begin
-          count_next[t] = count_next[t] + 4'd1;
-        end
+        commit_new[k][i] = s_stcmt_valid[k] &&
+            (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) &&
+            valid_reg[i] && !cmt_reg[i] && !flush_hit[i];
       end
     end
+
+    // Count an entry named on both ports once
+    if (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
+      commit_new[1] = {N{1'b0}};
+
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      thread_entries = (t == 0) ? ~tid_reg : tid_reg;
+      count_add = {1'b0, |(commit_new[0] & thread_entries)} +
+          {1'b0, |(commit_new[1] & thread_entries)};
+      count_sub = {1'b0, |(post_copy_release & cmt_reg & thread_entries)} +
+          {1'b0, |(fence_release & cmt_reg & thread_entries)};
+      count_next[t] = count_reg[t] + {2'b00, count_add} - {2'b00, count_sub} -
+          {3'b000, |(fault_release & thread_entries)};
+    end
+  end
+
+  always @(posedge clk) begin : committed_count_reg
+    integer t;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      if (!rst_n || t >= THREADS) count_reg[t] <= 4'd0;
+      else count_reg[t] <= count_next[t];
+    end
+  end
+
+  always @(*) begin
+    sq_cmt_count_t0 = count_reg[0];
+    sq_cmt_count_t1 = count_reg[1];
   end
 
   // Control registers
@@ -633,8 +678,6 @@ module tky_sq #(
       mask0_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
       mask1_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
       two_reg <= {N{1'b0}};
-      sq_cmt_count_t0 <= 4'd0;
-      sq_cmt_count_t1 <= 4'd0;
     end else begin
       valid_reg <= valid_next;
       tid_reg <= tid_next;
@@ -661,8 +704,6 @@ module tky_sq #(
       mask0_reg <= mask0_next;
       mask1_reg <= mask1_next;
       two_reg <= two_next;
-      sq_cmt_count_t0 <= count_next[0];
-      sq_cmt_count_t1 <= (THREADS > 1) ? count_next[1] : 4'd0;
     end
   end
 

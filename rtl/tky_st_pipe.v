@@ -96,6 +96,7 @@ module tky_st_pipe #(
 
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
   localparam LOW_W = 3;
+  localparam PAGE_W = `TKY_VA_W - `TKY_PAGE_OFF_W;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 8'h80;
   localparam [`TKY_MAX_THREADS-1:0] THREAD_MASK = (THREADS > 1) ? 2'b11 : 2'b01;
 
@@ -109,18 +110,27 @@ module tky_st_pipe #(
   wire [   `TKY_SQ_IDX_W-1:0] s0_sq_idx;
   wire [     `TKY_SIZE_W-1:0] s0_size;
   wire [      `TKY_SOP_W-1:0] s0_op;
-  wire [       `TKY_VA_W-1:0] agu_va;
-  wire [       `TKY_VA_W-4:0] agu_next_word;
-  // The DTLB checks the Sv39 form of every part, so the AGU flag is left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                        agu_canonical_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       `TKY_VA_W-1:0] s0_base;
+  wire [   `TKY_OFFSET_W-1:0] s0_offset;
+  wire [  `TKY_PAGE_OFF_W:0] s0_low_sum;
+  wire [          PAGE_W-1:0] s0_page;
+  wire [          PAGE_W-1:0] s0_page_up;
+  wire [          PAGE_W-1:0] s0_page_down;
+  wire                        s0_carry;
+  wire                        s0_next_carry;
+  wire                        s0_negative;
+  reg  [          PAGE_W-1:0] s0_page_sel;
+  reg  [          PAGE_W-1:0] s0_next_page_sel;
+  wire [      WORD_OFF_W-1:0] s0_next_word;
+  reg  [ `TKY_WORD_BYTES-1:0] s0_size_mask;
+  wire [2*`TKY_WORD_BYTES-1:0] s0_span;
   wire [`TKY_MAX_THREADS-1:0] flush_valid;
   wire                        tlb_missed;
   wire                        agu_split;
   wire [ `TKY_WORD_BYTES-1:0] agu_low_mask;
   wire [ `TKY_WORD_BYTES-1:0] agu_high_mask;
   wire [       `TKY_VA_W-1:0] s0_va;
+  wire [       `TKY_VA_W-1:0] s0_next_va;
   wire                        s0_atomic;
   reg                         s0_misaligned;
   wire                        s0_kill;
@@ -220,20 +230,58 @@ module tky_st_pipe #(
   assign s0_size = take_rpl ? rpl_size : look_size;
   assign s0_op = take_rpl ? rpl_op : look_op;
 
-  // S0: address generation; a replay carries its VA and reuses the AGU only for masks
-  tky_agu u_agu (
-      .base        (take_rpl ? rpl_va : s_sta_base),
-      .offset      (take_rpl ? {`TKY_OFFSET_W{1'b0}} : s_sta_offset),
-      .size        (s0_size),
-      .va          (agu_va),
-      .next_word   (agu_next_word),
-      .canonical_ok(agu_canonical_ok),
-      .split       (agu_split),
-      .low_mask    (agu_low_mask),
-      .high_mask   (agu_high_mask)
-  );
+  // S0: address generation; a replay carries its VA and adds nothing
+  assign s0_base = take_rpl ? rpl_va : s_sta_base;
+  assign s0_offset = take_rpl ? {`TKY_OFFSET_W{1'b0}} : s_sta_offset;
 
-  assign s0_va = agu_va;
+  // Add the offset to the page offset only, and step the page by the carry and the sign. The
+  // page and its two neighbours are formed beside the short add, so no 64-bit carry chain sits
+  // between the base and the S1 address.
+  assign s0_low_sum = {1'b0, s0_base[`TKY_PAGE_OFF_W-1:0]} + {1'b0, s0_offset};
+  assign s0_carry = s0_low_sum[`TKY_PAGE_OFF_W];
+  assign s0_negative = s0_offset[`TKY_OFFSET_W-1];
+  assign s0_page = s0_base[`TKY_VA_W-1:`TKY_PAGE_OFF_W];
+  assign s0_page_up = s0_page + 1'b1;
+  assign s0_page_down = s0_page - 1'b1;
+
+  // Select the page of the access and of its next word
+  assign s0_next_carry = &s0_low_sum[`TKY_PAGE_OFF_W-1:LOW_W];
+  assign s0_next_word = s0_low_sum[`TKY_PAGE_OFF_W-1:LOW_W] + 1'b1;
+
+  always @(*) begin
+    case ({s0_carry, s0_negative})
+      2'b10:   s0_page_sel = s0_page_up;
+      2'b01:   s0_page_sel = s0_page_down;
+      default: s0_page_sel = s0_page;
+    endcase
+  end
+
+  // A positive offset never carries twice, so the next word is at most one page up
+  always @(*) begin
+    if (!s0_negative) s0_next_page_sel = (s0_carry || s0_next_carry) ? s0_page_up : s0_page;
+    else if (s0_carry && s0_next_carry) s0_next_page_sel = s0_page_up;
+    else if (s0_carry || s0_next_carry) s0_next_page_sel = s0_page;
+    else s0_next_page_sel = s0_page_down;
+  end
+
+  assign s0_va = {s0_page_sel, s0_low_sum[`TKY_PAGE_OFF_W-1:0]};
+  assign s0_next_va = {s0_next_page_sel, s0_next_word, {LOW_W{1'b0}}};
+
+  // Place the bytes across two words
+  always @(*) begin
+    case (s0_size)
+      `TKY_SIZE_B:   s0_size_mask = 8'h01;
+      `TKY_SIZE_H:   s0_size_mask = 8'h03;
+      `TKY_SIZE_W32: s0_size_mask = 8'h0f;
+      default:       s0_size_mask = 8'hff;
+    endcase
+  end
+
+  assign s0_span = {{`TKY_WORD_BYTES{1'b0}}, s0_size_mask} << s0_va[LOW_W-1:0];
+  assign agu_low_mask = s0_span[`TKY_WORD_BYTES-1:0];
+  assign agu_high_mask = s0_span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+  assign agu_split = |agu_high_mask;
+
   assign s0_atomic = (s0_op == `TKY_SOP_AMO) || (s0_op == `TKY_SOP_LR) || (s0_op == `TKY_SOP_SC);
 
   always @(*) begin
@@ -329,7 +377,7 @@ module tky_st_pipe #(
     end else begin
       s1_va_reg <= s0_va;
       s1_look_va_reg <= s0_va;
-      s1_next_va_reg <= {agu_next_word, {LOW_W{1'b0}}};
+      s1_next_va_reg <= s0_next_va;
       s1_mask0_reg <= agu_low_mask;
       s1_mask1_reg <= agu_high_mask;
     end

@@ -11,6 +11,8 @@ module tky_lq_sva #(
     input logic [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
     input logic [                1:0] rec_valid,
     input logic [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
+    input logic [                1:0] rec_valid_reg,
+    input logic [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx_reg,
     input logic [                1:0] wb_valid_reg,
     input logic [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx_reg,
     input logic [                1:0] wb_park_reg,
@@ -94,6 +96,20 @@ module tky_lq_sva #(
       rec_lq_idx, 1
   )] |-> state_reg[slot_idx(
       rec_lq_idx, 1
+  )] == ST_WAIT);
+
+  // Keep a recorded entry waiting for its E1 check
+  a_rec0_check_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rec_valid_reg[0] && !kill_vec[slot_idx(
+      rec_lq_idx_reg, 0
+  )] |-> state_reg[slot_idx(
+      rec_lq_idx_reg, 0
+  )] == ST_WAIT);
+  a_rec1_check_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rec_valid_reg[1] && !kill_vec[slot_idx(
+      rec_lq_idx_reg, 1
+  )] |-> state_reg[slot_idx(
+      rec_lq_idx_reg, 1
   )] == ST_WAIT);
 
   // Writebacks belong to loads in flight
@@ -220,6 +236,8 @@ bind tky_lq tky_lq_sva #(
     .disp_ld_lq_idx (disp_ld_lq_idx),
     .rec_valid      (rec_valid),
     .rec_lq_idx     (rec_lq_idx),
+    .rec_valid_reg  (rec_valid_reg),
+    .rec_lq_idx_reg (rec_lq_idx_reg),
     .wb_valid_reg   (wb_valid_reg),
     .wb_lq_idx_reg  (wb_lq_idx_reg),
     .wb_park_reg    (wb_park_reg),

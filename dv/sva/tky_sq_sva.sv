@@ -17,6 +17,7 @@ module tky_sq_sva #(
     input wire [                               N*N-1:0] age_reg,
     input wire [                                 N-1:0] flush_hit,
     input wire [                                 N-1:0] post_copy_release,
+    input wire [                                 N-1:0] fault_release,
     input wire [                                 N-1:0] complete_hot,
     input wire [                `TKY_MAX_THREADS*N-1:0] stage_load_hot,
     input wire [                                 N-1:0] staged_reg,
@@ -97,6 +98,14 @@ module tky_sq_sva #(
   ) <= `TKY_CMT_STORE_MAX) && ({3'b000, sq_cmt_count_t1} == count_cmt(
       valid_reg, cmt_reg, tid_reg, 1'b1
   )));
+
+  // Free at most one committed entry per thread and source in a cycle, which the count relies on
+  a_release_one_t0 :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $onehot0(post_copy_release & cmt_reg & ~tid_reg) && $onehot0(fault_release & ~tid_reg));
+  a_release_one_t1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $onehot0(post_copy_release & cmt_reg & tid_reg) && $onehot0(fault_release & tid_reg));
 
   // Flush never removes a committed entry
   a_flush_uncommitted :
@@ -209,6 +218,7 @@ bind tky_sq tky_sq_sva #(
     .age_reg          (age_reg),
     .flush_hit        (flush_hit),
     .post_copy_release(post_copy_release),
+    .fault_release(fault_release),
     .complete_hot     (complete_hot),
     .stage_load_hot   (stage_load_hot),
     .staged_reg       (staged_reg),

@@ -896,7 +896,8 @@ class CoreModel:
         for pipe in range(2):
             if (wk_valid >> pipe) & 1:
                 self.wakeups[pipe][now] = (bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W))
-                self._note_entry(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
+                if not self._held_in_e1(pipe):
+                    self._note_entry(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
                 self._note_launch(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
             if (can_valid >> pipe) & 1:
                 self.stats["cancels"] += 1
@@ -911,6 +912,11 @@ class CoreModel:
                     self.env.error(f"pipe {pipe} wakeup of thread {woken[0]} ROB {woken[1]} at cycle "
                                    f"{now - 3} had neither cancel nor result")
             self.cancels[pipe].discard(now - 3)
+
+    def _held_in_e1(self, pipe):
+        """A load that the LQ parks in E1 on its issue rule still wakes and then cancels. It read nothing,
+        so it does not count as entering a pipe for the speculation figures."""
+        return int(self.dut.g_ld_pipe[pipe].u_ld_pipe.e1_hold.value) == 1
 
     def _take_result(self, pipe, now, woken):
         dut = self.dut
