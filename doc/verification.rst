@@ -226,7 +226,13 @@ without wrong predicted data all fail the run. A result with
 For every committed load the core model records whether an older store of
 its thread in flight overlapped it, whether it met an older store address
 that was not yet in the SQ (two cycles after the store-address port took
-it), and whether it entered a pipe before that address was known. The
+it), and whether it entered a pipe before that address was known. A load
+that the LQ parks in E1 on its issue rule wakes and cancels without reading
+anything, so the core model reads the pipe's hold flag (``e1_hold``) and
+does not count that wakeup as an entry. The core model drives the issue
+fields (``s_ldis_tid``, ``s_ldis_rob``, ``s_ldis_size``, ``s_ldis_signed``)
+from the dispatch of the load, and a checker compares them with what was
+dispatched into the LQ index. The
 early-issue share is the share of loads without a true older alias that
 met an unknown older store address and still entered a pipe first.
 

@@ -131,20 +131,26 @@ DESIGN=<unit>`:
 
 | Unit | Cells | Flops | Register-to-register slack at 400 MHz |
 |---|---|---|---|
-| `tky_pipe_arb` | 5,585 | 34 | +1,389 ps |
-| `tky_ld_pipe` | 4,284 | 1,876 | +1,838 ps |
+| `tky_pipe_arb` | 6,406 | 34 | +1,418 ps |
+| `tky_ld_pipe` | 4,705 | 1,952 | +1,851 ps |
+| `tky_st_pipe` | 3,117 | 518 | +1,638 ps |
+| `tky_st_pipe` (area mapping) | 3,576 | 518 | +1,651 ps |
 | `tky_sq` | 114,790 | 16,046 | +374 ps |
 | `tky_csb` | 71,875 | 7,724 | +1,560 ps |
 | `tky_dtlb` | 41,692 | 4,758 | +1,489 ps |
 | `tky_alloc` | 6,142 | 435 | +1,369 ps |
 | `tky_lq` (area mapping) | 110,092 | 11,428 | +1,522 ps |
 | `tky_lq_exec` | 67,468 | 9,856 | +1,846 ps |
-| `tky_lq_viol` | 32,269 | 204 | no path inside the unit |
-| `tky_rpl` | 1,211 | 22 | +1,772 ps |
+| `tky_lq_viol` | 32,436 | 206 | +1,860 ps |
+| `tky_rpl` | 1,418 | 30 | +1,833 ps |
 
-The last three rows were measured on the RTL of commit 14e5ec7. Alone,
-`tky_lq_viol` has registers only at its S3 boundary, so its search paths
-start or end at ports there.
+The rows of `tky_pipe_arb`, `tky_ld_pipe`, `tky_st_pipe`, `tky_sq`,
+`tky_lq_viol` and `tky_rpl` were measured on the RTL of commit df16f19 with
+the SDC of that commit (40% input and output delays), the area-mapped rows
+with `make synth DESIGN=<unit> ABC_AREA=1`. `tky_lq` and `tky_lq_exec` were
+measured on the RTL of commit 14e5ec7. Alone, `tky_lq_viol` has registers
+at its S3 boundary and on the E3 retry, so its record search starts at
+ports.
 
 The whole block is synthesized hierarchically by `make synth`
 (`DESIGN=tky_lsu`), and the report adds a buffer tree to every net above 16
@@ -228,21 +234,34 @@ Targets and checks not met:
   get past depth 67 within its five-minute budget, so `make formal` fails.
   The allocator safety proof holds only at two LQ, nine SQ and two MSHR
   entries, and the SQ forwarding proof only at four entries.
-- The whole block misses its port budgets at 400 MHz before placement
+- The whole block missed its port budgets at 400 MHz before placement
   (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
-  into the cycle, the worst setup slack is -589 ps and the total -571,201
-  ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
-  through the LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the
-  data-array read address in E0. Carrying the fields that the arbiter reads
-  from the LQ on the issue port would take the LQ read off this path. The
-  flush input reaches the cancel output in the same cycle and misses its
-  output budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and
-  `m_ldwk_valid` misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
-  178 ps from the store's ROB index to the E2 retry (`srch_rob` to
-  `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
-  pulses (`rpl_evt`). In the whole block the first runs between registers
-  and meets 2,500 ps. The second has not been timed since the pulses were
-  connected to the event counters.
+  into the cycle, the worst setup slack was -589 ps and the total -571,201
+  ps, on a path from the issue port's LQ index (`s_ldis_lq_idx`) through the
+  LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the data-array
+  read address in E0. The issue ports now carry the load's thread, ROB
+  index, size and sign, and the LQ checks its issue rule in E1, so the LQ
+  read is off this path. The whole block has not been synthesized again. In
+  `tky_pipe_arb` alone (`make synth DESIGN=tky_pipe_arb`, commit df16f19,
+  40% port delays) the E0 paths from the issue ports to the read address
+  still run from input to output: -574 ps from `s_ldis_base` through the
+  low 12 bits of the AGU add and the pick to `rd_set`, and -313 ps from
+  `s_ldis_lq_idx` through the withdrawal of a launch of the same entry.
+  Whether the whole block meets the read address depends on the RAM macro's
+  pin timing, which only a whole-block run shows.
+- In `tky_ld_pipe` alone (commit df16f19) no input reaches `m_ldwk_valid`,
+  and no flush input reaches `m_ldcan_valid`. The worst input-to-cancel path
+  starts at the high part handed over by pipe 1 (`peer_in_valid`, +184 ps
+  with 40% port delays). The E3 retry of `tky_lq_viol` is now a register,
+  so `srch_rob` no longer reaches an output. Alone, `tky_lq_viol` still
+  misses its port budgets by 85 ps (total -1,614 ps over 24 endpoints) from
+  the executed-load record (`exec_vec`) through the S3 oldest-violator pick
+  to `viol_cand_rob`. That path runs from the record flops of
+  `tky_lq_exec` through `tky_lq_viol` into the request register of
+  `tky_rpl`, so it crosses two unit boundaries. Registering the pick would
+  put the replay request a cycle after the store's earliest completion. The
+  event pulses of `tky_rpl` now come from registers, and its worst port path
+  is +927 ps.
 - With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
   register paths of the whole block miss 2,500 ps. The SQ's committed-store
   count per thread, from the CSB valid bits through the count into
