@@ -411,8 +411,7 @@ module tky_lq #(
 
       // Keep the issued address
       for (k = 0; k < 2; k = k + 1) begin
-        if (state_reg[i] == ST_WAIT && rec_valid[k] &&
-            rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+        if (state_reg[i] == ST_WAIT && rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
           va_next[i] = rec_va[k*`TKY_VA_W+:`TKY_VA_W];
       end
 
@@ -585,15 +584,15 @@ module tky_lq #(
   // Register the issue record for the check in E1
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_valid_reg <= 2'b00;
+      rec_valid_reg  <= 2'b00;
       rec_lq_idx_reg <= {(2 * IDX_W) {1'b0}};
-      rec_park_reg <= 2'b00;
-      rec_cause_reg <= {(2 * `TKY_PARK_W) {1'b0}};
+      rec_park_reg   <= 2'b00;
+      rec_cause_reg  <= {(2 * `TKY_PARK_W) {1'b0}};
     end else begin
-      rec_valid_reg <= rec_valid;
+      rec_valid_reg  <= rec_valid;
       rec_lq_idx_reg <= rec_lq_idx;
-      rec_park_reg <= rec_park;
-      rec_cause_reg <= rec_cause;
+      rec_park_reg   <= rec_park;
+      rec_cause_reg  <= rec_cause;
     end
   end
 

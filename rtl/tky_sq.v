@@ -604,7 +604,7 @@ module tky_sq #(
   // Each release source frees at most one committed entry of a thread per cycle: copies finish
   // one per cycle, completions are picked one at a time and an atomic fault releases the cycle
   // after its completion. The checker holds the count against the entries.
-  reg [N-1:0] commit_new     [0:1];
+  reg [N-1:0] commit_new     [                 0:1];
   reg [N-1:0] thread_entries;
   reg [  1:0] count_add;
   reg [  1:0] count_sub;

@@ -101,105 +101,105 @@ module tky_st_pipe #(
   localparam [`TKY_MAX_THREADS-1:0] THREAD_MASK = (THREADS > 1) ? 2'b11 : 2'b01;
 
   // S0
-  wire                        take_sta;
-  wire                        take_rpl;
-  wire                        pipe_free;
-  wire                        s0_valid;
-  wire [      `TKY_TID_W-1:0] s0_tid;
-  wire [      `TKY_ROB_W-1:0] s0_rob;
-  wire [   `TKY_SQ_IDX_W-1:0] s0_sq_idx;
-  wire [     `TKY_SIZE_W-1:0] s0_size;
-  wire [      `TKY_SOP_W-1:0] s0_op;
-  wire [       `TKY_VA_W-1:0] s0_base;
-  wire [   `TKY_OFFSET_W-1:0] s0_offset;
-  wire [  `TKY_PAGE_OFF_W:0] s0_low_sum;
-  wire [          PAGE_W-1:0] s0_page;
-  wire [          PAGE_W-1:0] s0_page_up;
-  wire [          PAGE_W-1:0] s0_page_down;
-  wire                        s0_carry;
-  wire                        s0_next_carry;
-  wire                        s0_negative;
-  reg  [          PAGE_W-1:0] s0_page_sel;
-  reg  [          PAGE_W-1:0] s0_next_page_sel;
-  wire [      WORD_OFF_W-1:0] s0_next_word;
-  reg  [ `TKY_WORD_BYTES-1:0] s0_size_mask;
+  wire                         take_sta;
+  wire                         take_rpl;
+  wire                         pipe_free;
+  wire                         s0_valid;
+  wire [       `TKY_TID_W-1:0] s0_tid;
+  wire [       `TKY_ROB_W-1:0] s0_rob;
+  wire [    `TKY_SQ_IDX_W-1:0] s0_sq_idx;
+  wire [      `TKY_SIZE_W-1:0] s0_size;
+  wire [       `TKY_SOP_W-1:0] s0_op;
+  wire [        `TKY_VA_W-1:0] s0_base;
+  wire [    `TKY_OFFSET_W-1:0] s0_offset;
+  wire [    `TKY_PAGE_OFF_W:0] s0_low_sum;
+  wire [           PAGE_W-1:0] s0_page;
+  wire [           PAGE_W-1:0] s0_page_up;
+  wire [           PAGE_W-1:0] s0_page_down;
+  wire                         s0_carry;
+  wire                         s0_next_carry;
+  wire                         s0_negative;
+  reg  [           PAGE_W-1:0] s0_page_sel;
+  reg  [           PAGE_W-1:0] s0_next_page_sel;
+  wire [       WORD_OFF_W-1:0] s0_next_word;
+  reg  [  `TKY_WORD_BYTES-1:0] s0_size_mask;
   wire [2*`TKY_WORD_BYTES-1:0] s0_span;
-  wire [`TKY_MAX_THREADS-1:0] flush_valid;
-  wire                        tlb_missed;
-  wire                        agu_split;
-  wire [ `TKY_WORD_BYTES-1:0] agu_low_mask;
-  wire [ `TKY_WORD_BYTES-1:0] agu_high_mask;
-  wire [       `TKY_VA_W-1:0] s0_va;
-  wire [       `TKY_VA_W-1:0] s0_next_va;
-  wire                        s0_atomic;
-  reg                         s0_misaligned;
-  wire                        s0_kill;
+  wire [ `TKY_MAX_THREADS-1:0] flush_valid;
+  wire                         tlb_missed;
+  wire                         agu_split;
+  wire [  `TKY_WORD_BYTES-1:0] agu_low_mask;
+  wire [  `TKY_WORD_BYTES-1:0] agu_high_mask;
+  wire [        `TKY_VA_W-1:0] s0_va;
+  wire [        `TKY_VA_W-1:0] s0_next_va;
+  wire                         s0_atomic;
+  reg                          s0_misaligned;
+  wire                         s0_kill;
 
   // S1
-  reg                         s1_valid_reg;
-  reg                         s1_high_reg;
-  reg  [      `TKY_TID_W-1:0] s1_tid_reg;
-  reg  [      `TKY_ROB_W-1:0] s1_rob_reg;
-  reg  [   `TKY_SQ_IDX_W-1:0] s1_sq_idx_reg;
-  reg  [       `TKY_VA_W-1:0] s1_va_reg;
-  reg  [       `TKY_VA_W-1:0] s1_look_va_reg;
-  reg  [       `TKY_VA_W-1:0] s1_next_va_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s1_mask0_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s1_mask1_reg;
-  reg                         s1_two_reg;
-  reg                         s1_misaligned_reg;
-  reg  [    `TKY_FAULT_W-1:0] s1_prefault_reg;
-  reg                         s1_prefault_high_reg;
-  reg  [      `TKY_PPN_W-1:0] s1_ppn0_reg;
-  reg                         s1_miss0_reg;
-  reg  [    `TKY_FAULT_W-1:0] s1_fault0_reg;
-  wire                        s1_kill;
-  wire                        s1_first_of_two;
-  wire                        s1_advance;
+  reg                          s1_valid_reg;
+  reg                          s1_high_reg;
+  reg  [       `TKY_TID_W-1:0] s1_tid_reg;
+  reg  [       `TKY_ROB_W-1:0] s1_rob_reg;
+  reg  [    `TKY_SQ_IDX_W-1:0] s1_sq_idx_reg;
+  reg  [        `TKY_VA_W-1:0] s1_va_reg;
+  reg  [        `TKY_VA_W-1:0] s1_look_va_reg;
+  reg  [        `TKY_VA_W-1:0] s1_next_va_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s1_mask0_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s1_mask1_reg;
+  reg                          s1_two_reg;
+  reg                          s1_misaligned_reg;
+  reg  [     `TKY_FAULT_W-1:0] s1_prefault_reg;
+  reg                          s1_prefault_high_reg;
+  reg  [       `TKY_PPN_W-1:0] s1_ppn0_reg;
+  reg                          s1_miss0_reg;
+  reg  [     `TKY_FAULT_W-1:0] s1_fault0_reg;
+  wire                         s1_kill;
+  wire                         s1_first_of_two;
+  wire                         s1_advance;
 
   // S1 part results
-  wire [      `TKY_PPN_W-1:0] part0_ppn;
-  wire                        part0_miss;
-  wire [    `TKY_FAULT_W-1:0] part0_fault;
-  wire                        part1_miss;
-  wire [    `TKY_FAULT_W-1:0] part1_fault;
-  reg  [    `TKY_FAULT_W-1:0] s1_fault;
-  reg  [       `TKY_VA_W-1:0] s1_fault_va;
-  reg                         s1_miss;
-  reg                         s1_miss_high;
+  wire [       `TKY_PPN_W-1:0] part0_ppn;
+  wire                         part0_miss;
+  wire [     `TKY_FAULT_W-1:0] part0_fault;
+  wire                         part1_miss;
+  wire [     `TKY_FAULT_W-1:0] part1_fault;
+  reg  [     `TKY_FAULT_W-1:0] s1_fault;
+  reg  [        `TKY_VA_W-1:0] s1_fault_va;
+  reg                          s1_miss;
+  reg                          s1_miss_high;
 
   // S2
-  reg                         s2_valid_reg;
-  reg  [      `TKY_TID_W-1:0] s2_tid_reg;
-  reg  [      `TKY_ROB_W-1:0] s2_rob_reg;
-  reg  [   `TKY_SQ_IDX_W-1:0] s2_sq_idx_reg;
-  reg  [       `TKY_VA_W-1:0] s2_va_reg;
-  reg  [      `TKY_PPN_W-1:0] s2_ppn0_reg;
-  reg  [      `TKY_PPN_W-1:0] s2_ppn1_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s2_mask0_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s2_mask1_reg;
-  reg                         s2_two_reg;
-  reg  [    `TKY_FAULT_W-1:0] s2_fault_reg;
-  reg                         s2_miss_reg;
-  reg                         s2_miss_high_reg;
-  reg  [      `TKY_VPN_W-1:0] s2_miss_vpn_reg;
-  reg  [      WORD_OFF_W-1:0] s2_word1_reg;
-  wire                        s2_kill;
+  reg                          s2_valid_reg;
+  reg  [       `TKY_TID_W-1:0] s2_tid_reg;
+  reg  [       `TKY_ROB_W-1:0] s2_rob_reg;
+  reg  [    `TKY_SQ_IDX_W-1:0] s2_sq_idx_reg;
+  reg  [        `TKY_VA_W-1:0] s2_va_reg;
+  reg  [       `TKY_PPN_W-1:0] s2_ppn0_reg;
+  reg  [       `TKY_PPN_W-1:0] s2_ppn1_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s2_mask0_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s2_mask1_reg;
+  reg                          s2_two_reg;
+  reg  [     `TKY_FAULT_W-1:0] s2_fault_reg;
+  reg                          s2_miss_reg;
+  reg                          s2_miss_high_reg;
+  reg  [       `TKY_VPN_W-1:0] s2_miss_vpn_reg;
+  reg  [       WORD_OFF_W-1:0] s2_word1_reg;
+  wire                         s2_kill;
 
   // S3
-  reg                         s3_valid_reg;
-  reg  [      `TKY_TID_W-1:0] s3_tid_reg;
-  reg  [      `TKY_ROB_W-1:0] s3_rob_reg;
-  reg  [   `TKY_SQ_IDX_W-1:0] s3_sq_idx_reg;
-  reg                         s3_seen_done_reg;
-  reg  [ `TKY_WALK_IDX_W-1:0] s3_seen_id_reg;
-  reg  [  `TKY_TLB_FLT_W-1:0] s3_seen_fault_reg;
-  reg                         s3_seen_free_reg;
-  wire                        s3_kill;
-  wire                        s3_done_now;
-  wire                        s3_done_before;
-  reg  [    `TKY_FAULT_W-1:0] s3_fault;
-  reg  [  `TKY_TLB_FLT_W-1:0] s3_walk_fault;
+  reg                          s3_valid_reg;
+  reg  [       `TKY_TID_W-1:0] s3_tid_reg;
+  reg  [       `TKY_ROB_W-1:0] s3_rob_reg;
+  reg  [    `TKY_SQ_IDX_W-1:0] s3_sq_idx_reg;
+  reg                          s3_seen_done_reg;
+  reg  [  `TKY_WALK_IDX_W-1:0] s3_seen_id_reg;
+  reg  [   `TKY_TLB_FLT_W-1:0] s3_seen_fault_reg;
+  reg                          s3_seen_free_reg;
+  wire                         s3_kill;
+  wire                         s3_done_now;
+  wire                         s3_done_before;
+  reg  [     `TKY_FAULT_W-1:0] s3_fault;
+  reg  [   `TKY_TLB_FLT_W-1:0] s3_walk_fault;
 
   // Flush match per stage
   function automatic flushed;
@@ -249,7 +249,9 @@ module tky_st_pipe #(
   assign s0_next_word = s0_low_sum[`TKY_PAGE_OFF_W-1:LOW_W] + 1'b1;
 
   always @(*) begin
-    case ({s0_carry, s0_negative})
+    case ({
+      s0_carry, s0_negative
+    })
       2'b10:   s0_page_sel = s0_page_up;
       2'b01:   s0_page_sel = s0_page_down;
       default: s0_page_sel = s0_page;
