@@ -263,13 +263,19 @@ Targets and checks not met:
   event pulses of `tky_rpl` now come from registers, and its worst port path
   is +927 ps.
 - With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
-  register paths of the whole block miss 2,500 ps. The SQ's committed-store
-  count per thread, from the CSB valid bits through the count into
-  `sq_cmt_count_t0`, misses by 759 ps, and the store pipe's 64-bit address
-  add into the S1 VA register by 460 ps. With speed mapping on commit
-  14e5ec7 the same paths meet with +242 ps and +222 ps, which are their best
-  figures. With the port budgets, 4,007 endpoints of the area-mapped block
-  miss, the worst by 1,498 ps from `s_flush_rob` into the same count.
+  register paths of the whole block missed 2,500 ps. The SQ's
+  committed-store count per thread, from the CSB valid bits through the
+  count into `sq_cmt_count_t0`, missed by 759 ps, and the store pipe's
+  64-bit address add into the S1 VA register by 460 ps. With the port
+  budgets, 4,007 endpoints of the area-mapped block missed, the worst by
+  1,498 ps from `s_flush_rob` into the same count. The count is now a
+  register stepped by the commits and releases of the cycle, and the store
+  AGU adds only the low 12 bits and selects the page among its two
+  neighbours. The whole block has not been synthesized again. In
+  `tky_st_pipe` alone with area mapping (commit df16f19, 40% port delays)
+  the worst path into the S1 VA registers starts at the replay select and
+  meets with +793 ps. The area-mapped figures of `tky_sq` alone are not
+  measured yet.
 - Every register-to-register path of the whole block meets 2,500 ps only
   with speed mapping and before placement, without wire delay. No unit has
   been placed and routed: a layout of `tky_l1_data` stopped at power-grid
