@@ -276,6 +276,12 @@ Targets and checks not met:
   the worst path into the S1 VA registers starts at the replay select and
   meets with +793 ps. The area-mapped figures of `tky_sq` alone are not
   measured yet.
+- On the RTL of commit df16f19 two tests of the default build fail that
+  passed before (`make test`, `dv/top`): `lap_stride_steady` (3 launches on
+  a predicted address against 12, none completing for thread 0) and
+  `lrsc_loop_vs_miss_stream` (the oldest load of the missing thread gets no
+  result after cycle 1,004 and no op retires for 3,000 cycles). The cause of
+  the second has not been found. Every test of the small build passes.
 - Every register-to-register path of the whole block meets 2,500 ps only
   with speed mapping and before placement, without wire delay. No unit has
   been placed and routed: a layout of `tky_l1_data` stopped at power-grid
