@@ -144,11 +144,13 @@ DESIGN=<unit>`:
 | `tky_lq_viol` | 32,436 | 206 | +1,860 ps |
 | `tky_rpl` | 1,418 | 30 | +1,833 ps |
 
-The rows of `tky_pipe_arb`, `tky_ld_pipe`, `tky_st_pipe`, `tky_sq`,
-`tky_lq_viol` and `tky_rpl` were measured on the RTL of commit df16f19 with
-the SDC of that commit (40% input and output delays), the area-mapped rows
-with `make synth DESIGN=<unit> ABC_AREA=1`. `tky_lq` and `tky_lq_exec` were
-measured on the RTL of commit 14e5ec7. Alone, `tky_lq_viol` has registers
+The rows of `tky_pipe_arb`, `tky_ld_pipe`, `tky_st_pipe`, `tky_lq_viol`
+and `tky_rpl` were measured on the RTL of commit df16f19 with the SDC of
+that commit (40% input and output delays), the area-mapped row with `make
+synth DESIGN=<unit> ABC_AREA=1`. `tky_sq`, `tky_lq` and `tky_lq_exec` were
+measured on earlier RTL (`tky_lq` and `tky_lq_exec` on commit 14e5ec7), and
+`tky_sq` has not been synthesized since its committed count and completion
+pick changed. Alone, `tky_lq_viol` has registers
 at its S3 boundary and on the E3 retry, so its record search starts at
 ports.
 
