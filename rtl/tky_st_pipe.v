@@ -96,100 +96,110 @@ module tky_st_pipe #(
 
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
   localparam LOW_W = 3;
+  localparam PAGE_W = `TKY_VA_W - `TKY_PAGE_OFF_W;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 8'h80;
   localparam [`TKY_MAX_THREADS-1:0] THREAD_MASK = (THREADS > 1) ? 2'b11 : 2'b01;
 
   // S0
-  wire                        take_sta;
-  wire                        take_rpl;
-  wire                        pipe_free;
-  wire                        s0_valid;
-  wire [      `TKY_TID_W-1:0] s0_tid;
-  wire [      `TKY_ROB_W-1:0] s0_rob;
-  wire [   `TKY_SQ_IDX_W-1:0] s0_sq_idx;
-  wire [     `TKY_SIZE_W-1:0] s0_size;
-  wire [      `TKY_SOP_W-1:0] s0_op;
-  wire [       `TKY_VA_W-1:0] agu_va;
-  wire [       `TKY_VA_W-4:0] agu_next_word;
-  // The DTLB checks the Sv39 form of every part, so the AGU flag is left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                        agu_canonical_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`TKY_MAX_THREADS-1:0] flush_valid;
-  wire                        tlb_missed;
-  wire                        agu_split;
-  wire [ `TKY_WORD_BYTES-1:0] agu_low_mask;
-  wire [ `TKY_WORD_BYTES-1:0] agu_high_mask;
-  wire [       `TKY_VA_W-1:0] s0_va;
-  wire                        s0_atomic;
-  reg                         s0_misaligned;
-  wire                        s0_kill;
+  wire                         take_sta;
+  wire                         take_rpl;
+  wire                         pipe_free;
+  wire                         s0_valid;
+  wire [       `TKY_TID_W-1:0] s0_tid;
+  wire [       `TKY_ROB_W-1:0] s0_rob;
+  wire [    `TKY_SQ_IDX_W-1:0] s0_sq_idx;
+  wire [      `TKY_SIZE_W-1:0] s0_size;
+  wire [       `TKY_SOP_W-1:0] s0_op;
+  wire [        `TKY_VA_W-1:0] s0_base;
+  wire [    `TKY_OFFSET_W-1:0] s0_offset;
+  wire [    `TKY_PAGE_OFF_W:0] s0_low_sum;
+  wire [           PAGE_W-1:0] s0_page;
+  wire [           PAGE_W-1:0] s0_page_up;
+  wire [           PAGE_W-1:0] s0_page_down;
+  wire                         s0_carry;
+  wire                         s0_next_carry;
+  wire                         s0_negative;
+  reg  [           PAGE_W-1:0] s0_page_sel;
+  reg  [           PAGE_W-1:0] s0_next_page_sel;
+  wire [       WORD_OFF_W-1:0] s0_next_word;
+  reg  [  `TKY_WORD_BYTES-1:0] s0_size_mask;
+  wire [2*`TKY_WORD_BYTES-1:0] s0_span;
+  wire [ `TKY_MAX_THREADS-1:0] flush_valid;
+  wire                         tlb_missed;
+  wire                         agu_split;
+  wire [  `TKY_WORD_BYTES-1:0] agu_low_mask;
+  wire [  `TKY_WORD_BYTES-1:0] agu_high_mask;
+  wire [        `TKY_VA_W-1:0] s0_va;
+  wire [        `TKY_VA_W-1:0] s0_next_va;
+  wire                         s0_atomic;
+  reg                          s0_misaligned;
+  wire                         s0_kill;
 
   // S1
-  reg                         s1_valid_reg;
-  reg                         s1_high_reg;
-  reg  [      `TKY_TID_W-1:0] s1_tid_reg;
-  reg  [      `TKY_ROB_W-1:0] s1_rob_reg;
-  reg  [   `TKY_SQ_IDX_W-1:0] s1_sq_idx_reg;
-  reg  [       `TKY_VA_W-1:0] s1_va_reg;
-  reg  [       `TKY_VA_W-1:0] s1_look_va_reg;
-  reg  [       `TKY_VA_W-1:0] s1_next_va_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s1_mask0_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s1_mask1_reg;
-  reg                         s1_two_reg;
-  reg                         s1_misaligned_reg;
-  reg  [    `TKY_FAULT_W-1:0] s1_prefault_reg;
-  reg                         s1_prefault_high_reg;
-  reg  [      `TKY_PPN_W-1:0] s1_ppn0_reg;
-  reg                         s1_miss0_reg;
-  reg  [    `TKY_FAULT_W-1:0] s1_fault0_reg;
-  wire                        s1_kill;
-  wire                        s1_first_of_two;
-  wire                        s1_advance;
+  reg                          s1_valid_reg;
+  reg                          s1_high_reg;
+  reg  [       `TKY_TID_W-1:0] s1_tid_reg;
+  reg  [       `TKY_ROB_W-1:0] s1_rob_reg;
+  reg  [    `TKY_SQ_IDX_W-1:0] s1_sq_idx_reg;
+  reg  [        `TKY_VA_W-1:0] s1_va_reg;
+  reg  [        `TKY_VA_W-1:0] s1_look_va_reg;
+  reg  [        `TKY_VA_W-1:0] s1_next_va_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s1_mask0_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s1_mask1_reg;
+  reg                          s1_two_reg;
+  reg                          s1_misaligned_reg;
+  reg  [     `TKY_FAULT_W-1:0] s1_prefault_reg;
+  reg                          s1_prefault_high_reg;
+  reg  [       `TKY_PPN_W-1:0] s1_ppn0_reg;
+  reg                          s1_miss0_reg;
+  reg  [     `TKY_FAULT_W-1:0] s1_fault0_reg;
+  wire                         s1_kill;
+  wire                         s1_first_of_two;
+  wire                         s1_advance;
 
   // S1 part results
-  wire [      `TKY_PPN_W-1:0] part0_ppn;
-  wire                        part0_miss;
-  wire [    `TKY_FAULT_W-1:0] part0_fault;
-  wire                        part1_miss;
-  wire [    `TKY_FAULT_W-1:0] part1_fault;
-  reg  [    `TKY_FAULT_W-1:0] s1_fault;
-  reg  [       `TKY_VA_W-1:0] s1_fault_va;
-  reg                         s1_miss;
-  reg                         s1_miss_high;
+  wire [       `TKY_PPN_W-1:0] part0_ppn;
+  wire                         part0_miss;
+  wire [     `TKY_FAULT_W-1:0] part0_fault;
+  wire                         part1_miss;
+  wire [     `TKY_FAULT_W-1:0] part1_fault;
+  reg  [     `TKY_FAULT_W-1:0] s1_fault;
+  reg  [        `TKY_VA_W-1:0] s1_fault_va;
+  reg                          s1_miss;
+  reg                          s1_miss_high;
 
   // S2
-  reg                         s2_valid_reg;
-  reg  [      `TKY_TID_W-1:0] s2_tid_reg;
-  reg  [      `TKY_ROB_W-1:0] s2_rob_reg;
-  reg  [   `TKY_SQ_IDX_W-1:0] s2_sq_idx_reg;
-  reg  [       `TKY_VA_W-1:0] s2_va_reg;
-  reg  [      `TKY_PPN_W-1:0] s2_ppn0_reg;
-  reg  [      `TKY_PPN_W-1:0] s2_ppn1_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s2_mask0_reg;
-  reg  [ `TKY_WORD_BYTES-1:0] s2_mask1_reg;
-  reg                         s2_two_reg;
-  reg  [    `TKY_FAULT_W-1:0] s2_fault_reg;
-  reg                         s2_miss_reg;
-  reg                         s2_miss_high_reg;
-  reg  [      `TKY_VPN_W-1:0] s2_miss_vpn_reg;
-  reg  [      WORD_OFF_W-1:0] s2_word1_reg;
-  wire                        s2_kill;
+  reg                          s2_valid_reg;
+  reg  [       `TKY_TID_W-1:0] s2_tid_reg;
+  reg  [       `TKY_ROB_W-1:0] s2_rob_reg;
+  reg  [    `TKY_SQ_IDX_W-1:0] s2_sq_idx_reg;
+  reg  [        `TKY_VA_W-1:0] s2_va_reg;
+  reg  [       `TKY_PPN_W-1:0] s2_ppn0_reg;
+  reg  [       `TKY_PPN_W-1:0] s2_ppn1_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s2_mask0_reg;
+  reg  [  `TKY_WORD_BYTES-1:0] s2_mask1_reg;
+  reg                          s2_two_reg;
+  reg  [     `TKY_FAULT_W-1:0] s2_fault_reg;
+  reg                          s2_miss_reg;
+  reg                          s2_miss_high_reg;
+  reg  [       `TKY_VPN_W-1:0] s2_miss_vpn_reg;
+  reg  [       WORD_OFF_W-1:0] s2_word1_reg;
+  wire                         s2_kill;
 
   // S3
-  reg                         s3_valid_reg;
-  reg  [      `TKY_TID_W-1:0] s3_tid_reg;
-  reg  [      `TKY_ROB_W-1:0] s3_rob_reg;
-  reg  [   `TKY_SQ_IDX_W-1:0] s3_sq_idx_reg;
-  reg                         s3_seen_done_reg;
-  reg  [ `TKY_WALK_IDX_W-1:0] s3_seen_id_reg;
-  reg  [  `TKY_TLB_FLT_W-1:0] s3_seen_fault_reg;
-  reg                         s3_seen_free_reg;
-  wire                        s3_kill;
-  wire                        s3_done_now;
-  wire                        s3_done_before;
-  reg  [    `TKY_FAULT_W-1:0] s3_fault;
-  reg  [  `TKY_TLB_FLT_W-1:0] s3_walk_fault;
+  reg                          s3_valid_reg;
+  reg  [       `TKY_TID_W-1:0] s3_tid_reg;
+  reg  [       `TKY_ROB_W-1:0] s3_rob_reg;
+  reg  [    `TKY_SQ_IDX_W-1:0] s3_sq_idx_reg;
+  reg                          s3_seen_done_reg;
+  reg  [  `TKY_WALK_IDX_W-1:0] s3_seen_id_reg;
+  reg  [   `TKY_TLB_FLT_W-1:0] s3_seen_fault_reg;
+  reg                          s3_seen_free_reg;
+  wire                         s3_kill;
+  wire                         s3_done_now;
+  wire                         s3_done_before;
+  reg  [     `TKY_FAULT_W-1:0] s3_fault;
+  reg  [   `TKY_TLB_FLT_W-1:0] s3_walk_fault;
 
   // Flush match per stage
   function automatic flushed;
@@ -220,20 +230,60 @@ module tky_st_pipe #(
   assign s0_size = take_rpl ? rpl_size : look_size;
   assign s0_op = take_rpl ? rpl_op : look_op;
 
-  // S0: address generation; a replay carries its VA and reuses the AGU only for masks
-  tky_agu u_agu (
-      .base        (take_rpl ? rpl_va : s_sta_base),
-      .offset      (take_rpl ? {`TKY_OFFSET_W{1'b0}} : s_sta_offset),
-      .size        (s0_size),
-      .va          (agu_va),
-      .next_word   (agu_next_word),
-      .canonical_ok(agu_canonical_ok),
-      .split       (agu_split),
-      .low_mask    (agu_low_mask),
-      .high_mask   (agu_high_mask)
-  );
+  // S0: address generation; a replay carries its VA and adds nothing
+  assign s0_base = take_rpl ? rpl_va : s_sta_base;
+  assign s0_offset = take_rpl ? {`TKY_OFFSET_W{1'b0}} : s_sta_offset;
 
-  assign s0_va = agu_va;
+  // Add the offset to the page offset only, and step the page by the carry and the sign. The
+  // page and its two neighbours are formed beside the short add, so no 64-bit carry chain sits
+  // between the base and the S1 address.
+  assign s0_low_sum = {1'b0, s0_base[`TKY_PAGE_OFF_W-1:0]} + {1'b0, s0_offset};
+  assign s0_carry = s0_low_sum[`TKY_PAGE_OFF_W];
+  assign s0_negative = s0_offset[`TKY_OFFSET_W-1];
+  assign s0_page = s0_base[`TKY_VA_W-1:`TKY_PAGE_OFF_W];
+  assign s0_page_up = s0_page + 1'b1;
+  assign s0_page_down = s0_page - 1'b1;
+
+  // Select the page of the access and of its next word
+  assign s0_next_carry = &s0_low_sum[`TKY_PAGE_OFF_W-1:LOW_W];
+  assign s0_next_word = s0_low_sum[`TKY_PAGE_OFF_W-1:LOW_W] + 1'b1;
+
+  always @(*) begin
+    case ({
+      s0_carry, s0_negative
+    })
+      2'b10:   s0_page_sel = s0_page_up;
+      2'b01:   s0_page_sel = s0_page_down;
+      default: s0_page_sel = s0_page;
+    endcase
+  end
+
+  // A positive offset never carries twice, so the next word is at most one page up
+  always @(*) begin
+    if (!s0_negative) s0_next_page_sel = (s0_carry || s0_next_carry) ? s0_page_up : s0_page;
+    else if (s0_carry && s0_next_carry) s0_next_page_sel = s0_page_up;
+    else if (s0_carry || s0_next_carry) s0_next_page_sel = s0_page;
+    else s0_next_page_sel = s0_page_down;
+  end
+
+  assign s0_va = {s0_page_sel, s0_low_sum[`TKY_PAGE_OFF_W-1:0]};
+  assign s0_next_va = {s0_next_page_sel, s0_next_word, {LOW_W{1'b0}}};
+
+  // Place the bytes across two words
+  always @(*) begin
+    case (s0_size)
+      `TKY_SIZE_B:   s0_size_mask = 8'h01;
+      `TKY_SIZE_H:   s0_size_mask = 8'h03;
+      `TKY_SIZE_W32: s0_size_mask = 8'h0f;
+      default:       s0_size_mask = 8'hff;
+    endcase
+  end
+
+  assign s0_span = {{`TKY_WORD_BYTES{1'b0}}, s0_size_mask} << s0_va[LOW_W-1:0];
+  assign agu_low_mask = s0_span[`TKY_WORD_BYTES-1:0];
+  assign agu_high_mask = s0_span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+  assign agu_split = |agu_high_mask;
+
   assign s0_atomic = (s0_op == `TKY_SOP_AMO) || (s0_op == `TKY_SOP_LR) || (s0_op == `TKY_SOP_SC);
 
   always @(*) begin
@@ -329,7 +379,7 @@ module tky_st_pipe #(
     end else begin
       s1_va_reg <= s0_va;
       s1_look_va_reg <= s0_va;
-      s1_next_va_reg <= {agu_next_word, {LOW_W{1'b0}}};
+      s1_next_va_reg <= s0_next_va;
       s1_mask0_reg <= agu_low_mask;
       s1_mask1_reg <= agu_high_mask;
     end
