@@ -364,9 +364,9 @@ While the launch waits for its fill        The launch is withdrawn. The load run
                                            issued, takes a pipe slot and joins the
                                            launch's MSHR if it misses on that line.
 After a launch that was dropped            The load runs as issued.
-While the launch is in E0 to E3            The issue is recorded without a pipe slot.
-                                           The outcome waits for the launch, as in the
-                                           rows below.
+While the launch is in E0 to E3            The issue is recorded. It may take a pipe
+                                           slot, then wakes and cancels. The outcome
+                                           waits for the launch, as in the rows below.
 After the launch sent its data, address    ``m_ldvf_*`` reports the load complete. No
 matches                                    second access is made.
 After the launch sent its data, address    A replay request with cause address
