@@ -259,8 +259,10 @@ its thread in flight overlapped it, whether it met an older store address
 that was not yet in the SQ (two cycles after the store-address port took
 it), and whether it entered a pipe before that address was known. A load
 that the LQ parks in E1 on its issue rule wakes and cancels without reading
-anything, so the core model reads the pipe's hold flag (``e1_hold``) and
-does not count that wakeup as an entry. The core model drives the issue
+anything, and the ports do not tell that cancel from the others. The core
+model therefore counts a load as entering a pipe in the cycle of its first
+access that gives a result (four cycles before the result), for the
+speculation figures only. The core model drives the issue
 fields (``s_ldis_tid``, ``s_ldis_rob``, ``s_ldis_size``, ``s_ldis_signed``)
 from the dispatch of the load, and a checker compares them with what was
 dispatched into the LQ index. The

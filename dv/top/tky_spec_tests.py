@@ -809,12 +809,13 @@ def order_replays(env, ops):
 
 
 def early_loads(env, ops):
-    """Loads that entered a pipe before an older store address was known, out of all loads."""
+    """Loads whose first access with a result came before an older store address was known, out of all
+    loads."""
     loads = [op for op in ops if op.kind == "load"]
-    entered = [op for op in loads if env.core.events(op, "entry")]
+    entered = [op for op in loads if env.core.events(op, "access")]
     early = 0
     for op in entered:
-        entry = env.core.events(op, "entry")[0]
+        entry = env.core.events(op, "access")[0]
         older = [s for s in ops[:ops.index(op)] if s.kind == "store" and env.core.events(s, "sta")]
         if any(env.core.events(s, "sta")[0] + STORE_ADDR_KNOWN > entry for s in older):
             early += 1

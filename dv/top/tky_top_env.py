@@ -96,6 +96,7 @@ class Slot:
     offset: int = 0
     older_stores: list = None
     entry_cycle: int = None
+    access_cycle: int = None
     early: bool = False
     unknown_at_issue: bool = False
     launch_cycle: int = None
@@ -911,19 +912,33 @@ class CoreModel:
     def _older_address_unknown(self, slot, cycle):
         return any(s.sta_cycle is None or s.sta_cycle + STORE_ADDR_KNOWN > cycle for s in slot.older_stores)
 
-    def _note_entry(self, tid, rob, cycle):
-        """Record the first cycle a load entered a pipe, taken from its wakeup."""
+    def _inflight_load(self, tid, rob):
         if tid >= self.threads:
-            return
+            return None
         index = self._slot_index(tid, rob)
         if index is None:
-            return
+            return None
         slot = self.inflight[tid][index]
-        if slot.prog.kind != "load" or slot.entry_cycle is not None:
+        return slot if slot.prog.kind == "load" else None
+
+    def _note_entry(self, tid, rob, cycle):
+        """Record the first cycle a load entered a pipe, taken from its wakeup."""
+        slot = self._inflight_load(tid, rob)
+        if slot is None or slot.entry_cycle is not None:
             return
         slot.entry_cycle = cycle
-        slot.early = self._older_address_unknown(slot, cycle)
         self.note(slot.prog, "entry", cycle)
+
+    def _note_access(self, tid, rob, cycle):
+        """Record the first access of a load that gave a result, for the speculation figures. A load that the
+        LQ parks in E1 on its issue rule wakes and cancels without reading anything, and the ports do not tell
+        that cancel from the others, so only an access without a cancel counts."""
+        slot = self._inflight_load(tid, rob)
+        if slot is None or slot.access_cycle is not None:
+            return
+        slot.access_cycle = cycle
+        slot.early = self._older_address_unknown(slot, cycle)
+        self.note(slot.prog, "access", cycle)
 
     def _measure_speculation(self, slot):
         """Log a committed load: true alias with an older store in flight, whether it had to wait, and
@@ -964,8 +979,7 @@ class CoreModel:
         for pipe in range(2):
             if (wk_valid >> pipe) & 1:
                 self.wakeups[pipe][now] = (bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W))
-                if not self._held_in_e1(pipe):
-                    self._note_entry(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
+                self._note_entry(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
                 self._note_launch(bits(wk_tid, pipe, 1), bits(wk_rob, pipe, ROB_W), now - 1)
             if (can_valid >> pipe) & 1:
                 self.stats["cancels"] += 1
@@ -974,17 +988,14 @@ class CoreModel:
                 self.cancels[pipe].add(now - 2)
             woken = self.wakeups[pipe].pop(now - 3, None)
             if (res_valid >> pipe) & 1:
+                if woken is not None and now - 3 not in self.cancels[pipe]:
+                    self._note_access(woken[0], woken[1], now - 4)
                 self._take_result(pipe, now, woken)
             elif woken is not None and now - 3 not in self.cancels[pipe]:
                 if not self._recently_flushed(woken[0], woken[1], now - 3):
                     self.env.error(f"pipe {pipe} wakeup of thread {woken[0]} ROB {woken[1]} at cycle "
                                    f"{now - 3} had neither cancel nor result")
             self.cancels[pipe].discard(now - 3)
-
-    def _held_in_e1(self, pipe):
-        """A load that the LQ parks in E1 on its issue rule still wakes and then cancels. It read nothing,
-        so it does not count as entering a pipe for the speculation figures."""
-        return int(self.dut.g_ld_pipe[pipe].u_ld_pipe.e1_hold.value) == 1
 
     def _take_result(self, pipe, now, woken):
         dut = self.dut
