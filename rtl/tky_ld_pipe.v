@@ -179,10 +179,10 @@ module tky_ld_pipe (
     output wire                       wb_pred_sent,
 
     // Event pulses (E3)
-    output wire [`TKY_TID_W-1:0] evt_tid,
-    output wire                  evt_done,
-    output wire                  evt_miss,
-    output wire                  evt_fwd,
+    output reg [`TKY_TID_W-1:0] evt_tid,
+    output reg                  evt_done,
+    output reg                  evt_miss,
+    output reg                  evt_fwd,
 
     // Cancel (E3) and result (E3 + 1)
     output wire                     m_ldcan_valid,
@@ -704,11 +704,22 @@ module tky_ld_pipe (
   assign plru_set = e3_va_reg[SET_LSB+:`TKY_SET_W];
   assign plru_way = e3_way_index;
 
-  // Count completions, misses and forwards
-  assign evt_tid = e3_tid_reg;
-  assign evt_done = result_next & (final_fault == `TKY_FAULT_NONE) & ~e3_pred_reg;
-  assign evt_miss = e3_live & e3_miss_reg & ~e3_pred_reg & ~e3_hold_reg;
-  assign evt_fwd = result_next & (final_fault == `TKY_FAULT_NONE) & e3_fwd_reg & ~e3_pred_reg;
+  // Register completions, misses and forwards
+  // The events go out one cycle after E3 because the flush reaches them through e3_kill, and the
+  // counters are a unit boundary away.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evt_tid  <= {`TKY_TID_W{1'b0}};
+      evt_done <= 1'b0;
+      evt_miss <= 1'b0;
+      evt_fwd  <= 1'b0;
+    end else begin
+      evt_tid  <= e3_tid_reg;
+      evt_done <= result_next & (final_fault == `TKY_FAULT_NONE) & ~e3_pred_reg;
+      evt_miss <= e3_live & e3_miss_reg & ~e3_pred_reg & ~e3_hold_reg;
+      evt_fwd  <= result_next & (final_fault == `TKY_FAULT_NONE) & e3_fwd_reg & ~e3_pred_reg;
+    end
+  end
 
   // Register the result
   always @(posedge clk) begin
