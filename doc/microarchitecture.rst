@@ -312,6 +312,10 @@ E2     Tag compare with the PPN, forward checks, miss, walk or hit report
 E3     Way select, forward merge, align and extend, LQ writeback, cancel
 =====  ======================================================================
 
+The completion, miss and forward events of a load go to the counters from a
+register in the cycle after E3, with the result. The flush of E3 then stays
+inside the pipe and does not reach the counter adders in one cycle.
+
 Arbitration
 ~~~~~~~~~~~
 

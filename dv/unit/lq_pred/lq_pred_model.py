@@ -83,12 +83,13 @@ class LqPredModel:
         return [k if k is not None and self.launchable(k, inp) else None for k in self.offers]
 
     def look_verify(self, idx):
-        return self.e[idx].state in (FLIGHT, SENT)
+        """An issue recorded in the cycle before waits for its launch if it met one in FLIGHT or SENT."""
+        return self.e[idx].verify
 
     def comb(self, inp, look):
         out = Outputs()
         out.lch = self.offers_now(inp)
-        out.verify = [self.look_verify(idx) for idx in look]
+        out.verify = [self.look_verify(idx) if idx is not None else None for idx in look]
         for port, cmp in enumerate(self.cmp):
             if cmp is not None:
                 idx, va = cmp

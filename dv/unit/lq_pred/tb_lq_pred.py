@@ -62,6 +62,7 @@ class Bench:
         self.blocked = set()
         self.rob = [self.rng.randrange(256), self.rng.randrange(256)]
         self.cycle = 0
+        self.last_rec = []
         self.trace = {}
         self.model_offer_taken = [None, None]
         self.stats = dict(launches=0, relaunches=0, done=0, reruns=0, replays=0, mismatches=0, fills=0,
@@ -117,9 +118,11 @@ class Bench:
                 if rng.random() < self.mismatch_rate:
                     va ^= 8 << rng.randrange(20)
                 inp.rec.append((port, idx, va))
-        look = [0, 0]
-        for port, idx, _ in inp.rec:
+        # Look up the loads recorded in the cycle before, as the LQ does from its E1 record
+        look = [None, None]
+        for port, idx, _ in self.last_rec:
             look[port] = idx
+        self.last_rec = list(inp.rec)
 
         # Take offers that no issue of the same entry withdraws
         offers = m.offers_now(inp)
@@ -167,7 +170,8 @@ class Bench:
         d.blocked_vec.value = bits(inp.blocked)
         d.lq_release.value = bits(inp.release)
         d.lch_take.value = pack([int(t) for t in inp.take], 1)
-        d.look_lq_idx.value = pack(look, IDX_W)
+        d.look_lq_idx.value = pack([idx if idx is not None else self.rng.randrange(LQ_DEPTH) for idx in look],
+                                   IDX_W)
         rec_valid = [0, 0]
         rec_idx = [0, 0]
         rec_va = [0, 0]
@@ -207,7 +211,8 @@ class Bench:
                 assert field(int(d.lch_size.value), k, SIZE_W) == e.size, f"{tag}: offer {k} size"
         verify = int(d.look_verify.value)
         for k in range(2):
-            assert bool((verify >> k) & 1) == out.verify[k], f"{tag}: look_verify {k}, model {out.verify[k]}"
+            if out.verify[k] is not None:
+                assert bool((verify >> k) & 1) == out.verify[k], f"{tag}: look_verify {k}, model {out.verify[k]}"
         mis = int(d.mis_valid.value)
         for k in range(2):
             seen = field(int(d.mis_lq_idx.value), k, IDX_W) if (mis >> k) & 1 else None
@@ -258,8 +263,7 @@ class Bench:
         for _, idx, _ in inp.rec:
             if before[idx] == FILL:
                 s["withdrawn_fills"] += 1
-            if out.verify[[p for p, i, _ in inp.rec if i == idx][0]]:
-                s["verify_issues"] += 1
+        s["verify_issues"] += sum(1 for verify in out.verify if verify)
         s["done"] += len(out.done_vec)
         s["reruns"] += len(out.rerun_vec)
         s["replays"] += len(out.addr_cand)

@@ -356,8 +356,8 @@ Targets and checks not met:
 - No unit laid out by `make pnr` meets its port budgets (see Layout), because
   combinational paths still cross two unit boundaries, which DR-23 forbids.
   In `tky_rpl` the flush and candidate inputs reach the event pulses
-  (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reaches the
-  event outputs (`evt_fwd`), in `tky_pipe_arb` the issue operands pass
+  (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reached the
+  event outputs (`evt_fwd`, now registered and not laid out again), in `tky_pipe_arb` the issue operands pass
   through the AGU add into the L1 read set (`rd_set`), and in `tky_mdp_sq`
   the search index reaches the lookup mask (`look_mask`). Each needs a
   register at one of its boundaries. The register-to-register paths of
