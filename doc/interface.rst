@@ -1114,7 +1114,8 @@ names an operation which is already pending, or that loses to an older
 replay, is counted by ``RECLAIM_REQ`` only. ``LOAD_EARLY`` counts a load (a split load once) in
 the cycle after it enters a load pipe, from an issue port, a replay or a
 launch on a predicted address, when in that cycle an uncommitted store of
-its thread that is older than the load still has an unknown address.
+its thread that is older than the load still has an unknown address. An
+issued load that the LQ holds in E1 on its issue rule is not counted.
 
 Sharing between threads
 -----------------------

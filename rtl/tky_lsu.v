@@ -1610,16 +1610,34 @@ module tky_lsu #(
   reg [             1:0] early_valid_reg;
   reg [2*`TKY_TID_W-1:0] early_tid_reg;
   reg [2*`TKY_ROB_W-1:0] early_rob_reg;
+  reg [             1:0] early_issue_reg;
+  reg [             1:0] early_port_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       early_valid_reg <= 2'b00;
       early_tid_reg   <= {(2 * `TKY_TID_W) {1'b0}};
       early_rob_reg   <= {(2 * `TKY_ROB_W) {1'b0}};
+      early_issue_reg <= 2'b00;
+      early_port_reg  <= 2'b00;
     end else begin
       early_valid_reg <= sel_valid & ~sel_high;
       early_tid_reg   <= sel_tid;
       early_rob_reg   <= sel_rob;
+      early_issue_reg <= sel_issue;
+      early_port_reg  <= sel_port;
+    end
+  end
+
+  // Leave out issues that the LQ holds in E1, because they read nothing and enter again later
+  reg [1:0] early_held;
+
+  always @* begin : find_held_issues
+    integer p;
+
+    for (p = 0; p < 2; p = p + 1) begin
+      early_held[p] = early_issue_reg[p] &
+          (look_blocked[early_port_reg[p]] | look_verify[early_port_reg[p]]);
     end
   end
 
@@ -1640,7 +1658,7 @@ module tky_lsu #(
             (distance >= {1'b1, {(`TKY_ROB_W - 1) {1'b0}}}))
           early_load[p] = 1'b1;
       end
-      early_load[p] = early_load[p] && early_valid_reg[p];
+      early_load[p] = early_load[p] && early_valid_reg[p] && !early_held[p];
     end
   end
 
