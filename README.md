@@ -292,7 +292,9 @@ Targets and checks not met:
   entries. Most loads still held are in `histogram`, `linked_list` and
   `memmove_short` (40% to 69% early), whose loops alias the store of an
   earlier iteration in only some iterations, which a PC-indexed store set
-  cannot tell apart.
+  cannot tell apart. These figures were measured while the core model took
+  a load's first wakeup as its entry. It now takes the first access that
+  gives a result, and the trace set has not been run again.
 - The 64-cycle floor bound is composed from proved steps in `make formal`
   (62 cycles), not proved in one piece. The composition assumes that the
   thread holding the entries commits nothing and is flushed only by the
@@ -345,12 +347,13 @@ Targets and checks not met:
   the worst path into the S1 VA registers starts at the replay select and
   meets with +793 ps. The area-mapped figures of `tky_sq` alone are not
   measured yet.
-- On the RTL of commit df16f19 two tests of the default build fail that
-  passed before (`make test`, `dv/top`): `lap_stride_steady` (3 launches on
-  a predicted address against 12, none completing for thread 0) and
-  `lrsc_loop_vs_miss_stream` (the oldest load of the missing thread gets no
-  result after cycle 1,004 and no op retires for 3,000 cycles). The cause of
-  the second has not been found. Every test of the small build passes.
+- With the E1 issue check alone (commit df16f19, before the predicted-launch
+  changes were merged with it) `lap_stride_steady` and
+  `lrsc_loop_vs_miss_stream` failed on the default build. In the second the
+  oldest load of the missing thread got no result after cycle 1,004. Both
+  pass on the merged RTL, but the cause of the hang was not isolated, so it
+  may come back. A load parked behind a fence or atomic with cause STORES is
+  not the cause, because both causes wake on the same release of the block.
 - Every register-to-register path of the whole block meets 2,500 ps only
   with speed mapping and before placement, without wire delay.
 - No unit laid out by `make pnr` meets its port budgets (see Layout), because
