@@ -258,10 +258,6 @@ while its registers meet with +2,249 ps and hold is met.
 Expected failures of `make test`, each listed with its reason in
 `dv/top/test_top.py`:
 
-- `lap_fence_block` is an expected failure on the default build (it passes
-  on the small build) because no load is launched in it: its loads wait behind fences, SSBD and atomics until
-  the core issues them, so the case of a launch held by the block (DR-17)
-  is not reached.
 - `alias_traces` on both builds misses the early-issue target (below).
 
 Features not built:
