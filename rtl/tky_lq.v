@@ -143,6 +143,8 @@ module tky_lq #(
   reg [                       SQ_DEPTH-1:0] mask_next          [0:LQ_DEPTH-1];
   reg [                       LQ_DEPTH-1:0] blocked_reg;
   reg [                       LQ_DEPTH-1:0] blocked_next;
+  reg [                       LQ_DEPTH-1:0] fenced_reg;
+  reg [                       LQ_DEPTH-1:0] fenced_next;
 
   // Issue record stage
   reg [                                1:0] rec_valid_reg;
@@ -425,7 +427,7 @@ module tky_lq #(
             cause_next[i] = `TKY_PARK_VERIFY;
             state_next[i] = ST_VERIFY;
           end else if (blocked_reg[i]) begin
-            cause_next[i] = `TKY_PARK_STORES;
+            cause_next[i] = fenced_reg[i] ? `TKY_PARK_FENCE : `TKY_PARK_STORES;
             state_next[i] = ST_PARK;
           end else if (rec_park_reg[k]) begin
             cause_next[i] = rec_cause_reg[k*`TKY_PARK_W+:`TKY_PARK_W];
@@ -479,6 +481,7 @@ module tky_lq #(
         mask_next[i]  = {SQ_DEPTH{1'b0}};
       end
       blocked_next[i] = |mask_next[i];
+      fenced_next[i]  = |(mask_next[i] & sq_order_vec);
     end
   end
 
@@ -491,6 +494,7 @@ module tky_lq #(
       signed_reg <= {LQ_DEPTH{1'b0}};
       high_reg <= {LQ_DEPTH{1'b0}};
       blocked_reg <= {LQ_DEPTH{1'b0}};
+      fenced_reg <= {LQ_DEPTH{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         state_reg[i] <= ST_FREE;
         rob_reg[i]   <= {`TKY_ROB_W{1'b0}};
@@ -505,6 +509,7 @@ module tky_lq #(
       signed_reg <= signed_next;
       high_reg <= high_next;
       blocked_reg <= blocked_next;
+      fenced_reg <= fenced_next;
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         state_reg[i] <= state_next[i];
         rob_reg[i]   <= rob_next[i];
