@@ -147,8 +147,9 @@ the arbiter and E0 never read the LQ entry. The LQ registers each issue
 record and applies it in E1 (``rec_*_reg``). There it reads ``blocked_reg``
 and the launch state of ``tky_lq_pred`` (``look_verify``, read through the
 registered index ``look_lq_idx``) of the recorded entry. A blocked entry
-parks with cause STORES, and an entry whose launch is in flight or sent
-moves to VERIFY. ``look_blocked`` and ``look_verify`` also go to the pipes,
+parks with cause FENCE when a fence or atomic is among its mask bits
+(``fenced_reg``) and with cause STORES otherwise. Both wake when the mask
+empties. An entry whose launch is in flight or sent moves to VERIFY. ``look_blocked`` and ``look_verify`` also go to the pipes,
 which cancel such a load in E3 and write nothing back for it.
 
 The prediction comes from ``tky_mdp``, two cycles after the dispatch.
@@ -339,8 +340,7 @@ ARB        No pipe was left for it
 =========  ===================================================================
 
 The E1 check of the LQ (see `Issue rule`_) overrides either cause, and parks
-a picked load too, with STORES when an older store of the thread has an
-unknown address and VERIFY when the load's launch on a predicted address
+a picked load too, with FENCE or STORES while its mask blocks it and VERIFY when the load's launch on a predicted address
 decides the outcome. A picked load parked this way uses its pipe slot, wakes
 in E1 and cancels in E3.
 
@@ -528,8 +528,8 @@ its writeback, and goes back to ARMED on a fill without error.
 Entries found by the load-load ordering search while in FLIGHT or SENT are
 marked stale. A stale entry never completes. It resolves like a mismatch.
 
-When you issue a load whose launch is in FLIGHT or SENT, the arbiter records
-it in ``tky_lq`` with cause VERIFY and the entry waits in its VERIFY state.
+When you issue a load whose launch is in FLIGHT or SENT, ``tky_lq`` finds it
+in E1 through ``look_verify`` and the entry waits in its VERIFY state.
 The issued address is compared with the prediction one cycle later. Up to
 two waiting entries resolve per cycle: a match completes the entry and
 drives ``m_ldvf_*``, a mismatch or a stale entry with data sent raises the
