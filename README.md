@@ -115,7 +115,7 @@ build unless the row says otherwise.
 | Victim load throughput beside an adversary, share of its solo figure, with both predictors and reclaim, reset partition | at least 40% | 44% (0.870 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | The same with the adversary's LQ cap at 56 | at least 40% | 44% (0.860 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput_capped`) |
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.8% (thread 0) and 0.8% (thread 1) of 480 loads each | `make test` (`dv/top`, `lap_stride_steady`) |
+| Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.6% (thread 0) and 0.6% (thread 1) of 480 loads each; 30.4% on the small build | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 76.0% of 14,617 loads (missed, see known issues); 76.7% of 15,121 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.37; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
@@ -392,8 +392,10 @@ Weaknesses found:
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
-  loads per cycle leaves few such slots: 8 of 960 stride-stream loads in
-  `lap_stride_steady` on the default build.
+  loads per cycle leaves few such slots: 6 of 960 stride-stream loads in
+  `lap_stride_steady` on the default build. An issue that the LQ holds in
+  E1 (blocked, or waiting for its launch) still takes the slot it was given
+  in E0, because the arbiter no longer reads the LQ entry at issue.
 - A launch that misses the DTLB is dropped for good, without a walk, so
   launches that run far ahead of their issue after an SFENCE.VMA gain
   nothing. A launch that misses the L1 waits for its fill, but an issue that
