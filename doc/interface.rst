@@ -120,7 +120,17 @@ Signal                   Dir    Width     Meaning
 ``s_ldis_lq_idx``        in     2 x 6     LQ index of the load
 ``s_ldis_base``          in     2 x 64    Base register value
 ``s_ldis_offset``        in     2 x 12    Signed immediate offset
+``s_ldis_tid``           in     2 x 1     Thread of the load
+``s_ldis_rob``           in     2 x 8     ROB index of the load
+``s_ldis_size``          in     2 x 2     Size code of the load
+``s_ldis_signed``        in     2         Sign-extend the loaded value
 =======================  =====  ========  ==========================================
+
+You must drive ``s_ldis_tid``, ``s_ldis_rob``, ``s_ldis_size`` and
+``s_ldis_signed`` with exactly the values you dispatched for the load at
+``s_ldis_lq_idx``. The block does not read them back from its load queue
+before the load enters a pipe, so a mismatch is not detected and gives wrong
+results.
 
 Each load is issued exactly once. A load that cannot enter a load pipe at
 once, because an older store address of its thread is unknown, because it
@@ -173,7 +183,9 @@ Signal                      Dir    Width     Meaning
 
 A wakeup in cycle t+1 is followed by exactly one of a cancel in t+3 or a
 result in t+4 on the same pipe. A cancelled load comes back later as a
-replay, with a new wakeup. An L1 hit and a load forwarded in full from one
+replay, with a new wakeup. A load issued while it still has to wait (for older
+store addresses, or for the check of its launch on a predicted address) may
+enter a pipe, wake in t+1 and cancel in t+3. An L1 hit and a load forwarded in full from one
 older store both give the result in t+4, which is a load-to-use of four
 cycles.
 
@@ -355,9 +367,9 @@ While the launch waits for its fill        The launch is withdrawn. The load run
                                            issued, takes a pipe slot and joins the
                                            launch's MSHR if it misses on that line.
 After a launch that was dropped            The load runs as issued.
-While the launch is in E0 to E3            The issue is recorded without a pipe slot.
-                                           The outcome waits for the launch, as in the
-                                           rows below.
+While the launch is in E0 to E3            The issue is recorded. It may take a pipe
+                                           slot, then wakes and cancels. The outcome
+                                           waits for the launch, as in the rows below.
 After the launch sent its data, address    ``m_ldvf_*`` reports the load complete. No
 matches                                    second access is made.
 After the launch sent its data, address    A replay request with cause address
@@ -554,6 +566,10 @@ A flush removes, in the cycle it is presented, every uncommitted load and
 store of the thread whose ROB index is equal to or younger than
 ``s_flush_rob``, including operations in the pipes. No result, wakeup, cancel
 or completion is reported for a removed operation from the next cycle on.
+Wakeups and cancels do not look at the flush of their own cycle: a load
+removed in cycle f can still show its wakeup or its cancel in cycle f, and a
+load removed in cycle t+3 gives no result in t+4, and its cancel in t+3 is
+shown only if the load would have cancelled without the flush.
 Committed stores are never removed. A flush also withdraws offers: on the
 load-issue, store-address and store-data ports you may drop ``valid`` in the
 cycle after a flush that removed the offered operation, even if the offer
@@ -1106,7 +1122,8 @@ names an operation which is already pending, or that loses to an older
 replay, is counted by ``RECLAIM_REQ`` only. ``LOAD_EARLY`` counts a load (a split load once) in
 the cycle after it enters a load pipe, from an issue port, a replay or a
 launch on a predicted address, when in that cycle an uncommitted store of
-its thread that is older than the load still has an unknown address.
+its thread that is older than the load still has an unknown address. An
+issued load that the LQ holds in E1 on its issue rule is not counted.
 
 Sharing between threads
 -----------------------

@@ -97,6 +97,7 @@ class Slot:
     offset: int = 0
     older_stores: list = None
     entry_cycle: int = None
+    access_cycle: int = None
     early: bool = False
     unknown_at_issue: bool = False
     launch_cycle: int = None
@@ -704,6 +705,10 @@ class CoreModel:
         dut.s_ldis_lq_idx.value = pack([s.lq_idx if s else 0 for s in chosen], LQ_IDX_W)
         dut.s_ldis_base.value = pack([s.base if s else 0 for s in chosen], XLEN)
         dut.s_ldis_offset.value = pack([s.offset if s else 0 for s in chosen], 12)
+        dut.s_ldis_tid.value = pack([s.tid if s else 0 for s in chosen], 1)
+        dut.s_ldis_rob.value = pack([s.rob if s else 0 for s in chosen], ROB_W)
+        dut.s_ldis_size.value = pack([SIZE_CODE[s.prog.size] if s else 0 for s in chosen], 2)
+        dut.s_ldis_signed.value = pack([int(s.prog.signed) if s else 0 for s in chosen], 1)
 
     def _drive_store_ports(self, now, flushed):
         """Offer one store address and one store data; an offer not taken is held until it is."""
@@ -908,19 +913,33 @@ class CoreModel:
     def _older_address_unknown(self, slot, cycle):
         return any(s.sta_cycle is None or s.sta_cycle + STORE_ADDR_KNOWN > cycle for s in slot.older_stores)
 
-    def _note_entry(self, tid, rob, cycle):
-        """Record the first cycle a load entered a pipe, taken from its wakeup."""
+    def _inflight_load(self, tid, rob):
         if tid >= self.threads:
-            return
+            return None
         index = self._slot_index(tid, rob)
         if index is None:
-            return
+            return None
         slot = self.inflight[tid][index]
-        if slot.prog.kind != "load" or slot.entry_cycle is not None:
+        return slot if slot.prog.kind == "load" else None
+
+    def _note_entry(self, tid, rob, cycle):
+        """Record the first cycle a load entered a pipe, taken from its wakeup."""
+        slot = self._inflight_load(tid, rob)
+        if slot is None or slot.entry_cycle is not None:
             return
         slot.entry_cycle = cycle
-        slot.early = self._older_address_unknown(slot, cycle)
         self.note(slot.prog, "entry", cycle)
+
+    def _note_access(self, tid, rob, cycle):
+        """Record the first access of a load that gave a result, for the speculation figures. A load that the
+        LQ parks in E1 on its issue rule wakes and cancels without reading anything, and the ports do not tell
+        that cancel from the others, so only an access without a cancel counts."""
+        slot = self._inflight_load(tid, rob)
+        if slot is None or slot.access_cycle is not None:
+            return
+        slot.access_cycle = cycle
+        slot.early = self._older_address_unknown(slot, cycle)
+        self.note(slot.prog, "access", cycle)
 
     def _measure_speculation(self, slot):
         """Log a committed load: true alias with an older store in flight, whether it had to wait, and
@@ -970,6 +989,8 @@ class CoreModel:
                 self.cancels[pipe].add(now - 2)
             woken = self.wakeups[pipe].pop(now - 3, None)
             if (res_valid >> pipe) & 1:
+                if woken is not None and now - 3 not in self.cancels[pipe]:
+                    self._note_access(woken[0], woken[1], now - 4)
                 self._take_result(pipe, now, woken)
             elif woken is not None and now - 3 not in self.cancels[pipe]:
                 if not self._recently_flushed(woken[0], woken[1], now - 3):
@@ -1152,7 +1173,8 @@ class TopEnv:
         for name in ("s_disp_ld_valid", "s_disp_ld_tid", "s_disp_ld_rob", "s_disp_ld_pc", "s_disp_ld_size",
                      "s_disp_ld_signed", "s_disp_st_valid", "s_disp_st_tid", "s_disp_st_rob", "s_disp_st_pc",
                      "s_disp_st_size", "s_disp_st_op", "s_disp_st_amo", "s_disp_st_aqrl", "s_ldis_valid",
-                     "s_ldis_lq_idx", "s_ldis_base", "s_ldis_offset", "s_sta_valid", "s_sta_sq_idx",
+                     "s_ldis_lq_idx", "s_ldis_base", "s_ldis_offset", "s_ldis_tid", "s_ldis_rob",
+                     "s_ldis_size", "s_ldis_signed", "s_sta_valid", "s_sta_sq_idx",
                      "s_sta_base", "s_sta_offset", "s_std_valid", "s_std_sq_idx", "s_std_data",
                      "s_ldcmt_valid", "s_ldcmt_lq_idx", "s_stcmt_valid", "s_stcmt_sq_idx", "s_flush_valid",
                      "s_flush_rob", "s_sfence_valid", "s_sfence_tid", "s_sfence_va_valid", "s_sfence_va",

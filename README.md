@@ -116,7 +116,7 @@ build unless the row says otherwise.
 | Victim load throughput beside an adversary, share of its solo figure, with both predictors and reclaim, reset partition | at least 40% | 44% (0.870 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput`) |
 | The same with the adversary's LQ cap at 56 | at least 40% | 44% (0.860 of 1.976 loads per cycle) | `make test` (`dv/top`, `victim_throughput_capped`) |
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
-| Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.8% (thread 0) and 0.8% (thread 1) of 480 loads each | `make test` (`dv/top`, `lap_stride_steady`) |
+| Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.6% (thread 0) and 0.6% (thread 1) of 480 loads each; 30.4% on the small build | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
 | Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 76.0% of 14,617 loads (missed, see known issues); 76.7% of 15,121 on the small build | `make test` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.37; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
@@ -143,20 +143,28 @@ DESIGN=<unit>`:
 
 | Unit | Cells | Flops | Register-to-register slack at 400 MHz |
 |---|---|---|---|
-| `tky_pipe_arb` | 5,585 | 34 | +1,389 ps |
-| `tky_ld_pipe` | 4,284 | 1,876 | +1,838 ps |
+| `tky_pipe_arb` | 6,406 | 34 | +1,418 ps |
+| `tky_ld_pipe` | 4,705 | 1,952 | +1,851 ps |
+| `tky_st_pipe` | 3,117 | 518 | +1,638 ps |
+| `tky_st_pipe` (area mapping) | 3,576 | 518 | +1,651 ps |
 | `tky_sq` | 114,790 | 16,046 | +374 ps |
 | `tky_csb` | 71,875 | 7,724 | +1,560 ps |
 | `tky_dtlb` | 41,692 | 4,758 | +1,489 ps |
 | `tky_alloc` | 6,142 | 435 | +1,369 ps |
 | `tky_lq` (area mapping) | 110,092 | 11,428 | +1,522 ps |
 | `tky_lq_exec` | 67,468 | 9,856 | +1,846 ps |
-| `tky_lq_viol` | 32,269 | 204 | no path inside the unit |
-| `tky_rpl` | 1,211 | 22 | +1,772 ps |
+| `tky_lq_viol` | 32,436 | 206 | +1,860 ps |
+| `tky_rpl` | 1,418 | 30 | +1,833 ps |
 
-The last three rows were measured on the RTL of commit 14e5ec7. Alone,
-`tky_lq_viol` has registers only at its S3 boundary, so its search paths
-start or end at ports there.
+The rows of `tky_pipe_arb`, `tky_ld_pipe`, `tky_st_pipe`, `tky_lq_viol`
+and `tky_rpl` were measured on the RTL of commit df16f19 with the SDC of
+that commit (40% input and output delays), the area-mapped row with `make
+synth DESIGN=<unit> ABC_AREA=1`. `tky_sq`, `tky_lq` and `tky_lq_exec` were
+measured on earlier RTL (`tky_lq` and `tky_lq_exec` on commit 14e5ec7), and
+`tky_sq` has not been synthesized since its committed count and completion
+pick changed. Alone, `tky_lq_viol` has registers
+at its S3 boundary and on the E3 retry, so its record search starts at
+ports.
 
 The whole block is synthesized hierarchically by `make synth`
 (`DESIGN=tky_lsu`), and the report adds a buffer tree to every net above 16
@@ -255,10 +263,6 @@ while its registers meet with +2,249 ps and hold is met.
 Expected failures of `make test`, each listed with its reason in
 `dv/top/test_top.py`:
 
-- `lap_fence_block` is an expected failure on the default build (it passes
-  on the small build) because no load is launched in it: its loads wait behind fences, SSBD and atomics until
-  the core issues them, so the case of a launch held by the block (DR-17)
-  is not reached.
 - `alias_traces` on both builds misses the early-issue target (below).
 
 Features not built:
@@ -313,36 +317,62 @@ Targets and checks not met:
   E3 pipe registers. The CSB part of the forward search is only a bounded
   check to depth 5, and no proof covers the choice in E2 between an SQ and a
   CSB candidate.
-- The whole block misses its port budgets at 400 MHz before placement
+- The whole block missed its port budgets at 400 MHz before placement
   (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
-  into the cycle, the worst setup slack is -589 ps and the total -571,201
-  ps. The worst path runs from the issue port's LQ index (`s_ldis_lq_idx`)
-  through the LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the
-  data-array read address in E0. Carrying the fields that the arbiter reads
-  from the LQ on the issue port would take the LQ read off this path. The
-  flush input reaches the cancel output in the same cycle and misses its
-  output budget by 50 ps (`s_flush_rob` to `m_ldcan_valid`), and
-  `m_ldwk_valid` misses by 5 ps. Alone, `tky_lq_viol` misses its two port budgets by
-  178 ps from the store's ROB index to the E2 retry (`srch_rob` to
-  `e2_retry`), and `tky_rpl` misses by 44 ps from a candidate to its event
-  pulses (`rpl_evt`). In the whole block the first runs between registers
-  and meets 2,500 ps. The second has not been timed since the pulses were
-  connected to the event counters.
+  into the cycle, the worst setup slack was -589 ps and the total -571,201
+  ps, on a path from the issue port's LQ index (`s_ldis_lq_idx`) through the
+  LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the data-array
+  read address in E0. The issue ports now carry the load's thread, ROB
+  index, size and sign, and the LQ checks its issue rule in E1, so the LQ
+  read is off this path. The whole block has not been synthesized again. In
+  `tky_pipe_arb` alone (`make synth DESIGN=tky_pipe_arb`, commit df16f19,
+  40% port delays) the E0 paths from the issue ports to the read address
+  still run from input to output: -574 ps from `s_ldis_base` through the
+  low 12 bits of the AGU add and the pick to `rd_set`, and -313 ps from
+  `s_ldis_lq_idx` through the withdrawal of a launch of the same entry.
+  Whether the whole block meets the read address depends on the RAM macro's
+  pin timing, which only a whole-block run shows.
+- In `tky_ld_pipe` alone (commit df16f19) no input reaches `m_ldwk_valid`,
+  and no flush input reaches `m_ldcan_valid`. The worst input-to-cancel path
+  starts at the high part handed over by pipe 1 (`peer_in_valid`, +184 ps
+  with 40% port delays). The E3 retry of `tky_lq_viol` is now a register,
+  so `srch_rob` no longer reaches an output. Alone, `tky_lq_viol` still
+  misses its port budgets by 85 ps (total -1,614 ps over 24 endpoints) from
+  the executed-load record (`exec_vec`) through the S3 oldest-violator pick
+  to `viol_cand_rob`. That path runs from the record flops of
+  `tky_lq_exec` through `tky_lq_viol` into the request register of
+  `tky_rpl`, so it crosses two unit boundaries. Registering the pick would
+  put the replay request a cycle after the store's earliest completion. The
+  event pulses of `tky_rpl` now come from registers, and its worst port path
+  is +927 ps.
 - With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
-  register paths of the whole block miss 2,500 ps. The SQ's committed-store
-  count per thread, from the CSB valid bits through the count into
-  `sq_cmt_count_t0`, misses by 759 ps, and the store pipe's 64-bit address
-  add into the S1 VA register by 460 ps. With speed mapping on commit
-  14e5ec7 the same paths meet with +242 ps and +222 ps, which are their best
-  figures. With the port budgets, 4,007 endpoints of the area-mapped block
-  miss, the worst by 1,498 ps from `s_flush_rob` into the same count.
+  register paths of the whole block missed 2,500 ps. The SQ's
+  committed-store count per thread, from the CSB valid bits through the
+  count into `sq_cmt_count_t0`, missed by 759 ps, and the store pipe's
+  64-bit address add into the S1 VA register by 460 ps. With the port
+  budgets, 4,007 endpoints of the area-mapped block missed, the worst by
+  1,498 ps from `s_flush_rob` into the same count. The count is now a
+  register stepped by the commits and releases of the cycle, and the store
+  AGU adds only the low 12 bits and selects the page among its two
+  neighbours. The whole block has not been synthesized again. In
+  `tky_st_pipe` alone with area mapping (commit df16f19, 40% port delays)
+  the worst path into the S1 VA registers starts at the replay select and
+  meets with +793 ps. The area-mapped figures of `tky_sq` alone are not
+  measured yet.
+- With the E1 issue check alone (commit df16f19, before the predicted-launch
+  changes were merged with it) `lap_stride_steady` and
+  `lrsc_loop_vs_miss_stream` failed on the default build. In the second the
+  oldest load of the missing thread got no result after cycle 1,004. Both
+  pass on the merged RTL, but the cause of the hang was not isolated, so it
+  may come back. A load parked behind a fence or atomic with cause STORES is
+  not the cause, because both causes wake on the same release of the block.
 - Every register-to-register path of the whole block meets 2,500 ps only
   with speed mapping and before placement, without wire delay.
 - No unit laid out by `make pnr` meets its port budgets (see Layout), because
   combinational paths still cross two unit boundaries, which DR-23 forbids.
   In `tky_rpl` the flush and candidate inputs reach the event pulses
-  (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reaches the
-  event outputs (`evt_fwd`), in `tky_pipe_arb` the issue operands pass
+  (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reached the
+  event outputs (`evt_fwd`, now registered and not laid out again), in `tky_pipe_arb` the issue operands pass
   through the AGU add into the L1 read set (`rd_set`), and in `tky_mdp_sq`
   the search index reaches the lookup mask (`look_mask`). Each needs a
   register at one of its boundaries. The register-to-register paths of
@@ -378,8 +408,10 @@ Weaknesses found:
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
-  loads per cycle leaves few such slots: 8 of 960 stride-stream loads in
-  `lap_stride_steady` on the default build.
+  loads per cycle leaves few such slots: 6 of 960 stride-stream loads in
+  `lap_stride_steady` on the default build. An issue that the LQ holds in
+  E1 (blocked, or waiting for its launch) still takes the slot it was given
+  in E0, because the arbiter no longer reads the LQ entry at issue.
 - A launch that misses the DTLB is dropped for good, without a walk, so
   launches that run far ahead of their issue after an SFENCE.VMA gain
   nothing. A launch that misses the L1 waits for its fill, but an issue that
