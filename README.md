@@ -25,18 +25,21 @@ on ASAP7.
   load-to-use for an L1 hit and for a full store-to-load forward.
 - Shared 64-entry load queue, 48-entry store queue and 16 MSHRs with per-thread
   floors and caps set through the APB registers, and dispatch credits valid for any
-  mix of the two load slots and the store slot.
+  mix of the two load slots and the store slot. The issue ports carry the load's
+  thread, ROB index, size and sign, so the arbiter does not read the load queue.
 - Speculative disambiguation: a load enters a pipe before older store addresses of
   its thread are known (unless SSBD applies), and every resolving store address
   searches the executed younger loads, with the forward source kept per part. The
   oldest violator is named on the replay port. Loads that cannot finish park in the
   load queue and replay on their wake event.
-- Load-address prediction: a 64-entry stride table with init, transient and steady
-  states, partitioned by thread and context slot, with a speculative next address
-  per entry that advances with each prediction and is repaired from the surviving
-  loads after a flush. A steady-state load is launched on its predicted address in a
-  pipe slot that no issue or replay takes, and completes without a second access
-  when its issued address matches.
+- Load-address prediction: a 256-entry stride table with init, transient and steady
+  states, 32 entries per thread and context slot. Tags, committed addresses and
+  strides sit in register-file macros behind a write buffer, and each entry's
+  in-flight count, kept in flops, forms the next address of every instance in
+  flight. After a flush the counts are rebuilt from the surviving loads before the
+  thread predicts again. A steady-state load is launched on its predicted address in
+  a pipe slot that no issue or replay takes, takes an MSHR when it misses, and
+  completes without a second access when its issued address matches.
 - Reclaim after a floor raise or a cap cut: the allocator finds the youngest
   uncommitted LQ or SQ entries of the thread that holds the other thread's floor
   reserve and asks the core to replay from the oldest of them.
@@ -52,8 +55,11 @@ on ASAP7.
 - Cache control pipe (C0 to C3) serializing fills, evictions, snoops, atomics and store drains,
   a four-entry write-back buffer and the L2 protocol with grant acks and error
   responses.
-- Memory dependence prediction: PC-indexed store sets and a sticky alias table with PC
-  tags, split into one partition per thread and context slot (four slots per thread),
+- Memory dependence prediction: 1,024 PC-indexed store-set entries (32 sets per
+  context slot) and 1,024 sticky alias entries with PC tags, held in register-file
+  macros with their valid and alias bits in flops. A load with a store set waits only
+  for the older stores of its set. The tables are split into one partition per thread
+  and context slot (four slots per thread),
   with a one-cycle partition flush, a programmable clear interval and
   speculative-store-bypass disable per thread and privilege.
 - AMO (swap, add, xor, and, or, min, max, minu, maxu on 32 and 64 bits), LR and SC
@@ -62,7 +68,10 @@ on ASAP7.
   word, a line or a page.
 - Load-load ordering search: snoops that take a line or its write permission,
   evictions and the other thread's drains replay a load that read the line
-  while an older load of its thread had not read data yet.
+  while an older load of its thread to the same line, or with an unknown address,
+  had not read data yet, or an older fence or atomic was incomplete. A launch on a
+  predicted address that such an event finds before its address matched is
+  discarded.
 
 ## Using it
 
@@ -277,9 +286,11 @@ Features not built:
 
 Targets and checks not met:
 
-- `make coverage` fails on its two `fence` park-cause bins. No unit raises
-  the `FENCE` park cause: a load held back by an incomplete fence or atomic
-  is recorded with cause `STORES`.
+- `make coverage` failed on its two `fence` park-cause bins on the RTL of
+  commit 53b0882, where a load held back by an incomplete fence or atomic was
+  recorded with cause `STORES`. Such a load now parks with cause `FENCE`, but
+  coverage has not been measured again, so the line and branch figures and
+  the bins are those of commit 53b0882.
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
@@ -378,15 +389,19 @@ Targets and checks not met:
   register at one of its boundaries. The register-to-register paths of
   `tky_rpl`, `tky_pipe_arb` and `tky_mdp_sq` meet.
 - Units past 40,000 cells are not laid out alone and must be split or move
-  arrays into macros: `tky_sq`, `tky_lq`, `tky_lq_exec`, `tky_csb`,
-  `tky_lq_order` and `tky_dtlb` (cell counts above),
-  and `tky_lap`, which holds about 17,000 flops. `syn/units.mk` lists them.
+  arrays into macros: `tky_sq`, `tky_lq`, `tky_lq_exec`, `tky_csb` and
+  `tky_dtlb` (cell counts above), `tky_lap` (86,236 cells with area mapping),
+  `tky_lq_pred` (77,684), `tky_lq_order` (56,817) and `tky_mdp` (54,510),
+  each from `make synth DESIGN=<unit>`. `syn/units.mk` lists them.
+- The whole block was not synthesized on this RTL. A run of `make synth
+  DESIGN=tky_lsu` on commit 53b0882 with the flow configuration of this
+  release was still mapping its kept modules one at a time (at `tky_lap`)
+  after three hours and was stopped.
 - No synthesized netlist of the whole block has been checked by `make gates`
   or `make gates-top`. The netlists of `tky_rpl`, `tky_ld_pipe` and
   `tky_pipe_arb` pass `make gates`. Run on the RTL in Icarus, whose registers
   start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
   unknown snoop response payload while `m_l2_srsp_valid` is high.
-- Coverage is not measured yet.
 - Of the 54 mutants, 40 are killed by their catching tests, one is proved
   equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
   reason (`dv/mutants/waivers.tsv`) and eleven survive
@@ -460,11 +475,11 @@ Weaknesses found:
 - `tky_lq` synthesized alone only with area mapping within 15 minutes, so
   its unit figure is not comparable with the other units'. In the whole
   block it is mapped for speed.
-- `make synth DESIGN=tky_lq_order` gave 49,338 cells, 436 flops and
-  6,005 um2, with a worst setup slack before placement of +37 ps at the WC
-  corner, on the path from a load-commit input to the candidate output under
-  the 40% input and output delays, and +1,175 ps register to register. The
-  unit has not been placed, so the small in-to-out margin is unconfirmed.
+- `make synth DESIGN=tky_lq_order` gave 56,817 cells and 1,588 flops with
+  +1,144 ps register to register, and `make synth DESIGN=tky_lq_pred` 77,684
+  cells and 6,110 flops with +901 ps register to register and -23 ps on its
+  input group (`wbp_lq_idx` into the launch state, from a flop of the load
+  pipe, so a trade row can cover it). Neither unit has been placed.
 - The load-load ordering search finds loads by line, so a write to other
   bytes of the line, or a snoop after which the older load still reads the
   old value, also replays the younger load. An eviction made for an older
