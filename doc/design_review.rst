@@ -305,9 +305,9 @@ covers it and says plainly where that has not been run yet.
        ``dv/unit/lq_order`` and by ``tky_lq_order_sva``. ``tky_lq_pred``
        never completes a discarded launch, checked by ``discarded_launches``
        of ``dv/unit/lq_pred``. The top-level pointer tests
-       ``lap_pointer_mp_drain``, ``lap_pointer_mp_snoop`` and
-       ``lap_pointer_mp_eviction`` come with the verification branch and
-       were not run on this one.
+       ``lap_pointer_mp_drain`` (default build), ``lap_pointer_mp_snoop``
+       and ``lap_pointer_mp_eviction`` (both builds) check every outcome
+       against RVWMO with the address dependency, and pass.
    * - DR-23
      - Unit constraints gave 40% input and 40% output delay, so each side of
        a boundary could use 60% of the cycle. The SQ's forward select and the
