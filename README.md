@@ -127,8 +127,11 @@ build unless the row says otherwise.
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.6% (thread 0) and 0.6% (thread 1) of 480 loads each; 30.4% on the small build | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 76.0% of 14,617 loads (missed, see known issues); 76.7% of 15,121 on the small build | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 1.37; 0.99 on the small build | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 75.1% of 14,661 loads (missed, see known issues); 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 1.33; 0.99 on the small build, measured before the entry rule changed | `make test` (`dv/top`, `alias_traces`) |
+| Steady-state loads of a dependent stride loop (one issue every three cycles per thread) with data from a launch before their issue | none set | 100% of 272 per thread over L1-resident lines, 87.5% and 91.2% over cold lines | `make test` (`dv/top`, `lap_dependent_loop`) |
+| Mean cycles from issue to data in the same loop, launched and other loads | none set | resident lines: data 135 and 31 cycles before the issue (threads 0 and 1), no other loads; cold lines: 78 and 41 cycles before the issue launched, 4.0 cycles for the others | `make test` (`dv/top`, `lap_dependent_loop`) |
+| Load-load order replays per 1,000 committed loads on the RV64 trace replay | none set | 0.00 of 29,531 loads, as before the same-line rule (0.00 on commit 53b0882) | `make test` (`dv/top`, `trace_replay`) |
 | Line and branch coverage of every RTL unit, unit and top-level tests on both builds (RTL of commit 53b0882) | at least 90% of lines and of branches in each unit | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches); 863 of 865 line and 1,128 of 1,134 branch points, no exclusion | `make coverage` |
 | Top-level cover bins: the five corner cases, replay causes, fault kinds and park causes of both threads, floor and cap changes (RTL of commit 53b0882) | every bin hit | 51 of 53 (fails, see known issues) | `make coverage` |
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
@@ -301,10 +304,11 @@ Targets and checks not met:
   the same machine during that run. The previous release took 22 minutes
   for 30 mutant rows and fewer tests.
 
-- On the aliasing traces only 76.0% (default build) and 76.7% (small build)
-  of the loads without a true older alias issue before all older store
-  addresses are known, against at least 85%, while violation replays stay
-  at 1.37 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
+- On the aliasing traces only 75.1% (default build) and 76.7% (small build,
+  measured before the core model took a load's first access with a result as
+  its entry) of the loads without a true older alias issue before all older
+  store addresses are known, against at least 85%, while violation replays
+  stay at 1.33 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
   both builds, `make test`; it logs the figures of every program). A load
   with a store set now ignores its alias bit, and the tables hold 1,024
   entries. Most loads still held are in `histogram`, `linked_list` and
