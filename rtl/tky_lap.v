@@ -405,7 +405,10 @@ module tky_lap #(
   // Compute the next entry and record state in update order
   reg [LQ_DEPTH-1:0] commit_vec;
   reg [LQ_DEPTH-1:0] disp_vec;
+  // The top index bit is unused in a 32-entry LQ build
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [IDX_W-1:0] rec_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [ENTRY_W-1:0] ent;
   reg [COUNT_W-1:0] count_keep;
   reg [1:0] look_add;

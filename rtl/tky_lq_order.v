@@ -174,20 +174,27 @@ module tky_lq_order #(
 
   // A load over two lines stays unknown, and so does a split whose high part was not translated.
   always @(posedge clk) begin : record_keys
+    integer i;
     if (!rst_n) begin
       key_known_reg <= {LQ_DEPTH{1'b0}};
     end else begin
       key_known_reg <= key_known_reg & ~lq_alloc;
-      if (stg_e3_valid[0])
-        key_known_reg[stg_e3_lq_idx[0+:IDX_W]] <= !split_e3 ||
-            (stg_e3_valid[1] && key_e3[1] == key_e3[0]);
-      if (stg_e3_valid[1] && !split_e3) key_known_reg[stg_e3_lq_idx[IDX_W+:IDX_W]] <= 1'b1;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (stg_e3_valid[0] && stg_e3_lq_idx[0+:IDX_W] == i[IDX_W-1:0])
+          key_known_reg[i] <= !split_e3 || (stg_e3_valid[1] && key_e3[1] == key_e3[0]);
+        if (stg_e3_valid[1] && !split_e3 && stg_e3_lq_idx[IDX_W+:IDX_W] == i[IDX_W-1:0])
+          key_known_reg[i] <= 1'b1;
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if (stg_e3_valid[0]) key_reg[stg_e3_lq_idx[0+:IDX_W]] <= key_e3[0];
-    if (stg_e3_valid[1] && !split_e3) key_reg[stg_e3_lq_idx[IDX_W+:IDX_W]] <= key_e3[1];
+  always @(posedge clk) begin : record_key_values
+    integer i;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (stg_e3_valid[0] && stg_e3_lq_idx[0+:IDX_W] == i[IDX_W-1:0]) key_reg[i] <= key_e3[0];
+      if (stg_e3_valid[1] && !split_e3 && stg_e3_lq_idx[IDX_W+:IDX_W] == i[IDX_W-1:0])
+        key_reg[i] <= key_e3[1];
+    end
   end
 
   // Find loads that may be on a searched line
