@@ -297,12 +297,16 @@ Targets and checks not met:
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
-- CI (`.ci/run`) took 1,210 s (20 minutes) on a clean clone with an empty
-  HOME on an 8-core machine, against a ten-minute aim: 14 minutes of
-  `make test` with lint and elab beside it, then 5 minutes of `make
-  mutants` for 54 rows. A four-core synthesis of the whole block ran on
-  the same machine during that run. The previous release took 22 minutes
-  for 30 mutant rows and fewer tests.
+- CI (`.ci/run`) took 2,722 s (45 minutes) on a clean clone with an empty
+  HOME on the 8-core machine, against a ten-minute aim: 34 minutes of
+  `make test` (108 passed, 2 expected failures) with lint and elab beside
+  it, then `make mutants` for 58 rows. A second CI run and other
+  simulations shared the machine during that run, so the figure is high.
+  In that run `make lint` failed on the 32-entry LQ build (an index
+  truncation in `tky_lq_order` and an unused index bit in `tky_lap`).
+  Both were fixed afterwards, and `make lint`, `make elab`, the
+  `dv/unit/lq_order` tests and the small build's ordering tests were run
+  again and pass. The time on two cores has not been measured.
 
 - On the aliasing traces only 75.1% (default build) and 76.7% (small build,
   measured before the core model took a load's first access with a result as
@@ -406,14 +410,13 @@ Targets and checks not met:
   `tky_pipe_arb` pass `make gates`. Run on the RTL in Icarus, whose registers
   start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
   unknown snoop response payload while `m_l2_srsp_valid` is high.
-- Of the 54 mutants, 40 are killed by their catching tests, one is proved
+- Of the 58 mutants, 46 are killed by their catching tests, one is proved
   equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
-  reason (`dv/mutants/waivers.tsv`) and eleven survive
-  (`dv/mutants/open.tsv`), as measured with `python3 scripts/mutants.py run`
-  unit by unit. Nine are reset values or defaults that no legal input makes
-  visible, and two sit in `tky_lq_pred`, which no unit testbench builds yet.
-  They still need a new test or an equivalence proof, and `make mutants`
-  fails if any other row stops being killed.
+  reason (`dv/mutants/waivers.tsv`) and nine survive
+  (`dv/mutants/open.tsv`), as measured by `make mutants` in CI. All nine are
+  reset values or defaults that no legal input makes visible. They still
+  need a new test or an equivalence proof, and `make mutants` fails if any
+  other row stops being killed.
 
 Weaknesses found:
 
