@@ -469,10 +469,7 @@ module tky_lsu #(
   // LQ views
   wire [LQ_DEPTH-1:0] lq_tid_vec;
   wire [LQ_DEPTH*`TKY_ROB_W-1:0] lq_rob_vec;
-  // The predicted launch and the ordering search read these views, and neither is built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [LQ_DEPTH-1:0] blocked_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [LQ_DEPTH*LQ_DEPTH-1:0] lq_older_vec;
 
   // Dependence prediction per dispatched load
@@ -536,12 +533,12 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS-1:0] recl_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob;
 
-  // Request views and events go to the reclaim and the counters, which this release does not
-  // build.
+  wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
+  // The replay port carries the pending request, and the replay counters count from rpl_evt,
+  // so these views of the units have no reader here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`TKY_MAX_THREADS-1:0] rpl_pending;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
-  wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
   wire [`TKY_MAX_THREADS-1:0] ldld_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -661,16 +658,16 @@ module tky_lsu #(
   wire [       LQ_DEPTH-1:0] vf_rerun_vec;
   wire [       LQ_DEPTH-1:0] pred_open_vec;
   wire [       LQ_DEPTH-1:0] ord_discard_vec;
-  // The ordering search and the counters read these once they are built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       LQ_DEPTH-1:0] pred_unread_vec;
+  // No counter counts address predictions as such, so their pulses have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                1:0] lap_evt_pred_valid;
   wire [   2*`TKY_TID_W-1:0] lap_evt_pred_tid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                1:0] lap_evt_launch_valid;
   wire [   2*`TKY_TID_W-1:0] lap_evt_launch_tid;
   wire [                1:0] lap_evt_mis_valid;
   wire [   2*`TKY_TID_W-1:0] lap_evt_mis_tid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   tky_lap #(
       .LQ_DEPTH(LQ_DEPTH)
