@@ -55,290 +55,81 @@ module tky_lq_order #(
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
 
     // Replay candidates, oldest found per thread
-    output reg  [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
-    output reg  [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
+    output wire [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
     output wire [           `TKY_MAX_THREADS-1:0] ldld_evt,
 
     // Launches found before their address matched
-    output reg [LQ_DEPTH-1:0] discard_vec
+    output wire [LQ_DEPTH-1:0] discard_vec
 );
 
-  localparam SEARCHES = 2;
-  localparam PROBES = 6;
-  localparam PICKS = 3;
-  localparam LINE_W = `TKY_LINE_ADDR_W;
-  localparam IDX_W = `TKY_LQ_IDX_W;
-  localparam LINE_LSB = `TKY_PA_WORD_W - LINE_W;
-  localparam KEY_PAGE_W = 10;
-  localparam KEY_W = `TKY_SET_W + KEY_PAGE_W;
-  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
+  localparam HALF = LQ_DEPTH / 2;
+  localparam PA_W = `TKY_PA_WORD_W;
 
-  // Search registers, port 0 coherence events, port 1 writes of one thread
-  reg [SEARCHES-1:0] srch_valid_reg;
-  reg [LINE_W-1:0] srch_line_reg[0:SEARCHES-1];
-  reg [`TKY_MAX_THREADS-1:0] srch_threads_reg[0:SEARCHES-1];
+  wire [LQ_DEPTH-1:0] hit_vec;
 
-  // E3 of the previous cycle, for a record written late
-  reg [1:0] late_valid_reg;
-  reg [IDX_W-1:0] late_lq_idx_reg[0:1];
-  reg [LINE_W-1:0] late_line_reg[0:1];
-
-  // Line key of each load's last translated run, set index and low page-number bits
-  reg [LQ_DEPTH-1:0] key_known_reg;
-  reg [KEY_W-1:0] key_reg[0:LQ_DEPTH-1];
-
-  // Entry and pick state
-  reg [LQ_DEPTH-1:0] live_reg;
-  reg [LQ_DEPTH-1:0] hit_reg;
-  reg [PICKS-1:0] pick_valid_reg[0:`TKY_MAX_THREADS-1];
-  reg [IDX_W-1:0] pick_idx_reg[0:`TKY_MAX_THREADS*PICKS-1];
-  reg [`TKY_ROB_W-1:0] pick_rob_reg[0:`TKY_MAX_THREADS*PICKS-1];
-
-  // Search inputs
-  wire write_valid = dwr_valid | xwr_valid;
-  wire [`TKY_TID_W-1:0] write_tid = xwr_valid ? xwr_tid : dwr_tid;
-  wire [LINE_W-1:0] write_line = xwr_valid ? xwr_line : dwr_line;
-  reg [`TKY_MAX_THREADS-1:0] write_threads;
-
-  // Stage probes, E2 and E3 of both pipes and the late copies
-  reg [PROBES-1:0] probe_valid;
-  reg [IDX_W-1:0] probe_lq_idx[0:PROBES-1];
-  reg [LINE_W-1:0] probe_line[0:PROBES-1];
-
-  // Search results
-  reg [LQ_DEPTH-1:0] unread_vec;
-  reg [LQ_DEPTH-1:0] near_vec;
-  reg [LQ_DEPTH-1:0] waits_vec;
-  reg [LQ_DEPTH-1:0] found_vec;
-  reg [LQ_DEPTH-1:0] pick_vec[0:PICKS-1];
-
-  // Search every thread but the writer
-  always @(*) begin : thread_mask
-    integer t;
-    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      write_threads[t] = (t < THREADS) && (write_tid != t[`TKY_TID_W-1:0]);
-    end
-  end
-
-  // Register the searches and the E3 stages
-  always @(posedge clk) begin : load_searches
-    integer k;
-    if (!rst_n) begin
-      srch_valid_reg <= {SEARCHES{1'b0}};
-      late_valid_reg <= 2'b00;
-    end else begin
-      srch_valid_reg <= {write_valid & (|write_threads), ldord_valid};
-      late_valid_reg <= stg_e3_valid;
-    end
-    srch_line_reg[0] <= ldord_line;
-    srch_threads_reg[0] <= {`TKY_MAX_THREADS{1'b1}};
-    srch_line_reg[1] <= write_line;
-    srch_threads_reg[1] <= write_threads;
-    for (k = 0; k < 2; k = k + 1) begin
-      late_lq_idx_reg[k] <= stg_e3_lq_idx[k*IDX_W+:IDX_W];
-      late_line_reg[k]   <= stg_e3_pa[k*`TKY_PA_WORD_W+LINE_LSB+:LINE_W];
-    end
-  end
-
-  // Track live entries
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      live_reg <= {LQ_DEPTH{1'b0}};
-    end else begin
-      live_reg <= (live_reg & ~lq_release) | lq_alloc;
-    end
-  end
-
-  // Gather the stage probes
-  always @(*) begin : gather_probes
-    integer k;
-    for (k = 0; k < 2; k = k + 1) begin
-      probe_valid[k] = stg_e2_valid[k];
-      probe_lq_idx[k] = stg_e2_lq_idx[k*IDX_W+:IDX_W];
-      probe_line[k] = stg_e2_pa[k*`TKY_PA_WORD_W+LINE_LSB+:LINE_W];
-      probe_valid[2+k] = stg_e3_valid[k];
-      probe_lq_idx[2+k] = stg_e3_lq_idx[k*IDX_W+:IDX_W];
-      probe_line[2+k] = stg_e3_pa[k*`TKY_PA_WORD_W+LINE_LSB+:LINE_W];
-      probe_valid[4+k] = late_valid_reg[k];
-      probe_lq_idx[4+k] = late_lq_idx_reg[k];
-      probe_line[4+k] = late_line_reg[k];
-    end
-  end
-
-  // Record the line key of every translated load at E3
-  wire split_e3 = stg_e3_lq_idx[0+:IDX_W] == stg_e3_lq_idx[IDX_W+:IDX_W];
-  wire [KEY_W-1:0] key_e3[0:1];
-
-  assign key_e3[0] = stg_e3_pa[LINE_LSB+:KEY_W];
-  assign key_e3[1] = stg_e3_pa[`TKY_PA_WORD_W+LINE_LSB+:KEY_W];
-
-  // A load over two lines stays unknown, and so does a split whose high part was not translated.
-  always @(posedge clk) begin : record_keys
-    integer i;
-    if (!rst_n) begin
-      key_known_reg <= {LQ_DEPTH{1'b0}};
-    end else begin
-      key_known_reg <= key_known_reg & ~lq_alloc;
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (stg_e3_valid[0] && stg_e3_lq_idx[0+:IDX_W] == i[IDX_W-1:0])
-          key_known_reg[i] <= !split_e3 || (stg_e3_valid[1] && key_e3[1] == key_e3[0]);
-        if (stg_e3_valid[1] && !split_e3 && stg_e3_lq_idx[IDX_W+:IDX_W] == i[IDX_W-1:0])
-          key_known_reg[i] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin : record_key_values
-    integer i;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (stg_e3_valid[0] && stg_e3_lq_idx[0+:IDX_W] == i[IDX_W-1:0]) key_reg[i] <= key_e3[0];
-      if (stg_e3_valid[1] && !split_e3 && stg_e3_lq_idx[IDX_W+:IDX_W] == i[IDX_W-1:0])
-        key_reg[i] <= key_e3[1];
-    end
-  end
-
-  // Find loads that may be on a searched line
-  // Both searches share one vector, so a load on either line counts for both, which can only add
-  // replays.
-  always @(*) begin : find_near
-    integer i;
-    integer s;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      near_vec[i] = !key_known_reg[i];
-      for (s = 0; s < SEARCHES; s = s + 1) begin
-        if (srch_valid_reg[s] && key_reg[i] == srch_line_reg[s][KEY_W-1:0]) near_vec[i] = 1'b1;
-      end
-    end
-  end
-
-  // Mark loads that have not read data and may be on a searched line, and every launched load
-  // whose own data is not yet trusted
-  always @(*) begin
-    unread_vec = live_reg & ((~exec_vec & near_vec) | pred_unread_vec);
-  end
-
-  // Find entries with an older unread load, fence or atomic of their thread
-  always @(*) begin : find_waits
-    integer i;
-    reg [LQ_DEPTH-1:0] same_thread;
-    reg [`TKY_ROB_W-1:0] atomic_rob;
-    reg atomic_older;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      same_thread = tid_vec[i] ? tid_vec : ~tid_vec;
-      atomic_rob = sq_atomic_rob[tid_vec[i]*`TKY_ROB_W+:`TKY_ROB_W];
-      atomic_older = sq_atomic_pending[tid_vec[i]] &&
-          (atomic_rob - rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] >= ROB_HALF);
-      waits_vec[i] = (|(unread_vec & same_thread & older_mat[i*LQ_DEPTH+:LQ_DEPTH])) | atomic_older;
-    end
-  end
-
-  // Compare the searched lines with the record and the stages
-  always @(*) begin : find_loads
-    integer i;
-    integer p;
-    integer s;
-    reg match;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      found_vec[i] = 1'b0;
-      for (s = 0; s < SEARCHES; s = s + 1) begin
-        match = exec_vec[i] &&
-            ((exec_pa0[i*`TKY_PA_WORD_W+LINE_LSB+:LINE_W] == srch_line_reg[s]) ||
-             (exec_split[i] &&
-              (exec_pa1[i*`TKY_PA_WORD_W+LINE_LSB+:LINE_W] == srch_line_reg[s])));
-        for (p = 0; p < PROBES; p = p + 1) begin
-          if (probe_valid[p] && (probe_lq_idx[p] == i[IDX_W-1:0]) &&
-              (probe_line[p] == srch_line_reg[s]))
-            match = 1'b1;
-        end
-        if (srch_valid_reg[s] && srch_threads_reg[s][tid_vec[i]] && match) found_vec[i] = 1'b1;
-      end
-    end
-  end
-
-  // Keep found loads that wait on an older unread one, and discard found launches
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hit_reg <= {LQ_DEPTH{1'b0}};
-      discard_vec <= {LQ_DEPTH{1'b0}};
-    end else begin
-      hit_reg <= found_vec & waits_vec & live_reg & ~lq_release;
-      discard_vec <= found_vec & pred_open_vec & live_reg & ~lq_release;
-    end
-  end
-
-  // Pick the three oldest hits of each thread
-  always @(*) begin : pick_oldest
-    integer i;
-    integer r;
-    reg [LQ_DEPTH-1:0] same_thread;
-    reg [LQ_DEPTH-1:0] rest;
-    rest = hit_reg & ~lq_release;
-    for (r = 0; r < PICKS; r = r + 1) begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        same_thread = tid_vec[i] ? tid_vec : ~tid_vec;
-        pick_vec[r][i] = rest[i] && !(|(rest & same_thread & older_mat[i*LQ_DEPTH+:LQ_DEPTH]));
-      end
-      rest = rest & ~pick_vec[r];
-    end
-  end
-
-  // Encode each thread's picks
-  genvar thread;
+  // Search each half of the entries against both lines
+  genvar half;
   generate
-    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_pick
-      wire [LQ_DEPTH-1:0] in_thread = (thread == 0) ? ~tid_vec : tid_vec;
-      reg [PICKS-1:0] found;
-      reg [IDX_W-1:0] idx[0:PICKS-1];
-      reg [`TKY_ROB_W-1:0] rob[0:PICKS-1];
-      reg [PICKS-1:0] live;
-
-      always @(*) begin : encode
-        integer i;
-        integer r;
-        for (r = 0; r < PICKS; r = r + 1) begin
-          found[r] = (thread < THREADS) && (|(pick_vec[r] & in_thread));
-          idx[r]   = {IDX_W{1'b0}};
-          rob[r]   = {`TKY_ROB_W{1'b0}};
-          for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-            idx[r] = idx[r] | ({IDX_W{pick_vec[r][i] & in_thread[i]}} & i[IDX_W-1:0]);
-            rob[r] = rob[r] |
-                ({`TKY_ROB_W{pick_vec[r][i] & in_thread[i]}} & rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W]);
-          end
-        end
-      end
-
-      always @(posedge clk) begin : load_picks
-        integer r;
-        if (!rst_n) begin
-          pick_valid_reg[thread] <= {PICKS{1'b0}};
-        end else begin
-          pick_valid_reg[thread] <= found;
-        end
-        for (r = 0; r < PICKS; r = r + 1) begin
-          pick_idx_reg[thread*PICKS+r] <= idx[r];
-          pick_rob_reg[thread*PICKS+r] <= rob[r];
-        end
-      end
-
-      // Offer the oldest pick that does not commit in this cycle. Two loads commit per cycle, so
-      // one of three picks, or the searched load itself, is always left. A flush in this cycle
-      // needs no check here, because the replay port drops a candidate flushed with it.
-      always @(*) begin : offer
-        integer r;
-        ldld_cand_valid[thread] = 1'b0;
-        ldld_cand_rob[thread*`TKY_ROB_W+:`TKY_ROB_W] = {`TKY_ROB_W{1'b0}};
-        for (r = PICKS - 1; r >= 0; r = r - 1) begin
-          live[r] = pick_valid_reg[thread][r] &
-              ~(s_ldcmt_valid[0] & (s_ldcmt_lq_idx[0+:IDX_W] == pick_idx_reg[thread*PICKS+r])) &
-              ~(s_ldcmt_valid[1] & (s_ldcmt_lq_idx[IDX_W+:IDX_W] == pick_idx_reg[thread*PICKS+r]));
-          if (live[r]) begin
-            ldld_cand_valid[thread] = 1'b1;
-            ldld_cand_rob[thread*`TKY_ROB_W+:`TKY_ROB_W] = pick_rob_reg[thread*PICKS+r];
-          end
-        end
-      end
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      tky_lq_order_half #(
+          .THREADS (THREADS),
+          .LQ_DEPTH(LQ_DEPTH),
+          .BASE    (half * HALF),
+          .ENTRIES (HALF)
+      ) u_half (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .ldord_valid      (ldord_valid),
+          .ldord_line       (ldord_line),
+          .dwr_valid        (dwr_valid),
+          .dwr_tid          (dwr_tid),
+          .dwr_line         (dwr_line),
+          .xwr_valid        (xwr_valid),
+          .xwr_tid          (xwr_tid),
+          .xwr_line         (xwr_line),
+          .lq_alloc         (lq_alloc),
+          .lq_release       (lq_release),
+          .tid_vec          (tid_vec),
+          .exec_vec         (exec_vec),
+          .pred_unread_vec  (pred_unread_vec),
+          .rob_vec          (rob_vec[half*HALF*`TKY_ROB_W+:HALF*`TKY_ROB_W]),
+          .older_mat        (older_mat[half*HALF*LQ_DEPTH+:HALF*LQ_DEPTH]),
+          .exec_pa0         (exec_pa0[half*HALF*PA_W+:HALF*PA_W]),
+          .exec_pa1         (exec_pa1[half*HALF*PA_W+:HALF*PA_W]),
+          .exec_split       (exec_split[half*HALF+:HALF]),
+          .pred_open_vec    (pred_open_vec[half*HALF+:HALF]),
+          .stg_e2_valid     (stg_e2_valid),
+          .stg_e2_lq_idx    (stg_e2_lq_idx),
+          .stg_e2_pa        (stg_e2_pa),
+          .stg_e3_valid     (stg_e3_valid),
+          .stg_e3_lq_idx    (stg_e3_lq_idx),
+          .stg_e3_pa        (stg_e3_pa),
+          .sq_atomic_pending(sq_atomic_pending),
+          .sq_atomic_rob    (sq_atomic_rob),
+          .hit_vec          (hit_vec[half*HALF+:HALF]),
+          .discard_vec      (discard_vec[half*HALF+:HALF])
+      );
     end
   endgenerate
+
+  // Pick the oldest hits of each thread
+  tky_lq_order_pick #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lq_release     (lq_release),
+      .tid_vec        (tid_vec),
+      .rob_vec        (rob_vec),
+      .older_mat      (older_mat),
+      .s_ldcmt_valid  (s_ldcmt_valid),
+      .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
+      .hit_vec        (hit_vec),
+      .ldld_cand_valid(ldld_cand_valid),
+      .ldld_cand_rob  (ldld_cand_rob)
+  );
 
   assign ldld_evt = ldld_cand_valid;
 

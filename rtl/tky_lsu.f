@@ -22,6 +22,8 @@ rtl/tky_alloc.v
 rtl/tky_lq_pick.v
 rtl/tky_lq_exec.v
 rtl/tky_lq_viol.v
+rtl/tky_lq_order_half.v
+rtl/tky_lq_order_pick.v
 rtl/tky_lq_order.v
 rtl/tky_rpl.v
 rtl/tky_lq.v

@@ -7,6 +7,8 @@ import tky_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
+    REPO / "rtl/tky_lq_order_half.v",
+    REPO / "rtl/tky_lq_order_pick.v",
     REPO / "rtl/tky_lq_order.v",
     REPO / "dv/sva/tky_lq_order_sva.sv",
 ]
