@@ -33,8 +33,11 @@ rtl/tky_lq_pred.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v
 rtl/tky_ctx.v
+rtl/tky_mdp_bits.v
 rtl/tky_mdp_table.v
 rtl/tky_mdp_sq.v
+rtl/tky_mdp_lookup.v
+rtl/tky_mdp_train.v
 rtl/tky_mdp.v
 rtl/tky_csr.v
 rtl/tky_st_pipe.v

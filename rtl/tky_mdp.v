@@ -57,340 +57,148 @@ module tky_mdp #(
 );
 
   localparam HASH_W = `TKY_MDP_IDX_W - `TKY_TID_W - `TKY_CTX_W;
-  localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
-  localparam INDEX_W = `TKY_MDP_IDX_W;
-  localparam ROW_W = `TKY_TID_W + HASH_W;
-  localparam SET_W = `TKY_SSID_W - `TKY_CTX_W;
-  localparam SQ_TAG_W = PART_W + SET_W;
   localparam PC_TAG_W = 8;
+  localparam INDEX_W = `TKY_MDP_IDX_W;
   localparam LQ_W = `TKY_LQ_IDX_W;
   localparam SQ_W = `TKY_SQ_IDX_W;
-  localparam DATA_W = `TKY_APB_DATA_W;
 
-  // Fold PC bits 14:1 into the index inside a partition
-  function automatic [HASH_W-1:0] pc_hash;
-    input [2*HASH_W:1] pc;
-    begin
-      pc_hash = pc[HASH_W:1] ^ pc[2*HASH_W:HASH_W+1];
-    end
-  endfunction
+  // Stage-1 ops and the training pair between the lookup and the training read
+  wire [                 1:0] ld1_valid;
+  wire [    2*`TKY_TID_W-1:0] ld1_tid;
+  wire [          2*LQ_W-1:0] ld1_lq_idx;
+  wire [        2*HASH_W-1:0] ld1_hash;
+  wire [      2*PC_TAG_W-1:0] ld1_tag;
+  wire                        st1_valid;
+  wire [      `TKY_TID_W-1:0] st1_tid;
+  wire [            SQ_W-1:0] st1_sq_idx;
+  wire [          HASH_W-1:0] st1_hash;
+  wire [        PC_TAG_W-1:0] st1_tag;
+  wire                        train1_valid;
+  wire [         INDEX_W-1:0] train1_load_index;
+  wire [        PC_TAG_W-1:0] train1_load_tag;
+  wire [         INDEX_W-1:0] train1_store_index;
+  wire [        PC_TAG_W-1:0] train1_store_tag;
 
-  // Fold PC bits 23:8 into the entry tag
-  function automatic [PC_TAG_W-1:0] pc_tag;
-    input [23:8] pc;
-    begin
-      pc_tag = {pc[15] ^ pc[23], pc[14:8] ^ pc[22:16]};
-    end
-  endfunction
+  // Entry bits and the merged training update between the tables and the bits
+  wire [`TKY_MDP_ENTRIES-1:0] set_valid_vec;
+  wire [`TKY_MDP_ENTRIES-1:0] alias_vec;
+  wire [`TKY_MDP_ENTRIES-1:0] shared_vec;
+  wire                        train2_valid;
+  wire [         INDEX_W-1:0] train2_load_index;
+  wire [         INDEX_W-1:0] train2_store_index;
+  wire                        train2_load_owner;
 
-  // Table rows read in the dispatch cycle
-  wire [2*ROW_W-1:0] disp_ld_row;
-  wire [  ROW_W-1:0] disp_st_row;
+  // Look up the tables and form the wait masks
+  tky_mdp_lookup #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH),
+      .HASH_W  (HASH_W),
+      .PC_TAG_W(PC_TAG_W)
+  ) u_lookup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_disp_ld_valid   (s_disp_ld_valid),
+      .s_disp_ld_tid     (s_disp_ld_tid),
+      .s_disp_ld_pc      (s_disp_ld_pc),
+      .disp_ld_lq_idx    (disp_ld_lq_idx),
+      .s_disp_st_valid   (s_disp_st_valid),
+      .s_disp_st_tid     (s_disp_st_tid),
+      .s_disp_st_pc      (s_disp_st_pc),
+      .s_disp_st_op      (s_disp_st_op),
+      .disp_st_sq_idx    (disp_st_sq_idx),
+      .ctx_priv          (ctx_priv),
+      .ctx_slot          (ctx_slot),
+      .ctx_ready         (ctx_ready),
+      .pflush_valid      (pflush_valid),
+      .pflush_tid        (pflush_tid),
+      .pflush_slot       (pflush_slot),
+      .ssbd              (ssbd),
+      .clear_interval    (clear_interval),
+      .srch_valid        (srch_valid),
+      .srch_sq_idx       (srch_sq_idx),
+      .sq_release        (sq_release),
+      .lq_release        (lq_release),
+      .train1_valid      (train1_valid),
+      .train1_load_index (train1_load_index),
+      .train1_load_tag   (train1_load_tag),
+      .train1_store_index(train1_store_index),
+      .train1_store_tag  (train1_store_tag),
+      .set_valid_vec     (set_valid_vec),
+      .alias_vec         (alias_vec),
+      .shared_vec        (shared_vec),
+      .train2_valid      (train2_valid),
+      .train2_load_index (train2_load_index),
+      .train2_store_index(train2_store_index),
+      .train2_load_owner (train2_load_owner),
+      .ld1_valid_reg     (ld1_valid),
+      .ld1_tid_reg       (ld1_tid),
+      .ld1_lq_reg        (ld1_lq_idx),
+      .ld1_hash_reg      (ld1_hash),
+      .ld1_tag_reg       (ld1_tag),
+      .st1_valid_reg     (st1_valid),
+      .st1_tid_reg       (st1_tid),
+      .st1_sq_reg        (st1_sq_idx),
+      .st1_hash_reg      (st1_hash),
+      .st1_tag_reg       (st1_tag),
+      .mdp_ld_valid      (mdp_ld_valid),
+      .mdp_ld_lq_idx     (mdp_ld_lq_idx),
+      .mdp_ld_wait_mask  (mdp_ld_wait_mask),
+      .evt_hold          (evt_hold),
+      .evt_hold_tid      (evt_hold_tid),
+      .evt_clear         (evt_clear)
+  );
 
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_ld_row
-      wire [`TKY_TID_W-1:0] tid = (THREADS > 1) ? s_disp_ld_tid[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
-
-      assign disp_ld_row[g*ROW_W+:ROW_W] = {tid, pc_hash(s_disp_ld_pc[g*`TKY_PC_W+1+:2*HASH_W])};
-    end
-  endgenerate
-
-  assign disp_st_row = {(THREADS > 1) ? s_disp_st_tid : 1'b0, pc_hash(s_disp_st_pc[2*HASH_W:1])};
-
-  // Load and store lookup, stage 1
-  reg  [              1:0] ld1_valid_reg;
-  reg  [ 2*`TKY_TID_W-1:0] ld1_tid_reg;
-  reg  [     2*HASH_W-1:0] ld1_hash_reg;
-  reg  [   2*PC_TAG_W-1:0] ld1_tag_reg;
-  reg  [       2*LQ_W-1:0] ld1_lq_reg;
-  reg  [2*`TKY_PRIV_W-1:0] ld1_priv_reg;
-  reg                      st1_valid_reg;
-  reg                      st1_store_reg;
-  reg  [   `TKY_TID_W-1:0] st1_tid_reg;
-  reg  [       HASH_W-1:0] st1_hash_reg;
-  reg  [     PC_TAG_W-1:0] st1_tag_reg;
-  reg  [         SQ_W-1:0] st1_sq_reg;
-
-  // Load lookup, stage 2
-  reg  [              1:0] ld2_valid_reg;
-  reg  [       2*LQ_W-1:0] ld2_lq_reg;
-  reg  [ 2*`TKY_TID_W-1:0] ld2_tid_reg;
-  reg  [              1:0] ld2_all_reg;
-  reg  [              1:0] ld2_set_valid_reg;
-  reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
-
-  // PC index, tag and partition of every LQ and SQ entry, for training
-  reg  [       HASH_W-1:0] lq_hash_reg          [0:LQ_DEPTH-1];
-  reg  [     PC_TAG_W-1:0] lq_tag_reg           [0:LQ_DEPTH-1];
-  reg  [       PART_W-1:0] lq_part_reg          [0:LQ_DEPTH-1];
-  reg  [       HASH_W-1:0] sq_hash_reg          [0:SQ_DEPTH-1];
-  reg  [     PC_TAG_W-1:0] sq_tag_reg           [0:SQ_DEPTH-1];
-  reg  [       PART_W-1:0] sq_part_reg          [0:SQ_DEPTH-1];
-
-  // Training stage
-  reg                      train1_valid_reg;
-  reg  [      INDEX_W-1:0] train1_load_reg;
-  reg  [     PC_TAG_W-1:0] train1_load_tag_reg;
-  reg  [      INDEX_W-1:0] train1_store_reg;
-  reg  [     PC_TAG_W-1:0] train1_store_tag_reg;
-
-  // Clear timer
-  reg  [       DATA_W-1:0] timer_reg;
-
-  // Read the context of each stage-1 op
-  wire [     2*PART_W-1:0] ld1_part;
-  wire [    2*INDEX_W-1:0] ld1_index;
-  wire [              1:0] ld1_ready;
-  wire [              1:0] ld1_ssbd;
-  wire [       PART_W-1:0] st1_part;
-  wire                     st1_ready;
-
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_ld_part
-      wire [ `TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid_reg[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
-      wire [`TKY_PRIV_W-1:0] priv = ld1_priv_reg[g*`TKY_PRIV_W+:`TKY_PRIV_W];
-
-      assign ld1_part[g*PART_W+:PART_W] = {tid, ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W]};
-      assign ld1_index[g*INDEX_W+:INDEX_W] = {
-        ld1_part[g*PART_W+:PART_W], ld1_hash_reg[g*HASH_W+:HASH_W]
-      };
-      assign ld1_ready[g] = ctx_ready[tid];
-      assign ld1_ssbd[g] = ssbd[{tid, priv}];
-    end
-  endgenerate
-
-  wire [`TKY_TID_W-1:0] st1_tid = (THREADS > 1) ? st1_tid_reg : 1'b0;
-
-  assign st1_part  = {st1_tid, ctx_slot[st1_tid*`TKY_CTX_W+:`TKY_CTX_W]};
-  assign st1_ready = ctx_ready[st1_tid];
-
-  // Release vectors widened to the index range
-  wire [(1<<LQ_W)-1:0] lq_release_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_release};
-  wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
-
-  // Tables
-  wire [          1:0] tbl_ld_lost;
-  wire [          1:0] tbl_ld_alias;
-  wire [          1:0] tbl_ld_set_valid;
-  wire [  2*SET_W-1:0] tbl_ld_set;
-  wire                 tbl_st_set_valid;
-  wire [    SET_W-1:0] tbl_st_set;
-  wire                 clear_now;
-
-  tky_mdp_table #(
+  // Hold the valid, alias and shared bits of every entry
+  tky_mdp_bits #(
       .ENTRIES(`TKY_MDP_ENTRIES),
       .INDEX_W(INDEX_W),
-      .PART_W (PART_W),
-      .SET_W  (SET_W),
-      .TAG_W  (PC_TAG_W),
-      .ROW_W  (ROW_W)
-  ) u_table (
+      .PART_W (`TKY_TID_W + `TKY_CTX_W)
+  ) u_bits (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ld_read          (s_disp_ld_valid),
-      .ld_row           (disp_ld_row),
-      .st_read          (s_disp_st_valid),
-      .st_row           (disp_st_row),
-      .ld_index         (ld1_index),
-      .ld_tag           (ld1_tag_reg),
-      .ld_lost          (tbl_ld_lost),
-      .ld_alias         (tbl_ld_alias),
-      .ld_set_valid     (tbl_ld_set_valid),
-      .ld_set           (tbl_ld_set),
-      .st_index         ({st1_part, st1_hash_reg}),
-      .st_tag           (st1_tag_reg),
-      .st_set_valid     (tbl_st_set_valid),
-      .st_set           (tbl_st_set),
-      .train_valid      (train1_valid_reg),
-      .train_load_index (train1_load_reg),
-      .train_load_tag   (train1_load_tag_reg),
-      .train_store_index(train1_store_reg),
-      .train_store_tag  (train1_store_tag_reg),
       .flush_valid      (pflush_valid),
       .flush_part       ({pflush_tid, pflush_slot}),
-      .clear            (clear_now)
+      .clear_interval   (clear_interval),
+      .train_valid      (train2_valid),
+      .train_load_index (train2_load_index),
+      .train_store_index(train2_store_index),
+      .train_load_owner (train2_load_owner),
+      .set_valid_vec    (set_valid_vec),
+      .alias_vec        (alias_vec),
+      .shared_vec       (shared_vec)
   );
 
-  // Store-set tags of SQ entries, rewritten by every SQ dispatch
-  wire st1_write = st1_valid_reg && !sq_release_wide[st1_sq_reg];
-  wire st1_live = st1_store_reg && st1_ready && tbl_st_set_valid;
-  wire [2*SQ_DEPTH-1:0] sq_match;
-
-  tky_mdp_sq #(
+  // Read the records of a violating pair
+  tky_mdp_train #(
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
       .SQ_DEPTH(SQ_DEPTH),
-      .TAG_W   (SQ_TAG_W)
-  ) u_sq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tag_valid  (st1_write),
-      .tag_live   (st1_live),
-      .tag_sq_idx (st1_sq_reg),
-      .tag        ({st1_part, tbl_st_set}),
-      .srch_valid (srch_valid),
-      .srch_sq_idx(srch_sq_idx),
-      .sq_release (sq_release),
-      .look_tag   (ld2_tag_reg),
-      .look_mask  (sq_match)
+      .HASH_W  (HASH_W),
+      .TAG_W   (PC_TAG_W)
+  ) u_train (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ld1_valid         (ld1_valid),
+      .ld1_tid           (ld1_tid),
+      .ld1_lq_idx        (ld1_lq_idx),
+      .ld1_hash          (ld1_hash),
+      .ld1_tag           (ld1_tag),
+      .st1_valid         (st1_valid),
+      .st1_tid           (st1_tid),
+      .st1_sq_idx        (st1_sq_idx),
+      .st1_hash          (st1_hash),
+      .st1_tag           (st1_tag),
+      .ctx_slot          (ctx_slot),
+      .train_valid       (train_valid),
+      .train_tid         (train_tid),
+      .train_lq_idx      (train_lq_idx),
+      .train_sq_idx      (train_sq_idx),
+      .train1_valid      (train1_valid),
+      .train1_load_index (train1_load_index),
+      .train1_load_tag   (train1_load_tag),
+      .train1_store_index(train1_store_index),
+      .train1_store_tag  (train1_store_tag)
   );
-
-  // Stage 1 and stage 2 registers
-  always @(posedge clk) begin : update_lookup
-    integer k;
-
-    if (!rst_n) begin
-      ld1_valid_reg <= 2'b00;
-      st1_valid_reg <= 1'b0;
-      ld2_valid_reg <= 2'b00;
-    end else begin
-      ld1_valid_reg <= s_disp_ld_valid;
-      st1_valid_reg <= s_disp_st_valid;
-      for (k = 0; k < 2; k = k + 1) begin
-        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_release_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
-      end
-    end
-  end
-
-  always @(posedge clk) begin : update_lookup_data
-    integer k;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
-      ld1_hash_reg[k*HASH_W+:HASH_W] <= disp_ld_row[k*ROW_W+:HASH_W];
-      ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= pc_tag(s_disp_ld_pc[k*`TKY_PC_W+8+:16]);
-      ld1_priv_reg[k*`TKY_PRIV_W+:`TKY_PRIV_W] <=
-          ctx_priv[s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W]*`TKY_PRIV_W+:`TKY_PRIV_W];
-      ld2_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
-
-      // Let a valid set entry override the alias bit
-      ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
-          (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
-      ld2_set_valid_reg[k] <= tbl_ld_set_valid[k];
-      ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
-    end
-    ld1_lq_reg <= disp_ld_lq_idx;
-    ld2_lq_reg <= ld1_lq_reg;
-    st1_store_reg <= s_disp_st_op == `TKY_SOP_STORE;
-    st1_tid_reg <= s_disp_st_tid;
-    st1_hash_reg <= disp_st_row[HASH_W-1:0];
-    st1_tag_reg <= pc_tag(s_disp_st_pc[23:8]);
-    st1_sq_reg <= disp_st_sq_idx;
-  end
-
-  // Record each entry's PC index and partition in stage 1
-  always @(posedge clk) begin : update_records
-    integer i;
-    integer k;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      for (k = 0; k < 2; k = k + 1) begin
-        if (ld1_valid_reg[k] && ld1_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
-          lq_hash_reg[i] <= ld1_hash_reg[k*HASH_W+:HASH_W];
-          lq_tag_reg[i]  <= ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W];
-          lq_part_reg[i] <= ld1_part[k*PART_W+:PART_W];
-        end
-      end
-    end
-    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      if (st1_valid_reg && st1_sq_reg == i[SQ_W-1:0]) begin
-        sq_hash_reg[i] <= st1_hash_reg;
-        sq_tag_reg[i]  <= st1_tag_reg;
-        sq_part_reg[i] <= st1_part;
-      end
-    end
-  end
-
-  // Read the records of the violating pair
-  reg [  HASH_W-1:0] train_load_hash;
-  reg [PC_TAG_W-1:0] train_load_tag;
-  reg [  PART_W-1:0] train_load_part;
-  reg [  HASH_W-1:0] train_store_hash;
-  reg [PC_TAG_W-1:0] train_store_tag;
-  reg [  PART_W-1:0] train_store_part;
-  always @* begin : read_records
-    integer i;
-
-    train_load_hash  = {HASH_W{1'b0}};
-    train_load_tag   = {PC_TAG_W{1'b0}};
-    train_load_part  = {PART_W{1'b0}};
-    train_store_hash = {HASH_W{1'b0}};
-    train_store_tag  = {PC_TAG_W{1'b0}};
-    train_store_part = {PART_W{1'b0}};
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (train_lq_idx == i[LQ_W-1:0]) begin
-        train_load_hash = lq_hash_reg[i];
-        train_load_tag  = lq_tag_reg[i];
-        train_load_part = lq_part_reg[i];
-      end
-    end
-    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      if (train_sq_idx == i[SQ_W-1:0]) begin
-        train_store_hash = sq_hash_reg[i];
-        train_store_tag  = sq_tag_reg[i];
-        train_store_part = sq_part_reg[i];
-      end
-    end
-  end
-
-  // Train only inside one partition, the load's own
-  wire train_ok = train_valid && train_load_part == train_store_part &&
-      train_load_part[PART_W-1:`TKY_CTX_W] == train_tid;
-
-  always @(posedge clk) begin : update_train
-    if (!rst_n) train1_valid_reg <= 1'b0;
-    else train1_valid_reg <= train_ok;
-    train1_load_reg <= {train_load_part, train_load_hash};
-    train1_store_reg <= {train_store_part, train_store_hash};
-    train1_load_tag_reg <= train_load_tag;
-    train1_store_tag_reg <= train_store_tag;
-  end
-
-  // Clear both tables every interval, never when the interval is zero
-  wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
-  assign clear_now = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
-
-  always @(posedge clk) begin : update_timer
-    if (!rst_n) timer_reg <= {DATA_W{1'b0}};
-    else if (clear_now || clear_interval == {DATA_W{1'b0}}) timer_reg <= {DATA_W{1'b0}};
-    else timer_reg <= timer_plus[DATA_W-1:0];
-  end
-
-  // Form the wait masks
-  wire [1:0] out_valid;
-  wire [2*SQ_DEPTH-1:0] out_mask;
-
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_out
-      assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
-      assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
-          ld2_set_valid_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
-    end
-  endgenerate
-
-  assign mdp_ld_valid = out_valid;
-  assign mdp_ld_lq_idx = ld2_lq_reg;
-  assign mdp_ld_wait_mask = out_mask;
-
-  // Register the event pulses for the counters
-  reg [1:0] hold_reg;
-  reg [2*`TKY_TID_W-1:0] hold_tid_reg;
-  reg clear_reg;
-
-  always @(posedge clk) begin : update_events
-    integer k;
-
-    if (!rst_n) begin
-      hold_reg  <= 2'b00;
-      clear_reg <= 1'b0;
-    end else begin
-      for (k = 0; k < 2; k = k + 1) hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
-      clear_reg <= clear_now;
-    end
-    hold_tid_reg <= ld2_tid_reg;
-  end
-
-  assign evt_hold = hold_reg;
-  assign evt_hold_tid = hold_tid_reg;
-  assign evt_clear = clear_reg;
 
 endmodule

@@ -25,24 +25,35 @@ module tky_mdp_sq #(
     output wire [2*SQ_DEPTH-1:0] look_mask
 );
 
-  reg [SQ_DEPTH-1:0] live_reg;
-  reg [SQ_DEPTH-1:0] live_next;
-  reg [   TAG_W-1:0] tag_reg   [0:SQ_DEPTH-1];
-  reg [SQ_DEPTH-1:0] resolved;
-  reg [SQ_DEPTH-1:0] written;
+  reg                     srch_valid_reg;
+  reg [`TKY_SQ_IDX_W-1:0] srch_sq_idx_reg;
+  reg [     SQ_DEPTH-1:0] live_reg;
+  reg [     SQ_DEPTH-1:0] live_next;
+  reg [        TAG_W-1:0] tag_reg         [0:SQ_DEPTH-1];
+  reg [     SQ_DEPTH-1:0] resolved;
+  reg [     SQ_DEPTH-1:0] written;
+
+  // Register the resolving store. A store that resolves in the cycle of a lookup stays in that
+  // lookup's mask, because the load queue drops it from the wait a cycle later by itself, and
+  // this keeps the search port off the mask path.
+  always @(posedge clk) begin : update_search
+    if (!rst_n) srch_valid_reg <= 1'b0;
+    else srch_valid_reg <= srch_valid;
+    srch_sq_idx_reg <= srch_sq_idx;
+  end
 
   // Decode writes and clears
   always @* begin : decode_entries
     integer i;
 
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      resolved[i] = (srch_valid && srch_sq_idx == i[`TKY_SQ_IDX_W-1:0]) || sq_release[i];
+      resolved[i] = srch_valid_reg && srch_sq_idx_reg == i[`TKY_SQ_IDX_W-1:0];
       written[i]  = tag_valid && tag_sq_idx == i[`TKY_SQ_IDX_W-1:0];
     end
-    live_next = ((live_reg & ~written) | (written & {SQ_DEPTH{tag_live}})) & ~resolved;
+    live_next = ((live_reg & ~written) | (written & {SQ_DEPTH{tag_live}})) & ~resolved & ~sq_release;
   end
 
-  // Compare tags of stores still live after this cycle's resolutions
+  // Compare tags of stores still live after last cycle's resolutions
   reg [2*SQ_DEPTH-1:0] mask;
   always @* begin : match_sets
     integer i;

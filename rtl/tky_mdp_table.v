@@ -41,11 +41,19 @@ module tky_mdp_table #(
     // Partition flush and interval clear
     input wire              flush_valid,
     input wire [PART_W-1:0] flush_part,
-    input wire              clear
+    input wire              clear,
+
+    // Entry bits, and the update merged in this cycle
+    input  wire [ENTRIES-1:0] set_valid_vec,
+    input  wire [ENTRIES-1:0] alias_vec,
+    input  wire [ENTRIES-1:0] shared_vec,
+    output reg                train2_valid_reg,
+    output reg  [INDEX_W-1:0] train2_load_index_reg,
+    output reg  [INDEX_W-1:0] train2_store_index_reg,
+    output wire               train2_load_owner
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
-  localparam PART_ENTRIES = ENTRIES >> PART_W;
   localparam PARTS = 1 << PART_W;
   localparam SLOTS = 1 << `TKY_CTX_W;
   localparam ROWS = 1 << ROW_W;
@@ -57,19 +65,8 @@ module tky_mdp_table #(
   localparam TRAIN_STORE = 4;
   localparam TID_LSB = LOCAL_W + `TKY_CTX_W;
 
-  // Valid, alias and shared bits are flops, so a flush or a clear takes one cycle
-  reg [ENTRIES-1:0] set_valid_reg;
-  reg [ENTRIES-1:0] set_valid_next;
-  reg [ENTRIES-1:0] alias_reg;
-  reg [ENTRIES-1:0] alias_next;
-  reg [ENTRIES-1:0] shared_reg;
-  reg [ENTRIES-1:0] shared_next;
-
   // Training stage after the table read
-  reg train2_valid_reg;
-  reg [INDEX_W-1:0] train2_load_index_reg;
   reg [TAG_W-1:0] train2_load_tag_reg;
-  reg [INDEX_W-1:0] train2_store_index_reg;
   reg [TAG_W-1:0] train2_store_tag_reg;
 
   // Write buffer, drained one row per cycle from entry 0
@@ -219,14 +216,14 @@ module tky_mdp_table #(
       wire [INDEX_W-1:0] index = port_index[g];
       wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
 
-      assign ld_alias[g] = !lost_reg[g] && alias_reg[index] &&
-          (shared_reg[index] || port_alias_tag[g] == tag);
-      assign ld_set_valid[g] = !lost_reg[g] && set_valid_reg[index] && port_set_tag[g] == tag;
+      assign ld_alias[g] = !lost_reg[g] && alias_vec[index] &&
+          (shared_vec[index] || port_alias_tag[g] == tag);
+      assign ld_set_valid[g] = !lost_reg[g] && set_valid_vec[index] && port_set_tag[g] == tag;
       assign ld_set[g*SET_W+:SET_W] = port_set[g];
     end
   endgenerate
 
-  assign st_set_valid = set_valid_reg[st_index] && port_set_tag[2] == st_tag;
+  assign st_set_valid = set_valid_vec[st_index] && port_set_tag[2] == st_tag;
   assign st_set = port_set[2];
 
   // Next new set number of each partition
@@ -236,8 +233,8 @@ module tky_mdp_table #(
   wire [INDEX_W-1:0] load_index = train2_load_index_reg;
   wire [INDEX_W-1:0] store_index = train2_store_index_reg;
   wire [PART_W-1:0] load_part = load_index[INDEX_W-1:LOCAL_W];
-  wire load_valid = set_valid_reg[load_index] && port_set_tag[TRAIN_LOAD] == train2_load_tag_reg;
-  wire store_valid = set_valid_reg[store_index] && port_set_tag[TRAIN_STORE] == train2_store_tag_reg;
+  wire load_valid = set_valid_vec[load_index] && port_set_tag[TRAIN_LOAD] == train2_load_tag_reg;
+  wire store_valid = set_valid_vec[store_index] && port_set_tag[TRAIN_STORE] == train2_store_tag_reg;
   wire [SET_W-1:0] load_set = port_set[TRAIN_LOAD];
   wire [SET_W-1:0] store_set = port_set[TRAIN_STORE];
   reg [SET_W-1:0] merged_set;
@@ -250,49 +247,15 @@ module tky_mdp_table #(
   end
 
   // Share an alias entry that a second PC trains while the first one's bit is set
-  wire load_alias = alias_reg[load_index];
+  wire load_alias = alias_vec[load_index];
   wire load_owner = port_alias_tag[TRAIN_LOAD] == train2_load_tag_reg;
-  wire load_shared = load_alias && (shared_reg[load_index] || !load_owner);
+  wire load_shared = load_alias && (shared_vec[load_index] || !load_owner);
+
+  assign train2_load_owner = load_owner;
 
   // Drop an update that lands on a partition being flushed
   wire train_write = train2_valid_reg && !(flush_valid && load_part == flush_part);
   wire same_entry = load_index == store_index;
-
-  // Clear and flush first, then apply the update, so an update in the clear cycle survives
-  always @* begin : next_bits
-    integer i;
-
-    set_valid_next = clear ? {ENTRIES{1'b0}} : set_valid_reg;
-    alias_next = clear ? {ENTRIES{1'b0}} : alias_reg;
-    shared_next = clear ? {ENTRIES{1'b0}} : shared_reg;
-    if (flush_valid) begin
-      for (i = 0; i < PART_ENTRIES; i = i + 1) begin
-        set_valid_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-        alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-        shared_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-      end
-    end
-
-    // A clear in the update cycle has already dropped the bit, so the entry is not shared
-    if (train_write) begin
-      set_valid_next[load_index] = 1'b1;
-      set_valid_next[store_index] = 1'b1;
-      alias_next[load_index] = 1'b1;
-      shared_next[load_index] = load_shared && !clear;
-    end
-  end
-
-  always @(posedge clk) begin : update_bits
-    if (!rst_n) begin
-      set_valid_reg <= {ENTRIES{1'b0}};
-      alias_reg <= {ENTRIES{1'b0}};
-      shared_reg <= {ENTRIES{1'b0}};
-    end else begin
-      set_valid_reg <= set_valid_next;
-      alias_reg <= alias_next;
-      shared_reg <= shared_next;
-    end
-  end
 
   // Hand out set numbers in turn, so that a number comes back only after 32 new sets
   always @(posedge clk) begin : update_next_set

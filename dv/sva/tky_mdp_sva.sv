@@ -154,9 +154,9 @@ bind tky_mdp tky_mdp_sva #(
     .lq_release      (lq_release),
     .train_valid     (train_valid),
     .train_lq_idx    (train_lq_idx),
-    .train1_valid_reg(train1_valid_reg),
-    .train1_load_reg (train1_load_reg),
-    .train1_store_reg(train1_store_reg),
+    .train1_valid_reg(train1_valid),
+    .train1_load_reg (train1_load_index),
+    .train1_store_reg(train1_store_index),
     .mdp_ld_valid    (mdp_ld_valid),
     .mdp_ld_lq_idx   (mdp_ld_lq_idx),
     .mdp_ld_wait_mask(mdp_ld_wait_mask)

@@ -244,7 +244,7 @@ bind tky_mdp_table tky_mdp_table_sva #(
     .flush_valid         (flush_valid),
     .flush_part          (flush_part),
     .clear               (clear),
-    .set_valid_reg       (set_valid_reg),
-    .alias_reg           (alias_reg),
-    .shared_reg          (shared_reg)
+    .set_valid_reg       (set_valid_vec),
+    .alias_reg           (alias_vec),
+    .shared_reg          (shared_vec)
 );

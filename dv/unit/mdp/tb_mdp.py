@@ -54,6 +54,7 @@ class MdpModel:
         self.shared = [0] * ENTRIES
         self.next_set = [0] * 8
         self.tags = {}            # SQ index -> (partition, set) of a live tagged store
+        self.last_srch = None     # store address resolved last cycle
         self.lq_record = {}       # LQ index -> (partition, PC index, tag)
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
@@ -72,9 +73,8 @@ class MdpModel:
 
     def outputs(self, inp):
         """Predictions, hold events and the clear pulse of this cycle."""
-        resolved = set(inp["sq_release"])
-        if inp["srch"] is not None:
-            resolved.add(inp["srch"])
+        # Stores resolving or released in this cycle still count, because the LQ drops them itself
+        resolved = set() if self.last_srch is None else {self.last_srch}
         preds = [None, None]
         for slot, load in enumerate(self.stage2_loads):
             if load is None or load["lq"] in inp["lq_release"]:
@@ -96,8 +96,9 @@ class MdpModel:
         st = self.stats
         _, clear = self.outputs(inp)
         resolved = set(inp["sq_release"])
-        if inp["srch"] is not None:
-            resolved.add(inp["srch"])
+        if self.last_srch is not None:
+            resolved.add(self.last_srch)
+        self.last_srch = inp["srch"]
 
         # Stage 1: look up loads and stores dispatched last cycle
         next_stage2 = [None, None]
@@ -452,10 +453,10 @@ class Bench:
 
     def check_tables(self):
         """Compare the valid and alias flops with the model's tables."""
-        table = self.dut.u_table
-        valid = int(table.set_valid_reg.value)
-        alias = int(table.alias_reg.value)
-        shared = int(table.shared_reg.value)
+        table = self.dut.u_bits
+        valid = int(table.set_valid_vec.value)
+        alias = int(table.alias_vec.value)
+        shared = int(table.shared_vec.value)
         m = self.model
         for i in range(ENTRIES):
             assert (valid >> i & 1) == m.set_valid[i], f"cycle {self.cycle}: set valid {i} differs"

@@ -1,0 +1,94 @@
+// Dependence predictor valid, alias and shared bits
+
+`include "tky_lsu_defs.vh"
+
+module tky_mdp_bits #(
+    parameter ENTRIES = `TKY_MDP_ENTRIES,
+    parameter INDEX_W = `TKY_MDP_IDX_W,
+    parameter PART_W  = `TKY_TID_W + `TKY_CTX_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Partition flush and interval clear
+    input wire                       flush_valid,
+    input wire [         PART_W-1:0] flush_part,
+    input wire [`TKY_APB_DATA_W-1:0] clear_interval,
+
+    // Training update merged in this cycle
+    input wire               train_valid,
+    input wire [INDEX_W-1:0] train_load_index,
+    input wire [INDEX_W-1:0] train_store_index,
+    input wire               train_load_owner,
+
+    // Entry bits
+    output reg [ENTRIES-1:0] set_valid_vec,
+    output reg [ENTRIES-1:0] alias_vec,
+    output reg [ENTRIES-1:0] shared_vec
+);
+
+  localparam LOCAL_W = INDEX_W - PART_W;
+  localparam PART_ENTRIES = ENTRIES >> PART_W;
+  localparam DATA_W = `TKY_APB_DATA_W;
+
+  reg [ENTRIES-1:0] set_valid_next;
+  reg [ENTRIES-1:0] alias_next;
+  reg [ENTRIES-1:0] shared_next;
+  reg [DATA_W-1:0] timer_reg;
+
+  // Keep a copy of the clear timer, because the interval input may reach only one unit boundary
+  // on its way to these flops
+  wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
+  wire clear = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
+
+  always @(posedge clk) begin : update_timer
+    if (!rst_n) timer_reg <= {DATA_W{1'b0}};
+    else if (clear || clear_interval == {DATA_W{1'b0}}) timer_reg <= {DATA_W{1'b0}};
+    else timer_reg <= timer_plus[DATA_W-1:0];
+  end
+
+  // Share an alias entry that a second PC trains while the first one's bit is set
+  wire [PART_W-1:0] load_part = train_load_index[INDEX_W-1:LOCAL_W];
+  wire load_shared = alias_vec[train_load_index] &&
+      (shared_vec[train_load_index] || !train_load_owner);
+
+  // Drop an update that lands on a partition being flushed
+  wire train_write = train_valid && !(flush_valid && load_part == flush_part);
+
+  // Clear and flush first, then apply the update, so an update in the clear cycle survives
+  always @* begin : next_bits
+    integer i;
+
+    set_valid_next = clear ? {ENTRIES{1'b0}} : set_valid_vec;
+    alias_next = clear ? {ENTRIES{1'b0}} : alias_vec;
+    shared_next = clear ? {ENTRIES{1'b0}} : shared_vec;
+    if (flush_valid) begin
+      for (i = 0; i < PART_ENTRIES; i = i + 1) begin
+        set_valid_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
+        alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
+        shared_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
+      end
+    end
+
+    // A clear in the update cycle has already dropped the bit, so the entry is not shared
+    if (train_write) begin
+      set_valid_next[train_load_index] = 1'b1;
+      set_valid_next[train_store_index] = 1'b1;
+      alias_next[train_load_index] = 1'b1;
+      shared_next[train_load_index] = load_shared && !clear;
+    end
+  end
+
+  always @(posedge clk) begin : update_bits
+    if (!rst_n) begin
+      set_valid_vec <= {ENTRIES{1'b0}};
+      alias_vec <= {ENTRIES{1'b0}};
+      shared_vec <= {ENTRIES{1'b0}};
+    end else begin
+      set_valid_vec <= set_valid_next;
+      alias_vec <= alias_next;
+      shared_vec <= shared_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,332 @@
+// Dependence predictor lookup
+
+`include "tky_lsu_defs.vh"
+
+module tky_mdp_lookup #(
+    parameter THREADS  = 2,
+    parameter LQ_DEPTH = 64,
+    parameter SQ_DEPTH = 48,
+    parameter HASH_W   = 7,
+    parameter PC_TAG_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load dispatch
+    input wire [                1:0] s_disp_ld_valid,
+    input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
+    input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+
+    // Store dispatch
+    input wire                     s_disp_st_valid,
+    input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
+    input wire [    `TKY_PC_W-1:0] s_disp_st_pc,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
+    input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
+
+    // Context and controls
+    input wire [    `TKY_MAX_THREADS*`TKY_PRIV_W-1:0] ctx_priv,
+    input wire [     `TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
+    input wire [                `TKY_MAX_THREADS-1:0] ctx_ready,
+    input wire                                        pflush_valid,
+    input wire [                      `TKY_TID_W-1:0] pflush_tid,
+    input wire [                      `TKY_CTX_W-1:0] pflush_slot,
+    input wire [`TKY_MAX_THREADS*(`TKY_PRIV_M+1)-1:0] ssbd,
+    input wire [                 `TKY_APB_DATA_W-1:0] clear_interval,
+
+    // Store address resolution and entry release
+    input wire                     srch_valid,
+    input wire [`TKY_SQ_IDX_W-1:0] srch_sq_idx,
+    input wire [     SQ_DEPTH-1:0] sq_release,
+    input wire [     LQ_DEPTH-1:0] lq_release,
+
+    // Training pair from the training read
+    input wire                      train1_valid,
+    input wire [`TKY_MDP_IDX_W-1:0] train1_load_index,
+    input wire [      PC_TAG_W-1:0] train1_load_tag,
+    input wire [`TKY_MDP_IDX_W-1:0] train1_store_index,
+    input wire [      PC_TAG_W-1:0] train1_store_tag,
+
+    // Entry bits, and the training update merged in this cycle
+    input  wire [`TKY_MDP_ENTRIES-1:0] set_valid_vec,
+    input  wire [`TKY_MDP_ENTRIES-1:0] alias_vec,
+    input  wire [`TKY_MDP_ENTRIES-1:0] shared_vec,
+    output wire                        train2_valid,
+    output wire [  `TKY_MDP_IDX_W-1:0] train2_load_index,
+    output wire [  `TKY_MDP_IDX_W-1:0] train2_store_index,
+    output wire                        train2_load_owner,
+
+    // Ops in stage 1, for the training records
+    output reg [                1:0] ld1_valid_reg,
+    output reg [   2*`TKY_TID_W-1:0] ld1_tid_reg,
+    output reg [2*`TKY_LQ_IDX_W-1:0] ld1_lq_reg,
+    output reg [       2*HASH_W-1:0] ld1_hash_reg,
+    output reg [     2*PC_TAG_W-1:0] ld1_tag_reg,
+    output reg                       st1_valid_reg,
+    output reg [     `TKY_TID_W-1:0] st1_tid_reg,
+    output reg [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
+    output reg [         HASH_W-1:0] st1_hash_reg,
+    output reg [       PC_TAG_W-1:0] st1_tag_reg,
+
+    // Prediction to the LQ
+    output wire [                1:0] mdp_ld_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
+    output wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
+
+    // Event pulses
+    output wire [             1:0] evt_hold,
+    output wire [2*`TKY_TID_W-1:0] evt_hold_tid,
+    output wire                    evt_clear
+);
+
+  localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
+  localparam INDEX_W = `TKY_MDP_IDX_W;
+  localparam ROW_W = `TKY_TID_W + HASH_W;
+  localparam SET_W = `TKY_SSID_W - `TKY_CTX_W;
+  localparam SQ_TAG_W = PART_W + SET_W;
+  localparam LQ_W = `TKY_LQ_IDX_W;
+  localparam SQ_W = `TKY_SQ_IDX_W;
+  localparam DATA_W = `TKY_APB_DATA_W;
+
+  // Fold PC bits 14:1 into the index inside a partition
+  function automatic [HASH_W-1:0] pc_hash;
+    input [2*HASH_W:1] pc;
+    begin
+      pc_hash = pc[HASH_W:1] ^ pc[2*HASH_W:HASH_W+1];
+    end
+  endfunction
+
+  // Fold PC bits 23:8 into the entry tag
+  function automatic [PC_TAG_W-1:0] pc_tag;
+    input [23:8] pc;
+    begin
+      pc_tag = {pc[15] ^ pc[23], pc[14:8] ^ pc[22:16]};
+    end
+  endfunction
+
+  // Table rows read in the dispatch cycle
+  wire [2*ROW_W-1:0] disp_ld_row;
+  wire [  ROW_W-1:0] disp_st_row;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_row
+      wire [`TKY_TID_W-1:0] tid = (THREADS > 1) ? s_disp_ld_tid[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
+
+      assign disp_ld_row[g*ROW_W+:ROW_W] = {tid, pc_hash(s_disp_ld_pc[g*`TKY_PC_W+1+:2*HASH_W])};
+    end
+  endgenerate
+
+  assign disp_st_row = {(THREADS > 1) ? s_disp_st_tid : 1'b0, pc_hash(s_disp_st_pc[2*HASH_W:1])};
+
+  // Load and store lookup, stage 1
+  reg  [2*`TKY_PRIV_W-1:0] ld1_priv_reg;
+  reg                      st1_store_reg;
+
+  // Load lookup, stage 2
+  reg  [              1:0] ld2_valid_reg;
+  reg  [       2*LQ_W-1:0] ld2_lq_reg;
+  reg  [ 2*`TKY_TID_W-1:0] ld2_tid_reg;
+  reg  [              1:0] ld2_all_reg;
+  reg  [              1:0] ld2_set_valid_reg;
+  reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
+
+  // Clear timer
+  reg  [       DATA_W-1:0] timer_reg;
+
+  // Read the context of each stage-1 op
+  wire [     2*PART_W-1:0] ld1_part;
+  wire [    2*INDEX_W-1:0] ld1_index;
+  wire [              1:0] ld1_ready;
+  wire [              1:0] ld1_ssbd;
+  wire [       PART_W-1:0] st1_part;
+  wire                     st1_ready;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_part
+      wire [ `TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid_reg[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
+      wire [`TKY_PRIV_W-1:0] priv = ld1_priv_reg[g*`TKY_PRIV_W+:`TKY_PRIV_W];
+
+      assign ld1_part[g*PART_W+:PART_W] = {tid, ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W]};
+      assign ld1_index[g*INDEX_W+:INDEX_W] = {
+        ld1_part[g*PART_W+:PART_W], ld1_hash_reg[g*HASH_W+:HASH_W]
+      };
+      assign ld1_ready[g] = ctx_ready[tid];
+      assign ld1_ssbd[g] = ssbd[{tid, priv}];
+    end
+  endgenerate
+
+  wire [`TKY_TID_W-1:0] st1_tid = (THREADS > 1) ? st1_tid_reg : 1'b0;
+
+  assign st1_part  = {st1_tid, ctx_slot[st1_tid*`TKY_CTX_W+:`TKY_CTX_W]};
+  assign st1_ready = ctx_ready[st1_tid];
+
+  // Release vectors widened to the index range
+  wire [(1<<LQ_W)-1:0] lq_release_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_release};
+  wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
+
+  // Tables
+  wire [          1:0] tbl_ld_lost;
+  wire [          1:0] tbl_ld_alias;
+  wire [          1:0] tbl_ld_set_valid;
+  wire [  2*SET_W-1:0] tbl_ld_set;
+  wire                 tbl_st_set_valid;
+  wire [    SET_W-1:0] tbl_st_set;
+  wire                 clear_now;
+
+  tky_mdp_table #(
+      .ENTRIES(`TKY_MDP_ENTRIES),
+      .INDEX_W(INDEX_W),
+      .PART_W (PART_W),
+      .SET_W  (SET_W),
+      .TAG_W  (PC_TAG_W),
+      .ROW_W  (ROW_W)
+  ) u_table (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ld_read               (s_disp_ld_valid),
+      .ld_row                (disp_ld_row),
+      .st_read               (s_disp_st_valid),
+      .st_row                (disp_st_row),
+      .ld_index              (ld1_index),
+      .ld_tag                (ld1_tag_reg),
+      .ld_lost               (tbl_ld_lost),
+      .ld_alias              (tbl_ld_alias),
+      .ld_set_valid          (tbl_ld_set_valid),
+      .ld_set                (tbl_ld_set),
+      .st_index              ({st1_part, st1_hash_reg}),
+      .st_tag                (st1_tag_reg),
+      .st_set_valid          (tbl_st_set_valid),
+      .st_set                (tbl_st_set),
+      .train_valid           (train1_valid),
+      .train_load_index      (train1_load_index),
+      .train_load_tag        (train1_load_tag),
+      .train_store_index     (train1_store_index),
+      .train_store_tag       (train1_store_tag),
+      .flush_valid           (pflush_valid),
+      .flush_part            ({pflush_tid, pflush_slot}),
+      .clear                 (clear_now),
+      .set_valid_vec         (set_valid_vec),
+      .alias_vec             (alias_vec),
+      .shared_vec            (shared_vec),
+      .train2_valid_reg      (train2_valid),
+      .train2_load_index_reg (train2_load_index),
+      .train2_store_index_reg(train2_store_index),
+      .train2_load_owner     (train2_load_owner)
+  );
+
+  // Store-set tags of SQ entries, rewritten by every SQ dispatch
+  wire st1_write = st1_valid_reg && !sq_release_wide[st1_sq_reg];
+  wire st1_live = st1_store_reg && st1_ready && tbl_st_set_valid;
+  wire [2*SQ_DEPTH-1:0] sq_match;
+
+  tky_mdp_sq #(
+      .SQ_DEPTH(SQ_DEPTH),
+      .TAG_W   (SQ_TAG_W)
+  ) u_sq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tag_valid  (st1_write),
+      .tag_live   (st1_live),
+      .tag_sq_idx (st1_sq_reg),
+      .tag        ({st1_part, tbl_st_set}),
+      .srch_valid (srch_valid),
+      .srch_sq_idx(srch_sq_idx),
+      .sq_release (sq_release),
+      .look_tag   (ld2_tag_reg),
+      .look_mask  (sq_match)
+  );
+
+  // Stage 1 and stage 2 registers
+  always @(posedge clk) begin : update_lookup
+    integer k;
+
+    if (!rst_n) begin
+      ld1_valid_reg <= 2'b00;
+      st1_valid_reg <= 1'b0;
+      ld2_valid_reg <= 2'b00;
+    end else begin
+      ld1_valid_reg <= s_disp_ld_valid;
+      st1_valid_reg <= s_disp_st_valid;
+      for (k = 0; k < 2; k = k + 1) begin
+        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_release_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : update_lookup_data
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
+      ld1_hash_reg[k*HASH_W+:HASH_W] <= disp_ld_row[k*ROW_W+:HASH_W];
+      ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= pc_tag(s_disp_ld_pc[k*`TKY_PC_W+8+:16]);
+      ld1_priv_reg[k*`TKY_PRIV_W+:`TKY_PRIV_W] <=
+          ctx_priv[s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W]*`TKY_PRIV_W+:`TKY_PRIV_W];
+      ld2_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
+
+      // Let a valid set entry override the alias bit
+      ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
+          (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
+      ld2_set_valid_reg[k] <= tbl_ld_set_valid[k];
+      ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
+    end
+    ld1_lq_reg <= disp_ld_lq_idx;
+    ld2_lq_reg <= ld1_lq_reg;
+    st1_store_reg <= s_disp_st_op == `TKY_SOP_STORE;
+    st1_tid_reg <= s_disp_st_tid;
+    st1_hash_reg <= disp_st_row[HASH_W-1:0];
+    st1_tag_reg <= pc_tag(s_disp_st_pc[23:8]);
+    st1_sq_reg <= disp_st_sq_idx;
+  end
+
+  // Clear both tables every interval, never when the interval is zero
+  wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
+  assign clear_now = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
+
+  always @(posedge clk) begin : update_timer
+    if (!rst_n) timer_reg <= {DATA_W{1'b0}};
+    else if (clear_now || clear_interval == {DATA_W{1'b0}}) timer_reg <= {DATA_W{1'b0}};
+    else timer_reg <= timer_plus[DATA_W-1:0];
+  end
+
+  // Form the wait masks
+  wire [1:0] out_valid;
+  wire [2*SQ_DEPTH-1:0] out_mask;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_out
+      assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
+      assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
+          ld2_set_valid_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
+    end
+  endgenerate
+
+  assign mdp_ld_valid = out_valid;
+  assign mdp_ld_lq_idx = ld2_lq_reg;
+  assign mdp_ld_wait_mask = out_mask;
+
+  // Register the event pulses for the counters
+  reg [1:0] hold_reg;
+  reg [2*`TKY_TID_W-1:0] hold_tid_reg;
+  reg clear_reg;
+
+  always @(posedge clk) begin : update_events
+    integer k;
+
+    if (!rst_n) begin
+      hold_reg  <= 2'b00;
+      clear_reg <= 1'b0;
+    end else begin
+      for (k = 0; k < 2; k = k + 1) hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
+      clear_reg <= clear_now;
+    end
+    hold_tid_reg <= ld2_tid_reg;
+  end
+
+  assign evt_hold = hold_reg;
+  assign evt_hold_tid = hold_tid_reg;
+  assign evt_clear = clear_reg;
+
+endmodule
