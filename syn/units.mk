@@ -4,7 +4,6 @@
 PNR_UNITS := \
 	tky_rpl \
 	tky_agu \
-	tky_mdp_sq \
 	tky_ld_pipe \
 	tky_pipe_arb \
 	tky_alloc \
@@ -19,10 +18,14 @@ PNR_UNITS := \
 	tky_tlb_miss \
 	tky_l1_ctrl \
 	tky_mshr \
-	tky_mdp \
 	tky_lq_pred \
 	tky_lq_viol \
-	tky_l1_data
+	tky_l1_data \
+	tky_mdp_train \
+	tky_mdp_bits \
+	tky_mdp_lookup \
+	tky_lq_order_pick \
+	tky_lq_order_half
 
 # Units not laid out alone, each with its reason:
 #   tky_lsu       the whole block, about 600,000 cells
@@ -31,7 +34,9 @@ PNR_UNITS := \
 #   tky_sq        past 40,000 cells, to be split
 #   tky_lq        past 40,000 cells, to be split
 #   tky_lq_exec   past 40,000 cells, to be split
-#   tky_lq_order  past 40,000 cells, to be split
+#   tky_lq_order  holds two tky_lq_order_half and tky_lq_order_pick, laid out one by one
+#   tky_mdp       holds tky_mdp_lookup, tky_mdp_bits and tky_mdp_train, laid out one by one
+#   tky_mdp_sq    laid out inside tky_mdp_lookup, whose stage-2 registers drive its tag compare
 #   tky_csb       past 40,000 cells, to be split
 #   tky_dtlb      past 40,000 cells, to be split
 #   tky_lap       past 40,000 cells, to be split
