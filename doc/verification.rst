@@ -926,14 +926,15 @@ Verdict                   Count  Rows
 Killed                    41     Every row not listed below
 Proved equivalent         1      M26
 Waived                    2      M10, M16
-Open                      10     M23, M24, M25, M27, M28, M29, M37, M38, M48, M50
+Open                      8      M23, M24, M25, M27, M28, M29, M48, M50
 ========================  =====  =====================================================
 
 Six open rows are reset values of flops that are written before they are
-read or are qualified by a valid bit, and two are defaults that only an
-out-of-range index or an idle cycle reaches. eqy compares flops by name, so
-it cannot prove a changed reset value, and yosys needed more than 6 GB to
-read ``tky_mdp``. M48 and M50 sit in ``tky_lq_pred``, which no unit
+read or are qualified by a valid bit. eqy compares flops by name, so it
+cannot prove a changed reset value. M37 and M38, the partition defaults of
+the training read, are killed by ``dv/unit/mdp`` since the read moved to
+``tky_mdp_train``: it selects the records with one-hot AND-OR trees seeded
+with zero, so a changed seed enters every training read. M48 and M50 sit in ``tky_lq_pred``, which no unit
 testbench builds yet. Two survivors were killed by new tests: M31 by the
 executed-load record test in ``dv/unit/viol`` and M40 by
 ``no_completion_across_reset`` in ``dv/unit/mem``.
