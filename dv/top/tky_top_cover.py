@@ -238,7 +238,7 @@ class TopCover:
     def _sample_clear(self):
         if self.mdp is None:
             return
-        if int(self.mdp.clear_now.value) and int(self.mdp.train_valid.value):
+        if int(self.mdp.u_lookup.clear_now.value) and int(self.mdp.train_valid.value):
             sample_corner("clear_with_violation_update")
 
     # Partition writes while both threads run
