@@ -64,10 +64,13 @@ Module              Contents
 ``tky_l2_if``       L2 channels, beat assembly, grant acks
 ``tky_csr``         Registers, sticky errors, counters
 ``tky_ctx``         Context slots per thread, partition flush queue
-``tky_mdp``         Dependence predictor: lookup and training pipelines,
-                    per-entry PC indices, clear timer
-``tky_mdp_table``   Store-set and alias tables, flop bits and RAM fields
+``tky_mdp``         Dependence predictor, instances and wires only
+``tky_mdp_lookup``  Lookup pipeline, clear timer, event pulses
+``tky_mdp_table``   Store-set and alias RAM fields, read ports, training
+                    merge and write buffer
+``tky_mdp_bits``    Valid, alias and shared bits of every table entry
 ``tky_mdp_sq``      Store-set tags of SQ entries, wait masks
+``tky_mdp_train``   Per-entry PC indices and the training read
 ``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
                     macro mapping
 ==================  =========================================================
@@ -774,6 +777,17 @@ all SQ entries and drives ``mdp_ld_valid``, ``mdp_ld_lq_idx`` and
 ``mdp_ld_wait_mask`` to the LQ, two cycles after dispatch. A store's second
 step writes the tag of its SQ entry.
 
+``tky_mdp_sq`` registers the resolving store address (``srch_valid``,
+``srch_sq_idx``) and drops that store's tag in the next cycle. A load looked
+up in the cycle of the resolution therefore still waits for the store, and
+the LQ drops the store from the load's wait one cycle later, when
+``sq_blocking_vec`` clears. Released stores are dropped by the LQ in the
+same cycle. This keeps the store pipe and the SQ release off the path to
+``mdp_ld_wait_mask``, so no input of ``tky_mdp`` reaches the wait masks in
+the same cycle. Note that ``lq_release`` still reaches ``mdp_ld_valid`` in
+the same cycle, because a prediction for an entry released in its delivery
+cycle is dropped.
+
 A load waits for every older store when SSBD is set, when its slot is not
 ready or when it lost its read port. Otherwise a store-set hit makes it wait
 for the live stores of its set, and only a load without a store-set hit
@@ -812,7 +826,7 @@ register-file macros: four ``fakeregfile_64x64`` tiles per copy, 20 in all,
 or two 128-row tiles per copy once the wrapper uses ``fakeregfile_128x64``.
 
 Training runs in three stages. The first reads the PC index, PC tag and
-partition that ``tky_mdp`` recorded for the LQ and SQ entries of the
+partition that ``tky_mdp_train`` recorded for the LQ and SQ entries of the
 violating pair. The second reads the rows of the load and the store through
 the read ports of load slots 0 and 1, which is why loads dispatched in that
 cycle get a conservative prediction. Violations are rare (about one per
@@ -854,20 +868,40 @@ Event pulses for the counters are registered, one cycle after the event:
 ``evt_hold`` with ``evt_hold_tid`` per dispatch slot for a load whose mask is
 not zero, and ``evt_clear`` for a table clear.
 
-Each unit was synthesized alone (``make synth DESIGN=<unit>`` with the
-unit's own files) and timed at the WC corner before placement:
+``tky_mdp`` holds only instances and wires, so that each child can be laid
+out alone. ``tky_mdp_lookup`` holds the lookup pipeline and contains
+``tky_mdp_table`` and ``tky_mdp_sq``, because its stage-2 registers drive
+the SQ tag compare and the wait masks in the same cycle. ``tky_mdp_bits``
+holds the 3,072 valid, alias and shared flops and drives them straight to
+the lookup, whose read selects and training merge use them.
+``tky_mdp_train`` records the PC index, tag and partition of every LQ and SQ
+entry and reads the violating pair. Each path between two children starts
+or ends at a flop on one side. ``tky_mdp_bits`` keeps its own copy of the
+clear timer, because ``clear_interval`` may cross only one unit boundary on
+its way to the bits, and the copy counts in step with the one in the
+lookup.
 
-============  ======  =====  ======  =======================================
-Unit          Cells   Flops  Macros  Register-to-register slack at 400 MHz
-============  ======  =====  ======  =======================================
-``tky_mdp``   54,510  5,874  20      +1,511 ps (write buffer to shared bits)
-``tky_ctx``   1,835   191    0       +1,708 ps
-============  ======  =====  ======  =======================================
+Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
+RTL of commit 4ae1a7d and timed at the WC corner before placement.
 
-With 1,000 ps of input and output delay, the worst ``tky_mdp`` path runs from
-``srch_sq_idx`` through the SQ tag match to ``mdp_ld_wait_mask`` with +161 ps
-of slack. The RAM reads in the dispatch cycle and the training merge are not
-among the worst paths.
+==================  ======  =====  ======  ===================================
+Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
+==================  ======  =====  ======  ===================================
+``tky_mdp_train``   10,478  2,053  0       +1,937 ps register to register,
+                                           +437 ps on its ports
+``tky_mdp_lookup``  27,722  752    10      +1,591 ps register to register,
+                                           -810 ps from ``lq_release`` to
+                                           ``mdp_ld_valid``
+==================  ======  =====  ======  ===================================
+
+The two failing endpoints of ``tky_mdp_lookup`` are the bits of
+``mdp_ld_valid``, and every other port path of the two children meets its
+budget. ``tky_mdp_bits`` has not been synthesized alone yet.
+
+Before the split, ``tky_mdp_table`` alone (with the bits) gave 37,607 cells,
+3,240 flops and 10 macros with +1,556 ps register to register on commit
+d845094. ``tky_ctx`` was measured earlier at 1,835 cells and 191 flops with
++1,708 ps register to register.
 
 Measured on the trace set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1502,6 +1536,48 @@ Every input is driven at the top level. A load enters a pipe only after
 every older fence and atomic of its thread has completed, and so does a
 launch, so the fence and atomic term guards the rule rather than firing in
 normal operation.
+
+Unit structure
+~~~~~~~~~~~~~~
+
+``tky_lq_order`` holds only instances and wires, so that each child can be
+laid out alone. Two instances of ``tky_lq_order_half`` (``BASE`` 0 and
+``LQ_DEPTH``/2) each run S0 for both searches over half of the entries and
+register the hits and the ``discard_vec`` bits of those entries. The parent
+joins the two halves of ``discard_vec`` by concatenation, so the vector
+reaches ``tky_lq_pred`` straight from flops. ``tky_lq_order_pick`` takes the
+registered hits of both halves and runs S1 and S2.
+
+The split is by entries rather than by search port because a found launch
+is discarded when either search finds it. With one child per port, the OR
+of the two discard vectors would sit outside both children, and the parent
+may not hold logic. The wait term of an entry looks at the unread loads of
+the whole queue, so each half keeps its own copy of the search registers,
+the late E3 stage, the live bits and the line keys of all entries.
+
+Note that S2 compares the registered picks with the commit ports in the
+cycle it drives ``ldld_cand_valid`` and ``ldld_cand_rob``, so
+``tky_lq_order_pick`` has a combinational path from ``s_ldcmt_valid`` and
+``s_ldcmt_lq_idx`` to its outputs.
+
+Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
+RTL of commit ca74453 and timed at the WC corner before placement.
+
+=====================  =========  ======  =====  ==========================================
+Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
+=====================  =========  ======  =====  ==========================================
+``tky_lq_order_pick``  1          22,231  90     -291 ps from ``tid_vec`` into the picks,
+                                                 -963 ps from ``s_ldcmt_lq_idx`` to
+                                                 ``ldld_cand_rob``
+=====================  =========  ======  =====  ==========================================
+
+``tky_lq_order_half`` has not been synthesized alone yet. The pick has no
+register-to-register path, because its registers are fed from its inputs
+and drive only its outputs. Its input paths were timed with the default
+budget of 1,500 ps on every input. ``hit_vec`` now trades to 800 ps with
+the halves in ``syn/port_budgets.csv``. ``tid_vec`` comes from flops of the
+LQ that are written at dispatch, so a trade row for that port can cover the
+-291 ps once the LQ children are laid out.
 
 Verification
 ~~~~~~~~~~~~
