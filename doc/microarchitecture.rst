@@ -892,11 +892,13 @@ Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
 ``tky_mdp_lookup``  27,722  752    10      +1,591 ps register to register,
                                            -810 ps from ``lq_release`` to
                                            ``mdp_ld_valid``
+``tky_mdp_bits``    17,470  3,104  0       +1,593 ps register to register,
+                                           +149 ps on its ports
 ==================  ======  =====  ======  ===================================
 
 The two failing endpoints of ``tky_mdp_lookup`` are the bits of
-``mdp_ld_valid``, and every other port path of the two children meets its
-budget. ``tky_mdp_bits`` has not been synthesized alone yet.
+``mdp_ld_valid``, and every other port path of the children meets its
+budget.
 
 Before the split, ``tky_mdp_table`` alone (with the bits) gave 37,607 cells,
 3,240 flops and 10 macros with +1,556 ps register to register on commit
