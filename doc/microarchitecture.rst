@@ -1568,13 +1568,14 @@ RTL of commit ca74453 and timed at the WC corner before placement.
 =====================  =========  ======  =====  ==========================================
 Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
 =====================  =========  ======  =====  ==========================================
+``tky_lq_order_half``  2          29,120  1,434  +1,723 ps register to register,
+                                                 +152 ps on its ports
 ``tky_lq_order_pick``  1          22,231  90     -291 ps from ``tid_vec`` into the picks,
                                                  -963 ps from ``s_ldcmt_lq_idx`` to
                                                  ``ldld_cand_rob``
 =====================  =========  ======  =====  ==========================================
 
-``tky_lq_order_half`` has not been synthesized alone yet. The pick has no
-register-to-register path, because its registers are fed from its inputs
+The pick has no register-to-register path, because its registers are fed from its inputs
 and drive only its outputs. Its input paths were timed with the default
 budget of 1,500 ps on every input. ``hit_vec`` now trades to 800 ps with
 the halves in ``syn/port_budgets.csv``. ``tid_vec`` comes from flops of the
