@@ -1575,7 +1575,9 @@ Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
                                                  ``ldld_cand_rob``
 =====================  =========  ======  =====  ==========================================
 
-The pick has no register-to-register path, because its registers are fed from its inputs
+The two halves and the pick take 80,471 cells and 2,958 flops together,
+against 56,817 cells and 1,588 flops for the search before the split. The
+pick has no register-to-register path, because its registers are fed from its inputs
 and drive only its outputs. Its input paths were timed with the default
 budget of 1,500 ps on every input. ``hit_vec`` now trades to 800 ps with
 the halves in ``syn/port_budgets.csv``. ``tid_vec`` comes from flops of the
