@@ -27,18 +27,18 @@ module tky_lq_pred #(
     input wire [LQ_DEPTH-1:0] lq_release,
 
     // Launch offers to the arbiter
-    output reg  [                1:0] lch_valid,
-    output reg  [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
-    output reg  [   2*`TKY_TID_W-1:0] lch_tid,
-    output reg  [   2*`TKY_ROB_W-1:0] lch_rob,
-    output reg  [    2*`TKY_VA_W-1:0] lch_va,
-    output reg  [  2*`TKY_SIZE_W-1:0] lch_size,
-    output reg  [                1:0] lch_signed,
+    output wire [                1:0] lch_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    output wire [   2*`TKY_TID_W-1:0] lch_tid,
+    output wire [   2*`TKY_ROB_W-1:0] lch_rob,
+    output wire [    2*`TKY_VA_W-1:0] lch_va,
+    output wire [  2*`TKY_SIZE_W-1:0] lch_size,
+    output wire [                1:0] lch_signed,
     input  wire [                1:0] lch_take,
 
     // Issue lookup and issue record
     input  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
-    output reg  [                1:0] look_verify,
+    output wire [                1:0] look_verify,
     input  wire [                1:0] rec_valid,
     input  wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
     input  wire [    2*`TKY_VA_W-1:0] rec_va,
@@ -63,526 +63,163 @@ module tky_lq_pred #(
     input wire [LQ_DEPTH-1:0] ord_discard_vec,
 
     // Verification results
-    output reg  [                   LQ_DEPTH-1:0] vf_done_vec,
-    output reg  [                   LQ_DEPTH-1:0] vf_rerun_vec,
-    output reg  [                            1:0] m_ldvf_valid,
-    output reg  [               2*`TKY_TID_W-1:0] m_ldvf_tid,
-    output reg  [               2*`TKY_ROB_W-1:0] m_ldvf_rob,
-    output reg  [            2*`TKY_LQ_IDX_W-1:0] m_ldvf_lq_idx,
-    output reg  [           `TKY_MAX_THREADS-1:0] addr_cand_valid,
-    output reg  [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob,
-    output reg  [                            1:0] mis_valid,
-    output reg  [            2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
+    output wire [                   LQ_DEPTH-1:0] vf_done_vec,
+    output wire [                   LQ_DEPTH-1:0] vf_rerun_vec,
+    output wire [                            1:0] m_ldvf_valid,
+    output wire [               2*`TKY_TID_W-1:0] m_ldvf_tid,
+    output wire [               2*`TKY_ROB_W-1:0] m_ldvf_rob,
+    output wire [            2*`TKY_LQ_IDX_W-1:0] m_ldvf_lq_idx,
+    output wire [           `TKY_MAX_THREADS-1:0] addr_cand_valid,
+    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob,
+    output wire [                            1:0] mis_valid,
+    output wire [            2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
     output wire [                   LQ_DEPTH-1:0] pred_unread_vec,
-    output reg  [                   LQ_DEPTH-1:0] pred_open_vec,
+    output wire [                   LQ_DEPTH-1:0] pred_open_vec,
 
     // Launches and mismatches for the counters
-    output reg [             1:0] evt_launch_valid,
-    output reg [2*`TKY_TID_W-1:0] evt_launch_tid,
-    output reg [             1:0] evt_mis_valid,
-    output reg [2*`TKY_TID_W-1:0] evt_mis_tid
+    output wire [             1:0] evt_launch_valid,
+    output wire [2*`TKY_TID_W-1:0] evt_launch_tid,
+    output wire [             1:0] evt_mis_valid,
+    output wire [2*`TKY_TID_W-1:0] evt_mis_tid
 );
 
   localparam IDX_W = `TKY_LQ_IDX_W;
-  localparam MSHR_W = `TKY_MSHR_IDX_W;
-  localparam WAIT_W = `TKY_SQ_IDX_W;
-  localparam WORD_OFFSET_W = 3;
-  localparam FILL_HISTORY = 2;
-  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
-  // Launch states
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] PS_NONE = 3'd0;
-  localparam [STATE_W-1:0] PS_ARMED = 3'd1;
-  localparam [STATE_W-1:0] PS_FLIGHT = 3'd2;
-  localparam [STATE_W-1:0] PS_SENT = 3'd3;
-  localparam [STATE_W-1:0] PS_DROPPED = 3'd4;
-  localparam [STATE_W-1:0] PS_FILL = 3'd5;
+  // Launch offers of the next cycle
+  wire [            2*IDX_W-1:0] offer_idx_next;
 
-  // Entry fields
-  reg [    STATE_W-1:0] pstate_reg      [  0:LQ_DEPTH-1];
-  reg [    STATE_W-1:0] pstate_next     [  0:LQ_DEPTH-1];
-  reg [   LQ_DEPTH-1:0] has_pred_reg;
-  reg [   LQ_DEPTH-1:0] has_pred_next;
-  reg [   LQ_DEPTH-1:0] issued_reg;
-  reg [   LQ_DEPTH-1:0] issued_next;
-  reg [   LQ_DEPTH-1:0] verify_reg;
-  reg [   LQ_DEPTH-1:0] verify_next;
-  reg [   LQ_DEPTH-1:0] known_reg;
-  reg [   LQ_DEPTH-1:0] known_next;
-  reg [   LQ_DEPTH-1:0] match_reg;
-  reg [   LQ_DEPTH-1:0] match_next;
-  reg [   LQ_DEPTH-1:0] stale_reg;
-  reg [   LQ_DEPTH-1:0] stale_next;
-  reg [   LQ_DEPTH-1:0] unread_reg;
-  reg [   LQ_DEPTH-1:0] unread_next;
-  reg [   LQ_DEPTH-1:0] tid_reg;
-  reg [   LQ_DEPTH-1:0] signed_reg;
-  reg [ `TKY_ROB_W-1:0] rob_reg         [  0:LQ_DEPTH-1];
-  reg [`TKY_SIZE_W-1:0] size_reg        [  0:LQ_DEPTH-1];
-  reg [  `TKY_VA_W-1:0] va_reg          [  0:LQ_DEPTH-1];
-  reg [     MSHR_W-1:0] mshr_reg        [  0:LQ_DEPTH-1];
-  reg [     MSHR_W-1:0] mshr_next       [  0:LQ_DEPTH-1];
+  // Compare results
+  wire [                    1:0] cmp_valid;
+  wire [            2*IDX_W-1:0] cmp_idx;
+  wire [                    1:0] cmp_match;
 
-  // Issue compare stage
-  reg [            1:0] cmp_valid_reg;
-  reg [      IDX_W-1:0] cmp_idx_reg     [           0:1];
-  reg [  `TKY_VA_W-1:0] cmp_va_reg      [           0:1];
+  // Entry state shared by the parts
+  wire [           LQ_DEPTH-1:0] issued;
+  wire [           LQ_DEPTH-1:0] verify;
+  wire [           LQ_DEPTH-1:0] known;
+  wire [           LQ_DEPTH-1:0] match;
+  wire [           LQ_DEPTH-1:0] launched;
+  wire [           LQ_DEPTH-1:0] settled;
+  wire [           LQ_DEPTH-1:0] sent;
+  wire [           LQ_DEPTH-1:0] stale;
+  wire [           LQ_DEPTH-1:0] entry_tid;
+  wire [LQ_DEPTH*`TKY_ROB_W-1:0] entry_rob;
 
-  // Launch offer registers
-  reg [            1:0] offer_valid_reg;
-  reg [      IDX_W-1:0] offer_idx_reg   [           0:1];
+  tky_lq_pred_addr #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_addr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_disp_ld_valid(s_disp_ld_valid),
+      .s_disp_ld_tid  (s_disp_ld_tid),
+      .disp_ld_lq_idx (disp_ld_lq_idx),
+      .lap_ld_valid   (lap_ld_valid),
+      .lap_ld_launch  (lap_ld_launch),
+      .lap_ld_lq_idx  (lap_ld_lq_idx),
+      .lap_ld_va      (lap_ld_va),
+      .lq_release     (lq_release),
+      .offer_idx_next (offer_idx_next),
+      .lch_va         (lch_va),
+      .rec_valid      (rec_valid),
+      .rec_lq_idx     (rec_lq_idx),
+      .rec_va         (rec_va),
+      .cmp_valid      (cmp_valid),
+      .cmp_idx        (cmp_idx),
+      .cmp_match      (cmp_match),
+      .mis_valid      (mis_valid),
+      .mis_lq_idx     (mis_lq_idx),
+      .evt_mis_valid  (evt_mis_valid),
+      .evt_mis_tid    (evt_mis_tid),
+      .issued         (issued)
+  );
 
-  // Fills of the last cycles, for launches that join an MSHR as it fills
-  reg [ FILL_HISTORY:1] fill_valid_hist;
-  reg [ FILL_HISTORY:1] fill_error_hist;
-  reg [     MSHR_W-1:0] fill_idx_hist   [1:FILL_HISTORY];
+  tky_lq_pred_launch #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_launch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_disp_ld_valid (s_disp_ld_valid),
+      .s_disp_ld_tid   (s_disp_ld_tid),
+      .s_disp_ld_rob   (s_disp_ld_rob),
+      .s_disp_ld_size  (s_disp_ld_size),
+      .s_disp_ld_signed(s_disp_ld_signed),
+      .disp_ld_lq_idx  (disp_ld_lq_idx),
+      .lap_ld_valid    (lap_ld_valid),
+      .lap_ld_launch   (lap_ld_launch),
+      .lap_ld_lq_idx   (lap_ld_lq_idx),
+      .lap_ld_va       (lap_ld_va),
+      .blocked_vec     (blocked_vec),
+      .lq_release      (lq_release),
+      .lch_valid       (lch_valid),
+      .lch_lq_idx      (lch_lq_idx),
+      .lch_tid         (lch_tid),
+      .lch_rob         (lch_rob),
+      .lch_size        (lch_size),
+      .lch_signed      (lch_signed),
+      .lch_take        (lch_take),
+      .offer_idx_next  (offer_idx_next),
+      .rec_valid       (rec_valid),
+      .rec_lq_idx      (rec_lq_idx),
+      .wbp_valid       (wbp_valid),
+      .wbp_lq_idx      (wbp_lq_idx),
+      .wbp_sent        (wbp_sent),
+      .wbp_cause       (wbp_cause),
+      .wbp_wait        (wbp_wait),
+      .wbx_valid       (wbx_valid),
+      .wbx_lq_idx      (wbx_lq_idx),
+      .mshr_fill_valid (mshr_fill_valid),
+      .mshr_fill_idx   (mshr_fill_idx),
+      .mshr_fill_error (mshr_fill_error),
+      .ord_discard_vec (ord_discard_vec),
+      .issued          (issued),
+      .verify          (verify),
+      .known           (known),
+      .match           (match),
+      .launched        (launched),
+      .settled         (settled),
+      .sent            (sent),
+      .stale           (stale),
+      .entry_tid       (entry_tid),
+      .entry_rob       (entry_rob),
+      .pred_unread_vec (pred_unread_vec),
+      .pred_open_vec   (pred_open_vec),
+      .evt_launch_valid(evt_launch_valid),
+      .evt_launch_tid  (evt_launch_tid)
+  );
 
-  // Tell whether an access crosses an aligned word
-  function automatic crosses_word;
-    input [WORD_OFFSET_W-1:0] offset;
-    input [`TKY_SIZE_W-1:0] size;
-    reg [WORD_OFFSET_W:0] last_byte;
-    begin
-      last_byte = {1'b0, offset} + ((4'd1 << size) - 4'd1);
-      crosses_word = last_byte[WORD_OFFSET_W];
-    end
-  endfunction
-
-  // Find the entries ready to launch and ready to resolve
-  reg [LQ_DEPTH-1:0] launchable;
-  reg [LQ_DEPTH-1:0] resolvable;
-  reg [LQ_DEPTH-1:0] offered;
-  reg [LQ_DEPTH-1:0] issuing;
-
-  always @* begin : find_ready
-    integer i;
-    integer k;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      offered[i] = 1'b0;
-      issuing[i] = 1'b0;
-      for (k = 0; k < 2; k = k + 1) begin
-        if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
-        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
-      end
-      launchable[i] = pstate_reg[i] == PS_ARMED && !blocked_vec[i] && !lq_release[i];
-      resolvable[i] = verify_reg[i] && known_reg[i] && !lq_release[i] &&
-          (pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL);
-      pred_open_vec[i] = pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT ||
-          pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL;
-    end
-  end
-
-  // Pick the two lowest entries of a vector, and the lowest launch of each thread
-  reg             pick_launch_valid [0:1];
-  reg [IDX_W-1:0] pick_launch_idx   [0:1];
-  reg             pick_thread_valid [0:1];
-  reg [IDX_W-1:0] pick_thread_idx   [0:1];
-  reg             pick_resolve_valid[0:1];
-  reg [IDX_W-1:0] pick_resolve_idx  [0:1];
-
-  always @* begin : pick_two
-    integer i;
-
-    pick_launch_valid[0] = 1'b0;
-    pick_launch_valid[1] = 1'b0;
-    pick_launch_idx[0] = {IDX_W{1'b0}};
-    pick_launch_idx[1] = {IDX_W{1'b0}};
-    pick_thread_valid[0] = 1'b0;
-    pick_thread_valid[1] = 1'b0;
-    pick_thread_idx[0] = {IDX_W{1'b0}};
-    pick_thread_idx[1] = {IDX_W{1'b0}};
-    pick_resolve_valid[0] = 1'b0;
-    pick_resolve_valid[1] = 1'b0;
-    pick_resolve_idx[0] = {IDX_W{1'b0}};
-    pick_resolve_idx[1] = {IDX_W{1'b0}};
-    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (launchable[i] && !offered[i] && !issuing[i]) begin
-        pick_launch_valid[1] = pick_launch_valid[0];
-        pick_launch_idx[1] = pick_launch_idx[0];
-        pick_launch_valid[0] = 1'b1;
-        pick_launch_idx[0] = i[IDX_W-1:0];
-        pick_thread_valid[tid_reg[i]] = 1'b1;
-        pick_thread_idx[tid_reg[i]] = i[IDX_W-1:0];
-      end
-      if (resolvable[i]) begin
-        pick_resolve_valid[1] = pick_resolve_valid[0];
-        pick_resolve_idx[1]   = pick_resolve_idx[0];
-        pick_resolve_valid[0] = 1'b1;
-        pick_resolve_idx[0]   = i[IDX_W-1:0];
-      end
-    end
-  end
-
-  // Drive the registered offers while their entry can still launch
-  always @* begin : drive_offers
-    integer k;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
-      lch_lq_idx[k*IDX_W+:IDX_W] = offer_idx_reg[k];
-      lch_tid[k] = tid_reg[offer_idx_reg[k]];
-      lch_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[offer_idx_reg[k]];
-      lch_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[offer_idx_reg[k]];
-      lch_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = size_reg[offer_idx_reg[k]];
-      lch_signed[k] = signed_reg[offer_idx_reg[k]];
-    end
-  end
-
-  // Keep a refused offer in its slot and fill the free slots from the picks
-  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle. A
-  // free slot goes to the thread that the other slot does not offer, so both threads get launches.
-  reg [      1:0] offer_keep;
-  reg [      1:0] offer_valid_next;
-  reg [IDX_W-1:0] offer_idx_next   [0:1];
-
-  always @* begin : refill_offers
-    integer k;
-    integer free_slot;
-    reg both_threads;
-    reg other;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
-    end
-    both_threads = pick_thread_valid[0] && pick_thread_valid[1];
-    free_slot = offer_keep[0] ? 1 : 0;
-    other = !tid_reg[offer_idx_reg[1-free_slot]];
-    offer_valid_next = offer_keep;
-    offer_idx_next[0] = offer_idx_reg[0];
-    offer_idx_next[1] = offer_idx_reg[1];
-    if (!offer_keep[0] && !offer_keep[1]) begin
-      offer_valid_next[0] = pick_launch_valid[0];
-      offer_valid_next[1] = pick_launch_valid[1];
-      offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
-      offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
-    end else if (!offer_keep[free_slot]) begin
-      offer_valid_next[free_slot] = pick_launch_valid[0];
-      offer_idx_next[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
-          pick_launch_idx[0];
-    end
-  end
-
-  // Tell E1 which loads issued in the cycle before wait for their launch
-  always @* begin : issue_lookup
-    integer k;
-
-    for (k = 0; k < 2; k = k + 1) look_verify[k] = verify_reg[look_lq_idx[k*IDX_W+:IDX_W]];
-  end
-
-  // Compare issued addresses with the predictions
-  reg [1:0] cmp_match;
-
-  always @* begin : compare
-    integer k;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      cmp_match[k] = va_reg[cmp_idx_reg[k]] == cmp_va_reg[k];
-      mis_valid[k] = cmp_valid_reg[k] && has_pred_reg[cmp_idx_reg[k]] && !cmp_match[k];
-      mis_lq_idx[k*IDX_W+:IDX_W] = cmp_idx_reg[k];
-      evt_mis_valid[k] = mis_valid[k];
-      evt_mis_tid[k] = tid_reg[cmp_idx_reg[k]];
-    end
-  end
-
-  // Match launch writebacks against recent fills
-  reg [1:0] wbp_filled;
-  reg [1:0] wbp_fill_error;
-
-  always @* begin : match_fills
-    integer h;
-    integer k;
-    reg [MSHR_W-1:0] wait_idx;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      wait_idx = wbp_wait[k*WAIT_W+:MSHR_W];
-      wbp_filled[k] = mshr_fill_valid && mshr_fill_idx == wait_idx;
-      wbp_fill_error[k] = wbp_filled[k] && mshr_fill_error;
-      for (h = 1; h <= FILL_HISTORY; h = h + 1) begin
-        if (fill_valid_hist[h] && fill_idx_hist[h] == wait_idx) begin
-          wbp_filled[k] = 1'b1;
-          wbp_fill_error[k] = wbp_fill_error[k] | fill_error_hist[h];
-        end
-      end
-    end
-  end
-
-  // Sort resolved entries into completions, re-runs and replay candidates
-  reg [                            1:0] resolve_done;
-  reg [                            1:0] resolve_replay;
-  reg [                 `TKY_ROB_W-1:0] resolve_rob     [0:1];
-  reg [                 `TKY_TID_W-1:0] resolve_tid     [0:1];
-  reg [                   LQ_DEPTH-1:0] done_next;
-  reg [                   LQ_DEPTH-1:0] rerun_next;
-  reg [           `TKY_MAX_THREADS-1:0] cand_valid_next;
-  reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] cand_rob_next;
-
-  always @* begin : sort_resolved
-    integer k;
-    reg sent;
-    reg trusted;
-
-    done_next = {LQ_DEPTH{1'b0}};
-    rerun_next = {LQ_DEPTH{1'b0}};
-    cand_valid_next = {`TKY_MAX_THREADS{1'b0}};
-    cand_rob_next = {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
-    for (k = 0; k < 2; k = k + 1) begin
-      resolve_rob[k] = rob_reg[pick_resolve_idx[k]];
-      resolve_tid[k] = tid_reg[pick_resolve_idx[k]];
-
-      // Distrust data that the ordering search found, as if the address had differed
-      sent = pick_resolve_valid[k] && pstate_reg[pick_resolve_idx[k]] == PS_SENT;
-      trusted = match_reg[pick_resolve_idx[k]] && !stale_reg[pick_resolve_idx[k]] &&
-          !ord_discard_vec[pick_resolve_idx[k]];
-      resolve_done[k] = sent && trusted;
-      resolve_replay[k] = sent && !trusted;
-      if (resolve_done[k]) done_next[pick_resolve_idx[k]] = 1'b1;
-      if (pick_resolve_valid[k] && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
-    end
-
-    // Name the older of two replays of one thread
-    for (k = 0; k < 2; k = k + 1) begin
-      if (resolve_replay[k] && !(k == 1 && resolve_replay[0] && resolve_tid[0] == resolve_tid[1] &&
-                                 resolve_rob[0] - resolve_rob[1] >= ROB_HALF)) begin
-        cand_valid_next[resolve_tid[k]] = 1'b1;
-        cand_rob_next[resolve_tid[k]*`TKY_ROB_W+:`TKY_ROB_W] = resolve_rob[k];
-      end
-    end
-  end
-
-  // Compute the next state of every entry
-  reg [IDX_W-1:0] idx;
-
-  always @* begin : next_state
-    integer i;
-    integer k;
-
-    has_pred_next = has_pred_reg;
-    issued_next = issued_reg;
-    verify_next = verify_reg;
-    known_next = known_reg;
-    match_next = match_reg;
-    stale_next = stale_reg;
-    unread_next = unread_reg;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      pstate_next[i] = pstate_reg[i];
-      mshr_next[i]   = mshr_reg[i];
-    end
-
-    // Arm loads whose prediction arrives before their issue
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
-      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] && !issued_reg[idx] &&
-          !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
-          !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx)) begin
-        has_pred_next[idx] = 1'b1;
-        if (!crosses_word(lap_ld_va[k*`TKY_VA_W+:WORD_OFFSET_W], size_reg[idx]))
-          pstate_next[idx] = PS_ARMED;
-      end
-    end
-
-    // Start launches the arbiter took
-    for (k = 0; k < 2; k = k + 1) begin
-      if (lch_take[k]) begin
-        pstate_next[offer_idx_reg[k]] = PS_FLIGHT;
-        unread_next[offer_idx_reg[k]] = 1'b1;
-      end
-    end
-
-    // Mark launches whose line changed before their address matched
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (ord_discard_vec[i] && (pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT))
-        stale_next[i] = 1'b1;
-    end
-
-    // End launches at their writeback, parking a miss on its MSHR until the fill
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = wbp_lq_idx[k*IDX_W+:IDX_W];
-      if (wbp_valid[k] && pstate_reg[idx] == PS_FLIGHT) begin
-        if (wbp_sent[k]) begin
-          pstate_next[idx] = PS_SENT;
-        end else begin
-          stale_next[idx] = 1'b0;
-          mshr_next[idx]  = wbp_wait[k*WAIT_W+:MSHR_W];
-          if (wbp_cause[k*`TKY_PARK_W+:`TKY_PARK_W] != `TKY_PARK_MISS || wbp_fill_error[k]) begin
-            pstate_next[idx] = PS_DROPPED;
-          end else if (wbp_filled[k] && !verify_reg[idx]) begin
-            pstate_next[idx] = PS_ARMED;
-          end else begin
-            pstate_next[idx] = PS_FILL;
-          end
-        end
-      end
-    end
-
-    // Launch again on the fill, or drop the launch on an error
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (pstate_reg[i] == PS_FILL && !verify_reg[i] && mshr_fill_valid &&
-          mshr_reg[i] == mshr_fill_idx)
-        pstate_next[i] = mshr_fill_error ? PS_DROPPED : PS_ARMED;
-    end
-
-    // Withdraw launches without data on issue, hold the others for the compare
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = rec_lq_idx[k*IDX_W+:IDX_W];
-      if (rec_valid[k]) begin
-        issued_next[idx] = 1'b1;
-        case (pstate_reg[idx])
-          PS_ARMED, PS_FILL, PS_DROPPED: pstate_next[idx] = PS_NONE;
-          PS_FLIGHT, PS_SENT: begin
-            verify_next[idx] = 1'b1;
-
-            // A launch that ends in this cycle without data is not launched again
-            if (pstate_next[idx] == PS_ARMED) pstate_next[idx] = PS_DROPPED;
-          end
-          default: ;
-        endcase
-      end
-    end
-
-    // Record the compare results
-    for (k = 0; k < 2; k = k + 1) begin
-      if (cmp_valid_reg[k]) begin
-        known_next[cmp_idx_reg[k]] = 1'b1;
-        match_next[cmp_idx_reg[k]] = cmp_match[k];
-      end
-    end
-
-    // Retire resolved entries
-    for (k = 0; k < 2; k = k + 1) begin
-      if (pick_resolve_valid[k]) begin
-        idx = pick_resolve_idx[k];
-        verify_next[idx] = 1'b0;
-        stale_next[idx] = 1'b0;
-        pstate_next[idx] = PS_NONE;
-        if (resolve_done[k]) unread_next[idx] = 1'b0;
-      end
-    end
-
-    // Count a launched load as read once its issued run reads data
-    for (k = 0; k < 2; k = k + 1) begin
-      if (wbx_valid[k]) unread_next[wbx_lq_idx[k*IDX_W+:IDX_W]] = 1'b0;
-    end
-
-    // Clear released entries and set up dispatched ones
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (lq_release[i]) begin
-        pstate_next[i] = PS_NONE;
-        has_pred_next[i] = 1'b0;
-        issued_next[i] = 1'b0;
-        verify_next[i] = 1'b0;
-        known_next[i] = 1'b0;
-        stale_next[i] = 1'b0;
-        unread_next[i] = 1'b0;
-      end
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
-      if (s_disp_ld_valid[k]) begin
-        pstate_next[idx] = PS_NONE;
-        has_pred_next[idx] = 1'b0;
-        issued_next[idx] = 1'b0;
-        verify_next[idx] = 1'b0;
-        known_next[idx] = 1'b0;
-        stale_next[idx] = 1'b0;
-        unread_next[idx] = 1'b0;
-      end
-    end
-  end
-
-  assign pred_unread_vec = unread_reg;
-
-  // Update control state
-  always @(posedge clk) begin : update_control
-    integer i;
-    integer k;
-    integer h;
-
-    if (!rst_n) begin
-      has_pred_reg <= {LQ_DEPTH{1'b0}};
-      issued_reg <= {LQ_DEPTH{1'b0}};
-      verify_reg <= {LQ_DEPTH{1'b0}};
-      known_reg <= {LQ_DEPTH{1'b0}};
-      match_reg <= {LQ_DEPTH{1'b0}};
-      stale_reg <= {LQ_DEPTH{1'b0}};
-      unread_reg <= {LQ_DEPTH{1'b0}};
-      cmp_valid_reg <= 2'b00;
-      offer_valid_reg <= 2'b00;
-      fill_valid_hist <= {FILL_HISTORY{1'b0}};
-      fill_error_hist <= {FILL_HISTORY{1'b0}};
-      for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
-      for (k = 0; k < 2; k = k + 1) begin
-        cmp_idx_reg[k]   <= {IDX_W{1'b0}};
-        offer_idx_reg[k] <= {IDX_W{1'b0}};
-      end
-      for (h = 1; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= {MSHR_W{1'b0}};
-    end else begin
-      has_pred_reg <= has_pred_next;
-      issued_reg <= issued_next;
-      verify_reg <= verify_next;
-      known_reg <= known_next;
-      match_reg <= match_next;
-      stale_reg <= stale_next;
-      unread_reg <= unread_next;
-      cmp_valid_reg <= rec_valid;
-      offer_valid_reg <= offer_valid_next;
-      fill_valid_hist <= {fill_valid_hist[FILL_HISTORY-1:1], mshr_fill_valid};
-      fill_error_hist <= {fill_error_hist[FILL_HISTORY-1:1], mshr_fill_error};
-      for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];
-      for (k = 0; k < 2; k = k + 1) begin
-        cmp_idx_reg[k]   <= rec_lq_idx[k*IDX_W+:IDX_W];
-        offer_idx_reg[k] <= offer_idx_next[k];
-      end
-      fill_idx_hist[1] <= mshr_fill_idx;
-      for (h = 2; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= fill_idx_hist[h-1];
-    end
-  end
-
-  // Keep entry fields without reset because the launch state guards them
-  always @(posedge clk) begin : update_fields
-    integer i;
-    integer k;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) mshr_reg[i] <= mshr_next[i];
-    for (k = 0; k < 2; k = k + 1) begin
-      cmp_va_reg[k] <= rec_va[k*`TKY_VA_W+:`TKY_VA_W];
-      if (s_disp_ld_valid[k]) begin
-        tid_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_tid[k];
-        rob_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
-        size_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_size[k*`TKY_SIZE_W+:`TKY_SIZE_W];
-        signed_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_signed[k];
-      end
-      if (lap_ld_valid[k] && lap_ld_launch[k])
-        va_reg[lap_ld_lq_idx[k*IDX_W+:IDX_W]] <= lap_ld_va[k*`TKY_VA_W+:`TKY_VA_W];
-    end
-  end
-
-  // Register the reports
-  always @(posedge clk) begin : report
-    if (!rst_n) begin
-      vf_done_vec <= {LQ_DEPTH{1'b0}};
-      vf_rerun_vec <= {LQ_DEPTH{1'b0}};
-      m_ldvf_valid <= 2'b00;
-      m_ldvf_tid <= {(2 * `TKY_TID_W) {1'b0}};
-      m_ldvf_rob <= {(2 * `TKY_ROB_W) {1'b0}};
-      m_ldvf_lq_idx <= {(2 * IDX_W) {1'b0}};
-      addr_cand_valid <= {`TKY_MAX_THREADS{1'b0}};
-      addr_cand_rob <= {(`TKY_MAX_THREADS * `TKY_ROB_W) {1'b0}};
-      evt_launch_valid <= 2'b00;
-      evt_launch_tid <= {(2 * `TKY_TID_W) {1'b0}};
-    end else begin
-      vf_done_vec <= done_next;
-      vf_rerun_vec <= rerun_next;
-      m_ldvf_valid <= resolve_done;
-      m_ldvf_tid <= {resolve_tid[1], resolve_tid[0]};
-      m_ldvf_rob <= {resolve_rob[1], resolve_rob[0]};
-      m_ldvf_lq_idx <= {pick_resolve_idx[1], pick_resolve_idx[0]};
-      addr_cand_valid <= cand_valid_next;
-      addr_cand_rob <= cand_rob_next;
-      evt_launch_valid <= lch_take;
-      evt_launch_tid <= lch_tid;
-    end
-  end
+  tky_lq_pred_verify #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_verify (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_disp_ld_valid(s_disp_ld_valid),
+      .disp_ld_lq_idx (disp_ld_lq_idx),
+      .lq_release     (lq_release),
+      .look_lq_idx    (look_lq_idx),
+      .look_verify    (look_verify),
+      .rec_valid      (rec_valid),
+      .rec_lq_idx     (rec_lq_idx),
+      .cmp_valid      (cmp_valid),
+      .cmp_idx        (cmp_idx),
+      .cmp_match      (cmp_match),
+      .launched       (launched),
+      .settled        (settled),
+      .sent           (sent),
+      .stale          (stale),
+      .entry_tid      (entry_tid),
+      .entry_rob      (entry_rob),
+      .ord_discard_vec(ord_discard_vec),
+      .verify         (verify),
+      .known          (known),
+      .match          (match),
+      .vf_done_vec    (vf_done_vec),
+      .vf_rerun_vec   (vf_rerun_vec),
+      .m_ldvf_valid   (m_ldvf_valid),
+      .m_ldvf_tid     (m_ldvf_tid),
+      .m_ldvf_rob     (m_ldvf_rob),
+      .m_ldvf_lq_idx  (m_ldvf_lq_idx),
+      .addr_cand_valid(addr_cand_valid),
+      .addr_cand_rob  (addr_cand_rob)
+  );
 
 endmodule

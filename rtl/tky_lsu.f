@@ -26,7 +26,13 @@ rtl/tky_lq_order.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_lap_table.v
+rtl/tky_lap_record.v
+rtl/tky_lap_lookup.v
+rtl/tky_lap_count.v
 rtl/tky_lap.v
+rtl/tky_lq_pred_addr.v
+rtl/tky_lq_pred_launch.v
+rtl/tky_lq_pred_verify.v
 rtl/tky_lq_pred.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v

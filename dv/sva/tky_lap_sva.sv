@@ -8,27 +8,11 @@ module tky_lap_sva #(
     input logic                        clk,
     input logic                        rst_n,
     input logic [                 1:0] s_disp_ld_valid,
-    input logic [ 2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
-    input logic [`TKY_MAX_THREADS-1:0] s_flush_valid,
     input logic [                 1:0] lap_ld_valid,
     input logic [                 1:0] lap_ld_launch,
     input logic [    2*`TKY_TID_W-1:0] evt_pred_tid,
-    input logic [        LQ_DEPTH-1:0] live_reg,
-    input logic [        LQ_DEPTH-1:0] counted_reg,
-    input logic [        LQ_DEPTH-1:0] recount_reg,
-    input logic [        LQ_DEPTH-1:0] train_reg,
-    input logic [`TKY_MAX_THREADS-1:0] repairing,
-    input logic [                 1:0] pick_valid,
-    input logic [                 1:0] look_count,
-    input logic                        look_step_reg,
-    input logic [                 1:0] trn_valid_reg,
-    input logic [                 1:0] trn_counted_reg,
-    input logic [  `TKY_LAP_IDX_W-1:0] trn_entry      [               2],
-    input logic [  `TKY_LAP_IDX_W-1:0] inst_entry     [        LQ_DEPTH],
-    input logic [     `TKY_LQ_IDX_W:0] counts         [`TKY_LAP_ENTRIES]
+    input logic [`TKY_MAX_THREADS-1:0] repairing
 );
-
-  localparam COUNT_W = `TKY_LQ_IDX_W + 1;
 
   // Arm the checks at the first reset because inputs are random before it
   logic armed;
@@ -38,39 +22,6 @@ module tky_lap_sva #(
   always @(posedge clk) begin
     if (!rst_n) armed <= 1'b1;
   end
-
-  // Count the in-flight records of every entry
-  logic count_exact;
-
-  always_comb begin
-    logic [COUNT_W-1:0] expected[`TKY_LAP_ENTRIES];
-
-    for (int n = 0; n < `TKY_LAP_ENTRIES; n++) expected[n] = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (counted_reg[i]) expected[inst_entry[i]] += 1'b1;
-    end
-    for (int k = 0; k < 2; k++) begin
-      if (trn_valid_reg[k] && trn_counted_reg[k]) expected[trn_entry[k]] += 1'b1;
-    end
-    count_exact = 1'b1;
-    for (int n = 0; n < `TKY_LAP_ENTRIES; n++) begin
-      if (counts[n] != expected[n]) count_exact = 1'b0;
-    end
-  end
-
-  // Every count equals its counted records
-  a_count_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) count_exact);
-
-  // Records hold counting state only while in flight
-  a_counted_live :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (counted_reg & ~live_reg) == '0);
-  a_recount_live :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (recount_reg & ~live_reg) == '0);
-  a_train_live :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (train_reg & ~live_reg) == '0);
-  a_counted_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (counted_reg & recount_reg) == '0);
 
   // Predictions follow a dispatch two cycles earlier and are counted
   a_launch_counted :
@@ -97,6 +48,45 @@ module tky_lap_sva #(
   a_no_pred_in_repair :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !launch_in_repair);
 
+  c_launch_pair :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) &lap_ld_launch);
+
+endmodule
+
+// Instance records
+module tky_lap_record_sva #(
+    parameter LQ_DEPTH = 64
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [                 1:0] s_disp_ld_valid,
+    input logic [ 2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+    input logic [`TKY_MAX_THREADS-1:0] s_flush_valid,
+    input logic [        LQ_DEPTH-1:0] live_reg,
+    input logic [        LQ_DEPTH-1:0] counted_reg,
+    input logic [        LQ_DEPTH-1:0] recount_reg,
+    input logic [        LQ_DEPTH-1:0] train_reg,
+    input logic [                 1:0] pick_valid
+);
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Records hold counting state only while in flight
+  a_counted_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (counted_reg & ~live_reg) == '0);
+  a_recount_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (recount_reg & ~live_reg) == '0);
+  a_train_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (train_reg & ~live_reg) == '0);
+  a_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (counted_reg & recount_reg) == '0);
+
   // Recounts appear only with a flush and drain while no flush comes
   a_recount_from_flush :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !$past(
@@ -121,10 +111,125 @@ module tky_lap_sva #(
 
   c_recount :
   cover property (@(posedge clk) disable iff (!rst_n || !armed) |pick_valid);
+
+endmodule
+
+// In-flight counts of one thread
+module tky_lap_count_sva #(
+    parameter LQ_DEPTH = 64,
+    parameter THREAD   = 0
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [               LQ_DEPTH-1:0] rec_counted,
+    input logic [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
+    input logic [                        1:0] trn_valid,
+    input logic [                        1:0] trn_counted,
+    input logic [       2*`TKY_LAP_IDX_W-1:0] trn_entry,
+    input logic [            `TKY_LQ_IDX_W:0] counts     [`TKY_LAP_ENTRIES/`TKY_MAX_THREADS]
+);
+
+  localparam COUNT_W = `TKY_LQ_IDX_W + 1;
+  localparam LOCALS = `TKY_LAP_ENTRIES / `TKY_MAX_THREADS;
+  localparam LOCAL_W = `TKY_LAP_IDX_W - `TKY_TID_W;
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Count the in-flight records of every entry of the thread
+  logic count_exact;
+
+  always_comb begin
+    logic [COUNT_W-1:0] expected[LOCALS];
+
+    for (int n = 0; n < LOCALS; n++) expected[n] = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      logic [`TKY_LAP_IDX_W-1:0] entry;
+      entry = rec_entry[i*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W];
+      if (rec_counted[i] && entry[`TKY_LAP_IDX_W-1:LOCAL_W] == THREAD)
+        expected[entry[LOCAL_W-1:0]] += 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      logic [`TKY_LAP_IDX_W-1:0] entry;
+      entry = trn_entry[k*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W];
+      if (trn_valid[k] && trn_counted[k] && entry[`TKY_LAP_IDX_W-1:LOCAL_W] == THREAD)
+        expected[entry[LOCAL_W-1:0]] += 1'b1;
+    end
+    count_exact = 1'b1;
+    for (int n = 0; n < LOCALS; n++) begin
+      if (counts[n] != expected[n]) count_exact = 1'b0;
+    end
+  end
+
+  // Every count equals its counted records
+  a_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) count_exact);
+
+endmodule
+
+// Lookup and training
+module tky_lap_lookup_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] look_count,
+    input logic look_step_reg,
+    input logic [1:0] trn_valid,
+    input logic [1:0] trn_match,
+    input logic [2*`TKY_LAP_IDX_W-1:0] trn_entry,
+    input logic [`TKY_LAP_TAG_W-1:0] trn_tag[2],
+    input logic [`TKY_VA_W-1:0] trn_addr[2],
+    input logic [`TKY_LAP_ENTRIES-1:0] valid_reg,
+    input logic [4*(`TKY_LAP_TAG_W+`TKY_VA_W+`TKY_LAP_STRIDE_W+`TKY_LAP_STRIDE_W+2)-1:0] rd_data
+);
+
+  localparam TAG_W = `TKY_LAP_TAG_W;
+  localparam STRIDE_W = `TKY_LAP_STRIDE_W;
+  localparam ROW_W = TAG_W + `TKY_VA_W + STRIDE_W + STRIDE_W + 2;
+
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Match a training against the table row by a full subtraction, which the lookup avoids
+  logic [1:0] match_by_subtract;
+  logic [1:0] checked;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [ROW_W-1:0] row;
+      logic [`TKY_VA_W-1:0] delta;
+      logic fits;
+
+      row = rd_data[(2+k)*ROW_W+:ROW_W];
+      delta = trn_addr[k] - row[TAG_W+:`TKY_VA_W];
+      fits = delta[`TKY_VA_W-1:STRIDE_W-1] == '0 || delta[`TKY_VA_W-1:STRIDE_W-1] == '1;
+      match_by_subtract[k] = valid_reg[trn_entry[k*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W]] && row[0+:TAG_W] == trn_tag[k] && fits &&
+          delta[STRIDE_W-1:0] == row[TAG_W+`TKY_VA_W+:STRIDE_W];
+      checked[k] = trn_valid[k] && !(k == 1 && trn_valid[0] &&
+          trn_entry[0+:`TKY_LAP_IDX_W] == trn_entry[`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W]);
+    end
+  end
+
+  a_match0 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    checked[0] |-> trn_match[0] == match_by_subtract[0]);
+  a_match1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    checked[1] |-> trn_match[1] == match_by_subtract[1]);
+
   c_step :
   cover property (@(posedge clk) disable iff (!rst_n || !armed) look_step_reg && &look_count);
-  c_launch_pair :
-  cover property (@(posedge clk) disable iff (!rst_n || !armed) &lap_ld_launch);
+  c_match :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) checked[0] && trn_match[0]);
 
 endmodule
 
@@ -184,24 +289,53 @@ bind tky_lap tky_lap_sva #(
     .clk            (clk),
     .rst_n          (rst_n),
     .s_disp_ld_valid(s_disp_ld_valid),
-    .disp_ld_lq_idx (disp_ld_lq_idx),
-    .s_flush_valid  (s_flush_valid),
     .lap_ld_valid   (lap_ld_valid),
     .lap_ld_launch  (lap_ld_launch),
     .evt_pred_tid   (evt_pred_tid),
+    .repairing      (repairing)
+);
+
+bind tky_lap_record tky_lap_record_sva #(
+    .LQ_DEPTH(LQ_DEPTH)
+) u_tky_lap_record_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_disp_ld_valid(s_disp_ld_valid),
+    .disp_ld_lq_idx (disp_ld_lq_idx),
+    .s_flush_valid  (s_flush_valid),
     .live_reg       (live_reg),
     .counted_reg    (counted_reg),
     .recount_reg    (recount_reg),
     .train_reg      (train_reg),
-    .repairing      (repairing),
-    .pick_valid     (pick_valid),
-    .look_count     (look_count),
-    .look_step_reg  (look_step_reg),
-    .trn_valid_reg  (trn_valid_reg),
-    .trn_counted_reg(trn_counted),
-    .trn_entry      (trn_entry_reg),
-    .inst_entry     (inst_entry_reg),
-    .counts         (count_reg)
+    .pick_valid     (pick_valid)
+);
+
+bind tky_lap_count tky_lap_count_sva #(
+    .LQ_DEPTH(LQ_DEPTH),
+    .THREAD  (THREAD)
+) u_tky_lap_count_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rec_counted(rec_counted),
+    .rec_entry  (rec_entry),
+    .trn_valid  (trn_valid),
+    .trn_counted(trn_counted),
+    .trn_entry  (trn_entry),
+    .counts     (count_reg)
+);
+
+bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .look_count   (look_count),
+    .look_step_reg(look_step_reg),
+    .trn_valid    (trn_valid),
+    .trn_match    (trn_match),
+    .trn_entry    (trn_entry),
+    .trn_tag      (trn_tag_reg),
+    .trn_addr     (trn_addr_reg),
+    .valid_reg    (valid_reg),
+    .rd_data      (rd_data)
 );
 
 bind tky_lap_table tky_lap_table_sva u_tky_lap_table_sva (

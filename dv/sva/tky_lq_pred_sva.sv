@@ -174,15 +174,15 @@ bind tky_lq_pred tky_lq_pred_sva #(
     .lq_release     (lq_release),
     .vf_done_vec    (vf_done_vec),
     .vf_rerun_vec   (vf_rerun_vec),
-    .unread_reg     (unread_reg),
-    .verify_reg     (verify_reg),
-    .stale_reg      (stale_reg),
+    .unread_reg     (pred_unread_vec),
+    .verify_reg     (verify),
+    .stale_reg      (stale),
     .ord_discard_vec(ord_discard_vec),
-    .offer_valid_reg(offer_valid_reg),
-    .offer_idx_port (offer_idx_reg),
+    .offer_valid_reg(u_launch.offer_valid_reg),
+    .offer_idx_port (u_launch.offer_idx_reg),
     .m_ldvf_valid   (m_ldvf_valid),
     .addr_cand_valid(addr_cand_valid),
-    .resolve_replay (resolve_replay),
-    .resolve_done   (resolve_done),
-    .pstate_port    (pstate_reg)
+    .resolve_replay (u_verify.resolve_replay),
+    .resolve_done   (u_verify.resolve_done),
+    .pstate_port    (u_launch.pstate_reg)
 );

@@ -229,8 +229,8 @@ class Bench:
 
     def watch_table(self):
         """Count dispatch reads served by the write buffer, which only a correct bypass predicts right."""
-        table = self.dut.u_table
-        if not int(self.dut.look_valid_reg.value) & 1:
+        table = self.dut.u_lookup.u_table
+        if not int(self.dut.u_lookup.look_valid_reg.value) & 1:
             return
         entry = int(table.rd_entry_reg[0].value)
         pend = int(table.pend_valid_reg.value)
@@ -240,7 +240,7 @@ class Bench:
                 self.stats["pend_bypass"] += 1
             if (done >> s) & 1 and int(table.done_entry_reg[s].value) == entry:
                 self.stats["done_bypass"] += 1
-        if int(self.dut.look_step_reg.value):
+        if int(self.dut.u_lookup.look_step_reg.value):
             self.stats["steps"] += 1
         if int(self.dut.pick_valid.value):
             self.stats["recounts"] += 1

@@ -9,6 +9,9 @@ REPO = HERE.parents[2]
 SOURCES = [
     REPO / "rtl/tky_ram_1r1w.v",
     REPO / "rtl/tky_lap_table.v",
+    REPO / "rtl/tky_lap_record.v",
+    REPO / "rtl/tky_lap_lookup.v",
+    REPO / "rtl/tky_lap_count.v",
     REPO / "rtl/tky_lap.v",
     REPO / "dv/sva/tky_lap_sva.sv",
 ]

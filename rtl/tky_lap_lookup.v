@@ -1,0 +1,448 @@
+// Load-address predictor lookup and training
+
+`include "tky_lsu_defs.vh"
+
+module tky_lap_lookup #(
+    parameter LQ_DEPTH = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load dispatch
+    input wire [                1:0] s_disp_ld_valid,
+    input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
+    input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+
+    // Load issue, which withdraws a prediction still on its way
+    input wire [                1:0] s_ldis_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldis_lq_idx,
+
+    // Context slots
+    input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
+    input wire [           `TKY_MAX_THREADS-1:0] ctx_ready,
+    input wire                                   pflush_valid,
+    input wire [                 `TKY_TID_W-1:0] pflush_tid,
+    input wire [                 `TKY_CTX_W-1:0] pflush_slot,
+
+    // Commit with the issued address of each committed load
+    input wire [                1:0] s_ldcmt_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
+    input wire [    2*`TKY_VA_W-1:0] cmt_va,
+
+    // Flush per thread
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
+    // Record state
+    input wire [               LQ_DEPTH-1:0] rec_live,
+    input wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
+    input wire [       `TKY_MAX_THREADS-1:0] repairing,
+    input wire [                        1:0] trn_valid,
+    input wire [       2*`TKY_LAP_IDX_W-1:0] trn_entry,
+
+    // Counts of the looked-up entries, per thread
+    input wire [`TKY_MAX_THREADS*2*(`TKY_LQ_IDX_W+1)-1:0] look_inflight,
+    input wire [                  `TKY_MAX_THREADS*2-1:0] look_steady,
+
+    // Lookup and training results
+    output reg  [                 1:0] look_hit,
+    output wire [2*`TKY_LAP_IDX_W-1:0] look_entry,
+    output wire [ 2*`TKY_LQ_IDX_W-1:0] look_idx,
+    output reg  [                 1:0] trn_match,
+    output reg  [                 1:0] trn_clear,
+
+    // Prediction, two cycles after dispatch
+    output reg [                1:0] lap_ld_valid,
+    output reg [                1:0] lap_ld_launch,
+    output reg [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
+    output reg [    2*`TKY_VA_W-1:0] lap_ld_va,
+
+    // Predicted dispatches for the counters
+    output reg [             1:0] evt_pred_valid,
+    output reg [2*`TKY_TID_W-1:0] evt_pred_tid
+);
+
+  localparam ENTRIES = `TKY_LAP_ENTRIES;
+  localparam ENTRY_W = `TKY_LAP_IDX_W;
+  localparam SET_W = `TKY_LAP_SET_W;
+  localparam TAG_W = `TKY_LAP_TAG_W;
+  localparam STRIDE_W = `TKY_LAP_STRIDE_W;
+  localparam TRIPLE_W = STRIDE_W + 2;
+  localparam IDX_W = `TKY_LQ_IDX_W;
+  localparam COUNT_W = IDX_W + 1;
+  localparam PRODUCT_W = STRIDE_W + COUNT_W + 1;
+  localparam HIGH_W = `TKY_VA_W - PRODUCT_W;
+  localparam DIGITS = (COUNT_W + 2) / 2;
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
+
+  // Table row fields
+  localparam TAG_LSB = 0;
+  localparam LAST_LSB = TAG_LSB + TAG_W;
+  localparam STRIDE_LSB = LAST_LSB + `TKY_VA_W;
+  localparam TRIPLE_LSB = STRIDE_LSB + STRIDE_W;
+  localparam ROW_W = TRIPLE_LSB + TRIPLE_W;
+
+  // Table read ports
+  localparam READS = 4;
+  localparam PORT_TRAIN = 2;
+
+  // Entry valid bits
+  reg [     ENTRIES-1:0] valid_reg;
+  reg [     ENTRIES-1:0] valid_next;
+
+  // Record tags
+  reg [       TAG_W-1:0] inst_tag_reg    [0:LQ_DEPTH-1];
+
+  // Lookup stage, one cycle after dispatch
+  reg [             1:0] look_valid_reg;
+  reg [             1:0] look_ready_reg;
+  reg [             1:0] look_issued_reg;
+  reg                    look_step_reg;
+  reg [2*`TKY_TID_W-1:0] look_tid_reg;
+  reg [       IDX_W-1:0] look_idx_reg    [         0:1];
+  reg [     ENTRY_W-1:0] look_entry_reg  [         0:1];
+  reg [       TAG_W-1:0] look_tag_reg    [         0:1];
+  reg [  `TKY_ROB_W-1:0] look_rob_reg    [         0:1];
+
+  // Training stage, one cycle after commit
+  reg [       TAG_W-1:0] trn_tag_reg     [         0:1];
+  reg [   `TKY_VA_W-1:0] trn_addr_reg    [         0:1];
+
+  assign look_entry = {look_entry_reg[1], look_entry_reg[0]};
+  assign look_idx   = {look_idx_reg[1], look_idx_reg[0]};
+
+  // Pick one of 0, 1, 2 or 3 strides by a two-bit digit
+  function automatic [PRODUCT_W-1:0] multiple;
+    input [1:0] digit;
+    input [STRIDE_W-1:0] stride;
+    input [TRIPLE_W-1:0] triple;
+    begin
+      case (digit)
+        2'd1: multiple = {{(PRODUCT_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
+        2'd2: multiple = {{(PRODUCT_W - STRIDE_W - 1) {stride[STRIDE_W-1]}}, stride, 1'b0};
+        2'd3: multiple = {{(PRODUCT_W - TRIPLE_W) {triple[TRIPLE_W-1]}}, triple};
+        default: multiple = {PRODUCT_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // Form last + stride x count from two-bit digits of the count
+  function automatic [`TKY_VA_W-1:0] advance;
+    input [`TKY_VA_W-1:0] last;
+    input [STRIDE_W-1:0] stride;
+    input [TRIPLE_W-1:0] triple;
+    input [COUNT_W:0] count;
+    reg [PRODUCT_W-1:0] product;
+    reg [PRODUCT_W:0] low;
+    reg [2*DIGITS-1:0] digits;
+    integer j;
+    begin
+      digits = {(2 * DIGITS) {1'b0}};
+      digits[COUNT_W:0] = count;
+      product = {PRODUCT_W{1'b0}};
+      for (j = 0; j < DIGITS; j = j + 1) begin
+        product = product + (multiple(digits[2*j+:2], stride, triple) << (2 * j));
+      end
+
+      // Add the low part, then step the high part by the carry and the sign
+      low = {1'b0, last[PRODUCT_W-1:0]} + {1'b0, product};
+      case ({
+        low[PRODUCT_W], product[PRODUCT_W-1]
+      })
+        2'b10:
+        advance = {last[`TKY_VA_W-1:PRODUCT_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1}, low[PRODUCT_W-1:0]};
+        2'b01:
+        advance = {last[`TKY_VA_W-1:PRODUCT_W] - {{(HIGH_W - 1) {1'b0}}, 1'b1}, low[PRODUCT_W-1:0]};
+        default: advance = {last[`TKY_VA_W-1:PRODUCT_W], low[PRODUCT_W-1:0]};
+      endcase
+    end
+  endfunction
+
+  // Tell whether first + second equals sum without a carry chain. Every bit's carry-in is
+  // implied by its sum bit and must equal the carry-out of the bit below.
+  function automatic sum_equal;
+    input [`TKY_VA_W-1:0] first;
+    input [`TKY_VA_W-1:0] second;
+    input [`TKY_VA_W-1:0] sum;
+    reg [`TKY_VA_W-1:0] carry_in;
+    reg [`TKY_VA_W-2:0] carry_out;
+    begin
+      carry_in = first ^ second ^ sum;
+      carry_out = (first[`TKY_VA_W-2:0] & second[`TKY_VA_W-2:0]) |
+          ((first[`TKY_VA_W-2:0] ^ second[`TKY_VA_W-2:0]) & ~sum[`TKY_VA_W-2:0]);
+      sum_equal = carry_in == {carry_out, 1'b0};
+    end
+  endfunction
+
+  // Table of training-written fields
+  reg  [        READS-1:0] rd_en;
+  reg  [READS*ENTRY_W-1:0] rd_entry;
+  wire [  READS*ROW_W-1:0] rd_data;
+  reg  [              1:0] wr_valid;
+  reg  [    2*ENTRY_W-1:0] wr_entry;
+  reg  [      2*ROW_W-1:0] wr_data;
+
+  tky_lap_table #(
+      .READS(READS),
+      .ROW_W(ROW_W)
+  ) u_table (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rd_en   (rd_en),
+      .rd_entry(rd_entry),
+      .rd_data (rd_data),
+      .wr_valid(wr_valid),
+      .wr_entry(wr_entry),
+      .wr_data (wr_data)
+  );
+
+  // Find the entry of both dispatch slots
+  reg [   ENTRY_W-1:0] disp_entry  [0:1];
+  reg [     TAG_W-1:0] disp_tag    [0:1];
+  reg [           1:0] disp_ready;
+  reg [           1:0] disp_issued;
+  reg                  disp_step;
+  reg [`TKY_CTX_W-1:0] disp_slot;
+
+  always @* begin : find_entries
+    integer k;
+    integer j;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      disp_slot = ctx_slot[s_disp_ld_tid[k]*`TKY_CTX_W+:`TKY_CTX_W];
+      disp_entry[k] = {
+        s_disp_ld_tid[k],
+        disp_slot,
+        s_disp_ld_pc[k*`TKY_PC_W+1+:SET_W] ^ s_disp_ld_pc[k*`TKY_PC_W+SET_W+1+:SET_W]
+      };
+      disp_tag[k] = s_disp_ld_pc[k*`TKY_PC_W+SET_W+1+:TAG_W];
+      disp_ready[k] = ctx_ready[s_disp_ld_tid[k]] &&
+          !(pflush_valid && pflush_tid == s_disp_ld_tid[k] && pflush_slot == disp_slot);
+      disp_issued[k] = 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (s_ldis_valid[j] && s_ldis_lq_idx[j*IDX_W+:IDX_W] == disp_ld_lq_idx[k*IDX_W+:IDX_W])
+          disp_issued[k] = 1'b1;
+      end
+    end
+    disp_step = &s_disp_ld_valid && disp_entry[0] == disp_entry[1] && disp_tag[0] == disp_tag[1];
+  end
+
+  // Read the table for dispatches and commits
+  // The top index bit is unused in a 32-entry LQ build
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [IDX_W-1:0] cmt_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin : drive_reads
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      cmt_idx = s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
+      rd_en[k] = s_disp_ld_valid[k];
+      rd_entry[k*ENTRY_W+:ENTRY_W] = disp_entry[k];
+      rd_en[PORT_TRAIN+k] = s_ldcmt_valid[k];
+      rd_entry[(PORT_TRAIN+k)*ENTRY_W+:ENTRY_W] = rec_entry[cmt_idx*ENTRY_W+:ENTRY_W];
+    end
+  end
+
+  // Check, count, predict and form the address of each looked-up dispatch
+  reg [           1:0] look_count;
+  reg [           1:0] look_pred;
+  reg [           1:0] look_issue;
+  reg [           1:0] look_killed;
+  reg [ `TKY_VA_W-1:0] look_va     [0:1];
+  reg [   ENTRY_W-1:0] entry;
+  reg [     ROW_W-1:0] look_row;
+  reg [   COUNT_W-1:0] count;
+  reg [     COUNT_W:0] look_mult;
+  reg [`TKY_ROB_W-1:0] kill_rob;
+  reg [`TKY_TID_W-1:0] look_tid;
+
+  always @* begin : lookup
+    integer k;
+    integer j;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      entry = look_entry_reg[k];
+      look_row = rd_data[k*ROW_W+:ROW_W];
+      look_issue[k] = look_issued_reg[k];
+      for (j = 0; j < 2; j = j + 1) begin
+        if (s_ldis_valid[j] && s_ldis_lq_idx[j*IDX_W+:IDX_W] == look_idx_reg[k])
+          look_issue[k] = 1'b1;
+      end
+      look_tid = look_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
+      kill_rob = s_flush_rob[look_tid*`TKY_ROB_W+:`TKY_ROB_W];
+      look_killed[k] = rec_live[look_idx_reg[k]] && s_flush_valid[look_tid] &&
+          (look_rob_reg[k] - kill_rob < ROB_HALF);
+      look_hit[k] = look_valid_reg[k] && look_ready_reg[k] && valid_reg[entry] &&
+          look_row[TAG_LSB+:TAG_W] == look_tag_reg[k];
+      look_count[k] = look_hit[k] && !look_killed[k] &&
+          !(pflush_valid && entry[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
+      look_pred[k] = look_count[k] && look_steady[look_tid*2+k] && !repairing[look_tid] &&
+          !look_issue[k];
+      count = look_inflight[(look_tid*2+k)*COUNT_W+:COUNT_W];
+      look_mult = {1'b0, count} + ((k == 1 && look_step_reg) ? 2 : 1);
+      look_va[k] = advance(
+        look_row[LAST_LSB+:`TKY_VA_W],
+        look_row[STRIDE_LSB+:STRIDE_W],
+        look_row[TRIPLE_LSB+:TRIPLE_W],
+        look_mult
+      );
+    end
+  end
+
+  // Train both commit slots in order
+  reg [ STRIDE_W-1:0] t_stride         [0:1];
+  reg [ TRIPLE_W-1:0] t_triple         [0:1];
+  reg                 same_train;
+  reg [ TRIPLE_W-1:0] triple_addr      [0:1];
+  reg [  ENTRY_W-1:0] trn_entry_of     [0:1];
+
+  reg                 view_valid;
+  reg [    TAG_W-1:0] view_tag;
+  reg [`TKY_VA_W-1:0] view_last;
+  reg [ STRIDE_W-1:0] view_stride;
+  reg [ TRIPLE_W-1:0] view_triple;
+  reg [    ROW_W-1:0] train_row;
+  reg [ STRIDE_W-1:0] delta;
+  reg [ TRIPLE_W-1:0] view_triple_last;
+  reg                 delta_fits;
+  reg                 known;
+
+  always @* begin : train
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      trn_entry_of[k] = trn_entry[k*ENTRY_W+:ENTRY_W];
+      triple_addr[k]  = {trn_addr_reg[k][TRIPLE_W-2:0], 1'b0} + trn_addr_reg[k][TRIPLE_W-1:0];
+    end
+    same_train = &trn_valid && trn_entry_of[0] == trn_entry_of[1];
+    for (k = 0; k < 2; k = k + 1) begin
+      // Read the entry as the older slot left it
+      train_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
+      if (k == 1 && same_train) begin
+        view_valid  = 1'b1;
+        view_tag    = trn_tag_reg[0];
+        view_last   = trn_addr_reg[0];
+        view_stride = t_stride[0];
+        view_triple = t_triple[0];
+      end else begin
+        view_valid  = valid_reg[trn_entry_of[k]];
+        view_tag    = train_row[TAG_LSB+:TAG_W];
+        view_last   = train_row[LAST_LSB+:`TKY_VA_W];
+        view_stride = train_row[STRIDE_LSB+:STRIDE_W];
+        view_triple = train_row[TRIPLE_LSB+:TRIPLE_W];
+      end
+
+      // Check that the address minus the last fits a stride by adding the low difference back
+      delta = trn_addr_reg[k][STRIDE_W-1:0] - view_last[STRIDE_W-1:0];
+      delta_fits = sum_equal(view_last, {{(`TKY_VA_W - STRIDE_W) {delta[STRIDE_W-1]}}, delta},
+                             trn_addr_reg[k]);
+      view_triple_last = {view_last[TRIPLE_W-2:0], 1'b0} + view_last[TRIPLE_W-1:0];
+
+      known = view_valid && view_tag == trn_tag_reg[k];
+      trn_match[k] = known && delta_fits && delta == view_stride;
+      trn_clear[k] = trn_valid[k] && !trn_match[k];
+      t_stride[k] = {STRIDE_W{1'b0}};
+      t_triple[k] = {TRIPLE_W{1'b0}};
+      if (trn_match[k]) begin
+        t_stride[k] = view_stride;
+        t_triple[k] = view_triple;
+      end else if (known && delta_fits) begin
+        t_stride[k] = delta;
+        t_triple[k] = triple_addr[k] - view_triple_last;
+      end
+
+      wr_valid[k] = trn_valid[k];
+      wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_of[k];
+      wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr_reg[k], trn_tag_reg[k]};
+    end
+  end
+
+  // Set trained entries valid and clear a flushed partition
+  always @* begin : next_valid
+    integer n;
+    integer k;
+
+    valid_next = valid_reg;
+    for (k = 0; k < 2; k = k + 1) begin
+      if (trn_valid[k]) valid_next[trn_entry_of[k]] = 1'b1;
+    end
+    if (pflush_valid) begin
+      for (n = 0; n < ENTRIES; n = n + 1) begin
+        if (n[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot}) valid_next[n] = 1'b0;
+      end
+    end
+  end
+
+  // Capture dispatches for the lookup in the next cycle
+  always @(posedge clk) begin : capture_dispatches
+    integer k;
+
+    if (!rst_n) begin
+      look_valid_reg <= 2'b00;
+    end else begin
+      look_valid_reg <= s_disp_ld_valid;
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      look_ready_reg[k]  <= disp_ready[k];
+      look_issued_reg[k] <= disp_issued[k];
+      look_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
+      look_rob_reg[k]    <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
+      look_idx_reg[k]    <= disp_ld_lq_idx[k*IDX_W+:IDX_W];
+      look_entry_reg[k]  <= disp_entry[k];
+      look_tag_reg[k]    <= disp_tag[k];
+    end
+    look_step_reg <= disp_step;
+  end
+
+  // Capture committed records for training in the next cycle
+  always @(posedge clk) begin : capture_commits
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      trn_tag_reg[k]  <= inst_tag_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+      trn_addr_reg[k] <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
+    end
+  end
+
+  // Update the valid bits
+  always @(posedge clk) begin : update_control
+    if (!rst_n) begin
+      valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+    end
+  end
+
+  // Keep record tags without reset because the record live bits guard them
+  always @(posedge clk) begin : update_tags
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      if (s_disp_ld_valid[k]) inst_tag_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= disp_tag[k];
+    end
+  end
+
+  // Register the predictions
+  always @(posedge clk) begin : drive_predictions
+    if (!rst_n) begin
+      lap_ld_valid <= 2'b00;
+      lap_ld_launch <= 2'b00;
+      lap_ld_lq_idx <= {(2 * IDX_W) {1'b0}};
+      lap_ld_va <= {(2 * `TKY_VA_W) {1'b0}};
+      evt_pred_valid <= 2'b00;
+      evt_pred_tid <= {(2 * `TKY_TID_W) {1'b0}};
+    end else begin
+      lap_ld_valid <= look_count;
+      lap_ld_launch <= look_pred;
+      lap_ld_lq_idx <= {look_idx_reg[1], look_idx_reg[0]};
+      lap_ld_va <= {look_va[1], look_va[0]};
+      evt_pred_valid <= look_pred;
+      evt_pred_tid <= look_tid_reg;
+    end
+  end
+
+endmodule

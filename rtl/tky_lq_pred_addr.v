@@ -1,0 +1,158 @@
+// Predicted addresses and their issue compare
+
+`include "tky_lsu_defs.vh"
+
+module tky_lq_pred_addr #(
+    parameter LQ_DEPTH = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load dispatch
+    input wire [                1:0] s_disp_ld_valid,
+    input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+
+    // Predictions
+    input wire [                1:0] lap_ld_valid,
+    input wire [                1:0] lap_ld_launch,
+    input wire [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
+    input wire [    2*`TKY_VA_W-1:0] lap_ld_va,
+
+    // Entry release from the LQ
+    input wire [LQ_DEPTH-1:0] lq_release,
+
+    // Launch offers of the next cycle
+    input  wire [2*`TKY_LQ_IDX_W-1:0] offer_idx_next,
+    output reg  [    2*`TKY_VA_W-1:0] lch_va,
+
+    // Issue record
+    input wire [                1:0] rec_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
+    input wire [    2*`TKY_VA_W-1:0] rec_va,
+
+    // Compare results
+    output reg  [                1:0] cmp_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] cmp_idx,
+    output reg  [                1:0] cmp_match,
+    output reg  [                1:0] mis_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
+    output reg  [                1:0] evt_mis_valid,
+    output reg  [   2*`TKY_TID_W-1:0] evt_mis_tid,
+
+    // Issued entries
+    output reg [LQ_DEPTH-1:0] issued
+);
+
+  localparam IDX_W = `TKY_LQ_IDX_W;
+
+  // Entry fields
+  reg [ LQ_DEPTH-1:0] has_pred_reg;
+  reg [ LQ_DEPTH-1:0] has_pred_next;
+  reg [ LQ_DEPTH-1:0] issued_next;
+  reg [ LQ_DEPTH-1:0] tid_reg;
+  reg [`TKY_VA_W-1:0] va_reg        [0:LQ_DEPTH-1];
+
+  // Compare stage and launch offer copies
+  reg [    IDX_W-1:0] cmp_idx_reg   [         0:1];
+  reg [`TKY_VA_W-1:0] cmp_va_reg    [         0:1];
+  reg [    IDX_W-1:0] offer_idx_reg [         0:1];
+
+  assign cmp_idx = {cmp_idx_reg[1], cmp_idx_reg[0]};
+  assign mis_lq_idx = cmp_idx;
+
+  // Read the offered addresses
+  always @* begin : drive_offers
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) lch_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[offer_idx_reg[k]];
+  end
+
+  // Compare issued addresses with the predictions
+  always @* begin : compare
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      cmp_match[k] = va_reg[cmp_idx_reg[k]] == cmp_va_reg[k];
+      mis_valid[k] = cmp_valid[k] && has_pred_reg[cmp_idx_reg[k]] && !cmp_match[k];
+      evt_mis_valid[k] = mis_valid[k];
+      evt_mis_tid[k] = tid_reg[cmp_idx_reg[k]];
+    end
+  end
+
+  // Mark predicted and issued entries
+  reg [IDX_W-1:0] idx;
+
+  always @* begin : next_state
+    integer i;
+    integer k;
+
+    has_pred_next = has_pred_reg;
+    issued_next   = issued;
+
+    // Take predictions that arrive before their issue
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
+      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] && !issued[idx] &&
+          !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
+          !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx))
+        has_pred_next[idx] = 1'b1;
+    end
+
+    for (k = 0; k < 2; k = k + 1) begin
+      if (rec_valid[k]) issued_next[rec_lq_idx[k*IDX_W+:IDX_W]] = 1'b1;
+    end
+
+    // Clear released entries and set up dispatched ones
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (lq_release[i]) begin
+        has_pred_next[i] = 1'b0;
+        issued_next[i]   = 1'b0;
+      end
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
+      if (s_disp_ld_valid[k]) begin
+        has_pred_next[idx] = 1'b0;
+        issued_next[idx]   = 1'b0;
+      end
+    end
+  end
+
+  // Update control state
+  always @(posedge clk) begin : update_control
+    integer k;
+
+    if (!rst_n) begin
+      has_pred_reg <= {LQ_DEPTH{1'b0}};
+      issued <= {LQ_DEPTH{1'b0}};
+      cmp_valid <= 2'b00;
+      for (k = 0; k < 2; k = k + 1) begin
+        cmp_idx_reg[k]   <= {IDX_W{1'b0}};
+        offer_idx_reg[k] <= {IDX_W{1'b0}};
+      end
+    end else begin
+      has_pred_reg <= has_pred_next;
+      issued <= issued_next;
+      cmp_valid <= rec_valid;
+      for (k = 0; k < 2; k = k + 1) begin
+        cmp_idx_reg[k]   <= rec_lq_idx[k*IDX_W+:IDX_W];
+        offer_idx_reg[k] <= offer_idx_next[k*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  // Keep addresses and threads without reset because the launch state guards them
+  always @(posedge clk) begin : update_fields
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      cmp_va_reg[k] <= rec_va[k*`TKY_VA_W+:`TKY_VA_W];
+      if (s_disp_ld_valid[k])
+        tid_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
+      if (lap_ld_valid[k] && lap_ld_launch[k])
+        va_reg[lap_ld_lq_idx[k*IDX_W+:IDX_W]] <= lap_ld_va[k*`TKY_VA_W+:`TKY_VA_W];
+    end
+  end
+
+endmodule

@@ -1,0 +1,471 @@
+// Predicted launch state and offers
+
+`include "tky_lsu_defs.vh"
+
+module tky_lq_pred_launch #(
+    parameter LQ_DEPTH = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Load dispatch
+    input wire [                1:0] s_disp_ld_valid,
+    input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
+    input wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input wire [  2*`TKY_SIZE_W-1:0] s_disp_ld_size,
+    input wire [                1:0] s_disp_ld_signed,
+    input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
+
+    // Predictions
+    input wire [                1:0] lap_ld_valid,
+    input wire [                1:0] lap_ld_launch,
+    input wire [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
+    input wire [    2*`TKY_VA_W-1:0] lap_ld_va,
+
+    // Issue rule and entry release from the LQ
+    input wire [LQ_DEPTH-1:0] blocked_vec,
+    input wire [LQ_DEPTH-1:0] lq_release,
+
+    // Launch offers to the arbiter
+    output reg  [                1:0] lch_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
+    output reg  [   2*`TKY_TID_W-1:0] lch_tid,
+    output reg  [   2*`TKY_ROB_W-1:0] lch_rob,
+    output reg  [  2*`TKY_SIZE_W-1:0] lch_size,
+    output reg  [                1:0] lch_signed,
+    input  wire [                1:0] lch_take,
+    output wire [2*`TKY_LQ_IDX_W-1:0] offer_idx_next,
+
+    // Issue record
+    input wire [                1:0] rec_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
+
+    // Predicted-launch writeback from E3
+    input wire [                1:0] wbp_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wbp_lq_idx,
+    input wire [                1:0] wbp_sent,
+    input wire [  2*`TKY_PARK_W-1:0] wbp_cause,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wbp_wait,
+
+    // Issued-load writeback from E3 with data read
+    input wire [                1:0] wbx_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wbx_lq_idx,
+
+    // Fills that wake launches waiting on an MSHR
+    input wire                       mshr_fill_valid,
+    input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
+    input wire                       mshr_fill_error,
+
+    // Launches found by the load-load ordering search
+    input wire [LQ_DEPTH-1:0] ord_discard_vec,
+
+    // Verification state
+    input wire [LQ_DEPTH-1:0] issued,
+    input wire [LQ_DEPTH-1:0] verify,
+    input wire [LQ_DEPTH-1:0] known,
+    input wire [LQ_DEPTH-1:0] match,
+
+    // Launch state for the verification
+    output reg  [           LQ_DEPTH-1:0] launched,
+    output reg  [           LQ_DEPTH-1:0] settled,
+    output reg  [           LQ_DEPTH-1:0] sent,
+    output wire [           LQ_DEPTH-1:0] stale,
+    output wire [           LQ_DEPTH-1:0] entry_tid,
+    output wire [LQ_DEPTH*`TKY_ROB_W-1:0] entry_rob,
+    output wire [           LQ_DEPTH-1:0] pred_unread_vec,
+    output reg  [           LQ_DEPTH-1:0] pred_open_vec,
+
+    // Launches for the counters
+    output reg [             1:0] evt_launch_valid,
+    output reg [2*`TKY_TID_W-1:0] evt_launch_tid
+);
+
+  localparam IDX_W = `TKY_LQ_IDX_W;
+  localparam MSHR_W = `TKY_MSHR_IDX_W;
+  localparam WAIT_W = `TKY_SQ_IDX_W;
+  localparam WORD_OFFSET_W = 3;
+  localparam FILL_HISTORY = 2;
+
+  // Launch states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] PS_NONE = 3'd0;
+  localparam [STATE_W-1:0] PS_ARMED = 3'd1;
+  localparam [STATE_W-1:0] PS_FLIGHT = 3'd2;
+  localparam [STATE_W-1:0] PS_SENT = 3'd3;
+  localparam [STATE_W-1:0] PS_DROPPED = 3'd4;
+  localparam [STATE_W-1:0] PS_FILL = 3'd5;
+
+  // Entry fields
+  reg [    STATE_W-1:0] pstate_reg      [  0:LQ_DEPTH-1];
+  reg [    STATE_W-1:0] pstate_next     [  0:LQ_DEPTH-1];
+  reg [   LQ_DEPTH-1:0] stale_reg;
+  reg [   LQ_DEPTH-1:0] stale_next;
+  reg [   LQ_DEPTH-1:0] unread_reg;
+  reg [   LQ_DEPTH-1:0] unread_next;
+  reg [   LQ_DEPTH-1:0] tid_reg;
+  reg [   LQ_DEPTH-1:0] signed_reg;
+  reg [ `TKY_ROB_W-1:0] rob_reg         [  0:LQ_DEPTH-1];
+  reg [`TKY_SIZE_W-1:0] size_reg        [  0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_reg        [  0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_next       [  0:LQ_DEPTH-1];
+
+  // Launch offer registers
+  reg [            1:0] offer_valid_reg;
+  reg [      IDX_W-1:0] offer_idx_reg   [           0:1];
+
+  // Fills of the last cycles, for launches that join an MSHR as it fills
+  reg [ FILL_HISTORY:1] fill_valid_hist;
+  reg [ FILL_HISTORY:1] fill_error_hist;
+  reg [     MSHR_W-1:0] fill_idx_hist   [1:FILL_HISTORY];
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < LQ_DEPTH; gi = gi + 1) begin : g_export
+      assign entry_rob[gi*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[gi];
+    end
+  endgenerate
+
+  assign stale = stale_reg;
+  assign entry_tid = tid_reg;
+  assign pred_unread_vec = unread_reg;
+  assign lch_lq_idx = {offer_idx_reg[1], offer_idx_reg[0]};
+
+  // Tell whether an access crosses an aligned word
+  function automatic crosses_word;
+    input [WORD_OFFSET_W-1:0] offset;
+    input [`TKY_SIZE_W-1:0] size;
+    reg [WORD_OFFSET_W:0] last_byte;
+    begin
+      last_byte = {1'b0, offset} + ((4'd1 << size) - 4'd1);
+      crosses_word = last_byte[WORD_OFFSET_W];
+    end
+  endfunction
+
+  // Find the entries ready to launch and ready to resolve
+  reg [LQ_DEPTH-1:0] launchable;
+  reg [LQ_DEPTH-1:0] resolvable;
+  reg [LQ_DEPTH-1:0] offered;
+  reg [LQ_DEPTH-1:0] issuing;
+
+  always @* begin : find_ready
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      offered[i] = 1'b0;
+      issuing[i] = 1'b0;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
+        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
+      end
+      launched[i] = pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT;
+      settled[i] = pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED ||
+          pstate_reg[i] == PS_FILL;
+      sent[i] = pstate_reg[i] == PS_SENT;
+      launchable[i] = pstate_reg[i] == PS_ARMED && !blocked_vec[i] && !lq_release[i];
+      resolvable[i] = verify[i] && known[i] && !lq_release[i] && settled[i];
+      pred_open_vec[i] = launched[i] || pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL;
+    end
+  end
+
+  // Pick the two lowest entries of a vector, and the lowest launch of each thread
+  reg             pick_launch_valid [0:1];
+  reg [IDX_W-1:0] pick_launch_idx   [0:1];
+  reg             pick_thread_valid [0:1];
+  reg [IDX_W-1:0] pick_thread_idx   [0:1];
+  reg             pick_resolve_valid[0:1];
+  reg [IDX_W-1:0] pick_resolve_idx  [0:1];
+
+  always @* begin : pick_two
+    integer i;
+
+    pick_launch_valid[0] = 1'b0;
+    pick_launch_valid[1] = 1'b0;
+    pick_launch_idx[0] = {IDX_W{1'b0}};
+    pick_launch_idx[1] = {IDX_W{1'b0}};
+    pick_thread_valid[0] = 1'b0;
+    pick_thread_valid[1] = 1'b0;
+    pick_thread_idx[0] = {IDX_W{1'b0}};
+    pick_thread_idx[1] = {IDX_W{1'b0}};
+    pick_resolve_valid[0] = 1'b0;
+    pick_resolve_valid[1] = 1'b0;
+    pick_resolve_idx[0] = {IDX_W{1'b0}};
+    pick_resolve_idx[1] = {IDX_W{1'b0}};
+    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (launchable[i] && !offered[i] && !issuing[i]) begin
+        pick_launch_valid[1] = pick_launch_valid[0];
+        pick_launch_idx[1] = pick_launch_idx[0];
+        pick_launch_valid[0] = 1'b1;
+        pick_launch_idx[0] = i[IDX_W-1:0];
+        pick_thread_valid[tid_reg[i]] = 1'b1;
+        pick_thread_idx[tid_reg[i]] = i[IDX_W-1:0];
+      end
+      if (resolvable[i]) begin
+        pick_resolve_valid[1] = pick_resolve_valid[0];
+        pick_resolve_idx[1]   = pick_resolve_idx[0];
+        pick_resolve_valid[0] = 1'b1;
+        pick_resolve_idx[0]   = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // Drive the registered offers while their entry can still launch
+  always @* begin : drive_offers
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
+      lch_tid[k] = tid_reg[offer_idx_reg[k]];
+      lch_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[offer_idx_reg[k]];
+      lch_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = size_reg[offer_idx_reg[k]];
+      lch_signed[k] = signed_reg[offer_idx_reg[k]];
+    end
+  end
+
+  // Keep a refused offer in its slot and fill the free slots from the picks
+  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle. A
+  // free slot goes to the thread that the other slot does not offer, so both threads get launches.
+  reg [      1:0] offer_keep;
+  reg [      1:0] offer_valid_next;
+  reg [IDX_W-1:0] offer_idx_pick   [0:1];
+
+  assign offer_idx_next = {offer_idx_pick[1], offer_idx_pick[0]};
+
+  always @* begin : refill_offers
+    integer k;
+    integer free_slot;
+    reg both_threads;
+    reg other;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
+    end
+    both_threads = pick_thread_valid[0] && pick_thread_valid[1];
+    free_slot = offer_keep[0] ? 1 : 0;
+    other = !tid_reg[offer_idx_reg[1-free_slot]];
+    offer_valid_next = offer_keep;
+    offer_idx_pick[0] = offer_idx_reg[0];
+    offer_idx_pick[1] = offer_idx_reg[1];
+    if (!offer_keep[0] && !offer_keep[1]) begin
+      offer_valid_next[0] = pick_launch_valid[0];
+      offer_valid_next[1] = pick_launch_valid[1];
+      offer_idx_pick[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
+      offer_idx_pick[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
+    end else if (!offer_keep[free_slot]) begin
+      offer_valid_next[free_slot] = pick_launch_valid[0];
+      offer_idx_pick[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
+          pick_launch_idx[0];
+    end
+  end
+
+  // Sort each writeback by its outcome for an entry with and without a pending compare.
+  // This keeps the fill match and the cause decode off the per-entry select.
+  reg [STATE_W-1:0] wbp_state_open[0:1];
+  reg [STATE_W-1:0] wbp_state_held[0:1];
+
+  always @* begin : sort_writebacks
+    integer h;
+    integer k;
+    reg [MSHR_W-1:0] wait_idx;
+    reg filled;
+    reg fill_error;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      wait_idx = wbp_wait[k*WAIT_W+:MSHR_W];
+      filled = mshr_fill_valid && mshr_fill_idx == wait_idx;
+      fill_error = filled && mshr_fill_error;
+      for (h = 1; h <= FILL_HISTORY; h = h + 1) begin
+        if (fill_valid_hist[h] && fill_idx_hist[h] == wait_idx) begin
+          filled = 1'b1;
+          fill_error = fill_error | fill_error_hist[h];
+        end
+      end
+      if (wbp_sent[k]) begin
+        wbp_state_open[k] = PS_SENT;
+        wbp_state_held[k] = PS_SENT;
+      end else if (wbp_cause[k*`TKY_PARK_W+:`TKY_PARK_W] != `TKY_PARK_MISS || fill_error) begin
+        wbp_state_open[k] = PS_DROPPED;
+        wbp_state_held[k] = PS_DROPPED;
+      end else begin
+        wbp_state_open[k] = filled ? PS_ARMED : PS_FILL;
+        wbp_state_held[k] = PS_FILL;
+      end
+    end
+  end
+
+  // Sort resolved entries into completions
+  reg [1:0] resolve_done;
+
+  always @* begin : sort_resolved
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      resolve_done[k] = pick_resolve_valid[k] && sent[pick_resolve_idx[k]] &&
+          match[pick_resolve_idx[k]] && !stale_reg[pick_resolve_idx[k]] &&
+          !ord_discard_vec[pick_resolve_idx[k]];
+    end
+  end
+
+  // Compute the next state of every entry
+  reg [IDX_W-1:0] idx;
+
+  always @* begin : next_state
+    integer i;
+    integer k;
+
+    stale_next  = stale_reg;
+    unread_next = unread_reg;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      pstate_next[i] = pstate_reg[i];
+      mshr_next[i]   = mshr_reg[i];
+    end
+
+    // Arm loads whose prediction arrives before their issue
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
+      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] && !issued[idx] &&
+          !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
+          !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx) &&
+          !crosses_word(
+              lap_ld_va[k*`TKY_VA_W+:WORD_OFFSET_W], size_reg[idx]
+          ))
+        pstate_next[idx] = PS_ARMED;
+    end
+
+    // Start launches the arbiter took
+    for (k = 0; k < 2; k = k + 1) begin
+      if (lch_take[k]) begin
+        pstate_next[offer_idx_reg[k]] = PS_FLIGHT;
+        unread_next[offer_idx_reg[k]] = 1'b1;
+      end
+    end
+
+    // Mark launches whose line changed before their address matched
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (ord_discard_vec[i] && launched[i]) stale_next[i] = 1'b1;
+    end
+
+    // End launches at their writeback, parking a miss on its MSHR until the fill
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (wbp_valid[k] && wbp_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0] &&
+            pstate_reg[i] == PS_FLIGHT) begin
+          pstate_next[i] = verify[i] ? wbp_state_held[k] : wbp_state_open[k];
+          if (!wbp_sent[k]) begin
+            stale_next[i] = 1'b0;
+            mshr_next[i]  = wbp_wait[k*WAIT_W+:MSHR_W];
+          end
+        end
+      end
+    end
+
+    // Launch again on the fill, or drop the launch on an error
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (pstate_reg[i] == PS_FILL && !verify[i] && mshr_fill_valid && mshr_reg[i] == mshr_fill_idx)
+        pstate_next[i] = mshr_fill_error ? PS_DROPPED : PS_ARMED;
+    end
+
+    // Withdraw launches without data on issue, hold the others for the compare
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = rec_lq_idx[k*IDX_W+:IDX_W];
+      if (rec_valid[k]) begin
+        case (pstate_reg[idx])
+          PS_ARMED, PS_FILL, PS_DROPPED: pstate_next[idx] = PS_NONE;
+          PS_FLIGHT, PS_SENT: begin
+            // A launch that ends in this cycle without data is not launched again
+            if (pstate_next[idx] == PS_ARMED) pstate_next[idx] = PS_DROPPED;
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    // Retire resolved entries
+    for (k = 0; k < 2; k = k + 1) begin
+      if (pick_resolve_valid[k]) begin
+        idx = pick_resolve_idx[k];
+        stale_next[idx] = 1'b0;
+        pstate_next[idx] = PS_NONE;
+        if (resolve_done[k]) unread_next[idx] = 1'b0;
+      end
+    end
+
+    // Count a launched load as read once its issued run reads data
+    for (k = 0; k < 2; k = k + 1) begin
+      if (wbx_valid[k]) unread_next[wbx_lq_idx[k*IDX_W+:IDX_W]] = 1'b0;
+    end
+
+    // Clear released entries and set up dispatched ones
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (lq_release[i]) begin
+        pstate_next[i] = PS_NONE;
+        stale_next[i]  = 1'b0;
+        unread_next[i] = 1'b0;
+      end
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
+      if (s_disp_ld_valid[k]) begin
+        pstate_next[idx] = PS_NONE;
+        stale_next[idx]  = 1'b0;
+        unread_next[idx] = 1'b0;
+      end
+    end
+  end
+
+  // Update control state
+  always @(posedge clk) begin : update_control
+    integer i;
+    integer k;
+    integer h;
+
+    if (!rst_n) begin
+      stale_reg <= {LQ_DEPTH{1'b0}};
+      unread_reg <= {LQ_DEPTH{1'b0}};
+      offer_valid_reg <= 2'b00;
+      fill_valid_hist <= {FILL_HISTORY{1'b0}};
+      fill_error_hist <= {FILL_HISTORY{1'b0}};
+      for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
+      for (k = 0; k < 2; k = k + 1) offer_idx_reg[k] <= {IDX_W{1'b0}};
+      for (h = 1; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= {MSHR_W{1'b0}};
+    end else begin
+      stale_reg <= stale_next;
+      unread_reg <= unread_next;
+      offer_valid_reg <= offer_valid_next;
+      fill_valid_hist <= {fill_valid_hist[FILL_HISTORY-1:1], mshr_fill_valid};
+      fill_error_hist <= {fill_error_hist[FILL_HISTORY-1:1], mshr_fill_error};
+      for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];
+      for (k = 0; k < 2; k = k + 1) offer_idx_reg[k] <= offer_idx_pick[k];
+      fill_idx_hist[1] <= mshr_fill_idx;
+      for (h = 2; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= fill_idx_hist[h-1];
+    end
+  end
+
+  // Keep entry fields without reset because the launch state guards them
+  always @(posedge clk) begin : update_fields
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) mshr_reg[i] <= mshr_next[i];
+    for (k = 0; k < 2; k = k + 1) begin
+      if (s_disp_ld_valid[k]) begin
+        tid_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_tid[k];
+        rob_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
+        size_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_size[k*`TKY_SIZE_W+:`TKY_SIZE_W];
+        signed_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= s_disp_ld_signed[k];
+      end
+    end
+  end
+
+  // Register the launch events
+  always @(posedge clk) begin : report
+    if (!rst_n) begin
+      evt_launch_valid <= 2'b00;
+      evt_launch_tid   <= {(2 * `TKY_TID_W) {1'b0}};
+    end else begin
+      evt_launch_valid <= lch_take;
+      evt_launch_tid   <= lch_tid;
+    end
+  end
+
+endmodule
