@@ -306,47 +306,40 @@ module tky_lq_pred_launch #(
     end
   end
 
-  // Compute the next state of every entry
-  reg [IDX_W-1:0] idx;
-
+  // Compute the next state of every entry. Each step tests its index against the entry rather
+  // than reading the entry through a mux, so the writeback inputs meet no mux before the state.
   always @* begin : next_state
     integer i;
     integer k;
 
-    stale_next  = stale_reg;
-    unread_next = unread_reg;
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       pstate_next[i] = pstate_reg[i];
+      stale_next[i]  = stale_reg[i];
+      unread_next[i] = unread_reg[i];
       mshr_next[i]   = mshr_reg[i];
-    end
 
-    // Arm loads whose prediction arrives before their issue
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
-      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] && !issued[idx] &&
-          !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
-          !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx) &&
-          !crosses_word(
-              lap_ld_va[k*`TKY_VA_W+:WORD_OFFSET_W], size_reg[idx]
-          ))
-        pstate_next[idx] = PS_ARMED;
-    end
-
-    // Start launches the arbiter took
-    for (k = 0; k < 2; k = k + 1) begin
-      if (lch_take[k]) begin
-        pstate_next[offer_idx_reg[k]] = PS_FLIGHT;
-        unread_next[offer_idx_reg[k]] = 1'b1;
+      // Arm loads whose prediction arrives before their issue
+      for (k = 0; k < 2; k = k + 1) begin
+        if (lap_ld_valid[k] && lap_ld_launch[k] && lap_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0] &&
+            !lq_release[i] && !issued[i] && !issuing[i] &&
+            !crosses_word(
+                lap_ld_va[k*`TKY_VA_W+:WORD_OFFSET_W], size_reg[i]
+            ))
+          pstate_next[i] = PS_ARMED;
       end
-    end
 
-    // Mark launches whose line changed before their address matched
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      // Start launches the arbiter took
+      for (k = 0; k < 2; k = k + 1) begin
+        if (lch_take[k] && offer_idx_reg[k] == i[IDX_W-1:0]) begin
+          pstate_next[i] = PS_FLIGHT;
+          unread_next[i] = 1'b1;
+        end
+      end
+
+      // Mark launches whose line changed before their address matched
       if (ord_discard_vec[i] && launched[i]) stale_next[i] = 1'b1;
-    end
 
-    // End launches at their writeback, parking a miss on its MSHR until the fill
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      // End launches at their writeback, parking a miss on its MSHR until the fill
       for (k = 0; k < 2; k = k + 1) begin
         if (wbp_valid[k] && wbp_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0] &&
             pstate_reg[i] == PS_FLIGHT) begin
@@ -357,58 +350,51 @@ module tky_lq_pred_launch #(
           end
         end
       end
-    end
 
-    // Launch again on the fill, or drop the launch on an error
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      // Launch again on the fill, or drop the launch on an error
       if (pstate_reg[i] == PS_FILL && !verify[i] && mshr_fill_valid && mshr_reg[i] == mshr_fill_idx)
         pstate_next[i] = mshr_fill_error ? PS_DROPPED : PS_ARMED;
-    end
 
-    // Withdraw launches without data on issue, hold the others for the compare
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = rec_lq_idx[k*IDX_W+:IDX_W];
-      if (rec_valid[k]) begin
-        case (pstate_reg[idx])
-          PS_ARMED, PS_FILL, PS_DROPPED: pstate_next[idx] = PS_NONE;
-          PS_FLIGHT, PS_SENT: begin
-            // A launch that ends in this cycle without data is not launched again
-            if (pstate_next[idx] == PS_ARMED) pstate_next[idx] = PS_DROPPED;
-          end
-          default: ;
-        endcase
+      // Withdraw launches without data on issue, hold the others for the compare
+      for (k = 0; k < 2; k = k + 1) begin
+        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
+          case (pstate_reg[i])
+            PS_ARMED, PS_FILL, PS_DROPPED: pstate_next[i] = PS_NONE;
+            PS_FLIGHT, PS_SENT: begin
+              // A launch that ends in this cycle without data is not launched again
+              if (pstate_next[i] == PS_ARMED) pstate_next[i] = PS_DROPPED;
+            end
+            default: ;
+          endcase
+        end
       end
-    end
 
-    // Retire resolved entries
-    for (k = 0; k < 2; k = k + 1) begin
-      if (pick_resolve_valid[k]) begin
-        idx = pick_resolve_idx[k];
-        stale_next[idx] = 1'b0;
-        pstate_next[idx] = PS_NONE;
-        if (resolve_done[k]) unread_next[idx] = 1'b0;
+      // Retire resolved entries
+      for (k = 0; k < 2; k = k + 1) begin
+        if (pick_resolve_valid[k] && pick_resolve_idx[k] == i[IDX_W-1:0]) begin
+          stale_next[i]  = 1'b0;
+          pstate_next[i] = PS_NONE;
+          if (resolve_done[k]) unread_next[i] = 1'b0;
+        end
       end
-    end
 
-    // Count a launched load as read once its issued run reads data
-    for (k = 0; k < 2; k = k + 1) begin
-      if (wbx_valid[k]) unread_next[wbx_lq_idx[k*IDX_W+:IDX_W]] = 1'b0;
-    end
+      // Count a launched load as read once its issued run reads data
+      for (k = 0; k < 2; k = k + 1) begin
+        if (wbx_valid[k] && wbx_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) unread_next[i] = 1'b0;
+      end
 
-    // Clear released entries and set up dispatched ones
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      // Clear released entries and set up dispatched ones
       if (lq_release[i]) begin
         pstate_next[i] = PS_NONE;
         stale_next[i]  = 1'b0;
         unread_next[i] = 1'b0;
       end
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
-      if (s_disp_ld_valid[k]) begin
-        pstate_next[idx] = PS_NONE;
-        stale_next[idx]  = 1'b0;
-        unread_next[idx] = 1'b0;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (s_disp_ld_valid[k] && disp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
+          pstate_next[i] = PS_NONE;
+          stale_next[i]  = 1'b0;
+          unread_next[i] = 1'b0;
+        end
       end
     end
   end

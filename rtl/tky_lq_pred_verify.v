@@ -140,7 +140,10 @@ module tky_lq_pred_verify #(
   end
 
   // Compute the next state of every entry
+  // The top index bit is unused in a 32-entry LQ build
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [IDX_W-1:0] idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin : next_state
     integer i;

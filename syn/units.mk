@@ -20,9 +20,14 @@ PNR_UNITS := \
 	tky_l1_ctrl \
 	tky_mshr \
 	tky_mdp \
-	tky_lq_pred \
 	tky_lq_viol \
-	tky_l1_data
+	tky_l1_data \
+	tky_lap_record \
+	tky_lap_lookup \
+	tky_lap_count \
+	tky_lq_pred_addr \
+	tky_lq_pred_launch \
+	tky_lq_pred_verify
 
 # Units not laid out alone, each with its reason:
 #   tky_lsu       the whole block, about 600,000 cells
@@ -34,4 +39,7 @@ PNR_UNITS := \
 #   tky_lq_order  past 40,000 cells, to be split
 #   tky_csb       past 40,000 cells, to be split
 #   tky_dtlb      past 40,000 cells, to be split
-#   tky_lap       past 40,000 cells, to be split
+#   tky_lap       holds tky_lap_record, tky_lap_lookup and two tky_lap_count,
+#                 laid out one by one
+#   tky_lq_pred   holds tky_lq_pred_addr, tky_lq_pred_launch and
+#                 tky_lq_pred_verify, laid out one by one
