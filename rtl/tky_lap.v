@@ -57,6 +57,7 @@ module tky_lap #(
   // Record state
   wire [         LQ_DEPTH-1:0] rec_live;
   wire [         LQ_DEPTH-1:0] rec_counted;
+  wire [         LQ_DEPTH-1:0] rec_train;
   wire [ LQ_DEPTH*ENTRY_W-1:0] rec_entry;
   wire [          THREADS-1:0] repairing;
   wire [                  1:0] pick_valid;
@@ -99,6 +100,7 @@ module tky_lap #(
       .trn_clear      (trn_clear),
       .rec_live       (rec_live),
       .rec_counted    (rec_counted),
+      .rec_train      (rec_train),
       .rec_entry      (rec_entry),
       .repairing      (repairing),
       .pick_valid     (pick_valid),
@@ -131,10 +133,9 @@ module tky_lap #(
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
       .rec_live       (rec_live),
+      .rec_train      (rec_train),
       .rec_entry      (rec_entry),
       .repairing      (repairing),
-      .trn_valid      (trn_valid),
-      .trn_entry      (trn_entry),
       .look_inflight  (look_inflight),
       .look_steady    (look_steady),
       .look_hit       (look_hit),

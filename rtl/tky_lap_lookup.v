@@ -37,10 +37,9 @@ module tky_lap_lookup #(
 
     // Record state
     input wire [               LQ_DEPTH-1:0] rec_live,
+    input wire [               LQ_DEPTH-1:0] rec_train,
     input wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
     input wire [       `TKY_MAX_THREADS-1:0] repairing,
-    input wire [                        1:0] trn_valid,
-    input wire [       2*`TKY_LAP_IDX_W-1:0] trn_entry,
 
     // Counts of the looked-up entries, per thread
     input wire [`TKY_MAX_THREADS*2*(`TKY_LQ_IDX_W+1)-1:0] look_inflight,
@@ -107,6 +106,8 @@ module tky_lap_lookup #(
   reg [  `TKY_ROB_W-1:0] look_rob_reg    [         0:1];
 
   // Training stage, one cycle after commit
+  reg [             1:0] trn_valid_reg;
+  reg [     ENTRY_W-1:0] trn_entry_reg   [         0:1];
   reg [       TAG_W-1:0] trn_tag_reg     [         0:1];
   reg [   `TKY_VA_W-1:0] trn_addr_reg    [         0:1];
 
@@ -176,6 +177,44 @@ module tky_lap_lookup #(
     end
   endfunction
 
+  // Tell whether address minus last fits a signed stride. The carry out of the low bits picks
+  // which high differences of 0, +1 or -1 fit, and each is checked without a carry chain.
+  function automatic stride_fits;
+    input [`TKY_VA_W-1:0] address;
+    input [`TKY_VA_W-1:0] last;
+    reg low_carry;
+    reg same_high;
+    reg address_above;
+    reg last_above;
+    begin
+      low_carry = address[STRIDE_W-2:0] >= last[STRIDE_W-2:0];
+      same_high = address[`TKY_VA_W-1:STRIDE_W-1] == last[`TKY_VA_W-1:STRIDE_W-1];
+      address_above = sum_equal(
+          {
+            last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
+          },
+          {
+            {(`TKY_VA_W - STRIDE_W) {1'b0}}, 1'b1, {(STRIDE_W - 1) {1'b0}}
+          },
+          {
+            address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
+          }
+      );
+      last_above = sum_equal(
+          {
+            address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
+          },
+          {
+            {(`TKY_VA_W - STRIDE_W) {1'b0}}, 1'b1, {(STRIDE_W - 1) {1'b0}}
+          },
+          {
+            last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
+          }
+      );
+      stride_fits = same_high || (low_carry ? last_above : address_above);
+    end
+  endfunction
+
   // Table of training-written fields
   reg  [        READS-1:0] rd_en;
   reg  [READS*ENTRY_W-1:0] rd_entry;
@@ -199,9 +238,10 @@ module tky_lap_lookup #(
   );
 
   // Find the entry of both dispatch slots
-  reg [   ENTRY_W-1:0] disp_entry  [0:1];
-  reg [     TAG_W-1:0] disp_tag    [0:1];
+  reg [   ENTRY_W-1:0] disp_entry   [0:1];
+  reg [     TAG_W-1:0] disp_tag     [0:1];
   reg [           1:0] disp_ready;
+  reg [           1:0] disp_flushed;
   reg [           1:0] disp_issued;
   reg                  disp_step;
   reg [`TKY_CTX_W-1:0] disp_slot;
@@ -218,8 +258,8 @@ module tky_lap_lookup #(
         s_disp_ld_pc[k*`TKY_PC_W+1+:SET_W] ^ s_disp_ld_pc[k*`TKY_PC_W+SET_W+1+:SET_W]
       };
       disp_tag[k] = s_disp_ld_pc[k*`TKY_PC_W+SET_W+1+:TAG_W];
-      disp_ready[k] = ctx_ready[s_disp_ld_tid[k]] &&
-          !(pflush_valid && pflush_tid == s_disp_ld_tid[k] && pflush_slot == disp_slot);
+      disp_flushed[k] = pflush_valid && pflush_tid == s_disp_ld_tid[k] && pflush_slot == disp_slot;
+      disp_ready[k] = ctx_ready[s_disp_ld_tid[k]] && !disp_flushed[k];
       disp_issued[k] = 1'b0;
       for (j = 0; j < 2; j = j + 1) begin
         if (s_ldis_valid[j] && s_ldis_lq_idx[j*IDX_W+:IDX_W] == disp_ld_lq_idx[k*IDX_W+:IDX_W])
@@ -298,7 +338,8 @@ module tky_lap_lookup #(
   reg [ TRIPLE_W-1:0] t_triple         [0:1];
   reg                 same_train;
   reg [ TRIPLE_W-1:0] triple_addr      [0:1];
-  reg [  ENTRY_W-1:0] trn_entry_of     [0:1];
+  reg                 older_known;
+  reg                 older_fits;
 
   reg                 view_valid;
   reg [    TAG_W-1:0] view_tag;
@@ -310,15 +351,21 @@ module tky_lap_lookup #(
   reg [ TRIPLE_W-1:0] view_triple_last;
   reg                 delta_fits;
   reg                 known;
+  reg [`TKY_VA_W-1:0] last_older;
+  reg [`TKY_VA_W-1:0] stride_older;
 
   always @* begin : train
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      trn_entry_of[k] = trn_entry[k*ENTRY_W+:ENTRY_W];
-      triple_addr[k]  = {trn_addr_reg[k][TRIPLE_W-2:0], 1'b0} + trn_addr_reg[k][TRIPLE_W-1:0];
+      triple_addr[k] = {trn_addr_reg[k][TRIPLE_W-2:0], 1'b0} + trn_addr_reg[k][TRIPLE_W-1:0];
     end
-    same_train = &trn_valid && trn_entry_of[0] == trn_entry_of[1];
+    same_train = &trn_valid_reg && trn_entry_reg[0] == trn_entry_reg[1];
+    last_older = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
+    stride_older = {
+      {(`TKY_VA_W - STRIDE_W) {rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+STRIDE_W-1]}},
+      rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]
+    };
     for (k = 0; k < 2; k = k + 1) begin
       // Read the entry as the older slot left it
       train_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
@@ -329,24 +376,45 @@ module tky_lap_lookup #(
         view_stride = t_stride[0];
         view_triple = t_triple[0];
       end else begin
-        view_valid  = valid_reg[trn_entry_of[k]];
+        view_valid  = valid_reg[trn_entry_reg[k]];
         view_tag    = train_row[TAG_LSB+:TAG_W];
         view_last   = train_row[LAST_LSB+:`TKY_VA_W];
         view_stride = train_row[STRIDE_LSB+:STRIDE_W];
         view_triple = train_row[TRIPLE_LSB+:TRIPLE_W];
       end
 
-      // Check that the address minus the last fits a stride by adding the low difference back
       delta = trn_addr_reg[k][STRIDE_W-1:0] - view_last[STRIDE_W-1:0];
-      delta_fits = sum_equal(view_last, {{(`TKY_VA_W - STRIDE_W) {delta[STRIDE_W-1]}}, delta},
-                             trn_addr_reg[k]);
+      delta_fits = stride_fits(trn_addr_reg[k], view_last);
       view_triple_last = {view_last[TRIPLE_W-2:0], 1'b0} + view_last[TRIPLE_W-1:0];
-
       known = view_valid && view_tag == trn_tag_reg[k];
-      trn_match[k] = known && delta_fits && delta == view_stride;
-      trn_clear[k] = trn_valid[k] && !trn_match[k];
-      t_stride[k] = {STRIDE_W{1'b0}};
-      t_triple[k] = {TRIPLE_W{1'b0}};
+      if (k == 0) begin
+        older_known = known;
+        older_fits  = delta_fits;
+      end
+
+      // Match the address against last plus stride. The younger slot of a pair on one entry
+      // takes the older slot's new stride, which is the row's stride, the older address minus
+      // the row's last, or zero, so each case is checked on the row without the subtraction.
+      if (k == 1 && same_train) begin
+        if (trn_match[0]) begin
+          trn_match[k] = known && sum_equal(trn_addr_reg[0], stride_older, trn_addr_reg[1]);
+        end else if (older_known && older_fits) begin
+          trn_match[k] = known &&
+              sum_equal(trn_addr_reg[1], last_older, {trn_addr_reg[0][`TKY_VA_W-2:0], 1'b0});
+        end else begin
+          trn_match[k] = known && trn_addr_reg[1] == trn_addr_reg[0];
+        end
+      end else begin
+        trn_match[k] = known && sum_equal(
+          view_last,
+          {{(`TKY_VA_W - STRIDE_W) {view_stride[STRIDE_W-1]}}, view_stride},
+          trn_addr_reg[k]
+        );
+      end
+      trn_clear[k] = trn_valid_reg[k] && !trn_match[k];
+
+      t_stride[k]  = {STRIDE_W{1'b0}};
+      t_triple[k]  = {TRIPLE_W{1'b0}};
       if (trn_match[k]) begin
         t_stride[k] = view_stride;
         t_triple[k] = view_triple;
@@ -355,8 +423,8 @@ module tky_lap_lookup #(
         t_triple[k] = triple_addr[k] - view_triple_last;
       end
 
-      wr_valid[k] = trn_valid[k];
-      wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_of[k];
+      wr_valid[k] = trn_valid_reg[k];
+      wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_reg[k];
       wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr_reg[k], trn_tag_reg[k]};
     end
   end
@@ -368,7 +436,7 @@ module tky_lap_lookup #(
 
     valid_next = valid_reg;
     for (k = 0; k < 2; k = k + 1) begin
-      if (trn_valid[k]) valid_next[trn_entry_of[k]] = 1'b1;
+      if (trn_valid_reg[k]) valid_next[trn_entry_reg[k]] = 1'b1;
     end
     if (pflush_valid) begin
       for (n = 0; n < ENTRIES; n = n + 1) begin
@@ -401,10 +469,32 @@ module tky_lap_lookup #(
   // Capture committed records for training in the next cycle
   always @(posedge clk) begin : capture_commits
     integer k;
+    integer j;
+    reg [IDX_W-1:0] idx;
+    reg trainable;
+    reg dispatched;
 
     for (k = 0; k < 2; k = k + 1) begin
-      trn_tag_reg[k]  <= inst_tag_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
-      trn_addr_reg[k] <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
+      idx = s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
+
+      // Follow the record's training bit through a dispatch or partition flush of this cycle
+      trainable = rec_train[idx];
+      dispatched = 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (s_disp_ld_valid[j] && disp_ld_lq_idx[j*IDX_W+:IDX_W] == idx) begin
+          trainable  = !disp_flushed[j];
+          dispatched = 1'b1;
+        end
+      end
+      if (pflush_valid && !dispatched &&
+          rec_entry[idx*ENTRY_W+SET_W+:ENTRY_W-SET_W] == {pflush_tid, pflush_slot})
+        trainable = 1'b0;
+
+      if (!rst_n) trn_valid_reg[k] <= 1'b0;
+      else trn_valid_reg[k] <= s_ldcmt_valid[k] && rec_live[idx] && trainable;
+      trn_entry_reg[k] <= rec_entry[idx*ENTRY_W+:ENTRY_W];
+      trn_tag_reg[k]   <= inst_tag_reg[idx];
+      trn_addr_reg[k]  <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
     end
   end
 

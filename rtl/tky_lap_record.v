@@ -35,6 +35,7 @@ module tky_lap_record #(
     // Record state for the other parts
     output wire [               LQ_DEPTH-1:0] rec_live,
     output wire [               LQ_DEPTH-1:0] rec_counted,
+    output wire [               LQ_DEPTH-1:0] rec_train,
     output wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
     output reg  [       `TKY_MAX_THREADS-1:0] repairing,
     output reg  [                        1:0] pick_valid,
@@ -77,6 +78,7 @@ module tky_lap_record #(
 
   assign rec_live = live_reg;
   assign rec_counted = counted_reg;
+  assign rec_train = train_reg;
 
   // Find the entry and flush state of both dispatch slots
   reg [   ENTRY_W-1:0] disp_entry   [0:1];

@@ -28,15 +28,12 @@ module tky_lap_table #(
   reg  [        1:0] pend_valid_reg;
   reg  [ENTRY_W-1:0] pend_entry_reg [           0:1];
   reg  [  ROW_W-1:0] pend_data_reg  [           0:1];
-  reg  [        1:0] done_valid_reg;
-  reg  [ENTRY_W-1:0] done_entry_reg [           0:1];
   reg  [  ROW_W-1:0] done_data_reg  [           0:1];
 
   // Write set holding the newest copy of each row
   reg  [ENTRIES-1:0] newest_reg;
   reg  [ENTRIES-1:0] newest_next;
 
-  reg  [ENTRY_W-1:0] rd_entry_reg   [     0:READS-1];
   wire [  ROW_W-1:0] ram_data       [0:READS*SETS-1];
 
   // Keep only the younger of two writes to one row
@@ -69,20 +66,41 @@ module tky_lap_table #(
     end
   endgenerate
 
+  // Find the buffer hits and the newest set of each read while its address is presented, so the
+  // read cycle only selects. The pending rows become the written rows, and the new writes the
+  // pending rows, at the same edge as the address.
+  reg [READS*SETS-1:0] pend_hit_next;
+  reg [READS*SETS-1:0] done_hit_next;
+  reg [     READS-1:0] set_next;
+  reg [READS*SETS-1:0] pend_hit_reg;
+  reg [READS*SETS-1:0] done_hit_reg;
+  reg [     READS-1:0] set_reg;
+
+  always @* begin : find_hits
+    integer p;
+    integer s;
+
+    for (p = 0; p < READS; p = p + 1) begin
+      set_next[p] = newest_next[rd_entry[p*ENTRY_W+:ENTRY_W]];
+      for (s = 0; s < SETS; s = s + 1) begin
+        pend_hit_next[p*SETS+s] = wr_keep[s] && wr_entry[s*ENTRY_W+:ENTRY_W] == rd_entry[p*ENTRY_W+:ENTRY_W];
+        done_hit_next[p*SETS+s] = pend_valid_reg[s] && pend_entry_reg[s] == rd_entry[p*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
   // Merge the newest copy with the write buffer
   always @* begin : bypass
     integer p;
     integer s;
 
     for (p = 0; p < READS; p = p + 1) begin
-      rd_data[p*ROW_W+:ROW_W] = ram_data[p*SETS+newest_reg[rd_entry_reg[p]]];
+      rd_data[p*ROW_W+:ROW_W] = ram_data[p*SETS+set_reg[p]];
       for (s = 0; s < SETS; s = s + 1) begin
-        if (done_valid_reg[s] && done_entry_reg[s] == rd_entry_reg[p])
-          rd_data[p*ROW_W+:ROW_W] = done_data_reg[s];
+        if (done_hit_reg[p*SETS+s]) rd_data[p*ROW_W+:ROW_W] = done_data_reg[s];
       end
       for (s = 0; s < SETS; s = s + 1) begin
-        if (pend_valid_reg[s] && pend_entry_reg[s] == rd_entry_reg[p])
-          rd_data[p*ROW_W+:ROW_W] = pend_data_reg[s];
+        if (pend_hit_reg[p*SETS+s]) rd_data[p*ROW_W+:ROW_W] = pend_data_reg[s];
       end
     end
   end
@@ -100,11 +118,9 @@ module tky_lap_table #(
   always @(posedge clk) begin : update_control
     if (!rst_n) begin
       pend_valid_reg <= 2'b00;
-      done_valid_reg <= 2'b00;
       newest_reg <= {ENTRIES{1'b0}};
     end else begin
       pend_valid_reg <= wr_keep;
-      done_valid_reg <= pend_valid_reg;
       newest_reg <= newest_next;
     end
   end
@@ -117,11 +133,14 @@ module tky_lap_table #(
     for (s = 0; s < SETS; s = s + 1) begin
       pend_entry_reg[s] <= wr_entry[s*ENTRY_W+:ENTRY_W];
       pend_data_reg[s]  <= wr_data[s*ROW_W+:ROW_W];
-      done_entry_reg[s] <= pend_entry_reg[s];
       done_data_reg[s]  <= pend_data_reg[s];
     end
     for (p = 0; p < READS; p = p + 1) begin
-      if (rd_en[p]) rd_entry_reg[p] <= rd_entry[p*ENTRY_W+:ENTRY_W];
+      if (rd_en[p]) begin
+        set_reg[p] <= set_next[p];
+        pend_hit_reg[p*SETS+:SETS] <= pend_hit_next[p*SETS+:SETS];
+        done_hit_reg[p*SETS+:SETS] <= done_hit_next[p*SETS+:SETS];
+      end
     end
   end
 

@@ -180,7 +180,7 @@ module tky_lap_lookup_sva (
     input logic look_step_reg,
     input logic [1:0] trn_valid,
     input logic [1:0] trn_match,
-    input logic [2*`TKY_LAP_IDX_W-1:0] trn_entry,
+    input logic [`TKY_LAP_IDX_W-1:0] trn_entry[2],
     input logic [`TKY_LAP_TAG_W-1:0] trn_tag[2],
     input logic [`TKY_VA_W-1:0] trn_addr[2],
     input logic [`TKY_LAP_ENTRIES-1:0] valid_reg,
@@ -199,62 +199,92 @@ module tky_lap_lookup_sva (
     if (!rst_n) armed <= 1'b1;
   end
 
-  // Match a training against the table row by a full subtraction, which the lookup avoids
+  // Train both slots by full subtraction, which the lookup avoids, the younger slot of a pair
+  // on one entry seeing the older slot's result
   logic [1:0] match_by_subtract;
-  logic [1:0] checked;
 
   always_comb begin
+    logic [STRIDE_W-1:0] older_stride;
+    logic same;
+
+    same = &trn_valid && trn_entry[0] == trn_entry[1];
+    older_stride = '0;
     for (int k = 0; k < 2; k++) begin
       logic [ROW_W-1:0] row;
+      logic [`TKY_VA_W-1:0] last;
       logic [`TKY_VA_W-1:0] delta;
+      logic [STRIDE_W-1:0] stride;
       logic fits;
+      logic known;
 
       row = rd_data[(2+k)*ROW_W+:ROW_W];
-      delta = trn_addr[k] - row[TAG_W+:`TKY_VA_W];
+      if (k == 1 && same) begin
+        known  = trn_tag[0] == trn_tag[1];
+        last   = trn_addr[0];
+        stride = older_stride;
+      end else begin
+        known  = valid_reg[trn_entry[k]] && row[0+:TAG_W] == trn_tag[k];
+        last   = row[TAG_W+:`TKY_VA_W];
+        stride = row[TAG_W+`TKY_VA_W+:STRIDE_W];
+      end
+      delta = trn_addr[k] - last;
       fits = delta[`TKY_VA_W-1:STRIDE_W-1] == '0 || delta[`TKY_VA_W-1:STRIDE_W-1] == '1;
-      match_by_subtract[k] = valid_reg[trn_entry[k*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W]] && row[0+:TAG_W] == trn_tag[k] && fits &&
-          delta[STRIDE_W-1:0] == row[TAG_W+`TKY_VA_W+:STRIDE_W];
-      checked[k] = trn_valid[k] && !(k == 1 && trn_valid[0] &&
-          trn_entry[0+:`TKY_LAP_IDX_W] == trn_entry[`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W]);
+      match_by_subtract[k] = known && fits && delta[STRIDE_W-1:0] == stride;
+      if (k == 0)
+        older_stride = match_by_subtract[0] ? stride : (known && fits) ? delta[STRIDE_W-1:0] : '0;
     end
   end
 
   a_match0 :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    checked[0] |-> trn_match[0] == match_by_subtract[0]);
+    trn_valid[0] |-> trn_match[0] == match_by_subtract[0]);
   a_match1 :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    checked[1] |-> trn_match[1] == match_by_subtract[1]);
+    trn_valid[1] |-> trn_match[1] == match_by_subtract[1]);
 
   c_step :
   cover property (@(posedge clk) disable iff (!rst_n || !armed) look_step_reg && &look_count);
-  c_match :
-  cover property (@(posedge clk) disable iff (!rst_n || !armed) checked[0] && trn_match[0]);
+  c_same_match :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed)
+    &trn_valid && trn_entry[0] == trn_entry[1] && trn_match[1]);
 
 endmodule
 
 // Write buffer of the training fields
 module tky_lap_table_sva (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [               1:0] pend_valid_reg,
-    input logic [               1:0] done_valid_reg,
-    input logic [`TKY_LAP_IDX_W-1:0] pend_entry    [2],
-    input logic [`TKY_LAP_IDX_W-1:0] done_entry    [2],
-    input logic [`TKY_LAP_IDX_W-1:0] rd_entry      [4],
-    input logic [               3:0] rd_en
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [                 1:0] pend_valid_reg,
+    input logic [  `TKY_LAP_IDX_W-1:0] pend_entry    [2],
+    input logic [4*`TKY_LAP_IDX_W-1:0] rd_entry,
+    input logic [                 3:0] rd_en
 );
 
-  // Find reads served from the buffer
+  // Find reads served from the buffer, whose rows stay one cycle after their write
+  logic [`TKY_LAP_IDX_W-1:0] rd_entry_reg[4];
+  logic [1:0] done_valid_reg;
+  logic [`TKY_LAP_IDX_W-1:0] done_entry[2];
+
+  always @(posedge clk) begin
+    done_valid_reg <= rst_n ? pend_valid_reg : 2'b00;
+    done_entry <= pend_entry;
+  end
+
   logic [3:0] pend_hit;
   logic [3:0] done_hit;
 
+  always @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      if (rd_en[p]) rd_entry_reg[p] <= rd_entry[p*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W];
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < 4; p++) begin
-      pend_hit[p] = (pend_valid_reg[0] && pend_entry[0] == rd_entry[p]) ||
-          (pend_valid_reg[1] && pend_entry[1] == rd_entry[p]);
-      done_hit[p] = (done_valid_reg[0] && done_entry[0] == rd_entry[p]) ||
-          (done_valid_reg[1] && done_entry[1] == rd_entry[p]);
+      pend_hit[p] = (pend_valid_reg[0] && pend_entry[0] == rd_entry_reg[p]) ||
+          (pend_valid_reg[1] && pend_entry[1] == rd_entry_reg[p]);
+      done_hit[p] = (done_valid_reg[0] && done_entry[0] == rd_entry_reg[p]) ||
+          (done_valid_reg[1] && done_entry[1] == rd_entry_reg[p]);
     end
   end
 
@@ -329,9 +359,9 @@ bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
     .rst_n        (rst_n),
     .look_count   (look_count),
     .look_step_reg(look_step_reg),
-    .trn_valid    (trn_valid),
+    .trn_valid    (trn_valid_reg),
     .trn_match    (trn_match),
-    .trn_entry    (trn_entry),
+    .trn_entry    (trn_entry_reg),
     .trn_tag      (trn_tag_reg),
     .trn_addr     (trn_addr_reg),
     .valid_reg    (valid_reg),
@@ -342,9 +372,7 @@ bind tky_lap_table tky_lap_table_sva u_tky_lap_table_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .pend_valid_reg(pend_valid_reg),
-    .done_valid_reg(done_valid_reg),
     .pend_entry    (pend_entry_reg),
-    .done_entry    (done_entry_reg),
-    .rd_entry      (rd_entry_reg),
+    .rd_entry      (rd_entry),
     .rd_en         (rd_en)
 );

@@ -140,6 +140,7 @@ class Bench:
         self.ctx_slot = [0, 0]
         self.ctx_ready = [True, True]
         self.looking = []
+        self.last_pend = (0, [0, 0])
         self.cycle = 0
         self.stats = dict(predicted=0, tracked=0, checked=0, right=0, wrong=0, pend_bypass=0,
                           done_bypass=0, steps=0, recounts=0)
@@ -231,14 +232,18 @@ class Bench:
         """Count dispatch reads served by the write buffer, which only a correct bypass predicts right."""
         table = self.dut.u_lookup.u_table
         if not int(self.dut.u_lookup.look_valid_reg.value) & 1:
+            self.last_pend = (int(table.pend_valid_reg.value),
+                              [int(table.pend_entry_reg[s].value) for s in range(2)])
             return
-        entry = int(table.rd_entry_reg[0].value)
+        entry = int(self.dut.u_lookup.look_entry_reg[0].value)
         pend = int(table.pend_valid_reg.value)
-        done = int(table.done_valid_reg.value)
+        pend_entries = [int(table.pend_entry_reg[s].value) for s in range(2)]
+        done, done_entries = self.last_pend
+        self.last_pend = (pend, pend_entries)
         for s in range(2):
-            if (pend >> s) & 1 and int(table.pend_entry_reg[s].value) == entry:
+            if (pend >> s) & 1 and pend_entries[s] == entry:
                 self.stats["pend_bypass"] += 1
-            if (done >> s) & 1 and int(table.done_entry_reg[s].value) == entry:
+            if (done >> s) & 1 and done_entries[s] == entry:
                 self.stats["done_bypass"] += 1
         if int(self.dut.u_lookup.look_step_reg.value):
             self.stats["steps"] += 1
