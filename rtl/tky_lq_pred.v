@@ -85,8 +85,8 @@ module tky_lq_pred #(
 
   localparam IDX_W = `TKY_LQ_IDX_W;
 
-  // Launch offers of the next cycle
-  wire [            2*IDX_W-1:0] offer_idx_next;
+  // Entries armed for a launch
+  wire [           LQ_DEPTH-1:0] armed;
 
   // Compare results
   wire [                    1:0] cmp_valid;
@@ -118,8 +118,10 @@ module tky_lq_pred #(
       .lap_ld_lq_idx  (lap_ld_lq_idx),
       .lap_ld_va      (lap_ld_va),
       .lq_release     (lq_release),
-      .offer_idx_next (offer_idx_next),
+      .armed          (armed),
+      .blocked_vec    (blocked_vec),
       .lch_va         (lch_va),
+      .lch_take       (lch_take),
       .rec_valid      (rec_valid),
       .rec_lq_idx     (rec_lq_idx),
       .rec_va         (rec_va),
@@ -157,7 +159,6 @@ module tky_lq_pred #(
       .lch_size        (lch_size),
       .lch_signed      (lch_signed),
       .lch_take        (lch_take),
-      .offer_idx_next  (offer_idx_next),
       .rec_valid       (rec_valid),
       .rec_lq_idx      (rec_lq_idx),
       .wbp_valid       (wbp_valid),
@@ -175,6 +176,7 @@ module tky_lq_pred #(
       .verify          (verify),
       .known           (known),
       .match           (match),
+      .armed           (armed),
       .launched        (launched),
       .settled         (settled),
       .sent            (sent),

@@ -22,9 +22,11 @@ module tky_lq_pred_addr #(
     // Entry release from the LQ
     input wire [LQ_DEPTH-1:0] lq_release,
 
-    // Launch offers of the next cycle
-    input  wire [2*`TKY_LQ_IDX_W-1:0] offer_idx_next,
-    output reg  [    2*`TKY_VA_W-1:0] lch_va,
+    // Launch offers, followed from the armed entries like the launch unit does
+    input  wire [   LQ_DEPTH-1:0] armed,
+    input  wire [   LQ_DEPTH-1:0] blocked_vec,
+    output reg  [2*`TKY_VA_W-1:0] lch_va,
+    input  wire [            1:0] lch_take,
 
     // Issue record
     input wire [                1:0] rec_valid,
@@ -56,16 +58,40 @@ module tky_lq_pred_addr #(
   // Compare stage and launch offer copies
   reg [    IDX_W-1:0] cmp_idx_reg   [         0:1];
   reg [`TKY_VA_W-1:0] cmp_va_reg    [         0:1];
-  reg [    IDX_W-1:0] offer_idx_reg [         0:1];
 
   assign cmp_idx = {cmp_idx_reg[1], cmp_idx_reg[0]};
   assign mis_lq_idx = cmp_idx;
+
+  // Follow the offers with a copy of the launch unit's offer registers, reading only the indices
+  wire [ 2*IDX_W-1:0] offer_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         1:0] offer_valid;
+  wire [LQ_DEPTH-1:0] issuing;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tky_lq_pred_offer #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_offer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .armed      (armed),
+      .entry_tid  (tid_reg),
+      .blocked_vec(blocked_vec),
+      .lq_release (lq_release),
+      .rec_valid  (rec_valid),
+      .rec_lq_idx (rec_lq_idx),
+      .lch_valid  (offer_valid),
+      .offer_idx  (offer_idx),
+      .lch_take   (lch_take),
+      .issuing    (issuing)
+  );
 
   // Read the offered addresses
   always @* begin : drive_offers
     integer k;
 
-    for (k = 0; k < 2; k = k + 1) lch_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[offer_idx_reg[k]];
+    for (k = 0; k < 2; k = k + 1)
+    lch_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[offer_idx[k*IDX_W+:IDX_W]];
   end
 
   // Compare issued addresses with the predictions
@@ -128,16 +154,14 @@ module tky_lq_pred_addr #(
       issued <= {LQ_DEPTH{1'b0}};
       cmp_valid <= 2'b00;
       for (k = 0; k < 2; k = k + 1) begin
-        cmp_idx_reg[k]   <= {IDX_W{1'b0}};
-        offer_idx_reg[k] <= {IDX_W{1'b0}};
+        cmp_idx_reg[k] <= {IDX_W{1'b0}};
       end
     end else begin
       has_pred_reg <= has_pred_next;
       issued <= issued_next;
       cmp_valid <= rec_valid;
       for (k = 0; k < 2; k = k + 1) begin
-        cmp_idx_reg[k]   <= rec_lq_idx[k*IDX_W+:IDX_W];
-        offer_idx_reg[k] <= offer_idx_next[k*IDX_W+:IDX_W];
+        cmp_idx_reg[k] <= rec_lq_idx[k*IDX_W+:IDX_W];
       end
     end
   end

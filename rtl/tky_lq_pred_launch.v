@@ -27,14 +27,13 @@ module tky_lq_pred_launch #(
     input wire [LQ_DEPTH-1:0] lq_release,
 
     // Launch offers to the arbiter
-    output reg  [                1:0] lch_valid,
+    output wire [                1:0] lch_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
     output reg  [   2*`TKY_TID_W-1:0] lch_tid,
     output reg  [   2*`TKY_ROB_W-1:0] lch_rob,
     output reg  [  2*`TKY_SIZE_W-1:0] lch_size,
     output reg  [                1:0] lch_signed,
     input  wire [                1:0] lch_take,
-    output wire [2*`TKY_LQ_IDX_W-1:0] offer_idx_next,
 
     // Issue record
     input wire [                1:0] rec_valid,
@@ -66,6 +65,7 @@ module tky_lq_pred_launch #(
     input wire [LQ_DEPTH-1:0] match,
 
     // Launch state for the verification
+    output reg  [           LQ_DEPTH-1:0] armed,
     output reg  [           LQ_DEPTH-1:0] launched,
     output reg  [           LQ_DEPTH-1:0] settled,
     output reg  [           LQ_DEPTH-1:0] sent,
@@ -109,9 +109,6 @@ module tky_lq_pred_launch #(
   reg [     MSHR_W-1:0] mshr_reg        [  0:LQ_DEPTH-1];
   reg [     MSHR_W-1:0] mshr_next       [  0:LQ_DEPTH-1];
 
-  // Launch offer registers
-  reg [            1:0] offer_valid_reg;
-  reg [      IDX_W-1:0] offer_idx_reg   [           0:1];
 
   // Fills of the last cycles, for launches that join an MSHR as it fills
   reg [ FILL_HISTORY:1] fill_valid_hist;
@@ -128,7 +125,6 @@ module tky_lq_pred_launch #(
   assign stale = stale_reg;
   assign entry_tid = tid_reg;
   assign pred_unread_vec = unread_reg;
-  assign lch_lq_idx = {offer_idx_reg[1], offer_idx_reg[0]};
 
   // Tell whether an access crosses an aligned word
   function automatic crosses_word;
@@ -141,65 +137,65 @@ module tky_lq_pred_launch #(
     end
   endfunction
 
-  // Find the entries ready to launch and ready to resolve
-  reg [LQ_DEPTH-1:0] launchable;
+  // Offer armed entries to the arbiter
+  wire [LQ_DEPTH-1:0] issuing;
+  wire [ 2*IDX_W-1:0] offer_idx;
+  reg  [   IDX_W-1:0] offer_entry[0:1];
+
+  tky_lq_pred_offer #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_offer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .armed      (armed),
+      .entry_tid  (tid_reg),
+      .blocked_vec(blocked_vec),
+      .lq_release (lq_release),
+      .rec_valid  (rec_valid),
+      .rec_lq_idx (rec_lq_idx),
+      .lch_valid  (lch_valid),
+      .offer_idx  (offer_idx),
+      .lch_take   (lch_take),
+      .issuing    (issuing)
+  );
+
+  assign lch_lq_idx = offer_idx;
+
+  always @* begin : split_offers
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) offer_entry[k] = offer_idx[k*IDX_W+:IDX_W];
+  end
+
+  // Find the entries ready to resolve
   reg [LQ_DEPTH-1:0] resolvable;
-  reg [LQ_DEPTH-1:0] offered;
-  reg [LQ_DEPTH-1:0] issuing;
 
   always @* begin : find_ready
     integer i;
-    integer k;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      offered[i] = 1'b0;
-      issuing[i] = 1'b0;
-      for (k = 0; k < 2; k = k + 1) begin
-        if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
-        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
-      end
+      armed[i] = pstate_reg[i] == PS_ARMED;
       launched[i] = pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT;
       settled[i] = pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED ||
           pstate_reg[i] == PS_FILL;
       sent[i] = pstate_reg[i] == PS_SENT;
-      launchable[i] = pstate_reg[i] == PS_ARMED && !blocked_vec[i] && !lq_release[i];
       resolvable[i] = verify[i] && known[i] && !lq_release[i] && settled[i];
       pred_open_vec[i] = launched[i] || pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL;
     end
   end
 
-  // Pick the two lowest entries of a vector, and the lowest launch of each thread
-  reg             pick_launch_valid [0:1];
-  reg [IDX_W-1:0] pick_launch_idx   [0:1];
-  reg             pick_thread_valid [0:1];
-  reg [IDX_W-1:0] pick_thread_idx   [0:1];
+  // Pick the two lowest entries ready to resolve
   reg             pick_resolve_valid[0:1];
   reg [IDX_W-1:0] pick_resolve_idx  [0:1];
 
   always @* begin : pick_two
     integer i;
 
-    pick_launch_valid[0] = 1'b0;
-    pick_launch_valid[1] = 1'b0;
-    pick_launch_idx[0] = {IDX_W{1'b0}};
-    pick_launch_idx[1] = {IDX_W{1'b0}};
-    pick_thread_valid[0] = 1'b0;
-    pick_thread_valid[1] = 1'b0;
-    pick_thread_idx[0] = {IDX_W{1'b0}};
-    pick_thread_idx[1] = {IDX_W{1'b0}};
     pick_resolve_valid[0] = 1'b0;
     pick_resolve_valid[1] = 1'b0;
-    pick_resolve_idx[0] = {IDX_W{1'b0}};
-    pick_resolve_idx[1] = {IDX_W{1'b0}};
+    pick_resolve_idx[0]   = {IDX_W{1'b0}};
+    pick_resolve_idx[1]   = {IDX_W{1'b0}};
     for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (launchable[i] && !offered[i] && !issuing[i]) begin
-        pick_launch_valid[1] = pick_launch_valid[0];
-        pick_launch_idx[1] = pick_launch_idx[0];
-        pick_launch_valid[0] = 1'b1;
-        pick_launch_idx[0] = i[IDX_W-1:0];
-        pick_thread_valid[tid_reg[i]] = 1'b1;
-        pick_thread_idx[tid_reg[i]] = i[IDX_W-1:0];
-      end
       if (resolvable[i]) begin
         pick_resolve_valid[1] = pick_resolve_valid[0];
         pick_resolve_idx[1]   = pick_resolve_idx[0];
@@ -209,52 +205,15 @@ module tky_lq_pred_launch #(
     end
   end
 
-  // Drive the registered offers while their entry can still launch
+  // Read the fields of the offered entries
   always @* begin : drive_offers
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
-      lch_tid[k] = tid_reg[offer_idx_reg[k]];
-      lch_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[offer_idx_reg[k]];
-      lch_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = size_reg[offer_idx_reg[k]];
-      lch_signed[k] = signed_reg[offer_idx_reg[k]];
-    end
-  end
-
-  // Keep a refused offer in its slot and fill the free slots from the picks
-  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle. A
-  // free slot goes to the thread that the other slot does not offer, so both threads get launches.
-  reg [      1:0] offer_keep;
-  reg [      1:0] offer_valid_next;
-  reg [IDX_W-1:0] offer_idx_pick   [0:1];
-
-  assign offer_idx_next = {offer_idx_pick[1], offer_idx_pick[0]};
-
-  always @* begin : refill_offers
-    integer k;
-    integer free_slot;
-    reg both_threads;
-    reg other;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
-    end
-    both_threads = pick_thread_valid[0] && pick_thread_valid[1];
-    free_slot = offer_keep[0] ? 1 : 0;
-    other = !tid_reg[offer_idx_reg[1-free_slot]];
-    offer_valid_next = offer_keep;
-    offer_idx_pick[0] = offer_idx_reg[0];
-    offer_idx_pick[1] = offer_idx_reg[1];
-    if (!offer_keep[0] && !offer_keep[1]) begin
-      offer_valid_next[0] = pick_launch_valid[0];
-      offer_valid_next[1] = pick_launch_valid[1];
-      offer_idx_pick[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
-      offer_idx_pick[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
-    end else if (!offer_keep[free_slot]) begin
-      offer_valid_next[free_slot] = pick_launch_valid[0];
-      offer_idx_pick[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
-          pick_launch_idx[0];
+      lch_tid[k] = tid_reg[offer_entry[k]];
+      lch_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[offer_entry[k]];
+      lch_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = size_reg[offer_entry[k]];
+      lch_signed[k] = signed_reg[offer_entry[k]];
     end
   end
 
@@ -330,7 +289,7 @@ module tky_lq_pred_launch #(
 
       // Start launches the arbiter took
       for (k = 0; k < 2; k = k + 1) begin
-        if (lch_take[k] && offer_idx_reg[k] == i[IDX_W-1:0]) begin
+        if (lch_take[k] && offer_entry[k] == i[IDX_W-1:0]) begin
           pstate_next[i] = PS_FLIGHT;
           unread_next[i] = 1'b1;
         end
@@ -402,26 +361,21 @@ module tky_lq_pred_launch #(
   // Update control state
   always @(posedge clk) begin : update_control
     integer i;
-    integer k;
     integer h;
 
     if (!rst_n) begin
       stale_reg <= {LQ_DEPTH{1'b0}};
       unread_reg <= {LQ_DEPTH{1'b0}};
-      offer_valid_reg <= 2'b00;
       fill_valid_hist <= {FILL_HISTORY{1'b0}};
       fill_error_hist <= {FILL_HISTORY{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
-      for (k = 0; k < 2; k = k + 1) offer_idx_reg[k] <= {IDX_W{1'b0}};
       for (h = 1; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= {MSHR_W{1'b0}};
     end else begin
       stale_reg <= stale_next;
       unread_reg <= unread_next;
-      offer_valid_reg <= offer_valid_next;
       fill_valid_hist <= {fill_valid_hist[FILL_HISTORY-1:1], mshr_fill_valid};
       fill_error_hist <= {fill_error_hist[FILL_HISTORY-1:1], mshr_fill_error};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];
-      for (k = 0; k < 2; k = k + 1) offer_idx_reg[k] <= offer_idx_pick[k];
       fill_idx_hist[1] <= mshr_fill_idx;
       for (h = 2; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= fill_idx_hist[h-1];
     end

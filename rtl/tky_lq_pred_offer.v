@@ -1,0 +1,140 @@
+// Predicted launch offers
+
+`include "tky_lsu_defs.vh"
+
+module tky_lq_pred_offer #(
+    parameter LQ_DEPTH = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Entries armed for a launch and their threads
+    input wire [LQ_DEPTH-1:0] armed,
+    input wire [LQ_DEPTH-1:0] entry_tid,
+
+    // Issue rule, entry release and issue record
+    input wire [       LQ_DEPTH-1:0] blocked_vec,
+    input wire [       LQ_DEPTH-1:0] lq_release,
+    input wire [                1:0] rec_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
+
+    // Offers to the arbiter
+    output reg  [                1:0] lch_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] offer_idx,
+    input  wire [                1:0] lch_take,
+
+    // Entries being issued
+    output reg [LQ_DEPTH-1:0] issuing
+);
+
+  localparam IDX_W = `TKY_LQ_IDX_W;
+
+  // Offer registers
+  reg [      1:0] offer_valid_reg;
+  reg [IDX_W-1:0] offer_idx_reg   [0:1];
+
+  assign offer_idx = {offer_idx_reg[1], offer_idx_reg[0]};
+
+  // Find the entries ready to launch
+  reg [LQ_DEPTH-1:0] launchable;
+  reg [LQ_DEPTH-1:0] offered;
+
+  always @* begin : find_ready
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      offered[i] = 1'b0;
+      issuing[i] = 1'b0;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
+        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
+      end
+      launchable[i] = armed[i] && !blocked_vec[i] && !lq_release[i];
+    end
+  end
+
+  // Pick the two lowest launches, and the lowest launch of each thread
+  reg             pick_launch_valid[0:1];
+  reg [IDX_W-1:0] pick_launch_idx  [0:1];
+  reg             pick_thread_valid[0:1];
+  reg [IDX_W-1:0] pick_thread_idx  [0:1];
+
+  always @* begin : pick_two
+    integer i;
+
+    pick_launch_valid[0] = 1'b0;
+    pick_launch_valid[1] = 1'b0;
+    pick_launch_idx[0]   = {IDX_W{1'b0}};
+    pick_launch_idx[1]   = {IDX_W{1'b0}};
+    pick_thread_valid[0] = 1'b0;
+    pick_thread_valid[1] = 1'b0;
+    pick_thread_idx[0]   = {IDX_W{1'b0}};
+    pick_thread_idx[1]   = {IDX_W{1'b0}};
+    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (launchable[i] && !offered[i] && !issuing[i]) begin
+        pick_launch_valid[1] = pick_launch_valid[0];
+        pick_launch_idx[1] = pick_launch_idx[0];
+        pick_launch_valid[0] = 1'b1;
+        pick_launch_idx[0] = i[IDX_W-1:0];
+        pick_thread_valid[entry_tid[i]] = 1'b1;
+        pick_thread_idx[entry_tid[i]] = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // Drive the registered offers while their entry can still launch
+  always @* begin : drive_offers
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
+  end
+
+  // Keep a refused offer in its slot and fill the free slots from the picks
+  // An offer withdrawn by an issue of its entry is replaced at once, to avoid an empty cycle. A
+  // free slot goes to the thread that the other slot does not offer, so both threads get launches.
+  reg [      1:0] offer_keep;
+  reg [      1:0] offer_valid_next;
+  reg [IDX_W-1:0] offer_idx_next   [0:1];
+
+  always @* begin : refill_offers
+    integer k;
+    integer free_slot;
+    reg both_threads;
+    reg other;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
+    end
+    both_threads = pick_thread_valid[0] && pick_thread_valid[1];
+    free_slot = offer_keep[0] ? 1 : 0;
+    other = !entry_tid[offer_idx_reg[1-free_slot]];
+    offer_valid_next = offer_keep;
+    offer_idx_next[0] = offer_idx_reg[0];
+    offer_idx_next[1] = offer_idx_reg[1];
+    if (!offer_keep[0] && !offer_keep[1]) begin
+      offer_valid_next[0] = pick_launch_valid[0];
+      offer_valid_next[1] = pick_launch_valid[1];
+      offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
+      offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
+    end else if (!offer_keep[free_slot]) begin
+      offer_valid_next[free_slot] = pick_launch_valid[0];
+      offer_idx_next[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
+          pick_launch_idx[0];
+    end
+  end
+
+  // Update the offers
+  always @(posedge clk) begin : update_control
+    integer k;
+
+    if (!rst_n) begin
+      offer_valid_reg <= 2'b00;
+      for (k = 0; k < 2; k = k + 1) offer_idx_reg[k] <= {IDX_W{1'b0}};
+    end else begin
+      offer_valid_reg <= offer_valid_next;
+      for (k = 0; k < 2; k = k + 1) offer_idx_reg[k] <= offer_idx_next[k];
+    end
+  end
+
+endmodule
