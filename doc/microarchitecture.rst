@@ -469,8 +469,9 @@ Lookup (d+1)   Tag compare, ``count`` read from flops, ``last + stride x
                (count + 1)`` (one more stride for slot 1 of a same-PC
                pair), count update, prediction registered for the LQ
 Commit         Record entry selects the training read, issued address captured
-Training       ``A - last``, state and stride update, count decrement or
-               clear, write-buffer load, uncounting of the entry's records
+Training       ``A = last + stride`` check, state and stride update, count
+               decrement or clear, write-buffer load, uncounting of the
+               entry's records
 Recount        Two records per cycle after a flush, each adding one to its
                entry's ``count``
 =============  ==============================================================
@@ -486,8 +487,7 @@ records for a recount, and the thread predicts nothing until the last of them
 is counted. No search runs over the table, and the recount takes at most
 ``LQ_DEPTH / 2`` cycles.
 
-The RAMs are 8 x 2 x 4 = 64 ``fakeregfile_64x64`` macros, or 32 macros once
-the 128 x 64 tile is used. The flop count is given in the table below.
+The RAMs are 8 x 2 x 2 = 32 ``fakeregfile_128x64`` macros.
 
 Launch and verification
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -545,28 +545,98 @@ The context slot and partition flushes come from ``tky_ctx``. Until the
 replay port is built, the top level holds the oldest
 address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
 
-The figures below were measured by ``make synth DESIGN=tky_lap`` with
-``ABC_AREA=1`` on the RTL of commit 01675d5, at the WC corner before
-placement. The 17,000 flops of the 64-entry predictor are an estimate from
-its RTL.
+Unit split
+~~~~~~~~~~
 
-=================================  =========================================
-Result                             Value
-=================================  =========================================
-Cells                              86,236
-Flops                              6,085
-Macros                             64 ``fakeregfile_64x64``
-Register-to-register worst slack   +426 ps, training read to ``count``
-Lookup (``lap_ld_va``)             +429 ps
-Input ports (1,000 ps delay)       -69 ps, ``s_flush_rob`` through the
-                                   removal check of a looked-up load to
-                                   ``count``
-=================================  =========================================
+Both modules are split into units that are synthesized and laid out one by
+one. ``tky_lap`` and ``tky_lq_pred`` keep their ports and hold only the units
+and the wires between them.
 
-The flops are 2,816 of entry state, 2,112 of records, 764 in the write buffer
-and the newest-copy table, and the pipeline registers.
+=========================  ====================================================
+Unit                       Contents
+=========================  ====================================================
+``tky_lap_record``         One record per LQ index, the flush removal check,
+                           the recount pick and the commit stage
+``tky_lap_lookup``         ``tky_lap_table``, the valid bits of the 256
+                           entries, record tags, the lookup, the training
+                           check and the prediction registers
+``tky_lap_count``          State, synced bit and in-flight count of the 128
+                           entries of one thread (one instance per thread)
+``tky_lq_pred_addr``       Predicted addresses, the issue compare and the
+                           mismatch report
+``tky_lq_pred_launch``     Launch state, offers, writebacks and fills
+``tky_lq_pred_offer``      Offer registers and the launch pick, placed in both
+                           ``tky_lq_pred_launch`` and ``tky_lq_pred_addr``
+``tky_lq_pred_verify``     Verify, known and match bits, the resolve pick and
+                           the verification reports
+=========================  ====================================================
 
-``tky_lq_pred`` holds about 5,000 flops.
+A few small pieces of logic are kept twice, so that the paths between the new
+units cross one boundary. The lookup holds its own copy of the two training records,
+built from the record unit's flops and the commit and dispatch inputs. The
+resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
+from the same state bits. ``tky_lq_pred_addr`` holds its own
+``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
+the offered address is read with indices from its own flops. It also keeps
+the issued bits and the thread of each entry.
+
+The count unit registers the count and steady state of each dispatched entry
+from the next state of its counts. That value equals what the lookup would
+read a cycle later, including the step of a same-PC pair, so the address add
+of the lookup starts from flops (``look_inflight``, with a budget trade in
+``syn/port_budgets.csv``). A looked-up load is counted without the flush
+removal check, because a flush of its thread sets every count of the thread to
+0 in that cycle and the record unit clears the record. Only the prediction
+output still carries the check.
+
+The training check does not subtract. ``A = last + stride`` holds exactly when
+every carry into a bit that the sum implies equals the carry out of the bit
+below, which is one gate level and an AND tree. Whether ``A - last`` fits a
+stride is read from the carry out of the low 15 bits and three compares of
+the high bits. The younger slot of a pair on one entry checks each of the
+three strides the older slot can leave in the same way. The table finds its
+write-buffer hits and the newest set of each row while the read address is
+presented, so the read cycle only selects.
+
+The figures below were measured by ``make synth DESIGN=<unit>
+BUILD=$PWD/build/syn`` on the RTL of commit cee8237, at the WC corner before
+placement. The port slack is the worst input or output path under the unit
+budgets.
+
+=========================  ========  ======  ======  ==========  ===========
+Unit                       Cells     Flops   Macros  Reg to reg  Ports
+=========================  ========  ======  ======  ==========  ===========
+``tky_lap_record``         18,851    1,372   0       +1,445 ps   -29 ps
+``tky_lap_lookup``         30,448    2,153   32      +917 ps     -535 ps
+``tky_lap_count``          25,357    1,296   0       +1,545 ps   +14 ps
+``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps
+``tky_lq_pred_launch``     19,986    1,374   0       +1,279 ps   -1,100 ps
+``tky_lq_pred_verify``     6,194     370     0       +1,152 ps   -881 ps
+=========================  ========  ======  ======  ==========  ===========
+
+The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
+the split. ``tky_lq_pred_addr`` is still past the 40,000-cell limit, because
+its 64 x 64-bit address array is read by four ports through flop muxes. The
+array can move into ``tky_ram_1r1w`` copies, since the offer index is known a
+cycle before the offer and the compare index is registered from the issue
+record, but a 64 x 64 copy stays in flops under the wrapper's 4,096-bit rule.
+
+A flush now reaches the counts with +300 ps and a writeback reaches the launch
+state with +254 ps. These port paths still miss their budget before
+placement:
+
+* ``trn_match`` and ``trn_clear`` of ``tky_lap_lookup`` (-535 ps) and
+  ``look_hit`` (-460 ps), formed from the RAM row through the bypass select
+  and a wide compare, which the count and record units use in the same cycle.
+* The commit index into the bypass registers of ``tky_lap_table`` (-306 ps),
+  mostly fan-out buffering of the read address before placement.
+* ``lch_valid`` of ``tky_lq_pred_launch`` (-1,100 ps), which depends on
+  ``blocked_vec`` and ``lq_release`` in the cycle of the offer as it did
+  before the split, and the launch pick from the same inputs (-107 ps).
+* ``look_verify`` of ``tky_lq_pred_verify`` (-881 ps), a read of the verify
+  bits by the issue lookup's index in the same cycle, as before the split,
+  and the replay candidate from the resolve pick (-238 ps).
+* ``pick_entry`` of ``tky_lap_record`` (-29 ps).
 
 Verification
 ~~~~~~~~~~~~
@@ -616,7 +686,9 @@ test_partitions                 One PC with other strides on the other thread
 
 The random tests also issue loads in the cycle of their dispatch and in the
 next one, which withdraws their prediction. The checker counts the records
-of every entry in every cycle and compares the sum with ``count``.
+of every entry in every cycle and compares the sum with ``count``. Another
+checker trains both slots again by full subtraction and compares the match
+of each with the lookup's carry-free check.
 
 Store path
 ----------
