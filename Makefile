@@ -16,7 +16,7 @@ WAIVERS    := rtl/lint_waivers.vlt
 # The builds at the upper parameter ends equal the default, so elab skips them
 ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
 
-.PHONY: all lint test elab coverage mutants traces model formal synth pnr pnr-report gates gates-top clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
+.PHONY: all lint test test-long elab coverage mutants mutants-open traces model formal synth pnr pnr-report gates gates-top clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -30,10 +30,14 @@ $(BUILDS:%=lint-%): lint-%:
 	@echo "lint: slang $*"
 	@slang -q -Irtl -f rtl/$*.f --top $(TOP)
 
-# Self-checking unit and top-level tests on fixed seeds
+# Self-checking unit and top-level tests on fixed seeds; the long runs listed in dv/conftest.py wait for test-long
 test: traces
 	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
-	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal dv
+	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal --durations=0 -m "not long" dv
+
+test-long: traces
+	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
+	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal --durations=0 -m long dv
 
 # Line, branch and functional coverage of the unit and top-level tests (outside CI)
 COVERAGE   := $(abspath $(BUILD))/coverage
@@ -53,9 +57,12 @@ elab: $(ELAB_BUILDS:%=elab-%)
 $(ELAB_BUILDS:%=elab-%): elab-%:
 	@scripts/elab.sh rtl/$*.f $(TOP) $(BUILD)/elab/$*
 
-# Deliberate one-line RTL faults, each run against its catching test
+# Deliberate one-line RTL faults, each run against its catching test; rows listed as surviving wait for mutants-open
 mutants:
-	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
+	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --listed skip --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
+
+mutants-open:
+	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --listed only --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
 
 # RV64 test programs and their QEMU reference traces
 traces:

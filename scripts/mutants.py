@@ -17,6 +17,7 @@ TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
 OPEN = REPO / "dv" / "mutants" / "open.tsv"
 EQUIVALENT = REPO / "dv" / "mutants" / "equivalent.tsv"
+CASES = REPO / "dv" / "mutants" / "cases.tsv"
 MAX_WAIVERS = 2
 TIME_LIMIT = 1800
 PROOF_LIMIT = 1200
@@ -232,8 +233,15 @@ def follow():
     return 1 if gone else 0
 
 
-def run(units, ids, build, jobs):
+def run(units, ids, build, jobs, listed="all"):
     rows = [r for r in read_table() if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
+
+    # Rows listed as open, waived or equivalent cannot fail the run by surviving, so CI may leave them out
+    survivors = set(read_reasons(OPEN)) | set(read_reasons(WAIVERS)) | set(read_reasons(EQUIVALENT))
+    if listed == "skip":
+        rows = [r for r in rows if r["id"] not in survivors]
+    elif listed == "only":
+        rows = [r for r in rows if r["id"] in survivors]
     if not rows:
         print("mutants: no row selected")
         return 1
@@ -260,6 +268,11 @@ def run(units, ids, build, jobs):
         print(f"mutants: {len(waived)} waivers, more than {MAX_WAIVERS}")
         return 1
     return 1 if failing else 0
+
+
+def read_cases():
+    """Return the fastest catching test and its cocotb tests of the rows that have them."""
+    return {r["id"]: r for r in read_tsv(CASES)}
 
 
 def read_reasons(path):
@@ -293,14 +306,29 @@ def run_one(row, build, proofs):
     if work is None:
         return (row["id"], "line gone")
     env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
-    print(f"mutants: {row['id']} {row['file']} against {row['test']}", flush=True)
+
+    # Run only the fastest cocotb test that kills the row, where one is named within its catching test
+    tests, options = row["test"].split(), []
+    fast = read_cases().get(row["id"])
+    if fast:
+        inside = any(fast["test"] == t or fast["test"].startswith(tuple(t.rstrip("/") + tail for tail in "/:["))
+                     for t in tests)
+        if not inside:
+            print(f"mutants: {row['id']} fast test {fast['test']} is not part of {row['test']}", flush=True)
+            return (row["id"], "fast test outside its catching test")
+        tests, options = [fast["test"]], [f"--cases={fast['cases']}"]
+    print(f"mutants: {row['id']} {row['file']} against {' '.join(tests + options)}", flush=True)
     verdict = run_limited(row["id"], [sys.executable, "-m", "pytest", "-q", "-x", "-p",
-                                      "no:cacheprovider", *row["test"].split()], env,
+                                      "no:cacheprovider", *options, *tests], env,
                           work / "pytest.log", TIME_LIMIT)
     if verdict == "passed":
         verdict = "survived"
+    elif verdict == "failed" and any((work / "sim").rglob("BUILD_FAILED")):
+        verdict = "build error"
+    elif verdict == "failed" and any((work / "sim").rglob("CASES_MISSING")):
+        verdict = "named test missing"
     elif verdict == "failed":
-        verdict = "build error" if any((work / "sim").rglob("BUILD_FAILED")) else "killed"
+        verdict = "killed"
     print(f"mutants: {row['id']} {verdict}", flush=True)
     if verdict == "survived" and row["id"] in proofs:
         verdict = prove(row, work)
@@ -361,12 +389,14 @@ def main():
     run_cmd.add_argument("--id", action="append", default=[])
     run_cmd.add_argument("--build", default=str(REPO / "build" / "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("--listed", choices=["all", "skip", "only"], default="all",
+                         help="rows listed as open, waived or equivalent: run them too, leave them out, or run only them")
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.unit or list(UNITS), args.count, args.seed)
     if args.command == "follow":
         return follow()
-    return run(args.unit, args.id, Path(args.build), args.jobs)
+    return run(args.unit, args.id, Path(args.build), args.jobs, args.listed)
 
 
 if __name__ == "__main__":

@@ -72,8 +72,16 @@ def run(
             (build_dir / "BUILD_FAILED").write_text("build failed\n")
             raise
 
+    # Narrow the run to the named cocotb tests, as a mutant's catching test asks
+    extra_env = dict(extra_env or {})
+    cases = [c for c in os.environ.get("TKY_CASES", "").split(",") if c]
+    if cases:
+        named = r"(?=.*\.(" + "|".join(cases) + r")$)"
+        extra_env["COCOTB_TEST_FILTER"] = named + extra_env.get("COCOTB_TEST_FILTER", "")
+        (build_dir / "CASES_MISSING").unlink(missing_ok=True)
+
     # Give each run of a shared model its own folder and results file
-    filter_text = (extra_env or {}).get("COCOTB_TEST_FILTER", "")
+    filter_text = extra_env.get("COCOTB_TEST_FILTER", "")
     run_name = "run_" + hashlib.sha1(f"{test_module}:{filter_text}:{seed}".encode()).hexdigest()[:10]
     results_xml = build_dir / f"results_{run_name}.xml"
     results_xml.unlink(missing_ok=True)
@@ -94,10 +102,10 @@ def run(
         build_dir=str(build_dir),
         seed=seed,
         plusargs=plusargs,
-        extra_env=extra_env or {},
+        extra_env=extra_env,
         results_xml=str(results_xml),
     )
-    _check_results(results)
+    _check_results(results, cases, build_dir)
 
 
 def _from_rtl(path: Path) -> Path:
@@ -129,8 +137,8 @@ def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args
     )
 
 
-def _check_results(results_xml):
-    """Fail when the results file is missing, empty or reports a failure."""
+def _check_results(results_xml, named=(), build_dir=None):
+    """Fail when the results file is missing, empty, lacks a named test or reports a failure."""
     import xml.etree.ElementTree as ET
 
     path = Path(results_xml)
@@ -138,6 +146,13 @@ def _check_results(results_xml):
         raise AssertionError(f"no results file {path}")
     root = ET.parse(path).getroot()
     cases = list(root.iter("testcase"))
+
+    # Mark the folder, so that a mutant run can tell a missing test from a failing one
+    absent = [n for n in named if n not in {c.get("name") for c in cases}]
+    if absent and build_dir is not None:
+        (build_dir / "CASES_MISSING").write_text(" ".join(absent) + "\n")
+    if absent:
+        raise AssertionError(f"{path} lacks the named tests {absent}")
     if not cases:
         raise AssertionError(f"{path} holds no test case")
     failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]

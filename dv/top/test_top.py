@@ -21,7 +21,7 @@ BUILDS = {
 
 TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests"]
 
-# One simulation per build runs these tests in order, so the model is compiled once
+# Tests of each build
 TESTS = {
     "default": ["smoke", "load_to_use", "random_no_stall", "random_bare", "random_sv39",
                 "page_cross_second_fault", "dtlb_miss_walks_busy", "sfence_walks_in_flight",
@@ -132,12 +132,13 @@ def run_build(build, tests):
     )
 
 
-@pytest.mark.parametrize("build", list(BUILDS))
-def test_top(build):
-    tests = selected_tests(TESTS[build])
-    if not tests:
-        pytest.skip(f"no selected test runs on the {build} build")
-    run_build(build, tests)
+# Each test runs in a simulation of its own on the shared model of its build
+@pytest.mark.parametrize("build,test", [(build, test) for build in BUILDS for test in TESTS[build]],
+                         ids=[f"{build}-{test}" for build in BUILDS for test in TESTS[build]])
+def test_top(build, test):
+    if not selected_tests([test]):
+        pytest.skip(f"{test} not selected")
+    run_build(build, [test])
 
 
 @pytest.mark.parametrize("build,test", [
