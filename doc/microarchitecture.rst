@@ -872,7 +872,7 @@ among the worst paths.
 Measured on the trace set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``alias_traces`` (``make test``, ``dv/top``) runs every trace with store
+``alias_traces`` (``make test-long``, ``dv/top``) runs every trace with store
 addresses delayed by 6 to 24 cycles and reports each program run. The share
 counts loads without a true older alias that met an unknown older store
 address and entered a pipe before every older store address was known. Both

@@ -131,6 +131,7 @@ def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args
             "--x-initial", "unique",
             "-j", os.environ.get("TKY_JOBS", "4"),
             *(["--coverage-line"] if coverage_dir() else []),
+            *(["-CFLAGS", os.environ["TKY_OPT"]] if os.environ.get("TKY_OPT") else []),
             *(build_args or []),
         ],
         timescale=("1ns", "1ps"),

@@ -78,10 +78,12 @@ on ASAP7.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on |
+| `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on, except the long runs |
+| `make test-long` | The long runs kept out of `make test` (outside CI, listed below) |
 | `make elab` | Yosys elaboration of the default build and the four lower parameter ends (the upper ends equal the default); fails on a latch, loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every RTL unit and the top-level cover bins, from the unit and top-level tests on coverage builds of their models (outside CI, see `doc/verification.rst`) |
-| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test, except the rows listed as surviving |
+| `make mutants-open` | The mutant rows listed as open, waived or proved equivalent (outside CI) |
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
 | `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
@@ -91,10 +93,33 @@ on ASAP7.
 | `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus, with the same models (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
-Debian and Python packages it needs, runs `make lint` and `make elab` in the
-background beside `make test`, and then runs `make mutants`. Verilator's
-object files go through ccache, so mutant builds reuse the unchanged ones,
-and each simulation model is built once and shared by the runs that use it.
+Debian and Python packages it needs, builds the reference traces, and runs
+`make test` with `make lint`, `make elab` and `make mutants` beside it at a
+lower priority, so that they fill the cores the tests leave idle. It prints
+the number of cores, the load average and the time of each step. Each
+simulation model is built once and shared by the runs that use it, and each
+top-level test runs in a simulation of its own on the model of its build, so
+the tests spread over all cores. Verilator's object files go through ccache,
+which gives every model the run-time library objects built by the first.
+
+A killed mutant row runs only its fastest catching test, which
+`dv/mutants/cases.tsv` names as a pytest item within the row's catching test
+and the cocotb tests to run in it (`pytest --cases=<names>`). A row without
+an entry runs its whole catching test, so a new row needs no entry. A named
+test that no longer exists fails `make mutants`. The rows listed in
+`dv/mutants/open.tsv`, `waivers.tsv` and `equivalent.tsv` run in `make
+mutants-open`, because their survival cannot fail `make mutants`.
+
+`make test` runs every test of `dv/models`, `dv/tests`, `dv/unit` and
+`dv/top` except the long runs in the table below, which `make test-long`
+runs. You mark a run as long by adding its pytest node and reason to
+`LONG_RUNS` in `dv/conftest.py`; a listed node that no longer exists stops
+the collection.
+
+| Run | Target | Reason |
+|---|---|---|
+| `dv/top` `alias_traces`, default and small builds | `make test-long` | The early-issue figure over the nine trace programs, an expected failure that takes over three minutes per build |
+| Mutant rows of `open.tsv`, `waivers.tsv` and `equivalent.tsv` | `make mutants-open` | They run the whole catching test and, for `equivalent.tsv`, an eqy proof, and their survival cannot fail CI |
 
 The RTL file lists are in `rtl/`: `tky_lsu.f` is the default build, and
 `tky_lsu_lq32.f`, `tky_lsu_lq64.f`, `tky_lsu_sq24.f`, `tky_lsu_sq48.f`,
@@ -127,8 +152,8 @@ build unless the row says otherwise.
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.6% (thread 0) and 0.6% (thread 1) of 480 loads each; 30.4% on the small build | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 75.1% of 14,661 loads (missed, see known issues); 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 1.33; 0.99 on the small build, measured before the entry rule changed | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 75.1% of 14,661 loads (missed, see known issues); 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 1.33; 0.99 on the small build, measured before the entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
 | Steady-state loads of a dependent stride loop (one issue every three cycles per thread) with data from a launch before their issue | none set | 100% of 272 per thread over L1-resident lines, 87.5% and 91.2% over cold lines | `make test` (`dv/top`, `lap_dependent_loop`) |
 | Mean cycles from issue to data in the same loop, launched and other loads | none set | resident lines: data 135 and 31 cycles before the issue (threads 0 and 1), no other loads; cold lines: 78 and 41 cycles before the issue launched, 4.0 cycles for the others | `make test` (`dv/top`, `lap_dependent_loop`) |
 | Load-load order replays per 1,000 committed loads on the RV64 trace replay | none set | 0.00 of 29,531 loads, as before the same-line rule (0.00 on commit 53b0882) | `make test` (`dv/top`, `trace_replay`) |
@@ -272,10 +297,10 @@ while its registers meet with +2,249 ps and hold is met.
 
 ## Known issues
 
-Expected failures of `make test`, each listed with its reason in
-`dv/top/test_top.py`:
+Expected failures, each listed with its reason in `dv/top/test_top.py`:
 
-- `alias_traces` on both builds misses the early-issue target (below).
+- `alias_traces` on both builds (`make test-long`) misses the early-issue
+  target (below).
 
 Features not built:
 
@@ -313,7 +338,7 @@ Targets and checks not met:
   its entry) of the loads without a true older alias issue before all older
   store addresses are known, against at least 85%, while violation replays
   stay at 1.33 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
-  both builds, `make test`; it logs the figures of every program). A load
+  both builds, `make test-long`; it logs the figures of every program). A load
   with a store set now ignores its alias bit, and the tables hold 1,024
   entries. Most loads still held are in `histogram`, `linked_list` and
   `memmove_short` (40% to 69% early), whose loops alias the store of an
