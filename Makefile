@@ -58,8 +58,10 @@ $(ELAB_BUILDS:%=elab-%): elab-%:
 	@scripts/elab.sh rtl/$*.f $(TOP) $(BUILD)/elab/$*
 
 # Deliberate one-line RTL faults, each run against its catching test; rows listed as surviving wait for mutants-open
+# Mutant models are compiled without optimization, because the compile takes far longer than their short runs
 mutants:
-	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --listed skip --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
+	TKY_JOBS=$(JOBS) TKY_OPT=-O0 $(PYTHON) scripts/mutants.py run --listed skip --jobs $(TEST_JOBS) \
+	  --build $(abspath $(BUILD))/mutants
 
 mutants-open:
 	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --listed only --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants

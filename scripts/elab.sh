@@ -8,13 +8,12 @@ out=$3
 mkdir -p "$out"
 log="$out/yosys.log"
 
+# Check once, after removing unused cells, because read_slang already returns the design as one module
 echo "elab: $filelist"
 yosys -q -l "$log" -p "
   read_slang -Irtl --unroll-limit=1000000 -f $filelist --top $top
   hierarchy -check -top $top
   proc
-  check -assert
-  flatten
   opt_clean
   check -assert
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
