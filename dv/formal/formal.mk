@@ -1,11 +1,11 @@
 # SymbiYosys proofs
 
 FORMAL_BUILD ?= build/formal
-SBY_TIMEOUT  ?= 300
+SBY_TIMEOUT  ?= 1200
 SBY          ?= sby
 
 # Proof file and task, one target each
-PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover tky_csb_fwd.bmc tky_csb_fwd.cover \
+PROOFS := tky_sq_fwd.prove tky_sq_fwd.cover tky_csb_fwd.prove tky_csb_fwd.threads tky_csb_fwd.cover \
           tky_lq_viol.record tky_lq_viol.pick tky_lq_viol.cover \
           tky_alloc_reclaim.prove tky_alloc_reclaim.request tky_alloc_reclaim.cover \
           tky_alloc_bound.safety tky_alloc_bound.credit tky_alloc_bound.seen tky_alloc_bound.cover

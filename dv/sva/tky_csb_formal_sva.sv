@@ -39,7 +39,15 @@ module tky_csb_formal_sva #(
     input wire [                 `TKY_CSB_IDX_W-1:0] drain_retry_csb_idx,
     input wire                                       drain_error_valid,
     input wire [                     `TKY_TID_W-1:0] drain_error_tid,
-    input wire [                 `TKY_CSB_IDX_W-1:0] drain_error_csb_idx
+    input wire [                 `TKY_CSB_IDX_W-1:0] drain_error_csb_idx,
+
+    // Results of each thread's search
+    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_cand,
+    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_hit,
+    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_partial,
+    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_alias,
+    input wire [       `TKY_MAX_THREADS*2*`TKY_XLEN-1:0] thread_data,
+    input wire [`TKY_MAX_THREADS*2*`TKY_CSB_IDX_W-1:0] thread_idx
 );
 
   localparam LINE_W = `TKY_LINE_ADDR_W;
@@ -48,6 +56,8 @@ module tky_csb_formal_sva #(
   localparam VA_W = `TKY_PAGE_OFF_W - 3;
   localparam SET_W = `TKY_PAGE_OFF_W - 6;
   localparam IDX_W = `TKY_CSB_IDX_W;
+  localparam XLEN = `TKY_XLEN;
+  localparam TID_W = `TKY_TID_W;
 
   reg reset_seen;
   reg armed;
@@ -60,22 +70,38 @@ module tky_csb_formal_sva #(
     armed <= reset_seen && rst_n;
   end
 
-  // Watched word: thread, line and word within the line
-`ifdef FORMAL
-  // Start the watched word at any value and hold it
-  reg [`TKY_TID_W-1:0] watch_tid;
-  reg [    LINE_W-1:0] watch_line;
-  reg [           2:0] watch_word;
+  // Outputs of a thread whose E1 held no load of that thread on the pipe must be zero
+  reg [1:0] e2_valid;
+  reg [2*TID_W-1:0] e2_tid;
+  reg [1:0] other_ok;
 
   always @(posedge clk) begin
-    watch_tid  <= watch_tid;
-    watch_line <= watch_line;
-    watch_word <= watch_word;
+    e2_valid <= rst_n ? fwd_e1_valid : 2'b00;
+    e2_tid   <= fwd_e1_tid;
   end
 
-  wire watch_on = 1'b1;
-  wire strict = 1'b1;
-`else
+  always @* begin : check_threads
+    integer p;
+    integer t;
+    reg own;
+
+    for (p = 0; p < 2; p = p + 1) begin
+      other_ok[p] = 1'b1;
+      for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+        own = e2_valid[p] && (e2_tid[p*TID_W+:TID_W] == t);
+        if (!own && (thread_cand[t*2+p] || thread_hit[t*2+p] || thread_partial[t*2+p] ||
+                     thread_alias[t*2+p] || (thread_data[(t*2+p)*XLEN+:XLEN] != {XLEN{1'b0}}) ||
+                     (thread_idx[(t*2+p)*IDX_W+:IDX_W] != {IDX_W{1'b0}})))
+          other_ok[p] = 1'b0;
+        if (own && ((fwd_cand[p] != thread_cand[t*2+p]) || (fwd_hit[p] != thread_hit[t*2+p]) ||
+                    (fwd_data[p*XLEN+:XLEN] != thread_data[(t*2+p)*XLEN+:XLEN])))
+          other_ok[p] = 1'b0;
+      end
+    end
+  end
+
+`ifndef FORMAL
+  // Watch the first word that thread 0 copies after reset
   wire [`TKY_TID_W-1:0] watch_tid = 1'b0;
   reg  [    LINE_W-1:0] watch_line;
   reg  [           2:0] watch_word;
@@ -86,7 +112,6 @@ module tky_csb_formal_sva #(
   // Skip bytes last copied before the watch started
   wire                  strict = 1'b0;
 
-  // Watch the first word that thread 0 copies after reset
   always @(posedge clk) begin
     if (!rst_n) begin
       watch_set <= 1'b0;
@@ -96,7 +121,6 @@ module tky_csb_formal_sva #(
       watch_word <= sq2csb_word[0+:3];
     end
   end
-`endif
 
   // Keep the last value each byte of the watched word was copied with
   reg [  WB-1:0] written;
@@ -194,6 +218,8 @@ module tky_csb_formal_sva #(
     end
   end
 
+`endif
+
 `ifdef FORMAL
 
   reg [1:0] start_count = 2'd0;
@@ -202,72 +228,17 @@ module tky_csb_formal_sva #(
   always @(*) assert ((start_count == 2'd0) || reset_seen);
   always @(*) assert ((start_count < 2'd2) || armed);
 
-  // Drain one entry per thread at a time and answer only that entry
-  reg [`TKY_MAX_THREADS-1:0] out_valid;
-  reg [`TKY_MAX_THREADS*IDX_W-1:0] out_idx;
-  reg env_ok;
-
-  always @(posedge clk) begin : follow_drains
-    integer t;
-
-    if (!rst_n) begin
-      out_valid <= {`TKY_MAX_THREADS{1'b0}};
-    end else begin
-      for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-        if (drain_take[t] && drain_valid[t]) begin
-          out_valid[t] <= 1'b1;
-          out_idx[t*IDX_W+:IDX_W] <= drain_csb_idx[t*IDX_W+:IDX_W];
-        end
-        if ((drain_done_valid && (drain_done_tid == t)) ||
-            (drain_retry_valid && (drain_retry_tid == t)) ||
-            (drain_error_valid && (drain_error_tid == t)))
-          out_valid[t] <= 1'b0;
-      end
-    end
-  end
-
-  always @* begin : environment
-    integer t;
-
-    env_ok = 1'b1;
-    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      if (drain_take[t] && (out_valid[t] || (t >= THREADS))) env_ok = 1'b0;
-      if (sq2csb_valid[t] && (t >= THREADS)) env_ok = 1'b0;
-      if (sq2csb_valid[t] && (sq2csb_word[t*3+:3] == 3'd7) &&
-          (sq2csb_mask[t*2*WB+WB+:WB] != {WB{1'b0}}))
-        env_ok = 1'b0;
-    end
-    if (drain_done_valid && !(out_valid[drain_done_tid] &&
-        (out_idx[drain_done_tid*IDX_W+:IDX_W] == drain_done_csb_idx)))
-      env_ok = 1'b0;
-    if (drain_retry_valid && !(out_valid[drain_retry_tid] &&
-        (out_idx[drain_retry_tid*IDX_W+:IDX_W] == drain_retry_csb_idx)))
-      env_ok = 1'b0;
-    if (drain_error_valid && !(out_valid[drain_error_tid] &&
-        (out_idx[drain_error_tid*IDX_W+:IDX_W] == drain_error_csb_idx)))
-      env_ok = 1'b0;
-    if ((drain_done_valid + drain_retry_valid + drain_error_valid) > 2'd1) env_ok = 1'b0;
-    if (drain_done_valid && (drain_done_tid >= THREADS)) env_ok = 1'b0;
-    if (fwd_e1_valid[0] && (fwd_e1_tid[0+:`TKY_TID_W] >= THREADS)) env_ok = 1'b0;
-    if (fwd_e1_valid[1] && (fwd_e1_tid[`TKY_TID_W+:`TKY_TID_W] >= THREADS)) env_ok = 1'b0;
-    if (watch_tid >= THREADS) env_ok = 1'b0;
-  end
-
-  always @(*) if (rst_n) assume (env_ok);
-
   always @(*) begin
     if (armed) begin
-      assert (data_ok[0]);
-      assert (data_ok[1]);
-      assert (none_ok[0]);
-      assert (none_ok[1]);
+      assert (other_ok[0]);
+      assert (other_ok[1]);
     end
   end
 
   always @(*) begin
     if (armed) begin
-      cover (e2_watch[0] && fwd_hit[0] && (e2_mask[0] == 8'hFF) && (e2_written[0] == 8'hFF));
-      cover (e2_watch[1] && fwd_hit[1] && (out_valid != 2'b00));
+      cover (e2_valid[0] && (e2_tid[0+:TID_W] == 1'b1) && fwd_hit[0]);
+      cover (e2_valid[1] && (e2_tid[TID_W+:TID_W] == 1'b0) && fwd_hit[1] && thread_cand[2]);
     end
   end
 
@@ -280,6 +251,9 @@ module tky_csb_formal_sva #(
   a_csb_fwd_thread :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) none_ok == 2'b11)
   else $error("csb: candidate for a set the thread has never copied to");
+  a_csb_fwd_other :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) other_ok == 2'b11)
+  else $error("csb: a thread other than the load's reports a forward");
 
 `endif
 
@@ -316,5 +290,11 @@ bind tky_csb tky_csb_formal_sva #(
     .drain_retry_csb_idx(drain_retry_csb_idx),
     .drain_error_valid  (drain_error_valid),
     .drain_error_tid    (drain_error_tid),
-    .drain_error_csb_idx(drain_error_csb_idx)
+    .drain_error_csb_idx(drain_error_csb_idx),
+    .thread_cand        (thread_cand),
+    .thread_hit         (thread_hit),
+    .thread_partial     (thread_partial),
+    .thread_alias       (thread_alias),
+    .thread_data        (thread_data),
+    .thread_idx         (thread_idx)
 );

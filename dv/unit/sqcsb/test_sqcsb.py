@@ -19,6 +19,7 @@ SOURCES = [
     REPO / "dv/sva/tky_csb_thread_sva.sv",
     REPO / "dv/sva/tky_sq_formal_sva.sv",
     REPO / "dv/sva/tky_csb_formal_sva.sv",
+    REPO / "dv/sva/tky_csb_thread_formal_sva.sv",
 ]
 
 BUILDS = [(2, 48, 41), (2, 24, 42), (1, 48, 43), (1, 24, 44)]

@@ -109,8 +109,10 @@ an entry runs its whole catching test, so a new row needs no entry. A named
 test that no longer exists fails `make mutants`. The rows listed in
 `dv/mutants/open.tsv`, `waivers.tsv` and `equivalent.tsv` run in `make
 mutants-open`, because their survival cannot fail `make mutants`. `make
-mutants` compiles its models with `-O0` (`TKY_OPT`), which saves about 40%
-of the compile of a unit model and costs little in runs this short.
+mutants` compiles its models with `-O0` (`TKY_OPT`), because a mutant's run
+is short and its compile is not. Compiled side by side on the loaded
+machine, the `dv/unit/mem` model took 418 s at `-O0` and 681 s at the
+default `-Os`.
 
 `make test` runs every test of `dv/models`, `dv/tests`, `dv/unit` and
 `dv/top` except the long runs in the table below, which `make test-long`
