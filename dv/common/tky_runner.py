@@ -5,10 +5,15 @@ import hashlib
 import os
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("TKY_RTL_DIR", REPO / "rtl"))
+
+
+# Cap the compile jobs of each model build, because CI builds several models side by side
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("TKY_MAKE_JOBS", "4"))
 
 
 def build_root() -> Path:

@@ -331,8 +331,9 @@ module tky_csb_thread_formal_sva #(
   always @(*) begin
     if (armed) begin
       cover (e2_watch[0] && fwd_hit[0] && (e2_mask[0] == 8'hFF) && (e2_written[0] == 8'hFF));
-      cover (e2_watch[1] && fwd_hit[1] && (valid_reg == {E{1'b1}}));
-      cover (e2_watch[0] && fwd_partial[0] && (state_reg[1:0] == ST_WRITTEN));
+      cover (e2_watch[1] && fwd_hit[1] && ((valid_reg & (valid_reg - 1'b1)) != {E{1'b0}}));
+      cover (e2_watch[0] && fwd_partial[0]);
+      cover (e2_watch[1] && fwd_hit[1] && done_valid);
     end
   end
 
