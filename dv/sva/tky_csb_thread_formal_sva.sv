@@ -184,6 +184,7 @@ module tky_csb_thread_formal_sva #(
     integer b;
     reg [7:0] value;
 
+    value = 8'd0;
     for (p = 0; p < 2; p = p + 1) begin
       data_ok[p] = 1'b1;
       none_ok[p] = 1'b1;
@@ -219,6 +220,25 @@ module tky_csb_thread_formal_sva #(
     state_of = state[index*2+:2];
   endfunction
 
+  // Take the watched word of every entry once
+  reg [     E-1:0] on_line;
+  reg [  WB*E-1:0] entry_bytes;
+  reg [WB*8*E-1:0] entry_word;
+
+  always @* begin : watched_entries
+    integer i;
+    reg [LB-1:0] mask;
+    reg [LBITS-1:0] data;
+
+    for (i = 0; i < E; i = i + 1) begin
+      mask = mask_reg[i*LB+:LB] >> {watch_word, 3'b000};
+      data = data_reg[i*LBITS+:LBITS] >> {watch_word, 6'b000000};
+      on_line[i] = valid_reg[i] && (line_reg[i*LINE_W+:LINE_W] == watch_line);
+      entry_bytes[i*WB+:WB] = on_line[i] ? mask[0+:WB] : {WB{1'b0}};
+      entry_word[i*WB*8+:WB*8] = data[0+:WB*8];
+    end
+  end
+
   always @* begin : invariants
     integer i;
     integer j;
@@ -226,6 +246,7 @@ module tky_csb_thread_formal_sva #(
     integer b;
     reg covered;
 
+    covered    = 1'b0;
     order_ok   = 1'b1;
     young_ok   = 1'b1;
     written_ok = 1'b1;
@@ -252,16 +273,12 @@ module tky_csb_thread_formal_sva #(
       if (valid_reg[i] && (line_reg[i*LINE_W+:SET_W] == watch_line[0+:SET_W]) && !set_touched)
         touched_ok = 1'b0;
       for (b = 0; b < WB; b = b + 1) begin
-        if (valid_reg[i] && (line_reg[i*LINE_W+:LINE_W] == watch_line) &&
-            mask_reg[i*LB+watch_word*WB+b]) begin
+        if (entry_bytes[i*WB+b]) begin
           covered = 1'b0;
           for (j = 0; j < E; j = j + 1) begin
-            if (valid_reg[j] && age_reg[j*E+i] && (line_reg[j*LINE_W+:LINE_W] == watch_line) &&
-                mask_reg[j*LB+watch_word*WB+b])
-              covered = 1'b1;
+            if (entry_bytes[j*WB+b] && age_reg[j*E+i]) covered = 1'b1;
           end
-          if (!written[b] ||
-              (!covered && (data_reg[i*LBITS+watch_word*XLEN+b*8+:8] != latest[b*8+:8])))
+          if (!written[b] || (!covered && (entry_word[i*WB*8+b*8+:8] != latest[b*8+:8])))
             bytes_ok = 1'b0;
         end
       end

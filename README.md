@@ -100,7 +100,11 @@ the number of cores, the load average and the time of each step. Each
 simulation model is built once and shared by the runs that use it, and each
 top-level test runs in a simulation of its own on the model of its build, so
 the tests spread over all cores. Verilator's object files go through ccache,
-which gives every model the run-time library objects built by the first.
+which gives every model the run-time library objects built by the first,
+and each model build compiles with two jobs (`TKY_MAKE_JOBS`) to keep the
+builds that run side by side within memory. The mutants run on half the
+cores, and `make elab` elaborates two builds at a time, because each takes
+about 4 GB.
 
 A killed mutant row runs only its fastest catching test, which
 `dv/mutants/cases.tsv` names as a pytest item within the row's catching test
@@ -112,7 +116,10 @@ mutants-open`, because their survival cannot fail `make mutants`. `make
 mutants` compiles its models with `-O0` (`TKY_OPT`), because a mutant's run
 is short and its compile is not. Compiled side by side on the loaded
 machine, the `dv/unit/mem` model took 418 s at `-O0` and 681 s at the
-default `-Os`.
+default `-Os`. Later rows of a unit reuse the unchanged objects of the
+first through ccache: on the loaded machine `python3 scripts/mutants.py run
+--id M05` took 58 s of CPU with the model compiled fresh, and M17 and M42 of
+the same unit 15 s and 23 s, where a whole `dv/unit/mem` run took 163 s.
 
 `make test` runs every test of `dv/models`, `dv/tests`, `dv/unit` and
 `dv/top` except the long runs in the table below, which `make test-long`
@@ -326,16 +333,21 @@ Targets and checks not met:
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
-- CI (`.ci/run`) took 2,722 s (45 minutes) on a clean clone with an empty
-  HOME on the 8-core machine, against a ten-minute aim: 34 minutes of
-  `make test` (108 passed, 2 expected failures) with lint and elab beside
-  it, then `make mutants` for 58 rows. A second CI run and other
-  simulations shared the machine during that run, so the figure is high.
-  In that run `make lint` failed on the 32-entry LQ build (an index
-  truncation in `tky_lq_order` and an unused index bit in `tky_lap`).
-  Both were fixed afterwards, and `make lint`, `make elab`, the
-  `dv/unit/lq_order` tests and the small build's ordering tests were run
-  again and pass. The time on two cores has not been measured.
+- CI (`.ci/run`) took 2,446 to 2,722 s on the 8-core machine before its
+  rework, against ten minutes on eight cores and 45 minutes on two. In
+  that run one simulation held all 80 default-build top-level tests in turn
+  (about 1,580 s after a 264 s compile), the small build's 52 tests followed
+  it on the same worker, and the mutants started only after the tests, each
+  running its whole catching test (up to 601 s for one `dv/unit/mem` row).
+  The reworked CI has not been timed as a whole: the runs started for it met
+  a load average above 80 on the shared machine and were stopped. Parts
+  measured on that machine under load: the default top-level model compiles
+  in 278 s of CPU, `dv/unit/mem` (build and run) takes 163 s of CPU, the
+  SQ and CSB unit test 137 s, and the Yosys elaboration of the default
+  build took 339 s of CPU and 3.8 GB with the former double check. You
+  measure CI with `env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME
+  .ci/run` in a clean clone, and with `taskset -c 0,1` in front for two
+  cores.
 
 - On the aliasing traces only 75.1% (default build) and 76.7% (small build,
   measured before the core model took a load's first access with a result as
