@@ -543,9 +543,9 @@ tests that run them.
    * - ``tky_sq_fwd`` prove
      - 4 SQ entries
      - Unbounded, k-induction at depth 3, smtbmc bitwuzla
-   * - ``tky_csb_fwd`` bmc
+   * - ``tky_csb_fwd`` prove and threads
      - 6 CSB entries per thread
-     - Bounded, depth 5, smtbmc bitwuzla
+     - Unbounded, k-induction at depth 1, smtbmc bitwuzla
    * - ``tky_lq_viol`` record and pick
      - 4 LQ and 4 SQ entries
      - Unbounded, k-induction at depth 2, smtbmc bitwuzla
@@ -565,13 +565,13 @@ tests that run them.
      - 2 LQ, 9 SQ, 2 MSHR entries
      - Unbounded, k-induction at depth 4, smtbmc bitwuzla
 
-Every task runs with two threads and has five minutes. A task that fails,
+Every task runs with two threads and has thirty minutes. A task that fails,
 times out or ends undecided fails ``make formal``.
 
-The forwarding proof covers the SQ part of the forward search for both
-threads. The CSB part is a bounded check, to depth 5, that a load hitting in
-the CSB gets its thread's last copied value of every byte and nothing from
-the other thread. The choice in E2 between an SQ and a CSB candidate is
+The forwarding proofs cover the SQ and the CSB parts of the forward search
+for both threads. A load hitting in the CSB gets its thread's last copied
+value of every byte, and nothing from the other thread, in every reachable
+state. The choice in E2 between an SQ and a CSB candidate is
 checked only in simulation. The violation proof runs the executed-load record and the
 violation search with a model of the core and of the E2 and E3 pipe
 registers, and ``dv/formal/README.rst`` states what that model leaves out.

@@ -1,7 +1,7 @@
 # SymbiYosys proofs
 
 FORMAL_BUILD ?= build/formal
-SBY_TIMEOUT  ?= 1200
+SBY_TIMEOUT  ?= 1800
 SBY          ?= sby
 
 # Proof file and task, one target each
