@@ -88,7 +88,7 @@ module tky_csb_formal_sva #(
     for (p = 0; p < 2; p = p + 1) begin
       other_ok[p] = 1'b1;
       for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-        own = e2_valid[p] && (e2_tid[p*TID_W+:TID_W] == t);
+        own = e2_valid[p] && (e2_tid[p*TID_W+:TID_W] == t[TID_W-1:0]);
         if (!own && (thread_cand[t*2+p] || thread_hit[t*2+p] || thread_partial[t*2+p] ||
                      thread_alias[t*2+p] || (thread_data[(t*2+p)*XLEN+:XLEN] != {XLEN{1'b0}}) ||
                      (thread_idx[(t*2+p)*IDX_W+:IDX_W] != {IDX_W{1'b0}})))
@@ -108,9 +108,6 @@ module tky_csb_formal_sva #(
   reg                   watch_set;
 
   wire                  watch_on = watch_set;
-
-  // Skip bytes last copied before the watch started
-  wire                  strict = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -201,14 +198,16 @@ module tky_csb_formal_sva #(
     integer b;
     reg [7:0] value;
 
+    value = 8'd0;
     for (p = 0; p < 2; p = p + 1) begin
       data_ok[p] = 1'b1;
       none_ok[p] = 1'b1;
       if (e2_watch[p] && !fwd_e2_kill[p] &&
           (fwd_e2_pa[p*PPN_W+:PPN_W] == watch_line[SET_W+:PPN_W]) && fwd_hit[p]) begin
+        // Skip bytes last copied before the watch started
         for (b = 0; b < WB; b = b + 1) begin
           value = fwd_data[p*WB*8+b*8+:8];
-          if (e2_mask[p][b] && (strict || e2_written[p][b] || written[b]) &&
+          if (e2_mask[p][b] && (e2_written[p][b] || written[b]) &&
               !((e2_written[p][b] && (value == e2_latest[p][b*8+:8])) ||
                 (written[b] && (value == latest[b*8+:8]))))
             data_ok[p] = 1'b0;
