@@ -173,7 +173,7 @@ build unless the row says otherwise.
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries, two threads | proved | proved, k-induction depth 3, 29-111 s | `make formal` (`tky_sq_fwd`) |
-| CSB forwarding per byte, 6 entries per thread, never from the other thread | proved | proved, k-induction depth 1 on `tky_csb_thread` (`prove`) and on the thread split of `tky_csb` (`threads`), 215 s and 35 s of CPU | `make formal` (`tky_csb_fwd`) |
+| CSB forwarding per byte, 6 entries per thread, never from the other thread | proved | proved, k-induction depth 1 on `tky_csb_thread` (`prove`) and on the thread split of `tky_csb` (`threads`), 199 s and 38 s of CPU | `make formal` (`tky_csb_fwd`) |
 | Violation search and executed-load record, LQ 4, SQ 4, two threads | proved | proved, k-induction depth 2, 10-21 s and 19-29 s | `make formal` (`tky_lq_viol`) |
 | Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 3, 16-21 s | `make formal` (`tky_alloc_bound`) |
 | Reclaim search proof, 3 entries | proved | proved, k-induction depth 4, 3-4 s | `make formal` (`tky_alloc_reclaim`) |
