@@ -344,7 +344,8 @@ Targets and checks not met:
   measured on that machine under load: the default top-level model compiles
   in 278 s of CPU, `dv/unit/mem` (build and run) takes 163 s of CPU, the
   SQ and CSB unit test 137 s, and the Yosys elaboration of the default
-  build took 339 s of CPU and 3.8 GB with the former double check. You
+  build took 339 s of CPU and 3.8 GB with the former double check and
+  267 s and 4.2 GB with the single check of `scripts/elab.sh`. You
   measure CI with `env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME
   .ci/run` in a clean clone, and with `taskset -c 0,1` in front for two
   cores.
