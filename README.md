@@ -120,6 +120,9 @@ default `-Os`. Later rows of a unit reuse the unchanged objects of the
 first through ccache: on the loaded machine `python3 scripts/mutants.py run
 --id M05` took 58 s of CPU with the model compiled fresh, and M17 and M42 of
 the same unit 15 s and 23 s, where a whole `dv/unit/mem` run took 163 s.
+Every killed row was killed again by its named test on this branch (the
+last 35 rows together in 212 s with two jobs and 397 s of CPU, `python3
+scripts/mutants.py run --id ... --jobs 2` with `TKY_OPT=-O0`).
 
 `make test` runs every test of `dv/models`, `dv/tests`, `dv/unit` and
 `dv/top` except the long runs in the table below, which `make test-long`
