@@ -980,7 +980,7 @@ d845094. ``tky_ctx`` was measured earlier at 1,835 cells and 191 flops with
 Measured on the trace set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``alias_traces`` (``make test``, ``dv/top``) runs every trace with store
+``alias_traces`` (``make test-long``, ``dv/top``) runs every trace with store
 addresses delayed by 6 to 24 cycles and reports each program run. The share
 counts loads without a true older alias that met an unknown older store
 address and entered a pipe before every older store address was known. Both

@@ -78,10 +78,12 @@ on ASAP7.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on |
+| `make test` | Unit and top-level cocotb tests on Verilator, fixed seeds, assertions on, except the long runs |
+| `make test-long` | The long runs kept out of `make test` (outside CI, listed below) |
 | `make elab` | Yosys elaboration of the default build and the four lower parameter ends (the upper ends equal the default); fails on a latch, loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of every RTL unit and the top-level cover bins, from the unit and top-level tests on coverage builds of their models (outside CI, see `doc/verification.rst`) |
-| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test, except the rows listed as surviving |
+| `make mutants-open` | The mutant rows listed as open, waived or proved equivalent (outside CI) |
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
 | `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
@@ -91,10 +93,47 @@ on ASAP7.
 | `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus, with the same models (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
-Debian and Python packages it needs, runs `make lint` and `make elab` in the
-background beside `make test`, and then runs `make mutants`. Verilator's
-object files go through ccache, so mutant builds reuse the unchanged ones,
-and each simulation model is built once and shared by the runs that use it.
+Debian and Python packages it needs, builds the reference traces, and runs
+`make test` with `make lint`, `make elab` and `make mutants` beside it at a
+lower priority, so that they fill the cores the tests leave idle. It prints
+the number of cores, the load average and the time of each step. Each
+simulation model is built once and shared by the runs that use it, and each
+top-level test runs in a simulation of its own on the model of its build, so
+the tests spread over all cores. Verilator's object files go through ccache,
+which gives every model the run-time library objects built by the first,
+and each model build compiles with two jobs (`TKY_MAKE_JOBS`) to keep the
+builds that run side by side within memory. The mutants run on half the
+cores, and `make elab` elaborates two builds at a time, because each takes
+about 4 GB.
+
+A killed mutant row runs only its fastest catching test, which
+`dv/mutants/cases.tsv` names as a pytest item within the row's catching test
+and the cocotb tests to run in it (`pytest --cases=<names>`). A row without
+an entry runs its whole catching test, so a new row needs no entry. A named
+test that no longer exists fails `make mutants`. The rows listed in
+`dv/mutants/open.tsv`, `waivers.tsv` and `equivalent.tsv` run in `make
+mutants-open`, because their survival cannot fail `make mutants`. `make
+mutants` compiles its models with `-O0` (`TKY_OPT`), because a mutant's run
+is short and its compile is not. Compiled side by side on the loaded
+machine, the `dv/unit/mem` model took 418 s at `-O0` and 681 s at the
+default `-Os`. Later rows of a unit reuse the unchanged objects of the
+first through ccache: on the loaded machine `python3 scripts/mutants.py run
+--id M05` took 58 s of CPU with the model compiled fresh, and M17 and M42 of
+the same unit 15 s and 23 s, where a whole `dv/unit/mem` run took 163 s.
+Every killed row was killed again by its named test on this branch (the
+last 35 rows together in 212 s with two jobs and 397 s of CPU, `python3
+scripts/mutants.py run --id ... --jobs 2` with `TKY_OPT=-O0`).
+
+`make test` runs every test of `dv/models`, `dv/tests`, `dv/unit` and
+`dv/top` except the long runs in the table below, which `make test-long`
+runs. You mark a run as long by adding its pytest node and reason to
+`LONG_RUNS` in `dv/conftest.py`; a listed node that no longer exists stops
+the collection.
+
+| Run | Target | Reason |
+|---|---|---|
+| `dv/top` `alias_traces`, default and small builds | `make test-long` | The early-issue figure over the nine trace programs, an expected failure that takes over three minutes per build |
+| Mutant rows of `open.tsv`, `waivers.tsv` and `equivalent.tsv` | `make mutants-open` | They run the whole catching test and, for `equivalent.tsv`, an eqy proof, and their survival cannot fail CI |
 
 The RTL file lists are in `rtl/`: `tky_lsu.f` is the default build, and
 `tky_lsu_lq32.f`, `tky_lsu_lq64.f`, `tky_lsu_sq24.f`, `tky_lsu_sq48.f`,
@@ -127,8 +166,8 @@ build unless the row says otherwise.
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.6% (thread 0) and 0.6% (thread 1) of 480 loads each; 30.4% on the small build | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 75.1% of 14,661 loads (missed, see known issues); 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test` (`dv/top`, `alias_traces`) |
-| Violation replays per 1,000 loads after warm-up | at most 2 | 1.33; 0.99 on the small build, measured before the entry rule changed | `make test` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 75.1% of 14,661 loads (missed, see known issues); 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
+| Violation replays per 1,000 loads after warm-up | at most 2 | 1.33; 0.99 on the small build, measured before the entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
 | Steady-state loads of a dependent stride loop (one issue every three cycles per thread) with data from a launch before their issue | none set | 100% of 272 per thread over L1-resident lines, 87.5% and 91.2% over cold lines | `make test` (`dv/top`, `lap_dependent_loop`) |
 | Mean cycles from issue to data in the same loop, launched and other loads | none set | resident lines: data 135 and 31 cycles before the issue (threads 0 and 1), no other loads; cold lines: 78 and 41 cycles before the issue launched, 4.0 cycles for the others | `make test` (`dv/top`, `lap_dependent_loop`) |
 | Load-load order replays per 1,000 committed loads on the RV64 trace replay | none set | 0.00 of 29,531 loads, as before the same-line rule (0.00 on commit 53b0882) | `make test` (`dv/top`, `trace_replay`) |
@@ -137,7 +176,7 @@ build unless the row says otherwise.
 | Rumur message model | no error | no error, 753,103 states, about 41 s | `make model` |
 | Rumur control-pipe model | no error | no error, 1,255,836 states, about 69 s | `make model` |
 | SQ forwarding proof, 4 entries, two threads | proved | proved, k-induction depth 3, 29-111 s | `make formal` (`tky_sq_fwd`) |
-| CSB forwarding per byte, 6 entries per thread, two threads | proved | passes, bounded to depth 5, 65-194 s | `make formal` (`tky_csb_fwd`) |
+| CSB forwarding per byte, 6 entries per thread, never from the other thread | proved | proved, k-induction depth 1 on `tky_csb_thread` (`prove`) and on the thread split of `tky_csb` (`threads`), 199 s and 38 s of CPU | `make formal` (`tky_csb_fwd`) |
 | Violation search and executed-load record, LQ 4, SQ 4, two threads | proved | proved, k-induction depth 2, 10-21 s and 19-29 s | `make formal` (`tky_lq_viol`) |
 | Allocator safety proof, LQ 2, SQ 9, MSHR 2 | proved | proved, k-induction depth 3, 16-21 s | `make formal` (`tky_alloc_bound`) |
 | Reclaim search proof, 3 entries | proved | proved, k-induction depth 4, 3-4 s | `make formal` (`tky_alloc_reclaim`) |
@@ -272,10 +311,10 @@ while its registers meet with +2,249 ps and hold is met.
 
 ## Known issues
 
-Expected failures of `make test`, each listed with its reason in
-`dv/top/test_top.py`:
+Expected failures, each listed with its reason in `dv/top/test_top.py`:
 
-- `alias_traces` on both builds misses the early-issue target (below).
+- `alias_traces` on both builds (`make test-long`) misses the early-issue
+  target (below).
 
 Features not built:
 
@@ -297,23 +336,29 @@ Targets and checks not met:
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
-- CI (`.ci/run`) took 2,722 s (45 minutes) on a clean clone with an empty
-  HOME on the 8-core machine, against a ten-minute aim: 34 minutes of
-  `make test` (108 passed, 2 expected failures) with lint and elab beside
-  it, then `make mutants` for 58 rows. A second CI run and other
-  simulations shared the machine during that run, so the figure is high.
-  In that run `make lint` failed on the 32-entry LQ build (an index
-  truncation in `tky_lq_order` and an unused index bit in `tky_lap`).
-  Both were fixed afterwards, and `make lint`, `make elab`, the
-  `dv/unit/lq_order` tests and the small build's ordering tests were run
-  again and pass. The time on two cores has not been measured.
+- CI (`.ci/run`) took 2,446 to 2,722 s on the 8-core machine before its
+  rework, against ten minutes on eight cores and 45 minutes on two. In
+  that run one simulation held all 80 default-build top-level tests in turn
+  (about 1,580 s after a 264 s compile), the small build's 52 tests followed
+  it on the same worker, and the mutants started only after the tests, each
+  running its whole catching test (up to 601 s for one `dv/unit/mem` row).
+  The reworked CI has not been timed as a whole: the runs started for it met
+  a load average above 80 on the shared machine and were stopped. Parts
+  measured on that machine under load: the default top-level model compiles
+  in 278 s of CPU, `dv/unit/mem` (build and run) takes 163 s of CPU, the
+  SQ and CSB unit test 137 s, and the Yosys elaboration of the default
+  build took 339 s of CPU and 3.8 GB with the former double check and
+  267 s and 4.2 GB with the single check of `scripts/elab.sh`. You
+  measure CI with `env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME
+  .ci/run` in a clean clone, and with `taskset -c 0,1` in front for two
+  cores.
 
 - On the aliasing traces only 75.1% (default build) and 76.7% (small build,
   measured before the core model took a load's first access with a result as
   its entry) of the loads without a true older alias issue before all older
   store addresses are known, against at least 85%, while violation replays
   stay at 1.33 and 0.99 per 1,000 loads (`alias_traces` is an expected failure on
-  both builds, `make test`; it logs the figures of every program). A load
+  both builds, `make test-long`; it logs the figures of every program). A load
   with a store set now ignores its alias bit, and the tables hold 1,024
   entries. Most loads still held are in `histogram`, `linked_list` and
   `memmove_short` (40% to 69% early), whose loops alias the store of an
@@ -333,9 +378,9 @@ Targets and checks not met:
   change again. The allocator proofs hold only at two LQ, nine SQ and two
   MSHR entries, the SQ forwarding proof only at four entries and the
   violation proof at four LQ and four SQ entries with a model of the E2 and
-  E3 pipe registers. The CSB part of the forward search is only a bounded
-  check to depth 5, and no proof covers the choice in E2 between an SQ and a
-  CSB candidate.
+  E3 pipe registers. The CSB proof leaves out an error reported for a
+  waiting CSB entry while older entries of its thread are unwritten, and no
+  proof covers the choice in E2 between an SQ and a CSB candidate.
 - The whole block missed its port budgets at 400 MHz before placement
   (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
   into the cycle, the worst setup slack was -589 ps and the total -571,201
