@@ -1,7 +1,10 @@
 # Memory-side testbench environment
 
+import os
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -206,6 +209,11 @@ class MemEnv:
         self.atomics = [deque(), deque()]
         self.atomic_offer = [None, None]
         self.atomic_done = []
+        self.cover = None
+        if os.environ.get("TKY_BINS_DIR"):
+            sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "top"))
+            from tky_review_cover import MemReviewCover
+            self.cover = MemReviewCover(self, os.environ["TKY_BINS_DIR"])
 
     # Scoreboard
 
@@ -336,6 +344,8 @@ class MemEnv:
             self._drive()
             await ReadOnly()
             self._sample()
+            if self.cover is not None:
+                self.cover.sample()
             if self.cycle % self.progress_every == 0:
                 self.log.info(f"cycle {self.cycle}: {self.load_done} loads and {self.drain_done} drains done, "
                               f"{len(self.ready_loads) + len(self.parked)} loads waiting, "
