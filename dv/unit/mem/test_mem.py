@@ -458,6 +458,29 @@ async def reset_mid_traffic(dut):
     await env.final_check()
 
 
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def first_cycle_after_reset_set_zero(dut):
+    """Resets of one to four cycles in mid-traffic to set 0, then a drain and two loads to set 0 in the first
+    cycle after reset. The control pipe is empty, so it takes the drain at once, and no array write may come
+    from an operation that the reset removed."""
+    env = await setup(dut, seed=7, latency=(2, 6))
+    lines = [line_of(0, tag) for tag in range(1, 11)]
+    for round_index in range(4):
+        await random_traffic(env, 120, lines)
+        await env.reset(cycles=1 + round_index)
+        drain = env.store(0, line_of(0, 0x40 + round_index), mask=0xFF << (16 * round_index))
+        loads = [env.load(pipe, line_of(0, 0x50 + 2 * round_index + pipe), word=2 * round_index + pipe)
+                 for pipe in range(2)]
+        await env.wait_for(lambda: drain.taken_cycle is not None and all(item.first_e0 is not None for item in loads),
+                           50, "first accesses after reset")
+        dut._log.info(f"round {round_index}: first cycle {env.first_cycle}, drain taken in {drain.taken_cycle}, "
+                      f"loads in E0 in {[item.first_e0 for item in loads]}")
+        assert drain.taken_cycle == env.first_cycle, "drain to set 0 offered in the first cycle was not taken at once"
+        assert all(item.first_e0 == env.first_cycle for item in loads), "a load of the first cycle did not enter E0"
+        await env.drain_all()
+    await env.final_check()
+
+
 # Random traffic with a memory scoreboard
 
 async def random_run(dut, seed):
