@@ -7,6 +7,7 @@ from pathlib import Path
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from tky_ref_model import FAULT_ACCESS, FAULT_MISALIGN, FAULT_PAGE, RPL_NAMES
+from tky_review_cover import ReviewCover
 
 PAGE = 4096
 LINE_SHIFT = 6
@@ -56,6 +57,11 @@ def sample_park(tid, cause):
     pass
 
 
+@CoverPoint("top.amo_retry", xf=lambda tid: tid, bins=list(THREADS))
+def sample_amo_retry(tid):
+    pass
+
+
 @CoverPoint("top.partition_change", xf=lambda pool, field: (pool, field),
             bins=[(pool, field) for pool in POOLS for field in ("floor", "cap")])
 def sample_partition(pool, field):
@@ -82,6 +88,11 @@ class TopCover:
         self.lq = self._handle("u_lq")
         self.mdp = self._handle("u_mdp")
         self.drain = self._handle("drain_valid")
+        cache = self._handle("u_l1_cache")
+        self.amo = None if cache is None else getattr(cache, "u_amo", None)
+        if self.amo is None:
+            self.missing.append("u_l1_cache.u_amo")
+        self.review = ReviewCover(self)
 
     def _handle(self, name):
         try:
@@ -101,6 +112,8 @@ class TopCover:
         self._sample_parks()
         self._sample_clear()
         self._sample_apb(dut)
+        self._sample_amo_retry()
+        self.review.sample()
         self.samples += 1
         if self.samples % WRITE_EVERY == 0:
             self.write(quiet=True)
@@ -240,6 +253,14 @@ class TopCover:
             return
         if int(self.mdp.clear_now.value) and int(self.mdp.train_valid.value):
             sample_corner("clear_with_violation_update")
+
+    # AMO passes sent back to read the line again
+
+    def _sample_amo_retry(self):
+        if self.amo is None:
+            return
+        if int(self.amo.c3_valid.value) and int(self.amo.c3_again.value):
+            sample_amo_retry(int(self.amo.c3_tid.value))
 
     # Partition writes while both threads run
 
