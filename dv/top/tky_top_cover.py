@@ -245,6 +245,8 @@ class TopCover:
                 name = PARK_NAMES.get(bits(int(cause.value), pipe, PARK_W))
                 if slot is not None and name is not None:
                     sample_park(slot.tid, name)
+                if name == "alias":
+                    self.review.found(6)
 
     # Predictor clear against a violation update
 
