@@ -285,9 +285,6 @@ class ReviewCover:
         if not (int(dut.s_l2_snp_valid.value) and int(dut.s_l2_snp_ready.value)):
             return
         line = int(dut.s_l2_snp_addr.value)
-        for reservation in self.lr_open:
-            if reservation is not None and reservation[0] == line:
-                reservation[1] = True
         for window in self.core.inflight:
             wrong = False
             for slot in window:
