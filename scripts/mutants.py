@@ -238,7 +238,7 @@ def run(units, ids, build, jobs):
         print("mutants: no row selected")
         return 1
     from concurrent.futures import ThreadPoolExecutor
-    proofs = read_reasons(EQUIVALENT)
+    proofs = {r["id"]: (r.get("proof") or "eqy").split() for r in read_tsv(EQUIVALENT)}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, proofs), rows))
     waived = read_reasons(WAIVERS)
@@ -303,7 +303,8 @@ def run_one(row, build, proofs):
         verdict = "build error" if any((work / "sim").rglob("BUILD_FAILED")) else "killed"
     print(f"mutants: {row['id']} {verdict}", flush=True)
     if verdict == "survived" and row["id"] in proofs:
-        verdict = prove(row, work)
+        method, *qualifiers = proofs[row["id"]]
+        verdict = prove_from_reset(row, work, qualifiers) if method == "reset" else prove(row, work)
     return (row["id"], verdict)
 
 
@@ -343,6 +344,21 @@ def prove(row, work):
     print(f"mutants: {row['id']} proving {module} equivalent with eqy", flush=True)
     verdict = run_limited(row["id"], ["eqy", "-f", "-d", str(work / "proof"), str(config)],
                           dict(os.environ), work / "eqy.log", PROOF_LIMIT)
+    verdict = "equivalent" if verdict == "passed" else f"survived, proof {verdict}"
+    print(f"mutants: {row['id']} {verdict}", flush=True)
+    return verdict
+
+
+def prove_from_reset(row, work, qualifiers):
+    """Prove the mutated module equal to the original from reset, for a changed reset value that eqy's
+    flop matching cannot prove. An OUTPUT=VALID qualifier compares OUTPUT only while VALID is high."""
+    module = Path(row["file"]).stem
+    command = [sys.executable, str(REPO / "scripts" / "reset_equiv.py"), "--module", module,
+               "--gate", str(work / "rtl"), "--work", str(work / "reset_proof"), "--timeout", str(PROOF_LIMIT)]
+    for item in qualifiers:
+        command += ["--qualify", item]
+    print(f"mutants: {row['id']} proving {module} equivalent from reset", flush=True)
+    verdict = run_limited(row["id"], command, dict(os.environ), work / "reset_equiv.log", 3 * PROOF_LIMIT)
     verdict = "equivalent" if verdict == "passed" else f"survived, proof {verdict}"
     print(f"mutants: {row['id']} {verdict}", flush=True)
     return verdict

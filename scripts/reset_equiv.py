@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Prove a mutated module equal to the original from reset, with a sequential miter in SymbiYosys."""
+
+import argparse
+import json
+import subprocess
+import sys
+import textwrap
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--module", required=True, help="module to compare, read from <rtl>/<module>.v")
+    parser.add_argument("--gold", type=Path, default=REPO / "rtl", help="folder of the original RTL")
+    parser.add_argument("--gate", type=Path, required=True, help="folder of the mutated RTL")
+    parser.add_argument("--work", type=Path, required=True, help="folder for the proof")
+    parser.add_argument("--reset", default="rst_n", help="active-low synchronous reset input")
+    parser.add_argument("--qualify", action="append", default=[], metavar="OUTPUT=VALID",
+                        help="compare OUTPUT only while the original drives VALID high")
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+    args.gold, args.gate, args.work = (path.resolve() for path in (args.gold, args.gate, args.work))
+    return args
+
+
+def read_script(side, folder, module):
+    """Read one side with the children it instantiates, flattened and renamed to the side."""
+    return textwrap.dedent(f"""
+        read_verilog -sv -I{folder} {folder / (module + '.v')}
+        hierarchy -top {module} -libdir {folder}
+        proc
+        flatten
+        memory
+        opt_clean
+        rename {module} {side}
+        design -stash {side}
+    """)
+
+
+def module_ports(args):
+    """Read the original module once in yosys and return its ports."""
+    args.work.mkdir(parents=True, exist_ok=True)
+    script = args.work / "ports.ys"
+    script.write_text(read_script("gold", args.gold, args.module) + textwrap.dedent(f"""
+        design -load gold
+        write_json {args.work / 'ports.json'}
+    """))
+    print(f"reset_equiv: reading the ports of {args.module}", flush=True)
+    subprocess.run(["yosys", "-q", "-s", str(script)], check=True, cwd=args.work)
+    ports = json.loads((args.work / "ports.json").read_text())["modules"]["gold"]["ports"]
+    return {name: (port["direction"], len(port["bits"])) for name, port in ports.items()}
+
+
+def write_wrapper(args, ports):
+    """Hold the reset low in the first cycle, leave every other input free and compare every output.
+    An output named in a qualifier is compared only while its valid is high in the original."""
+    inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
+    outputs = [(name, width) for name, (direction, width) in ports.items() if direction == "output"]
+    if args.reset not in dict(inputs):
+        raise SystemExit(f"reset_equiv: {args.module} has no input {args.reset}")
+    qualifiers = dict(item.split("=", 1) for item in args.qualify)
+    lines = ["module reset_equiv_top ("]
+    lines += [f"    input wire [{width - 1}:0] {name}," for name, width in inputs]
+    lines += ["    output wire done", ");", "",
+              "  reg started = 1'b0;", "", "  always @(posedge clk) started <= 1'b1;", ""]
+    for side in ("gold", "gate"):
+        lines += [f"  wire [{width - 1}:0] {side}_{name};" for name, width in outputs]
+        lines += ["", f"  {side} u_{side} ("]
+        connections = [f"      .{name}({name})" for name, _ in inputs]
+        connections += [f"      .{name}({side}_{name})" for name, _ in outputs]
+        lines += [",\n".join(connections), "  );", ""]
+    lines += ["  assign done = started;", "", "  always @* begin", f"    if (!started) assume (!{args.reset});"]
+    for name, _ in outputs:
+        if name in qualifiers:
+            lines.append(f"    if (gold_{qualifiers[name]}) assert (gold_{name} == gate_{name});")
+        else:
+            lines.append(f"    assert (gold_{name} == gate_{name});")
+    lines += ["  end", "endmodule", ""]
+    (args.work / "reset_equiv_top.sv").write_text("\n".join(lines))
+
+
+def write_sby(args):
+    """Start every flop of both copies at zero, so the copies differ only by what reset does."""
+    text = textwrap.dedent(f"""
+        [tasks]
+        bmc
+        prove
+
+        [options]
+        bmc: mode bmc
+        bmc: depth 12
+        prove: mode prove
+
+        [engines]
+        bmc: smtbmc bitwuzla
+        prove: abc pdr
+
+        [script]
+    """)
+    text += read_script("gold", args.gold, args.module) + read_script("gate", args.gate, args.module)
+    text += textwrap.dedent(f"""
+        design -copy-from gold -as gold gold
+        design -copy-from gate -as gate gate
+        setundef -zero -init gold gate
+        read_verilog -formal reset_equiv_top.sv
+        prep -top reset_equiv_top
+
+        [files]
+        {args.work / 'reset_equiv_top.sv'}
+    """)
+    path = args.work / "reset_equiv.sby"
+    path.write_text(text)
+    return path
+
+
+def run_task(args, sby, task):
+    print(f"reset_equiv: {args.module} {task} started", flush=True)
+    try:
+        result = subprocess.run(["sby", "-f", str(sby), task], cwd=args.work, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        print(f"reset_equiv: {args.module} {task} timed out after {args.timeout} s", flush=True)
+        return False
+    (args.work / f"{task}.log").write_text(result.stdout + result.stderr)
+    passed = "DONE (PASS" in result.stdout
+    print(f"reset_equiv: {args.module} {task} {'passed' if passed else 'did not pass'}", flush=True)
+    if not passed:
+        print("\n".join(result.stdout.splitlines()[-15:]), flush=True)
+    return passed
+
+
+def main():
+    args = parse_args()
+    ports = module_ports(args)
+    write_wrapper(args, ports)
+    sby = write_sby(args)
+    if not run_task(args, sby, "bmc"):
+        return 1
+    return 0 if run_task(args, sby, "prove") else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
