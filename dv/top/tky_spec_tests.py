@@ -9,6 +9,7 @@ from tky_l2_model import L2Config
 from tky_ref_model import PRIV_U, RPL_NAMES, RPL_ORDER
 from tky_top_tests import (PRIVATE_PA, SEED, THREADS, bare_setup, find_traces, junk_maker, lines_of,
                            map_trace, parse_trace, private_addresses, random_program, stress_l2)
+from tky_top_shared_tests import read_counter
 from tky_walker_model import WalkerConfig
 
 VIOLATION_PA = 0x8600_0000
@@ -621,6 +622,69 @@ async def mismatch_rounds(dut, sent):
         rounds.fail("no jumping load was launched, so the case was not reached")
     await env.finish()
     rounds.check()
+
+
+EVT_RPL_ADDR = 8
+EVT_PRED_LAUNCH = 12
+EVT_ADDR_MISPRED = 13
+PREDICTION_EVENTS = (EVT_RPL_ADDR, EVT_PRED_LAUNCH, EVT_ADDR_MISPRED)
+
+
+async def prediction_counters(env, tid):
+    await env.wait_cycles(4)
+    return {event: (await read_counter(env, tid, event))[0] for event in PREDICTION_EVENTS}
+
+
+@cocotb.test()
+async def counters_address_prediction(dut):
+    """Launches on a predicted address, predicted addresses that did not match and the address-mispredict
+    replays they cause, counted per thread against the predictor model."""
+    env = lap_env(dut)
+    await env.start()
+    rng = random.Random(SEED * 211)
+    model = env.core.lap
+    failures = []
+    for tid in range(env.threads):
+        before = await prediction_counters(env, tid)
+        mismatched = model.counts["mismatched"]
+        predicted = model.counts["predicted"]
+        ops_of_thread = []
+        expected_replays = 0
+        for index in range(3):
+            base = LAP_PA + tid * THREAD_STRIDE + 0x3_0000 + 0x2000 * index
+            far = base + 0x1000
+            steady = 120
+            await warm_lines(env, tid, [base + 64 * line for line in range(steady // 8 + 2)] + [far])
+            pc = 0x6800 + 0x40 * index
+            ops = stream(pc, base, 8, steady, 16)
+
+            # Issue the jumping load late, so that its launch sends the data of the warm predicted line
+            jump = ProgOp("load", far + 8 * rng.randrange(8), 8, pc=pc, delay=60)
+            ops.append(jump)
+            await run_ops(env, tid, ops)
+            ops_of_thread += ops
+            if env.core.events(jump, "pred_result"):
+                expected_replays += 1
+            env.log.info(f"thread {tid} round {index}: jump launched {len(env.core.events(jump, 'launch'))} "
+                         f"times, predicted data sent {bool(env.core.events(jump, 'pred_result'))}")
+        after = await prediction_counters(env, tid)
+        launches = sum(len(env.core.events(op, "launch")) for op in ops_of_thread)
+        expected = {EVT_PRED_LAUNCH: launches, EVT_ADDR_MISPRED: model.counts["mismatched"] - mismatched,
+                    EVT_RPL_ADDR: expected_replays}
+        env.log.info(f"thread {tid}: model predicted {model.counts['predicted'] - predicted} addresses, "
+                     f"{launches} launches seen at the ports")
+        for event in PREDICTION_EVENTS:
+            value = after[event] - before[event]
+            line = f"thread {tid} counter {event}: {value}, expected {expected[event]}"
+            env.log.info(line)
+            if not expected[event]:
+                failures.append(f"thread {tid}: stimulus raised no event for counter {event}")
+            elif value != expected[event]:
+                failures.append(line)
+    await env.finish()
+    for text in failures:
+        env.log.error(text)
+    assert not failures, failures[0]
 
 
 async def release_after_issue(env, load, line):

@@ -422,11 +422,13 @@ Weaknesses found:
 
 - Counters 4 (order replays), 5 (load-load replays) and 10 (early loads)
   are checked at non-zero counts against the event model by
-  `counters_order_replay`, `counters_ldld_replay` and `counters_exact`, but
-  no test raises an address replay, a predicted launch or a misprediction
-  with counts from the model, so counters 8, 12 and 13 are only checked to
-  stay at zero. The model has no rule for the load-address predictor's
-  launches yet.
+  `counters_order_replay`, `counters_ldld_replay` and `counters_exact`.
+  Counters 8, 12 and 13 are checked at non-zero counts by
+  `counters_address_prediction` (three each per thread): the mispredictions
+  against the predictor model, the address replays against the mispredicted
+  launches whose data was sent, and the launches against those seen at the
+  ports, because the model arms a launch but cannot tell whether a free pipe
+  slot comes before the issue.
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
