@@ -118,7 +118,7 @@ class ReviewCover:
     def sample(self):
         dut = self.dut
         now = self.env.cycle
-        self.woken = [(cycle, slot) for cycle, slot in self.woken if now - cycle <= 1]
+        self.woken = [(cycle, slot) for cycle, slot in self.woken if now - cycle <= 3]
         self.completions = [item for item in self.completions if now - item[0] <= 2]
         self.committed = [item for item in self.committed if now - item[0] <= RECENT]
         self._wakeups(dut, now)
@@ -167,16 +167,33 @@ class ReviewCover:
                 continue
             self.committed.append((now, slot))
             for cycle, load in self.woken:
-                if load.tid == slot.tid and older(slot.rob, load.rob) and overlaps(slot, load):
+                if now - cycle <= 1 and load.tid == slot.tid and older(slot.rob, load.rob) and overlaps(slot, load):
                     self.found(1)
             lines = lines_of(slot)
             other = self.core.inflight[1 - slot.tid] if self.env.threads > 1 else []
             for load in other:
                 if load.prog.kind == "load" and load.result is not None and lines & lines_of(load):
                     self.found(12)
-                if load.prog.kind == "load" and load.pred_result is not None and not load.verified \
-                        and lines & lines_of(load):
+                if self._unmatched_launch(load) and lines & self._launch_lines(load):
                     self.found(22)
+
+    @staticmethod
+    def _unmatched_launch(slot):
+        return slot.prog.kind == "load" and slot.pred_result is not None and not slot.verified
+
+    def _launch_lines(self, slot):
+        """Line that a launch read, from its predicted address, because the real one may not be known yet."""
+        record = self.core._lap_record(slot)
+        if record is None or record.prediction is None:
+            return set()
+        address = record.prediction
+        context = self.env.ref.ctx[slot.tid]
+        if context.sv39:
+            mapping = self.env.ref.pages[slot.tid].lookup(address)
+            if mapping is None:
+                return set()
+            address = mapping.pa + (address - mapping.va)
+        return {address >> LINE_SHIFT}
 
     # Completions of the store slot
 
@@ -290,12 +307,12 @@ class ReviewCover:
             for slot in window:
                 if slot.prog.kind != "load" or line not in lines_of(slot):
                     continue
-                if slot.pred_result is not None and not slot.verified:
-                    self.found(22)
                 if wrong and slot.result is not None:
                     self.found(21)
-                if slot.launch_cycle is not None and not slot.verified and slot.result is None:
+                if slot.launch_cycle is not None and not slot.verified:
                     wrong = True
+            if any(self._unmatched_launch(slot) and line in self._launch_lines(slot) for slot in window):
+                self.found(22)
         if int(dut.s_l2_snp_op.value) == SNP_INVAL:
             if any(slot.result is None for _, slot in self.woken if line in lines_of(slot)):
                 self.found(3)
@@ -308,8 +325,7 @@ class ReviewCover:
         line = int(dut.m_l2_req_addr.value)
         if int(dut.m_l2_req_op.value) == REQ_WRITEBACK:
             for window in self.core.inflight:
-                if any(s.prog.kind == "load" and s.pred_result is not None and not s.verified
-                       and line in lines_of(s) for s in window):
+                if any(self._unmatched_launch(slot) and line in self._launch_lines(slot) for slot in window):
                     self.found(22)
             return
         for reservation in self.lr_open:
