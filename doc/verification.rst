@@ -181,6 +181,16 @@ event when it has the rl bit.
      - AMO and LR on a line in the write-back buffer and on a line whose
        fill for the other thread is in flight. The test fails if either case
        did not occur
+   * - ``amo_retry_flood``
+     - AMOs of every function and width, eight per round on one line per
+       thread, while the other thread misses on 24 lines of that line's set
+       and the L2 snoops the AMO lines and four other lines of each AMO set.
+       Up to four rounds run until a write pass of each thread has come
+       back to read its line again, which the test counts from the atomic
+       unit's C3 result (``u_l1_cache.u_amo.c3_again``) because no port
+       shows it. Every result is checked against the model. The test runs
+       for several minutes, so it is marked ``long`` and is not part of
+       ``make test``
    * - ``amo_reset_mid``
      - Reset during an AMO. The word then holds one whole value it had
        before or after the AMO, and the programs finish after reset
@@ -368,6 +378,13 @@ met an unknown older store address and still entered a pipe first.
        data is sent and an address-mispredict replay must follow. With the
        predicted line missing and its fill held in the L2 until the issue,
        the launch is dropped and no replay may follow
+   * - ``counters_address_prediction``
+     - Three steady stride streams per thread, each ending in a load that
+       jumps to another warm line and is issued late, so that its launch
+       sends wrong data. ``PRED_LAUNCH`` must equal the launches seen at the
+       ports, ``ADDR_MISPRED`` the predictions that the predictor model
+       finds wrong at issue, and ``RPL_ADDR`` the wrong predictions whose
+       data was sent. Each count must be above zero
    * - ``lap_flush_repair``
      - Random flushes in loops with many instances in flight
    * - ``lap_cross_context``
@@ -679,6 +696,133 @@ and ``drain_valid`` of the top. Sampling never drives a signal, and
      - Pool (``lq``, ``sq``, ``mshr``) and field (``floor``, ``cap``)
      - An accepted partition write changes the field while both threads
        have operations in flight
+   * - ``top.amo_retry``
+     - Thread (0, 1)
+     - The atomic unit's C3 sends an AMO pass back to read its line again
+       (``u_l1_cache.u_amo.c3_again``)
+   * - ``review.finding``
+     - ``DR-1`` to ``DR-25``
+     - The case of the design review finding occurs in one of the tests
+       that ``doc/design_review.rst`` names for it, as listed below
+
+Each ``review.finding`` bin counts only in the tests named for it, which
+the sampler takes from the name of the running cocotb test. The
+memory-side findings are sampled by the memory testbench
+(``dv/unit/mem``), which writes its bins to the same folder. DR-6 names
+the SQ and CSB unit test and DR-23 a synthesis run, and neither writes
+bins, so DR-6 counts in every top-level test and DR-23 in
+``load_to_use``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 56 36
+
+   * - Bin
+     - Case sampled
+     - Tests
+   * - DR-1
+     - A store commits while a younger load of its thread to overlapping
+       bytes woke in that cycle or the cycle before
+     - ``store_commit_load_e1``, ``drain_same_row``, ``drain_sweep``
+   * - DR-2
+     - A fill and a drain, or two fills, to one set within four cycles
+     - ``dr2_fill_drain_same_set``
+   * - DR-3
+     - A SnoopInvalidate is taken for a line that a woken load without a
+       result reads
+     - ``litmus_message_passing``
+   * - DR-4
+     - A fill lands while a load of its line is in E2 or E3, or both pipes
+       miss on one line in one cycle
+     - ``dr4_fill_during_e2_e3``, ``dr4_two_pipes_one_line``
+   * - DR-5
+     - An L2 response with the error flag is accepted
+     - ``l2_error_responses``
+   * - DR-6
+     - A load parks with cause ``alias`` (4 KiB alias)
+     - Every top-level test
+   * - DR-7
+     - Stores to two different lines complete in consecutive cycles
+     - ``throughput``, ``store_throughput_two_threads``
+   * - DR-8
+     - A read request is offered while all four write-back buffer entries
+       are in use
+     - ``dr8_dirty_cache_stalled_requests``, ``clean_victim_full_buffer``
+   * - DR-9
+     - A replay request with cause reclaim appears
+     - ``partition_floor_latency``, ``partition_floor_raise``
+   * - DR-10
+     - A load is launched on a predicted address while an unmatched launch
+       of another instance of its PC is in flight
+     - ``lap_stride_steady``, ``lap_flush_repair``
+   * - DR-11
+     - Loads of both threads with the same ASID and virtual page reach
+       different physical pages
+     - ``same_asid_two_tables``
+   * - DR-12
+     - A store commits to a line that a returned, uncommitted load of the
+       other thread has read
+     - ``litmus_same_address_loads``,
+       ``ldld_snoop_between_return_and_commit``
+   * - DR-13
+     - A drain is taken to a set while a snoop of a line in that set waits
+       for its response
+     - ``drain_starvation_snoop_bound``, ``drain_stream_starves_set``
+   * - DR-14
+     - A load returns bytes of a store of its thread that committed in the
+       last 400 cycles and whose ROB index compares as younger than the
+       load's
+     - ``committed_store_rob_wrap``
+   * - DR-15
+     - An order-violation replay request appears within two cycles of the
+       completion of an older store of its thread
+     - ``violation_completion_order``
+   * - DR-16
+     - A load is dispatched at a PC at which an order violation trained
+       another thread, privilege or ASID
+     - ``mdp_cross_context``, ``mdp_context_switch``,
+       ``mdp_context_flush``
+   * - DR-17
+     - A load dispatched before an older fence, AMO or LR of its thread
+       completed is launched on a predicted address after that completion
+     - ``lap_fence_block``
+   * - DR-18
+     - An order-violation replay names a load that crosses an aligned
+       8-byte boundary
+     - ``violation_split_forward``,
+       ``violation_committed_source_wrap``, ``violation_younger_source``
+   * - DR-19
+     - An SC succeeds after a miss to another line of its set was sent
+       between its LR's completion and the SC
+     - ``lrsc_loop_vs_miss_stream``
+   * - DR-20
+     - A load is dispatched while two older in-flight stores of its
+       thread, with different PCs, have both overlapped an order-violating
+       load of its PC
+     - ``mdp_two_stores_one_set``, ``mdp_clear_with_update``
+   * - DR-21
+     - A snoop is taken for a line that a returned load reads while an
+       older load of that line, launched on a predicted address, has not
+       matched
+     - ``lap_snoop_wrong_address``
+   * - DR-22
+     - A snoop, a WriteBack or the other thread's store commit meets a line
+       from which an unmatched launch has sent data
+     - ``lap_pointer_mp_drain``, ``lap_pointer_mp_snoop``,
+       ``lap_pointer_mp_eviction``
+   * - DR-23
+     - A load covered by an older in-flight store of its thread gives its
+       result four cycles after its issue
+     - ``load_to_use``
+   * - DR-24
+     - A load is launched on a predicted address while an instance of its
+       PC dispatched in the same or the previous cycle is in flight
+     - ``lap_flush_repair``, ``lap_dependent_loop``
+   * - DR-25
+     - An order violation trains the store-set and alias entry
+       ``pc[7:1] ^ pc[14:8]`` at 32 or above, which the old 256-entry
+       tables would not hold
+     - ``alias_traces``
 
 Results
 ~~~~~~~
@@ -770,7 +914,17 @@ top.park              28    26   0
 top.partition_change  6     6    108
 ====================  ====  ===  ===========
 
-The design review findings have no bins of their own yet.
+The bins of the design review findings and of ``top.amo_retry`` were
+added after this run, and ``make coverage`` has not been run since, so the
+table above holds the figures of commit 53b0882. Runs of single tests with
+``TKY_BINS_DIR`` set (``dv/top`` on the default build and ``dv/unit/mem``,
+commit 6a134ec and later) hit DR-1, DR-2, DR-4 to DR-20, DR-23 and DR-24 in
+their named tests. DR-3, DR-21 and DR-22 stayed empty in those runs, and
+their cases were widened afterwards (a snoop of a load up to three cycles
+after its wakeup, and the line of a launch taken from its predicted
+address) without a new run. DR-25 was not run, because ``alias_traces``
+takes longer than the others. ``top.amo_retry`` stayed empty in
+``amo_retry_flood``, which is a known issue.
 
 Mutants
 -------
@@ -923,17 +1077,40 @@ gone.
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    41     Every row not listed below
-Proved equivalent         1      M26
+Killed                    43     Every row not listed below
+Proved equivalent         2      M25, M26
 Waived                    2      M10, M16
-Open                      10     M23, M24, M25, M27, M28, M29, M37, M38, M48, M50
+Open                      7      M24, M27, M29, M37, M38, M48, M50
 ========================  =====  =====================================================
 
-Six open rows are reset values of flops that are written before they are
+Four open rows are reset values of flops that are written before they are
 read or are qualified by a valid bit, and two are defaults that only an
 out-of-range index or an idle cycle reaches. eqy compares flops by name, so
 it cannot prove a changed reset value, and yosys needed more than 6 GB to
-read ``tky_mdp``. M48 and M50 sit in ``tky_lq_pred``, which no unit
+read ``tky_mdp``.
+
+A changed reset value is proved instead by ``scripts/reset_equiv.py``,
+which ``scripts/mutants.py`` runs for a row whose ``proof`` column in
+``dv/mutants/equivalent.tsv`` reads ``reset``. It places the original and
+the mutated module side by side on the same inputs, holds the reset low in
+the first cycle, starts every flop of both copies at zero and asserts that
+every output is equal in every cycle. SymbiYosys checks this first to
+depth 12 with smtbmc and then proves it with ``abc pdr``. An
+``OUTPUT=VALID`` item after ``reset`` compares that output only while the
+original drives its valid high, which is the rule of every valid and
+payload pair. M25 is proved this way for ``tky_st_pipe`` in about three
+minutes, with ``aw_miss`` and ``aw_miss_high`` qualified by ``aw_valid``.
+The same miter of ``tky_mshr`` for M27 reached a depth of seven cycles
+without a difference in 20 minutes and was stopped, so M27 stays open.
+
+M23 and M28 are killed by ``first_cycle_after_reset_set_zero`` in
+``dv/unit/mem``. It resets the cache for one to four cycles in the middle of
+traffic to set 0 and then offers a drain and two loads to set 0 in the first
+cycle after reset. With M28 the control pipe holds the drain for two cycles
+behind stage valid bits that reset to one, although no operation is in the
+pipe. With M23 a one-cycle reset leaves the C3 data write enabled, and the
+data array is written in the first cycle after reset without the one-cycle
+notice that ``tky_l1_ctrl_sva`` requires (``a_banks_published``). M48 and M50 sit in ``tky_lq_pred``, which no unit
 testbench builds yet. Two survivors were killed by new tests: M31 by the
 executed-load record test in ``dv/unit/viol`` and M40 by
 ``no_completion_across_reset`` in ``dv/unit/mem``.

@@ -44,7 +44,8 @@ TESTS = {
                 "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
                 "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block",
                 "lap_dependent_loop", "lap_pointer_mp_drain", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction",
-                "ldld_other_line_miss", "ldld_unknown_address"],
+                "ldld_other_line_miss", "ldld_unknown_address",
+                "counters_address_prediction"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
@@ -58,7 +59,14 @@ TESTS = {
               "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
               "lap_mismatch_unsent", "lap_flush_repair", "lap_cross_context", "lap_fence_block",
               "lap_dependent_loop", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction", "ldld_other_line_miss",
-              "ldld_unknown_address"],
+              "ldld_unknown_address",
+              "counters_address_prediction"],
+}
+
+# Tests that take more than a minute each run only when long tests are selected (pytest -m long)
+LONG_TESTS = {
+    "default": ["amo_retry_flood"],
+    "small": [],
 }
 
 
@@ -71,7 +79,11 @@ ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a rea
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
 }
+AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
+                   "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
+                   "gave none, so the retry bound of the atomic unit is checked only by its assertion")
 KNOWN_ISSUES = {
+    ("default", "amo_retry_flood"): AMO_RETRY_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
@@ -140,8 +152,24 @@ def test_top(build):
     run_build(build, tests)
 
 
+@pytest.mark.long
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_top_long(build):
+    tests = [test for test in selected_tests(LONG_TESTS[build]) if (build, test) not in KNOWN_ISSUES]
+    if not tests:
+        pytest.skip(f"no selected long test runs on the {build} build")
+    run_build(build, tests)
+
+
+def known_issue_marks(build, test, reason):
+    marks = [pytest.mark.xfail(strict=True, reason=reason)]
+    if test in LONG_TESTS[build]:
+        marks.append(pytest.mark.long)
+    return marks
+
+
 @pytest.mark.parametrize("build,test", [
-    pytest.param(build, test, marks=pytest.mark.xfail(strict=True, reason=reason))
+    pytest.param(build, test, marks=known_issue_marks(build, test, reason))
     for (build, test), reason in KNOWN_ISSUES.items()])
 def test_top_known_issue(build, test):
     if not selected_tests([test]):

@@ -1,5 +1,6 @@
 # Top-level tests of atomics, ordering, reclaim and counters
 
+import itertools
 import os
 import random
 from pathlib import Path
@@ -408,6 +409,87 @@ async def amo_wbb_and_fill(dut):
     assert coverage.writeback > 0, "no atomic ran while its line sat in the write-back buffer"
     if env.threads > 1:
         assert coverage.fill > 0, "no atomic ran while another fill of its line was in flight"
+
+
+class AmoRetryWatch:
+    """Count, per thread, the AMO passes that the atomic unit sends back to read the line again. No port
+    shows them, so this reads the unit's C3 result; the results themselves are checked at the ports."""
+
+    def __init__(self, env):
+        self.env = env
+        self.amo = env.dut.u_l1_cache.u_amo
+        self.count = [0] * env.threads
+        self.snooped = [0] * env.threads
+        self.running = True
+
+    async def run(self):
+        dut = self.env.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                continue
+            if not int(self.amo.c3_valid.value):
+                continue
+            tid = int(self.amo.c3_tid.value)
+            if tid >= self.env.threads:
+                continue
+            if int(self.amo.c3_again.value):
+                self.count[tid] += 1
+            if int(self.amo.c3_snooped.value):
+                self.snooped[tid] += 1
+
+
+@cocotb.test()
+async def amo_retry_flood(dut):
+    """AMOs of both threads while the other thread's misses fill their set and the L2 snoops other lines of
+    it, until an AMO of each thread has read its line again; every result and the final memory against the
+    model."""
+    amo_sets = [40 + 3 * tid for tid in range(THREADS)]
+    amo_lines = [(ATOMIC_PA[0] + 0x1_0000) // 64 // 64 * 64 + amo_set for amo_set in amo_sets]
+    snooped = amo_lines + [line + 64 * way for line in amo_lines for way in range(1, 5)]
+    l2_cfg = L2Config(seed=SEED + 223, latency=(1, 3), snoop_rate=0.9, snoop_lines=snooped, max_snoops=4,
+                      grant_exclusive=0.7)
+    core_cfg = CoreConfig(seed=SEED + 223, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=THREADS, seed=SEED, l2_cfg=l2_cfg, core_cfg=core_cfg, max_cycles=150000,
+                 stall_limit=6000)
+    bare_setup(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 223)
+    watch = AmoRetryWatch(env)
+    cocotb.start_soon(watch.run())
+    tags = itertools.cycle(range(8, 32))
+
+    # Each thread's misses go to the other thread's AMO set, so that its fills meet those AMOs. The 24 lines
+    # of a set keep missing in its eight ways and keep the lines that the L2 records, and so the final flush,
+    # short
+    for round_index in range(4):
+        programs = []
+        for tid in range(env.threads):
+            target = amo_lines[tid]
+            flooded = amo_lines[(tid + 1) % env.threads]
+            ops = []
+            for _ in range(8):
+                size = rng.choice((4, 8))
+                ops.append(ProgOp("amo", 64 * target + rng.randrange(0, 64, size), size,
+                                  data=interesting_value(rng, size), amo=rng.choice(AMO_FUNCS),
+                                  aqrl=rng.randrange(4)))
+                for _ in range(16):
+                    ops.append(ProgOp("load", 64 * (flooded + 64 * next(tags)), 8, delay=0))
+            programs.append(ops)
+        await run_program_keep(env, programs, max_cycles=30000)
+        env.log.info(f"round {round_index}: {len(retired_atomics(env))} atomics retired, write passes sent back "
+                     f"per thread {watch.count}, passes that met a snoop of their line {watch.snooped}")
+        if all(watch.count):
+            break
+
+    # Stop the snoop flood, so that the end-of-test flush of the L1 can finish
+    env.l2.cfg.snoop_rate = 0.0
+    watch.running = False
+    await env.finish()
+    env.log.info(f"write passes sent back per thread {watch.count}, L2 {env.l2.stats}")
+    for tid in range(env.threads):
+        assert watch.count[tid], f"thread {tid}: no AMO write pass was sent back to read its line again"
 
 
 def word_versions(ref, pa):

@@ -293,7 +293,13 @@ Targets and checks not met:
   commit 53b0882, where a load held back by an incomplete fence or atomic was
   recorded with cause `STORES`. Such a load now parks with cause `FENCE`, but
   coverage has not been measured again, so the line and branch figures and
-  the bins are those of commit 53b0882.
+  the bins are those of commit 53b0882. The cover bins of the design review
+  findings DR-1 to DR-25 and of AMO passes read again have not been through
+  `make coverage` yet; `doc/verification.rst` lists the bins that single
+  test runs hit.
+- `amo_retry_flood` has never made an AMO write pass come back after its
+  lock ran out (`top.amo_retry` stays empty), so the retry bound of the
+  atomic unit is checked only by `a_amo_retry_bound` in `tky_amo_sva`.
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
