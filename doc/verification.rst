@@ -188,9 +188,10 @@ event when it has the rl bit.
        Up to four rounds run until a write pass of each thread has come
        back to read its line again, which the test counts from the atomic
        unit's C3 result (``u_l1_cache.u_amo.c3_again``) because no port
-       shows it. Every result is checked against the model. The test runs
-       for several minutes, so it is marked ``long`` and is not part of
-       ``make test``
+       shows it. Every result is checked against the model. The test takes
+       more than a minute, so it is marked ``long`` and is not part of
+       ``make test``. No write pass has come back yet, so it is a known
+       issue
    * - ``amo_reset_mid``
      - Reset during an AMO. The word then holds one whole value it had
        before or after the AMO, and the programs finish after reset
