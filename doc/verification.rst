@@ -729,9 +729,9 @@ bins, so DR-6 counts in every top-level test and DR-23 in
      - A fill and a drain, or two fills, to one set within four cycles
      - ``dr2_fill_drain_same_set``
    * - DR-3
-     - A SnoopInvalidate is taken for a line that a woken load without a
-       result reads
-     - ``litmus_message_passing``
+     - A load of a line that a SnoopInvalidate took is in E0 to E2 in the
+       cycle a fill lands in its set
+     - ``dr3_snooped_line_way_reuse``
    * - DR-4
      - A fill lands while a load of its line is in E2 or E3, or both pipes
        miss on one line in one cycle
@@ -920,11 +920,12 @@ added after this run, and ``make coverage`` has not been run since, so the
 table above holds the figures of commit 53b0882. Runs of single tests with
 ``TKY_BINS_DIR`` set (``dv/top`` on the default build and ``dv/unit/mem``,
 commit 6a134ec and later) hit DR-1, DR-2, DR-4 to DR-20, DR-23 and DR-24 in
-their named tests. DR-3, DR-21 and DR-22 stayed empty in those runs, and
-their cases were widened afterwards (a snoop of a load up to three cycles
-after its wakeup, and the line of a launch taken from its predicted
-address) without a new run. DR-25 was not run, because ``alias_traces``
-takes longer than the others. ``top.amo_retry`` stayed empty in
+their named tests, and DR-3 and DR-22 after their cases were changed (DR-3
+moved to the memory-side test, because ``litmus_message_passing`` sends no
+snoop, and a launch's line taken from its predicted address). DR-21 stays
+empty in ``lap_snoop_wrong_address``, whose snoop did not meet an older
+unmatched launch of the line while a younger load of it had returned.
+DR-25 was not run, because ``alias_traces`` takes longer than the others. ``top.amo_retry`` stayed empty in
 ``amo_retry_flood``, which is a known issue.
 
 Mutants

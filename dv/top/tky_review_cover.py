@@ -23,7 +23,6 @@ TEST_MODULES = ("tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_
 # Tests in which each finding's bin may be hit; None means any top-level test
 TOP_TESTS = {
     1: ("store_commit_load_e1", "drain_same_row", "drain_sweep"),
-    3: ("litmus_message_passing",),
     5: ("l2_error_responses",),
     6: None,
     7: ("throughput", "store_throughput_two_threads"),
@@ -46,6 +45,7 @@ TOP_TESTS = {
 }
 MEM_TESTS = {
     2: ("dr2_fill_drain_same_set",),
+    3: ("dr3_snooped_line_way_reuse",),
     4: ("dr4_fill_during_e2_e3", "dr4_two_pipes_one_line"),
     8: ("dr8_dirty_cache_stalled_requests", "clean_victim_full_buffer"),
     13: ("drain_starvation_snoop_bound", "drain_stream_starves_set"),
@@ -377,6 +377,7 @@ class MemReviewCover:
         self.drains = []
         self.fills = []
         self.lines = {}
+        self.invalidated = set()
         self.seen_requests = 0
         self.dut._log.info(f"review coverage: sampling findings for test {self.test}")
         write_bins(self.path)
@@ -420,6 +421,15 @@ class MemReviewCover:
             self.fills.append((now, set_index))
             if any(load is not None and load.line == line for pipe in env.stage for load in pipe[2:]):
                 self.found(4)
+
+        # Loads of a snooped-away line in the cycle a fill lands in its set
+        if int(dut.s_l2_snp_valid.value) and int(dut.s_l2_snp_ready.value) and int(dut.s_l2_snp_op.value) == SNP_INVAL:
+            self.invalidated.add(int(dut.s_l2_snp_addr.value))
+        if any(when == now for when, _ in self.fills):
+            filled = {s for when, s in self.fills if when == now}
+            if any(load is not None and load.line in self.invalidated and load.line & SET_MASK in filled
+                   for pipe in env.stage for load in pipe[:3]):
+                self.found(3)
 
         # Two pipes missing on one line
         first, second = env.stage[0][2], env.stage[1][2]
