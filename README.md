@@ -297,6 +297,9 @@ Targets and checks not met:
   findings DR-1 to DR-25 and of AMO passes read again have not been through
   `make coverage` yet; `doc/verification.rst` lists the bins that single
   test runs hit.
+- `lap_snoop_wrong_address` does not reach its case: no load is launched
+  in it (8 addresses predicted by the model, no launch at the ports), so
+  DR-21 is covered only by the unit test of the ordering search.
 - `amo_retry_flood` has never made an AMO write pass come back after its
   lock ran out (`top.amo_retry` stays empty), so the retry bound of the
   atomic unit is checked only by `a_amo_retry_bound` in `tky_amo_sva`.
