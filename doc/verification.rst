@@ -922,11 +922,11 @@ table above holds the figures of commit 53b0882. Runs of single tests with
 commit 6a134ec and later) hit DR-1, DR-2, DR-4 to DR-20, DR-23 and DR-24 in
 their named tests, and DR-3 and DR-22 after their cases were changed (DR-3
 moved to the memory-side test, because ``litmus_message_passing`` sends no
-snoop, and a launch's line taken from its predicted address). DR-21 stays
+snoop, and DR-22 takes a launch's line from its predicted address). DR-21 stays
 empty, because ``lap_snoop_wrong_address`` launches no load at all: in one
 run the predictor model predicted 8 addresses and the ports showed no
 launch, so the test passes without reaching the case it is written for.
-DR-25 was not run, because ``alias_traces`` takes longer than the others. ``top.amo_retry`` stayed empty in
+DR-25 is hit in ``alias_traces``. ``top.amo_retry`` stayed empty in
 ``amo_retry_flood``, which is a known issue.
 
 Mutants
