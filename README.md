@@ -332,7 +332,16 @@ Targets and checks not met:
   commit 53b0882, where a load held back by an incomplete fence or atomic was
   recorded with cause `STORES`. Such a load now parks with cause `FENCE`, but
   coverage has not been measured again, so the line and branch figures and
-  the bins are those of commit 53b0882.
+  the bins are those of commit 53b0882. The cover bins of the design review
+  findings DR-1 to DR-25 and of AMO passes read again have not been through
+  `make coverage` yet; `doc/verification.rst` lists the bins that single
+  test runs hit.
+- `lap_snoop_wrong_address` does not reach its case: no load is launched
+  in it (8 addresses predicted by the model, no launch at the ports), so
+  DR-21 is covered only by the unit test of the ordering search.
+- `amo_retry_flood` has never made an AMO write pass come back after its
+  lock ran out (`top.amo_retry` stays empty), so the retry bound of the
+  atomic unit is checked only by `a_amo_retry_bound` in `tky_amo_sva`.
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
@@ -467,11 +476,13 @@ Weaknesses found:
 
 - Counters 4 (order replays), 5 (load-load replays) and 10 (early loads)
   are checked at non-zero counts against the event model by
-  `counters_order_replay`, `counters_ldld_replay` and `counters_exact`, but
-  no test raises an address replay, a predicted launch or a misprediction
-  with counts from the model, so counters 8, 12 and 13 are only checked to
-  stay at zero. The model has no rule for the load-address predictor's
-  launches yet.
+  `counters_order_replay`, `counters_ldld_replay` and `counters_exact`.
+  Counters 8, 12 and 13 are checked at non-zero counts by
+  `counters_address_prediction` (three each per thread): the mispredictions
+  against the predictor model, the address replays against the mispredicted
+  launches whose data was sent, and the launches against those seen at the
+  ports, because the model arms a launch but cannot tell whether a free pipe
+  slot comes before the issue.
 
 - Few loads complete from a predicted address. A launch takes only a pipe
   slot that no issue or replay claims, and a core that issues close to two
