@@ -12,6 +12,7 @@ export VERILOG_INCLUDE_DIRS  = $(TKY_REPO)/rtl
 export VERILOG_DEFINES       = -D TKY_ASAP7_MACROS
 export SDC_FILE              = $(TKY_REPO)/syn/constraints.sdc
 export TKY_PORT_BUDGETS      = $(TKY_REPO)/syn/port_budgets.csv
+export TKY_MACRO_PORTS       = $(TKY_REPO)/syn/macro_ports.csv
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -21,10 +22,11 @@ export ADDER_MAP_FILE    :=
 export SYNTH_ARGS = -noabc -nofsm
 export SYNTH_CANONICALIZE_TCL = $(TKY_REPO)/syn/scripts/synth_no_fsm.tcl
 
-# Keep the large units as modules so that ABC maps each one alone
+# Map the top and the wiring-only parents with the units as blackboxes. The
+# units are mapped alone and joined to this netlist afterwards.
+include $(TKY_REPO)/syn/units.mk
 ifeq ($(DESIGN_NAME),tky_lsu)
-export SYNTH_HIERARCHICAL      ?= 1
-export SYNTH_MINIMUM_KEEP_SIZE ?= 5000
+export SYNTH_BLACKBOXES = $(SYNTH_UNITS)
 endif
 
 # Raise the unroll budget, because the queue searches unroll past 4,000 steps

@@ -44,42 +44,121 @@ if {$design_name == "tky_lsu"} {
 set_input_delay -min [expr {$clock_insertion + 30}] -clock core_clock $data_inputs
 set_output_delay -min -20 -clock core_clock $data_outputs
 
-# Apply the traded budgets of flop-bounded ports
-if {$design_name != "tky_lsu"} {
-  if {[info exists ::env(TKY_PORT_BUDGETS)]} {
-    set budget_file $::env(TKY_PORT_BUDGETS)
-  } else {
-    set budget_file [file join [file dirname [info script]] port_budgets.csv]
+# Read a comma-separated table, skipping its header and blank lines
+proc read_table { file_name } {
+  if {![file exists $file_name]} {
+    error "table $file_name not found"
   }
-  if {![file exists $budget_file]} {
-    error "port budget table $budget_file not found"
-  }
-  set budget_channel [open $budget_file]
-  set budget_rows [split [read $budget_channel] "\n"]
-  close $budget_channel
-
-  set pair_total [expr {2 * $port_delay}]
-  foreach row [lrange $budget_rows 1 end] {
-    if {[string trim $row] == ""} {
-      continue
+  set channel [open $file_name]
+  set rows [split [read $channel] "\n"]
+  close $channel
+  set table {}
+  foreach row [lrange $rows 1 end] {
+    if {[string trim $row] != ""} {
+      lappend table $row
     }
+  }
+  return $table
+}
+
+# Find a unit's ports or stop
+proc unit_ports { design_name port table } {
+  set ports [get_ports -quiet $port]
+  if {[llength $ports] == 0} {
+    error "$table names $port, which $design_name does not have"
+  }
+  return $ports
+}
+
+# Read the clock-to-output delay of a macro's read data from its Liberty, in ps
+proc macro_clock_to_output { macro } {
+  foreach lib_file $::env(ADDITIONAL_LIBS) {
+    if {[file rootname [file tail $lib_file]] == $macro} {
+      set channel [open $lib_file]
+      set text [read $channel]
+      close $channel
+      set start [string first "bus(rdata_out)" $text]
+      if {$start < 0 || ![regexp {time_unit\s*:\s*"1ns"} $text]} {
+        error "$lib_file has no read data bus timed in ns"
+      }
+      set delays {}
+      foreach arc {cell_rise cell_fall} {
+        set arc_start [string first $arc $text $start]
+        if {$arc_start < 0 ||
+          ![regexp -start $arc_start {values\s*\(([^)]*)\)} $text -> values]} {
+          error "$lib_file has no $arc table for rdata_out"
+        }
+        lappend delays {*}[regexp -all -inline {[0-9]+\.?[0-9]*} $values]
+      }
+      return [expr {1000.0 * [tcl::mathfunc::min {*}$delays]}]
+    }
+  }
+  error "no Liberty file of $macro in ADDITIONAL_LIBS"
+}
+
+# Find a table named by the environment or placed beside this file
+proc table_file { variable file_name } {
+  if {[info exists ::env($variable)]} {
+    return $::env($variable)
+  }
+  return [file join [file dirname [info script]] $file_name]
+}
+
+if {$design_name != "tky_lsu"} {
+  # Give unit ports wired straight to the block's own ports the block's
+  # minimum delay. The partner sits outside the block, so its launch does not
+  # follow this unit's clock tree. The 60% maximum delay already holds the
+  # block's 40% and the 20% wire allowance.
+  if {![info exists ::env(TKY_EDGE_PORTS)] || ![file exists $::env(TKY_EDGE_PORTS)]} {
+    error "TKY_EDGE_PORTS does not name the list of ports wired to the block's own ports"
+  }
+  set edge_channel [open $::env(TKY_EDGE_PORTS)]
+  set edge_ports {}
+  foreach line [split [read $edge_channel] "\n"] {
+    if {[llength $line] == 3} {
+      lassign $line direction port block_port
+      lappend edge_ports $port
+      if {$direction == "input"} {
+        set_input_delay -min 30 -clock core_clock [unit_ports $design_name $port $::env(TKY_EDGE_PORTS)]
+      }
+    }
+  }
+  close $edge_channel
+
+  # Raise the minimum delay of ports driven straight from RAM macros to the
+  # insertion delay plus the macro's clock-to-output delay
+  set macro_file [table_file TKY_MACRO_PORTS macro_ports.csv]
+  foreach row [read_table $macro_file] {
+    lassign [split $row ","] unit port macro
+    if {$unit == $design_name} {
+      set delay [expr {$clock_insertion + [macro_clock_to_output $macro]}]
+      set_input_delay -min $delay -clock core_clock [unit_ports $design_name $port $macro_file]
+    }
+  }
+}
+
+# Apply the traded budgets of flop-bounded ports. A port wired to the
+# block's own ports cannot trade, because its partner budget is the
+# interface guide's.
+if {$design_name != "tky_lsu"} {
+  set budget_file [table_file TKY_PORT_BUDGETS port_budgets.csv]
+  set pair_total [expr {2 * $port_delay}]
+  foreach row [read_table $budget_file] {
     lassign [split $row ","] out_unit out_port out_delay in_unit in_port in_delay
     if {$out_delay + $in_delay != $pair_total} {
       error "port budget row '$row' does not add up to $pair_total ps"
     }
     if {$out_unit == $design_name} {
-      set ports [get_ports -quiet $out_port]
-      if {[llength $ports] == 0} {
-        error "port budget row names $out_port, which $design_name does not have"
+      if {[lsearch -exact $edge_ports $out_port] >= 0} {
+        error "port budget row '$row' trades $out_port, which is wired to the block's own ports"
       }
-      set_output_delay -max $out_delay -clock core_clock $ports
+      set_output_delay -max $out_delay -clock core_clock [unit_ports $design_name $out_port $budget_file]
     }
     if {$in_unit == $design_name} {
-      set ports [get_ports -quiet $in_port]
-      if {[llength $ports] == 0} {
-        error "port budget row names $in_port, which $design_name does not have"
+      if {[lsearch -exact $edge_ports $in_port] >= 0} {
+        error "port budget row '$row' trades $in_port, which is wired to the block's own ports"
       }
-      set_input_delay -max $in_delay -clock core_clock $ports
+      set_input_delay -max $in_delay -clock core_clock [unit_ports $design_name $in_port $budget_file]
     }
   }
 }

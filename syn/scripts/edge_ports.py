@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+"""Ports of a unit that are wired straight to the ports of the block."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+from unit_params import REPO, source_files
+
+NAME = re.compile(r"\\(\S+)")
+
+
+def fail(message):
+    print(f"edge ports: FAIL: {message}", flush=True)
+    sys.exit(1)
+
+
+def read_modules(path):
+    """Ports and cells of every module of an RTLIL file."""
+    modules = {}
+    blocks = []
+    module = None
+    cell = None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] in ("module", "cell", "process", "switch"):
+            blocks.append(words[0])
+            if words[0] == "module":
+                module = dict(ports={}, cells=[])
+                modules[words[1].lstrip("\\")] = module
+            elif words[0] == "cell":
+                cell = dict(type=words[1].lstrip("\\"), name=words[2].lstrip("\\"), connections={})
+                module["cells"].append(cell)
+        elif words[0] == "end":
+            kind = blocks.pop()
+            if kind == "cell":
+                cell = None
+        elif words[0] == "wire" and module is not None:
+            for direction in ("input", "output", "inout"):
+                if direction in words:
+                    module["ports"][words[-1].lstrip("\\")] = direction
+        elif words[0] == "connect" and cell is not None:
+            cell["connections"][words[1].lstrip("\\")] = NAME.findall(" ".join(words[2:]))
+    return modules
+
+
+def holding_module(unit, file_list):
+    """The module of the file list that instantiates a unit, if any."""
+    instance = re.compile(rf"^\s*{re.escape(unit)}\s*(#|\w+\s*\()", re.MULTILINE)
+    for source in source_files(file_list):
+        text = Path(source).read_text()
+        if instance.search(text):
+            match = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE)
+            if match and match.group(1) != unit:
+                return match.group(1)
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--units", required=True, help="units synthesized alone, blank-separated")
+    parser.add_argument("--file-list", type=Path, default=REPO / "rtl" / "tky_lsu.f")
+    parser.add_argument("--macro-libs", default="", help="Liberty files of the macros, blank-separated")
+    parser.add_argument("--out", required=True, type=Path)
+    args = parser.parse_args()
+
+    # Open up any unit that holds this one, so that only it stays a blackbox
+    units = set(args.units.split()) | {args.unit}
+    opened = set()
+    inner = args.unit
+    while inner not in args.units.split():
+        holder = holding_module(inner, args.file_list)
+        if holder is None:
+            break
+        opened.add(holder)
+        inner = holder
+    units -= opened
+
+    # Flatten the parents into the top with every unit as a blackbox
+    libs = args.macro_libs.split()
+    slang = ["read_slang", "-D", "SYNTHESIS", "-D", "TKY_ASAP7_MACROS", "--keep-hierarchy",
+             "--compat=vcs", "--ignore-assertions", "--unroll-limit=200000", "--top", args.top, f"-I{REPO / 'rtl'}"]
+    for lib in libs:
+        for macro in re.findall(r"^\s*cell\s*\(\s*\"?(\w+)", Path(lib).read_text(), re.MULTILINE):
+            slang += ["--blackboxed-module", macro]
+    for unit in sorted(units):
+        slang += ["--blackboxed-module", unit]
+    slang += source_files(args.file_list)
+    args.out.parent.mkdir(parents=True, exist_ok=True)
+    rtlil = args.out.with_suffix(".il")
+    script = [f"read_liberty -lib {lib}" for lib in libs]
+    script += [" ".join(slang), f"hierarchy -top {args.top}", "flatten", "opt_clean -purge",
+               f"write_rtlil {rtlil}"]
+    opening = f" with {', '.join(sorted(opened))} opened" if opened else ""
+    print(f"edge ports: elaborating {args.top} around {args.unit}{opening}", flush=True)
+    result = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    if result.returncode != 0 or not rtlil.exists():
+        print(result.stdout + result.stderr)
+        fail(f"yosys could not elaborate {args.top}")
+    modules = read_modules(rtlil)
+    if args.top not in modules:
+        fail(f"{args.top} not elaborated")
+    if args.unit not in modules:
+        fail(f"{args.unit} is not instantiated under {args.top}")
+
+    # Find the unit ports that share a net with a port of the block
+    block_ports = modules[args.top]["ports"]
+    unit_ports = modules[args.unit]["ports"]
+    edge = {}
+    instances = 0
+    for cell in modules[args.top]["cells"]:
+        if cell["type"] != args.unit:
+            continue
+        instances += 1
+        for port, nets in cell["connections"].items():
+            if port in ("clk", "rst_n") or port not in unit_ports:
+                continue
+            for net in nets:
+                if block_ports.get(net) in ("input", "output"):
+                    edge[port] = (unit_ports[port], net)
+    if instances == 0:
+        fail(f"no instance of {args.unit} in the flattened {args.top}")
+
+    # Write one line per port
+    lines = [f"{direction} {port} {net}" for port, (direction, net) in sorted(edge.items())]
+    args.out.write_text("".join(line + "\n" for line in lines))
+    print(f"edge ports: {len(lines)} ports of {args.unit} wired to {args.top} ports, "
+          f"written to {args.out}", flush=True)
+
+
+if __name__ == "__main__":
+    main()
