@@ -31,9 +31,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Write the worst register-to-register setup path at the slow corner
-set paths [find_timing_paths -path_delay max -corner WC -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -group_path_count 1 -sort_by_slack]
+# Write the worst register-to-register setup path at the slow corner. A unit
+# without registers, such as the AGU, has none.
+set clock_pins [all_registers -clock_pins]
+set data_pins [all_registers -data_pins]
+set paths {}
+if {[llength $clock_pins] > 0 && [llength $data_pins] > 0} {
+  set paths [find_timing_paths -path_delay max -corner WC -from $clock_pins -to $data_pins \
+    -group_path_count 1 -sort_by_slack]
+}
 if {[llength $paths] == 0} {
   set line "register setup slack none"
 } else {

@@ -232,6 +232,22 @@ such pair is one row of `syn/port_budgets.csv` with its reason, and the SDC
 refuses a row whose two delays do not add up to 3,000 ps or that names a port
 the unit lacks. `tky_lsu` itself keeps the 40% budgets of the interface guide.
 
+Two kinds of unit input get another minimum delay:
+
+| Input | Minimum delay | Where it is listed |
+|---|---|---|
+| Driven straight from a RAM macro | 368 ps, the insertion delay plus the 218 ps clock-to-output delay that the SDC reads from the macro's Liberty | `syn/macro_ports.csv`, one row per port with its reason |
+| Wired straight to an input of the block | 30 ps, the block's own minimum | found by `syn/scripts/edge_ports.py` at each run |
+
+A unit port wired to a port of the block keeps the 60% maximum delay, which
+holds the interface guide's 40% outside the block and the 20% wire allowance
+from the block's pin to the unit. Its launch does not follow the unit's clock
+tree, so it gets no insertion credit for hold. Such a port cannot trade
+budget, because its partner is outside the block, and the SDC refuses a
+`syn/port_budgets.csv` row that names one. `make pnr` and `make synth
+DESIGN=<unit>` write the list of these ports to `edge_ports.txt` in the unit's
+build folder before the flow reads the SDC.
+
 `make pnr-report` (`syn/scripts/pnr_table.py`) reads the reports of each laid
 out unit and fails, naming the file, when a report or a figure in it is
 missing. Slacks are taken from the extracted parasitics of the routed block at
