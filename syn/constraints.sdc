@@ -61,13 +61,33 @@ proc read_table { file_name } {
   return $table
 }
 
-# Find a unit's ports or stop
+# Find a unit's ports or stop. A name such as rd_set[11:0] selects those bits
+# of a bus.
 proc unit_ports { design_name port table } {
+  if {[regexp {^(\w+)\[(\d+):(\d+)\]$} $port -> bus high low]} {
+    set ports {}
+    for {set bit $low} {$bit <= $high} {incr bit} {
+      set bit_port [get_ports -quiet "$bus\[$bit\]"]
+      if {[llength $bit_port] == 0} {
+        error "$table names $port, but $design_name has no bit $bit of $bus"
+      }
+      lappend ports {*}$bit_port
+    }
+    return $ports
+  }
   set ports [get_ports -quiet $port]
   if {[llength $ports] == 0} {
     error "$table names $port, which $design_name does not have"
   }
   return $ports
+}
+
+# Keep one traded delay per port, so that two rows cannot disagree
+proc trade_delay { design_name port delay row } {
+  if {[info exists ::traded($port)] && $::traded($port) != $delay} {
+    error "port budget row '$row' gives $design_name.$port $delay ps, another row $::traded($port) ps"
+  }
+  set ::traded($port) $delay
 }
 
 # Read the clock-to-output delay of a macro's read data from its Liberty, in ps
@@ -107,19 +127,29 @@ proc table_file { variable file_name } {
 if {$design_name != "tky_lsu"} {
   # Give unit ports wired straight to the block's own ports the block's
   # minimum delay. The partner sits outside the block, so its launch does not
-  # follow this unit's clock tree. The 60% maximum delay already holds the
-  # block's 40% and the 20% wire allowance.
+  # follow this unit's clock tree. A port that is the only load of a block
+  # input, or the only load of the block output it drives, gets the
+  # interface guide's 40%, because the block's pin is placed against the
+  # unit. A port shared with other units keeps 60%, which holds the block's
+  # 40% and the 20% wire allowance.
   if {![info exists ::env(TKY_EDGE_PORTS)] || ![file exists $::env(TKY_EDGE_PORTS)]} {
     error "TKY_EDGE_PORTS does not name the list of ports wired to the block's own ports"
   }
+  set edge_delay [expr {0.4 * $clk_period}]
   set edge_channel [open $::env(TKY_EDGE_PORTS)]
   set edge_ports {}
   foreach line [split [read $edge_channel] "\n"] {
-    if {[llength $line] == 3} {
-      lassign $line direction port block_port
+    if {[llength $line] == 4} {
+      lassign $line direction port block_port sharing
       lappend edge_ports $port
+      set ports [unit_ports $design_name $port $::env(TKY_EDGE_PORTS)]
       if {$direction == "input"} {
-        set_input_delay -min 30 -clock core_clock [unit_ports $design_name $port $::env(TKY_EDGE_PORTS)]
+        set_input_delay -min 30 -clock core_clock $ports
+        if {$sharing == "alone"} {
+          set_input_delay -max $edge_delay -clock core_clock $ports
+        }
+      } elseif {$sharing == "alone"} {
+        set_output_delay -max $edge_delay -clock core_clock $ports
       }
     }
   }
@@ -152,12 +182,14 @@ if {$design_name != "tky_lsu"} {
       if {[lsearch -exact $edge_ports $out_port] >= 0} {
         error "port budget row '$row' trades $out_port, which is wired to the block's own ports"
       }
+      trade_delay $design_name $out_port $out_delay $row
       set_output_delay -max $out_delay -clock core_clock [unit_ports $design_name $out_port $budget_file]
     }
     if {$in_unit == $design_name} {
       if {[lsearch -exact $edge_ports $in_port] >= 0} {
         error "port budget row '$row' trades $in_port, which is wired to the block's own ports"
       }
+      trade_delay $design_name $in_port $in_delay $row
       set_input_delay -max $in_delay -clock core_clock [unit_ports $design_name $in_port $budget_file]
     }
   }

@@ -31,7 +31,7 @@ def read_modules(path):
         if words[0] in ("module", "cell", "process", "switch"):
             blocks.append(words[0])
             if words[0] == "module":
-                module = dict(ports={}, cells=[])
+                module = dict(ports={}, cells=[], aliases=[])
                 modules[words[1].lstrip("\\")] = module
             elif words[0] == "cell":
                 cell = dict(type=words[1].lstrip("\\"), name=words[2].lstrip("\\"), connections={})
@@ -46,6 +46,8 @@ def read_modules(path):
                     module["ports"][words[-1].lstrip("\\")] = direction
         elif words[0] == "connect" and cell is not None:
             cell["connections"][words[1].lstrip("\\")] = NAME.findall(" ".join(words[2:]))
+        elif words[0] == "connect" and module is not None and blocks == ["module"]:
+            module["aliases"].append(NAME.findall(" ".join(words[1:])))
     return modules
 
 
@@ -111,12 +113,34 @@ def main():
     if args.unit not in modules:
         fail(f"{args.unit} is not instantiated under {args.top}")
 
+    # Group the wires that the top joins by assignment
+    top = modules[args.top]
+    group = {}
+    for names in top["aliases"]:
+        joined = set(names)
+        for name in names:
+            joined |= group.get(name, set())
+        for name in joined:
+            group[name] = joined
+
+    # Count the loads of each block port's net, leaving out the driver
+    def loads(block_port):
+        names = group.get(block_port, {block_port})
+        found = set()
+        for cell in top["cells"]:
+            ports = modules.get(cell["type"], {}).get("ports", {})
+            for port, nets in cell["connections"].items():
+                direction = ports.get(port, "output" if port in ("Y", "Q") else "input")
+                if direction == "input" and names & set(nets):
+                    found.add(cell["name"])
+        return found
+
     # Find the unit ports that share a net with a port of the block
-    block_ports = modules[args.top]["ports"]
+    block_ports = top["ports"]
     unit_ports = modules[args.unit]["ports"]
     edge = {}
     instances = 0
-    for cell in modules[args.top]["cells"]:
+    for cell in top["cells"]:
         if cell["type"] != args.unit:
             continue
         instances += 1
@@ -124,13 +148,17 @@ def main():
             if port in ("clk", "rst_n") or port not in unit_ports:
                 continue
             for net in nets:
-                if block_ports.get(net) in ("input", "output"):
-                    edge[port] = (unit_ports[port], net)
+                for name in group.get(net, {net}):
+                    if block_ports.get(name) in ("input", "output"):
+                        others = loads(name) - {cell["name"]}
+                        shared = port in edge and edge[port][2] == "shared"
+                        sharing = "shared" if others or shared or instances > 1 else "alone"
+                        edge[port] = (unit_ports[port], name, sharing)
     if instances == 0:
         fail(f"no instance of {args.unit} in the flattened {args.top}")
 
     # Write one line per port
-    lines = [f"{direction} {port} {net}" for port, (direction, net) in sorted(edge.items())]
+    lines = [f"{direction} {port} {net} {sharing}" for port, (direction, net, sharing) in sorted(edge.items())]
     args.out.write_text("".join(line + "\n" for line in lines))
     print(f"edge ports: {len(lines)} ports of {args.unit} wired to {args.top} ports, "
           f"written to {args.out}", flush=True)
