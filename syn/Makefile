@@ -96,10 +96,11 @@ gates: check-flow
 	  --work $(BUILD)/$(SYNTH_DESIGN)/gates
 
 # Run top-level cocotb tests on the synthesized netlist of the whole block
-TESTS ?= smoke
+TESTS     ?= smoke
+GATES_SIM ?= icarus
 
 gates-top: check-flow
-	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) \
+	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) --simulator $(GATES_SIM) \
 	  --work $(BUILD)/$(SYNTH_DESIGN)/gates_top
 
 clean:

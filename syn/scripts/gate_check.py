@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -140,14 +141,17 @@ def main():
     command = ["iverilog", "-g2005", "-o", str(image), "-s", "tky_gate_tb", str(bench), str(args.netlist)]
     command += [str(m) for m in models] + [str(m) for m in MACRO_MODELS]
     print(f"gate check: compiling {args.netlist}", flush=True)
+    started = time.monotonic()
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         print(result.stdout + result.stderr)
         fail("iverilog could not compile the netlist")
 
     # Run from X and read the verdict
-    print("gate check: simulating from X", flush=True)
+    print(f"gate check: compiled in {time.monotonic() - started:.0f} s, simulating from X", flush=True)
+    started = time.monotonic()
     result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True)
+    print(f"gate check: simulated in {time.monotonic() - started:.0f} s", flush=True)
     (args.work / "vvp.log").write_text(result.stdout + result.stderr)
     print(result.stdout, end="", flush=True)
     verdict = re.search(r"control errors (\d+), data outputs unknown (\d+)", result.stdout)

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Top-level cocotb tests on the synthesized netlist of tky_lsu in Icarus."""
+"""Top-level cocotb tests on the synthesized netlist of tky_lsu."""
 
 import argparse
 import os
 import sys
+import time
 from pathlib import Path
 import xml.etree.ElementTree as ET
 
@@ -22,6 +23,7 @@ def main():
     parser.add_argument("--netlist", required=True, type=Path)
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--tests", default="smoke", help="comma-separated tests of tky_top_tests")
+    parser.add_argument("--simulator", default="icarus", choices=("icarus", "verilator"))
     args = parser.parse_args()
 
     # Check the inputs
@@ -42,16 +44,25 @@ def main():
         sys.path.insert(0, str(REPO / "dv" / folder))
     tests = args.tests.split(",")
 
-    # Build the netlist with the models
-    runner = get_runner("icarus")
-    print(f"gate top test: building {args.netlist}", flush=True)
+    # Build the netlist with the models. Verilator has no unknown state, so
+    # its registers start from random values instead.
+    runner = get_runner(args.simulator)
+    build_args = []
+    plusargs = []
+    if args.simulator == "verilator":
+        build_args = ["--timing", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+        plusargs = ["+verilator+rand+reset+2"]
+    print(f"gate top test: building {args.netlist} for {args.simulator}", flush=True)
+    started = time.monotonic()
     runner.build(
         sources=[str(args.netlist)] + [str(m) for m in models + macros],
         hdl_toplevel="tky_lsu",
         build_dir=str(args.work),
+        build_args=build_args,
         timescale=("1ns", "1ps"),
         always=True,
     )
+    print(f"gate top test: built in {time.monotonic() - started:.0f} s", flush=True)
 
     # Run the selected tests on the default build's environment
     results = args.work / "results.xml"
@@ -63,6 +74,7 @@ def main():
         build_dir=str(args.work),
         test_dir=str(args.work),
         results_xml=str(results),
+        plusargs=plusargs,
         extra_env={
             "COCOTB_TEST_FILTER": f"^{TEST_MODULE}\\.({'|'.join(tests)})$",
             "TKY_THREADS": str(DEFAULT_BUILD["THREADS"]),
@@ -83,7 +95,8 @@ def main():
     failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
     if failed:
         fail(f"failed on the netlist: {', '.join(failed)}")
-    print(f"gate top test: PASS, {', '.join(tests)} on the netlist", flush=True)
+    print(f"gate top test: PASS, {', '.join(tests)} on the netlist in {args.simulator}, "
+          f"{time.monotonic() - started:.0f} s in all", flush=True)
 
 
 if __name__ == "__main__":
