@@ -84,11 +84,11 @@ on ASAP7.
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its catching test |
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
-| `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
+| `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a unit, or of `tky_lsu` unit by unit (outside CI, see Synthesis) |
 | `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block of one unit, or of every unit in `syn/units.mk` without `DESIGN` (outside CI) |
 | `make pnr-report` | The layout table below, from the reports of the units laid out by `make pnr` |
 | `make gates DESIGN=<module>` | Reset of the synthesized netlist from unknown values in Icarus, with the ASAP7 cell models and the macro models; fails on an unknown valid, ready or credit output after reset (outside CI) |
-| `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus, with the same models (outside CI) |
+| `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus (or Verilator with `GATES_SIM=verilator`), with the same models (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
 Debian and Python packages it needs, runs `make lint` and `make elab` in the
@@ -178,9 +178,9 @@ pick changed. Alone, `tky_lq_viol` has registers
 at its S3 boundary and on the E3 retry, so its record search starts at
 ports.
 
-The whole block is synthesized hierarchically by `make synth`
-(`DESIGN=tky_lsu`), and the report adds a buffer tree to every net above 16
-loads before timing. With ABC speed mapping on the RTL of commit 14e5ec7 it
+Before the unit-by-unit flow of the Synthesis section, the whole block was
+synthesized in one hierarchical run, and the report added a buffer tree to
+every net above 16 loads before timing. With ABC speed mapping on the RTL of commit 14e5ec7 it
 has 585,840 cells, 65,605 flops and 82 macros in 95,675 um2 (895 buffers
 added). Every register-to-register path meets 2,500 ps at the WC corner
 before placement, and the worst runs from an MSHR state register into an
@@ -210,6 +210,35 @@ registry these machines reach serves. It supplies each load's address and
 value for the RV64 programs in `dv/tests/cases`. Spike and its proxy kernel,
 built once outside the repository, gave the same address and value for every
 access of all eleven programs (`doc/verification.rst` names the revisions).
+
+## Synthesis
+
+`make synth` (`DESIGN=tky_lsu`, the default) maps the block unit by unit,
+because one hierarchical run of the whole block spent hours in ABC. The
+units are `SYNTH_UNITS` of `syn/units.mk`, and the modules that hold only
+unit instances and wires are `SYNTH_PARENTS`. When you split a unit, move it
+from the first list to the second and add its children to the first. The
+target runs these steps:
+
+1. `syn/scripts/unit_params.py` elaborates `tky_lsu` with every unit as a
+   blackbox and fails if a module other than the top and a listed parent is
+   left, if a unit is not instantiated, or if any unit instance gets a
+   parameter value other than its module default.
+2. Each unit is mapped alone by the flow with its module defaults, two at a
+   time (`SYNTH_JOBS`), and `tky_lsu` is mapped with the units as blackboxes
+   (`SYNTH_BLACKBOXES`), which flattens the parents into the top.
+3. `syn/scripts/stitch_units.py` joins the netlists into `tky_lsu_units.v`,
+   fails on a module defined twice or an instance of a module that is neither
+   defined nor a library cell, and counts cells, flops and macros per unit.
+4. `syn/scripts/block_timing.tcl` times the joined netlist in OpenROAD at
+   the WC corner with the block's SDC, after the same fanout buffering as
+   `make synth DESIGN=<unit>`. It reports the worst register-to-register path
+   of the block and of each unit instance, then the block's port paths at the
+   interface guide's budgets.
+
+`make gates` and `make gates-top` take the joined netlist. `make gates-top
+GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
+from random values rather than unknown ones.
 
 ## Layout
 
