@@ -63,9 +63,22 @@ synth-block: check-flow
 
 synth-netlists: $(SYNTH_UNITS:%=netlist-%) netlist-top
 
+# Map a unit again only when the hash of what its synthesis reads changes.
+# The flow's own timestamps are not used, because every edit of the SDC
+# would map every unit again.
+UNIT_HASH_INPUTS = $(REPO)/syn/config.mk $(REPO)/syn/scripts/synth_no_fsm.tcl
+
 $(SYNTH_UNITS:%=netlist-%): netlist-%:
-	@echo "mapping unit $* into $(BUILD)/$*"
-	$(call ORFS,$*) $(call UNIT_NETLIST,$*)
+	@mkdir -p $(BUILD)/$*
+	@$(PYTHON) $(REPO)/syn/scripts/unit_hash.py --unit $* --scripts $(UNIT_HASH_INPUTS) > $(BUILD)/$*/source_hash.new
+	@if [ -f $(call UNIT_NETLIST,$*) ] && cmp -s $(BUILD)/$*/source_hash.new $(BUILD)/$*/source_hash.txt; then \
+	  echo "reusing the netlist of $*, whose sources hash the same"; \
+	else \
+	  echo "mapping unit $* into $(BUILD)/$*"; \
+	  rm -rf $(BUILD)/$*/results $(BUILD)/$*/objects $(BUILD)/$*/logs $(BUILD)/$*/reports && \
+	  $(call ORFS,$*) $(call UNIT_NETLIST,$*) && \
+	  mv $(BUILD)/$*/source_hash.new $(BUILD)/$*/source_hash.txt; \
+	fi
 
 netlist-top:
 	@echo "mapping tky_lsu with its units as blackboxes into $(BUILD)/tky_lsu"
