@@ -19,9 +19,13 @@ ORFS = $(MAKE) -C $(FLOW_HOME) \
 SYNTH_JOBS    ?= 2
 ASAP7_LIBS     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_LIBS     = $(ASAP7_LIBS)/fakeregfile_64x64.lib $(ASAP7_LIBS)/fakeregfile_128x64.lib
-UNIT_NETLIST   = $(BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+UNIT_NETLIST   = $(BUILD)/$(1)/results/asap7/$(or $(VARIANT_UNIT_$(1)),$(1))/base/1_2_yosys.v
 TOP_NETLIST    = $(call UNIT_NETLIST,tky_lsu)
 BLOCK_NETLIST  = $(BUILD)/tky_lsu/results/asap7/tky_lsu/base/tky_lsu_units.v
+
+# Units instantiated with their own parameters, written by the unit check
+VARIANTS_MK = $(BUILD)/tky_lsu/unit_check/variants.mk
+-include $(VARIANTS_MK)
 
 # List the ports of a unit that are wired to the block's own ports, for its SDC
 EDGE_PORTS = $(BUILD)/$(1)/edge_ports.txt
@@ -53,30 +57,33 @@ synth-unit: check-flow
 # the netlists and time the block
 synth-block: check-flow
 	$(PYTHON) $(REPO)/syn/scripts/unit_params.py --top tky_lsu --units "$(SYNTH_UNITS)" \
-	  --parents "$(SYNTH_PARENTS)" --macro-libs "$(MACRO_LIBS)" --work $(BUILD)/tky_lsu/unit_check
+	  --parents "$(SYNTH_PARENTS)" --macro-libs "$(MACRO_LIBS)" --work $(dir $(VARIANTS_MK))
 	$(MAKE) -j$(SYNTH_JOBS) synth-netlists
 	$(PYTHON) $(REPO)/syn/scripts/stitch_units.py --top tky_lsu --top-netlist $(TOP_NETLIST) \
-	  --units "$(SYNTH_UNITS)" --unit-netlist "$(call UNIT_NETLIST,{unit})" \
+	  --units "$(SYNTH_UNITS)" --unit-netlist "$(BUILD)/{name}/results/asap7/{unit}/base/1_2_yosys.v" \
+	  --variants $(VARIANTS_MK) \
 	  --libs $(ASAP7_LIBS) --out $(BLOCK_NETLIST)
 	$(call ORFS,tky_lsu) run RUN_SCRIPT=$(REPO)/syn/scripts/block_timing.tcl \
 	  RUN_LOG_NAME_STEM=1_4_block_timing TKY_BLOCK_NETLIST=$(BLOCK_NETLIST)
 
-synth-netlists: $(SYNTH_UNITS:%=netlist-%) netlist-top
+synth-netlists: $(SYNTH_UNITS:%=netlist-%) $(SYNTH_VARIANTS:%=netlist-%) netlist-top
 
 # Map a unit again only when the hash of what its synthesis reads changes.
 # The flow's own timestamps are not used, because every edit of the SDC
 # would map every unit again.
 UNIT_HASH_INPUTS = $(REPO)/syn/config.mk $(REPO)/syn/scripts/synth_no_fsm.tcl
 
-$(SYNTH_UNITS:%=netlist-%): netlist-%:
+$(SYNTH_UNITS:%=netlist-%) $(SYNTH_VARIANTS:%=netlist-%): netlist-%:
 	@mkdir -p $(BUILD)/$*
-	@$(PYTHON) $(REPO)/syn/scripts/unit_hash.py --unit $* --scripts $(UNIT_HASH_INPUTS) > $(BUILD)/$*/source_hash.new
+	@$(PYTHON) $(REPO)/syn/scripts/unit_hash.py --unit $(or $(VARIANT_UNIT_$*),$*) --scripts $(UNIT_HASH_INPUTS) \
+	  --params "$(VARIANT_PARAMS_$*)" > $(BUILD)/$*/source_hash.new
 	@if [ -f $(call UNIT_NETLIST,$*) ] && cmp -s $(BUILD)/$*/source_hash.new $(BUILD)/$*/source_hash.txt; then \
 	  echo "reusing the netlist of $*, whose sources hash the same"; \
 	else \
 	  echo "mapping unit $* into $(BUILD)/$*"; \
 	  rm -rf $(BUILD)/$*/results $(BUILD)/$*/objects $(BUILD)/$*/logs $(BUILD)/$*/reports && \
-	  $(call ORFS,$*) $(call UNIT_NETLIST,$*) && \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(REPO)/syn/config.mk DESIGN_NAME=$(or $(VARIANT_UNIT_$*),$*) \
+	    WORK_HOME=$(BUILD)/$* VERILOG_TOP_PARAMS="$(VARIANT_PARAMS_$*)" $(call UNIT_NETLIST,$*) && \
 	  mv $(BUILD)/$*/source_hash.new $(BUILD)/$*/source_hash.txt; \
 	fi
 

@@ -68,41 +68,95 @@ def instances(module_text):
     return found
 
 
+def read_variants(path):
+    """Map each variant to its unit and parameters, from the unit check's make file."""
+    variants = {}
+    if path is None:
+        return variants
+    if not path.exists():
+        fail(f"variant list {path} not found")
+    values = {}
+    for line in path.read_text().splitlines():
+        if ":=" in line:
+            key, value = line.split(":=", 1)
+            values[key.strip()] = value.split()
+    for variant in values.get("SYNTH_VARIANTS", []):
+        pairs = values.get(f"VARIANT_PARAMS_{variant}", [])
+        params = {pairs[i]: int(pairs[i + 1]) for i in range(0, len(pairs), 2)}
+        variants[variant] = (values[f"VARIANT_UNIT_{variant}"][0], params)
+    return variants
+
+
+def verilog_number(text):
+    """An integer from a Verilog constant such as 32'b101 or 7."""
+    match = re.fullmatch(r"(?:\d+)?'s?([bdh])([0-9a-fA-F_]+)", text.strip())
+    if match:
+        return int(match.group(2).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(1)])
+    return int(text) if re.fullmatch(r"\d+", text.strip()) else None
+
+
+def resolve_variants(text, units, variants):
+    """Point each parameterized unit instance of the top at its netlist and drop the parameters."""
+    pattern = re.compile(r"^(\s*)(\\?[A-Za-z_]\w*)\s*#\((.*?)\)\s*(\\\S+|[A-Za-z_][\w$]*)\s*\(",
+                         re.MULTILINE | re.DOTALL)
+
+    def replace(match):
+        indent, cell_type, block, name = match.groups()
+        cell_type = cell_type.lstrip("\\")
+        if cell_type not in units:
+            return match.group(0)
+        given = {key: verilog_number(value) for key, value in re.findall(r"\.(\w+)\s*\(([^()]*)\)", block)}
+        chosen = cell_type
+        for variant, (unit, params) in variants.items():
+            if unit == cell_type and all(given.get(key) == value for key, value in params.items()):
+                chosen = variant
+        return f"{indent}{chosen} {name} ("
+
+    return pattern.sub(replace, text)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True)
     parser.add_argument("--top-netlist", required=True, type=Path)
     parser.add_argument("--units", required=True, help="units synthesized alone, blank-separated")
-    parser.add_argument("--unit-netlist", required=True, help="netlist path with {unit} for the unit name")
+    parser.add_argument("--unit-netlist", required=True,
+                        help="netlist path with {name} for the unit or variant and {unit} for the unit")
+    parser.add_argument("--variants", type=Path, help="make file of the units mapped with their own parameters")
     parser.add_argument("--libs", required=True, type=Path, help="folder of the Liberty files")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
     units = args.units.split()
+    variants = read_variants(args.variants)
     cells = library_cells(args.libs)
     print(f"stitch: {len(cells)} library cells", flush=True)
 
     # Read the top and one netlist per unit
     if not args.top_netlist.exists():
         fail(f"top netlist {args.top_netlist} not found")
-    texts = [args.top_netlist.read_text()]
+    texts = [resolve_variants(args.top_netlist.read_text(), units, variants)]
     modules = split_modules(texts[0])
     if args.top not in modules:
         fail(f"{args.top_netlist} does not define {args.top}")
-    for unit in units:
-        path = Path(args.unit_netlist.format(unit=unit))
+    for name in units + sorted(variants):
+        unit = variants[name][0] if name in variants else name
+        path = Path(args.unit_netlist.format(name=name, unit=unit))
         if not path.exists():
-            fail(f"netlist of {unit} not found at {path}")
+            fail(f"netlist of {name} not found at {path}")
         text = path.read_text()
-        unit_modules = split_modules(text)
-        if unit not in unit_modules:
+        if not re.search(rf"^\s*module\s+{re.escape(unit)}\s*\(", text, re.MULTILINE):
             fail(f"{path} does not define {unit}")
+        if name != unit:
+            text = re.sub(rf"^(\s*module\s+){re.escape(unit)}(\s*\()", rf"\g<1>{name}\g<2>", text,
+                          flags=re.MULTILINE)
+        unit_modules = split_modules(text)
         for name in unit_modules:
             if name in modules:
                 fail(f"module {name} of {path} is already defined")
         modules.update(unit_modules)
         texts.append(text)
-        print(f"stitch: read {unit} from {path}", flush=True)
+        print(f"stitch: read {name} from {path}", flush=True)
 
     # Check that every instance resolves to a module or a library cell
     missing = set()
@@ -115,6 +169,7 @@ def main():
             print(f"stitch: missing module {text}", flush=True)
         fail(f"{len(missing)} instances of missing modules")
     top_instances = instances(modules[args.top])
+    units = units + sorted(variants)
     placed = {unit: sum(1 for cell_type, _ in top_instances if cell_type == unit) for unit in units}
     absent = [unit for unit, count in placed.items() if count == 0]
     if absent:
@@ -146,9 +201,9 @@ def main():
             glue["macros"] += kind == "macro"
     total = count(args.top)
 
-    lines = [f"{'module':<16} {'instances':>9} {'cells':>9} {'flops':>8} {'latches':>7} {'macros':>6}"]
+    lines = [f"{'module':<32} {'instances':>9} {'cells':>9} {'flops':>8} {'latches':>7} {'macros':>6}"]
     for unit, copies, figures in rows + [(f"{args.top} (own)", 1, glue), (f"{args.top} (total)", 1, total)]:
-        lines.append(f"{unit:<16} {copies:>9} {figures['cells']:>9,} {figures['flops']:>8,} "
+        lines.append(f"{unit:<32} {copies:>9} {figures['cells']:>9,} {figures['flops']:>8,} "
                      f"{figures['latches']:>7,} {figures['macros']:>6}")
     report = "\n".join(lines) + "\n"
     print(report, end="", flush=True)

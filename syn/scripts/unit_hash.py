@@ -56,6 +56,7 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--file-list", type=Path, default=REPO / "rtl" / "tky_lsu.f")
     parser.add_argument("--scripts", nargs="*", default=[], help="synthesis scripts and configuration files")
+    parser.add_argument("--params", default="", help="parameters given to the unit, as name value pairs")
     args = parser.parse_args()
 
     # Collect the unit's sources, the configuration and the scripts
@@ -80,6 +81,7 @@ def main():
     if period is None:
         fail("no clock period in syn/constraints.sdc")
     digest.update(period.group(1).encode())
+    digest.update(args.params.encode())
     version = subprocess.run(["yosys", "-V"], capture_output=True, text=True).stdout
     digest.update(version.encode())
     print(f"{digest.hexdigest()} {args.unit} {len(files)} files")

@@ -132,32 +132,62 @@ def main():
     for parent in sorted(parents - found):
         errors.append(f"parent {parent} is not in the hierarchy of {args.top}")
 
-    # Compare every unit instance with the unit's defaults
+    # Compare every unit instance with the unit's defaults. An instance that
+    # overrides header parameters gets a netlist of its own, mapped with them.
     instances = {}
+    variants = {}
     for module, cells in modules.items():
         for name, cell_type, params in cells:
             if cell_type not in defaults:
                 continue
-            instances.setdefault(cell_type, []).append(f"{module.split('$')[0]}.{name}")
-            for key in sorted(set(params) | set(defaults[cell_type])):
-                given = params.get(key)
-                default = defaults[cell_type].get(key)
-                if given != default:
-                    errors.append(f"{module.split('$')[0]}.{name} ({cell_type}) has {key} = {given}, "
-                                  f"its default is {default}")
+            where = f"{module.split('$')[0]}.{name}"
+            instances.setdefault(cell_type, []).append(where)
+            header = header_parameters(cell_type, args.file_list)
+            differ = sorted(key for key in set(params) | set(defaults[cell_type])
+                            if params.get(key) != defaults[cell_type].get(key))
+            overrides = {key: params[key] for key in differ if key in header}
+            if differ and not overrides:
+                errors.append(f"{where} ({cell_type}) differs from its defaults in {', '.join(differ)}, "
+                              f"none of which is a header parameter")
+                continue
+            if overrides:
+                if any(not isinstance(value, int) or value < 0 for value in overrides.values()):
+                    errors.append(f"{where} ({cell_type}) overrides {overrides} with a value that is not a number")
+                    continue
+                variant = cell_type + "".join(f"__{key}_{value}" for key, value in sorted(overrides.items()))
+                variants.setdefault(variant, (cell_type, overrides, []))[2].append(where)
     for unit in units:
         if unit not in instances:
             errors.append(f"unit {unit} is not instantiated under {args.top}")
         else:
-            print(f"unit check: {unit}: {len(instances[unit])} instances, "
-                  f"{len(defaults[unit])} parameters as default", flush=True)
+            print(f"unit check: {unit}: {len(instances[unit])} instances", flush=True)
+    for variant, (unit, overrides, places) in sorted(variants.items()):
+        print(f"unit check: {', '.join(places)} map as {variant}", flush=True)
 
     if errors:
         for text in errors:
             print(f"unit check: {text}", flush=True)
         fail(f"{len(errors)} problems in the unit list or parameters")
-    print(f"unit check: PASS, {len(units)} units, every instance at its defaults", flush=True)
 
+    # Write the variants for make and for the stitch
+    lines = ["SYNTH_VARIANTS := " + " ".join(sorted(variants))]
+    for variant, (unit, overrides, _) in sorted(variants.items()):
+        lines.append(f"VARIANT_UNIT_{variant} := {unit}")
+        lines.append(f"VARIANT_PARAMS_{variant} := " + " ".join(f"{k} {v}" for k, v in sorted(overrides.items())))
+    (args.work / "variants.mk").write_text("\n".join(lines) + "\n")
+    print(f"unit check: PASS, {len(units)} units, {len(variants)} mapped again with their own parameters", flush=True)
+
+
+def header_parameters(unit, file_list):
+    """The parameters in the header of a unit's module."""
+    for source in source_files(file_list):
+        text = Path(source).read_text()
+        match = re.search(rf"^\s*module\s+{re.escape(unit)}\s*#\s*\((.*?)\)\s*\(", text, re.MULTILINE | re.DOTALL)
+        if match:
+            return set(re.findall(r"\bparameter\s+(?:integer\s+)?(\w+)", match.group(1)))
+        if re.search(rf"^\s*module\s+{re.escape(unit)}\b", text, re.MULTILINE):
+            return set()
+    return set()
 
 if __name__ == "__main__":
     main()
