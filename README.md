@@ -222,8 +222,8 @@ target runs these steps:
 
 1. `syn/scripts/unit_params.py` elaborates `tky_lsu` with every unit as a
    blackbox and fails if a module other than the top and a listed parent is
-   left, if a unit is not instantiated, or if any unit instance gets a
-   parameter value other than its module default.
+   left, if a unit is not instantiated, or if a unit instance differs from
+   its module defaults in anything but header parameters.
 2. Each unit is mapped alone by the flow with its module defaults, two at a
    time (`SYNTH_JOBS`), and `tky_lsu` is mapped with the units as blackboxes
    (`SYNTH_BLACKBOXES`), which flattens the parents into the top.
@@ -235,6 +235,15 @@ target runs these steps:
    `make synth DESIGN=<unit>`. It reports the worst register-to-register path
    of the block and of each unit instance, then the block's port paths at the
    interface guide's budgets.
+
+A unit instance that overrides a parameter of its module header (one half of
+a pair of identical halves, for example) is mapped again as a variant with
+those values and a name that carries them (`tky_lq_exec_half__FIRST_32`), and
+the joined netlist instantiates the variant. A unit is mapped again only when
+the hash of what its synthesis reads changes (`syn/scripts/unit_hash.py`):
+its RTL files and those of every module below it with their includes,
+`syn/config.mk`, the synthesis scripts, the clock period, its parameters and
+the Yosys version. The hash is kept beside the netlist as `source_hash.txt`.
 
 `make gates` and `make gates-top` take the joined netlist. `make gates-top
 GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
