@@ -277,12 +277,18 @@ Two kinds of unit input get another minimum delay:
 | Driven straight from a RAM macro | 368 ps, the insertion delay plus the 218 ps clock-to-output delay that the SDC reads from the macro's Liberty | `syn/macro_ports.csv`, one row per port with its reason |
 | Wired straight to an input of the block | 30 ps, the block's own minimum | found by `syn/scripts/edge_ports.py` at each run |
 
-A unit port wired to a port of the block keeps the 60% maximum delay, which
-holds the interface guide's 40% outside the block and the 20% wire allowance
-from the block's pin to the unit. Its launch does not follow the unit's clock
-tree, so it gets no insertion credit for hold. Such a port cannot trade
-budget, because its partner is outside the block, and the SDC refuses a
-`syn/port_budgets.csv` row that names one. `make pnr` and `make synth
+A unit port wired to a port of the block has the interface guide's budget
+at the block's pin. When the unit port is the only load of a block input, or
+the only load of the block output that it drives, the block's pin is placed
+against the unit and the port gets the interface guide's 40% (1,000 ps). A
+port whose block net also reaches another unit or another instance keeps 60%,
+which holds the 40% outside the block and the 20% wire allowance from the pin.
+The launch of a block input does not follow the unit's clock tree, so it gets
+no insertion credit for hold. Such a port cannot trade budget, because its
+partner is outside the block, and the SDC refuses a `syn/port_budgets.csv`
+row that names one. A trade row may name a bit range (`rd_set[11:0]`) where
+only part of a bus comes from the partner, and the SDC refuses two rows that
+give one port different delays. `make pnr` and `make synth
 DESIGN=<unit>` write the list of these ports to `edge_ports.txt` in the unit's
 build folder before the flow reads the SDC.
 
