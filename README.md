@@ -301,34 +301,39 @@ worst path between registers. The commit is the last commit that changed
 
 | Unit | Commit | Cells | Macros | Area (um2) | Utilization | DRC | Unrouted | Setup WC | Hold WC | Setup BC | Hold BC | Register setup WC |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `tky_rpl` | 2d0676f | 1,762 | 0 | 179 | 51% | 0 | 0 | -306 ps | +5 ps | -63 ps | +4 ps | +1,726 ps |
+| `tky_agu` | d845094 | 2,460 | 0 | 227 | 60% | 0 | 0 | -1,201 | +219 | -860 | +179 | none |
+| `tky_rpl` | d845094 | 1,562 | 0 | 166 | 41% | 0 | 0 | +370 | +117 | +694 | +45 | +1,722 |
 
-Commit 2d0676f differs from 53b0882 only in the RAM wrapper, which `tky_rpl`
-does not use. `tky_rpl` routes with every net connected and no violation left,
-and its registers meet at both corners, but its flush and candidate inputs
-reach the event pulses (`rpl_evt`) in the same cycle. That path misses by 306
-ps at WC even with the traded budget of the pulses, and by 1,007 ps without it
-(first attempt, RTL of commit 53b0882).
+Both rows were laid out with `make pnr` from a copy of commit d845094, whose
+SDC gave every unit input a 180 ps minimum delay and had no table of
+macro-driven or block-edge ports. `tky_rpl` routes with every net connected
+and no violation left, and meets setup and hold at both corners. `tky_agu`
+has no registers, so every path crosses both of its boundaries, and with 60%
+on each side the budgets leave -500 ps before any logic. Its add (`base` to
+`canonical_ok`) takes about 650 ps at WC. The AGU is not a boundary of the
+assembled block, which registers around `tky_pipe_arb`, so this row only
+gives the delay of the add.
 
-Three more units were started and are not routed. `tky_pipe_arb` (RTL of
-commit 2d0676f) was placed and globally routed with 9,556 cells in 903 um2 at
-53% utilization, no global routing overflow and hold met. Timed with placement
-parasitics after global routing, its worst setup slack is -1,570 ps at WC and
--1,039 ps at BC, from the issue operands through the AGU add to the L1 read
-set (`s_ldis_base` to `rd_set`), while its register-to-register paths meet
-with +1,360 ps. Its detailed route was stopped at 70% of the first pass for
-time. Both `tky_ld_pipe` runs stopped in clock tree synthesis at the
-hold-buffer limit (1,440 buffers). The tag and data rows from the L1 arrays
-(`tag_rd_tags`, `data_rd_row`, 864 bits) go straight into E2 registers, and
-they missed hold by 180 ps with a 30 ps minimum input delay and still by 24 ps
-with 180 ps. These rows come from RAM macros, which change their outputs no
-sooner than their clock-to-output delay, so the minimum input delay of these
-two ports could be raised to it. That has not been done. `tky_mdp_sq` (RTL of
-commit 2d0676f, 2,726 cells in 377 um2 at 45% utilization) was still in
-detailed routing when the figures were taken. Timed with placement parasitics
-after global routing, its search inputs reach its mask outputs in the same
-cycle (`srch_sq_idx` to `look_mask`) with -820 ps at WC and -684 ps at BC,
-while its registers meet with +2,249 ps and hold is met.
+`tky_ld_pipe` (RTL of commit d845094, SDC of commit e27259f) passed clock tree
+synthesis this time. With the 368 ps minimum delay of `tag_rd_tags` and
+`data_rd_row`, the flow repaired the 260 hold violations with 421 buffers,
+where both earlier runs stopped at the limit of 1,440. After clock tree
+synthesis it has 7,634 instances, and timed with placement parasitics, hold
+is met at both corners (+0.3 ps at WC, +1.5 ps at BC) and the registers meet
+with +1,413 ps at WC. Setup misses at 122 output endpoints, by 1,007 ps at WC
+and 772 ps at BC, because the flush input reaches the writeback outputs in
+the same cycle (`flush_rob` to `wb_exec`, also `walk_req_valid` and
+`dtlb_valid`). That path crosses the block edge and the boundary to the load
+queue, so it needs a register on the flush or on the writeback kill. The run
+was still in global routing when these figures were taken.
+
+Earlier runs, on the RTL of commit 2d0676f: `tky_pipe_arb` was placed and
+globally routed with 9,556 cells in 903 um2 at 53% utilization. Timed with
+placement parasitics its worst setup slack was -1,570 ps at WC, from the issue
+operands through the AGU add to the L1 read set (`s_ldis_base` to `rd_set`),
+while its registers met with +1,360 ps. `tky_mdp_sq` (2,726 cells) had its
+search inputs reach its mask outputs in the same cycle (`srch_sq_idx` to
+`look_mask`) with -820 ps at WC, while its registers met with +2,249 ps.
 
 ## Known issues
 
