@@ -466,13 +466,15 @@ Targets and checks not met:
   `tky_dtlb` (cell counts above), `tky_lap` (86,236 cells with area mapping),
   `tky_lq_pred` (77,684), `tky_lq_order` (56,817) and `tky_mdp` (54,510),
   each from `make synth DESIGN=<unit>`. `syn/units.mk` lists them.
-- The whole block was not synthesized on this RTL. A run of `make synth
-  DESIGN=tky_lsu` on commit 53b0882 with the flow configuration of this
-  release was still mapping its kept modules one at a time (at `tky_lap`)
-  after three hours and was stopped.
+- The whole block has not been synthesized unit by unit to a joined netlist
+  yet. On the RTL of commit d845094, ABC had mapped `tky_sq` and `tky_lq`
+  for 95 minutes each on a shared machine without finishing, and both were
+  stopped because the split replaces them. The units that no split changes
+  were mapped instead, so that a later run reuses them.
 - No synthesized netlist of the whole block has been checked by `make gates`
   or `make gates-top`. The netlists of `tky_rpl`, `tky_ld_pipe` and
-  `tky_pipe_arb` pass `make gates`. Run on the RTL in Icarus, whose registers
+  `tky_pipe_arb` pass `make gates`, and so does `tky_l1_ctrl` (28,522
+  cells, 90 s to compile and 20 s to simulate in Icarus, commit d845094). Run on the RTL in Icarus, whose registers
   start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
   unknown snoop response payload while `m_l2_srsp_valid` is high.
 - Of the 58 mutants, 46 are killed by their catching tests, one is proved
