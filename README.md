@@ -245,7 +245,30 @@ its RTL files and those of every module below it with their includes,
 `syn/config.mk`, the synthesis scripts, the clock period, its parameters and
 the Yosys version. The hash is kept beside the netlist as `source_hash.txt`.
 
-`make gates` and `make gates-top` take the joined netlist. `make gates-top
+`make gates` and `make gates-top` take the joined netlist.
+
+These units were mapped alone by the netlist step of `make synth` on the RTL
+of commit d845094 (counts from `syn/scripts/stitch_units.py`). None of them
+changes in the split, so a later run of the block reuses their netlists:
+
+| Unit | Cells | Flops | Macros |
+|---|---|---|---|
+| `tky_amo` | 7,561 | 636 | 0 |
+| `tky_csr` | 18,372 | 2,895 | 0 |
+| `tky_ctx` | 1,835 | 191 | 0 |
+| `tky_l1_ctrl` | 28,522 | 2,078 | 0 |
+| `tky_l1_data` | 13,961 | 6 | 64 |
+| `tky_l1_state` | 15,959 | 1,472 | 0 |
+| `tky_l1_tag` | 20 | 0 | 18 |
+| `tky_l2_if` | 6,359 | 1,721 | 0 |
+| `tky_ld_pipe` | 4,686 | 1,955 | 0 |
+| `tky_mshr` | 29,323 | 1,688 | 0 |
+| `tky_rpl` | 1,418 | 30 | 0 |
+| `tky_sq_copy` | 11,652 | 192 | 0 |
+| `tky_st_pipe` | 3,117 | 518 | 0 |
+| `tky_tlb_miss` | 1,894 | 297 | 0 |
+| `tky_wbb` | 12,014 | 2,256 | 0 |
+ `make gates-top
 GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
 from random values rather than unknown ones.
 
@@ -324,8 +347,11 @@ with +1,413 ps at WC. Setup misses at 122 output endpoints, by 1,007 ps at WC
 and 772 ps at BC, because the flush input reaches the writeback outputs in
 the same cycle (`flush_rob` to `wb_exec`, also `walk_req_valid` and
 `dtlb_valid`). That path crosses the block edge and the boundary to the load
-queue, so it needs a register on the flush or on the writeback kill. The run
-was still in global routing when these figures were taken.
+queue, so it needs a register on the flush or on the writeback kill. After
+global routing it had 7,636 cells, no routing violation or antenna fault, hold
+met (+5.7 ps) and the same setup miss (-1,017 ps, 122 endpoints). The run was
+stopped by the 90-minute limit of the layout loop as detailed routing began,
+so it has no row in the table.
 
 Earlier runs, on the RTL of commit 2d0676f: `tky_pipe_arb` was placed and
 globally routed with 9,556 cells in 903 um2 at 53% utilization. Timed with
