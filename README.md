@@ -225,7 +225,7 @@ target runs these steps:
    left, if a unit is not instantiated, or if a unit instance differs from
    its module defaults in anything but header parameters.
 2. Each unit is mapped alone by the flow with its module defaults, two at a
-   time (`SYNTH_JOBS`), and `tky_lsu` is mapped with the units as blackboxes
+   time (`SYNTH_JOBS`, at most two because of memory), and `tky_lsu` is mapped with the units as blackboxes
    (`SYNTH_BLACKBOXES`), which flattens the parents into the top.
 3. `syn/scripts/stitch_units.py` joins the netlists into `tky_lsu_units.v`,
    fails on a module defined twice or an instance of a module that is neither
@@ -245,7 +245,9 @@ its RTL files and those of every module below it with their includes,
 `syn/config.mk`, the synthesis scripts, the clock period, its parameters and
 the Yosys version. The hash is kept beside the netlist as `source_hash.txt`.
 
-`make gates` and `make gates-top` take the joined netlist.
+`make gates` and `make gates-top` take the joined netlist. `make gates-top
+GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
+from random values rather than unknown ones.
 
 These units were mapped alone by the netlist step of `make synth` on the RTL
 of commit d845094 (counts from `syn/scripts/stitch_units.py`). None of them
@@ -268,9 +270,6 @@ changes in the split, so a later run of the block reuses their netlists:
 | `tky_st_pipe` | 3,117 | 518 | 0 |
 | `tky_tlb_miss` | 1,894 | 297 | 0 |
 | `tky_wbb` | 12,014 | 2,256 | 0 |
- `make gates-top
-GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
-from random values rather than unknown ones.
 
 ## Layout
 
