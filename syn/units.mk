@@ -1,9 +1,10 @@
-# Units laid out alone by make pnr
+# Units of the block for synthesis and layout
 
-# Smallest first, so that the loop reports early
+# Units laid out alone by make pnr, smallest first so that the loop reports early
 PNR_UNITS := \
 	tky_rpl \
-	tky_agu \
+	tky_ctx \
+	tky_csb_merge \
 	tky_ld_pipe \
 	tky_pipe_arb \
 	tky_alloc \
@@ -11,40 +12,112 @@ PNR_UNITS := \
 	tky_l1_tag \
 	tky_l1_state \
 	tky_wbb \
-	tky_ctx \
 	tky_l2_if \
 	tky_amo \
+	tky_amo_sq \
 	tky_csr \
 	tky_tlb_miss \
+	tky_lq_pred_verify \
+	tky_lq_addr \
+	tky_lq_wait \
+	tky_lq_pick \
+	tky_mdp_train \
+	tky_l1_data \
+	tky_mdp_bits \
+	tky_lap_record \
+	tky_lq_pred_launch \
+	tky_sq_age \
+	tky_sq_addr \
+	tky_sq_data \
+	tky_sq_copy \
+	tky_sq_fwd \
+	tky_dtlb_port \
+	tky_dtlb_table \
+	tky_lq_order_pick \
+	tky_lap_count \
+	tky_mdp_lookup \
 	tky_l1_ctrl \
 	tky_mshr \
-	tky_lq_viol \
-	tky_l1_data \
-	tky_mdp_train \
-	tky_mdp_bits \
-	tky_mdp_lookup \
-	tky_lq_order_pick \
 	tky_lq_order_half \
-	tky_lap_record \
 	tky_lap_lookup \
+	tky_lq_exec_half \
+	tky_lq_viol \
+	tky_lq_entry \
+	tky_sq_state \
+	tky_csb_thread \
+	tky_lq_pred_addr
+
+# Modules that are not laid out alone, each with its reason:
+#   tky_lsu       the whole block, about 600,000 cells
+#   tky_l1_cache, tky_sq, tky_lq, tky_lq_exec, tky_csb, tky_dtlb, tky_lap,
+#   tky_lq_pred, tky_lq_order, tky_mdp
+#                 hold only unit instances and wires
+#   tky_agu       placed inside tky_pipe_arb and tky_st_pipe, whose registers
+#                 bound its add
+#   tky_mdp_sq, tky_mdp_table
+#                 placed inside tky_mdp_lookup
+#   tky_lap_table placed inside tky_lap_lookup
+#   tky_lq_pred_offer
+#                 placed inside tky_lq_pred_launch and tky_lq_pred_addr
+
+# Units mapped alone by make synth of the whole block, largest first so that
+# two at a time finish together
+SYNTH_UNITS := \
+	tky_sq_state \
+	tky_lq_entry \
+	tky_csb_thread \
+	tky_lap_lookup \
+	tky_lq_pred_launch \
+	tky_mdp_lookup \
+	tky_lq_exec_half \
+	tky_lq_order_half \
+	tky_dtlb_table \
+	tky_dtlb_port \
+	tky_sq_fwd \
+	tky_sq_copy \
+	tky_sq_addr \
+	tky_sq_data \
+	tky_sq_age \
+	tky_amo_sq \
+	tky_lq_wait \
+	tky_lq_pick \
+	tky_lq_addr \
+	tky_csb_merge \
+	tky_lap_record \
 	tky_lap_count \
 	tky_lq_pred_addr \
-	tky_lq_pred_launch \
-	tky_lq_pred_verify
+	tky_lq_pred_verify \
+	tky_mdp_bits \
+	tky_mdp_train \
+	tky_lq_order_pick \
+	tky_lq_viol \
+	tky_l1_data \
+	tky_l1_ctrl \
+	tky_mshr \
+	tky_pipe_arb \
+	tky_alloc \
+	tky_ld_pipe \
+	tky_l1_tag \
+	tky_st_pipe \
+	tky_wbb \
+	tky_amo \
+	tky_l2_if \
+	tky_l1_state \
+	tky_tlb_miss \
+	tky_csr \
+	tky_ctx \
+	tky_rpl
 
-# Units not laid out alone, each with its reason:
-#   tky_lsu       the whole block, about 600,000 cells
-#   tky_l1_cache  holds tky_l1_tag, tky_l1_data, tky_l1_state, tky_l1_ctrl,
-#                 tky_mshr, tky_wbb, tky_l2_if and tky_amo, laid out one by one
-#   tky_sq        past 40,000 cells, to be split
-#   tky_lq        past 40,000 cells, to be split
-#   tky_lq_exec   past 40,000 cells, to be split
-#   tky_lq_order  holds two tky_lq_order_half and tky_lq_order_pick, laid out one by one
-#   tky_mdp       holds tky_mdp_lookup, tky_mdp_bits and tky_mdp_train, laid out one by one
-#   tky_mdp_sq    laid out inside tky_mdp_lookup, whose stage-2 registers drive its tag compare
-#   tky_csb       past 40,000 cells, to be split
-#   tky_dtlb      past 40,000 cells, to be split
-#   tky_lap       holds tky_lap_record, tky_lap_lookup and two tky_lap_count,
-#                 laid out one by one
-#   tky_lq_pred   holds tky_lq_pred_addr, tky_lq_pred_launch and
-#                 tky_lq_pred_verify, laid out one by one
+# Modules that hold only unit instances and wires. They are synthesized with
+# the top, the units standing in as blackboxes.
+SYNTH_PARENTS := \
+	tky_l1_cache \
+	tky_sq \
+	tky_lq \
+	tky_lq_exec \
+	tky_csb \
+	tky_dtlb \
+	tky_lap \
+	tky_lq_pred \
+	tky_lq_order \
+	tky_mdp

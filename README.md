@@ -86,11 +86,11 @@ on ASAP7.
 | `make mutants-open` | The mutant rows listed as open, waived or proved equivalent (outside CI) |
 | `make model` | Rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs (outside CI) |
-| `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a module or of `tky_lsu` (outside CI) |
+| `make synth DESIGN=<module>` | ASAP7 synthesis and pre-placement timing of a unit, or of `tky_lsu` unit by unit (outside CI, see Synthesis) |
 | `make pnr DESIGN=<module>` | The OpenROAD flow to a routed block of one unit, or of every unit in `syn/units.mk` without `DESIGN` (outside CI) |
 | `make pnr-report` | The layout table below, from the reports of the units laid out by `make pnr` |
 | `make gates DESIGN=<module>` | Reset of the synthesized netlist from unknown values in Icarus, with the ASAP7 cell models and the macro models; fails on an unknown valid, ready or credit output after reset (outside CI) |
-| `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus, with the same models (outside CI) |
+| `make gates-top TESTS=smoke` | Top-level cocotb tests of `dv/top` on the synthesized netlist of `tky_lsu` in Icarus (or Verilator with `GATES_SIM=verilator`), with the same models (outside CI) |
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the
 Debian and Python packages it needs, builds the reference traces, and runs
@@ -217,9 +217,9 @@ pick changed. Alone, `tky_lq_viol` has registers
 at its S3 boundary and on the E3 retry, so its record search starts at
 ports.
 
-The whole block is synthesized hierarchically by `make synth`
-(`DESIGN=tky_lsu`), and the report adds a buffer tree to every net above 16
-loads before timing. With ABC speed mapping on the RTL of commit 14e5ec7 it
+Before the unit-by-unit flow of the Synthesis section, the whole block was
+synthesized in one hierarchical run, and the report added a buffer tree to
+every net above 16 loads before timing. With ABC speed mapping on the RTL of commit 14e5ec7 it
 has 585,840 cells, 65,605 flops and 82 macros in 95,675 um2 (895 buffers
 added). Every register-to-register path meets 2,500 ps at the WC corner
 before placement, and the worst runs from an MSHR state register into an
@@ -250,6 +250,66 @@ value for the RV64 programs in `dv/tests/cases`. Spike and its proxy kernel,
 built once outside the repository, gave the same address and value for every
 access of all eleven programs (`doc/verification.rst` names the revisions).
 
+## Synthesis
+
+`make synth` (`DESIGN=tky_lsu`, the default) maps the block unit by unit,
+because one hierarchical run of the whole block spent hours in ABC. The
+units are `SYNTH_UNITS` of `syn/units.mk`, and the modules that hold only
+unit instances and wires are `SYNTH_PARENTS`. When you split a unit, move it
+from the first list to the second and add its children to the first. The
+target runs these steps:
+
+1. `syn/scripts/unit_params.py` elaborates `tky_lsu` with every unit as a
+   blackbox and fails if a module other than the top and a listed parent is
+   left, if a unit is not instantiated, or if a unit instance differs from
+   its module defaults in anything but header parameters.
+2. Each unit is mapped alone by the flow with its module defaults, two at a
+   time (`SYNTH_JOBS`, at most two because of memory), and `tky_lsu` is mapped with the units as blackboxes
+   (`SYNTH_BLACKBOXES`), which flattens the parents into the top.
+3. `syn/scripts/stitch_units.py` joins the netlists into `tky_lsu_units.v`,
+   fails on a module defined twice or an instance of a module that is neither
+   defined nor a library cell, and counts cells, flops and macros per unit.
+4. `syn/scripts/block_timing.tcl` times the joined netlist in OpenROAD at
+   the WC corner with the block's SDC, after the same fanout buffering as
+   `make synth DESIGN=<unit>`. It reports the worst register-to-register path
+   of the block and of each unit instance, then the block's port paths at the
+   interface guide's budgets.
+
+A unit instance that overrides a parameter of its module header (one half of
+a pair of identical halves, for example) is mapped again as a variant with
+those values and a name that carries them (`tky_lq_exec_half__FIRST_32`), and
+the joined netlist instantiates the variant. A unit is mapped again only when
+the hash of what its synthesis reads changes (`syn/scripts/unit_hash.py`):
+its RTL files and those of every module below it with their includes,
+`syn/config.mk`, the synthesis scripts, the clock period, its parameters and
+the Yosys version. The hash is kept beside the netlist as `source_hash.txt`.
+
+`make gates` and `make gates-top` take the joined netlist. `make gates-top
+GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
+from random values rather than unknown ones.
+
+These units were mapped alone by the netlist step of `make synth` on the RTL
+of commit d845094 (counts from `syn/scripts/stitch_units.py`). None of them
+changes in the split, so a later run of the block reuses their netlists:
+
+| Unit | Cells | Flops | Macros |
+|---|---|---|---|
+| `tky_amo` | 7,561 | 636 | 0 |
+| `tky_csr` | 18,372 | 2,895 | 0 |
+| `tky_ctx` | 1,835 | 191 | 0 |
+| `tky_l1_ctrl` | 28,522 | 2,078 | 0 |
+| `tky_l1_data` | 13,961 | 6 | 64 |
+| `tky_l1_state` | 15,959 | 1,472 | 0 |
+| `tky_l1_tag` | 20 | 0 | 18 |
+| `tky_l2_if` | 6,359 | 1,721 | 0 |
+| `tky_ld_pipe` | 4,686 | 1,955 | 0 |
+| `tky_mshr` | 29,323 | 1,688 | 0 |
+| `tky_rpl` | 1,418 | 30 | 0 |
+| `tky_sq_copy` | 11,652 | 192 | 0 |
+| `tky_st_pipe` | 3,117 | 518 | 0 |
+| `tky_tlb_miss` | 1,894 | 297 | 0 |
+| `tky_wbb` | 12,014 | 2,256 | 0 |
+
 ## Layout
 
 `make pnr` takes each unit of `syn/units.mk` alone through the stock OpenROAD
@@ -271,6 +331,28 @@ such pair is one row of `syn/port_budgets.csv` with its reason, and the SDC
 refuses a row whose two delays do not add up to 3,000 ps or that names a port
 the unit lacks. `tky_lsu` itself keeps the 40% budgets of the interface guide.
 
+Two kinds of unit input get another minimum delay:
+
+| Input | Minimum delay | Where it is listed |
+|---|---|---|
+| Driven straight from a RAM macro | 368 ps, the insertion delay plus the 218 ps clock-to-output delay that the SDC reads from the macro's Liberty | `syn/macro_ports.csv`, one row per port with its reason |
+| Wired straight to an input of the block | 30 ps, the block's own minimum | found by `syn/scripts/edge_ports.py` at each run |
+
+A unit port wired to a port of the block has the interface guide's budget
+at the block's pin. When the unit port is the only load of a block input, or
+the only load of the block output that it drives, the block's pin is placed
+against the unit and the port gets the interface guide's 40% (1,000 ps). A
+port whose block net also reaches another unit or another instance keeps 60%,
+which holds the 40% outside the block and the 20% wire allowance from the pin.
+The launch of a block input does not follow the unit's clock tree, so it gets
+no insertion credit for hold. Such a port cannot trade budget, because its
+partner is outside the block, and the SDC refuses a `syn/port_budgets.csv`
+row that names one. A trade row may name a bit range (`rd_set[11:0]`) where
+only part of a bus comes from the partner, and the SDC refuses two rows that
+give one port different delays. `make pnr` and `make synth
+DESIGN=<unit>` write the list of these ports to `edge_ports.txt` in the unit's
+build folder before the flow reads the SDC.
+
 `make pnr-report` (`syn/scripts/pnr_table.py`) reads the reports of each laid
 out unit and fails, naming the file, when a report or a figure in it is
 missing. Slacks are taken from the extracted parasitics of the routed block at
@@ -280,34 +362,42 @@ worst path between registers. The commit is the last commit that changed
 
 | Unit | Commit | Cells | Macros | Area (um2) | Utilization | DRC | Unrouted | Setup WC | Hold WC | Setup BC | Hold BC | Register setup WC |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `tky_rpl` | 2d0676f | 1,762 | 0 | 179 | 51% | 0 | 0 | -306 ps | +5 ps | -63 ps | +4 ps | +1,726 ps |
+| `tky_agu` | d845094 | 2,460 | 0 | 227 | 60% | 0 | 0 | -1,201 | +219 | -860 | +179 | none |
+| `tky_rpl` | d845094 | 1,562 | 0 | 166 | 41% | 0 | 0 | +370 | +117 | +694 | +45 | +1,722 |
 
-Commit 2d0676f differs from 53b0882 only in the RAM wrapper, which `tky_rpl`
-does not use. `tky_rpl` routes with every net connected and no violation left,
-and its registers meet at both corners, but its flush and candidate inputs
-reach the event pulses (`rpl_evt`) in the same cycle. That path misses by 306
-ps at WC even with the traded budget of the pulses, and by 1,007 ps without it
-(first attempt, RTL of commit 53b0882).
+Both rows were laid out with `make pnr` from a copy of commit d845094, whose
+SDC gave every unit input a 180 ps minimum delay and had no table of
+macro-driven or block-edge ports. `tky_rpl` routes with every net connected
+and no violation left, and meets setup and hold at both corners. `tky_agu`
+has no registers, so every path crosses both of its boundaries, and with 60%
+on each side the budgets leave -500 ps before any logic. Its add (`base` to
+`canonical_ok`) takes about 650 ps at WC. The AGU is not a boundary of the
+assembled block, which registers around `tky_pipe_arb`, so this row only
+gives the delay of the add.
 
-Three more units were started and are not routed. `tky_pipe_arb` (RTL of
-commit 2d0676f) was placed and globally routed with 9,556 cells in 903 um2 at
-53% utilization, no global routing overflow and hold met. Timed with placement
-parasitics after global routing, its worst setup slack is -1,570 ps at WC and
--1,039 ps at BC, from the issue operands through the AGU add to the L1 read
-set (`s_ldis_base` to `rd_set`), while its register-to-register paths meet
-with +1,360 ps. Its detailed route was stopped at 70% of the first pass for
-time. Both `tky_ld_pipe` runs stopped in clock tree synthesis at the
-hold-buffer limit (1,440 buffers). The tag and data rows from the L1 arrays
-(`tag_rd_tags`, `data_rd_row`, 864 bits) go straight into E2 registers, and
-they missed hold by 180 ps with a 30 ps minimum input delay and still by 24 ps
-with 180 ps. These rows come from RAM macros, which change their outputs no
-sooner than their clock-to-output delay, so the minimum input delay of these
-two ports could be raised to it. That has not been done. `tky_mdp_sq` (RTL of
-commit 2d0676f, 2,726 cells in 377 um2 at 45% utilization) was still in
-detailed routing when the figures were taken. Timed with placement parasitics
-after global routing, its search inputs reach its mask outputs in the same
-cycle (`srch_sq_idx` to `look_mask`) with -820 ps at WC and -684 ps at BC,
-while its registers meet with +2,249 ps and hold is met.
+`tky_ld_pipe` (RTL of commit d845094, SDC of commit e27259f) passed clock tree
+synthesis this time. With the 368 ps minimum delay of `tag_rd_tags` and
+`data_rd_row`, the flow repaired the 260 hold violations with 421 buffers,
+where both earlier runs stopped at the limit of 1,440. After clock tree
+synthesis it has 7,634 instances, and timed with placement parasitics, hold
+is met at both corners (+0.3 ps at WC, +1.5 ps at BC) and the registers meet
+with +1,413 ps at WC. Setup misses at 122 output endpoints, by 1,007 ps at WC
+and 772 ps at BC, because the flush input reaches the writeback outputs in
+the same cycle (`flush_rob` to `wb_exec`, also `walk_req_valid` and
+`dtlb_valid`). That path crosses the block edge and the boundary to the load
+queue, so it needs a register on the flush or on the writeback kill. After
+global routing it had 7,636 cells, no routing violation or antenna fault, hold
+met (+5.7 ps) and the same setup miss (-1,017 ps, 122 endpoints). The run was
+stopped by the 90-minute limit of the layout loop as detailed routing began,
+so it has no row in the table.
+
+Earlier runs, on the RTL of commit 2d0676f: `tky_pipe_arb` was placed and
+globally routed with 9,556 cells in 903 um2 at 53% utilization. Timed with
+placement parasitics its worst setup slack was -1,570 ps at WC, from the issue
+operands through the AGU add to the L1 read set (`s_ldis_base` to `rd_set`),
+while its registers met with +1,360 ps. `tky_mdp_sq` (2,726 cells) had its
+search inputs reach its mask outputs in the same cycle (`srch_sq_idx` to
+`look_mask`) with -820 ps at WC, while its registers met with +2,249 ps.
 
 ## Known issues
 
@@ -455,13 +545,15 @@ Targets and checks not met:
   `tky_dtlb` (cell counts above), `tky_lap` (86,236 cells with area mapping),
   `tky_lq_pred` (77,684), `tky_lq_order` (56,817) and `tky_mdp` (54,510),
   each from `make synth DESIGN=<unit>`. `syn/units.mk` lists them.
-- The whole block was not synthesized on this RTL. A run of `make synth
-  DESIGN=tky_lsu` on commit 53b0882 with the flow configuration of this
-  release was still mapping its kept modules one at a time (at `tky_lap`)
-  after three hours and was stopped.
+- The whole block has not been synthesized unit by unit to a joined netlist
+  yet. On the RTL of commit d845094, ABC had mapped `tky_sq` and `tky_lq`
+  for 95 minutes each on a shared machine without finishing, and both were
+  stopped because the split replaces them. The units that no split changes
+  were mapped instead, so that a later run reuses them.
 - No synthesized netlist of the whole block has been checked by `make gates`
   or `make gates-top`. The netlists of `tky_rpl`, `tky_ld_pipe` and
-  `tky_pipe_arb` pass `make gates`. Run on the RTL in Icarus, whose registers
+  `tky_pipe_arb` pass `make gates`, and so does `tky_l1_ctrl` (28,522
+  cells, 90 s to compile and 20 s to simulate in Icarus, commit d845094). Run on the RTL in Icarus, whose registers
   start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
   unknown snoop response payload while `m_l2_srsp_valid` is high.
 - Of the 58 mutants, 46 are killed by their catching tests, one is proved
