@@ -17,6 +17,8 @@ LONG_RUNS = {
         "early-issue figure over the nine trace programs, an expected failure that takes over three minutes",
     "dv/top/test_top.py::test_top_known_issue[small-alias_traces]":
         "the same figure on the small build",
+    "dv/top/test_top.py::test_top_known_issue[default-amo_retry_flood]":
+        "an expected failure that floods fills and snoops around 64 atomics for over a minute",
 }
 
 

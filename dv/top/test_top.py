@@ -63,13 +63,6 @@ TESTS = {
               "counters_address_prediction"],
 }
 
-# Tests that take more than a minute each run only when long tests are selected (pytest -m long)
-LONG_TESTS = {
-    "default": ["amo_retry_flood"],
-    "small": [],
-}
-
-
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
 # simulator and would take the tests after it down too
 ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a read-modify-write or overlapping-copy "
@@ -153,24 +146,8 @@ def test_top(build, test):
     run_build(build, [test])
 
 
-@pytest.mark.long
-@pytest.mark.parametrize("build", list(BUILDS))
-def test_top_long(build):
-    tests = [test for test in selected_tests(LONG_TESTS[build]) if (build, test) not in KNOWN_ISSUES]
-    if not tests:
-        pytest.skip(f"no selected long test runs on the {build} build")
-    run_build(build, tests)
-
-
-def known_issue_marks(build, test, reason):
-    marks = [pytest.mark.xfail(strict=True, reason=reason)]
-    if test in LONG_TESTS[build]:
-        marks.append(pytest.mark.long)
-    return marks
-
-
 @pytest.mark.parametrize("build,test", [
-    pytest.param(build, test, marks=known_issue_marks(build, test, reason))
+    pytest.param(build, test, marks=pytest.mark.xfail(strict=True, reason=reason), id=f"{build}-{test}")
     for (build, test), reason in KNOWN_ISSUES.items()])
 def test_top_known_issue(build, test):
     if not selected_tests([test]):
