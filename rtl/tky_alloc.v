@@ -30,6 +30,12 @@ module tky_alloc #(
     input wire [LQ_DEPTH-1:0] lq_release,
     input wire [SQ_DEPTH-1:0] sq_release,
 
+    // Thread and ROB index of every queue entry
+    input wire [           LQ_DEPTH-1:0] lq_tid_vec,
+    input wire [LQ_DEPTH*`TKY_ROB_W-1:0] lq_rob_vec,
+    input wire [           SQ_DEPTH-1:0] sq_tid_vec,
+    input wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
+
     // Store commit
     input  wire [                 1:0] s_stcmt_valid,
     input  wire [ 2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
@@ -133,6 +139,8 @@ module tky_alloc #(
       .s_disp_ld_tid  (s_disp_ld_tid),
       .s_disp_ld_rob  (s_disp_ld_rob),
       .disp_ld_lq_idx (s_disp_ld_lq_idx),
+      .ent_tid        (lq_tid_vec),
+      .ent_rob        (lq_rob_vec),
       .lq_release     (lq_release),
       .s_flush_valid  (s_flush_valid),
       .need           (lq_recl_need),
@@ -151,6 +159,8 @@ module tky_alloc #(
       .s_disp_st_rob  (s_disp_st_rob),
       .s_disp_st_op   (s_disp_st_op),
       .disp_st_sq_idx (s_disp_st_sq_idx),
+      .ent_tid        (sq_tid_vec),
+      .ent_rob        (sq_rob_vec),
       .s_stcmt_valid  (s_stcmt_valid),
       .s_stcmt_sq_idx (s_stcmt_sq_idx),
       .sq_release     (sq_release),

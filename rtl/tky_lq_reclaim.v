@@ -15,6 +15,10 @@ module tky_lq_reclaim #(
     input wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
 
+    // Thread and ROB index of every entry, registered in the queue at dispatch
+    input wire [           LQ_DEPTH-1:0] ent_tid,
+    input wire [LQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
+
     // Entry release and flush
     input wire [        LQ_DEPTH-1:0] lq_release,
     input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
@@ -31,33 +35,24 @@ module tky_lq_reclaim #(
 
   reg [                   LQ_DEPTH-1:0] valid_reg;
   reg [                   LQ_DEPTH-1:0] valid_next;
-  reg [                   LQ_DEPTH-1:0] tid_reg;
-  reg [                   LQ_DEPTH-1:0] tid_next;
-  reg [        LQ_DEPTH*`TKY_ROB_W-1:0] rob_reg;
-  reg [        LQ_DEPTH*`TKY_ROB_W-1:0] rob_next;
   reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] young_reg;
   reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] young_next;
 
   reg [                 `TKY_ROB_W-1:0] slot_rob      [0:1];
   reg                                   slot1_younger;
 
-  // Track the thread and ROB index of every live entry
+  // Track which entries are live
   always @* begin : track_entries
     integer i;
     integer k;
 
     valid_next = valid_reg & ~lq_release;
-    tid_next   = tid_reg;
-    rob_next   = rob_reg;
     for (k = 0; k < 2; k = k + 1) begin
       slot_rob[k] = s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         if (s_disp_ld_valid[k] && (disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] ==
-                                   i[`TKY_LQ_IDX_W-1:0])) begin
+                                   i[`TKY_LQ_IDX_W-1:0]))
           valid_next[i] = 1'b1;
-          tid_next[i] = s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W];
-          rob_next[i*`TKY_ROB_W+:`TKY_ROB_W] = slot_rob[k];
-        end
       end
     end
   end
@@ -88,12 +83,6 @@ module tky_lq_reclaim #(
     end
   end
 
-  // Store the thread and ROB index without reset because the valid bit guards them
-  always @(posedge clk) begin : update_entries
-    tid_reg <= tid_next;
-    rob_reg <= rob_next;
-  end
-
   // Search the entries for the youngest ones that cover the need
   tky_alloc_reclaim #(
       .THREADS(THREADS),
@@ -102,8 +91,8 @@ module tky_lq_reclaim #(
       .clk          (clk),
       .rst_n        (rst_n),
       .ent_valid    (valid_reg & ~lq_release),
-      .ent_tid      (tid_reg),
-      .ent_rob      (rob_reg),
+      .ent_tid      (ent_tid),
+      .ent_rob      (ent_rob),
       .young_rob    (young_reg),
       .need         (need),
       .s_flush_valid(s_flush_valid),

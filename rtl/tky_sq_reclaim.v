@@ -16,6 +16,10 @@ module tky_sq_reclaim #(
     input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
+    // Thread and ROB index of every entry, registered in the queue at dispatch
+    input wire [           SQ_DEPTH-1:0] ent_tid,
+    input wire [SQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
+
     // Store commit
     input wire [                1:0] s_stcmt_valid,
     input wire [2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
@@ -39,25 +43,19 @@ module tky_sq_reclaim #(
   reg [                   SQ_DEPTH-1:0] valid_next;
   reg [                   SQ_DEPTH-1:0] cmt_reg;
   reg [                   SQ_DEPTH-1:0] cmt_next;
-  reg [                   SQ_DEPTH-1:0] tid_reg;
-  reg [                   SQ_DEPTH-1:0] tid_next;
   reg [                   SQ_DEPTH-1:0] store_reg;
   reg [                   SQ_DEPTH-1:0] store_next;
-  reg [        SQ_DEPTH*`TKY_ROB_W-1:0] rob_reg;
-  reg [        SQ_DEPTH*`TKY_ROB_W-1:0] rob_next;
   reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] young_reg;
   reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] young_next;
 
-  // Track the thread, ROB index and commit of every live entry
+  // Track the commit and op kind of every live entry
   always @* begin : track_entries
     integer i;
     integer k;
 
     valid_next = valid_reg & ~sq_release;
     cmt_next   = cmt_reg & ~sq_release;
-    tid_next   = tid_reg;
     store_next = store_reg;
-    rob_next   = rob_reg;
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
         if (s_stcmt_valid[k] && (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] ==
@@ -66,10 +64,8 @@ module tky_sq_reclaim #(
       end
       if (s_disp_st_valid && (disp_st_sq_idx == i[`TKY_SQ_IDX_W-1:0])) begin
         valid_next[i] = 1'b1;
-        cmt_next[i] = 1'b0;
-        tid_next[i] = s_disp_st_tid;
+        cmt_next[i]   = 1'b0;
         store_next[i] = (s_disp_st_op == `TKY_SOP_STORE);
-        rob_next[i*`TKY_ROB_W+:`TKY_ROB_W] = s_disp_st_rob;
       end
     end
   end
@@ -87,7 +83,7 @@ module tky_sq_reclaim #(
       for (i = 0; i < SQ_DEPTH; i = i + 1) begin
         if (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) begin
           slot_store[k] = s_stcmt_valid[k] && store_reg[i];
-          slot_tid[k]   = tid_reg[i];
+          slot_tid[k]   = ent_tid[i];
         end
       end
     end
@@ -121,11 +117,9 @@ module tky_sq_reclaim #(
     end
   end
 
-  // Store the thread and ROB index without reset because the valid bit guards them
+  // Store the op kind without reset because the valid bit guards it
   always @(posedge clk) begin : update_entries
-    tid_reg   <= tid_next;
     store_reg <= store_next;
-    rob_reg   <= rob_next;
   end
 
   // Search the uncommitted entries for the youngest ones that cover the need
@@ -136,8 +130,8 @@ module tky_sq_reclaim #(
       .clk          (clk),
       .rst_n        (rst_n),
       .ent_valid    (valid_next & ~cmt_next & valid_reg),
-      .ent_tid      (tid_reg),
-      .ent_rob      (rob_reg),
+      .ent_tid      (ent_tid),
+      .ent_rob      (ent_rob),
       .young_rob    (young_reg),
       .need         (need),
       .s_flush_valid(s_flush_valid),

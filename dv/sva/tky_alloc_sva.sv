@@ -29,7 +29,13 @@ module tky_alloc_sva #(
     input logic [         `TKY_MAX_THREADS*2-1:0] mshr_credit,
     input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_floor,
     input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_lq_cap,
-    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_floor
+    input logic [`TKY_MAX_THREADS*`TKY_CNT_W-1:0] part_sq_floor,
+    input logic [               2*`TKY_ROB_W-1:0] s_disp_ld_rob,
+    input logic [                 `TKY_ROB_W-1:0] s_disp_st_rob,
+    input logic [                   LQ_DEPTH-1:0] lq_tid_vec,
+    input logic [        LQ_DEPTH*`TKY_ROB_W-1:0] lq_rob_vec,
+    input logic [                   SQ_DEPTH-1:0] sq_tid_vec,
+    input logic [        SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec
 );
 
   // A thread below its floor gets a credit within this many cycles
@@ -103,6 +109,47 @@ module tky_alloc_sva #(
       end
     end
   end
+
+  // Shadow of the ROB index written at dispatch
+  logic [`TKY_ROB_W-1:0] lq_rob_seen[(1<<`TKY_LQ_IDX_W)];
+  logic [`TKY_ROB_W-1:0] sq_rob_seen[SQ_DEPTH];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (s_disp_ld_valid[k])
+        lq_rob_seen[s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]] <=
+            s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
+    end
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (sq_alloc[i]) sq_rob_seen[i] <= s_disp_st_rob;
+    end
+  end
+
+  // Compare the queues' entry vectors, which the reclaim search reads, with the dispatches
+  logic lq_entries_match;
+  logic sq_entries_match;
+
+  always_comb begin
+    lq_entries_match = 1'b1;
+    sq_entries_match = 1'b1;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (lq_live[i] && ((lq_tid_vec[i] != lq_owner[i]) ||
+                         (lq_rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] != lq_rob_seen[i])))
+        lq_entries_match = 1'b0;
+    end
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (sq_live[i] && ((sq_tid_vec[i] != sq_owner[i]) ||
+                         (sq_rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] != sq_rob_seen[i])))
+        sq_entries_match = 1'b0;
+    end
+  end
+
+  a_lq_entry_vec :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_entries_match)
+  else $error("alloc: LQ thread or ROB index of a live entry differs from its dispatch");
+  a_sq_entry_vec :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_entries_match)
+  else $error("alloc: SQ thread or ROB index of a live entry differs from its dispatch");
 
   // Core keeps to its credits and slot order
   a_slot_order :
@@ -261,5 +308,11 @@ bind tky_alloc tky_alloc_sva #(
     .mshr_credit     (mshr_credit),
     .part_lq_floor   (part_lq_floor),
     .part_lq_cap     (part_lq_cap),
-    .part_sq_floor   (part_sq_floor)
+    .part_sq_floor   (part_sq_floor),
+    .s_disp_ld_rob   (s_disp_ld_rob),
+    .s_disp_st_rob   (s_disp_st_rob),
+    .lq_tid_vec      (lq_tid_vec),
+    .lq_rob_vec      (lq_rob_vec),
+    .sq_tid_vec      (sq_tid_vec),
+    .sq_rob_vec      (sq_rob_vec)
 );

@@ -76,6 +76,11 @@ class Bench:
         self.starve = {(t, name): 0 for t in range(2) for name in ("lq", "sq")}
         self.stats.update({"reclaims": 0, "reclaimed": 0, "worst_starve": 0})
 
+        # Entry vectors of the queues, written at dispatch; free entries keep junk
+        rng = random.Random(seed + 7919)
+        self.lq_vec = [[rng.randrange(2), rng.randrange(256)] for _ in range(LQ_DEPTH)]
+        self.sq_vec = [[rng.randrange(2), rng.randrange(256)] for _ in range(SQ_DEPTH)]
+
     def set_partition(self, lq_floor, lq_cap, sq_floor, sq_cap, mshr_floor, mshr_cap):
         self.part = {"lq_floor": lq_floor, "lq_cap": lq_cap, "sq_floor": sq_floor,
                      "sq_cap": sq_cap, "mshr_floor": mshr_floor, "mshr_cap": mshr_cap}
@@ -92,6 +97,12 @@ class Bench:
             part[pool + "_floor"] = floors
             part[pool + "_cap"] = caps
         self.part = part
+
+    def drive_entries(self):
+        d = self.dut
+        for prefix, vec in (("lq", self.lq_vec), ("sq", self.sq_vec)):
+            getattr(d, prefix + "_tid_vec").value = pack([tid for tid, _ in vec], 1)
+            getattr(d, prefix + "_rob_vec").value = pack([rob for _, rob in vec], ROB_W)
 
     def drive_partition(self):
         d = self.dut
@@ -171,6 +182,7 @@ class Bench:
         d.rst_n.value = 0 if reset else 1
         await Timer(1, "ns")
         self.drive_partition()
+        self.drive_entries()
         if reset:
             for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_release", "sq_release",
                          "s_stcmt_valid", "s_stcmt_sq_idx", "sq_cmt_count_t0",
@@ -244,8 +256,10 @@ class Bench:
         d.s_flush_valid.value = flush
 
         # Release entries at the end of their life
+        # Release an entry once even when its life ends in the cycle a flush takes it
         lq_release = [i for i, entry in self.lq.live.items()
-                      if entry[1] <= c and not self.frozen(entry[0], entry[2])] + flushed_lq
+                      if entry[1] <= c and not self.frozen(entry[0], entry[2])]
+        lq_release += [i for i in flushed_lq if i not in lq_release]
         sq_release = [i for i, end in self.committed.items() if end <= c] + flushed_sq
         for i in lq_release:
             del self.lq.live[i]
@@ -279,6 +293,7 @@ class Bench:
             seq = self.take_seq(tid)
             robs.append(seq % 256)
             self.lq.live[ld_offer[k]] = (tid, c + rng.randrange(*hold[tid]), seq)
+            self.lq_vec[ld_offer[k]] = [tid, seq % 256]
             self.stats["loads"] += 1
         d.s_disp_ld_rob.value = pack(robs, ROB_W)
 
@@ -302,6 +317,7 @@ class Bench:
             store = (st_offer, tid)
             seq = self.take_seq(tid)
             self.sq.live[st_offer] = (tid, None, seq)
+            self.sq_vec[st_offer] = [tid, seq % 256]
             op = SOP_FENCE if rng.random() < 0.1 else SOP_STORE
             self.sq_op[st_offer] = op
             d.s_disp_st_rob.value = seq % 256
@@ -370,6 +386,7 @@ async def start(dut, seed, name):
     bench = Bench(dut, seed, name)
     dut.rst_n.value = 0
     bench.drive_partition()
+    bench.drive_entries()
     await Timer(1, "ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for _ in range(4):
