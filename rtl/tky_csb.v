@@ -67,15 +67,42 @@ module tky_csb #(
   wire [`TKY_MAX_THREADS*2*`TKY_XLEN-1:0] thread_data;
   wire [`TKY_MAX_THREADS*2*`TKY_CSB_IDX_W-1:0] thread_idx;
 
+  wire [`TKY_MAX_THREADS*2-1:0] thread_e1_valid;
+  wire [`TKY_MAX_THREADS-1:0] thread_done_valid;
+  wire [`TKY_MAX_THREADS-1:0] thread_retry_valid;
+  wire [`TKY_MAX_THREADS-1:0] thread_error_valid;
+
+  // Thread select and result merge
+  tky_csb_merge u_merge (
+      .fwd_e1_valid      (fwd_e1_valid),
+      .fwd_e1_tid        (fwd_e1_tid),
+      .drain_done_valid  (drain_done_valid),
+      .drain_done_tid    (drain_done_tid),
+      .drain_retry_valid (drain_retry_valid),
+      .drain_retry_tid   (drain_retry_tid),
+      .drain_error_valid (drain_error_valid),
+      .drain_error_tid   (drain_error_tid),
+      .thread_e1_valid   (thread_e1_valid),
+      .thread_done_valid (thread_done_valid),
+      .thread_retry_valid(thread_retry_valid),
+      .thread_error_valid(thread_error_valid),
+      .thread_cand       (thread_cand),
+      .thread_hit        (thread_hit),
+      .thread_partial    (thread_partial),
+      .thread_alias      (thread_alias),
+      .thread_data       (thread_data),
+      .thread_idx        (thread_idx),
+      .fwd_cand          (fwd_cand),
+      .fwd_hit           (fwd_hit),
+      .fwd_partial       (fwd_partial),
+      .fwd_alias         (fwd_alias),
+      .fwd_data          (fwd_data),
+      .fwd_csb_idx       (fwd_csb_idx)
+  );
+
   genvar t;
   generate
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin : g_thread
-      wire [1:0] e1_valid;
-
-      // Search only the load's own thread
-      assign e1_valid[0] = fwd_e1_valid[0] && (fwd_e1_tid[0+:`TKY_TID_W] == t);
-      assign e1_valid[1] = fwd_e1_valid[1] && (fwd_e1_tid[`TKY_TID_W+:`TKY_TID_W] == t);
-
       tky_csb_thread #(
           .ENABLE(t < THREADS)
       ) u_thread (
@@ -87,7 +114,7 @@ module tky_csb #(
           .copy_mask       (sq2csb_mask[t*2*`TKY_WORD_BYTES+:2*`TKY_WORD_BYTES]),
           .copy_data       (sq2csb_data[t*2*`TKY_XLEN+:2*`TKY_XLEN]),
           .copy_ready      (csb2sq_ready[t]),
-          .fwd_e1_valid    (e1_valid),
+          .fwd_e1_valid    (thread_e1_valid[t*2+:2]),
           .fwd_e1_va       (fwd_e1_va),
           .fwd_e1_mask     (fwd_e1_mask),
           .fwd_e2_pa       (fwd_e2_pa),
@@ -104,13 +131,13 @@ module tky_csb #(
           .drain_mask      (drain_mask[t*`TKY_LINE_BYTES+:`TKY_LINE_BYTES]),
           .drain_data      (drain_data[t*`TKY_LINE_BITS+:`TKY_LINE_BITS]),
           .drain_take      (drain_take[t]),
-          .done_valid      (drain_done_valid && (drain_done_tid == t)),
+          .done_valid      (thread_done_valid[t]),
           .done_csb_idx    (drain_done_csb_idx),
-          .retry_valid     (drain_retry_valid && (drain_retry_tid == t)),
+          .retry_valid     (thread_retry_valid[t]),
           .retry_csb_idx   (drain_retry_csb_idx),
           .retry_mshr_valid(drain_retry_mshr_valid),
           .retry_mshr_idx  (drain_retry_mshr_idx),
-          .error_valid     (drain_error_valid && (drain_error_tid == t)),
+          .error_valid     (thread_error_valid[t]),
           .error_csb_idx   (drain_error_csb_idx),
           .mshr_fill_valid (mshr_fill_valid),
           .mshr_fill_idx   (mshr_fill_idx),
@@ -121,14 +148,5 @@ module tky_csb #(
       );
     end
   endgenerate
-
-  // Merge the threads' results; only the load's own thread can report
-  assign fwd_cand = thread_cand[1:0] | thread_cand[3:2];
-  assign fwd_hit = thread_hit[1:0] | thread_hit[3:2];
-  assign fwd_partial = thread_partial[1:0] | thread_partial[3:2];
-  assign fwd_alias = thread_alias[1:0] | thread_alias[3:2];
-  assign fwd_data = thread_data[0+:2*`TKY_XLEN] | thread_data[2*`TKY_XLEN+:2*`TKY_XLEN];
-  assign fwd_csb_idx = thread_idx[0+:2*`TKY_CSB_IDX_W] |
-      thread_idx[2*`TKY_CSB_IDX_W+:2*`TKY_CSB_IDX_W];
 
 endmodule

@@ -28,6 +28,8 @@ rtl/tky_lq.v
 rtl/tky_lap_table.v
 rtl/tky_lap.v
 rtl/tky_lq_pred.v
+rtl/tky_dtlb_table.v
+rtl/tky_dtlb_port.v
 rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v
 rtl/tky_ctx.v
@@ -40,6 +42,7 @@ rtl/tky_sq_fwd.v
 rtl/tky_sq_copy.v
 rtl/tky_amo_sq.v
 rtl/tky_sq.v
+rtl/tky_csb_merge.v
 rtl/tky_csb_thread.v
 rtl/tky_csb.v
 rtl/tky_lsu.v

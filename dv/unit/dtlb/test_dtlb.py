@@ -6,7 +6,8 @@ import tky_runner
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-SOURCES = [REPO / "rtl/tky_dtlb.v", REPO / "dv/sva/tky_dtlb_sva.sv"]
+SOURCES = [REPO / "rtl/tky_dtlb_table.v", REPO / "rtl/tky_dtlb_port.v", REPO / "rtl/tky_dtlb.v",
+           REPO / "dv/sva/tky_dtlb_sva.sv"]
 
 
 def test_dtlb():

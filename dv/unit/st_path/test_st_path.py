@@ -12,6 +12,7 @@ SOURCES = [
     REPO / "rtl/tky_sq.v",
     REPO / "rtl/tky_sq_fwd.v",
     REPO / "rtl/tky_sq_copy.v",
+    REPO / "rtl/tky_csb_merge.v",
     REPO / "rtl/tky_csb.v",
     REPO / "rtl/tky_csb_thread.v",
     REPO / "dv/unit/sqcsb/tky_sqcsb_harness.v",
