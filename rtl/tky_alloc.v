@@ -161,6 +161,7 @@ module tky_alloc #(
       .disp_st_sq_idx (s_disp_st_sq_idx),
       .ent_tid        (sq_tid_vec),
       .ent_rob        (sq_rob_vec),
+      .ent_owner      (sq_owner),
       .s_stcmt_valid  (s_stcmt_valid),
       .s_stcmt_sq_idx (s_stcmt_sq_idx),
       .sq_release     (sq_release),

@@ -20,6 +20,9 @@ module tky_sq_reclaim #(
     input wire [           SQ_DEPTH-1:0] ent_tid,
     input wire [SQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
 
+    // Owner of every entry in the allocator's pool
+    input wire [SQ_DEPTH-1:0] ent_owner,
+
     // Store commit
     input wire [                1:0] s_stcmt_valid,
     input wire [2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
@@ -70,7 +73,9 @@ module tky_sq_reclaim #(
     end
   end
 
-  // Count the plain stores among this cycle's commits, leaving out fences and atomics
+  // Count the plain stores among this cycle's commits, leaving out fences and atomics. Take the
+  // thread from the pool's owner, because the queue's vector would put a second unit boundary on
+  // the path to the event counters.
   always @* begin : count_store_commits
     integer k;
     integer i;
@@ -83,7 +88,7 @@ module tky_sq_reclaim #(
       for (i = 0; i < SQ_DEPTH; i = i + 1) begin
         if (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) begin
           slot_store[k] = s_stcmt_valid[k] && store_reg[i];
-          slot_tid[k]   = ent_tid[i];
+          slot_tid[k]   = ent_owner[i];
         end
       end
     end

@@ -22,7 +22,11 @@ PNR_UNITS := \
 	tky_mdp \
 	tky_lq_pred \
 	tky_lq_viol \
-	tky_l1_data
+	tky_l1_data \
+	tky_csb_merge \
+	tky_dtlb_port \
+	tky_dtlb_table \
+	tky_csb_thread
 
 # Units not laid out alone, each with its reason:
 #   tky_lsu       the whole block, about 600,000 cells
@@ -32,6 +36,6 @@ PNR_UNITS := \
 #   tky_lq        past 40,000 cells, to be split
 #   tky_lq_exec   past 40,000 cells, to be split
 #   tky_lq_order  past 40,000 cells, to be split
-#   tky_csb       past 40,000 cells, to be split
-#   tky_dtlb      past 40,000 cells, to be split
+#   tky_csb       holds tky_csb_merge and two tky_csb_thread, laid out one by one
+#   tky_dtlb      holds tky_dtlb_table and three tky_dtlb_port, laid out one by one
 #   tky_lap       past 40,000 cells, to be split
