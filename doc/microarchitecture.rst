@@ -49,11 +49,19 @@ Module              Contents
                     RAMs, write buffer and bypass
 ``tky_lq_pred``     Launches on predicted addresses and their verification
 ``tky_dtlb``        48-entry fully associative DTLB, three lookup ports
+``tky_dtlb_table``  DTLB entries, install victim, overlap and SFENCE.VMA
+                    invalidation
+``tky_dtlb_port``   Tag compare, entry select and permission check of one
+                    DTLB lookup port (three instances)
 ``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
 ``tky_st_pipe``     Store pipe S0 to S3
 ``tky_sq``          Store queue: forwarding search, completion, commit,
                     copy into the CSB
 ``tky_csb``         Committed store buffer: coalescing, in-order drain
+``tky_csb_thread``  Entries, coalescing and drain of one thread (two
+                    instances)
+``tky_csb_merge``   Thread select of the CSB strobes, merge of the forward
+                    results
 ``tky_l1_cache``    The L1 arrays with the memory-side units below
 ``tky_l1_tag``      Three tag copies
 ``tky_l1_data``     Eight data banks
@@ -93,9 +101,19 @@ sum to more than the free MSHRs, so both MSHR counts are raised in full.
 
 Each pool also registers, per thread, the shortfall it would have to give
 back: the other thread's deficit below its floor minus the free entries,
-when that is positive. ``tky_lq_reclaim`` and ``tky_sq_reclaim`` keep their
-own copy of each entry's thread and ROB index, written at dispatch, and of
-each SQ entry's commit, and the youngest ROB index dispatched per thread.
+when that is positive. ``tky_lq_reclaim`` and ``tky_sq_reclaim`` read each
+entry's thread and ROB index from the queues (``lq_tid_vec``,
+``lq_rob_vec``, ``sq_tid_vec`` and ``sq_rob_vec``), which register them at
+dispatch. They keep only a valid bit per entry, each SQ entry's commit and
+op kind, and the youngest ROB index dispatched per thread. Because the
+search reads only entries that were valid before the current cycle, the
+queue vectors are always written by the time the search reads them.
+``tky_alloc_sva`` checks in every simulation that contains the allocator
+that the queue vectors of every live entry match its dispatch. The count of
+plain stores committed per thread (``store_cmt_count``) takes the thread
+from the SQ pool's owner instead, so that the path from the committed
+entry to the event counters crosses one unit boundary only.
+
 For the thread with a shortfall, ``tky_alloc_reclaim`` counts its entries
 within a distance of that youngest index and finds the smallest distance
 that covers the shortfall by a binary search over the seven distance bits,
@@ -108,6 +126,20 @@ entry's ROB index, and otherwise the search runs again. ``tky_alloc`` offers
 the older of the LQ and SQ requests of a thread to the replay port. A flush
 of the thread holds off the next search for six cycles, until the pool
 counts have caught up, so one shortfall is not reclaimed twice.
+
+Dropping the copies removes 1,008 flops from ``tky_alloc``, which is laid out
+with both reclaim units inside it. ``make synth DESIGN=<unit>`` gives the
+figures below, before the change on commit d845094 and after it on commit
+a33ee96 (``tky_lq_reclaim`` on commit e6d978f, whose file a33ee96 keeps).
+
+====================================  ======  =====  =========================
+Unit                                  Cells   Flops  Register to register (ps)
+====================================  ======  =====  =========================
+``tky_alloc`` with the copies         19,432  1,917  +1,189
+``tky_alloc``                         14,848  909    +1,263
+``tky_lq_reclaim``                    4,953   189    +1,227
+``tky_sq_reclaim``                    4,776   253    +1,418
+====================================  ======  =====  =========================
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
@@ -276,6 +308,31 @@ and the PPN already holds the VA bits of a superpage. A store to an entry
 with D clear is a miss with write intent. An install replaces any entry of
 the same thread whose page overlaps, so a lookup never hits two entries.
 Replacement takes the first invalid entry, else a round-robin pointer.
+
+``tky_dtlb`` holds only instances and wires. ``tky_dtlb_table`` keeps the
+entries and computes the install victim and the entries that an install
+overlaps or an SFENCE.VMA names. It drives every entry field straight from
+its register, and each of the three ``tky_dtlb_port`` instances compares
+the tags, selects the matching entry and checks its permissions for one
+lookup port. Because the entry vectors leave the table from flops, they
+trade budget with the lookup ports (2,200 ps output delay on the table,
+800 ps input delay on the port). A lookup port contains no register, so its
+only paths run from the pipe's address and the entry vectors to the pipe,
+as they did before the split. With ``make synth DESIGN=<unit>`` on commit
+da5e023 the units measure as follows. The last column is the worst setup
+path with the port budgets applied.
+
+==================  ======  =====  =========================  ===============
+Unit                Cells   Flops  Register to register (ps)  Worst path (ps)
+==================  ======  =====  =========================  ===============
+``tky_dtlb_table``  23,423  4,758  +1,502                     +64
+``tky_dtlb_port``   5,640   0      no register                -1,240
+==================  ======  =====  =========================  ===============
+
+The worst path of a lookup port runs from ``lookup_tid`` to ``lookup_hit``,
+from one pipe register to another through the tag compare, which takes
+about 690 ps against the default budget of 60% of the cycle on each side
+of the unit.
 
 ``tky_tlb_miss`` registers the misses of the three ports and answers in the
 next cycle with a walk slot or "full". A miss to a page that a walk of the
@@ -747,6 +804,27 @@ dropped entry stays searchable for one more cycle and is then freed, which
 the load queue sees on ``csb_free_valid``. With the control pipe writing
 three cycles after a take, a single thread drains one store per cycle to
 distinct lines.
+
+``tky_csb`` holds only instances and wires. Each thread's entries, merge,
+forward search and drain sit in one ``tky_csb_thread`` instance, and
+``tky_csb_merge`` steers the forward search and the drain results to the
+thread named by their thread index and ORs the two threads' forward
+results, because only the load's own thread can report. The forward result
+therefore leaves the thread's E2 select through ``tky_csb_merge`` before it
+reaches the load pipe, which crosses two unit boundaries. The units measure
+as follows with ``make synth DESIGN=<unit>`` (``tky_csb_thread`` on commit
+d845094, ``tky_csb_merge`` on commit da5e023). Both worst paths run from a
+port to a port (``fwd_e2_pa`` to ``fwd_hit`` in a thread, a thread's
+``fwd_alias`` to the merged one in ``tky_csb_merge``). ``tky_csb_thread``
+stays within the 40,000-cell limit of a unit, 4% above the 35,000 that a
+unit aims at.
+
+==================  ======  =====  =========================  ===============
+Unit                Cells   Flops  Register to register (ps)  Worst path (ps)
+==================  ======  =====  =========================  ===============
+``tky_csb_thread``  36,441  3,873  +1,557                     -822
+``tky_csb_merge``   157     0      no register                -579
+==================  ======  =====  =========================  ===============
 
 Dependence prediction and context slots
 ---------------------------------------
