@@ -48,7 +48,7 @@ module tky_csb_merge (
     end
   end
 
-  // Merge the threads' results; only the load's own thread can report
+  // Merge the threads' results, of which only the load's own thread can report
   assign fwd_cand = thread_cand[1:0] | thread_cand[3:2];
   assign fwd_hit = thread_hit[1:0] | thread_hit[3:2];
   assign fwd_partial = thread_partial[1:0] | thread_partial[3:2];
