@@ -36,6 +36,10 @@ rtl/tky_mdp_sq.v
 rtl/tky_mdp.v
 rtl/tky_csr.v
 rtl/tky_st_pipe.v
+rtl/tky_sq_state.v
+rtl/tky_sq_age.v
+rtl/tky_sq_addr.v
+rtl/tky_sq_data.v
 rtl/tky_sq_fwd.v
 rtl/tky_sq_copy.v
 rtl/tky_amo_sq.v

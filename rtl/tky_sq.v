@@ -20,21 +20,21 @@ module tky_sq #(
 
     // Store-pipe lookup (S0)
     input  wire [`TKY_SQ_IDX_W-1:0] look_sq_idx,
-    output reg  [   `TKY_TID_W-1:0] look_tid,
-    output reg  [   `TKY_ROB_W-1:0] look_rob,
-    output reg  [  `TKY_SIZE_W-1:0] look_size,
-    output reg  [   `TKY_SOP_W-1:0] look_op,
+    output wire [   `TKY_TID_W-1:0] look_tid,
+    output wire [   `TKY_ROB_W-1:0] look_rob,
+    output wire [  `TKY_SIZE_W-1:0] look_size,
+    output wire [   `TKY_SOP_W-1:0] look_op,
 
     // Address replay after a walk (S0)
     output wire                     rpl_valid,
-    output reg  [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
-    output reg  [   `TKY_TID_W-1:0] rpl_tid,
-    output reg  [   `TKY_ROB_W-1:0] rpl_rob,
-    output reg  [  `TKY_SIZE_W-1:0] rpl_size,
-    output reg  [   `TKY_SOP_W-1:0] rpl_op,
-    output reg  [    `TKY_VA_W-1:0] rpl_va,
-    output reg  [ `TKY_FAULT_W-1:0] rpl_prefault,
-    output reg                      rpl_prefault_high,
+    output wire [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
+    output wire [   `TKY_TID_W-1:0] rpl_tid,
+    output wire [   `TKY_ROB_W-1:0] rpl_rob,
+    output wire [  `TKY_SIZE_W-1:0] rpl_size,
+    output wire [   `TKY_SOP_W-1:0] rpl_op,
+    output wire [    `TKY_VA_W-1:0] rpl_va,
+    output wire [ `TKY_FAULT_W-1:0] rpl_prefault,
+    output wire                     rpl_prefault_high,
     input  wire                     rpl_take,
 
     // Address write (S2)
@@ -77,21 +77,21 @@ module tky_sq #(
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
     // Completion
-    output reg                     m_stc_valid,
-    output reg [   `TKY_TID_W-1:0] m_stc_tid,
-    output reg [   `TKY_ROB_W-1:0] m_stc_rob,
-    output reg [`TKY_SQ_IDX_W-1:0] m_stc_sq_idx,
-    output reg [ `TKY_FAULT_W-1:0] m_stc_fault,
-    output reg [    `TKY_XLEN-1:0] m_stc_data,
+    output wire                     m_stc_valid,
+    output wire [   `TKY_TID_W-1:0] m_stc_tid,
+    output wire [   `TKY_ROB_W-1:0] m_stc_rob,
+    output wire [`TKY_SQ_IDX_W-1:0] m_stc_sq_idx,
+    output wire [ `TKY_FAULT_W-1:0] m_stc_fault,
+    output wire [    `TKY_XLEN-1:0] m_stc_data,
 
     // Committed atomics to the cache, and their results
     output wire [           `TKY_MAX_THREADS-1:0] m_amo_valid,
     input  wire [           `TKY_MAX_THREADS-1:0] m_amo_ready,
-    output reg  [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] m_amo_op,
-    output reg  [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] m_amo_func,
-    output reg  [           `TKY_MAX_THREADS-1:0] m_amo_dword,
-    output reg  [ `TKY_MAX_THREADS*`TKY_PA_W-1:0] m_amo_pa,
-    output reg  [ `TKY_MAX_THREADS*`TKY_XLEN-1:0] m_amo_data,
+    output wire [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] m_amo_op,
+    output wire [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] m_amo_func,
+    output wire [           `TKY_MAX_THREADS-1:0] m_amo_dword,
+    output wire [ `TKY_MAX_THREADS*`TKY_PA_W-1:0] m_amo_pa,
+    output wire [ `TKY_MAX_THREADS*`TKY_XLEN-1:0] m_amo_data,
     input  wire                                   s_amo_valid,
     input  wire [                 `TKY_TID_W-1:0] s_amo_tid,
     input  wire                                   s_amo_error,
@@ -111,8 +111,8 @@ module tky_sq #(
     output wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
     output wire                           sq_data_valid,
     output wire [      `TKY_SQ_IDX_W-1:0] sq_data_idx,
-    output reg  [                    3:0] sq_cmt_count_t0,
-    output reg  [                    3:0] sq_cmt_count_t1,
+    output wire [                    3:0] sq_cmt_count_t0,
+    output wire [                    3:0] sq_cmt_count_t1,
 
     // Forward search, one per load pipe
     input  wire [                      1:0] fwd_e1_valid,
@@ -142,179 +142,210 @@ module tky_sq #(
 
   localparam N = SQ_DEPTH;
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
-  localparam ADDR_ST_W = 3;
-  localparam [ADDR_ST_W-1:0] ADDR_NONE = 3'd0;
-  localparam [ADDR_ST_W-1:0] ADDR_MISS = 3'd1;
-  localparam [ADDR_ST_W-1:0] ADDR_WALK = 3'd2;
-  localparam [ADDR_ST_W-1:0] ADDR_FULL = 3'd3;
-  localparam [ADDR_ST_W-1:0] ADDR_REPLAY = 3'd4;
-  localparam [ADDR_ST_W-1:0] ADDR_DONE = 3'd5;
-  localparam [ADDR_ST_W-1:0] ADDR_FAULT = 3'd6;
-  localparam [`TKY_ROB_W-1:0] ROB_HALF = 8'h80;
-  localparam HOLD_W = 2;
-  localparam [HOLD_W-1:0] HOLD_CYCLES = 2'd2;
 
-  // Control state
-  reg  [                 N-1:0] valid_reg;
-  reg  [                 N-1:0] valid_next;
-  reg  [                 N-1:0] tid_reg;
-  reg  [                 N-1:0] tid_next;
-  reg  [                 N-1:0] fence_reg;
-  reg  [                 N-1:0] fence_next;
-  reg  [                 N-1:0] atomic_reg;
-  reg  [                 N-1:0] atomic_next;
-  reg  [       N*ADDR_ST_W-1:0] addr_state_reg;
-  reg  [       N*ADDR_ST_W-1:0] addr_state_next;
-  reg  [                 N-1:0] walk_id_reg;
-  reg  [                 N-1:0] walk_id_next;
-  reg  [    N*`TKY_FAULT_W-1:0] prefault_reg;
-  reg  [    N*`TKY_FAULT_W-1:0] prefault_next;
-  reg  [                 N-1:0] miss_high_reg;
-  reg  [                 N-1:0] miss_high_next;
-  reg  [    N*`TKY_FAULT_W-1:0] fault_reg;
-  reg  [    N*`TKY_FAULT_W-1:0] fault_next;
-  reg  [                 N-1:0] data_valid_reg;
-  reg  [                 N-1:0] data_valid_next;
-  reg  [                 N-1:0] cmt_reg;
-  reg  [                 N-1:0] cmt_next;
-  reg  [                 N-1:0] done_reg;
-  reg  [                 N-1:0] done_next;
-  reg  [                 N-1:0] staged_reg;
-  reg  [                 N-1:0] staged_next;
-  reg  [                 N-1:0] copied_reg;
-  reg  [                 N-1:0] copied_next;
-  reg  [          N*HOLD_W-1:0] hold_reg;
-  reg  [          N*HOLD_W-1:0] hold_next;
-  reg  [               N*N-1:0] age_reg;
-  reg  [               N*N-1:0] age_next;
+  // Entry state
+  wire [                 N-1:0] ent_fence;
+  wire [                 N-1:0] ent_atomic;
+  wire [                 N-1:0] ent_done;
+  wire [                 N-1:0] ent_staged;
+  wire [                 N-1:0] ent_issued;
+  wire [                 N-1:0] ent_answered;
+  wire [                 N-1:0] ent_data_valid;
+  wire [                 N-1:0] ent_addr_done;
+  wire [                 N-1:0] ent_search;
+  wire [                 N-1:0] ent_store;
+  wire [      N*`TKY_SOP_W-1:0] ent_op;
+  wire [      N*`TKY_AMO_W-1:0] ent_func;
+  wire [     N*`TKY_SIZE_W-1:0] ent_size;
+  wire [               N*N-1:0] ent_age;
 
-  // Entry payload
-  reg  [      N*`TKY_ROB_W-1:0] rob_reg;
-  reg  [      N*`TKY_ROB_W-1:0] rob_next;
-  reg  [     N*`TKY_SIZE_W-1:0] size_reg;
-  reg  [     N*`TKY_SIZE_W-1:0] size_next;
-  reg  [      N*`TKY_SOP_W-1:0] op_reg;
-  reg  [      N*`TKY_SOP_W-1:0] op_next;
-  reg  [      N*`TKY_AMO_W-1:0] func_reg;
-  reg  [      N*`TKY_AMO_W-1:0] func_next;
-  reg  [                 N-1:0] issued_reg;
-  reg  [                 N-1:0] issued_next;
-  reg  [                 N-1:0] answered_reg;
-  reg  [                 N-1:0] answered_next;
-  reg  [       N*`TKY_VA_W-1:0] va_reg;
-  reg  [       N*`TKY_VA_W-1:0] va_next;
-  reg  [      N*`TKY_PPN_W-1:0] ppn0_reg;
-  reg  [      N*`TKY_PPN_W-1:0] ppn0_next;
-  reg  [      N*`TKY_PPN_W-1:0] ppn1_reg;
-  reg  [      N*`TKY_PPN_W-1:0] ppn1_next;
-  reg  [      N*WORD_OFF_W-1:0] word1_reg;
-  reg  [      N*WORD_OFF_W-1:0] word1_next;
-  reg  [ N*`TKY_WORD_BYTES-1:0] mask0_reg;
-  reg  [ N*`TKY_WORD_BYTES-1:0] mask0_next;
-  reg  [ N*`TKY_WORD_BYTES-1:0] mask1_reg;
-  reg  [ N*`TKY_WORD_BYTES-1:0] mask1_next;
-  reg  [                 N-1:0] two_reg;
-  reg  [                 N-1:0] two_next;
-  reg  [       N*`TKY_XLEN-1:0] data_reg;
-  reg  [       N*`TKY_XLEN-1:0] data_next;
+  // Entry address and data
+  wire [       N*`TKY_VA_W-1:0] ent_va;
+  wire [      N*`TKY_PPN_W-1:0] ent_ppn0;
+  wire [      N*`TKY_PPN_W-1:0] ent_ppn1;
+  wire [      N*WORD_OFF_W-1:0] ent_word1;
+  wire [ N*`TKY_WORD_BYTES-1:0] ent_mask0;
+  wire [ N*`TKY_WORD_BYTES-1:0] ent_mask1;
+  wire [                 N-1:0] ent_two;
+  wire [       N*`TKY_XLEN-1:0] ent_data;
+  wire [               N*3-1:0] ent_offset;
+  wire [      N*WORD_OFF_W-1:0] ent_word0;
 
-  // Per-cycle events
-  reg  [                 N-1:0] disp_hot;
-  reg  [                 N-1:0] aw_hot;
-  reg  [                 N-1:0] ww_hot;
-  reg  [                 N-1:0] std_hot;
-  reg  [                 N-1:0] cmt_hot;
-  reg  [                 N-1:0] rpl_hot;
-  reg  [                 N-1:0] flush_hit;
-  reg  [                 N-1:0] post_copy_release;
-  reg  [                 N-1:0] fence_ready;
-  reg  [                 N-1:0] complete_ready;
-  reg  [                 N-1:0] complete_hot;
-  reg  [                 N-1:0] replay_ready;
-  reg  [                 N-1:0] fence_release;
-  reg  [                 N-1:0] fault_release;
+  // Events between the parts
   wire [                 N-1:0] atomic_ready;
-  wire [                 N-1:0] addr_done_vec;
-  reg  [                 N-1:0] atomic_take_hot;
-  reg  [                 N-1:0] atomic_answer_hot;
-  reg  [                 N-1:0] same_tid;
-  reg  [        `TKY_ROB_W-1:0] entry_flush_rob;
-  reg  [     `TKY_SQ_IDX_W-1:0] complete_idx;
-  reg                           complete_any;
-  reg  [     `TKY_SQ_IDX_W-1:0] replay_idx;
-  reg  [      `TKY_FAULT_W-1:0] walk_fault_cause;
-  reg  [                   3:0] count_next        [0:`TKY_MAX_THREADS-1];
-
   wire [`TKY_MAX_THREADS*N-1:0] stage_load_hot;
   wire [`TKY_MAX_THREADS*N-1:0] copy_done_hot;
-  wire [                 N-1:0] search_vec;
-  wire [               N*3-1:0] offset_vec;
-  wire [      N*WORD_OFF_W-1:0] word0_vec;
 
+  // Entry state, completion, commit and release
+  tky_sq_state #(
+      .THREADS (THREADS),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_state (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_disp_st_valid  (s_disp_st_valid),
+      .s_disp_st_tid    (s_disp_st_tid),
+      .s_disp_st_rob    (s_disp_st_rob),
+      .s_disp_st_size   (s_disp_st_size),
+      .s_disp_st_op     (s_disp_st_op),
+      .s_disp_st_amo    (s_disp_st_amo),
+      .disp_sq_idx      (disp_sq_idx),
+      .look_sq_idx      (look_sq_idx),
+      .look_tid         (look_tid),
+      .look_rob         (look_rob),
+      .look_size        (look_size),
+      .look_op          (look_op),
+      .rpl_valid        (rpl_valid),
+      .rpl_sq_idx       (rpl_sq_idx),
+      .rpl_tid          (rpl_tid),
+      .rpl_rob          (rpl_rob),
+      .rpl_size         (rpl_size),
+      .rpl_op           (rpl_op),
+      .rpl_va           (rpl_va),
+      .rpl_prefault     (rpl_prefault),
+      .rpl_prefault_high(rpl_prefault_high),
+      .rpl_take         (rpl_take),
+      .aw_valid         (aw_valid),
+      .aw_sq_idx        (aw_sq_idx),
+      .aw_fault         (aw_fault),
+      .aw_miss          (aw_miss),
+      .aw_miss_high     (aw_miss_high),
+      .ww_valid         (ww_valid),
+      .ww_sq_idx        (ww_sq_idx),
+      .ww_full          (ww_full),
+      .ww_done          (ww_done),
+      .ww_walk_id       (ww_walk_id),
+      .ww_fault         (ww_fault),
+      .walk_done_valid  (walk_done_valid),
+      .walk_done_id     (walk_done_id),
+      .walk_done_fault  (walk_done_fault),
+      .walk_free        (walk_free),
+      .s_std_valid      (s_std_valid),
+      .s_std_ready      (s_std_ready),
+      .s_std_sq_idx     (s_std_sq_idx),
+      .s_stcmt_valid    (s_stcmt_valid),
+      .s_stcmt_sq_idx   (s_stcmt_sq_idx),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_rob      (s_flush_rob),
+      .m_stc_valid      (m_stc_valid),
+      .m_stc_tid        (m_stc_tid),
+      .m_stc_rob        (m_stc_rob),
+      .m_stc_sq_idx     (m_stc_sq_idx),
+      .m_stc_fault      (m_stc_fault),
+      .m_stc_data       (m_stc_data),
+      .atomic_ready     (atomic_ready),
+      .m_amo_ready      (m_amo_ready),
+      .s_amo_valid      (s_amo_valid),
+      .s_amo_tid        (s_amo_tid),
+      .s_amo_error      (s_amo_error),
+      .csb_empty        (csb_empty),
+      .stage_load_hot   (stage_load_hot),
+      .copy_done_hot    (copy_done_hot),
+      .ent_age          (ent_age),
+      .ent_va           (ent_va),
+      .ent_data         (ent_data),
+      .sq_valid_vec     (sq_valid_vec),
+      .sq_tid_vec       (sq_tid_vec),
+      .sq_blocking_vec  (sq_blocking_vec),
+      .sq_release       (sq_release),
+      .sq_cmt_vec       (sq_cmt_vec),
+      .sq_order_vec     (sq_order_vec),
+      .sq_rob_vec       (sq_rob_vec),
+      .sq_data_valid    (sq_data_valid),
+      .sq_data_idx      (sq_data_idx),
+      .sq_cmt_count_t0  (sq_cmt_count_t0),
+      .sq_cmt_count_t1  (sq_cmt_count_t1),
+      .ent_fence        (ent_fence),
+      .ent_atomic       (ent_atomic),
+      .ent_done         (ent_done),
+      .ent_staged       (ent_staged),
+      .ent_issued       (ent_issued),
+      .ent_answered     (ent_answered),
+      .ent_data_valid   (ent_data_valid),
+      .ent_addr_done    (ent_addr_done),
+      .ent_search       (ent_search),
+      .ent_store        (ent_store),
+      .ent_op           (ent_op),
+      .ent_func         (ent_func),
+      .ent_size         (ent_size)
+  );
 
-  // Decode one-hot events
-  always @(*) begin : event_decode
-    integer i;
-    disp_hot = {N{1'b0}};
-    aw_hot   = {N{1'b0}};
-    ww_hot   = {N{1'b0}};
-    std_hot  = {N{1'b0}};
-    cmt_hot  = {N{1'b0}};
-    rpl_hot  = {N{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      disp_hot[i] = s_disp_st_valid && (disp_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
-      aw_hot[i] = aw_valid && (aw_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      ww_hot[i] = ww_valid && (ww_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      std_hot[i] = s_std_valid && (s_std_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      cmt_hot[i] = (s_stcmt_valid[0] &&
-                    (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0])) ||
-          (s_stcmt_valid[1] &&
-           (s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]));
-      rpl_hot[i] = rpl_take && (rpl_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
-    end
-  end
+  // Age matrix
+  tky_sq_age #(
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_age (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_disp_st_valid(s_disp_st_valid),
+      .disp_sq_idx    (disp_sq_idx),
+      .ent_valid      (sq_valid_vec),
+      .ent_age        (ent_age)
+  );
 
-  // Find flushed entries
-  always @(*) begin : flush_find
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      entry_flush_rob = s_flush_rob[tid_reg[i]*`TKY_ROB_W+:`TKY_ROB_W];
-      flush_hit[i] = valid_reg[i] && !cmt_reg[i] && s_flush_valid[tid_reg[i]] &&
-          !(|((rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W] - entry_flush_rob) & ROB_HALF));
-    end
-  end
+  // Address fields
+  tky_sq_addr #(
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_addr (
+      .clk            (clk),
+      .s_disp_st_valid(s_disp_st_valid),
+      .disp_sq_idx    (disp_sq_idx),
+      .ent_valid      (sq_valid_vec),
+      .aw_valid       (aw_valid),
+      .aw_sq_idx      (aw_sq_idx),
+      .aw_va          (aw_va),
+      .aw_ppn0        (aw_ppn0),
+      .aw_ppn1        (aw_ppn1),
+      .aw_mask0       (aw_mask0),
+      .aw_mask1       (aw_mask1),
+      .aw_two_words   (aw_two_words),
+      .ent_va         (ent_va),
+      .ent_ppn0       (ent_ppn0),
+      .ent_ppn1       (ent_ppn1),
+      .ent_word1      (ent_word1),
+      .ent_mask0      (ent_mask0),
+      .ent_mask1      (ent_mask1),
+      .ent_two        (ent_two)
+  );
 
-  // Find fences ready to complete
-  always @(*) begin : fence_ready_find
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      same_tid = ~(tid_reg ^{N{tid_reg[i]}});
-      fence_ready[i] = valid_reg[i] && fence_reg[i] && cmt_reg[i] && !done_reg[i] &&
-          csb_empty[tid_reg[i]] && !(|(valid_reg & same_tid & age_reg[i*N+:N]));
-    end
-  end
+  // Store data and atomic results
+  tky_sq_data #(
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_data (
+      .clk         (clk),
+      .ent_valid   (sq_valid_vec),
+      .ent_tid     (sq_tid_vec),
+      .ent_issued  (ent_issued),
+      .ent_answered(ent_answered),
+      .s_std_valid (s_std_valid),
+      .s_std_sq_idx(s_std_sq_idx),
+      .s_std_data  (s_std_data),
+      .s_amo_valid (s_amo_valid),
+      .s_amo_tid   (s_amo_tid),
+      .s_amo_data  (s_amo_data),
+      .ent_data    (ent_data)
+  );
 
   // Hand committed atomics to the cache
   tky_amo_sq #(
       .SQ_DEPTH(SQ_DEPTH)
   ) u_amo_sq (
-      .ent_valid        (valid_reg),
-      .ent_tid          (tid_reg),
-      .ent_fence        (fence_reg),
-      .ent_atomic       (atomic_reg),
-      .ent_cmt          (cmt_reg),
-      .ent_done         (done_reg),
-      .ent_issued       (issued_reg),
-      .ent_addr_done    (addr_done_vec),
-      .ent_data_valid   (data_valid_reg),
-      .ent_age          (age_reg),
-      .ent_op           (op_reg),
-      .ent_func         (func_reg),
-      .ent_size         (size_reg),
-      .ent_ppn          (ppn0_reg),
-      .ent_va           (va_reg),
-      .ent_data         (data_reg),
-      .ent_rob          (rob_reg),
+      .ent_valid        (sq_valid_vec),
+      .ent_tid          (sq_tid_vec),
+      .ent_fence        (ent_fence),
+      .ent_atomic       (ent_atomic),
+      .ent_cmt          (sq_cmt_vec),
+      .ent_done         (ent_done),
+      .ent_issued       (ent_issued),
+      .ent_addr_done    (ent_addr_done),
+      .ent_data_valid   (ent_data_valid),
+      .ent_age          (ent_age),
+      .ent_op           (ent_op),
+      .ent_func         (ent_func),
+      .ent_size         (ent_size),
+      .ent_ppn          (ent_ppn0),
+      .ent_va           (ent_va),
+      .ent_data         (ent_data),
+      .ent_rob          (sq_rob_vec),
       .csb_empty        (csb_empty),
       .ready_vec        (atomic_ready),
       .m_amo_valid      (m_amo_valid),
@@ -327,453 +358,14 @@ module tky_sq #(
       .sq_atomic_rob    (sq_atomic_rob)
   );
 
-  // Match hand-overs and results to entries
-  always @(*) begin : atomic_events
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      atomic_take_hot[i] = atomic_ready[i] && m_amo_ready[tid_reg[i]];
-      atomic_answer_hot[i] = s_amo_valid && valid_reg[i] && issued_reg[i] && !answered_reg[i] &&
-          (tid_reg[i] == s_amo_tid);
-    end
-  end
-
-  // Pick one completion, an answered atomic first because its write may already be visible
-  reg [N-1:0] complete_answered;
-  reg [N-1:0] complete_pool;
-
-  always @(*) begin : completion_pick
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      complete_ready[i] = valid_reg[i] && !done_reg[i] && !flush_hit[i] &&
-          ((!fence_reg[i] && !atomic_reg[i] &&
-            (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE) && data_valid_reg[i]) ||
-           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready[i] ||
-           answered_reg[i]);
-    end
-    complete_answered = complete_ready & answered_reg;
-    complete_pool = (|complete_answered) ? complete_answered : complete_ready;
-    complete_any = |complete_ready;
-
-    // Take the lowest entry of the pool
-    complete_idx = {`TKY_SQ_IDX_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      complete_hot[i] = complete_pool[i] && !(|(complete_pool & lower_mask(i)));
-      if (complete_hot[i]) complete_idx = complete_idx | i[`TKY_SQ_IDX_W-1:0];
-    end
-    fence_release = complete_hot & (fence_reg | answered_reg);
-  end
-
-  // Mask of the entries below one index
-  function automatic [N-1:0] lower_mask;
-    input integer index;
-    integer n;
-    begin
-      for (n = 0; n < N; n = n + 1) lower_mask[n] = n < index;
-    end
-  endfunction
-
-  // Offer one address replay
-  always @(*) begin : replay_pick
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      replay_ready[i] = valid_reg[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
-    end
-    replay_idx = {`TKY_SQ_IDX_W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (replay_ready[i]) replay_idx = i[`TKY_SQ_IDX_W-1:0];
-    end
-    rpl_sq_idx = replay_idx;
-    rpl_tid = {`TKY_TID_W{1'b0}};
-    rpl_rob = {`TKY_ROB_W{1'b0}};
-    rpl_size = {`TKY_SIZE_W{1'b0}};
-    rpl_op = {`TKY_SOP_W{1'b0}};
-    rpl_va = {`TKY_VA_W{1'b0}};
-    rpl_prefault = {`TKY_FAULT_W{1'b0}};
-    rpl_prefault_high = 1'b0;
-    for (i = 0; i < N; i = i + 1) begin
-      if (replay_idx == i[`TKY_SQ_IDX_W-1:0]) begin
-        rpl_tid = tid_reg[i];
-        rpl_rob = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-        rpl_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
-        rpl_op = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
-        rpl_va = va_reg[i*`TKY_VA_W+:`TKY_VA_W];
-        rpl_prefault = prefault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-        rpl_prefault_high = miss_high_reg[i];
-      end
-    end
-  end
-
-  assign rpl_valid = |replay_ready;
-
-  // Look up the entry named on the store-address port
-  always @(*) begin : store_pipe_lookup
-    integer i;
-    look_tid  = {`TKY_TID_W{1'b0}};
-    look_rob  = {`TKY_ROB_W{1'b0}};
-    look_size = {`TKY_SIZE_W{1'b0}};
-    look_op   = {`TKY_SOP_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (look_sq_idx == i[`TKY_SQ_IDX_W-1:0]) begin
-        look_tid  = tid_reg[i];
-        look_rob  = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-        look_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
-        look_op   = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
-      end
-    end
-  end
-
-  // Map the walker fault
-  always @(*) begin
-    case (walk_done_fault)
-      `TKY_TLB_FLT_PAGE:   walk_fault_cause = `TKY_FAULT_PAGE;
-      `TKY_TLB_FLT_ACCESS: walk_fault_cause = `TKY_FAULT_ACCESS;
-      default:             walk_fault_cause = `TKY_FAULT_NONE;
-    endcase
-  end
-
-  // Keep a copied entry searchable for two more cycles, so that a load between E1 and E2
-  // never loses a store that is only now becoming visible in the CSB.
-  // Release copied entries after their hold
-  always @(*) begin : hold_release
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      post_copy_release[i] = valid_reg[i] && copied_reg[i] &&
-          (hold_reg[i*HOLD_W+:HOLD_W] == {{(HOLD_W - 1) {1'b0}}, 1'b1});
-    end
-  end
-
-  // Release a committed atomic once its address fault is reported. The core commits an atomic as
-  // soon as its address is taken, which can be before a misaligned fault is reported.
-  always @(*) begin : fault_release_find
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      fault_release[i] = valid_reg[i] && atomic_reg[i] && cmt_reg[i] && done_reg[i] &&
-          (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT);
-    end
-  end
-
-  assign sq_release = flush_hit | post_copy_release | fence_release | fault_release;
-
-  // Next entry state
-  always @(*) begin : entry_next
-    integer i;
-    integer j;
-    integer t;
-    valid_next = valid_reg;
-    tid_next = tid_reg;
-    fence_next = fence_reg;
-    atomic_next = atomic_reg;
-    addr_state_next = addr_state_reg;
-    walk_id_next = walk_id_reg;
-    prefault_next = prefault_reg;
-    miss_high_next = miss_high_reg;
-    fault_next = fault_reg;
-    data_valid_next = data_valid_reg;
-    cmt_next = cmt_reg;
-    done_next = done_reg;
-    staged_next = staged_reg;
-    copied_next = copied_reg;
-    hold_next = hold_reg;
-    age_next = age_reg;
-    rob_next = rob_reg;
-    size_next = size_reg;
-    op_next = op_reg;
-    func_next = func_reg;
-    issued_next = issued_reg;
-    answered_next = answered_reg;
-    va_next = va_reg;
-    ppn0_next = ppn0_reg;
-    ppn1_next = ppn1_reg;
-    word1_next = word1_reg;
-    mask0_next = mask0_reg;
-    mask1_next = mask1_reg;
-    two_next = two_reg;
-    data_next = data_reg;
-
-    for (i = 0; i < N; i = i + 1) begin
-
-      // Walk wake
-      if ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_WALK) && walk_done_valid &&
-          (walk_done_id == walk_id_reg[i])) begin
-        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
-        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = walk_fault_cause;
-      end
-      if ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FULL) && walk_free) begin
-        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
-        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
-      end
-
-      // Replay taken by the store pipe
-      if (rpl_hot[i]) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_NONE;
-
-      // Walk result from S3
-      if (ww_hot[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_MISS)) begin
-        walk_id_next[i] = ww_walk_id;
-        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = ww_fault;
-        if (ww_done) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
-        else if (ww_full) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_FULL;
-        else addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_WALK;
-      end
-
-      // Address write from S2
-      if (aw_hot[i]) begin
-        va_next[i*`TKY_VA_W+:`TKY_VA_W] = aw_va;
-        ppn0_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn0;
-        ppn1_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn1;
-        word1_next[i*WORD_OFF_W+:WORD_OFF_W] = aw_va[`TKY_PAGE_OFF_W-1:3] + 1'b1;
-        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask0;
-        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask1;
-        two_next[i] = aw_two_words;
-        fault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = aw_fault;
-        miss_high_next[i] = aw_miss_high;
-        if (aw_fault != `TKY_FAULT_NONE) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_FAULT;
-        else if (aw_miss) addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_MISS;
-        else addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_DONE;
-      end
-
-      // Store data
-      if (std_hot[i]) begin
-        data_next[i*`TKY_XLEN+:`TKY_XLEN] = s_std_data;
-        data_valid_next[i] = 1'b1;
-      end
-
-      // Atomic hand-over, then its result in place of the operand
-      if (atomic_take_hot[i]) issued_next[i] = 1'b1;
-      if (atomic_answer_hot[i]) begin
-        answered_next[i] = 1'b1;
-        data_next[i*`TKY_XLEN+:`TKY_XLEN] = s_amo_data;
-        fault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = s_amo_error ? `TKY_FAULT_ACCESS : `TKY_FAULT_NONE;
-      end
-
-      // Commit, completion and copy
-      if (cmt_hot[i] && valid_reg[i]) cmt_next[i] = 1'b1;
-      if (complete_hot[i]) done_next[i] = 1'b1;
-      for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-        if (stage_load_hot[t*N+i]) staged_next[i] = 1'b1;
-        if (copy_done_hot[t*N+i]) begin
-          copied_next[i] = 1'b1;
-          hold_next[i*HOLD_W+:HOLD_W] = HOLD_CYCLES;
-        end
-      end
-      if (copied_reg[i] && (hold_reg[i*HOLD_W+:HOLD_W] != {HOLD_W{1'b0}})) begin
-        hold_next[i*HOLD_W+:HOLD_W] = hold_reg[i*HOLD_W+:HOLD_W] - 1'b1;
-      end
-
-      // Release
-      if (sq_release[i]) valid_next[i] = 1'b0;
-
-      // Dispatch
-      if (disp_hot[i]) begin
-        valid_next[i] = 1'b1;
-        tid_next[i] = s_disp_st_tid;
-        rob_next[i*`TKY_ROB_W+:`TKY_ROB_W] = s_disp_st_rob;
-        size_next[i*`TKY_SIZE_W+:`TKY_SIZE_W] = s_disp_st_size;
-        op_next[i*`TKY_SOP_W+:`TKY_SOP_W] = s_disp_st_op;
-        func_next[i*`TKY_AMO_W+:`TKY_AMO_W] = s_disp_st_amo;
-        issued_next[i] = 1'b0;
-        answered_next[i] = 1'b0;
-        fence_next[i] = (s_disp_st_op == `TKY_SOP_FENCE);
-        atomic_next[i] = (s_disp_st_op == `TKY_SOP_AMO) || (s_disp_st_op == `TKY_SOP_LR) ||
-            (s_disp_st_op == `TKY_SOP_SC);
-        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_NONE;
-        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
-        fault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
-        miss_high_next[i] = 1'b0;
-        data_valid_next[i] = 1'b0;
-        cmt_next[i] = 1'b0;
-        done_next[i] = 1'b0;
-        staged_next[i] = 1'b0;
-        copied_next[i] = 1'b0;
-        hold_next[i*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
-        two_next[i] = 1'b0;
-        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
-        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
-      end
-    end
-
-    // Order a new entry after every live one
-    for (i = 0; i < N; i = i + 1) begin
-      if (disp_hot[i]) begin
-        age_next[i*N+:N] = valid_reg;
-        for (j = 0; j < N; j = j + 1) age_next[j*N+i] = 1'b0;
-      end
-    end
-  end
-
-  // Step the committed count of each thread by its commits and releases
-  // Each release source frees at most one committed entry of a thread per cycle: copies finish
-  // one per cycle, completions are picked one at a time and an atomic fault releases the cycle
-  // after its completion. The checker holds the count against the entries.
-  reg [N-1:0] commit_new     [                 0:1];
-  reg [N-1:0] thread_entries;
-  reg [  1:0] count_add;
-  reg [  1:0] count_sub;
-  reg [  3:0] count_reg      [0:`TKY_MAX_THREADS-1];
-
-  always @(*) begin : committed_count
-    integer i;
-    integer k;
-    integer t;
-    for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        commit_new[k][i] = s_stcmt_valid[k] &&
-            (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) &&
-            valid_reg[i] && !cmt_reg[i] && !flush_hit[i];
-      end
-    end
-
-    // Count an entry named on both ports once
-    if (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
-      commit_new[1] = {N{1'b0}};
-
-    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      thread_entries = (t == 0) ? ~tid_reg : tid_reg;
-      count_add = {1'b0, |(commit_new[0] & thread_entries)} +
-          {1'b0, |(commit_new[1] & thread_entries)};
-      count_sub = {1'b0, |(post_copy_release & cmt_reg & thread_entries)} +
-          {1'b0, |(fence_release & cmt_reg & thread_entries)};
-      count_next[t] = count_reg[t] + {2'b00, count_add} - {2'b00, count_sub} -
-          {3'b000, |(fault_release & thread_entries)};
-    end
-  end
-
-  always @(posedge clk) begin : committed_count_reg
-    integer t;
-    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      if (!rst_n || t >= THREADS) count_reg[t] <= 4'd0;
-      else count_reg[t] <= count_next[t];
-    end
-  end
-
-  always @(*) begin
-    sq_cmt_count_t0 = count_reg[0];
-    sq_cmt_count_t1 = count_reg[1];
-  end
-
-  // Control registers
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= {N{1'b0}};
-      tid_reg <= {N{1'b0}};
-      fence_reg <= {N{1'b0}};
-      atomic_reg <= {N{1'b0}};
-      addr_state_reg <= {(N * ADDR_ST_W) {1'b0}};
-      walk_id_reg <= {N{1'b0}};
-      prefault_reg <= {(N * `TKY_FAULT_W) {1'b0}};
-      miss_high_reg <= {N{1'b0}};
-      fault_reg <= {(N * `TKY_FAULT_W) {1'b0}};
-      data_valid_reg <= {N{1'b0}};
-      cmt_reg <= {N{1'b0}};
-      done_reg <= {N{1'b0}};
-      staged_reg <= {N{1'b0}};
-      copied_reg <= {N{1'b0}};
-      hold_reg <= {(N * HOLD_W) {1'b0}};
-      age_reg <= {(N * N) {1'b0}};
-      rob_reg <= {(N * `TKY_ROB_W) {1'b0}};
-      size_reg <= {(N * `TKY_SIZE_W) {1'b0}};
-      op_reg <= {(N * `TKY_SOP_W) {1'b0}};
-      func_reg <= {(N * `TKY_AMO_W) {1'b0}};
-      issued_reg <= {N{1'b0}};
-      answered_reg <= {N{1'b0}};
-      mask0_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
-      mask1_reg <= {(N * `TKY_WORD_BYTES) {1'b0}};
-      two_reg <= {N{1'b0}};
-    end else begin
-      valid_reg <= valid_next;
-      tid_reg <= tid_next;
-      fence_reg <= fence_next;
-      atomic_reg <= atomic_next;
-      addr_state_reg <= addr_state_next;
-      walk_id_reg <= walk_id_next;
-      prefault_reg <= prefault_next;
-      miss_high_reg <= miss_high_next;
-      fault_reg <= fault_next;
-      data_valid_reg <= data_valid_next;
-      cmt_reg <= cmt_next;
-      done_reg <= done_next;
-      staged_reg <= staged_next;
-      copied_reg <= copied_next;
-      hold_reg <= hold_next;
-      age_reg <= age_next;
-      rob_reg <= rob_next;
-      size_reg <= size_next;
-      op_reg <= op_next;
-      func_reg <= func_next;
-      issued_reg <= issued_next;
-      answered_reg <= answered_next;
-      mask0_reg <= mask0_next;
-      mask1_reg <= mask1_next;
-      two_reg <= two_next;
-    end
-  end
-
-  // Address and data registers, not reset
-  always @(posedge clk) begin
-    va_reg <= va_next;
-    ppn0_reg <= ppn0_next;
-    ppn1_reg <= ppn1_next;
-    word1_reg <= word1_next;
-    data_reg <= data_next;
-  end
-
-  // Completion output
-  always @(posedge clk) begin : completion_out
-    integer i;
-    if (!rst_n) begin
-      m_stc_valid <= 1'b0;
-      m_stc_tid <= {`TKY_TID_W{1'b0}};
-      m_stc_rob <= {`TKY_ROB_W{1'b0}};
-      m_stc_sq_idx <= {`TKY_SQ_IDX_W{1'b0}};
-      m_stc_fault <= {`TKY_FAULT_W{1'b0}};
-      m_stc_data <= {`TKY_XLEN{1'b0}};
-    end else begin
-      m_stc_valid <= complete_any;
-      m_stc_sq_idx <= complete_idx;
-      m_stc_tid <= {`TKY_TID_W{1'b0}};
-      m_stc_rob <= {`TKY_ROB_W{1'b0}};
-      m_stc_fault <= {`TKY_FAULT_W{1'b0}};
-      m_stc_data <= {`TKY_XLEN{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        if (complete_hot[i]) begin
-          m_stc_tid <= tid_reg[i];
-          m_stc_rob <= rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-          if (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) begin
-            m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-            m_stc_data  <= va_reg[i*`TKY_VA_W+:`TKY_VA_W];
-          end else if (answered_reg[i]) begin
-            m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-            m_stc_data  <= (fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W] == `TKY_FAULT_NONE) ?
-                           data_reg[i*`TKY_XLEN+:`TKY_XLEN] : va_reg[i*`TKY_VA_W+:`TKY_VA_W];
-          end
-        end
-      end
-    end
-  end
-
-  // Status outputs
-  assign sq_valid_vec = valid_reg;
-  assign sq_tid_vec   = tid_reg;
-  assign sq_cmt_vec   = cmt_reg;
-  assign sq_order_vec = fence_reg | atomic_reg;
-  assign sq_rob_vec   = rob_reg;
+  // Split the page offset of each entry for the search
   genvar g;
   generate
-    for (g = 0; g < N; g = g + 1) begin : g_status
-      assign sq_blocking_vec[g] = valid_reg[g] &&
-          (((fence_reg[g] || atomic_reg[g]) && !done_reg[g]) ||
-           (!fence_reg[g] && (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] != ADDR_DONE)));
-      assign search_vec[g] = valid_reg[g] && !fence_reg[g] && !atomic_reg[g] &&
-          (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
-      assign addr_done_vec[g] = (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
-      assign offset_vec[g*3+:3] = va_reg[g*`TKY_VA_W+:3];
-      assign word0_vec[g*WORD_OFF_W+:WORD_OFF_W] = va_reg[g*`TKY_VA_W+3+:WORD_OFF_W];
+    for (g = 0; g < N; g = g + 1) begin : g_offset
+      assign ent_offset[g*3+:3] = ent_va[g*`TKY_VA_W+:3];
+      assign ent_word0[g*WORD_OFF_W+:WORD_OFF_W] = ent_va[g*`TKY_VA_W+3+:WORD_OFF_W];
     end
   endgenerate
-
-  assign s_std_ready   = rst_n;
-
-  assign sq_data_valid = |std_hot;
-  assign sq_data_idx   = s_std_sq_idx;
 
   // Forward search per load pipe
   generate
@@ -783,21 +375,21 @@ module tky_sq #(
       ) u_fwd (
           .clk           (clk),
           .rst_n         (rst_n),
-          .ent_valid     (valid_reg),
-          .ent_search    (search_vec),
-          .ent_tid       (tid_reg),
-          .ent_cmt       (cmt_reg),
-          .ent_rob       (rob_reg),
-          .ent_word0     (word0_vec),
-          .ent_word1     (word1_reg),
-          .ent_mask0     (mask0_reg),
-          .ent_mask1     (mask1_reg),
-          .ent_age       (age_reg),
-          .ent_ppn0      (ppn0_reg),
-          .ent_ppn1      (ppn1_reg),
-          .ent_offset    (offset_vec),
-          .ent_data      (data_reg),
-          .ent_data_valid(data_valid_reg),
+          .ent_valid     (sq_valid_vec),
+          .ent_search    (ent_search),
+          .ent_tid       (sq_tid_vec),
+          .ent_cmt       (sq_cmt_vec),
+          .ent_rob       (sq_rob_vec),
+          .ent_word0     (ent_word0),
+          .ent_word1     (ent_word1),
+          .ent_mask0     (ent_mask0),
+          .ent_mask1     (ent_mask1),
+          .ent_age       (ent_age),
+          .ent_ppn0      (ent_ppn0),
+          .ent_ppn1      (ent_ppn1),
+          .ent_offset    (ent_offset),
+          .ent_data      (ent_data),
+          .ent_data_valid(ent_data_valid),
           .e1_valid      (fwd_e1_valid[g]),
           .e1_tid        (fwd_e1_tid[g*`TKY_TID_W+:`TKY_TID_W]),
           .e1_rob        (fwd_e1_rob[g*`TKY_ROB_W+:`TKY_ROB_W]),
@@ -826,20 +418,20 @@ module tky_sq #(
       ) u_copy (
           .clk           (clk),
           .rst_n         (rst_n),
-          .ent_valid     (valid_reg),
-          .ent_tid       (tid_reg),
-          .ent_cmt       (cmt_reg),
-          .ent_staged    (staged_reg),
-          .ent_store     (~fence_reg & ~atomic_reg),
-          .ent_age       (age_reg),
-          .ent_va        (va_reg),
-          .ent_ppn0      (ppn0_reg),
-          .ent_ppn1      (ppn1_reg),
-          .ent_word1     (word1_reg),
-          .ent_mask0     (mask0_reg),
-          .ent_mask1     (mask1_reg),
-          .ent_two       (two_reg),
-          .ent_data      (data_reg),
+          .ent_valid     (sq_valid_vec),
+          .ent_tid       (sq_tid_vec),
+          .ent_cmt       (sq_cmt_vec),
+          .ent_staged    (ent_staged),
+          .ent_store     (ent_store),
+          .ent_age       (ent_age),
+          .ent_va        (ent_va),
+          .ent_ppn0      (ent_ppn0),
+          .ent_ppn1      (ent_ppn1),
+          .ent_word1     (ent_word1),
+          .ent_mask0     (ent_mask0),
+          .ent_mask1     (ent_mask1),
+          .ent_two       (ent_two),
+          .ent_data      (ent_data),
           .stage_load_hot(stage_load_hot[g*N+:N]),
           .copy_done_hot (copy_done_hot[g*N+:N]),
           .copy_valid    (sq2csb_valid[g]),

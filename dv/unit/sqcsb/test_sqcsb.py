@@ -9,6 +9,10 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
     REPO / "rtl/tky_amo_sq.v",
+    REPO / "rtl/tky_sq_state.v",
+    REPO / "rtl/tky_sq_age.v",
+    REPO / "rtl/tky_sq_addr.v",
+    REPO / "rtl/tky_sq_data.v",
     REPO / "rtl/tky_sq.v",
     REPO / "rtl/tky_sq_fwd.v",
     REPO / "rtl/tky_sq_copy.v",

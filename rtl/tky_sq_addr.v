@@ -1,0 +1,112 @@
+// Store queue address fields
+
+`include "tky_lsu_defs.vh"
+
+module tky_sq_addr #(
+    parameter SQ_DEPTH = 48
+) (
+    input wire clk,
+
+    // Dispatch
+    input wire                     s_disp_st_valid,
+    input wire [`TKY_SQ_IDX_W-1:0] disp_sq_idx,
+    input wire [     SQ_DEPTH-1:0] ent_valid,
+
+    // Address write (S2)
+    input wire                       aw_valid,
+    input wire [  `TKY_SQ_IDX_W-1:0] aw_sq_idx,
+    input wire [      `TKY_VA_W-1:0] aw_va,
+    input wire [     `TKY_PPN_W-1:0] aw_ppn0,
+    input wire [     `TKY_PPN_W-1:0] aw_ppn1,
+    input wire [`TKY_WORD_BYTES-1:0] aw_mask0,
+    input wire [`TKY_WORD_BYTES-1:0] aw_mask1,
+    input wire                       aw_two_words,
+
+    // Entry fields
+    output wire [          SQ_DEPTH*`TKY_VA_W-1:0] ent_va,
+    output wire [         SQ_DEPTH*`TKY_PPN_W-1:0] ent_ppn0,
+    output wire [         SQ_DEPTH*`TKY_PPN_W-1:0] ent_ppn1,
+    output wire [SQ_DEPTH*(`TKY_PAGE_OFF_W-3)-1:0] ent_word1,
+    output wire [    SQ_DEPTH*`TKY_WORD_BYTES-1:0] ent_mask0,
+    output wire [    SQ_DEPTH*`TKY_WORD_BYTES-1:0] ent_mask1,
+    output wire [                    SQ_DEPTH-1:0] ent_two
+);
+
+  localparam N = SQ_DEPTH;
+  localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
+
+  reg [                N-1:0] disp_hot;
+  reg [                N-1:0] aw_hot;
+
+  reg [      N*`TKY_VA_W-1:0] va_reg;
+  reg [      N*`TKY_VA_W-1:0] va_next;
+  reg [     N*`TKY_PPN_W-1:0] ppn0_reg;
+  reg [     N*`TKY_PPN_W-1:0] ppn0_next;
+  reg [     N*`TKY_PPN_W-1:0] ppn1_reg;
+  reg [     N*`TKY_PPN_W-1:0] ppn1_next;
+  reg [     N*WORD_OFF_W-1:0] word1_reg;
+  reg [     N*WORD_OFF_W-1:0] word1_next;
+  reg [N*`TKY_WORD_BYTES-1:0] mask0_reg;
+  reg [N*`TKY_WORD_BYTES-1:0] mask0_next;
+  reg [N*`TKY_WORD_BYTES-1:0] mask1_reg;
+  reg [N*`TKY_WORD_BYTES-1:0] mask1_next;
+  reg [                N-1:0] two_reg;
+  reg [                N-1:0] two_next;
+
+  // Decode the dispatch and the address write
+  always @(*) begin : event_decode
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      disp_hot[i] = s_disp_st_valid && (disp_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
+      aw_hot[i]   = aw_valid && (aw_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && ent_valid[i];
+    end
+  end
+
+  // Write the address, and clear the masks of a new entry
+  always @(*) begin : entry_next
+    integer i;
+    va_next    = va_reg;
+    ppn0_next  = ppn0_reg;
+    ppn1_next  = ppn1_reg;
+    word1_next = word1_reg;
+    mask0_next = mask0_reg;
+    mask1_next = mask1_reg;
+    two_next   = two_reg;
+    for (i = 0; i < N; i = i + 1) begin
+      if (aw_hot[i]) begin
+        va_next[i*`TKY_VA_W+:`TKY_VA_W] = aw_va;
+        ppn0_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn0;
+        ppn1_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn1;
+        word1_next[i*WORD_OFF_W+:WORD_OFF_W] = aw_va[`TKY_PAGE_OFF_W-1:3] + 1'b1;
+        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask0;
+        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask1;
+        two_next[i] = aw_two_words;
+      end
+      if (disp_hot[i]) begin
+        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
+        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
+        two_next[i] = 1'b0;
+      end
+    end
+  end
+
+  // Store the fields without reset, because every reader qualifies them with the entry state
+  always @(posedge clk) begin : update_entries
+    va_reg    <= va_next;
+    ppn0_reg  <= ppn0_next;
+    ppn1_reg  <= ppn1_next;
+    word1_reg <= word1_next;
+    mask0_reg <= mask0_next;
+    mask1_reg <= mask1_next;
+    two_reg   <= two_next;
+  end
+
+  assign ent_va    = va_reg;
+  assign ent_ppn0  = ppn0_reg;
+  assign ent_ppn1  = ppn1_reg;
+  assign ent_word1 = word1_reg;
+  assign ent_mask0 = mask0_reg;
+  assign ent_mask1 = mask1_reg;
+  assign ent_two   = two_reg;
+
+endmodule
