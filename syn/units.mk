@@ -22,13 +22,21 @@ PNR_UNITS := \
 	tky_mdp \
 	tky_lq_pred \
 	tky_lq_viol \
-	tky_l1_data
+	tky_l1_data \
+	tky_sq_age \
+	tky_sq_data \
+	tky_amo_sq \
+	tky_sq_addr \
+	tky_sq_fwd \
+	tky_sq_copy \
+	tky_sq_state
 
 # Units not laid out alone, each with its reason:
 #   tky_lsu       the whole block, about 600,000 cells
 #   tky_l1_cache  holds tky_l1_tag, tky_l1_data, tky_l1_state, tky_l1_ctrl,
 #                 tky_mshr, tky_wbb, tky_l2_if and tky_amo, laid out one by one
-#   tky_sq        past 40,000 cells, to be split
+#   tky_sq        holds tky_sq_state, tky_sq_age, tky_sq_addr, tky_sq_data,
+#                 tky_sq_fwd, tky_sq_copy and tky_amo_sq, laid out one by one
 #   tky_lq        past 40,000 cells, to be split
 #   tky_lq_exec   past 40,000 cells, to be split
 #   tky_lq_order  past 40,000 cells, to be split
