@@ -38,7 +38,9 @@ module tky_sq_sva #(
     input wire [                `TKY_MAX_THREADS*3-1:0] sq2csb_word,
     input wire [`TKY_MAX_THREADS*2*`TKY_WORD_BYTES-1:0] sq2csb_mask,
     input wire [      `TKY_MAX_THREADS*2*`TKY_XLEN-1:0] sq2csb_data,
-    input wire [                  `TKY_MAX_THREADS-1:0] csb2sq_ready
+    input wire [                  `TKY_MAX_THREADS-1:0] csb2sq_ready,
+    input wire [                                 N-1:0] answer_hot,
+    input wire                                          s_amo_valid
 );
 
   // Arm the checks once reset has been applied, so random start-up values are not checked
@@ -195,6 +197,11 @@ module tky_sq_sva #(
     end
   endgenerate
 
+  // Match an atomic result to at most one waiting atomic
+  a_answer_one :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_amo_valid |-> $onehot0(answer_hot));
+
   // Reach a completion and a full thread of committed stores
   c_complete :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_stc_valid);
@@ -239,5 +246,7 @@ bind tky_sq tky_sq_sva #(
     .sq2csb_word      (sq2csb_word),
     .sq2csb_mask      (sq2csb_mask),
     .sq2csb_data      (sq2csb_data),
-    .csb2sq_ready     (csb2sq_ready)
+    .csb2sq_ready     (csb2sq_ready),
+    .answer_hot       (u_data.answer_hot),
+    .s_amo_valid      (s_amo_valid)
 );

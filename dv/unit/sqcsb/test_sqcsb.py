@@ -20,6 +20,7 @@ SOURCES = [
     REPO / "rtl/tky_csb_thread.v",
     HERE / "tky_sqcsb_harness.v",
     REPO / "dv/sva/tky_sq_sva.sv",
+    REPO / "dv/sva/tky_sq_age_sva.sv",
     REPO / "dv/sva/tky_csb_thread_sva.sv",
     REPO / "dv/sva/tky_sq_formal_sva.sv",
     REPO / "dv/sva/tky_csb_formal_sva.sv",
