@@ -52,7 +52,7 @@ Module              Contents
 ``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
 ``tky_st_pipe``     Store pipe S0 to S3
 ``tky_sq``          Store queue: forwarding search, completion, commit,
-                    copy into the CSB
+                    copy into the CSB (see `Unit structure`_)
 ``tky_csb``         Committed store buffer: coalescing, in-order drain
 ``tky_l1_cache``    The L1 arrays with the memory-side units below
 ``tky_l1_tag``      Three tag copies
@@ -728,6 +728,61 @@ lines. A fence at the head holds the copy of every younger store. After the
 copy the SQ entry stays searchable for two more cycles and is then
 released, so a load between E1 and E2 always finds the store in the SQ, the
 CSB or both. The copy stage sustains one store per cycle per thread.
+
+Unit structure
+~~~~~~~~~~~~~~
+
+``tky_sq`` contains only child units and the wires between them, so that
+each child can be laid out alone. ``tky_sq_state`` keeps the entry state and
+every pick of the queue. The age matrix, the address fields and the data are
+registers in units of their own, each with only its write decode, and every
+field they export is driven straight from a flop. The units that read those
+fields take them with 800 ps of input delay, traded against 2,200 ps of
+output delay at the source in ``syn/port_budgets.csv``.
+
+==================  ========================================================
+Unit                Contents
+==================  ========================================================
+``tky_sq_state``    Valid, thread, ROB index, op, address state, commit,
+                    completion and copy progress of every entry; dispatch,
+                    flush, completion pick, replay offer, store-pipe lookup,
+                    committed count and release
+``tky_sq_age``      Age matrix, written at dispatch
+``tky_sq_addr``     VA, PPN, byte mask and two-word flag of each word,
+                    written by the address write
+``tky_sq_data``     Store data, replaced by the result of an atomic
+``tky_sq_fwd``      Forward search of one load pipe (two instances)
+``tky_sq_copy``     Copy stage of one thread into the CSB (two instances)
+``tky_amo_sq``      Hand-over of committed atomics, oldest fence or atomic
+                    per thread
+==================  ========================================================
+
+The size, op, function, fault, prefault, walk slot and high-part miss fields
+of an entry are stored without reset, like the address and the data. Each is
+written at dispatch, by the address write, by the walk result or by the
+atomic result before any reader that the entry state lets through.
+
+Each unit was synthesized alone with ``make synth DESIGN=<unit>`` on the RTL
+of commit 557075f (``tky_sq_fwd`` is unchanged since commit d845094, where
+it was measured) and timed at the WC corner before placement. The area
+mapping is ``make synth DESIGN=<unit> ABC_AREA=1``.
+
+==================  ======  =====  =======  ====================================
+Unit                Cells   Flops  Mapping  Register-to-register slack, 400 MHz
+==================  ======  =====  =======  ====================================
+``tky_sq_state``    37,276  1,962  area     +705 ps (ROB index flop to the
+                                            committed count)
+``tky_sq_fwd``      12,730  58     speed    no register-to-register path
+==================  ======  =====  =======  ====================================
+
+``tky_sq_state`` is past the 35,000 cells that a unit should keep, though
+below the 40,000-cell limit.
+
+The E2 results of ``tky_sq_fwd`` start at flops of ``tky_sq_addr``,
+``tky_sq_data`` and ``tky_sq_state`` and end in the classification of the
+load pipe, so the path passes through ``tky_sq_fwd`` between two other
+units. With the default budgets the worst ``tky_sq_fwd`` port path, from
+``ent_ppn1`` to ``fwd_hit``, misses by 1,088 ps.
 
 Committed store buffer
 ~~~~~~~~~~~~~~~~~~~~~~
