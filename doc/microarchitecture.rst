@@ -772,7 +772,11 @@ Unit                Cells   Flops  Mapping  Register-to-register slack, 400 MHz
 ==================  ======  =====  =======  ====================================
 ``tky_sq_state``    37,276  1,962  area     +705 ps (ROB index flop to the
                                             committed count)
+``tky_sq_addr``     28,646  8,544  speed    +2,270 ps
+``tky_sq_data``     18,586  3,072  speed    +2,259 ps
+``tky_sq_age``      10,557  2,256  speed    +2,243 ps
 ``tky_sq_fwd``      12,730  58     speed    no register-to-register path
+``tky_sq_copy``     11,652  192    speed    +1,887 ps
 ==================  ======  =====  =======  ====================================
 
 ``tky_sq_state`` is past the 35,000 cells that a unit should keep, though
