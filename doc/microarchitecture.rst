@@ -777,6 +777,7 @@ Unit                Cells   Flops  Mapping  Register-to-register slack, 400 MHz
 ``tky_sq_age``      10,557  2,256  speed    +2,243 ps
 ``tky_sq_fwd``      12,730  58     speed    no register-to-register path
 ``tky_sq_copy``     11,652  192    speed    +1,887 ps
+``tky_amo_sq``      30,061  0      speed    no register-to-register path
 ==================  ======  =====  =======  ====================================
 
 ``tky_sq_state`` is past the 35,000 cells that a unit should keep, though
