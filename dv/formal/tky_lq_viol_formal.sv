@@ -107,7 +107,9 @@ module tky_lq_viol_formal #(
   reg                      e3_split;
   reg [               1:0] e3_fwd;
   reg [    2*SQ_IDX_W-1:0] e3_fwd_idx;
-  reg [               1:0] e3_retry;
+
+  // Retry registered by the search
+  wire [1:0] e3_retry;
 
   // Look up entries by index
   function automatic [TID_W-1:0] lq_tid_of;
@@ -232,7 +234,6 @@ module tky_lq_viol_formal #(
   wire [        LQ_DEPTH*ROB_W-1:0] exec_fwd_rob0;
   wire [              LQ_DEPTH-1:0] exec_fwd1;
   wire [        LQ_DEPTH*ROB_W-1:0] exec_fwd_rob1;
-  wire [                       1:0] e2_retry;
   wire [      `TKY_MAX_THREADS-1:0] viol_cand_valid;
   wire [`TKY_MAX_THREADS*ROB_W-1:0] viol_cand_rob;
   wire                              train_valid;
@@ -321,7 +322,7 @@ module tky_lq_viol_formal #(
       .stg_e3_fwd_idx (e3_fwd_idx),
       .sq_cmt_vec     (sq_cmt),
       .sq_rob_vec     (sq_rob_vec),
-      .e2_retry       (e2_retry),
+      .e3_retry       (e3_retry),
       .viol_cand_valid(viol_cand_valid),
       .viol_cand_rob  (viol_cand_rob),
       .train_valid    (train_valid),
@@ -401,7 +402,6 @@ module tky_lq_viol_formal #(
       e3_split <= e2_split && (e2_live == 2'b11);
       e3_high  <= e2_high & e2_live;
       e3_fwd   <= fwd_take & e2_live;
-      e3_retry <= e2_retry;
     end
   end
 
