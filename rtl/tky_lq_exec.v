@@ -34,140 +34,66 @@ module tky_lq_exec #(
     input wire [LQ_DEPTH-1:0] lq_release,
 
     // Record per entry
-    output reg [                LQ_DEPTH-1:0] exec_vec,
-    output reg [ LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
-    output reg [LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask0,
-    output reg [ LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
-    output reg [LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask1,
-    output reg [                LQ_DEPTH-1:0] exec_split,
-    output reg [                LQ_DEPTH-1:0] exec_sent,
-    output reg [                LQ_DEPTH-1:0] exec_fwd0,
-    output reg [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob0,
-    output reg [                LQ_DEPTH-1:0] exec_fwd1,
-    output reg [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob1
+    output wire [                LQ_DEPTH-1:0] exec_vec,
+    output wire [ LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
+    output wire [LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask0,
+    output wire [ LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
+    output wire [LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask1,
+    output wire [                LQ_DEPTH-1:0] exec_split,
+    output wire [                LQ_DEPTH-1:0] exec_sent,
+    output wire [                LQ_DEPTH-1:0] exec_fwd0,
+    output wire [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob0,
+    output wire [                LQ_DEPTH-1:0] exec_fwd1,
+    output wire [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob1
 );
 
-  localparam IDX_W = `TKY_LQ_IDX_W;
-  localparam SQ_IDX_W = `TKY_SQ_IDX_W;
+  localparam HALF = LQ_DEPTH / 2;
   localparam PA_W = `TKY_PA_WORD_W;
   localparam MASK_W = `TKY_WORD_BYTES;
   localparam ROB_W = `TKY_ROB_W;
 
-  // Source store index per part, kept to age the source when it commits
-  reg [LQ_DEPTH*SQ_IDX_W-1:0] fwd_idx0_reg;
-  reg [LQ_DEPTH*SQ_IDX_W-1:0] fwd_idx1_reg;
-
-  // Select one store-queue bit by index
-  function automatic select_sq;
-    input [SQ_DEPTH-1:0] vector;
-    input [SQ_IDX_W-1:0] index;
-    integer n;
-    begin
-      select_sq = 1'b0;
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        select_sq = select_sq | (vector[n] & (index == n[SQ_IDX_W-1:0]));
-      end
+  // One instance per half of the entries
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_half
+      tky_lq_exec_half #(
+          .SQ_DEPTH(SQ_DEPTH),
+          .ENTRIES (HALF),
+          .FIRST   (h * HALF)
+      ) u_half (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .wb_valid      (wb_valid),
+          .wb_lq_idx     (wb_lq_idx),
+          .wb_exec       (wb_exec),
+          .wb_split      (wb_split),
+          .wb_pa0        (wb_pa0),
+          .wb_mask0      (wb_mask0),
+          .wb_fwd0       (wb_fwd0),
+          .wb_fwd_idx0   (wb_fwd_idx0),
+          .wb_pa1        (wb_pa1),
+          .wb_mask1      (wb_mask1),
+          .wb_fwd1       (wb_fwd1),
+          .wb_fwd_idx1   (wb_fwd_idx1),
+          .sq_cmt_vec    (sq_cmt_vec),
+          .sq_rob_vec    (sq_rob_vec),
+          .sq_release    (sq_release),
+          .s_stcmt_valid (s_stcmt_valid),
+          .s_stcmt_sq_idx(s_stcmt_sq_idx),
+          .lq_release    (lq_release[h*HALF+:HALF]),
+          .exec_vec      (exec_vec[h*HALF+:HALF]),
+          .exec_pa0      (exec_pa0[h*HALF*PA_W+:HALF*PA_W]),
+          .exec_mask0    (exec_mask0[h*HALF*MASK_W+:HALF*MASK_W]),
+          .exec_pa1      (exec_pa1[h*HALF*PA_W+:HALF*PA_W]),
+          .exec_mask1    (exec_mask1[h*HALF*MASK_W+:HALF*MASK_W]),
+          .exec_split    (exec_split[h*HALF+:HALF]),
+          .exec_sent     (exec_sent[h*HALF+:HALF]),
+          .exec_fwd0     (exec_fwd0[h*HALF+:HALF]),
+          .exec_fwd_rob0 (exec_fwd_rob0[h*HALF*ROB_W+:HALF*ROB_W]),
+          .exec_fwd1     (exec_fwd1[h*HALF+:HALF]),
+          .exec_fwd_rob1 (exec_fwd_rob1[h*HALF*ROB_W+:HALF*ROB_W])
+      );
     end
-  endfunction
-
-  // Select one store's ROB index
-  function automatic [ROB_W-1:0] select_rob;
-    input [SQ_IDX_W-1:0] index;
-    integer n;
-    begin
-      select_rob = {ROB_W{1'b0}};
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        if (index == n[SQ_IDX_W-1:0]) select_rob = select_rob | sq_rob_vec[n*ROB_W+:ROB_W];
-      end
-    end
-  endfunction
-
-  // A source store leaves the uncommitted set when it commits or its entry is released
-  function automatic source_old;
-    input [SQ_IDX_W-1:0] index;
-    begin
-      source_old = select_sq(sq_cmt_vec | sq_release, index) ||
-          (s_stcmt_valid[0] && s_stcmt_sq_idx[0+:SQ_IDX_W] == index) ||
-          (s_stcmt_valid[1] && s_stcmt_sq_idx[SQ_IDX_W+:SQ_IDX_W] == index);
-    end
-  endfunction
-
-  // Classify the written parts
-  reg [      1:0] write_young0;
-  reg [      1:0] write_young1;
-  reg [ROB_W-1:0] write_rob0   [0:1];
-  reg [ROB_W-1:0] write_rob1   [0:1];
-
-  always @* begin : classify_sources
-    integer k;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      write_young0[k] = wb_fwd0[k] && !source_old(wb_fwd_idx0[k*SQ_IDX_W+:SQ_IDX_W]);
-      write_young1[k] = wb_fwd1[k] && !source_old(wb_fwd_idx1[k*SQ_IDX_W+:SQ_IDX_W]);
-      write_rob0[k]   = select_rob(wb_fwd_idx0[k*SQ_IDX_W+:SQ_IDX_W]);
-      write_rob1[k]   = select_rob(wb_fwd_idx1[k*SQ_IDX_W+:SQ_IDX_W]);
-    end
-  end
-
-  // Update the record
-  always @(posedge clk) begin : update_record
-    integer i;
-    integer k;
-
-    if (!rst_n) begin
-      exec_vec   <= {LQ_DEPTH{1'b0}};
-      exec_split <= {LQ_DEPTH{1'b0}};
-      exec_sent  <= {LQ_DEPTH{1'b0}};
-      exec_fwd0  <= {LQ_DEPTH{1'b0}};
-      exec_fwd1  <= {LQ_DEPTH{1'b0}};
-    end else begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-
-        // Age sources that commit or leave the queue
-        if (source_old(fwd_idx0_reg[i*SQ_IDX_W+:SQ_IDX_W])) exec_fwd0[i] <= 1'b0;
-        if (source_old(fwd_idx1_reg[i*SQ_IDX_W+:SQ_IDX_W])) exec_fwd1[i] <= 1'b0;
-
-        // Write a load that read its data
-        for (k = 0; k < 2; k = k + 1) begin
-          if (wb_valid[k] && wb_exec[k] && wb_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
-            exec_vec[i]   <= 1'b1;
-            exec_split[i] <= wb_split[k];
-            exec_sent[i]  <= 1'b1;
-            exec_fwd0[i]  <= write_young0[k];
-            exec_fwd1[i]  <= wb_split[k] && write_young1[k];
-          end
-        end
-
-        // Drop the record on commit or flush
-        if (lq_release[i]) begin
-          exec_vec[i]  <= 1'b0;
-          exec_sent[i] <= 1'b0;
-          exec_fwd0[i] <= 1'b0;
-          exec_fwd1[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Store addresses and sources without reset because exec_vec qualifies them
-  always @(posedge clk) begin : store_payload
-    integer i;
-    integer k;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      for (k = 0; k < 2; k = k + 1) begin
-        if (wb_valid[k] && wb_exec[k] && wb_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
-          exec_pa0[i*PA_W+:PA_W] <= wb_pa0[k*PA_W+:PA_W];
-          exec_mask0[i*MASK_W+:MASK_W] <= wb_mask0[k*MASK_W+:MASK_W];
-          exec_pa1[i*PA_W+:PA_W] <= wb_pa1[k*PA_W+:PA_W];
-          exec_mask1[i*MASK_W+:MASK_W] <= wb_mask1[k*MASK_W+:MASK_W];
-          exec_fwd_rob0[i*ROB_W+:ROB_W] <= write_rob0[k];
-          exec_fwd_rob1[i*ROB_W+:ROB_W] <= write_rob1[k];
-          fwd_idx0_reg[i*SQ_IDX_W+:SQ_IDX_W] <= wb_fwd_idx0[k*SQ_IDX_W+:SQ_IDX_W];
-          fwd_idx1_reg[i*SQ_IDX_W+:SQ_IDX_W] <= wb_fwd_idx1[k*SQ_IDX_W+:SQ_IDX_W];
-        end
-      end
-    end
-  end
+  endgenerate
 
 endmodule

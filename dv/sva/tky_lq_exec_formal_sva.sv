@@ -3,8 +3,9 @@
 `include "tky_lsu_defs.vh"
 
 module tky_lq_exec_formal_sva #(
-    parameter LQ_DEPTH = 64,
-    parameter SQ_DEPTH = 48
+    parameter LQ_DEPTH = 32,
+    parameter SQ_DEPTH = 48,
+    parameter FIRST    = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -134,7 +135,7 @@ module tky_lq_exec_formal_sva #(
           if (sq_old[n] && (ref_src1[i*SQ_IDX_W+:SQ_IDX_W] == n)) ref_young1[i] <= 1'b0;
         end
         for (k = 0; k < 2; k = k + 1) begin
-          if (wb_valid[k] && wb_exec[k] && (wb_lq_idx[k*IDX_W+:IDX_W] == i)) begin
+          if (wb_valid[k] && wb_exec[k] && (wb_lq_idx[k*IDX_W+:IDX_W] == FIRST + i)) begin
             ref_exec[i] <= 1'b1;
             ref_split[i] <= wb_split[k];
             ref_pa0[i*PA_W+:PA_W] <= wb_pa0[k*PA_W+:PA_W];
@@ -244,9 +245,10 @@ module tky_lq_exec_formal_sva #(
 
 endmodule
 
-bind tky_lq_exec tky_lq_exec_formal_sva #(
-    .LQ_DEPTH(LQ_DEPTH),
-    .SQ_DEPTH(SQ_DEPTH)
+bind tky_lq_exec_half tky_lq_exec_formal_sva #(
+    .LQ_DEPTH(ENTRIES),
+    .SQ_DEPTH(SQ_DEPTH),
+    .FIRST   (FIRST)
 ) u_tky_lq_exec_formal_sva (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -8,6 +8,7 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 VIOL_CHECKER = REPO / "dv/sva/tky_lq_viol_formal_sva.sv"
 EXEC_CHECKER = REPO / "dv/sva/tky_lq_exec_formal_sva.sv"
+EXEC_SOURCES = [REPO / "rtl/tky_lq_exec_half.v", REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER]
 
 
 def test_rpl():
@@ -32,10 +33,10 @@ def test_lq_viol_small_one_thread():
 
 
 def test_lq_exec():
-    tky_runner.run("tky_lq_exec", [REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER], "tb_lq_exec", HERE, seed=45)
+    tky_runner.run("tky_lq_exec", EXEC_SOURCES, "tb_lq_exec", HERE, seed=45)
 
 
 def test_lq_exec_small():
-    tky_runner.run("tky_lq_exec", [REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER], "tb_lq_exec", HERE,
+    tky_runner.run("tky_lq_exec", EXEC_SOURCES, "tb_lq_exec", HERE,
                    parameters={"LQ_DEPTH": 32, "SQ_DEPTH": 24}, tag="lq32_sq24", seed=46,
                    extra_env={"TB_LQ_DEPTH": "32", "TB_SQ_DEPTH": "24"})
