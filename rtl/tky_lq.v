@@ -34,7 +34,7 @@ module tky_lq #(
 
     // Issue check in E1
     output wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
-    output reg  [                1:0] look_blocked,
+    output wire [                1:0] look_blocked,
     input  wire [                1:0] look_verify,
 
     // Issue record from the arbiter
@@ -45,15 +45,15 @@ module tky_lq #(
     input wire [  2*`TKY_PARK_W-1:0] rec_cause,
 
     // Replay offers
-    output reg  [                1:0] rpl_valid,
-    output reg  [2*`TKY_LQ_IDX_W-1:0] rpl_lq_idx,
-    output reg  [   2*`TKY_TID_W-1:0] rpl_tid,
-    output reg  [   2*`TKY_ROB_W-1:0] rpl_rob,
-    output reg  [    2*`TKY_VA_W-1:0] rpl_va,
-    output reg  [  2*`TKY_SIZE_W-1:0] rpl_size,
-    output reg  [                1:0] rpl_signed,
-    output reg  [ 2*`TKY_FAULT_W-1:0] rpl_prefault,
-    output reg  [    2*`TKY_VA_W-1:0] rpl_prefault_va,
+    output wire [                1:0] rpl_valid,
+    output wire [2*`TKY_LQ_IDX_W-1:0] rpl_lq_idx,
+    output wire [   2*`TKY_TID_W-1:0] rpl_tid,
+    output wire [   2*`TKY_ROB_W-1:0] rpl_rob,
+    output wire [    2*`TKY_VA_W-1:0] rpl_va,
+    output wire [  2*`TKY_SIZE_W-1:0] rpl_size,
+    output wire [                1:0] rpl_signed,
+    output wire [ 2*`TKY_FAULT_W-1:0] rpl_prefault,
+    output wire [    2*`TKY_VA_W-1:0] rpl_prefault_va,
     input  wire [                1:0] rpl_take,
 
     // Writeback from E3
@@ -91,591 +91,168 @@ module tky_lq #(
     // Predicted launches
     input  wire [   LQ_DEPTH-1:0] vf_done_vec,
     input  wire [   LQ_DEPTH-1:0] vf_rerun_vec,
-    output reg  [2*`TKY_VA_W-1:0] cmt_va,
+    output wire [2*`TKY_VA_W-1:0] cmt_va,
 
     // Entry release
-    output reg [LQ_DEPTH-1:0] lq_release,
+    output wire [LQ_DEPTH-1:0] lq_release,
 
     // Entry views for the searches and the predicted launch
     output wire [           LQ_DEPTH-1:0] tid_vec,
-    output reg  [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
+    output wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     output wire [           LQ_DEPTH-1:0] blocked_vec,
     output wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_vec
 );
 
-  localparam IDX_W = `TKY_LQ_IDX_W;
-  localparam WAIT_W = `TKY_LQ_IDX_W;
-  localparam HISTORY = 3;
-  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
+  // Wires between the parts
+  wire [             LQ_DEPTH-1:0] free_vec;
+  wire [             LQ_DEPTH-1:0] wait_vec;
+  wire [             LQ_DEPTH-1:0] ready_vec;
+  wire [             LQ_DEPTH-1:0] fenced_vec;
+  wire [             LQ_DEPTH-1:0] signed_vec;
+  wire [             LQ_DEPTH-1:0] high_vec;
+  wire [ LQ_DEPTH*`TKY_SIZE_W-1:0] size_vec;
+  wire [LQ_DEPTH*`TKY_FAULT_W-1:0] fault_vec;
+  wire [           2*LQ_DEPTH-1:0] offer_onehot;
+  wire [           2*LQ_DEPTH-1:0] offer_next;
 
-  // Entry states
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_FREE = 3'd0;
-  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
-  localparam [STATE_W-1:0] ST_FLIGHT = 3'd2;
-  localparam [STATE_W-1:0] ST_PARK = 3'd3;
-  localparam [STATE_W-1:0] ST_READY = 3'd4;
-  localparam [STATE_W-1:0] ST_DONE = 3'd5;
-  localparam [STATE_W-1:0] ST_VERIFY = 3'd6;
+  // Entry state, parking and wake
+  tky_lq_entry #(
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_entry (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_disp_ld_valid (s_disp_ld_valid),
+      .s_disp_ld_tid   (s_disp_ld_tid),
+      .s_disp_ld_rob   (s_disp_ld_rob),
+      .s_disp_ld_size  (s_disp_ld_size),
+      .s_disp_ld_signed(s_disp_ld_signed),
+      .disp_ld_lq_idx  (disp_ld_lq_idx),
+      .sq_release      (sq_release),
+      .sq_data_valid   (sq_data_valid),
+      .sq_data_idx     (sq_data_idx),
+      .blocked_vec     (blocked_vec),
+      .fenced_vec      (fenced_vec),
+      .look_lq_idx     (look_lq_idx),
+      .look_verify     (look_verify),
+      .rec_valid       (rec_valid),
+      .rec_lq_idx      (rec_lq_idx),
+      .rec_park        (rec_park),
+      .rec_cause       (rec_cause),
+      .offer_onehot    (offer_onehot),
+      .rpl_take        (rpl_take),
+      .wb_valid        (wb_valid),
+      .wb_lq_idx       (wb_lq_idx),
+      .wb_park         (wb_park),
+      .wb_cause        (wb_cause),
+      .wb_wait         (wb_wait),
+      .wb_high         (wb_high),
+      .mshr_fill_valid (mshr_fill_valid),
+      .mshr_fill_idx   (mshr_fill_idx),
+      .mshr_fill_error (mshr_fill_error),
+      .mshr_free_any   (mshr_free_any),
+      .walk_done_valid (walk_done_valid),
+      .walk_done_id    (walk_done_id),
+      .walk_done_fault (walk_done_fault),
+      .walk_free       (walk_free),
+      .csb_free_valid  (csb_free_valid),
+      .csb_free_idx    (csb_free_idx),
+      .s_ldcmt_valid   (s_ldcmt_valid),
+      .s_ldcmt_lq_idx  (s_ldcmt_lq_idx),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_rob     (s_flush_rob),
+      .vf_done_vec     (vf_done_vec),
+      .vf_rerun_vec    (vf_rerun_vec),
+      .lq_release      (lq_release),
+      .tid_vec         (tid_vec),
+      .rob_vec         (rob_vec),
+      .free_vec        (free_vec),
+      .wait_vec        (wait_vec),
+      .ready_vec       (ready_vec),
+      .size_vec        (size_vec),
+      .signed_vec      (signed_vec),
+      .fault_vec       (fault_vec),
+      .high_vec        (high_vec)
+  );
 
-  // Entry fields
-  reg [                        STATE_W-1:0] state_reg          [0:LQ_DEPTH-1];
-  reg [                        STATE_W-1:0] state_next         [0:LQ_DEPTH-1];
-  reg [                       LQ_DEPTH-1:0] tid_reg;
-  reg [                       LQ_DEPTH-1:0] tid_next;
-  reg [                     `TKY_ROB_W-1:0] rob_reg            [0:LQ_DEPTH-1];
-  reg [                     `TKY_ROB_W-1:0] rob_next           [0:LQ_DEPTH-1];
-  reg [                    `TKY_SIZE_W-1:0] size_reg           [0:LQ_DEPTH-1];
-  reg [                    `TKY_SIZE_W-1:0] size_next          [0:LQ_DEPTH-1];
-  reg [                       LQ_DEPTH-1:0] signed_reg;
-  reg [                       LQ_DEPTH-1:0] signed_next;
-  reg [                      `TKY_VA_W-1:0] va_reg             [0:LQ_DEPTH-1];
-  reg [                      `TKY_VA_W-1:0] va_next            [0:LQ_DEPTH-1];
-  reg [                    `TKY_PARK_W-1:0] cause_reg          [0:LQ_DEPTH-1];
-  reg [                    `TKY_PARK_W-1:0] cause_next         [0:LQ_DEPTH-1];
-  reg [                         WAIT_W-1:0] wait_reg           [0:LQ_DEPTH-1];
-  reg [                         WAIT_W-1:0] wait_next          [0:LQ_DEPTH-1];
-  reg [                       LQ_DEPTH-1:0] high_reg;
-  reg [                       LQ_DEPTH-1:0] high_next;
-  reg [                   `TKY_FAULT_W-1:0] fault_reg          [0:LQ_DEPTH-1];
-  reg [                   `TKY_FAULT_W-1:0] fault_next         [0:LQ_DEPTH-1];
-  reg [                       SQ_DEPTH-1:0] mask_reg           [0:LQ_DEPTH-1];
-  reg [                       SQ_DEPTH-1:0] mask_next          [0:LQ_DEPTH-1];
-  reg [                       LQ_DEPTH-1:0] blocked_reg;
-  reg [                       LQ_DEPTH-1:0] blocked_next;
-  reg [                       LQ_DEPTH-1:0] fenced_reg;
-  reg [                       LQ_DEPTH-1:0] fenced_next;
+  // Older-store masks and the issue rule
+  tky_lq_wait #(
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_wait (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_disp_ld_valid (s_disp_ld_valid),
+      .s_disp_ld_tid   (s_disp_ld_tid),
+      .s_disp_ld_rob   (s_disp_ld_rob),
+      .disp_ld_lq_idx  (disp_ld_lq_idx),
+      .s_disp_st_valid (s_disp_st_valid),
+      .s_disp_st_tid   (s_disp_st_tid),
+      .s_disp_st_rob   (s_disp_st_rob),
+      .disp_st_sq_idx  (disp_st_sq_idx),
+      .sq_valid_vec    (sq_valid_vec),
+      .sq_tid_vec      (sq_tid_vec),
+      .sq_blocking_vec (sq_blocking_vec),
+      .sq_release      (sq_release),
+      .mdp_ld_valid    (mdp_ld_valid),
+      .mdp_ld_lq_idx   (mdp_ld_lq_idx),
+      .mdp_ld_wait_mask(mdp_ld_wait_mask),
+      .sq_order_vec    (sq_order_vec),
+      .free_vec        (free_vec),
+      .rec_valid       (rec_valid),
+      .rec_lq_idx      (rec_lq_idx),
+      .look_blocked    (look_blocked),
+      .blocked_vec     (blocked_vec),
+      .fenced_vec      (fenced_vec)
+  );
 
-  // Issue record stage
-  reg [                                1:0] rec_valid_reg;
-  reg [                2*`TKY_LQ_IDX_W-1:0] rec_lq_idx_reg;
-  reg [                                1:0] rec_park_reg;
-  reg [                  2*`TKY_PARK_W-1:0] rec_cause_reg;
-
-  // Writeback stage
-  reg [                                1:0] wb_valid_reg;
-  reg [                2*`TKY_LQ_IDX_W-1:0] wb_lq_idx_reg;
-  reg [                                1:0] wb_park_reg;
-  reg [                  2*`TKY_PARK_W-1:0] wb_cause_reg;
-  reg [                2*`TKY_LQ_IDX_W-1:0] wb_wait_reg;
-  reg [                                1:0] wb_high_reg;
-
-  // Wake event history, oldest at the top index
-  reg [                          HISTORY:1] fill_valid_hist;
-  reg [                `TKY_MSHR_IDX_W-1:0] fill_idx_hist      [   1:HISTORY];
-  reg                                       fill_error_last;
-  reg [                          HISTORY:1] free_any_hist;
-  reg [                          HISTORY:1] walk_valid_hist;
-  reg [                `TKY_WALK_IDX_W-1:0] walk_id_hist       [   1:HISTORY];
-  reg [                 `TKY_TLB_FLT_W-1:0] walk_fault_last;
-  reg [                          HISTORY:1] walk_free_hist;
-  reg [                          HISTORY:1] sq_data_valid_hist;
-  reg [                  `TKY_SQ_IDX_W-1:0] sq_data_idx_hist   [   1:HISTORY];
-  reg [                       SQ_DEPTH-1:0] sq_release_hist    [   1:HISTORY];
-  reg [               `TKY_MAX_THREADS-1:0] csb_valid_hist     [   1:HISTORY];
-  reg [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_idx_hist       [   1:HISTORY];
-
-  // Find flush and commit hits
-  reg [                       LQ_DEPTH-1:0] kill_vec;
-  reg [                       LQ_DEPTH-1:0] commit_vec;
-  reg [                       LQ_DEPTH-1:0] ready_vec;
-  reg [                     `TKY_ROB_W-1:0] flush_rob_entry;
-
-  always @* begin : find_hits
-    integer i;
-    integer k;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      flush_rob_entry = s_flush_rob[tid_reg[i]*`TKY_ROB_W+:`TKY_ROB_W];
-      kill_vec[i] = (state_reg[i] != ST_FREE) && s_flush_valid[tid_reg[i]] &&
-          (rob_reg[i] - flush_rob_entry < ROB_HALF);
-      commit_vec[i] = 1'b0;
-      for (k = 0; k < 2; k = k + 1) begin
-        if (s_ldcmt_valid[k] && s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          commit_vec[i] = 1'b1;
-      end
-      lq_release[i] = (state_reg[i] != ST_FREE) && (kill_vec[i] || commit_vec[i]);
-      ready_vec[i] = state_reg[i] == ST_READY;
-      rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[i];
-    end
-  end
-
-  // Replay pick
-  wire [1:0] offer_valid;
-  wire [2*LQ_DEPTH-1:0] offer_onehot;
-  wire [LQ_DEPTH-1:0] taken_vec;
-  wire                  slot1_older = s_disp_ld_rob[`TKY_ROB_W+:`TKY_ROB_W] -
-      s_disp_ld_rob[0+:`TKY_ROB_W] >= ROB_HALF;
-
+  // Age matrix and replay pick
   tky_lq_pick #(
       .THREADS (THREADS),
       .LQ_DEPTH(LQ_DEPTH)
   ) u_pick (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (s_disp_ld_valid),
-      .alloc_idx        (disp_ld_lq_idx),
-      .alloc_slot1_older(slot1_older),
-      .ready_vec        (ready_vec),
-      .tid_vec          (tid_reg),
-      .rob_vec          (rob_vec),
-      .kill_vec         (kill_vec),
-      .offer_valid      (offer_valid),
-      .offer_onehot     (offer_onehot),
-      .offer_take       (rpl_take),
-      .taken_vec        (taken_vec),
-      .older_vec        (older_vec)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (s_disp_ld_valid),
+      .alloc_idx    (disp_ld_lq_idx),
+      .alloc_rob    (s_disp_ld_rob),
+      .ready_vec    (ready_vec),
+      .tid_vec      (tid_vec),
+      .rob_vec      (rob_vec),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_rob  (s_flush_rob),
+      .offer_valid  (rpl_valid),
+      .offer_onehot (offer_onehot),
+      .offer_next   (offer_next),
+      .offer_lq_idx (rpl_lq_idx),
+      .offer_tid    (rpl_tid),
+      .offer_rob    (rpl_rob),
+      .offer_take   (rpl_take),
+      .older_vec    (older_vec)
   );
 
-  assign tid_vec = tid_reg;
-  assign blocked_vec = blocked_reg;
-
-  // Match parked writebacks against recent events
-  reg [             1:0] wb_wake;
-  reg [`TKY_FAULT_W-1:0] wb_fault       [0:1];
-  reg [ `TKY_PARK_W-1:0] park_cause;
-  reg [      WAIT_W-1:0] park_wait;
-  reg                    park_tid;
-  reg [    SQ_DEPTH-1:0] release_recent;
-  reg                    event_hit;
-
-  always @* begin : match_parks
-    integer i;
-    integer k;
-    integer h;
-
-    release_recent = sq_release;
-    for (h = 1; h <= HISTORY; h = h + 1) release_recent = release_recent | sq_release_hist[h];
-    for (k = 0; k < 2; k = k + 1) begin
-      park_cause = wb_cause_reg[k*`TKY_PARK_W+:`TKY_PARK_W];
-      park_wait  = wb_wait_reg[k*WAIT_W+:WAIT_W];
-      park_tid   = 1'b0;
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        park_tid = park_tid | (tid_reg[i] & (wb_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0]));
-      end
-      wb_fault[k] = `TKY_FAULT_NONE;
-      event_hit   = 1'b0;
-      case (park_cause)
-        `TKY_PARK_MISS: begin
-          event_hit = mshr_fill_valid && park_wait[`TKY_MSHR_IDX_W-1:0] == mshr_fill_idx;
-          if (event_hit && mshr_fill_error) wb_fault[k] = `TKY_FAULT_ACCESS;
-          if (fill_valid_hist[1] && park_wait[`TKY_MSHR_IDX_W-1:0] == fill_idx_hist[1] &&
-              fill_error_last)
-            wb_fault[k] = `TKY_FAULT_ACCESS;
-          for (h = 1; h <= HISTORY; h = h + 1) begin
-            if (fill_valid_hist[h] && park_wait[`TKY_MSHR_IDX_W-1:0] == fill_idx_hist[h])
-              event_hit = 1'b1;
-          end
-        end
-        `TKY_PARK_MSHR_FULL: event_hit = mshr_free_any || (|free_any_hist);
-        `TKY_PARK_TLB: begin
-          event_hit = walk_done_valid && park_wait[`TKY_WALK_IDX_W-1:0] == walk_done_id;
-          if (event_hit) wb_fault[k] = tlb_fault(walk_done_fault);
-          if (walk_valid_hist[1] && park_wait[`TKY_WALK_IDX_W-1:0] == walk_id_hist[1] &&
-              wb_fault[k] == `TKY_FAULT_NONE)
-            wb_fault[k] = tlb_fault(walk_fault_last);
-          for (h = 1; h <= HISTORY; h = h + 1) begin
-            if (walk_valid_hist[h] && park_wait[`TKY_WALK_IDX_W-1:0] == walk_id_hist[h])
-              event_hit = 1'b1;
-          end
-        end
-        `TKY_PARK_WALK_FULL: event_hit = walk_free || (|walk_free_hist);
-        `TKY_PARK_FWD_DATA: begin
-          event_hit = (sq_data_valid && park_wait == sq_data_idx) ||
-              select_sq(release_recent, park_wait);
-          for (h = 1; h <= HISTORY; h = h + 1) begin
-            if (sq_data_valid_hist[h] && park_wait == sq_data_idx_hist[h]) event_hit = 1'b1;
-          end
-        end
-        `TKY_PARK_PARTIAL, `TKY_PARK_ALIAS: event_hit = select_sq(release_recent, park_wait);
-        `TKY_PARK_CSB: begin
-          event_hit = csb_free_valid[park_tid] &&
-              csb_free_idx[park_tid*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W] ==
-              park_wait[`TKY_CSB_IDX_W-1:0];
-          for (h = 1; h <= HISTORY; h = h + 1) begin
-            if (csb_valid_hist[h][park_tid] &&
-                csb_idx_hist[h][park_tid*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W] ==
-                park_wait[`TKY_CSB_IDX_W-1:0])
-              event_hit = 1'b1;
-          end
-        end
-        `TKY_PARK_STORES, `TKY_PARK_FENCE: event_hit = 1'b0;
-        default: event_hit = 1'b1;
-      endcase
-      wb_wake[k] = event_hit;
-    end
-  end
-
-  // Map a walk fault onto a load fault
-  function automatic [`TKY_FAULT_W-1:0] tlb_fault;
-    input [`TKY_TLB_FLT_W-1:0] fault;
-    begin
-      case (fault)
-        `TKY_TLB_FLT_PAGE: tlb_fault = `TKY_FAULT_PAGE;
-        `TKY_TLB_FLT_ACCESS: tlb_fault = `TKY_FAULT_ACCESS;
-        default: tlb_fault = `TKY_FAULT_NONE;
-      endcase
-    end
-  endfunction
-
-  // Select one store-queue bit by index
-  function automatic select_sq;
-    input [SQ_DEPTH-1:0] vector;
-    input [WAIT_W-1:0] index;
-    integer n;
-    begin
-      select_sq = 1'b0;
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        select_sq = select_sq | (vector[n] & (index == n[WAIT_W-1:0]));
-      end
-    end
-  endfunction
-
-  // Build older-store masks for both load slots
-  reg [SQ_DEPTH-1:0] disp_mask      [0:1];
-  reg [SQ_DEPTH-1:0] same_thread_sq;
-  reg                store_older;
-
-  always @* begin : build_masks
-    integer k;
-    integer s;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      same_thread_sq = s_disp_ld_tid[k] ? sq_tid_vec : ~sq_tid_vec;
-      disp_mask[k] = sq_valid_vec & sq_blocking_vec & ~sq_release & same_thread_sq;
-      store_older = s_disp_st_valid && s_disp_st_tid == s_disp_ld_tid[k] &&
-          (s_disp_st_rob - s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W] >= ROB_HALF);
-      for (s = 0; s < SQ_DEPTH; s = s + 1) begin
-        if (store_older && disp_st_sq_idx == s[`TKY_SQ_IDX_W-1:0]) disp_mask[k][s] = 1'b1;
-      end
-    end
-  end
-
-  // Compute the next state of every entry
-  reg                    wake_now;
-  reg [`TKY_FAULT_W-1:0] wake_fault;
-
-  always @* begin : next_state
-    integer i;
-    integer k;
-
-    tid_next = tid_reg;
-    signed_next = signed_reg;
-    high_next = high_reg;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      state_next[i] = state_reg[i];
-      rob_next[i] = rob_reg[i];
-      size_next[i] = size_reg[i];
-      va_next[i] = va_reg[i];
-      cause_next[i] = cause_reg[i];
-      wait_next[i] = wait_reg[i];
-      fault_next[i] = fault_reg[i];
-      mask_next[i] = mask_reg[i] & sq_blocking_vec & ~sq_release;
-
-      // Narrow the wait to the predicted stores, keeping fences and atomics
-      for (k = 0; k < 2; k = k + 1) begin
-        if (state_reg[i] != ST_FREE && mdp_ld_valid[k] &&
-            mdp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          mask_next[i] = mask_next[i] & (mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] | sq_order_vec);
-      end
-
-      // Wake a parked entry on its event
-      wake_fault = `TKY_FAULT_NONE;
-      case (cause_reg[i])
-        `TKY_PARK_MISS: begin
-          wake_now = mshr_fill_valid && wait_reg[i][`TKY_MSHR_IDX_W-1:0] == mshr_fill_idx;
-          if (mshr_fill_error) wake_fault = `TKY_FAULT_ACCESS;
-        end
-        `TKY_PARK_MSHR_FULL: wake_now = mshr_free_any;
-        `TKY_PARK_TLB: begin
-          wake_now   = walk_done_valid && wait_reg[i][`TKY_WALK_IDX_W-1:0] == walk_done_id;
-          wake_fault = tlb_fault(walk_done_fault);
-        end
-        `TKY_PARK_WALK_FULL: wake_now = walk_free;
-        `TKY_PARK_FWD_DATA:
-        wake_now = (sq_data_valid && wait_reg[i] == sq_data_idx) ||
-            select_sq(sq_release, wait_reg[i]);
-        `TKY_PARK_PARTIAL, `TKY_PARK_ALIAS: wake_now = select_sq(sq_release, wait_reg[i]);
-        `TKY_PARK_CSB:
-        wake_now = csb_free_valid[tid_reg[i]] &&
-            csb_free_idx[tid_reg[i]*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W] ==
-            wait_reg[i][`TKY_CSB_IDX_W-1:0];
-        `TKY_PARK_STORES, `TKY_PARK_FENCE: wake_now = !blocked_reg[i];
-        default: wake_now = 1'b1;
-      endcase
-      if (state_reg[i] == ST_PARK && wake_now) begin
-        state_next[i] = ST_READY;
-        fault_next[i] = wake_fault;
-      end
-
-      // Hand a ready entry to a pipe
-      if (state_reg[i] == ST_READY && taken_vec[i]) state_next[i] = ST_FLIGHT;
-
-      // Keep the issued address
-      for (k = 0; k < 2; k = k + 1) begin
-        if (state_reg[i] == ST_WAIT && rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          va_next[i] = rec_va[k*`TKY_VA_W+:`TKY_VA_W];
-      end
-
-      // Record an issued load in E1, parking it behind its launch or its older stores
-      for (k = 0; k < 2; k = k + 1) begin
-        if (state_reg[i] == ST_WAIT && rec_valid_reg[k] &&
-            rec_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
-          wait_next[i] = {WAIT_W{1'b0}};
-          high_next[i] = 1'b0;
-          if (look_verify[k]) begin
-            cause_next[i] = `TKY_PARK_VERIFY;
-            state_next[i] = ST_VERIFY;
-          end else if (blocked_reg[i]) begin
-            cause_next[i] = fenced_reg[i] ? `TKY_PARK_FENCE : `TKY_PARK_STORES;
-            state_next[i] = ST_PARK;
-          end else if (rec_park_reg[k]) begin
-            cause_next[i] = rec_cause_reg[k*`TKY_PARK_W+:`TKY_PARK_W];
-            state_next[i] = ST_READY;
-          end else begin
-            state_next[i] = ST_FLIGHT;
-          end
-        end
-      end
-
-      // Apply a registered writeback
-      for (k = 0; k < 2; k = k + 1) begin
-        if (state_reg[i] == ST_FLIGHT && wb_valid_reg[k] &&
-            wb_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
-          if (wb_park_reg[k]) begin
-            cause_next[i] = wb_cause_reg[k*`TKY_PARK_W+:`TKY_PARK_W];
-            wait_next[i]  = wb_wait_reg[k*WAIT_W+:WAIT_W];
-            high_next[i]  = wb_high_reg[k];
-            fault_next[i] = wb_fault[k];
-            state_next[i] = wb_wake[k] ? ST_READY : ST_PARK;
-          end else begin
-            state_next[i] = ST_DONE;
-          end
-        end
-      end
-
-      // Finish a load whose predicted launch was verified, or run it again
-      if (state_reg[i] == ST_VERIFY && vf_done_vec[i]) state_next[i] = ST_DONE;
-      if (state_reg[i] == ST_VERIFY && vf_rerun_vec[i]) state_next[i] = ST_READY;
-
-      // Allocate on dispatch
-      for (k = 0; k < 2; k = k + 1) begin
-        if (state_reg[i] == ST_FREE && s_disp_ld_valid[k] &&
-            disp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
-          state_next[i] = ST_WAIT;
-          tid_next[i] = s_disp_ld_tid[k];
-          rob_next[i] = s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
-          size_next[i] = s_disp_ld_size[k*`TKY_SIZE_W+:`TKY_SIZE_W];
-          signed_next[i] = s_disp_ld_signed[k];
-          cause_next[i] = `TKY_PARK_NONE;
-          wait_next[i] = {WAIT_W{1'b0}};
-          high_next[i] = 1'b0;
-          fault_next[i] = `TKY_FAULT_NONE;
-          mask_next[i] = disp_mask[k];
-        end
-      end
-
-      // Free on commit or flush
-      if (lq_release[i]) begin
-        state_next[i] = ST_FREE;
-        mask_next[i]  = {SQ_DEPTH{1'b0}};
-      end
-      blocked_next[i] = |mask_next[i];
-      fenced_next[i]  = |(mask_next[i] & sq_order_vec);
-    end
-  end
-
-  // Update entries
-  always @(posedge clk) begin : update_entries
-    integer i;
-
-    if (!rst_n) begin
-      tid_reg <= {LQ_DEPTH{1'b0}};
-      signed_reg <= {LQ_DEPTH{1'b0}};
-      high_reg <= {LQ_DEPTH{1'b0}};
-      blocked_reg <= {LQ_DEPTH{1'b0}};
-      fenced_reg <= {LQ_DEPTH{1'b0}};
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        state_reg[i] <= ST_FREE;
-        rob_reg[i]   <= {`TKY_ROB_W{1'b0}};
-        size_reg[i]  <= {`TKY_SIZE_W{1'b0}};
-        cause_reg[i] <= `TKY_PARK_NONE;
-        wait_reg[i]  <= {WAIT_W{1'b0}};
-        fault_reg[i] <= `TKY_FAULT_NONE;
-        mask_reg[i]  <= {SQ_DEPTH{1'b0}};
-      end
-    end else begin
-      tid_reg <= tid_next;
-      signed_reg <= signed_next;
-      high_reg <= high_next;
-      blocked_reg <= blocked_next;
-      fenced_reg <= fenced_next;
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        state_reg[i] <= state_next[i];
-        rob_reg[i]   <= rob_next[i];
-        size_reg[i]  <= size_next[i];
-        cause_reg[i] <= cause_next[i];
-        wait_reg[i]  <= wait_next[i];
-        fault_reg[i] <= fault_next[i];
-        mask_reg[i]  <= mask_next[i];
-      end
-    end
-  end
-
-  // Store the address without reset because no output reads it from a free entry
-  always @(posedge clk) begin : store_address
-    integer i;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) va_reg[i] <= va_next[i];
-  end
-
-  // Register writebacks and wake events
-  always @(posedge clk) begin : register_events
-    integer h;
-
-    if (!rst_n) begin
-      wb_valid_reg <= 2'b00;
-      wb_lq_idx_reg <= {(2 * IDX_W) {1'b0}};
-      wb_park_reg <= 2'b00;
-      wb_cause_reg <= {(2 * `TKY_PARK_W) {1'b0}};
-      wb_wait_reg <= {(2 * WAIT_W) {1'b0}};
-      wb_high_reg <= 2'b00;
-      fill_valid_hist <= {HISTORY{1'b0}};
-      fill_error_last <= 1'b0;
-      free_any_hist <= {HISTORY{1'b0}};
-      walk_valid_hist <= {HISTORY{1'b0}};
-      walk_fault_last <= `TKY_TLB_FLT_NONE;
-      walk_free_hist <= {HISTORY{1'b0}};
-      sq_data_valid_hist <= {HISTORY{1'b0}};
-      for (h = 1; h <= HISTORY; h = h + 1) begin
-        fill_idx_hist[h] <= {`TKY_MSHR_IDX_W{1'b0}};
-        walk_id_hist[h] <= {`TKY_WALK_IDX_W{1'b0}};
-        sq_data_idx_hist[h] <= {`TKY_SQ_IDX_W{1'b0}};
-        sq_release_hist[h] <= {SQ_DEPTH{1'b0}};
-        csb_valid_hist[h] <= {`TKY_MAX_THREADS{1'b0}};
-        csb_idx_hist[h] <= {(`TKY_MAX_THREADS * `TKY_CSB_IDX_W) {1'b0}};
-      end
-    end else begin
-      wb_valid_reg <= wb_valid;
-      wb_lq_idx_reg <= wb_lq_idx;
-      wb_park_reg <= wb_park;
-      wb_cause_reg <= wb_cause;
-      wb_wait_reg <= wb_wait;
-      wb_high_reg <= wb_high;
-      fill_valid_hist <= {fill_valid_hist[HISTORY-1:1], mshr_fill_valid};
-      fill_error_last <= mshr_fill_error;
-      free_any_hist <= {free_any_hist[HISTORY-1:1], mshr_free_any};
-      walk_valid_hist <= {walk_valid_hist[HISTORY-1:1], walk_done_valid};
-      walk_fault_last <= walk_done_fault;
-      walk_free_hist <= {walk_free_hist[HISTORY-1:1], walk_free};
-      sq_data_valid_hist <= {sq_data_valid_hist[HISTORY-1:1], sq_data_valid};
-      fill_idx_hist[1] <= mshr_fill_idx;
-      walk_id_hist[1] <= walk_done_id;
-      sq_data_idx_hist[1] <= sq_data_idx;
-      sq_release_hist[1] <= sq_release;
-      csb_valid_hist[1] <= csb_free_valid;
-      csb_idx_hist[1] <= csb_free_idx;
-      for (h = 2; h <= HISTORY; h = h + 1) begin
-        fill_idx_hist[h] <= fill_idx_hist[h-1];
-        walk_id_hist[h] <= walk_id_hist[h-1];
-        sq_data_idx_hist[h] <= sq_data_idx_hist[h-1];
-        sq_release_hist[h] <= sq_release_hist[h-1];
-        csb_valid_hist[h] <= csb_valid_hist[h-1];
-        csb_idx_hist[h] <= csb_idx_hist[h-1];
-      end
-    end
-  end
-
-  // Register the issue record for the check in E1
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rec_valid_reg  <= 2'b00;
-      rec_lq_idx_reg <= {(2 * IDX_W) {1'b0}};
-      rec_park_reg   <= 2'b00;
-      rec_cause_reg  <= {(2 * `TKY_PARK_W) {1'b0}};
-    end else begin
-      rec_valid_reg  <= rec_valid;
-      rec_lq_idx_reg <= rec_lq_idx;
-      rec_park_reg   <= rec_park;
-      rec_cause_reg  <= rec_cause;
-    end
-  end
-
-  // Read the issue rule of the recorded entries
-  assign look_lq_idx = rec_lq_idx_reg;
-
-  always @* begin : issue_check
-    integer i;
-    integer k;
-
-    look_blocked = 2'b00;
-    for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (rec_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          look_blocked[k] = rec_valid_reg[k] & blocked_reg[i];
-      end
-    end
-  end
-
-  // Read the issued addresses of committed loads
-  always @* begin : commit_lookup
-    integer i;
-    integer k;
-
-    cmt_va = {(2 * `TKY_VA_W) {1'b0}};
-    for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          cmt_va[k*`TKY_VA_W+:`TKY_VA_W] = va_reg[i];
-      end
-    end
-  end
-
-  // Drive the replay offers
-  reg [ `TKY_VA_W-1:0] offer_va;
-  reg                  offer_high;
-  reg [`TKY_ROB_W-1:0] offer_flush_rob;
-
-  always @* begin : drive_offers
-    integer i;
-    integer k;
-
-    rpl_lq_idx = {(2 * IDX_W) {1'b0}};
-    rpl_tid = {(2 * `TKY_TID_W) {1'b0}};
-    rpl_rob = {(2 * `TKY_ROB_W) {1'b0}};
-    rpl_va = {(2 * `TKY_VA_W) {1'b0}};
-    rpl_size = {(2 * `TKY_SIZE_W) {1'b0}};
-    rpl_signed = 2'b00;
-    rpl_prefault = {(2 * `TKY_FAULT_W) {1'b0}};
-    rpl_prefault_va = {(2 * `TKY_VA_W) {1'b0}};
-    rpl_valid = 2'b00;
-    for (k = 0; k < 2; k = k + 1) begin
-      offer_va   = {`TKY_VA_W{1'b0}};
-      offer_high = 1'b0;
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (offer_onehot[k*LQ_DEPTH+i]) begin
-          rpl_lq_idx[k*IDX_W+:IDX_W] = rpl_lq_idx[k*IDX_W+:IDX_W] | i[IDX_W-1:0];
-          rpl_tid[k] = rpl_tid[k] | tid_reg[i];
-          rpl_rob[k*`TKY_ROB_W+:`TKY_ROB_W] = rpl_rob[k*`TKY_ROB_W+:`TKY_ROB_W] | rob_reg[i];
-          rpl_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] = rpl_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] | size_reg[i];
-          rpl_signed[k] = rpl_signed[k] | signed_reg[i];
-          rpl_prefault[k*`TKY_FAULT_W+:`TKY_FAULT_W] =
-              rpl_prefault[k*`TKY_FAULT_W+:`TKY_FAULT_W] | fault_reg[i];
-          offer_va = offer_va | va_reg[i];
-          offer_high = offer_high | high_reg[i];
-        end
-      end
-      rpl_va[k*`TKY_VA_W+:`TKY_VA_W] = offer_va;
-
-      // Point the fault at the high part when that part waited
-      rpl_prefault_va[k*`TKY_VA_W+:`TKY_VA_W] = offer_high ?
-          {offer_va[`TKY_VA_W-1:3] + 1'b1, 3'b000} : offer_va;
-
-      // Withdraw an offer flushed in this cycle
-      offer_flush_rob = s_flush_rob[rpl_tid[k]*`TKY_ROB_W+:`TKY_ROB_W];
-      rpl_valid[k] = offer_valid[k] && !(s_flush_valid[rpl_tid[k]] &&
-          (rpl_rob[k*`TKY_ROB_W+:`TKY_ROB_W] - offer_flush_rob < ROB_HALF));
-    end
-  end
+  // Issued addresses, commit lookup and offer fields
+  tky_lq_addr #(
+      .LQ_DEPTH(LQ_DEPTH)
+  ) u_addr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rec_valid      (rec_valid),
+      .rec_lq_idx     (rec_lq_idx),
+      .rec_va         (rec_va),
+      .wait_vec       (wait_vec),
+      .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
+      .cmt_va         (cmt_va),
+      .offer_next     (offer_next),
+      .size_vec       (size_vec),
+      .signed_vec     (signed_vec),
+      .fault_vec      (fault_vec),
+      .high_vec       (high_vec),
+      .rpl_va         (rpl_va),
+      .rpl_size       (rpl_size),
+      .rpl_signed     (rpl_signed),
+      .rpl_prefault   (rpl_prefault),
+      .rpl_prefault_va(rpl_prefault_va)
+  );
 
 endmodule

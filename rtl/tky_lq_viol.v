@@ -38,6 +38,12 @@ module tky_lq_viol #(
     input wire [                LQ_DEPTH-1:0] exec_fwd1,
     input wire [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob1,
 
+    // Record writes and releases of this cycle
+    input wire [                1:0] wb_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx,
+    input wire [                1:0] wb_exec,
+    input wire [       LQ_DEPTH-1:0] lq_release,
+
     // Loads in E2, one per pipe
     input wire [                  1:0] stg_e2_valid,
     input wire [     2*`TKY_TID_W-1:0] stg_e2_tid,
@@ -258,6 +264,25 @@ module tky_lq_viol #(
     end
   end
 
+  // Work out the record of the next cycle. The S2 hits are masked with it here instead of
+  // reading exec_vec in S3, so that no path runs from the record through the pick to the
+  // replay port. A load in E3 that parks, or an entry released now, drops out as before.
+  reg [LQ_DEPTH-1:0] exec_next;
+
+  always @* begin : next_record
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      exec_next[i] = exec_vec[i];
+      for (k = 0; k < 2; k = k + 1) begin
+        if (wb_valid[k] && wb_exec[k] && wb_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+          exec_next[i] = 1'b1;
+      end
+      if (lq_release[i]) exec_next[i] = 1'b0;
+    end
+  end
+
   // Register the store and the hits
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -273,7 +298,7 @@ module tky_lq_viol #(
       s3_valid_reg <= srch_valid;
       s3_tid_reg <= srch_tid;
       s3_sq_idx_reg <= srch_sq_idx;
-      s3_hit_reg <= record_hit | stage_hit;
+      s3_hit_reg <= (record_hit | stage_hit) & exec_next;
     end
   end
 
@@ -287,8 +312,7 @@ module tky_lq_viol #(
     last_two_reg   <= srch_two_words;
   end
 
-  // An E3 hit counts only if that load wrote the record, so a load that parked in E3 drops out
-  assign violators  = {LQ_DEPTH{s3_valid_reg}} & s3_hit_reg & exec_vec;
+  assign violators  = {LQ_DEPTH{s3_valid_reg}} & s3_hit_reg;
   assign pick_valid = |violators;
 
   // Pick the oldest violator with the LQ age matrix

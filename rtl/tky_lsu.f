@@ -20,6 +20,9 @@ rtl/tky_lq_reclaim.v
 rtl/tky_sq_reclaim.v
 rtl/tky_alloc.v
 rtl/tky_lq_pick.v
+rtl/tky_lq_entry.v
+rtl/tky_lq_wait.v
+rtl/tky_lq_addr.v
 rtl/tky_lq_exec_half.v
 rtl/tky_lq_exec.v
 rtl/tky_lq_viol.v

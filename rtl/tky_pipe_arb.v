@@ -87,6 +87,8 @@ module tky_pipe_arb #(
   localparam WORD_ADDR_W = `TKY_VA_W - WORD_OFFSET_W;
   localparam BANK_LSB = WORD_OFFSET_W;
   localparam SET_LSB = BANK_LSB + `TKY_BANK_W;
+  localparam RAM_ADDR_W = SET_LSB + `TKY_SET_W;
+  localparam [RAM_ADDR_W-1:0] WORD_STEP = `TKY_WORD_BYTES;
   localparam ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam REFUSAL_LIMIT = 16;
   localparam REFUSAL_W = 5;
@@ -152,10 +154,19 @@ module tky_pipe_arb #(
     for (p = 0; p < ISSUE_PORTS; p = p + 1) begin : g_issue
       wire [`TKY_VA_W-1:0] agu_va;
       wire [WORD_ADDR_W-1:0] agu_next_word;
-      wire agu_split;
-      wire [`TKY_WORD_BYTES-1:0] agu_low_mask;
-      wire [`TKY_WORD_BYTES-1:0] agu_high_mask;
+      wire [RAM_ADDR_W-1:0] base_low;
+      wire [RAM_ADDR_W-1:0] offset_low;
+      wire [RAM_ADDR_W-1:0] save_sum;
+      wire [RAM_ADDR_W-1:0] save_carry;
+      wire [RAM_ADDR_W-1:0] ram_va;
+      // The low three bits of va + 8 equal those of va and are not used.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [RAM_ADDR_W-1:0] ram_va_plus_word;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [`TKY_WORD_BYTES-1:0] size_mask;
+      wire [2*`TKY_WORD_BYTES-1:0] span;
 
+      // Take only the full address from the AGU, which goes to the LQ and the pipe registers.
       // The DTLB checks canonical form itself, because only it knows whether translation is on.
       /* verilator lint_off PINCONNECTEMPTY */
       tky_agu u_agu (
@@ -165,11 +176,33 @@ module tky_pipe_arb #(
           .va          (agu_va),
           .next_word   (agu_next_word),
           .canonical_ok(),
-          .split       (agu_split),
-          .low_mask    (agu_low_mask),
-          .high_mask   (agu_high_mask)
+          .split       (),
+          .low_mask    (),
+          .high_mask   ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
+
+      // Form the RAM addresses and the split from separate 12-bit adds, so that the bank check
+      // and the pick wait only for the low bits and not for the 64-bit carry
+      assign base_low = s_ldis_base[p*`TKY_XLEN+:RAM_ADDR_W];
+      assign offset_low = s_ldis_offset[p*`TKY_OFFSET_W+:RAM_ADDR_W];
+      assign ram_va = base_low + offset_low;
+      assign save_sum = base_low ^ offset_low ^ WORD_STEP;
+      assign save_carry = ((base_low & offset_low) | (base_low & WORD_STEP) |
+          (offset_low & WORD_STEP)) << 1;
+      assign ram_va_plus_word = save_sum + save_carry;
+
+      // Place the access bytes across two words
+      always @* begin
+        case (s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W])
+          `TKY_SIZE_B:   size_mask = 8'h01;
+          `TKY_SIZE_H:   size_mask = 8'h03;
+          `TKY_SIZE_W32: size_mask = 8'h0f;
+          default:       size_mask = 8'hff;
+        endcase
+      end
+
+      assign span = {{`TKY_WORD_BYTES{1'b0}}, size_mask} << ram_va[WORD_OFFSET_W-1:0];
 
       assign candidate_valid[p] = s_ldis_valid[p] & rst_n;
       assign candidate_lq_idx[p] = s_ldis_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
@@ -177,9 +210,13 @@ module tky_pipe_arb #(
       assign candidate_rob[p] = s_ldis_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_va[p] = agu_va;
       assign candidate_next_word[p] = agu_next_word;
-      assign candidate_split[p] = agu_split;
-      assign candidate_low_mask[p] = agu_low_mask;
-      assign candidate_high_mask[p] = agu_high_mask;
+      assign candidate_split[p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_mask[p] = span[`TKY_WORD_BYTES-1:0];
+      assign candidate_high_mask[p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_bank[p] = ram_va[BANK_LSB+:`TKY_BANK_W];
+      assign candidate_low_set[p] = ram_va[SET_LSB+:`TKY_SET_W];
+      assign candidate_high_bank[p] = ram_va_plus_word[BANK_LSB+:`TKY_BANK_W];
+      assign candidate_high_set[p] = ram_va_plus_word[SET_LSB+:`TKY_SET_W];
       assign candidate_size[p] = s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
       assign candidate_signed[p] = s_ldis_signed[p];
       assign candidate_prefault[p] = `TKY_FAULT_NONE;
@@ -217,6 +254,11 @@ module tky_pipe_arb #(
       assign candidate_split[ISSUE_PORTS+p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
       assign candidate_low_mask[ISSUE_PORTS+p] = span[`TKY_WORD_BYTES-1:0];
       assign candidate_high_mask[ISSUE_PORTS+p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_bank[ISSUE_PORTS+p] = offer_va[BANK_LSB+:`TKY_BANK_W];
+      assign candidate_low_set[ISSUE_PORTS+p] = offer_va[SET_LSB+:`TKY_SET_W];
+      assign candidate_high_bank[ISSUE_PORTS+p] = candidate_next_word[ISSUE_PORTS+p][0+:`TKY_BANK_W];
+      assign candidate_high_set[ISSUE_PORTS+p] =
+          candidate_next_word[ISSUE_PORTS+p][`TKY_BANK_W+:`TKY_SET_W];
       assign candidate_size[ISSUE_PORTS+p] = rpl_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
       assign candidate_signed[ISSUE_PORTS+p] = rpl_signed[p];
       assign candidate_prefault[ISSUE_PORTS+p] = rpl_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W];
@@ -259,6 +301,10 @@ module tky_pipe_arb #(
       assign candidate_split[REGULAR+p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
       assign candidate_low_mask[REGULAR+p] = span[`TKY_WORD_BYTES-1:0];
       assign candidate_high_mask[REGULAR+p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_bank[REGULAR+p] = launch_va[BANK_LSB+:`TKY_BANK_W];
+      assign candidate_low_set[REGULAR+p] = launch_va[SET_LSB+:`TKY_SET_W];
+      assign candidate_high_bank[REGULAR+p] = candidate_next_word[REGULAR+p][0+:`TKY_BANK_W];
+      assign candidate_high_set[REGULAR+p] = candidate_next_word[REGULAR+p][`TKY_BANK_W+:`TKY_SET_W];
       assign candidate_size[REGULAR+p] = lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
       assign candidate_signed[REGULAR+p] = lch_signed[p];
       assign candidate_prefault[REGULAR+p] = `TKY_FAULT_NONE;
@@ -289,10 +335,6 @@ module tky_pipe_arb #(
       wire low_set_written;
       wire high_set_written;
 
-      assign candidate_low_bank[p] = candidate_va[p][BANK_LSB+:`TKY_BANK_W];
-      assign candidate_low_set[p] = candidate_va[p][SET_LSB+:`TKY_SET_W];
-      assign candidate_high_bank[p] = candidate_next_word[p][0+:`TKY_BANK_W];
-      assign candidate_high_set[p] = candidate_next_word[p][`TKY_BANK_W+:`TKY_SET_W];
       assign candidate_need_ram[p] = candidate_prefault[p] == `TKY_FAULT_NONE;
 
       // Drop loads at or younger than a flush of their thread
@@ -415,7 +457,8 @@ module tky_pipe_arb #(
     end
   end
 
-  // Steer the first pick to pipe 0 and the second or a high part to pipe 1
+  // Steer the first pick to pipe 0 and the second or a high part to pipe 1. The picks are
+  // one-hot, so each field is an AND-OR of the candidates rather than a priority chain.
   always @* begin : b_steer
     integer i;
     sel_valid = 2'b00;
@@ -438,58 +481,58 @@ module tky_pipe_arb #(
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       if (first[i]) begin
         sel_valid[0] = 1'b1;
-        sel_lq_idx[0+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
-        sel_tid[0+:`TKY_TID_W] = candidate_tid[i];
-        sel_rob[0+:`TKY_ROB_W] = candidate_rob[i];
-        sel_va[0+:`TKY_VA_W] = candidate_need_ram[i] ? candidate_va[i] : candidate_prefault_va[i];
-        sel_mask[0+:`TKY_WORD_BYTES] = candidate_low_mask[i];
-        sel_split[0] = candidate_split[i];
-        sel_size[0+:`TKY_SIZE_W] = candidate_size[i];
-        sel_signed[0] = candidate_signed[i];
-        sel_prefault[0+:`TKY_FAULT_W] = candidate_prefault[i];
-        sel_pred[0] = i >= REGULAR;
-        sel_issue[0] = i < ISSUE_PORTS;
-        sel_port[0] = i == 1;
-        rd_en[0] = candidate_need_ram[i];
-        rd_set[0+:`TKY_SET_W] = candidate_low_set[i];
-        rd_bank[0+:`TKY_BANK_W] = candidate_low_bank[i];
+        sel_lq_idx[0+:`TKY_LQ_IDX_W] = sel_lq_idx[0+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
+        sel_tid[0+:`TKY_TID_W] = sel_tid[0+:`TKY_TID_W] | candidate_tid[i];
+        sel_rob[0+:`TKY_ROB_W] = sel_rob[0+:`TKY_ROB_W] | candidate_rob[i];
+        sel_va[0+:`TKY_VA_W] = sel_va[0+:`TKY_VA_W] | (candidate_need_ram[i] ? candidate_va[i] : candidate_prefault_va[i]);
+        sel_mask[0+:`TKY_WORD_BYTES] = sel_mask[0+:`TKY_WORD_BYTES] | candidate_low_mask[i];
+        sel_split[0] = sel_split[0] | candidate_split[i];
+        sel_size[0+:`TKY_SIZE_W] = sel_size[0+:`TKY_SIZE_W] | candidate_size[i];
+        sel_signed[0] = sel_signed[0] | candidate_signed[i];
+        sel_prefault[0+:`TKY_FAULT_W] = sel_prefault[0+:`TKY_FAULT_W] | candidate_prefault[i];
+        sel_pred[0] = sel_pred[0] | (i >= REGULAR);
+        sel_issue[0] = sel_issue[0] | (i < ISSUE_PORTS);
+        sel_port[0] = sel_port[0] | (i == 1);
+        rd_en[0] = rd_en[0] | candidate_need_ram[i];
+        rd_set[0+:`TKY_SET_W] = rd_set[0+:`TKY_SET_W] | candidate_low_set[i];
+        rd_bank[0+:`TKY_BANK_W] = rd_bank[0+:`TKY_BANK_W] | candidate_low_bank[i];
       end
       if (first[i] && candidate_split[i]) begin
         sel_valid[1] = 1'b1;
-        sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
-        sel_tid[`TKY_TID_W+:`TKY_TID_W] = candidate_tid[i];
-        sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = candidate_rob[i];
-        sel_va[`TKY_VA_W+:`TKY_VA_W] = candidate_need_ram[i] ?
-            {candidate_next_word[i], {WORD_OFFSET_W{1'b0}}} : candidate_prefault_va[i];
-        sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = candidate_high_mask[i];
+        sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
+        sel_tid[`TKY_TID_W+:`TKY_TID_W] = sel_tid[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
+        sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = sel_rob[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
+        sel_va[`TKY_VA_W+:`TKY_VA_W] = sel_va[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
+            {candidate_next_word[i], {WORD_OFFSET_W{1'b0}}} : candidate_prefault_va[i]);
+        sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_high_mask[i];
         sel_split[1] = 1'b1;
         sel_high[1] = 1'b1;
-        sel_issue[1] = i < ISSUE_PORTS;
-        sel_port[1] = i == 1;
-        sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = candidate_size[i];
-        sel_signed[1] = candidate_signed[i];
-        sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = candidate_prefault[i];
-        rd_en[1] = candidate_need_ram[i];
-        rd_set[`TKY_SET_W+:`TKY_SET_W] = candidate_high_set[i];
-        rd_bank[`TKY_BANK_W+:`TKY_BANK_W] = candidate_high_bank[i];
+        sel_issue[1] = sel_issue[1] | (i < ISSUE_PORTS);
+        sel_port[1] = sel_port[1] | (i == 1);
+        sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] | candidate_size[i];
+        sel_signed[1] = sel_signed[1] | candidate_signed[i];
+        sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] | candidate_prefault[i];
+        rd_en[1] = rd_en[1] | candidate_need_ram[i];
+        rd_set[`TKY_SET_W+:`TKY_SET_W] = rd_set[`TKY_SET_W+:`TKY_SET_W] | candidate_high_set[i];
+        rd_bank[`TKY_BANK_W+:`TKY_BANK_W] = rd_bank[`TKY_BANK_W+:`TKY_BANK_W] | candidate_high_bank[i];
       end
       if (second[i]) begin
         sel_valid[1] = 1'b1;
-        sel_pred[1] = i >= REGULAR;
-        sel_issue[1] = i < ISSUE_PORTS;
-        sel_port[1] = i == 1;
-        sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
-        sel_tid[`TKY_TID_W+:`TKY_TID_W] = candidate_tid[i];
-        sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = candidate_rob[i];
-        sel_va[`TKY_VA_W+:`TKY_VA_W] = candidate_need_ram[i] ?
-            candidate_va[i] : candidate_prefault_va[i];
-        sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = candidate_low_mask[i];
-        sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = candidate_size[i];
-        sel_signed[1] = candidate_signed[i];
-        sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = candidate_prefault[i];
-        rd_en[1] = candidate_need_ram[i];
-        rd_set[`TKY_SET_W+:`TKY_SET_W] = candidate_low_set[i];
-        rd_bank[`TKY_BANK_W+:`TKY_BANK_W] = candidate_low_bank[i];
+        sel_pred[1] = sel_pred[1] | (i >= REGULAR);
+        sel_issue[1] = sel_issue[1] | (i < ISSUE_PORTS);
+        sel_port[1] = sel_port[1] | (i == 1);
+        sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
+        sel_tid[`TKY_TID_W+:`TKY_TID_W] = sel_tid[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
+        sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = sel_rob[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
+        sel_va[`TKY_VA_W+:`TKY_VA_W] = sel_va[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
+            candidate_va[i] : candidate_prefault_va[i]);
+        sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_low_mask[i];
+        sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] | candidate_size[i];
+        sel_signed[1] = sel_signed[1] | candidate_signed[i];
+        sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] | candidate_prefault[i];
+        rd_en[1] = rd_en[1] | candidate_need_ram[i];
+        rd_set[`TKY_SET_W+:`TKY_SET_W] = rd_set[`TKY_SET_W+:`TKY_SET_W] | candidate_low_set[i];
+        rd_bank[`TKY_BANK_W+:`TKY_BANK_W] = rd_bank[`TKY_BANK_W+:`TKY_BANK_W] | candidate_low_bank[i];
       end
     end
   end

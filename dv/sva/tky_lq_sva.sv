@@ -24,11 +24,6 @@ module tky_lq_sva #(
     input logic [`TKY_WALK_IDX_W-1:0] walk_done_id,
     input logic [                1:0] s_ldcmt_valid,
     input logic [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
-    input logic [                1:0] rpl_valid,
-    input logic [                1:0] rpl_take,
-    input logic [                1:0] offer_valid,
-    input logic [     2*LQ_DEPTH-1:0] offer_onehot,
-    input logic [       LQ_DEPTH-1:0] ready_vec,
     input logic [       LQ_DEPTH-1:0] kill_port,
     input logic [       LQ_DEPTH-1:0] lq_release,
     input logic [                2:0] state_port     [LQ_DEPTH]
@@ -194,24 +189,6 @@ module tky_lq_sva #(
       s_ldcmt_lq_idx, 1
   )] inside {ST_DONE, ST_FLIGHT});
 
-  // Offers are single ready entries, never the same one twice
-  a_offer0_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) offer_valid[0] |-> $onehot(
-      offer_onehot[0+:LQ_DEPTH]
-  ) && (offer_onehot[0+:LQ_DEPTH] & ready_vec) != '0);
-  a_offer1_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) offer_valid[1] |-> $onehot(
-      offer_onehot[LQ_DEPTH+:LQ_DEPTH]
-  ) && (offer_onehot[LQ_DEPTH+:LQ_DEPTH] & ready_vec) != '0);
-  a_offer_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-    &offer_valid |-> (offer_onehot[0+:LQ_DEPTH] & offer_onehot[LQ_DEPTH+:LQ_DEPTH]) == '0);
-  // The arbiter takes only valid offers
-  a_take0_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) rpl_take[0] |-> rpl_valid[0]);
-  a_take1_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) rpl_take[1] |-> rpl_valid[1]);
-
   // Flushed entries are gone in the next cycle
   genvar gi;
   generate
@@ -227,7 +204,7 @@ module tky_lq_sva #(
 
 endmodule
 
-bind tky_lq tky_lq_sva #(
+bind tky_lq_entry tky_lq_sva #(
     .LQ_DEPTH(LQ_DEPTH)
 ) u_tky_lq_sva (
     .clk            (clk),
@@ -249,11 +226,6 @@ bind tky_lq tky_lq_sva #(
     .walk_done_id   (walk_done_id),
     .s_ldcmt_valid  (s_ldcmt_valid),
     .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-    .rpl_valid      (rpl_valid),
-    .rpl_take       (rpl_take),
-    .offer_valid    (offer_valid),
-    .offer_onehot   (offer_onehot),
-    .ready_vec      (ready_vec),
     .kill_port      (kill_vec),
     .lq_release     (lq_release),
     .state_port     (state_reg)

@@ -8,8 +8,12 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
     REPO / "rtl/tky_lq_pick.v",
+    REPO / "rtl/tky_lq_entry.v",
+    REPO / "rtl/tky_lq_wait.v",
+    REPO / "rtl/tky_lq_addr.v",
     REPO / "rtl/tky_lq.v",
     REPO / "dv/sva/tky_lq_sva.sv",
+    REPO / "dv/sva/tky_lq_pick_sva.sv",
 ]
 
 

@@ -118,18 +118,19 @@ class ViolBench:
     def live(self, tid):
         return [e for e in self.entries if e.live and e.tid == tid]
 
-    def allocate(self):
-        free = [i for i, e in enumerate(self.entries) if not e.live]
+    def plan_allocate(self, plan):
+        """Pick a free entry for the next cycle, releasing the oldest of the thread when its
+        ROB span is full."""
+        taken = {index for index, _, _, _ in plan["alloc"]}
+        free = [i for i, e in enumerate(self.entries) if not e.live and i not in taken]
         if not free:
             return
         tid = self.rng.choice(self.threads())
-        owned = sorted(self.live(tid), key=lambda e: age(e.rob, self.next_rob[tid]))
-        if owned and age(self.next_rob[tid], owned[0].rob) >= SPAN:
-            self.release(owned[0])
-        e = self.entries[self.rng.choice(free)]
-        e.live, e.tid, e.rob = True, tid, self.next_rob[tid]
-        e.order = self.order
-        e.clear_record()
+        owned = sorted((i for i, e in enumerate(self.entries) if e.live and e.tid == tid),
+                       key=lambda i: age(self.entries[i].rob, self.next_rob[tid]))
+        if owned and age(self.next_rob[tid], self.entries[owned[0]].rob) >= SPAN:
+            plan["release"].add(owned[0])
+        plan["alloc"].append((self.rng.choice(free), tid, self.next_rob[tid], self.order))
         self.order += 1
         self.next_rob[tid] = (self.next_rob[tid] + self.rng.randrange(1, 3)) & 0xFF
 
@@ -156,22 +157,56 @@ class ViolBench:
         if not entry.split:
             entry.fwd[1] = False
 
-    def evolve(self):
-        for _ in range(self.rng.randrange(3)):
-            self.allocate()
-        if self.rng.random() < 0.1:
-            victims = [e for e in self.entries if e.live]
-            if victims:
-                self.release(self.rng.choice(victims))
-        idle = [e for e in self.entries if e.live and not e.exec]
-        for _ in range(self.rng.randrange(3)):
-            if idle:
-                self.execute(self.rng.choice(idle))
+    def evolve_sq(self):
         for s in range(SQ_DEPTH):
             if self.rng.random() < 0.05:
                 self.sq_cmt[s] = self.rng.randrange(2)
                 self.sq_rob[s] = (self.next_rob[self.rng.choice(self.threads())] -
                                   self.rng.randrange(1, SPAN)) & 0xFF
+
+    def plan(self, e3):
+        """Choose the record writes, releases and allocations that take effect at the next edge,
+        so that the writeback and release inputs announce them in this cycle."""
+        plan = {"write": [None, None], "release": set(), "alloc": []}
+        # Complete some of this cycle's E3 loads into the record, and park the others
+        for p, stage in enumerate(e3):
+            if stage["valid"]:
+                done = self.rng.random() < 0.6
+                plan["write"][p] = (stage["lq_idx"], done, (stage["pa"], stage["mask"]))
+        # Let a free writeback port fill the record of another load
+        busy = {stage["lq_idx"] for stage in e3 if stage["valid"]}
+        idle = [i for i, e in enumerate(self.entries) if e.live and not e.exec and i not in busy]
+        for p in range(2):
+            if plan["write"][p] is None and idle and self.rng.random() < 0.5:
+                index = self.rng.choice(idle)
+                idle.remove(index)
+                plan["write"][p] = (index, True, None)
+        for _ in range(self.rng.randrange(3)):
+            self.plan_allocate(plan)
+        if self.rng.random() < 0.1:
+            victims = [i for i, e in enumerate(self.entries) if e.live]
+            if victims:
+                plan["release"].add(self.rng.choice(victims))
+        return plan
+
+    def apply(self, plan):
+        """Move the queue to the next cycle, releases after writes as in the record."""
+        for write in plan["write"]:
+            if write is None:
+                continue
+            index, done, part0 = write
+            entry = self.entries[index]
+            if done and entry.live:
+                self.execute(entry, part0)
+                if part0 is not None:
+                    entry.split = False
+                    entry.fwd[1] = False
+        for index in plan["release"]:
+            self.release(self.entries[index])
+        for index, tid, rob, order in plan["alloc"]:
+            e = self.entries[index]
+            e.live, e.tid, e.rob, e.order = True, tid, rob, order
+            e.clear_record()
 
     # Stimulus
 
@@ -216,7 +251,7 @@ class ViolBench:
                            "pa": pa, "mask": mask})
         return stages
 
-    def drive(self, store, e2, e3):
+    def drive(self, store, e2, e3, plan):
         d = self.dut
         d.srch_valid.value = int(store is not None)
         s = store or {"tid": 0, "rob": 0, "sq_idx": 0, "pa0": 0, "mask0": 0, "pa1": 0,
@@ -266,6 +301,12 @@ class ViolBench:
         d.sq_cmt_vec.value = pack(self.sq_cmt, 1)
         d.sq_rob_vec.value = pack(self.sq_rob, ROB_W)
 
+        writes = plan["write"]
+        d.wb_valid.value = pack([w is not None for w in writes], 1)
+        d.wb_exec.value = pack([w is not None and w[1] for w in writes], 1)
+        d.wb_lq_idx.value = pack([w[0] if w is not None else 0 for w in writes], IDX_W)
+        d.lq_release.value = pack([i in plan["release"] for i in range(LQ_DEPTH)], 1)
+
     # Checks
 
     def check_retry(self, want):
@@ -312,7 +353,8 @@ async def start(dut):
     bench = ViolBench(dut)
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     bench.drive(None, bench.draw_e2(), [{"valid": False, "tid": 0, "rob": 0, "lq_idx": 0,
-                                         "pa": 0, "mask": 0, "fwd": False, "fwd_idx": 0}] * 2)
+                                         "pa": 0, "mask": 0, "fwd": False, "fwd_idx": 0}] * 2,
+                {"write": [None, None], "release": set(), "alloc": []})
     dut.stg_e2_valid.value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -326,27 +368,18 @@ async def start(dut):
 async def random_search(dut):
     """Random stores against a changing queue, with loads in the record, E3 and E2."""
     bench = await start(dut)
-    prev_e3 = None
     retry_want = [False, False]
     for cycle in range(CYCLES):
         # Spread the addresses in the second half, so that most stores find no violator
         if cycle == CYCLES // 2:
             dut._log.info(f"cycle {cycle}: {bench.stats}, spreading addresses")
             bench.pool = [bench.rng.getrandbits(PA_W) for _ in range(48)]
-        # Complete some of last cycle's E3 loads into the record, as the writeback does
-        if prev_e3:
-            for stage in prev_e3:
-                entry = bench.entries[stage["lq_idx"]]
-                if stage["valid"] and entry.live and not entry.exec:
-                    if bench.rng.random() < 0.6:
-                        bench.execute(entry, (stage["pa"], stage["mask"]))
-                        entry.split = False
-                        entry.fwd[1] = False
-        bench.evolve()
+        bench.evolve_sq()
         store = bench.draw_store()
         e2 = bench.draw_e2()
         e3 = bench.draw_e3()
-        bench.drive(store, e2, e3)
+        plan = bench.plan(e3)
+        bench.drive(store, e2, e3, plan)
         await ReadOnly()
         bench.check_pick()
         bench.check_retry(retry_want)
@@ -367,9 +400,9 @@ async def random_search(dut):
         else:
             bench.pending = None
         bench.last_store = store
-        prev_e3 = e3
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
+        bench.apply(plan)
     dut._log.info(f"end: {bench.stats}")
     assert bench.stats["picks"] > 100, "too few violations picked"
     assert bench.stats["excluded"] > 20, "too few loads excluded by their forward source"
