@@ -39,8 +39,13 @@ Module              Contents
                     replays, bank conflicts, control-pipe blocking
 ``tky_ld_pipe``     Load pipe E0 to E3 (two instances)
 ``tky_lq``          Load queue: parking, wake, replay pick, flush, commit,
-                    issue rule
-``tky_lq_exec``     Executed-load record for the violation search
+                    issue rule (instances only)
+``tky_lq_entry``    LQ entry states, parking, wake, flush and commit
+``tky_lq_wait``     Older-store masks of the LQ entries, E1 issue rule
+``tky_lq_pick``     LQ age matrix and replay pick
+``tky_lq_addr``     Issued addresses of the LQ entries, replay offer fields
+``tky_lq_exec``     Executed-load record for the violation search, two
+                    instances of ``tky_lq_exec_half``
 ``tky_lq_viol``     Violation search on every resolving store address
 ``tky_rpl``         Replay request per thread
 ``tky_lap``         Load-address predictor: stride table, per-load
@@ -121,6 +126,57 @@ alternate priority. A park that arrives in the cycle of its wake event, or
 up to three cycles after it, is woken at once, so no wake is lost. A flush
 compares every entry's ROB index with the flush index in one cycle.
 
+Load queue parts
+~~~~~~~~~~~~~~~~
+
+``tky_lq`` and ``tky_lq_exec`` are too large to be laid out as one unit, so
+each holds only instances of its parts and the wires between them. Their
+ports are unchanged. The parts are laid out one by one.
+
+====================  ======================================================
+Part                  Contents
+====================  ======================================================
+``tky_lq_entry``      State, thread, ROB index, size, sign, park cause, wait
+                      index, high-part flag and fault of every entry, the wake
+                      event history, flush and commit release, the registered
+                      issue record and writeback
+``tky_lq_wait``       Older-store mask of every entry with ``blocked_vec`` and
+                      ``fenced_vec``, and ``look_blocked`` from its own copy of
+                      the issue record
+``tky_lq_pick``       Age matrix (``older_vec``), replay pick, offer registers
+                      with the index, thread and ROB index of each offer
+``tky_lq_addr``       Issued VA of every entry, ``cmt_va``, and the registered
+                      VA, size, sign and fault of each offer
+``tky_lq_exec_half``  Executed-load record of one half of the entries (two
+                      instances, entries 0 to ``LQ_DEPTH/2 - 1`` and the rest)
+====================  ======================================================
+
+Every signal that leaves one part for another is driven from a flop, or ends
+in a flop of the receiving part, so no path crosses two part boundaries. This
+shapes three details:
+
+* The replay offer fields leave the LQ from registers. ``tky_lq_pick`` passes
+  the next one-hot offer (``offer_next``) to ``tky_lq_addr``, and both parts
+  register the fields of the chosen entry in the cycle the offer is filled.
+  The fields of a ready entry never change, so the registered copy equals
+  the entry for as long as the offer stands.
+* ``tky_lq_pick`` does not read the entry state to test that an offer is
+  still ready. An entry is placed on offer only while it is ready, and it
+  can then leave that state only by being taken or flushed. The pick
+  therefore withdraws an offer whose registered ROB index is at or after the
+  flush of the current cycle or of the cycle before, the latter being the
+  flush that freed the entry while the offer was filled.
+* ``tky_lq_wait`` clears the mask of an entry in the cycle after its release,
+  when ``tky_lq_entry`` shows it free, rather than from ``lq_release``, which
+  is combinational from the flush and commit ports. ``blocked_vec`` of a
+  free entry can stay set for that one cycle. Nothing reads it for a free
+  entry, and allocation loads a new mask.
+
+``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
+``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
+takes only valid offers (``dv/sva/tky_lq_pick_sva.sv`` checks this, and that
+every valid offer names a single ready entry with matching fields).
+
 Speculative disambiguation
 --------------------------
 
@@ -195,14 +251,23 @@ part was forwarded from an uncommitted store younger than the resolving one.
 Stage  Work
 =====  ======================================================================
 S2     Compare the store with every record entry and with the loads in E3
-       (stage exports ``stg_e3_*``), and with the loads in E2 for a retry
-S3     Drop E3 hits that did not write the record, pick the oldest violator
-       with the LQ age matrix, drive ``viol_cand_*`` and ``train_*``
+       (stage exports ``stg_e3_*``), and with the loads in E2 for a retry.
+       Keep only the hits that are in the record of the next cycle
+S3     Pick the oldest violator with the LQ age matrix, drive
+       ``viol_cand_*`` and ``train_*``
 =====  ======================================================================
 
 Within a thread the LQ allocates in program order, so the age matrix picks
 the violator nearest to the store by ROB distance without an 8-bit compare
 per pair of entries.
+
+The record of the next cycle is ``exec_vec`` with the writebacks of the S2
+cycle set (``wb_valid`` with ``wb_exec``) and the releases of that cycle
+(``lq_release``) cleared, which is exactly the record that ``tky_lq_exec``
+shows in S3. ``tky_lq_viol`` applies it to the S2 hits before they are
+registered, so ``exec_vec`` ends in flops and does not reach
+``viol_cand_rob`` through the pick. The request therefore reaches
+``tky_rpl`` in S3 as before, and the replay is not delayed.
 
 No load slips between the pipes and the record. A load whose E1 search ran
 after the store's S2 cycle sees the store in the SQ, because the SQ entry
@@ -211,8 +276,8 @@ read stale data is caught by exactly one of these rules:
 
 #. A load that finished E3 before the S2 cycle is in the record.
 #. A load in E3 in the S2 cycle is compared through the E3 stage export. The
-   hit counts in S3 only if the load wrote the record, so a load that parked
-   in E3 is not named.
+   hit counts only if the load writes the record at the end of that cycle,
+   so a load that parked in E3 is not named.
 #. A load in E2 in the S2 cycle, or in E1 in the S2 cycle and therefore in E2
    one cycle later, is compared with the store of the same and of the
    previous cycle. The result is registered in ``tky_lq_viol`` and reaches
@@ -343,6 +408,13 @@ The E1 check of the LQ (see `Issue rule`_) overrides either cause, and parks
 a picked load too, with FENCE or STORES while its mask blocks it and VERIFY when the load's launch on a predicted address
 decides the outcome. A picked load parked this way uses its pipe slot, wakes
 in E1 and cancels in E3.
+
+The tag and data read addresses of an issue-port load, its bank and its
+split come from a 12-bit add of the low bits of the base and the offset, and
+those of its high part from a 12-bit add with 8 more, apart from the 64-bit
+AGU add. The bank check, the pick and the read-address select (an AND-OR of
+the one-hot picks) therefore wait only for the low bits. The full VA reaches
+the LQ and the pipe registers (``rec_va``, ``sel_va``) from the AGU.
 
 The control pipe announces its bank reads and set writes one cycle ahead,
 and the arbiter registers both. A load is kept off a bank in the cycle the

@@ -22,15 +22,21 @@ PNR_UNITS := \
 	tky_mdp \
 	tky_lq_pred \
 	tky_lq_viol \
-	tky_l1_data
+	tky_l1_data \
+	tky_lq_entry \
+	tky_lq_wait \
+	tky_lq_pick \
+	tky_lq_addr \
+	tky_lq_exec_half
 
 # Units not laid out alone, each with its reason:
 #   tky_lsu       the whole block, about 600,000 cells
 #   tky_l1_cache  holds tky_l1_tag, tky_l1_data, tky_l1_state, tky_l1_ctrl,
 #                 tky_mshr, tky_wbb, tky_l2_if and tky_amo, laid out one by one
 #   tky_sq        past 40,000 cells, to be split
-#   tky_lq        past 40,000 cells, to be split
-#   tky_lq_exec   past 40,000 cells, to be split
+#   tky_lq        holds tky_lq_entry, tky_lq_wait, tky_lq_pick and
+#                 tky_lq_addr, laid out one by one
+#   tky_lq_exec   holds two tky_lq_exec_half, laid out once
 #   tky_lq_order  past 40,000 cells, to be split
 #   tky_csb       past 40,000 cells, to be split
 #   tky_dtlb      past 40,000 cells, to be split
