@@ -319,7 +319,10 @@ test_rpl, test_rpl_one_thread     Random candidates of all four sources and
 test_lq_viol,                     Random stores against a changing queue with
 test_lq_viol_small_one_thread     split and forwarded loads in the record,
                                   loads in E3 that complete or park, and
-                                  loads in E2
+                                  loads in E2. Each cycle's record writes
+                                  and releases are driven on ``wb_*`` and
+                                  ``lq_release`` and take effect at the
+                                  next edge
 ================================  ============================================
 
 The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
