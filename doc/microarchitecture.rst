@@ -172,6 +172,19 @@ shapes three details:
   free entry can stay set for that one cycle. Nothing reads it for a free
   entry, and allocation loads a new mask.
 
+The parts were synthesized one at a time with
+``make synth DESIGN=<part> BUILD=$PWD/build/syn`` (default parameters). The
+slack is the worst register-to-register slack of the pre-placement timing.
+
+====================  ======  =====  ===========  ======================
+Part                  Cells   Flops  Slack (ps)   RTL commit
+====================  ======  =====  ===========  ======================
+``tky_lq_exec_half``  34,985  4,928  +1,835       6fb56ff
+====================  ======  =====  ===========  ======================
+
+Before the split, ``tky_lq`` synthesized to 110,092 cells and
+``tky_lq_exec`` to 67,468.
+
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
 takes only valid offers (``dv/sva/tky_lq_pick_sva.sv`` checks this, and that
