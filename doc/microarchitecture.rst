@@ -184,7 +184,9 @@ Part                  Cells   Flops  Slack (ps)   RTL commit
 ====================  ======  =====  ===========  ======================
 
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
-``tky_lq_exec`` to 67,468.
+``tky_lq_exec`` to 67,468. Note that ``lq_release`` is combinational from
+the flush and commit ports, so ``tky_lq_entry`` has an input-to-output path
+that misses the default unit budgets by 1,137 ps in the same run.
 
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
