@@ -180,13 +180,16 @@ slack is the worst register-to-register slack of the pre-placement timing.
 Part                  Cells   Flops  Slack (ps)   RTL commit
 ====================  ======  =====  ===========  ======================
 ``tky_lq_entry``      30,985  2,073  +1,614       738b9bf
+``tky_lq_addr``       28,865  4,236  +2,111       738b9bf
 ``tky_lq_exec_half``  34,985  4,928  +1,835       6fb56ff
 ====================  ======  =====  ===========  ======================
 
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
 ``tky_lq_exec`` to 67,468. Note that ``lq_release`` is combinational from
 the flush and commit ports, so ``tky_lq_entry`` has an input-to-output path
-that misses the default unit budgets by 1,137 ps in the same run.
+that misses the default unit budgets by 1,137 ps in the same run. Likewise
+``cmt_va`` of ``tky_lq_addr`` is read combinationally at the commit index
+and misses them by 1,092 ps.
 
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
