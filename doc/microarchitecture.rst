@@ -181,6 +181,7 @@ Part                  Cells   Flops  Slack (ps)   RTL commit
 ====================  ======  =====  ===========  ======================
 ``tky_lq_entry``      30,985  2,073  +1,614       738b9bf
 ``tky_lq_wait``       33,053  3,214  +1,894       738b9bf
+``tky_lq_pick``       27,630  2,195  +1,275       738b9bf
 ``tky_lq_addr``       28,865  4,236  +2,111       738b9bf
 ``tky_lq_exec_half``  34,985  4,928  +1,835       6fb56ff
 ====================  ======  =====  ===========  ======================
