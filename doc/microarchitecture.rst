@@ -152,8 +152,12 @@ Part                  Contents
 ====================  ======================================================
 
 Every signal that leaves one part for another is driven from a flop, or ends
-in a flop of the receiving part, so no path crosses two part boundaries. This
-shapes three details:
+in a flop of the receiving part. One path still crosses two part boundaries:
+from the entry state (``ready_vec``, ``tid_vec``, ``rob_vec``) through the
+replay pick to the offer-field registers of ``tky_lq_addr``
+(``offer_next``). Both ends are flops, so it closes only with a budget trade
+between the parts (``tky_lq_pick`` alone misses the default budgets on
+``offer_next`` by 1,499 ps). The split shapes three details:
 
 * The replay offer fields leave the LQ from registers. ``tky_lq_pick`` passes
   the next one-hot offer (``offer_next``) to ``tky_lq_addr``, and both parts
