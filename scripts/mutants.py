@@ -45,23 +45,24 @@ OPERATORS = [
 UNITS = {
     "alloc": (["tky_alloc.v", "tky_alloc_pool.v", "tky_alloc_credit.v"],
               "dv/unit/alloc/test_alloc.py::test_alloc"),
-    "lq": (["tky_lq.v", "tky_lq_pick.v"], "dv/unit/lq/test_lq.py::test_lq"),
+    "lq": (["tky_lq_entry.v", "tky_lq_wait.v", "tky_lq_addr.v", "tky_lq_pick.v"], "dv/unit/lq/test_lq.py::test_lq"),
     "ld_pipe": (["tky_agu.v", "tky_pipe_arb.v", "tky_ld_pipe.v"],
                 "dv/unit/ld_pipe/test_ld_pipe.py::test_ld_pipe[2]"),
-    "dtlb": (["tky_dtlb.v"], "dv/unit/dtlb/test_dtlb.py::test_dtlb"),
+    "dtlb": (["tky_dtlb_table.v", "tky_dtlb_port.v"], "dv/unit/dtlb/test_dtlb.py::test_dtlb"),
     "tlb_miss": (["tky_tlb_miss.v"], "dv/unit/tlb_miss/test_tlb_miss.py::test_tlb_miss"),
     "csr": (["tky_csr.v"], "dv/unit/csr/test_csr.py::test_csr"),
     "st_pipe": (["tky_st_pipe.v"], "dv/unit/st_path/test_st_path.py::test_st_pipe"),
-    "sq_csb": (["tky_sq.v", "tky_sq_fwd.v", "tky_sq_copy.v", "tky_csb.v", "tky_csb_thread.v"],
+    "sq_csb": (["tky_sq_state.v", "tky_sq_addr.v", "tky_sq_data.v", "tky_sq_age.v", "tky_sq_fwd.v",
+                "tky_sq_copy.v", "tky_csb_merge.v", "tky_csb_thread.v"],
                "dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]"),
     "l1_arrays": (["tky_l1_tag.v", "tky_l1_data.v", "tky_l1_state.v", "tky_ram_1r1w.v"],
                   "dv/unit/l1_arrays/test_l1_arrays.py"),
     "mem": (["tky_l1_ctrl.v", "tky_l1_ctrl_arb.v", "tky_mshr.v", "tky_wbb.v", "tky_l2_if.v"],
             "dv/unit/mem/test_mem.py::test_mem"),
-    "viol": (["tky_lq_viol.v", "tky_rpl.v", "tky_lq_exec.v"], "dv/unit/viol"),
-    "mdp": (["tky_mdp*.v", "tky_ctx.v"], "dv/unit/mdp"),
-    "lap": (["tky_lap*.v", "tky_lq_pred.v"], "dv/unit/lap"),
-    "order": (["tky_lq_order.v"], "dv/unit/lq_order"),
+    "viol": (["tky_lq_viol.v", "tky_rpl.v", "tky_lq_exec_half.v"], "dv/unit/viol"),
+    "mdp": (["tky_mdp_*.v", "tky_ctx.v"], "dv/unit/mdp"),
+    "lap": (["tky_lap_*.v", "tky_lq_pred_*.v"], "dv/unit/lap"),
+    "order": (["tky_lq_order_half.v", "tky_lq_order_pick.v"], "dv/unit/lq_order"),
     "amo": (["tky_amo*.v"],
             "dv/unit/mem/test_mem.py::test_mem dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]"),
     "reclaim": (["tky_alloc_reclaim.v", "tky_lq_reclaim.v", "tky_sq_reclaim.v"], "dv/unit/alloc"),
@@ -135,10 +136,19 @@ def read_table():
     return read_tsv(TABLE)
 
 
-def draw(units, count, seed):
+def draw(units, count, seed, top_up=False):
     rows = read_table()
     drawn = sorted({r["unit"] for r in rows} & set(units))
-    if drawn:
+    if top_up:
+        # Add rows to one unit until it holds count, never changing the rows it has
+        if len(units) != 1:
+            print("mutants: --top-up takes one unit")
+            return 1
+        count -= sum(1 for r in rows if r["unit"] == units[0])
+        if count <= 0:
+            print(f"mutants: {units[0]} already holds enough rows, nothing added")
+            return 0
+    elif drawn:
         print(f"mutants: rows already drawn for {', '.join(drawn)}, nothing added")
         return 1
     missing = [u for u in units if not unit_files(u)]
@@ -399,6 +409,8 @@ def main():
     draw_cmd.add_argument("--unit", action="append", default=[], choices=sorted(UNITS))
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="tokay")
+    draw_cmd.add_argument("--top-up", action="store_true",
+                          help="add rows to a unit that already has some, until it holds --count")
     sub.add_parser("follow")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--unit", action="append", default=[])
@@ -409,7 +421,7 @@ def main():
                          help="rows listed as open, waived or equivalent: run them too, leave them out, or run only them")
     args = parser.parse_args()
     if args.command == "draw":
-        return draw(args.unit or list(UNITS), args.count, args.seed)
+        return draw(args.unit or list(UNITS), args.count, args.seed, args.top_up)
     if args.command == "follow":
         return follow()
     return run(args.unit, args.id, Path(args.build), args.jobs, args.listed)
