@@ -57,8 +57,8 @@ covers it and says plainly where that has not been run yet.
        its only MESI change (E to M) leaves a load's hit, tag and data
        unchanged. Every other write blocks the whole set.
      - Memory-side test ``dr3_snooped_line_way_reuse``, which passes. The
-       RVWMO message-passing litmus tests with snoops
-       (``litmus_message_passing``) pass at the top level.
+       RVWMO message-passing litmus tests (``litmus_message_passing``) pass
+       at the top level, but they send no snoop.
    * - DR-4
      - A fill installed while a load to the line was in E2 or E3. The load
        joined the MSHR after the wake and waited forever, or asked again for a
@@ -287,9 +287,10 @@ covers it and says plainly where that has not been run yet.
        ordering search until its address has matched.
      - The search part passes the unit test ``predicted_and_atomic_waits``
        of ``dv/unit/lq_order``. The launch side
-       drives ``pred_unread_vec`` into the search, and the top-level
-       ``lap_snoop_wrong_address`` passes on the default build with launches
-       on.
+       drives ``pred_unread_vec`` into the search. The top-level
+       ``lap_snoop_wrong_address`` passes on the default build, but no load
+       of it is launched, so it does not reach the case, and its cover bin
+       is empty.
    * - DR-22
      - A load launched on a predicted address read stale data while the older
        load that produced its address missed on another line. A drain of the
