@@ -1066,16 +1066,19 @@ error, a time-out or a gone line, and on more than two waivers.
 Results
 ~~~~~~~
 
-The table holds 54 rows: the first 30 and four each for ``viol``, ``mdp``,
-``amo``, ``order``, ``lap`` and ``reclaim``. Every row was run with
-``python3 scripts/mutants.py run``, one unit or one row at a time. The rows
-of a unit whose RTL changed in a later landing were run again on the new
-RTL: ``mem``, ``sq_csb`` and ``st_pipe`` after the atomics, ``mdp`` after
-the tagged predictor entries, ``lq`` and ``ld_pipe`` after the predicted
-launch, and ``alloc`` and ``csr`` after the reclaim and counter changes.
-M47 and M49 were drawn again on ``tky_lap_table`` and ``tky_lap`` when the
-load-address predictor grew to 256 entries, because their old lines were
-gone.
+The table holds 155 rows: the first 30, four each for ``viol``, ``mdp``,
+``amo``, ``order``, ``lap`` and ``reclaim``, the rows drawn for the units
+that the splits for layout created (at least four per new module, M100 to
+M187 and M300 to M311), and rows added with ``python3 scripts/mutants.py draw
+--top-up`` until every unit of the table holds at least four (M312 to M327).
+Every row was run with ``python3 scripts/mutants.py run``, one unit or one
+row at a time, on the RTL of its unit as split. Rows whose catching unit test
+does not reach their line run against top-level tests instead, which the
+row's test column names: M109 to M111 (atomic results in the SQ data) against
+``amo_all_ops``, M124 (fence ordering in the LQ wait masks), M126 (committed
+address of the predictor training) and M133 (executed bit of the violation
+record) against the top-level tests that use them, and M312 and M315 (the
+row select of the RAM wrapper's macro mapping) against ``dv/unit/ram``.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows

@@ -67,7 +67,8 @@ TESTS = {
 # simulator and would take the tests after it down too
 ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a read-modify-write or overlapping-copy "
                "loop in which its load aliases an earlier store, so the load waits in all of them: the early-issue "
-               "share is 75.1% default and 76.7% small against 85% (histogram, linked_list and memmove_short "
+               "share is 73.8% default (75.1% before the predictor split) and 76.7% small against 85% "
+               "(histogram, linked_list and memmove_short "
                "lowest), with 1.33 and 0.99 replays per 1,000 loads")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,

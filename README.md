@@ -133,6 +133,7 @@ the collection.
 | Run | Target | Reason |
 |---|---|---|
 | `dv/top` `alias_traces`, default and small builds | `make test-long` | The early-issue figure over the nine trace programs, an expected failure that takes over three minutes per build |
+| `dv/top` `amo_retry_flood`, default build | `make test-long` | An expected failure that floods fills and snoops around 64 atomics for over a minute |
 | Mutant rows of `open.tsv`, `waivers.tsv` and `equivalent.tsv` | `make mutants-open` | They run the whole catching test and, for `equivalent.tsv`, an eqy proof, and their survival cannot fail CI |
 
 The RTL file lists are in `rtl/`: `tky_lsu.f` is the default build, and
@@ -187,35 +188,55 @@ build unless the row says otherwise.
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
 
-Register-to-register setup slack of the timing-critical units, each
-synthesized alone and timed at the WC corner before placement (wire delay
-not included), from the register-to-register section of `make synth
-DESIGN=<unit>`:
+Every unit past 40,000 cells was split into units that are laid out alone,
+and its module now holds only their instances and wires. Each unit below was
+synthesized alone with `make synth DESIGN=<unit>` and timed at the WC corner
+before placement (wire delay not included). The last column is the worst
+register-to-register path, from the report's register-to-register section,
+and the commit is that of the RTL synthesized.
 
-| Unit | Cells | Flops | Register-to-register slack at 400 MHz |
-|---|---|---|---|
-| `tky_pipe_arb` | 6,406 | 34 | +1,418 ps |
-| `tky_ld_pipe` | 4,705 | 1,952 | +1,851 ps |
-| `tky_st_pipe` | 3,117 | 518 | +1,638 ps |
-| `tky_st_pipe` (area mapping) | 3,576 | 518 | +1,651 ps |
-| `tky_sq` | 114,790 | 16,046 | +374 ps |
-| `tky_csb` | 71,875 | 7,724 | +1,560 ps |
-| `tky_dtlb` | 41,692 | 4,758 | +1,489 ps |
-| `tky_alloc` | 6,142 | 435 | +1,369 ps |
-| `tky_lq` (area mapping) | 110,092 | 11,428 | +1,522 ps |
-| `tky_lq_exec` | 67,468 | 9,856 | +1,846 ps |
-| `tky_lq_viol` | 32,436 | 206 | +1,860 ps |
-| `tky_rpl` | 1,418 | 30 | +1,833 ps |
+| Parent | Unit | Commit | Cells | Flops | Macros | Register-to-register slack at 400 MHz |
+|---|---|---|---|---|---|---|
+| `tky_sq` | `tky_sq_state` (`ABC_AREA=1`) | 557075f | 37,276 | 1,962 | 0 | +705 ps, into the committed count |
+| `tky_sq` | `tky_sq_addr` | 557075f | 28,646 | 8,544 | 0 | +2,270 ps |
+| `tky_sq` | `tky_sq_data` | 557075f | 18,586 | 3,072 | 0 | +2,259 ps |
+| `tky_sq` | `tky_sq_age` | 557075f | 10,557 | 2,256 | 0 | +2,243 ps |
+| `tky_sq` | `tky_sq_fwd` (two) | d845094 | 12,730 | 58 | 0 | no register path |
+| `tky_sq` | `tky_sq_copy` (two) | d845094 | 11,652 | 192 | 0 | +1,887 ps |
+| `tky_sq` | `tky_amo_sq` | 557075f | 30,061 | 0 | 0 | no register path |
+| `tky_lq` | `tky_lq_entry` | 738b9bf | 30,985 | 2,073 | 0 | +1,614 ps |
+| `tky_lq` | `tky_lq_wait` | 738b9bf | 33,053 | 3,214 | 0 | +1,894 ps |
+| `tky_lq` | `tky_lq_pick` | 738b9bf | 27,630 | 2,195 | 0 | +1,275 ps |
+| `tky_lq` | `tky_lq_addr` | 738b9bf | 28,865 | 4,236 | 0 | +2,111 ps |
+| `tky_lq_exec` | `tky_lq_exec_half` (two) | 6fb56ff | 34,985 | 4,928 | 0 | +1,835 ps |
+| `tky_lap` | `tky_lap_record` | cee8237 | 18,851 | 1,372 | 0 | +1,445 ps |
+| `tky_lap` | `tky_lap_lookup` | cee8237 | 30,448 | 2,153 | 32 | +917 ps |
+| `tky_lap` | `tky_lap_count` (two) | cee8237 | 25,357 | 1,296 | 0 | +1,545 ps |
+| `tky_lq_pred` | `tky_lq_pred_addr` | cee8237 | 57,216 | 4,444 | 0 | +1,460 ps |
+| `tky_lq_pred` | `tky_lq_pred_launch` | cee8237 | 19,986 | 1,374 | 0 | +1,279 ps |
+| `tky_lq_pred` | `tky_lq_pred_verify` | cee8237 | 6,194 | 370 | 0 | +1,152 ps |
+| `tky_lq_order` | `tky_lq_order_half` (two) | ca74453 | 29,120 | 1,434 | 0 | +1,723 ps |
+| `tky_lq_order` | `tky_lq_order_pick` | ca74453 | 22,231 | 90 | 0 | no register path |
+| `tky_mdp` | `tky_mdp_lookup` | 4ae1a7d | 27,722 | 752 | 10 | +1,591 ps |
+| `tky_mdp` | `tky_mdp_bits` | 4ae1a7d | 17,470 | 3,104 | 0 | +1,593 ps |
+| `tky_mdp` | `tky_mdp_train` | 4ae1a7d | 10,478 | 2,053 | 0 | +1,937 ps |
+| `tky_csb` | `tky_csb_thread` (two) | d845094 | 36,441 | 3,873 | 0 | +1,557 ps |
+| `tky_csb` | `tky_csb_merge` | da5e023 | 157 | 0 | 0 | no register path |
+| `tky_dtlb` | `tky_dtlb_table` | da5e023 | 23,423 | 4,758 | 0 | +1,502 ps |
+| `tky_dtlb` | `tky_dtlb_port` (three) | da5e023 | 5,640 | 0 | 0 | no register path |
+| | `tky_alloc` | a33ee96 | 14,848 | 909 | 0 | +1,263 ps |
+| | `tky_pipe_arb` | 738b9bf | 6,182 | 34 | 0 | +1,449 ps |
+| | `tky_lq_viol` (before the S2 mask) | df16f19 | 32,436 | 206 | 0 | +1,860 ps |
 
-The rows of `tky_pipe_arb`, `tky_ld_pipe`, `tky_st_pipe`, `tky_lq_viol`
-and `tky_rpl` were measured on the RTL of commit df16f19 with the SDC of
-that commit (40% input and output delays), the area-mapped row with `make
-synth DESIGN=<unit> ABC_AREA=1`. `tky_sq`, `tky_lq` and `tky_lq_exec` were
-measured on earlier RTL (`tky_lq` and `tky_lq_exec` on commit 14e5ec7), and
-`tky_sq` has not been synthesized since its committed count and completion
-pick changed. Alone, `tky_lq_viol` has registers
-at its S3 boundary and on the E3 retry, so its record search starts at
-ports.
+`tky_lq_pred_addr` is past the 40,000-cell limit (see known issues), and
+`tky_sq_state` and `tky_csb_thread` are past the 35,000 cells aimed at. The
+speed-mapped synthesis of `tky_sq_state` did not finish on the loaded machine,
+so its row is area-mapped. The split made the ordering search larger (80,471
+cells and 2,958 flops in all, against 56,817 and 1,588), because each half
+keeps its own copy of the search registers and line keys, while the
+dependence predictor stayed about the same (55,670 against 54,510). The
+reclaim change of the allocator removed 1,008 flops (`tky_alloc` had 19,432
+cells and 1,917 flops at commit d845094).
 
 Before the unit-by-unit flow of the Synthesis section, the whole block was
 synthesized in one hierarchical run, and the report added a buffer tree to
@@ -452,7 +473,14 @@ Targets and checks not met:
   .ci/run` in a clean clone, and with `taskset -c 0,1` in front for two
   cores.
 
-- On the aliasing traces only 75.1% (default build) and 76.7% (small build,
+- On the aliasing traces only 73.8% of the loads without a true older alias
+  issued early on the default build, as measured on the dependence
+  predictor's split (commit 8de6114, `alias_traces`, `make test-long`),
+  before this release merged the other units. The split registers the
+  resolving store's search in `tky_mdp_sq`, so a load looked up in the cycle
+  its store resolves keeps that store in its wait mask for one cycle more,
+  which may account for the drop. The figures before the split follow.
+  Only 75.1% (default build) and 76.7% (small build,
   measured before the core model took a load's first access with a result as
   its entry) of the loads without a true older alias issue before all older
   store addresses are known, against at least 85%, while violation replays
@@ -480,48 +508,51 @@ Targets and checks not met:
   E3 pipe registers. The CSB proof leaves out an error reported for a
   waiting CSB entry while older entries of its thread are unwritten, and no
   proof covers the choice in E2 between an SQ and a CSB candidate.
-- The whole block missed its port budgets at 400 MHz before placement
-  (`make synth`, RTL of commit 14e5ec7). With every input arriving 1,000 ps
-  into the cycle, the worst setup slack was -589 ps and the total -571,201
-  ps, on a path from the issue port's LQ index (`s_ldis_lq_idx`) through the
-  LQ entry read (9 cells) and `tky_pipe_arb` (19 cells) to the data-array
-  read address in E0. The issue ports now carry the load's thread, ROB
-  index, size and sign, and the LQ checks its issue rule in E1, so the LQ
-  read is off this path. The whole block has not been synthesized again. In
-  `tky_pipe_arb` alone (`make synth DESIGN=tky_pipe_arb`, commit df16f19,
-  40% port delays) the E0 paths from the issue ports to the read address
-  still run from input to output: -574 ps from `s_ldis_base` through the
-  low 12 bits of the AGU add and the pick to `rd_set`, and -313 ps from
-  `s_ldis_lq_idx` through the withdrawal of a launch of the same entry.
-  Whether the whole block meets the read address depends on the RAM macro's
-  pin timing, which only a whole-block run shows.
-- In `tky_ld_pipe` alone (commit df16f19) no input reaches `m_ldwk_valid`,
-  and no flush input reaches `m_ldcan_valid`. The worst input-to-cancel path
-  starts at the high part handed over by pipe 1 (`peer_in_valid`, +184 ps
-  with 40% port delays). The E3 retry of `tky_lq_viol` is now a register,
-  so `srch_rob` no longer reaches an output. Alone, `tky_lq_viol` still
-  misses its port budgets by 85 ps (total -1,614 ps over 24 endpoints) from
-  the executed-load record (`exec_vec`) through the S3 oldest-violator pick
-  to `viol_cand_rob`. That path runs from the record flops of
-  `tky_lq_exec` through `tky_lq_viol` into the request register of
-  `tky_rpl`, so it crosses two unit boundaries. Registering the pick would
-  put the replay request a cycle after the store's earliest completion. The
-  event pulses of `tky_rpl` now come from registers, and its worst port path
-  is +927 ps.
-- With ABC area mapping (`make synth ABC_AREA=1`, RTL of commit 985af7e)
-  register paths of the whole block missed 2,500 ps. The SQ's
-  committed-store count per thread, from the CSB valid bits through the
-  count into `sq_cmt_count_t0`, missed by 759 ps, and the store pipe's
-  64-bit address add into the S1 VA register by 460 ps. With the port
-  budgets, 4,007 endpoints of the area-mapped block missed, the worst by
-  1,498 ps from `s_flush_rob` into the same count. The count is now a
-  register stepped by the commits and releases of the cycle, and the store
-  AGU adds only the low 12 bits and selects the page among its two
-  neighbours. The whole block has not been synthesized again. In
-  `tky_st_pipe` alone with area mapping (commit df16f19, 40% port delays)
-  the worst path into the S1 VA registers starts at the replay select and
-  meets with +793 ps. The area-mapped figures of `tky_sq` alone are not
-  measured yet.
+- Port budgets of DR-23 still missed by the units synthesized alone, each
+  before placement at the WC corner with the SDC of this release (`make
+  synth DESIGN=<unit>`, commits as in the unit table above). Paths that run
+  from an input to an output of one unit: `tky_pipe_arb` from the issue
+  operand `s_ldis_base` through the 12-bit add, the bank check and the pick
+  to `rd_set` (1,043 ps inside the arbiter, about -390 ps with the traded
+  budgets, so the bank check and pick must be ready from registered state
+  before the issue arrives), `tky_dtlb_port` from `lookup_tid` to
+  `lookup_hit` (-1,240 ps, a 690 ps tag compare between the pipe registers),
+  `tky_lq_pred_launch` `lch_valid` (-1,100 ps), `tky_lq_pred_verify`
+  `look_verify` (-881 ps), `tky_lq_order_pick` from `s_ldcmt_*` to
+  `ldld_cand_*` (-963 ps), `tky_mdp_lookup` from `lq_release` to
+  `mdp_ld_valid` (-810 ps), `tky_lq_entry` from `lq_release` (-1,137 ps) and
+  `tky_lq_addr` from `cmt_va` (-1,092 ps). Paths that cross two unit
+  boundaries, which DR-23 forbids: the LQ entry state through the pick into
+  the offer registers of `tky_lq_addr` (-1,499 ps on the pick), the LQ's
+  `rob_vec` and `older_vec` through the S3 pick of `tky_lq_viol` into
+  `tky_rpl`, the SQ entry flops through `tky_sq_fwd` into the load pipe
+  (`ent_ppn1` to `fwd_hit`, -1,088 ps before the trade rows), `rpl_va` from
+  `tky_sq_addr` through the replay select of `tky_sq_state`, the CSB forward
+  result through `tky_csb_merge` into the load pipe (`tky_csb_thread`
+  `fwd_e2_pa` to `fwd_hit` -822 ps, `tky_csb_merge` -579 ps), and in the
+  load-address predictor `trn_match` and `trn_clear` (-535 ps) and
+  `look_hit` (-460 ps) of `tky_lap_lookup`, used by the count and record
+  units in the same cycle. Smaller misses: the commit index into the table
+  bypass of `tky_lap_lookup` (-306 ps), the pick of `tky_lq_order_pick`
+  from `tid_vec` (-291 ps, a trade row with the LQ's flop-driven
+  `lq_tid_vec` can cover it), the launch pick (-107 ps) and `pick_entry` of
+  `tky_lap_record` (-29 ps). The flush input of `tky_ld_pipe` reaches its
+  writeback outputs in the same cycle (-1,017 ps after global routing, see
+  Layout).
+- `tky_lq_pred_addr` has 57,216 cells, past the 40,000-cell limit for a unit
+  laid out alone, because its 64 x 64-bit address array is read by four
+  ports through flop selects. Its reads know their index a cycle ahead, so
+  the array can move into four copies of `tky_ram_1r1w`, but a 64 x 64 copy
+  is exactly 4,096 bits, which the wrapper keeps in flops. That has not been
+  done. `tky_sq_state` (37,276 cells with area mapping) and
+  `tky_csb_thread` (36,441) are under the limit but past the 35,000 cells
+  aimed at.
+- Only `tky_rpl` is routed with every figure met (`make pnr`, RTL of commit
+  d845094, with the SDC before this release's minimum delays). `tky_ld_pipe`
+  reached detailed routing with hold met and setup missed, and no other unit
+  of `syn/units.mk` was laid out in this release. Second attempt at the
+  layout: every unit is split below 40,000 cells but one, and the layout of
+  the units was not reached for want of machine time.
 - With the E1 issue check alone (commit df16f19, before the predicted-launch
   changes were merged with it) `lap_stride_steady` and
   `lrsc_loop_vs_miss_stream` failed on the default build. In the second the
@@ -531,20 +562,6 @@ Targets and checks not met:
   not the cause, because both causes wake on the same release of the block.
 - Every register-to-register path of the whole block meets 2,500 ps only
   with speed mapping and before placement, without wire delay.
-- No unit laid out by `make pnr` meets its port budgets (see Layout), because
-  combinational paths still cross two unit boundaries, which DR-23 forbids.
-  In `tky_rpl` the flush and candidate inputs reach the event pulses
-  (`rpl_evt`) in the same cycle, in `tky_ld_pipe` the flush input reached the
-  event outputs (`evt_fwd`, now registered and not laid out again), in `tky_pipe_arb` the issue operands pass
-  through the AGU add into the L1 read set (`rd_set`), and in `tky_mdp_sq`
-  the search index reaches the lookup mask (`look_mask`). Each needs a
-  register at one of its boundaries. The register-to-register paths of
-  `tky_rpl`, `tky_pipe_arb` and `tky_mdp_sq` meet.
-- Units past 40,000 cells are not laid out alone and must be split or move
-  arrays into macros: `tky_sq`, `tky_lq`, `tky_lq_exec`, `tky_csb` and
-  `tky_dtlb` (cell counts above), `tky_lap` (86,236 cells with area mapping),
-  `tky_lq_pred` (77,684), `tky_lq_order` (56,817) and `tky_mdp` (54,510),
-  each from `make synth DESIGN=<unit>`. `syn/units.mk` lists them.
 - The whole block has not been synthesized unit by unit to a joined netlist
   yet. On the RTL of commit d845094, ABC had mapped `tky_sq` and `tky_lq`
   for 95 minutes each on a shared machine without finishing, and both were
@@ -592,16 +609,8 @@ Weaknesses found:
   dispatched before its first commit is never predicted.
 - A thread gets no address prediction while its records are recounted after
   a flush, for up to 32 cycles on the default build.
-- The load-address predictor holds 6,085 flops and 64 `fakeregfile_64x64`
-  macros, because its training fields are copied once per read port and per
-  write port (eight 256 x 110 RAMs). Its input path from `s_flush_rob` to the
-  in-flight counts misses a 1,000 ps input delay by 69 ps (`make synth
-  DESIGN=tky_lap`).
 - Each thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
-- The reclaim units keep their own copy of the thread and ROB index of every
-  LQ and SQ entry (about 900 flops at the default sizes) instead of reading
-  them from the queues.
 - A reclaim request reaches `m_rpl_valid` two cycles after its search last
   saw the named entry live. If the core commits that load or store in those
   two cycles, the request names an operation that has already left, and the
@@ -627,14 +636,6 @@ Weaknesses found:
 - The pipeline protocol model runs atomics on one line only, and neither
   protocol model can show the snoop-wait bound. That bound rests on the
   `tky_amo_sva` checker in simulation.
-- `tky_lq` synthesized alone only with area mapping within 15 minutes, so
-  its unit figure is not comparable with the other units'. In the whole
-  block it is mapped for speed.
-- `make synth DESIGN=tky_lq_order` gave 56,817 cells and 1,588 flops with
-  +1,144 ps register to register, and `make synth DESIGN=tky_lq_pred` 77,684
-  cells and 6,110 flops with +901 ps register to register and -23 ps on its
-  input group (`wbp_lq_idx` into the launch state, from a flop of the load
-  pipe, so a trade row can cover it). Neither unit has been placed.
 - The load-load ordering search finds loads by line, so a write to other
   bytes of the line, or a snoop after which the older load still reads the
   old value, also replays the younger load. An eviction made for an older
