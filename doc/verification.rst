@@ -1083,10 +1083,10 @@ row select of the RAM wrapper's macro mapping) against ``dv/unit/ram``.
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    see ``make mutants``
+Killed                    144    Every row not listed below
 Proved equivalent         2      M25, M26
 Waived                    2      M10, M16
-Open                      see ``dv/mutants/open.tsv``
+Open                      7      M27, M33, M124, M133, M314, M323, M327
 ========================  =====  =====================================================
 
 The open rows are reset values of flops that are written before they are

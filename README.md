@@ -573,13 +573,24 @@ Targets and checks not met:
   cells, 90 s to compile and 20 s to simulate in Icarus, commit d845094). Run on the RTL in Icarus, whose registers
   start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
   unknown snoop response payload while `m_l2_srsp_valid` is high.
-- Of the 58 mutants, 46 are killed by their catching tests, one is proved
-  equivalent by eqy (`dv/mutants/equivalent.tsv`), two are waived with a
-  reason (`dv/mutants/waivers.tsv`) and nine survive
-  (`dv/mutants/open.tsv`), as measured by `make mutants` in CI. All nine are
-  reset values or defaults that no legal input makes visible. They still
-  need a new test or an equivalence proof, and `make mutants` fails if any
-  other row stops being killed.
+- Of the 155 mutant rows, seven survive and are listed in
+  `dv/mutants/open.tsv` with their reasons, two are waived
+  (`dv/mutants/waivers.tsv`, M10 and M16) and two are proved equivalent
+  (`dv/mutants/equivalent.tsv`, M26 by eqy and M25 by the reset miter of
+  `scripts/reset_equiv.py`). The others are killed, each by the test its row
+  names (`make mutants`, and `python3 scripts/mutants.py run --id` for the
+  rows added in this release). The survivors: M27 and M314 and M327 change
+  values that no legal input reads (a reset value written at allocation,
+  padding bits of a macro write mask, a default overwritten at allocation),
+  and none is proved equivalent yet; M33, M124, M133 and M323 need directed
+  tests,
+  because the violation testbench no longer reaches an E3 violator excluded
+  by a young forward source (M33), no test makes a load wait behind an older
+  fence while unrelated older stores resolve (M124), and no test resolves a
+  store over a parked younger load (M133), and no test measures the
+  starvation bound of two threads on one load pipe (M323). The rows of
+  `open.tsv` run in
+  `make mutants-open`, outside CI.
 
 Weaknesses found:
 
