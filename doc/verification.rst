@@ -1089,8 +1089,9 @@ Waived                    2      M10, M16
 Open                      7      M27, M33, M124, M133, M314, M323, M327
 ========================  =====  =====================================================
 
-The open rows are reset values of flops that are written before they are
-read or are qualified by a valid bit. eqy compares flops by name, so it
+Three open rows (M27, M314, M327) change values that no legal input reads,
+and four (M33, M124, M133, M323) need directed tests, as
+``dv/mutants/open.tsv`` says row by row. eqy compares flops by name, so it
 cannot prove a changed reset value. A changed reset value is proved instead
 by ``scripts/reset_equiv.py``, which ``scripts/mutants.py`` runs for a row
 whose ``proof`` column in ``dv/mutants/equivalent.tsv`` reads ``reset``. It
