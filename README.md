@@ -167,7 +167,7 @@ build unless the row says otherwise.
 | Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 32 cycles (LQ) with random changes, 30 (LQ) and 34 (SQ) after a raise | `make test` (`dv/top`, `partition_floor_latency`, `partition_floor_raise`) |
 | Loads completed from a predicted address, stride streams with the core issuing 12 cycles after dispatch | none set | 0.6% (thread 0) and 0.6% (thread 1) of 480 loads each; 30.4% on the small build | `make test` (`dv/top`, `lap_stride_steady`) |
 | The same, victim thread of the cross-context test | none set | 102 of 240 loads, none on a wrong address | `make test` (`dv/top`, `lap_cross_context`) |
-| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 75.1% of 14,661 loads (missed, see known issues); 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
+| Early issue of non-aliasing loads on the aliasing trace set | at least 85% | 73.8% (missed, see known issues) on the split dependence predictor (commit 8de6114); before the split 75.1% of 14,661 loads, and 76.7% of 15,121 on the small build, measured before the core model's entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
 | Violation replays per 1,000 loads after warm-up | at most 2 | 1.33; 0.99 on the small build, measured before the entry rule changed | `make test-long` (`dv/top`, `alias_traces`) |
 | Steady-state loads of a dependent stride loop (one issue every three cycles per thread) with data from a launch before their issue | none set | 100% of 272 per thread over L1-resident lines, 87.5% and 91.2% over cold lines | `make test` (`dv/top`, `lap_dependent_loop`) |
 | Mean cycles from issue to data in the same loop, launched and other loads | none set | resident lines: data 135 and 31 cycles before the issue (threads 0 and 1), no other loads; cold lines: 78 and 41 cycles before the issue launched, 4.0 cycles for the others | `make test` (`dv/top`, `lap_dependent_loop`) |
