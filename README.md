@@ -456,22 +456,18 @@ Targets and checks not met:
 - `make coverage` is not part of CI, because it compiles every simulation
   model a second time. One run took about an hour on the 8-core machine
   shared with other jobs, most of it compiling the two top-level models.
-- CI (`.ci/run`) took 2,446 to 2,722 s on the 8-core machine before its
-  rework, against ten minutes on eight cores and 45 minutes on two. In
-  that run one simulation held all 80 default-build top-level tests in turn
-  (about 1,580 s after a 264 s compile), the small build's 52 tests followed
-  it on the same worker, and the mutants started only after the tests, each
-  running its whole catching test (up to 601 s for one `dv/unit/mem` row).
-  The reworked CI has not been timed as a whole: the runs started for it met
-  a load average above 80 on the shared machine and were stopped. Parts
-  measured on that machine under load: the default top-level model compiles
-  in 278 s of CPU, `dv/unit/mem` (build and run) takes 163 s of CPU, the
-  SQ and CSB unit test 137 s, and the Yosys elaboration of the default
-  build took 339 s of CPU and 3.8 GB with the former double check and
-  267 s and 4.2 GB with the single check of `scripts/elab.sh`. You
-  measure CI with `env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME
-  .ci/run` in a clean clone, and with `taskset -c 0,1` in front for two
-  cores.
+- CI (`.ci/run`) took 1,471 s (24.5 minutes) on a clean clone with an
+  empty HOME on the 8-core machine, against ten minutes: `make test` 1,128 s
+  (241 passed, the top-level tests each in a simulation of their own), `make
+  mutants` 716 s beside it (144 rows killed), and `make lint` and `make
+  elab` beside both. The block synthesis ran on two other cores at a lower
+  priority during that run. Before the rework CI took 2,446 to 2,722 s. This
+  is the second attempt at the CI time, so the miss stands with 1,471 s as
+  its best figure. The time on two cores (`taskset -c 0,1`, target 45
+  minutes) was not measured: the run started for it stopped when the disk
+  of the shared machine filled. You measure CI with `env -i PATH=$PATH
+  HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run` in a clean clone, and with
+  `taskset -c 0,1` in front for two cores.
 
 - On the aliasing traces only 73.8% of the loads without a true older alias
   issued early on the default build, as measured on the dependence
