@@ -187,6 +187,10 @@ build unless the row says otherwise.
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 62 cycles | `make formal` (`dv/formal/README.rst`) |
 | `tky_l1_tag` setup slack at 400 MHz, WC corner | at least 0 | +1,232 ps (18 macros) | `make synth DESIGN=tky_l1_tag` |
 | `tky_l1_data` setup slack at 400 MHz, WC corner | at least 0 | +916 ps (64 macros) | `make synth DESIGN=tky_l1_data` |
+| Whole block register-to-register setup slack at 400 MHz, WC corner, before placement, units mapped one at a time | at least 0 | -309 ps (missed, 997,680 cells) | `make synth` |
+| Units laid out alone, each under 40,000 cells | every unit | 43 of 44 (`tky_lq_pred_addr` 57,216) | `make synth DESIGN=<unit>` |
+| Units routed with no DRC and no negative slack at WC and BC | every unit | 1 of 44 (`tky_rpl`), the others not laid out | `make pnr`, `make pnr-report` |
+| `.ci/run` on 8 cores | under 10 minutes | 24.5 minutes (missed) | `.ci/run` |
 
 Every unit past 40,000 cells was split into units that are laid out alone,
 and its module now holds only their instances and wires. Each unit below was
@@ -309,27 +313,75 @@ the Yosys version. The hash is kept beside the netlist as `source_hash.txt`.
 GATES_SIM=verilator` runs the netlist in Verilator, whose registers start
 from random values rather than unknown ones.
 
-These units were mapped alone by the netlist step of `make synth` on the RTL
-of commit d845094 (counts from `syn/scripts/stitch_units.py`). None of them
-changes in the split, so a later run of the block reuses their netlists:
+`make synth` on the RTL of commit cc97c64 joined 49 module netlists into one
+netlist of `tky_lsu` with every instance resolved: 997,680 cells, 90,455
+flops and 124 macros. The memory-side units were reused from a run on commit
+d845094, whose sources hash the same. The cells, flops and macros below are
+those of one instance of each module, and the total counts every instance.
+The units were mapped with ABC speed mapping, so `tky_sq_state` has fewer
+cells here than in its area-mapped row above.
 
-| Unit | Cells | Flops | Macros |
-|---|---|---|---|
-| `tky_amo` | 7,561 | 636 | 0 |
-| `tky_csr` | 18,372 | 2,895 | 0 |
-| `tky_ctx` | 1,835 | 191 | 0 |
-| `tky_l1_ctrl` | 28,522 | 2,078 | 0 |
-| `tky_l1_data` | 13,961 | 6 | 64 |
-| `tky_l1_state` | 15,959 | 1,472 | 0 |
-| `tky_l1_tag` | 20 | 0 | 18 |
-| `tky_l2_if` | 6,359 | 1,721 | 0 |
-| `tky_ld_pipe` | 4,686 | 1,955 | 0 |
-| `tky_mshr` | 29,323 | 1,688 | 0 |
-| `tky_rpl` | 1,418 | 30 | 0 |
-| `tky_sq_copy` | 11,652 | 192 | 0 |
-| `tky_st_pipe` | 3,117 | 518 | 0 |
-| `tky_tlb_miss` | 1,894 | 297 | 0 |
-| `tky_wbb` | 12,014 | 2,256 | 0 |
+| Module | Instances | Cells | Flops | Macros |
+|---|---|---|---|---|
+| `tky_sq_state` | 1 | 29,359 | 1,962 | 0 |
+| `tky_lq_entry` | 1 | 30,985 | 2,073 | 0 |
+| `tky_csb_thread` | 2 | 36,441 | 3,873 | 0 |
+| `tky_lap_lookup` | 1 | 30,448 | 2,153 | 32 |
+| `tky_lq_pred_launch` | 1 | 19,986 | 1,374 | 0 |
+| `tky_mdp_lookup` | 1 | 27,722 | 752 | 10 |
+| `tky_lq_exec_half` | 1 | 34,985 | 4,928 | 0 |
+| `tky_lq_order_half` | 1 | 29,120 | 1,434 | 0 |
+| `tky_dtlb_table` | 1 | 23,423 | 4,758 | 0 |
+| `tky_dtlb_port` | 3 | 5,640 | 0 | 0 |
+| `tky_sq_fwd` | 2 | 12,730 | 58 | 0 |
+| `tky_sq_copy` | 1 | 11,652 | 192 | 0 |
+| `tky_sq_addr` | 1 | 28,646 | 8,544 | 0 |
+| `tky_sq_data` | 1 | 18,586 | 3,072 | 0 |
+| `tky_sq_age` | 1 | 10,557 | 2,256 | 0 |
+| `tky_amo_sq` | 1 | 30,061 | 0 | 0 |
+| `tky_lq_wait` | 1 | 33,053 | 3,214 | 0 |
+| `tky_lq_pick` | 1 | 27,630 | 2,195 | 0 |
+| `tky_lq_addr` | 1 | 28,865 | 4,236 | 0 |
+| `tky_csb_merge` | 1 | 157 | 0 | 0 |
+| `tky_lap_record` | 1 | 18,851 | 1,372 | 0 |
+| `tky_lap_count` | 1 | 25,357 | 1,296 | 0 |
+| `tky_lq_pred_addr` | 1 | 57,216 | 4,444 | 0 |
+| `tky_lq_pred_verify` | 1 | 6,194 | 370 | 0 |
+| `tky_mdp_bits` | 1 | 17,470 | 3,104 | 0 |
+| `tky_mdp_train` | 1 | 10,478 | 2,053 | 0 |
+| `tky_lq_order_pick` | 1 | 22,231 | 90 | 0 |
+| `tky_lq_viol` | 1 | 33,096 | 206 | 0 |
+| `tky_l1_data` | 1 | 13,961 | 6 | 64 |
+| `tky_l1_ctrl` | 1 | 28,522 | 2,078 | 0 |
+| `tky_mshr` | 1 | 29,323 | 1,688 | 0 |
+| `tky_pipe_arb` | 1 | 6,182 | 34 | 0 |
+| `tky_alloc` | 1 | 14,848 | 909 | 0 |
+| `tky_ld_pipe` | 2 | 4,686 | 1,955 | 0 |
+| `tky_l1_tag` | 1 | 20 | 0 | 18 |
+| `tky_st_pipe` | 1 | 3,117 | 518 | 0 |
+| `tky_wbb` | 1 | 12,014 | 2,256 | 0 |
+| `tky_amo` | 1 | 7,561 | 636 | 0 |
+| `tky_l2_if` | 1 | 6,359 | 1,721 | 0 |
+| `tky_l1_state` | 1 | 15,959 | 1,472 | 0 |
+| `tky_tlb_miss` | 1 | 1,894 | 297 | 0 |
+| `tky_csr` | 1 | 18,372 | 2,895 | 0 |
+| `tky_ctx` | 1 | 1,835 | 191 | 0 |
+| `tky_rpl` | 1 | 1,418 | 30 | 0 |
+| `tky_lap_count__THREAD_1` | 1 | 25,502 | 1,296 | 0 |
+| `tky_lq_exec_half__FIRST_32` | 1 | 34,730 | 4,928 | 0 |
+| `tky_lq_order_half__BASE_32` | 1 | 29,128 | 1,434 | 0 |
+| `tky_sq_copy__THREAD_1` | 1 | 13,577 | 192 | 0 |
+| tky_lsu (own) | 1 | 2,596 | 24 | 0 |
+| tky_lsu (total) | 1 | 997,680 | 90,455 | 124 |
+
+Timed at the WC corner with the block's SDC after 2,953 fanout buffers were
+added, the worst register-to-register path of the block misses 2,500 ps by
+309 ps. It runs from the LQ entry's thread vector (`u_lq.u_entry`) through
+the launch unit of the load-address predictor (`u_lq_pred.u_launch`), the
+arbiter (`u_pipe_arb`) and the LQ pick (`u_lq.u_pick`) into the replay offer
+registers of `u_lq.u_addr`, so it crosses four unit boundaries, which DR-23
+forbids. The worst register paths into the two load pipes meet with +747
+and +561 ps, and into the top's own registers with +562 ps.
 
 ## Layout
 
@@ -556,17 +608,18 @@ Targets and checks not met:
   pass on the merged RTL, but the cause of the hang was not isolated, so it
   may come back. A load parked behind a fence or atomic with cause STORES is
   not the cause, because both causes wake on the same release of the block.
-- Every register-to-register path of the whole block meets 2,500 ps only
-  with speed mapping and before placement, without wire delay.
-- The whole block has not been synthesized unit by unit to a joined netlist
-  yet. On the RTL of commit d845094, ABC had mapped `tky_sq` and `tky_lq`
-  for 95 minutes each on a shared machine without finishing, and both were
-  stopped because the split replaces them. The units that no split changes
-  were mapped instead, so that a later run reuses them.
+- The whole block, synthesized unit by unit and joined (`make synth`,
+  commit cc97c64), misses 2,500 ps between registers by 309 ps at the WC
+  corner before placement, on the path from the LQ entry state through the
+  predicted-launch unit, the arbiter and the LQ pick into the replay offer
+  registers (see Synthesis). It has 997,680 cells and 90,455 flops, far above
+  the architecture's estimate of about 600,000 cells and 62,000 flops.
 - No synthesized netlist of the whole block has been checked by `make gates`
-  or `make gates-top`. The netlists of `tky_rpl`, `tky_ld_pipe` and
-  `tky_pipe_arb` pass `make gates`, and so does `tky_l1_ctrl` (28,522
-  cells, 90 s to compile and 20 s to simulate in Icarus, commit d845094). Run on the RTL in Icarus, whose registers
+  or `make gates-top`: the joined netlist was ready only at the end of the
+  release, and its Icarus compile was estimated at about 30 minutes from
+  `tky_l1_ctrl` (28,522 cells, 90 s to compile and 20 s to simulate, commit
+  d845094). The netlists of `tky_rpl`, `tky_ld_pipe`, `tky_pipe_arb` and
+  `tky_l1_ctrl` pass `make gates`. Run on the RTL in Icarus, whose registers
   start unknown, `smoke` fails at 1,335 ns because the L2 model reads an
   unknown snoop response payload while `m_l2_srsp_valid` is high.
 - Of the 155 mutant rows, seven survive and are listed in
