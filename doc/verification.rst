@@ -1121,7 +1121,9 @@ records with one-hot AND-OR trees seeded with zero, so a changed seed enters
 every training read. M48 is killed by ``dv/unit/lq_pred``. The line of M50
 is gone, because the compare-match bits of the launch unit are payload read
 only with their known bits and are no longer reset, so the row left the
-table. Two earlier survivors were killed by new tests: M31 by the
+table. The lines of M24 and M29 are gone for the same reason: the size, op,
+fault and walk fields of an SQ entry are written at dispatch, by the address
+write or by the walk result before any read and are no longer reset. Two earlier survivors were killed by new tests: M31 by the
 executed-load record test in ``dv/unit/viol`` and M40 by
 ``no_completion_across_reset`` in ``dv/unit/mem``.
 
