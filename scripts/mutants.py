@@ -257,8 +257,9 @@ def run(units, ids, build, jobs, listed="all"):
         return 1
     from concurrent.futures import ThreadPoolExecutor
     proofs = {r["id"]: (r.get("proof") or "eqy").split() for r in read_tsv(EQUIVALENT)}
+    cases = read_cases()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, proofs), rows))
+        results = list(pool.map(lambda row: run_one(row, build, proofs, cases), rows))
     waived = read_reasons(WAIVERS)
     open_rows = read_reasons(OPEN)
     killed = sum(1 for r in results if r[1] == "killed")
@@ -310,7 +311,7 @@ def apply_row(row, build):
     return work
 
 
-def run_one(row, build, proofs):
+def run_one(row, build, proofs, cases):
     """Apply one row to a copy of the RTL and run its catching test, then its proof if it has one."""
     work = apply_row(row, build)
     if work is None:
@@ -319,7 +320,7 @@ def run_one(row, build, proofs):
 
     # Run only the fastest cocotb test that kills the row, where one is named within its catching test
     tests, options = row["test"].split(), []
-    fast = read_cases().get(row["id"])
+    fast = cases.get(row["id"])
     if fast:
         inside = any(fast["test"] == t or fast["test"].startswith(tuple(t.rstrip("/") + tail for tail in "/:["))
                      for t in tests)
