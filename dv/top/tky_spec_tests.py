@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from tky_top_env import STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
 from tky_l2_model import L2Config
@@ -507,6 +508,11 @@ async def alias_traces(dut):
 
 LAP_PA = 0x8700_0000
 
+# Snoop against a launch on a wrong address: training length and the late issue of the older load
+SNOOP_WRONG_ROUNDS = 16
+SNOOP_WRONG_TRAIN = 6
+SNOOP_WRONG_ISSUE = 120
+
 
 def lap_report(env, label):
     stats = env.core.lap_stats
@@ -796,34 +802,53 @@ async def lap_cross_context(dut):
 @cocotb.test()
 async def lap_snoop_wrong_address(dut):
     """An older load launched on a wrong predicted address does not count as having read data: a snoop to
-    the line of a younger same-address load replays the younger one."""
+    the line of a younger same-address load that has read data replays the younger one."""
+    from tky_order_tests import slot_of, train, wait_for
     from tky_ref_model import Litmus
+    from tky_top_tests import word_patch
     env = lap_env(dut)
     await env.start()
     rng = random.Random(SEED * 149)
     base = LAP_PA + 0xC_0000
     target = base + 0x1000
     forbidden = []
-    await warm_lines(env, 0, [base + 64 * line for line in range(4)])
-    for index in range(24):
+    reached = 0
+    for index in range(SNOOP_WRONG_ROUNDS):
         word = target + 0x40 * (index % 16)
         await warm_lines(env, 0, [word])
-        initial = {word: env.ref.read(word, 8)}
 
-        # Train a stride whose next prediction lands on a cold line, so the launch is dropped
+        # Train the older load's PC on a stride far from the word, on a resident line in half the rounds
         pc = 0xB000 + 0x40 * index
-        ops = stream(pc, base + 0x2000 * (index + 1), 8, 16, 4)
-        older = ProgOp("load", word, 8, pc=pc, delay=rng.randint(10, 30))
+        start = base + 0x2000 * (index + 1)
+        predicted = start + 2 * 8 * SNOOP_WRONG_TRAIN
+        if index % 2 == 0:
+            await warm_lines(env, 0, [predicted])
+        await train(env, 0, pc, start, 8, SNOOP_WRONG_TRAIN)
+        initial = {word: env.ref.read(word, 8)}
+        older = ProgOp("load", word, 8, pc=pc, delay=SNOOP_WRONG_ISSUE)
         younger = ProgOp("load", word, 8, pc=pc + 0x20, delay=0)
-        ops += [older, younger]
-        env.core.load_program(0, ops)
-        env.core.append_fences()
+        env.core.load_program(0, [older, younger])
+
+        # Snoop the word's line once the older load is launched and the younger one has its data
+        def ready():
+            slot = slot_of(env, 0, older)
+            return (slot is not None and slot.launch_cycle is not None and not slot.verified
+                    and first(env, younger, "result") is not None)
         new_value = 0x6B00_0000_0000_0000 | index
-        writer = cocotb.start_soon(snoop_write(env, word, new_value, rng.randint(20, 60)))
+        case = False
+        if await wait_for(env, ready, limit=SNOOP_WRONG_ISSUE):
+            env.l2.ext_store(word // 64, word_patch(word % 64, new_value))
+            case = await taken_while(env, word // 64, ready)
+        else:
+            env.l2.ext_store(word // 64, word_patch(word % 64, new_value))
+        reached += int(case)
+        env.core.append_fences()
         await env.run_until_done(max_cycles=4000)
-        await writer
         seen_old = committed_value(env, older)
         seen_young = committed_value(env, younger)
+        causes = [RPL_NAMES[cause] for _, cause in env.core.events(younger, "replay")]
+        env.log.info(f"round {index}: launch {first(env, older, 'launch')} on {predicted:#x}, snoop over the "
+                     f"launch {case}, older {seen_old:#x} younger {seen_young:#x}, replays of the younger {causes}")
         test = Litmus(initial)
         test.load(0, word, seen_old)
         test.load(0, word, seen_young)
@@ -832,10 +857,24 @@ async def lap_snoop_wrong_address(dut):
         if verdict:
             forbidden.append(f"round {index}: older {seen_old:#x} younger {seen_young:#x}: {verdict}")
     lap_report(env, "snoop against a wrong launch")
+    env.log.info(f"snoop against a wrong launch: {reached} of {SNOOP_WRONG_ROUNDS} rounds snooped the line while "
+                 "the older load's launch was unmatched and the younger load had its data")
     await env.finish()
     for text in forbidden:
         env.log.error(text)
     assert not forbidden, forbidden[0]
+    assert reached, "no round reached the case: the older load was never launched ahead of the snoop"
+
+
+async def taken_while(env, line, condition, limit=200):
+    """Wait for the L1 to take a snoop of the line; return whether condition() held in that cycle."""
+    dut = env.dut
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.s_l2_snp_valid.value) and int(dut.s_l2_snp_ready.value) and int(dut.s_l2_snp_addr.value) == line:
+            return condition()
+    return False
 
 
 async def snoop_write(env, word, value, delay):
