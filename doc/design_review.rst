@@ -9,7 +9,8 @@ a review of the later units before their design added DR-17 to DR-21, and a
 review of the changes for production strength (store sets ahead of the
 alias bit, server-sized predictor tables, fills for predicted launches,
 same-line load-load ordering and unit-by-unit layout budgets) added DR-22 to
-DR-25.
+DR-25. A review of the dependence predictor's store distance and wait
+confidence added DR-26 to DR-30.
 Every fault below was fixed in the plan or, where the affected unit is not
 built yet, in the specification. The last column names the test or run that
 covers it and says plainly where that has not been run yet.
@@ -56,9 +57,10 @@ covers it and says plainly where that has not been run yet.
        cycle it is written. A drain publishes only the banks it writes, because
        its only MESI change (E to M) leaves a load's hit, tag and data
        unchanged. Every other write blocks the whole set.
-     - Memory-side test ``dr3_snooped_line_way_reuse``, which passes. The
-       RVWMO message-passing litmus tests (``litmus_message_passing``) pass
-       at the top level, but they send no snoop.
+     - Memory-side test ``dr3_snooped_line_way_reuse`` and the top-level
+       RVWMO message-passing test ``litmus_message_passing_snooped``, in
+       which the L2 snoops the flag and data lines away while the reader's
+       loads are in the load pipes and its misses refill them. Both pass.
    * - DR-4
      - A fill installed while a load to the line was in E2 or E3. The load
        joined the MSHR after the wake and waited forever, or asked again for a
@@ -122,11 +124,13 @@ covers it and says plainly where that has not been run yet.
      - Invariant missed (64-cycle floor bound)
      - A thread holds at most eight committed SQ entries, store commit has a
        per-thread ready, and SQ floors are at most ``SQ_DEPTH`` - 8. An MSHR
-       floor raise without room is held pending and shown in ``STATUS``.
+       floor raise without room is shown in ``STATUS``, and each MSHR that
+       frees goes to the thread below its floor within the bound of the
+       interface guide.
      - Allocator unit test with an adversary thread, top-level tests
-       ``partition_floor_latency`` and ``partition_floor_raise``, and the
-       formal proof of the allocator bound (``make formal``). See the README
-       for their state.
+       ``partition_floor_latency``, ``partition_floor_raise`` and
+       ``mshr_floor_pending``, and the formal proof of the allocator bound
+       (``make formal``). See the README for their state.
    * - DR-10
      - The load-address predictor kept only the last committed address, so
        every loop instance in flight but the first was mispredicted and each
@@ -135,9 +139,10 @@ covers it and says plainly where that has not been run yet.
      - A speculative next address advances with each prediction and is
        repaired on flush. Predicted loads take only idle pipe slots, and a
        mismatch reruns the load with a replay only if data was already sent.
-     - Unit test ``test_many_in_flight_and_flush`` of ``dv/unit/lap`` (40
-       instances in flight, a flush of the youngest 10, every prediction
-       checked against the real address), which passes, and ``throughput``
+     - Unit tests ``test_deep_loops_against_model`` and
+       ``test_same_pc_pairs_and_flush`` of ``dv/unit/lap`` (many instances in
+       flight and flushes, every prediction checked against the model), which
+       pass, and ``throughput``
        with the predictor on, which passes. The top-level tests
        ``lap_stride_steady`` and ``lap_flush_repair`` pass on both builds.
    * - DR-11
@@ -288,9 +293,9 @@ covers it and says plainly where that has not been run yet.
      - The search part passes the unit test ``predicted_and_atomic_waits``
        of ``dv/unit/lq_order``. The launch side
        drives ``pred_unread_vec`` into the search. The top-level
-       ``lap_snoop_wrong_address`` passes on the default build, but no load
-       of it is launched, so it does not reach the case, and its cover bin
-       is empty.
+       ``lap_snoop_wrong_address`` trains the older load's PC, launches it on
+       a wrong address and snoops the line once the younger load has its
+       data. It fails when no round reaches that case, and passes.
    * - DR-22
      - A load launched on a predicted address read stale data while the older
        load that produced its address missed on another line. A drain of the
@@ -353,4 +358,62 @@ covers it and says plainly where that has not been run yet.
      - ``dv/top/test_table_sizes.py`` checks the sizes stated in the
        interface guide against the definitions file and the per-slot
        minimum. The aliasing-trace measurement ``alias_traces`` runs on
-       both builds; see the README for its figures.
+       both builds; see the README for its figures. Violations in
+       ``violation_e3_young_source`` train entries that the old table size
+       did not have.
+   * - DR-26
+     - A load aliased a slow store once in every 20 instances. After each
+       violation its wait confidence fell below the threshold within a few
+       held instances, so the next aliasing instance violated again. That
+       gave 2.5 replays per 1,000 loads from this load alone, and its alias
+       bit was never read because its store-set entry was valid.
+     - Target missed (2 replays per 1,000 loads)
+     - A load entry that violates again within one clear interval sets its
+       sticky alias bit. A load whose alias bit is set waits at its recorded
+       distance, whatever its confidence, until the clear.
+     - Top-level test ``mdp_alias_one_in_twenty``, a loop whose load aliases
+       one iteration in twenty, and the aliasing-trace measurement
+       ``alias_traces``.
+   * - DR-27
+     - Just after a clear, ``a[i] = a[i-2] + c`` violated with neither PC in
+       a set, so the first violation had no store distance to record. The
+       shortest distance would hold the load behind its whole set for the
+       interval, and a long one would let later instances violate.
+     - Target missed (85% early issue)
+     - A violation marks the distance unknown and the load waits for its
+       whole set. The first held instance that forwards from, or partly
+       overlaps, an awaited store of its set records that store's distance.
+     - Top-level test ``mdp_copy_distance_change``, a copy loop whose
+       aliasing distance changes between calls, with at most one violation
+       per change.
+   * - DR-28
+     - Loads A and B shared an alias entry. A violated and followed its set
+       from then on, while B never aliased but read A's alias bit and waited
+       for every older store until the clear.
+     - Target missed (85% early issue)
+     - Alias entries carry PC tags like store-set entries, and a PC that
+       finds another PC's tag reads the entry as empty.
+     - Unit test ``alias_tag_two_pcs`` of ``dv/unit/mdp`` (two load PCs of
+       one index) and the aliasing-trace measurement ``alias_traces``.
+   * - DR-29
+     - With the confidence in a 1R1W macro, a held load lowered the value it
+       had read at dispatch and overwrote a raise that an older instance's
+       violation wrote in between, so the next instance waited for nothing
+       and violated. Two lowerings and a merge in one cycle also needed four
+       writes on one port.
+     - Target missed (2 replays per 1,000 loads)
+     - The distance and the confidence are kept in flops beside the valid
+       and alias bits, and a raise wins over a lowering of the same entry in
+       the same cycle.
+     - Unit test ``raise_and_lower_one_cycle`` of ``dv/unit/mdp``.
+   * - DR-30
+     - A merge wrote the load's and the store's entries through one write
+       port over two cycles. A clear between the two writes left the load
+       with its alias bit and no set entry, so it waited for every older
+       store for the whole next interval and was never trained again.
+     - Corner case with no single outcome (predictor clear coinciding with a
+       violation update)
+     - The clear waits while a merge is half written, so a merge survives or
+       is dropped whole.
+     - Top-level test ``mdp_clear_during_merge``, a predictor clear in each
+       cycle of a merge.

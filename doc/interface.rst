@@ -1168,10 +1168,33 @@ uncommitted. A thread holds
 at most eight committed SQ entries, which is why an SQ floor may be at most
 ``SQ_DEPTH`` - 8, and why a reclaim can always free an SQ entry.
 
-An MSHR cannot be taken back from the L2. A raised MSHR floor that the other
-thread's misses in flight leave no room for is held pending, shown in
-``STATUS``, and takes effect as soon as room appears. The 64-cycle bound
-does not cover it.
+An MSHR cannot be taken back from the L2, so a raised MSHR floor is met as
+the other thread's misses complete. ``STATUS`` bit t is set while thread t
+holds fewer MSHRs than its floor and fewer MSHRs are free than it lacks.
+From the cycle after the write, the other thread takes no MSHR that the
+thread below its floor needs, so each MSHR that frees goes to that thread.
+A miss of the thread below its floor that waits for an MSHR is sent as a
+read request no later than 64 cycles after the last beat of the Data
+response that frees an MSHR. The bound holds while the L2 takes grant acks
+and requests in the cycle they are offered and sends no snoop, and while the
+miss has a clean or invalid victim. It is made up of the figures given
+elsewhere in this guide and in the microarchitecture guide.
+
+=============================================  ======================
+Step                                           Cycles, at most
+=============================================  ======================
+Fill written, from the last Data beat          8
+Grant ack offered, which frees the MSHR        16
+MSHR counted free and its credit registered    7
+Waiting load woken, offered and picked         20
+Load from E0 to its MSHR in E3                 3
+Victim eviction and read request               6
+Total                                          60
+=============================================  ======================
+
+The fill waits at most four cycles for the response buffer to reach the
+control pipe and then passes C0 to C3. The pick includes the 16-cycle
+starvation rule of the load pipes.
 
 Once the L2 has delivered the responses it needs, each thread's oldest
 uncommitted load completes, faults or is named by a replay request within

@@ -17,12 +17,14 @@ REQ_WRITEBACK = 3
 WBB_FULL = 0xF
 PIPE_WINDOW = 4
 RSP_DATA = 0
-FINDINGS = [f"DR-{number}" for number in range(1, 26)]
-TEST_MODULES = ("tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests", "test_mem")
+FINDINGS = [f"DR-{number}" for number in range(1, 31)]
+TEST_MODULES = ("tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests", "tky_directed_tests",
+                "test_mem")
 
 # Tests in which each finding's bin may be hit; None means any top-level test
 TOP_TESTS = {
     1: ("store_commit_load_e1", "drain_same_row", "drain_sweep"),
+    3: ("litmus_message_passing_snooped",),
     5: ("l2_error_responses",),
     6: None,
     7: ("throughput", "store_throughput_two_threads"),
@@ -41,7 +43,10 @@ TOP_TESTS = {
     22: ("lap_pointer_mp_drain", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction"),
     23: ("load_to_use",),
     24: ("lap_flush_repair", "lap_dependent_loop"),
-    25: ("alias_traces",),
+    25: ("alias_traces", "violation_e3_young_source"),
+    26: ("mdp_alias_one_in_twenty",),
+    27: ("mdp_copy_distance_change",),
+    30: ("mdp_clear_during_merge",),
 }
 MEM_TESTS = {
     2: ("dr2_fill_drain_same_set",),
@@ -49,6 +54,10 @@ MEM_TESTS = {
     4: ("dr4_fill_during_e2_e3", "dr4_two_pipes_one_line"),
     8: ("dr8_dirty_cache_stalled_requests", "clean_victim_full_buffer"),
     13: ("drain_starvation_snoop_bound", "drain_stream_starves_set"),
+}
+UNIT_TESTS = {
+    28: ("alias_tag_two_pcs",),
+    29: ("raise_and_lower_one_cycle",),
 }
 
 
@@ -109,6 +118,8 @@ class ReviewCover:
         self.set_stores = {}
         self.lr_open = [None, None]
         self.last_replay = [None, None]
+        self.violations = {}
+        self.last_train = None
         self.dut = cover.dut
         self.dut._log.info(f"review coverage: sampling findings for test {self.test}")
 
@@ -283,6 +294,7 @@ class ReviewCover:
             if len(slot.ref.parts) > 1:
                 self.found(18)
             self._trained(slot)
+            self._violated_again(slot)
 
     def _trained(self, slot):
         """Record the context and older stores that a violation trains, and the table entry it uses."""
@@ -295,6 +307,28 @@ class ReviewCover:
         index = window.index(slot) if slot in window else 0
         stores = self.set_stores.setdefault((slot.tid, pc), set())
         stores.update(s.prog.pc for s in window[:index] if s.prog.kind == "store" and overlaps(s, slot))
+
+    def _violated_again(self, slot):
+        """A load PC that violates again in the test (DR-26), or at another store distance (DR-27)."""
+        window = self.core.inflight[slot.tid]
+        index = window.index(slot) if slot in window else 0
+        stores = [s for s in window[:index] if s.prog.kind == "store" and overlaps(s, slot)]
+        distance = index - window.index(stores[-1]) if stores else None
+        key = (slot.tid, slot.prog.pc)
+        earlier = self.violations.setdefault(key, set())
+        if earlier:
+            self.found(26)
+            if distance is not None and distance not in earlier:
+                self.found(27)
+        earlier.add(distance)
+
+    def clear_and_training(self, clear, train, now):
+        """A predictor clear in the cycle of a violation update or the cycle after it, while the update is
+        written (DR-30)."""
+        if train:
+            self.last_train = now
+        if clear and self.last_train is not None and now - self.last_train <= 1:
+            self.found(30)
 
     # Snoops and L2 traffic
 
@@ -351,6 +385,20 @@ class ReviewCover:
                 window = self.core.inflight[tid]
                 if len({s.prog.pc for s in window if s.prog.kind == "store" and s.prog.pc in stores}) > 1:
                     self.found(20)
+
+
+class UnitReviewCover:
+    """Lets a unit testbench mark the finding its test reaches, for the findings covered by unit tests."""
+
+    def __init__(self, folder):
+        self.path = Path(folder) / f"bins_{os.getpid()}.json"
+        self.path.parent.mkdir(parents=True, exist_ok=True)
+        write_bins(self.path)
+
+    def found(self, number, test):
+        if test in UNIT_TESTS.get(number, ()):
+            sample_finding(f"DR-{number}")
+            write_bins(self.path)
 
 
 def write_bins(path, missing=()):

@@ -81,6 +81,7 @@ class TopCover:
         self.last_replay = [None, None]
         self.reservation = [None, None]
         self.partition = {}
+        self.fenced = 0
         self.missing = []
         self.reset_count = env.reset_count
 
@@ -248,13 +249,27 @@ class TopCover:
                 if name == "alias":
                     self.review.found(6)
 
+        # Issue-rule parks leave no record; the entry's fence flag of the E0 cycle gives the cause
+        blocked = int(lq.look_blocked.value) & int(self.dut.m_ldwk_valid.value)
+        for pipe in range(2):
+            if not (blocked >> pipe) & 1:
+                continue
+            index = bits(int(lq.look_lq_idx.value), pipe, LQ_IDX_W)
+            slot = self.core.lq_owner.get(index)
+            if slot is not None:
+                sample_park(slot.tid, "fence" if (self.fenced >> index) & 1 else "stores")
+        self.fenced = int(lq.fenced_vec.value)
+
     # Predictor clear against a violation update
 
     def _sample_clear(self):
         if self.mdp is None:
             return
-        if int(self.mdp.u_lookup.clear_now.value) and int(self.mdp.train_valid.value):
+        clear = int(self.mdp.u_lookup.clear_now.value)
+        train = int(self.mdp.train_valid.value)
+        if clear and train:
             sample_corner("clear_with_violation_update")
+        self.review.clear_and_training(clear, train, self.env.cycle)
 
     # AMO passes sent back to read the line again
 
