@@ -5,9 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from tky_top_env import CoreConfig, ProgOp, TopEnv, bits
+from tky_top_env import CoreConfig, ProgOp, TopEnv, bits, pack
 from tky_l2_model import L2Config
-from tky_ref_model import PRIV_M, RPL_NAMES, RPL_ORDER
+from tky_ref_model import PRIV_M, RPL_NAMES, RPL_ORDER, SIZE_CODE
 from tky_spec_tests import Rounds, check_stale_replayed, first, run_ops, store_known, violation_env, warm_lines
 from tky_top_tests import MSHR_COUNT, REG_PART, REG_STATUS, SEED, THREADS, bare_setup, part_word
 
@@ -44,11 +44,13 @@ def replay_causes(env, prog):
 # Violation search against an E3 load that forwarded from a younger store
 
 async def exclusion_round(env, rounds, tid, index, rng, with_violator):
-    """Store S resolves while load L, fully forwarded from store S2 younger than S, is in E3. L is not a
+    """Store S resolves while load L, forwarded in full from a store younger than S, is in E3. L is not a
     violator. A younger load V that read S's other bytes from the cache is, when with_violator is set."""
     word = DIRECTED_PA + tid * THREAD_STRIDE + ROUND_STRIDE * index + 8 * rng.randrange(4)
     await warm_lines(env, tid, [word, word + 8])
     pc = 0x3000 + 0x40 * index
+
+    # Time the resolving store's S2 to the excluded load's E3; both enter the pipes without waiting
     issue = rng.randint(6, 9)
     resolving = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc, addr_delay=issue + 2, data_delay=0)
     source = ProgOp("store", word, 4, data=rng.getrandbits(32), pc=pc + 4, addr_delay=0, data_delay=0)
@@ -56,6 +58,8 @@ async def exclusion_round(env, rounds, tid, index, rng, with_violator):
     violator = ProgOp("load", word + 4 if with_violator else word + 8, 4, pc=pc + 12, delay=0)
     await run_ops(env, tid, [resolving, source, excluded, violator])
     rounds.count += 1
+
+    # Judge only the rounds whose timing placed the load in E3
     tag = f"thread {tid} round {index} ({'with' if with_violator else 'without'} a younger violator)"
     entry = first(env, excluded, "entry")
     known = store_known(env, resolving)
@@ -101,59 +105,118 @@ async def violation_e3_young_source(dut):
 
 # Store resolving over a parked younger load
 
-async def parked_round(env, rounds, tid, index, rng, cause):
-    """Store S resolves while a younger overlapping load L is parked without data, on a held miss or on
-    an older store's missing data. L has read nothing, so no order-violation replay may name it."""
+async def parked_round(env, rounds, tid, index, rng, cause, offset):
+    """Store S resolves offset cycles after a younger overlapping load L entered a pipe, where L parks in
+    E3 without data, on a held miss or on an older store's missing data. L has read nothing, so no
+    order-violation replay may name it. Return whether L was in E3 (3) or parked (more) at S's S2."""
     base = DIRECTED_PA + 0x40_0000 + tid * THREAD_STRIDE + ROUND_STRIDE * index
     word = base + 8 * rng.randrange(8)
     pc = 0x4000 + 0x40 * index
     ops = []
+
+    # Park the load on a miss that the L2 holds, or on an older store whose data comes late
     if cause == "miss":
         env.l2.cfg.hold_lines.add(word // 64)
     else:
         await warm_lines(env, tid, [word])
-        ops.append(ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc, addr_delay=0, data_delay=40))
-    resolving = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc + 4, addr_delay=14, data_delay=0)
-    load = ProgOp("load", word + rng.randrange(0, 8, 4), 4, pc=pc + 8, delay=0)
+        ops.append(ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc, addr_delay=0, data_delay=60))
+
+    # Place S's S2 offset cycles after L's entry
+    issue = 6
+    resolving = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc + 4, addr_delay=issue + offset - 2,
+                       data_delay=0)
+    load = ProgOp("load", word + rng.randrange(0, 8, 4), 4, pc=pc + 8, delay=issue)
     ops += [resolving, load]
     env.core.load_program(tid, ops)
     env.core.append_fences()
+
+    # Release the held line only after the store has resolved
     if cause == "miss":
         while store_known(env, resolving) is None or env.cycle < store_known(env, resolving) + 10:
             await env.wait_cycles(1)
         env.l2.release(word // 64)
     await env.run_until_done(max_cycles=4000)
     rounds.count += 1
+
+    # Judge only the rounds in which the load had entered and read nothing by the store's S2
     tag = f"thread {tid} round {index} (parked on {cause})"
     entry = first(env, load, "entry")
     known = store_known(env, resolving)
-    results = env.core.events(load, "result")
-    if entry is None or known is None or entry + 4 > known or (results and results[0][0] <= known):
-        env.log.info(f"{tag}: load entered in cycle {entry}, store address known in cycle {known}, first result "
-                     f"{results[0][0] if results else None}, so the load was not parked at the store's S2")
-        return False
+    results = [cycle for cycle, _, _ in env.core.events(load, "result")]
+    if entry is None or known is None or known - entry < 3 or any(cycle <= known + 1 for cycle in results):
+        env.log.info(f"{tag}: load entered in cycle {entry}, store address known in cycle {known}, results in "
+                     f"cycles {results}, so the load had not parked without data at the store's S2")
+        return None
     causes = replay_causes(env, load)
     if RPL_ORDER in causes:
         rounds.fail(f"{tag}: order-violation replay named a load that had read no data when the store "
-                    f"resolved in cycle {known}")
-    env.log.info(f"{tag}: store resolved over the parked load, replays {[RPL_NAMES[c] for c in causes]}")
-    return True
+                    f"resolved in cycle {known}, {known - entry} cycles after its entry")
+    env.log.info(f"{tag}: store resolved {known - entry} cycles after the load's entry, replays "
+                 f"{[RPL_NAMES[c] for c in causes]}")
+    return known - entry
+
+
+async def retry_round(env, rounds, tid, index, rng):
+    """Store S1 resolves while load L is in E2, so L goes back to the LQ without data, and store S2
+    resolves a few cycles later, while L waits or runs again. An order-violation replay may name L only
+    if L had read data by S2's search."""
+    word = DIRECTED_PA + 0x60_0000 + tid * THREAD_STRIDE + ROUND_STRIDE * index + 8 * rng.randrange(8)
+    await warm_lines(env, tid, [word])
+    pc = 0x4800 + 0x40 * index
+
+    # Place S1's S2 at L's E2, and S2's a few cycles after it
+    issue = rng.randint(6, 9)
+    first_delay = issue + 1
+    gap = 1 + index % 5
+    first_store = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc, addr_delay=first_delay, data_delay=0)
+    second_store = ProgOp("store", word, 8, data=rng.getrandbits(64), pc=pc + 4,
+                          addr_delay=first_delay + gap - 1, data_delay=0)
+    load = ProgOp("load", word + rng.randrange(0, 8, 4), 4, pc=pc + 8, delay=issue)
+    await run_ops(env, tid, [first_store, second_store, load])
+    rounds.count += 1
+
+    # Judge the rounds in which L was sent back by S1 and had no result by S2's search
+    tag = f"thread {tid} round {index} (sent back by one store, then searched by another)"
+    entry = first(env, load, "entry")
+    first_known = store_known(env, first_store)
+    second_known = store_known(env, second_store)
+    results = [cycle for cycle, _, _ in env.core.events(load, "result")]
+    if entry is None or first_known is None or second_known is None or first_known - entry != 2:
+        env.log.info(f"{tag}: load entered in cycle {entry}, first store known in cycle {first_known}, not in E2")
+        return False
+    read = any(cycle <= second_known + 1 for cycle in results)
+    causes = replay_causes(env, load)
+    if not read and RPL_ORDER in causes:
+        rounds.fail(f"{tag}: order-violation replay named the load, which had read no data when the second "
+                    f"store resolved in cycle {second_known} (results in cycles {results})")
+    env.log.info(f"{tag}: second store known {second_known - first_known} cycles after the first, load read "
+                 f"by then {read}, replays {[RPL_NAMES[c] for c in causes]}")
+    return not read
 
 
 @cocotb.test()
 async def violation_over_parked_load(dut):
-    """A store that resolves while a younger overlapping load waits in the LQ without data names no load."""
+    """A store that resolves while a younger overlapping load parks in E3 or waits in the LQ without data
+    names no load."""
     env = violation_env(dut)
     await env.start()
     rng = random.Random(SEED * 223)
     rounds = Rounds(env, rounds_label("store over a parked load", env))
-    reached = 0
+    stages = []
+    retried = 0
     for tid in range(env.threads):
-        for index in range(8):
-            reached += int(await parked_round(env, rounds, tid, index, rng, ("miss", "data")[index % 2]))
-    env.log.info(f"store over a parked load: {reached} of {rounds.count} rounds reached the case")
+        for index in range(12):
+            stages.append(await parked_round(env, rounds, tid, index, rng, ("miss", "data")[index % 2],
+                                             6 if index % 3 == 2 else 3))
+        for index in range(10):
+            retried += int(await retry_round(env, rounds, tid, 12 + index, rng))
+    in_e3 = stages.count(3)
+    parked = sum(1 for stage in stages if stage is not None and stage > 3)
+    env.log.info(f"store over a parked load: {in_e3} rounds resolved the store at the load's parking E3, "
+                 f"{parked} while it waited in the LQ, {retried} after a retry with the load still unread")
     await env.finish()
-    assert reached >= rounds.count // 2, f"only {reached} of {rounds.count} rounds reached the case"
+    assert in_e3 >= 4 * env.threads, f"only {in_e3} rounds resolved the store at the load's parking E3"
+    assert parked and retried, "a kind of round never reached its case"
     rounds.check()
 
 
@@ -185,6 +248,8 @@ class ParkWatch:
                     continue
                 index = bits(int(lq.look_lq_idx.value), pipe, LQ_IDX_W)
                 slot = self.env.core.lq_owner.get(index)
+
+                # Take the entry's fence flag of the E0 cycle, which the LQ registers for its E1 check
                 code = PARK_FENCE if (fenced >> index) & 1 else PARK_STORES
                 if slot is not None:
                     self.seen.setdefault(id(slot.prog), []).append((self.env.cycle, code))
@@ -202,6 +267,8 @@ async def park_round(env, watch, rounds, tid, index, rng, fenced, issue):
     store = ProgOp("store", word + 0x800, 8, data=rng.getrandbits(64), pc=pc + 4, addr_delay=20, data_delay=0)
     load = ProgOp("load", word, 8, pc=pc + 8, delay=issue)
     ops = ([fence] if fenced else []) + [store, load]
+
+    # Hold the fence incomplete until well after the store has resolved
     if fenced:
         env.core.commit_held.add(id(fence))
     env.core.load_program(tid, ops)
@@ -212,6 +279,8 @@ async def park_round(env, watch, rounds, tid, index, rng, fenced, issue):
     env.core.append_fences()
     await env.run_until_done(max_cycles=4000)
     rounds.count += 1
+
+    # Check the park causes, and that the load read nothing before the fence completed
     tag = f"thread {tid} round {index} ({'fence and store' if fenced else 'store only'})"
     slot_causes = watch.causes(load)
     if not slot_causes:
@@ -280,13 +349,13 @@ def pair_issue_ports(core):
             chosen[tid] = ready[0] if ready else None
         core._issue_slots = chosen
         core._issue_valid = sum(1 << port for port in range(2) if chosen[port] is not None)
-        dut.s_ldis_lq_idx.value = sum((s.lq_idx if s else 0) << (LQ_IDX_W * p) for p, s in enumerate(chosen))
-        dut.s_ldis_base.value = sum((s.base if s else 0) << (64 * p) for p, s in enumerate(chosen))
-        dut.s_ldis_offset.value = sum(((s.offset if s else 0) & 0xFFF) << (12 * p) for p, s in enumerate(chosen))
-        dut.s_ldis_tid.value = sum((s.tid if s else 0) << p for p, s in enumerate(chosen))
-        dut.s_ldis_rob.value = sum((s.rob if s else 0) << (8 * p) for p, s in enumerate(chosen))
-        dut.s_ldis_size.value = sum((3 if s else 0) << (2 * p) for p, s in enumerate(chosen))
-        dut.s_ldis_signed.value = 0
+        dut.s_ldis_lq_idx.value = pack([s.lq_idx if s else 0 for s in chosen], LQ_IDX_W)
+        dut.s_ldis_base.value = pack([s.base if s else 0 for s in chosen], 64)
+        dut.s_ldis_offset.value = pack([s.offset if s else 0 for s in chosen], 12)
+        dut.s_ldis_tid.value = pack([s.tid if s else 0 for s in chosen], 1)
+        dut.s_ldis_rob.value = pack([s.rob if s else 0 for s in chosen], 8)
+        dut.s_ldis_size.value = pack([SIZE_CODE[s.prog.size] if s else 0 for s in chosen], 2)
+        dut.s_ldis_signed.value = pack([int(s.prog.signed) if s else 0 for s in chosen], 1)
 
     core._drive_issue = drive_issue
 
