@@ -373,7 +373,8 @@ covers it and says plainly where that has not been run yet.
        distance, whatever its confidence, until the clear.
      - Top-level test ``mdp_alias_one_in_twenty``, a loop whose load aliases
        one iteration in twenty, and the aliasing-trace measurement
-       ``alias_traces``.
+       ``alias_traces``. Both come with the predictor change and have not
+       been run against this table.
    * - DR-27
      - Just after a clear, ``a[i] = a[i-2] + c`` violated with neither PC in
        a set, so the first violation had no store distance to record. The
@@ -385,7 +386,8 @@ covers it and says plainly where that has not been run yet.
        overlaps, an awaited store of its set records that store's distance.
      - Top-level test ``mdp_copy_distance_change``, a copy loop whose
        aliasing distance changes between calls, with at most one violation
-       per change.
+       per change. It comes with the predictor change and has not been run
+       against this table.
    * - DR-28
      - Loads A and B shared an alias entry. A violated and followed its set
        from then on, while B never aliased but read A's alias bit and waited
@@ -394,7 +396,9 @@ covers it and says plainly where that has not been run yet.
      - Alias entries carry PC tags like store-set entries, and a PC that
        finds another PC's tag reads the entry as empty.
      - Unit test ``alias_tag_two_pcs`` of ``dv/unit/mdp`` (two load PCs of
-       one index) and the aliasing-trace measurement ``alias_traces``.
+       one index) and the aliasing-trace measurement ``alias_traces``. The
+       unit test comes with the predictor change and has not been run
+       against this table.
    * - DR-29
      - With the confidence in a 1R1W macro, a held load lowered the value it
        had read at dispatch and overwrote a raise that an older instance's
@@ -405,7 +409,8 @@ covers it and says plainly where that has not been run yet.
      - The distance and the confidence are kept in flops beside the valid
        and alias bits, and a raise wins over a lowering of the same entry in
        the same cycle.
-     - Unit test ``raise_and_lower_one_cycle`` of ``dv/unit/mdp``.
+     - Unit test ``raise_and_lower_one_cycle`` of ``dv/unit/mdp``. It comes
+       with the predictor change and has not been run against this table.
    * - DR-30
      - A merge wrote the load's and the store's entries through one write
        port over two cycles. A clear between the two writes left the load
@@ -416,4 +421,5 @@ covers it and says plainly where that has not been run yet.
      - The clear waits while a merge is half written, so a merge survives or
        is dropped whole.
      - Top-level test ``mdp_clear_during_merge``, a predictor clear in each
-       cycle of a merge.
+       cycle of a merge. It comes with the predictor change and has not been
+       run against this table.
