@@ -665,3 +665,65 @@ async def litmus_message_passing_snooped(dut):
     await env.finish()
     assert not forbidden, f"{label}: {forbidden[0]}"
     assert watch.hits, "no SnoopInvalidate met a load of its line in a load pipe"
+
+
+# AMO write pass held off past its lock by fills to its set
+
+AMO_LOCK_ROUNDS = 16
+AMO_LOCK_PA = 0x8F00_0000
+AMO_SET_FILLS = 7
+
+
+@cocotb.test()
+async def amo_lock_runs_out(dut):
+    """One thread's AMO reads its line, then seven fills of the other thread's misses to the same set keep
+    the set busy, so the write pass comes after the lock has run out and reads the line again. The threads
+    swap roles every round, and the release of the fills is swept against the AMO's commit; every result
+    is checked against the model."""
+    from tky_top_shared_tests import AmoRetryWatch
+    assert THREADS == 2, "needs the two-thread build"
+    core_cfg = CoreConfig(seed=SEED + 83, operand_delay=(0, 0))
+    env = TopEnv(dut, threads=2, seed=SEED, core_cfg=core_cfg, l2_cfg=L2Config(seed=SEED + 83, latency=(1, 1)),
+                 max_cycles=60000)
+    bare_setup(env)
+    await env.start()
+    watch = AmoRetryWatch(env)
+    cocotb.start_soon(watch.run())
+    rng = random.Random(SEED * 239)
+    for index in range(AMO_LOCK_ROUNDS):
+        owner = index % 2
+        delay = index // 2
+        set_index = 8 + index
+        word = AMO_LOCK_PA + 64 * set_index + 8 * rng.randrange(8)
+        fills = [(AMO_LOCK_PA + 0x1000 * (k + 1) + 64 * set_index) // 64 for k in range(AMO_SET_FILLS)]
+
+        # Own the AMO's line in M, then let the other thread miss on seven other lines of its set
+        await run_ops(env, owner, [ProgOp("store", word, 8, data=rng.getrandbits(64))])
+        env.l2.cfg.hold_lines.update(fills)
+        env.core.load_program(1 - owner, [ProgOp("load", 64 * line, 8, delay=0) for line in fills])
+        for _ in range(400):
+            await env.wait_cycles(1)
+            if all(any(request[1] == line for request in env.l2.pending.values()) for line in fills):
+                break
+
+        # Release the fills a swept number of cycles after the AMO's commit
+        amo = ProgOp("amo", word, 8, data=rng.getrandbits(64), amo="add")
+        env.core.load_program(owner, [amo])
+        env.core.append_fences()
+        before = watch.count[owner]
+        for _ in range(400):
+            await env.wait_cycles(1)
+            slot = next((s for s in env.core.inflight[owner] if s.prog is amo), None)
+            if slot is None or slot.commit_sent:
+                break
+        await env.wait_cycles(delay)
+        for line in fills:
+            env.l2.release(line)
+        await env.run_until_done(max_cycles=4000)
+        env.log.info(f"round {index}: thread {owner} AMO, fills released {delay} cycles after its commit, write "
+                     f"passes sent back {watch.count[owner] - before}")
+    watch.running = False
+    await env.finish()
+    env.log.info(f"AMO lock run out: passes sent back per thread {watch.count} in {AMO_LOCK_ROUNDS} rounds")
+    for tid in range(2):
+        assert watch.count[tid], f"thread {tid}: no AMO write pass was sent back after its lock ran out"
