@@ -233,7 +233,7 @@ covers it and says plainly where that has not been run yet.
        ``sq_atomic_rob``). The search part passes the unit test
        ``predicted_and_atomic_waits`` of ``dv/unit/lq_order``. A predicted
        launch is offered only while its entry is free of that block. The
-       top-level ``lap_fence_block`` state is given in the README.
+       top-level ``lap_fence_block`` passes on both builds.
    * - DR-18
      - The LQ kept one forwarded-from age per load. A split load took its low
        word from a store younger than the resolving store and its high word
@@ -248,10 +248,12 @@ covers it and says plainly where that has not been run yet.
      - Top-level tests ``violation_split_forward``,
        ``violation_committed_source_wrap`` and ``violation_younger_source``,
        the unit test ``test_lq_viol`` (per-part exclusion) and the bound
-       checker ``tky_lq_viol_sva`` in every top-level run. All pass except
-       ``violation_split_forward``, whose stimulus misses its own
-       precondition in a few rounds. The rounds that meet it pass, and it is
-       kept as an expected failure.
+       checker ``tky_lq_viol_sva`` in every top-level run. All pass, and
+       ``violation_split_forward`` passes on both builds. The top-level
+       ``violation_e3_young_source`` resolves a store while a load forwarded
+       in full from a younger store is in E3, and checks that only the
+       younger load that read the store's bytes is named. It passes on both
+       builds.
    * - DR-19
      - Thread 0 spun in an LR/SC loop while thread 1 missed to the same set.
        Thread 1's fills chose the reserved line as the PLRU victim, the
@@ -265,8 +267,8 @@ covers it and says plainly where that has not been run yet.
        succeed), ``lr_sc_with_intervening_snoop`` and
        ``lock_holds_snoop_within_bound``, the ``tky_amo_sva`` checker, and
        the pipeline model ``tky_ctrl_pipe``. All pass. The top-level
-       ``lrsc_loop_vs_miss_stream`` passes on the default build, where 57
-       of 60 SCs succeeded at the first try and 3 at the second.
+       ``lrsc_loop_vs_miss_stream`` passes on the default build, where 56
+       of 60 SCs succeeded at the first try and 4 at the second.
    * - DR-20
      - A store set held a load, its true alias S_a with a late address, and
        S_b that joined once. The last-store table named S_b only, so the
