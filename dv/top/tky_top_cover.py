@@ -249,15 +249,21 @@ class TopCover:
                 if name == "alias":
                     self.review.found(6)
 
-        # Issue-rule parks leave no record; the entry's fence flag of the E0 cycle gives the cause
-        blocked = int(lq.look_blocked.value) & int(self.dut.m_ldwk_valid.value)
+        # Parks of the E1 check leave no record; the entry's fence flag of the E0 cycle tells FENCE from STORES
+        woken = int(self.dut.m_ldwk_valid.value)
+        blocked = int(lq.look_blocked.value) & woken
+        verify = int(lq.look_verify.value) & woken
         for pipe in range(2):
-            if not (blocked >> pipe) & 1:
+            if not ((blocked | verify) >> pipe) & 1:
                 continue
             index = bits(int(lq.look_lq_idx.value), pipe, LQ_IDX_W)
             slot = self.core.lq_owner.get(index)
-            if slot is not None:
+            if slot is None:
+                continue
+            if (blocked >> pipe) & 1:
                 sample_park(slot.tid, "fence" if (self.fenced >> index) & 1 else "stores")
+            else:
+                sample_park(slot.tid, "verify")
         self.fenced = int(lq.fenced_vec.value)
 
     # Predictor clear against a violation update
