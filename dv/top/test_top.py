@@ -79,7 +79,7 @@ SPECULATION_TESTS = {
 }
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
-                   "gave none, so the retry bound of the atomic unit is checked only by its assertion")
+                   "gave none; amo_lock_runs_out reaches that retry by timing seven fills to the AMO's set")
 PARK_CAUSE_ISSUE = ("a load issued in the cycle after its dispatch, held only by an older store whose SQ entry a FENCE "
                     "held before, shows the fence flag of its LQ entry for that cycle and parks with cause FENCE "
                     "instead of STORES; both causes wake on the same release, so only the cause is wrong")
