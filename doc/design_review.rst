@@ -373,10 +373,11 @@ covers it and says plainly where that has not been run yet.
      - A load entry that violates again within one clear interval sets its
        sticky alias bit. A load whose alias bit is set waits at its recorded
        distance, whatever its confidence, until the clear.
-     - Top-level test ``mdp_alias_one_in_twenty``, a loop whose load aliases
-       one iteration in twenty, and the aliasing-trace measurement
-       ``alias_traces``. Both come with the predictor change and have not
-       been run against this table.
+     - Top-level test ``mdp_rare_alias``, a loop whose load reads the word
+       of a late store in one iteration of twenty, and the aliasing-trace
+       measurement ``alias_traces``. ``mdp_rare_alias`` is an expected
+       failure on both builds until the dependence predictor keeps the store
+       distance, wait confidence and sticky violation count.
    * - DR-27
      - Just after a clear, ``a[i] = a[i-2] + c`` violated with neither PC in
        a set, so the first violation had no store distance to record. The
@@ -386,10 +387,10 @@ covers it and says plainly where that has not been run yet.
      - A violation marks the distance unknown and the load waits for its
        whole set. The first held instance that forwards from, or partly
        overlaps, an awaited store of its set records that store's distance.
-     - Top-level test ``mdp_copy_distance_change``, a copy loop whose
-       aliasing distance changes between calls, with at most one violation
-       per change. It comes with the predictor change and has not been run
-       against this table.
+     - Top-level test ``mdp_distance_change``, a copy loop whose aliasing
+       distance changes between calls, with at most one violation per call.
+       It is an expected failure on both builds until the dependence
+       predictor keeps the store distance.
    * - DR-28
      - Loads A and B shared an alias entry. A violated and followed its set
        from then on, while B never aliased but read A's alias bit and waited
@@ -422,6 +423,6 @@ covers it and says plainly where that has not been run yet.
        violation update)
      - The clear waits while a merge is half written, so a merge survives or
        is dropped whole.
-     - Top-level test ``mdp_clear_during_merge``, a predictor clear in each
-       cycle of a merge. It comes with the predictor change and has not been
-       run against this table.
+     - Top-level test ``mdp_clear_in_merge``, a predictor clear in every
+       cycle from 10 before to 13 after a violation request, which passes on
+       both builds.

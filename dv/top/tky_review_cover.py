@@ -44,9 +44,9 @@ TOP_TESTS = {
     23: ("load_to_use",),
     24: ("lap_flush_repair", "lap_dependent_loop"),
     25: ("alias_traces", "violation_e3_young_source"),
-    26: ("mdp_alias_one_in_twenty",),
-    27: ("mdp_copy_distance_change",),
-    30: ("mdp_clear_during_merge",),
+    26: ("mdp_rare_alias",),
+    27: ("mdp_distance_change",),
+    30: ("mdp_clear_in_merge",),
 }
 MEM_TESTS = {
     2: ("dr2_fill_drain_same_set",),
