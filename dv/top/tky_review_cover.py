@@ -247,6 +247,7 @@ class ReviewCover:
             if slot is None or not slot.ref.parts:
                 continue
             self._same_asid(slot)
+            self._forwarded_after_violation(slot)
             for cycle, store in self.committed:
                 if store.tid == tid and overlaps(store, slot) and not older(store.rob, slot.rob):
                     self.found(14)
@@ -321,6 +322,16 @@ class ReviewCover:
             if distance is not None and distance not in earlier:
                 self.found(27)
         earlier.add(distance)
+
+    def _forwarded_after_violation(self, slot):
+        """A later instance of a violating load PC takes its data from an older store still in flight, the
+        instance that records its store distance (DR-27)."""
+        if (slot.tid, slot.prog.pc) not in self.violations:
+            return
+        window = self.core.inflight[slot.tid]
+        index = window.index(slot) if slot in window else 0
+        if any(s.prog.kind == "store" and self._covers(s, slot) for s in window[:index]):
+            self.found(27)
 
     def clear_and_training(self, clear, train, now):
         """A predictor clear in the cycle of a violation update or the cycle after it, while the update is
