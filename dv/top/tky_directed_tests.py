@@ -405,8 +405,9 @@ class ArbiterWatch:
 
 @cocotb.test()
 async def arbiter_two_threads_one_slot(dut):
-    """Both threads offer a split load in most cycles, so only one load enters the pipes per cycle. The
-    lead must alternate on every granting cycle, and no thread is refused more than 16 cycles in a row."""
+    """Both threads offer split loads on the issue ports, so only one load enters the pipes per cycle. The
+    lead must change on every granting cycle while both offer, and no thread is refused more than 16 cycles
+    in a row."""
     assert THREADS == 2, "needs the two-thread build"
     core_cfg = CoreConfig(seed=SEED + 71, operand_delay=(0, 0), max_inflight=64)
     env = TopEnv(dut, threads=2, seed=SEED, core_cfg=core_cfg, l2_cfg=L2Config(seed=SEED, latency=(3, 10)),
