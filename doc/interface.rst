@@ -774,8 +774,8 @@ A load is not a violator when every overlapping part of it took its bytes
 from a store that is younger than the resolving store. A part forwarded from
 a committed store, or from the committed store buffer, counts as older than
 every uncommitted operation. An address mispredict (cause 2) is raised as
-`Loads launched on a predicted address`_ describes. Cause 3 is specified
-but not raised in this release (see `Limits of this release`_).
+`Loads launched on a predicted address`_ describes, and a reclaim (cause 3)
+as `Sharing between threads`_ describes.
 
 When several causes name operations of one thread, the request names the
 oldest of them. Between causes that name the same operation, the held
