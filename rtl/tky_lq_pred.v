@@ -36,8 +36,11 @@ module tky_lq_pred #(
     output wire [                1:0] lch_signed,
     input  wire [                1:0] lch_take,
 
-    // Issue lookup and issue record
+    // Issue lookup and issue record. The verification registers its answer at the issue record,
+    // so the E1 index is not read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [                1:0] look_verify,
     input  wire [                1:0] rec_valid,
     input  wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
@@ -197,7 +200,6 @@ module tky_lq_pred #(
       .s_disp_ld_valid(s_disp_ld_valid),
       .disp_ld_lq_idx (disp_ld_lq_idx),
       .lq_release     (lq_release),
-      .look_lq_idx    (look_lq_idx),
       .look_verify    (look_verify),
       .rec_valid      (rec_valid),
       .rec_lq_idx     (rec_lq_idx),

@@ -14,7 +14,9 @@ module tky_lq_pred_offer #(
 
     // Issue rule, entry release and issue record
     input wire [       LQ_DEPTH-1:0] blocked_vec,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [       LQ_DEPTH-1:0] lq_release,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                1:0] rec_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
 
@@ -35,7 +37,8 @@ module tky_lq_pred_offer #(
 
   assign offer_idx = {offer_idx_reg[1], offer_idx_reg[0]};
 
-  // Find the entries ready to launch
+  // Find the entries ready to launch. The release is left out of the pick because an entry
+  // released in this cycle is no longer armed in the next, where its offer is not driven.
   reg [LQ_DEPTH-1:0] launchable;
   reg [LQ_DEPTH-1:0] offered;
 
@@ -50,7 +53,7 @@ module tky_lq_pred_offer #(
         if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
         if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
       end
-      launchable[i] = armed[i] && !blocked_vec[i] && !lq_release[i];
+      launchable[i] = armed[i] && !blocked_vec[i];
     end
   end
 
@@ -83,11 +86,14 @@ module tky_lq_pred_offer #(
     end
   end
 
-  // Drive the registered offers while their entry can still launch
+  // Drive the registered offers while their entry is still armed. The issue rule of an armed
+  // entry only ever lets it go, so an offer picked while the entry was free to launch stays free
+  // to launch. Reading only local flops here keeps the LQ's release and issue rule off the path
+  // into the arbiter.
   always @* begin : drive_offers
     integer k;
 
-    for (k = 0; k < 2; k = k + 1) lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
+    for (k = 0; k < 2; k = k + 1) lch_valid[k] = offer_valid_reg[k] && armed[offer_idx_reg[k]];
   end
 
   // Keep a refused offer in its slot and fill the free slots from the picks

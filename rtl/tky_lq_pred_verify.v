@@ -14,7 +14,6 @@ module tky_lq_pred_verify #(
     input wire [       LQ_DEPTH-1:0] lq_release,
 
     // Issue lookup and issue record
-    input  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
     output reg  [                1:0] look_verify,
     input  wire [                1:0] rec_valid,
     input  wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
@@ -66,11 +65,25 @@ module tky_lq_pred_verify #(
   assign known  = known_reg;
   assign match  = match_reg;
 
-  // Tell E1 which loads issued in the cycle before wait for their launch
+  // Tell E1 which loads issued in the cycle before wait for their launch. The answer is read at
+  // the issue record and registered here, because the index registered in the LQ entry unit
+  // would reach this array and go back across two unit boundaries. A load is issued once, so
+  // its entry holds no compare yet, and it waits exactly when its launch is in flight or sent.
+  reg [1:0] look_verify_next;
+
   always @* begin : issue_lookup
     integer k;
+    reg [IDX_W-1:0] entry;
 
-    for (k = 0; k < 2; k = k + 1) look_verify[k] = verify_reg[look_lq_idx[k*IDX_W+:IDX_W]];
+    for (k = 0; k < 2; k = k + 1) begin
+      entry = rec_lq_idx[k*IDX_W+:IDX_W];
+      look_verify_next[k] = rec_valid[k] && launched[entry] && !lq_release[entry];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) look_verify <= 2'b00;
+    else look_verify <= look_verify_next;
   end
 
   // Pick the two lowest entries ready to resolve

@@ -73,14 +73,16 @@ class LqPredModel:
     # Combinational view of the current state
 
     def launchable(self, i, inp):
-        return self.e[i].state == ARMED and i not in inp.blocked and i not in inp.release
+        """Pick rule: armed and let go by the issue rule, whether or not it is released now."""
+        return self.e[i].state == ARMED and i not in inp.blocked
 
     def resolvable(self, i, inp):
         e = self.e[i]
         return e.verify and e.known and i not in inp.release and e.state in (SENT, DROPPED, FILL)
 
     def offers_now(self, inp):
-        return [k if k is not None and self.launchable(k, inp) else None for k in self.offers]
+        """An offer is driven while its entry is still armed."""
+        return [k if k is not None and self.e[k].state == ARMED else None for k in self.offers]
 
     def look_verify(self, idx):
         """An issue recorded in the cycle before waits for its launch if it met one in FLIGHT or SENT."""

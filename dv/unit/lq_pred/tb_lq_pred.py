@@ -100,11 +100,17 @@ class Bench:
                     va |= 7
                 inp.lap.append((idx, rng.random() < 0.85, va))
 
-        # Dependence and fence blocks come and go
-        for idx in range(LQ_DEPTH):
+        # The issue rule only ever lets a load go: a load is held or not from the cycle after its
+        # dispatch, and a held load is let go later
+        for idx in list(self.blocked):
             if rng.random() < self.blocked_rate:
-                self.blocked ^= {idx}
+                self.blocked.discard(idx)
         inp.blocked = set(self.blocked)
+        for idx, *_ in inp.disp:
+            if rng.random() < 0.5:
+                self.blocked.add(idx)
+            else:
+                self.blocked.discard(idx)
 
         # Issue live loads once, matching the prediction most of the time
         ports = [0, 1]
