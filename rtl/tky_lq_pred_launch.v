@@ -167,22 +167,30 @@ module tky_lq_pred_launch #(
     for (k = 0; k < 2; k = k + 1) offer_entry[k] = offer_idx[k*IDX_W+:IDX_W];
   end
 
-  // Find the entries ready to resolve
-  reg [LQ_DEPTH-1:0] resolvable;
+  // Decode the next launch states into the flops that the other units read, so that every
+  // launch state bit leaves this unit straight from a flop
+  reg [LQ_DEPTH-1:0] armed_next;
+  reg [LQ_DEPTH-1:0] launched_next;
+  reg [LQ_DEPTH-1:0] settled_next;
+  reg [LQ_DEPTH-1:0] sent_next;
+  reg [LQ_DEPTH-1:0] open_next;
 
-  always @* begin : find_ready
+  always @* begin : decode_states
     integer i;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      armed[i] = pstate_reg[i] == PS_ARMED;
-      launched[i] = pstate_reg[i] == PS_FLIGHT || pstate_reg[i] == PS_SENT;
-      settled[i] = pstate_reg[i] == PS_SENT || pstate_reg[i] == PS_DROPPED ||
-          pstate_reg[i] == PS_FILL;
-      sent[i] = pstate_reg[i] == PS_SENT;
-      resolvable[i] = verify[i] && known[i] && !lq_release[i] && settled[i];
-      pred_open_vec[i] = launched[i] || pstate_reg[i] == PS_DROPPED || pstate_reg[i] == PS_FILL;
+      armed_next[i] = pstate_next[i] == PS_ARMED;
+      launched_next[i] = pstate_next[i] == PS_FLIGHT || pstate_next[i] == PS_SENT;
+      settled_next[i] = pstate_next[i] == PS_SENT || pstate_next[i] == PS_DROPPED ||
+          pstate_next[i] == PS_FILL;
+      sent_next[i] = pstate_next[i] == PS_SENT;
+      open_next[i] = launched_next[i] || pstate_next[i] == PS_DROPPED ||
+          pstate_next[i] == PS_FILL;
     end
   end
+
+  // Find the entries ready to resolve
+  wire [LQ_DEPTH-1:0] resolvable = verify & known & settled;
 
   // Pick the two lowest entries ready to resolve
   reg             pick_resolve_valid[0:1];
@@ -366,6 +374,11 @@ module tky_lq_pred_launch #(
     if (!rst_n) begin
       stale_reg <= {LQ_DEPTH{1'b0}};
       unread_reg <= {LQ_DEPTH{1'b0}};
+      armed <= {LQ_DEPTH{1'b0}};
+      launched <= {LQ_DEPTH{1'b0}};
+      settled <= {LQ_DEPTH{1'b0}};
+      sent <= {LQ_DEPTH{1'b0}};
+      pred_open_vec <= {LQ_DEPTH{1'b0}};
       fill_valid_hist <= {FILL_HISTORY{1'b0}};
       fill_error_hist <= {FILL_HISTORY{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
@@ -373,6 +386,11 @@ module tky_lq_pred_launch #(
     end else begin
       stale_reg <= stale_next;
       unread_reg <= unread_next;
+      armed <= armed_next;
+      launched <= launched_next;
+      settled <= settled_next;
+      sent <= sent_next;
+      pred_open_vec <= open_next;
       fill_valid_hist <= {fill_valid_hist[FILL_HISTORY-1:1], mshr_fill_valid};
       fill_error_hist <= {fill_error_hist[FILL_HISTORY-1:1], mshr_fill_error};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];

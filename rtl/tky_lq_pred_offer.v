@@ -37,8 +37,9 @@ module tky_lq_pred_offer #(
 
   assign offer_idx = {offer_idx_reg[1], offer_idx_reg[0]};
 
-  // Find the entries ready to launch. The release is left out of the pick because an entry
-  // released in this cycle is no longer armed in the next, where its offer is not driven.
+  // Find the entries ready to launch. The release and the issue of this cycle are left out of
+  // the pick, because both come late and an entry they end is no longer armed in the next
+  // cycle, where its offer is not driven.
   reg [LQ_DEPTH-1:0] launchable;
   reg [LQ_DEPTH-1:0] offered;
 
@@ -75,7 +76,7 @@ module tky_lq_pred_offer #(
     pick_thread_idx[0]   = {IDX_W{1'b0}};
     pick_thread_idx[1]   = {IDX_W{1'b0}};
     for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (launchable[i] && !offered[i] && !issuing[i]) begin
+      if (launchable[i] && !offered[i]) begin
         pick_launch_valid[1] = pick_launch_valid[0];
         pick_launch_idx[1] = pick_launch_idx[0];
         pick_launch_valid[0] = 1'b1;

@@ -86,7 +86,8 @@ module tky_lq_pred_verify #(
     else look_verify <= look_verify_next;
   end
 
-  // Pick the two lowest entries ready to resolve
+  // Pick the two lowest entries ready to resolve. A release of this cycle is left out of the pick
+  // and only suppresses the reports of a picked entry, to keep it off the long pick path.
   reg [LQ_DEPTH-1:0] resolvable;
   reg                pick_resolve_valid[0:1];
   reg [   IDX_W-1:0] pick_resolve_idx  [0:1];
@@ -94,7 +95,7 @@ module tky_lq_pred_verify #(
   always @* begin : pick_two
     integer i;
 
-    resolvable = verify_reg & known_reg & ~lq_release & settled;
+    resolvable = verify_reg & known_reg & settled;
     pick_resolve_valid[0] = 1'b0;
     pick_resolve_valid[1] = 1'b0;
     pick_resolve_idx[0] = {IDX_W{1'b0}};
@@ -121,6 +122,7 @@ module tky_lq_pred_verify #(
 
   always @* begin : sort_resolved
     integer k;
+    reg resolve_live;
     reg resolve_sent;
     reg trusted;
 
@@ -133,13 +135,14 @@ module tky_lq_pred_verify #(
       resolve_tid[k] = entry_tid[pick_resolve_idx[k]];
 
       // Distrust data that the ordering search found, as if the address had differed
-      resolve_sent = pick_resolve_valid[k] && sent[pick_resolve_idx[k]];
+      resolve_live = pick_resolve_valid[k] && !lq_release[pick_resolve_idx[k]];
+      resolve_sent = resolve_live && sent[pick_resolve_idx[k]];
       trusted = match_reg[pick_resolve_idx[k]] && !stale[pick_resolve_idx[k]] &&
           !ord_discard_vec[pick_resolve_idx[k]];
       resolve_done[k] = resolve_sent && trusted;
       resolve_replay[k] = resolve_sent && !trusted;
       if (resolve_done[k]) done_next[pick_resolve_idx[k]] = 1'b1;
-      if (pick_resolve_valid[k] && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
+      if (resolve_live && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
     end
 
     // Name the older of two replays of one thread

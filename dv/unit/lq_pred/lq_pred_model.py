@@ -78,7 +78,7 @@ class LqPredModel:
 
     def resolvable(self, i, inp):
         e = self.e[i]
-        return e.verify and e.known and i not in inp.release and e.state in (SENT, DROPPED, FILL)
+        return e.verify and e.known and e.state in (SENT, DROPPED, FILL)
 
     def offers_now(self, inp):
         """An offer is driven while its entry is still armed."""
@@ -111,7 +111,7 @@ class LqPredModel:
         e = self.e
         nxt = [vars(x).copy() for x in e]
         recs = {idx for _, idx, _ in inp.rec}
-        lowest_all = [i for i in range(self.depth) if self.launchable(i, inp) and i not in recs and i not in
+        lowest_all = [i for i in range(self.depth) if self.launchable(i, inp) and i not in
                       [k for k in self.offers if k is not None]]
         lowest = lowest_all[:2]
         resolving = [i for i in range(self.depth) if self.resolvable(i, inp)][:2]
@@ -121,6 +121,9 @@ class LqPredModel:
         replays = []
         done = []
         for idx in resolving:
+            # A pick that the release of this cycle removes reports nothing
+            if idx in inp.release:
+                continue
             x = e[idx]
             sent = x.state == SENT
             trusted = x.match and not x.stale and idx not in inp.discard
