@@ -397,7 +397,9 @@ module tky_pipe_arb #(
     end
   end
 
-  // Grant the first pick, then a second that fits beside it
+  // Grant the first pick, then a second that fits beside it. A launch is never ahead of an issue
+  // or a replay and never split, so the picks among issues and replays look at those four alone.
+  // This keeps the launch offers off the replay takes and the issue records.
   always @* begin : b_grant
     integer i;
     integer j;
@@ -409,18 +411,18 @@ module tky_pipe_arb #(
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       first[i] = candidate_eligible[i];
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        if (j != i && candidate_eligible[j] && ahead[j][i]) begin
+        if (j != i && (i >= REGULAR || j < REGULAR) && candidate_eligible[j] && ahead[j][i]) begin
           first[i] = 1'b0;
         end
       end
     end
-    for (i = 0; i < CANDIDATES; i = i + 1) begin
+    for (i = 0; i < REGULAR; i = i + 1) begin
       first_split = first_split | (first[i] & candidate_split[i]);
     end
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       fits[i] = candidate_eligible[i] & ~first[i] & ~candidate_split[i] & ~first_split;
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        if (first[j] && conflict[i][j]) begin
+        if ((i >= REGULAR || j < REGULAR) && first[j] && conflict[i][j]) begin
           fits[i] = 1'b0;
           lost_bank[i] = candidate_eligible[i] & ~first[i];
         end
@@ -429,7 +431,7 @@ module tky_pipe_arb #(
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       second[i] = fits[i];
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        if (j != i && fits[j] && ahead[j][i]) begin
+        if (j != i && (i >= REGULAR || j < REGULAR) && fits[j] && ahead[j][i]) begin
           second[i] = 1'b0;
         end
       end
