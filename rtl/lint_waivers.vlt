@@ -36,3 +36,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_st_pc
 // LQ indices are 6 bits in every build, and a 32-entry LQ selects its entries with the low 5 bits
 lint_off -rule WIDTHTRUNC -file "*rtl/tky_lq_pred*.v" -match "*requires 5 bit index, not 6 bits*"
 lint_off -rule WIDTHTRUNC -file "*rtl/tky_lap*.v" -match "*requires 5 bit index, not 6 bits*"
+// The offer copy in tky_lq_pred_addr follows the launch unit's offers from their registered indices and does not take the next indices
+lint_off -rule PINMISSING -file "*/tky_lq_pred_addr.v" -match "*next_offer_idx*"

@@ -140,23 +140,27 @@ module tky_lq_pred_launch #(
   // Offer armed entries to the arbiter
   wire [LQ_DEPTH-1:0] issuing;
   wire [ 2*IDX_W-1:0] offer_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 2*IDX_W-1:0] next_offer_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [   IDX_W-1:0] offer_entry[0:1];
 
   tky_lq_pred_offer #(
       .LQ_DEPTH(LQ_DEPTH)
   ) u_offer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .armed      (armed),
-      .entry_tid  (tid_reg),
-      .blocked_vec(blocked_vec),
-      .lq_release (lq_release),
-      .rec_valid  (rec_valid),
-      .rec_lq_idx (rec_lq_idx),
-      .lch_valid  (lch_valid),
-      .offer_idx  (offer_idx),
-      .lch_take   (lch_take),
-      .issuing    (issuing)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .armed         (armed),
+      .entry_tid     (tid_reg),
+      .blocked_vec   (blocked_vec),
+      .lq_release    (lq_release),
+      .rec_valid     (rec_valid),
+      .rec_lq_idx    (rec_lq_idx),
+      .lch_valid     (lch_valid),
+      .offer_idx     (offer_idx),
+      .next_offer_idx(next_offer_idx),
+      .lch_take      (lch_take),
+      .issuing       (issuing)
   );
 
   assign lch_lq_idx = offer_idx;
@@ -184,8 +188,7 @@ module tky_lq_pred_launch #(
       settled_next[i] = pstate_next[i] == PS_SENT || pstate_next[i] == PS_DROPPED ||
           pstate_next[i] == PS_FILL;
       sent_next[i] = pstate_next[i] == PS_SENT;
-      open_next[i] = launched_next[i] || pstate_next[i] == PS_DROPPED ||
-          pstate_next[i] == PS_FILL;
+      open_next[i] = launched_next[i] || pstate_next[i] == PS_DROPPED || pstate_next[i] == PS_FILL;
     end
   end
 
@@ -193,8 +196,8 @@ module tky_lq_pred_launch #(
   wire [LQ_DEPTH-1:0] resolvable = verify & known & settled;
 
   // Pick the two lowest entries ready to resolve
-  reg             pick_resolve_valid[0:1];
-  reg [IDX_W-1:0] pick_resolve_idx  [0:1];
+  reg                 pick_resolve_valid                    [0:1];
+  reg  [   IDX_W-1:0] pick_resolve_idx                      [0:1];
 
   always @* begin : pick_two
     integer i;

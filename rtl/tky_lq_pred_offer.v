@@ -23,6 +23,7 @@ module tky_lq_pred_offer #(
     // Offers to the arbiter
     output reg  [                1:0] lch_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] offer_idx,
+    output wire [2*`TKY_LQ_IDX_W-1:0] next_offer_idx,
     input  wire [                1:0] lch_take,
 
     // Entries being issued
@@ -103,6 +104,8 @@ module tky_lq_pred_offer #(
   reg [      1:0] offer_keep;
   reg [      1:0] offer_valid_next;
   reg [IDX_W-1:0] offer_idx_next   [0:1];
+
+  assign next_offer_idx = {offer_idx_next[1], offer_idx_next[0]};
 
   always @* begin : refill_offers
     integer k;
