@@ -172,65 +172,116 @@ ports are unchanged. The parts are laid out one by one.
 Part                  Contents
 ====================  ======================================================
 ``tky_lq_entry``      State, thread, ROB index, size, sign, park cause, wait
-                      index, high-part flag and fault of every entry, the wake
-                      event history, flush and commit release, the registered
-                      issue record and writeback
+                      index and fault of every entry, the wake event
+                      history, flush and commit release, the registered
+                      issue record and writeback, and the size, sign and
+                      fault of each replay offer
 ``tky_lq_wait``       Older-store mask of every entry with ``blocked_vec`` and
                       ``fenced_vec``, and ``look_blocked`` from its own copy of
                       the issue record
-``tky_lq_pick``       Age matrix (``older_vec``), replay pick, offer registers
-                      with the index, thread and ROB index of each offer
-``tky_lq_addr``       Issued VA of every entry, ``cmt_va``, and the registered
-                      VA, size, sign and fault of each offer
+``tky_lq_pick``       Age matrix (``older_vec``), replay pick, two candidate
+                      registers and the offer registers with the index,
+                      thread and ROB index of each offer
+``tky_lq_addr``       Issued VA and high-part flag of every entry, ``cmt_va``,
+                      and the VA and fault address of each replay offer
 ``tky_lq_exec_half``  Executed-load record of one half of the entries (two
                       instances, entries 0 to ``LQ_DEPTH/2 - 1`` and the rest)
 ====================  ======================================================
 
 Every signal that leaves one part for another is driven from a flop, or ends
-in a flop of the receiving part. One path still crosses two part boundaries:
-from the entry state (``ready_vec``, ``tid_vec``, ``rob_vec``) through the
-replay pick to the offer-field registers of ``tky_lq_addr``
-(``offer_next``). Both ends are flops, so it closes only with a budget trade
-between the parts (``tky_lq_pick`` alone misses the default budgets on
-``offer_next`` by 1,499 ps). The split shapes three details:
+in a flop of the receiving part, so no path between registers crosses two
+part boundaries. The table gives every signal between the parts of
+``tky_lq`` (default widths). The other ports of ``tky_lq`` go straight to the
+parts that use them.
 
-* The replay offer fields leave the LQ from registers. ``tky_lq_pick`` passes
-  the next one-hot offer (``offer_next``) to ``tky_lq_addr``, and both parts
-  register the fields of the chosen entry in the cycle the offer is filled.
-  The fields of a ready entry never change, so the registered copy equals
-  the entry for as long as the offer stands.
-* ``tky_lq_pick`` does not read the entry state to test that an offer is
-  still ready. An entry is placed on offer only while it is ready, and it
-  can then leave that state only by being taken or flushed. The pick
-  therefore withdraws an offer whose registered ROB index is at or after the
-  flush of the current cycle or of the cycle before, the latter being the
-  flush that freed the entry while the offer was filled.
-* ``tky_lq_wait`` clears the mask of an entry in the cycle after its release,
-  when ``tky_lq_entry`` shows it free, rather than from ``lq_release``, which
-  is combinational from the flush and commit ports. ``blocked_vec`` of a
-  free entry can stay set for that one cycle. Nothing reads it for a free
-  entry, and allocation loads a new mask.
+==================  ======  =================  ===================  ===============
+Signal              Bits    From               To                   Registered
+==================  ======  =================  ===================  ===============
+``tid_vec``         64      ``tky_lq_entry``   ``tky_lq_pick``      at the source
+``rob_vec``         512     ``tky_lq_entry``   ``tky_lq_pick``      at the source
+``ready_vec``       64      ``tky_lq_entry``   ``tky_lq_pick``      at the source
+``free_vec``        64      ``tky_lq_entry``   ``tky_lq_wait``      at the source
+``wait_vec``        64      ``tky_lq_entry``   ``tky_lq_addr``      at the source
+``blocked_vec``     64      ``tky_lq_wait``    ``tky_lq_entry``     at the source
+``fenced_vec``      64      ``tky_lq_wait``    ``tky_lq_entry``     at the source
+``offer_onehot``    128     ``tky_lq_pick``    ``tky_lq_entry``     at the source
+``offer_hold``      2       ``tky_lq_pick``    ``tky_lq_entry``,    at the source
+                                               ``tky_lq_addr``
+``cand_lq_idx``     12      ``tky_lq_pick``    ``tky_lq_entry``,    at both sides
+                                               ``tky_lq_addr``
+==================  ======  =================  ===================  ===============
 
-The parts were synthesized one at a time with
-``make synth DESIGN=<part> BUILD=$PWD/build/syn`` (default parameters). The
-slack is the worst register-to-register slack of the pre-placement timing.
+``tid_vec`` and ``rob_vec`` cross whole, because the pick reads every entry
+of them (the thread split of the pool and the age test of the offers). The
+three state views are decoded from the state flops. Fields of one entry
+cross only as an index (``cand_lq_idx``), and the part that holds the array
+registers the entry it reads. The pick splits a replay into
+two steps:
 
-====================  ======  =====  ===========  ======================
-Part                  Cells   Flops  Slack (ps)   RTL commit
-====================  ======  =====  ===========  ======================
-``tky_lq_entry``      30,985  2,073  +1,614       738b9bf
-``tky_lq_wait``       33,053  3,214  +1,894       738b9bf
-``tky_lq_pick``       27,630  2,195  +1,275       738b9bf
-``tky_lq_addr``       28,865  4,236  +2,111       738b9bf
-``tky_lq_exec_half``  34,985  4,928  +1,835       6fb56ff
-====================  ======  =====  ===========  ======================
+1. Each cycle the pick takes up to two candidates from the ready entries
+   that are neither offered nor candidates already, oldest first per thread
+   with the two threads taking turns, as the offers were taken before. The
+   candidate registers hold the index, thread and ROB index. A candidate
+   that is not used stays a candidate.
+2. In the next cycle a free offer slot is loaded from candidate 0, and the
+   second free slot from candidate 1. ``tky_lq_entry`` and ``tky_lq_addr``
+   read the fields of the candidate at ``cand_lq_idx`` and register them into
+   their own offer registers in the same cycle as the pick loads the index.
+
+All three parts load a slot under one rule: a slot keeps its offer while
+``offer_hold`` is set and ``rpl_take`` is clear. The pick sets
+``offer_hold`` for a valid offer, and clears it one cycle after it finds an
+older entry of the offer's thread ready or a candidate, so that offer gives
+way. The arbiter's take is therefore the only input of the cycle that
+decides the load, and it crosses one boundary into each part.
+
+An entry that becomes ready in cycle ``t`` is offered in ``t + 2`` at the
+earliest, one cycle later than when the offer was filled straight from the
+pick. The arbiter still sees offers in ROB age order within a thread, apart
+from a short window: a younger entry can stand on offer for a few cycles
+while an older one of its thread is still a candidate. The unit testbench
+(``dv/unit/lq``) fails when such a pass lasts 8 cycles.
+
+The pick leaves flushed entries in its pool to keep the flush off the pick
+path. A candidate is dropped in the cycle after its pick when the flush of
+either cycle removes it, and an offer kept over a flush is marked invalid
+for the next cycle. ``rpl_valid`` comes straight from the offer register, so
+an offer that the flush of the current cycle removes can still be shown.
+The arbiter drops it, as it drops every candidate that the flush of its
+cycle removes.
+
+``tky_lq_addr`` keeps its own high-part flag per entry, written by every
+parking writeback, because the fault address of an offer (``rpl_prefault_va``)
+is formed from the VA before the offer register. The flag is read only with
+a fault, and only a parking writeback of the same load sets a fault.
+``tky_lq_wait`` clears the mask of an entry in the cycle after its release,
+when ``tky_lq_entry`` shows it free, rather than from ``lq_release``, which
+is combinational from the flush and commit ports. ``blocked_vec`` of a free
+entry can stay set for that one cycle. Nothing reads it for a free entry,
+and allocation loads a new mask.
+
+The parts were synthesized one at a time with ``make synth DESIGN=<part>``
+(default parameters) and timed at the WC corner before placement. The port
+slack is the worst input or output path under the budgets of the SDC and
+``syn/port_budgets.csv``.
+
+====================  ======  =====  ==========  ==========  ======================
+Part                  Cells   Flops  Reg to reg  Ports       RTL commit
+====================  ======  =====  ==========  ==========  ======================
+``tky_lq_entry``      30,985  2,073  +1,614 ps   -1,137 ps   738b9bf
+``tky_lq_wait``       33,053  3,214  +1,894 ps   not given   738b9bf
+``tky_lq_pick``       27,630  2,195  +1,275 ps   -1,499 ps   738b9bf
+``tky_lq_addr``       28,865  4,236  +2,111 ps   -1,092 ps   738b9bf
+``tky_lq_exec_half``  34,985  4,928  +1,835 ps   not given   6fb56ff
+====================  ======  =====  ==========  ==========  ======================
 
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
-``tky_lq_exec`` to 67,468. Note that ``lq_release`` is combinational from
-the flush and commit ports, so ``tky_lq_entry`` has an input-to-output path
-that misses the default unit budgets by 1,137 ps in the same run. Likewise
-``cmt_va`` of ``tky_lq_addr`` is read combinationally at the commit index
-and misses them by 1,092 ps.
+``tky_lq_exec`` to 67,468. ``lq_release`` is combinational from the flush
+and commit ports, so ``tky_lq_entry`` has an input-to-output path that
+misses the default unit budgets. Likewise ``cmt_va`` of ``tky_lq_addr`` is
+read combinationally at the commit index. Both are read in the same cycle
+by units outside the LQ (the allocator, the predictors and the searches),
+so registering them changes those units too.
 
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
@@ -666,9 +717,16 @@ FILL       Missed the L1 and waits for the fill of its MSHR
 =========  ==================================================================
 
 Two offer registers hold the launches on offer. A register whose offer the
-arbiter took, whose entry can no longer launch, or whose entry you issue in
+arbiter took, whose entry is no longer armed, or whose entry you issue in
 that cycle, is refilled for the next cycle from the armed entries that are
-free to issue and not being issued. When both registers refill and both
+free to issue. An offer is driven while its entry is armed, read from the
+launch state flops of ``tky_lq_pred_launch``. Neither the pick nor the
+offer looks at the release or the issue of its own cycle, which come late,
+because either ends the armed state in the next cycle. The issue rule is
+read at the pick only, because the issue rule of an armed entry only ever
+lets it go (its older-store mask only loses bits after dispatch). The arbiter drops an offer that the flush of its cycle
+removes, as it does for every candidate. An entry released in the cycle of
+its pick, or issued in that cycle, is offered as not valid for one cycle. When both registers refill and both
 threads have such entries, each thread gets the register of its lowest
 entry, otherwise the two lowest entries are taken. A single register refills
 with the lowest entry of the thread that the other register does not offer,
@@ -690,8 +748,11 @@ marked stale. A stale entry never completes. It resolves like a mismatch.
 
 When you issue a load whose launch is in FLIGHT or SENT, ``tky_lq`` finds it
 in E1 through ``look_verify`` and the entry waits in its VERIFY state.
-The issued address is compared with the prediction one cycle later. Up to
-two waiting entries resolve per cycle: a match completes the entry and
+``tky_lq_pred_verify`` registers ``look_verify`` at the issue record, from
+the launch state of the recorded entry, rather than reading its verify bits
+at the E1 index. A load is issued once, so its entry has no compare pending,
+and the two give the same answer. The issued address is compared with the
+prediction one cycle later. Up to two waiting entries resolve per cycle: a match completes the entry and
 drives ``m_ldvf_*``, a mismatch or a stale entry with data sent raises the
 address-mispredict replay candidate of its thread and re-runs the load, and a
 dropped launch or one in FILL re-runs the load.
@@ -731,11 +792,45 @@ Unit                       Contents
                            the verification reports
 =========================  ====================================================
 
+The table gives every signal between the units of ``tky_lq_pred`` (default
+widths). Each whole vector is read entry by entry on the receiving side.
+
+========================  ====  ========================  ========================  =============
+Signal                    Bits  From                      To                        Registered
+========================  ====  ========================  ========================  =============
+``armed``                 64    ``tky_lq_pred_launch``    ``tky_lq_pred_addr``      at the source
+``issued``                64    ``tky_lq_pred_addr``      ``tky_lq_pred_launch``    at the source
+``cmp_valid``             2     ``tky_lq_pred_addr``      ``tky_lq_pred_verify``    at the source
+``cmp_idx``               12    ``tky_lq_pred_addr``      ``tky_lq_pred_verify``    at the source
+``cmp_match``             2     ``tky_lq_pred_addr``      ``tky_lq_pred_verify``    at the
+                                                                                    destination
+``launched``              64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
+``settled``               64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
+``sent``                  64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
+``stale``                 64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
+``entry_tid``             64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
+``entry_rob``             512   ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
+``verify``                64    ``tky_lq_pred_verify``    ``tky_lq_pred_launch``    at the source
+``known``                 64    ``tky_lq_pred_verify``    ``tky_lq_pred_launch``    at the source
+``match``                 64    ``tky_lq_pred_verify``    ``tky_lq_pred_launch``    at the source
+========================  ====  ========================  ========================  =============
+
+``cmp_match`` is the compare of the registered issue address with the
+prediction at the registered index, and ``tky_lq_pred_verify`` registers it
+in its match bits. The launch state bits (``armed``, ``launched``,
+``settled``, ``sent``) are flops decoded from the next launch state, so each
+equals the decode of the state register and leaves the unit straight from a
+flop. ``entry_tid`` and ``entry_rob`` are read at the two resolve picks, in
+both units.
+
 A few small pieces of logic are kept twice, so that the paths between the new
 units cross one boundary. The lookup holds its own copy of the two training records,
 built from the record unit's flops and the commit and dispatch inputs. The
 resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
-from the same state bits. ``tky_lq_pred_addr`` holds its own
+from the same state bits. It leaves out the release of its own cycle, which
+comes late from the flush and commit ports. A picked entry that the release
+removes reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``, ``m_ldvf_*``
+or replay candidate), and the release clears its state as it would anyway. ``tky_lq_pred_addr`` holds its own
 ``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
 the offered address is read with indices from its own flops. It also keeps
 the issued bits and the thread of each entry.

@@ -104,16 +104,13 @@ module tky_lq #(
 );
 
   // Wires between the parts
-  wire [             LQ_DEPTH-1:0] free_vec;
-  wire [             LQ_DEPTH-1:0] wait_vec;
-  wire [             LQ_DEPTH-1:0] ready_vec;
-  wire [             LQ_DEPTH-1:0] fenced_vec;
-  wire [             LQ_DEPTH-1:0] signed_vec;
-  wire [             LQ_DEPTH-1:0] high_vec;
-  wire [ LQ_DEPTH*`TKY_SIZE_W-1:0] size_vec;
-  wire [LQ_DEPTH*`TKY_FAULT_W-1:0] fault_vec;
-  wire [           2*LQ_DEPTH-1:0] offer_onehot;
-  wire [           2*LQ_DEPTH-1:0] offer_next;
+  wire [       LQ_DEPTH-1:0] free_vec;
+  wire [       LQ_DEPTH-1:0] wait_vec;
+  wire [       LQ_DEPTH-1:0] ready_vec;
+  wire [       LQ_DEPTH-1:0] fenced_vec;
+  wire [     2*LQ_DEPTH-1:0] offer_onehot;
+  wire [                1:0] offer_hold;
+  wire [2*`TKY_LQ_IDX_W-1:0] cand_lq_idx;
 
   // Entry state, parking and wake
   tky_lq_entry #(
@@ -140,13 +137,17 @@ module tky_lq #(
       .rec_park        (rec_park),
       .rec_cause       (rec_cause),
       .offer_onehot    (offer_onehot),
+      .offer_hold      (offer_hold),
+      .cand_lq_idx     (cand_lq_idx),
       .rpl_take        (rpl_take),
+      .rpl_size        (rpl_size),
+      .rpl_signed      (rpl_signed),
+      .rpl_prefault    (rpl_prefault),
       .wb_valid        (wb_valid),
       .wb_lq_idx       (wb_lq_idx),
       .wb_park         (wb_park),
       .wb_cause        (wb_cause),
       .wb_wait         (wb_wait),
-      .wb_high         (wb_high),
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_idx   (mshr_fill_idx),
       .mshr_fill_error (mshr_fill_error),
@@ -168,11 +169,7 @@ module tky_lq #(
       .rob_vec         (rob_vec),
       .free_vec        (free_vec),
       .wait_vec        (wait_vec),
-      .ready_vec       (ready_vec),
-      .size_vec        (size_vec),
-      .signed_vec      (signed_vec),
-      .fault_vec       (fault_vec),
-      .high_vec        (high_vec)
+      .ready_vec       (ready_vec)
   );
 
   // Older-store masks and the issue rule
@@ -223,15 +220,16 @@ module tky_lq #(
       .s_flush_rob  (s_flush_rob),
       .offer_valid  (rpl_valid),
       .offer_onehot (offer_onehot),
-      .offer_next   (offer_next),
       .offer_lq_idx (rpl_lq_idx),
       .offer_tid    (rpl_tid),
       .offer_rob    (rpl_rob),
       .offer_take   (rpl_take),
+      .offer_hold   (offer_hold),
+      .cand_lq_idx  (cand_lq_idx),
       .older_vec    (older_vec)
   );
 
-  // Issued addresses, commit lookup and offer fields
+  // Issued addresses, commit lookup and offer addresses
   tky_lq_addr #(
       .LQ_DEPTH(LQ_DEPTH)
   ) u_addr (
@@ -243,15 +241,14 @@ module tky_lq #(
       .wait_vec       (wait_vec),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
       .cmt_va         (cmt_va),
-      .offer_next     (offer_next),
-      .size_vec       (size_vec),
-      .signed_vec     (signed_vec),
-      .fault_vec      (fault_vec),
-      .high_vec       (high_vec),
+      .wb_valid       (wb_valid),
+      .wb_lq_idx      (wb_lq_idx),
+      .wb_park        (wb_park),
+      .wb_high        (wb_high),
+      .offer_hold     (offer_hold),
+      .cand_lq_idx    (cand_lq_idx),
+      .rpl_take       (rpl_take),
       .rpl_va         (rpl_va),
-      .rpl_size       (rpl_size),
-      .rpl_signed     (rpl_signed),
-      .rpl_prefault   (rpl_prefault),
       .rpl_prefault_va(rpl_prefault_va)
   );
 

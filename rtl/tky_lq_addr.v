@@ -18,25 +18,24 @@ module tky_lq_addr #(
     input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
     output reg  [    2*`TKY_VA_W-1:0] cmt_va,
 
-    // Entry fields for the offers
-    input wire [           2*LQ_DEPTH-1:0] offer_next,
-    input wire [ LQ_DEPTH*`TKY_SIZE_W-1:0] size_vec,
-    input wire [             LQ_DEPTH-1:0] signed_vec,
-    input wire [LQ_DEPTH*`TKY_FAULT_W-1:0] fault_vec,
-    input wire [             LQ_DEPTH-1:0] high_vec,
+    // Writeback from E3, for the high part of a parked split load
+    input wire [                1:0] wb_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx,
+    input wire [                1:0] wb_park,
+    input wire [                1:0] wb_high,
+
+    // Replay offers kept unless taken, and their candidates
+    input wire [                1:0] offer_hold,
+    input wire [2*`TKY_LQ_IDX_W-1:0] cand_lq_idx,
+    input wire [                1:0] rpl_take,
 
     // Offer fields
-    output reg  [   2*`TKY_VA_W-1:0] rpl_va,
-    output reg  [ 2*`TKY_SIZE_W-1:0] rpl_size,
-    output reg  [               1:0] rpl_signed,
-    output reg  [2*`TKY_FAULT_W-1:0] rpl_prefault,
-    output wire [   2*`TKY_VA_W-1:0] rpl_prefault_va
+    output reg [2*`TKY_VA_W-1:0] rpl_va,
+    output reg [2*`TKY_VA_W-1:0] rpl_prefault_va
 );
 
   localparam IDX_W = `TKY_LQ_IDX_W;
   localparam VA_W = `TKY_VA_W;
-  localparam SIZE_W = `TKY_SIZE_W;
-  localparam FAULT_W = `TKY_FAULT_W;
   localparam WORD_OFFSET_W = 3;
 
   // Issued address per entry
@@ -68,65 +67,75 @@ module tky_lq_addr #(
     end
   end
 
-  // Select the fields of the next offers
-  reg [   2*VA_W-1:0] select_va;
-  reg [ 2*SIZE_W-1:0] select_size;
-  reg [          1:0] select_signed;
-  reg [2*FAULT_W-1:0] select_fault;
-  reg [          1:0] select_high;
+  // Keep the high part flag of each parked load. It is read only with a fault, which only a
+  // parking writeback of the same load can have set.
+  reg [         1:0] wb_valid_reg;
+  reg [ 2*IDX_W-1:0] wb_lq_idx_reg;
+  reg [         1:0] wb_park_reg;
+  reg [         1:0] wb_high_reg;
+  reg [LQ_DEPTH-1:0] high_reg;
 
-  always @* begin : select_fields
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_reg  <= 2'b00;
+      wb_lq_idx_reg <= {(2 * IDX_W) {1'b0}};
+      wb_park_reg   <= 2'b00;
+      wb_high_reg   <= 2'b00;
+    end else begin
+      wb_valid_reg  <= wb_valid;
+      wb_lq_idx_reg <= wb_lq_idx;
+      wb_park_reg   <= wb_park;
+      wb_high_reg   <= wb_high;
+    end
+  end
+
+  always @(posedge clk) begin : store_high
     integer i;
     integer k;
 
-    select_va = {(2 * VA_W) {1'b0}};
-    select_size = {(2 * SIZE_W) {1'b0}};
-    select_signed = 2'b00;
-    select_fault = {(2 * FAULT_W) {1'b0}};
-    select_high = 2'b00;
-    for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (offer_next[k*LQ_DEPTH+i]) begin
-          select_va[k*VA_W+:VA_W] = select_va[k*VA_W+:VA_W] | va_reg[i];
-          select_size[k*SIZE_W+:SIZE_W] = select_size[k*SIZE_W+:SIZE_W] |
-              size_vec[i*SIZE_W+:SIZE_W];
-          select_signed[k] = select_signed[k] | signed_vec[i];
-          select_fault[k*FAULT_W+:FAULT_W] = select_fault[k*FAULT_W+:FAULT_W] |
-              fault_vec[i*FAULT_W+:FAULT_W];
-          select_high[k] = select_high[k] | high_vec[i];
-        end
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (wb_valid_reg[k] && wb_park_reg[k] && wb_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+          high_reg[i] <= wb_high_reg[k];
       end
     end
   end
 
-  // Register the offer fields, which stay fixed while their entry is ready
-  reg [1:0] high_reg;
+  // Read the address of both replay candidates, and the first byte of the high part
+  reg [VA_W-1:0] cand_va[0:1];
+  reg [VA_W-1:0] cand_fault_va[0:1];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rpl_va <= {(2 * VA_W) {1'b0}};
-      rpl_size <= {(2 * SIZE_W) {1'b0}};
-      rpl_signed <= 2'b00;
-      rpl_prefault <= {(2 * FAULT_W) {1'b0}};
-      high_reg <= 2'b00;
-    end else begin
-      rpl_va <= select_va;
-      rpl_size <= select_size;
-      rpl_signed <= select_signed;
-      rpl_prefault <= select_fault;
-      high_reg <= select_high;
+  always @* begin : read_candidates
+    integer k;
+    reg [IDX_W-1:0] entry;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      entry = cand_lq_idx[k*IDX_W+:IDX_W];
+      cand_va[k] = va_reg[entry];
+      cand_fault_va[k] = high_reg[entry] ?
+          {cand_va[k][VA_W-1:WORD_OFFSET_W] + 1'b1, {WORD_OFFSET_W{1'b0}}} : cand_va[k];
     end
   end
 
-  // Point the fault at the high part when that part waited
-  genvar k;
-  generate
-    for (k = 0; k < 2; k = k + 1) begin : g_prefault
-      wire [VA_W-1:0] offer_va = rpl_va[k*VA_W+:VA_W];
+  // Load the offer fields of each free slot the way the pick loads its index
+  always @(posedge clk) begin : load_offers
+    integer k;
+    reg source;
+    reg [1:0] keep;
 
-      assign rpl_prefault_va[k*VA_W+:VA_W] = high_reg[k] ?
-          {offer_va[VA_W-1:WORD_OFFSET_W] + 1'b1, {WORD_OFFSET_W{1'b0}}} : offer_va;
+    keep = offer_hold & ~rpl_take;
+    if (!rst_n) begin
+      rpl_va <= {(2 * VA_W) {1'b0}};
+      rpl_prefault_va <= {(2 * VA_W) {1'b0}};
+    end else begin
+      for (k = 0; k < 2; k = k + 1) begin
+        source = k == 1 && !keep[0];
+        if (!keep[k]) begin
+          rpl_va[k*VA_W+:VA_W] <= cand_va[source];
+          rpl_prefault_va[k*VA_W+:VA_W] <= cand_fault_va[source];
+        end
+      end
     end
-  endgenerate
+  end
 
 endmodule

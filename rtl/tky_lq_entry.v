@@ -36,9 +36,16 @@ module tky_lq_entry #(
     input wire [                1:0] rec_park,
     input wire [  2*`TKY_PARK_W-1:0] rec_cause,
 
-    // Replay offers taken by the arbiter
-    input wire [2*LQ_DEPTH-1:0] offer_onehot,
-    input wire [           1:0] rpl_take,
+    // Replay offers, their candidates and the arbiter's takes
+    input wire [     2*LQ_DEPTH-1:0] offer_onehot,
+    input wire [                1:0] offer_hold,
+    input wire [2*`TKY_LQ_IDX_W-1:0] cand_lq_idx,
+    input wire [                1:0] rpl_take,
+
+    // Offer fields
+    output reg [ 2*`TKY_SIZE_W-1:0] rpl_size,
+    output reg [               1:0] rpl_signed,
+    output reg [2*`TKY_FAULT_W-1:0] rpl_prefault,
 
     // Writeback from E3
     input wire [                1:0] wb_valid,
@@ -46,7 +53,6 @@ module tky_lq_entry #(
     input wire [                1:0] wb_park,
     input wire [  2*`TKY_PARK_W-1:0] wb_cause,
     input wire [2*`TKY_LQ_IDX_W-1:0] wb_wait,
-    input wire [                1:0] wb_high,
 
     // Wake events
     input wire                                       mshr_fill_valid,
@@ -74,15 +80,11 @@ module tky_lq_entry #(
     output reg [LQ_DEPTH-1:0] lq_release,
 
     // Entry views
-    output wire [             LQ_DEPTH-1:0] tid_vec,
-    output reg  [  LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
-    output reg  [             LQ_DEPTH-1:0] free_vec,
-    output reg  [             LQ_DEPTH-1:0] wait_vec,
-    output reg  [             LQ_DEPTH-1:0] ready_vec,
-    output reg  [ LQ_DEPTH*`TKY_SIZE_W-1:0] size_vec,
-    output wire [             LQ_DEPTH-1:0] signed_vec,
-    output reg  [LQ_DEPTH*`TKY_FAULT_W-1:0] fault_vec,
-    output wire [             LQ_DEPTH-1:0] high_vec
+    output wire [           LQ_DEPTH-1:0] tid_vec,
+    output reg  [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
+    output reg  [           LQ_DEPTH-1:0] free_vec,
+    output reg  [           LQ_DEPTH-1:0] wait_vec,
+    output reg  [           LQ_DEPTH-1:0] ready_vec
 );
 
   localparam IDX_W = `TKY_LQ_IDX_W;
@@ -115,8 +117,6 @@ module tky_lq_entry #(
   reg [                    `TKY_PARK_W-1:0] cause_next         [0:LQ_DEPTH-1];
   reg [                         WAIT_W-1:0] wait_reg           [0:LQ_DEPTH-1];
   reg [                         WAIT_W-1:0] wait_next          [0:LQ_DEPTH-1];
-  reg [                       LQ_DEPTH-1:0] high_reg;
-  reg [                       LQ_DEPTH-1:0] high_next;
   reg [                   `TKY_FAULT_W-1:0] fault_reg          [0:LQ_DEPTH-1];
   reg [                   `TKY_FAULT_W-1:0] fault_next         [0:LQ_DEPTH-1];
 
@@ -132,7 +132,6 @@ module tky_lq_entry #(
   reg [                                1:0] wb_park_reg;
   reg [                  2*`TKY_PARK_W-1:0] wb_cause_reg;
   reg [                2*`TKY_LQ_IDX_W-1:0] wb_wait_reg;
-  reg [                                1:0] wb_high_reg;
 
   // Wake event history, oldest at the top index
   reg [                          HISTORY:1] fill_valid_hist;
@@ -175,19 +174,55 @@ module tky_lq_entry #(
 
   // Export the entry views
   assign tid_vec = tid_reg;
-  assign signed_vec = signed_reg;
-  assign high_vec = high_reg;
 
   always @* begin : export_views
     integer i;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[i];
-      size_vec[i*`TKY_SIZE_W+:`TKY_SIZE_W] = size_reg[i];
-      fault_vec[i*`TKY_FAULT_W+:`TKY_FAULT_W] = fault_reg[i];
       free_vec[i] = state_reg[i] == ST_FREE;
       wait_vec[i] = state_reg[i] == ST_WAIT;
-      ready_vec[i] = state_reg[i] == ST_READY;
+    end
+  end
+
+  // Read the fields of both replay candidates. A candidate is ready, so its fields hold still.
+  reg [ `TKY_SIZE_W-1:0] cand_size  [0:1];
+  reg                    cand_signed[0:1];
+  reg [`TKY_FAULT_W-1:0] cand_fault [0:1];
+
+  always @* begin : read_candidates
+    integer k;
+    reg [IDX_W-1:0] entry;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      entry = cand_lq_idx[k*IDX_W+:IDX_W];
+      cand_size[k] = size_reg[entry];
+      cand_signed[k] = signed_reg[entry];
+      cand_fault[k] = fault_reg[entry];
+    end
+  end
+
+  // Load the offer fields of each free slot the way the pick loads its index, the first free
+  // slot from candidate 0
+  always @(posedge clk) begin : load_offers
+    integer k;
+    reg source;
+    reg [1:0] keep;
+
+    keep = offer_hold & ~rpl_take;
+    if (!rst_n) begin
+      rpl_size <= {(2 * `TKY_SIZE_W) {1'b0}};
+      rpl_signed <= 2'b00;
+      rpl_prefault <= {(2 * `TKY_FAULT_W) {1'b0}};
+    end else begin
+      for (k = 0; k < 2; k = k + 1) begin
+        source = k == 1 && !keep[0];
+        if (!keep[k]) begin
+          rpl_size[k*`TKY_SIZE_W+:`TKY_SIZE_W] <= cand_size[source];
+          rpl_signed[k] <= cand_signed[source];
+          rpl_prefault[k*`TKY_FAULT_W+:`TKY_FAULT_W] <= cand_fault[source];
+        end
+      end
     end
   end
 
@@ -302,7 +337,6 @@ module tky_lq_entry #(
 
     tid_next = tid_reg;
     signed_next = signed_reg;
-    high_next = high_reg;
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       state_next[i] = state_reg[i];
       rob_next[i]   = rob_reg[i];
@@ -348,7 +382,6 @@ module tky_lq_entry #(
         if (state_reg[i] == ST_WAIT && rec_valid_reg[k] &&
             rec_lq_idx_reg[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
           wait_next[i] = {WAIT_W{1'b0}};
-          high_next[i] = 1'b0;
           if (look_verify[k]) begin
             cause_next[i] = `TKY_PARK_VERIFY;
             state_next[i] = ST_VERIFY;
@@ -371,7 +404,6 @@ module tky_lq_entry #(
           if (wb_park_reg[k]) begin
             cause_next[i] = wb_cause_reg[k*`TKY_PARK_W+:`TKY_PARK_W];
             wait_next[i]  = wb_wait_reg[k*WAIT_W+:WAIT_W];
-            high_next[i]  = wb_high_reg[k];
             fault_next[i] = wb_fault[k];
             state_next[i] = wb_wake[k] ? ST_READY : ST_PARK;
           end else begin
@@ -395,7 +427,6 @@ module tky_lq_entry #(
           signed_next[i] = s_disp_ld_signed[k];
           cause_next[i] = `TKY_PARK_NONE;
           wait_next[i] = {WAIT_W{1'b0}};
-          high_next[i] = 1'b0;
           fault_next[i] = `TKY_FAULT_NONE;
         end
       end
@@ -405,6 +436,15 @@ module tky_lq_entry #(
     end
   end
 
+  // Keep a ready flag per entry beside the state, so the replay pick reads flops
+  reg [LQ_DEPTH-1:0] ready_next;
+
+  always @* begin : decode_ready
+    integer i;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) ready_next[i] = state_next[i] == ST_READY;
+  end
+
   // Update entries
   always @(posedge clk) begin : update_entries
     integer i;
@@ -412,7 +452,7 @@ module tky_lq_entry #(
     if (!rst_n) begin
       tid_reg <= {LQ_DEPTH{1'b0}};
       signed_reg <= {LQ_DEPTH{1'b0}};
-      high_reg <= {LQ_DEPTH{1'b0}};
+      ready_vec <= {LQ_DEPTH{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         state_reg[i] <= ST_FREE;
         rob_reg[i]   <= {`TKY_ROB_W{1'b0}};
@@ -424,7 +464,7 @@ module tky_lq_entry #(
     end else begin
       tid_reg <= tid_next;
       signed_reg <= signed_next;
-      high_reg <= high_next;
+      ready_vec <= ready_next;
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         state_reg[i] <= state_next[i];
         rob_reg[i]   <= rob_next[i];
@@ -446,7 +486,6 @@ module tky_lq_entry #(
       wb_park_reg <= 2'b00;
       wb_cause_reg <= {(2 * `TKY_PARK_W) {1'b0}};
       wb_wait_reg <= {(2 * WAIT_W) {1'b0}};
-      wb_high_reg <= 2'b00;
       fill_valid_hist <= {HISTORY{1'b0}};
       fill_error_last <= 1'b0;
       free_any_hist <= {HISTORY{1'b0}};
@@ -468,7 +507,6 @@ module tky_lq_entry #(
       wb_park_reg <= wb_park;
       wb_cause_reg <= wb_cause;
       wb_wait_reg <= wb_wait;
-      wb_high_reg <= wb_high;
       fill_valid_hist <= {fill_valid_hist[HISTORY-1:1], mshr_fill_valid};
       fill_error_last <= mshr_fill_error;
       free_any_hist <= {free_any_hist[HISTORY-1:1], mshr_free_any};

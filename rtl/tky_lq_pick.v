@@ -26,11 +26,14 @@ module tky_lq_pick #(
     // Offers
     output wire [                1:0] offer_valid,
     output wire [     2*LQ_DEPTH-1:0] offer_onehot,
-    output wire [     2*LQ_DEPTH-1:0] offer_next,
     output reg  [2*`TKY_LQ_IDX_W-1:0] offer_lq_idx,
     output reg  [   2*`TKY_TID_W-1:0] offer_tid,
     output reg  [   2*`TKY_ROB_W-1:0] offer_rob,
     input  wire [                1:0] offer_take,
+
+    // Offers kept unless taken, and the candidates that refill the others
+    output wire [                1:0] offer_hold,
+    output wire [2*`TKY_LQ_IDX_W-1:0] cand_lq_idx,
 
     // Age matrix rows, bit j of row i set when entry j is older
     output reg [LQ_DEPTH*LQ_DEPTH-1:0] older_vec
@@ -88,14 +91,18 @@ module tky_lq_pick #(
     for (i = 0; i < LQ_DEPTH; i = i + 1) older_vec[i*LQ_DEPTH+:LQ_DEPTH] = older_row[i];
   end
 
-  // Offer registers
+  // Offer and candidate registers
   reg  [           1:0] offer_valid_reg;
-  reg  [           1:0] offer_valid_next;
   reg  [2*LQ_DEPTH-1:0] offer_onehot_reg;
-  reg  [2*LQ_DEPTH-1:0] offer_onehot_next;
+  reg  [           1:0] hold_reg;
+  reg  [           1:0] cand_valid_reg;
+  reg  [2*LQ_DEPTH-1:0] cand_onehot_reg;
+  reg  [   2*IDX_W-1:0] cand_idx_reg;
+  reg  [           1:0] cand_tid_reg;
+  reg  [   2*ROB_W-1:0] cand_rob_reg;
   reg                   prio_reg;
 
-  // Gather ready entries not on offer
+  // Gather ready entries that are neither offered nor candidates
   wire [  LQ_DEPTH-1:0] pool;
   wire [  LQ_DEPTH-1:0] pool_thread1;
   wire [  LQ_DEPTH-1:0] pool_thread0;
@@ -103,11 +110,13 @@ module tky_lq_pick #(
   wire [  LQ_DEPTH-1:0] rest_thread1;
   wire [  LQ_DEPTH-1:0] rest_thread0;
 
-  // Leave flushed entries in the pool to keep the flush off the pick path, and drop an offer
-  // whose entry is no longer ready in the next cycle instead
-  assign pool = ready_vec & ~offer_onehot_reg[0+:LQ_DEPTH] & ~offer_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
+  // Leave flushed entries in the pool to keep the flush off the pick path. A candidate is
+  // checked against the flush of its pick cycle in the next cycle instead.
+  assign pool = ready_vec & ~offer_onehot_reg[0+:LQ_DEPTH] & ~offer_onehot_reg[LQ_DEPTH+:LQ_DEPTH] &
+      ~cand_onehot_reg[0+:LQ_DEPTH] & ~cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
   assign pool_thread1 = pool & tid_vec;
   assign pool_thread0 = pool & ~tid_vec;
+
   // Pick the oldest and second oldest of each thread
   reg [LQ_DEPTH-1:0] first;
   reg [LQ_DEPTH-1:0] second;
@@ -132,47 +141,72 @@ module tky_lq_pick #(
     end
   end
 
-  // Order candidates, preferred thread first
+  // Order the picks, preferred thread first
   wire [LQ_DEPTH-1:0] first_pref = prio_reg ? first & tid_vec : first & ~tid_vec;
   wire [LQ_DEPTH-1:0] first_other = prio_reg ? first & ~tid_vec : first & tid_vec;
   wire [LQ_DEPTH-1:0] second_pref = prio_reg ? second & tid_vec : second & ~tid_vec;
   wire [LQ_DEPTH-1:0] second_other = prio_reg ? second & ~tid_vec : second & tid_vec;
   wire has_pref = |first_pref;
   wire has_other = |first_other;
-  wire [LQ_DEPTH-1:0] cand_x = has_pref ? first_pref : first_other;
-  wire [LQ_DEPTH-1:0] cand_y = (has_pref && has_other) ? first_other :
+  wire [LQ_DEPTH-1:0] pick_x = has_pref ? first_pref : first_other;
+  wire [LQ_DEPTH-1:0] pick_y = (has_pref && has_other) ? first_other :
       has_pref ? second_pref : second_other;
   wire has_x = has_pref || has_other;
-  wire has_y = |cand_y;
+  wire has_y = |pick_y;
 
-  // Withdraw an offer that a flush of this or the previous cycle removes
-  reg [`TKY_MAX_THREADS-1:0] flush_valid_last;
-  reg [`TKY_MAX_THREADS*ROB_W-1:0] flush_rob_last;
-  reg [1:0] killed;
-  reg [1:0] killed_last;
+  // Read the index, thread and ROB index of both picks
+  reg [IDX_W-1:0] x_idx;
+  reg [IDX_W-1:0] y_idx;
+  reg x_tid;
+  reg y_tid;
+  reg [ROB_W-1:0] x_rob;
+  reg [ROB_W-1:0] y_rob;
 
-  always @* begin : check_flush
-    integer k;
-    reg offer_thread;
-    reg [ROB_W-1:0] rob;
+  always @* begin : read_picks
+    integer i;
 
-    for (k = 0; k < 2; k = k + 1) begin
-      offer_thread = offer_tid[k];
-      rob = offer_rob[k*ROB_W+:ROB_W];
-      killed[k] = s_flush_valid[offer_thread] &&
-          (rob - s_flush_rob[offer_thread*ROB_W+:ROB_W] < ROB_HALF);
-      killed_last[k] = flush_valid_last[offer_thread] &&
-          (rob - flush_rob_last[offer_thread*ROB_W+:ROB_W] < ROB_HALF);
+    x_idx = {IDX_W{1'b0}};
+    y_idx = {IDX_W{1'b0}};
+    x_tid = 1'b0;
+    y_tid = 1'b0;
+    x_rob = {ROB_W{1'b0}};
+    y_rob = {ROB_W{1'b0}};
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (pick_x[i]) begin
+        x_idx = x_idx | i[IDX_W-1:0];
+        x_tid = x_tid | tid_vec[i];
+        x_rob = x_rob | rob_vec[i*ROB_W+:ROB_W];
+      end
+      if (pick_y[i]) begin
+        y_idx = y_idx | i[IDX_W-1:0];
+        y_tid = y_tid | tid_vec[i];
+        y_rob = y_rob | rob_vec[i*ROB_W+:ROB_W];
+      end
     end
   end
 
-  // An offer filled from the pool is ready unless the flush of its fill cycle freed it, and a
-  // kept offer stays ready, so its entry state is not read here
-  wire [1:0] offer_live = offer_valid_reg & ~killed_last;
+  // Find offers and candidates that a flush removes
+  reg [`TKY_MAX_THREADS-1:0] flush_valid_last;
+  reg [`TKY_MAX_THREADS*ROB_W-1:0] flush_rob_last;
+  reg [1:0] offer_killed;
+  reg [1:0] cand_live;
 
-  // Drop a standing offer when an older entry of its thread is waiting
+  always @* begin : check_flush
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      offer_killed[k] =
+          flushed(s_flush_valid, s_flush_rob, offer_tid[k], offer_rob[k*ROB_W+:ROB_W]);
+      cand_live[k] = cand_valid_reg[k] &&
+          !flushed(s_flush_valid, s_flush_rob, cand_tid_reg[k], cand_rob_reg[k*ROB_W+:ROB_W]) &&
+          !flushed(flush_valid_last, flush_rob_last, cand_tid_reg[k], cand_rob_reg[k*ROB_W+:ROB_W]);
+    end
+  end
+
+  // Drop a standing offer when an older entry of its thread waits, one cycle later
   reg [1:0] replace;
   reg [LQ_DEPTH-1:0] older_than_offer;
+  wire [LQ_DEPTH-1:0] waiting = pool | cand_onehot_reg[0+:LQ_DEPTH] | cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
 
   always @* begin : check_offers
     integer i;
@@ -183,59 +217,117 @@ module tky_lq_pick #(
         older_than_offer[i] = (rob_vec[i*ROB_W+:ROB_W] - offer_rob[k*ROB_W+:ROB_W] >= ROB_HALF) &&
             (tid_vec[i] == offer_tid[k]);
       end
-      replace[k] = |(pool & older_than_offer);
+      replace[k] = |(waiting & older_than_offer);
     end
   end
 
-  // Keep or refill each offer
-  wire [1:0] keep = offer_live & ~offer_take & ~killed & ~replace;
+  // Keep each held offer that the arbiter did not take. The entry and address units load their
+  // offer fields with the same rule from hold_reg, so the take is the only late input.
+  wire [           1:0] keep = hold_reg & ~offer_take;
+  wire [           1:0] consumed = {~keep[0] & ~keep[1], ~keep[0] | ~keep[1]};
+
+  // Refill free offer slots, the first free slot from candidate 0
+  reg  [           1:0] offer_valid_next;
+  reg  [2*LQ_DEPTH-1:0] offer_onehot_next;
+  reg  [   2*IDX_W-1:0] offer_idx_next;
+  reg  [           1:0] offer_tid_next;
+  reg  [   2*ROB_W-1:0] offer_rob_next;
+  reg  [           1:0] hold_next;
 
   always @* begin : refill_offers
-    offer_valid_next  = offer_valid_reg;
-    offer_onehot_next = offer_onehot_reg;
-    case (keep)
-      2'b11: ;
-      2'b10: begin
-        offer_valid_next[0] = has_x;
-        offer_onehot_next[0+:LQ_DEPTH] = cand_x;
-      end
-      2'b01: begin
-        offer_valid_next[1] = has_x;
-        offer_onehot_next[LQ_DEPTH+:LQ_DEPTH] = cand_x;
-      end
-      default: begin
-        offer_valid_next[0] = has_x;
-        offer_onehot_next[0+:LQ_DEPTH] = cand_x;
-        offer_valid_next[1] = has_y;
-        offer_onehot_next[LQ_DEPTH+:LQ_DEPTH] = cand_y;
-      end
-    endcase
-  end
-
-  // Select the index, thread and ROB index of the next offers
-  reg [2*IDX_W-1:0] select_idx;
-  reg [        1:0] select_tid;
-  reg [2*ROB_W-1:0] select_rob;
-
-  always @* begin : select_fields
-    integer i;
     integer k;
+    integer source;
 
-    select_idx = {(2 * IDX_W) {1'b0}};
-    select_tid = 2'b00;
-    select_rob = {(2 * ROB_W) {1'b0}};
     for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (offer_onehot_next[k*LQ_DEPTH+i]) begin
-          select_idx[k*IDX_W+:IDX_W] = select_idx[k*IDX_W+:IDX_W] | i[IDX_W-1:0];
-          select_tid[k] = select_tid[k] | tid_vec[i];
-          select_rob[k*ROB_W+:ROB_W] = select_rob[k*ROB_W+:ROB_W] | rob_vec[i*ROB_W+:ROB_W];
-        end
+      source = (k == 1 && keep[0]) ? 0 : k;
+      if (keep[k]) begin
+        offer_valid_next[k] = offer_valid_reg[k] && !offer_killed[k];
+        offer_onehot_next[k*LQ_DEPTH+:LQ_DEPTH] = offer_onehot_reg[k*LQ_DEPTH+:LQ_DEPTH];
+        offer_idx_next[k*IDX_W+:IDX_W] = offer_lq_idx[k*IDX_W+:IDX_W];
+        offer_tid_next[k] = offer_tid[k];
+        offer_rob_next[k*ROB_W+:ROB_W] = offer_rob[k*ROB_W+:ROB_W];
+      end else begin
+        offer_valid_next[k] = cand_live[source];
+        offer_onehot_next[k*LQ_DEPTH+:LQ_DEPTH] = cand_onehot_reg[source*LQ_DEPTH+:LQ_DEPTH];
+        offer_idx_next[k*IDX_W+:IDX_W] = cand_idx_reg[source*IDX_W+:IDX_W];
+        offer_tid_next[k] = cand_tid_reg[source];
+        offer_rob_next[k*ROB_W+:ROB_W] = cand_rob_reg[source*ROB_W+:ROB_W];
       end
+      hold_next[k] = offer_valid_next[k] && !(keep[k] && replace[k]);
     end
   end
 
-  // Update age matrix and offers
+  // Refill the candidates, moving a remaining candidate 1 ahead of the new picks
+  reg [           1:0] cand_valid_next;
+  reg [2*LQ_DEPTH-1:0] cand_onehot_next;
+  reg [   2*IDX_W-1:0] cand_idx_next;
+  reg [           1:0] cand_tid_next;
+  reg [   2*ROB_W-1:0] cand_rob_next;
+
+  always @* begin : refill_candidates
+    reg keep_first;
+    reg keep_second;
+    reg second_to_first;
+
+    keep_first = !consumed[0] && cand_live[0];
+    keep_second = !consumed[1] && cand_live[1];
+    second_to_first = !keep_first && keep_second;
+
+    // Candidate 0
+    if (keep_first) begin
+      cand_valid_next[0] = 1'b1;
+      cand_onehot_next[0+:LQ_DEPTH] = cand_onehot_reg[0+:LQ_DEPTH];
+      cand_idx_next[0+:IDX_W] = cand_idx_reg[0+:IDX_W];
+      cand_tid_next[0] = cand_tid_reg[0];
+      cand_rob_next[0+:ROB_W] = cand_rob_reg[0+:ROB_W];
+    end else if (second_to_first) begin
+      cand_valid_next[0] = 1'b1;
+      cand_onehot_next[0+:LQ_DEPTH] = cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
+      cand_idx_next[0+:IDX_W] = cand_idx_reg[IDX_W+:IDX_W];
+      cand_tid_next[0] = cand_tid_reg[1];
+      cand_rob_next[0+:ROB_W] = cand_rob_reg[ROB_W+:ROB_W];
+    end else begin
+      cand_valid_next[0] = has_x;
+      cand_onehot_next[0+:LQ_DEPTH] = pick_x;
+      cand_idx_next[0+:IDX_W] = x_idx;
+      cand_tid_next[0] = x_tid;
+      cand_rob_next[0+:ROB_W] = x_rob;
+    end
+
+    // Candidate 1
+    if (keep_first && keep_second) begin
+      cand_valid_next[1] = 1'b1;
+      cand_onehot_next[LQ_DEPTH+:LQ_DEPTH] = cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
+      cand_idx_next[IDX_W+:IDX_W] = cand_idx_reg[IDX_W+:IDX_W];
+      cand_tid_next[1] = cand_tid_reg[1];
+      cand_rob_next[ROB_W+:ROB_W] = cand_rob_reg[ROB_W+:ROB_W];
+    end else if (keep_first || second_to_first) begin
+      cand_valid_next[1] = has_x;
+      cand_onehot_next[LQ_DEPTH+:LQ_DEPTH] = pick_x;
+      cand_idx_next[IDX_W+:IDX_W] = x_idx;
+      cand_tid_next[1] = x_tid;
+      cand_rob_next[ROB_W+:ROB_W] = x_rob;
+    end else begin
+      cand_valid_next[1] = has_y;
+      cand_onehot_next[LQ_DEPTH+:LQ_DEPTH] = pick_y;
+      cand_idx_next[IDX_W+:IDX_W] = y_idx;
+      cand_tid_next[1] = y_tid;
+      cand_rob_next[ROB_W+:ROB_W] = y_rob;
+    end
+  end
+
+  // Tell whether a flush removes an entry of the given thread and ROB index
+  function automatic flushed;
+    input [`TKY_MAX_THREADS-1:0] valid;
+    input [`TKY_MAX_THREADS*ROB_W-1:0] rob;
+    input thread;
+    input [ROB_W-1:0] entry_rob;
+    begin
+      flushed = valid[thread] && (entry_rob - rob[thread*ROB_W+:ROB_W] < ROB_HALF);
+    end
+  endfunction
+
+  // Update age matrix, offers and candidates
   always @(posedge clk) begin : update_offers
     if (!rst_n) begin
       order_reg <= {PAIRS{1'b0}};
@@ -244,6 +336,12 @@ module tky_lq_pick #(
       offer_lq_idx <= {(2 * IDX_W) {1'b0}};
       offer_tid <= 2'b00;
       offer_rob <= {(2 * ROB_W) {1'b0}};
+      hold_reg <= 2'b00;
+      cand_valid_reg <= 2'b00;
+      cand_onehot_reg <= {(2 * LQ_DEPTH) {1'b0}};
+      cand_idx_reg <= {(2 * IDX_W) {1'b0}};
+      cand_tid_reg <= 2'b00;
+      cand_rob_reg <= {(2 * ROB_W) {1'b0}};
       flush_valid_last <= {`TKY_MAX_THREADS{1'b0}};
       flush_rob_last <= {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
       prio_reg <= 1'b0;
@@ -251,18 +349,26 @@ module tky_lq_pick #(
       order_reg <= order_next;
       offer_valid_reg <= offer_valid_next;
       offer_onehot_reg <= offer_onehot_next;
-      offer_lq_idx <= select_idx;
-      offer_tid <= select_tid;
-      offer_rob <= select_rob;
+      offer_lq_idx <= offer_idx_next;
+      offer_tid <= offer_tid_next;
+      offer_rob <= offer_rob_next;
+      hold_reg <= hold_next;
+      cand_valid_reg <= cand_valid_next;
+      cand_onehot_reg <= cand_onehot_next;
+      cand_idx_reg <= cand_idx_next;
+      cand_tid_reg <= cand_tid_next;
+      cand_rob_reg <= cand_rob_next;
       flush_valid_last <= s_flush_valid;
       flush_rob_last <= s_flush_rob;
       prio_reg <= (THREADS > 1) ? !prio_reg : 1'b0;
     end
   end
 
-  // Drive outputs
-  assign offer_valid  = offer_live & ~killed;
+  // Drive outputs. A flush in the cycle of an offer is left to the arbiter, which drops every
+  // candidate that the flush removes.
+  assign offer_valid  = offer_valid_reg;
   assign offer_onehot = offer_onehot_reg;
-  assign offer_next   = offer_onehot_next;
+  assign offer_hold   = hold_reg;
+  assign cand_lq_idx  = cand_idx_reg;
 
 endmodule

@@ -13,6 +13,9 @@ module tky_lq_pick_sva #(
     input logic [       2*`TKY_TID_W-1:0] offer_tid,
     input logic [       2*`TKY_ROB_W-1:0] offer_rob,
     input logic [                    1:0] offer_take,
+    input logic [                    1:0] offer_hold,
+    input logic [                    1:0] cand_valid,
+    input logic [         2*LQ_DEPTH-1:0] cand_onehot,
     input logic [           LQ_DEPTH-1:0] ready_vec,
     input logic [           LQ_DEPTH-1:0] tid_vec,
     input logic [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec
@@ -59,9 +62,22 @@ module tky_lq_pick_sva #(
 
     // Take only valid offers
     a_take_valid :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        offer_take[k] |-> offer_valid[k])
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) offer_take[k] |-> offer_valid[k])
     else $error("lq_pick: offer %0d taken while not valid", k);
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_cand
+    // Hold only valid offers
+    a_hold_valid :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) offer_hold[k] |-> offer_valid[k])
+    else $error("lq_pick: offer %0d held while not valid", k);
+
+    // Keep candidates apart from the offers and from each other
+    a_cand_apart :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) cand_valid[k] |->
+        (cand_onehot[k*LQ_DEPTH+:LQ_DEPTH] & (offer_onehot[0+:LQ_DEPTH] |
+        offer_onehot[LQ_DEPTH+:LQ_DEPTH] | cand_onehot[(1-k)*LQ_DEPTH+:LQ_DEPTH])) == '0)
+    else $error("lq_pick: candidate %0d is also on offer or the other candidate", k);
   end
 
   // Never offer one entry twice
@@ -83,6 +99,9 @@ bind tky_lq_pick tky_lq_pick_sva #(
     .offer_tid   (offer_tid),
     .offer_rob   (offer_rob),
     .offer_take  (offer_take),
+    .offer_hold  (offer_hold),
+    .cand_valid  (cand_valid_reg),
+    .cand_onehot (cand_onehot_reg),
     .ready_vec   (ready_vec),
     .tid_vec     (tid_vec),
     .rob_vec     (rob_vec)
