@@ -532,7 +532,10 @@ for 16 cycles in a row leads the next cycle, whatever the alternation says.
 
 The first pick goes to pipe 0. A second pick goes to pipe 1 when it is not
 split, the first is not split, and the two do not need one data bank in
-different sets. An issue-port load that is not picked is recorded in the LQ
+different sets. Launches on a predicted address come after all four and are
+never split, so the picks among the issue ports and replays are formed from
+those four alone. The launch offers reach only the launch takes and the pipe
+selects, and never ``rpl_take`` or the issue record. An issue-port load that is not picked is recorded in the LQ
 as parked, with one of these causes:
 
 =========  ===================================================================

@@ -102,17 +102,24 @@ module tky_lq_addr #(
   end
 
   // Read the address of both replay candidates, and the first byte of the high part
-  reg [VA_W-1:0] cand_va[0:1];
+  reg [VA_W-1:0] cand_va      [0:1];
+  reg            cand_high    [0:1];
   reg [VA_W-1:0] cand_fault_va[0:1];
 
   always @* begin : read_candidates
+    integer i;
     integer k;
-    reg [IDX_W-1:0] entry;
 
     for (k = 0; k < 2; k = k + 1) begin
-      entry = cand_lq_idx[k*IDX_W+:IDX_W];
-      cand_va[k] = va_reg[entry];
-      cand_fault_va[k] = high_reg[entry] ?
+      cand_va[k]   = {VA_W{1'b0}};
+      cand_high[k] = 1'b0;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (cand_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
+          cand_va[k]   = va_reg[i];
+          cand_high[k] = high_reg[i];
+        end
+      end
+      cand_fault_va[k] = cand_high[k] ?
           {cand_va[k][VA_W-1:WORD_OFFSET_W] + 1'b1, {WORD_OFFSET_W{1'b0}}} : cand_va[k];
     end
   end

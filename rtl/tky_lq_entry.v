@@ -191,14 +191,20 @@ module tky_lq_entry #(
   reg [`TKY_FAULT_W-1:0] cand_fault [0:1];
 
   always @* begin : read_candidates
+    integer i;
     integer k;
-    reg [IDX_W-1:0] entry;
 
     for (k = 0; k < 2; k = k + 1) begin
-      entry = cand_lq_idx[k*IDX_W+:IDX_W];
-      cand_size[k] = size_reg[entry];
-      cand_signed[k] = signed_reg[entry];
-      cand_fault[k] = fault_reg[entry];
+      cand_size[k]   = {`TKY_SIZE_W{1'b0}};
+      cand_signed[k] = 1'b0;
+      cand_fault[k]  = `TKY_FAULT_NONE;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (cand_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
+          cand_size[k]   = size_reg[i];
+          cand_signed[k] = signed_reg[i];
+          cand_fault[k]  = fault_reg[i];
+        end
+      end
     end
   end
 

@@ -71,13 +71,17 @@ module tky_lq_pred_verify #(
   // its entry holds no compare yet, and it waits exactly when its launch is in flight or sent.
   reg [1:0] look_verify_next;
 
+  // The top index bit is unused in a 32-entry LQ build
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [IDX_W-1:0] look_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @* begin : issue_lookup
     integer k;
-    reg [IDX_W-1:0] entry;
 
     for (k = 0; k < 2; k = k + 1) begin
-      entry = rec_lq_idx[k*IDX_W+:IDX_W];
-      look_verify_next[k] = rec_valid[k] && launched[entry] && !lq_release[entry];
+      look_entry = rec_lq_idx[k*IDX_W+:IDX_W];
+      look_verify_next[k] = rec_valid[k] && launched[look_entry] && !lq_release[look_entry];
     end
   end
 
