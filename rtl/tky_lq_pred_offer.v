@@ -109,29 +109,53 @@ module tky_lq_pred_offer #(
 
   always @* begin : refill_offers
     integer k;
-    integer free_slot;
+    integer j;
     reg both_threads;
-    reg other;
+    reg [1:0] offer_issued;
+    reg [1:0] single_valid;
+    reg [IDX_W-1:0] single_idx[0:1];
+    reg spare_thread;
 
+    // Withdraw an offer whose entry is issued, comparing indices so that the issue meets no
+    // decode and select before the keep
     for (k = 0; k < 2; k = k + 1) begin
-      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
+      offer_issued[k] = 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (rec_valid[j] && rec_lq_idx[j*IDX_W+:IDX_W] == offer_idx_reg[k]) offer_issued[k] = 1'b1;
+      end
+      offer_keep[k] = lch_valid[k] && !lch_take[k] && !offer_issued[k];
     end
+
+    // Refill a single free slot from the thread that the kept slot does not offer, found for
+    // either slot ahead of the keep
+    for (k = 0; k < 2; k = k + 1) begin
+      spare_thread = !entry_tid[offer_idx_reg[1-k]];
+      single_valid[k] = pick_launch_valid[0];
+      single_idx[k] = pick_thread_valid[spare_thread] ? pick_thread_idx[spare_thread] :
+          pick_launch_idx[0];
+    end
+
     both_threads = pick_thread_valid[0] && pick_thread_valid[1];
-    free_slot = offer_keep[0] ? 1 : 0;
-    other = !entry_tid[offer_idx_reg[1-free_slot]];
     offer_valid_next = offer_keep;
     offer_idx_next[0] = offer_idx_reg[0];
     offer_idx_next[1] = offer_idx_reg[1];
-    if (!offer_keep[0] && !offer_keep[1]) begin
-      offer_valid_next[0] = pick_launch_valid[0];
-      offer_valid_next[1] = pick_launch_valid[1];
-      offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
-      offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
-    end else if (!offer_keep[free_slot]) begin
-      offer_valid_next[free_slot] = pick_launch_valid[0];
-      offer_idx_next[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
-          pick_launch_idx[0];
-    end
+    case (offer_keep)
+      2'b00: begin
+        offer_valid_next[0] = pick_launch_valid[0];
+        offer_valid_next[1] = pick_launch_valid[1];
+        offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
+        offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
+      end
+      2'b01: begin
+        offer_valid_next[1] = single_valid[1];
+        offer_idx_next[1]   = single_idx[1];
+      end
+      2'b10: begin
+        offer_valid_next[0] = single_valid[0];
+        offer_idx_next[0]   = single_idx[0];
+      end
+      default: ;
+    endcase
   end
 
   // Update the offers
