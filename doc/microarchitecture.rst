@@ -263,17 +263,24 @@ and allocation loads a new mask.
 The parts were synthesized one at a time with ``make synth DESIGN=<part>``
 (default parameters) and timed at the WC corner before placement. The port
 slack is the worst input or output path under the budgets of the SDC and
-``syn/port_budgets.csv``.
+``syn/port_budgets.csv``. The rows of ``tky_lq_wait`` and
+``tky_lq_exec_half`` are those of the split, whose port paths were not
+listed.
 
-====================  ======  =====  ==========  ==========  ======================
+====================  ======  =====  ==========  ==========  ==========
 Part                  Cells   Flops  Reg to reg  Ports       RTL commit
-====================  ======  =====  ==========  ==========  ======================
-``tky_lq_entry``      30,985  2,073  +1,614 ps   -1,137 ps   738b9bf
-``tky_lq_wait``       33,053  3,214  +1,894 ps   not given   738b9bf
-``tky_lq_pick``       27,630  2,195  +1,275 ps   -1,499 ps   738b9bf
-``tky_lq_addr``       28,865  4,236  +2,111 ps   -1,092 ps   738b9bf
-``tky_lq_exec_half``  34,985  4,928  +1,835 ps   not given   6fb56ff
-====================  ======  =====  ==========  ==========  ======================
+====================  ======  =====  ==========  ==========  ==========
+``tky_lq_entry``      31,871  2,081  +1,495 ps   -1,169 ps   377a42c
+``tky_lq_wait``       33,053  3,214  +1,894 ps   not listed  738b9bf
+``tky_lq_pick``       28,271  2,357  +1,250 ps   +141 ps     377a42c
+``tky_lq_addr``       36,823  4,434  +1,693 ps   -1,241 ps   377a42c
+``tky_lq_exec_half``  34,985  4,928  +1,835 ps   not listed  6fb56ff
+====================  ======  =====  ==========  ==========  ==========
+
+The port misses of ``tky_lq_entry`` and ``tky_lq_addr`` are ``lq_release``
+and ``cmt_va`` alone, and every other port meets its budget. Before the
+candidate stage, ``tky_lq_pick`` missed the default budgets on
+``offer_next`` by 1,499 ps (commit 738b9bf).
 
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
 ``tky_lq_exec`` to 67,468. ``lq_release`` is combinational from the flush
@@ -557,6 +564,27 @@ those of its high part from a 12-bit add with 8 more, apart from the 64-bit
 AGU add. The bank check, the pick and the read-address select (an AND-OR of
 the one-hot picks) therefore wait only for the low bits. The full VA reaches
 the LQ and the pipe registers (``rec_va``, ``sel_va``) from the AGU.
+
+The arbiter has no register on these paths, so its port budgets are met
+only where a flop drives the input. Measured by ``make synth
+DESIGN=tky_pipe_arb`` on commit 768f1b8 (6,046 cells, registers +1,436 ps),
+the replay offers now reach the pipe selects with +167 ps, but these port
+paths miss:
+
+========================================  =========  ============================
+Path                                      Slack      Input budget
+========================================  =========  ============================
+``s_ldis_base`` to ``rd_set``             -360 ps    40%, only load of the port
+``s_ldis_valid`` to ``sel_valid``         -489 ps    60%, shared with ``tky_lap``
+``flush_rob`` to ``rpl_take``             -1,458 ps  60%, shared
+``rpl_va`` to ``rpl_take``                -737 ps    traded, 800 ps
+``lch_valid`` to ``lch_take``             -1,140 ps  60%
+========================================  =========  ============================
+
+A shared issue valid or flush at 60% leaves 150 ps before a traded pipe
+select, so no pick fits between them. Closing them needs the E1 registers of
+the pipe selects inside the arbiter, or the issue valid and the flush read by
+the other units from registers.
 
 The control pipe announces its bank reads and set writes one cycle ahead,
 and the arbiter registers both. A load is kept off a bank in the cycle the
@@ -868,9 +896,13 @@ Unit                       Cells     Flops   Macros  Reg to reg  Ports
 ``tky_lap_lookup``         30,448    2,153   32      +917 ps     -535 ps
 ``tky_lap_count``          25,357    1,296   0       +1,545 ps   +14 ps
 ``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps
-``tky_lq_pred_launch``     19,986    1,374   0       +1,279 ps   -1,100 ps
-``tky_lq_pred_verify``     6,194     370     0       +1,152 ps   -881 ps
+``tky_lq_pred_launch``     20,036    1,694   0       +1,407 ps   +123 ps
+``tky_lq_pred_verify``     5,614     372     0       +1,104 ps   +144 ps
 =========================  ========  ======  ======  ==========  ===========
+
+The rows of ``tky_lq_pred_launch`` and ``tky_lq_pred_verify`` were measured
+later, on the RTL of commits 3a268fc and 377a42c, with the budget trades
+between the two units in ``syn/port_budgets.csv``.
 
 The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
 the split. ``tky_lq_pred_addr`` is still past the 40,000-cell limit, because
@@ -888,12 +920,6 @@ placement:
   and a wide compare, which the count and record units use in the same cycle.
 * The commit index into the bypass registers of ``tky_lap_table`` (-306 ps),
   mostly fan-out buffering of the read address before placement.
-* ``lch_valid`` of ``tky_lq_pred_launch`` (-1,100 ps), which depends on
-  ``blocked_vec`` and ``lq_release`` in the cycle of the offer as it did
-  before the split, and the launch pick from the same inputs (-107 ps).
-* ``look_verify`` of ``tky_lq_pred_verify`` (-881 ps), a read of the verify
-  bits by the issue lookup's index in the same cycle, as before the split,
-  and the replay candidate from the resolve pick (-238 ps).
 * ``pick_entry`` of ``tky_lap_record`` (-29 ps).
 
 Verification
