@@ -212,11 +212,11 @@ Signal              Bits    From               To                   Registered
 ==================  ======  =================  ===================  ===============
 
 ``tid_vec`` and ``rob_vec`` cross whole, because the pick reads every entry
-of them (the thread split of the pool and the age test of the offers). The
-three state views are decoded from the state flops. Fields of one entry
-cross only as an index (``cand_lq_idx``), and the part that holds the array
-registers the entry it reads. The pick splits a replay into
-two steps:
+of them (the thread split of the pool and the age test of the offers).
+``ready_vec`` has flops of its own, set from the next entry state, and
+``free_vec`` and ``wait_vec`` are decoded from the state flops. Fields of one
+entry cross only as an index (``cand_lq_idx``), and the part that holds the
+array registers the entry it reads. The pick splits a replay into two steps:
 
 1. Each cycle the pick takes up to two candidates from the ready entries
    that are neither offered nor candidates already, oldest first per thread
