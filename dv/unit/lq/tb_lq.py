@@ -26,6 +26,7 @@ LEVEL_CAUSES = (PARK_STORES, PARK_FENCE)
 EVENT_CAUSES = (PARK_MISS, PARK_MSHR_FULL, PARK_TLB, PARK_WALK_FULL, PARK_FWD_DATA,
                 PARK_PARTIAL, PARK_ALIAS, PARK_CSB)
 FAULT_NONE, FAULT_PAGE, FAULT_ACCESS = 0, 1, 2
+SOP_STORE, SOP_FENCE = 0, 4
 TLB_FLT_NONE, TLB_FLT_PAGE, TLB_FLT_ACCESS = 0, 1, 2
 
 WATCHDOG_CYCLES = 40000
@@ -168,6 +169,11 @@ class Bench:
                      "mdp_ld_lq_idx", "mdp_ld_wait_mask", "sq_order_vec", "vf_done_vec",
                      "vf_rerun_vec"):
             getattr(d, name).value = 0
+        # Ports that only some versions of the LQ have: the resolving-store search stays idle,
+        # and a dispatched store slot carries a plain store unless set below
+        for name in ("srch_valid", "srch_sq_idx", "s_disp_st_op"):
+            if hasattr(d, name):
+                getattr(d, name).value = 0
 
     def in_flight(self, tid):
         return len(self.program[tid])
@@ -432,6 +438,9 @@ class Bench:
             d.disp_st_sq_idx.value = st_disp[0]
             d.s_disp_st_tid.value = st_disp[1]
             d.s_disp_st_rob.value = st_disp[2]
+            # Dispatch a fence where the order mask marks the entry, so both views agree
+            if hasattr(d, "s_disp_st_op"):
+                d.s_disp_st_op.value = SOP_FENCE if (self.order_mask >> st_disp[0]) & 1 else SOP_STORE
 
         # Finish or re-run loads waiting for their launch
         done_vec = rerun_vec = 0
