@@ -14,7 +14,6 @@ module tky_lq_pred_verify #(
     input wire [       LQ_DEPTH-1:0] lq_release,
 
     // Issue lookup and issue record
-    input  wire [2*`TKY_LQ_IDX_W-1:0] look_lq_idx,
     output reg  [                1:0] look_verify,
     input  wire [                1:0] rec_valid,
     input  wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
@@ -66,14 +65,33 @@ module tky_lq_pred_verify #(
   assign known  = known_reg;
   assign match  = match_reg;
 
-  // Tell E1 which loads issued in the cycle before wait for their launch
+  // Tell E1 which loads issued in the cycle before wait for their launch. The answer is read at
+  // the issue record and registered here, because the index registered in the LQ entry unit
+  // would reach this array and go back across two unit boundaries. A load is issued once, so
+  // its entry holds no compare yet, and it waits exactly when its launch is in flight or sent.
+  reg [1:0] look_verify_next;
+
+  // The top index bit is unused in a 32-entry LQ build
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [IDX_W-1:0] look_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @* begin : issue_lookup
     integer k;
 
-    for (k = 0; k < 2; k = k + 1) look_verify[k] = verify_reg[look_lq_idx[k*IDX_W+:IDX_W]];
+    for (k = 0; k < 2; k = k + 1) begin
+      look_entry = rec_lq_idx[k*IDX_W+:IDX_W];
+      look_verify_next[k] = rec_valid[k] && launched[look_entry] && !lq_release[look_entry];
+    end
   end
 
-  // Pick the two lowest entries ready to resolve
+  always @(posedge clk) begin
+    if (!rst_n) look_verify <= 2'b00;
+    else look_verify <= look_verify_next;
+  end
+
+  // Pick the two lowest entries ready to resolve. A release of this cycle is left out of the pick
+  // and only suppresses the reports of a picked entry, to keep it off the long pick path.
   reg [LQ_DEPTH-1:0] resolvable;
   reg                pick_resolve_valid[0:1];
   reg [   IDX_W-1:0] pick_resolve_idx  [0:1];
@@ -81,7 +99,7 @@ module tky_lq_pred_verify #(
   always @* begin : pick_two
     integer i;
 
-    resolvable = verify_reg & known_reg & ~lq_release & settled;
+    resolvable = verify_reg & known_reg & settled;
     pick_resolve_valid[0] = 1'b0;
     pick_resolve_valid[1] = 1'b0;
     pick_resolve_idx[0] = {IDX_W{1'b0}};
@@ -108,6 +126,7 @@ module tky_lq_pred_verify #(
 
   always @* begin : sort_resolved
     integer k;
+    reg resolve_live;
     reg resolve_sent;
     reg trusted;
 
@@ -120,13 +139,14 @@ module tky_lq_pred_verify #(
       resolve_tid[k] = entry_tid[pick_resolve_idx[k]];
 
       // Distrust data that the ordering search found, as if the address had differed
-      resolve_sent = pick_resolve_valid[k] && sent[pick_resolve_idx[k]];
+      resolve_live = pick_resolve_valid[k] && !lq_release[pick_resolve_idx[k]];
+      resolve_sent = resolve_live && sent[pick_resolve_idx[k]];
       trusted = match_reg[pick_resolve_idx[k]] && !stale[pick_resolve_idx[k]] &&
           !ord_discard_vec[pick_resolve_idx[k]];
       resolve_done[k] = resolve_sent && trusted;
       resolve_replay[k] = resolve_sent && !trusted;
       if (resolve_done[k]) done_next[pick_resolve_idx[k]] = 1'b1;
-      if (pick_resolve_valid[k] && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
+      if (resolve_live && !resolve_done[k]) rerun_next[pick_resolve_idx[k]] = 1'b1;
     end
 
     // Name the older of two replays of one thread
