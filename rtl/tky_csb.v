@@ -21,14 +21,13 @@ module tky_csb #(
     input  wire [         2*`TKY_TID_W-1:0] fwd_e1_tid,
     input  wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input  wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    input  wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
-    input  wire [                      1:0] fwd_e2_kill,
-    output wire [                      1:0] fwd_cand,
-    output wire [                      1:0] fwd_hit,
-    output wire [                      1:0] fwd_partial,
-    output wire [                      1:0] fwd_alias,
-    output wire [          2*`TKY_XLEN-1:0] fwd_data,
-    output wire [     2*`TKY_CSB_IDX_W-1:0] fwd_csb_idx,
+
+    // Candidates of both threads per load pipe, pipe 0 first (E2)
+    output wire [                 2*`TKY_MAX_THREADS-1:0] fwd_cand,
+    output wire [      2*`TKY_MAX_THREADS*`TKY_PPN_W-1:0] fwd_ppn,
+    output wire [                 2*`TKY_MAX_THREADS-1:0] fwd_covers,
+    output wire [      2*`TKY_MAX_THREADS*`TKY_XLEN-1:0] fwd_data,
+    output wire [2*`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] fwd_csb_idx,
 
     // Drain port, one per thread
     output wire [                 `TKY_MAX_THREADS-1:0] drain_valid,
@@ -60,51 +59,20 @@ module tky_csb #(
     output wire [               `TKY_MAX_THREADS-1:0] csb_empty
 );
 
-  wire [`TKY_MAX_THREADS*2-1:0] thread_cand;
-  wire [`TKY_MAX_THREADS*2-1:0] thread_hit;
-  wire [`TKY_MAX_THREADS*2-1:0] thread_partial;
-  wire [`TKY_MAX_THREADS*2-1:0] thread_alias;
-  wire [`TKY_MAX_THREADS*2*`TKY_XLEN-1:0] thread_data;
+  wire [               `TKY_MAX_THREADS*2-1:0] thread_cand;
+  wire [    `TKY_MAX_THREADS*2*`TKY_PPN_W-1:0] thread_ppn;
+  wire [               `TKY_MAX_THREADS*2-1:0] thread_covers;
+  wire [    `TKY_MAX_THREADS*2*`TKY_XLEN-1:0] thread_data;
   wire [`TKY_MAX_THREADS*2*`TKY_CSB_IDX_W-1:0] thread_idx;
 
-  wire [`TKY_MAX_THREADS*2-1:0] thread_e1_valid;
-  wire [`TKY_MAX_THREADS-1:0] thread_done_valid;
-  wire [`TKY_MAX_THREADS-1:0] thread_retry_valid;
-  wire [`TKY_MAX_THREADS-1:0] thread_error_valid;
-
-  // Thread select and result merge
-  tky_csb_merge u_merge (
-      .fwd_e1_valid      (fwd_e1_valid),
-      .fwd_e1_tid        (fwd_e1_tid),
-      .drain_done_valid  (drain_done_valid),
-      .drain_done_tid    (drain_done_tid),
-      .drain_retry_valid (drain_retry_valid),
-      .drain_retry_tid   (drain_retry_tid),
-      .drain_error_valid (drain_error_valid),
-      .drain_error_tid   (drain_error_tid),
-      .thread_e1_valid   (thread_e1_valid),
-      .thread_done_valid (thread_done_valid),
-      .thread_retry_valid(thread_retry_valid),
-      .thread_error_valid(thread_error_valid),
-      .thread_cand       (thread_cand),
-      .thread_hit        (thread_hit),
-      .thread_partial    (thread_partial),
-      .thread_alias      (thread_alias),
-      .thread_data       (thread_data),
-      .thread_idx        (thread_idx),
-      .fwd_cand          (fwd_cand),
-      .fwd_hit           (fwd_hit),
-      .fwd_partial       (fwd_partial),
-      .fwd_alias         (fwd_alias),
-      .fwd_data          (fwd_data),
-      .fwd_csb_idx       (fwd_csb_idx)
-  );
-
+  // One buffer per thread
   genvar t;
+  genvar p;
   generate
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin : g_thread
       tky_csb_thread #(
-          .ENABLE(t < THREADS)
+          .ENABLE(t < THREADS),
+          .THREAD(t)
       ) u_thread (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -114,15 +82,13 @@ module tky_csb #(
           .copy_mask       (sq2csb_mask[t*2*`TKY_WORD_BYTES+:2*`TKY_WORD_BYTES]),
           .copy_data       (sq2csb_data[t*2*`TKY_XLEN+:2*`TKY_XLEN]),
           .copy_ready      (csb2sq_ready[t]),
-          .fwd_e1_valid    (thread_e1_valid[t*2+:2]),
+          .fwd_e1_valid    (fwd_e1_valid),
+          .fwd_e1_tid      (fwd_e1_tid),
           .fwd_e1_va       (fwd_e1_va),
           .fwd_e1_mask     (fwd_e1_mask),
-          .fwd_e2_pa       (fwd_e2_pa),
-          .fwd_e2_kill     (fwd_e2_kill),
           .fwd_cand        (thread_cand[t*2+:2]),
-          .fwd_hit         (thread_hit[t*2+:2]),
-          .fwd_partial     (thread_partial[t*2+:2]),
-          .fwd_alias       (thread_alias[t*2+:2]),
+          .fwd_ppn         (thread_ppn[t*2*`TKY_PPN_W+:2*`TKY_PPN_W]),
+          .fwd_covers      (thread_covers[t*2+:2]),
           .fwd_data        (thread_data[t*2*`TKY_XLEN+:2*`TKY_XLEN]),
           .fwd_csb_idx     (thread_idx[t*2*`TKY_CSB_IDX_W+:2*`TKY_CSB_IDX_W]),
           .drain_valid     (drain_valid[t]),
@@ -131,13 +97,16 @@ module tky_csb #(
           .drain_mask      (drain_mask[t*`TKY_LINE_BYTES+:`TKY_LINE_BYTES]),
           .drain_data      (drain_data[t*`TKY_LINE_BITS+:`TKY_LINE_BITS]),
           .drain_take      (drain_take[t]),
-          .done_valid      (thread_done_valid[t]),
+          .drain_done_valid (drain_done_valid),
+          .drain_done_tid   (drain_done_tid),
           .done_csb_idx    (drain_done_csb_idx),
-          .retry_valid     (thread_retry_valid[t]),
+          .drain_retry_valid(drain_retry_valid),
+          .drain_retry_tid  (drain_retry_tid),
           .retry_csb_idx   (drain_retry_csb_idx),
           .retry_mshr_valid(drain_retry_mshr_valid),
           .retry_mshr_idx  (drain_retry_mshr_idx),
-          .error_valid     (thread_error_valid[t]),
+          .drain_error_valid(drain_error_valid),
+          .drain_error_tid  (drain_error_tid),
           .error_csb_idx   (drain_error_csb_idx),
           .mshr_fill_valid (mshr_fill_valid),
           .mshr_fill_idx   (mshr_fill_idx),
@@ -146,6 +115,17 @@ module tky_csb #(
           .free_idx        (csb_free_idx[t*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W]),
           .empty           (csb_empty[t])
       );
+
+      // Regroup the candidates by load pipe
+      for (p = 0; p < 2; p = p + 1) begin : g_pipe
+        localparam SLOT = p * `TKY_MAX_THREADS + t;
+        assign fwd_cand[SLOT] = thread_cand[t*2+p];
+        assign fwd_ppn[SLOT*`TKY_PPN_W+:`TKY_PPN_W] = thread_ppn[(t*2+p)*`TKY_PPN_W+:`TKY_PPN_W];
+        assign fwd_covers[SLOT] = thread_covers[t*2+p];
+        assign fwd_data[SLOT*`TKY_XLEN+:`TKY_XLEN] = thread_data[(t*2+p)*`TKY_XLEN+:`TKY_XLEN];
+        assign fwd_csb_idx[SLOT*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W] =
+            thread_idx[(t*2+p)*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W];
+      end
     end
   endgenerate
 

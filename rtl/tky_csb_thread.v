@@ -3,7 +3,8 @@
 `include "tky_lsu_defs.vh"
 
 module tky_csb_thread #(
-    parameter ENABLE = 1
+    parameter ENABLE = 1,
+    parameter THREAD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,14 +19,12 @@ module tky_csb_thread #(
 
     // Forward search, one per load pipe
     input  wire [                      1:0] fwd_e1_valid,
+    input  wire [         2*`TKY_TID_W-1:0] fwd_e1_tid,
     input  wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input  wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    input  wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
-    input  wire [                      1:0] fwd_e2_kill,
     output wire [                      1:0] fwd_cand,
-    output wire [                      1:0] fwd_hit,
-    output wire [                      1:0] fwd_partial,
-    output wire [                      1:0] fwd_alias,
+    output wire [         2*`TKY_PPN_W-1:0] fwd_ppn,
+    output wire [                      1:0] fwd_covers,
     output wire [          2*`TKY_XLEN-1:0] fwd_data,
     output wire [     2*`TKY_CSB_IDX_W-1:0] fwd_csb_idx,
 
@@ -38,13 +37,16 @@ module tky_csb_thread #(
     input  wire                        drain_take,
 
     // Drain results
-    input wire                       done_valid,
+    input wire                       drain_done_valid,
+    input wire [     `TKY_TID_W-1:0] drain_done_tid,
     input wire [ `TKY_CSB_IDX_W-1:0] done_csb_idx,
-    input wire                       retry_valid,
+    input wire                       drain_retry_valid,
+    input wire [     `TKY_TID_W-1:0] drain_retry_tid,
     input wire [ `TKY_CSB_IDX_W-1:0] retry_csb_idx,
     input wire                       retry_mshr_valid,
     input wire [`TKY_MSHR_IDX_W-1:0] retry_mshr_idx,
-    input wire                       error_valid,
+    input wire                       drain_error_valid,
+    input wire [     `TKY_TID_W-1:0] drain_error_tid,
     input wire [ `TKY_CSB_IDX_W-1:0] error_csb_idx,
     input wire                       mshr_fill_valid,
     input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
@@ -64,6 +66,12 @@ module tky_csb_thread #(
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
   localparam LINE_OFF_W = 6;
   localparam SET_OFF_W = `TKY_PAGE_OFF_W - LINE_OFF_W;
+  localparam [`TKY_TID_W-1:0] OWN_TID = THREAD;
+
+  // Results of this thread's drains
+  wire done_valid = drain_done_valid && (drain_done_tid == OWN_TID);
+  wire retry_valid = drain_retry_valid && (drain_retry_tid == OWN_TID);
+  wire error_valid = drain_error_valid && (drain_error_tid == OWN_TID);
 
   // Control state
   reg  [                 E-1:0] valid_reg;
@@ -350,10 +358,9 @@ module tky_csb_thread #(
       reg  [ `TKY_LINE_BITS-1:0] e2_entry_data;
       wire [                2:0] e1_word;
       wire [      SET_OFF_W-1:0] e1_set;
-      wire                       active;
-      wire                       upper_equal;
-      wire                       covers;
+      wire                       e1_valid;
 
+      assign e1_valid = fwd_e1_valid[g] && (fwd_e1_tid[g*`TKY_TID_W+:`TKY_TID_W] == OWN_TID);
       assign e1_word = fwd_e1_va[g*WORD_OFF_W+:3];
       assign e1_set  = fwd_e1_va[g*WORD_OFF_W+3+:SET_OFF_W];
 
@@ -363,7 +370,7 @@ module tky_csb_thread #(
         integer j;
         for (i = 0; i < E; i = i + 1) begin
           e1_entry_mask = mask_reg[i*`TKY_LINE_BYTES+:`TKY_LINE_BYTES];
-          match[i] = fwd_e1_valid[g] && valid_reg[i] &&
+          match[i] = e1_valid && valid_reg[i] &&
               (line_reg[i*`TKY_LINE_ADDR_W+:SET_OFF_W] == e1_set) &&
               (|(e1_entry_mask[e1_word*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] &
                  fwd_e1_mask[g*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]));
@@ -409,15 +416,11 @@ module tky_csb_thread #(
         end
       end
 
-      // An entry freed since E1 was written to the cache before this load read it.
-      assign active = e2_valid_reg && (|(e2_pick_reg & valid_reg)) && !fwd_e2_kill[g];
-      assign upper_equal = (sel_upper == fwd_e2_pa[g*`TKY_PPN_W+:`TKY_PPN_W]);
-      assign covers = ~|(e2_mask_reg & ~sel_mask);
-
-      assign fwd_cand[g] = active;
-      assign fwd_alias[g] = active && !upper_equal;
-      assign fwd_partial[g] = active && upper_equal && !covers;
-      assign fwd_hit[g] = active && upper_equal && covers;
+      // An entry freed since E1 was written to the cache before this load read it. The load pipe
+      // compares the page, so that the result crosses one unit boundary.
+      assign fwd_cand[g] = e2_valid_reg && (|(e2_pick_reg & valid_reg));
+      assign fwd_ppn[g*`TKY_PPN_W+:`TKY_PPN_W] = sel_upper;
+      assign fwd_covers[g] = ~|(e2_mask_reg & ~sel_mask);
       assign fwd_data[g*`TKY_XLEN+:`TKY_XLEN] = sel_data;
       assign fwd_csb_idx[g*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W] = sel_idx;
     end

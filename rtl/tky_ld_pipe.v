@@ -56,29 +56,21 @@ module tky_ld_pipe (
     output wire [     `TKY_ROB_W-1:0] fwd_e1_rob,
     output wire [`TKY_PAGE_OFF_W-4:0] fwd_e1_va,
     output wire [`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    output wire [     `TKY_PPN_W-1:0] fwd_e2_pa,
-    output wire                       fwd_e2_kill,
 
+    // SQ candidate, registered at the end of E1
     input wire                     sq_fwd_cand,
-    input wire                     sq_fwd_hit,
+    input wire [   `TKY_PPN_W-1:0] sq_fwd_ppn,
+    input wire                     sq_fwd_covers,
+    input wire                     sq_fwd_data_valid,
     input wire [    `TKY_XLEN-1:0] sq_fwd_data,
-    input wire                     sq_fwd_wait_data,
-    input wire                     sq_fwd_partial,
-    // Alias is the SQ's remaining case and both CSB stall causes park on the entry, so only the
-    // checker reads these flags.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                     sq_fwd_alias,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`TKY_SQ_IDX_W-1:0] sq_fwd_idx,
 
-    input wire                      csb_fwd_cand,
-    input wire                      csb_fwd_hit,
-    input wire [     `TKY_XLEN-1:0] csb_fwd_data,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                      csb_fwd_partial,
-    input wire                      csb_fwd_alias,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`TKY_CSB_IDX_W-1:0] csb_fwd_idx,
+    // CSB candidate of each thread's buffer (E2)
+    input wire [                 `TKY_MAX_THREADS-1:0] csb_fwd_cand,
+    input wire [      `TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn,
+    input wire [                 `TKY_MAX_THREADS-1:0] csb_fwd_covers,
+    input wire [      `TKY_MAX_THREADS*`TKY_XLEN-1:0] csb_fwd_data,
+    input wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_fwd_idx,
 
     // MSHR miss and hit ports
     output wire                        miss_valid,
@@ -290,6 +282,17 @@ module tky_ld_pipe (
   reg                              e2_hit;
   wire [     `TKY_LINE_ADDR_W-1:0] e2_line;
 
+  // E2 forward checks
+  wire                             csb_cand;
+  wire [           `TKY_PPN_W-1:0] csb_ppn;
+  wire                             csb_covers;
+  wire [            `TKY_XLEN-1:0] csb_data;
+  wire [       `TKY_CSB_IDX_W-1:0] csb_idx;
+  wire                             sq_upper_equal;
+  wire                             csb_upper_equal;
+  wire                             sq_fwd_hit;
+  wire                             csb_fwd_hit;
+
   // E3 result
   reg  [            `TKY_XLEN-1:0] e3_way_word;
   wire [            `TKY_XLEN-1:0] e3_word;
@@ -427,6 +430,27 @@ module tky_ld_pipe (
   assign e2_translated = e2_access & (e2_tlb_fault_reg == `TKY_FAULT_NONE) & ~e2_tlb_miss_reg &
       e2_tlb_hit_reg;
 
+  // Take the CSB candidate of the load's own thread
+  tky_csb_merge u_csb_merge (
+      .tid          (e2_tid_reg),
+      .thread_cand  (csb_fwd_cand),
+      .thread_ppn   (csb_fwd_ppn),
+      .thread_covers(csb_fwd_covers),
+      .thread_data  (csb_fwd_data),
+      .thread_idx   (csb_fwd_idx),
+      .cand         (csb_cand),
+      .ppn          (csb_ppn),
+      .covers       (csb_covers),
+      .data         (csb_data),
+      .idx          (csb_idx)
+  );
+
+  // Compare the candidates' pages beside the tag compare
+  assign sq_upper_equal = sq_fwd_ppn == e2_ppn_reg;
+  assign csb_upper_equal = csb_ppn == e2_ppn_reg;
+  assign sq_fwd_hit = sq_fwd_cand & sq_upper_equal & sq_fwd_covers & sq_fwd_data_valid;
+  assign csb_fwd_hit = csb_cand & csb_upper_equal & csb_covers;
+
   // Classify the part: fault, walk, forward, wait on a store, hit or miss
   always @* begin
     e2_fault = `TKY_FAULT_NONE;
@@ -448,15 +472,15 @@ module tky_ld_pipe (
       e2_wait = sq_fwd_idx;
       if (sq_fwd_hit) begin
         e2_fwd = 1'b1;
-      end else if (sq_fwd_wait_data) begin
-        e2_cause = `TKY_PARK_FWD_DATA;
-      end else if (sq_fwd_partial) begin
+      end else if (!sq_upper_equal) begin
+        e2_cause = `TKY_PARK_ALIAS;
+      end else if (!sq_fwd_covers) begin
         e2_cause = `TKY_PARK_PARTIAL;
       end else begin
-        e2_cause = `TKY_PARK_ALIAS;
+        e2_cause = `TKY_PARK_FWD_DATA;
       end
-    end else if (csb_fwd_cand) begin
-      e2_wait = {{(WAIT_W - `TKY_CSB_IDX_W) {1'b0}}, csb_fwd_idx};
+    end else if (csb_cand) begin
+      e2_wait = {{(WAIT_W - `TKY_CSB_IDX_W) {1'b0}}, csb_idx};
       if (csb_fwd_hit) begin
         e2_fwd = 1'b1;
       end else begin
@@ -469,9 +493,6 @@ module tky_ld_pipe (
     end
   end
 
-  // Finish the SQ and CSB search
-  assign fwd_e2_pa = e2_ppn_reg;
-  assign fwd_e2_kill = ~e2_live | ~e2_translated | e2_hold_reg;
 
   // Request a line or a walk
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
@@ -539,7 +560,7 @@ module tky_ld_pipe (
     e3_fwd_idx_reg <= sq_fwd_idx;
     e3_wait_reg <= e2_wait;
     e3_row_reg <= e2_row_reg;
-    e3_fwd_data_reg <= sq_fwd_cand ? sq_fwd_data : csb_fwd_data;
+    e3_fwd_data_reg <= sq_fwd_cand ? sq_fwd_data : csb_data;
   end
 
   assign e3_kill   = flushed(e3_tid_reg, e3_rob_reg);

@@ -314,21 +314,17 @@ module tky_lsu #(
   wire [2*`TKY_ROB_W-1:0] fwd_e1_rob;
   wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va;
   wire [2*`TKY_WORD_BYTES-1:0] fwd_e1_mask;
-  wire [2*`TKY_PPN_W-1:0] fwd_e2_pa;
-  wire [1:0] fwd_e2_kill;
   wire [1:0] sq_fwd_cand;
-  wire [1:0] sq_fwd_hit;
+  wire [2*`TKY_PPN_W-1:0] sq_fwd_ppn;
+  wire [1:0] sq_fwd_covers;
+  wire [1:0] sq_fwd_data_valid;
   wire [2*`TKY_XLEN-1:0] sq_fwd_data;
-  wire [1:0] sq_fwd_wait_data;
-  wire [1:0] sq_fwd_partial;
-  wire [1:0] sq_fwd_alias;
   wire [2*`TKY_SQ_IDX_W-1:0] sq_fwd_idx;
-  wire [1:0] csb_fwd_cand;
-  wire [1:0] csb_fwd_hit;
-  wire [2*`TKY_XLEN-1:0] csb_fwd_data;
-  wire [1:0] csb_fwd_partial;
-  wire [1:0] csb_fwd_alias;
-  wire [2*`TKY_CSB_IDX_W-1:0] csb_fwd_idx;
+  wire [2*`TKY_MAX_THREADS-1:0] csb_fwd_cand;
+  wire [2*`TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn;
+  wire [2*`TKY_MAX_THREADS-1:0] csb_fwd_covers;
+  wire [2*`TKY_MAX_THREADS*`TKY_XLEN-1:0] csb_fwd_data;
+  wire [2*`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_fwd_idx;
 
   // Miss and hit ports
   wire [1:0] miss_valid;
@@ -1007,21 +1003,17 @@ module tky_lsu #(
           .fwd_e1_rob       (fwd_e1_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
           .fwd_e1_va        (fwd_e1_va[pipe*(`TKY_PAGE_OFF_W-3)+:(`TKY_PAGE_OFF_W-3)]),
           .fwd_e1_mask      (fwd_e1_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
-          .fwd_e2_pa        (fwd_e2_pa[pipe*`TKY_PPN_W+:`TKY_PPN_W]),
-          .fwd_e2_kill      (fwd_e2_kill[pipe]),
           .sq_fwd_cand      (sq_fwd_cand[pipe]),
-          .sq_fwd_hit       (sq_fwd_hit[pipe]),
+          .sq_fwd_ppn       (sq_fwd_ppn[pipe*`TKY_PPN_W+:`TKY_PPN_W]),
+          .sq_fwd_covers    (sq_fwd_covers[pipe]),
+          .sq_fwd_data_valid(sq_fwd_data_valid[pipe]),
           .sq_fwd_data      (sq_fwd_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
-          .sq_fwd_wait_data (sq_fwd_wait_data[pipe]),
-          .sq_fwd_partial   (sq_fwd_partial[pipe]),
-          .sq_fwd_alias     (sq_fwd_alias[pipe]),
           .sq_fwd_idx       (sq_fwd_idx[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
-          .csb_fwd_cand     (csb_fwd_cand[pipe]),
-          .csb_fwd_hit      (csb_fwd_hit[pipe]),
-          .csb_fwd_data     (csb_fwd_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
-          .csb_fwd_partial  (csb_fwd_partial[pipe]),
-          .csb_fwd_alias    (csb_fwd_alias[pipe]),
-          .csb_fwd_idx      (csb_fwd_idx[pipe*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W]),
+          .csb_fwd_cand     (csb_fwd_cand[pipe*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
+          .csb_fwd_ppn      (csb_fwd_ppn[pipe*`TKY_MAX_THREADS*`TKY_PPN_W+:`TKY_MAX_THREADS*`TKY_PPN_W]),
+          .csb_fwd_covers   (csb_fwd_covers[pipe*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
+          .csb_fwd_data     (csb_fwd_data[pipe*`TKY_MAX_THREADS*`TKY_XLEN+:`TKY_MAX_THREADS*`TKY_XLEN]),
+          .csb_fwd_idx      (csb_fwd_idx[pipe*`TKY_MAX_THREADS*`TKY_CSB_IDX_W+:`TKY_MAX_THREADS*`TKY_CSB_IDX_W]),
           .miss_valid       (miss_valid[pipe]),
           .miss_tid         (miss_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
           .miss_lq_idx      (miss_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
@@ -1544,13 +1536,10 @@ module tky_lsu #(
       .fwd_e1_rob       (fwd_e1_rob),
       .fwd_e1_va        (fwd_e1_va),
       .fwd_e1_mask      (fwd_e1_mask),
-      .fwd_e2_pa        (fwd_e2_pa),
-      .fwd_e2_kill      (fwd_e2_kill),
       .fwd_cand         (sq_fwd_cand),
-      .fwd_hit          (sq_fwd_hit),
-      .fwd_wait_data    (sq_fwd_wait_data),
-      .fwd_partial      (sq_fwd_partial),
-      .fwd_alias        (sq_fwd_alias),
+      .fwd_ppn          (sq_fwd_ppn),
+      .fwd_covers       (sq_fwd_covers),
+      .fwd_data_valid   (sq_fwd_data_valid),
       .fwd_data         (sq_fwd_data),
       .fwd_sq_idx       (sq_fwd_idx),
       .sq2csb_valid     (sq2csb_valid),
@@ -1578,12 +1567,9 @@ module tky_lsu #(
       .fwd_e1_tid            (fwd_e1_tid),
       .fwd_e1_va             (fwd_e1_va),
       .fwd_e1_mask           (fwd_e1_mask),
-      .fwd_e2_pa             (fwd_e2_pa),
-      .fwd_e2_kill           (fwd_e2_kill),
       .fwd_cand              (csb_fwd_cand),
-      .fwd_hit               (csb_fwd_hit),
-      .fwd_partial           (csb_fwd_partial),
-      .fwd_alias             (csb_fwd_alias),
+      .fwd_ppn               (csb_fwd_ppn),
+      .fwd_covers            (csb_fwd_covers),
       .fwd_data              (csb_fwd_data),
       .fwd_csb_idx           (csb_fwd_idx),
       .drain_valid           (drain_valid),

@@ -120,13 +120,10 @@ module tky_sq #(
     input  wire [         2*`TKY_ROB_W-1:0] fwd_e1_rob,
     input  wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input  wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    input  wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
-    input  wire [                      1:0] fwd_e2_kill,
     output wire [                      1:0] fwd_cand,
-    output wire [                      1:0] fwd_hit,
-    output wire [                      1:0] fwd_wait_data,
-    output wire [                      1:0] fwd_partial,
-    output wire [                      1:0] fwd_alias,
+    output wire [         2*`TKY_PPN_W-1:0] fwd_ppn,
+    output wire [                      1:0] fwd_covers,
+    output wire [                      1:0] fwd_data_valid,
     output wire [          2*`TKY_XLEN-1:0] fwd_data,
     output wire [      2*`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
 
@@ -153,6 +150,7 @@ module tky_sq #(
   wire [                 N-1:0] ent_data_valid;
   wire [                 N-1:0] ent_addr_done;
   wire [                 N-1:0] ent_search;
+  wire [                 N-1:0] ent_leaving;
   wire [                 N-1:0] ent_store;
   wire [      N*`TKY_SOP_W-1:0] ent_op;
   wire [      N*`TKY_AMO_W-1:0] ent_func;
@@ -264,6 +262,7 @@ module tky_sq #(
       .ent_data_valid   (ent_data_valid),
       .ent_addr_done    (ent_addr_done),
       .ent_search       (ent_search),
+      .ent_leaving      (ent_leaving),
       .ent_store        (ent_store),
       .ent_op           (ent_op),
       .ent_func         (ent_func),
@@ -375,8 +374,8 @@ module tky_sq #(
       ) u_fwd (
           .clk           (clk),
           .rst_n         (rst_n),
-          .ent_valid     (sq_valid_vec),
           .ent_search    (ent_search),
+          .ent_leaving   (ent_leaving),
           .ent_tid       (sq_tid_vec),
           .ent_cmt       (sq_cmt_vec),
           .ent_rob       (sq_rob_vec),
@@ -390,18 +389,18 @@ module tky_sq #(
           .ent_offset    (ent_offset),
           .ent_data      (ent_data),
           .ent_data_valid(ent_data_valid),
+          .s_std_valid   (s_std_valid),
+          .s_std_sq_idx  (s_std_sq_idx),
+          .s_std_data    (s_std_data),
           .e1_valid      (fwd_e1_valid[g]),
           .e1_tid        (fwd_e1_tid[g*`TKY_TID_W+:`TKY_TID_W]),
           .e1_rob        (fwd_e1_rob[g*`TKY_ROB_W+:`TKY_ROB_W]),
           .e1_va         (fwd_e1_va[g*WORD_OFF_W+:WORD_OFF_W]),
           .e1_mask       (fwd_e1_mask[g*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
-          .e2_pa         (fwd_e2_pa[g*`TKY_PPN_W+:`TKY_PPN_W]),
-          .e2_kill       (fwd_e2_kill[g]),
           .fwd_cand      (fwd_cand[g]),
-          .fwd_hit       (fwd_hit[g]),
-          .fwd_wait_data (fwd_wait_data[g]),
-          .fwd_partial   (fwd_partial[g]),
-          .fwd_alias     (fwd_alias[g]),
+          .fwd_ppn       (fwd_ppn[g*`TKY_PPN_W+:`TKY_PPN_W]),
+          .fwd_covers    (fwd_covers[g]),
+          .fwd_data_valid(fwd_data_valid[g]),
           .fwd_data      (fwd_data[g*`TKY_XLEN+:`TKY_XLEN]),
           .fwd_sq_idx    (fwd_sq_idx[g*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
       );

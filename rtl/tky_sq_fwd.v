@@ -9,8 +9,8 @@ module tky_sq_fwd #(
     input wire rst_n,
 
     // Entry state
-    input wire [                    SQ_DEPTH-1:0] ent_valid,
     input wire [                    SQ_DEPTH-1:0] ent_search,
+    input wire [                    SQ_DEPTH-1:0] ent_leaving,
     input wire [                    SQ_DEPTH-1:0] ent_tid,
     input wire [                    SQ_DEPTH-1:0] ent_cmt,
     input wire [         SQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
@@ -25,6 +25,11 @@ module tky_sq_fwd #(
     input wire [          SQ_DEPTH*`TKY_XLEN-1:0] ent_data,
     input wire [                    SQ_DEPTH-1:0] ent_data_valid,
 
+    // Store data written in this cycle
+    input wire                     s_std_valid,
+    input wire [`TKY_SQ_IDX_W-1:0] s_std_sq_idx,
+    input wire [    `TKY_XLEN-1:0] s_std_data,
+
     // E1 request
     input wire                       e1_valid,
     input wire [     `TKY_TID_W-1:0] e1_tid,
@@ -32,14 +37,11 @@ module tky_sq_fwd #(
     input wire [`TKY_PAGE_OFF_W-4:0] e1_va,
     input wire [`TKY_WORD_BYTES-1:0] e1_mask,
 
-    // E2 request and result
-    input  wire [   `TKY_PPN_W-1:0] e2_pa,
-    input  wire                     e2_kill,
+    // E2 candidate
     output wire                     fwd_cand,
-    output wire                     fwd_hit,
-    output wire                     fwd_wait_data,
-    output wire                     fwd_partial,
-    output wire                     fwd_alias,
+    output reg  [   `TKY_PPN_W-1:0] fwd_ppn,
+    output reg                      fwd_covers,
+    output reg                      fwd_data_valid,
     output wire [    `TKY_XLEN-1:0] fwd_data,
     output reg  [`TKY_SQ_IDX_W-1:0] fwd_sq_idx
 );
@@ -50,26 +52,19 @@ module tky_sq_fwd #(
   reg  [       SQ_DEPTH-1:0] candidate;
   reg  [       SQ_DEPTH-1:0] match_high;
   reg  [       SQ_DEPTH-1:0] youngest;
-  reg                        e1_word1;
+  reg  [       SQ_DEPTH-1:0] std_hot;
 
-  reg                        e2_valid_reg;
-  reg  [       SQ_DEPTH-1:0] e2_pick_reg;
-  reg                        e2_word1_reg;
-  reg  [`TKY_WORD_BYTES-1:0] e2_mask_reg;
-
-  reg  [     `TKY_PPN_W-1:0] sel_ppn0;
-  reg  [     `TKY_PPN_W-1:0] sel_ppn1;
-  reg  [`TKY_WORD_BYTES-1:0] sel_mask0;
-  reg  [`TKY_WORD_BYTES-1:0] sel_mask1;
+  reg  [     `TKY_PPN_W-1:0] sel_ppn;
+  reg  [`TKY_WORD_BYTES-1:0] sel_mask;
   reg  [      `TKY_XLEN-1:0] sel_data;
   reg  [                2:0] sel_offset;
-  wire [     `TKY_PPN_W-1:0] cand_ppn;
-  wire [`TKY_WORD_BYTES-1:0] cand_mask;
-  wire                       live;
-  wire                       cand_data_valid;
-  wire                       upper_equal;
-  wire                       covers;
-  wire                       active;
+  reg  [  `TKY_SQ_IDX_W-1:0] sel_idx;
+  wire                       sel_written;
+
+  reg                        e2_valid_reg;
+  reg                        e2_live_reg;
+  reg  [      `TKY_XLEN-1:0] e2_data_reg;
+  reg  [                2:0] e2_offset_reg;
 
 
   // Match older same-thread stores on VA[11:3] and bytes
@@ -97,66 +92,68 @@ module tky_sq_fwd #(
         if (candidate[j] && ent_age[j*SQ_DEPTH+i]) youngest[i] = 1'b0;
       end
     end
-    e1_word1 = |(youngest & match_high);
   end
 
-  // Register the pick
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      e2_valid_reg <= 1'b0;
-      e2_pick_reg  <= {SQ_DEPTH{1'b0}};
-      e2_word1_reg <= 1'b0;
-      e2_mask_reg  <= {`TKY_WORD_BYTES{1'b0}};
-    end else begin
-      e2_valid_reg <= |candidate;
-      e2_pick_reg  <= youngest;
-      e2_word1_reg <= e1_word1;
-      e2_mask_reg  <= e1_mask;
+  // Decode the store data written in this cycle
+  always @(*) begin : std_decode
+    integer i;
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      std_hot[i] = s_std_valid && (s_std_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
     end
   end
 
-  // Select the candidate's fields
-  always @(*) begin : e2_select
+  // Select the candidate's fields in E1, the word it matched on first
+  always @(*) begin : e1_select
     integer i;
-    sel_ppn0   = {`TKY_PPN_W{1'b0}};
-    sel_ppn1   = {`TKY_PPN_W{1'b0}};
-    sel_mask0  = {`TKY_WORD_BYTES{1'b0}};
-    sel_mask1  = {`TKY_WORD_BYTES{1'b0}};
+    sel_ppn    = {`TKY_PPN_W{1'b0}};
+    sel_mask   = {`TKY_WORD_BYTES{1'b0}};
     sel_data   = {`TKY_XLEN{1'b0}};
     sel_offset = 3'd0;
-    fwd_sq_idx = {`TKY_SQ_IDX_W{1'b0}};
+    sel_idx    = {`TKY_SQ_IDX_W{1'b0}};
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      if (e2_pick_reg[i]) begin
-        sel_ppn0   = sel_ppn0 | ent_ppn0[i*`TKY_PPN_W+:`TKY_PPN_W];
-        sel_ppn1   = sel_ppn1 | ent_ppn1[i*`TKY_PPN_W+:`TKY_PPN_W];
-        sel_mask0  = sel_mask0 | ent_mask0[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES];
-        sel_mask1  = sel_mask1 | ent_mask1[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES];
-        sel_data   = sel_data | ent_data[i*`TKY_XLEN+:`TKY_XLEN];
+      if (youngest[i]) begin
+        sel_ppn = sel_ppn | (match_high[i] ? ent_ppn1[i*`TKY_PPN_W+:`TKY_PPN_W] :
+                                              ent_ppn0[i*`TKY_PPN_W+:`TKY_PPN_W]);
+        sel_mask = sel_mask | (match_high[i] ?
+                               ent_mask1[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] :
+                               ent_mask0[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]);
+        sel_data = sel_data | ent_data[i*`TKY_XLEN+:`TKY_XLEN];
         sel_offset = sel_offset | ent_offset[i*3+:3];
-        fwd_sq_idx = fwd_sq_idx | i[`TKY_SQ_IDX_W-1:0];
+        sel_idx = sel_idx | i[`TKY_SQ_IDX_W-1:0];
       end
     end
   end
 
-  // Check the upper address, coverage and data
-  assign live = |(e2_pick_reg & ent_valid);
-  assign cand_data_valid = |(e2_pick_reg & ent_data_valid);
-  assign cand_ppn = e2_word1_reg ? sel_ppn1 : sel_ppn0;
-  assign cand_mask = e2_word1_reg ? sel_mask1 : sel_mask0;
-  assign upper_equal = (cand_ppn == e2_pa);
-  assign covers = ~|(e2_mask_reg & ~cand_mask);
+  // Take store data that lands in this cycle, as a read in E2 would see it
+  assign sel_written = |(youngest & std_hot);
 
-  // A candidate released since E1 is already visible in the CSB, so it is dropped here.
-  assign active = e2_valid_reg && live && !e2_kill;
+  // Register the candidate
+  // A candidate leaving after its hold is already visible in the CSB, so it is dropped at E2.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e2_valid_reg   <= 1'b0;
+      e2_live_reg    <= 1'b0;
+      fwd_data_valid <= 1'b0;
+      fwd_covers     <= 1'b0;
+    end else begin
+      e2_valid_reg   <= |candidate;
+      e2_live_reg    <= ~|(youngest & ent_leaving);
+      fwd_data_valid <= (|(youngest & ent_data_valid)) | sel_written;
+      fwd_covers     <= ~|(e1_mask & ~sel_mask);
+    end
+  end
 
-  assign fwd_cand = active;
-  assign fwd_alias = active && !upper_equal;
-  assign fwd_partial = active && upper_equal && !covers;
-  assign fwd_hit = active && upper_equal && covers && cand_data_valid;
-  assign fwd_wait_data = active && upper_equal && covers && !cand_data_valid;
+  always @(posedge clk) begin
+    fwd_ppn <= sel_ppn;
+    fwd_sq_idx <= sel_idx;
+    e2_offset_reg <= sel_offset;
+    e2_data_reg <= sel_written ? s_std_data : sel_data;
+  end
+
+  assign fwd_cand = e2_valid_reg & e2_live_reg;
 
   // Place the store bytes where they sit in memory
-  assign fwd_data = (sel_data << {sel_offset, 3'b000}) |
-      (sel_data >> (7'd64 - {1'b0, sel_offset, 3'b000}));
+  assign fwd_data = (e2_data_reg << {e2_offset_reg, 3'b000}) |
+      (e2_data_reg >> (7'd64 - {1'b0, e2_offset_reg, 3'b000}));
 
 endmodule

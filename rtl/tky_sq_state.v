@@ -99,6 +99,7 @@ module tky_sq_state #(
     output wire [           SQ_DEPTH-1:0] sq_tid_vec,
     output wire [           SQ_DEPTH-1:0] sq_blocking_vec,
     output wire [           SQ_DEPTH-1:0] sq_release,
+    output wire [           SQ_DEPTH-1:0] ent_leaving,
     output wire [           SQ_DEPTH-1:0] sq_cmt_vec,
     output wire [           SQ_DEPTH-1:0] sq_order_vec,
     output wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
@@ -376,6 +377,7 @@ module tky_sq_state #(
   end
 
   assign sq_release = flush_hit | post_copy_release | fence_release | fault_release;
+  assign ent_leaving = post_copy_release;
 
   // Next entry state
   always @(*) begin : entry_next

@@ -4,7 +4,6 @@
 PNR_UNITS := \
 	tky_rpl \
 	tky_ctx \
-	tky_csb_merge \
 	tky_ld_pipe \
 	tky_pipe_arb \
 	tky_alloc \
@@ -59,6 +58,8 @@ PNR_UNITS := \
 #   tky_lap_table placed inside tky_lap_lookup
 #   tky_lq_pred_offer
 #                 placed inside tky_lq_pred_launch and tky_lq_pred_addr
+#   tky_csb_merge placed inside tky_ld_pipe, whose E2 check reads the CSB
+#                 candidate of the load's thread through it
 
 # Units mapped alone by make synth of the whole block, largest first so that
 # two at a time finish together
@@ -82,7 +83,6 @@ SYNTH_UNITS := \
 	tky_lq_wait \
 	tky_lq_pick \
 	tky_lq_addr \
-	tky_csb_merge \
 	tky_lap_record \
 	tky_lap_count \
 	tky_lq_pred_addr \

@@ -21,11 +21,11 @@ module tky_csb_formal_sva #(
     input wire [         2*`TKY_TID_W-1:0] fwd_e1_tid,
     input wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    input wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
-    input wire [                      1:0] fwd_e2_kill,
-    input wire [                      1:0] fwd_cand,
-    input wire [                      1:0] fwd_hit,
-    input wire [          2*`TKY_XLEN-1:0] fwd_data,
+    input wire [                 2*`TKY_MAX_THREADS-1:0] fwd_cand,
+    input wire [      2*`TKY_MAX_THREADS*`TKY_PPN_W-1:0] fwd_ppn,
+    input wire [                 2*`TKY_MAX_THREADS-1:0] fwd_covers,
+    input wire [      2*`TKY_MAX_THREADS*`TKY_XLEN-1:0] fwd_data,
+    input wire [2*`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] fwd_csb_idx,
 
     // Drains and their results
     input wire [               `TKY_MAX_THREADS-1:0] drain_valid,
@@ -39,15 +39,7 @@ module tky_csb_formal_sva #(
     input wire [                 `TKY_CSB_IDX_W-1:0] drain_retry_csb_idx,
     input wire                                       drain_error_valid,
     input wire [                     `TKY_TID_W-1:0] drain_error_tid,
-    input wire [                 `TKY_CSB_IDX_W-1:0] drain_error_csb_idx,
-
-    // Results of each thread's search
-    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_cand,
-    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_hit,
-    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_partial,
-    input wire [                 `TKY_MAX_THREADS*2-1:0] thread_alias,
-    input wire [       `TKY_MAX_THREADS*2*`TKY_XLEN-1:0] thread_data,
-    input wire [`TKY_MAX_THREADS*2*`TKY_CSB_IDX_W-1:0] thread_idx
+    input wire [                 `TKY_CSB_IDX_W-1:0] drain_error_csb_idx
 );
 
   localparam LINE_W = `TKY_LINE_ADDR_W;
@@ -58,6 +50,7 @@ module tky_csb_formal_sva #(
   localparam IDX_W = `TKY_CSB_IDX_W;
   localparam XLEN = `TKY_XLEN;
   localparam TID_W = `TKY_TID_W;
+  localparam T = `TKY_MAX_THREADS;
 
   reg reset_seen;
   reg armed;
@@ -70,7 +63,7 @@ module tky_csb_formal_sva #(
     armed <= reset_seen && rst_n;
   end
 
-  // Outputs of a thread whose E1 held no load of that thread on the pipe must be zero
+  // Candidates of a thread whose E1 held no load of that thread on the pipe must be empty
   reg [1:0] e2_valid;
   reg [2*TID_W-1:0] e2_tid;
   reg [1:0] other_ok;
@@ -87,14 +80,11 @@ module tky_csb_formal_sva #(
 
     for (p = 0; p < 2; p = p + 1) begin
       other_ok[p] = 1'b1;
-      for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      for (t = 0; t < T; t = t + 1) begin
         own = e2_valid[p] && (e2_tid[p*TID_W+:TID_W] == t[TID_W-1:0]);
-        if (!own && (thread_cand[t*2+p] || thread_hit[t*2+p] || thread_partial[t*2+p] ||
-                     thread_alias[t*2+p] || (thread_data[(t*2+p)*XLEN+:XLEN] != {XLEN{1'b0}}) ||
-                     (thread_idx[(t*2+p)*IDX_W+:IDX_W] != {IDX_W{1'b0}})))
-          other_ok[p] = 1'b0;
-        if (own && ((fwd_cand[p] != thread_cand[t*2+p]) || (fwd_hit[p] != thread_hit[t*2+p]) ||
-                    (fwd_data[p*XLEN+:XLEN] != thread_data[(t*2+p)*XLEN+:XLEN])))
+        if (!own && (fwd_cand[p*T+t] || (fwd_ppn[(p*T+t)*PPN_W+:PPN_W] != {PPN_W{1'b0}}) ||
+                     (fwd_data[(p*T+t)*XLEN+:XLEN] != {XLEN{1'b0}}) ||
+                     (fwd_csb_idx[(p*T+t)*IDX_W+:IDX_W] != {IDX_W{1'b0}})))
           other_ok[p] = 1'b0;
       end
     end
@@ -134,19 +124,26 @@ module tky_csb_formal_sva #(
     reg [2*WB-1:0] mask;
     reg [2*WB*8-1:0] data;
     reg fire;
+    reg [LINE_W-1:0] watched_line;
+    reg [2:0] watched_word;
 
-    fire = watch_on && sq2csb_valid[watch_tid] && csb2sq_ready[watch_tid];
+    // Record the copy that starts the watch as well, because a load may find its entry before a
+    // later copy to the same bytes reaches the buffer
+    fire = rst_n && sq2csb_valid[watch_tid] && csb2sq_ready[watch_tid];
     line = sq2csb_line[watch_tid*LINE_W+:LINE_W];
     word = sq2csb_word[watch_tid*3+:3];
     mask = sq2csb_mask[watch_tid*2*WB+:2*WB];
     data = sq2csb_data[watch_tid*2*WB*8+:2*WB*8];
     copy_bytes = {WB{1'b0}};
     copy_values = data[0+:WB*8];
-    copy_set = fire && (line[0+:SET_W] == watch_line[0+:SET_W]);
-    if (fire && (line == watch_line) && (word == watch_word)) begin
+    watched_line = watch_on ? watch_line : line;
+    watched_word = watch_on ? watch_word : word;
+    copy_set = fire && watch_on && (line[0+:SET_W] == watch_line[0+:SET_W]);
+    if (fire && (line == watched_line) && (word == watched_word)) begin
       copy_bytes  = mask[0+:WB];
       copy_values = data[0+:WB*8];
-    end else if (fire && (line == watch_line) && (word + 3'd1 == watch_word) && (word != 3'd7)) begin
+    end else if (fire && watch_on && (line == watch_line) && (word + 3'd1 == watch_word) &&
+                 (word != 3'd7)) begin
       copy_bytes  = mask[WB+:WB];
       copy_values = data[WB*8+:WB*8];
     end
@@ -202,18 +199,20 @@ module tky_csb_formal_sva #(
     for (p = 0; p < 2; p = p + 1) begin
       data_ok[p] = 1'b1;
       none_ok[p] = 1'b1;
-      if (e2_watch[p] && !fwd_e2_kill[p] &&
-          (fwd_e2_pa[p*PPN_W+:PPN_W] == watch_line[SET_W+:PPN_W]) && fwd_hit[p]) begin
+
+      // A load on the watched line forwards when the candidate covers its bytes
+      if (e2_watch[p] && fwd_cand[p*T+watch_tid] && fwd_covers[p*T+watch_tid] &&
+          (fwd_ppn[(p*T+watch_tid)*PPN_W+:PPN_W] == watch_line[SET_W+:PPN_W])) begin
         // Skip bytes last copied before the watch started
         for (b = 0; b < WB; b = b + 1) begin
-          value = fwd_data[p*WB*8+b*8+:8];
+          value = fwd_data[(p*T+watch_tid)*XLEN+b*8+:8];
           if (e2_mask[p][b] && (e2_written[p][b] || written[b]) &&
               !((e2_written[p][b] && (value == e2_latest[p][b*8+:8])) ||
                 (written[b] && (value == latest[b*8+:8]))))
             data_ok[p] = 1'b0;
         end
       end
-      if (e2_watch[p] && e2_fresh[p] && fwd_cand[p]) none_ok[p] = 1'b0;
+      if (e2_watch[p] && e2_fresh[p] && fwd_cand[p*T+watch_tid]) none_ok[p] = 1'b0;
     end
   end
 
@@ -236,8 +235,9 @@ module tky_csb_formal_sva #(
 
   always @(*) begin
     if (armed) begin
-      cover (e2_valid[0] && (e2_tid[0+:TID_W] == 1'b1) && fwd_hit[0]);
-      cover (e2_valid[1] && (e2_tid[TID_W+:TID_W] == 1'b0) && fwd_hit[1] && thread_cand[2]);
+      cover (e2_valid[0] && (e2_tid[0+:TID_W] == 1'b1) && fwd_cand[1] && fwd_covers[1]);
+      cover (e2_valid[1] && (e2_tid[TID_W+:TID_W] == 1'b0) && fwd_cand[2] && fwd_covers[2] &&
+             fwd_cand[1]);
     end
   end
 
@@ -273,11 +273,11 @@ bind tky_csb tky_csb_formal_sva #(
     .fwd_e1_tid         (fwd_e1_tid),
     .fwd_e1_va          (fwd_e1_va),
     .fwd_e1_mask        (fwd_e1_mask),
-    .fwd_e2_pa          (fwd_e2_pa),
-    .fwd_e2_kill        (fwd_e2_kill),
     .fwd_cand           (fwd_cand),
-    .fwd_hit            (fwd_hit),
+    .fwd_ppn            (fwd_ppn),
+    .fwd_covers         (fwd_covers),
     .fwd_data           (fwd_data),
+    .fwd_csb_idx        (fwd_csb_idx),
     .drain_valid        (drain_valid),
     .drain_csb_idx      (drain_csb_idx),
     .drain_take         (drain_take),
@@ -289,11 +289,5 @@ bind tky_csb tky_csb_formal_sva #(
     .drain_retry_csb_idx(drain_retry_csb_idx),
     .drain_error_valid  (drain_error_valid),
     .drain_error_tid    (drain_error_tid),
-    .drain_error_csb_idx(drain_error_csb_idx),
-    .thread_cand        (thread_cand),
-    .thread_hit         (thread_hit),
-    .thread_partial     (thread_partial),
-    .thread_alias       (thread_alias),
-    .thread_data        (thread_data),
-    .thread_idx         (thread_idx)
+    .drain_error_csb_idx(drain_error_csb_idx)
 );

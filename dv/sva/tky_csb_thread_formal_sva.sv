@@ -3,7 +3,8 @@
 `include "tky_lsu_defs.vh"
 
 module tky_csb_thread_formal_sva #(
-    parameter E = 6
+    parameter E = 6,
+    parameter THREAD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,14 +19,12 @@ module tky_csb_thread_formal_sva #(
 
     // Forward search
     input wire [                      1:0] fwd_e1_valid,
+    input wire [         2*`TKY_TID_W-1:0] fwd_e1_tid,
     input wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    input wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
-    input wire [                      1:0] fwd_e2_kill,
     input wire [                      1:0] fwd_cand,
-    input wire [                      1:0] fwd_hit,
-    input wire [                      1:0] fwd_partial,
-    input wire [                      1:0] fwd_alias,
+    input wire [         2*`TKY_PPN_W-1:0] fwd_ppn,
+    input wire [                      1:0] fwd_covers,
     input wire [          2*`TKY_XLEN-1:0] fwd_data,
     input wire [     2*`TKY_CSB_IDX_W-1:0] fwd_csb_idx,
 
@@ -164,8 +163,8 @@ module tky_csb_thread_formal_sva #(
     integer p;
 
     for (p = 0; p < 2; p = p + 1) begin
-      e2_search[p] <= rst_n && fwd_e1_valid[p];
-      e2_watch[p] <= rst_n && fwd_e1_valid[p] &&
+      e2_search[p] <= rst_n && fwd_e1_valid[p] && (fwd_e1_tid[p*`TKY_TID_W+:`TKY_TID_W] == THREAD);
+      e2_watch[p] <= rst_n && fwd_e1_valid[p] && (fwd_e1_tid[p*`TKY_TID_W+:`TKY_TID_W] == THREAD) &&
           (fwd_e1_va[p*VA_W+:VA_W] == {watch_line[0+:SET_W], watch_word});
       e2_fresh[p] <= !set_touched && !copy_set;
       e2_mask[p] <= fwd_e1_mask[p*WB+:WB];
@@ -189,8 +188,8 @@ module tky_csb_thread_formal_sva #(
       data_ok[p] = 1'b1;
       none_ok[p] = 1'b1;
       idle_ok[p] = 1'b1;
-      if (e2_watch[p] && !fwd_e2_kill[p] &&
-          (fwd_e2_pa[p*PPN_W+:PPN_W] == watch_line[SET_W+:PPN_W]) && fwd_hit[p]) begin
+      if (e2_watch[p] && fwd_cand[p] && fwd_covers[p] &&
+          (fwd_ppn[p*PPN_W+:PPN_W] == watch_line[SET_W+:PPN_W])) begin
         for (b = 0; b < WB; b = b + 1) begin
           value = fwd_data[p*XLEN+b*8+:8];
           if (e2_mask[p][b] && !((e2_written[p][b] && (value == e2_latest[p][b*8+:8])) ||
@@ -199,7 +198,7 @@ module tky_csb_thread_formal_sva #(
         end
       end
       if (e2_watch[p] && e2_fresh[p] && fwd_cand[p]) none_ok[p] = 1'b0;
-      if (!e2_search[p] && (fwd_cand[p] || fwd_hit[p] || fwd_partial[p] || fwd_alias[p] ||
+      if (!e2_search[p] && (fwd_cand[p] || (fwd_ppn[p*PPN_W+:PPN_W] != {PPN_W{1'b0}}) ||
                             (fwd_data[p*XLEN+:XLEN] != {XLEN{1'b0}}) ||
                             (fwd_csb_idx[p*IDX_W+:IDX_W] != {IDX_W{1'b0}})))
         idle_ok[p] = 1'b0;
@@ -347,10 +346,12 @@ module tky_csb_thread_formal_sva #(
 
   always @(*) begin
     if (armed) begin
-      cover (e2_watch[0] && fwd_hit[0] && (e2_mask[0] == 8'hFF) && (e2_written[0] == 8'hFF));
-      cover (e2_watch[1] && fwd_hit[1] && ((valid_reg & (valid_reg - 1'b1)) != {E{1'b0}}));
-      cover (e2_watch[0] && fwd_partial[0]);
-      cover (e2_watch[1] && fwd_hit[1] && done_valid);
+      cover (e2_watch[0] && fwd_cand[0] && fwd_covers[0] && (e2_mask[0] == 8'hFF) &&
+             (e2_written[0] == 8'hFF));
+      cover (e2_watch[1] && fwd_cand[1] && fwd_covers[1] &&
+             ((valid_reg & (valid_reg - 1'b1)) != {E{1'b0}}));
+      cover (e2_watch[0] && fwd_cand[0] && !fwd_covers[0]);
+      cover (e2_watch[1] && fwd_cand[1] && fwd_covers[1] && done_valid);
     end
   end
 
@@ -378,7 +379,8 @@ module tky_csb_thread_formal_sva #(
 endmodule
 
 bind tky_csb_thread tky_csb_thread_formal_sva #(
-    .E(`TKY_CSB_PER_THREAD)
+    .E     (`TKY_CSB_PER_THREAD),
+    .THREAD(THREAD)
 ) u_tky_csb_thread_formal_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -389,14 +391,12 @@ bind tky_csb_thread tky_csb_thread_formal_sva #(
     .copy_data    (copy_data),
     .copy_ready   (copy_ready),
     .fwd_e1_valid (fwd_e1_valid),
+    .fwd_e1_tid   (fwd_e1_tid),
     .fwd_e1_va    (fwd_e1_va),
     .fwd_e1_mask  (fwd_e1_mask),
-    .fwd_e2_pa    (fwd_e2_pa),
-    .fwd_e2_kill  (fwd_e2_kill),
     .fwd_cand     (fwd_cand),
-    .fwd_hit      (fwd_hit),
-    .fwd_partial  (fwd_partial),
-    .fwd_alias    (fwd_alias),
+    .fwd_ppn      (fwd_ppn),
+    .fwd_covers   (fwd_covers),
     .fwd_data     (fwd_data),
     .fwd_csb_idx  (fwd_csb_idx),
     .drain_take   (drain_take),

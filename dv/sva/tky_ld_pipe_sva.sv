@@ -24,16 +24,13 @@ module tky_ld_pipe_sva (
     input wire                    dtlb_hit,
     input wire                    dtlb_miss,
     input wire [`TKY_FAULT_W-1:0] dtlb_fault,
-    input wire                    fwd_e2_kill,
+    input wire                    e2_hold_reg,
     input wire                    sq_fwd_cand,
     input wire                    sq_fwd_hit,
-    input wire                    sq_fwd_wait_data,
-    input wire                    sq_fwd_partial,
-    input wire                    sq_fwd_alias,
-    input wire                    csb_fwd_cand,
+    input wire                    csb_cand,
     input wire                    csb_fwd_hit,
-    input wire                    csb_fwd_partial,
-    input wire                    csb_fwd_alias,
+    input wire                    e2_fwd,
+    input wire [ `TKY_PARK_W-1:0] e2_cause,
     input wire                    miss_valid,
     input wire                    hit_valid,
     input wire                    walk_req_valid,
@@ -86,18 +83,15 @@ module tky_ld_pipe_sva (
   ))
   else $error("ld_pipe: DTLB answer not one-hot");
 
-  // Expect one forward case per candidate
-  assert property (@(posedge clk) disable iff (!armed) !fwd_e2_kill && sq_fwd_cand |-> $onehot(
-      {sq_fwd_hit, sq_fwd_wait_data, sq_fwd_partial, sq_fwd_alias}
-  ))
-  else $error("ld_pipe: SQ forward case not one-hot");
+  // Forward from a candidate or park on it, and never read the cache past one
+  assert property (@(posedge clk) disable iff (!armed)
+                   e2_valid_reg && e2_translated && !e2_hold_reg && (sq_fwd_cand || csb_cand) |->
+                   e2_fwd != (e2_cause != `TKY_PARK_NONE))
+  else $error("ld_pipe: candidate neither forwarded nor parked");
 
   assert property (@(posedge clk) disable iff (!armed)
-                   !fwd_e2_kill && !sq_fwd_cand && csb_fwd_cand |->
-                   $onehot(
-      {csb_fwd_hit, csb_fwd_partial, csb_fwd_alias}
-  ))
-  else $error("ld_pipe: CSB forward case not one-hot");
+                   e2_valid_reg && e2_fwd |-> sq_fwd_cand ? sq_fwd_hit : csb_fwd_hit)
+  else $error("ld_pipe: forward without a covering candidate");
 
   // Hit at most one way
   assert property (@(posedge clk) disable iff (!armed) e2_valid_reg && e2_translated |-> $onehot0(
@@ -158,16 +152,13 @@ bind tky_ld_pipe tky_ld_pipe_sva u_tky_ld_pipe_sva (
     .dtlb_hit(dtlb_hit),
     .dtlb_miss(dtlb_miss),
     .dtlb_fault(dtlb_fault),
-    .fwd_e2_kill(fwd_e2_kill),
+    .e2_hold_reg(e2_hold_reg),
     .sq_fwd_cand(sq_fwd_cand),
     .sq_fwd_hit(sq_fwd_hit),
-    .sq_fwd_wait_data(sq_fwd_wait_data),
-    .sq_fwd_partial(sq_fwd_partial),
-    .sq_fwd_alias(sq_fwd_alias),
-    .csb_fwd_cand(csb_fwd_cand),
+    .csb_cand(csb_cand),
     .csb_fwd_hit(csb_fwd_hit),
-    .csb_fwd_partial(csb_fwd_partial),
-    .csb_fwd_alias(csb_fwd_alias),
+    .e2_fwd(e2_fwd),
+    .e2_cause(e2_cause),
     .miss_valid(miss_valid),
     .hit_valid(hit_valid),
     .walk_req_valid(walk_req_valid),

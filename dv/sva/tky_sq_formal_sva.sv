@@ -43,13 +43,10 @@ module tky_sq_formal_sva #(
     input wire [         2*`TKY_ROB_W-1:0] fwd_e1_rob,
     input wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    input wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
-    input wire [                      1:0] fwd_e2_kill,
     input wire [                      1:0] fwd_cand,
-    input wire [                      1:0] fwd_hit,
-    input wire [                      1:0] fwd_wait_data,
-    input wire [                      1:0] fwd_partial,
-    input wire [                      1:0] fwd_alias,
+    input wire [         2*`TKY_PPN_W-1:0] fwd_ppn,
+    input wire [                      1:0] fwd_covers,
+    input wire [                      1:0] fwd_data_valid,
     input wire [          2*`TKY_XLEN-1:0] fwd_data,
     input wire [      2*`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
 
@@ -251,18 +248,28 @@ module tky_sq_formal_sva #(
   reg [2*`TKY_SQ_IDX_W-1:0] e2_idx;
   reg [1:0] e2_word1;
   reg [2*WB-1:0] e2_mask;
+  reg [1:0] e2_uncommitted;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : carry_expectation
+    integer p;
+    integer k;
     e2_check <= fwd_e1_valid & {2{armed}};
     e2_any   <= e1_any;
     e2_idx   <= e1_idx;
     e2_word1 <= e1_word1;
     e2_mask  <= fwd_e1_mask;
+    for (p = 0; p < 2; p = p + 1) begin
+      e2_uncommitted[p] <= 1'b0;
+      for (k = 0; k < N; k = k + 1) begin
+        if (k == e1_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]) e2_uncommitted[p] <= !ref_cmt[k];
+      end
+    end
   end
 
   // Expected forward result at E2
   reg [1:0] e2_live;
   reg [1:0] e2_upper;
+  reg [1:0] e2_flushed;
   reg [1:0] e2_covers;
   reg [1:0] e2_dv;
   reg [1:0] e2_bytes_ok;
@@ -294,8 +301,11 @@ module tky_sq_formal_sva #(
           data = ref_data[k*`TKY_XLEN+:`TKY_XLEN];
         end
       end
-      e2_upper[p] = (ppn == fwd_e2_pa[p*PPN_W+:PPN_W]);
+      e2_upper[p] = (ppn == fwd_ppn[p*PPN_W+:PPN_W]);
       e2_covers[p] = ~|(e2_mask[p*WB+:WB] & ~smask);
+
+      // An uncommitted candidate leaves only by a flush, which takes the younger load as well
+      e2_flushed[p] = !e2_live[p] && e2_uncommitted[p];
 
       // Byte b of the word holds store byte b - offset, or 8 - offset + b in the high word
       e2_bytes_ok[p] = 1'b1;
@@ -512,20 +522,18 @@ module tky_sq_formal_sva #(
     for (p = 0; p < 2; p = p + 1) begin
       fwd_ok[p] = 1'b1;
       if (e2_check[p]) begin
-        if (fwd_e2_kill[p] || !e2_any[p] || !e2_live[p]) begin
-          if (fwd_cand[p] || fwd_hit[p] || fwd_wait_data[p] || fwd_partial[p] || fwd_alias[p])
-            fwd_ok[p] = 1'b0;
-        end else begin
+        if (!e2_any[p] || (!e2_live[p] && !e2_flushed[p])) begin
+          if (fwd_cand[p]) fwd_ok[p] = 1'b0;
+        end else if (e2_live[p]) begin
           if (!fwd_cand[p]) fwd_ok[p] = 1'b0;
           if (fwd_sq_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] != e2_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
             fwd_ok[p] = 1'b0;
-          if (fwd_alias[p] != !e2_upper[p]) fwd_ok[p] = 1'b0;
-          if (fwd_partial[p] != (e2_upper[p] && !e2_covers[p])) fwd_ok[p] = 1'b0;
-          if (fwd_hit[p] != (e2_upper[p] && e2_covers[p] && e2_dv[p])) fwd_ok[p] = 1'b0;
-          if (fwd_wait_data[p] != (e2_upper[p] && e2_covers[p] && !e2_dv[p])) fwd_ok[p] = 1'b0;
-          if (fwd_hit[p] && !e2_bytes_ok[p]) fwd_ok[p] = 1'b0;
+          if (!e2_upper[p]) fwd_ok[p] = 1'b0;
+          if (fwd_covers[p] != e2_covers[p]) fwd_ok[p] = 1'b0;
+          if (fwd_data_valid[p] != e2_dv[p]) fwd_ok[p] = 1'b0;
+          if (e2_covers[p] && e2_dv[p] && !e2_bytes_ok[p]) fwd_ok[p] = 1'b0;
         end
-      end else if (armed && (fwd_cand[p] || fwd_hit[p])) begin
+      end else if (armed && fwd_cand[p]) begin
         fwd_ok[p] = 1'b0;
       end
     end
@@ -692,12 +700,12 @@ module tky_sq_formal_sva #(
   // Reach each outcome, so that no check above holds vacuously
   always @(*) begin
     if (armed) begin
-      cover (e2_check[0] && fwd_hit[0] && (e2_mask[WB-1:0] != {WB{1'b0}}));
-      cover (e2_check[1] && fwd_hit[1] && e2_word1[1]);
-      cover (e2_check[0] && fwd_alias[0]);
-      cover (e2_check[0] && fwd_partial[0]);
-      cover (e2_check[0] && fwd_wait_data[0]);
-      cover (e2_check[0] && e2_any[0] && !e2_live[0] && !fwd_e2_kill[0]);
+      cover (e2_check[0] && fwd_cand[0] && fwd_covers[0] && fwd_data_valid[0] &&
+             (e2_mask[WB-1:0] != {WB{1'b0}}));
+      cover (e2_check[1] && fwd_cand[1] && fwd_covers[1] && fwd_data_valid[1] && e2_word1[1]);
+      cover (e2_check[0] && fwd_cand[0] && !fwd_covers[0]);
+      cover (e2_check[0] && fwd_cand[0] && fwd_covers[0] && !fwd_data_valid[0]);
+      cover (e2_check[0] && e2_any[0] && !e2_live[0] && !e2_flushed[0]);
       cover (|(sq_release & hold_release));
       cover (|(flush_match & ~ref_cmt) && (|(ref_valid & ref_cmt)));
       cover (|(copy_first));
@@ -729,11 +737,11 @@ module tky_sq_formal_sva #(
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_pipe
       a_fwd_none :
       assert property (@(posedge clk) disable iff (!armed || !rst_n)
-          (fwd_e1_valid[gp] && !e1_any[gp]) |=> !fwd_cand[gp] && !fwd_hit[gp]);
+          (fwd_e1_valid[gp] && !e1_any[gp]) |=> !fwd_cand[gp]);
       a_fwd_pick :
       assert property (@(posedge clk) disable iff (!armed || !rst_n)
           (fwd_e1_valid[gp] && e1_any[gp]) |=>
-              (fwd_e2_kill[gp] || !e2_live[gp]) ? !fwd_cand[gp] :
+              !e2_live[gp] ? (e2_flushed[gp] || !fwd_cand[gp]) :
               (fwd_cand[gp] && (fwd_sq_idx[gp*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] ==
                                 $past(e1_idx[gp*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]))));
       a_fwd_outcome :
@@ -741,10 +749,11 @@ module tky_sq_formal_sva #(
           (fwd_e1_valid[gp] && e1_any[gp]) |=> fwd_ok[gp]);
       a_fwd_bytes :
       assert property (@(posedge clk) disable iff (!armed || !rst_n)
-          $past(fwd_e1_valid[gp]) && fwd_hit[gp] |-> e2_bytes_ok[gp]);
+          $past(fwd_e1_valid[gp]) && fwd_cand[gp] && fwd_covers[gp] && fwd_data_valid[gp] &&
+              e2_live[gp] |-> e2_bytes_ok[gp]);
       a_fwd_idle :
       assert property (@(posedge clk) disable iff (!armed || !rst_n)
-          !$past(fwd_e1_valid[gp]) |-> !fwd_cand[gp] && !fwd_hit[gp]);
+          !$past(fwd_e1_valid[gp]) |-> !fwd_cand[gp]);
     end
   endgenerate
 
@@ -806,13 +815,10 @@ bind tky_sq tky_sq_formal_sva #(
     .fwd_e1_rob     (fwd_e1_rob),
     .fwd_e1_va      (fwd_e1_va),
     .fwd_e1_mask    (fwd_e1_mask),
-    .fwd_e2_pa      (fwd_e2_pa),
-    .fwd_e2_kill    (fwd_e2_kill),
     .fwd_cand       (fwd_cand),
-    .fwd_hit        (fwd_hit),
-    .fwd_wait_data  (fwd_wait_data),
-    .fwd_partial    (fwd_partial),
-    .fwd_alias      (fwd_alias),
+    .fwd_ppn        (fwd_ppn),
+    .fwd_covers     (fwd_covers),
+    .fwd_data_valid (fwd_data_valid),
     .fwd_data       (fwd_data),
     .fwd_sq_idx     (fwd_sq_idx),
     .sq_release     (sq_release),

@@ -334,58 +334,46 @@ class Bench:
         dut.data_rd_row.value = pack(rows, 512)
         dut.mesi_rd_state.value = pack([env.mesi_row(get(dut.mesi_rd_set, p, 6)) for p in range(2)], 16)
 
-        # Finish the SQ and CSB search started in E1
-        fields = {k: [0, 0] for k in ("sq_cand", "sq_hit", "sq_wait", "sq_partial", "sq_alias",
-                                      "sq_idx", "csb_cand", "csb_hit", "csb_partial", "csb_alias",
-                                      "csb_idx")}
+        # Offer the SQ and CSB candidates picked in E1; the load pipe checks them in E2
+        fields = {k: [0, 0] for k in ("sq_cand", "sq_ppn", "sq_covers", "sq_dv", "sq_idx")}
+        csb_fields = {k: [0] * 4 for k in ("cand", "ppn", "covers", "idx")}
         sq_data = [self.rng.getrandbits(64), self.rng.getrandbits(64)]
-        csb_data = [self.rng.getrandbits(64), self.rng.getrandbits(64)]
+        csb_data = [self.rng.getrandbits(64) for _ in range(4)]
         for p in range(2):
             e1 = last.get("fwd_e1", [None, None])[p]
-            if e1 is None or get(dut.fwd_e2_kill, p, 1):
+            if e1 is None:
                 continue
             tid, rob, va_bits, mask = e1
-            ppn_e2 = get(dut.fwd_e2_pa, p, 44)
             va = va_bits << 3
             pick = env.sq_pick(tid, rob, va, mask)
             if pick is not None:
                 st = env.sq[tid][pick]
                 fields["sq_cand"][p] = 1
                 fields["sq_idx"][p] = pick
-                if (st["pa"] >> 12) != ppn_e2:
-                    fields["sq_alias"][p] = 1
-                elif (st["mask"] & mask) != mask:
-                    fields["sq_partial"][p] = 1
-                elif not st["data_present"]:
-                    fields["sq_wait"][p] = 1
-                else:
-                    fields["sq_hit"][p] = 1
+                fields["sq_ppn"][p] = st["pa"] >> 12
+                fields["sq_covers"][p] = int((st["mask"] & mask) == mask)
+                fields["sq_dv"][p] = int(st["data_present"])
+                if st["data_present"]:
                     sq_data[p] = st["data"]
-                continue
             pick = env.csb_pick(tid, va, mask)
             if pick is not None:
                 ent = env.csb[tid][pick]
-                fields["csb_cand"][p] = 1
-                fields["csb_idx"][p] = pick
-                if (ent["pa"] >> 12) != ppn_e2:
-                    fields["csb_alias"][p] = 1
-                elif (ent["mask"] & mask) != mask:
-                    fields["csb_partial"][p] = 1
-                else:
-                    fields["csb_hit"][p] = 1
-                    csb_data[p] = ent["data"]
+                slot = 2 * p + tid
+                csb_fields["cand"][slot] = 1
+                csb_fields["idx"][slot] = pick
+                csb_fields["ppn"][slot] = ent["pa"] >> 12
+                csb_fields["covers"][slot] = int((ent["mask"] & mask) == mask)
+                csb_data[slot] = ent["data"]
         dut.sq_fwd_cand.value = pack(fields["sq_cand"], 1)
-        dut.sq_fwd_hit.value = pack(fields["sq_hit"], 1)
-        dut.sq_fwd_wait_data.value = pack(fields["sq_wait"], 1)
-        dut.sq_fwd_partial.value = pack(fields["sq_partial"], 1)
-        dut.sq_fwd_alias.value = pack(fields["sq_alias"], 1)
+        dut.sq_fwd_ppn.value = pack(fields["sq_ppn"], 44)
+        dut.sq_fwd_covers.value = pack(fields["sq_covers"], 1)
+        dut.sq_fwd_data_valid.value = pack(fields["sq_dv"], 1)
         dut.sq_fwd_idx.value = pack(fields["sq_idx"], 6)
         dut.sq_fwd_data.value = pack(sq_data, 64)
-        dut.csb_fwd_cand.value = pack(fields["csb_cand"], 1)
-        dut.csb_fwd_hit.value = pack(fields["csb_hit"], 1)
-        dut.csb_fwd_partial.value = pack(fields["csb_partial"], 1)
-        dut.csb_fwd_alias.value = pack(fields["csb_alias"], 1)
-        dut.csb_fwd_idx.value = pack(fields["csb_idx"], 3)
+        dut.csb_fwd_cand.value = pack(csb_fields["cand"], 1)
+        dut.csb_fwd_ppn.value = pack(csb_fields["ppn"], 44)
+        dut.csb_fwd_covers.value = pack(csb_fields["covers"], 1)
+        dut.csb_fwd_idx.value = pack(csb_fields["idx"], 3)
         dut.csb_fwd_data.value = pack(csb_data, 64)
 
         # Answer the miss and walk requests registered last cycle
@@ -1000,7 +988,7 @@ def test_ld_pipe(threads):
 
     repo = HERE.parents[2]
     rtl = repo / "rtl"
-    sources = [rtl / "tky_agu.v", rtl / "tky_pipe_arb.v", rtl / "tky_ld_pipe.v",
+    sources = [rtl / "tky_agu.v", rtl / "tky_pipe_arb.v", rtl / "tky_csb_merge.v", rtl / "tky_ld_pipe.v",
                repo / "dv" / "sva" / "tky_pipe_arb_sva.sv", repo / "dv" / "sva" / "tky_ld_pipe_sva.sv",
                HERE / "tky_ld_unit.v"]
     env = {"TKY_LD_THREADS": str(threads)}

@@ -257,13 +257,10 @@ module tky_sqcsb_harness #(
       .fwd_e1_rob       (fwd_e1_rob),
       .fwd_e1_va        (fwd_e1_va),
       .fwd_e1_mask      (fwd_e1_mask),
-      .fwd_e2_pa        (fwd_e2_pa),
-      .fwd_e2_kill      (fwd_e2_kill),
-      .fwd_cand         (sq_fwd_cand),
-      .fwd_hit          (sq_fwd_hit),
-      .fwd_wait_data    (sq_fwd_wait_data),
-      .fwd_partial      (sq_fwd_partial),
-      .fwd_alias        (sq_fwd_alias),
+      .fwd_cand         (sq_cand),
+      .fwd_ppn          (sq_ppn),
+      .fwd_covers       (sq_covers),
+      .fwd_data_valid   (sq_dv_e2),
       .fwd_data         (sq_fwd_data),
       .fwd_sq_idx       (sq_fwd_idx),
       .sq2csb_valid     (sq2csb_valid),
@@ -274,6 +271,62 @@ module tky_sqcsb_harness #(
       .csb2sq_ready     (csb2sq_ready),
       .csb_empty        (csb_empty)
   );
+
+  // Candidates before the load pipe's E2 check
+  wire [                           1:0] sq_cand;
+  wire [              2*`TKY_PPN_W-1:0] sq_ppn;
+  wire [                           1:0] sq_covers;
+  wire [                           1:0] sq_dv_e2;
+  wire [        2*`TKY_MAX_THREADS-1:0] csb_cand;
+  wire [2*`TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_ppn;
+  wire [        2*`TKY_MAX_THREADS-1:0] csb_covers;
+  wire [2*`TKY_MAX_THREADS*`TKY_XLEN-1:0] csb_data;
+  wire [2*`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_idx;
+  reg  [              2*`TKY_TID_W-1:0] e2_tid_reg;
+
+  always @(posedge clk) e2_tid_reg <= fwd_e1_tid;
+
+  // Finish the search as the load pipe does in E2
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_e2
+      wire [`TKY_PPN_W-1:0] pa = fwd_e2_pa[p*`TKY_PPN_W+:`TKY_PPN_W];
+      wire sq_live = sq_cand[p] && !fwd_e2_kill[p];
+      wire sq_equal = sq_ppn[p*`TKY_PPN_W+:`TKY_PPN_W] == pa;
+      wire                      csb_pick;
+      wire [    `TKY_PPN_W-1:0] csb_pick_ppn;
+      wire                      csb_pick_covers;
+      wire                      csb_live;
+      wire                      csb_equal;
+
+      assign sq_fwd_cand[p] = sq_live;
+      assign sq_fwd_alias[p] = sq_live && !sq_equal;
+      assign sq_fwd_partial[p] = sq_live && sq_equal && !sq_covers[p];
+      assign sq_fwd_hit[p] = sq_live && sq_equal && sq_covers[p] && sq_dv_e2[p];
+      assign sq_fwd_wait_data[p] = sq_live && sq_equal && sq_covers[p] && !sq_dv_e2[p];
+
+      tky_csb_merge u_merge (
+          .tid          (e2_tid_reg[p*`TKY_TID_W+:`TKY_TID_W]),
+          .thread_cand  (csb_cand[p*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
+          .thread_ppn   (csb_ppn[p*`TKY_MAX_THREADS*`TKY_PPN_W+:`TKY_MAX_THREADS*`TKY_PPN_W]),
+          .thread_covers(csb_covers[p*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
+          .thread_data  (csb_data[p*`TKY_MAX_THREADS*`TKY_XLEN+:`TKY_MAX_THREADS*`TKY_XLEN]),
+          .thread_idx   (csb_idx[p*`TKY_MAX_THREADS*`TKY_CSB_IDX_W+:`TKY_MAX_THREADS*`TKY_CSB_IDX_W]),
+          .cand         (csb_pick),
+          .ppn          (csb_pick_ppn),
+          .covers       (csb_pick_covers),
+          .data         (csb_fwd_data[p*`TKY_XLEN+:`TKY_XLEN]),
+          .idx          (csb_fwd_idx[p*`TKY_CSB_IDX_W+:`TKY_CSB_IDX_W])
+      );
+
+      assign csb_live = csb_pick && !fwd_e2_kill[p];
+      assign csb_equal = csb_pick_ppn == pa;
+      assign csb_fwd_cand[p] = csb_live;
+      assign csb_fwd_alias[p] = csb_live && !csb_equal;
+      assign csb_fwd_partial[p] = csb_live && csb_equal && !csb_pick_covers;
+      assign csb_fwd_hit[p] = csb_live && csb_equal && csb_pick_covers;
+    end
+  endgenerate
 
   tky_csb #(
       .THREADS(THREADS)
@@ -290,14 +343,11 @@ module tky_sqcsb_harness #(
       .fwd_e1_tid            (fwd_e1_tid),
       .fwd_e1_va             (fwd_e1_va),
       .fwd_e1_mask           (fwd_e1_mask),
-      .fwd_e2_pa             (fwd_e2_pa),
-      .fwd_e2_kill           (fwd_e2_kill),
-      .fwd_cand              (csb_fwd_cand),
-      .fwd_hit               (csb_fwd_hit),
-      .fwd_partial           (csb_fwd_partial),
-      .fwd_alias             (csb_fwd_alias),
-      .fwd_data              (csb_fwd_data),
-      .fwd_csb_idx           (csb_fwd_idx),
+      .fwd_cand              (csb_cand),
+      .fwd_ppn               (csb_ppn),
+      .fwd_covers            (csb_covers),
+      .fwd_data              (csb_data),
+      .fwd_csb_idx           (csb_idx),
       .drain_valid           (drain_valid),
       .drain_csb_idx         (drain_csb_idx),
       .drain_line            (drain_line),
