@@ -208,6 +208,7 @@ module tky_ld_pipe (
   reg                              e1_pred_reg;
   reg                              e1_issue_reg;
   reg                              e1_port_reg;
+  reg                              e1_lookup_reg;
   reg                              e2_hold_reg;
   reg                              e3_hold_reg;
   reg                              e2_pred_reg;
@@ -292,6 +293,8 @@ module tky_ld_pipe (
   wire                             csb_upper_equal;
   wire                             sq_fwd_hit;
   wire                             csb_fwd_hit;
+  reg                              e3_miss_sent_reg;
+  reg                              e3_dropped_reg;
 
   // E3 result
   reg  [            `TKY_XLEN-1:0] e3_way_word;
@@ -309,6 +312,7 @@ module tky_ld_pipe (
   wire [            `TKY_XLEN-1:0] aligned;
   reg  [            `TKY_XLEN-1:0] extended;
   reg  [           `TKY_WAY_W-1:0] e3_way_index;
+  wire                             result_out;
   wire                             result_next;
   wire                             pred_drop;
   wire                             use_peer;
@@ -324,6 +328,7 @@ module tky_ld_pipe (
       e1_pred_reg <= 1'b0;
       e1_issue_reg <= 1'b0;
       e1_port_reg <= 1'b0;
+      e1_lookup_reg <= 1'b0;
       e1_tid_reg <= {`TKY_TID_W{1'b0}};
       e1_rob_reg <= {`TKY_ROB_W{1'b0}};
     end else begin
@@ -336,6 +341,7 @@ module tky_ld_pipe (
       e1_pred_reg <= sel_pred;
       e1_issue_reg <= sel_issue;
       e1_port_reg <= sel_port;
+      e1_lookup_reg <= sel_valid & (sel_prefault == `TKY_FAULT_NONE);
     end
   end
 
@@ -361,7 +367,10 @@ module tky_ld_pipe (
   assign m_ldwk_rob = e1_rob_reg;
 
   // Start translation and the forward search
-  assign dtlb_valid = e1_live & (e1_prefault_reg == `TKY_FAULT_NONE);
+  // The outputs of E1 to E3 leave out a flush of this cycle, because the flush input would
+  // otherwise reach other units in the same cycle. The stage registers take it, and the LQ drops
+  // a writeback to an entry that it releases in the same cycle.
+  assign dtlb_valid = e1_lookup_reg;
   assign dtlb_tid = e1_tid_reg;
   assign dtlb_va = e1_va_reg;
 
@@ -498,17 +507,17 @@ module tky_ld_pipe (
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
 
   // A launch on a predicted address requests its line but sends no walk
-  assign miss_valid = e2_live & e2_miss & ~e2_hold_reg;
+  assign miss_valid = e2_valid_reg & e2_miss & ~e2_hold_reg;
   assign miss_tid = e2_tid_reg;
   assign miss_lq_idx = e2_lq_idx_reg;
   assign miss_line = e2_line;
   assign miss_set = e2_va_reg[SET_LSB+:`TKY_SET_W];
 
-  assign hit_valid = e2_live & e2_hit & ~e2_pred_reg & ~e2_hold_reg;
+  assign hit_valid = e2_valid_reg & e2_hit & ~e2_pred_reg & ~e2_hold_reg;
   assign hit_tid = e2_tid_reg;
   assign hit_line = e2_line;
 
-  assign walk_req_valid = e2_live & e2_walk & ~e2_pred_reg & ~e2_hold_reg;
+  assign walk_req_valid = e2_valid_reg & e2_walk & ~e2_pred_reg & ~e2_hold_reg;
   assign walk_req_tid = e2_tid_reg;
   assign walk_req_vpn = e2_va_reg[`TKY_PAGE_OFF_W+:`TKY_VPN_W];
   assign walk_req_asid = ctx_asid[e2_tid_reg*`TKY_ASID_W+:`TKY_ASID_W];
@@ -530,6 +539,8 @@ module tky_ld_pipe (
       e3_way_reg <= {`TKY_WAYS{1'b0}};
       e3_translated_reg <= 1'b0;
       e3_fwd_sq_reg <= 1'b0;
+      e3_miss_sent_reg <= 1'b0;
+      e3_dropped_reg <= 1'b0;
     end else begin
       e3_valid_reg <= e2_live;
       e3_split_reg <= e2_split_reg;
@@ -545,6 +556,8 @@ module tky_ld_pipe (
       e3_way_reg <= e2_way_hit;
       e3_translated_reg <= e2_translated;
       e3_fwd_sq_reg <= e2_fwd & sq_fwd_cand;
+      e3_miss_sent_reg <= miss_valid;
+      e3_dropped_reg <= e2_kill;
     end
   end
 
@@ -566,8 +579,9 @@ module tky_ld_pipe (
   assign e3_kill   = flushed(e3_tid_reg, e3_rob_reg);
   assign e3_live   = e3_valid_reg & ~e3_kill;
 
-  // Drop the MSHR request of a load flushed after E2
-  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill & ~e3_hold_reg;
+  // Drop the MSHR request of a load flushed in its E2 cycle. A flush in E3 leaves the request,
+  // which then serves no load, as after a flush of a parked load.
+  assign miss_kill = e3_miss_sent_reg & e3_dropped_reg;
 
   // Select the hit way
   always @* begin : b_way_select
@@ -674,20 +688,21 @@ module tky_ld_pipe (
   // Write back to the LQ and cancel loads that give no result
   // A launch on a predicted address that would fault is dropped with a cancel instead.
   assign pred_drop = e3_pred_reg & (final_fault != `TKY_FAULT_NONE);
-  assign result_next = e3_live & ~e3_high_reg & ~final_park & ~pred_drop & ~e3_hold_reg;
+  assign result_out = e3_valid_reg & ~e3_high_reg & ~final_park & ~pred_drop & ~e3_hold_reg;
+  assign result_next = result_out & ~e3_kill;
 
   // The LQ parked a held load in E1 already
-  assign wb_valid = e3_live & ~e3_high_reg & ~e3_hold_reg;
+  assign wb_valid = e3_valid_reg & ~e3_high_reg & ~e3_hold_reg;
   assign wb_lq_idx = e3_lq_idx_reg;
   assign wb_park = final_park;
   assign wb_cause = final_cause;
   assign wb_wait = final_wait;
   assign wb_high = final_high;
   assign wb_pred = e3_pred_reg;
-  assign wb_pred_sent = result_next;
+  assign wb_pred_sent = result_out;
 
   // Record what the load read for the violation search
-  assign wb_exec = result_next & (final_fault == `TKY_FAULT_NONE);
+  assign wb_exec = result_out & (final_fault == `TKY_FAULT_NONE);
   assign wb_split = use_peer;
   assign wb_pa0 = stg_e3_pa;
   assign wb_mask0 = e3_mask_reg;
@@ -699,7 +714,7 @@ module tky_ld_pipe (
   assign wb_fwd_idx1 = peer_in_fwd_idx;
 
   // Export E2 and E3 once the physical address is known
-  assign stg_e2_valid = e2_live & e2_translated & ~e2_hold_reg;
+  assign stg_e2_valid = e2_valid_reg & e2_translated & ~e2_hold_reg;
   assign stg_e2_tid = e2_tid_reg;
   assign stg_e2_rob = e2_rob_reg;
   assign stg_e2_lq_idx = e2_lq_idx_reg;
@@ -707,7 +722,7 @@ module tky_ld_pipe (
   assign stg_e2_mask = e2_mask_reg;
   assign stg_e2_high = e2_high_reg;
 
-  assign stg_e3_valid = e3_live & e3_translated_reg & ~e3_hold_reg;
+  assign stg_e3_valid = e3_valid_reg & e3_translated_reg & ~e3_hold_reg;
   assign stg_e3_tid = e3_tid_reg;
   assign stg_e3_rob = e3_rob_reg;
   assign stg_e3_lq_idx = e3_lq_idx_reg;
@@ -721,7 +736,7 @@ module tky_ld_pipe (
   assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | pred_drop | e3_hold_reg);
 
   // Touch the PLRU bits on a cache hit
-  assign plru_valid = e3_live & e3_hit_reg & ~e3_hold_reg;
+  assign plru_valid = e3_valid_reg & e3_hit_reg & ~e3_hold_reg;
   assign plru_set = e3_va_reg[SET_LSB+:`TKY_SET_W];
   assign plru_way = e3_way_index;
 

@@ -734,10 +734,16 @@ class Bench:
         for p in range(2):
             if get(dut.m_ldcan_valid, p, 1) and not any(pipe == p for _, pipe, _ in e3_loads):
                 self.fail(f"cancel on pipe {p} without a load in E3")
+            # A load flushed in this cycle may still write back, because the writeback leaves
+            # out the flush of its own cycle and the LQ drops it
             if get(dut.wb_valid, p, 1) and not any(
-                    pipe == p and not killed and lq_idx == get(dut.wb_lq_idx, p, 6)
+                    pipe == p and lq_idx == get(dut.wb_lq_idx, p, 6)
+                    for lq_idx, pipe, _ in e3_loads):
+                self.fail(f"writeback on pipe {p} lq {get(dut.wb_lq_idx, p, 6)} without a load in E3")
+            if get(dut.wb_valid, p, 1) and any(
+                    pipe == p and killed and lq_idx == get(dut.wb_lq_idx, p, 6)
                     for lq_idx, pipe, killed in e3_loads):
-                self.fail(f"writeback on pipe {p} lq {get(dut.wb_lq_idx, p, 6)} without a live load in E3")
+                self.count("writeback_in_flush")
 
         # Check results four cycles after entry
         for p in range(2):
