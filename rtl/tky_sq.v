@@ -170,6 +170,7 @@ module tky_sq #(
   wire [      N*WORD_OFF_W-1:0] ent_word0;
 
   // Events between the parts
+  wire [     `TKY_SQ_IDX_W-1:0] rpl_pick_idx;
   wire [                 N-1:0] atomic_ready;
   wire [`TKY_MAX_THREADS*N-1:0] stage_load_hot;
   wire [`TKY_MAX_THREADS*N-1:0] copy_done_hot;
@@ -199,10 +200,10 @@ module tky_sq #(
       .rpl_rob          (rpl_rob),
       .rpl_size         (rpl_size),
       .rpl_op           (rpl_op),
-      .rpl_va           (rpl_va),
       .rpl_prefault     (rpl_prefault),
       .rpl_prefault_high(rpl_prefault_high),
       .rpl_take         (rpl_take),
+      .rpl_pick_idx     (rpl_pick_idx),
       .aw_valid         (aw_valid),
       .aw_sq_idx        (aw_sq_idx),
       .aw_fault         (aw_fault),
@@ -297,6 +298,8 @@ module tky_sq #(
       .aw_mask0       (aw_mask0),
       .aw_mask1       (aw_mask1),
       .aw_two_words   (aw_two_words),
+      .rpl_pick_idx   (rpl_pick_idx),
+      .rpl_va         (rpl_va),
       .ent_va         (ent_va),
       .ent_ppn0       (ent_ppn0),
       .ent_ppn1       (ent_ppn1),

@@ -22,6 +22,10 @@ module tky_sq_addr #(
     input wire [`TKY_WORD_BYTES-1:0] aw_mask1,
     input wire                       aw_two_words,
 
+    // Address replay, read one cycle ahead of its offer
+    input  wire [`TKY_SQ_IDX_W-1:0] rpl_pick_idx,
+    output reg  [    `TKY_VA_W-1:0] rpl_va,
+
     // Entry fields
     output wire [          SQ_DEPTH*`TKY_VA_W-1:0] ent_va,
     output wire [         SQ_DEPTH*`TKY_PPN_W-1:0] ent_ppn0,
@@ -99,6 +103,14 @@ module tky_sq_addr #(
     mask0_reg <= mask0_next;
     mask1_reg <= mask1_next;
     two_reg   <= two_next;
+  end
+
+  // Read the VA of the next replay offer
+  always @(posedge clk) begin : replay_read
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (rpl_pick_idx == i[`TKY_SQ_IDX_W-1:0]) rpl_va <= va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+    end
   end
 
   assign ent_va    = va_reg;

@@ -27,15 +27,15 @@ module tky_sq_state #(
 
     // Address replay after a walk (S0)
     output wire                     rpl_valid,
-    output reg  [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
+    output wire [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
     output reg  [   `TKY_TID_W-1:0] rpl_tid,
     output reg  [   `TKY_ROB_W-1:0] rpl_rob,
     output reg  [  `TKY_SIZE_W-1:0] rpl_size,
     output reg  [   `TKY_SOP_W-1:0] rpl_op,
-    output reg  [    `TKY_VA_W-1:0] rpl_va,
     output reg  [ `TKY_FAULT_W-1:0] rpl_prefault,
     output reg                      rpl_prefault_high,
     input  wire                     rpl_take,
+    output reg  [`TKY_SQ_IDX_W-1:0] rpl_pick_idx,
 
     // Address write (S2)
     input wire                     aw_valid,
@@ -204,7 +204,9 @@ module tky_sq_state #(
   reg [    `TKY_ROB_W-1:0] entry_flush_rob;
   reg [ `TKY_SQ_IDX_W-1:0] complete_idx;
   reg                      complete_any;
-  reg [ `TKY_SQ_IDX_W-1:0] replay_idx;
+  reg                      offer_valid_reg;
+  reg [ `TKY_SQ_IDX_W-1:0] offer_idx_reg;
+  reg                      offer_live;
   reg [  `TKY_FAULT_W-1:0] walk_fault_cause;
   reg [               3:0] count_next        [0:`TKY_MAX_THREADS-1];
 
@@ -296,38 +298,60 @@ module tky_sq_state #(
     end
   endfunction
 
-  // Offer one address replay
+  // Pick the next address replay from the entry state alone
+  // A live offer is kept until the store pipe takes it, so that no offer depends on the take
+  // of its own cycle. A taken entry leaves the replay state in the next cycle, and the pick
+  // after it moves on.
   always @(*) begin : replay_pick
     integer i;
+    offer_live = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
       replay_ready[i] = valid_reg[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
+      if (offer_idx_reg == i[`TKY_SQ_IDX_W-1:0]) offer_live = offer_valid_reg && replay_ready[i];
     end
-    replay_idx = {`TKY_SQ_IDX_W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (replay_ready[i]) replay_idx = i[`TKY_SQ_IDX_W-1:0];
+    rpl_pick_idx = offer_idx_reg;
+    if (!offer_live) begin
+      for (i = N - 1; i >= 0; i = i - 1) begin
+        if (replay_ready[i]) rpl_pick_idx = i[`TKY_SQ_IDX_W-1:0];
+      end
     end
-    rpl_sq_idx = replay_idx;
+  end
+
+  // Register the offer, so that the store pipe and the address fields see it from flops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_idx_reg   <= {`TKY_SQ_IDX_W{1'b0}};
+    end else begin
+      offer_valid_reg <= |replay_ready;
+      offer_idx_reg   <= rpl_pick_idx;
+    end
+  end
+
+  // Read the offered entry
+  always @(*) begin : replay_read
+    integer i;
     rpl_tid = {`TKY_TID_W{1'b0}};
     rpl_rob = {`TKY_ROB_W{1'b0}};
     rpl_size = {`TKY_SIZE_W{1'b0}};
     rpl_op = {`TKY_SOP_W{1'b0}};
-    rpl_va = {`TKY_VA_W{1'b0}};
     rpl_prefault = {`TKY_FAULT_W{1'b0}};
     rpl_prefault_high = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      if (replay_idx == i[`TKY_SQ_IDX_W-1:0]) begin
+      if (offer_idx_reg == i[`TKY_SQ_IDX_W-1:0]) begin
         rpl_tid = tid_reg[i];
         rpl_rob = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
         rpl_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
         rpl_op = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
-        rpl_va = ent_va[i*`TKY_VA_W+:`TKY_VA_W];
         rpl_prefault = prefault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
         rpl_prefault_high = miss_high_reg[i];
       end
     end
   end
 
-  assign rpl_valid = |replay_ready;
+  // Withdraw an offer whose entry left the replay state or the queue
+  assign rpl_valid = offer_live;
+  assign rpl_sq_idx = offer_idx_reg;
 
   // Look up the entry named on the store-address port
   always @(*) begin : store_pipe_lookup

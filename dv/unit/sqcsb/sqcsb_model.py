@@ -9,6 +9,7 @@ FAULT_NONE, FAULT_PAGE, FAULT_ACCESS, FAULT_MISALIGN = 0, 1, 2, 3
 
 COMPLETE_LIMIT = 64
 OFFER_LIMIT = 0
+REPLAY_DELAY = 1
 COPY_STRIKES = 3
 
 
@@ -136,6 +137,7 @@ class SqCsbModel:
         self.retry_cycle = [-10, -10]
         self.copy_strikes = [0, 0]
         self.last_copy = [-10, -10]
+        self.offer_cycle = -10
         self.e1_loads = []
         self.in_reset = True
 
@@ -307,10 +309,15 @@ class SqCsbModel:
         self.bump("complete")
 
     def check_replay_offer(self, cycle, obs):
+        # The offer is registered, so a woken entry shows one cycle later, and a taken offer
+        # leaves a gap of one cycle before the next
         woken = [s for s in self.sq.values() if s.wake == "woken" and s.wake_cycle < cycle]
+        offered_before = self.offer_cycle == cycle - 1
+        if obs["rpl_valid"]:
+            self.offer_cycle = cycle
         if not obs["rpl_valid"]:
-            late = [s for s in woken if s.wake_cycle < cycle - OFFER_LIMIT]
-            if late:
+            late = [s for s in woken if s.wake_cycle < cycle - REPLAY_DELAY]
+            if late and not offered_before:
                 self.fail(cycle, f"replay of entry {late[0].idx} not offered")
             return
         store = self.sq.get(obs["rpl_sq_idx"])
