@@ -170,7 +170,7 @@ module tky_sq #(
   wire [      N*WORD_OFF_W-1:0] ent_word0;
 
   // Events between the parts
-  wire [     `TKY_SQ_IDX_W-1:0] rpl_pick_idx;
+  wire [                 N-1:0] rpl_pick_hot;
   wire [                 N-1:0] atomic_ready;
   wire [`TKY_MAX_THREADS*N-1:0] stage_load_hot;
   wire [`TKY_MAX_THREADS*N-1:0] copy_done_hot;
@@ -203,7 +203,7 @@ module tky_sq #(
       .rpl_prefault     (rpl_prefault),
       .rpl_prefault_high(rpl_prefault_high),
       .rpl_take         (rpl_take),
-      .rpl_pick_idx     (rpl_pick_idx),
+      .rpl_pick_hot     (rpl_pick_hot),
       .aw_valid         (aw_valid),
       .aw_sq_idx        (aw_sq_idx),
       .aw_fault         (aw_fault),
@@ -298,7 +298,7 @@ module tky_sq #(
       .aw_mask0       (aw_mask0),
       .aw_mask1       (aw_mask1),
       .aw_two_words   (aw_two_words),
-      .rpl_pick_idx   (rpl_pick_idx),
+      .rpl_pick_hot   (rpl_pick_hot),
       .rpl_va         (rpl_va),
       .ent_va         (ent_va),
       .ent_ppn0       (ent_ppn0),

@@ -23,8 +23,8 @@ module tky_sq_addr #(
     input wire                       aw_two_words,
 
     // Address replay, read one cycle ahead of its offer
-    input  wire [`TKY_SQ_IDX_W-1:0] rpl_pick_idx,
-    output reg  [    `TKY_VA_W-1:0] rpl_va,
+    input  wire [ SQ_DEPTH-1:0] rpl_pick_hot,
+    output reg  [`TKY_VA_W-1:0] rpl_va,
 
     // Entry fields
     output wire [          SQ_DEPTH*`TKY_VA_W-1:0] ent_va,
@@ -108,9 +108,12 @@ module tky_sq_addr #(
   // Read the VA of the next replay offer
   always @(posedge clk) begin : replay_read
     integer i;
+    reg [`TKY_VA_W-1:0] picked;
+    picked = {`TKY_VA_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (rpl_pick_idx == i[`TKY_SQ_IDX_W-1:0]) rpl_va <= va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+      if (rpl_pick_hot[i]) picked = picked | va_reg[i*`TKY_VA_W+:`TKY_VA_W];
     end
+    rpl_va <= picked;
   end
 
   assign ent_va    = va_reg;

@@ -26,8 +26,8 @@ module tky_sq_state #(
     output reg  [   `TKY_SOP_W-1:0] look_op,
 
     // Address replay after a walk (S0)
-    output wire                     rpl_valid,
-    output wire [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
+    output reg                      rpl_valid,
+    output reg  [`TKY_SQ_IDX_W-1:0] rpl_sq_idx,
     output reg  [   `TKY_TID_W-1:0] rpl_tid,
     output reg  [   `TKY_ROB_W-1:0] rpl_rob,
     output reg  [  `TKY_SIZE_W-1:0] rpl_size,
@@ -35,7 +35,7 @@ module tky_sq_state #(
     output reg  [ `TKY_FAULT_W-1:0] rpl_prefault,
     output reg                      rpl_prefault_high,
     input  wire                     rpl_take,
-    output reg  [`TKY_SQ_IDX_W-1:0] rpl_pick_idx,
+    output reg  [     SQ_DEPTH-1:0] rpl_pick_hot,
 
     // Address write (S2)
     input wire                     aw_valid,
@@ -204,9 +204,8 @@ module tky_sq_state #(
   reg [    `TKY_ROB_W-1:0] entry_flush_rob;
   reg [ `TKY_SQ_IDX_W-1:0] complete_idx;
   reg                      complete_any;
-  reg                      offer_valid_reg;
-  reg [ `TKY_SQ_IDX_W-1:0] offer_idx_reg;
-  reg                      offer_live;
+  reg [             N-1:0] offer_hot_reg;
+  reg [             N-1:0] replay_stays;
   reg [  `TKY_FAULT_W-1:0] walk_fault_cause;
   reg [               3:0] count_next        [0:`TKY_MAX_THREADS-1];
 
@@ -299,59 +298,55 @@ module tky_sq_state #(
   endfunction
 
   // Pick the next address replay from the entry state alone
-  // A live offer is kept until the store pipe takes it, so that no offer depends on the take
-  // of its own cycle. A taken entry leaves the replay state in the next cycle, and the pick
-  // after it moves on.
+  // An offer is kept until the store pipe takes it, so that the pick never depends on a take.
+  // The pick is one-hot, so that the address fields select its VA without a decode.
   always @(*) begin : replay_pick
     integer i;
-    offer_live = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
       replay_ready[i] = valid_reg[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
-      if (offer_idx_reg == i[`TKY_SQ_IDX_W-1:0]) offer_live = offer_valid_reg && replay_ready[i];
+      replay_stays[i] = valid_next[i] && (addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
     end
-    rpl_pick_idx = offer_idx_reg;
-    if (!offer_live) begin
-      for (i = N - 1; i >= 0; i = i - 1) begin
-        if (replay_ready[i]) rpl_pick_idx = i[`TKY_SQ_IDX_W-1:0];
+    rpl_pick_hot = offer_hot_reg;
+    if (!rpl_valid) begin
+      for (i = 0; i < N; i = i + 1) begin
+        rpl_pick_hot[i] = replay_ready[i] && !(|(replay_ready & lower_mask(i)));
       end
     end
   end
 
-  // Register the offer, so that the store pipe and the address fields see it from flops
+  // Register the offer and read its fields, so that the store pipe sees them from flops
+  // An offer taken or flushed in this cycle is not registered again.
   always @(posedge clk) begin
     if (!rst_n) begin
-      offer_valid_reg <= 1'b0;
-      offer_idx_reg   <= {`TKY_SQ_IDX_W{1'b0}};
+      rpl_valid     <= 1'b0;
+      offer_hot_reg <= {N{1'b0}};
     end else begin
-      offer_valid_reg <= |replay_ready;
-      offer_idx_reg   <= rpl_pick_idx;
+      rpl_valid     <= |(rpl_pick_hot & replay_stays);
+      offer_hot_reg <= rpl_pick_hot;
     end
   end
 
-  // Read the offered entry
-  always @(*) begin : replay_read
+  always @(posedge clk) begin : replay_read
     integer i;
-    rpl_tid = {`TKY_TID_W{1'b0}};
-    rpl_rob = {`TKY_ROB_W{1'b0}};
-    rpl_size = {`TKY_SIZE_W{1'b0}};
-    rpl_op = {`TKY_SOP_W{1'b0}};
-    rpl_prefault = {`TKY_FAULT_W{1'b0}};
-    rpl_prefault_high = 1'b0;
+    rpl_sq_idx <= {`TKY_SQ_IDX_W{1'b0}};
+    rpl_tid <= {`TKY_TID_W{1'b0}};
+    rpl_rob <= {`TKY_ROB_W{1'b0}};
+    rpl_size <= {`TKY_SIZE_W{1'b0}};
+    rpl_op <= {`TKY_SOP_W{1'b0}};
+    rpl_prefault <= {`TKY_FAULT_W{1'b0}};
+    rpl_prefault_high <= 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      if (offer_idx_reg == i[`TKY_SQ_IDX_W-1:0]) begin
-        rpl_tid = tid_reg[i];
-        rpl_rob = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-        rpl_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
-        rpl_op = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
-        rpl_prefault = prefault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-        rpl_prefault_high = miss_high_reg[i];
+      if (rpl_pick_hot[i]) begin
+        rpl_sq_idx <= i[`TKY_SQ_IDX_W-1:0];
+        rpl_tid <= tid_reg[i];
+        rpl_rob <= rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
+        rpl_size <= size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
+        rpl_op <= op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
+        rpl_prefault <= prefault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
+        rpl_prefault_high <= miss_high_reg[i];
       end
     end
   end
-
-  // Withdraw an offer whose entry left the replay state or the queue
-  assign rpl_valid = offer_live;
-  assign rpl_sq_idx = offer_idx_reg;
 
   // Look up the entry named on the store-address port
   always @(*) begin : store_pipe_lookup
@@ -400,7 +395,7 @@ module tky_sq_state #(
     end
   end
 
-  assign sq_release = flush_hit | post_copy_release | fence_release | fault_release;
+  assign sq_release  = flush_hit | post_copy_release | fence_release | fault_release;
   assign ent_leaving = post_copy_release;
 
   // Next entry state
