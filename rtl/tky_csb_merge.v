@@ -7,10 +7,10 @@ module tky_csb_merge (
     input wire [`TKY_TID_W-1:0] tid,
 
     // Candidate of each thread's buffer
-    input wire [                 `TKY_MAX_THREADS-1:0] thread_cand,
-    input wire [      `TKY_MAX_THREADS*`TKY_PPN_W-1:0] thread_ppn,
-    input wire [                 `TKY_MAX_THREADS-1:0] thread_covers,
-    input wire [      `TKY_MAX_THREADS*`TKY_XLEN-1:0] thread_data,
+    input wire [               `TKY_MAX_THREADS-1:0] thread_cand,
+    input wire [    `TKY_MAX_THREADS*`TKY_PPN_W-1:0] thread_ppn,
+    input wire [               `TKY_MAX_THREADS-1:0] thread_covers,
+    input wire [     `TKY_MAX_THREADS*`TKY_XLEN-1:0] thread_data,
     input wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] thread_idx,
 
     // Candidate of the load's thread

@@ -69,9 +69,9 @@ module tky_csb_thread #(
   localparam [`TKY_TID_W-1:0] OWN_TID = THREAD;
 
   // Results of this thread's drains
-  wire done_valid = drain_done_valid && (drain_done_tid == OWN_TID);
-  wire retry_valid = drain_retry_valid && (drain_retry_tid == OWN_TID);
-  wire error_valid = drain_error_valid && (drain_error_tid == OWN_TID);
+  wire                          done_valid = drain_done_valid && (drain_done_tid == OWN_TID);
+  wire                          retry_valid = drain_retry_valid && (drain_retry_tid == OWN_TID);
+  wire                          error_valid = drain_error_valid && (drain_error_tid == OWN_TID);
 
   // Control state
   reg  [                 E-1:0] valid_reg;
@@ -361,8 +361,8 @@ module tky_csb_thread #(
       wire                       e1_valid;
 
       assign e1_valid = fwd_e1_valid[g] && (fwd_e1_tid[g*`TKY_TID_W+:`TKY_TID_W] == OWN_TID);
-      assign e1_word = fwd_e1_va[g*WORD_OFF_W+:3];
-      assign e1_set  = fwd_e1_va[g*WORD_OFF_W+3+:SET_OFF_W];
+      assign e1_word  = fwd_e1_va[g*WORD_OFF_W+:3];
+      assign e1_set   = fwd_e1_va[g*WORD_OFF_W+3+:SET_OFF_W];
 
       // Match on VA[11:3] and bytes, pick the youngest
       always @(*) begin : e1_match

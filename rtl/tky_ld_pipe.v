@@ -61,15 +61,15 @@ module tky_ld_pipe (
     input wire                     sq_fwd_cand,
     input wire [   `TKY_PPN_W-1:0] sq_fwd_ppn,
     input wire                     sq_fwd_covers,
-    input wire                     sq_fwd_data_valid,
+    input wire                     sq_fwd_has_data,
     input wire [    `TKY_XLEN-1:0] sq_fwd_data,
     input wire [`TKY_SQ_IDX_W-1:0] sq_fwd_idx,
 
     // CSB candidate of each thread's buffer (E2)
-    input wire [                 `TKY_MAX_THREADS-1:0] csb_fwd_cand,
-    input wire [      `TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn,
-    input wire [                 `TKY_MAX_THREADS-1:0] csb_fwd_covers,
-    input wire [      `TKY_MAX_THREADS*`TKY_XLEN-1:0] csb_fwd_data,
+    input wire [               `TKY_MAX_THREADS-1:0] csb_fwd_cand,
+    input wire [    `TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn,
+    input wire [               `TKY_MAX_THREADS-1:0] csb_fwd_covers,
+    input wire [     `TKY_MAX_THREADS*`TKY_XLEN-1:0] csb_fwd_data,
     input wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_fwd_idx,
 
     // MSHR miss and hit ports
@@ -457,7 +457,7 @@ module tky_ld_pipe (
   // Compare the candidates' pages beside the tag compare
   assign sq_upper_equal = sq_fwd_ppn == e2_ppn_reg;
   assign csb_upper_equal = csb_ppn == e2_ppn_reg;
-  assign sq_fwd_hit = sq_fwd_cand & sq_upper_equal & sq_fwd_covers & sq_fwd_data_valid;
+  assign sq_fwd_hit = sq_fwd_cand & sq_upper_equal & sq_fwd_covers & sq_fwd_has_data;
   assign csb_fwd_hit = csb_cand & csb_upper_equal & csb_covers;
 
   // Classify the part: fault, walk, forward, wait on a store, hit or miss

@@ -317,9 +317,12 @@ module tky_lsu #(
   wire [1:0] sq_fwd_cand;
   wire [2*`TKY_PPN_W-1:0] sq_fwd_ppn;
   wire [1:0] sq_fwd_covers;
-  wire [1:0] sq_fwd_data_valid;
+  wire [1:0] sq_fwd_has_data;
   wire [2*`TKY_XLEN-1:0] sq_fwd_data;
   wire [2*`TKY_SQ_IDX_W-1:0] sq_fwd_idx;
+  localparam CSB_PPN_BITS = `TKY_MAX_THREADS * `TKY_PPN_W;
+  localparam CSB_DATA_BITS = `TKY_MAX_THREADS * `TKY_XLEN;
+  localparam CSB_IDX_BITS = `TKY_MAX_THREADS * `TKY_CSB_IDX_W;
   wire [2*`TKY_MAX_THREADS-1:0] csb_fwd_cand;
   wire [2*`TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn;
   wire [2*`TKY_MAX_THREADS-1:0] csb_fwd_covers;
@@ -1006,14 +1009,14 @@ module tky_lsu #(
           .sq_fwd_cand      (sq_fwd_cand[pipe]),
           .sq_fwd_ppn       (sq_fwd_ppn[pipe*`TKY_PPN_W+:`TKY_PPN_W]),
           .sq_fwd_covers    (sq_fwd_covers[pipe]),
-          .sq_fwd_data_valid(sq_fwd_data_valid[pipe]),
+          .sq_fwd_has_data  (sq_fwd_has_data[pipe]),
           .sq_fwd_data      (sq_fwd_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
           .sq_fwd_idx       (sq_fwd_idx[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
           .csb_fwd_cand     (csb_fwd_cand[pipe*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
-          .csb_fwd_ppn      (csb_fwd_ppn[pipe*`TKY_MAX_THREADS*`TKY_PPN_W+:`TKY_MAX_THREADS*`TKY_PPN_W]),
+          .csb_fwd_ppn      (csb_fwd_ppn[pipe*CSB_PPN_BITS+:CSB_PPN_BITS]),
           .csb_fwd_covers   (csb_fwd_covers[pipe*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
-          .csb_fwd_data     (csb_fwd_data[pipe*`TKY_MAX_THREADS*`TKY_XLEN+:`TKY_MAX_THREADS*`TKY_XLEN]),
-          .csb_fwd_idx      (csb_fwd_idx[pipe*`TKY_MAX_THREADS*`TKY_CSB_IDX_W+:`TKY_MAX_THREADS*`TKY_CSB_IDX_W]),
+          .csb_fwd_data     (csb_fwd_data[pipe*CSB_DATA_BITS+:CSB_DATA_BITS]),
+          .csb_fwd_idx      (csb_fwd_idx[pipe*CSB_IDX_BITS+:CSB_IDX_BITS]),
           .miss_valid       (miss_valid[pipe]),
           .miss_tid         (miss_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
           .miss_lq_idx      (miss_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
@@ -1539,7 +1542,7 @@ module tky_lsu #(
       .fwd_cand         (sq_fwd_cand),
       .fwd_ppn          (sq_fwd_ppn),
       .fwd_covers       (sq_fwd_covers),
-      .fwd_data_valid   (sq_fwd_data_valid),
+      .fwd_data_valid   (sq_fwd_has_data),
       .fwd_data         (sq_fwd_data),
       .fwd_sq_idx       (sq_fwd_idx),
       .sq2csb_valid     (sq2csb_valid),

@@ -367,7 +367,7 @@ class Bench:
         dut.sq_fwd_cand.value = pack(fields["sq_cand"], 1)
         dut.sq_fwd_ppn.value = pack(fields["sq_ppn"], 44)
         dut.sq_fwd_covers.value = pack(fields["sq_covers"], 1)
-        dut.sq_fwd_data_valid.value = pack(fields["sq_dv"], 1)
+        dut.sq_fwd_has_data.value = pack(fields["sq_dv"], 1)
         dut.sq_fwd_idx.value = pack(fields["sq_idx"], 6)
         dut.sq_fwd_data.value = pack(sq_data, 64)
         dut.csb_fwd_cand.value = pack(csb_fields["cand"], 1)
