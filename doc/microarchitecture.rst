@@ -65,8 +65,8 @@ Module              Contents
 ``tky_csb``         Committed store buffer: coalescing, in-order drain
 ``tky_csb_thread``  Entries, coalescing and drain of one thread (two
                     instances)
-``tky_csb_merge``   Thread select of the CSB strobes, merge of the forward
-                    results
+``tky_csb_merge``   Select of the CSB candidate of the load's thread, placed
+                    in each ``tky_ld_pipe``
 ``tky_l1_cache``    The L1 arrays with the memory-side units below
 ``tky_l1_tag``      Three tag copies
 ``tky_l1_data``     Eight data banks
@@ -428,7 +428,31 @@ Unit                Cells   Flops  Register to register (ps)  Worst path (ps)
 The worst path of a lookup port runs from ``lookup_tid`` to ``lookup_hit``,
 from one pipe register to another through the tag compare, which takes
 about 690 ps against the default budget of 60% of the cycle on each side
-of the unit.
+of the unit. The bits that cross the boundary of ``tky_dtlb``:
+
+=================================  ===========  =============================  ===============================  =================
+Signal                             Bits         From                           To                               Registered at
+=================================  ===========  =============================  ===============================  =================
+``lookup_valid``, ``lookup_tid``,  67 per port  ``tky_ld_pipe`` (ports 0, 1),  ``tky_dtlb_port``                source (E1 and S1
+``lookup_va``, ``lookup_store``                 ``tky_st_pipe`` (port 2)                                        registers)
+``lookup_hit``, ``lookup_ppn``,    48 per port  ``tky_dtlb_port``              ``tky_ld_pipe`` (E2 registers),  destination
+``lookup_miss``, ``lookup_fault``                                              ``tky_st_pipe`` (S1 logic)
+``ent_valid``, ``ent_tid``,        4,752        ``tky_dtlb_table``             each ``tky_dtlb_port``           source
+``ent_asid``, ``ent_vpn``,
+``ent_ppn``, ``ent_size``,
+``ent_perm``
+``ctx_priv``, ``ctx_sv39``,        42           block inputs                   each ``tky_dtlb_port``           level inputs
+``ctx_asid``, ``ctx_sum``,
+``ctx_mxr``
+``fill_*``                         99           ``tky_tlb_miss``               ``tky_dtlb_table``               destination
+``sfence_*``                       47           block inputs                   ``tky_dtlb_table``               destination
+=================================  ===========  =============================  ===============================  =================
+
+The lookup port has no register of its own, so its path from a pipe
+register back to a pipe register crosses two unit boundaries. Placing one
+``tky_dtlb_port`` inside each pipe, as ``tky_agu`` is placed, would bound it
+by the pipe's registers, with the entry vectors as the only input from
+another unit. That change is not made in this release.
 
 ``tky_tlb_miss`` registers the misses of the three ports and answers in the
 next cycle with a walk slot or "full". A miss to a page that a walk of the
@@ -536,7 +560,8 @@ Outcomes
 ~~~~~~~~
 
 Each part is classified in E2 from the DTLB answer, the SQ and CSB
-candidates and the tag compare. The SQ candidate wins over the CSB one, and
+candidates and the tag compare. The pipe compares each candidate's PPN with
+its own beside the tag compare. The SQ candidate wins over the CSB one, and
 either wins over the cache.
 
 =================================  ==========================================
@@ -563,12 +588,19 @@ pipe exports its E2 and E3 loads once their physical address is known
 mask and forward source of each part.
 
 A wakeup in E1 is followed by a cancel in E3 when the load parks, and by a
-result in the next cycle otherwise. A flush kills a load in any stage in the
-cycle it is presented. A killed load writes nothing back and sends no
-result, and a miss request that it sent in E2 is withdrawn with
-``miss_kill``. The wakeup and the cancel are driven without the flush of
-their own cycle, so both outputs come from registers and the pipe's E3
-state, and a load killed in E1 or E3 can still show them in that cycle.
+result in the next cycle otherwise. A flush kills a load in any stage. The
+stage registers, the result register and the event registers take the flush
+in the cycle it is presented, so a killed load sends no result and counts no
+event. Every other output of the pipe (the DTLB lookup, the forward search,
+the E2 requests, the stage exports, the writeback, the PLRU touch, the
+wakeup and the cancel) is driven without the flush of its own cycle, because
+the flush input would otherwise cross the pipe into a second unit in one
+cycle. A load killed in E2 or E3 can therefore still send its E2 request or
+write back in that cycle. The LQ releases the killed entry in the same
+cycle, and its release wins over the writeback. A miss request of a load
+killed in its E2 cycle is withdrawn with ``miss_kill`` in the next cycle. A
+miss request of a load killed in E3 stays, and its fill serves no load, as
+after a flush of a parked load.
 
 Verification
 ~~~~~~~~~~~~
@@ -883,7 +915,13 @@ a fault of the low part, a miss of the low part, a fault of the high part,
 a miss of the high part. A fault of the high part reports the address of
 its first byte. A miss sends a walk with write intent and parks the entry.
 The entry is offered again on the replay port when its walk finishes, or
-when a walk slot frees after a full answer. The S3 stage also catches a walk
+when a walk slot frees after a full answer. The offer comes from registers:
+``tky_sq_state`` picks the entry one-hot a cycle ahead and registers its
+fields, and ``tky_sq_addr`` reads that entry's VA into a register in the
+same cycle. An offer stays until the
+store pipe takes it. A taken entry leaves the replay state in the next
+cycle, which withdraws the offer, and the next entry is offered one cycle
+later. The S3 stage also catches a walk
 that finishes in the S2 or S3 cycle. If the walk faulted and the same part
 misses again on the replay, the store takes the walker's fault. A replay
 wins S0 over a new store address. A flush kills a store-address operation
@@ -932,9 +970,14 @@ Forwarding
 
 In E1 every entry compares its word offsets (VA bits 11:3) and byte masks
 with the load's, and checks that it is of the load's thread, older than the
-load and has a known address. The age matrix picks the youngest candidate,
-and only that one is registered. In E2 the SQ selects the candidate's word,
-compares its PA bits 55:12 with the load's and checks coverage and data:
+load and has a known address. The age matrix picks the youngest candidate.
+``tky_sq_fwd`` then selects that candidate's PPN and byte mask for the word
+it matched on, its data, offset and index, and registers them with two
+flags: the candidate covers every byte of the load, and its data is
+present. Store data that the core sends for the candidate in the E1 cycle
+is taken at once, as a read in E2 would see it. In E2 the load pipe
+compares the registered PPN with its own PA bits 55:12, beside its tag
+compare, and classifies the load:
 
 ==========  ==================================================================
 Result      Condition
@@ -946,8 +989,12 @@ Hit         Same PA, every byte covered, data present
 ==========  ==================================================================
 
 The CSB does the same over the thread's six entries, without the wait case.
-The load pipe takes the SQ result when the SQ has a candidate, else the CSB
-result. A candidate that has left the SQ between E1 and E2 is dropped,
+Each thread's buffer searches only for loads of its own thread and
+registers its pick. In E2 it selects the picked entry's PPN, coverage, data
+and index from its own registers, and the load pipe takes the candidate of
+the load's thread through ``tky_csb_merge``. The load pipe takes the SQ
+result when the SQ has a candidate, else the CSB result. A candidate whose
+two-cycle hold after its copy ends in the E1 cycle is dropped at E2,
 because it is already in the CSB and the CSB search of that load found it.
 
 Commit, copy and hold
@@ -977,13 +1024,15 @@ Unit                Contents
 ==================  ========================================================
 ``tky_sq_state``    Valid, thread, ROB index, op, address state, commit,
                     completion and copy progress of every entry; dispatch,
-                    flush, completion pick, replay offer, store-pipe lookup,
+                    flush, completion pick, replay pick, store-pipe lookup,
                     committed count and release
 ``tky_sq_age``      Age matrix, written at dispatch
 ``tky_sq_addr``     VA, PPN, byte mask and two-word flag of each word,
-                    written by the address write
+                    written by the address write; VA register of the replay
+                    offer
 ``tky_sq_data``     Store data, replaced by the result of an atomic
-``tky_sq_fwd``      Forward search of one load pipe (two instances)
+``tky_sq_fwd``      Forward search of one load pipe and its E2 candidate
+                    registers (two instances)
 ``tky_sq_copy``     Copy stage of one thread into the CSB (two instances)
 ``tky_amo_sq``      Hand-over of committed atomics, oldest fence or atomic
                     per thread
@@ -994,32 +1043,86 @@ of an entry are stored without reset, like the address and the data. Each is
 written at dispatch, by the address write, by the walk result or by the
 atomic result before any reader that the entry state lets through.
 
-Each unit was synthesized alone with ``make synth DESIGN=<unit>`` on the RTL
-of commit 557075f (``tky_sq_fwd`` is unchanged since commit d845094, where
-it was measured) and timed at the WC corner before placement. The area
-mapping is ``make synth DESIGN=<unit> ABC_AREA=1``.
+Every path between two children of ``tky_sq`` starts or ends at a flop. The
+table gives the bits that cross between the children at ``SQ_DEPTH`` = 48
+and the side that registers them. A signal registered at its source leaves
+a flop (or a decode of flops, where the table says so), and one registered
+at its destination ends in a flop of the reader.
 
-==================  ======  =====  =======  ====================================
-Unit                Cells   Flops  Mapping  Register-to-register slack, 400 MHz
-==================  ======  =====  =======  ====================================
-``tky_sq_state``    37,276  1,962  area     +705 ps (ROB index flop to the
-                                            committed count)
-``tky_sq_addr``     28,646  8,544  speed    +2,270 ps
-``tky_sq_data``     18,586  3,072  speed    +2,259 ps
-``tky_sq_age``      10,557  2,256  speed    +2,243 ps
-``tky_sq_fwd``      12,730  58     speed    no register-to-register path
-``tky_sq_copy``     11,652  192    speed    +1,887 ps
-``tky_amo_sq``      30,061  0      speed    no register-to-register path
-==================  ======  =====  =======  ====================================
+==================================  ==========  ================  ==================================  =================
+Signal                              Bits        From              To                                  Registered at
+==================================  ==========  ================  ==================================  =================
+``sq_valid_vec``, ``sq_tid_vec``,   48 each     ``tky_sq_state``  every other child                   source
+``sq_cmt_vec``
+``sq_rob_vec``                      384         ``tky_sq_state``  ``tky_sq_fwd``, ``tky_amo_sq``      source
+``ent_fence``, ``ent_atomic``,      48 each     ``tky_sq_state``  ``tky_amo_sq``, ``tky_sq_data``,    source
+``ent_done``, ``ent_staged``,                                     ``tky_sq_copy``, ``tky_sq_fwd``
+``ent_issued``, ``ent_answered``,
+``ent_data_valid``
+``ent_search``, ``ent_store``,      48 each     ``tky_sq_state``  ``tky_sq_fwd``, ``tky_sq_copy``,    source, decode of
+``ent_addr_done``, ``ent_leaving``                                ``tky_amo_sq``                      flops
+``ent_op``, ``ent_func``,           144, 192,   ``tky_sq_state``  ``tky_amo_sq``                      source
+``ent_size``                        96
+``rpl_pick_hot``                    48          ``tky_sq_state``  ``tky_sq_addr``                     destination
+``ent_age``                         2,304       ``tky_sq_age``    ``tky_sq_state``, ``tky_sq_fwd``,   source
+                                                                  ``tky_sq_copy``, ``tky_amo_sq``
+``ent_va``                          3,072       ``tky_sq_addr``   ``tky_sq_state``, ``tky_sq_copy``,  source
+                                                                  ``tky_amo_sq``, ``tky_sq_fwd``
+                                                                  (bits 11:0)
+``ent_ppn0``, ``ent_ppn1``          2,112 each  ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``,    source
+                                                                  ``tky_amo_sq`` (``ent_ppn0``)
+``ent_word1``, ``ent_mask0``,       432, 384,   ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
+``ent_mask1``, ``ent_two``          384, 48
+``ent_data``                        3,072       ``tky_sq_data``   ``tky_sq_fwd``, ``tky_sq_copy``,    source
+                                                                  ``tky_amo_sq``, ``tky_sq_state``
+``stage_load_hot``,                 96 each     ``tky_sq_copy``   ``tky_sq_state``                    destination
+``copy_done_hot``
+``atomic_ready``                    48          ``tky_amo_sq``    ``tky_sq_state``                    destination
+==================================  ==========  ================  ==================================  =================
 
-``tky_sq_state`` is past the 35,000 cells that a unit should keep, though
-below the 40,000-cell limit.
+Toward the load pipes ``tky_sq_fwd`` takes the E1 request straight from the
+pipe's E1 registers and drives its E2 candidate (``fwd_cand``, ``fwd_ppn``,
+``fwd_covers``, ``fwd_data_valid``, ``fwd_data``, ``fwd_sq_idx``, 119 bits
+per pipe) from its own registers. Only the AND of the candidate's valid and
+live flags and the rotation of the data by the store's offset sit between
+those registers and the port. Toward the store pipe the replay offer leaves
+``tky_sq_state`` and ``tky_sq_addr`` from registers.
 
-The E2 results of ``tky_sq_fwd`` start at flops of ``tky_sq_addr``,
-``tky_sq_data`` and ``tky_sq_state`` and end in the classification of the
-load pipe, so the path passes through ``tky_sq_fwd`` between two other
-units. With the default budgets the worst ``tky_sq_fwd`` port path, from
-``ent_ppn1`` to ``fwd_hit``, misses by 1,088 ps.
+Each unit was synthesized alone with ``make synth DESIGN=<unit>`` and timed
+at the WC corner before placement. The area mapping is ``make synth
+DESIGN=<unit> ABC_AREA=1``. The commit is that of the RTL synthesized.
+
+==================  ======  =====  =======  =======  ============================  ==========
+Unit                Cells   Flops  Mapping  Commit   Register to register (ps)     Worst port
+                                                                                   (ps)
+==================  ======  =====  =======  =======  ============================  ==========
+``tky_sq_state``    35,307  2,034  area     cfe539c  +904 (ROB index flop to the   -1,612
+                                                     committed count)
+``tky_sq_addr``     32,847  8,608  speed    cfe539c  +2,146                        +149
+``tky_sq_data``     18,586  3,072  speed    557075f  +2,259                        not taken
+``tky_sq_age``      10,557  2,256  speed    557075f  +2,243                        not taken
+``tky_sq_fwd``      17,230  121    speed    d2a8194  no register-to-register path  +178
+``tky_sq_copy``     11,652  192    speed    d845094  +1,887                        not taken
+``tky_amo_sq``      30,061  0      speed    557075f  no register-to-register path  not taken
+==================  ======  =====  =======  =======  ============================  ==========
+
+The worst port path of ``tky_sq_fwd`` runs from ``ent_search`` through the
+E1 pick and select into the data register of the candidate. The replay
+offer ports of ``tky_sq_state`` now leave flops (+841 ps and better), and
+its one-hot pick into ``tky_sq_addr`` (``rpl_pick_hot``) misses its
+default budget by 7 ps. The worst port path of ``tky_sq_state`` runs from
+the flush input to ``sq_release`` (-1,612 ps), which this release leaves
+as it was. "Not taken" marks a unit whose port slack was not read on its
+commit.
+
+Three children still select one entry from another child's array in the
+same cycle, and are not yet rebuilt to read it by index in the child that
+holds it. ``tky_sq_state`` selects the completion's VA or data from
+``ent_va`` and ``ent_data`` into its completion register, ``tky_sq_copy``
+selects the staged store's fields into its copy stage, and ``tky_amo_sq``
+selects the ready atomic's op, address, data and ROB index without a
+register, so that its selects run from the flops of four children to the
+control pipe.
 
 Committed store buffer
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1041,25 +1144,55 @@ three cycles after a take, a single thread drains one store per cycle to
 distinct lines.
 
 ``tky_csb`` holds only instances and wires. Each thread's entries, merge,
-forward search and drain sit in one ``tky_csb_thread`` instance, and
-``tky_csb_merge`` steers the forward search and the drain results to the
-thread named by their thread index and ORs the two threads' forward
-results, because only the load's own thread can report. The forward result
-therefore leaves the thread's E2 select through ``tky_csb_merge`` before it
-reaches the load pipe, which crosses two unit boundaries. The units measure
-as follows with ``make synth DESIGN=<unit>`` (``tky_csb_thread`` on commit
-d845094, ``tky_csb_merge`` on commit da5e023). Both worst paths run from a
-port to a port (``fwd_e2_pa`` to ``fwd_hit`` in a thread, a thread's
-``fwd_alias`` to the merged one in ``tky_csb_merge``). ``tky_csb_thread``
-stays within the 40,000-cell limit of a unit, 4% above the 35,000 that a
-unit aims at.
+forward search and drain sit in one ``tky_csb_thread`` instance, and the two
+threads exchange no signal. Each thread compares the thread of the loads in
+E1 and of the drain results with its own, so that no strobe passes another
+unit on its way in. Its E2 candidate goes to both load pipes, and each pipe
+selects the one of its load's thread through ``tky_csb_merge``, which is
+placed inside ``tky_ld_pipe``. The candidate therefore crosses one unit
+boundary, from the thread's E2 select to the pipe's page compare. The bits
+that cross the boundary of ``tky_csb`` (drain widths per thread, forward
+widths per load pipe):
 
-==================  ======  =====  =========================  ===============
-Unit                Cells   Flops  Register to register (ps)  Worst path (ps)
-==================  ======  =====  =========================  ===============
-``tky_csb_thread``  36,441  3,873  +1,557                     -822
-``tky_csb_merge``   157     0      no register                -579
-==================  ======  =====  =========================  ===============
+=======================================  ==============  ======================  =============================  =======================
+Signal                                   Bits            From                    To                             Registered at
+=======================================  ==============  ======================  =============================  =======================
+``sq2csb_valid``, ``sq2csb_line``,       198 per thread  ``tky_sq_copy``         ``tky_csb_thread``             source
+``sq2csb_word``, ``sq2csb_mask``,
+``sq2csb_data``
+``csb2sq_ready``                         1 per thread    ``tky_csb_thread``      ``tky_sq_copy``                source, decode of flops
+``fwd_e1_valid``, ``fwd_e1_tid``,        38              ``tky_ld_pipe`` (both)  each ``tky_csb_thread``        source
+``fwd_e1_va``, ``fwd_e1_mask``
+``fwd_cand``, ``fwd_ppn``,               113 per thread  ``tky_csb_thread``      ``tky_ld_pipe``                source, through the
+``fwd_covers``, ``fwd_data``,            and pipe                                                               E2 select
+``fwd_csb_idx``
+``drain_valid``, ``drain_csb_idx``,      630 per thread  ``tky_csb_thread``      ``tky_l1_ctrl``                source, through the
+``drain_line``, ``drain_mask``,                                                                                 drain select
+``drain_data``
+``drain_take``                           1 per thread    ``tky_l1_ctrl``         ``tky_csb_thread``             destination
+``drain_done_*``, ``drain_retry_*``,     20              ``tky_l1_ctrl``         each ``tky_csb_thread``        destination
+``drain_error_*``
+``mshr_fill_valid``, ``mshr_fill_idx``,  6               ``tky_mshr``            each ``tky_csb_thread``        destination
+``mshr_fill_error``
+``csb_free_valid``, ``csb_free_idx``,    5 per thread    ``tky_csb_thread``      ``tky_lq``, ``tky_sq_state``,  source, decode of flops
+``csb_empty``                                                                    ``tky_amo_sq``
+=======================================  ==============  ======================  =============================  =======================
+
+The units measure as follows with ``make synth DESIGN=<unit>``.
+``tky_csb_thread`` stays within the 40,000-cell limit of a unit, 4% above
+the 35,000 that a unit aims at.
+
+==================  ======  =====  =======  =========================  ===============
+Unit                Cells   Flops  Commit   Register to register (ps)  Worst port (ps)
+==================  ======  =====  =======  =========================  ===============
+``tky_csb_thread``  40,159  3,873  d2a8194  +1,580                     +242
+==================  ======  =====  =======  =========================  ===============
+
+With its page compare gone to the load pipe, the worst port path of a
+thread (``copy_line`` into the entry registers) meets its budget, where the
+forward result missed by 822 ps on commit d845094. The thread is 159 cells
+over the 40,000-cell limit with speed mapping, against 36,441 cells on
+commit d845094.
 
 Dependence prediction and context slots
 ---------------------------------------
