@@ -27,6 +27,7 @@ module tky_sq_formal_sva #(
     input wire [              `TKY_FAULT_W-1:0] aw_fault,
     input wire                                  aw_miss,
     input wire                                  rpl_valid,
+    input wire [             `TKY_SQ_IDX_W-1:0] rpl_sq_idx,
     input wire                                  rpl_take,
     input wire                                  s_std_valid,
     input wire [             `TKY_SQ_IDX_W-1:0] s_std_sq_idx,
@@ -68,6 +69,7 @@ module tky_sq_formal_sva #(
     input wire [                 N-1:0] staged_reg,
     input wire [                 N-1:0] copied_reg,
     input wire [               N*2-1:0] hold_reg,
+    input wire [                 N-1:0] offer_hot_reg,
     input wire [               N*N-1:0] age_reg,
     input wire [      N*`TKY_ROB_W-1:0] rob_reg,
     input wire [     N*`TKY_SIZE_W-1:0] size_reg,
@@ -90,6 +92,7 @@ module tky_sq_formal_sva #(
   localparam WB = `TKY_WORD_BYTES;
   localparam OFF_W = `TKY_PAGE_OFF_W;
   localparam [2:0] ADDR_NONE = 3'd0;
+  localparam [2:0] ADDR_REPLAY = 3'd4;
   localparam [2:0] ADDR_DONE = 3'd5;
   localparam [2:0] ADDR_FAULT = 3'd6;
   localparam [ROB_W-1:0] ROB_HALF = 8'h80;
@@ -513,6 +516,19 @@ module tky_sq_formal_sva #(
   // Checks
   reg [1:0] fwd_ok;
   reg       release_ok;
+  reg       offer_ok;
+
+  // An address replay on offer names one live entry in the replay state
+  always @(*) begin : offer_check
+    integer i;
+    offer_ok = 1'b1;
+    for (i = 0; i < N; i = i + 1) begin
+      if (rpl_valid && (offer_hot_reg[i] != (rpl_sq_idx == i[`TKY_SQ_IDX_W-1:0]))) offer_ok = 1'b0;
+      if (rpl_valid && offer_hot_reg[i] &&
+          !(valid_reg[i] && (addr_state_reg[i*3+:3] == ADDR_REPLAY)))
+        offer_ok = 1'b0;
+    end
+  end
   reg       copy_ok;
   reg       flush_keeps_ok;
 
@@ -694,6 +710,7 @@ module tky_sq_formal_sva #(
       assert (entries_ok);
       assert (age_ok);
       assert (stage_ok);
+      assert (offer_ok);
     end
   end
 
@@ -758,6 +775,8 @@ module tky_sq_formal_sva #(
   endgenerate
 
   // A committed store leaves exactly two cycles after its copy, and a flush keeps it
+  a_replay_offer :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) offer_ok);
   a_release :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) sq_release == expect_release);
   a_flush_keeps_committed :
@@ -801,6 +820,7 @@ bind tky_sq tky_sq_formal_sva #(
     .aw_fault       (aw_fault),
     .aw_miss        (aw_miss),
     .rpl_valid      (rpl_valid),
+    .rpl_sq_idx     (rpl_sq_idx),
     .rpl_take       (rpl_take),
     .s_std_valid    (s_std_valid),
     .s_std_sq_idx   (s_std_sq_idx),
@@ -836,6 +856,7 @@ bind tky_sq tky_sq_formal_sva #(
     .staged_reg     (ent_staged),
     .copied_reg     (u_state.copied_reg),
     .hold_reg       (u_state.hold_reg),
+    .offer_hot_reg  (u_state.offer_hot_reg),
     .age_reg        (ent_age),
     .rob_reg        (sq_rob_vec),
     .size_reg       (ent_size),
