@@ -56,29 +56,21 @@ module tky_ld_pipe (
     output wire [     `TKY_ROB_W-1:0] fwd_e1_rob,
     output wire [`TKY_PAGE_OFF_W-4:0] fwd_e1_va,
     output wire [`TKY_WORD_BYTES-1:0] fwd_e1_mask,
-    output wire [     `TKY_PPN_W-1:0] fwd_e2_pa,
-    output wire                       fwd_e2_kill,
 
+    // SQ candidate, registered at the end of E1
     input wire                     sq_fwd_cand,
-    input wire                     sq_fwd_hit,
+    input wire [   `TKY_PPN_W-1:0] sq_fwd_ppn,
+    input wire                     sq_fwd_covers,
+    input wire                     sq_fwd_has_data,
     input wire [    `TKY_XLEN-1:0] sq_fwd_data,
-    input wire                     sq_fwd_wait_data,
-    input wire                     sq_fwd_partial,
-    // Alias is the SQ's remaining case and both CSB stall causes park on the entry, so only the
-    // checker reads these flags.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                     sq_fwd_alias,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`TKY_SQ_IDX_W-1:0] sq_fwd_idx,
 
-    input wire                      csb_fwd_cand,
-    input wire                      csb_fwd_hit,
-    input wire [     `TKY_XLEN-1:0] csb_fwd_data,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                      csb_fwd_partial,
-    input wire                      csb_fwd_alias,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`TKY_CSB_IDX_W-1:0] csb_fwd_idx,
+    // CSB candidate of each thread's buffer (E2)
+    input wire [               `TKY_MAX_THREADS-1:0] csb_fwd_cand,
+    input wire [    `TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn,
+    input wire [               `TKY_MAX_THREADS-1:0] csb_fwd_covers,
+    input wire [     `TKY_MAX_THREADS*`TKY_XLEN-1:0] csb_fwd_data,
+    input wire [`TKY_MAX_THREADS*`TKY_CSB_IDX_W-1:0] csb_fwd_idx,
 
     // MSHR miss and hit ports
     output wire                        miss_valid,
@@ -216,6 +208,7 @@ module tky_ld_pipe (
   reg                              e1_pred_reg;
   reg                              e1_issue_reg;
   reg                              e1_port_reg;
+  reg                              e1_lookup_reg;
   reg                              e2_hold_reg;
   reg                              e3_hold_reg;
   reg                              e2_pred_reg;
@@ -290,6 +283,19 @@ module tky_ld_pipe (
   reg                              e2_hit;
   wire [     `TKY_LINE_ADDR_W-1:0] e2_line;
 
+  // E2 forward checks
+  wire                             csb_cand;
+  wire [           `TKY_PPN_W-1:0] csb_ppn;
+  wire                             csb_covers;
+  wire [            `TKY_XLEN-1:0] csb_data;
+  wire [       `TKY_CSB_IDX_W-1:0] csb_idx;
+  wire                             sq_upper_equal;
+  wire                             csb_upper_equal;
+  wire                             sq_fwd_hit;
+  wire                             csb_fwd_hit;
+  reg                              e3_miss_sent_reg;
+  reg                              e3_dropped_reg;
+
   // E3 result
   reg  [            `TKY_XLEN-1:0] e3_way_word;
   wire [            `TKY_XLEN-1:0] e3_word;
@@ -306,6 +312,7 @@ module tky_ld_pipe (
   wire [            `TKY_XLEN-1:0] aligned;
   reg  [            `TKY_XLEN-1:0] extended;
   reg  [           `TKY_WAY_W-1:0] e3_way_index;
+  wire                             result_out;
   wire                             result_next;
   wire                             pred_drop;
   wire                             use_peer;
@@ -321,6 +328,7 @@ module tky_ld_pipe (
       e1_pred_reg <= 1'b0;
       e1_issue_reg <= 1'b0;
       e1_port_reg <= 1'b0;
+      e1_lookup_reg <= 1'b0;
       e1_tid_reg <= {`TKY_TID_W{1'b0}};
       e1_rob_reg <= {`TKY_ROB_W{1'b0}};
     end else begin
@@ -333,6 +341,7 @@ module tky_ld_pipe (
       e1_pred_reg <= sel_pred;
       e1_issue_reg <= sel_issue;
       e1_port_reg <= sel_port;
+      e1_lookup_reg <= sel_valid & (sel_prefault == `TKY_FAULT_NONE);
     end
   end
 
@@ -358,7 +367,10 @@ module tky_ld_pipe (
   assign m_ldwk_rob = e1_rob_reg;
 
   // Start translation and the forward search
-  assign dtlb_valid = e1_live & (e1_prefault_reg == `TKY_FAULT_NONE);
+  // The outputs of E1 to E3 leave out a flush of this cycle, because the flush input would
+  // otherwise reach other units in the same cycle. The stage registers take it, and the LQ drops
+  // a writeback to an entry that it releases in the same cycle.
+  assign dtlb_valid = e1_lookup_reg;
   assign dtlb_tid = e1_tid_reg;
   assign dtlb_va = e1_va_reg;
 
@@ -427,6 +439,27 @@ module tky_ld_pipe (
   assign e2_translated = e2_access & (e2_tlb_fault_reg == `TKY_FAULT_NONE) & ~e2_tlb_miss_reg &
       e2_tlb_hit_reg;
 
+  // Take the CSB candidate of the load's own thread
+  tky_csb_merge u_csb_merge (
+      .tid          (e2_tid_reg),
+      .thread_cand  (csb_fwd_cand),
+      .thread_ppn   (csb_fwd_ppn),
+      .thread_covers(csb_fwd_covers),
+      .thread_data  (csb_fwd_data),
+      .thread_idx   (csb_fwd_idx),
+      .cand         (csb_cand),
+      .ppn          (csb_ppn),
+      .covers       (csb_covers),
+      .data         (csb_data),
+      .idx          (csb_idx)
+  );
+
+  // Compare the candidates' pages beside the tag compare
+  assign sq_upper_equal = sq_fwd_ppn == e2_ppn_reg;
+  assign csb_upper_equal = csb_ppn == e2_ppn_reg;
+  assign sq_fwd_hit = sq_fwd_cand & sq_upper_equal & sq_fwd_covers & sq_fwd_has_data;
+  assign csb_fwd_hit = csb_cand & csb_upper_equal & csb_covers;
+
   // Classify the part: fault, walk, forward, wait on a store, hit or miss
   always @* begin
     e2_fault = `TKY_FAULT_NONE;
@@ -448,15 +481,15 @@ module tky_ld_pipe (
       e2_wait = sq_fwd_idx;
       if (sq_fwd_hit) begin
         e2_fwd = 1'b1;
-      end else if (sq_fwd_wait_data) begin
-        e2_cause = `TKY_PARK_FWD_DATA;
-      end else if (sq_fwd_partial) begin
+      end else if (!sq_upper_equal) begin
+        e2_cause = `TKY_PARK_ALIAS;
+      end else if (!sq_fwd_covers) begin
         e2_cause = `TKY_PARK_PARTIAL;
       end else begin
-        e2_cause = `TKY_PARK_ALIAS;
+        e2_cause = `TKY_PARK_FWD_DATA;
       end
-    end else if (csb_fwd_cand) begin
-      e2_wait = {{(WAIT_W - `TKY_CSB_IDX_W) {1'b0}}, csb_fwd_idx};
+    end else if (csb_cand) begin
+      e2_wait = {{(WAIT_W - `TKY_CSB_IDX_W) {1'b0}}, csb_idx};
       if (csb_fwd_hit) begin
         e2_fwd = 1'b1;
       end else begin
@@ -469,25 +502,22 @@ module tky_ld_pipe (
     end
   end
 
-  // Finish the SQ and CSB search
-  assign fwd_e2_pa = e2_ppn_reg;
-  assign fwd_e2_kill = ~e2_live | ~e2_translated | e2_hold_reg;
 
   // Request a line or a walk
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
 
   // A launch on a predicted address requests its line but sends no walk
-  assign miss_valid = e2_live & e2_miss & ~e2_hold_reg;
+  assign miss_valid = e2_valid_reg & e2_miss & ~e2_hold_reg;
   assign miss_tid = e2_tid_reg;
   assign miss_lq_idx = e2_lq_idx_reg;
   assign miss_line = e2_line;
   assign miss_set = e2_va_reg[SET_LSB+:`TKY_SET_W];
 
-  assign hit_valid = e2_live & e2_hit & ~e2_pred_reg & ~e2_hold_reg;
+  assign hit_valid = e2_valid_reg & e2_hit & ~e2_pred_reg & ~e2_hold_reg;
   assign hit_tid = e2_tid_reg;
   assign hit_line = e2_line;
 
-  assign walk_req_valid = e2_live & e2_walk & ~e2_pred_reg & ~e2_hold_reg;
+  assign walk_req_valid = e2_valid_reg & e2_walk & ~e2_pred_reg & ~e2_hold_reg;
   assign walk_req_tid = e2_tid_reg;
   assign walk_req_vpn = e2_va_reg[`TKY_PAGE_OFF_W+:`TKY_VPN_W];
   assign walk_req_asid = ctx_asid[e2_tid_reg*`TKY_ASID_W+:`TKY_ASID_W];
@@ -509,6 +539,8 @@ module tky_ld_pipe (
       e3_way_reg <= {`TKY_WAYS{1'b0}};
       e3_translated_reg <= 1'b0;
       e3_fwd_sq_reg <= 1'b0;
+      e3_miss_sent_reg <= 1'b0;
+      e3_dropped_reg <= 1'b0;
     end else begin
       e3_valid_reg <= e2_live;
       e3_split_reg <= e2_split_reg;
@@ -524,6 +556,8 @@ module tky_ld_pipe (
       e3_way_reg <= e2_way_hit;
       e3_translated_reg <= e2_translated;
       e3_fwd_sq_reg <= e2_fwd & sq_fwd_cand;
+      e3_miss_sent_reg <= miss_valid;
+      e3_dropped_reg <= e2_kill;
     end
   end
 
@@ -539,14 +573,15 @@ module tky_ld_pipe (
     e3_fwd_idx_reg <= sq_fwd_idx;
     e3_wait_reg <= e2_wait;
     e3_row_reg <= e2_row_reg;
-    e3_fwd_data_reg <= sq_fwd_cand ? sq_fwd_data : csb_fwd_data;
+    e3_fwd_data_reg <= sq_fwd_cand ? sq_fwd_data : csb_data;
   end
 
   assign e3_kill   = flushed(e3_tid_reg, e3_rob_reg);
   assign e3_live   = e3_valid_reg & ~e3_kill;
 
-  // Drop the MSHR request of a load flushed after E2
-  assign miss_kill = e3_valid_reg & e3_miss_reg & e3_kill & ~e3_hold_reg;
+  // Drop the MSHR request of a load flushed in its E2 cycle. A flush in E3 leaves the request,
+  // which then serves no load, as after a flush of a parked load.
+  assign miss_kill = e3_miss_sent_reg & e3_dropped_reg;
 
   // Select the hit way
   always @* begin : b_way_select
@@ -653,20 +688,21 @@ module tky_ld_pipe (
   // Write back to the LQ and cancel loads that give no result
   // A launch on a predicted address that would fault is dropped with a cancel instead.
   assign pred_drop = e3_pred_reg & (final_fault != `TKY_FAULT_NONE);
-  assign result_next = e3_live & ~e3_high_reg & ~final_park & ~pred_drop & ~e3_hold_reg;
+  assign result_out = e3_valid_reg & ~e3_high_reg & ~final_park & ~pred_drop & ~e3_hold_reg;
+  assign result_next = result_out & ~e3_kill;
 
   // The LQ parked a held load in E1 already
-  assign wb_valid = e3_live & ~e3_high_reg & ~e3_hold_reg;
+  assign wb_valid = e3_valid_reg & ~e3_high_reg & ~e3_hold_reg;
   assign wb_lq_idx = e3_lq_idx_reg;
   assign wb_park = final_park;
   assign wb_cause = final_cause;
   assign wb_wait = final_wait;
   assign wb_high = final_high;
   assign wb_pred = e3_pred_reg;
-  assign wb_pred_sent = result_next;
+  assign wb_pred_sent = result_out;
 
   // Record what the load read for the violation search
-  assign wb_exec = result_next & (final_fault == `TKY_FAULT_NONE);
+  assign wb_exec = result_out & (final_fault == `TKY_FAULT_NONE);
   assign wb_split = use_peer;
   assign wb_pa0 = stg_e3_pa;
   assign wb_mask0 = e3_mask_reg;
@@ -678,7 +714,7 @@ module tky_ld_pipe (
   assign wb_fwd_idx1 = peer_in_fwd_idx;
 
   // Export E2 and E3 once the physical address is known
-  assign stg_e2_valid = e2_live & e2_translated & ~e2_hold_reg;
+  assign stg_e2_valid = e2_valid_reg & e2_translated & ~e2_hold_reg;
   assign stg_e2_tid = e2_tid_reg;
   assign stg_e2_rob = e2_rob_reg;
   assign stg_e2_lq_idx = e2_lq_idx_reg;
@@ -686,7 +722,7 @@ module tky_ld_pipe (
   assign stg_e2_mask = e2_mask_reg;
   assign stg_e2_high = e2_high_reg;
 
-  assign stg_e3_valid = e3_live & e3_translated_reg & ~e3_hold_reg;
+  assign stg_e3_valid = e3_valid_reg & e3_translated_reg & ~e3_hold_reg;
   assign stg_e3_tid = e3_tid_reg;
   assign stg_e3_rob = e3_rob_reg;
   assign stg_e3_lq_idx = e3_lq_idx_reg;
@@ -700,7 +736,7 @@ module tky_ld_pipe (
   assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | pred_drop | e3_hold_reg);
 
   // Touch the PLRU bits on a cache hit
-  assign plru_valid = e3_live & e3_hit_reg & ~e3_hold_reg;
+  assign plru_valid = e3_valid_reg & e3_hit_reg & ~e3_hold_reg;
   assign plru_set = e3_va_reg[SET_LSB+:`TKY_SET_W];
   assign plru_way = e3_way_index;
 

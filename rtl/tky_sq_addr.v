@@ -22,6 +22,10 @@ module tky_sq_addr #(
     input wire [`TKY_WORD_BYTES-1:0] aw_mask1,
     input wire                       aw_two_words,
 
+    // Address replay, read one cycle ahead of its offer
+    input  wire [ SQ_DEPTH-1:0] rpl_pick_hot,
+    output reg  [`TKY_VA_W-1:0] rpl_va,
+
     // Entry fields
     output wire [          SQ_DEPTH*`TKY_VA_W-1:0] ent_va,
     output wire [         SQ_DEPTH*`TKY_PPN_W-1:0] ent_ppn0,
@@ -99,6 +103,17 @@ module tky_sq_addr #(
     mask0_reg <= mask0_next;
     mask1_reg <= mask1_next;
     two_reg   <= two_next;
+  end
+
+  // Read the VA of the next replay offer
+  always @(posedge clk) begin : replay_read
+    integer i;
+    reg [`TKY_VA_W-1:0] picked;
+    picked = {`TKY_VA_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (rpl_pick_hot[i]) picked = picked | va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+    end
+    rpl_va <= picked;
   end
 
   assign ent_va    = va_reg;
