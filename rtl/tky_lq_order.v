@@ -4,7 +4,8 @@
 
 module tky_lq_order #(
     parameter THREADS  = 2,
-    parameter LQ_DEPTH = 64
+    parameter LQ_DEPTH = 64,
+    parameter PICKS    = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,10 +31,6 @@ module tky_lq_order #(
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     input wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_mat,
 
-    // Load commit
-    input wire [                1:0] s_ldcmt_valid,
-    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
-
     // Executed-load record
     input wire [               LQ_DEPTH-1:0] exec_vec,
     input wire [LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
@@ -54,10 +51,10 @@ module tky_lq_order #(
     input wire [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
 
-    // Replay candidates, oldest found per thread
-    output wire [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
-    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
-    output wire [           `TKY_MAX_THREADS-1:0] ldld_evt,
+    // Oldest found loads of each thread, oldest first, for the replay port
+    output wire [              `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
+    output wire [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx,
+    output wire [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] ldld_pick_rob,
 
     // Launches found before their address matched
     output wire [LQ_DEPTH-1:0] discard_vec
@@ -67,6 +64,7 @@ module tky_lq_order #(
   localparam PA_W = `TKY_PA_WORD_W;
 
   wire [LQ_DEPTH-1:0] hit_vec;
+  wire [LQ_DEPTH-1:0] hit_tid;
 
   // Search each half of the entries against both lines
   genvar half;
@@ -108,6 +106,7 @@ module tky_lq_order #(
           .sq_atomic_pending(sq_atomic_pending),
           .sq_atomic_rob    (sq_atomic_rob),
           .hit_vec          (hit_vec[half*HALF+:HALF]),
+          .hit_tid          (hit_tid[half*HALF+:HALF]),
           .discard_vec      (discard_vec[half*HALF+:HALF])
       );
     end
@@ -116,21 +115,19 @@ module tky_lq_order #(
   // Pick the oldest hits of each thread
   tky_lq_order_pick #(
       .THREADS (THREADS),
-      .LQ_DEPTH(LQ_DEPTH)
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (PICKS)
   ) u_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lq_release     (lq_release),
-      .tid_vec        (tid_vec),
-      .rob_vec        (rob_vec),
-      .older_mat      (older_mat),
-      .s_ldcmt_valid  (s_ldcmt_valid),
-      .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .hit_vec        (hit_vec),
-      .ldld_cand_valid(ldld_cand_valid),
-      .ldld_cand_rob  (ldld_cand_rob)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lq_release (lq_release),
+      .rob_vec    (rob_vec),
+      .older_mat  (older_mat),
+      .hit_vec    (hit_vec),
+      .hit_tid    (hit_tid),
+      .pick_valid (ldld_pick_valid),
+      .pick_lq_idx(ldld_pick_lq_idx),
+      .pick_rob   (ldld_pick_rob)
   );
-
-  assign ldld_evt = ldld_cand_valid;
 
 endmodule

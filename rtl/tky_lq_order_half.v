@@ -52,8 +52,9 @@ module tky_lq_order_half #(
     input wire [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
 
-    // Found loads of this half, registered
+    // Found loads of this half and their threads, registered
     output reg [ENTRIES-1:0] hit_vec,
+    output reg [ENTRIES-1:0] hit_tid,
     output reg [ENTRIES-1:0] discard_vec
 );
 
@@ -256,6 +257,11 @@ module tky_lq_order_half #(
       hit_vec <= found_vec & waits_vec & live_half & ~release_half;
       discard_vec <= found_vec & pred_open_vec & live_half & ~release_half;
     end
+  end
+
+  // Copy the threads of this half for the pick, which reads them only for hits
+  always @(posedge clk) begin
+    hit_tid <= tid_vec[BASE+:ENTRIES];
   end
 
 endmodule

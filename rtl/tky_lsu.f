@@ -29,6 +29,7 @@ rtl/tky_lq_viol.v
 rtl/tky_lq_order_half.v
 rtl/tky_lq_order_pick.v
 rtl/tky_lq_order.v
+rtl/tky_rpl_ldld.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_lap_table.v

@@ -526,8 +526,9 @@ module tky_lsu #(
   // Replay candidates and request views
   wire [`TKY_MAX_THREADS-1:0] viol_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob;
-  wire [`TKY_MAX_THREADS-1:0] ldld_cand_valid;
-  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob;
+  wire [`TKY_MAX_THREADS*3-1:0] ldld_pick_valid;
+  wire [`TKY_MAX_THREADS*3*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx;
+  wire [`TKY_MAX_THREADS*3*`TKY_ROB_W-1:0] ldld_pick_rob;
   wire [`TKY_MAX_THREADS-1:0] addr_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob;
   wire [`TKY_MAX_THREADS-1:0] recl_cand_valid;
@@ -539,7 +540,6 @@ module tky_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`TKY_MAX_THREADS-1:0] rpl_pending;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
-  wire [`TKY_MAX_THREADS-1:0] ldld_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Predictor training from the violation pick
@@ -1246,8 +1246,6 @@ module tky_lsu #(
       .tid_vec          (lq_tid_vec),
       .rob_vec          (lq_rob_vec),
       .older_mat        (lq_older_vec),
-      .s_ldcmt_valid    (s_ldcmt_valid),
-      .s_ldcmt_lq_idx   (s_ldcmt_lq_idx),
       .exec_vec         (exec_vec),
       .exec_pa0         (exec_pa0),
       .exec_pa1         (exec_pa1),
@@ -1262,9 +1260,9 @@ module tky_lsu #(
       .pred_open_vec    (pred_open_vec),
       .sq_atomic_pending(sq_atomic_pending),
       .sq_atomic_rob    (sq_atomic_rob),
-      .ldld_cand_valid  (ldld_cand_valid),
-      .ldld_cand_rob    (ldld_cand_rob),
-      .ldld_evt         (ldld_evt),
+      .ldld_pick_valid  (ldld_pick_valid),
+      .ldld_pick_lq_idx (ldld_pick_lq_idx),
+      .ldld_pick_rob    (ldld_pick_rob),
       .discard_vec      (ord_discard_vec)
   );
 
@@ -1273,24 +1271,27 @@ module tky_lsu #(
   tky_rpl #(
       .THREADS(THREADS)
   ) u_rpl (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .viol_cand_valid(viol_cand_valid),
-      .viol_cand_rob  (viol_cand_rob),
-      .ldld_cand_valid(ldld_cand_valid),
-      .ldld_cand_rob  (ldld_cand_rob),
-      .addr_cand_valid(addr_cand_valid),
-      .addr_cand_rob  (addr_cand_rob),
-      .recl_cand_valid(recl_cand_valid),
-      .recl_cand_rob  (recl_cand_rob),
-      .s_flush_valid  (s_flush_valid),
-      .s_flush_rob    (s_flush_rob),
-      .m_rpl_valid    (m_rpl_valid),
-      .m_rpl_rob      (m_rpl_rob),
-      .m_rpl_cause    (m_rpl_cause),
-      .rpl_pending    (rpl_pending),
-      .rpl_rob_vec    (rpl_rob_vec),
-      .rpl_evt        (rpl_evt)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .viol_cand_valid (viol_cand_valid),
+      .viol_cand_rob   (viol_cand_rob),
+      .addr_cand_valid (addr_cand_valid),
+      .addr_cand_rob   (addr_cand_rob),
+      .recl_cand_valid (recl_cand_valid),
+      .recl_cand_rob   (recl_cand_rob),
+      .ldld_pick_valid (ldld_pick_valid),
+      .ldld_pick_lq_idx(ldld_pick_lq_idx),
+      .ldld_pick_rob   (ldld_pick_rob),
+      .s_ldcmt_valid   (s_ldcmt_valid),
+      .s_ldcmt_lq_idx  (s_ldcmt_lq_idx),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_rob     (s_flush_rob),
+      .m_rpl_valid     (m_rpl_valid),
+      .m_rpl_rob       (m_rpl_rob),
+      .m_rpl_cause     (m_rpl_cause),
+      .rpl_pending     (rpl_pending),
+      .rpl_rob_vec     (rpl_rob_vec),
+      .rpl_evt         (rpl_evt)
   );
 
   // DTLB

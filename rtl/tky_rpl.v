@@ -3,7 +3,8 @@
 `include "tky_lsu_defs.vh"
 
 module tky_rpl #(
-    parameter THREADS = 2
+    parameter THREADS = 2,
+    parameter PICKS   = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,12 +12,17 @@ module tky_rpl #(
     // Oldest candidate of each source per thread
     input wire [           `TKY_MAX_THREADS-1:0] viol_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob,
-    input wire [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
-    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
     input wire [           `TKY_MAX_THREADS-1:0] addr_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob,
     input wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
+
+    // Oldest loads found by the ordering search, oldest first, and the loads committing now
+    input wire [              `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
+    input wire [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx,
+    input wire [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] ldld_pick_rob,
+    input wire [                                     1:0] s_ldcmt_valid,
+    input wire [                     2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
 
     // Flush per thread, inclusive
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
@@ -41,6 +47,22 @@ module tky_rpl #(
   reg [`TKY_MAX_THREADS*ROB_W-1:0] rob_next;
   reg [`TKY_MAX_THREADS*`TKY_RPL_W-1:0] cause_next;
   reg [`TKY_MAX_THREADS*SOURCES-1:0] evt_next;
+
+  // Take the load-load candidate from the picks that do not commit now
+  wire [`TKY_MAX_THREADS-1:0] ldld_cand_valid;
+  wire [`TKY_MAX_THREADS*ROB_W-1:0] ldld_cand_rob;
+
+  tky_rpl_ldld #(
+      .PICKS(PICKS)
+  ) u_ldld (
+      .pick_valid    (ldld_pick_valid),
+      .pick_lq_idx   (ldld_pick_lq_idx),
+      .pick_rob      (ldld_pick_rob),
+      .s_ldcmt_valid (s_ldcmt_valid),
+      .s_ldcmt_lq_idx(s_ldcmt_lq_idx),
+      .cand_valid    (ldld_cand_valid),
+      .cand_rob      (ldld_cand_rob)
+  );
 
   // Test whether rob sits at or after a flush point
   function automatic at_or_after;

@@ -4,7 +4,8 @@
 
 module tky_lq_order_sva #(
     parameter THREADS  = 2,
-    parameter LQ_DEPTH = 64
+    parameter LQ_DEPTH = 64,
+    parameter PICKS    = 3
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -20,8 +21,6 @@ module tky_lq_order_sva #(
     input logic [                   LQ_DEPTH-1:0] lq_release,
     input logic [                   LQ_DEPTH-1:0] tid_vec,
     input logic [        LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
-    input logic [                            1:0] s_ldcmt_valid,
-    input logic [          2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
     input logic [                   LQ_DEPTH-1:0] exec_vec,
     input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
     input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
@@ -36,8 +35,9 @@ module tky_lq_order_sva #(
     input logic [                   LQ_DEPTH-1:0] pred_open_vec,
     input logic [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
     input logic [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
-    input logic [           `TKY_MAX_THREADS-1:0] ldld_cand_valid,
-    input logic [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] ldld_cand_rob,
+    input logic [                `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
+    input logic [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx,
+    input logic [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] ldld_pick_rob,
     input logic [                   LQ_DEPTH-1:0] discard_vec
 );
 
@@ -188,7 +188,7 @@ module tky_lq_order_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       discard_vec == $past(found & pred_open_vec));
 
-  // Follow each load two cycles to the candidate output
+  // Follow each load two cycles to the pick output
   logic [LQ_DEPTH-1:0] need1_q;
   logic [LQ_DEPTH-1:0] need2_q;
   logic [`TKY_ROB_W-1:0] rob1_q[LQ_DEPTH];
@@ -212,44 +212,50 @@ module tky_lq_order_sva #(
     tid2_q <= tid1_q;
   end
 
-  // A load that needs a replay and is still in the queue has a candidate at or before it
+  // A load that needs a replay has the first pick of its thread at or before it
   logic [LQ_DEPTH-1:0] covered;
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      logic [`TKY_ROB_W-1:0] cand;
-      cand = ldld_cand_rob[tid2_q[i]*`TKY_ROB_W+:`TKY_ROB_W];
-      covered[i] = !need2_q[i] || lq_release[i] ||
-          (ldld_cand_valid[tid2_q[i]] && (cand == rob2_q[i] || rob_older(cand, rob2_q[i])));
+      logic [`TKY_ROB_W-1:0] first;
+      first = ldld_pick_rob[tid2_q[i]*PICKS*`TKY_ROB_W+:`TKY_ROB_W];
+      covered[i] = !need2_q[i] ||
+          (ldld_pick_valid[tid2_q[i]*PICKS] && (first == rob2_q[i] || rob_older(first, rob2_q[i])));
     end
   end
 
   a_ldld_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) &covered);
 
-  // A candidate names a live load of its thread that does not commit in this cycle
+  // Each pick names a live load of its thread, the picks in age order after the ones before
   genvar gt;
+  genvar gr;
   generate
     for (gt = 0; gt < `TKY_MAX_THREADS; gt = gt + 1) begin : g_thread
-      logic named;
-      always_comb begin
-        named = 1'b0;
-        for (int i = 0; i < LQ_DEPTH; i++) begin
-          logic commits;
-          commits = (s_ldcmt_valid[0] && s_ldcmt_lq_idx[0+:IDX_W] == IDX_W'(i)) ||
-              (s_ldcmt_valid[1] && s_ldcmt_lq_idx[IDX_W+:IDX_W] == IDX_W'(i));
-          if (live_q[i] && !commits && tid_vec[i] == gt &&
-              rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] == ldld_cand_rob[gt*`TKY_ROB_W+:`TKY_ROB_W])
-            named = 1'b1;
+      for (gr = 0; gr < PICKS; gr = gr + 1) begin : g_pick
+        localparam int N = gt * PICKS + gr;
+        logic [IDX_W-1:0] idx;
+        logic [`TKY_ROB_W-1:0] rob;
+        logic named;
+
+        assign idx = ldld_pick_lq_idx[N*IDX_W+:IDX_W];
+        assign rob = ldld_pick_rob[N*`TKY_ROB_W+:`TKY_ROB_W];
+        assign named = live_q[idx] && tid_vec[idx] == gt && rob_vec[idx*`TKY_ROB_W+:`TKY_ROB_W] == rob;
+
+        a_pick_live :
+        assert property (@(posedge clk) disable iff (!rst_n || !armed) ldld_pick_valid[N] |-> named);
+
+        if (gr > 0) begin : g_later
+          a_pick_order :
+          assert property (@(posedge clk) disable iff (!rst_n || !armed)
+              ldld_pick_valid[N] |-> ldld_pick_valid[N-1] &&
+              rob_older(ldld_pick_rob[(N-1)*`TKY_ROB_W+:`TKY_ROB_W], rob));
         end
-      end
 
-      a_cand_live :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed) ldld_cand_valid[gt] |-> named);
-
-      if (gt >= THREADS) begin : g_absent
-        a_cand_absent :
-        assert property (@(posedge clk) disable iff (!rst_n || !armed) !ldld_cand_valid[gt]);
+        if (gt >= THREADS) begin : g_absent
+          a_pick_absent :
+          assert property (@(posedge clk) disable iff (!rst_n || !armed) !ldld_pick_valid[N]);
+        end
       end
     end
   endgenerate
@@ -262,7 +268,8 @@ endmodule
 
 bind tky_lq_order tky_lq_order_sva #(
     .THREADS (THREADS),
-    .LQ_DEPTH(LQ_DEPTH)
+    .LQ_DEPTH(LQ_DEPTH),
+    .PICKS   (PICKS)
 ) u_tky_lq_order_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -278,8 +285,6 @@ bind tky_lq_order tky_lq_order_sva #(
     .lq_release       (lq_release),
     .tid_vec          (tid_vec),
     .rob_vec          (rob_vec),
-    .s_ldcmt_valid    (s_ldcmt_valid),
-    .s_ldcmt_lq_idx   (s_ldcmt_lq_idx),
     .exec_vec         (exec_vec),
     .exec_pa0         (exec_pa0),
     .exec_pa1         (exec_pa1),
@@ -294,7 +299,8 @@ bind tky_lq_order tky_lq_order_sva #(
     .pred_open_vec    (pred_open_vec),
     .sq_atomic_pending(sq_atomic_pending),
     .sq_atomic_rob    (sq_atomic_rob),
-    .ldld_cand_valid  (ldld_cand_valid),
-    .ldld_cand_rob    (ldld_cand_rob),
+    .ldld_pick_valid  (ldld_pick_valid),
+    .ldld_pick_lq_idx (ldld_pick_lq_idx),
+    .ldld_pick_rob    (ldld_pick_rob),
     .discard_vec      (discard_vec)
 );

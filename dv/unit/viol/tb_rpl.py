@@ -13,6 +13,8 @@ ROB_W = 8
 SOURCES = ("viol", "ldld", "addr", "recl")
 CAUSE = {"viol": 0, "ldld": 1, "addr": 2, "recl": 3}
 WINDOW = 120
+PICKS = 3
+IDX_W = 6
 
 
 def age(rob, base):
@@ -62,13 +64,56 @@ class RplBench:
         self.checked = 0
         self.moves = {s: 0 for s in SOURCES}
         self.drops = 0
+        self.fallbacks = 0
+        self.picks = [[] for _ in range(MAX_THREADS)]
+        self.commits = []
 
     def idle(self):
         for source in SOURCES:
-            getattr(self.dut, f"{source}_cand_valid").value = 0
-            getattr(self.dut, f"{source}_cand_rob").value = 0
+            if source != "ldld":
+                getattr(self.dut, f"{source}_cand_valid").value = 0
+                getattr(self.dut, f"{source}_cand_rob").value = 0
+        self.dut.ldld_pick_valid.value = 0
+        self.dut.ldld_pick_lq_idx.value = 0
+        self.dut.ldld_pick_rob.value = 0
+        self.dut.s_ldcmt_valid.value = 0
+        self.dut.s_ldcmt_lq_idx.value = 0
         self.dut.s_flush_valid.value = 0
         self.dut.s_flush_rob.value = 0
+
+    def draw_picks(self, stimulus, density):
+        """Give some threads up to three load-load picks, oldest first, and commit some of them.
+
+        The load-load candidate is the oldest pick that does not commit in the cycle."""
+        indices = self.rng.sample(range(64), MAX_THREADS * PICKS)
+        self.picks = [[] for _ in range(MAX_THREADS)]
+        for tid in range(MAX_THREADS):
+            if self.rng.random() < density:
+                count = self.rng.choice((1, 2, 3, 3))
+                offsets = sorted(self.rng.sample(range(WINDOW), count))
+                self.picks[tid] = [(indices[tid * PICKS + r], (self.base[tid] + offsets[r]) & 0xFF)
+                                   for r in range(count)]
+        pool = [idx for picks in self.picks for idx, _ in picks]
+        self.commits = []
+        for _ in range(2):
+            if self.rng.random() < 0.5:
+                choice = self.rng.choice(pool) if pool and self.rng.random() < 0.8 else self.rng.randrange(64)
+                if choice not in self.commits:
+                    self.commits.append(choice)
+        for tid, (cands, _) in enumerate(stimulus):
+            left = [rob for idx, rob in self.picks[tid] if idx not in self.commits]
+            if left:
+                cands["ldld"] = left[0]
+                if left[0] != self.picks[tid][0][1]:
+                    self.fallbacks += 1
+
+    def single_picks(self, stimulus):
+        """Offer each thread's load-load candidate as its only pick, with no commit."""
+        self.picks = [[] for _ in range(MAX_THREADS)]
+        self.commits = []
+        for tid, (cands, _) in enumerate(stimulus):
+            if "ldld" in cands:
+                self.picks[tid] = [(self.rng.randrange(64), cands["ldld"])]
 
     def draw(self, density, flush_rate):
         """Pick candidates and flushes inside each thread's window of 120 ROB indices."""
@@ -83,7 +128,7 @@ class RplBench:
                     self.base[tid] = (self.base[tid] + step) & 0xFF
             cands = {}
             for source in SOURCES:
-                if self.rng.random() < density:
+                if source != "ldld" and self.rng.random() < density:
                     cands[source] = (self.base[tid] + self.rng.randrange(WINDOW)) & 0xFF
             flush = None
             if self.rng.random() < flush_rate:
@@ -95,6 +140,7 @@ class RplBench:
                 if age(flush, self.base[tid]) >= WINDOW:
                     flush = self.base[tid]
             stimulus.append((cands, flush))
+        self.draw_picks(stimulus, density)
         return stimulus
 
     def drive(self, stimulus):
@@ -108,8 +154,27 @@ class RplBench:
                 flush_valid |= 1 << tid
                 flush_rob |= flush << (tid * ROB_W)
         for source in SOURCES:
-            getattr(self.dut, f"{source}_cand_valid").value = values[source][0]
-            getattr(self.dut, f"{source}_cand_rob").value = values[source][1]
+            if source != "ldld":
+                getattr(self.dut, f"{source}_cand_valid").value = values[source][0]
+                getattr(self.dut, f"{source}_cand_rob").value = values[source][1]
+        pick_valid, pick_idx, pick_rob = 0, 0, 0
+        for tid in range(MAX_THREADS):
+            for r, (idx, rob) in enumerate(self.picks[tid]):
+                n = tid * PICKS + r
+                pick_valid |= 1 << n
+                pick_idx |= idx << (n * IDX_W)
+                pick_rob |= rob << (n * ROB_W)
+        # Fill the empty pick fields with random values, which the port must not read
+        for n in range(MAX_THREADS * PICKS):
+            if not (pick_valid >> n) & 1:
+                pick_idx |= self.rng.randrange(64) << (n * IDX_W)
+                pick_rob |= self.rng.randrange(256) << (n * ROB_W)
+        self.dut.ldld_pick_valid.value = pick_valid
+        self.dut.ldld_pick_lq_idx.value = pick_idx
+        self.dut.ldld_pick_rob.value = pick_rob
+        commits = self.commits + [self.rng.randrange(64)] * (2 - len(self.commits))
+        self.dut.s_ldcmt_valid.value = (1 << len(self.commits)) - 1
+        self.dut.s_ldcmt_lq_idx.value = commits[0] | (commits[1] << IDX_W)
         self.dut.s_flush_valid.value = flush_valid
         self.dut.s_flush_rob.value = flush_rob
 
@@ -186,10 +251,12 @@ async def random_requests(dut):
     for density, flush_rate in ((0.05, 0.05), (0.3, 0.2), (0.02, 0.4), (0.6, 0.1)):
         dut._log.info(f"phase: candidate density {density}, flush rate {flush_rate}")
         await run_phase(bench, 1500, density, flush_rate)
-    dut._log.info(f"checked {bench.checked} cycles, moves {bench.moves}, drops {bench.drops}")
+    dut._log.info(f"checked {bench.checked} cycles, moves {bench.moves}, drops {bench.drops}, "
+                  f"load-load offers past a committing pick {bench.fallbacks}")
     for source in SOURCES:
         assert bench.moves[source] > 20, f"too few requests taken from {source}"
     assert bench.drops > 20, "too few requests dropped by a flush"
+    assert bench.fallbacks > 50, "too few load-load offers past a committing pick"
 
 
 @cocotb.test()
@@ -211,5 +278,7 @@ async def directed_rules(dut):
         ({"viol": 127 + 20}, None),
     ]
     for cands, flush in steps:
-        await run_cycle(bench, [(cands, flush)] + [({}, None)] * (MAX_THREADS - 1))
+        stimulus = [(cands, flush)] + [({}, None)] * (MAX_THREADS - 1)
+        bench.single_picks(stimulus)
+        await run_cycle(bench, stimulus)
         dut._log.info(f"step {cands} flush {flush}: request {bench.model.request[0]}")

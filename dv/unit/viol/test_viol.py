@@ -8,18 +8,17 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 VIOL_CHECKER = REPO / "dv/sva/tky_lq_viol_formal_sva.sv"
 EXEC_CHECKER = REPO / "dv/sva/tky_lq_exec_formal_sva.sv"
+RPL_SOURCES = [REPO / "rtl/tky_rpl_ldld.v", REPO / "rtl/tky_rpl.v", REPO / "dv/sva/tky_rpl_sva.sv"]
 EXEC_SOURCES = [REPO / "rtl/tky_lq_exec_half.v", REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER]
 
 
 def test_rpl():
-    tky_runner.run("tky_rpl", [REPO / "rtl/tky_rpl.v", REPO / "dv/sva/tky_rpl_sva.sv"],
-                   "tb_rpl", HERE, seed=41)
+    tky_runner.run("tky_rpl", RPL_SOURCES, "tb_rpl", HERE, seed=41)
 
 
 def test_rpl_one_thread():
-    tky_runner.run("tky_rpl", [REPO / "rtl/tky_rpl.v", REPO / "dv/sva/tky_rpl_sva.sv"],
-                   "tb_rpl", HERE, parameters={"THREADS": 1}, tag="t1", seed=42,
-                   extra_env={"TB_THREADS": "1"})
+    tky_runner.run("tky_rpl", RPL_SOURCES, "tb_rpl", HERE, parameters={"THREADS": 1}, tag="t1",
+                   seed=42, extra_env={"TB_THREADS": "1"})
 
 
 def test_lq_viol():
