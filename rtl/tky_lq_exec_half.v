@@ -71,47 +71,84 @@ module tky_lq_exec_half #(
     end
   end
 
-  // Select one store-queue bit by index
-  function automatic select_sq;
-    input [SQ_DEPTH-1:0] vector;
-    input [SQ_IDX_W-1:0] index;
-    integer n;
-    begin
-      select_sq = 1'b0;
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        select_sq = select_sq | (vector[n] & (index == n[SQ_IDX_W-1:0]));
-      end
+  // Classify the written parts by the state of their forward sources
+  wire [1:0] write_old0;
+  wire [1:0] write_old1;
+  wire [ROB_W-1:0] write_rob0[0:1];
+  wire [ROB_W-1:0] write_rob1[0:1];
+  wire [1:0] write_young0;
+  wire [1:0] write_young1;
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < 2; gk = gk + 1) begin : g_write
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(1)
+      ) u_old0 (
+          .vector(source_old_vec),
+          .index (wb_fwd_idx0[gk*SQ_IDX_W+:SQ_IDX_W]),
+          .value (write_old0[gk])
+      );
+
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(1)
+      ) u_old1 (
+          .vector(source_old_vec),
+          .index (wb_fwd_idx1[gk*SQ_IDX_W+:SQ_IDX_W]),
+          .value (write_old1[gk])
+      );
+
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(ROB_W)
+      ) u_rob0 (
+          .vector(sq_rob_vec),
+          .index (wb_fwd_idx0[gk*SQ_IDX_W+:SQ_IDX_W]),
+          .value (write_rob0[gk])
+      );
+
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(ROB_W)
+      ) u_rob1 (
+          .vector(sq_rob_vec),
+          .index (wb_fwd_idx1[gk*SQ_IDX_W+:SQ_IDX_W]),
+          .value (write_rob1[gk])
+      );
+
+      assign write_young0[gk] = wb_fwd0[gk] && !write_old0[gk];
+      assign write_young1[gk] = wb_fwd1[gk] && !write_old1[gk];
     end
-  endfunction
+  endgenerate
 
-  // Select one store's ROB index
-  function automatic [ROB_W-1:0] select_rob;
-    input [SQ_IDX_W-1:0] index;
-    integer n;
-    begin
-      select_rob = {ROB_W{1'b0}};
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        if (index == n[SQ_IDX_W-1:0]) select_rob = select_rob | sq_rob_vec[n*ROB_W+:ROB_W];
-      end
+  // Find the recorded sources that commit or leave the queue
+  wire [ENTRIES-1:0] aged0;
+  wire [ENTRIES-1:0] aged1;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < ENTRIES; gi = gi + 1) begin : g_age
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(1)
+      ) u_aged0 (
+          .vector(source_old_vec),
+          .index (fwd_idx0_reg[gi*SQ_IDX_W+:SQ_IDX_W]),
+          .value (aged0[gi])
+      );
+
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(1)
+      ) u_aged1 (
+          .vector(source_old_vec),
+          .index (fwd_idx1_reg[gi*SQ_IDX_W+:SQ_IDX_W]),
+          .value (aged1[gi])
+      );
     end
-  endfunction
-
-  // Classify the written parts
-  reg [      1:0] write_young0;
-  reg [      1:0] write_young1;
-  reg [ROB_W-1:0] write_rob0   [0:1];
-  reg [ROB_W-1:0] write_rob1   [0:1];
-
-  always @* begin : classify_sources
-    integer k;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      write_young0[k] = wb_fwd0[k] && !select_sq(source_old_vec, wb_fwd_idx0[k*SQ_IDX_W+:SQ_IDX_W]);
-      write_young1[k] = wb_fwd1[k] && !select_sq(source_old_vec, wb_fwd_idx1[k*SQ_IDX_W+:SQ_IDX_W]);
-      write_rob0[k] = select_rob(wb_fwd_idx0[k*SQ_IDX_W+:SQ_IDX_W]);
-      write_rob1[k] = select_rob(wb_fwd_idx1[k*SQ_IDX_W+:SQ_IDX_W]);
-    end
-  end
+  endgenerate
 
   // Decode the writebacks onto the entries of this half
   reg [ENTRIES-1:0] write_hit[0:1];
@@ -143,8 +180,8 @@ module tky_lq_exec_half #(
       for (i = 0; i < ENTRIES; i = i + 1) begin
 
         // Age sources that commit or leave the queue
-        if (select_sq(source_old_vec, fwd_idx0_reg[i*SQ_IDX_W+:SQ_IDX_W])) exec_fwd0[i] <= 1'b0;
-        if (select_sq(source_old_vec, fwd_idx1_reg[i*SQ_IDX_W+:SQ_IDX_W])) exec_fwd1[i] <= 1'b0;
+        if (aged0[i]) exec_fwd0[i] <= 1'b0;
+        if (aged1[i]) exec_fwd1[i] <= 1'b0;
 
         // Write a load that read its data
         for (k = 0; k < 2; k = k + 1) begin

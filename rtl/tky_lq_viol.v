@@ -24,7 +24,10 @@ module tky_lq_viol #(
     // Load queue entries
     input wire [           LQ_DEPTH-1:0] tid_vec,
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
+    // Only the lower triangle of the age matrix is read, because each pair is one bit
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Executed-load record
     input wire [                LQ_DEPTH-1:0] exec_vec,
@@ -140,31 +143,6 @@ module tky_lq_viol #(
     end
   endfunction
 
-  // Select one store-queue bit by index
-  function automatic select_sq;
-    input [SQ_DEPTH-1:0] vector;
-    input [SQ_IDX_W-1:0] index;
-    integer n;
-    begin
-      select_sq = 1'b0;
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        select_sq = select_sq | (vector[n] & (index == n[SQ_IDX_W-1:0]));
-      end
-    end
-  endfunction
-
-  // Select one store's ROB index
-  function automatic [ROB_W-1:0] select_rob;
-    input [SQ_IDX_W-1:0] index;
-    integer n;
-    begin
-      select_rob = {ROB_W{1'b0}};
-      for (n = 0; n < SQ_DEPTH; n = n + 1) begin
-        if (index == n[SQ_IDX_W-1:0]) select_rob = select_rob | sq_rob_vec[n*ROB_W+:ROB_W];
-      end
-    end
-  endfunction
-
   // Compare the store with every executed load of its thread
   reg part0_hit;
   reg part1_hit;
@@ -200,6 +178,33 @@ module tky_lq_viol #(
     end
   end
 
+  // Read the state of each E3 load's forward source
+  wire [1:0] e3_source_committed;
+  wire [ROB_W-1:0] e3_source_rob[0:1];
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < 2; gp = gp + 1) begin : g_e3_source
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(1)
+      ) u_committed (
+          .vector(sq_cmt_vec),
+          .index (stg_e3_fwd_idx[gp*SQ_IDX_W+:SQ_IDX_W]),
+          .value (e3_source_committed[gp])
+      );
+
+      tky_index_select #(
+          .DEPTH(SQ_DEPTH),
+          .WIDTH(ROB_W)
+      ) u_rob (
+          .vector(sq_rob_vec),
+          .index (stg_e3_fwd_idx[gp*SQ_IDX_W+:SQ_IDX_W]),
+          .value (e3_source_rob[gp])
+      );
+    end
+  endgenerate
+
   // Compare the store with the loads in E3
   reg [1:0] e3_hit;
   reg       e3_source_young;
@@ -210,8 +215,8 @@ module tky_lq_viol #(
 
     stage_hit = {LQ_DEPTH{1'b0}};
     for (p = 0; p < 2; p = p + 1) begin
-      e3_source_young = stg_e3_fwd[p] && !select_sq(sq_cmt_vec, stg_e3_fwd_idx[p*SQ_IDX_W+:SQ_IDX_W]
-          ) && younger(select_rob(stg_e3_fwd_idx[p*SQ_IDX_W+:SQ_IDX_W]), srch_rob);
+      e3_source_young = stg_e3_fwd[p] && !e3_source_committed[p] &&
+          younger(e3_source_rob[p], srch_rob);
       e3_hit[p] = srch_valid && stg_e3_valid[p] &&
           (stg_e3_tid[p*`TKY_TID_W+:`TKY_TID_W] == srch_tid) &&
           younger(
@@ -312,19 +317,60 @@ module tky_lq_viol #(
     last_two_reg   <= srch_two_words;
   end
 
+  // Copy the age order and the ROB indices for the S3 pick. The copy is a cycle old, which
+  // cannot change the pick, because a violator was allocated at least two cycles before S3.
+  localparam PAIRS = LQ_DEPTH * (LQ_DEPTH - 1) / 2;
+
+  reg [PAIRS-1:0] order_reg;
+  reg [ROB_W-1:0] rob_reg[0:LQ_DEPTH-1];
+
+  always @(posedge clk) begin : copy_ages
+    integer i;
+    integer j;
+    integer pair;
+
+    pair = 0;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      rob_reg[i] <= rob_vec[i*ROB_W+:ROB_W];
+      for (j = i + 1; j < LQ_DEPTH; j = j + 1) begin
+        order_reg[pair] <= older_vec[j*LQ_DEPTH+i];
+        pair = pair + 1;
+      end
+    end
+  end
+
+  // Rebuild the rows of the age matrix, bit j of row i set when entry j is older
+  reg [LQ_DEPTH-1:0] older_row[0:LQ_DEPTH-1];
+
+  always @* begin : expand_ages
+    integer i;
+    integer j;
+    integer pair;
+
+    pair = 0;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      older_row[i][i] = 1'b0;
+      for (j = i + 1; j < LQ_DEPTH; j = j + 1) begin
+        older_row[j][i] = order_reg[pair];
+        older_row[i][j] = !order_reg[pair];
+        pair = pair + 1;
+      end
+    end
+  end
+
   assign violators  = {LQ_DEPTH{s3_valid_reg}} & s3_hit_reg;
   assign pick_valid = |violators;
 
-  // Pick the oldest violator with the LQ age matrix
+  // Pick the oldest violator
   always @* begin : pick_oldest
     integer i;
 
     pick_rob = {ROB_W{1'b0}};
     pick_idx = {IDX_W{1'b0}};
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      oldest[i] = violators[i] && !(|(violators & older_vec[i*LQ_DEPTH+:LQ_DEPTH]));
+      oldest[i] = violators[i] && !(|(violators & older_row[i]));
       if (oldest[i]) begin
-        pick_rob = pick_rob | rob_vec[i*ROB_W+:ROB_W];
+        pick_rob = pick_rob | rob_reg[i];
         pick_idx = pick_idx | i[IDX_W-1:0];
       end
     end

@@ -23,6 +23,7 @@ rtl/tky_lq_pick.v
 rtl/tky_lq_entry.v
 rtl/tky_lq_wait.v
 rtl/tky_lq_addr.v
+rtl/tky_index_select.v
 rtl/tky_lq_exec_half.v
 rtl/tky_lq_exec.v
 rtl/tky_lq_viol.v

@@ -9,7 +9,8 @@ REPO = HERE.parents[2]
 VIOL_CHECKER = REPO / "dv/sva/tky_lq_viol_formal_sva.sv"
 EXEC_CHECKER = REPO / "dv/sva/tky_lq_exec_formal_sva.sv"
 RPL_SOURCES = [REPO / "rtl/tky_rpl_ldld.v", REPO / "rtl/tky_rpl.v", REPO / "dv/sva/tky_rpl_sva.sv"]
-EXEC_SOURCES = [REPO / "rtl/tky_lq_exec_half.v", REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER]
+SELECT = REPO / "rtl/tky_index_select.v"
+EXEC_SOURCES = [SELECT, REPO / "rtl/tky_lq_exec_half.v", REPO / "rtl/tky_lq_exec.v", EXEC_CHECKER]
 
 
 def test_rpl():
@@ -22,11 +23,11 @@ def test_rpl_one_thread():
 
 
 def test_lq_viol():
-    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v", VIOL_CHECKER], "tb_lq_viol", HERE, seed=43)
+    tky_runner.run("tky_lq_viol", [SELECT, REPO / "rtl/tky_lq_viol.v", VIOL_CHECKER], "tb_lq_viol", HERE, seed=43)
 
 
 def test_lq_viol_small_one_thread():
-    tky_runner.run("tky_lq_viol", [REPO / "rtl/tky_lq_viol.v", VIOL_CHECKER], "tb_lq_viol", HERE,
+    tky_runner.run("tky_lq_viol", [SELECT, REPO / "rtl/tky_lq_viol.v", VIOL_CHECKER], "tb_lq_viol", HERE,
                    parameters={"THREADS": 1, "LQ_DEPTH": 32, "SQ_DEPTH": 24}, tag="t1_lq32",
                    seed=44, extra_env={"TB_THREADS": "1", "TB_LQ_DEPTH": "32", "TB_SQ_DEPTH": "24"})
 
