@@ -57,8 +57,8 @@ module tky_lap #(
   // Record state
   wire [         LQ_DEPTH-1:0] rec_live;
   wire [         LQ_DEPTH-1:0] rec_counted;
-  wire [         LQ_DEPTH-1:0] rec_train;
   wire [ LQ_DEPTH*ENTRY_W-1:0] rec_entry;
+  wire [                  1:0] look_live;
   wire [          THREADS-1:0] repairing;
   wire [                  1:0] pick_valid;
   wire [        2*ENTRY_W-1:0] pick_entry;
@@ -71,7 +71,6 @@ module tky_lap #(
   wire [        2*ENTRY_W-1:0] look_entry;
   wire [  2*`TKY_LQ_IDX_W-1:0] look_idx;
   wire [                  1:0] trn_match;
-  wire [                  1:0] trn_clear;
 
   // Counts of the looked-up entries
   wire [THREADS*2*COUNT_W-1:0] look_inflight;
@@ -97,11 +96,11 @@ module tky_lap #(
       .s_flush_rob    (s_flush_rob),
       .look_hit       (look_hit),
       .look_idx       (look_idx),
-      .trn_clear      (trn_clear),
+      .trn_match      (trn_match),
       .rec_live       (rec_live),
       .rec_counted    (rec_counted),
-      .rec_train      (rec_train),
       .rec_entry      (rec_entry),
+      .look_live      (look_live),
       .repairing      (repairing),
       .pick_valid     (pick_valid),
       .pick_entry     (pick_entry),
@@ -132,9 +131,8 @@ module tky_lap #(
       .cmt_va         (cmt_va),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
-      .rec_live       (rec_live),
-      .rec_train      (rec_train),
-      .rec_entry      (rec_entry),
+      .trn_valid      (trn_valid),
+      .look_live      (look_live),
       .repairing      (repairing),
       .look_inflight  (look_inflight),
       .look_steady    (look_steady),
@@ -142,7 +140,6 @@ module tky_lap #(
       .look_entry     (look_entry),
       .look_idx       (look_idx),
       .trn_match      (trn_match),
-      .trn_clear      (trn_clear),
       .lap_ld_valid   (lap_ld_valid),
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
@@ -181,7 +178,6 @@ module tky_lap #(
           .look_hit     (look_hit),
           .look_entry   (look_entry),
           .trn_match    (trn_match),
-          .trn_clear    (trn_clear),
           .look_inflight(look_inflight[thread*2*COUNT_W+:2*COUNT_W]),
           .look_steady  (look_steady[thread*2+:2])
       );

@@ -38,7 +38,6 @@ module tky_lap_count #(
     input wire [                 1:0] look_hit,
     input wire [2*`TKY_LAP_IDX_W-1:0] look_entry,
     input wire [                 1:0] trn_match,
-    input wire [                 1:0] trn_clear,
 
     // Count and steady state of each dispatch slot's entry, one cycle later
     output reg [2*(`TKY_LQ_IDX_W+1)-1:0] look_inflight,
@@ -68,6 +67,11 @@ module tky_lap_count #(
       own_entry = tid == OWN;
     end
   endfunction
+
+  // Clear the entries of trainings that did not match
+  wire [1:0] trn_clear;
+
+  assign trn_clear = trn_valid & ~trn_match;
 
   // Find the training state of both slots, the younger slot seeing the older one's result
   reg                     same_train;

@@ -35,11 +35,10 @@ module tky_lap_lookup #(
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
-    // Record state
-    input wire [               LQ_DEPTH-1:0] rec_live,
-    input wire [               LQ_DEPTH-1:0] rec_train,
-    input wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
-    input wire [       `TKY_MAX_THREADS-1:0] repairing,
+    // Record state: the commits that train, registered, and the looked-up records still live
+    input wire [                 1:0] trn_valid,
+    input wire [                 1:0] look_live,
+    input wire [`TKY_MAX_THREADS-1:0] repairing,
 
     // Counts of the looked-up entries, per thread
     input wire [`TKY_MAX_THREADS*2*(`TKY_LQ_IDX_W+1)-1:0] look_inflight,
@@ -50,7 +49,6 @@ module tky_lap_lookup #(
     output wire [2*`TKY_LAP_IDX_W-1:0] look_entry,
     output wire [ 2*`TKY_LQ_IDX_W-1:0] look_idx,
     output reg  [                 1:0] trn_match,
-    output reg  [                 1:0] trn_clear,
 
     // Prediction, two cycles after dispatch
     output reg [                1:0] lap_ld_valid,
@@ -91,8 +89,13 @@ module tky_lap_lookup #(
   reg [     ENTRIES-1:0] valid_reg;
   reg [     ENTRIES-1:0] valid_next;
 
-  // Record tags
+  // Record tags and entries
   reg [       TAG_W-1:0] inst_tag_reg    [0:LQ_DEPTH-1];
+  reg [     ENTRY_W-1:0] inst_entry_reg  [0:LQ_DEPTH-1];
+
+  // Newest write set of each record's entry, as the table's newest set will be at the next edge
+  reg [    LQ_DEPTH-1:0] inst_newest_reg;
+  reg [    LQ_DEPTH-1:0] inst_newest;
 
   // Lookup stage, one cycle after dispatch
   reg [             1:0] look_valid_reg;
@@ -106,7 +109,6 @@ module tky_lap_lookup #(
   reg [  `TKY_ROB_W-1:0] look_rob_reg    [         0:1];
 
   // Training stage, one cycle after commit
-  reg [             1:0] trn_valid_reg;
   reg [     ENTRY_W-1:0] trn_entry_reg   [         0:1];
   reg [       TAG_W-1:0] trn_tag_reg     [         0:1];
   reg [   `TKY_VA_W-1:0] trn_addr_reg    [         0:1];
@@ -222,19 +224,34 @@ module tky_lap_lookup #(
   reg  [              1:0] wr_valid;
   reg  [    2*ENTRY_W-1:0] wr_entry;
   reg  [      2*ROW_W-1:0] wr_data;
+  reg  [              1:0] hint_set;
+  reg  [              3:0] hint_pend;
+  reg  [              3:0] hint_done;
+  wire [              1:0] pend_valid;
+  wire [    2*ENTRY_W-1:0] pend_entry;
+  wire [              1:0] write_keep;
+  wire [        READS-1:0] read_set;
 
   tky_lap_table #(
       .READS(READS),
+      .HINTS(READS - PORT_TRAIN),
       .ROW_W(ROW_W)
   ) u_table (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rd_en   (rd_en),
-      .rd_entry(rd_entry),
-      .rd_data (rd_data),
-      .wr_valid(wr_valid),
-      .wr_entry(wr_entry),
-      .wr_data (wr_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_en     (rd_en),
+      .rd_entry  (rd_entry),
+      .rd_data   (rd_data),
+      .hint_set  (hint_set),
+      .hint_pend (hint_pend),
+      .hint_done (hint_done),
+      .pend_valid(pend_valid),
+      .pend_entry(pend_entry),
+      .write_keep(write_keep),
+      .read_set  (read_set),
+      .wr_valid  (wr_valid),
+      .wr_entry  (wr_entry),
+      .wr_data   (wr_data)
   );
 
   // Find the entry of both dispatch slots
@@ -269,6 +286,23 @@ module tky_lap_lookup #(
     disp_step = &s_disp_ld_valid && disp_entry[0] == disp_entry[1] && disp_tag[0] == disp_tag[1];
   end
 
+  // Compare every record's entry with the write buffer, so that a commit only selects
+  reg [LQ_DEPTH-1:0] pend_match [0:1];
+  reg [LQ_DEPTH-1:0] write_match[0:1];
+
+  always @* begin : match_records
+    integer i;
+    integer s;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        pend_match[s][i]  = pend_valid[s] && pend_entry[s*ENTRY_W+:ENTRY_W] == inst_entry_reg[i];
+        write_match[s][i] = write_keep[s] && wr_entry[s*ENTRY_W+:ENTRY_W] == inst_entry_reg[i];
+      end
+      inst_newest[i] = pend_match[1][i] ? 1'b1 : (pend_match[0][i] ? 1'b0 : inst_newest_reg[i]);
+    end
+  end
+
   // Read the table for dispatches and commits
   // The top index bit is unused in a 32-entry LQ build
   /* verilator lint_off UNUSEDSIGNAL */
@@ -277,13 +311,19 @@ module tky_lap_lookup #(
 
   always @* begin : drive_reads
     integer k;
+    integer s;
 
     for (k = 0; k < 2; k = k + 1) begin
       cmt_idx = s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
       rd_en[k] = s_disp_ld_valid[k];
       rd_entry[k*ENTRY_W+:ENTRY_W] = disp_entry[k];
       rd_en[PORT_TRAIN+k] = s_ldcmt_valid[k];
-      rd_entry[(PORT_TRAIN+k)*ENTRY_W+:ENTRY_W] = rec_entry[cmt_idx*ENTRY_W+:ENTRY_W];
+      rd_entry[(PORT_TRAIN+k)*ENTRY_W+:ENTRY_W] = inst_entry_reg[cmt_idx];
+      hint_set[k] = inst_newest[cmt_idx];
+      for (s = 0; s < 2; s = s + 1) begin
+        hint_pend[k*2+s] = write_match[s][cmt_idx];
+        hint_done[k*2+s] = pend_match[s][cmt_idx];
+      end
     end
   end
 
@@ -314,7 +354,7 @@ module tky_lap_lookup #(
       end
       look_tid = look_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
       kill_rob = s_flush_rob[look_tid*`TKY_ROB_W+:`TKY_ROB_W];
-      look_killed[k] = rec_live[look_idx_reg[k]] && s_flush_valid[look_tid] &&
+      look_killed[k] = look_live[k] && s_flush_valid[look_tid] &&
           (look_rob_reg[k] - kill_rob < ROB_HALF);
       look_hit[k] = look_valid_reg[k] && look_ready_reg[k] && valid_reg[entry] &&
           look_row[TAG_LSB+:TAG_W] == look_tag_reg[k];
@@ -338,15 +378,11 @@ module tky_lap_lookup #(
   reg [ TRIPLE_W-1:0] t_triple         [0:1];
   reg                 same_train;
   reg [ TRIPLE_W-1:0] triple_addr      [0:1];
-  reg                 older_known;
   reg                 older_fits;
 
-  reg                 view_valid;
-  reg [    TAG_W-1:0] view_tag;
   reg [`TKY_VA_W-1:0] view_last;
   reg [ STRIDE_W-1:0] view_stride;
   reg [ TRIPLE_W-1:0] view_triple;
-  reg [    ROW_W-1:0] train_row;
   reg [ STRIDE_W-1:0] delta;
   reg [ TRIPLE_W-1:0] view_triple_last;
   reg                 delta_fits;
@@ -354,67 +390,73 @@ module tky_lap_lookup #(
   reg [`TKY_VA_W-1:0] last_older;
   reg [`TKY_VA_W-1:0] stride_older;
 
+  // Match each slot against its own row, and the younger slot of a pair on one entry against
+  // each new stride the older slot can leave. The younger slot takes the row's stride, the older
+  // address minus the row's last, or zero, so each case is checked on the row without the
+  // subtraction, and the older slot's result only selects.
+  reg [          1:0] row_known;
+  reg [          1:0] row_match;
+  reg                 pair_known;
+  reg [          2:0] pair_case;
+  reg [    ROW_W-1:0] match_row;
+
+  always @* begin : match_rows
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      match_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
+      row_known[k] = valid_reg[trn_entry_reg[k]] && match_row[TAG_LSB+:TAG_W] == trn_tag_reg[k];
+      row_match[k] = row_known[k] && sum_equal(
+        match_row[LAST_LSB+:`TKY_VA_W],
+        {{(`TKY_VA_W - STRIDE_W) {match_row[STRIDE_LSB+STRIDE_W-1]}}, match_row[STRIDE_LSB+:STRIDE_W]},
+        trn_addr_reg[k]
+      );
+    end
+    last_older = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
+    stride_older = {
+      {(`TKY_VA_W - STRIDE_W) {rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+STRIDE_W-1]}},
+      rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]
+    };
+    older_fits = stride_fits(trn_addr_reg[0], last_older);
+    pair_known = trn_tag_reg[0] == trn_tag_reg[1];
+    pair_case[0] = sum_equal(trn_addr_reg[0], stride_older, trn_addr_reg[1]);
+    pair_case[1] = sum_equal(trn_addr_reg[1], last_older, {trn_addr_reg[0][`TKY_VA_W-2:0], 1'b0});
+    pair_case[2] = trn_addr_reg[1] == trn_addr_reg[0];
+
+    same_train = &trn_valid && trn_entry_reg[0] == trn_entry_reg[1];
+    trn_match[0] = row_match[0];
+    if (!same_train) trn_match[1] = row_match[1];
+    else if (row_match[0]) trn_match[1] = pair_known && pair_case[0];
+    else if (row_known[0] && older_fits) trn_match[1] = pair_known && pair_case[1];
+    else trn_match[1] = pair_known && pair_case[2];
+  end
+
+  // Form the trained rows, the younger slot of a pair seeing the older one's row
   always @* begin : train
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
       triple_addr[k] = {trn_addr_reg[k][TRIPLE_W-2:0], 1'b0} + trn_addr_reg[k][TRIPLE_W-1:0];
     end
-    same_train = &trn_valid_reg && trn_entry_reg[0] == trn_entry_reg[1];
-    last_older = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
-    stride_older = {
-      {(`TKY_VA_W - STRIDE_W) {rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+STRIDE_W-1]}},
-      rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]
-    };
     for (k = 0; k < 2; k = k + 1) begin
-      // Read the entry as the older slot left it
-      train_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
       if (k == 1 && same_train) begin
-        view_valid  = 1'b1;
-        view_tag    = trn_tag_reg[0];
         view_last   = trn_addr_reg[0];
         view_stride = t_stride[0];
         view_triple = t_triple[0];
+        known       = pair_known;
       end else begin
-        view_valid  = valid_reg[trn_entry_reg[k]];
-        view_tag    = train_row[TAG_LSB+:TAG_W];
-        view_last   = train_row[LAST_LSB+:`TKY_VA_W];
-        view_stride = train_row[STRIDE_LSB+:STRIDE_W];
-        view_triple = train_row[TRIPLE_LSB+:TRIPLE_W];
+        view_last   = rd_data[(PORT_TRAIN+k)*ROW_W+LAST_LSB+:`TKY_VA_W];
+        view_stride = rd_data[(PORT_TRAIN+k)*ROW_W+STRIDE_LSB+:STRIDE_W];
+        view_triple = rd_data[(PORT_TRAIN+k)*ROW_W+TRIPLE_LSB+:TRIPLE_W];
+        known       = row_known[k];
       end
 
       delta = trn_addr_reg[k][STRIDE_W-1:0] - view_last[STRIDE_W-1:0];
       delta_fits = stride_fits(trn_addr_reg[k], view_last);
       view_triple_last = {view_last[TRIPLE_W-2:0], 1'b0} + view_last[TRIPLE_W-1:0];
-      known = view_valid && view_tag == trn_tag_reg[k];
-      if (k == 0) begin
-        older_known = known;
-        older_fits  = delta_fits;
-      end
 
-      // Match the address against last plus stride. The younger slot of a pair on one entry
-      // takes the older slot's new stride, which is the row's stride, the older address minus
-      // the row's last, or zero, so each case is checked on the row without the subtraction.
-      if (k == 1 && same_train) begin
-        if (trn_match[0]) begin
-          trn_match[k] = known && sum_equal(trn_addr_reg[0], stride_older, trn_addr_reg[1]);
-        end else if (older_known && older_fits) begin
-          trn_match[k] = known &&
-              sum_equal(trn_addr_reg[1], last_older, {trn_addr_reg[0][`TKY_VA_W-2:0], 1'b0});
-        end else begin
-          trn_match[k] = known && trn_addr_reg[1] == trn_addr_reg[0];
-        end
-      end else begin
-        trn_match[k] = known && sum_equal(
-          view_last,
-          {{(`TKY_VA_W - STRIDE_W) {view_stride[STRIDE_W-1]}}, view_stride},
-          trn_addr_reg[k]
-        );
-      end
-      trn_clear[k] = trn_valid_reg[k] && !trn_match[k];
-
-      t_stride[k]  = {STRIDE_W{1'b0}};
-      t_triple[k]  = {TRIPLE_W{1'b0}};
+      t_stride[k] = {STRIDE_W{1'b0}};
+      t_triple[k] = {TRIPLE_W{1'b0}};
       if (trn_match[k]) begin
         t_stride[k] = view_stride;
         t_triple[k] = view_triple;
@@ -423,7 +465,7 @@ module tky_lap_lookup #(
         t_triple[k] = triple_addr[k] - view_triple_last;
       end
 
-      wr_valid[k] = trn_valid_reg[k];
+      wr_valid[k] = trn_valid[k];
       wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_reg[k];
       wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr_reg[k], trn_tag_reg[k]};
     end
@@ -436,7 +478,7 @@ module tky_lap_lookup #(
 
     valid_next = valid_reg;
     for (k = 0; k < 2; k = k + 1) begin
-      if (trn_valid_reg[k]) valid_next[trn_entry_reg[k]] = 1'b1;
+      if (trn_valid[k]) valid_next[trn_entry_reg[k]] = 1'b1;
     end
     if (pflush_valid) begin
       for (n = 0; n < ENTRIES; n = n + 1) begin
@@ -469,32 +511,31 @@ module tky_lap_lookup #(
   // Capture committed records for training in the next cycle
   always @(posedge clk) begin : capture_commits
     integer k;
-    integer j;
+    // The top index bit is unused in a 32-entry LQ build
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [IDX_W-1:0] idx;
-    reg trainable;
-    reg dispatched;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (k = 0; k < 2; k = k + 1) begin
       idx = s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
-
-      // Follow the record's training bit through a dispatch or partition flush of this cycle
-      trainable = rec_train[idx];
-      dispatched = 1'b0;
-      for (j = 0; j < 2; j = j + 1) begin
-        if (s_disp_ld_valid[j] && disp_ld_lq_idx[j*IDX_W+:IDX_W] == idx) begin
-          trainable  = !disp_flushed[j];
-          dispatched = 1'b1;
-        end
-      end
-      if (pflush_valid && !dispatched &&
-          rec_entry[idx*ENTRY_W+SET_W+:ENTRY_W-SET_W] == {pflush_tid, pflush_slot})
-        trainable = 1'b0;
-
-      if (!rst_n) trn_valid_reg[k] <= 1'b0;
-      else trn_valid_reg[k] <= s_ldcmt_valid[k] && rec_live[idx] && trainable;
-      trn_entry_reg[k] <= rec_entry[idx*ENTRY_W+:ENTRY_W];
+      trn_entry_reg[k] <= inst_entry_reg[idx];
       trn_tag_reg[k]   <= inst_tag_reg[idx];
       trn_addr_reg[k]  <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
+    end
+  end
+
+  // Follow the newest write set of every record's entry, taking a dispatched record's from its
+  // table read
+  always @(posedge clk) begin : update_newest
+    integer k;
+
+    if (!rst_n) begin
+      inst_newest_reg <= {LQ_DEPTH{1'b0}};
+    end else begin
+      inst_newest_reg <= inst_newest;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (s_disp_ld_valid[k]) inst_newest_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= read_set[k];
+      end
     end
   end
 
@@ -507,12 +548,15 @@ module tky_lap_lookup #(
     end
   end
 
-  // Keep record tags without reset because the record live bits guard them
+  // Keep record tags and entries without reset because the record live bits guard them
   always @(posedge clk) begin : update_tags
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      if (s_disp_ld_valid[k]) inst_tag_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= disp_tag[k];
+      if (s_disp_ld_valid[k]) begin
+        inst_tag_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]]   <= disp_tag[k];
+        inst_entry_reg[disp_ld_lq_idx[k*IDX_W+:IDX_W]] <= disp_entry[k];
+      end
     end
   end
 

@@ -30,13 +30,13 @@ module tky_lap_record #(
     // Lookup and training results
     input wire [                1:0] look_hit,
     input wire [2*`TKY_LQ_IDX_W-1:0] look_idx,
-    input wire [                1:0] trn_clear,
+    input wire [                1:0] trn_match,
 
     // Record state for the other parts
     output wire [               LQ_DEPTH-1:0] rec_live,
     output wire [               LQ_DEPTH-1:0] rec_counted,
-    output wire [               LQ_DEPTH-1:0] rec_train,
     output wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
+    output reg  [                        1:0] look_live,
     output reg  [       `TKY_MAX_THREADS-1:0] repairing,
     output reg  [                        1:0] pick_valid,
     output reg  [       2*`TKY_LAP_IDX_W-1:0] pick_entry,
@@ -78,7 +78,11 @@ module tky_lap_record #(
 
   assign rec_live = live_reg;
   assign rec_counted = counted_reg;
-  assign rec_train = train_reg;
+
+  // Clear the entries of trainings that did not match
+  wire [1:0] trn_clear;
+
+  assign trn_clear = trn_valid & ~trn_match;
 
   // Find the entry and flush state of both dispatch slots
   reg [   ENTRY_W-1:0] disp_entry   [0:1];
@@ -124,23 +128,36 @@ module tky_lap_record #(
   end
 
   // Pick the two lowest records waiting to be counted again
-  reg [IDX_W-1:0] pick_idx[0:1];
+  reg [LQ_DEPTH-1:0] pick_first;
+  reg [LQ_DEPTH-1:0] pick_second;
 
   always @* begin : pick_recount
     integer i;
+    integer k;
+    reg [LQ_DEPTH-1:0] waiting;
+    reg [LQ_DEPTH-1:0] rest;
+    reg below;
 
-    pick_valid  = 2'b00;
-    pick_idx[0] = {IDX_W{1'b0}};
-    pick_idx[1] = {IDX_W{1'b0}};
-    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (live_reg[i] && recount_reg[i]) begin
-        pick_valid[1] = pick_valid[0];
-        pick_idx[1]   = pick_idx[0];
-        pick_valid[0] = 1'b1;
-        pick_idx[0]   = i[IDX_W-1:0];
+    waiting = live_reg & recount_reg;
+    below   = 1'b0;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      pick_first[i] = waiting[i] && !below;
+      below = below || waiting[i];
+    end
+    rest  = waiting & ~pick_first;
+    below = 1'b0;
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      pick_second[i] = rest[i] && !below;
+      below = below || rest[i];
+    end
+    pick_valid = {|pick_second, |pick_first};
+    pick_entry = {(2 * ENTRY_W) {1'b0}};
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < ENTRY_W; k = k + 1) begin
+        pick_entry[k] = pick_entry[k] | (pick_first[i] & inst_entry_reg[i][k]);
+        pick_entry[ENTRY_W+k] = pick_entry[ENTRY_W+k] | (pick_second[i] & inst_entry_reg[i][k]);
       end
     end
-    pick_entry = {inst_entry_reg[pick_idx[1]], inst_entry_reg[pick_idx[0]]};
   end
 
   // Compute the next record state in update order
@@ -175,12 +192,8 @@ module tky_lap_record #(
     end
 
     // Count recounted records again
-    for (k = 0; k < 2; k = k + 1) begin
-      if (pick_valid[k]) begin
-        counted_next[pick_idx[k]] = 1'b1;
-        recount_next[pick_idx[k]] = 1'b0;
-      end
-    end
+    counted_next = counted_next | pick_first | pick_second;
+    recount_next = recount_next & ~(pick_first | pick_second);
 
     // Forget the counts of records whose entry a training cleared
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
@@ -232,10 +245,9 @@ module tky_lap_record #(
     integer i;
     integer k;
 
-    counted_kept   = counted_reg;
+    counted_kept   = counted_reg | pick_first | pick_second;
     counted_looked = {LQ_DEPTH{1'b0}};
     for (k = 0; k < 2; k = k + 1) begin
-      if (pick_valid[k]) counted_kept[pick_idx[k]] = 1'b1;
       if (look_hit[k]) counted_looked[look_idx[k*IDX_W+:IDX_W]] = 1'b1;
     end
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
@@ -285,6 +297,20 @@ module tky_lap_record #(
     end
   end
 
+  // Register the live bit of each dispatched record for the lookup in the next cycle
+  reg [LQ_DEPTH-1:0] live_after;
+
+  always @* live_after = live_next & ~commit_vec & ~killed;
+
+  always @(posedge clk) begin : read_dispatched
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      if (!rst_n) look_live[k] <= 1'b0;
+      else look_live[k] <= live_after[disp_ld_lq_idx[k*IDX_W+:IDX_W]];
+    end
+  end
+
   // Update the records
   always @(posedge clk) begin : update_control
     integer i;
@@ -301,7 +327,7 @@ module tky_lap_record #(
         inst_rob_reg[i]   <= {`TKY_ROB_W{1'b0}};
       end
     end else begin
-      live_reg <= live_next & ~commit_vec & ~killed;
+      live_reg <= live_after;
       train_reg <= train_next & ~commit_vec & ~killed;
       counted_reg <= counted_next & ~commit_vec & ~killed;
       recount_reg <= recount_next & ~commit_vec & ~killed;

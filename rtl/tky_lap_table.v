@@ -4,6 +4,7 @@
 
 module tky_lap_table #(
     parameter READS = 4,
+    parameter HINTS = 2,
     parameter ROW_W = 110
 ) (
     input wire clk,
@@ -13,6 +14,17 @@ module tky_lap_table #(
     input  wire [               READS-1:0] rd_en,
     input  wire [READS*`TKY_LAP_IDX_W-1:0] rd_entry,
     output reg  [         READS*ROW_W-1:0] rd_data,
+
+    // Buffer hits and newest set of the last HINTS read ports, worked out by the reader
+    input wire [  HINTS-1:0] hint_set,
+    input wire [2*HINTS-1:0] hint_pend,
+    input wire [2*HINTS-1:0] hint_done,
+
+    // Buffer state for the hints
+    output wire [                 1:0] pend_valid,
+    output wire [2*`TKY_LAP_IDX_W-1:0] pend_entry,
+    output wire [                 1:0] write_keep,
+    output wire [           READS-1:0] read_set,
 
     // Training writes, slot 1 younger
     input wire [                 1:0] wr_valid,
@@ -80,14 +92,25 @@ module tky_lap_table #(
     integer p;
     integer s;
 
-    for (p = 0; p < READS; p = p + 1) begin
+    for (p = 0; p < READS - HINTS; p = p + 1) begin
       set_next[p] = newest_next[rd_entry[p*ENTRY_W+:ENTRY_W]];
       for (s = 0; s < SETS; s = s + 1) begin
         pend_hit_next[p*SETS+s] = wr_keep[s] && wr_entry[s*ENTRY_W+:ENTRY_W] == rd_entry[p*ENTRY_W+:ENTRY_W];
         done_hit_next[p*SETS+s] = pend_valid_reg[s] && pend_entry_reg[s] == rd_entry[p*ENTRY_W+:ENTRY_W];
       end
     end
+    for (p = READS - HINTS; p < READS; p = p + 1) begin
+      set_next[p] = hint_set[p-(READS-HINTS)];
+      pend_hit_next[p*SETS+:SETS] = hint_pend[(p-(READS-HINTS))*SETS+:SETS];
+      done_hit_next[p*SETS+:SETS] = hint_done[(p-(READS-HINTS))*SETS+:SETS];
+    end
   end
+
+  // Show the buffer state to the reader
+  assign pend_valid = pend_valid_reg;
+  assign pend_entry = {pend_entry_reg[1], pend_entry_reg[0]};
+  assign write_keep = wr_keep;
+  assign read_set   = set_next;
 
   // Merge the newest copy with the write buffer
   always @* begin : bypass

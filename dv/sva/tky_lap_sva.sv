@@ -257,7 +257,13 @@ module tky_lap_table_sva (
     input logic [                 1:0] pend_valid_reg,
     input logic [  `TKY_LAP_IDX_W-1:0] pend_entry    [2],
     input logic [4*`TKY_LAP_IDX_W-1:0] rd_entry,
-    input logic [                 3:0] rd_en
+    input logic [                 3:0] rd_en,
+    input logic [`TKY_LAP_ENTRIES-1:0] newest_next,
+    input logic [                 1:0] wr_keep,
+    input logic [2*`TKY_LAP_IDX_W-1:0] wr_entry,
+    input logic [                 3:0] set_next,
+    input logic [                 7:0] pend_hit_next,
+    input logic [                 7:0] done_hit_next
 );
 
   // Find reads served from the buffer, whose rows stay one cycle after their write
@@ -300,6 +306,25 @@ module tky_lap_table_sva (
   a_pend_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     &pend_valid_reg |-> pend_entry[0] != pend_entry[1]);
+
+  // Every read, also one whose hits the reader worked out, finds the newest copy of its row
+  logic [3:0] hits_ok;
+
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      logic [`TKY_LAP_IDX_W-1:0] entry;
+      entry = rd_entry[p*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W];
+      hits_ok[p] = set_next[p] == newest_next[entry];
+      for (int s = 0; s < 2; s++) begin
+        if (pend_hit_next[p*2+s] != (wr_keep[s] && wr_entry[s*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W] == entry))
+          hits_ok[p] = 1'b0;
+        if (done_hit_next[p*2+s] != (pend_valid_reg[s] && pend_entry[s] == entry)) hits_ok[p] = 1'b0;
+      end
+    end
+  end
+
+  a_read_hits :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) &(~rd_en | hits_ok));
 
   // Reads take rows still in the buffer
   c_pend_bypass :
@@ -359,7 +384,7 @@ bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
     .rst_n        (rst_n),
     .look_count   (look_count),
     .look_step_reg(look_step_reg),
-    .trn_valid    (trn_valid_reg),
+    .trn_valid    (trn_valid),
     .trn_match    (trn_match),
     .trn_entry    (trn_entry_reg),
     .trn_tag      (trn_tag_reg),
@@ -374,5 +399,11 @@ bind tky_lap_table tky_lap_table_sva u_tky_lap_table_sva (
     .pend_valid_reg(pend_valid_reg),
     .pend_entry    (pend_entry_reg),
     .rd_entry      (rd_entry),
-    .rd_en         (rd_en)
+    .rd_en         (rd_en),
+    .newest_next   (newest_next),
+    .wr_keep       (wr_keep),
+    .wr_entry      (wr_entry),
+    .set_next      (set_next),
+    .pend_hit_next (pend_hit_next),
+    .done_hit_next (done_hit_next)
 );
