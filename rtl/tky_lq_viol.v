@@ -143,6 +143,25 @@ module tky_lq_viol #(
     end
   endfunction
 
+  // Test one load part of a thread against a store of that thread
+  function automatic violates;
+    input [`TKY_TID_W-1:0] tid;
+    input [ROB_W-1:0] rob;
+    input [PA_W-1:0] pa;
+    input [MASK_W-1:0] mask;
+    input [`TKY_TID_W-1:0] store_tid;
+    input [ROB_W-1:0] store_rob;
+    input [PA_W-1:0] store_pa0;
+    input [MASK_W-1:0] store_mask0;
+    input [PA_W-1:0] store_pa1;
+    input [MASK_W-1:0] store_mask1;
+    input store_two;
+    begin
+      violates = (tid == store_tid) && younger(rob, store_rob) &&
+          overlaps(pa, mask, store_pa0, store_mask0, store_pa1, store_mask1, store_two);
+    end
+  endfunction
+
   // Compare the store with every executed load of its thread
   reg part0_hit;
   reg part1_hit;
@@ -217,19 +236,19 @@ module tky_lq_viol #(
     for (p = 0; p < 2; p = p + 1) begin
       e3_source_young = stg_e3_fwd[p] && !e3_source_committed[p] &&
           younger(e3_source_rob[p], srch_rob);
-      e3_hit[p] = srch_valid && stg_e3_valid[p] &&
-          (stg_e3_tid[p*`TKY_TID_W+:`TKY_TID_W] == srch_tid) &&
-          younger(
-        stg_e3_rob[p*ROB_W+:ROB_W], srch_rob
-      ) && overlaps(
+      e3_hit[p] = srch_valid && stg_e3_valid[p] && !e3_source_young && violates(
+        stg_e3_tid[p*`TKY_TID_W+:`TKY_TID_W],
+        stg_e3_rob[p*ROB_W+:ROB_W],
         stg_e3_pa[p*PA_W+:PA_W],
         stg_e3_mask[p*MASK_W+:MASK_W],
+        srch_tid,
+        srch_rob,
         srch_pa0,
         srch_mask0,
         srch_pa1,
         srch_mask1,
         srch_two_words
-      ) && !e3_source_young;
+      );
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         if (e3_hit[p] && stg_e3_lq_idx[p*IDX_W+:IDX_W] == i[IDX_W-1:0]) stage_hit[i] = 1'b1;
       end
@@ -243,23 +262,25 @@ module tky_lq_viol #(
     integer p;
 
     for (p = 0; p < 2; p = p + 1) begin
-      e2_retry[p] = stg_e2_valid[p] && ((srch_valid &&
-          (stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W] == srch_tid) &&
-          younger(
-        stg_e2_rob[p*ROB_W+:ROB_W], srch_rob
-      ) && overlaps(
+      e2_retry[p] = stg_e2_valid[p] && ((srch_valid && violates(
+        stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W],
+        stg_e2_rob[p*ROB_W+:ROB_W],
         stg_e2_pa[p*PA_W+:PA_W],
         stg_e2_mask[p*MASK_W+:MASK_W],
+        srch_tid,
+        srch_rob,
         srch_pa0,
         srch_mask0,
         srch_pa1,
         srch_mask1,
         srch_two_words
-      )) || (last_valid_reg && (stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W] == last_tid_reg) && younger(
-        stg_e2_rob[p*ROB_W+:ROB_W], last_rob_reg
-      ) && overlaps(
+      )) || (last_valid_reg && violates(
+        stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W],
+        stg_e2_rob[p*ROB_W+:ROB_W],
         stg_e2_pa[p*PA_W+:PA_W],
         stg_e2_mask[p*MASK_W+:MASK_W],
+        last_tid_reg,
+        last_rob_reg,
         last_pa0_reg,
         last_mask0_reg,
         last_pa1_reg,
