@@ -71,6 +71,7 @@ module tky_lap #(
   wire [        2*ENTRY_W-1:0] look_entry;
   wire [  2*`TKY_LQ_IDX_W-1:0] look_idx;
   wire [                  1:0] trn_match;
+  wire                         trn_pair_match;
 
   // Counts of the looked-up entries
   wire [THREADS*2*COUNT_W-1:0] look_inflight;
@@ -97,6 +98,7 @@ module tky_lap #(
       .look_hit       (look_hit),
       .look_idx       (look_idx),
       .trn_match      (trn_match),
+      .trn_pair_match (trn_pair_match),
       .rec_live       (rec_live),
       .rec_counted    (rec_counted),
       .rec_entry      (rec_entry),
@@ -140,6 +142,7 @@ module tky_lap #(
       .look_entry     (look_entry),
       .look_idx       (look_idx),
       .trn_match      (trn_match),
+      .trn_pair_match (trn_pair_match),
       .lap_ld_valid   (lap_ld_valid),
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
@@ -156,30 +159,31 @@ module tky_lap #(
           .LQ_DEPTH(LQ_DEPTH),
           .THREAD  (thread)
       ) u_count (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .s_disp_ld_tid(s_disp_ld_tid),
-          .s_disp_ld_pc (s_disp_ld_pc),
-          .ctx_slot     (ctx_slot),
-          .pflush_valid (pflush_valid),
-          .pflush_tid   (pflush_tid),
-          .pflush_slot  (pflush_slot),
-          .s_flush_valid(s_flush_valid),
-          .mis_valid    (mis_valid),
-          .mis_lq_idx   (mis_lq_idx),
-          .rec_live     (rec_live),
-          .rec_counted  (rec_counted),
-          .rec_entry    (rec_entry),
-          .pick_valid   (pick_valid),
-          .pick_entry   (pick_entry),
-          .trn_valid    (trn_valid),
-          .trn_entry    (trn_entry),
-          .trn_counted  (trn_counted),
-          .look_hit     (look_hit),
-          .look_entry   (look_entry),
-          .trn_match    (trn_match),
-          .look_inflight(look_inflight[thread*2*COUNT_W+:2*COUNT_W]),
-          .look_steady  (look_steady[thread*2+:2])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_disp_ld_tid (s_disp_ld_tid),
+          .s_disp_ld_pc  (s_disp_ld_pc),
+          .ctx_slot      (ctx_slot),
+          .pflush_valid  (pflush_valid),
+          .pflush_tid    (pflush_tid),
+          .pflush_slot   (pflush_slot),
+          .s_flush_valid (s_flush_valid),
+          .mis_valid     (mis_valid),
+          .mis_lq_idx    (mis_lq_idx),
+          .rec_live      (rec_live),
+          .rec_counted   (rec_counted),
+          .rec_entry     (rec_entry),
+          .pick_valid    (pick_valid),
+          .pick_entry    (pick_entry),
+          .trn_valid     (trn_valid),
+          .trn_entry     (trn_entry),
+          .trn_counted   (trn_counted),
+          .look_hit      (look_hit),
+          .look_entry    (look_entry),
+          .trn_match     (trn_match),
+          .trn_pair_match(trn_pair_match),
+          .look_inflight (look_inflight[thread*2*COUNT_W+:2*COUNT_W]),
+          .look_steady   (look_steady[thread*2+:2])
       );
     end
   endgenerate

@@ -38,6 +38,7 @@ module tky_lap_count #(
     input wire [                 1:0] look_hit,
     input wire [2*`TKY_LAP_IDX_W-1:0] look_entry,
     input wire [                 1:0] trn_match,
+    input wire                        trn_pair_match,
 
     // Count and steady state of each dispatch slot's entry, one cycle later
     output reg [2*(`TKY_LQ_IDX_W+1)-1:0] look_inflight,
@@ -68,13 +69,17 @@ module tky_lap_count #(
     end
   endfunction
 
-  // Clear the entries of trainings that did not match
+  // Take the younger slot's pair result when both slots train one entry, and clear the entries
+  // of trainings that did not match
+  wire       same_train;
+  wire [1:0] match;
   wire [1:0] trn_clear;
 
-  assign trn_clear = trn_valid & ~trn_match;
+  assign same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
+  assign match = {same_train ? trn_pair_match : trn_match[1], trn_match[0]};
+  assign trn_clear = trn_valid & ~match;
 
   // Find the training state of both slots, the younger slot seeing the older one's result
-  reg                     same_train;
   reg [              1:0] t_counted;
   reg [`TKY_LAP_ST_W-1:0] t_state    [0:1];
   reg [`TKY_LAP_ST_W-1:0] view_state;
@@ -83,7 +88,6 @@ module tky_lap_count #(
   always @* begin : train_state
     integer k;
 
-    same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
     for (k = 0; k < 2; k = k + 1) begin
       trn_local[k] = trn_entry[k*ENTRY_W+:LOCAL_W];
       if (k == 1 && same_train) begin
@@ -94,7 +98,7 @@ module tky_lap_count #(
         t_counted[k] = trn_counted[k];
       end
       t_state[k] = `TKY_LAP_INIT;
-      if (trn_match[k])
+      if (match[k])
         t_state[k] = (view_state == `TKY_LAP_INIT) ? `TKY_LAP_TRANSIENT : `TKY_LAP_STEADY;
     end
   end
@@ -117,7 +121,7 @@ module tky_lap_count #(
       if (trn_valid[k] && own_entry(trn_entry[k*ENTRY_W+LOCAL_W+:`TKY_TID_W])) begin
         state_next[trn_local[k]] = t_state[k];
         if (trn_clear[k]) synced_next[trn_local[k]] = 1'b0;
-        if (trn_match[k] && t_counted[k]) synced_next[trn_local[k]] = 1'b1;
+        if (match[k] && t_counted[k]) synced_next[trn_local[k]] = 1'b1;
       end
     end
 
@@ -159,7 +163,7 @@ module tky_lap_count #(
           look_add = look_add + 2'd1;
         if (trn_valid[k] && trn_entry[k*ENTRY_W+:ENTRY_W] == {OWN, n[LOCAL_W-1:0]}) begin
           if (trn_clear[k]) clear_count = 1'b1;
-          if (trn_match[k] && t_counted[k]) sub_count = sub_count + 2'd1;
+          if (match[k] && t_counted[k]) sub_count = sub_count + 2'd1;
         end
       end
       count_keep = count_reg[n] + {{(COUNT_W - 2) {1'b0}}, add_count} +

@@ -49,6 +49,7 @@ module tky_lap_lookup #(
     output wire [2*`TKY_LAP_IDX_W-1:0] look_entry,
     output wire [ 2*`TKY_LQ_IDX_W-1:0] look_idx,
     output reg  [                 1:0] trn_match,
+    output reg                         trn_pair_match,
 
     // Prediction, two cycles after dispatch
     output reg [                1:0] lap_ld_valid,
@@ -399,6 +400,7 @@ module tky_lap_lookup #(
   reg                 pair_known;
   reg [          2:0] pair_case;
   reg [    ROW_W-1:0] match_row;
+  reg [          1:0] match;
 
   always @* begin : match_rows
     integer k;
@@ -423,12 +425,14 @@ module tky_lap_lookup #(
     pair_case[1] = sum_equal(trn_addr_reg[1], last_older, {trn_addr_reg[0][`TKY_VA_W-2:0], 1'b0});
     pair_case[2] = trn_addr_reg[1] == trn_addr_reg[0];
 
+    if (row_match[0]) trn_pair_match = pair_known && pair_case[0];
+    else if (row_known[0] && older_fits) trn_pair_match = pair_known && pair_case[1];
+    else trn_pair_match = pair_known && pair_case[2];
+    trn_match = row_match;
+
+    // The count and record units make the same choice from their own copy of the valid bits
     same_train = &trn_valid && trn_entry_reg[0] == trn_entry_reg[1];
-    trn_match[0] = row_match[0];
-    if (!same_train) trn_match[1] = row_match[1];
-    else if (row_match[0]) trn_match[1] = pair_known && pair_case[0];
-    else if (row_known[0] && older_fits) trn_match[1] = pair_known && pair_case[1];
-    else trn_match[1] = pair_known && pair_case[2];
+    match = {same_train ? trn_pair_match : row_match[1], row_match[0]};
   end
 
   // Form the trained rows, the younger slot of a pair seeing the older one's row
@@ -457,7 +461,7 @@ module tky_lap_lookup #(
 
       t_stride[k] = {STRIDE_W{1'b0}};
       t_triple[k] = {TRIPLE_W{1'b0}};
-      if (trn_match[k]) begin
+      if (match[k]) begin
         t_stride[k] = view_stride;
         t_triple[k] = view_triple;
       end else if (known && delta_fits) begin

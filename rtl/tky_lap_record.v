@@ -31,6 +31,7 @@ module tky_lap_record #(
     input wire [                1:0] look_hit,
     input wire [2*`TKY_LQ_IDX_W-1:0] look_idx,
     input wire [                1:0] trn_match,
+    input wire                       trn_pair_match,
 
     // Record state for the other parts
     output wire [               LQ_DEPTH-1:0] rec_live,
@@ -79,10 +80,15 @@ module tky_lap_record #(
   assign rec_live = live_reg;
   assign rec_counted = counted_reg;
 
-  // Clear the entries of trainings that did not match
+  // Take the younger slot's pair result when both slots train one entry, and clear the entries
+  // of trainings that did not match
+  wire       same_train;
+  wire [1:0] match;
   wire [1:0] trn_clear;
 
-  assign trn_clear = trn_valid & ~trn_match;
+  assign same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
+  assign match = {same_train ? trn_pair_match : trn_match[1], trn_match[0]};
+  assign trn_clear = trn_valid & ~match;
 
   // Find the entry and flush state of both dispatch slots
   reg [   ENTRY_W-1:0] disp_entry   [0:1];
@@ -131,27 +137,28 @@ module tky_lap_record #(
   reg [LQ_DEPTH-1:0] pick_first;
   reg [LQ_DEPTH-1:0] pick_second;
 
+  // Keep only the lowest set bit
+  function automatic [LQ_DEPTH-1:0] lowest;
+    input [LQ_DEPTH-1:0] vector;
+    integer i;
+    reg below;
+    begin
+      below = 1'b0;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        lowest[i] = vector[i] && !below;
+        below = below || vector[i];
+      end
+    end
+  endfunction
+
   always @* begin : pick_recount
     integer i;
     integer k;
-    reg [LQ_DEPTH-1:0] waiting;
-    reg [LQ_DEPTH-1:0] rest;
-    reg below;
 
-    waiting = live_reg & recount_reg;
-    below   = 1'b0;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      pick_first[i] = waiting[i] && !below;
-      below = below || waiting[i];
-    end
-    rest  = waiting & ~pick_first;
-    below = 1'b0;
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      pick_second[i] = rest[i] && !below;
-      below = below || rest[i];
-    end
-    pick_valid = {|pick_second, |pick_first};
-    pick_entry = {(2 * ENTRY_W) {1'b0}};
+    pick_first  = lowest(live_reg & recount_reg);
+    pick_second = lowest(live_reg & recount_reg & ~pick_first);
+    pick_valid  = {|pick_second, |pick_first};
+    pick_entry  = {(2 * ENTRY_W) {1'b0}};
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       for (k = 0; k < ENTRY_W; k = k + 1) begin
         pick_entry[k] = pick_entry[k] | (pick_first[i] & inst_entry_reg[i][k]);

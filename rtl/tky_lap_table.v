@@ -36,11 +36,10 @@ module tky_lap_table #(
   localparam ENTRY_W = `TKY_LAP_IDX_W;
   localparam SETS = 2;
 
-  // Write buffer: rows being written and rows written one cycle ago
+  // Write buffer: rows being written
   reg  [        1:0] pend_valid_reg;
   reg  [ENTRY_W-1:0] pend_entry_reg [           0:1];
   reg  [  ROW_W-1:0] pend_data_reg  [           0:1];
-  reg  [  ROW_W-1:0] done_data_reg  [           0:1];
 
   // Write set holding the newest copy of each row
   reg  [ENTRIES-1:0] newest_reg;
@@ -84,9 +83,6 @@ module tky_lap_table #(
   reg [READS*SETS-1:0] pend_hit_next;
   reg [READS*SETS-1:0] done_hit_next;
   reg [     READS-1:0] set_next;
-  reg [READS*SETS-1:0] pend_hit_reg;
-  reg [READS*SETS-1:0] done_hit_reg;
-  reg [     READS-1:0] set_reg;
 
   always @* begin : find_hits
     integer p;
@@ -112,19 +108,48 @@ module tky_lap_table #(
   assign write_keep = wr_keep;
   assign read_set   = set_next;
 
-  // Merge the newest copy with the write buffer
-  always @* begin : bypass
+  // Choose each bit of a read while its address is presented, from the two sets and the row
+  // that the write buffer will hold. A select shared by the whole row would fan out to every bit,
+  // which costs the read cycle a long buffer chain, so each bit keeps its own pair of selects. A
+  // bit reads set 1 where sel1 is set, set 0 where sel0 is set, and one where both are set.
+  reg [READS*ROW_W-1:0] sel0_next;
+  reg [READS*ROW_W-1:0] sel1_next;
+  reg [READS*ROW_W-1:0] sel0_reg;
+  reg [READS*ROW_W-1:0] sel1_reg;
+  reg [      ROW_W-1:0] buffer_row;
+  reg                   buffer_hit;
+
+  always @* begin : choose_bits
     integer p;
     integer s;
 
     for (p = 0; p < READS; p = p + 1) begin
-      rd_data[p*ROW_W+:ROW_W] = ram_data[p*SETS+set_reg[p]];
+      buffer_hit = (|pend_hit_next[p*SETS+:SETS]) || (|done_hit_next[p*SETS+:SETS]);
+      buffer_row = pend_data_reg[0];
       for (s = 0; s < SETS; s = s + 1) begin
-        if (done_hit_reg[p*SETS+s]) rd_data[p*ROW_W+:ROW_W] = done_data_reg[s];
+        if (done_hit_next[p*SETS+s]) buffer_row = pend_data_reg[s];
       end
       for (s = 0; s < SETS; s = s + 1) begin
-        if (pend_hit_reg[p*SETS+s]) rd_data[p*ROW_W+:ROW_W] = pend_data_reg[s];
+        if (pend_hit_next[p*SETS+s]) buffer_row = wr_data[s*ROW_W+:ROW_W];
       end
+      if (buffer_hit) begin
+        sel1_next[p*ROW_W+:ROW_W] = buffer_row;
+        sel0_next[p*ROW_W+:ROW_W] = buffer_row;
+      end else begin
+        sel1_next[p*ROW_W+:ROW_W] = {ROW_W{set_next[p]}};
+        sel0_next[p*ROW_W+:ROW_W] = {ROW_W{!set_next[p]}};
+      end
+    end
+  end
+
+  // Merge the sets and the buffered row bit by bit
+  always @* begin : merge_bits
+    integer p;
+
+    for (p = 0; p < READS; p = p + 1) begin
+      rd_data[p*ROW_W+:ROW_W] = (ram_data[p*SETS+1] & sel1_reg[p*ROW_W+:ROW_W]) |
+          (ram_data[p*SETS] & sel0_reg[p*ROW_W+:ROW_W]) |
+          (sel1_reg[p*ROW_W+:ROW_W] & sel0_reg[p*ROW_W+:ROW_W]);
     end
   end
 
@@ -156,13 +181,11 @@ module tky_lap_table #(
     for (s = 0; s < SETS; s = s + 1) begin
       pend_entry_reg[s] <= wr_entry[s*ENTRY_W+:ENTRY_W];
       pend_data_reg[s]  <= wr_data[s*ROW_W+:ROW_W];
-      done_data_reg[s]  <= pend_data_reg[s];
     end
     for (p = 0; p < READS; p = p + 1) begin
       if (rd_en[p]) begin
-        set_reg[p] <= set_next[p];
-        pend_hit_reg[p*SETS+:SETS] <= pend_hit_next[p*SETS+:SETS];
-        done_hit_reg[p*SETS+:SETS] <= done_hit_next[p*SETS+:SETS];
+        sel0_reg[p*ROW_W+:ROW_W] <= sel0_next[p*ROW_W+:ROW_W];
+        sel1_reg[p*ROW_W+:ROW_W] <= sel1_next[p*ROW_W+:ROW_W];
       end
     end
   end

@@ -385,7 +385,7 @@ bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
     .look_count   (look_count),
     .look_step_reg(look_step_reg),
     .trn_valid    (trn_valid),
-    .trn_match    (trn_match),
+    .trn_match    (match),
     .trn_entry    (trn_entry_reg),
     .trn_tag      (trn_tag_reg),
     .trn_addr     (trn_addr_reg),
