@@ -304,27 +304,44 @@ module tky_lap_lookup #(
     end
   end
 
-  // Read the table for dispatches and commits
-  // The top index bit is unused in a 32-entry LQ build
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [IDX_W-1:0] cmt_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Select each committed record's entry, tag and buffer hints through a decoded index, so that
+  // no index bit fans out to every record
+  reg [ENTRY_W-1:0] cmt_entry[0:1];
+  reg [  TAG_W-1:0] cmt_tag  [0:1];
+  reg [        4:0] cmt_hint [0:1];
 
-  always @* begin : drive_reads
+  always @* begin : select_commits
     integer k;
-    integer s;
+    integer i;
+    reg hot;
 
     for (k = 0; k < 2; k = k + 1) begin
-      cmt_idx = s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
+      cmt_entry[k] = {ENTRY_W{1'b0}};
+      cmt_tag[k]   = {TAG_W{1'b0}};
+      cmt_hint[k]  = 5'd0;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        hot = s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0];
+        cmt_entry[k] = cmt_entry[k] | ({ENTRY_W{hot}} & inst_entry_reg[i]);
+        cmt_tag[k] = cmt_tag[k] | ({TAG_W{hot}} & inst_tag_reg[i]);
+        cmt_hint[k] = cmt_hint[k] | ({5{hot}} & {
+          inst_newest[i], write_match[1][i], write_match[0][i], pend_match[1][i], pend_match[0][i]
+        });
+      end
+    end
+  end
+
+  // Read the table for dispatches and commits
+  always @* begin : drive_reads
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
       rd_en[k] = s_disp_ld_valid[k];
       rd_entry[k*ENTRY_W+:ENTRY_W] = disp_entry[k];
       rd_en[PORT_TRAIN+k] = s_ldcmt_valid[k];
-      rd_entry[(PORT_TRAIN+k)*ENTRY_W+:ENTRY_W] = inst_entry_reg[cmt_idx];
-      hint_set[k] = inst_newest[cmt_idx];
-      for (s = 0; s < 2; s = s + 1) begin
-        hint_pend[k*2+s] = write_match[s][cmt_idx];
-        hint_done[k*2+s] = pend_match[s][cmt_idx];
-      end
+      rd_entry[(PORT_TRAIN+k)*ENTRY_W+:ENTRY_W] = cmt_entry[k];
+      hint_set[k] = cmt_hint[k][4];
+      hint_pend[k*2+:2] = cmt_hint[k][3:2];
+      hint_done[k*2+:2] = cmt_hint[k][1:0];
     end
   end
 
@@ -515,15 +532,10 @@ module tky_lap_lookup #(
   // Capture committed records for training in the next cycle
   always @(posedge clk) begin : capture_commits
     integer k;
-    // The top index bit is unused in a 32-entry LQ build
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [IDX_W-1:0] idx;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     for (k = 0; k < 2; k = k + 1) begin
-      idx = s_ldcmt_lq_idx[k*IDX_W+:IDX_W];
-      trn_entry_reg[k] <= inst_entry_reg[idx];
-      trn_tag_reg[k]   <= inst_tag_reg[idx];
+      trn_entry_reg[k] <= cmt_entry[k];
+      trn_tag_reg[k]   <= cmt_tag[k];
       trn_addr_reg[k]  <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
     end
   end
