@@ -35,17 +35,19 @@ module tky_lap_table #(
   localparam ENTRIES = `TKY_LAP_ENTRIES;
   localparam ENTRY_W = `TKY_LAP_IDX_W;
   localparam SETS = 2;
+  localparam HALVES = 2;
+  localparam COPIES = SETS * HALVES;
 
   // Write buffer: rows being written
   reg  [        1:0] pend_valid_reg;
-  reg  [ENTRY_W-1:0] pend_entry_reg [           0:1];
-  reg  [  ROW_W-1:0] pend_data_reg  [           0:1];
+  reg  [ENTRY_W-1:0] pend_entry_reg [             0:1];
+  reg  [  ROW_W-1:0] pend_data_reg  [             0:1];
 
   // Write set holding the newest copy of each row
   reg  [ENTRIES-1:0] newest_reg;
   reg  [ENTRIES-1:0] newest_next;
 
-  wire [  ROW_W-1:0] ram_data       [0:READS*SETS-1];
+  wire [  ROW_W-1:0] ram_data       [0:READS*COPIES-1];
 
   // Keep only the younger of two writes to one row
   wire [        1:0] wr_keep;
@@ -54,25 +56,29 @@ module tky_lap_table #(
   assign wr_keep[0] = wr_valid[0] &&
       !(wr_valid[1] && wr_entry[0+:ENTRY_W] == wr_entry[ENTRY_W+:ENTRY_W]);
 
-  // Duplicate each write set for every read port
-  genvar port, set;
+  // Duplicate each write set for every read port, and split it into halves by the top entry bit.
+  // A half fills one row of macros, so the wrapper needs no row select, whose single flop would
+  // drive every bit of the row. The half is chosen with the set below.
+  genvar port, set, half;
   generate
     for (port = 0; port < READS; port = port + 1) begin : g_port
       for (set = 0; set < SETS; set = set + 1) begin : g_set
-        tky_ram_1r1w #(
-            .DEPTH(ENTRIES),
-            .WIDTH(ROW_W)
-        ) u_ram (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .rd_en  (rd_en[port]),
-            .rd_addr(rd_entry[port*ENTRY_W+:ENTRY_W]),
-            .rd_data(ram_data[port*SETS+set]),
-            .wr_en  (pend_valid_reg[set]),
-            .wr_addr(pend_entry_reg[set]),
-            .wr_mask({ROW_W{1'b1}}),
-            .wr_data(pend_data_reg[set])
-        );
+        for (half = 0; half < HALVES; half = half + 1) begin : g_half
+          tky_ram_1r1w #(
+              .DEPTH(ENTRIES / HALVES),
+              .WIDTH(ROW_W)
+          ) u_ram (
+              .clk    (clk),
+              .rst_n  (rst_n),
+              .rd_en  (rd_en[port]),
+              .rd_addr(rd_entry[port*ENTRY_W+:ENTRY_W-1]),
+              .rd_data(ram_data[(port*SETS+set)*HALVES+half]),
+              .wr_en  (pend_valid_reg[set] && pend_entry_reg[set][ENTRY_W-1] == half),
+              .wr_addr(pend_entry_reg[set][ENTRY_W-2:0]),
+              .wr_mask({ROW_W{1'b1}}),
+              .wr_data(pend_data_reg[set])
+          );
+        end
       end
     end
   endgenerate
@@ -108,20 +114,20 @@ module tky_lap_table #(
   assign write_keep = wr_keep;
   assign read_set   = set_next;
 
-  // Choose each bit of a read while its address is presented, from the two sets and the row
-  // that the write buffer will hold. A select shared by the whole row would fan out to every bit,
-  // which costs the read cycle a long buffer chain, so each bit keeps its own pair of selects. A
-  // bit reads set 1 where sel1 is set, set 0 where sel0 is set, and one where both are set.
-  reg [READS*ROW_W-1:0] sel0_next;
-  reg [READS*ROW_W-1:0] sel1_next;
-  reg [READS*ROW_W-1:0] sel0_reg;
-  reg [READS*ROW_W-1:0] sel1_reg;
-  reg [      ROW_W-1:0] buffer_row;
-  reg                   buffer_hit;
+  // Choose each bit of a read while its address is presented, from the four copies of its row
+  // and the row that the write buffer will hold. A select shared by the whole row would fan out to
+  // every bit, which costs the read cycle a long buffer chain, so each bit keeps its own select
+  // per copy. A bit reads the copies whose selects are set, and one where the selects of the two
+  // halves of set 0 are both set, which happens only for a buffered row.
+  reg [READS*COPIES*ROW_W-1:0] sel_next;
+  reg [READS*COPIES*ROW_W-1:0] sel_reg;
+  reg [             ROW_W-1:0] buffer_row;
+  reg                          buffer_hit;
 
   always @* begin : choose_bits
     integer p;
     integer s;
+    integer c;
 
     for (p = 0; p < READS; p = p + 1) begin
       buffer_hit = (|pend_hit_next[p*SETS+:SETS]) || (|done_hit_next[p*SETS+:SETS]);
@@ -132,24 +138,30 @@ module tky_lap_table #(
       for (s = 0; s < SETS; s = s + 1) begin
         if (pend_hit_next[p*SETS+s]) buffer_row = wr_data[s*ROW_W+:ROW_W];
       end
-      if (buffer_hit) begin
-        sel1_next[p*ROW_W+:ROW_W] = buffer_row;
-        sel0_next[p*ROW_W+:ROW_W] = buffer_row;
-      end else begin
-        sel1_next[p*ROW_W+:ROW_W] = {ROW_W{set_next[p]}};
-        sel0_next[p*ROW_W+:ROW_W] = {ROW_W{!set_next[p]}};
+      for (c = 0; c < COPIES; c = c + 1) begin
+        if (buffer_hit) begin
+          sel_next[(p*COPIES+c)*ROW_W+:ROW_W] = buffer_row;
+        end else begin
+          sel_next[(p*COPIES+c)*ROW_W+:ROW_W] = {ROW_W{
+            c[1:0] == {set_next[p], rd_entry[p*ENTRY_W+ENTRY_W-1]}
+          }};
+        end
       end
     end
   end
 
-  // Merge the sets and the buffered row bit by bit
+  // Merge the copies and the buffered row bit by bit
   always @* begin : merge_bits
     integer p;
+    integer c;
 
     for (p = 0; p < READS; p = p + 1) begin
-      rd_data[p*ROW_W+:ROW_W] = (ram_data[p*SETS+1] & sel1_reg[p*ROW_W+:ROW_W]) |
-          (ram_data[p*SETS] & sel0_reg[p*ROW_W+:ROW_W]) |
-          (sel1_reg[p*ROW_W+:ROW_W] & sel0_reg[p*ROW_W+:ROW_W]);
+      rd_data[p*ROW_W+:ROW_W] = sel_reg[(p*COPIES)*ROW_W+:ROW_W] &
+          sel_reg[(p*COPIES+1)*ROW_W+:ROW_W];
+      for (c = 0; c < COPIES; c = c + 1) begin
+        rd_data[p*ROW_W+:ROW_W] = rd_data[p*ROW_W+:ROW_W] |
+            (ram_data[p*COPIES+c] & sel_reg[(p*COPIES+c)*ROW_W+:ROW_W]);
+      end
     end
   end
 
@@ -183,10 +195,7 @@ module tky_lap_table #(
       pend_data_reg[s]  <= wr_data[s*ROW_W+:ROW_W];
     end
     for (p = 0; p < READS; p = p + 1) begin
-      if (rd_en[p]) begin
-        sel0_reg[p*ROW_W+:ROW_W] <= sel0_next[p*ROW_W+:ROW_W];
-        sel1_reg[p*ROW_W+:ROW_W] <= sel1_next[p*ROW_W+:ROW_W];
-      end
+      if (rd_en[p]) sel_reg[p*COPIES*ROW_W+:COPIES*ROW_W] <= sel_next[p*COPIES*ROW_W+:COPIES*ROW_W];
     end
   end
 
