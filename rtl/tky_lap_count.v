@@ -69,21 +69,28 @@ module tky_lap_count #(
     end
   endfunction
 
-  // Take the younger slot's pair result when both slots train one entry, and clear the entries
-  // of trainings that did not match
-  wire       same_train;
+  // Clear the entries of trainings that did not match
   wire [1:0] match;
   wire [1:0] trn_clear;
 
-  assign same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
-  assign match = {same_train ? trn_pair_match : trn_match[1], trn_match[0]};
+  tky_lap_match u_match (
+      .trn_valid     (trn_valid),
+      .trn_entry     (trn_entry),
+      .trn_match     (trn_match),
+      .trn_pair_match(trn_pair_match),
+      .match         (match)
+  );
+
   assign trn_clear = trn_valid & ~match;
 
+  // Find the slots that train one entry
+  wire same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
+
   // Find the training state of both slots, the younger slot seeing the older one's result
-  reg [              1:0] t_counted;
-  reg [`TKY_LAP_ST_W-1:0] t_state    [0:1];
+  reg [1:0] t_counted;
+  reg [`TKY_LAP_ST_W-1:0] t_state[0:1];
   reg [`TKY_LAP_ST_W-1:0] view_state;
-  reg [      LOCAL_W-1:0] trn_local  [0:1];
+  reg [LOCAL_W-1:0] trn_local[0:1];
 
   always @* begin : train_state
     integer k;

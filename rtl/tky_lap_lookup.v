@@ -392,32 +392,33 @@ module tky_lap_lookup #(
   end
 
   // Train both commit slots in order
-  reg [ STRIDE_W-1:0] t_stride         [0:1];
-  reg [ TRIPLE_W-1:0] t_triple         [0:1];
-  reg                 same_train;
-  reg [ TRIPLE_W-1:0] triple_addr      [0:1];
-  reg                 older_fits;
+  reg  [ STRIDE_W-1:0] t_stride         [0:1];
+  reg  [ TRIPLE_W-1:0] t_triple         [0:1];
+  reg                  same_train;
+  reg  [ TRIPLE_W-1:0] triple_addr      [0:1];
+  reg                  older_fits;
 
-  reg [`TKY_VA_W-1:0] view_last;
-  reg [ STRIDE_W-1:0] view_stride;
-  reg [ TRIPLE_W-1:0] view_triple;
-  reg [ STRIDE_W-1:0] delta;
-  reg [ TRIPLE_W-1:0] view_triple_last;
-  reg                 delta_fits;
-  reg                 known;
-  reg [`TKY_VA_W-1:0] last_older;
-  reg [`TKY_VA_W-1:0] stride_older;
+  reg  [`TKY_VA_W-1:0] view_last;
+  reg  [ STRIDE_W-1:0] view_stride;
+  reg  [ TRIPLE_W-1:0] view_triple;
+  reg  [ STRIDE_W-1:0] delta;
+  reg  [ TRIPLE_W-1:0] view_triple_last;
+  reg                  delta_fits;
+  reg                  known;
+  reg  [`TKY_VA_W-1:0] last_older;
+  reg  [`TKY_VA_W-1:0] stride_older;
 
   // Match each slot against its own row, and the younger slot of a pair on one entry against
   // each new stride the older slot can leave. The younger slot takes the row's stride, the older
   // address minus the row's last, or zero, so each case is checked on the row without the
   // subtraction, and the older slot's result only selects.
-  reg [          1:0] row_known;
-  reg [          1:0] row_match;
-  reg                 pair_known;
-  reg [          2:0] pair_case;
-  reg [    ROW_W-1:0] match_row;
-  reg [          1:0] match;
+  reg  [          1:0] row_known;
+  reg  [          1:0] row_match;
+  reg                  pair_known;
+  reg  [          2:0] pair_case;
+  reg  [    ROW_W-1:0] match_row;
+
+  wire [          1:0] match;
 
   always @* begin : match_rows
     integer k;
@@ -445,12 +446,18 @@ module tky_lap_lookup #(
     if (row_match[0]) trn_pair_match = pair_known && pair_case[0];
     else if (row_known[0] && older_fits) trn_pair_match = pair_known && pair_case[1];
     else trn_pair_match = pair_known && pair_case[2];
-    trn_match = row_match;
-
-    // The count and record units make the same choice from their own copy of the valid bits
+    trn_match  = row_match;
     same_train = &trn_valid && trn_entry_reg[0] == trn_entry_reg[1];
-    match = {same_train ? trn_pair_match : row_match[1], row_match[0]};
   end
+
+  // Choose the younger slot's match as the count and record units do with their own valid bits
+  tky_lap_match u_match (
+      .trn_valid     (trn_valid),
+      .trn_entry     ({trn_entry_reg[1], trn_entry_reg[0]}),
+      .trn_match     (row_match),
+      .trn_pair_match(trn_pair_match),
+      .match         (match)
+  );
 
   // Form the trained rows, the younger slot of a pair seeing the older one's row
   always @* begin : train

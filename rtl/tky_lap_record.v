@@ -80,14 +80,18 @@ module tky_lap_record #(
   assign rec_live = live_reg;
   assign rec_counted = counted_reg;
 
-  // Take the younger slot's pair result when both slots train one entry, and clear the entries
-  // of trainings that did not match
-  wire       same_train;
+  // Clear the entries of trainings that did not match
   wire [1:0] match;
   wire [1:0] trn_clear;
 
-  assign same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
-  assign match = {same_train ? trn_pair_match : trn_match[1], trn_match[0]};
+  tky_lap_match u_match (
+      .trn_valid     (trn_valid),
+      .trn_entry     (trn_entry),
+      .trn_match     (trn_match),
+      .trn_pair_match(trn_pair_match),
+      .match         (match)
+  );
+
   assign trn_clear = trn_valid & ~match;
 
   // Find the entry and flush state of both dispatch slots

@@ -34,6 +34,7 @@ rtl/tky_rpl_ldld.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_lap_table.v
+rtl/tky_lap_match.v
 rtl/tky_lap_record.v
 rtl/tky_lap_lookup.v
 rtl/tky_lap_count.v

@@ -9,6 +9,7 @@ REPO = HERE.parents[2]
 SOURCES = [
     REPO / "rtl/tky_ram_1r1w.v",
     REPO / "rtl/tky_lap_table.v",
+    REPO / "rtl/tky_lap_match.v",
     REPO / "rtl/tky_lap_record.v",
     REPO / "rtl/tky_lap_lookup.v",
     REPO / "rtl/tky_lap_count.v",
