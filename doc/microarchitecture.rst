@@ -297,6 +297,32 @@ Later, when the source SQ entry commits or is released, the part's
 ROB index, however many younger operations commit while it waits. The
 record is cleared when the entry is released.
 
+The two halves of ``tky_lq_exec`` share no signal, so the only boundaries
+are those of the parent. The default build has these:
+
+===================  ===========  ====================  =================================  =============
+Signal               Width        From                  To                                 Registered in
+===================  ===========  ====================  =================================  =============
+``wb_*``             290          ``tky_ld_pipe`` (E3)  Both halves                        The halves
+``sq_cmt_vec``       48           ``tky_sq``            Both halves                        The halves
+``sq_rob_vec``       384          ``tky_sq``            Both halves                        The halves
+``sq_release``       48           ``tky_sq``            Both halves                        The halves
+``s_stcmt_*``        14           Commit ports          Both halves                        The halves
+``lq_release``       32 per half  ``tky_lq_entry``      One half                           The half
+``exec_vec``         64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
+``exec_pa0/1``       6,784        Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
+``exec_mask0/1``     1,024        Halves                ``tky_lq_viol``                    The halves
+``exec_split``       64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
+``exec_fwd0/1``      128          Halves                ``tky_lq_viol``                    The halves
+``exec_fwd_rob0/1``  1,024        Halves                ``tky_lq_viol``                    The halves
+``exec_sent``        64           Halves                Unused                             The halves
+===================  ===========  ====================  =================================  =============
+
+The record leaves the parent whole, because the violation search and the
+ordering search compare every entry. ``sq_rob_vec`` is read only at the
+forward index of each writeback (four entries per half), but the SQ holds
+that array, so reading it by index there is a change to ``tky_sq``.
+
 Violation search
 ~~~~~~~~~~~~~~~~
 
@@ -313,13 +339,27 @@ Stage  Work
 S2     Compare the store with every record entry and with the loads in E3
        (stage exports ``stg_e3_*``), and with the loads in E2 for a retry.
        Keep only the hits that are in the record of the next cycle
-S3     Pick the oldest violator with the LQ age matrix, drive
+S3     Pick the oldest violator with a copy of the LQ age matrix, drive
        ``viol_cand_*`` and ``train_*``
 =====  ======================================================================
 
 Within a thread the LQ allocates in program order, so the age matrix picks
 the violator nearest to the store by ROB distance without an 8-bit compare
 per pair of entries.
+
+``tky_lq_viol`` registers its own copy of the age matrix, one bit per pair
+of entries (2,016 flops on the default build), and of ``rob_vec``, and the
+S3 pick reads only these copies and its own S3 registers. The path from the
+LQ's flops through the pick to ``tky_rpl`` would otherwise cross two unit
+boundaries. The copy is one cycle old. A violator has been in the record or
+in E3 by S2, so it was dispatched at least two cycles before S3, and its
+row and ROB index in the copy are those of the LQ. The order of two
+violators is therefore never stale.
+
+``make synth DESIGN=tky_lq_viol`` on the RTL of commit 0f7ab4f gives 36,506
+cells and 2,734 flops, with +1,891 ps register to register and +189 ps on
+the ports at the WC corner before placement. The S3 pick reaches
+``viol_cand_rob`` with +230 ps against the output budget.
 
 The record of the next cycle is ``exec_vec`` with the writebacks of the S2
 cycle set (``wb_valid`` with ``wb_exec``) and the releases of that cycle
@@ -349,14 +389,18 @@ Replay port
 ~~~~~~~~~~~
 
 ``tky_rpl`` takes, per thread, the oldest candidate of each source
-(``viol``, ``ldld``, ``addr``, ``recl``). Each cycle it drops the held request
+(``viol``, ``ldld``, ``addr``, ``recl``). The ``ldld`` candidate is formed
+inside ``tky_rpl`` (``tky_rpl_ldld``) from the three registered picks of
+the ordering search and the commit ports, as that section describes.
+``make synth DESIGN=tky_rpl`` on the RTL of commit b220172 gives 1,514 cells
+and 30 flops, with +1,685 ps register to register and +186 ps from the
+commit ports through the candidate into the request registers. Each cycle it drops the held request
 and every candidate that the flush of that cycle removes, and keeps the
 oldest of what is left. Every pair is compared in parallel, so the held
 request wins a tie, and otherwise the lower cause. The result is registered
 and drives ``m_rpl_*``. The module also exports ``rpl_pending`` and
 ``rpl_rob_vec``, and ``rpl_evt`` with one pulse for every candidate that
-becomes the request. The pulses are registered with the request. In this release the ``ldld``, ``addr`` and ``recl``
-inputs are tied to zero in ``tky_lsu``.
+becomes the request. The pulses are registered with the request.
 
 A store's completion leaves the SQ from a register in the second cycle
 after its address write at the earliest, and its violation candidate enters
@@ -732,8 +776,9 @@ Unit                       Contents
 =========================  ====================================================
 
 A few small pieces of logic are kept twice, so that the paths between the new
-units cross one boundary. The lookup holds its own copy of the two training records,
-built from the record unit's flops and the commit and dispatch inputs. The
+units cross one boundary. The lookup holds its own copy of the entry number
+and tag of every record and takes the training valid bits from the record
+unit's commit stage (see Boundaries below). The
 resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
 from the same state bits. ``tky_lq_pred_addr`` holds its own
 ``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
@@ -756,23 +801,32 @@ stride is read from the carry out of the low 15 bits and three compares of
 the high bits. The younger slot of a pair on one entry checks each of the
 three strides the older slot can leave in the same way. The table finds its
 write-buffer hits and the newest set of each row while the read address is
-presented, so the read cycle only selects.
+presented. Each write set is held as two halves of 128 rows, split by the
+top entry bit, so a half fills one row of macros and the RAM wrapper needs no
+row select. The table registers one select per copy (two sets by two
+halves) for every bit of the row, all of them equal to the buffered value
+when the write buffer holds the row. The read cycle then merges each bit in
+two gate levels, and no select drives a whole row, which before placement
+cost a buffer chain of about 800 ps.
 
 The figures below were measured by ``make synth DESIGN=<unit>
-BUILD=$PWD/build/syn`` on the RTL of commit cee8237, at the WC corner before
-placement. The port slack is the worst input or output path under the unit
-budgets.
+BUILD=$PWD/build/syn`` at the WC corner before placement, on the RTL of the
+commit in the last column (commit cee8237 for the ``tky_lq_pred`` units).
+The port slack is the worst input or output path under the unit budgets.
 
-=========================  ========  ======  ======  ==========  ===========
-Unit                       Cells     Flops   Macros  Reg to reg  Ports
-=========================  ========  ======  ======  ==========  ===========
-``tky_lap_record``         18,851    1,372   0       +1,445 ps   -29 ps
-``tky_lap_lookup``         30,448    2,153   32      +917 ps     -535 ps
-``tky_lap_count``          25,357    1,296   0       +1,545 ps   +14 ps
-``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps
-``tky_lq_pred_launch``     19,986    1,374   0       +1,279 ps   -1,100 ps
-``tky_lq_pred_verify``     6,194     370     0       +1,152 ps   -881 ps
-=========================  ========  ======  ======  ==========  ===========
+=========================  ========  ======  ======  ==========  ===========  =======
+Unit                       Cells     Flops   Macros  Reg to reg  Ports        Commit
+=========================  ========  ======  ======  ==========  ===========  =======
+``tky_lap_record``         18,245    1,374   0       +1,517 ps   +64 ps       b2410f6
+``tky_lap_lookup``         34,569    4,243   32      +995 ps     -66 ps       fab401a
+``tky_lap_count``          26,498    1,296   0       +1,568 ps   +27 ps       b2410f6
+``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps       cee8237
+``tky_lq_pred_launch``     19,986    1,374   0       +1,279 ps   -1,100 ps    cee8237
+``tky_lq_pred_verify``     6,194     370     0       +1,152 ps   -881 ps      cee8237
+=========================  ========  ======  ======  ==========  ===========  =======
+
+Commit 4cdacb9 only moves the choice of the younger slot's match into the
+shared ``tky_lap_match`` and was not synthesized again.
 
 The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
 the split. ``tky_lq_pred_addr`` is still past the 40,000-cell limit, because
@@ -785,18 +839,70 @@ A flush now reaches the counts with +300 ps and a writeback reaches the launch
 state with +254 ps. These port paths still miss their budget before
 placement:
 
-* ``trn_match`` and ``trn_clear`` of ``tky_lap_lookup`` (-535 ps) and
-  ``look_hit`` (-460 ps), formed from the RAM row through the bypass select
-  and a wide compare, which the count and record units use in the same cycle.
-* The commit index into the bypass registers of ``tky_lap_table`` (-306 ps),
-  mostly fan-out buffering of the read address before placement.
+* ``trn_match[0]`` and ``trn_pair_match`` of ``tky_lap_lookup`` (-66 ps
+  each), a RAM read, the bit merge and the carry-free compare of 64 bits,
+  which the count and record units use in the same cycle. ``look_hit`` now
+  meets with +368 ps and the commit index reaches the table with +101 ps.
 * ``lch_valid`` of ``tky_lq_pred_launch`` (-1,100 ps), which depends on
   ``blocked_vec`` and ``lq_release`` in the cycle of the offer as it did
   before the split, and the launch pick from the same inputs (-107 ps).
 * ``look_verify`` of ``tky_lq_pred_verify`` (-881 ps), a read of the verify
   bits by the issue lookup's index in the same cycle, as before the split,
   and the replay candidate from the resolve pick (-238 ps).
-* ``pick_entry`` of ``tky_lap_record`` (-29 ps).
+
+Boundaries
+~~~~~~~~~~
+
+The signals that cross the boundaries of the ``tky_lap`` units are listed
+below for the default build. The lookup keeps its own copy of the entry
+number of every record, written at dispatch like the record tags, and
+reads it at the commit index for the training read. It also keeps the
+newest write set of every record's entry and compares every record's entry
+with the write buffer in advance, so the commit index only selects
+registered results on its way into the table. The record unit registers the
+live bit of each dispatched record for the lookup (``look_live``) and sends
+the registered training valid bits (``trn_valid``). The lookup sends each
+slot's match against its own row (``trn_match``) and the younger slot's
+match after an older slot on the same entry (``trn_pair_match``). The
+record and count units choose between the two and derive the training clear
+from their own ``trn_valid`` and ``trn_entry``, so no valid bit passes
+through the lookup to them.
+
+===================================  ============  ======================  ======================  ==============
+Signal                               Width         From                    To                      Registered in
+===================================  ============  ======================  ======================  ==============
+``s_disp_ld_*``, ``disp_ld_lq_idx``  160           Dispatch ports          Record, lookup, counts  The receivers
+``s_ldis_*``                         14            Issue ports             Lookup                  Lookup
+``ctx_*``, ``pflush_*``              10            ``tky_ctx``             Record, lookup, counts  The receivers
+``s_ldcmt_*``                        14            Commit ports            Record, lookup          The receivers
+``cmt_va``                           128           ``tky_lq_addr``         Lookup                  Lookup
+``s_flush_*``                        18            Flush ports             Record, lookup, counts  The receivers
+``mis_*``                            14            ``tky_lq_pred_addr``    Counts                  Counts
+``look_hit``                         2             Lookup                  Record, counts          Record, counts
+``look_entry``                       16            Lookup                  Counts                  Lookup
+``look_idx``                         12            Lookup                  Record                  Lookup
+``trn_match``                        2             Lookup                  Record, counts          Record, counts
+``trn_pair_match``                   1             Lookup                  Record, counts          Record, counts
+``trn_valid``                        2             Record                  Lookup, counts          Record
+``trn_entry``                        16            Record                  Counts                  Record
+``trn_counted``                      2             Record                  Counts                  Counts
+``look_live``                        2             Record                  Lookup                  Record
+``pick_valid``                       2             Record                  Counts                  Counts
+``pick_entry``                       16            Record                  Counts                  Counts
+``repairing``                        2             Record                  Lookup                  Lookup
+``rec_live``                         64            Record                  Counts                  Record
+``rec_counted``                      64            Record                  Counts                  Record
+``rec_entry``                        512           Record                  Counts                  Record
+``look_inflight``                    14 per count  Counts                  Lookup                  Counts
+``look_steady``                      2 per count   Counts                  Lookup                  Counts
+``lap_ld_*``                         144           Lookup                  ``tky_lq_pred``         Lookup
+===================================  ============  ======================  ======================  ==============
+
+The count units still read ``rec_live``, ``rec_counted`` and ``rec_entry``
+at the index of each address mismatch, in the cycle the mismatch is
+reported, because a mismatch acts on the record as it stands at the start
+of that cycle. A registered read in the record unit would apply it a cycle
+late and change the predictions that follow.
 
 Verification
 ~~~~~~~~~~~~
@@ -1795,8 +1901,9 @@ S0      Compare the line with the executed-load record (both parts of a
         and register the found launches that have not matched as
         ``discard_vec`` for ``tky_lq_pred``.
 S1      Pick the three oldest hits of each thread with the LQ age matrix
-S2      Offer the oldest pick that does not commit in this cycle to
-        ``tky_rpl`` as the thread's ldld candidate
+        and register them
+S2      ``tky_rpl`` takes the oldest pick that does not commit in this
+        cycle as the thread's ldld candidate
 S2+1    ``m_rpl_*`` shows the request, if no older one is held
 ======  ====================================================================
 
@@ -1837,8 +1944,10 @@ commit only once its own older unread load has read data before the write,
 so that pick was a false alarm, but a younger hit may still need its replay.
 S2 therefore offers the second or third pick when the ones ahead of it
 commit in that cycle. Two commits per cycle can never take all three. S2
-compares the picks with the commit ports rather than with the LQ release
-vector, because that keeps the flush compare off the path to ``tky_rpl``. A
+runs in ``tky_rpl`` (``tky_rpl_ldld``), which compares the registered picks
+with the commit ports rather than with the LQ release vector, because that
+keeps the flush compare off the path. The commit ports are inputs of the
+block, so the path from them crosses only the boundary of ``tky_rpl``. A
 pick flushed in S2 is still offered, and ``tky_rpl`` drops it.
 
 Fences and atomics
@@ -1857,8 +1966,11 @@ laid out alone. Two instances of ``tky_lq_order_half`` (``BASE`` 0 and
 ``LQ_DEPTH``/2) each run S0 for both searches over half of the entries and
 register the hits and the ``discard_vec`` bits of those entries. The parent
 joins the two halves of ``discard_vec`` by concatenation, so the vector
-reaches ``tky_lq_pred`` straight from flops. ``tky_lq_order_pick`` takes the
-registered hits of both halves and runs S1 and S2.
+reaches ``tky_lq_pred`` straight from flops. Each half also registers the
+thread of each of its entries with the hits (``hit_tid``), which the pick
+reads instead of the LQ's ``tid_vec``. ``tky_lq_order_pick`` takes the
+registered hits of both halves, runs S1 and drives its registered picks to
+``tky_rpl``.
 
 The split is by entries rather than by search port because a found launch
 is discarded when either search finds it. With one child per port, the OR
@@ -1867,41 +1979,80 @@ may not hold logic. The wait term of an entry looks at the unread loads of
 the whole queue, so each half keeps its own copy of the search registers,
 the late E3 stage, the live bits and the line keys of all entries.
 
-Note that S2 compares the registered picks with the commit ports in the
-cycle it drives ``ldld_cand_valid`` and ``ldld_cand_rob``, so
-``tky_lq_order_pick`` has a combinational path from ``s_ldcmt_valid`` and
-``s_ldcmt_lq_idx`` to its outputs.
+The signals that cross the boundaries of the children are listed below for
+the default build. Every one of them is registered on one side, so no path
+crosses two boundaries.
 
-Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
-RTL of commit ca74453 and timed at the WC corner before placement.
+====================  =====  ====================  =================  ================
+Signal                Width  From                  To                 Registered in
+====================  =====  ====================  =================  ================
+``ldord_*``           51     ``tky_l1_ctrl`` (C3)  Both halves        The halves
+``dwr_*``, ``xwr_*``  104    ``tky_l1_ctrl`` (C3)  Both halves        The halves
+``lq_alloc``          64     ``tky_alloc``         Both halves        The halves
+``lq_release``        64     ``tky_lq_entry``      Both halves, pick  The halves, pick
+``tid_vec``           64     ``tky_lq_entry``      Both halves        The halves
+``rob_vec``           512    ``tky_lq_entry``      Both halves, pick  The halves, pick
+``older_mat``         4,096  ``tky_lq_pick``       Both halves, pick  The halves, pick
+``exec_vec``          64     ``tky_lq_exec_half``  Both halves        The halves
+``exec_pa0/1``        6,784  ``tky_lq_exec_half``  Both halves        The halves
+``exec_split``        64     ``tky_lq_exec_half``  Both halves        The halves
+``stg_e2_*``          120    ``tky_ld_pipe``       Both halves        The halves
+``stg_e3_*``          120    ``tky_ld_pipe``       Both halves        The halves
+``pred_unread_vec``   64     ``tky_lq_pred``       Both halves        The halves
+``pred_open_vec``     64     ``tky_lq_pred``       Both halves        The halves
+``sq_atomic_*``       18     ``tky_sq``            Both halves        The halves
+``hit_vec``           64     Halves                Pick               The halves
+``hit_tid``           64     Halves                Pick               The halves
+``discard_vec``       64     Halves                ``tky_lq_pred``    The halves
+``ldld_pick_valid``   6      Pick                  ``tky_rpl``        Pick
+``ldld_pick_lq_idx``  36     Pick                  ``tky_rpl``        Pick
+``ldld_pick_rob``     48     Pick                  ``tky_rpl``        Pick
+====================  =====  ====================  =================  ================
+
+The whole arrays that enter the search (``rob_vec``, ``older_mat`` and the
+record) are compared for every entry, so none of them can be read by index.
+
+The pick was synthesized alone with ``make synth DESIGN=tky_lq_order_pick``
+on the RTL of commit b220172, with the budget rows of commit b0b2b9b, and
+timed at the WC corner before placement. The halves were not synthesized
+again. Their only change is the ``hit_tid`` register, and the figures below
+are from commit ca74453.
 
 =====================  =========  ======  =====  ==========================================
 Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
 =====================  =========  ======  =====  ==========================================
 ``tky_lq_order_half``  2          29,120  1,434  +1,723 ps register to register,
-                                                 +152 ps on its ports
-``tky_lq_order_pick``  1          22,231  90     -291 ps from ``tid_vec`` into the picks,
-                                                 -963 ps from ``s_ldcmt_lq_idx`` to
-                                                 ``ldld_cand_rob``
+                                                 +152 ps on its ports (commit ca74453)
+``tky_lq_order_pick``  1          21,830  90     No register-to-register path,
+                                                 -263 ps from ``lq_release`` into the
+                                                 picks, +411 ps from the other inputs,
+                                                 +152 ps on the outputs
 =====================  =========  ======  =====  ==========================================
 
-The two halves and the pick take 80,471 cells and 2,958 flops together,
-against 56,817 cells and 1,588 flops for the search before the split. The
-pick has no register-to-register path, because its registers are fed from its inputs
-and drive only its outputs. Its input paths were timed with the default
-budget of 1,500 ps on every input. ``hit_vec`` now trades to 800 ps with
-the halves in ``syn/port_budgets.csv``. ``tid_vec`` comes from flops of the
-LQ that are written at dispatch, so a trade row for that port can cover the
--291 ps once the LQ children are laid out.
+The pick has no register-to-register path, because its registers are fed
+from its inputs and drive only its outputs. ``hit_vec`` and ``hit_tid`` come
+from flops of the halves, and ``older_mat`` from the age matrix flops of
+``tky_lq_pick`` through one inverter, so each trades to 800 ps in
+``syn/port_budgets.csv``. The picks leave from flops and trade with
+``tky_rpl``.
+
+``lq_release`` still misses. It is combinational in ``tky_lq_entry`` from
+the commit ports and the flush compare, and it masks the hits before the
+three rounds of the pick, so the path crosses the block edge, the LQ and
+the pick. The mask must stay ahead of the rounds, because three picks
+without it could all commit within two cycles while a younger hit still
+needs its replay.
 
 Verification
 ~~~~~~~~~~~~
 
 The bound checker ``tky_lq_order_sva`` registers the events itself, decides
-by ROB index which loads need a replay, and asserts that each such load that
-is still in the LQ two cycles later has a candidate at or before it. It also
-asserts that every candidate names a live load of its thread. The unit
-testbench in ``dv/unit/lq_order`` drives random LQ contents, records, stage
+by ROB index which loads need a replay, and asserts that each such load has
+the first pick of its thread at or before it two cycles later. It also
+asserts that every pick names a live load of its thread and that the picks
+of a thread are in age order. The unit testbench in ``dv/unit/lq_order``
+runs the search with the replay port's candidate logic
+(``tky_lq_order_harness.v``), drives random LQ contents, records, stage
 exports, commits, flushes and events, and compares the candidates cycle by
 cycle with a Python model of the rule. It runs with two threads and 64
 entries and with one thread and 32 entries.
