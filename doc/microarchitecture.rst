@@ -2012,17 +2012,15 @@ Signal                Width  From                  To                 Registered
 The whole arrays that enter the search (``rob_vec``, ``older_mat`` and the
 record) are compared for every entry, so none of them can be read by index.
 
-The pick was synthesized alone with ``make synth DESIGN=tky_lq_order_pick``
-on the RTL of commit b220172, with the budget rows of commit b0b2b9b, and
-timed at the WC corner before placement. The halves were not synthesized
-again. Their only change is the ``hit_tid`` register, and the figures below
-are from commit ca74453.
+Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
+RTL of commit b220172, the pick with the budget rows of commit b0b2b9b, and
+timed at the WC corner before placement.
 
 =====================  =========  ======  =====  ==========================================
 Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
 =====================  =========  ======  =====  ==========================================
-``tky_lq_order_half``  2          29,120  1,434  +1,723 ps register to register,
-                                                 +152 ps on its ports (commit ca74453)
+``tky_lq_order_half``  2          29,068  1,466  +1,748 ps register to register,
+                                                 +152 ps on its ports
 ``tky_lq_order_pick``  1          21,830  90     No register-to-register path,
                                                  -263 ps from ``lq_release`` into the
                                                  picks, +411 ps from the other inputs,
