@@ -222,7 +222,7 @@ Part                  Cells   Flops  Slack (ps)   RTL commit
 ``tky_lq_wait``       33,053  3,214  +1,894       738b9bf
 ``tky_lq_pick``       27,630  2,195  +1,275       738b9bf
 ``tky_lq_addr``       28,865  4,236  +2,111       738b9bf
-``tky_lq_exec_half``  34,985  4,928  +1,835       6fb56ff
+``tky_lq_exec_half``  35,485  4,928  +1,895       0dcf1ce
 ====================  ======  =====  ===========  ======================
 
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
@@ -317,6 +317,10 @@ Signal               Width        From                  To                      
 ``exec_fwd_rob0/1``  1,024        Halves                ``tky_lq_viol``                    The halves
 ``exec_sent``        64           Halves                Unused                             The halves
 ===================  ===========  ====================  =================================  =============
+
+``make synth DESIGN=tky_lq_exec_half`` on the RTL of commit 0dcf1ce, which
+reads the SQ fields through the shared ``tky_index_select``, gives +390 ps
+on the ports.
 
 The record leaves the parent whole, because the violation search and the
 ordering search compare every entry. ``sq_rob_vec`` is read only at the
