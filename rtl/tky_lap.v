@@ -57,8 +57,8 @@ module tky_lap #(
   // Record state
   wire [         LQ_DEPTH-1:0] rec_live;
   wire [         LQ_DEPTH-1:0] rec_counted;
-  wire [         LQ_DEPTH-1:0] rec_train;
   wire [ LQ_DEPTH*ENTRY_W-1:0] rec_entry;
+  wire [                  1:0] look_live;
   wire [          THREADS-1:0] repairing;
   wire [                  1:0] pick_valid;
   wire [        2*ENTRY_W-1:0] pick_entry;
@@ -71,7 +71,7 @@ module tky_lap #(
   wire [        2*ENTRY_W-1:0] look_entry;
   wire [  2*`TKY_LQ_IDX_W-1:0] look_idx;
   wire [                  1:0] trn_match;
-  wire [                  1:0] trn_clear;
+  wire                         trn_pair_match;
 
   // Counts of the looked-up entries
   wire [THREADS*2*COUNT_W-1:0] look_inflight;
@@ -97,11 +97,12 @@ module tky_lap #(
       .s_flush_rob    (s_flush_rob),
       .look_hit       (look_hit),
       .look_idx       (look_idx),
-      .trn_clear      (trn_clear),
+      .trn_match      (trn_match),
+      .trn_pair_match (trn_pair_match),
       .rec_live       (rec_live),
       .rec_counted    (rec_counted),
-      .rec_train      (rec_train),
       .rec_entry      (rec_entry),
+      .look_live      (look_live),
       .repairing      (repairing),
       .pick_valid     (pick_valid),
       .pick_entry     (pick_entry),
@@ -132,9 +133,8 @@ module tky_lap #(
       .cmt_va         (cmt_va),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
-      .rec_live       (rec_live),
-      .rec_train      (rec_train),
-      .rec_entry      (rec_entry),
+      .trn_valid      (trn_valid),
+      .look_live      (look_live),
       .repairing      (repairing),
       .look_inflight  (look_inflight),
       .look_steady    (look_steady),
@@ -142,7 +142,7 @@ module tky_lap #(
       .look_entry     (look_entry),
       .look_idx       (look_idx),
       .trn_match      (trn_match),
-      .trn_clear      (trn_clear),
+      .trn_pair_match (trn_pair_match),
       .lap_ld_valid   (lap_ld_valid),
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
@@ -159,31 +159,31 @@ module tky_lap #(
           .LQ_DEPTH(LQ_DEPTH),
           .THREAD  (thread)
       ) u_count (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .s_disp_ld_tid(s_disp_ld_tid),
-          .s_disp_ld_pc (s_disp_ld_pc),
-          .ctx_slot     (ctx_slot),
-          .pflush_valid (pflush_valid),
-          .pflush_tid   (pflush_tid),
-          .pflush_slot  (pflush_slot),
-          .s_flush_valid(s_flush_valid),
-          .mis_valid    (mis_valid),
-          .mis_lq_idx   (mis_lq_idx),
-          .rec_live     (rec_live),
-          .rec_counted  (rec_counted),
-          .rec_entry    (rec_entry),
-          .pick_valid   (pick_valid),
-          .pick_entry   (pick_entry),
-          .trn_valid    (trn_valid),
-          .trn_entry    (trn_entry),
-          .trn_counted  (trn_counted),
-          .look_hit     (look_hit),
-          .look_entry   (look_entry),
-          .trn_match    (trn_match),
-          .trn_clear    (trn_clear),
-          .look_inflight(look_inflight[thread*2*COUNT_W+:2*COUNT_W]),
-          .look_steady  (look_steady[thread*2+:2])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_disp_ld_tid (s_disp_ld_tid),
+          .s_disp_ld_pc  (s_disp_ld_pc),
+          .ctx_slot      (ctx_slot),
+          .pflush_valid  (pflush_valid),
+          .pflush_tid    (pflush_tid),
+          .pflush_slot   (pflush_slot),
+          .s_flush_valid (s_flush_valid),
+          .mis_valid     (mis_valid),
+          .mis_lq_idx    (mis_lq_idx),
+          .rec_live      (rec_live),
+          .rec_counted   (rec_counted),
+          .rec_entry     (rec_entry),
+          .pick_valid    (pick_valid),
+          .pick_entry    (pick_entry),
+          .trn_valid     (trn_valid),
+          .trn_entry     (trn_entry),
+          .trn_counted   (trn_counted),
+          .look_hit      (look_hit),
+          .look_entry    (look_entry),
+          .trn_match     (trn_match),
+          .trn_pair_match(trn_pair_match),
+          .look_inflight (look_inflight[thread*2*COUNT_W+:2*COUNT_W]),
+          .look_steady   (look_steady[thread*2+:2])
       );
     end
   endgenerate

@@ -23,15 +23,18 @@ rtl/tky_lq_pick.v
 rtl/tky_lq_entry.v
 rtl/tky_lq_wait.v
 rtl/tky_lq_addr.v
+rtl/tky_index_select.v
 rtl/tky_lq_exec_half.v
 rtl/tky_lq_exec.v
 rtl/tky_lq_viol.v
 rtl/tky_lq_order_half.v
 rtl/tky_lq_order_pick.v
 rtl/tky_lq_order.v
+rtl/tky_rpl_ldld.v
 rtl/tky_rpl.v
 rtl/tky_lq.v
 rtl/tky_lap_table.v
+rtl/tky_lap_match.v
 rtl/tky_lap_record.v
 rtl/tky_lap_lookup.v
 rtl/tky_lap_count.v
