@@ -3,6 +3,7 @@
 module tky_ram_1r1w #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 64,
+    parameter MACRO  = 0,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input wire clk,
@@ -24,8 +25,8 @@ module tky_ram_1r1w #(
   wire write = wr_en & rst_n;
 
 `ifdef TKY_ASAP7_MACROS
-  // Keep arrays of 4,096 bits or less in flops
-  localparam USE_MACROS = (DEPTH * WIDTH > 4096) ? 1 : 0;
+  // Keep arrays of 4,096 bits or less in flops unless MACRO asks for tiles
+  localparam USE_MACROS = (DEPTH * WIDTH > 4096 || MACRO == 1) ? 1 : 0;
 `else
   localparam USE_MACROS = 0;
 `endif

@@ -18,7 +18,7 @@ CYCLES = 4000
 HOT_ROWS = 6
 RESET_PERIOD = 997
 RESET_CYCLES = 3
-ARRAYS = ("a", "b", "c", "d")
+ARRAYS = ("a", "b", "c", "d", "e")
 TILE_BITS = 64
 FLOP_BITS = 4096
 
@@ -130,9 +130,9 @@ class ArrayDriver:
         self.pending_read = bool(step["rd_en"] and rst_n)
 
 
-def expected_tiles(depth, width):
+def expected_tiles(depth, width, macro):
     """Macro kind and tile grid of one array, or None when it stays in flops."""
-    if depth * width <= FLOP_BITS:
+    if depth * width <= FLOP_BITS and not macro:
         return None
     rows = 128 if depth % 128 == 0 else 64
     return ("g_tall" if rows == 128 else "g_short", -(-depth // rows), -(-width // TILE_BITS))
@@ -157,7 +157,8 @@ async def tile_shapes(dut):
         ram = getattr(dut, f"u_ram_{name}")
         depth = int(getattr(dut, f"{name.upper()}_DEPTH").value)
         width = int(getattr(dut, f"{name.upper()}_WIDTH").value)
-        shape = expected_tiles(depth, width)
+        macro = int(getattr(dut, f"{name.upper()}_MACRO").value) if name == "e" else 0
+        shape = expected_tiles(depth, width, macro)
         if shape is None:
             assert not hasattr(ram, "g_macros"), f"array {name}: {depth} x {width} should stay in flops"
             dut._log.info(f"array {name}: flops")

@@ -8,7 +8,10 @@ module tky_ram_tb #(
     parameter C_DEPTH = 16,
     parameter C_WIDTH = 40,
     parameter D_DEPTH = 256,
-    parameter D_WIDTH = 100
+    parameter D_WIDTH = 100,
+    parameter E_DEPTH = 64,
+    parameter E_WIDTH = 64,
+    parameter E_MACRO = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,7 +50,16 @@ module tky_ram_tb #(
     input  wire                       d_wr_en,
     input  wire [$clog2(D_DEPTH)-1:0] d_wr_addr,
     input  wire [        D_WIDTH-1:0] d_wr_mask,
-    input  wire [        D_WIDTH-1:0] d_wr_data
+    input  wire [        D_WIDTH-1:0] d_wr_data,
+
+    // Array of exactly one tile, mapped on request
+    input  wire                       e_rd_en,
+    input  wire [$clog2(E_DEPTH)-1:0] e_rd_addr,
+    output wire [        E_WIDTH-1:0] e_rd_data,
+    input  wire                       e_wr_en,
+    input  wire [$clog2(E_DEPTH)-1:0] e_wr_addr,
+    input  wire [        E_WIDTH-1:0] e_wr_mask,
+    input  wire [        E_WIDTH-1:0] e_wr_data
 );
 
   tky_ram_1r1w #(
@@ -108,6 +120,22 @@ module tky_ram_tb #(
       .wr_addr(d_wr_addr),
       .wr_mask(d_wr_mask),
       .wr_data(d_wr_data)
+  );
+
+  tky_ram_1r1w #(
+      .DEPTH(E_DEPTH),
+      .WIDTH(E_WIDTH),
+      .MACRO(E_MACRO)
+  ) u_ram_e (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (e_rd_en),
+      .rd_addr(e_rd_addr),
+      .rd_data(e_rd_data),
+      .wr_en  (e_wr_en),
+      .wr_addr(e_wr_addr),
+      .wr_mask(e_wr_mask),
+      .wr_data(e_wr_data)
   );
 
 endmodule
