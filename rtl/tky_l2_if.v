@@ -276,13 +276,20 @@ module tky_l2_if (
     end
   end
 
+  // Send zero data with an Ack. The control pipe passes the write-back
+  // buffer's first entry when no entry holds the snooped line, which is
+  // unknown before the first eviction and another line's data after it.
+  wire [`TKY_LINE_BITS-1:0] srsp_line_data;
+
+  assign srsp_line_data = (srsp_op == `TKY_L2_SRSP_DATA) ? srsp_data : {`TKY_LINE_BITS{1'b0}};
+
   always @(posedge clk) begin
     if (srsp_push) begin
       sr_op_reg    <= srsp_op;
       sr_state_reg <= srsp_state;
       sr_line_reg  <= srsp_line;
-      sr_lo_reg    <= srsp_data[0+:`TKY_BEAT_BITS];
-      sr_hi_reg    <= srsp_data[`TKY_BEAT_BITS+:`TKY_BEAT_BITS];
+      sr_lo_reg    <= srsp_line_data[0+:`TKY_BEAT_BITS];
+      sr_hi_reg    <= srsp_line_data[`TKY_BEAT_BITS+:`TKY_BEAT_BITS];
     end
   end
 

@@ -55,6 +55,12 @@ module tky_l2_if_sva (
       m_l2_srsp_valid && !m_l2_srsp_ready |=> m_l2_srsp_valid && $stable(
       {m_l2_srsp_op, m_l2_srsp_state, m_l2_srsp_addr, m_l2_srsp_data, m_l2_srsp_last}
   ));
+
+  // An Ack carries no line, so its data bits are zero
+  a_srsp_ack_zero :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      m_l2_srsp_valid && (m_l2_srsp_op == `TKY_L2_SRSP_ACK) |-> m_l2_srsp_data == {`TKY_BEAT_BITS{1'b0}});
+
   a_gack_stable :
   assert property (@(posedge clk) disable iff (!checks_on)
       m_l2_gack_valid && !m_l2_gack_ready |=> m_l2_gack_valid && $stable(
