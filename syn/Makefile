@@ -34,8 +34,8 @@ define find_edge_ports
 	  --macro-libs "$(MACRO_LIBS)" --out $(call EDGE_PORTS,$(1))
 endef
 
-.PHONY: synth synth-unit synth-block synth-netlists pnr pnr-report gates gates-top clean check-flow \
-	$(PNR_DESIGNS:%=pnr-%) $(SYNTH_UNITS:%=netlist-%) netlist-top
+.PHONY: synth synth-unit synth-block synth-netlists synth-timing pnr pnr-units pnr-report gates gates-top clean check-flow \
+	$(PNR_DESIGNS:%=pnr-%) $(SYNTH_UNITS:%=netlist-%) netlist-top $(SYNTH_UNITS:%=timing-%)
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -65,8 +65,38 @@ synth-block: check-flow
 	  --libs $(ASAP7_LIBS) --out $(BLOCK_NETLIST)
 	$(call ORFS,tky_lsu) run RUN_SCRIPT=$(REPO)/syn/scripts/block_timing.tcl \
 	  RUN_LOG_NAME_STEM=1_4_block_timing TKY_BLOCK_NETLIST=$(BLOCK_NETLIST)
+	$(MAKE) -j$(SYNTH_JOBS) synth-timing
+	$(PYTHON) $(REPO)/syn/scripts/timing_table.py --build $(BUILD) --out $(TIMING_TABLE) \
+	  $(SYNTH_UNITS) $(SYNTH_VARIANTS)
 
 synth-netlists: $(SYNTH_UNITS:%=netlist-%) $(SYNTH_VARIANTS:%=netlist-%) netlist-top
+
+# Time each unit netlist alone at the WC corner with its own port budgets.
+# A report is kept while the netlist, the SDC, the unit's budget and macro
+# rows, its edge ports and the timing scripts hash the same.
+TIMING_TABLE   = $(BUILD)/tky_lsu/unit_timing.md
+TIMING_REPORT  = $(BUILD)/$(1)/unit_timing.rpt
+TIMING_SCRIPTS = $(REPO)/syn/constraints.sdc $(REPO)/syn/scripts/unit_timing.tcl $(REPO)/syn/scripts/fanout_buffers.tcl
+
+synth-timing: $(SYNTH_UNITS:%=timing-%) $(SYNTH_VARIANTS:%=timing-%)
+
+$(SYNTH_UNITS:%=timing-%) $(SYNTH_VARIANTS:%=timing-%): timing-%: netlist-%
+	$(call find_edge_ports,$(or $(VARIANT_UNIT_$*),$*))
+	@{ cat $(BUILD)/$*/source_hash.txt $(TIMING_SCRIPTS) $(call EDGE_PORTS,$*); \
+	   awk -F, -v unit=$(or $(VARIANT_UNIT_$*),$*) '$$1 == unit || $$4 == unit' $(REPO)/syn/port_budgets.csv; \
+	   awk -F, -v unit=$(or $(VARIANT_UNIT_$*),$*) '$$1 == unit' $(REPO)/syn/macro_ports.csv; } \
+	  | sha256sum > $(BUILD)/$*/timing_hash.new
+	@if [ -f $(call TIMING_REPORT,$*) ] && cmp -s $(BUILD)/$*/timing_hash.new $(BUILD)/$*/timing_hash.txt; then \
+	  echo "reusing the timing report of $*, whose inputs hash the same"; \
+	else \
+	  echo "timing unit $* at the WC corner"; \
+	  rm -f $(call TIMING_REPORT,$*) && \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(REPO)/syn/config.mk DESIGN_NAME=$(or $(VARIANT_UNIT_$*),$*) \
+	    WORK_HOME=$(BUILD)/$* run RUN_SCRIPT=$(REPO)/syn/scripts/unit_timing.tcl RUN_LOG_NAME_STEM=1_5_unit_timing \
+	    TKY_EDGE_PORTS=$(call EDGE_PORTS,$*) TKY_UNIT_NETLIST=$(call UNIT_NETLIST,$*) \
+	    TKY_UNIT_REPORT=$(call TIMING_REPORT,$*) TKY_UNIT=$* && \
+	  mv $(BUILD)/$*/timing_hash.new $(BUILD)/$*/timing_hash.txt; \
+	fi
 
 # Map a unit again only when the hash of what its synthesis reads changes.
 # The flow's own timestamps are not used, because every edit of the SDC
@@ -91,18 +121,58 @@ netlist-top:
 	@echo "mapping tky_lsu with its units as blackboxes into $(BUILD)/tky_lsu"
 	$(call ORFS,tky_lsu) $(TOP_NETLIST)
 
-# Run each unit through the whole flow to a routed block, one after another
-pnr: $(PNR_DESIGNS:%=pnr-%)
+# Lay out the units two at a time by default, because a large unit takes up
+# to 18 GB
+PNR_JOBS        ?= 2
+PNR_IMPORT      ?=
+PNR_IMPORT_REPO ?=
+PNR_FINAL        = $(BUILD)/$(1)/results/asap7/$(1)/base/6_final.spef
+PNR_HASH         = $(PYTHON) $(REPO)/syn/scripts/pnr_hash.py --unit $(1) --edge-ports $(2)
+CORNERS_SCRIPT   = $(REPO)/syn/scripts/pnr_corners.tcl
+
+pnr: check-flow
+	$(MAKE) -j$(PNR_JOBS) pnr-units
 	@echo "layouts done: $(PNR_DESIGNS)"
 
-$(PNR_DESIGNS:%=pnr-%): pnr-%: check-flow
-	@echo "placing and routing $* into $(BUILD)/$*"
+pnr-units: $(PNR_DESIGNS:%=pnr-%)
+
+# Lay a unit out again only when the hash of what its layout reads changes.
+# A unit whose hash matches that of a unit in PNR_IMPORT takes that result.
+# After synthesis the stages run through the flow's do- targets, which skip
+# its timestamp checks. Those checks synthesize the unit again when any RTL
+# file of the block is touched during a run, and a make run of the whole flow
+# looks for the floorplan and global route SDC files before the steps that
+# write them have run. The corner report runs again whenever its script
+# changes.
+$(PNR_DESIGNS:%=pnr-%): pnr-%:
 	@mkdir -p $(BUILD)/$*
-	@git -C $(REPO) log -1 --format=%h -- rtl > $(BUILD)/$*/commit.txt
-	@git -C $(REPO) diff --quiet HEAD -- rtl || echo "RTL differs from the commit" >> $(BUILD)/$*/commit.txt
 	$(call find_edge_ports,$*)
-	$(call ORFS,$*) finish TKY_EDGE_PORTS=$(call EDGE_PORTS,$*)
-	$(call ORFS,$*) run RUN_SCRIPT=$(REPO)/syn/scripts/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners
+	@$(call PNR_HASH,$*,$(call EDGE_PORTS,$*)) > $(BUILD)/$*/pnr_hash.new
+	@if [ -f $(call PNR_FINAL,$*) ] && cmp -s $(BUILD)/$*/pnr_hash.new $(BUILD)/$*/pnr_hash.txt; then \
+	  echo "reusing the layout of $*, whose inputs hash the same"; \
+	elif [ -n "$(PNR_IMPORT)" ] && $(PYTHON) $(REPO)/syn/scripts/pnr_import.py --unit $* \
+	    --hash $(BUILD)/$*/pnr_hash.new --from $(PNR_IMPORT)/$* --to $(BUILD)/$* \
+	    $(if $(PNR_IMPORT_REPO),--repo $(PNR_IMPORT_REPO)); then \
+	  rm -f $(BUILD)/$*/corners_hash.txt && mv $(BUILD)/$*/pnr_hash.new $(BUILD)/$*/pnr_hash.txt; \
+	else \
+	  echo "placing and routing $* into $(BUILD)/$*"; \
+	  rm -rf $(BUILD)/$*/results $(BUILD)/$*/objects $(BUILD)/$*/logs $(BUILD)/$*/reports \
+	    $(BUILD)/$*/pnr_hash.txt $(BUILD)/$*/corners_hash.txt && \
+	  rtl_files="$$($(PYTHON) $(REPO)/syn/scripts/pnr_hash.py --unit $* --edge-ports $(call EDGE_PORTS,$*) --list-rtl)" && \
+	  { git -C $(REPO) log -1 --format=%h -- $$rtl_files; \
+	    git -C $(REPO) diff --quiet HEAD -- $$rtl_files || echo "RTL differs from the commit"; } > $(BUILD)/$*/commit.txt && \
+	  for stage in synth do-floorplan do-place do-cts do-route do-finish; do \
+	    $(call ORFS,$*) -j1 $$stage TKY_EDGE_PORTS=$(call EDGE_PORTS,$*) || exit 1; \
+	  done && \
+	  mv $(BUILD)/$*/pnr_hash.new $(BUILD)/$*/pnr_hash.txt; \
+	fi
+	@sha256sum $(CORNERS_SCRIPT) | cut -d' ' -f1 > $(BUILD)/$*/corners_hash.new
+	@if cmp -s $(BUILD)/$*/corners_hash.new $(BUILD)/$*/corners_hash.txt; then \
+	  echo "keeping the corner report of $*"; \
+	else \
+	  $(call ORFS,$*) -j1 run RUN_SCRIPT=$(CORNERS_SCRIPT) RUN_LOG_NAME_STEM=6_corners && \
+	  mv $(BUILD)/$*/corners_hash.new $(BUILD)/$*/corners_hash.txt; \
+	fi
 
 # Tabulate the layout reports of every unit that has them
 pnr-report:
@@ -119,9 +189,17 @@ gates: check-flow
 TESTS     ?= smoke
 GATES_SIM ?= icarus
 
+# GATES_SOURCE=rtl runs the same tests on the RTL, whose registers also start unknown in Icarus
+GATES_SOURCE ?= netlist
+
 gates-top: check-flow
+ifeq ($(GATES_SOURCE),rtl)
+	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --rtl --tests $(TESTS) --simulator $(GATES_SIM) \
+	  --work $(BUILD)/tky_lsu/rtl_top
+else
 	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) --simulator $(GATES_SIM) \
 	  --work $(BUILD)/$(SYNTH_DESIGN)/gates_top
+endif
 
 clean:
 	rm -rf $(BUILD)/$(SYNTH_DESIGN)

@@ -20,23 +20,33 @@ def fail(message):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--netlist", type=Path, help="synthesized netlist of tky_lsu")
+    parser.add_argument("--rtl", action="store_true", help="run the RTL of rtl/tky_lsu.f instead of a netlist")
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--tests", default="smoke", help="comma-separated tests of tky_top_tests")
     parser.add_argument("--simulator", default="icarus", choices=("icarus", "verilator"))
     args = parser.parse_args()
 
     # Check the inputs
-    if not args.netlist.exists():
-        fail(f"netlist {args.netlist} not found")
     flow_home = os.environ.get("FLOW_HOME")
-    if not flow_home:
-        fail("FLOW_HOME is not set")
-    cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-    models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
-    macros = sorted((REPO / "syn" / "asap7").glob("*_model.v"))
-    if not macros or not (cells / "empty.v").exists():
-        fail("cell or macro models missing")
+    if args.rtl:
+        sys.path.insert(0, str(REPO / "syn" / "scripts"))
+        from unit_params import source_files
+
+        sources = source_files(REPO / "rtl" / "tky_lsu.f")
+        name = "the RTL"
+    else:
+        if args.netlist is None or not args.netlist.exists():
+            fail(f"netlist {args.netlist} not found")
+        if not flow_home:
+            fail("FLOW_HOME is not set")
+        cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+        models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+        macros = sorted((REPO / "syn" / "asap7").glob("*_model.v"))
+        if not macros or not (cells / "empty.v").exists():
+            fail("cell or macro models missing")
+        sources = [str(args.netlist)] + [str(m) for m in models + macros]
+        name = "the netlist"
 
     from cocotb_tools.runner import get_runner
 
@@ -44,7 +54,7 @@ def main():
         sys.path.insert(0, str(REPO / "dv" / folder))
     tests = args.tests.split(",")
 
-    # Build the netlist with the models. Verilator has no unknown state, so
+    # Build the sources with the models. Verilator has no unknown state, so
     # its registers start from random values instead.
     runner = get_runner(args.simulator)
     build_args = []
@@ -52,10 +62,13 @@ def main():
     if args.simulator == "verilator":
         build_args = ["--timing", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
         plusargs = ["+verilator+rand+reset+2"]
-    print(f"gate top test: building {args.netlist} for {args.simulator}", flush=True)
+    elif args.rtl:
+        build_args = ["-g2012"]
+    print(f"gate top test: building {name} for {args.simulator}", flush=True)
     started = time.monotonic()
     runner.build(
-        sources=[str(args.netlist)] + [str(m) for m in models + macros],
+        sources=sources,
+        includes=[str(REPO / "rtl")],
         hdl_toplevel="tky_lsu",
         build_dir=str(args.work),
         build_args=build_args,
@@ -94,8 +107,8 @@ def main():
         fail(f"{len(cases)} results for {len(tests)} tests")
     failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
     if failed:
-        fail(f"failed on the netlist: {', '.join(failed)}")
-    print(f"gate top test: PASS, {', '.join(tests)} on the netlist in {args.simulator}, "
+        fail(f"failed on {name}: {', '.join(failed)}")
+    print(f"gate top test: PASS, {', '.join(tests)} on {name} in {args.simulator}, "
           f"{time.monotonic() - started:.0f} s in all", flush=True)
 
 

@@ -31,6 +31,25 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Sum the negative slack of every failing endpoint per corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set total 0.0
+    set failing 0
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0] {
+      set slack [get_property $path slack]
+      if {$slack < 0} {
+        set total [expr {$total + $slack}]
+        incr failing
+      }
+    }
+    set line [format "corner %s %s tns %.1f endpoints %d" $corner $check $total $failing]
+    puts $line
+    puts $report $line
+  }
+}
+
 # Write the worst register-to-register setup path at the slow corner. A unit
 # without registers, such as the AGU, has none.
 set clock_pins [all_registers -clock_pins]

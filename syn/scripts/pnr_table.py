@@ -9,6 +9,7 @@ from pathlib import Path
 
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
 
 
 class Missing(Exception):
@@ -27,27 +28,35 @@ def metric(data, key, path):
     return data[key]
 
 
-def corner_slacks(path):
-    """Worst setup and hold slack per corner from the per-corner report."""
+def slack(text):
+    return None if text == "none" else float(text)
+
+
+def corner_report(path):
+    """Worst slack, negative slack sum and unrouted nets from the per-corner report."""
     if not path.exists():
         raise Missing(f"{path} not found")
     text = path.read_text()
-    slacks = {}
+    figures = {}
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             match = re.search(rf"^corner {corner} {check} slack (\S+)", text, re.MULTILINE)
             if match is None:
                 raise Missing(f"{path} has no {check} slack for corner {corner}")
-            slacks[(corner, check)] = None if match.group(1) == "none" else float(match.group(1))
+            figures[(corner, check)] = slack(match.group(1))
+            match = re.search(rf"^corner {corner} {check} tns (\S+) endpoints (\d+)$", text, re.MULTILINE)
+            if match is None:
+                raise Missing(f"{path} has no {check} negative slack sum for corner {corner}")
+            figures[(corner, check, "tns")] = float(match.group(1))
     match = re.search(r"^register setup slack (\S+)", text, re.MULTILINE)
     if match is None:
         raise Missing(f"{path} has no register-to-register setup slack")
-    slacks["register"] = None if match.group(1) == "none" else float(match.group(1))
-    match = re.search(r"^unrouted nets (\d+)", text, re.MULTILINE)
+    figures["register"] = slack(match.group(1))
+    match = re.search(r"^unrouted nets (\d+)$", text, re.MULTILINE)
     if match is None:
         raise Missing(f"{path} has no unrouted net count")
-    slacks["unrouted"] = int(match.group(1))
-    return slacks
+    figures["unrouted"] = int(match.group(1))
+    return figures
 
 
 def unit_row(folder):
@@ -61,9 +70,9 @@ def unit_row(folder):
     if not commit_file.exists():
         raise Missing(f"{commit_file} not found")
     lines = commit_file.read_text().split("\n")
-    if len(lines) > 2 and lines[1].strip():
-        raise Missing(f"{folder.name} was laid out from RTL that differs from commit {lines[0]}")
     commit = lines[0].strip()
+    if len(lines) > 2 and lines[1].strip():
+        commit += " (changed)"
 
     # Read routing, area and timing
     route_path = logs / "5_2_route.json"
@@ -73,15 +82,26 @@ def unit_row(folder):
     finish = read_json(finish_path)
     area = float(metric(finish, "finish__design__instance__area__stdcell", finish_path))
     macro_area = float(metric(finish, "finish__design__instance__area__macros", finish_path))
-    utilization = float(metric(finish, "finish__design__instance__utilization", finish_path))
     grt_path = logs / "5_1_grt.json"
     grt = read_json(grt_path)
     cells = int(metric(grt, "globalroute__design__instance__count__stdcell", grt_path))
     macros = int(metric(grt, "globalroute__design__instance__count__macros", grt_path))
-    slacks = corner_slacks(reports / "6_corners.rpt")
-    unrouted = slacks.pop("unrouted")
-    return dict(unit=unit, commit=commit, drc=drc, unrouted=unrouted, cells=cells, macros=macros,
-                area=area + macro_area, utilization=utilization, slacks=slacks)
+    figures = corner_report(reports / "6_corners.rpt")
+    return dict(unit=unit, commit=commit, drc=drc, cells=cells, macros=macros, area=area + macro_area,
+                figures=figures)
+
+
+def clean(row):
+    """Routed with every net, no violation left and no negative slack at either corner."""
+    figures = row["figures"]
+    if row["drc"] or figures["unrouted"] or "changed" in row["commit"]:
+        return False
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = figures[(corner, check)]
+            if worst is not None and worst < 0:
+                return False
+    return True
 
 
 def ps(value):
@@ -90,35 +110,46 @@ def ps(value):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", type=Path, help="folder that holds one folder per unit")
-    parser.add_argument("units", nargs="+", help="unit names under --build, or unit folders")
+    parser.add_argument("--build", type=Path, required=True, help="folder that holds one folder per unit")
+    parser.add_argument("units", nargs="+", help="unit names under --build")
     args = parser.parse_args()
 
-    rows = []
-    missing = []
-    for name in args.units:
-        folder = Path(name) if Path(name).is_dir() else (args.build or Path(".")) / name
-        print(f"reading {folder}", file=sys.stderr, flush=True)
-        try:
-            rows.append(unit_row(folder))
-        except Missing as error:
-            missing.append(f"{folder.name}: {error}")
-
-    header = ("| Unit | Commit | Cells | Macros | Area (um2) | Utilization | DRC | Unrouted "
-              "| Setup WC | Hold WC | Setup BC | Hold BC | Register setup WC |")
+    header = ("| Unit | Commit | Result | Cells | Macros | Area (um2) | DRC | Unrouted | Setup WC | TNS WC "
+              "| Hold WC | Hold TNS WC | Setup BC | TNS BC | Hold BC | Hold TNS BC | Register setup WC |")
     print(header)
-    print("|" + "---|" * header.count(" | ") + "---|")
-    for row in rows:
-        slacks = row["slacks"]
-        print(f"| `{row['unit']}` | {row['commit']} | {row['cells']:,} | {row['macros']} | {row['area']:,.0f} "
-              f"| {row['utilization']:.0%} | {row['drc']} | {row['unrouted']} "
-              f"| {ps(slacks[('WC', 'setup')])} | {ps(slacks[('WC', 'hold')])} "
-              f"| {ps(slacks[('BC', 'setup')])} | {ps(slacks[('BC', 'hold')])} | {ps(slacks['register'])} |")
+    print("|" + "---|" * (header.count("|") - 1))
+    failures = []
+    for unit in args.units:
+        folder = args.build / unit
+        print(f"reading {folder}", file=sys.stderr, flush=True)
+        if not (folder / "commit.txt").exists():
+            print(f"| `{unit}` | | not run |" + " |" * 14)
+            failures.append(f"{unit}: not run")
+            continue
+        try:
+            row = unit_row(folder)
+        except Missing as error:
+            print(f"| `{unit}` | | failed |" + " |" * 14)
+            failures.append(f"{unit}: failed, {error}")
+            continue
+        figures = row["figures"]
+        result = "met" if clean(row) else "missed"
+        if result != "met":
+            failures.append(f"{unit}: not laid out clean")
+        cells = [f"`{unit}`", row["commit"], result, f"{row['cells']:,}", str(row["macros"]), f"{row['area']:,.0f}",
+                 str(row["drc"]), str(figures["unrouted"])]
+        for corner in CORNERS:
+            for check in CHECKS:
+                cells += [ps(figures[(corner, check)]), f"{figures[(corner, check, 'tns')]:,.0f}"]
+        cells.append(ps(figures["register"]))
+        print("| " + " | ".join(cells) + " |")
 
-    if missing:
-        for text in missing:
-            print(f"missing: {text}", file=sys.stderr)
+    for text in failures:
+        print(f"layout report: {text}", file=sys.stderr)
+    if failures:
+        print(f"layout report: FAIL, {len(failures)} of {len(args.units)} units not laid out clean", file=sys.stderr)
         sys.exit(1)
+    print(f"layout report: every one of {len(args.units)} units laid out clean", file=sys.stderr)
 
 
 if __name__ == "__main__":

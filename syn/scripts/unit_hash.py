@@ -21,10 +21,10 @@ def fail(message):
     sys.exit(1)
 
 
-def unit_files(unit, file_list):
+def unit_files(unit, file_list, repo=REPO):
     """The RTL files of a unit and of every module below it, with their includes."""
     defined = {}
-    for source in source_files(file_list):
+    for source in source_files(file_list, repo):
         for name in MODULE.findall(Path(source).read_text()):
             defined[name] = Path(source)
     if unit not in defined:
@@ -44,7 +44,7 @@ def unit_files(unit, file_list):
             if child in defined:
                 pending.append(child)
         for name in INCLUDE.findall(text):
-            include = REPO / "rtl" / name
+            include = repo / "rtl" / name
             if not include.exists():
                 fail(f"{path} includes {name}, which is not in rtl/")
             files.add(include)

@@ -17,13 +17,13 @@ def fail(message):
     sys.exit(1)
 
 
-def source_files(file_list):
+def source_files(file_list, repo=REPO):
     """The Verilog files of a .f list, relative to the repository."""
     files = []
     for line in file_list.read_text().splitlines():
         line = line.split("//")[0].strip()
         if line and not line.startswith(("-", "+")):
-            files.append(str(REPO / line))
+            files.append(str(repo / line))
     return files
 
 
