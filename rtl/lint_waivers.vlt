@@ -39,5 +39,3 @@ lint_off -rule WIDTHTRUNC -file "*rtl/tky_lap*.v" -match "*requires 5 bit index,
 
 // The flop build of the RAM wrapper has no use for the macro request
 lint_off -rule UNUSEDPARAM -file "*rtl/tky_ram_1r1w.v" -match "*'MACRO'*"
-// The offer copy in tky_lq_pred_addr follows the launch unit's offers from their registered indices and does not take the next indices
-lint_off -rule PINMISSING -file "*/tky_lq_pred_addr.v" -match "*next_offer_idx*"
