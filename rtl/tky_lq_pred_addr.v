@@ -96,6 +96,7 @@ module tky_lq_pred_addr #(
   // array and keep their value through reset like its rows.
   localparam READS = 4;
   localparam OFFERS = 2;
+  localparam ROW_W = $clog2(LQ_DEPTH);
 
   wire [            1:0] write_en;
   reg  [   LQ_DEPTH-1:0] live_bank_reg;
@@ -128,10 +129,10 @@ module tky_lq_pred_addr #(
             .clk    (clk),
             .rst_n  (rst_n),
             .rd_en  (1'b1),
-            .rd_addr(read_idx_next[port*IDX_W+:IDX_W]),
+            .rd_addr(read_idx_next[port*IDX_W+:ROW_W]),
             .rd_data(bank_va[bank][port]),
             .wr_en  (write_en[bank]),
-            .wr_addr(lap_ld_lq_idx[bank*IDX_W+:IDX_W]),
+            .wr_addr(lap_ld_lq_idx[bank*IDX_W+:ROW_W]),
             .wr_mask({`TKY_VA_W{1'b1}}),
             .wr_data(lap_ld_va[bank*`TKY_VA_W+:`TKY_VA_W])
         );
