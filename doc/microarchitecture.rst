@@ -994,11 +994,13 @@ later, on the RTL of commits 3a268fc and 377a42c, with the budget trades
 between the two units in ``syn/port_budgets.csv``.
 
 The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
-the split. ``tky_lq_pred_addr`` is still past the 40,000-cell limit, because
-its 64 x 64-bit address array is read by four ports through flop muxes. The
-array can move into ``tky_ram_1r1w`` copies, since the offer index is known a
-cycle before the offer and the compare index is registered from the issue
-record, but a 64 x 64 copy stays in flops under the wrapper's 4,096-bit rule.
+the split. ``tky_lq_pred_addr`` held its 64 x 64-bit address array in flops
+read by four ports, which made it 57,216 cells. The array now sits in eight
+``tky_ram_1r1w`` copies with ``MACRO`` set (one per read port for each of
+the two write ports, with a bit per entry naming the copy set written last),
+because the offer index is known a cycle before the offer and the compare
+index is registered from the issue record. The unit is now 7,134 cells
+(``make synth DESIGN=tky_lq_pred_addr``, commit 7685587).
 
 A flush now reaches the counts with +300 ps and a writeback reaches the launch
 state with +254 ps. Before placement, ``trn_match[0]`` and
@@ -1667,7 +1669,9 @@ share the address and enables, and the wrapper pads the last column with
 masked-off bits, so a 352-bit tag row uses six tiles and leaves 32 bits of the
 last one unused. A deeper array adds row tiles. Only the addressed row tile is
 enabled, and the read data is selected by the row-tile number registered with
-the read. Arrays of 4,096 bits or less stay in flops in both builds.
+the read. Arrays of 4,096 bits or less stay in flops in both builds, unless
+the instance sets ``MACRO`` to 1, which maps a 64 x 64 array onto one
+macro.
 
 The ports of the two macros are listed below. They differ only in the row
 address, which is 7 bits wide on ``fakeregfile_128x64``. Both clocks are tied
