@@ -918,7 +918,7 @@ Signal                     Width  Meaning
 ``m_l2_srsp_op``           1      Ack (0), AckData (1)
 ``m_l2_srsp_state``        2      State the L1 held before the snoop
 ``m_l2_srsp_addr``         50     Line address of the snoop answered
-``m_l2_srsp_data``         256    Data beat of AckData, lower half first; zero with Ack
+``m_l2_srsp_data``         256    Data beat of AckData, lower half first (zero with Ack)
 ``m_l2_srsp_last``         1      Last beat
 =========================  =====  ==========================================
 
