@@ -16,7 +16,7 @@ WAIVERS    := rtl/lint_waivers.vlt
 # The builds at the upper parameter ends equal the default, so elab skips them
 ELAB_BUILDS := tky_lsu tky_lsu_lq32 tky_lsu_sq24 tky_lsu_mshr8 tky_lsu_t1
 
-.PHONY: all lint test test-long elab coverage mutants mutants-open traces model formal synth pnr pnr-report gates gates-top clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
+.PHONY: all lint test test-long elab coverage mutants mutants-open traces mdp-study model formal synth pnr pnr-report gates gates-top clean $(BUILDS:%=lint-%) $(ELAB_BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -69,6 +69,10 @@ mutants-open:
 # RV64 test programs and their QEMU reference traces
 traces:
 	$(MAKE) -f dv/tests/traces.mk TRACE_BUILD=$(abspath $(BUILD))/traces
+
+# Dependence predictor study on the aliasing traces (outside CI)
+mdp-study: traces
+	$(PYTHON) scripts/mdp_study.py --traces $(abspath $(BUILD))/traces --out $(abspath $(BUILD))/mdp_study --jobs $(JOBS)
 
 # Protocol models (outside CI)
 model:

@@ -292,17 +292,28 @@ def test_dr26_rare_alias_bounded_per_interval():
 
 
 def test_dr27_distance_change_costs_one_violation():
-    """a[i] = a[i-k] + c with k changing between calls: a longer k is learned without a violation, a shorter
-    one costs exactly one."""
+    """a[i] = a[i-k] + c with k changing between calls: a shorter k costs exactly one violation, a longer one
+    none. Only the first held instance after a violation records the distance, so the load keeps waiting
+    at the shortest distance seen until the next violation or clear."""
     model = MdpModel()
     total = []
+    early = []
     for distance in (2, 3, 1, 3, 2):
-        violations, early = run_loop(model, 200, lambda index, k=distance: k)
+        violations, ahead = run_loop(model, 200, lambda index, k=distance: k)
         total.append(len(violations))
+        early.append(ahead)
         assert all(index < 3 for index in violations), (distance, violations)
-        if distance > 1:
-            assert early > 150, (distance, early)
-    assert total == [1, 0, 1, 0, 1], total
+    assert total == [1, 0, 1, 0, 0], total
+    assert early[0] > 150 and early[1] > 150, early
+    assert early[2:] == [0, 0, 0], early
+    assert model.entry_state(0, LOAD_PC)["distance"] == 1
+
+
+def test_relearn_follows_longer_distance():
+    model = MdpModel(MdpConfig(relearn=True))
+    run_loop(model, 50, lambda index: 2)
+    run_loop(model, 50, lambda index: 3)
+    assert model.entry_state(0, LOAD_PC)["distance"] == 3
 
 
 def test_dr27_first_violation_has_no_distance():

@@ -35,7 +35,8 @@ def pc_tag(pc):
 class MdpConfig:
     """Rule and field widths. A width of zero leaves the field out: without a distance a load waits for its
     whole set, without a confidence it waits whenever its set entry is valid, and a sticky count of zero
-    never sets the alias bit from the violation count."""
+    never sets the alias bit from the violation count. With relearn a known distance is overwritten by each
+    later held instance, otherwise only the first held instance after a violation records it."""
 
     rule: str = RULE_SPLIT
     distance_bits: int = 3
@@ -44,6 +45,7 @@ class MdpConfig:
     threshold: int = 1
     sticky_count: int = 2
     sequence_bits: int = 6
+    relearn: bool = False
 
     @classmethod
     def today(cls):
@@ -61,7 +63,7 @@ class MdpConfig:
         if self.rule == RULE_TODAY:
             return "today"
         return (f"d{self.distance_bits} c{self.confidence_bits} step{self.confidence_step} "
-                f"t{self.threshold} s{self.sticky_count}")
+                f"t{self.threshold} s{self.sticky_count}{' relearn' if self.relearn else ''}")
 
 
 @dataclass(frozen=True)
@@ -264,6 +266,8 @@ class MdpModel:
         cfg = self.config
         if (cfg.rule == RULE_TODAY or cfg.distance_bits == 0 or prediction.kind != WAIT_SET
                 or store is None or not self._still_owned(prediction)):
+            return False
+        if self.distance[prediction.index] != DISTANCE_UNKNOWN and not cfg.relearn:
             return False
         distance = min(prediction.store_distance(store), cfg.distance_top)
         if distance == DISTANCE_UNKNOWN:
