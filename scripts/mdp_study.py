@@ -65,21 +65,32 @@ def run_traces(traces, build, config, seed=SEED):
     return programs, model.figures(WARMUP_LOADS), model
 
 
+def held_instances(config):
+    """Held instances without overlap that bring a raised confidence below the threshold. A step and a
+    threshold act on the rule only through this number."""
+    top = (1 << config.confidence_bits) - 1
+    return -(-(top - config.threshold + 1) // config.confidence_step)
+
+
 def sweep_settings():
-    """Every full-rule setting of the sweep, smallest first: flop bits per entry, then the sticky count."""
+    """The sweep, smallest setting first: flop bits per entry, then the sticky count. Each number of held
+    instances is run with the narrowest confidence that gives it, at step one. With a sticky count of one
+    the first violation holds the load for good, so its confidence does not matter."""
     settings = []
-    for distance, confidence, sticky in itertools.product((2, 3, 4), (2, 3, 4), (1, 2, 3)):
-        top = (1 << confidence) - 1
-        for step in sorted({1, 2, (top + 1) // 2}):
-            for threshold in sorted({1, (top + 1) // 2, top}):
-                settings.append(MdpConfig(distance_bits=distance, confidence_bits=confidence, confidence_step=step,
-                                          threshold=threshold, sticky_count=sticky))
-    return sorted(settings, key=lambda c: (entry_bits(c), c.sticky_count, c.confidence_step, c.threshold))
+    for distance, sticky, freeze in itertools.product((2, 3, 4), (1, 2, 3), (False, True)):
+        for held in ((3,) if sticky == 1 else (1, 2, 3, 7, 15)):
+            confidence = max(2, held.bit_length())
+            settings.append(MdpConfig(distance_bits=distance, confidence_bits=confidence,
+                                      threshold=(1 << confidence) - held, sticky_count=sticky,
+                                      sticky_freeze=freeze))
+    return sorted(settings, key=lambda c: (entry_bits(c), c.sticky_count, held_instances(c), c.sticky_freeze))
 
 
 def entry_bits(config):
-    """Flops per entry: distance, confidence and the violation count below the sticky bit."""
-    return config.distance_bits + config.confidence_bits + max(config.sticky_count - 1, 0).bit_length()
+    """Flops per entry: distance, confidence, the violation count below the sticky bit and the bit that
+    keeps the distance unknown after a violation of a sticky load."""
+    return (config.distance_bits + config.confidence_bits + max(config.sticky_count - 1, 0).bit_length()
+            + int(config.sticky_freeze))
 
 
 def evaluate(job):
@@ -90,6 +101,16 @@ def evaluate(job):
         _, total, _ = run_traces(traces, build, config, seed)
         result[name] = total
     return config, seed, result
+
+
+def rank(result, config, slack=1.0):
+    """Order of preference: the smallest setting that meets both figures on both builds, then settings
+    within the replay target (with some slack for a single seed) by their lower early share, then the
+    rest by their early share."""
+    both = all(meets(result[name]) for name in BUILDS)
+    within = all(result[name]["per_thousand"] <= REPLAY_TARGET * slack for name in BUILDS)
+    early = min(result[name]["share"] or 0.0 for name in BUILDS)
+    return (not both, entry_bits(config) if both else 0, not within, -early, entry_bits(config))
 
 
 def meets(total):
@@ -121,6 +142,8 @@ NAMED = [
     ("Confidence only", MdpConfig(distance_bits=0, confidence_bits=2, sticky_count=0)),
     ("Confidence and sticky bit", MdpConfig(distance_bits=0, confidence_bits=2, sticky_count=2)),
     ("All three", MdpConfig(distance_bits=3, confidence_bits=2, sticky_count=2)),
+    ("All three, distance kept unknown after a sticky violation",
+     MdpConfig(distance_bits=3, confidence_bits=2, sticky_count=2, sticky_freeze=True)),
 ]
 
 
@@ -151,7 +174,8 @@ def main():
     parser.add_argument("--traces", default=os.environ.get("TKY_TRACE_DIR", str(REPO / "build" / "traces")))
     parser.add_argument("--out", default=str(REPO / "build" / "mdp_study"))
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
-    parser.add_argument("--seeds", type=int, default=4, help="seeds for the robustness check of the kept setting")
+    parser.add_argument("--seeds", type=int, default=4, help="seeds for the shortlist")
+    parser.add_argument("--shortlist", type=int, default=6)
     parser.add_argument("--quick", action="store_true", help="named rules only, no sweep")
     arguments = parser.parse_args()
     traces = trace_list(arguments.traces)
@@ -184,11 +208,28 @@ def main():
                     print(f"mdp-study: {line}", flush=True)
                     log.write(line + "\n")
                     sweep.append((config, result, ok))
+        # Check a shortlist on more seeds and keep the smallest setting whose mean meets both figures, else
+        # the one with the highest early share among those within the replay target
         passing = [entry for entry in sweep if entry[2]]
-        if passing:
-            kept = passing[0][0]
-            rows.append([f"Kept ({kept.label()})"] + total_cells(passing[0][1]))
-        else:
+        shortlist = sorted(sweep, key=lambda entry: rank(entry[1], entry[0], slack=1.1))[:arguments.shortlist]
+        jobs = [(traces, config, SEED + n) for config, _, _ in shortlist for n in range(1, arguments.seeds)]
+        means = {config: {name: dict(result[name]) for name in BUILDS} for config, result, _ in shortlist}
+        for config, seed, result in run_jobs(jobs, arguments.jobs):
+            for name in BUILDS:
+                for key in ("share", "per_thousand"):
+                    means[config][name][key] += result[name][key]
+        for config in means:
+            for name in BUILDS:
+                for key in ("share", "per_thousand"):
+                    means[config][name][key] /= arguments.seeds
+            ok = all(meets(means[config][name]) for name in BUILDS)
+            print(f"mdp-study: {config.label()} over {arguments.seeds} seeds: " + ", ".join(total_cells(means[config]))
+                  + (" meets" if ok else ""), flush=True)
+        ranked = sorted(means, key=lambda config: rank(means[config], config))
+        if ranked:
+            kept = ranked[0]
+            rows.append([f"Kept ({kept.label()}), mean of {arguments.seeds} seeds"] + total_cells(means[kept]))
+        if not passing:
             print("mdp-study: no setting meets both figures on both builds", flush=True)
 
         # Best setting of each width pair
@@ -216,25 +257,23 @@ def main():
                 report_programs(f"{name} build, {config.label()}", programs, total)
                 per_program[(label, name)] = programs
         program_rows = []
+        shown = set()
         for index, run in enumerate(per_program[("kept", "default")]):
-            small = [r for r in per_program[("kept", "small")] if r["name"] == run["name"]]
-            today = per_program[("today", "default")][index]
-            cells = [f"``{run['name']}`` (thread {run['tid']})", percent(today["share"]), rate(today["per_thousand"]),
-                     percent(run["share"]), rate(run["per_thousand"])]
-            cells += [percent(small[0]["share"]), rate(small[0]["per_thousand"])] if small and run["round"] < 4 or \
-                (small and run["tid"] == 0) else ["", ""]
+            cells = [f"``{run['name']}``, thread {run['tid']}"]
+            for label in ("today", "kept"):
+                other = per_program[(label, "default")][index]
+                cells += [percent(other["share"]), rate(other["per_thousand"])]
+            for label in ("today", "kept"):
+                small = [r for r in per_program[(label, "small")] if r["name"] == run["name"]]
+                cells += [percent(small[0]["share"]), rate(small[0]["per_thousand"])] \
+                    if small and run["name"] not in shown else ["", ""]
+            shown.add(run["name"])
             program_rows.append(cells)
         program_table = rst_table(["Program", "Today, default", "Replays", "Kept, default", "Replays",
-                                   "Kept, small", "Replays"], program_rows)
+                                   "Today, small", "Replays", "Kept, small", "Replays"], program_rows)
         (out / "programs.rst").write_text(program_table + "\n")
         print(program_table)
 
-        # Check the kept setting on other seeds
-        seeds = run_jobs([(traces, kept, SEED + n) for n in range(1, arguments.seeds)], arguments.jobs)
-        for config, seed, result in seeds:
-            ok = all(meets(result[name]) for name in BUILDS)
-            print(f"mdp-study: kept setting, seed {seed}: " + ", ".join(total_cells(result)) +
-                  (" meets" if ok else " misses"), flush=True)
     print(f"mdp-study: tables in {out}")
 
 

@@ -374,3 +374,23 @@ def test_dr30_merge_survives_or_is_dropped_whole(clear_first):
     assert load["alias"] == clear_first
     if clear_first:
         assert load["set"] == store["set"]
+
+
+def test_freeze_keeps_distance_unknown_after_sticky_violation():
+    """With the distance kept unknown after a violation of a sticky load, a copy loop whose distance keeps
+    shrinking costs the sticky count plus one violations per interval and then waits for its whole set."""
+    def shrinking(model):
+        counts = []
+        for distance in (3, 2, 1):
+            violations, _ = run_loop(model, 100, lambda index, k=distance: k, resolve=6)
+            counts.append(len(violations))
+        return counts
+
+    free = MdpModel(MdpConfig(sticky_count=1))
+    frozen = MdpModel(MdpConfig(sticky_count=1, sticky_freeze=True))
+    assert shrinking(free) == [1, 1, 1]
+    assert shrinking(frozen) == [1, 1, 0]
+    assert frozen.entry_state(0, LOAD_PC)["distance"] == DISTANCE_UNKNOWN
+    frozen.clear()
+    violations, _ = run_loop(frozen, 20, lambda index: 2, resolve=6)
+    assert violations and frozen.entry_state(0, LOAD_PC)["distance"] == 2

@@ -46,6 +46,8 @@ class MdpConfig:
     sticky_count: int = 2
     sequence_bits: int = 6
     relearn: bool = False
+    sticky_whole_set: bool = False
+    sticky_freeze: bool = False
 
     @classmethod
     def today(cls):
@@ -63,7 +65,8 @@ class MdpConfig:
         if self.rule == RULE_TODAY:
             return "today"
         return (f"d{self.distance_bits} c{self.confidence_bits} step{self.confidence_step} "
-                f"t{self.threshold} s{self.sticky_count}{' relearn' if self.relearn else ''}")
+                f"t{self.threshold} s{self.sticky_count}{' relearn' if self.relearn else ''}"
+                f"{' whole' if self.sticky_whole_set else ''}{' freeze' if self.sticky_freeze else ''}")
 
 
 @dataclass(frozen=True)
@@ -133,6 +136,7 @@ class MdpModel:
         self.next_set = [0] * PARTITIONS
         self.dispatch_count = [[0] * SETS_PER_PART for _ in range(PARTITIONS)]
         self.raised = set()
+        self.frozen = set()
         self.timer = 0
 
     # Addressing
@@ -192,6 +196,8 @@ class MdpModel:
             if confident or alias:
                 self.stats["waits_set"] += 1
                 distance = self.distance[entry] if cfg.distance_bits else DISTANCE_UNKNOWN
+                if alias and cfg.sticky_whole_set:
+                    distance = DISTANCE_UNKNOWN
                 return Prediction(WAIT_SET, set=number, count=count, distance=distance, **plain)
             self.stats["waits_none"] += 1
             return Prediction(WAIT_NONE, **plain)
@@ -230,6 +236,7 @@ class MdpModel:
             self.stats["new_sets"] += 1
 
         # Count violations of the load within the interval
+        was_sticky = self._owns_alias(load_entry, load_tag)
         if cfg.rule == RULE_TODAY:
             if self.alias[load_entry]:
                 self.shared[load_entry] = self.shared[load_entry] or self.alias_tag[load_entry] != load_tag
@@ -255,6 +262,8 @@ class MdpModel:
             self.distance[load_entry] = DISTANCE_UNKNOWN
             self.confidence[load_entry] = cfg.confidence_top
             self.raised.add(load_entry)
+            if cfg.sticky_freeze and was_sticky:
+                self.frozen.add(load_entry)
         return number
 
     def _still_owned(self, prediction):
@@ -268,6 +277,8 @@ class MdpModel:
                 or store is None or not self._still_owned(prediction)):
             return False
         if self.distance[prediction.index] != DISTANCE_UNKNOWN and not cfg.relearn:
+            return False
+        if prediction.index in self.frozen:
             return False
         distance = min(prediction.store_distance(store), cfg.distance_top)
         if distance == DISTANCE_UNKNOWN:
@@ -299,6 +310,7 @@ class MdpModel:
         self.violation_count = [0] * entries
         self.distance = [DISTANCE_UNKNOWN] * entries
         self.confidence = [0] * entries
+        self.frozen = set()
         self.stats["clears"] += 1
 
     def flush(self, tid, slot):
@@ -311,6 +323,7 @@ class MdpModel:
             self.violation_count[entry] = 0
             self.distance[entry] = DISTANCE_UNKNOWN
             self.confidence[entry] = 0
+            self.frozen.discard(entry)
         self.stats["flushes"] += 1
 
     def set_clear_interval(self, interval):

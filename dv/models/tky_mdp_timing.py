@@ -15,6 +15,7 @@ DATA_WAKE_LATENCY = 3
 COMPLETION_LATENCY = 4
 PREDICTION_READY = 2
 LOAD_PIPES = 2
+PARK_TAKES_PIPE = True
 PICK_LATENCY = 1
 TRAIN_LATENCY = 2
 LQ_REOFFER = 3
@@ -113,6 +114,8 @@ class TimingModel:
         self.replay_log = []
         self.early_loads = {}
         self.pipe_requests = []
+        self.park_requests = []
+        self.clears = []
         self.stats = dict(violations=0, parked=0, forwards=0, partial=0, data_waits=0, learned=0, lowered=0,
                           walks=0, misses=0, pipe_losses=0)
         self.violators = {}
@@ -183,7 +186,8 @@ class TimingModel:
 
     def step(self):
         now = self.cycle
-        self.mdp.tick()
+        if self.mdp.tick():
+            self.clears.append(now)
         self._train(now)
         self._release(now)
         self._timed_events(now)
@@ -378,6 +382,8 @@ class TimingModel:
                 self.stats["parked"] += 1
                 for store in awaited:
                     store.watchers.append(op)
+                if PARK_TAKES_PIPE:
+                    self.park_requests.append(op)
             else:
                 self.pipe_requests.append(op)
 
@@ -385,7 +391,10 @@ class TimingModel:
         """Give the two load pipes to the oldest requests, taking the threads in turn; a load that loses
         is parked and asks again in the next cycle."""
         requests = [op for op in self.pipe_requests if op.live]
+        parking = set(self.park_requests)
+        requests += self.park_requests
         self.pipe_requests = []
+        self.park_requests = []
         if len(requests) > LOAD_PIPES:
             first = now % len(self.threads)
             requests.sort(key=lambda op: (op.order, (op.tid - first) % len(self.threads)))
@@ -396,13 +405,14 @@ class TimingModel:
                 tids = sorted({op.tid for op in pool}, key=lambda tid: (tid - first - rank) % len(self.threads))
                 chosen.append(min((op for op in pool if op.tid == tids[0]), key=lambda op: op.order))
             for op in requests:
-                if op not in chosen:
+                if op not in chosen and op not in parking:
                     op.pending_access = now + 1
                     self._schedule(now + 1, "access", op)
                     self.stats["pipe_losses"] += 1
             requests = chosen
         for op in requests:
-            self._access(op, now)
+            if op not in parking:
+                self._access(op, now)
 
     def _wake(self, load, store, now):
         load.awaited.discard(store)
@@ -551,6 +561,24 @@ class TimingModel:
         self._request_replay(load, store, now + 1)
 
     # Figures
+
+    def repeats(self, first_cycle=0, last_cycle=None):
+        """Violations between two cycles split into first encounters of their load and store PCs in the
+        thread's partition since the last clear, and repeats."""
+        last = self.cycle if last_cycle is None else last_cycle
+        clears = list(self.clears)
+        seen = set()
+        first = []
+        again = []
+        for since, _, tid, load_pc, store_pc, _ in sorted(self.replay_log):
+            while clears and clears[0] < since:
+                clears.pop(0)
+                seen = set()
+            pair = (tid, load_pc, store_pc)
+            if first_cycle <= since < last:
+                (again if pair in seen else first).append(pair)
+            seen.add(pair)
+        return first, again
 
     def figures(self, warmup_loads, tid=None, first_cycle=0, last_cycle=None):
         """Early share and violation replays per 1,000 loads, counted as the top-level testbench counts
