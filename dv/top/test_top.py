@@ -37,7 +37,7 @@ TESTS = {
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
-                "controls_effect", "amo_all_ops", "amo_counter_two_threads",
+                "mdp_clear_in_merge", "controls_effect", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
@@ -53,7 +53,8 @@ TESTS = {
               "violation_lq", "violation_committed_source_wrap", "violation_after_walk",
               "violation_younger_source", "violation_completion_order", "random_speculative",
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
-              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "controls_effect",
+              "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "mdp_clear_in_merge",
+              "controls_effect",
               "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics",
               "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
               "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
@@ -70,8 +71,14 @@ ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a rea
                "share is 73.8% default (75.1% before the predictor split) and 76.7% small against 85% "
                "(histogram, linked_list and memmove_short "
                "lowest), with 1.33 and 0.99 replays per 1,000 loads")
+RULE_ISSUE = ("the dependence predictor still holds a trained load behind every older store of its set, without the "
+              "store distance, wait confidence and sticky violation count of the guide")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
+    "mdp_rare_alias": "a load that aliases one iteration in twenty violates once and then waits in every "
+                      "iteration, because " + RULE_ISSUE,
+    "mdp_distance_change": "a copy loop waits for every younger store of its set after its first violation, "
+                           "because " + RULE_ISSUE,
 }
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "

@@ -1,14 +1,17 @@
 # Violation, prediction and replay tests of tky_lsu
 
+import dataclasses
 import random
 
 import cocotb
 
 from tky_top_env import STORE_ADDR_KNOWN, CoreConfig, ProgOp, TopEnv
 from tky_l2_model import L2Config
+from tky_mdp_model import MdpConfig, MdpModel
+from tky_mdp_timing import Build, TimingModel
 from tky_ref_model import PRIV_U, RPL_NAMES, RPL_ORDER
-from tky_top_tests import (PRIVATE_PA, SEED, THREADS, bare_setup, find_traces, junk_maker, lines_of,
-                           map_trace, parse_trace, private_addresses, random_program, stress_l2)
+from tky_top_tests import (LQ_DEPTH, PRIVATE_PA, SEED, SQ_DEPTH, THREADS, bare_setup, find_traces, junk_maker,
+                           lines_of, map_trace, parse_trace, private_addresses, random_program, stress_l2)
 from tky_top_shared_tests import read_counter
 from tky_walker_model import WalkerConfig
 
@@ -477,19 +480,30 @@ async def alias_traces(dut):
         env.core.append_fences()
         first_cycle = env.cycle
         await env.run_until_done(max_cycles=300000)
-        runs += [(round_index, tid, path.name, first_cycle, env.cycle) for tid, path in enumerate(batch)]
+        runs += [(round_index, tid, path.name, first_cycle, env.cycle, programs[tid]) for tid, path in enumerate(batch)]
         round_index += 1
     await env.finish()
     figures = env.core.speculation_figures(ALIAS_WARMUP_LOADS)
 
-    # Report each program run, then the total
-    for round_number, tid, name, first_cycle, last_cycle in runs:
+    # Report each program run with the load PCs that were replayed, then the total
+    log = env.core.speculation_log
+    warm = log[ALIAS_WARMUP_LOADS][0] if len(log) > ALIAS_WARMUP_LOADS else env.cycle
+    for round_number, tid, name, first_cycle, last_cycle, ops in runs:
         run = program_figures(env, tid, first_cycle, last_cycle, ALIAS_WARMUP_LOADS)
         share = "n/a" if run["share"] is None else f"{100 * run['share']:.1f}%"
         rate = "n/a" if run["per_thousand"] is None else f"{run['per_thousand']:.2f}"
         env.log.info(f"alias program {name} (round {round_number}, thread {tid}): {run['loads']} loads, "
                      f"{run['early']} of {run['candidates']} ran early ({share}), {run['violations']} "
                      f"violation replays ({rate} per 1,000 loads)")
+        replayed = {}
+        for op in ops:
+            if op.kind == "load":
+                for cycle, cause in env.core.events(op, "replay"):
+                    if cause == RPL_ORDER and cycle >= max(first_cycle, warm):
+                        replayed[op.pc] = replayed.get(op.pc, 0) + 1
+        if replayed:
+            listed = ", ".join(f"{pc:#x} x{count}" for pc, count in sorted(replayed.items()))
+            env.log.info(f"alias program {name} (round {round_number}, thread {tid}): replayed load PCs {listed}")
     env.log.info(f"alias traces: {figures['loads']} loads after warm-up, {figures['candidates']} without a true "
                  f"older alias met an unknown older store address, {figures['early']} of them ran early and "
                  f"{figures['held']} were held; {figures['aliased_held']} of {figures['aliased']} truly aliasing "
@@ -1133,5 +1147,251 @@ async def mdp_cross_context(dut):
     if early < loads:
         rounds.fail(f"victim: {loads - early} of {loads} non-aliasing loads waited for an older store address")
     rounds.count += 1
+    await env.finish()
+    rounds.check()
+
+
+# Store distance, wait confidence and sticky alias bit
+
+# Iterations after a violation whose loads may still meet stores dispatched before the training
+SETTLE = 12
+
+def model_run(ops, clear_interval=0):
+    """The same ops on one thread of the timing model, with the predictor rule of the guide."""
+    build = Build("test", 1, LQ_DEPTH, SQ_DEPTH)
+    mdp = MdpModel(MdpConfig(), threads=1)
+    mdp.set_clear_interval(clear_interval)
+    timing = TimingModel(build, mdp, seed=SEED, cold=False)
+    copies = [dataclasses.replace(op, index=index) for index, op in enumerate(ops)]
+    timing.load_program(0, copies)
+    timing.run(max_cycles=200000)
+    loads = [op.index for op in copies if op.kind == "load"]
+    violated = sorted({entry[5] for entry in timing.replay_log})
+    return dict(violations=[loads.index(index) for index in violated],
+                early=[loads.index(index) for index in loads if timing.early_loads.get((0, index))])
+
+
+def load_ran_early(env, ops, load):
+    """Whether the access of a load that gave its result came before an older store address was known."""
+    access = env.core.events(load, "access")
+    if not access:
+        return False
+    older = [op for op in ops[:ops.index(load)] if op.kind == "store" and env.core.events(op, "sta")]
+    return any(env.core.events(op, "sta")[0] + STORE_ADDR_KNOWN > access[0] for op in older)
+
+
+def rare_alias_loop(pc, base, iterations, period, addr_delay=24):
+    """A store with a late address and a younger load per iteration; the load reads the store's word in one
+    iteration of each period and the other half of its line otherwise. The word moves inside its line
+    every 16 iterations, so no older store of the loop writes it."""
+    ops = []
+    for index in range(iterations):
+        word = base + 0x40 * (index % 16) + 8 * (index // 16 % 4)
+        ops.append(ProgOp("store", word, 8, data=(pc << 32) | index, pc=pc, addr_delay=addr_delay, data_delay=0))
+        alias = index % period == period - 1
+        ops.append(ProgOp("load", word if alias else word + 0x20, 8, pc=pc + 8, delay=0))
+    return ops
+
+
+def copy_loop(load_pc, store_pc, base, count, distance, addr_delay=12):
+    """a[i] = a[i - distance] with a store address that resolves in order, late enough that loads meet
+    the stores of earlier iterations unresolved."""
+    ops = []
+    for index in range(count):
+        target = base + 8 * (16 + index)
+        ops.append(ProgOp("load", target - 8 * distance, 8, pc=load_pc, delay=0))
+        ops.append(ProgOp("store", target, 8, data=(distance << 32) | index, pc=store_pc, addr_delay=addr_delay,
+                          data_delay=0))
+    return ops
+
+
+async def clear_at(env, target, span=24):
+    """Clear the tables once, at about the given cycle, from a count held at zero. The interval is written
+    about span cycles ahead and set back to zero just after the clear, before a second one can come."""
+    await env.wait_cycles(max(0, target - span - env.cycle))
+    await env.apb(0x010, max(target - env.cycle, 1))
+    await env.wait_cycles(max(0, target + 2 - env.cycle))
+    await env.apb(0x010, 0)
+
+
+@cocotb.test()
+async def mdp_rare_alias(dut):
+    """DR-26: a load that aliases a late store in one iteration of twenty costs at most the sticky count of
+    violations per clear interval, and between its first two violations its confidence decays so that
+    it runs early again."""
+    env = mdp_env(dut, max_cycles=200000)
+    await env.start()
+    rounds = Rounds(env, "rare alias")
+    await write_clear_interval(env, 0)
+    sticky = MdpConfig().sticky_count
+    for tid in range(env.threads):
+        base = MDP_PA + tid * THREAD_STRIDE + 0x1_8000
+        await warm_region(env, tid, base)
+        pc = 0x2_1000 + 0x100 * tid
+        ops = rare_alias_loop(pc, base, 400, 20)
+        expected = model_run(ops)
+        await run_ops(env, tid, ops, max_cycles=60000)
+        loads = [op for op in ops if op.kind == "load"]
+        replays = order_replays(env, ops)
+        env.log.info(f"thread {tid}: violations at iterations {replays}, model {expected['violations']}")
+        rounds.count += 1
+        if not replays:
+            rounds.fail(f"thread {tid}: no violation, so the load was never trained")
+            continue
+        if len(replays) > sticky:
+            rounds.fail(f"thread {tid}: {len(replays)} violations in one interval, at most {sticky} expected "
+                        f"(model {expected['violations']})")
+
+        # The held instances lower the confidence, so the load runs unheld and violates again until the
+        # violation count sets the sticky bit
+        if len(replays) < min(sticky, len(expected["violations"])):
+            rounds.fail(f"thread {tid}: {len(replays)} violations, the model has {len(expected['violations'])} "
+                        f"before the sticky bit holds the load")
+
+        # Between the first two violations the held instances lower the confidence until the load runs early.
+        # Skip the iterations that meet stores dispatched before the training, which no rule holds.
+        window = range(replays[0] + SETTLE, replays[1] if len(replays) > 1 else len(loads))
+        early = [index for index in window if index % 20 != 19 and load_ran_early(env, ops, loads[index])]
+        ahead = expected["violations"][1] if len(expected["violations"]) > 1 else len(loads)
+        modelled = [index for index in expected["early"] if expected["violations"][0] + SETTLE <= index < ahead]
+        env.log.info(f"thread {tid}: {len(early)} non-aliasing iterations between the first two violations ran "
+                     f"early, model {len(modelled)}")
+        if modelled and not early:
+            rounds.fail(f"thread {tid}: the load waited in every iteration after its first violation, the model "
+                        f"runs {len(modelled)} of them early")
+
+    # Clear every few hundred cycles; each interval may cost the sticky count again
+    tid = 0
+    base = MDP_PA + 0x1_C000
+    await warm_region(env, tid, base)
+    interval = 600
+    await write_clear_interval(env, interval)
+    start = env.cycle
+    ops = rare_alias_loop(0x2_3000, base, 600, 20)
+    expected = model_run(ops, clear_interval=interval)
+    await run_ops(env, tid, ops, max_cycles=60000)
+    intervals = (env.cycle - start) // interval + 2
+    replays = order_replays(env, ops)
+    env.log.info(f"interval {interval}: {len(replays)} violations over about {intervals} intervals, model "
+                 f"{len(expected['violations'])}")
+    if len(replays) > sticky * intervals:
+        rounds.fail(f"interval {interval}: {len(replays)} violations over at most {intervals} intervals")
+    if len(replays) < 2:
+        rounds.fail(f"interval {interval}: {len(replays)} violations, so the clears had no effect")
+    rounds.count += 1
+    await write_clear_interval(env, 50000)
+    await env.finish()
+    rounds.check()
+
+
+@cocotb.test()
+async def mdp_distance_change(dut):
+    """DR-27: a copy loop whose aliasing distance changes between calls takes at most one violation per
+    change, and once a distance is recorded the load runs ahead of the younger stores of its set."""
+    env = mdp_env(dut, max_cycles=200000)
+    await env.start()
+    rounds = Rounds(env, "distance change")
+    await write_clear_interval(env, 0)
+    distances = (6, 4, 8, 5, 2)
+    for tid in range(env.threads):
+        base = MDP_PA + tid * THREAD_STRIDE + 0x2_0000
+        await warm_region(env, tid, base)
+        load_pc = 0x2_5000 + 0x100 * tid
+        calls = [copy_loop(load_pc, load_pc + 0x10, base, 64, distance) for distance in distances]
+        expected = model_run([op for call in calls for op in call])
+        offset = 0
+        for number, (distance, ops) in enumerate(zip(distances, calls)):
+            await run_ops(env, tid, ops, max_cycles=20000)
+            replays = order_replays(env, ops)
+            early, loads = early_loads(env, ops)
+            modelled_violations = [i - offset for i in expected["violations"] if offset <= i < offset + loads]
+            modelled_early = [i for i in expected["early"] if offset <= i < offset + loads]
+            offset += loads
+            env.log.info(f"thread {tid} call {number} distance {distance}: violations at {replays} (model "
+                         f"{modelled_violations}), {early} of {loads} loads early (model {len(modelled_early)})")
+            rounds.count += 1
+            if len(replays) > 1:
+                rounds.fail(f"thread {tid} call {number} distance {distance}: {len(replays)} violations")
+            if len(modelled_early) >= loads // 2 and early < loads // 4:
+                rounds.fail(f"thread {tid} call {number} distance {distance}: {early} of {loads} loads early, the "
+                            f"model runs {len(modelled_early)} early")
+    await write_clear_interval(env, 50000)
+    await env.finish()
+    rounds.check()
+
+
+def probe_loop(pc, base, iterations):
+    """The trained pair with an unrelated store of another PC ahead of it, whose address comes later still."""
+    ops = []
+    for index in range(iterations):
+        word = base + 0x40 * (index % 16)
+        ops.append(ProgOp("store", word + 0x30, 8, data=index, pc=pc + 0x40, addr_delay=40, data_delay=0))
+        ops.append(ProgOp("store", word, 8, data=(pc << 32) | index, pc=pc, addr_delay=24, data_delay=0))
+        ops.append(ProgOp("load", word, 8, pc=pc + 8, delay=0))
+    return ops
+
+
+@cocotb.test()
+async def mdp_clear_in_merge(dut):
+    """DR-30: a table clear in each cycle around the merge of a single violating pair. The merge survives (the
+    next instance waits for its store and for nothing else) or is dropped whole (the next instance violates
+    again), survival comes before dropping as the clear moves later, and the load never keeps an alias
+    bit without its set."""
+    env = mdp_env(dut, max_cycles=200000)
+    await env.start()
+    rounds = Rounds(env, "clear in merge")
+    tid = 0
+    base = MDP_PA + 0x2_8000
+    await warm_region(env, tid, base)
+    pc = 0x2_7000
+    await write_clear_interval(env, 0)
+
+    # Find when the first violation of an untrained pair is picked
+    await env.flush_contexts(0xF)
+    await env.wait_cycles(20)
+    start = env.cycle
+    await run_ops(env, tid, alias_loop(pc, base, 1, True), max_cycles=4000)
+    picks = [since for since, _, thread, _, cause in env.core.replay_log
+             if thread == tid and cause == RPL_ORDER and since >= start]
+    if not picks:
+        rounds.fail("the untrained pair did not violate")
+        await env.finish()
+        rounds.check()
+        return
+    lead = picks[0] - start
+    env.log.info(f"the first violation is seen {lead} cycles after the program starts")
+
+    outcomes = []
+    for offset in range(-10, 14):
+        await env.flush_contexts(0xF)
+        await env.wait_cycles(20)
+        began = env.cycle
+        env.core.load_program(tid, alias_loop(pc, base, 1, True))
+        env.core.append_fences()
+        await clear_at(env, began + lead + offset)
+        await env.run_until_done(max_cycles=4000)
+
+        # Probe the tables with the pair behind an unrelated later store
+        probe = probe_loop(pc, base, 3)
+        await run_ops(env, tid, probe, max_cycles=4000)
+        loads = [op for op in probe if op.kind == "load"]
+        violated = bool(order_replays(env, probe))
+        first = env.core.events(loads[0], "access")
+        unrelated = store_known(env, probe[0])
+        waited_unrelated = first and unrelated is not None and first[0] >= unrelated
+        outcome = "dropped" if violated else "half" if waited_unrelated else "survived"
+        env.log.info(f"clear at violation {offset:+d}: {outcome}")
+        outcomes.append(outcome)
+        rounds.count += 1
+        if outcome == "half":
+            rounds.fail(f"clear at violation {offset:+d}: the load waited for an unrelated store, so it kept an "
+                        "alias bit without its set")
+    env.log.info(f"outcomes {outcomes}")
+    switches = sum(1 for a, b in zip(outcomes, outcomes[1:]) if a != b)
+    if "survived" not in outcomes or "dropped" not in outcomes:
+        rounds.fail(f"the clears did not cross the merge: {outcomes}")
+    elif switches != 1 or outcomes[0] != "survived":
+        rounds.fail(f"outcomes are not survival then dropping as the clear moves later: {outcomes}")
+    await write_clear_interval(env, 50000)
     await env.finish()
     rounds.check()
