@@ -394,3 +394,14 @@ def test_freeze_keeps_distance_unknown_after_sticky_violation():
     frozen.clear()
     violations, _ = run_loop(frozen, 20, lambda index: 2, resolve=6)
     assert violations and frozen.entry_state(0, LOAD_PC)["distance"] == 2
+
+
+def test_dispatch_count_per_thread_and_set():
+    model = MdpModel()
+    model.violation(0, LOAD_PC, STORE_PC, slot=0)
+    model.violation(0, LOAD_PC, STORE_PC, slot=1)
+    first = model.store_dispatch(0, STORE_PC, slot=0)
+    second = model.store_dispatch(0, STORE_PC, slot=1)
+    assert (first.set, second.set) == (0, 0) and first.partition != second.partition
+    assert (first.sequence, second.sequence) == (0, 1)
+    assert model.store_dispatch(1, STORE_PC) is None

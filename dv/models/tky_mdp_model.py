@@ -134,7 +134,7 @@ class MdpModel:
         self.shared = [False] * entries
         self.violation_count = [0] * entries
         self.next_set = [0] * PARTITIONS
-        self.dispatch_count = [[0] * SETS_PER_PART for _ in range(PARTITIONS)]
+        self.dispatch_count = [[0] * SETS_PER_PART for _ in range(THREADS)]
         self.raised = set()
         self.frozen = set()
         self.timer = 0
@@ -167,8 +167,8 @@ class MdpModel:
         if not self._owns_set(entry, pc_tag(pc)):
             return None
         number = self.set_number[entry]
-        sequence = self.dispatch_count[part][number]
-        self.dispatch_count[part][number] = (sequence + 1) % (1 << self.config.sequence_bits)
+        sequence = self.dispatch_count[tid][number]
+        self.dispatch_count[tid][number] = (sequence + 1) % (1 << self.config.sequence_bits)
         return StoreTag(part, number, sequence)
 
     def load_dispatch(self, tid, pc, slot=0, priv=3):
@@ -188,7 +188,7 @@ class MdpModel:
         alias = self._owns_alias(entry, tag)
         if has_set:
             number = self.set_number[entry]
-            count = self.dispatch_count[part][number]
+            count = self.dispatch_count[tid][number]
             if cfg.rule == RULE_TODAY:
                 self.stats["waits_set"] += 1
                 return Prediction(WAIT_SET, set=number, count=count, **plain)
