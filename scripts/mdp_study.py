@@ -82,7 +82,7 @@ def sweep_settings():
             confidence = max(2, held.bit_length())
             settings.append(MdpConfig(distance_bits=distance, confidence_bits=confidence,
                                       threshold=(1 << confidence) - held, sticky_count=sticky,
-                                      sticky_freeze=freeze))
+                                      sticky_freeze=freeze, freeze_once=freeze))
     return sorted(settings, key=lambda c: (entry_bits(c), c.sticky_count, held_instances(c), c.sticky_freeze))
 
 
@@ -90,7 +90,7 @@ def entry_bits(config):
     """Flops per entry: distance, confidence, the violation count below the sticky bit and the bit that
     keeps the distance unknown after a violation of a sticky load."""
     return (config.distance_bits + config.confidence_bits + max(config.sticky_count - 1, 0).bit_length()
-            + int(config.sticky_freeze))
+            + int(config.sticky_freeze) + int(config.sticky_freeze and config.freeze_once))
 
 
 def evaluate(job):
@@ -109,7 +109,7 @@ def rank(result, config, slack=1.0):
     rest by their early share."""
     both = all(meets(result[name]) for name in BUILDS)
     within = all(result[name]["per_thousand"] <= REPLAY_TARGET * slack for name in BUILDS)
-    early = min(result[name]["share"] or 0.0 for name in BUILDS)
+    early = round(min(result[name]["share"] or 0.0 for name in BUILDS), 3)
     return (not both, entry_bits(config) if both else 0, not within, -early, entry_bits(config))
 
 
@@ -138,12 +138,20 @@ def report_programs(label, programs, total):
 
 NAMED = [
     ("Today's rule", MdpConfig.today()),
-    ("Distance only", MdpConfig(distance_bits=3, confidence_bits=0, sticky_count=0)),
-    ("Confidence only", MdpConfig(distance_bits=0, confidence_bits=2, sticky_count=0)),
-    ("Confidence and sticky bit", MdpConfig(distance_bits=0, confidence_bits=2, sticky_count=2)),
-    ("All three", MdpConfig(distance_bits=3, confidence_bits=2, sticky_count=2)),
-    ("All three, distance kept unknown after a sticky violation",
-     MdpConfig(distance_bits=3, confidence_bits=2, sticky_count=2, sticky_freeze=True)),
+    ("Distance only", MdpConfig(distance_bits=3, confidence_bits=0, threshold=1, sticky_count=0,
+                                sticky_freeze=False)),
+    ("Confidence only", MdpConfig(distance_bits=0, confidence_bits=2, threshold=1, sticky_count=0,
+                                  sticky_freeze=False)),
+    ("Confidence and sticky bit", MdpConfig(distance_bits=0, confidence_bits=2, threshold=1, sticky_count=2,
+                                            sticky_freeze=False)),
+    ("All three", MdpConfig(distance_bits=3, confidence_bits=2, threshold=1, sticky_count=2, sticky_freeze=False,
+                            freeze_once=False)),
+    ("All three, distance frozen after any sticky violation",
+     MdpConfig(distance_bits=3, confidence_bits=2, threshold=1, sticky_count=2, sticky_freeze=True,
+               freeze_once=False)),
+    ("All three, distance frozen after a fresh sticky violation",
+     MdpConfig(distance_bits=3, confidence_bits=2, threshold=1, sticky_count=2, sticky_freeze=True,
+               freeze_once=True)),
 ]
 
 

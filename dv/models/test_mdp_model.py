@@ -294,8 +294,9 @@ def test_dr26_rare_alias_bounded_per_interval():
 def test_dr27_distance_change_costs_one_violation():
     """a[i] = a[i-k] + c with k changing between calls: a shorter k costs exactly one violation, a longer one
     none. Only the first held instance after a violation records the distance, so the load keeps waiting
-    at the shortest distance seen until the next violation or clear."""
-    model = MdpModel()
+    at the shortest distance seen until the next violation or clear. The confidence is set so that the
+    instances that met stores dispatched before the first training do not stop the waiting."""
+    model = MdpModel(MdpConfig(threshold=1))
     total = []
     early = []
     for distance in (2, 3, 1, 3, 2):
@@ -386,7 +387,7 @@ def test_freeze_keeps_distance_unknown_after_sticky_violation():
             counts.append(len(violations))
         return counts
 
-    free = MdpModel(MdpConfig(sticky_count=1))
+    free = MdpModel(MdpConfig(sticky_count=1, sticky_freeze=False))
     frozen = MdpModel(MdpConfig(sticky_count=1, sticky_freeze=True))
     assert shrinking(free) == [1, 1, 1]
     assert shrinking(frozen) == [1, 1, 0]

@@ -36,18 +36,26 @@ class MdpConfig:
     """Rule and field widths. A width of zero leaves the field out: without a distance a load waits for its
     whole set, without a confidence it waits whenever its set entry is valid, and a sticky count of zero
     never sets the alias bit from the violation count. With relearn a known distance is overwritten by each
-    later held instance, otherwise only the first held instance after a violation records it."""
+    later held instance, otherwise only the first held instance after a violation records it. With
+    sticky_freeze a violation of a load whose alias bit is already set leaves its distance unknown until
+    the clear. A violation is fresh when its instance was looked up with a valid own set entry in the
+    entry's current one-bit epoch, which flips with the first violation of an interval and with every
+    fresh one. With freeze_once only a fresh violation freezes the distance, so the instances of one
+    burst that were already in flight do not, and with burst_once only fresh violations count towards
+    the sticky bit. The defaults are the setting that the study keeps."""
 
     rule: str = RULE_SPLIT
     distance_bits: int = 3
     confidence_bits: int = 2
     confidence_step: int = 1
-    threshold: int = 1
+    threshold: int = 2
     sticky_count: int = 2
     sequence_bits: int = 6
     relearn: bool = False
     sticky_whole_set: bool = False
-    sticky_freeze: bool = False
+    sticky_freeze: bool = True
+    burst_once: bool = False
+    freeze_once: bool = True
 
     @classmethod
     def today(cls):
@@ -64,9 +72,12 @@ class MdpConfig:
     def label(self):
         if self.rule == RULE_TODAY:
             return "today"
-        return (f"d{self.distance_bits} c{self.confidence_bits} step{self.confidence_step} "
-                f"t{self.threshold} s{self.sticky_count}{' relearn' if self.relearn else ''}"
-                f"{' whole' if self.sticky_whole_set else ''}{' freeze' if self.sticky_freeze else ''}")
+        text = (f"d{self.distance_bits} c{self.confidence_bits} step{self.confidence_step} t{self.threshold} "
+                f"s{self.sticky_count}")
+        if self.sticky_freeze:
+            text += " freeze" if self.freeze_once else " freeze-any"
+        flags = (("relearn", self.relearn), ("whole", self.sticky_whole_set), ("once", self.burst_once))
+        return " ".join([text] + [name for name, on in flags if on])
 
 
 @dataclass(frozen=True)
@@ -90,6 +101,8 @@ class Prediction:
     count: int = 0
     distance: int = DISTANCE_UNKNOWN
     sequence_bits: int = 6
+    trained: bool = False
+    epoch: int = 0
 
     def store_distance(self, store):
         """Distance back from the load to an older store of its set, taken modulo the sequence width."""
@@ -133,6 +146,7 @@ class MdpModel:
         self.alias_tag = [0] * entries
         self.shared = [False] * entries
         self.violation_count = [0] * entries
+        self.epoch = [0] * entries
         self.next_set = [0] * PARTITIONS
         self.dispatch_count = [[0] * SETS_PER_PART for _ in range(THREADS)]
         self.raised = set()
@@ -186,6 +200,8 @@ class MdpModel:
 
         has_set = self._owns_set(entry, tag)
         alias = self._owns_alias(entry, tag)
+        plain["trained"] = has_set
+        plain["epoch"] = self.epoch[entry]
         if has_set:
             number = self.set_number[entry]
             count = self.dispatch_count[tid][number]
@@ -209,10 +225,15 @@ class MdpModel:
 
     # Training
 
-    def violation(self, tid, load_pc, store_pc, slot=0):
+    def violation(self, tid, load_pc, store_pc, slot=0, prediction=None):
         """Merge the violating load and store into one set and train the load's distance, confidence and
-        alias entry."""
+        alias entry. Give the load's prediction where it is known. A violation counts towards the sticky bit
+        only when its instance was dispatched after the entry's last counted training (same one-bit epoch),
+        so the other instances of one burst, which were already in flight, count once in all."""
         cfg = self.config
+        load_entry = self.entry(self.partition(tid, slot), load_pc)
+        fresh = prediction is None or (prediction.trained and prediction.epoch == self.epoch[load_entry])
+        counted = fresh or not cfg.burst_once
         part = self.partition(tid, slot)
         load_entry = self.entry(part, load_pc)
         store_entry = self.entry(part, store_pc)
@@ -248,7 +269,11 @@ class MdpModel:
             if self.alias_tag[load_entry] != load_tag:
                 self.alias_tag[load_entry] = load_tag
                 self.violation_count[load_entry] = 0
-            self.violation_count[load_entry] = min(self.violation_count[load_entry] + 1, max(cfg.sticky_count, 1))
+            first = self.violation_count[load_entry] == 0
+            if fresh or first:
+                self.epoch[load_entry] ^= 1
+            count = self.violation_count[load_entry] + 1 if counted or first else self.violation_count[load_entry]
+            self.violation_count[load_entry] = min(count, max(cfg.sticky_count, 1))
             if cfg.sticky_count and self.violation_count[load_entry] >= cfg.sticky_count:
                 self.stats["sticky"] += int(not self.alias[load_entry])
                 self.alias[load_entry] = True
@@ -262,7 +287,7 @@ class MdpModel:
             self.distance[load_entry] = DISTANCE_UNKNOWN
             self.confidence[load_entry] = cfg.confidence_top
             self.raised.add(load_entry)
-            if cfg.sticky_freeze and was_sticky:
+            if cfg.sticky_freeze and was_sticky and counted and (fresh or not cfg.freeze_once):
                 self.frozen.add(load_entry)
         return number
 
@@ -308,6 +333,7 @@ class MdpModel:
         self.alias = [False] * entries
         self.shared = [False] * entries
         self.violation_count = [0] * entries
+        self.epoch = [0] * entries
         self.distance = [DISTANCE_UNKNOWN] * entries
         self.confidence = [0] * entries
         self.frozen = set()
@@ -321,6 +347,7 @@ class MdpModel:
             self.alias[entry] = False
             self.shared[entry] = False
             self.violation_count[entry] = 0
+            self.epoch[entry] = 0
             self.distance[entry] = DISTANCE_UNKNOWN
             self.confidence[entry] = 0
             self.frozen.discard(entry)

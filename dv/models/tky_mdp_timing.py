@@ -201,8 +201,8 @@ class TimingModel:
 
     def _train(self, now):
         while self.training and self.training[0][0] <= now:
-            _, _, tid, load_pc, store_pc = heapq.heappop(self.training)
-            self.mdp.violation(tid, load_pc, store_pc)
+            _, _, tid, load_pc, store_pc, prediction = heapq.heappop(self.training)
+            self.mdp.violation(tid, load_pc, store_pc, prediction=prediction)
 
     def _release(self, now):
         while self.releases and self.releases[0][0] <= now:
@@ -557,7 +557,8 @@ class TimingModel:
         if load is None or not load.live:
             return
         self.stats["violations"] += 1
-        heapq.heappush(self.training, (now + TRAIN_LATENCY, self._ticket(), load.tid, load.prog.pc, store.prog.pc))
+        heapq.heappush(self.training, (now + TRAIN_LATENCY, self._ticket(), load.tid, load.prog.pc, store.prog.pc,
+                                       load.prediction))
         self._request_replay(load, store, now + 1)
 
     # Figures

@@ -1287,7 +1287,9 @@ async def mdp_rare_alias(dut):
 @cocotb.test()
 async def mdp_distance_change(dut):
     """DR-27: a copy loop whose aliasing distance changes between calls takes at most one violation per
-    change, and once a distance is recorded the load runs ahead of the younger stores of its set."""
+    change, and once a distance is recorded the load runs ahead of the younger stores of its set. The first
+    call is the pair's first encounter, in which the confidence may also decay once, so it may take up to
+    the sticky count."""
     env = mdp_env(dut, max_cycles=200000)
     await env.start()
     rounds = Rounds(env, "distance change")
@@ -1310,8 +1312,10 @@ async def mdp_distance_change(dut):
             env.log.info(f"thread {tid} call {number} distance {distance}: violations at {replays} (model "
                          f"{modelled_violations}), {early} of {loads} loads early (model {len(modelled_early)})")
             rounds.count += 1
-            if len(replays) > 1:
-                rounds.fail(f"thread {tid} call {number} distance {distance}: {len(replays)} violations")
+            allowed = MdpConfig().sticky_count if number == 0 else 1
+            if len(replays) > allowed:
+                rounds.fail(f"thread {tid} call {number} distance {distance}: {len(replays)} violations, at most "
+                            f"{allowed} expected")
             if len(modelled_early) >= loads // 2 and early < loads // 4:
                 rounds.fail(f"thread {tid} call {number} distance {distance}: {early} of {loads} loads early, the "
                             f"model runs {len(modelled_early)} early")
