@@ -1252,6 +1252,185 @@ a load and a store into one set, and the load aliases the store of an
 earlier iteration in only some of the iterations. A PC-indexed predictor
 cannot tell those iterations apart, so the load waits in all of them.
 
+Rule study
+~~~~~~~~~~
+
+The widths, steps, threshold and sticky count of the dependence predictor
+were chosen with ``make mdp-study``. The target replays the aliasing trace set
+through a timing model of load speculation (``dv/models/tky_mdp_timing.py``)
+that calls the same rule model as the unit testbench
+(``dv/models/tky_mdp_model.py``). The operand delays are drawn exactly as in
+``alias_traces``, and the early share and the replays per 1,000 loads are
+counted as that test counts them, after the first 1,000 committed loads. The
+study runs outside CI and takes about ten minutes with ``JOBS=2``. It writes
+its tables to ``build/mdp_study``.
+
+The timing model abstracts the pipe as follows:
+
+- Dispatch is in program order per thread, at most two loads and one store
+  per cycle over both threads, within the LQ and SQ depth of the build and at
+  most 96 operations per thread. A load's prediction is taken from the rule
+  model at dispatch.
+- A load issues when its operand is ready. If a store it must wait for has an
+  unknown address, it is parked at E1, and it wakes two cycles after the last
+  such address is known. Issues, parked loads and wake-ups share two load
+  pipes, oldest first with the threads in turn, and a load that loses asks
+  again in the next cycle.
+- A store address is known two cycles after the port takes it. At its access
+  a load takes the youngest older store of its thread with a known
+  overlapping address. It forwards when that store covers it and has data,
+  waits for the data otherwise, and waits for the store to drain on a
+  partial overlap. The first access to a page waits for a walk and the first
+  access to a line waits for a fill, because every program runs on fresh
+  pages.
+- When a store address becomes known, the oldest younger load of its thread
+  that has read data, overlaps it and did not forward from a younger store is
+  picked one cycle later. The predictor is trained two cycles after the
+  pick. The core flushes from the load 1 to 16 cycles after the request, and
+  the request moves only to an older load until then.
+
+Bank conflicts, 4 KiB alias stalls, split stores, the MSHR limit and L2
+stalls are not modelled.
+
+Check against the RTL
+^^^^^^^^^^^^^^^^^^^^^
+
+With today's rule the model was compared with one run of ``alias_traces`` on
+the default build (``make test-long``) on the RTL of commit d6310d4.
+
+==========================  ============  =============  ============  =============
+Program, thread             Early, RTL    Replays/1,000  Early, model  Replays/1,000
+                                          RTL                          model
+==========================  ============  =============  ============  =============
+``callee_saved``, 0         90.8%         2.86           86.0%         1.39
+``histogram``, 1            67.3%         0.53           71.4%         0.71
+``known_values``, 0         none met      0.00           none met      0.00
+``linked_list``, 1          36.0%         0.75           38.8%         1.31
+``memcpy_overlap``, 0       96.2%         0.42           93.4%         1.27
+``memmove_short``, 1        42.8%         1.16           47.1%         0.83
+``misaligned_records``, 0   97.5%         0.00           100.0%        0.00
+``pointer_chase``, 1        96.0%         1.32           96.3%         0.88
+``stack_spill``, 0          73.1%         1.23           68.8%         6.17
+``callee_saved``, 1         88.4%         8.12           91.4%         6.49
+Total                       73.8%         1.19           75.2%         1.30
+==========================  ============  =============  ============  =============
+
+The model is 1.4 points above the RTL in total and within 5 points for every
+program. The replays agree in total, and per program they differ most for
+``stack_spill`` (one replay in the RTL, five in the model), because the
+first encounters of a program depend on which store-set entries the earlier
+programs of its thread left behind. Without the sharing of the load pipes
+the model gave 81.2% early, so pipe contention is a part of the model that
+matters. The figures above come from that RTL, and the
+earlier figures of this section from an older one.
+
+Results
+^^^^^^^
+
+=========================================================  ==============  =====================  ===========================  ============  ===================  =========================
+Rule                                                       Early, default  Replays/1,000 default  Lost to contention, default  Early, small  Replays/1,000 small  Lost to contention, small
+=========================================================  ==============  =====================  ===========================  ============  ===================  =========================
+Perfect predictor                                          98.1%           0.00                   1.9%                         99.8%         0.00                 0.2%
+Today's rule                                               75.2%           1.30                   3.0%                         78.3%         1.03                 0.8%
+Distance only                                              81.4%           3.47                   3.4%                         84.2%         2.93                 0.7%
+Confidence only                                            84.0%           17.38                  1.8%                         85.7%         16.70                0.2%
+Confidence and sticky bit                                  76.1%           1.51                   3.7%                         77.2%         1.14                 0.8%
+All three                                                  80.9%           2.10                   3.7%                         83.2%         2.01                 0.7%
+All three, distance frozen after any sticky violation      80.8%           1.51                   3.7%                         81.9%         1.25                 0.6%
+All three, distance frozen after a fresh sticky violation  81.3%           1.68                   3.2%                         81.7%         1.47                 0.5%
+=========================================================  ==============  =====================  ===========================  ============  ===================  =========================
+
+The distance alone brings most of the gain, mainly in ``linked_list``, but a
+loop whose aliasing distance keeps shrinking (``memmove_short``) violates
+again at every shorter distance, and every instance in flight with the old
+distance violates with it. The confidence alone lets every rarely aliasing
+load decay to no wait, which is where the replays of the confidence rows
+come from. The sticky bit bounds those, but not the distance replays.
+
+For this reason the study keeps the distance of a sticky load unknown after
+a further violation, until the next clear. Only a fresh violation counts
+for this, that is one of an instance looked up with a valid store-set entry
+in the entry's current epoch. The epoch is one bit that flips with the first
+violation of an interval and with every fresh one, so the instances of one
+burst that were already in flight do not freeze the distance. Without the
+epoch the first encounter of a copy loop can freeze it at once.
+
+A step and a threshold act only through the number of held instances
+without overlap that bring a raised confidence below the threshold, so the
+sweep covers 1, 2, 3, 7 and 15 such instances, each with the narrowest
+confidence that gives it. It also covers distances of 2 to 4 bits, sticky
+counts of 1 to 3, and the frozen distance on and off, 66 settings in all.
+The best setting of each width pair is:
+
+=============  ===============  =====================================  ==============  =====================  ============  ===================
+Distance bits  Confidence bits  Best setting                           Early, default  Replays/1,000 default  Early, small  Replays/1,000 small
+=============  ===============  =====================================  ==============  =====================  ============  ===================
+2              2                step 1, threshold 2, sticky 2, frozen  80.9%           1.79                   81.7%         1.47
+2              3                step 1, threshold 1, sticky 3, frozen  81.1%           2.03                   82.4%         1.79
+2              4                step 1, threshold 1, sticky 3, frozen  80.6%           2.00                   82.5%         1.83
+3              2                step 1, threshold 2, sticky 2, frozen  81.3%           1.68                   81.7%         1.47
+3              3                step 1, threshold 1, sticky 3, frozen  80.8%           2.03                   82.3%         1.83
+3              4                step 1, threshold 1, sticky 2, frozen  80.6%           1.58                   82.0%         1.65
+4              2                step 1, threshold 2, sticky 2, frozen  81.3%           1.68                   81.8%         1.47
+4              3                step 1, threshold 1, sticky 2, frozen  80.3%           1.65                   81.8%         1.54
+4              4                step 1, threshold 1, sticky 3, frozen  80.3%           1.96                   81.9%         1.69
+=============  ===============  =====================================  ==============  =====================  ============  ===================
+
+The perfect predictor row waits exactly for the truly aliasing older stores.
+The contention columns give the share of candidate loads that no prediction
+held and that still reached a pipe only after every older store address was
+known, so pipe contention alone costs about 2 points on the default build. No setting of the
+rule reaches 85% early in the model. The kept setting is the one with the
+highest early share within the replay target, taken as the mean of four
+seeds because one seed varies by about a point and 0.4 replays:
+
+================================================  ==============  =====================  ============  ===================
+Rule                                              Early, default  Replays/1,000 default  Early, small  Replays/1,000 small
+================================================  ==============  =====================  ============  ===================
+Kept (d3 c2 step1 t2 s2 freeze), mean of 4 seeds  80.9%           1.66                   82.3%         1.49
+================================================  ==============  =====================  ============  ===================
+
+The kept setting is a 3-bit distance, a 2-bit confidence that is raised to 3
+and lowered by 1, a threshold of 2, a sticky count of 2 and the frozen
+distance. A 2-bit distance costs half a point, and a 4-bit one gains
+nothing. Each program under today's rule and under the kept setting, with
+seed 1:
+
+================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+Program                           Today, default  Replays  Kept, default  Replays  Today, small  Replays  Kept, small  Replays
+================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+``callee_saved``, thread 0        86.0%           1.39     87.2%          1.39     100.0%        0.00     100.0%       0.00
+``histogram``, thread 1           71.4%           0.71     69.3%          0.88     71.1%         0.98     67.6%        1.47
+``known_values``, thread 0        none met        0.00     none met       0.00     none met      0.00     none met     0.00
+``linked_list``, thread 1         38.8%           1.31     68.6%          1.12     46.2%         1.12     69.1%        0.93
+``memcpy_overlap``, thread 0      93.4%           1.27     96.1%          0.42     96.5%         0.42     96.8%        0.84
+``memmove_short``, thread 1       47.1%           0.83     50.3%          1.65     45.4%         0.83     54.7%        1.82
+``misaligned_records``, thread 0  100.0%          0.00     100.0%         0.00     100.0%        0.00     100.0%       0.00
+``pointer_chase``, thread 1       96.3%           0.88     97.5%          1.76     96.2%         1.10     96.8%        1.54
+``stack_spill``, thread 0         68.8%           6.17     78.6%          7.40     94.7%         6.17     97.1%        7.40
+``callee_saved``, thread 1        91.4%           6.49     87.5%          8.93
+================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+
+The ``histogram`` loss is inherent to a PC-indexed predictor. Its loads read
+bins that recur at random distances, so they must wait for their set, and
+no rule of this kind can tell the iterations apart.
+
+Violations of ``callee_saved`` and ``stack_spill``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every violation of these two programs after the warm-up is the first
+encounter of its load and store pair in the thread's own partition. In the
+RTL run above, ``callee_saved`` on thread 1 violated once at each of ten
+load PCs (the restores of its callee-saved registers), and ``stack_spill``
+once. In the model with today's rule, 40 of the 41 violations after the
+warm-up are first encounters. On the default build ``callee_saved`` runs on
+thread 1 only in the last round, and its pairs were trained on thread 0 in
+the first round. Partitions are separate per thread by design, so that
+training does not help thread 1. The few loads that it runs after the
+warm-up make ten first encounters weigh 8 replays per 1,000 loads. On the
+small build the same first encounters fall within the warm-up. Nothing in
+the rule causes them, and the rule is not changed for them.
+
 L1 arrays and macro mapping
 ---------------------------
 

@@ -105,12 +105,13 @@ def evaluate(job):
 
 def rank(result, config, slack=1.0):
     """Order of preference: the smallest setting that meets both figures on both builds, then settings
-    within the replay target (with some slack for a single seed) by their lower early share, then the
-    rest by their early share."""
+    within the replay target (with some slack for a single seed) by their lower early share in half
+    points, then by their higher replay rate, so that a tie goes to the larger margin, then by size."""
     both = all(meets(result[name]) for name in BUILDS)
     within = all(result[name]["per_thousand"] <= REPLAY_TARGET * slack for name in BUILDS)
-    early = round(min(result[name]["share"] or 0.0 for name in BUILDS), 3)
-    return (not both, entry_bits(config) if both else 0, not within, -early, entry_bits(config))
+    early = round(200 * min(result[name]["share"] or 0.0 for name in BUILDS)) / 200
+    replays = round(max(result[name]["per_thousand"] for name in BUILDS), 1)
+    return (not both, entry_bits(config) if both else 0, not within, -early, replays, entry_bits(config))
 
 
 def meets(total):
@@ -137,6 +138,7 @@ def report_programs(label, programs, total):
 
 
 NAMED = [
+    ("Perfect predictor", MdpConfig.perfect()),
     ("Today's rule", MdpConfig.today()),
     ("Distance only", MdpConfig(distance_bits=3, confidence_bits=0, threshold=1, sticky_count=0,
                                 sticky_freeze=False)),
@@ -170,6 +172,14 @@ def total_cells(result):
     return cells
 
 
+def rule_cells(result):
+    cells = []
+    for name in BUILDS:
+        cells += [percent(result[name]["share"]), rate(result[name]["per_thousand"]),
+                  percent(result[name]["contention"])]
+    return cells
+
+
 def run_jobs(jobs, workers):
     if workers <= 1:
         return [evaluate(job) for job in jobs]
@@ -190,6 +200,8 @@ def main():
     out = Path(arguments.out)
     out.mkdir(parents=True, exist_ok=True)
     header = ["Rule", "Early, default", "Replays/1,000 default", "Early, small", "Replays/1,000 small"]
+    rule_header = ["Rule", "Early, default", "Replays/1,000 default", "Lost to contention, default",
+                   "Early, small", "Replays/1,000 small", "Lost to contention, small"]
 
     # Run the named rules
     print(f"mdp-study: {len(traces)} traces from {arguments.traces}", flush=True)
@@ -197,7 +209,7 @@ def main():
     rows = []
     for (label, config), (_, _, result) in zip(NAMED, named):
         print(f"mdp-study: {label} ({config.label()}): " + ", ".join(total_cells(result)), flush=True)
-        rows.append([label] + total_cells(result))
+        rows.append([label] + rule_cells(result))
     kept = None
     if not arguments.quick:
 
@@ -236,25 +248,29 @@ def main():
         ranked = sorted(means, key=lambda config: rank(means[config], config))
         if ranked:
             kept = ranked[0]
-            rows.append([f"Kept ({kept.label()}), mean of {arguments.seeds} seeds"] + total_cells(means[kept]))
+            kept_row = [f"Kept ({kept.label()}), mean of {arguments.seeds} seeds"] + total_cells(means[kept])
         if not passing:
             print("mdp-study: no setting meets both figures on both builds", flush=True)
 
-        # Best setting of each width pair
+        # Best setting of each width pair, in the same order of preference
         best = {}
         for config, result, ok in sweep:
             key = (config.distance_bits, config.confidence_bits)
-            score = (ok, min(result[name]["share"] for name in BUILDS),
-                     -max(result[name]["per_thousand"] for name in BUILDS))
-            if key not in best or score > best[key][0]:
-                best[key] = (score, config, result)
-        width_rows = [[str(d), str(c), f"step {config.confidence_step}, threshold {config.threshold}, "
-                       f"sticky {config.sticky_count}"] + total_cells(result) + ["yes" if score[0] else "no"]
-                      for (d, c), (score, config, result) in sorted(best.items())]
+            if key not in best or rank(result, config, slack=1.1) < rank(best[key][1], best[key][0], slack=1.1):
+                best[key] = (config, result)
+        width_rows = []
+        for (d, c), (config, result) in sorted(best.items()):
+            text = f"step {config.confidence_step}, threshold {config.threshold}, sticky {config.sticky_count}"
+            text += ", frozen" if config.sticky_freeze else ""
+            width_rows.append([str(d), str(c), text] + total_cells(result))
         (out / "widths.rst").write_text(rst_table(
-            ["Distance bits", "Confidence bits", "Best setting"] + header[1:] + ["Meets"], width_rows) + "\n")
-    (out / "rules.rst").write_text(rst_table(header, rows) + "\n")
-    print(rst_table(header, rows))
+            ["Distance bits", "Confidence bits", "Best setting"] + header[1:], width_rows) + "\n")
+        print(rst_table(["Distance bits", "Confidence bits", "Best setting"] + header[1:], width_rows))
+    (out / "rules.rst").write_text(rst_table(rule_header, rows) + "\n")
+    print(rst_table(rule_header, rows))
+    if kept is not None:
+        (out / "kept.rst").write_text(rst_table(header, [kept_row]) + "\n")
+        print(rst_table(header, [kept_row]))
 
     # Report each program under today's rule and the kept setting
     if kept is not None:

@@ -17,6 +17,7 @@ WAIT_SET = "set"
 # Rules
 RULE_TODAY = "today"
 RULE_SPLIT = "split"
+RULE_PERFECT = "perfect"
 
 DISTANCE_UNKNOWN = 0
 
@@ -61,6 +62,11 @@ class MdpConfig:
     def today(cls):
         return cls(rule=RULE_TODAY, distance_bits=0, confidence_bits=0, sticky_count=1)
 
+    @classmethod
+    def perfect(cls):
+        """A load waits exactly for its truly aliasing older stores; only a timing model can apply it."""
+        return cls(rule=RULE_PERFECT, distance_bits=0, confidence_bits=0, sticky_count=0)
+
     @property
     def confidence_top(self):
         return (1 << self.confidence_bits) - 1
@@ -70,8 +76,8 @@ class MdpConfig:
         return (1 << self.distance_bits) - 1
 
     def label(self):
-        if self.rule == RULE_TODAY:
-            return "today"
+        if self.rule in (RULE_TODAY, RULE_PERFECT):
+            return self.rule
         text = (f"d{self.distance_bits} c{self.confidence_bits} step{self.confidence_step} t{self.threshold} "
                 f"s{self.sticky_count}")
         if self.sticky_freeze:

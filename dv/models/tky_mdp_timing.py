@@ -4,7 +4,7 @@ import heapq
 import random
 from dataclasses import dataclass, field
 
-from tky_mdp_model import MdpModel, WAIT_SET
+from tky_mdp_model import RULE_PERFECT, WAIT_SET, MdpModel
 
 # Pipe timing in cycles
 ADDR_KNOWN = 2
@@ -307,7 +307,7 @@ class TimingModel:
         alias = any(s.start < load.end and load.start < s.end for s in load.older)
         early = self._unknown_older(load, load.access)
         waited = early or load.unknown_at_issue
-        self.speculation_log.append((now, load.tid, alias, waited, early))
+        self.speculation_log.append((now, load.tid, alias, waited, early, load.held_on is not None))
         self.early_loads[(load.tid, load.prog.index)] = early
 
     @staticmethod
@@ -373,8 +373,12 @@ class TimingModel:
             # E1 reads in the third cycle after dispatch, and until then the load waits for every older store.
             prediction = op.prediction
             early_e1 = now + 1 < op.dispatch + PREDICTION_READY
-            awaited = {s for s in op.older if s.live and (early_e1 or prediction.waits_for(s.store_tag))
-                       and (s.known is None or s.known > now)}
+            if self.mdp.config.rule == RULE_PERFECT:
+                awaited = {s for s in op.older if s.live and s.start < op.end and op.start < s.end
+                           and (s.known is None or s.known > now)}
+            else:
+                awaited = {s for s in op.older if s.live and (early_e1 or prediction.waits_for(s.store_tag))
+                           and (s.known is None or s.known > now)}
             if awaited:
                 op.awaited = awaited
                 op.held = prediction.kind == WAIT_SET and not early_e1
@@ -590,8 +594,10 @@ class TimingModel:
         log = [e for e in log[warmup_loads:] if (tid is None or e[1] == tid) and first_cycle <= e[0] < last]
         candidates = [e for e in log if not e[2] and e[3]]
         early = sum(1 for e in candidates if e[4])
+        contention = sum(1 for e in candidates if not e[4] and not e[5])
         violations = [r for r in self.replay_log if (tid is None or r[2] == tid) and start <= r[0] < last]
         return dict(loads=len(log), candidates=len(candidates), early=early, violations=len(violations),
+                    contention=contention / len(candidates) if candidates else None,
                     share=early / len(candidates) if candidates else None,
                     per_thousand=1000.0 * len(violations) / len(log) if log else None,
                     pairs=[(r[3], r[4]) for r in violations])
