@@ -42,8 +42,7 @@ class MdpConfig:
     the clear. A violation is fresh when its instance was looked up with a valid own set entry in the
     entry's current one-bit epoch, which flips with the first violation of an interval and with every
     fresh one. With freeze_once only a fresh violation freezes the distance, so the instances of one
-    burst that were already in flight do not, and with burst_once only fresh violations count towards
-    the sticky bit. The defaults are the setting that the study keeps."""
+    burst that were already in flight do not. The defaults are the setting that the study keeps."""
 
     rule: str = RULE_SPLIT
     distance_bits: int = 3
@@ -53,9 +52,7 @@ class MdpConfig:
     sticky_count: int = 2
     sequence_bits: int = 6
     relearn: bool = False
-    sticky_whole_set: bool = False
     sticky_freeze: bool = True
-    burst_once: bool = False
     freeze_once: bool = True
 
     @classmethod
@@ -82,8 +79,7 @@ class MdpConfig:
                 f"s{self.sticky_count}")
         if self.sticky_freeze:
             text += " freeze" if self.freeze_once else " freeze-any"
-        flags = (("relearn", self.relearn), ("whole", self.sticky_whole_set), ("once", self.burst_once))
-        return " ".join([text] + [name for name, on in flags if on])
+        return text + (" relearn" if self.relearn else "")
 
 
 @dataclass(frozen=True)
@@ -218,8 +214,6 @@ class MdpModel:
             if confident or alias:
                 self.stats["waits_set"] += 1
                 distance = self.distance[entry] if cfg.distance_bits else DISTANCE_UNKNOWN
-                if alias and cfg.sticky_whole_set:
-                    distance = DISTANCE_UNKNOWN
                 return Prediction(WAIT_SET, set=number, count=count, distance=distance, **plain)
             self.stats["waits_none"] += 1
             return Prediction(WAIT_NONE, **plain)
@@ -233,13 +227,10 @@ class MdpModel:
 
     def violation(self, tid, load_pc, store_pc, slot=0, prediction=None):
         """Merge the violating load and store into one set and train the load's distance, confidence and
-        alias entry. Give the load's prediction where it is known. A violation counts towards the sticky bit
-        only when its instance was dispatched after the entry's last counted training (same one-bit epoch),
-        so the other instances of one burst, which were already in flight, count once in all."""
+        alias entry. Give the load's prediction where it is known, so that a violation of an instance
+        that was already in flight at the last fresh training does not freeze the distance. Without it
+        the violation counts as fresh."""
         cfg = self.config
-        load_entry = self.entry(self.partition(tid, slot), load_pc)
-        fresh = prediction is None or (prediction.trained and prediction.epoch == self.epoch[load_entry])
-        counted = fresh or not cfg.burst_once
         part = self.partition(tid, slot)
         load_entry = self.entry(part, load_pc)
         store_entry = self.entry(part, store_pc)
@@ -264,6 +255,8 @@ class MdpModel:
 
         # Count violations of the load within the interval
         was_sticky = self._owns_alias(load_entry, load_tag)
+        fresh = prediction is None or (prediction.trained and prediction.epoch == self.epoch[load_entry])
+        first = True
         if cfg.rule == RULE_TODAY:
             if self.alias[load_entry]:
                 self.shared[load_entry] = self.shared[load_entry] or self.alias_tag[load_entry] != load_tag
@@ -276,13 +269,12 @@ class MdpModel:
                 self.alias_tag[load_entry] = load_tag
                 self.violation_count[load_entry] = 0
             first = self.violation_count[load_entry] == 0
-            if fresh or first:
-                self.epoch[load_entry] ^= 1
-            count = self.violation_count[load_entry] + 1 if counted or first else self.violation_count[load_entry]
-            self.violation_count[load_entry] = min(count, max(cfg.sticky_count, 1))
+            self.violation_count[load_entry] = min(self.violation_count[load_entry] + 1, max(cfg.sticky_count, 1))
             if cfg.sticky_count and self.violation_count[load_entry] >= cfg.sticky_count:
                 self.stats["sticky"] += int(not self.alias[load_entry])
                 self.alias[load_entry] = True
+        if fresh or first:
+            self.epoch[load_entry] ^= 1
 
         # Write the load entry first, so that a store sharing it takes the store's tag
         for entry, tag in ((load_entry, load_tag), (store_entry, store_tag)):
@@ -293,7 +285,7 @@ class MdpModel:
             self.distance[load_entry] = DISTANCE_UNKNOWN
             self.confidence[load_entry] = cfg.confidence_top
             self.raised.add(load_entry)
-            if cfg.sticky_freeze and was_sticky and counted and (fresh or not cfg.freeze_once):
+            if cfg.sticky_freeze and was_sticky and (fresh or not cfg.freeze_once):
                 self.frozen.add(load_entry)
         return number
 

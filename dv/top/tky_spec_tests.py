@@ -1156,6 +1156,7 @@ async def mdp_cross_context(dut):
 # Iterations after a violation whose loads may still meet stores dispatched before the training
 SETTLE = 12
 
+
 def model_run(ops, clear_interval=0):
     """The same ops on one thread of the timing model, with the predictor rule of the guide."""
     build = Build("test", 1, LQ_DEPTH, SQ_DEPTH)
@@ -1252,8 +1253,10 @@ async def mdp_rare_alias(dut):
         # Skip the iterations that meet stores dispatched before the training, which no rule holds.
         window = range(replays[0] + SETTLE, replays[1] if len(replays) > 1 else len(loads))
         early = [index for index in window if index % 20 != 19 and load_ran_early(env, ops, loads[index])]
-        ahead = expected["violations"][1] if len(expected["violations"]) > 1 else len(loads)
-        modelled = [index for index in expected["early"] if expected["violations"][0] + SETTLE <= index < ahead]
+        modelled = []
+        if expected["violations"]:
+            ahead = expected["violations"][1] if len(expected["violations"]) > 1 else len(loads)
+            modelled = [index for index in expected["early"] if expected["violations"][0] + SETTLE <= index < ahead]
         env.log.info(f"thread {tid}: {len(early)} non-aliasing iterations between the first two violations ran "
                      f"early, model {len(modelled)}")
         if modelled and not early:
