@@ -1316,7 +1316,8 @@ Total                       73.8%         1.19           75.2%         1.30
 ==========================  ============  =============  ============  =============
 
 The model is 1.4 points above the RTL in total and within 5 points for every
-program. The replays agree in total, and per program they differ most for
+program. On the small build the RTL gave 76.2% early and 1.14 replays per
+1,000 loads, and the model 78.3% and 1.03. The replays agree in total, and per program they differ most for
 ``stack_spill`` (one replay in the RTL, five in the model), because the
 first encounters of a program depend on which store-set entries the earlier
 programs of its thread left behind. Without the sharing of the load pipes
@@ -1420,9 +1421,11 @@ Violations of ``callee_saved`` and ``stack_spill``
 
 Every violation of these two programs after the warm-up is the first
 encounter of its load and store pair in the thread's own partition. In the
-RTL run above, ``callee_saved`` on thread 1 violated once at each of ten
-load PCs (the restores of its callee-saved registers), and ``stack_spill``
-once. In the model with today's rule, 40 of the 41 violations after the
+RTL runs above, ``callee_saved`` on thread 1 violated once at each of ten
+load PCs (the restores of its callee-saved registers). ``stack_spill``
+violated once on the default build and once at each of four load PCs on the
+small build (4.93 per 1,000), and the model's violations of that program are
+at the same four PCs. In the model with today's rule, 40 of the 41 violations after the
 warm-up are first encounters. On the default build ``callee_saved`` runs on
 thread 1 only in the last round, and its pairs were trained on thread 0 in
 the first round. Partitions are separate per thread by design, so that
