@@ -1424,15 +1424,16 @@ encounter of its load and store pair in the thread's own partition. In the
 RTL runs above, ``callee_saved`` on thread 1 violated once at each of ten
 load PCs (the restores of its callee-saved registers). ``stack_spill``
 violated once on the default build and once at each of four load PCs on the
-small build (4.93 per 1,000), and the model's violations of that program are
-at the same four PCs. In the model with today's rule, 40 of the 41 violations after the
-warm-up are first encounters. On the default build ``callee_saved`` runs on
-thread 1 only in the last round, and its pairs were trained on thread 0 in
-the first round. Partitions are separate per thread by design, so that
-training does not help thread 1. The few loads that it runs after the
-warm-up make ten first encounters weigh 8 replays per 1,000 loads. On the
-small build the same first encounters fall within the warm-up. Nothing in
-the rule causes them, and the rule is not changed for them.
+small build (4.93 per 1,000), and the model's five violations of that
+program include the same four PCs. In the model with today's rule, 36 of
+the 37 violations after the warm-up of the default build are first
+encounters. On the default build ``callee_saved`` runs on thread 1 only in
+the last round, and its pairs were trained on thread 0 in the first round.
+Partitions are separate per thread by design, so that training does not
+help thread 1, and the few loads that the program runs after the warm-up
+make ten first encounters weigh 8 replays per 1,000 loads. On the small
+build the same first encounters fall within the warm-up. Nothing in the
+rule causes them, and the rule is not changed for them.
 
 L1 arrays and macro mapping
 ---------------------------
