@@ -47,6 +47,7 @@ rtl/tky_dtlb.v
 rtl/tky_tlb_miss.v
 rtl/tky_ctx.v
 rtl/tky_mdp_bits.v
+rtl/tky_mdp_conf.v
 rtl/tky_mdp_table.v
 rtl/tky_mdp_sq.v
 rtl/tky_mdp_lookup.v

@@ -122,6 +122,17 @@
 `define TKY_MDP_IDX_W       10
 `define TKY_SSID_W          7
 `define TKY_STORE_SETS      32
+
+// Dependence predictor store distance, wait confidence and sticky alias rule
+`define TKY_MDP_TAG_W       8
+`define TKY_MDP_SEQ_W       6
+`define TKY_MDP_DIST_W      3
+`define TKY_MDP_CONF_W      2
+`define TKY_MDP_CONF_UP     3
+`define TKY_MDP_CONF_DOWN   1
+`define TKY_MDP_CONF_WAIT   2
+`define TKY_MDP_STICKY      2
+`define TKY_MDP_VIOL_W      2
 `define TKY_LAP_ENTRIES     256
 `define TKY_LAP_IDX_W       8
 `define TKY_LAP_SET_W       5

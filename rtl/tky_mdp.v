@@ -14,12 +14,14 @@ module tky_mdp #(
     input wire [                1:0] s_disp_ld_valid,
     input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
     input wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
+    input wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
 
     // Store dispatch
     input wire                     s_disp_st_valid,
     input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [    `TKY_PC_W-1:0] s_disp_st_pc,
+    input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
     input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
@@ -45,6 +47,18 @@ module tky_mdp #(
     input wire [`TKY_LQ_IDX_W-1:0] train_lq_idx,
     input wire [`TKY_SQ_IDX_W-1:0] train_sq_idx,
 
+    // Load pipe writeback
+    input wire [                1:0] wb_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx,
+    input wire [                1:0] wb_exec,
+    input wire [                1:0] wb_park,
+    input wire [  2*`TKY_PARK_W-1:0] wb_cause,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wb_wait,
+    input wire [                1:0] wb_fwd0,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wb_fwd_idx0,
+    input wire [                1:0] wb_fwd1,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wb_fwd_idx1,
+
     // Prediction to the LQ
     output wire [                1:0] mdp_ld_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
@@ -57,36 +71,63 @@ module tky_mdp #(
 );
 
   localparam HASH_W = `TKY_MDP_IDX_W - `TKY_TID_W - `TKY_CTX_W;
-  localparam PC_TAG_W = 8;
+  localparam PC_TAG_W = `TKY_MDP_TAG_W;
   localparam INDEX_W = `TKY_MDP_IDX_W;
   localparam LQ_W = `TKY_LQ_IDX_W;
   localparam SQ_W = `TKY_SQ_IDX_W;
+  localparam SET_TAG_W = `TKY_TID_W + `TKY_SSID_W;
+  localparam SEQ_W = `TKY_MDP_SEQ_W;
+  localparam DIST_W = `TKY_MDP_DIST_W;
+  localparam ENTRIES = `TKY_MDP_ENTRIES;
 
   // Stage-1 ops and the training pair between the lookup and the training read
-  wire [                 1:0] ld1_valid;
-  wire [    2*`TKY_TID_W-1:0] ld1_tid;
-  wire [          2*LQ_W-1:0] ld1_lq_idx;
-  wire [        2*HASH_W-1:0] ld1_hash;
-  wire [      2*PC_TAG_W-1:0] ld1_tag;
-  wire                        st1_valid;
-  wire [      `TKY_TID_W-1:0] st1_tid;
-  wire [            SQ_W-1:0] st1_sq_idx;
-  wire [          HASH_W-1:0] st1_hash;
-  wire [        PC_TAG_W-1:0] st1_tag;
-  wire                        train1_valid;
-  wire [         INDEX_W-1:0] train1_load_index;
-  wire [        PC_TAG_W-1:0] train1_load_tag;
-  wire [         INDEX_W-1:0] train1_store_index;
-  wire [        PC_TAG_W-1:0] train1_store_tag;
+  wire [                                  1:0] ld1_valid;
+  wire [                     2*`TKY_TID_W-1:0] ld1_tid;
+  wire [                           2*LQ_W-1:0] ld1_lq_idx;
+  wire [                         2*HASH_W-1:0] ld1_hash;
+  wire [                       2*PC_TAG_W-1:0] ld1_tag;
+  wire                                         st1_valid;
+  wire [                       `TKY_TID_W-1:0] st1_tid;
+  wire [                             SQ_W-1:0] st1_sq_idx;
+  wire [                           HASH_W-1:0] st1_hash;
+  wire [                         PC_TAG_W-1:0] st1_tag;
+  wire                                         train1_valid;
+  wire [                          INDEX_W-1:0] train1_load_index;
+  wire [                         PC_TAG_W-1:0] train1_load_tag;
+  wire [                          INDEX_W-1:0] train1_store_index;
+  wire [                         PC_TAG_W-1:0] train1_store_tag;
 
   // Entry bits and the merged training update between the tables and the bits
-  wire [`TKY_MDP_ENTRIES-1:0] set_valid_vec;
-  wire [`TKY_MDP_ENTRIES-1:0] alias_vec;
-  wire [`TKY_MDP_ENTRIES-1:0] shared_vec;
-  wire                        train2_valid;
-  wire [         INDEX_W-1:0] train2_load_index;
-  wire [         INDEX_W-1:0] train2_store_index;
-  wire                        train2_load_owner;
+  wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec;
+  wire [                 `TKY_MDP_ENTRIES-1:0] alias_vec;
+  wire                                         train2_valid;
+  wire [                          INDEX_W-1:0] train2_load_index;
+  wire [                          INDEX_W-1:0] train2_store_index;
+  wire                                         train2_load_owner;
+  wire                                         train2_load_sticky;
+  wire [                         PC_TAG_W-1:0] train2_load_tag;
+  wire [                         PC_TAG_W-1:0] train2_store_tag;
+  wire [         2*(1<<`TKY_CTX_W)*DIST_W-1:0] ld1_dist_row;
+  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_CONF_W-1:0] ld1_conf_row;
+
+  // Delivered predictions and the load pipe's learning between the lookup, the records and the fields
+  wire [                                  1:0] ld3_valid;
+  wire [                           2*LQ_W-1:0] ld3_lq_idx;
+  wire [                                  1:0] ld3_held;
+  wire [                                  1:0] ld3_owned;
+  wire [                      2*SET_TAG_W-1:0] ld3_tag;
+  wire [                          2*SEQ_W-1:0] ld3_count;
+  wire [                         2*DIST_W-1:0] ld3_dist;
+  wire [                                  1:0] learn1_store;
+  wire [                           2*SQ_W-1:0] learn1_sq_idx;
+  wire [                                  1:0] learn2_member;
+  wire [                      2*SET_TAG_W-1:0] learn2_tag;
+  wire [                          2*SEQ_W-1:0] learn2_seq;
+  wire [                                  1:0] learn_valid;
+  wire [                        2*INDEX_W-1:0] learn_index;
+  wire [                                  1:0] learn_record;
+  wire [                       2*PC_TAG_W-1:0] learn_tag;
+  wire [                         2*DIST_W-1:0] learn_dist;
 
   // Look up the tables and form the wait masks
   tky_mdp_lookup #(
@@ -101,10 +142,12 @@ module tky_mdp #(
       .s_disp_ld_valid   (s_disp_ld_valid),
       .s_disp_ld_tid     (s_disp_ld_tid),
       .s_disp_ld_pc      (s_disp_ld_pc),
+      .s_disp_ld_rob     (s_disp_ld_rob),
       .disp_ld_lq_idx    (disp_ld_lq_idx),
       .s_disp_st_valid   (s_disp_st_valid),
       .s_disp_st_tid     (s_disp_st_tid),
       .s_disp_st_pc      (s_disp_st_pc),
+      .s_disp_st_rob     (s_disp_st_rob),
       .s_disp_st_op      (s_disp_st_op),
       .disp_st_sq_idx    (disp_st_sq_idx),
       .ctx_priv          (ctx_priv),
@@ -126,11 +169,15 @@ module tky_mdp #(
       .train1_store_tag  (train1_store_tag),
       .set_valid_vec     (set_valid_vec),
       .alias_vec         (alias_vec),
-      .shared_vec        (shared_vec),
+      .ld1_dist_row      (ld1_dist_row),
+      .ld1_conf_row      (ld1_conf_row),
       .train2_valid      (train2_valid),
       .train2_load_index (train2_load_index),
       .train2_store_index(train2_store_index),
       .train2_load_owner (train2_load_owner),
+      .train2_load_sticky(train2_load_sticky),
+      .train2_load_tag   (train2_load_tag),
+      .train2_store_tag  (train2_store_tag),
       .ld1_valid_reg     (ld1_valid),
       .ld1_tid_reg       (ld1_tid),
       .ld1_lq_reg        (ld1_lq_idx),
@@ -141,6 +188,18 @@ module tky_mdp #(
       .st1_sq_reg        (st1_sq_idx),
       .st1_hash_reg      (st1_hash),
       .st1_tag_reg       (st1_tag),
+      .ld3_valid_reg     (ld3_valid),
+      .ld3_lq_reg        (ld3_lq_idx),
+      .ld3_held_reg      (ld3_held),
+      .ld3_owned_reg     (ld3_owned),
+      .ld3_tag_reg       (ld3_tag),
+      .ld3_count_reg     (ld3_count),
+      .ld3_dist_reg      (ld3_dist),
+      .learn_read_valid  (learn1_store),
+      .learn_read_sq_idx (learn1_sq_idx),
+      .learn_read_member (learn2_member),
+      .learn_read_tag    (learn2_tag),
+      .learn_read_seq    (learn2_seq),
       .mdp_ld_valid      (mdp_ld_valid),
       .mdp_ld_lq_idx     (mdp_ld_lq_idx),
       .mdp_ld_wait_mask  (mdp_ld_wait_mask),
@@ -149,7 +208,7 @@ module tky_mdp #(
       .evt_clear         (evt_clear)
   );
 
-  // Hold the valid, alias and shared bits of every entry
+  // Hold the valid, alias and violation bits of every entry
   tky_mdp_bits #(
       .ENTRIES(`TKY_MDP_ENTRIES),
       .INDEX_W(INDEX_W),
@@ -165,17 +224,48 @@ module tky_mdp #(
       .train_store_index(train2_store_index),
       .train_load_owner (train2_load_owner),
       .set_valid_vec    (set_valid_vec),
-      .alias_vec        (alias_vec),
-      .shared_vec       (shared_vec)
+      .alias_vec        (alias_vec)
   );
 
-  // Read the records of a violating pair
+  // Hold the store distance and wait confidence of every entry
+  tky_mdp_conf #(
+      .THREADS(THREADS),
+      .HASH_W (HASH_W),
+      .ENTRIES(ENTRIES),
+      .INDEX_W(INDEX_W),
+      .PART_W (`TKY_TID_W + `TKY_CTX_W)
+  ) u_conf (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush_valid      (pflush_valid),
+      .flush_part       ({pflush_tid, pflush_slot}),
+      .clear_interval   (clear_interval),
+      .raise_valid      (train2_valid),
+      .raise_index      (train2_load_index),
+      .raise_tag        (train2_load_tag),
+      .raise_store_index(train2_store_index),
+      .raise_store_tag  (train2_store_tag),
+      .raise_sticky     (train2_load_sticky),
+      .learn_valid      (learn_valid),
+      .learn_index      (learn_index),
+      .learn_record     (learn_record),
+      .learn_tag        (learn_tag),
+      .learn_dist       (learn_dist),
+      .s_disp_ld_valid  (s_disp_ld_valid),
+      .s_disp_ld_tid    (s_disp_ld_tid),
+      .s_disp_ld_pc     (s_disp_ld_pc),
+      .ld1_dist_row     (ld1_dist_row),
+      .ld1_conf_row     (ld1_conf_row)
+  );
+
+  // Read the records of a violating pair, and learn from the load pipe's outcomes
   tky_mdp_train #(
-      .THREADS (THREADS),
-      .LQ_DEPTH(LQ_DEPTH),
-      .SQ_DEPTH(SQ_DEPTH),
-      .HASH_W  (HASH_W),
-      .TAG_W   (PC_TAG_W)
+      .THREADS  (THREADS),
+      .LQ_DEPTH (LQ_DEPTH),
+      .SQ_DEPTH (SQ_DEPTH),
+      .HASH_W   (HASH_W),
+      .TAG_W    (PC_TAG_W),
+      .SET_TAG_W(SET_TAG_W)
   ) u_train (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -198,7 +288,42 @@ module tky_mdp #(
       .train1_load_index (train1_load_index),
       .train1_load_tag   (train1_load_tag),
       .train1_store_index(train1_store_index),
-      .train1_store_tag  (train1_store_tag)
+      .train1_store_tag  (train1_store_tag),
+      .ld3_valid         (ld3_valid),
+      .ld3_lq_idx        (ld3_lq_idx),
+      .ld3_held          (ld3_held),
+      .ld3_owned         (ld3_owned),
+      .pflush_valid      (pflush_valid),
+      .pflush_part       ({pflush_tid, pflush_slot}),
+      .clear_interval    (clear_interval),
+      .train2_valid      (train2_valid),
+      .train2_load_index (train2_load_index),
+      .train2_load_tag   (train2_load_tag),
+      .train2_store_index(train2_store_index),
+      .train2_store_tag  (train2_store_tag),
+      .ld3_tag           (ld3_tag),
+      .ld3_count         (ld3_count),
+      .ld3_dist          (ld3_dist),
+      .wb_valid          (wb_valid),
+      .wb_lq_idx         (wb_lq_idx),
+      .wb_exec           (wb_exec),
+      .wb_park           (wb_park),
+      .wb_cause          (wb_cause),
+      .wb_wait           (wb_wait),
+      .wb_fwd0           (wb_fwd0),
+      .wb_fwd_idx0       (wb_fwd_idx0),
+      .wb_fwd1           (wb_fwd1),
+      .wb_fwd_idx1       (wb_fwd_idx1),
+      .learn1_store      (learn1_store),
+      .learn1_sq_idx     (learn1_sq_idx),
+      .learn2_member     (learn2_member),
+      .learn2_tag        (learn2_tag),
+      .learn2_seq        (learn2_seq),
+      .learn_valid       (learn_valid),
+      .learn_index       (learn_index),
+      .learn_record      (learn_record),
+      .learn_tag         (learn_tag),
+      .learn_dist        (learn_dist)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Dependence predictor valid, alias and shared bits
+// Dependence predictor valid, alias and violation bits
 
 `include "tky_lsu_defs.vh"
 
@@ -23,17 +23,19 @@ module tky_mdp_bits #(
 
     // Entry bits
     output reg [ENTRIES-1:0] set_valid_vec,
-    output reg [ENTRIES-1:0] alias_vec,
-    output reg [ENTRIES-1:0] shared_vec
+    output reg [ENTRIES-1:0] alias_vec
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
   localparam PART_ENTRIES = ENTRIES >> PART_W;
   localparam DATA_W = `TKY_APB_DATA_W;
+  localparam VIOL_W = `TKY_MDP_VIOL_W;
+  localparam [VIOL_W:0] STICKY = `TKY_MDP_STICKY;
 
   reg [ENTRIES-1:0] set_valid_next;
   reg [ENTRIES-1:0] alias_next;
-  reg [ENTRIES-1:0] shared_next;
+  reg [ENTRIES*VIOL_W-1:0] viol_vec;
+  reg [ENTRIES*VIOL_W-1:0] viol_next;
   reg [DATA_W-1:0] timer_reg;
 
   // Keep a copy of the clear timer, because the interval input may reach only one unit boundary
@@ -47,10 +49,15 @@ module tky_mdp_bits #(
     else timer_reg <= timer_plus[DATA_W-1:0];
   end
 
-  // Share an alias entry that a second PC trains while the first one's bit is set
+  // Count the load entry's violations since the last clear, and set its alias bit at the
+  // configured count. A violation of another PC takes the entry over and restarts the count,
+  // unless the owner's alias bit is set, which holds the entry until the clear.
   wire [PART_W-1:0] load_part = train_load_index[INDEX_W-1:LOCAL_W];
-  wire load_shared = alias_vec[train_load_index] &&
-      (shared_vec[train_load_index] || !train_load_owner);
+  wire [VIOL_W-1:0] load_viol = viol_vec[train_load_index*VIOL_W+:VIOL_W];
+  wire load_alias = alias_vec[train_load_index] && !clear;
+  wire take = !load_alias || train_load_owner;
+  wire [VIOL_W:0] viol_count = {1'b0, (clear || !train_load_owner) ? {VIOL_W{1'b0}} : load_viol} + 1'b1;
+  wire sticky = viol_count >= STICKY;
 
   // Drop an update that lands on a partition being flushed
   wire train_write = train_valid && !(flush_valid && load_part == flush_part);
@@ -61,21 +68,23 @@ module tky_mdp_bits #(
 
     set_valid_next = clear ? {ENTRIES{1'b0}} : set_valid_vec;
     alias_next = clear ? {ENTRIES{1'b0}} : alias_vec;
-    shared_next = clear ? {ENTRIES{1'b0}} : shared_vec;
+    viol_next = clear ? {(ENTRIES * VIOL_W) {1'b0}} : viol_vec;
     if (flush_valid) begin
       for (i = 0; i < PART_ENTRIES; i = i + 1) begin
         set_valid_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
         alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-        shared_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
+        viol_next[{flush_part, i[LOCAL_W-1:0]}*VIOL_W+:VIOL_W] = {VIOL_W{1'b0}};
       end
     end
 
-    // A clear in the update cycle has already dropped the bit, so the entry is not shared
     if (train_write) begin
-      set_valid_next[train_load_index] = 1'b1;
+      set_valid_next[train_load_index]  = 1'b1;
       set_valid_next[train_store_index] = 1'b1;
-      alias_next[train_load_index] = 1'b1;
-      shared_next[train_load_index] = load_shared && !clear;
+      if (take) begin
+        viol_next[train_load_index*VIOL_W+:VIOL_W] = (viol_count > STICKY) ?
+            STICKY[VIOL_W-1:0] : viol_count[VIOL_W-1:0];
+        if (sticky) alias_next[train_load_index] = 1'b1;
+      end
     end
   end
 
@@ -83,11 +92,11 @@ module tky_mdp_bits #(
     if (!rst_n) begin
       set_valid_vec <= {ENTRIES{1'b0}};
       alias_vec <= {ENTRIES{1'b0}};
-      shared_vec <= {ENTRIES{1'b0}};
+      viol_vec <= {(ENTRIES * VIOL_W) {1'b0}};
     end else begin
       set_valid_vec <= set_valid_next;
       alias_vec <= alias_next;
-      shared_vec <= shared_next;
+      viol_vec <= viol_next;
     end
   end
 

@@ -16,12 +16,14 @@ module tky_mdp_lookup #(
     input wire [                1:0] s_disp_ld_valid,
     input wire [   2*`TKY_TID_W-1:0] s_disp_ld_tid,
     input wire [    2*`TKY_PC_W-1:0] s_disp_ld_pc,
+    input wire [   2*`TKY_ROB_W-1:0] s_disp_ld_rob,
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
 
     // Store dispatch
     input wire                     s_disp_st_valid,
     input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [    `TKY_PC_W-1:0] s_disp_st_pc,
+    input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
     input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
@@ -49,13 +51,17 @@ module tky_mdp_lookup #(
     input wire [      PC_TAG_W-1:0] train1_store_tag,
 
     // Entry bits, and the training update merged in this cycle
-    input  wire [`TKY_MDP_ENTRIES-1:0] set_valid_vec,
-    input  wire [`TKY_MDP_ENTRIES-1:0] alias_vec,
-    input  wire [`TKY_MDP_ENTRIES-1:0] shared_vec,
-    output wire                        train2_valid,
-    output wire [  `TKY_MDP_IDX_W-1:0] train2_load_index,
-    output wire [  `TKY_MDP_IDX_W-1:0] train2_store_index,
-    output wire                        train2_load_owner,
+    input  wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec,
+    input  wire [                 `TKY_MDP_ENTRIES-1:0] alias_vec,
+    input  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_DIST_W-1:0] ld1_dist_row,
+    input  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_CONF_W-1:0] ld1_conf_row,
+    output wire                                         train2_valid,
+    output wire [                   `TKY_MDP_IDX_W-1:0] train2_load_index,
+    output wire [                   `TKY_MDP_IDX_W-1:0] train2_store_index,
+    output wire                                         train2_load_owner,
+    output wire                                         train2_load_sticky,
+    output wire [                         PC_TAG_W-1:0] train2_load_tag,
+    output wire [                         PC_TAG_W-1:0] train2_store_tag,
 
     // Ops in stage 1, for the training records
     output reg [                1:0] ld1_valid_reg,
@@ -68,6 +74,22 @@ module tky_mdp_lookup #(
     output reg [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
     output reg [         HASH_W-1:0] st1_hash_reg,
     output reg [       PC_TAG_W-1:0] st1_tag_reg,
+
+    // Predictions delivered last cycle, for the records of the load pipe's learning
+    output reg [                                                 1:0] ld3_valid_reg,
+    output reg [                                 2*`TKY_LQ_IDX_W-1:0] ld3_lq_reg,
+    output reg [                                                 1:0] ld3_held_reg,
+    output reg [                                                 1:0] ld3_owned_reg,
+    output reg [2*(`TKY_TID_W+`TKY_CTX_W+`TKY_SSID_W-`TKY_CTX_W)-1:0] ld3_tag_reg,
+    output reg [                                2*`TKY_MDP_SEQ_W-1:0] ld3_count_reg,
+    output reg [                               2*`TKY_MDP_DIST_W-1:0] ld3_dist_reg,
+
+    // SQ entry read for the load pipe's learning
+    input  wire [                                                 1:0] learn_read_valid,
+    input  wire [                                 2*`TKY_SQ_IDX_W-1:0] learn_read_sq_idx,
+    output wire [                                                 1:0] learn_read_member,
+    output wire [2*(`TKY_TID_W+`TKY_CTX_W+`TKY_SSID_W-`TKY_CTX_W)-1:0] learn_read_tag,
+    output wire [                                2*`TKY_MDP_SEQ_W-1:0] learn_read_seq,
 
     // Prediction to the LQ
     output wire [                1:0] mdp_ld_valid,
@@ -88,6 +110,12 @@ module tky_mdp_lookup #(
   localparam LQ_W = `TKY_LQ_IDX_W;
   localparam SQ_W = `TKY_SQ_IDX_W;
   localparam DATA_W = `TKY_APB_DATA_W;
+  localparam SEQ_W = `TKY_MDP_SEQ_W;
+  localparam CONF_W = `TKY_MDP_CONF_W;
+  localparam [CONF_W-1:0] CONF_WAIT = `TKY_MDP_CONF_WAIT;
+  localparam DIST_W = `TKY_MDP_DIST_W;
+  localparam SLOTS = 1 << `TKY_CTX_W;
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Fold PC bits 14:1 into the index inside a partition
   function automatic [HASH_W-1:0] pc_hash;
@@ -123,16 +151,26 @@ module tky_mdp_lookup #(
   // Load and store lookup, stage 1
   reg  [2*`TKY_PRIV_W-1:0] ld1_priv_reg;
   reg                      st1_store_reg;
+  reg  [              1:0] ld1_st_older_reg;
 
   // Load lookup, stage 2
   reg  [              1:0] ld2_valid_reg;
   reg  [       2*LQ_W-1:0] ld2_lq_reg;
   reg  [ 2*`TKY_TID_W-1:0] ld2_tid_reg;
   reg  [              1:0] ld2_all_reg;
-  reg  [              1:0] ld2_set_valid_reg;
+  reg  [              1:0] ld2_by_set_reg;
+  reg  [     2*DIST_W-1:0] ld2_dist_reg;
   reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
+  reg  [      2*SEQ_W-1:0] ld2_count_reg;
+  reg  [              1:0] ld2_owned_reg;
+  reg  [    2*INDEX_W-1:0] ld2_index_reg;
+  reg  [   2*PC_TAG_W-1:0] ld2_pc_tag_reg;
+
+  // Stores dispatched per thread and set, the sequence number of the next one
+  reg  [        SEQ_W-1:0] count_reg        [0:(1<<(`TKY_TID_W+SET_W))-1];
 
   // Clear timer
+  wire                     clear_now;
   reg  [       DATA_W-1:0] timer_reg;
 
   // Read the context of each stage-1 op
@@ -173,7 +211,6 @@ module tky_mdp_lookup #(
   wire [  2*SET_W-1:0] tbl_ld_set;
   wire                 tbl_st_set_valid;
   wire [    SET_W-1:0] tbl_st_set;
-  wire                 clear_now;
 
   tky_mdp_table #(
       .ENTRIES(`TKY_MDP_ENTRIES),
@@ -209,16 +246,78 @@ module tky_mdp_lookup #(
       .clear                 (clear_now),
       .set_valid_vec         (set_valid_vec),
       .alias_vec             (alias_vec),
-      .shared_vec            (shared_vec),
       .train2_valid_reg      (train2_valid),
       .train2_load_index_reg (train2_load_index),
       .train2_store_index_reg(train2_store_index),
-      .train2_load_owner     (train2_load_owner)
+      .train2_load_tag_reg   (train2_load_tag),
+      .train2_store_tag_reg  (train2_store_tag),
+      .train2_load_owner     (train2_load_owner),
+      .train2_load_sticky    (train2_load_sticky)
   );
 
-  // Store-set tags of SQ entries, rewritten by every SQ dispatch
+  // Follow whether a load's set entry still belongs to its PC, as the learning requires. A clear,
+  // a flush of the partition or a training write of another PC takes it away, and a training write
+  // of the same PC gives it back.
+  wire train_write = train2_valid &&
+      !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == {pflush_tid, pflush_slot});
+  wire train_both = train2_load_index != train2_store_index;
+
+  function automatic still_owned;
+    input owned;
+    input [INDEX_W-1:0] index;
+    input [PC_TAG_W-1:0] tag;
+    reg store_hit;
+    reg load_hit;
+    begin
+      store_hit = train_write && train2_store_index == index;
+      load_hit  = train_write && train_both && train2_load_index == index;
+      if ((store_hit && train2_store_tag == tag) || (load_hit && train2_load_tag == tag)) begin
+        still_owned = 1'b1;
+      end else begin
+        still_owned = owned && !clear_now && !store_hit && !load_hit &&
+            !(pflush_valid && index[INDEX_W-1:INDEX_W-PART_W] == {pflush_tid, pflush_slot});
+      end
+    end
+  endfunction
+
+  // Read the sequence counts of each stage-1 op's set. A store of the same cycle that is older than
+  // a load of the same set counts for that load.
+  wire [`TKY_TID_W+SET_W-1:0] st1_count_index = {st1_tid, tbl_st_set};
+  wire st1_live = st1_valid_reg && st1_store_reg && st1_ready && tbl_st_set_valid;
+  wire [SEQ_W-1:0] st1_seq = count_reg[st1_count_index];
+  wire [2*SEQ_W-1:0] ld1_count;
+  wire [2*DIST_W-1:0] ld1_dist;
+  wire [1:0] ld1_by_set;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_count
+      wire [`TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid_reg[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
+      wire [SET_W-1:0] set = tbl_ld_set[g*SET_W+:SET_W];
+      wire older_same_set = st1_live && ld1_st_older_reg[g] && tbl_st_set == set;
+      wire [`TKY_CTX_W-1:0] slot = ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W];
+      wire [CONF_W-1:0] conf = ld1_conf_row[(g*SLOTS+slot)*CONF_W+:CONF_W];
+
+      assign ld1_count[g*SEQ_W+:SEQ_W] = count_reg[{tid, set}] + {{(SEQ_W - 1) {1'b0}}, older_same_set};
+      assign ld1_dist[g*DIST_W+:DIST_W] = ld1_dist_row[(g*SLOTS+slot)*DIST_W+:DIST_W];
+
+      // Wait by the set while the confidence holds or the sticky alias bit is set
+      assign ld1_by_set[g] = tbl_ld_set_valid[g] && (conf >= CONF_WAIT || tbl_ld_alias[g]);
+    end
+  endgenerate
+
+  // Count each store with a set in its thread
+  always @(posedge clk) begin : update_counts
+    integer c;
+
+    if (!rst_n) begin
+      for (c = 0; c < (1 << (`TKY_TID_W + SET_W)); c = c + 1) count_reg[c] <= {SEQ_W{1'b0}};
+    end else if (st1_live) begin
+      count_reg[st1_count_index] <= st1_seq + 1'b1;
+    end
+  end
+
+  // Store-set tags and sequence numbers of SQ entries, rewritten by every SQ dispatch
   wire st1_write = st1_valid_reg && !sq_release_wide[st1_sq_reg];
-  wire st1_live = st1_store_reg && st1_ready && tbl_st_set_valid;
   wire [2*SQ_DEPTH-1:0] sq_match;
 
   tky_mdp_sq #(
@@ -231,11 +330,19 @@ module tky_mdp_lookup #(
       .tag_live   (st1_live),
       .tag_sq_idx (st1_sq_reg),
       .tag        ({st1_part, tbl_st_set}),
+      .tag_seq    (st1_seq),
       .srch_valid (srch_valid),
       .srch_sq_idx(srch_sq_idx),
       .sq_release (sq_release),
       .look_tag   (ld2_tag_reg),
-      .look_mask  (sq_match)
+      .look_count (ld2_count_reg),
+      .look_dist  (ld2_dist_reg),
+      .look_mask  (sq_match),
+      .read_valid (learn_read_valid),
+      .read_sq_idx(learn_read_sq_idx),
+      .read_member(learn_read_member),
+      .read_tag   (learn_read_tag),
+      .read_seq   (learn_read_seq)
   );
 
   // Stage 1 and stage 2 registers
@@ -269,8 +376,20 @@ module tky_mdp_lookup #(
       // Let a valid set entry override the alias bit
       ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
           (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
-      ld2_set_valid_reg[k] <= tbl_ld_set_valid[k];
+      ld2_by_set_reg[k] <= ld1_by_set[k];
+      ld2_dist_reg[k*DIST_W+:DIST_W] <= ld1_dist[k*DIST_W+:DIST_W];
       ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
+      ld2_count_reg[k*SEQ_W+:SEQ_W] <= ld1_count[k*SEQ_W+:SEQ_W];
+      ld2_owned_reg[k] <= still_owned(
+          tbl_ld_set_valid[k], ld1_index[k*INDEX_W+:INDEX_W], ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W]
+      );
+      ld2_index_reg[k*INDEX_W+:INDEX_W] <= ld1_index[k*INDEX_W+:INDEX_W];
+      ld2_pc_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W];
+
+      // Find a store of the same thread dispatched with the load and older than it
+      ld1_st_older_reg[k] <= s_disp_st_valid &&
+          s_disp_st_tid == s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W] &&
+          (s_disp_st_rob - s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W] >= ROB_HALF);
     end
     ld1_lq_reg <= disp_ld_lq_idx;
     ld2_lq_reg <= ld1_lq_reg;
@@ -299,11 +418,14 @@ module tky_mdp_lookup #(
     for (g = 0; g < 2; g = g + 1) begin : g_out
       assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
       assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
-          ld2_set_valid_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
+          ld2_by_set_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
     end
   endgenerate
 
-  assign mdp_ld_valid = out_valid;
+  // Deliver a prediction even for an entry that the LQ releases in this cycle, which keeps
+  // lq_release off the output path. tky_lq_wait ignores it, because the entry is free in the
+  // next cycle and takes a new mask at its next allocation.
+  assign mdp_ld_valid = ld2_valid_reg;
   assign mdp_ld_lq_idx = ld2_lq_reg;
   assign mdp_ld_wait_mask = out_mask;
 
@@ -323,6 +445,30 @@ module tky_mdp_lookup #(
       clear_reg <= clear_now;
     end
     hold_tid_reg <= ld2_tid_reg;
+  end
+
+  // Keep what the LQ entry waits for, so that the load pipe's outcome can train its entry
+  always @(posedge clk) begin : update_records
+    integer k;
+
+    if (!rst_n) begin
+      ld3_valid_reg <= 2'b00;
+      ld3_held_reg  <= 2'b00;
+    end else begin
+      ld3_valid_reg <= out_valid;
+      for (k = 0; k < 2; k = k + 1) begin
+        ld3_held_reg[k] <= out_valid[k] && !ld2_all_reg[k] && ld2_by_set_reg[k] &&
+            |sq_match[k*SQ_DEPTH+:SQ_DEPTH];
+      end
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      ld3_owned_reg[k] <= still_owned(ld2_owned_reg[k], ld2_index_reg[k*INDEX_W+:INDEX_W],
+                                      ld2_pc_tag_reg[k*PC_TAG_W+:PC_TAG_W]);
+    end
+    ld3_lq_reg <= ld2_lq_reg;
+    ld3_tag_reg <= ld2_tag_reg;
+    ld3_count_reg <= ld2_count_reg;
+    ld3_dist_reg <= ld2_dist_reg;
   end
 
   assign evt_hold = hold_reg;

@@ -46,11 +46,13 @@ module tky_mdp_table #(
     // Entry bits, and the update merged in this cycle
     input  wire [ENTRIES-1:0] set_valid_vec,
     input  wire [ENTRIES-1:0] alias_vec,
-    input  wire [ENTRIES-1:0] shared_vec,
     output reg                train2_valid_reg,
     output reg  [INDEX_W-1:0] train2_load_index_reg,
     output reg  [INDEX_W-1:0] train2_store_index_reg,
-    output wire               train2_load_owner
+    output reg  [  TAG_W-1:0] train2_load_tag_reg,
+    output reg  [  TAG_W-1:0] train2_store_tag_reg,
+    output wire               train2_load_owner,
+    output wire               train2_load_sticky
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
@@ -64,10 +66,6 @@ module tky_mdp_table #(
   localparam TRAIN_LOAD = 3;
   localparam TRAIN_STORE = 4;
   localparam TID_LSB = LOCAL_W + `TKY_CTX_W;
-
-  // Training stage after the table read
-  reg [TAG_W-1:0] train2_load_tag_reg;
-  reg [TAG_W-1:0] train2_store_tag_reg;
 
   // Write buffer, drained one row per cycle from entry 0
   reg [1:0] buffer_valid_reg;
@@ -216,8 +214,7 @@ module tky_mdp_table #(
       wire [INDEX_W-1:0] index = port_index[g];
       wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
 
-      assign ld_alias[g] = !lost_reg[g] && alias_vec[index] &&
-          (shared_vec[index] || port_alias_tag[g] == tag);
+      assign ld_alias[g] = !lost_reg[g] && alias_vec[index] && port_alias_tag[g] == tag;
       assign ld_set_valid[g] = !lost_reg[g] && set_valid_vec[index] && port_set_tag[g] == tag;
       assign ld_set[g*SET_W+:SET_W] = port_set[g];
     end
@@ -229,12 +226,13 @@ module tky_mdp_table #(
   // Next new set number of each partition
   reg [SET_W-1:0] next_set_reg[0:PARTS-1];
 
-  // Merge the load and the store into the lower of their sets, or open the partition's next set
+  // Merge the load and the store into the lower of their sets, or open the partition's next set. A
+  // merge in the clear cycle finds both entries empty, as after the clear.
   wire [INDEX_W-1:0] load_index = train2_load_index_reg;
   wire [INDEX_W-1:0] store_index = train2_store_index_reg;
   wire [PART_W-1:0] load_part = load_index[INDEX_W-1:LOCAL_W];
-  wire load_valid = set_valid_vec[load_index] && port_set_tag[TRAIN_LOAD] == train2_load_tag_reg;
-  wire store_valid = set_valid_vec[store_index] && port_set_tag[TRAIN_STORE] == train2_store_tag_reg;
+  wire load_valid = !clear && set_valid_vec[load_index] && port_set_tag[TRAIN_LOAD] == train2_load_tag_reg;
+  wire store_valid = !clear && set_valid_vec[store_index] && port_set_tag[TRAIN_STORE] == train2_store_tag_reg;
   wire [SET_W-1:0] load_set = port_set[TRAIN_LOAD];
   wire [SET_W-1:0] store_set = port_set[TRAIN_STORE];
   reg [SET_W-1:0] merged_set;
@@ -246,12 +244,14 @@ module tky_mdp_table #(
     else merged_set = next_set_reg[load_part];
   end
 
-  // Share an alias entry that a second PC trains while the first one's bit is set
+  // Let the violating load take the alias entry over, unless another PC's alias bit holds it
   wire load_alias = alias_vec[load_index];
   wire load_owner = port_alias_tag[TRAIN_LOAD] == train2_load_tag_reg;
-  wire load_shared = load_alias && (shared_vec[load_index] || !load_owner);
 
-  assign train2_load_owner = load_owner;
+  assign train2_load_owner  = load_owner;
+
+  // Find a load whose own alias bit was set before this violation
+  assign train2_load_sticky = load_alias && load_owner && !clear;
 
   // Drop an update that lands on a partition being flushed
   wire train_write = train2_valid_reg && !(flush_valid && load_part == flush_part);
@@ -295,7 +295,7 @@ module tky_mdp_table #(
       buffer_index_reg[0] <= load_index;
       buffer_set_reg[0] <= merged_set;
       buffer_set_tag_reg[0] <= same_entry ? train2_store_tag_reg : train2_load_tag_reg;
-      buffer_alias_write_reg[0] <= !load_shared || clear;
+      buffer_alias_write_reg[0] <= !load_alias || load_owner || clear;
       buffer_alias_tag_reg[0] <= train2_load_tag_reg;
       buffer_index_reg[1] <= store_index;
       buffer_set_reg[1] <= merged_set;

@@ -1,4 +1,4 @@
-// Dependence predictor training read
+// Dependence predictor training read and load-pipe learning
 
 `include "tky_lsu_defs.vh"
 
@@ -7,7 +7,8 @@ module tky_mdp_train #(
     parameter LQ_DEPTH = 64,
     parameter SQ_DEPTH = 48,
     parameter HASH_W   = 7,
-    parameter TAG_W    = 8
+    parameter TAG_W    = 8,
+    parameter SET_TAG_W = `TKY_TID_W + `TKY_SSID_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,12 +39,61 @@ module tky_mdp_train #(
     output reg [`TKY_MDP_IDX_W-1:0] train1_load_index,
     output reg [         TAG_W-1:0] train1_load_tag,
     output reg [`TKY_MDP_IDX_W-1:0] train1_store_index,
-    output reg [         TAG_W-1:0] train1_store_tag
+    output reg [         TAG_W-1:0] train1_store_tag,
+
+    // Predictions delivered to the LQ last cycle
+    input wire [                  1:0] ld3_valid,
+    input wire [  2*`TKY_LQ_IDX_W-1:0] ld3_lq_idx,
+    input wire [                  1:0] ld3_held,
+    input wire [                  1:0] ld3_owned,
+    input wire [      2*SET_TAG_W-1:0] ld3_tag,
+    input wire [ 2*`TKY_MDP_SEQ_W-1:0] ld3_count,
+    input wire [2*`TKY_MDP_DIST_W-1:0] ld3_dist,
+
+    // Table updates that take a set entry from its PC
+    input wire                             pflush_valid,
+    input wire [`TKY_TID_W+`TKY_CTX_W-1:0] pflush_part,
+    input wire [      `TKY_APB_DATA_W-1:0] clear_interval,
+    input wire                             train2_valid,
+    input wire [       `TKY_MDP_IDX_W-1:0] train2_load_index,
+    input wire [                TAG_W-1:0] train2_load_tag,
+    input wire [       `TKY_MDP_IDX_W-1:0] train2_store_index,
+    input wire [                TAG_W-1:0] train2_store_tag,
+
+    // Load pipe writeback
+    input wire [                1:0] wb_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx,
+    input wire [                1:0] wb_exec,
+    input wire [                1:0] wb_park,
+    input wire [  2*`TKY_PARK_W-1:0] wb_cause,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wb_wait,
+    input wire [                1:0] wb_fwd0,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wb_fwd_idx0,
+    input wire [                1:0] wb_fwd1,
+    input wire [2*`TKY_SQ_IDX_W-1:0] wb_fwd_idx1,
+
+    // SQ entry read of the store a held load met
+    output reg  [                 1:0] learn1_store,
+    output reg  [ 2*`TKY_SQ_IDX_W-1:0] learn1_sq_idx,
+    input  wire [                 1:0] learn2_member,
+    input  wire [     2*SET_TAG_W-1:0] learn2_tag,
+    input  wire [2*`TKY_MDP_SEQ_W-1:0] learn2_seq,
+
+    // Distance records and confidence lowerings, registered
+    output reg [                  1:0] learn_valid,
+    output reg [ 2*`TKY_MDP_IDX_W-1:0] learn_index,
+    output reg [                  1:0] learn_record,
+    output reg [          2*TAG_W-1:0] learn_tag,
+    output reg [2*`TKY_MDP_DIST_W-1:0] learn_dist
 );
 
   localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
   localparam LQ_W = `TKY_LQ_IDX_W;
   localparam SQ_W = `TKY_SQ_IDX_W;
+  localparam SEQ_W = `TKY_MDP_SEQ_W;
+  localparam DIST_W = `TKY_MDP_DIST_W;
+  localparam INDEX_W = `TKY_MDP_IDX_W;
+  localparam [SEQ_W-1:0] DIST_TOP = (1 << DIST_W) - 1;
 
   // PC index, tag and partition of every LQ and SQ entry
   reg [HASH_W-1:0] lq_hash_reg[0:LQ_DEPTH-1];
@@ -138,6 +188,234 @@ module tky_mdp_train #(
     train1_store_index <= {train_store_part, train_store_hash};
     train1_load_tag <= train_load_tag;
     train1_store_tag <= train_store_tag;
+  end
+
+  // Count the interval on a copy of the timer, in step with the lookup's, because the interval
+  // input may cross only one unit boundary on its way to these flops
+  localparam DATA_W = `TKY_APB_DATA_W;
+
+  reg [DATA_W-1:0] timer_reg;
+  wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
+  wire clear_now = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
+
+  always @(posedge clk) begin : update_timer
+    if (!rst_n) timer_reg <= {DATA_W{1'b0}};
+    else if (clear_now || clear_interval == {DATA_W{1'b0}}) timer_reg <= {DATA_W{1'b0}};
+    else timer_reg <= timer_plus[DATA_W-1:0];
+  end
+
+  // Follow whether a load's set entry still belongs to its PC, as tky_mdp_lookup does
+  wire train_write = train2_valid &&
+      !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
+  wire train_both = train2_load_index != train2_store_index;
+
+  function automatic still_owned;
+    input owned;
+    input [INDEX_W-1:0] index;
+    input [TAG_W-1:0] tag;
+    reg store_hit;
+    reg load_hit;
+    begin
+      store_hit = train_write && train2_store_index == index;
+      load_hit  = train_write && train_both && train2_load_index == index;
+      if ((store_hit && train2_store_tag == tag) || (load_hit && train2_load_tag == tag)) begin
+        still_owned = 1'b1;
+      end else begin
+        still_owned = owned && !clear_now && !store_hit && !load_hit &&
+            !(pflush_valid && index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
+      end
+    end
+  endfunction
+
+  // What each LQ entry's prediction waits for
+  reg [LQ_DEPTH-1:0] held_reg;
+  reg [LQ_DEPTH-1:0] owned_reg;
+  reg [SET_TAG_W-1:0] lq_set_reg[0:LQ_DEPTH-1];
+  reg [SEQ_W-1:0] lq_count_reg[0:LQ_DEPTH-1];
+  reg [DIST_W-1:0] lq_dist_reg[0:LQ_DEPTH-1];
+
+  // Stage 1 of the learning: the load's outcome and the store it met
+  reg [1:0] learn1_valid;
+  reg [2*LQ_W-1:0] learn1_lq_idx;
+
+  // Stage 2: the load's record read out, the store's entry coming from the SQ tags
+  reg [1:0] learn2_valid;
+  reg [1:0] learn2_store;
+  reg [1:0] learn2_held;
+  reg [1:0] learn2_owned;
+  reg [2*INDEX_W-1:0] learn2_index;
+  reg [2*TAG_W-1:0] learn2_pc_tag;
+  reg [2*SET_TAG_W-1:0] learn2_set;
+  reg [2*SEQ_W-1:0] learn2_count;
+  reg [2*DIST_W-1:0] learn2_dist;
+
+  // Take an executed load, or a load parked on a store it overlaps
+  wire [1:0] wb_overlap;
+  wire [1:0] wb_outcome;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_outcome
+      wire [`TKY_PARK_W-1:0] cause = wb_cause[g*`TKY_PARK_W+:`TKY_PARK_W];
+
+      assign wb_overlap[g] = wb_park[g] &&
+          (cause == `TKY_PARK_PARTIAL || cause == `TKY_PARK_FWD_DATA);
+      assign wb_outcome[g] = wb_valid[g] && (wb_exec[g] || wb_overlap[g]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin : update_learn1
+    integer k;
+
+    if (!rst_n) begin
+      learn1_valid <= 2'b00;
+      learn1_store <= 2'b00;
+    end else begin
+      learn1_valid <= wb_outcome;
+      for (k = 0; k < 2; k = k + 1) begin
+        learn1_store[k] <= wb_outcome[k] && (wb_overlap[k] || wb_fwd0[k] || wb_fwd1[k]);
+      end
+    end
+    learn1_lq_idx <= wb_lq_idx;
+    for (k = 0; k < 2; k = k + 1) begin
+      learn1_sq_idx[k*SQ_W+:SQ_W] <= wb_overlap[k] ? wb_wait[k*SQ_W+:SQ_W] :
+          wb_fwd0[k] ? wb_fwd_idx0[k*SQ_W+:SQ_W] : wb_fwd_idx1[k*SQ_W+:SQ_W];
+    end
+  end
+
+  // Record each delivered prediction, and drop the held mark with the load's first outcome
+  always @(posedge clk) begin : update_held
+    integer i;
+    integer k;
+    reg owned;
+
+    if (!rst_n) begin
+      held_reg  <= {LQ_DEPTH{1'b0}};
+      owned_reg <= {LQ_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        owned = owned_reg[i];
+        for (k = 0; k < 2; k = k + 1) begin
+          if (learn1_valid[k] && learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) held_reg[i] <= 1'b0;
+          if (ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+            held_reg[i] <= ld3_held[k];
+            owned = ld3_owned[k];
+          end
+        end
+        owned_reg[i] <= still_owned(owned, {lq_part_reg[i], lq_hash_reg[i]}, lq_tag_reg[i]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : update_waits
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+          lq_set_reg[i]   <= ld3_tag[k*SET_TAG_W+:SET_TAG_W];
+          lq_count_reg[i] <= ld3_count[k*SEQ_W+:SEQ_W];
+          lq_dist_reg[i]  <= ld3_dist[k*DIST_W+:DIST_W];
+        end
+      end
+    end
+  end
+
+  // Read the load's record
+  reg [1:0] read_held;
+  reg [1:0] read_owned;
+  reg [2*INDEX_W-1:0] read_index;
+  reg [2*TAG_W-1:0] read_pc_tag;
+  reg [2*SET_TAG_W-1:0] read_set;
+  reg [2*SEQ_W-1:0] read_count;
+  reg [2*DIST_W-1:0] read_dist;
+
+  always @* begin : read_waits
+    integer i;
+    integer k;
+
+    read_held   = 2'b00;
+    read_owned  = 2'b00;
+    read_index  = {(2 * INDEX_W) {1'b0}};
+    read_pc_tag = {(2 * TAG_W) {1'b0}};
+    read_set    = {(2 * SET_TAG_W) {1'b0}};
+    read_count  = {(2 * SEQ_W) {1'b0}};
+    read_dist   = {(2 * DIST_W) {1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+          read_held[k] = held_reg[i];
+          read_owned[k] = owned_reg[i];
+          read_index[k*INDEX_W+:INDEX_W] = {lq_part_reg[i], lq_hash_reg[i]};
+          read_pc_tag[k*TAG_W+:TAG_W] = lq_tag_reg[i];
+          read_set[k*SET_TAG_W+:SET_TAG_W] = lq_set_reg[i];
+          read_count[k*SEQ_W+:SEQ_W] = lq_count_reg[i];
+          read_dist[k*DIST_W+:DIST_W] = lq_dist_reg[i];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : update_learn2
+    integer k;
+
+    if (!rst_n) begin
+      learn2_valid <= 2'b00;
+      learn2_store <= 2'b00;
+      learn2_held  <= 2'b00;
+      learn2_owned <= 2'b00;
+    end else begin
+      learn2_valid <= learn1_valid;
+      learn2_store <= learn1_store;
+      learn2_held  <= read_held;
+      for (k = 0; k < 2; k = k + 1) begin
+        learn2_owned[k] <=
+            still_owned(read_owned[k], read_index[k*INDEX_W+:INDEX_W], read_pc_tag[k*TAG_W+:TAG_W]);
+      end
+    end
+    learn2_index  <= read_index;
+    learn2_pc_tag <= read_pc_tag;
+    learn2_set    <= read_set;
+    learn2_count  <= read_count;
+    learn2_dist   <= read_dist;
+  end
+
+  // Offer the distance of an awaited store of the load's own set that the load met, and lower the
+  // confidence for any other outcome of a held load. A store at distance zero changes nothing.
+  reg [1:0] learn_valid_next;
+  reg [1:0] learn_record_next;
+  reg [2*DIST_W-1:0] learn_dist_next;
+
+  always @* begin : decide_learning
+    integer k;
+    reg [SEQ_W-1:0] distance;
+    reg [DIST_W-1:0] recorded;
+    reg awaited;
+    reg owned;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      distance = learn2_count[k*SEQ_W+:SEQ_W] - learn2_seq[k*SEQ_W+:SEQ_W];
+      recorded = learn2_dist[k*DIST_W+:DIST_W];
+      awaited = learn2_store[k] && learn2_member[k] &&
+          learn2_tag[k*SET_TAG_W+:SET_TAG_W] == learn2_set[k*SET_TAG_W+:SET_TAG_W] &&
+          (recorded == {DIST_W{1'b0}} || distance >= {{(SEQ_W - DIST_W) {1'b0}}, recorded});
+      owned = still_owned(learn2_owned[k], learn2_index[k*INDEX_W+:INDEX_W],
+                          learn2_pc_tag[k*TAG_W+:TAG_W]);
+      learn_valid_next[k] = learn2_valid[k] && learn2_held[k] && owned &&
+          !(awaited && distance == {SEQ_W{1'b0}});
+      learn_record_next[k] = awaited;
+      learn_dist_next[k*DIST_W+:DIST_W] = (distance > DIST_TOP) ? DIST_TOP[DIST_W-1:0] :
+          distance[DIST_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin : update_learn
+    if (!rst_n) learn_valid <= 2'b00;
+    else learn_valid <= learn_valid_next;
+    learn_index  <= learn2_index;
+    learn_record <= learn_record_next;
+    learn_dist   <= learn_dist_next;
+    learn_tag    <= learn2_pc_tag;
   end
 
 endmodule

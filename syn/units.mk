@@ -24,6 +24,7 @@ PNR_UNITS := \
 	tky_mdp_train \
 	tky_l1_data \
 	tky_mdp_bits \
+	tky_mdp_conf \
 	tky_lap_record \
 	tky_lq_pred_launch \
 	tky_sq_age \
@@ -88,6 +89,7 @@ SYNTH_UNITS := \
 	tky_lq_pred_addr \
 	tky_lq_pred_verify \
 	tky_mdp_bits \
+	tky_mdp_conf \
 	tky_mdp_train \
 	tky_lq_order_pick \
 	tky_lq_viol \

@@ -99,9 +99,9 @@ module tky_mdp_sva #(
       wire [LQ_W-1:0] idx = ld_idx_d2_reg[g*LQ_W+:LQ_W];
       wire [SQ_DEPTH-1:0] mask = mdp_ld_wait_mask[g*SQ_DEPTH+:SQ_DEPTH];
 
-      // Deliver every prediction two cycles after its dispatch unless the entry left
+      // Deliver every prediction two cycles after its dispatch unless the entry left before
       assert property (@(posedge clk) disable iff (off)
-                       live_d2_reg |-> mdp_ld_valid[g] == (ld_d2_reg[g] && !lq_release_wide[idx]))
+                       live_d2_reg |-> mdp_ld_valid[g] == ld_d2_reg[g])
       else $error("mdp: load slot %0d prediction not two cycles after its dispatch", g);
 
       assert property (@(posedge clk) disable iff (off)

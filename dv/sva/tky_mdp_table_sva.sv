@@ -42,8 +42,7 @@ module tky_mdp_table_sva #(
     input wire [   PART_W-1:0] flush_part,
     input wire                 clear,
     input wire [  ENTRIES-1:0] set_valid_reg,
-    input wire [  ENTRIES-1:0] alias_reg,
-    input wire [  ENTRIES-1:0] shared_reg
+    input wire [  ENTRIES-1:0] alias_reg
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
@@ -129,7 +128,7 @@ module tky_mdp_table_sva #(
       wire [  TAG_W-1:0] tag = ld_tag[g*TAG_W+:TAG_W];
 
       assert property (@(posedge clk) disable iff (off)
-                       ld_read_d1_reg[g] && ld_alias[g] && !shared_reg[index] |->
+                       ld_read_d1_reg[g] && ld_alias[g] |->
                        alias_tag_shadow_reg[index] == tag)
       else $error("mdp table: load port %0d alias hit on entry %0d of another tag", g, index);
 
@@ -172,15 +171,20 @@ module tky_mdp_table_sva #(
   assert property (@(posedge clk) disable iff (off) train_write |-> !buffer_valid_reg[1])
   else $error("mdp table: update queued over an unwritten row");
 
-  // Share an alias bit once a second PC trains it
+  // Keep the alias bit of another PC through a second PC's violation
   assert property (@(posedge clk) disable iff (off)
-                   live_d1_reg && second_d1_reg |-> shared_reg[train_load_d1_reg])
-  else $error("mdp table: alias bit %0d trained by a second PC is not shared", train_load_d1_reg);
+                   live_d1_reg && second_d1_reg |-> alias_reg[train_load_d1_reg])
+  else $error("mdp table: alias bit %0d of another PC lost to a violation", train_load_d1_reg);
 
-  // Leave the load's alias bit set after its update
+  // Set an alias bit only with a training update of its load entry
+  reg [ENTRIES-1:0] alias_d1_reg;
+  always @(posedge clk) alias_d1_reg <= alias_reg;
+  wire [ENTRIES-1:0] alias_rise = alias_reg & ~alias_d1_reg;
+  wire [ENTRIES-1:0] load_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << train_load_d1_reg;
+
   assert property (@(posedge clk) disable iff (off)
-                   live_d1_reg && train_d1_reg |-> alias_reg[train_load_d1_reg])
-  else $error("mdp table: alias bit %0d not set by its update", train_load_d1_reg);
+                   live_d1_reg |-> (alias_rise & ~(load_hot & {ENTRIES{train_d1_reg}})) == 0)
+  else $error("mdp table: alias bit set without a violation of its load");
 
   // Train inside one partition
   assert property (@(posedge clk) disable iff (off)
@@ -245,6 +249,5 @@ bind tky_mdp_table tky_mdp_table_sva #(
     .flush_part          (flush_part),
     .clear               (clear),
     .set_valid_reg       (set_valid_vec),
-    .alias_reg           (alias_vec),
-    .shared_reg          (shared_vec)
+    .alias_reg           (alias_vec)
 );

@@ -2,10 +2,18 @@
 
 import os
 import random
+import re
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
+
+REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "dv/models"))
+
+from tky_mdp_model import WAIT_ALL, WAIT_SET, MdpConfig, MdpModel  # noqa: E402
 
 THREADS = int(os.environ.get("TB_THREADS", "2"))
 LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
@@ -15,6 +23,7 @@ PART_ENTRIES = 128
 SETS_PER_PART = 32
 ENTRIES = 8 * PART_ENTRIES
 SOP_STORE, SOP_AMO, SOP_FENCE = 0, 1, 4
+PARK_MISS, PARK_FWD_DATA, PARK_PARTIAL = 6, 8, 9
 ALL_ONES = (1 << SQ_DEPTH) - 1
 RELEASE_COOLDOWN = 2
 
@@ -39,37 +48,70 @@ def table_index(thread, slot, pc):
     return (thread * SLOTS + slot) * PART_ENTRIES + pc_index(pc)
 
 
-class MdpModel:
-    """Predictor state and timing as the specification gives them."""
+def rtl_defines():
+    text = (REPO / "rtl/tky_lsu_defs.vh").read_text()
+    return {m.group(1): int(m.group(2)) for m in re.finditer(r"`define TKY_MDP_(\w+)\s+(\d+)\s*$", text, re.M)}
+
+
+def rtl_config():
+    """The rule's widths, steps and counts as the RTL defines them, so that the model runs the same rule."""
+    value = rtl_defines()
+    config = MdpConfig(distance_bits=value["DIST_W"], confidence_bits=value["CONF_W"],
+                       confidence_step=value["CONF_DOWN"], threshold=value["CONF_WAIT"],
+                       sticky_count=value["STICKY"], sequence_bits=value["SEQ_W"], sticky_freeze=True)
+    assert value["CONF_UP"] >= config.confidence_top, "the rule raises the confidence to the top"
+    return config
+
+
+CONFIG = rtl_config()
+VIOL_W = rtl_defines()["VIOL_W"]
+
+
+class CycleModel:
+    """The RTL's pipeline timing around the predictor rule model."""
 
     def __init__(self):
         self.reset()
 
     def reset(self):
-        self.set_valid = [0] * ENTRIES
-        self.set_id = [0] * ENTRIES
-        self.alias = [0] * ENTRIES
-        self.set_tag = [None] * ENTRIES
-        self.alias_tag = [None] * ENTRIES
-        self.shared = [0] * ENTRIES
-        self.next_set = [0] * 8
-        self.tags = {}            # SQ index -> (partition, set) of a live tagged store
+        self.rule = MdpModel(CONFIG, threads=THREADS)
+        self.rule.set_clear_interval(0)
+        self.tags = {}            # SQ index -> StoreTag of a live store of a set
+        self.members = {}         # SQ index -> StoreTag of the last store written there, or None
         self.last_srch = None     # store address resolved last cycle
-        self.lq_record = {}       # LQ index -> (partition, PC index, tag)
+        self.lq_record = {}       # LQ index -> (thread, slot, PC)
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
         self.stage1_store = None
         self.stage2_loads = []    # loads looked up last cycle
+        self.stage3_loads = []    # predictions delivered last cycle
+        self.waits = {}           # LQ index -> (held, prediction)
+        self.learn1 = [None, None]
+        self.learn2 = [None, None]
+        self.learn3 = [None, None]
         self.train_records = None  # records read last cycle, offered to the tables now
         self.train_stage = None    # update accepted last cycle, merged now
-        self.timer = 0
+        self.raise_lower = 0      # cycles in which a raise and a lowering met on one entry
         self.stats = {"all_alias": 0, "all_ssbd": 0, "all_unready": 0, "set_wait": 0,
                       "zero": 0, "dropped": 0, "trained": 0, "lost": 0, "train_busy": 0,
                       "train_in_clear": 0, "train_flushed": 0, "train_cross": 0, "clears": 0,
-                      "tagged": 0, "tag_miss": 0, "shared": 0}
+                      "tagged": 0, "tag_miss": 0, "held": 0, "learned": 0, "lowered": 0,
+                      "outcomes": 0, "sticky": 0, "confident_none": 0}
 
     def clear_now(self, interval):
-        return interval != 0 and self.timer + 1 >= interval
+        return interval != 0 and self.rule.timer + 1 >= interval
+
+    def mask_of(self, load, resolved):
+        if load["all"]:
+            return ALL_ONES
+        pred = load["pred"]
+        if pred is None or pred.kind != WAIT_SET:
+            return 0
+        mask = 0
+        for sq, tag in self.tags.items():
+            if sq not in resolved and pred.waits_for(tag):
+                mask |= 1 << sq
+        return mask
 
     def outputs(self, inp):
         """Predictions, hold events and the clear pulse of this cycle."""
@@ -77,105 +119,109 @@ class MdpModel:
         resolved = set() if self.last_srch is None else {self.last_srch}
         preds = [None, None]
         for slot, load in enumerate(self.stage2_loads):
-            if load is None or load["lq"] in inp["lq_release"]:
+            if load is None:
                 continue
-            if load["all"]:
-                mask = ALL_ONES
-            elif load["set"] is not None:
-                mask = 0
-                for sq, tag in self.tags.items():
-                    if sq not in resolved and tag == load["set"]:
-                        mask |= 1 << sq
-            else:
-                mask = 0
-            preds[slot] = (load["lq"], mask, load["tid"])
+            preds[slot] = (load["lq"], self.mask_of(load, resolved), load["tid"],
+                           load["lq"] not in inp["lq_release"])
         return preds, self.clear_now(inp["interval"])
+
+    def lookup_load(self, load, inp):
+        """Stage 1 of a load: the rule's prediction, or a wait for every store."""
+        st = self.stats
+        tid = load["tid"]
+        slot = inp["ctx_slot"][tid]
+        pc = load["pc"]
+        load["record"] = (tid, slot, pc)
+        ssbd = inp["ssbd"] >> (4 * tid + load["priv"]) & 1
+        ready = inp["ctx_ready"][tid]
+        entry = {"lq": load["lq"], "tid": tid, "all": False, "pred": None}
+        state = self.rule.entry_state(tid, pc, slot)
+        index = self.rule.entry(self.rule.partition(tid, slot), pc)
+        if (self.rule.alias[index] and not state["alias"]) or (self.rule.set_valid[index] and not state["valid"]):
+            st["tag_miss"] += 1
+        if ssbd or not ready or load["lost"]:
+            entry["all"] = True
+            st["all_ssbd" if ssbd else "all_unready" if not ready else "lost"] += 1
+            return entry
+        pred = self.rule.load_dispatch(tid, pc, slot)
+        entry["pred"] = pred
+        if pred.kind == WAIT_ALL:
+            entry["all"] = True
+            st["all_alias"] += 1
+        elif pred.kind == WAIT_SET:
+            st["set_wait"] += 1
+        else:
+            st["zero"] += 1
+            st["confident_none"] += int(state["valid"])
+        return entry
 
     def edge(self, inp):
         """Advance one clock edge with the inputs of the cycle that ends."""
         st = self.stats
-        _, clear = self.outputs(inp)
+        preds, clear = self.outputs(inp)
         resolved = set(inp["sq_release"])
         if self.last_srch is not None:
             resolved.add(self.last_srch)
         self.last_srch = inp["srch"]
 
-        # Stage 1: look up loads and stores dispatched last cycle
+        # Learning stage 2: read the load's record and the SQ entry of the store it met
+        next_learn2 = [None, None]
+        for k, event in enumerate(self.learn1):
+            if event is None:
+                continue
+            held, pred = self.waits.get(event["lq"], (False, None))
+            store = self.members.get(event["sq"]) if event["store"] else None
+            next_learn2[k] = {"held": held, "pred": pred, "store": store}
+
+        # Learning stage 3: a held load met an awaited store of its set, or did not
+        next_learn3 = [None, None]
+        for k, event in enumerate(self.learn2):
+            if event is None or not event["held"]:
+                continue
+            pred, store = event["pred"], event["store"]
+            met = store is not None and pred.waits_for(store)
+            next_learn3[k] = ("record" if met else "lower", pred, store)
+
+        # Stage 1: look up loads and stores dispatched last cycle. A store older than a load of
+        # the same cycle steps its set's count before that load reads it.
         next_stage2 = [None, None]
-        for k, load in enumerate(self.stage1_loads):
-            if load is None:
-                continue
-            tid = load["tid"]
-            part = tid * SLOTS + inp["ctx_slot"][tid]
-            index = part * PART_ENTRIES + pc_index(load["pc"])
-            load["record"] = (part, pc_index(load["pc"]), pc_tag(load["pc"]))
-            if load["lq"] in inp["lq_release"]:
-                st["dropped"] += 1
-                continue
-            ssbd = inp["ssbd"] >> (4 * tid + load["priv"]) & 1
-            ready = inp["ctx_ready"][tid]
-            entry = {"lq": load["lq"], "tid": tid, "all": False, "set": None}
-            tag = pc_tag(load["pc"])
-            alias = self.alias[index] and (self.shared[index] or self.alias_tag[index] == tag)
-            has_set = self.set_valid[index] and self.set_tag[index] == tag
-            if (self.alias[index] and not alias) or (self.set_valid[index] and not has_set):
-                st["tag_miss"] += 1
-            # A valid store-set entry overrides the alias bit
-            if ssbd or not ready or load["lost"] or (alias and not has_set):
-                entry["all"] = True
-                st["all_ssbd" if ssbd else "all_unready" if not ready else "lost" if load["lost"]
-                   else "all_alias"] += 1
-            elif has_set:
-                entry["set"] = (part, self.set_id[index])
-                st["set_wait"] += 1
-            else:
-                st["zero"] += 1
-            next_stage2[k] = entry
+        store = self.stage1_store
+        store_tag = None
         new_tag = None
         cleared_tag = None
-        store = self.stage1_store
+        order = [k for k, load in enumerate(self.stage1_loads) if load is not None and not load["after_store"]]
+        for k in order:
+            next_stage2[k] = self.lookup_load(self.stage1_loads[k], inp)
         if store is not None:
             tid = store["tid"]
-            part = tid * SLOTS + inp["ctx_slot"][tid]
-            index = part * PART_ENTRIES + pc_index(store["pc"])
-            store["record"] = (part, pc_index(store["pc"]), pc_tag(store["pc"]))
-            if (store["op"] == SOP_STORE and inp["ctx_ready"][tid] and self.set_valid[index]
-                    and self.set_tag[index] == pc_tag(store["pc"]) and store["sq"] not in inp["sq_release"]):
-                new_tag = (store["sq"], (part, self.set_id[index]))
-            else:
-                # A dispatch without a set leaves its SQ entry in no set
-                cleared_tag = store["sq"]
-
-        # Update accepted last cycle: merge against the tables of this cycle
-        train_write = None
-        if self.train_stage is not None:
-            (lpart, lidx, ltag), (spart, sidx, stag) = self.train_stage
-            load_index = lpart * PART_ENTRIES + lidx
-            store_index = spart * PART_ENTRIES + sidx
-            flush_part = inp["flush"]
-            if flush_part == lpart:
-                st["train_flushed"] += 1
-            else:
-                lv = self.set_valid[load_index] and self.set_tag[load_index] == ltag
-                sv = self.set_valid[store_index] and self.set_tag[store_index] == stag
-                ls, ss = self.set_id[load_index], self.set_id[store_index]
-                if lv and sv:
-                    merged = min(ls, ss)
-                elif lv:
-                    merged = ls
-                elif sv:
-                    merged = ss
+            slot = inp["ctx_slot"][tid]
+            store["record"] = (tid, slot, store["pc"])
+            if store["op"] == SOP_STORE and inp["ctx_ready"][tid]:
+                store_tag = self.rule.store_dispatch(tid, store["pc"], slot)
+            if store["sq"] not in inp["sq_release"]:
+                self.members[store["sq"]] = store_tag
+                if store_tag is not None:
+                    new_tag = (store["sq"], store_tag)
                 else:
-                    merged = self.next_set[lpart]
-                    self.next_set[lpart] = (merged + 1) % SETS_PER_PART
-                # A second PC that trains a live alias bit makes it hold every PC of the index
-                shared = bool(self.alias[load_index] and not clear
-                              and (self.shared[load_index] or self.alias_tag[load_index] != ltag))
-                train_write = (load_index, ltag, store_index, stag, merged, shared)
-                st["shared"] += int(shared)
-                st["trained"] += 1
-                if clear:
-                    st["train_in_clear"] += 1
+                    # A dispatch without a set leaves its SQ entry in no set
+                    cleared_tag = store["sq"]
+        for k, load in enumerate(self.stage1_loads):
+            if load is not None and load["after_store"]:
+                next_stage2[k] = self.lookup_load(load, inp)
+        for k, load in enumerate(self.stage1_loads):
+            if load is not None and load["lq"] in inp["lq_release"]:
+                st["dropped"] += 1
+                next_stage2[k] = None
+
+        # Predictions delivered now, recorded for the learning
+        next_stage3 = []
+        for slot, load in enumerate(self.stage2_loads):
+            if load is None or preds[slot] is None or not preds[slot][3]:
+                continue
+            held = (not load["all"] and load["pred"] is not None and load["pred"].kind == WAIT_SET
+                    and preds[slot][1] != 0)
+            st["held"] += int(held)
+            next_stage3.append((load["lq"], held, load["pred"]))
 
         # Records read last cycle: take both load read ports unless an update was accepted last cycle
         take = self.train_records is not None and self.train_stage is None
@@ -189,7 +235,7 @@ class MdpModel:
             tid, lq, sq = inp["train"]
             lrec, srec = self.lq_record.get(lq), self.sq_record.get(sq)
             if lrec is not None and srec is not None:
-                if lrec[0] == srec[0] and lrec[0] // SLOTS == tid:
+                if lrec[:2] == srec[:2] and lrec[0] == tid:
                     next_train = (lrec, srec)
                 else:
                     st["train_cross"] += 1
@@ -201,29 +247,31 @@ class MdpModel:
         if store is not None:
             self.sq_record[store["sq"]] = store["record"]
 
-        # Tables: clear, flush, then the training update
-        if clear:
+        # Tables: clear and flush, then distance records, the training update and the lowerings,
+        # so that a raise wins over a lowering of the same entry
+        self.rule.set_clear_interval(inp["interval"])
+        if self.rule.tick():
             st["clears"] += 1
-            self.set_valid = [0] * ENTRIES
-            self.alias = [0] * ENTRIES
-            self.shared = [0] * ENTRIES
         if inp["flush"] is not None:
-            base = inp["flush"] * PART_ENTRIES
-            for i in range(base, base + PART_ENTRIES):
-                self.set_valid[i] = 0
-                self.alias[i] = 0
-                self.shared[i] = 0
-        if train_write is not None:
-            # The store's set entry is written last, so it owns a set entry that both share
-            load_index, ltag, store_index, stag, merged, shared = train_write
-            for i, tag in ((load_index, ltag), (store_index, stag)):
-                self.set_valid[i] = 1
-                self.set_id[i] = merged
-                self.set_tag[i] = tag
-            self.alias[load_index] = 1
-            self.shared[load_index] = int(shared)
-            if not shared:
-                self.alias_tag[load_index] = ltag
+            self.rule.flush(inp["flush"] // SLOTS, inp["flush"] % SLOTS)
+        for op in self.learn3:
+            if op is not None and op[0] == "record":
+                st["learned"] += int(self.rule.load_overlapped(op[1], op[2]))
+        if self.train_stage is not None:
+            (tid, slot, load_pc), (_, _, store_pc) = self.train_stage
+            if inp["flush"] == tid * SLOTS + slot:
+                st["train_flushed"] += 1
+            else:
+                sticky = self.rule.stats["sticky"]
+                self.rule.violation(tid, load_pc, store_pc, slot)
+                st["sticky"] += self.rule.stats["sticky"] - sticky
+                st["trained"] += 1
+                st["train_in_clear"] += int(clear)
+        for op in self.learn3:
+            if op is not None and op[0] == "lower":
+                raised = op[1].index in self.rule.raised
+                self.raise_lower += int(raised)
+                st["lowered"] += int(self.rule.load_resolved_clear(op[1]))
 
         # Store-set tags
         for sq in resolved:
@@ -234,22 +282,41 @@ class MdpModel:
             self.tags[new_tag[0]] = new_tag[1]
             st["tagged"] += 1
 
-        # Timer
-        if inp["interval"] == 0 or clear:
-            self.timer = 0
-        else:
-            self.timer += 1
+        # Held marks: a load's first outcome drops it, a delivered prediction sets it
+        for event in self.learn1:
+            if event is not None and event["lq"] in self.waits:
+                self.waits[event["lq"]] = (False, self.waits[event["lq"]][1])
+        for lq, held, pred in self.stage3_loads:
+            self.waits[lq] = (held, pred)
+
+        # Learning stage 1: an executed load, or a load parked on a store it overlaps
+        next_learn1 = [None, None]
+        for k, wb in enumerate(inp["wb"]):
+            if wb is None:
+                continue
+            overlap = wb["park"] in (PARK_PARTIAL, PARK_FWD_DATA)
+            if not (wb["exec"] or overlap):
+                continue
+            st["outcomes"] += 1
+            sq = wb["wait"] if overlap else wb["idx0"] if wb["fwd0"] else wb["idx1"]
+            next_learn1[k] = {"lq": wb["lq"], "store": overlap or wb["fwd0"] or wb["fwd1"], "sq": sq}
 
         # Pipeline
+        self.learn3 = next_learn3
+        self.learn2 = next_learn2
+        self.learn1 = next_learn1
+        self.stage3_loads = next_stage3
         self.stage2_loads = next_stage2
         self.stage1_loads = [
-            {"lq": lq, "tid": tid, "pc": pc, "priv": inp["ctx_priv"][tid], "lost": take}
+            {"lq": lq, "tid": tid, "pc": pc, "priv": inp["ctx_priv"][tid], "lost": take,
+             "after_store": inp["store"] is not None and inp["store"][1] == tid
+             and (inp["store"][4] - rob) % 256 >= 128}
             if lq is not None else None
-            for (lq, tid, pc) in inp["loads"]
+            for (lq, tid, pc, rob) in inp["loads"]
         ]
         self.stage1_store = None
         if inp["store"] is not None:
-            sq, tid, pc, op = inp["store"]
+            sq, tid, pc, op, _ = inp["store"]
             self.stage1_store = {"sq": sq, "tid": tid, "pc": pc, "op": op}
         self.train_stage = next_stage
         self.train_records = next_train
@@ -259,7 +326,7 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = MdpModel()
+        self.model = CycleModel()
         self.cycle = 0
         self.checked = {"predictions": 0, "nonzero": 0, "holds": 0, "clears": 0, "tables": 0}
         self.lq_free = list(range(LQ_DEPTH))
@@ -267,6 +334,7 @@ class Bench:
         self.lq_live = {}   # index -> (thread, dispatch cycle)
         self.sq_live = {}   # index -> (thread, dispatch cycle, address resolved)
         self.cooldown = []
+        self.rob = [0, 0]
         self.ctx_slot = [0, 0]
         self.ctx_ready = [1, 1]
         self.ctx_priv = [0, 0]
@@ -276,7 +344,8 @@ class Bench:
         self.ld_pcs = []
         self.st_pcs = []
         self.rate = {"load": 0.6, "store": 0.4, "release": 0.08, "srch": 0.3, "train": 0.15,
-                     "flush": 0.01, "ctx": 0.01, "unready": 0.02, "ssbd": 0.005, "priv": 0.01}
+                     "flush": 0.01, "ctx": 0.01, "unready": 0.02, "ssbd": 0.005, "priv": 0.01,
+                     "wb": 0.3}
 
     def pick_pcs(self, loads, stores):
         rng = self.rng
@@ -290,7 +359,9 @@ class Bench:
                      "disp_st_sq_idx", "pflush_valid", "pflush_tid", "pflush_slot", "srch_valid",
                      "srch_sq_idx", "sq_release", "lq_release", "train_valid", "train_tid",
                      "train_lq_idx", "train_sq_idx", "ctx_priv", "ctx_slot", "ssbd",
-                     "clear_interval"):
+                     "clear_interval", "s_disp_ld_rob", "s_disp_st_rob", "wb_valid", "wb_lq_idx",
+                     "wb_exec", "wb_park", "wb_cause", "wb_wait", "wb_fwd0", "wb_fwd_idx0",
+                     "wb_fwd1", "wb_fwd_idx1"):
             getattr(d, name).value = 0
         d.ctx_ready.value = 3
 
@@ -312,8 +383,8 @@ class Bench:
         rng = self.rng
         rate = self.rate
         threads = list(range(THREADS))
-        inp = {"loads": [(None, 0, 0), (None, 0, 0)], "store": None, "lq_release": set(),
-               "sq_release": set(), "srch": None, "train": None, "flush": None}
+        inp = {"loads": [(None, 0, 0, 0), (None, 0, 0, 0)], "store": None, "lq_release": set(),
+               "sq_release": set(), "srch": None, "train": None, "flush": None, "wb": [None, None]}
 
         # Context, SSBD and interval controls
         for t in threads:
@@ -347,20 +418,55 @@ class Bench:
             if loads and stores:
                 inp["train"] = (t, rng.choice(loads), rng.choice(stores))
 
-        # Dispatches
+        # Load pipe outcomes of loads in flight: executed, forwarded, or parked on a store
+        picked = set()
+        for k in range(2):
+            loads = [i for i, (lt, c) in self.lq_live.items() if self.cycle - c >= 4 and i not in picked]
+            if not loads or rng.random() >= rate["wb"]:
+                continue
+            lq = rng.choice(loads)
+            picked.add(lq)
+            tid = self.lq_live[lq][0]
+            stores = [i for i, (st, c, _) in self.sq_live.items() if st == tid and c < self.lq_live[lq][1]]
+            sq = rng.choice(stores) if stores else rng.randrange(SQ_DEPTH)
+            # Aim half of the outcomes at a store of the set that the load was held for
+            held, pred = self.model.waits.get(lq, (False, None))
+            own = [i for i, tag in self.model.members.items()
+                   if held and tag is not None and pred.waits_for(tag)]
+            if own and rng.random() < 0.5:
+                sq = rng.choice(own)
+            other = rng.randrange(SQ_DEPTH)
+            kind = rng.random()
+            wb = {"lq": lq, "exec": 0, "park": 0, "wait": other, "fwd0": 0, "idx0": other, "fwd1": 0,
+                  "idx1": other}
+            if kind < 0.35:
+                wb["exec"] = 1
+            elif kind < 0.6:
+                wb.update(exec=1, fwd0=1, idx0=sq)
+            elif kind < 0.7:
+                wb.update(exec=1, fwd1=1, idx1=sq)
+            elif kind < 0.9:
+                wb.update(park=rng.choice((PARK_PARTIAL, PARK_FWD_DATA)), wait=sq)
+            else:
+                wb["park"] = PARK_MISS
+            inp["wb"][k] = wb
+
+        # Dispatches, with the store slot between or around the loads in program order
+        store_first = rng.random() < 0.5
         for k in range(2):
             if self.lq_free and rng.random() < rate["load"]:
                 idx = self.lq_free.pop(rng.randrange(len(self.lq_free)))
                 t = rng.choice(threads)
-                inp["loads"][k] = (idx, t, rng.choice(self.ld_pcs))
+                inp["loads"][k] = (idx, t, rng.choice(self.ld_pcs), 0)
         if self.sq_free and rng.random() < rate["store"]:
             idx = self.sq_free.pop(rng.randrange(len(self.sq_free)))
             t = rng.choice(threads)
             op = SOP_STORE if rng.random() < 0.9 else rng.choice((SOP_AMO, SOP_FENCE))
             # Give some stores a load PC, and some a load's index with another tag, so that loads lose
             # their store-set entries to stores and fall back on their alias bits
-            pc = rng.choice(self.st_pcs + self.ld_pcs[:6] + [pc ^ OTHER_TAG for pc in self.ld_pcs[:6]])
-            inp["store"] = (idx, t, pc, op)
+            pc = rng.choice(self.st_pcs + self.ld_pcs[:6] + 2 * [pc ^ OTHER_TAG for pc in self.ld_pcs[:6]])
+            inp["store"] = (idx, t, pc, op, 0)
+        inp["store_first"] = store_first
 
         inp["ctx_slot"] = list(self.ctx_slot)
         inp["ctx_ready"] = list(self.ctx_ready)
@@ -369,28 +475,66 @@ class Bench:
         inp["interval"] = self.interval
         return inp
 
+    def number(self, inp, store_first):
+        """Give the cycle's dispatches ROB indices in program order: load 0, load 1, and the store first
+        or last."""
+        def take(t):
+            rob = self.rob[t]
+            self.rob[t] = (rob + 1) % 256
+            return rob
+
+        inp["numbered"] = True
+        store = inp["store"]
+        if store is not None and store_first:
+            inp["store"] = store[:4] + (take(store[1]),)
+        for k, load in enumerate(inp["loads"]):
+            if load[0] is not None:
+                inp["loads"][k] = load[:3] + (take(load[1]),)
+        if store is not None and not store_first:
+            inp["store"] = store[:4] + (take(store[1]),)
+
     def drive(self, inp):
         d = self.dut
-        ld_valid = ld_tid = ld_pc = ld_idx = 0
-        for k, (idx, t, pc) in enumerate(inp["loads"]):
+        ld_valid = ld_tid = ld_pc = ld_idx = ld_rob = 0
+        for k, (idx, t, pc, rob) in enumerate(inp["loads"]):
             if idx is not None:
                 ld_valid |= 1 << k
                 ld_tid |= t << k
                 ld_pc |= pc << (64 * k)
                 ld_idx |= idx << (6 * k)
+                ld_rob |= rob << (8 * k)
         d.s_disp_ld_valid.value = ld_valid
         d.s_disp_ld_tid.value = ld_tid
         d.s_disp_ld_pc.value = ld_pc
         d.disp_ld_lq_idx.value = ld_idx
+        d.s_disp_ld_rob.value = ld_rob
         if inp["store"] is not None:
-            idx, t, pc, op = inp["store"]
+            idx, t, pc, op, rob = inp["store"]
             d.s_disp_st_valid.value = 1
             d.s_disp_st_tid.value = t
             d.s_disp_st_pc.value = pc
             d.s_disp_st_op.value = op
+            d.s_disp_st_rob.value = rob
             d.disp_st_sq_idx.value = idx
         else:
             d.s_disp_st_valid.value = 0
+        fields = {name: 0 for name in ("valid", "lq_idx", "exec", "park", "cause", "wait", "fwd0", "fwd_idx0",
+                                        "fwd1", "fwd_idx1")}
+        for k, wb in enumerate(inp["wb"]):
+            if wb is None:
+                continue
+            fields["valid"] |= 1 << k
+            fields["lq_idx"] |= wb["lq"] << (6 * k)
+            fields["exec"] |= wb["exec"] << k
+            fields["park"] |= int(wb["park"] != 0) << k
+            fields["cause"] |= wb["park"] << (4 * k)
+            fields["wait"] |= wb["wait"] << (6 * k)
+            fields["fwd0"] |= wb["fwd0"] << k
+            fields["fwd_idx0"] |= wb["idx0"] << (6 * k)
+            fields["fwd1"] |= wb["fwd1"] << k
+            fields["fwd_idx1"] |= wb["idx1"] << (6 * k)
+        for name, value in fields.items():
+            getattr(d, "wb_" + name).value = value
         d.ctx_priv.value = inp["ctx_priv"][0] | inp["ctx_priv"][1] << 2
         d.ctx_slot.value = inp["ctx_slot"][0] | inp["ctx_slot"][1] << 2
         d.ctx_ready.value = inp["ctx_ready"][0] | inp["ctx_ready"][1] << 1
@@ -432,7 +576,8 @@ class Bench:
                 assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
                 self.checked["holds"] += 1
         assert int(d.evt_clear.value) == self.clear_expected, f"{where}: clear pulse wrong"
-        self.hold_expected = [(int(p is not None and p[1] != 0), p[2] if p else 0) for p in preds]
+        # A prediction for an entry released in its delivery cycle counts no hold
+        self.hold_expected = [(int(p is not None and p[3] and p[1] != 0), p[2] if p else 0) for p in preds]
         self.clear_expected = int(clear)
         for k in range(2):
             expected = preds[k]
@@ -441,10 +586,17 @@ class Bench:
                 f"{where}: slot {k} valid {got_valid}, expected {expected}"
             if expected is None:
                 continue
-            lq, mask, _ = expected
+            lq, mask, _, _ = expected
             got_lq = (lq_idx >> (6 * k)) & 63
             got_mask = (masks >> (SQ_DEPTH * k)) & ALL_ONES
             assert got_lq == lq, f"{where}: slot {k} LQ index {got_lq}, expected {lq}"
+            if got_mask != mask:
+                load = self.model.stage2_loads[k]
+                diff = got_mask ^ mask
+                tags = {sq: tag for sq, tag in self.model.tags.items() if diff >> sq & 1}
+                lookup = self.dut.u_lookup
+                self.dut._log.error("%s: prediction %s, model tags %s, RTL count %s distance %s", where,
+                                    load["pred"], tags, lookup.ld2_count_reg.value, lookup.ld2_dist_reg.value)
             assert got_mask == mask, \
                 f"{where}: slot {k} LQ {lq} mask {got_mask:#x}, expected {mask:#x}"
             self.checked["predictions"] += 1
@@ -452,16 +604,28 @@ class Bench:
         self.checked["clears"] += int(clear)
 
     def check_tables(self):
-        """Compare the valid and alias flops with the model's tables."""
-        table = self.dut.u_bits
-        valid = int(table.set_valid_vec.value)
-        alias = int(table.alias_vec.value)
-        shared = int(table.shared_vec.value)
-        m = self.model
+        """Compare the valid, alias, violation, distance and confidence flops with the rule model."""
+        bits = self.dut.u_bits
+        fields = self.dut.u_conf
+        valid = int(bits.set_valid_vec.value)
+        alias = int(bits.alias_vec.value)
+        viol = int(bits.viol_vec.value)
+        distance = int(fields.dist_vec.value)
+        confidence = int(fields.conf_vec.value)
+        frozen = int(fields.frozen_vec.value)
+        m = self.model.rule
+        viol_w = VIOL_W
+        where = f"cycle {self.cycle}"
         for i in range(ENTRIES):
-            assert (valid >> i & 1) == m.set_valid[i], f"cycle {self.cycle}: set valid {i} differs"
-            assert (alias >> i & 1) == m.alias[i], f"cycle {self.cycle}: alias {i} differs"
-            assert (shared >> i & 1) == m.shared[i], f"cycle {self.cycle}: shared {i} differs"
+            assert (valid >> i & 1) == m.set_valid[i], f"{where}: set valid {i} differs"
+            assert (alias >> i & 1) == m.alias[i], f"{where}: alias {i} differs"
+            assert (viol >> (viol_w * i) & ((1 << viol_w) - 1)) == m.violation_count[i], \
+                f"{where}: violation count {i} differs"
+            got = distance >> (CONFIG.distance_bits * i) & CONFIG.distance_top
+            assert got == m.distance[i], f"{where}: distance {i} is {got}, expected {m.distance[i]}"
+            got = confidence >> (CONFIG.confidence_bits * i) & CONFIG.confidence_top
+            assert got == m.confidence[i], f"{where}: confidence {i} is {got}, expected {m.confidence[i]}"
+            assert (frozen >> i & 1) == int(i in m.frozen), f"{where}: frozen mark {i} differs"
         self.checked["tables"] += 1
 
     def retire(self, inp):
@@ -475,7 +639,7 @@ class Bench:
         if inp["srch"] is not None and inp["srch"] in self.sq_live:
             t, c, _ = self.sq_live[inp["srch"]]
             self.sq_live[inp["srch"]] = (t, c, True)
-        for idx, t, _ in inp["loads"]:
+        for idx, t, _, _ in inp["loads"]:
             if idx is not None:
                 self.lq_live[idx] = (t, self.cycle)
         if inp["store"] is not None:
@@ -496,6 +660,8 @@ class Bench:
 
     async def step(self, inp):
         """Drive one cycle, check it against the model and return the checked predictions."""
+        if "numbered" not in inp:
+            self.number(inp, inp.get("store_first", True))
         self.drive(inp)
         await ReadOnly()
         self.check(inp)
@@ -508,8 +674,8 @@ class Bench:
         return preds
 
     def quiet_inputs(self):
-        return {"loads": [(None, 0, 0), (None, 0, 0)], "store": None, "lq_release": set(),
-                "sq_release": set(), "srch": None, "train": None, "flush": None,
+        return {"loads": [(None, 0, 0, 0), (None, 0, 0, 0)], "store": None, "lq_release": set(),
+                "sq_release": set(), "srch": None, "train": None, "flush": None, "wb": [None, None],
                 "ctx_slot": list(self.ctx_slot), "ctx_ready": list(self.ctx_ready),
                 "ctx_priv": list(self.ctx_priv), "ssbd": self.ssbd, "interval": self.interval}
 
@@ -545,6 +711,7 @@ async def train_and_predict(dut):
     assert st["all_alias"] > 50 and st["zero"] > 200, "too few alias or free predictions"
     assert st["set_wait"] > 500 and st["lost"] > 50, "too few set waits or lost lookups"
     assert st["trained"] > 300 and st["train_cross"] > 0, "too little training exercised"
+    assert st["learned"] > 5 and st["lowered"] > 20, "too few distance records or lowerings"
 
 
 @cocotb.test()
@@ -657,8 +824,9 @@ async def every_store_of_the_set(dut):
     await dispatch_store(12, store_c)
     mask = await dispatch_load(5, load_a)
     assert mask == (1 << 10) | (1 << 11), f"load A mask {mask:#x}, expected stores 10 and 11"
+    # Load B reads store A's entry, whose confidence no violation raised, so it waits for none
     mask = await dispatch_load(2, load_b)
-    assert mask == (1 << 10) | (1 << 11), f"load B mask {mask:#x}, expected stores 10 and 11"
+    assert mask == 0, f"load B mask {mask:#x}, expected none"
 
     # Resolve the younger store of the set: the older one still holds the load
     inp = bench.quiet_inputs()
@@ -755,10 +923,12 @@ async def tagged_entries(dut):
     assert pc_index(load_a) == pc_index(load_b) and pc_tag(load_a) != pc_tag(load_b)
     assert pc_index(store_a) == pc_index(store_b) and pc_tag(store_a) != pc_tag(store_b)
 
-    # Train load A against store A: with no store of its set in flight the load waits for nothing
+    # Train load A against store A until its alias bit sticks: with no store of its set in flight the
+    # load waits for nothing
     await run.store(1, store_a)
     assert await run.load(1, load_a) == 0, "untrained load must not wait"
-    await run.train(1, 1)
+    for _ in range(max(CONFIG.sticky_count, 1)):
+        await run.train(1, 1)
     assert await run.load(2, load_a) == 0, "trained load waits with no store of its set in flight"
     assert await run.load(3, load_b) == 0, "load of another PC read load A's entries"
 
@@ -768,7 +938,7 @@ async def tagged_entries(dut):
     mask = await run.load(8, load_a)
     assert mask == 1 << 3, f"load A mask {mask:#x}, expected store A's SQ entry 3 only"
     mask = await run.load(12, store_a ^ SAME_ENTRY)
-    assert mask == 1 << 3, f"set mask {mask:#x}, expected store A's SQ entry 3 only"
+    assert mask == 0, f"load on store A's entry mask {mask:#x}, expected none without its own confidence"
 
     # A store of another PC trained at load A's index takes the set entry, and load A waits for all
     store_c = load_a ^ THIRD_TAG
@@ -779,19 +949,20 @@ async def tagged_entries(dut):
     assert await run.load(7, load_a) == ALL_ONES, "load A without its set entry must wait on its alias bit"
     assert await run.load(10, load_b) == 0, "a store's training made load B wait"
     await run.store(5, store_c)
+    # Store C now owns the entry whose confidence load A's violations raised
     mask = await run.load(9, store_c ^ SAME_ENTRY)
     assert mask == 1 << 5, f"set mask {mask:#x}, expected store C's SQ entry 5 only"
 
-    # Train load B while load A's bit is set: the bit is shared, and every PC of the index without a set waits.
-    # Load B opens a new set, so it does not wait for store A.
+    # Train load B while load A's bit is set: load A keeps the alias entry until the clear, and a third PC
+    # of the index reads it as empty. Load B opens a new set, so it does not wait for store A.
     await run.train(3, 2)
     await run.store(6, store_b)
     mask = await run.load(4, load_b)
     assert mask == 1 << 6, f"load B mask {mask:#x}, expected store B's SQ entry 6 only"
     assert await run.load(5, load_a) == ALL_ONES, "load A lost its alias bit to load B"
-    assert await run.load(11, load_a ^ (1 << 18)) == ALL_ONES, "a shared alias bit must hold every PC"
+    assert await run.load(11, load_a ^ (1 << 18)) == 0, "a third PC read load A's alias bit"
     assert bench.model.stats["tag_miss"] >= 3, "too few tag misses exercised"
-    assert bench.model.stats["shared"] == 1, "the second PC did not share the alias bit"
+    assert bench.model.rule.entry_state(0, load_a)["alias"], "load B took load A's sticky alias entry"
     dut._log.info("tagged_entries: checked %s, model %s", bench.checked, bench.model.stats)
 
 
@@ -819,7 +990,7 @@ async def training_conflicts(dut):
     await bench.step(inp)
     await run.idle(1)
     preds = await bench.step(bench.quiet_inputs())
-    assert preds[0] == (5, ALL_ONES, 0) and preds[1] == (6, ALL_ONES, 0), \
+    assert preds[0][:3] == (5, ALL_ONES, 0) and preds[1][:3] == (6, ALL_ONES, 0), \
         f"loads that lost their read ports got {preds}"
     await run.idle(2)
     assert bench.model.stats["lost"] == 2 and bench.model.stats["train_busy"] == 1
@@ -835,3 +1006,173 @@ async def training_conflicts(dut):
     await run.store(8, store_b)
     assert await run.load(9, load_b) == 1 << 8, "the repeated violation did not train load B"
     dut._log.info("training_conflicts: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+def review_found(number, test):
+    """Mark a design review case as reached for the coverage run."""
+    folder = os.environ.get("TKY_BINS_DIR")
+    if not folder:
+        return
+    sys.path.insert(0, str(REPO / "dv/top"))
+    from tky_review_cover import UnitReviewCover
+    UnitReviewCover(folder).found(number, test)
+
+
+async def outcome(bench, lq, exec_=1, park=0, fwd_sq=None, wait_sq=0, extra=None):
+    """Report one load pipe outcome for an LQ entry, optionally with other inputs in the same cycle."""
+    inp = bench.quiet_inputs()
+    wb = {"lq": lq, "exec": exec_, "park": park, "wait": wait_sq, "fwd0": int(fwd_sq is not None),
+          "idx0": fwd_sq or 0, "fwd1": 0, "idx1": 0}
+    inp["wb"][0] = wb
+    if extra:
+        inp.update(extra)
+    await bench.step(inp)
+
+
+def entry_of(bench, pc, tid=0):
+    rule = bench.model.rule
+    slot = bench.ctx_slot[tid]
+    return rule.entry(rule.partition(tid, slot), pc)
+
+
+@cocotb.test()
+async def distance_and_confidence(dut):
+    """A held load records the distance of the store of its set that it forwards from, then waits only for
+    stores that far back or further. Held loads that meet no store of their set lower the confidence until
+    the load runs free, and a violation raises it to the top again."""
+    bench = await start(dut, 29)
+    run = Directed(bench)
+    load_a, store_a = pc_with(21), pc_with(44)
+    await run.store(1, store_a)
+    await run.load(1, load_a)
+    await run.train(1, 1)
+    index = entry_of(bench, load_a)
+    assert bench.model.rule.confidence[index] == CONFIG.confidence_top
+
+    # Three stores of the set in flight: the distance is unknown, so the load waits for all of them
+    for sq in (10, 11, 12):
+        await run.store(sq, store_a)
+    mask = await run.load(5, load_a)
+    assert mask == (1 << 10) | (1 << 11) | (1 << 12), f"mask {mask:#x}, expected the whole set"
+
+    # The load forwards from the middle store, two stores back
+    await outcome(bench, 5, fwd_sq=11)
+    await run.idle(4)
+    assert bench.model.rule.distance[index] == 2, f"distance {bench.model.rule.distance[index]}, expected 2"
+    assert bench.model.stats["learned"] == 1
+
+    # Now it waits for stores at least two back: 10 and 11, not 12
+    mask = await run.load(6, load_a)
+    assert mask == (1 << 10) | (1 << 11), f"mask {mask:#x}, expected stores 10 and 11"
+
+    # Held instances that meet no store of their set step the confidence down until the load runs free
+    lq = 7
+    while bench.model.rule.confidence[index] >= CONFIG.threshold:
+        assert await run.load(lq, load_a) != 0, "a confident load stopped waiting"
+        await outcome(bench, lq)
+        await run.idle(4)
+        lq += 1
+    assert await run.load(lq, load_a) == 0, "a load below the threshold still waits"
+    assert bench.model.stats["lowered"] >= 1
+
+    # A violation raises it to the top and forgets the distance
+    await run.train(lq, 12)
+    assert bench.model.rule.distance[index] == 0 and \
+        bench.model.rule.confidence[index] == CONFIG.confidence_top
+    mask = await run.load(lq + 1, load_a)
+    assert mask == (1 << 10) | (1 << 11) | (1 << 12), f"mask {mask:#x}, expected the whole set again"
+    dut._log.info("distance_and_confidence: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+@cocotb.test()
+async def sticky_after_repeats(dut):
+    """The alias bit sets only at the configured count of violations in one interval, and then holds the
+    load behind its set whatever its confidence."""
+    bench = await start(dut, 30)
+    run = Directed(bench)
+    load_a, store_a = pc_with(25), pc_with(48)
+    index = entry_of(bench, load_a)
+    await run.store(1, store_a)
+    await run.load(1, load_a)
+    for count in range(1, max(CONFIG.sticky_count, 1) + 1):
+        assert not bench.model.rule.alias[index], f"alias bit set after {count - 1} violations"
+        await run.train(1, 1)
+    assert bench.model.rule.alias[index], "alias bit not set at the configured count"
+
+    # Lower the confidence to zero: the sticky bit still holds the load
+    await run.store(3, store_a)
+    lq = 2
+    while bench.model.rule.confidence[index] > 0:
+        assert await run.load(lq, load_a) == 1 << 3
+        await outcome(bench, lq)
+        await run.idle(4)
+        lq += 1
+    assert await run.load(lq, load_a) == 1 << 3, "sticky load stopped waiting for its set"
+
+    # One more violation freezes the distance: a forward from its set no longer records one
+    await run.train(lq, 3)
+    assert index in bench.model.rule.frozen, "a violation after the alias bit did not freeze the distance"
+    await run.store(4, store_a)
+    mask = await run.load(lq + 1, load_a)
+    assert mask == (1 << 3) | (1 << 4), f"frozen load mask {mask:#x}, expected its whole set"
+    await outcome(bench, lq + 1, fwd_sq=3)
+    await run.idle(4)
+    assert bench.model.rule.distance[index] == 0, "a frozen load recorded a distance"
+    dut._log.info("sticky_after_repeats: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+@cocotb.test()
+async def alias_tag_two_pcs(dut):
+    """Two load PCs of one alias index: the tags keep them apart, so the load that never aliases does not
+    wait behind the other's alias bit."""
+    bench = await start(dut, 31)
+    run = Directed(bench)
+    load_a = pc_with(37)
+    load_b = load_a + OTHER_TAG
+    store_a, store_c = pc_with(52), load_a ^ THIRD_TAG
+    assert pc_index(load_b) == pc_index(load_a) and pc_tag(load_b) != pc_tag(load_a)
+    await run.store(1, store_a)
+    await run.load(1, load_a)
+    for _ in range(max(CONFIG.sticky_count, 1)):
+        await run.train(1, 1)
+
+    # A store of a third PC takes the set entry, so load A waits on its alias bit alone
+    await run.store(2, store_c)
+    await run.load(2, pc_with(60))
+    await run.train(2, 2)
+    await run.store(4, store_a)
+    assert await run.load(3, load_a) == ALL_ONES, "load A without its set entry ignored its alias bit"
+    mask = await run.load(4, load_b)
+    review_found(28, "alias_tag_two_pcs")
+    assert mask == 0, f"load B waited behind load A's alias bit, mask {mask:#x}"
+    assert bench.model.stats["tag_miss"] >= 2
+    dut._log.info("alias_tag_two_pcs: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+@cocotb.test()
+async def raise_and_lower_one_cycle(dut):
+    """A violation raises an entry in the cycle in which a held load lowers it: the raise wins."""
+    bench = await start(dut, 32)
+    run = Directed(bench)
+    load_a, store_a = pc_with(70), pc_with(90)
+    index = entry_of(bench, load_a)
+    await run.store(1, store_a)
+    await run.load(1, load_a)
+    await run.train(1, 1)
+    await run.store(2, store_a)
+    assert await run.load(2, load_a) == 1 << 2
+
+    # The lowering lands three cycles after the outcome, the raise two cycles after the violation
+    await outcome(bench, 2)
+    inp = bench.quiet_inputs()
+    inp["train"] = (0, 1, 1)
+    await bench.step(inp)
+    await run.idle(1)
+    before = bench.model.raise_lower
+    await run.idle(1)
+    assert bench.model.raise_lower == before + 1, "the raise and the lowering did not meet"
+    review_found(29, "raise_and_lower_one_cycle")
+    assert bench.model.rule.confidence[index] == CONFIG.confidence_top, "the lowering won over the raise"
+    assert bench.model.stats["lowered"] == 0
+    await run.idle(2)
+    dut._log.info("raise_and_lower_one_cycle: checked %s, model %s", bench.checked, bench.model.stats)

@@ -21,12 +21,14 @@ def test_ctx_one_thread():
 MDP_SOURCES = [
     REPO / "rtl/tky_ram_1r1w.v",
     REPO / "rtl/tky_mdp_bits.v",
+    REPO / "rtl/tky_mdp_conf.v",
     REPO / "rtl/tky_mdp_table.v",
     REPO / "rtl/tky_mdp_sq.v",
     REPO / "rtl/tky_mdp_lookup.v",
     REPO / "rtl/tky_mdp_train.v",
     REPO / "rtl/tky_mdp.v",
     REPO / "dv/sva/tky_mdp_table_sva.sv",
+    REPO / "dv/sva/tky_mdp_conf_sva.sv",
     REPO / "dv/sva/tky_mdp_sva.sv",
 ]
 
