@@ -58,7 +58,8 @@ def rtl_config():
     value = rtl_defines()
     config = MdpConfig(distance_bits=value["DIST_W"], confidence_bits=value["CONF_W"],
                        confidence_step=value["CONF_DOWN"], threshold=value["CONF_WAIT"],
-                       sticky_count=value["STICKY"], sequence_bits=value["SEQ_W"], sticky_freeze=True)
+                       sticky_count=value["STICKY"], sequence_bits=value["SEQ_W"], sticky_freeze=True,
+                       freeze_once=False)
     assert value["CONF_UP"] >= config.confidence_top, "the rule raises the confidence to the top"
     return config
 
