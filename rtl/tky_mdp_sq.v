@@ -49,8 +49,8 @@ module tky_mdp_sq #(
   reg [     SQ_DEPTH-1:0] written;
 
   // Register the resolving store. A store that resolves in the cycle of a lookup stays in that
-  // lookup's mask, and tky_lq_wait drops it from the load's wait in the same cycle, so the search
-  // port stays off the mask path.
+  // lookup's mask, because the load queue drops it from the wait a cycle later by itself, and
+  // this keeps the search port off the mask path.
   always @(posedge clk) begin : update_search
     if (!rst_n) srch_valid_reg <= 1'b0;
     else srch_valid_reg <= srch_valid;
