@@ -659,22 +659,58 @@ traffic has these effects:
 Memory dependence prediction
 ----------------------------
 
-Each partition holds 128 store-set entries (a valid bit, a set number 0 to
-31 and a tag) and 128 alias entries (a sticky alias bit, a shared bit and a
-tag). A load or store with PC ``pc`` uses entry ``k = pc[7:1] ^ pc[14:8]``
-of the partition, so its table entry is ``512 t + 128 s + k`` for thread t
-and slot s, and its tag is ``{pc[15] ^ pc[23], pc[14:8] ^ pc[22:16]}``. A
-store-set entry whose tag differs from the PC's tag reads as empty. An alias
-entry whose tag differs reads as empty unless its shared bit is set. Store
-sets are numbered per partition, which gives 32 per context slot.
+Each partition holds 128 store-set entries and 128 alias entries. A load or
+store with PC ``pc`` uses entry ``k = pc[7:1] ^ pc[14:8]`` of the
+partition, so its table entry is ``512 t + 128 s + k`` for thread t and slot
+s, and its tag is ``{pc[15] ^ pc[23], pc[14:8] ^ pc[22:16]}``. An entry
+whose tag differs from the PC's tag reads as empty. Store sets are numbered
+per partition, which gives 32 per context slot.
+
+===================  ==========  ===========================================
+Field                Width       Meaning
+===================  ==========  ===========================================
+Valid, set, tag      1, 5, 8     Store-set entry of a load or store PC
+Store distance       3           0 while unknown, else 1 to 7 stores back
+Wait confidence      2           0 to 3
+Frozen mark          1           The distance stays unknown until the clear
+Alias bit, tag       1, 8        Sticky alias entry of a load PC
+Violation count      2           Violations of the alias entry's PC, 0 to 2
+Dispatch count       6 per set   Stores of each set dispatched per thread
+===================  ==========  ===========================================
+
+The rule uses four constants of ``tky_lsu_defs.vh``: a load waits by its set
+while its confidence is at least 2 (``TKY_MDP_CONF_WAIT``), a violation
+raises the confidence to 3 (``TKY_MDP_CONF_UP``), a held load that meets no
+store of its set lowers it by 1 (``TKY_MDP_CONF_DOWN``), and the alias bit is
+set by the second violation of its PC in one clear interval
+(``TKY_MDP_STICKY``).
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+Each thread keeps a dispatch count for each of the 32 set numbers, zero
+after reset and never cleared. A store (``TKY_SOP_STORE``, not an atomic or
+a fence) dispatched in cycle d joins set j if in cycle d+1 its own store-set
+entry has its tag and is valid with set j. It then takes the count of its
+thread and set j as its sequence number, and the count steps by one modulo
+64. A load whose store-set entry is valid with set j records the count of
+its thread and set j in cycle d+1, counting a store of the same cycle d that
+is older than the load and joins set j. The distance of an older store of
+set j is the load's count minus the store's sequence number, modulo 64, so
+the youngest older store of the set is at distance 1. A flush may leave a
+count ahead of the stores that survive it, which only lengthens the
+distances measured across the flush.
+
+Prediction
+~~~~~~~~~~
 
 A load dispatched in cycle d is looked up in cycle d+1, in the partition of
 its thread's slot in cycle d+1 and against the tables as they stand at the
 start of that cycle. Its prediction reaches its LQ entry in cycle d+2, and
 until then the load waits for every older store address of its thread. A
-load whose LQ entry is released before its prediction arrives gets none. The
-prediction tells the load which older stores of its thread it must wait
-for. The load waits for the first case below that applies.
+load whose LQ entry is released before cycle d+2 gets none. The prediction
+tells the load which older stores of its thread it must wait for. The load
+waits for the first case below that applies.
 
 ================================================  ======================================
 Case at lookup                                    The load waits for
@@ -684,23 +720,47 @@ privilege p in effect at dispatch
 The partition of the slot waits for a flush       Every older store address
 A training read took the load's read port in      Every older store address
 cycle d (see below)
-The load's store-set entry has its tag and is     Every older store of set j whose
-valid with set j                                  address is still unknown in cycle d+2
-The load's alias bit is set, and its alias entry  Every older store address
-has its tag or is shared
+The load's store-set entry has its tag and is     Every older store of set j at the
+valid with set j, and its confidence is at        recorded distance or further back
+least 2 or its alias entry has its tag and the    whose address is still unknown in
+alias bit set                                     cycle d+2, or every older store of
+                                                  set j while the distance is unknown
+The load's alias entry has its tag and the alias  Every older store address
+bit set
 None of the above                                 Nothing, the load may issue at once
 ================================================  ======================================
 
-A load with a valid store-set entry therefore never looks at its alias bit,
-and it issues at once when no store of its set is in flight. The alias bit
-holds only a load whose store-set entry was never trained or has been taken
-by another PC.
+A load whose store-set entry is valid but whose confidence is below 2 and
+whose alias bit is clear issues at once. The alias bit alone holds only a
+load whose store-set entry was never trained or has been taken by another
+PC.
 
-A store (``TKY_SOP_STORE``, not an atomic or a fence) dispatched in cycle d
-joins set j if in cycle d+1 its own store-set entry has its tag and is valid
-with set j. It stays in the set until its address is known without a TLB
-miss or a fault, or until its SQ entry is released, so a store whose address
-faults stays in its set until its entry is released.
+A store joins its set as described above, and it stays in the set until its
+address is known without a TLB miss or a fault, or until its SQ entry is
+released, so a store whose address faults stays in its set until its entry
+is released.
+
+Learning from the load pipes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load is held by its set when its prediction in cycle d+2 makes it wait for
+at least one store of set j. The first outcome of a held load on a load pipe
+in cycle w trains its store-set entry in cycle w+3. An outcome is a result
+written back in E3 or a park on a store that the load partly overlaps or
+whose data is missing. When that store (the forward source of either part,
+or the store parked on) joined set j and its distance is at least the
+recorded distance, or the distance is unknown, the outcome changes no
+confidence. It records the store's distance, saturated at 7, if the entry's
+distance is unknown in cycle w+3 and the entry is not frozen, so the first
+held instance after a violation or a clear sets the distance and later ones
+keep it. Any other outcome lowers the confidence by 1, down to 0. Other parks keep the load held. Launches on a predicted
+address do not train. The update is dropped when the entry no longer holds
+the load's tag or is not valid in cycle w+3, in a clear cycle, and in a
+flush of the partition. Two lowerings of one entry in one cycle lower it
+twice.
+
+Training by violations
+~~~~~~~~~~~~~~~~~~~~~~
 
 Each violation trains the partition of its load. The load and the store must
 belong to the same thread and have been looked up in the same partition,
@@ -715,20 +775,31 @@ cycle keeps its port, because a store left out of its set would let the
 loads of the set pass it.
 
 In the update cycle the store-set entries of the load and the store take the
-merged set and the tag of their own PC, and the load's alias bit is set. A
-store-set entry that holds another PC's tag is replaced, and when the load
-and the store use the same store-set entry, it takes the store's tag. An
-alias entry whose bit is clear takes the load's tag. An alias entry whose
-bit is already set keeps its tag, and becomes shared if it is shared already
-or its tag differs from the load's. A bit cleared in the cycle of the update
-counts as clear. The merged set is the lower of the two set numbers when
-both store-set entries are valid and have their tags, and the set of the
-one that does when one does. When neither does, the pair opens a new set
-with the number held by the partition's set counter, which is zero after
-reset and steps by one, modulo 32, for every set opened. Other members of a
-merged-away set keep their number.
+merged set and the tag of their own PC. A store-set entry that holds another
+PC's tag is replaced, and when the load and the store use the same
+store-set entry, it takes the store's tag. The load's entry gets an unknown
+distance and a confidence of 3, unless the load and the store use the same
+entry. The merged set is the lower of the two set numbers when both
+store-set entries are valid and have their tags, and the set of the one that
+does when one does. When neither does, the pair opens a new set with the
+number held by the partition's set counter, which is zero after reset and
+steps by one, modulo 32, for every set opened. Other members of a
+merged-away set keep their number. An update in a clear cycle finds both
+entries empty.
 
-Both tables of every partition are cleared every ``CLEAR_INTERVAL`` cycles.
+The alias entry of the load counts the violations of one PC. When its bit is
+clear or its tag is the load's, the load takes it: the entry takes the
+load's tag, the count starts again from zero if the tag was another PC's,
+and the count steps by one, up to 2. The bit is set when the count reaches
+2. An alias entry whose bit is set with another PC's tag is left as it is
+until the clear. When the load's own alias bit was already set before the
+violation, its store-set entry is also frozen: the distance stays unknown,
+so the load waits for its whole set, until the clear or a flush of the
+partition. A raise and a lowering of one entry in one cycle leave the
+confidence at 3 and the distance unknown.
+
+Both tables of every partition, with their distances, confidences and
+violation counts, are cleared every ``CLEAR_INTERVAL`` cycles.
 A counter starts at zero after reset and counts every cycle. A clear happens
 in the cycle in which the count plus one reaches ``CLEAR_INTERVAL``, and the
 count then starts again from zero. A new interval takes effect from the

@@ -81,9 +81,14 @@ Module              Contents
 ``tky_mdp_lookup``  Lookup pipeline, clear timer, event pulses
 ``tky_mdp_table``   Store-set and alias RAM fields, read ports, training
                     merge and write buffer
-``tky_mdp_bits``    Valid, alias and shared bits of every table entry
-``tky_mdp_sq``      Store-set tags of SQ entries, wait masks
-``tky_mdp_train``   Per-entry PC indices and the training read
+``tky_mdp_bits``    Valid and alias bits and violation counts of every
+                    table entry
+``tky_mdp_conf``    Store distance and wait confidence of every table
+                    entry
+``tky_mdp_sq``      Store-set tags and sequence numbers of SQ entries,
+                    wait masks
+``tky_mdp_train``   Per-entry PC indices, the training read and the
+                    learning from the load pipes
 ``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
                     macro mapping
 ==================  =========================================================
@@ -1079,32 +1084,140 @@ thread.
 
 ``tky_mdp`` runs three lookups per cycle (two loads and one store) in three
 steps. In the dispatch cycle each op reads its table row, addressed by thread
-and PC index. In the cycle after, the slot field of the row is picked with
-the thread's current slot, the PC tags are compared with the valid, alias and
-shared flops of the entry, and SSBD and ``ctx_ready`` are checked. In the
-cycle after that, ``tky_mdp_sq`` compares the set with the store-set tags of
-all SQ entries and drives ``mdp_ld_valid``, ``mdp_ld_lq_idx`` and
-``mdp_ld_wait_mask`` to the LQ, two cycles after dispatch. A store's second
-step writes the tag of its SQ entry.
+and PC index, and ``tky_mdp_conf`` registers the distances and confidences
+of the four slots of each load's row. In the cycle after, the slot field of
+each row is picked with the thread's current slot, the PC tags are compared
+with the valid and alias flops of the entry, SSBD and ``ctx_ready`` are
+checked, the set's dispatch count is read and the wait rule is decided. In
+the cycle after that, ``tky_mdp_sq`` compares the set and the distance with the tags and
+sequence numbers of all SQ entries, driving ``mdp_ld_valid``,
+``mdp_ld_lq_idx`` and ``mdp_ld_wait_mask`` to the LQ two cycles after
+dispatch. A store's second step writes the tag and sequence number of its
+SQ entry. ``tky_mdp_conf`` reads its rows from the next-state values of its
+flops, so the lookup sees the distances and confidences as they stand at
+the start of its second step, like the RAM fields with their bypass.
+
+Distance and confidence
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A set number alone makes a load wait for every store of its set, so a
+read-modify-write or overlapping-copy loop whose load aliases a store of an
+earlier iteration waits in every iteration. Each store-set entry therefore
+also holds a store distance and a wait confidence, and each alias entry a
+violation count. The widths and steps are defines of ``tky_lsu_defs.vh``.
+
+=====================  ======  =====================================
+Define                 Value   Use
+=====================  ======  =====================================
+``TKY_MDP_SEQ_W``      6       Dispatch counts and sequence numbers
+``TKY_MDP_DIST_W``     3       Store distance, 0 while unknown
+``TKY_MDP_CONF_W``     2       Wait confidence
+``TKY_MDP_CONF_UP``    3       Raise step of a violation (to the top)
+``TKY_MDP_CONF_DOWN``  1       Lowering step
+``TKY_MDP_CONF_WAIT``  2       Confidence at which a load waits
+``TKY_MDP_STICKY``     2       Violations that set the alias bit
+``TKY_MDP_VIOL_W``     2       Width of the violation count
+=====================  ======  =====================================
+
+The lookup keeps a six-bit dispatch count for each thread and set number (64
+counts). A store that joins a set in its second step takes the count as its
+sequence number, which ``tky_mdp_sq`` keeps beside the set tag of its SQ
+entry, and steps the count. A load records the count of its set in the same
+step, plus one when the store dispatched in its own cycle is older (by ROB
+index) and joins the same set. The distance back to an older store of the
+set is then one six-bit subtraction per SQ entry in the compare of the third
+step. With at most 48 stores in flight the six bits never wrap within the
+stores that the SQ holds, except after a flush, which can leave a count
+ahead of the surviving stores.
+
+A load waits by its set while its confidence is at least the threshold or
+its alias bit is set. It waits for the stores of its set whose distance is at
+least the recorded one, or for all of them while the distance is unknown. A
+load without a valid set entry whose alias bit is set waits for every older
+store address.
+
+The distance and the confidence change in three ways:
+
+* A violation raises the load's confidence to the top and marks its distance
+  unknown, in the cycle of the table update.
+* A held load (one whose prediction named at least one store of its set)
+  that forwards from, or parks on a partial overlap or a missing-data wait
+  with, a store of its own set at or beyond its distance records that
+  store's distance, if the entry's distance is unknown and not frozen.
+* Any other first outcome of a held load lowers the confidence by one step.
+
+The alias entry counts the violations of its PC since the clear, and the
+alias bit is set at the configured count. A second PC takes the entry over
+and restarts the count while the bit is clear, and the bit, once set, holds
+the entry for its PC until the clear. A violation of a load whose alias bit
+is already set freezes its distance at unknown until the clear, because a
+loop whose aliasing distance keeps shrinking would otherwise record a new,
+too long distance after each violation and never stop violating. A
+recorded distance otherwise stands until the next violation, and only the
+first held instance after a violation records one. The rule study below keeps a
+variant in which only a fresh violation freezes the distance (one whose
+instance was looked up after the entry's last training), which needs a
+one-bit epoch per entry and two bits per LQ entry. This release freezes on
+every violation of a load whose alias bit is set.
+
+Learning from the load pipes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The load pipes already tell the LQ which store each load forwarded from
+(``wb_fwd0``, ``wb_fwd_idx0`` and the peer part's ``wb_fwd1``,
+``wb_fwd_idx1``) and which store a parked load waits for (``wb_wait`` with
+the partial-overlap or data-wait cause). ``tky_mdp_train`` takes the same E3
+signals and runs them through three registered stages:
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+L1     Register the outcome and the SQ index of the store met. ``tky_mdp_sq``
+       reads that entry's set tag and sequence number into registers.
+L2     Read the LQ entry's record (held mark, set tag, count, distance and
+       PC index) and clear the held mark.
+L3     Compare the store's set and distance with the record and register a
+       distance record or a lowering for ``tky_mdp_conf``.
+=====  ======================================================================
+
+The records are written from registers of the lookup one cycle after each
+prediction is delivered. An SQ entry read in L1 cannot be reused yet,
+because the allocator offers a released entry again only two cycles after
+its release. A learning update applies only while the load's store-set
+entry still holds its PC. The lookup and ``tky_mdp_train`` follow this with
+an owned mark per lookup stage and per LQ entry, which a clear, a flush of
+the partition and a training write of another PC take away and a training
+write of the same PC gives back.
+
+``tky_mdp_conf`` keeps the distances, confidences and frozen marks in flops
+(6,144 bits),
+like the valid and alias bits, because the load pipes change them as well as
+training does (DR-29). It applies the clear and the flush first, then the
+learning updates, then the violation's raise, so a raise wins over a
+lowering of the same entry in the same cycle. Learning updates are dropped
+in a clear cycle and in a flush of their partition, and a lowering is
+dropped when the same cycle's training hands the entry to another PC.
+
+Wait masks and the resolving store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tky_mdp_sq`` registers the resolving store address (``srch_valid``,
-``srch_sq_idx``) and drops that store's tag in the next cycle. A load looked
-up in the cycle of the resolution therefore still waits for the store, and
-the LQ drops the store from the load's wait one cycle later, when
+``srch_sq_idx``) and drops that store's tag in the next cycle, which keeps
+the store pipe off the path to ``mdp_ld_wait_mask``. A load looked up in the
+cycle of the resolution therefore still waits for the store, and the LQ
+drops the store from the load's wait one cycle later, when
 ``sq_blocking_vec`` clears. Released stores are dropped by the LQ in the
-same cycle. This keeps the store pipe and the SQ release off the path to
-``mdp_ld_wait_mask``, so no input of ``tky_mdp`` reaches the wait masks in
-the same cycle. Note that ``lq_release`` still reaches ``mdp_ld_valid`` in
-the same cycle, because a prediction for an entry released in its delivery
-cycle is dropped.
+same cycle. Note that this costs such a load one cycle against the store's
+resolution. Dropping the store in ``tky_lq_wait`` from ``srch_sq_idx``
+beside the prediction removes that cycle without a long path, but it is not
+in this release.
 
-A load waits for every older store when SSBD is set, when its slot is not
-ready or when it lost its read port. Otherwise a store-set hit makes it wait
-for the live stores of its set, and only a load without a store-set hit
-looks at its alias bit. Because every violation trains both the alias bit
-and the store set of the load, a trained load keeps running early until one
-of its own stores is in flight, and the sticky alias bit comes into play
-only when another PC has taken the load's store-set entry.
+``mdp_ld_valid`` comes from a register. A prediction for an entry that the
+LQ releases in its delivery cycle is still delivered, and ``tky_lq_wait``
+ignores it because the entry is free from the next cycle. Only the hold
+event and the learning record still look at ``lq_release``, through
+registers, so no input of ``tky_mdp_lookup`` reaches an output in the same
+cycle.
 
 Table organization
 ~~~~~~~~~~~~~~~~~~
@@ -1117,11 +1230,12 @@ five-bit counter of the partition, so a number comes back only after 32 new
 sets. An old set that still holds entries then shares the number with the
 new one, which costs only waits.
 
-Valid, alias and shared bits are flops (3,072 in all), so a partition flush
-or an interval clear takes one cycle. Set numbers and PC tags are written
-only by training and sit in RAM. A RAM row holds the four slots of one
-thread and PC index, so the row address is known in the dispatch cycle, and
-the slot that ``tky_ctx`` shows one cycle later only selects a field.
+Valid and alias bits and violation counts (4,096 flops in all) and the
+distances, confidences and frozen marks (6,144 flops) are flops, so a partition flush or
+an interval clear takes one cycle. Set numbers and PC tags are written only
+by training and sit in RAM. A RAM row holds the four slots of one thread and
+PC index, so the row address is known in the dispatch cycle, and the slot
+that ``tky_ctx`` shows one cycle later only selects a field.
 
 =================  ====================  ======  ========================
 RAM                Rows x bits (fields)  Copies  Read by
@@ -1146,24 +1260,24 @@ store has no conservative answer. The third stage merges the sets, updates
 the flops at once and queues the load's row and the store's row in a
 two-entry write buffer. The buffer writes one row per cycle into every copy
 with a write mask for the slot's field, so the tables accept one update
-every other cycle.
+every other cycle. A merge in a clear cycle treats both entries as empty,
+as they are after the clear, so it opens a new set.
 
 A lookup or a merge takes each field from the newest source that holds the
 entry: the write buffer, then the row written in the previous cycle (which
 a read in that cycle missed), then the RAM. This makes every read see the
 tables as they stand at the start of its lookup cycle, exactly as with flop
 tables, and a clear or flush that lands while rows are queued only has to
-drop the valid bits.
+drop the valid bits. Because all flops of a merge change in one cycle, a
+clear that lands while its rows are still queued drops the whole merge, and
+a clear in the update cycle keeps the whole merge (DR-30).
 
 Each store-set entry and each alias entry also holds an 8-bit PC tag. With
 the 7-bit index it tells apart any two PCs of one aligned 64 KiB block. A PC
-whose tag differs reads the entry as empty. The last PC trained at an index
-owns its store-set entry. An alias entry is owned by the first load trained
-after its bit was last cleared. When a second load PC of that index violates
-while the bit is set, the entry is marked shared and holds every load of the
-index without a store-set hit until the next clear. The two tables have
-separate PC tags so that a store trained at a load's index takes only the
-store-set entry and leaves the load's alias bit in place.
+whose tag differs reads the entry as empty (DR-28). The last PC trained at
+an index owns its store-set entry. The two tables have separate PC tags so
+that a store trained at a load's index takes only the store-set entry and
+leaves the load's alias bit in place.
 
 There is no separate last-store table. Its one job, knowing which stores of
 a set are still unresolved, is done by the SQ tags, which see every older
@@ -1182,17 +1296,21 @@ not zero, and ``evt_clear`` for a table clear.
 out alone. ``tky_mdp_lookup`` holds the lookup pipeline and contains
 ``tky_mdp_table`` and ``tky_mdp_sq``, because its stage-2 registers drive
 the SQ tag compare and the wait masks in the same cycle. ``tky_mdp_bits``
-holds the 3,072 valid, alias and shared flops and drives them straight to
-the lookup, whose read selects and training merge use them.
-``tky_mdp_train`` records the PC index, tag and partition of every LQ and SQ
-entry and reads the violating pair. Each path between two children starts
-or ends at a flop on one side. ``tky_mdp_bits`` keeps its own copy of the
-clear timer, because ``clear_interval`` may cross only one unit boundary on
-its way to the bits, and the copy counts in step with the one in the
-lookup.
+holds the valid and alias flops and the violation counts and drives them
+straight to the lookup, whose read selects and training merge use them.
+``tky_mdp_conf`` holds the distances and confidences and registers the two
+dispatched rows itself, so that neither its 6,144 flops nor a 1,024-to-1
+select of them cross into the lookup. ``tky_mdp_train`` records the PC index, tag and
+partition of every LQ and SQ entry, reads the violating pair and runs the
+learning stages. Each path between two children starts or ends at a flop on
+one side. ``tky_mdp_bits``, ``tky_mdp_conf`` and ``tky_mdp_train`` each keep
+their own copy of the clear timer, because ``clear_interval`` may cross only
+one unit boundary on its way to their flops, and the copies count in step
+with the one in the lookup.
 
-Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
-RTL of commit 4ae1a7d and timed at the WC corner before placement.
+The children were last synthesized alone with ``make synth
+DESIGN=<module>`` on the RTL of commit 4ae1a7d, before the distance and
+confidence were added, and timed at the WC corner before placement.
 
 ==================  ======  =====  ======  ===================================
 Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
@@ -1206,14 +1324,12 @@ Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
                                            +149 ps on its ports
 ==================  ======  =====  ======  ===================================
 
-The two failing endpoints of ``tky_mdp_lookup`` are the bits of
-``mdp_ld_valid``, and every other port path of the children meets its
-budget.
-
-Before the split, ``tky_mdp_table`` alone (with the bits) gave 37,607 cells,
-3,240 flops and 10 macros with +1,556 ps register to register on commit
-d845094. ``tky_ctx`` was measured earlier at 1,835 cells and 191 flops with
-+1,708 ps register to register.
+The children of this release (``tky_mdp_conf`` new, the others changed)
+have not been synthesized to completion yet, so their cell counts and
+slacks are open. The path from ``lq_release`` to ``mdp_ld_valid`` is gone
+from the RTL. The 1,024-to-1 selects of the distance and confidence are in
+``tky_mdp_conf`` rather than the lookup, because in the lookup they took it
+past 40,000 cells.
 
 Measured on the trace set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
