@@ -138,7 +138,7 @@ module tky_mdp_conf #(
       // waits for its whole set until the clear
       if (raise_write && raise_index == i[INDEX_W-1:0]) begin
         distance = {DIST_W{1'b0}};
-        if (raise_sticky) frozen_next[i] = 1'b1;
+        if (raise_sticky && !clear) frozen_next[i] = 1'b1;
         confidence = conf_step(clear ? {CONF_W{1'b0}} : conf_vec[i*CONF_W+:CONF_W], 1'b1);
       end
       dist_next[i*DIST_W+:DIST_W] = distance;

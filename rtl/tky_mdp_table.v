@@ -250,8 +250,9 @@ module tky_mdp_table #(
 
   assign train2_load_owner  = load_owner;
 
-  // Find a load whose own alias bit was set before this violation
-  assign train2_load_sticky = load_alias && load_owner && !clear;
+  // Find a load whose own alias bit was set before this violation. The receiver drops it in a
+  // clear cycle, which keeps clear_interval off this output.
+  assign train2_load_sticky = load_alias && load_owner;
 
   // Drop an update that lands on a partition being flushed
   wire train_write = train2_valid_reg && !(flush_valid && load_part == flush_part);
