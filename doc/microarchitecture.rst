@@ -1342,31 +1342,35 @@ figures skip the first 1,000 committed loads. On the default build two
 programs run side by side, one per thread, and ``callee_saved`` runs twice to
 fill the last pair.
 
-======================  ===============  ===============  ============  ============
-Program                 Early, default   Replays/1,000    Early, small  Replays/1,000
-                                         default                        small
-======================  ===============  ===============  ============  ============
-``callee_saved``        93.8% and 90.4%  2.89 and 8.12    96.3%         0.00
-``histogram``           68.8%            0.70             65.5%         0.81
-``known_values``        none met         0.00             none met      0.00
-``linked_list``         40.5%            1.12             45.6%         0.93
-``memcpy_overlap``      95.6%            0.42             96.3%         0.42
-``memmove_short``       50.7%            1.32             57.2%         1.49
-``misaligned_records``  98.2%            0.00             99.0%         0.00
-``pointer_chase``       96.3%            0.88             97.0%         0.66
-``stack_spill``         81.6%            4.93             92.3%         4.93
-Total                   76.0%            1.37             76.7%         0.99
-======================  ===============  ===============  ============  ============
+The table gives one run of the default build on the RTL of commit 8e91df0
+(the distance and confidence rule, with the frozen distance on every
+violation of a sticky load and with the resolving-store bypass in
+``tky_lq_wait``, which a later commit takes out again).
 
-The total shares are taken over 14,617 of the 28,531 loads counted on the
-default build and over 15,121 of 27,299 on the small build.
+======================  ===============  ===============
+Program                 Early, default   Replays/1,000
+                                         default
+======================  ===============  ===============
+``callee_saved``        88.2% and 85.6%  4.29 and 8.12
+``histogram``           66.7%            1.23
+``known_values``        none met         0.00
+``linked_list``         60.1%            0.75
+``memcpy_overlap``      95.2%            0.42
+``memmove_short``       50.7%            1.49
+``misaligned_records``  98.9%            0.00
+``pointer_chase``       97.7%            1.32
+``stack_spill``         79.6%            3.70
+Total                   79.1%            1.51
+======================  ===============  ===============
 
-The early-issue target of 85% is missed on both builds, and most of the
-loads still held belong to ``histogram``, ``linked_list`` and
-``memmove_short``. Their read-modify-write and overlapping-copy loops train
-a load and a store into one set, and the load aliases the store of an
-earlier iteration in only some of the iterations. A PC-indexed predictor
-cannot tell those iterations apart, so the load waits in all of them.
+The total share is taken over 14,673 of the 28,531 loads counted, of which
+11,601 ran early. The small build was not measured on this rule.
+
+The early-issue target of 85% is still missed, while the replays stay
+within 2 per 1,000 loads. Most of the loads still held belong to
+``histogram``, ``linked_list`` and ``memmove_short``, whose loads alias a
+store of an earlier iteration at a distance that changes from iteration to
+iteration.
 
 Rule study
 ~~~~~~~~~~
