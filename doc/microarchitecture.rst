@@ -1342,32 +1342,33 @@ figures skip the first 1,000 committed loads. On the default build two
 programs run side by side, one per thread, and ``callee_saved`` runs twice to
 fill the last pair.
 
-The table gives one run of the default build on the RTL of commit 8e91df0
-(the distance and confidence rule, with the frozen distance on every
-violation of a sticky load and with the resolving-store bypass in
-``tky_lq_wait``, which a later commit takes out again).
+The default build was run on the RTL of commit 8e91df0, which still had
+the resolving-store bypass in ``tky_lq_wait`` that a later commit takes
+out, and the small build on the RTL of commit ef0686a, without it. Both use
+the distance and confidence rule with the frozen distance on every
+violation of a sticky load.
 
-======================  ===============  ===============
-Program                 Early, default   Replays/1,000
-                                         default
-======================  ===============  ===============
-``callee_saved``        88.2% and 85.6%  4.29 and 8.12
-``histogram``           66.7%            1.23
-``known_values``        none met         0.00
-``linked_list``         60.1%            0.75
-``memcpy_overlap``      95.2%            0.42
-``memmove_short``       50.7%            1.49
-``misaligned_records``  98.9%            0.00
-``pointer_chase``       97.7%            1.32
-``stack_spill``         79.6%            3.70
-Total                   79.1%            1.51
-======================  ===============  ===============
+======================  ===============  ===============  ============  ============
+Program                 Early, default   Replays/1,000    Early, small  Replays/1,000
+                                         default                        small
+======================  ===============  ===============  ============  ============
+``callee_saved``        88.2% and 85.6%  4.29 and 8.12    95.7%         0.00
+``histogram``           66.7%            1.23             64.3%         1.47
+``known_values``        none met         0.00             none met      0.00
+``linked_list``         60.1%            0.75             70.8%         1.50
+``memcpy_overlap``      95.2%            0.42             96.1%         0.42
+``memmove_short``       50.7%            1.49             60.3%         2.15
+``misaligned_records``  98.9%            0.00             99.7%         0.00
+``pointer_chase``       97.7%            1.32             97.9%         1.54
+``stack_spill``         79.6%            3.70             95.8%         7.40
+Total                   79.1%            1.51             80.7%         1.61
+======================  ===============  ===============  ============  ============
 
-The total share is taken over 14,673 of the 28,531 loads counted, of which
-11,601 ran early. The small build was not measured on this rule.
+The total shares are taken over 14,673 of the 28,531 loads counted on the
+default build and over 14,998 of 27,299 on the small build.
 
-The early-issue target of 85% is still missed, while the replays stay
-within 2 per 1,000 loads. Most of the loads still held belong to
+The early-issue target of 85% is still missed on both builds, while the
+replays stay within 2 per 1,000 loads. Most of the loads still held belong to
 ``histogram``, ``linked_list`` and ``memmove_short``, whose loads alias a
 store of an earlier iteration at a distance that changes from iteration to
 iteration.
