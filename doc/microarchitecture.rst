@@ -81,9 +81,14 @@ Module              Contents
 ``tky_mdp_lookup``  Lookup pipeline, clear timer, event pulses
 ``tky_mdp_table``   Store-set and alias RAM fields, read ports, training
                     merge and write buffer
-``tky_mdp_bits``    Valid, alias and shared bits of every table entry
-``tky_mdp_sq``      Store-set tags of SQ entries, wait masks
-``tky_mdp_train``   Per-entry PC indices and the training read
+``tky_mdp_bits``    Valid and alias bits and violation counts of every
+                    table entry
+``tky_mdp_conf``    Store distance and wait confidence of every table
+                    entry
+``tky_mdp_sq``      Store-set tags and sequence numbers of SQ entries,
+                    wait masks
+``tky_mdp_train``   Per-entry PC indices, the training read and the
+                    learning from the load pipes
 ``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
                     macro mapping
 ==================  =========================================================
@@ -1445,32 +1450,140 @@ thread.
 
 ``tky_mdp`` runs three lookups per cycle (two loads and one store) in three
 steps. In the dispatch cycle each op reads its table row, addressed by thread
-and PC index. In the cycle after, the slot field of the row is picked with
-the thread's current slot, the PC tags are compared with the valid, alias and
-shared flops of the entry, and SSBD and ``ctx_ready`` are checked. In the
-cycle after that, ``tky_mdp_sq`` compares the set with the store-set tags of
-all SQ entries and drives ``mdp_ld_valid``, ``mdp_ld_lq_idx`` and
-``mdp_ld_wait_mask`` to the LQ, two cycles after dispatch. A store's second
-step writes the tag of its SQ entry.
+and PC index, and ``tky_mdp_conf`` registers the distances and confidences
+of the four slots of each load's row. In the cycle after, the slot field of
+each row is picked with the thread's current slot, the PC tags are compared
+with the valid and alias flops of the entry, SSBD and ``ctx_ready`` are
+checked, the set's dispatch count is read and the wait rule is decided. In
+the cycle after that, ``tky_mdp_sq`` compares the set and the distance with the tags and
+sequence numbers of all SQ entries, driving ``mdp_ld_valid``,
+``mdp_ld_lq_idx`` and ``mdp_ld_wait_mask`` to the LQ two cycles after
+dispatch. A store's second step writes the tag and sequence number of its
+SQ entry. ``tky_mdp_conf`` reads its rows from the next-state values of its
+flops, so the lookup sees the distances and confidences as they stand at
+the start of its second step, like the RAM fields with their bypass.
+
+Distance and confidence
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A set number alone makes a load wait for every store of its set, so a
+read-modify-write or overlapping-copy loop whose load aliases a store of an
+earlier iteration waits in every iteration. Each store-set entry therefore
+also holds a store distance and a wait confidence, and each alias entry a
+violation count. The widths and steps are defines of ``tky_lsu_defs.vh``.
+
+=====================  ======  =====================================
+Define                 Value   Use
+=====================  ======  =====================================
+``TKY_MDP_SEQ_W``      6       Dispatch counts and sequence numbers
+``TKY_MDP_DIST_W``     3       Store distance, 0 while unknown
+``TKY_MDP_CONF_W``     2       Wait confidence
+``TKY_MDP_CONF_UP``    3       Raise step of a violation (to the top)
+``TKY_MDP_CONF_DOWN``  1       Lowering step
+``TKY_MDP_CONF_WAIT``  2       Confidence at which a load waits
+``TKY_MDP_STICKY``     2       Violations that set the alias bit
+``TKY_MDP_VIOL_W``     2       Width of the violation count
+=====================  ======  =====================================
+
+The lookup keeps a six-bit dispatch count for each thread and set number (64
+counts). A store that joins a set in its second step takes the count as its
+sequence number, which ``tky_mdp_sq`` keeps beside the set tag of its SQ
+entry, and steps the count. A load records the count of its set in the same
+step, plus one when the store dispatched in its own cycle is older (by ROB
+index) and joins the same set. The distance back to an older store of the
+set is then one six-bit subtraction per SQ entry in the compare of the third
+step. With at most 48 stores in flight the six bits never wrap within the
+stores that the SQ holds, except after a flush, which can leave a count
+ahead of the surviving stores.
+
+A load waits by its set while its confidence is at least the threshold or
+its alias bit is set. It waits for the stores of its set whose distance is at
+least the recorded one, or for all of them while the distance is unknown. A
+load without a valid set entry whose alias bit is set waits for every older
+store address.
+
+The distance and the confidence change in three ways:
+
+* A violation raises the load's confidence to the top and marks its distance
+  unknown, in the cycle of the table update.
+* A held load (one whose prediction named at least one store of its set)
+  that forwards from, or parks on a partial overlap or a missing-data wait
+  with, a store of its own set at or beyond its distance records that
+  store's distance, if the entry's distance is unknown and not frozen.
+* Any other first outcome of a held load lowers the confidence by one step.
+
+The alias entry counts the violations of its PC since the clear, and the
+alias bit is set at the configured count. A second PC takes the entry over
+and restarts the count while the bit is clear, and the bit, once set, holds
+the entry for its PC until the clear. A violation of a load whose alias bit
+is already set freezes its distance at unknown until the clear, because a
+loop whose aliasing distance keeps shrinking would otherwise record a new,
+too long distance after each violation and never stop violating. A
+recorded distance otherwise stands until the next violation, and only the
+first held instance after a violation records one. The rule study below keeps a
+variant in which only a fresh violation freezes the distance (one whose
+instance was looked up after the entry's last training), which needs a
+one-bit epoch per entry and two bits per LQ entry. This release freezes on
+every violation of a load whose alias bit is set.
+
+Learning from the load pipes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The load pipes already tell the LQ which store each load forwarded from
+(``wb_fwd0``, ``wb_fwd_idx0`` and the peer part's ``wb_fwd1``,
+``wb_fwd_idx1``) and which store a parked load waits for (``wb_wait`` with
+the partial-overlap or data-wait cause). ``tky_mdp_train`` takes the same E3
+signals and runs them through three registered stages:
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+L1     Register the outcome and the SQ index of the store met. ``tky_mdp_sq``
+       reads that entry's set tag and sequence number into registers.
+L2     Read the LQ entry's record (held mark, set tag, count, distance and
+       PC index) and clear the held mark.
+L3     Compare the store's set and distance with the record and register a
+       distance record or a lowering for ``tky_mdp_conf``.
+=====  ======================================================================
+
+The records are written from registers of the lookup one cycle after each
+prediction is delivered. An SQ entry read in L1 cannot be reused yet,
+because the allocator offers a released entry again only two cycles after
+its release. A learning update applies only while the load's store-set
+entry still holds its PC. The lookup and ``tky_mdp_train`` follow this with
+an owned mark per lookup stage and per LQ entry, which a clear, a flush of
+the partition and a training write of another PC take away and a training
+write of the same PC gives back.
+
+``tky_mdp_conf`` keeps the distances, confidences and frozen marks in flops
+(6,144 bits),
+like the valid and alias bits, because the load pipes change them as well as
+training does (DR-29). It applies the clear and the flush first, then the
+learning updates, then the violation's raise, so a raise wins over a
+lowering of the same entry in the same cycle. Learning updates are dropped
+in a clear cycle and in a flush of their partition, and a lowering is
+dropped when the same cycle's training hands the entry to another PC.
+
+Wait masks and the resolving store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tky_mdp_sq`` registers the resolving store address (``srch_valid``,
-``srch_sq_idx``) and drops that store's tag in the next cycle. A load looked
-up in the cycle of the resolution therefore still waits for the store, and
-the LQ drops the store from the load's wait one cycle later, when
+``srch_sq_idx``) and drops that store's tag in the next cycle, which keeps
+the store pipe off the path to ``mdp_ld_wait_mask``. A load looked up in the
+cycle of the resolution therefore still waits for the store, and the LQ
+drops the store from the load's wait one cycle later, when
 ``sq_blocking_vec`` clears. Released stores are dropped by the LQ in the
-same cycle. This keeps the store pipe and the SQ release off the path to
-``mdp_ld_wait_mask``, so no input of ``tky_mdp`` reaches the wait masks in
-the same cycle. Note that ``lq_release`` still reaches ``mdp_ld_valid`` in
-the same cycle, because a prediction for an entry released in its delivery
-cycle is dropped.
+same cycle. Note that this costs such a load one cycle against the store's
+resolution. Dropping the store in ``tky_lq_wait`` from ``srch_sq_idx``
+beside the prediction removes that cycle without a long path, but it is not
+in this release.
 
-A load waits for every older store when SSBD is set, when its slot is not
-ready or when it lost its read port. Otherwise a store-set hit makes it wait
-for the live stores of its set, and only a load without a store-set hit
-looks at its alias bit. Because every violation trains both the alias bit
-and the store set of the load, a trained load keeps running early until one
-of its own stores is in flight, and the sticky alias bit comes into play
-only when another PC has taken the load's store-set entry.
+``mdp_ld_valid`` comes from a register. A prediction for an entry that the
+LQ releases in its delivery cycle is still delivered, and ``tky_lq_wait``
+ignores it because the entry is free from the next cycle. Only the hold
+event and the learning record still look at ``lq_release``, through
+registers, so no input of ``tky_mdp_lookup`` reaches an output in the same
+cycle.
 
 Table organization
 ~~~~~~~~~~~~~~~~~~
@@ -1483,11 +1596,12 @@ five-bit counter of the partition, so a number comes back only after 32 new
 sets. An old set that still holds entries then shares the number with the
 new one, which costs only waits.
 
-Valid, alias and shared bits are flops (3,072 in all), so a partition flush
-or an interval clear takes one cycle. Set numbers and PC tags are written
-only by training and sit in RAM. A RAM row holds the four slots of one
-thread and PC index, so the row address is known in the dispatch cycle, and
-the slot that ``tky_ctx`` shows one cycle later only selects a field.
+Valid and alias bits and violation counts (4,096 flops in all) and the
+distances, confidences and frozen marks (6,144 flops) are flops, so a partition flush or
+an interval clear takes one cycle. Set numbers and PC tags are written only
+by training and sit in RAM. A RAM row holds the four slots of one thread and
+PC index, so the row address is known in the dispatch cycle, and the slot
+that ``tky_ctx`` shows one cycle later only selects a field.
 
 =================  ====================  ======  ========================
 RAM                Rows x bits (fields)  Copies  Read by
@@ -1512,24 +1626,24 @@ store has no conservative answer. The third stage merges the sets, updates
 the flops at once and queues the load's row and the store's row in a
 two-entry write buffer. The buffer writes one row per cycle into every copy
 with a write mask for the slot's field, so the tables accept one update
-every other cycle.
+every other cycle. A merge in a clear cycle treats both entries as empty,
+as they are after the clear, so it opens a new set.
 
 A lookup or a merge takes each field from the newest source that holds the
 entry: the write buffer, then the row written in the previous cycle (which
 a read in that cycle missed), then the RAM. This makes every read see the
 tables as they stand at the start of its lookup cycle, exactly as with flop
 tables, and a clear or flush that lands while rows are queued only has to
-drop the valid bits.
+drop the valid bits. Because all flops of a merge change in one cycle, a
+clear that lands while its rows are still queued drops the whole merge, and
+a clear in the update cycle keeps the whole merge (DR-30).
 
 Each store-set entry and each alias entry also holds an 8-bit PC tag. With
 the 7-bit index it tells apart any two PCs of one aligned 64 KiB block. A PC
-whose tag differs reads the entry as empty. The last PC trained at an index
-owns its store-set entry. An alias entry is owned by the first load trained
-after its bit was last cleared. When a second load PC of that index violates
-while the bit is set, the entry is marked shared and holds every load of the
-index without a store-set hit until the next clear. The two tables have
-separate PC tags so that a store trained at a load's index takes only the
-store-set entry and leaves the load's alias bit in place.
+whose tag differs reads the entry as empty (DR-28). The last PC trained at
+an index owns its store-set entry. The two tables have separate PC tags so
+that a store trained at a load's index takes only the store-set entry and
+leaves the load's alias bit in place.
 
 There is no separate last-store table. Its one job, knowing which stores of
 a set are still unresolved, is done by the SQ tags, which see every older
@@ -1548,17 +1662,21 @@ not zero, and ``evt_clear`` for a table clear.
 out alone. ``tky_mdp_lookup`` holds the lookup pipeline and contains
 ``tky_mdp_table`` and ``tky_mdp_sq``, because its stage-2 registers drive
 the SQ tag compare and the wait masks in the same cycle. ``tky_mdp_bits``
-holds the 3,072 valid, alias and shared flops and drives them straight to
-the lookup, whose read selects and training merge use them.
-``tky_mdp_train`` records the PC index, tag and partition of every LQ and SQ
-entry and reads the violating pair. Each path between two children starts
-or ends at a flop on one side. ``tky_mdp_bits`` keeps its own copy of the
-clear timer, because ``clear_interval`` may cross only one unit boundary on
-its way to the bits, and the copy counts in step with the one in the
-lookup.
+holds the valid and alias flops and the violation counts and drives them
+straight to the lookup, whose read selects and training merge use them.
+``tky_mdp_conf`` holds the distances and confidences and registers the two
+dispatched rows itself, so that neither its 6,144 flops nor a 1,024-to-1
+select of them cross into the lookup. ``tky_mdp_train`` records the PC index, tag and
+partition of every LQ and SQ entry, reads the violating pair and runs the
+learning stages. Each path between two children starts or ends at a flop on
+one side. ``tky_mdp_bits``, ``tky_mdp_conf`` and ``tky_mdp_train`` each keep
+their own copy of the clear timer, because ``clear_interval`` may cross only
+one unit boundary on its way to their flops, and the copies count in step
+with the one in the lookup.
 
-Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
-RTL of commit 4ae1a7d and timed at the WC corner before placement.
+The children were last synthesized alone with ``make synth
+DESIGN=<module>`` on the RTL of commit 4ae1a7d, before the distance and
+confidence were added, and timed at the WC corner before placement.
 
 ==================  ======  =====  ======  ===================================
 Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
@@ -1572,14 +1690,12 @@ Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
                                            +149 ps on its ports
 ==================  ======  =====  ======  ===================================
 
-The two failing endpoints of ``tky_mdp_lookup`` are the bits of
-``mdp_ld_valid``, and every other port path of the children meets its
-budget.
-
-Before the split, ``tky_mdp_table`` alone (with the bits) gave 37,607 cells,
-3,240 flops and 10 macros with +1,556 ps register to register on commit
-d845094. ``tky_ctx`` was measured earlier at 1,835 cells and 191 flops with
-+1,708 ps register to register.
+The children of this release (``tky_mdp_conf`` new, the others changed)
+have not been synthesized to completion yet, so their cell counts and
+slacks are open. The path from ``lq_release`` to ``mdp_ld_valid`` is gone
+from the RTL. The 1,024-to-1 selects of the distance and confidence are in
+``tky_mdp_conf`` rather than the lookup, because in the lookup they took it
+past 40,000 cells.
 
 Measured on the trace set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1592,31 +1708,219 @@ figures skip the first 1,000 committed loads. On the default build two
 programs run side by side, one per thread, and ``callee_saved`` runs twice to
 fill the last pair.
 
+The default build was run on the RTL of commit 8e91df0, which still had
+the resolving-store bypass in ``tky_lq_wait`` that a later commit takes
+out, and the small build on the RTL of commit ef0686a, without it. Both use
+the distance and confidence rule with the frozen distance on every
+violation of a sticky load.
+
 ======================  ===============  ===============  ============  ============
 Program                 Early, default   Replays/1,000    Early, small  Replays/1,000
                                          default                        small
 ======================  ===============  ===============  ============  ============
-``callee_saved``        93.8% and 90.4%  2.89 and 8.12    96.3%         0.00
-``histogram``           68.8%            0.70             65.5%         0.81
+``callee_saved``        88.2% and 85.6%  4.29 and 8.12    95.7%         0.00
+``histogram``           66.7%            1.23             64.3%         1.47
 ``known_values``        none met         0.00             none met      0.00
-``linked_list``         40.5%            1.12             45.6%         0.93
-``memcpy_overlap``      95.6%            0.42             96.3%         0.42
-``memmove_short``       50.7%            1.32             57.2%         1.49
-``misaligned_records``  98.2%            0.00             99.0%         0.00
-``pointer_chase``       96.3%            0.88             97.0%         0.66
-``stack_spill``         81.6%            4.93             92.3%         4.93
-Total                   76.0%            1.37             76.7%         0.99
+``linked_list``         60.1%            0.75             70.8%         1.50
+``memcpy_overlap``      95.2%            0.42             96.1%         0.42
+``memmove_short``       50.7%            1.49             60.3%         2.15
+``misaligned_records``  98.9%            0.00             99.7%         0.00
+``pointer_chase``       97.7%            1.32             97.9%         1.54
+``stack_spill``         79.6%            3.70             95.8%         7.40
+Total                   79.1%            1.51             80.7%         1.61
 ======================  ===============  ===============  ============  ============
 
-The total shares are taken over 14,617 of the 28,531 loads counted on the
-default build and over 15,121 of 27,299 on the small build.
+The total shares are taken over 14,673 of the 28,531 loads counted on the
+default build and over 14,998 of 27,299 on the small build.
 
-The early-issue target of 85% is missed on both builds, and most of the
-loads still held belong to ``histogram``, ``linked_list`` and
-``memmove_short``. Their read-modify-write and overlapping-copy loops train
-a load and a store into one set, and the load aliases the store of an
-earlier iteration in only some of the iterations. A PC-indexed predictor
-cannot tell those iterations apart, so the load waits in all of them.
+The early-issue target of 85% is still missed on both builds, while the
+replays stay within 2 per 1,000 loads. Most of the loads still held belong to
+``histogram``, ``linked_list`` and ``memmove_short``, whose loads alias a
+store of an earlier iteration at a distance that changes from iteration to
+iteration.
+
+Rule study
+~~~~~~~~~~
+
+The widths, steps, threshold and sticky count of the dependence predictor
+were chosen with ``make mdp-study``. The target replays the aliasing trace set
+through a timing model of load speculation (``dv/models/tky_mdp_timing.py``)
+that calls the same rule model as the unit testbench
+(``dv/models/tky_mdp_model.py``). The operand delays are drawn exactly as in
+``alias_traces``, and the early share and the replays per 1,000 loads are
+counted as that test counts them, after the first 1,000 committed loads. The
+study runs outside CI and takes about ten minutes with ``JOBS=2``. It writes
+its tables to ``build/mdp_study``.
+
+The timing model abstracts the pipe as follows:
+
+- Dispatch is in program order per thread, at most two loads and one store
+  per cycle over both threads, within the LQ and SQ depth of the build and at
+  most 96 operations per thread. A load's prediction is taken from the rule
+  model at dispatch.
+- A load issues when its operand is ready. If a store it must wait for has an
+  unknown address, it is parked at E1, and it wakes two cycles after the last
+  such address is known. Issues, parked loads and wake-ups share two load
+  pipes, oldest first with the threads in turn, and a load that loses asks
+  again in the next cycle.
+- A store address is known two cycles after the port takes it. At its access
+  a load takes the youngest older store of its thread with a known
+  overlapping address. It forwards when that store covers it and has data,
+  waits for the data otherwise, and waits for the store to drain on a
+  partial overlap. The first access to a page waits for a walk and the first
+  access to a line waits for a fill, because every program runs on fresh
+  pages.
+- When a store address becomes known, the oldest younger load of its thread
+  that has read data, overlaps it and did not forward from a younger store is
+  picked one cycle later. The predictor is trained two cycles after the
+  pick. The core flushes from the load 1 to 16 cycles after the request, and
+  the request moves only to an older load until then.
+
+Bank conflicts, 4 KiB alias stalls, split stores, the MSHR limit and L2
+stalls are not modelled.
+
+Check against the RTL
+^^^^^^^^^^^^^^^^^^^^^
+
+With today's rule the model was compared with one run of ``alias_traces`` on
+the default build (``make test-long``) on the RTL of commit d6310d4.
+
+==========================  ============  =============  ============  =============
+Program, thread             Early, RTL    Replays/1,000  Early, model  Replays/1,000
+                                          RTL                          model
+==========================  ============  =============  ============  =============
+``callee_saved``, 0         90.8%         2.86           86.0%         1.39
+``histogram``, 1            67.3%         0.53           71.4%         0.71
+``known_values``, 0         none met      0.00           none met      0.00
+``linked_list``, 1          36.0%         0.75           38.8%         1.31
+``memcpy_overlap``, 0       96.2%         0.42           93.4%         1.27
+``memmove_short``, 1        42.8%         1.16           47.1%         0.83
+``misaligned_records``, 0   97.5%         0.00           100.0%        0.00
+``pointer_chase``, 1        96.0%         1.32           96.3%         0.88
+``stack_spill``, 0          73.1%         1.23           68.8%         6.17
+``callee_saved``, 1         88.4%         8.12           91.4%         6.49
+Total                       73.8%         1.19           75.2%         1.30
+==========================  ============  =============  ============  =============
+
+The model is 1.4 points above the RTL in total and within 5 points for every
+program. On the small build the RTL gave 76.2% early and 1.14 replays per
+1,000 loads, and the model 78.3% and 1.03. The replays agree in total, and per program they differ most for
+``stack_spill`` (one replay in the RTL, five in the model), because the
+first encounters of a program depend on which store-set entries the earlier
+programs of its thread left behind. Without the sharing of the load pipes
+the model gave 81.2% early, so pipe contention is a part of the model that
+matters. The figures above come from that RTL, and the
+earlier figures of this section from an older one.
+
+Results
+^^^^^^^
+
+=========================================================  ==============  =====================  ===========================  ============  ===================  =========================
+Rule                                                       Early, default  Replays/1,000 default  Lost to contention, default  Early, small  Replays/1,000 small  Lost to contention, small
+=========================================================  ==============  =====================  ===========================  ============  ===================  =========================
+Perfect predictor                                          98.1%           0.00                   1.9%                         99.8%         0.00                 0.2%
+Today's rule                                               75.2%           1.30                   3.0%                         78.3%         1.03                 0.8%
+Distance only                                              81.4%           3.47                   3.4%                         84.2%         2.93                 0.7%
+Confidence only                                            84.0%           17.38                  1.8%                         85.7%         16.70                0.2%
+Confidence and sticky bit                                  76.1%           1.51                   3.7%                         77.2%         1.14                 0.8%
+All three                                                  80.9%           2.10                   3.7%                         83.2%         2.01                 0.7%
+All three, distance frozen after any sticky violation      80.8%           1.51                   3.7%                         81.9%         1.25                 0.6%
+All three, distance frozen after a fresh sticky violation  81.3%           1.68                   3.2%                         81.7%         1.47                 0.5%
+=========================================================  ==============  =====================  ===========================  ============  ===================  =========================
+
+The distance alone brings most of the gain, mainly in ``linked_list``, but a
+loop whose aliasing distance keeps shrinking (``memmove_short``) violates
+again at every shorter distance, and every instance in flight with the old
+distance violates with it. The confidence alone lets every rarely aliasing
+load decay to no wait, which is where the replays of the confidence rows
+come from. The sticky bit bounds those, but not the distance replays.
+
+For this reason the study keeps the distance of a sticky load unknown after
+a further violation, until the next clear. Only a fresh violation counts
+for this, that is one of an instance looked up with a valid store-set entry
+in the entry's current epoch. The epoch is one bit that flips with the first
+violation of an interval and with every fresh one, so the instances of one
+burst that were already in flight do not freeze the distance. Without the
+epoch the first encounter of a copy loop can freeze it at once.
+
+A step and a threshold act only through the number of held instances
+without overlap that bring a raised confidence below the threshold, so the
+sweep covers 1, 2, 3, 7 and 15 such instances, each with the narrowest
+confidence that gives it. It also covers distances of 2 to 4 bits, sticky
+counts of 1 to 3, and the frozen distance on and off, 66 settings in all.
+The best setting of each width pair is:
+
+=============  ===============  =====================================  ==============  =====================  ============  ===================
+Distance bits  Confidence bits  Best setting                           Early, default  Replays/1,000 default  Early, small  Replays/1,000 small
+=============  ===============  =====================================  ==============  =====================  ============  ===================
+2              2                step 1, threshold 2, sticky 2, frozen  80.9%           1.79                   81.7%         1.47
+2              3                step 1, threshold 1, sticky 3, frozen  81.1%           2.03                   82.4%         1.79
+2              4                step 1, threshold 1, sticky 3, frozen  80.6%           2.00                   82.5%         1.83
+3              2                step 1, threshold 2, sticky 2, frozen  81.3%           1.68                   81.7%         1.47
+3              3                step 1, threshold 1, sticky 3, frozen  80.8%           2.03                   82.3%         1.83
+3              4                step 1, threshold 1, sticky 2, frozen  80.6%           1.58                   82.0%         1.65
+4              2                step 1, threshold 2, sticky 2, frozen  81.3%           1.68                   81.8%         1.47
+4              3                step 1, threshold 1, sticky 2, frozen  80.3%           1.65                   81.8%         1.54
+4              4                step 1, threshold 1, sticky 3, frozen  80.3%           1.96                   81.9%         1.69
+=============  ===============  =====================================  ==============  =====================  ============  ===================
+
+The perfect predictor row waits exactly for the truly aliasing older stores.
+The contention columns give the share of candidate loads that no prediction
+held and that still reached a pipe only after every older store address was
+known, so pipe contention alone costs about 2 points on the default build. No setting of the
+rule reaches 85% early in the model. The kept setting is the one with the
+highest early share within the replay target, taken as the mean of four
+seeds because one seed varies by about a point and 0.4 replays:
+
+================================================  ==============  =====================  ============  ===================
+Rule                                              Early, default  Replays/1,000 default  Early, small  Replays/1,000 small
+================================================  ==============  =====================  ============  ===================
+Kept (d3 c2 step1 t2 s2 freeze), mean of 4 seeds  80.9%           1.66                   82.3%         1.49
+================================================  ==============  =====================  ============  ===================
+
+The kept setting is a 3-bit distance, a 2-bit confidence that is raised to 3
+and lowered by 1, a threshold of 2, a sticky count of 2 and the frozen
+distance. A 2-bit distance costs half a point, and a 4-bit one gains
+nothing. Each program under today's rule and under the kept setting, with
+seed 1:
+
+================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+Program                           Today, default  Replays  Kept, default  Replays  Today, small  Replays  Kept, small  Replays
+================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+``callee_saved``, thread 0        86.0%           1.39     87.2%          1.39     100.0%        0.00     100.0%       0.00
+``histogram``, thread 1           71.4%           0.71     69.3%          0.88     71.1%         0.98     67.6%        1.47
+``known_values``, thread 0        none met        0.00     none met       0.00     none met      0.00     none met     0.00
+``linked_list``, thread 1         38.8%           1.31     68.6%          1.12     46.2%         1.12     69.1%        0.93
+``memcpy_overlap``, thread 0      93.4%           1.27     96.1%          0.42     96.5%         0.42     96.8%        0.84
+``memmove_short``, thread 1       47.1%           0.83     50.3%          1.65     45.4%         0.83     54.7%        1.82
+``misaligned_records``, thread 0  100.0%          0.00     100.0%         0.00     100.0%        0.00     100.0%       0.00
+``pointer_chase``, thread 1       96.3%           0.88     97.5%          1.76     96.2%         1.10     96.8%        1.54
+``stack_spill``, thread 0         68.8%           6.17     78.6%          7.40     94.7%         6.17     97.1%        7.40
+``callee_saved``, thread 1        91.4%           6.49     87.5%          8.93
+================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+
+The ``histogram`` loss is inherent to a PC-indexed predictor. Its loads read
+bins that recur at random distances, so they must wait for their set, and
+no rule of this kind can tell the iterations apart.
+
+Violations of ``callee_saved`` and ``stack_spill``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every violation of these two programs after the warm-up is the first
+encounter of its load and store pair in the thread's own partition. In the
+RTL runs above, ``callee_saved`` on thread 1 violated once at each of ten
+load PCs (the restores of its callee-saved registers). ``stack_spill``
+violated once on the default build and once at each of four load PCs on the
+small build (4.93 per 1,000), and the model's five violations of that
+program include the same four PCs. In the model with today's rule, 36 of
+the 37 violations after the warm-up of the default build are first
+encounters. On the default build ``callee_saved`` runs on thread 1 only in
+the last round, and its pairs were trained on thread 0 in the first round.
+Partitions are separate per thread by design, so that training does not
+help thread 1, and the few loads that the program runs after the warm-up
+make ten first encounters weigh 8 replays per 1,000 loads. On the small
+build the same first encounters fall within the warm-up. Nothing in the
+rule causes them, and the rule is not changed for them.
 
 L1 arrays and macro mapping
 ---------------------------
