@@ -37,7 +37,7 @@ TESTS = {
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
-                "mdp_clear_in_merge", "controls_effect", "amo_all_ops", "amo_counter_two_threads",
+                "mdp_clear_in_merge", "mdp_rare_alias", "controls_effect", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
@@ -54,7 +54,7 @@ TESTS = {
               "violation_younger_source", "violation_completion_order", "random_speculative",
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
               "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "mdp_clear_in_merge",
-              "controls_effect",
+              "mdp_rare_alias", "controls_effect",
               "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics",
               "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
               "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
@@ -66,19 +66,17 @@ TESTS = {
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
 # simulator and would take the tests after it down too
-ALIAS_ISSUE = ("a PC-indexed store set cannot tell apart the iterations of a read-modify-write or overlapping-copy "
-               "loop in which its load aliases an earlier store, so the load waits in all of them: the early-issue "
-               "share is 73.8% default (75.1% before the predictor split) and 76.7% small against 85% "
-               "(histogram, linked_list and memmove_short "
-               "lowest), with 1.33 and 0.99 replays per 1,000 loads")
-RULE_ISSUE = ("the dependence predictor still holds a trained load behind every older store of its set, without the "
-              "store distance, wait confidence and sticky violation count of the guide")
+ALIAS_ISSUE = ("with the store distance, wait confidence and sticky count, loads of histogram, memmove_short and "
+               "linked_list still wait for their store sets in iterations in which they do not alias: the "
+               "early-issue share is 79.1% default and 80.7% small against 85%, with 1.51 and 1.61 replays per "
+               "1,000 loads; the predictor study reaches about 81% with the kept rule and 98% only with a perfect "
+               "predictor")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
-    "mdp_rare_alias": "a load that aliases one iteration in twenty violates once and then waits in every "
-                      "iteration, because " + RULE_ISSUE,
-    "mdp_distance_change": "a copy loop waits for every younger store of its set after its first violation, "
-                           "because " + RULE_ISSUE,
+    "mdp_distance_change": "the distance of a sticky load is frozen by any violation, so the in-flight instances "
+                           "of a copy loop's first encounter set the sticky bit and freeze it at once, and the loop "
+                           "waits for its whole set in every later call; the kept rule freezes only on a fresh "
+                           "violation, which needs an epoch bit per entry that is not built",
 }
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
