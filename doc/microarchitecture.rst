@@ -1416,6 +1416,14 @@ The ``histogram`` loss is inherent to a PC-indexed predictor. Its loads read
 bins that recur at random distances, so they must wait for their set, and
 no rule of this kind can tell the iterations apart.
 
+The RTL builds the kept widths and values with the distance frozen by any
+violation of a sticky load, without the epoch. ``alias_traces`` on that RTL
+gives 79.1% early and 1.51 replays per 1,000 loads on the default build and
+80.7% and 1.61 on the small build. The model of the same rule gives 80.9%
+and 1.51, and 82.0% and 1.21. Without the epoch, ``mdp_distance_change``
+(DR-27) stays an expected failure, because the burst of its first encounter
+freezes the copy loop.
+
 Violations of ``callee_saved`` and ``stack_spill``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
