@@ -15,7 +15,6 @@ DATA_WAKE_LATENCY = 3
 COMPLETION_LATENCY = 4
 PREDICTION_READY = 2
 LOAD_PIPES = 2
-PARK_TAKES_PIPE = True
 PICK_LATENCY = 1
 TRAIN_LATENCY = 2
 LQ_REOFFER = 3
@@ -369,8 +368,9 @@ class TimingModel:
             op.issued = now
             op.unknown_at_issue = self._unknown_older(op, now)
 
-            # Park at E1 while an awaited store address is unknown. The prediction reaches the wait mask that
-            # E1 reads in the third cycle after dispatch, and until then the load waits for every older store.
+            # Park at E1 while an awaited store address is unknown. Until the prediction reaches the wait mask
+            # the load waits for every older store, which a load issued right after dispatch never meets at E1.
+            # A parked load still takes its pipe slot for the cycle.
             prediction = op.prediction
             early_e1 = now + 1 < op.dispatch + PREDICTION_READY
             if self.mdp.config.rule == RULE_PERFECT:
@@ -386,8 +386,7 @@ class TimingModel:
                 self.stats["parked"] += 1
                 for store in awaited:
                     store.watchers.append(op)
-                if PARK_TAKES_PIPE:
-                    self.park_requests.append(op)
+                self.park_requests.append(op)
             else:
                 self.pipe_requests.append(op)
 
