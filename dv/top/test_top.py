@@ -20,7 +20,7 @@ BUILDS = {
 }
 
 TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests",
-                "tky_directed_tests"]
+                "tky_directed_tests", "tky_hang_tests"]
 
 # Tests of each build
 TESTS = {
@@ -48,7 +48,7 @@ TESTS = {
                 "ldld_other_line_miss", "ldld_unknown_address",
                 "counters_address_prediction", "violation_e3_young_source", "violation_over_parked_load",
                 "park_fence_beside_stores", "arbiter_two_threads_one_slot", "mshr_floor_pending",
-                "litmus_message_passing_snooped", "amo_lock_runs_out"],
+                "litmus_message_passing_snooped", "amo_lock_runs_out", "miss_stream_oldest_load"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
