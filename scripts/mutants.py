@@ -390,12 +390,13 @@ def prove(row, work):
 
 def prove_from_reset(row, work, qualifiers):
     """Prove the mutated module equal to the original from reset, for a changed reset value that eqy's
-    flop matching cannot prove. An OUTPUT=VALID qualifier compares OUTPUT only while VALID is high."""
+    flop matching cannot prove. An OUTPUT=VALID qualifier compares OUTPUT only while VALID is high, and an
+    item that starts with -- goes to scripts/reset_equiv.py as it is."""
     module = Path(row["file"]).stem
     command = [sys.executable, str(REPO / "scripts" / "reset_equiv.py"), "--module", module,
                "--gate", str(work / "rtl"), "--work", str(work / "reset_proof"), "--timeout", str(PROOF_LIMIT)]
     for item in qualifiers:
-        command += ["--qualify", item]
+        command += [item] if item.startswith("--") else ["--qualify", item]
     print(f"mutants: {row['id']} proving {module} equivalent from reset", flush=True)
     verdict = run_limited(row["id"], command, dict(os.environ), work / "reset_equiv.log", 3 * PROOF_LIMIT)
     verdict = "equivalent" if verdict == "passed" else f"survived, proof {verdict}"

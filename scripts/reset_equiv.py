@@ -20,17 +20,34 @@ def parse_args():
     parser.add_argument("--reset", default="rst_n", help="active-low synchronous reset input")
     parser.add_argument("--qualify", action="append", default=[], metavar="OUTPUT=VALID",
                         help="compare OUTPUT only while the original drives VALID high")
+    parser.add_argument("--define", action="append", default=[], metavar="NAME",
+                        help="Verilog define for both sides, such as TKY_ASAP7_MACROS")
+    parser.add_argument("--model", action="append", default=[], type=Path, metavar="FILE",
+                        help="model read beside the module on both sides, such as a macro model")
+    parser.add_argument("--params", action="append", default=[], metavar="NAME=VALUE,...",
+                        help="parameter set to prove at; each set is proved in turn, the defaults without one")
+    parser.add_argument("--engine", choices=["miter", "equiv"], default="miter",
+                        help="miter: sequential miter from reset in SymbiYosys; equiv: yosys equiv_induct over "
+                             "the signals of the same name, for a change that reaches no output")
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
     args.gold, args.gate, args.work = (path.resolve() for path in (args.gold, args.gate, args.work))
+    args.model = [(path if path.is_absolute() else REPO / path).resolve() for path in args.model]
     return args
 
 
-def read_script(side, folder, module):
+def parse_params(text):
+    return [tuple(item.split("=", 1)) for item in text.split(",") if item]
+
+
+def read_script(side, folder, module, args, params=()):
     """Read one side with the children it instantiates, flattened and renamed to the side."""
-    return textwrap.dedent(f"""
-        read_verilog -sv -I{folder} {folder / (module + '.v')}
-        hierarchy -top {module} -libdir {folder}
+    defines = " ".join(f"-D{name}" for name in args.define)
+    models = "".join(f"read_verilog -sv {defines} {path}\n" for path in args.model)
+    chparams = " ".join(f"-chparam {name} {value}" for name, value in params)
+    return models + textwrap.dedent(f"""
+        read_verilog -sv {defines} -I{folder} {folder / (module + '.v')}
+        hierarchy -top {module} -libdir {folder} {chparams}
         proc
         flatten
         memory
@@ -44,7 +61,7 @@ def module_ports(args):
     """Read the original module once in yosys and return its ports."""
     args.work.mkdir(parents=True, exist_ok=True)
     script = args.work / "ports.ys"
-    script.write_text(read_script("gold", args.gold, args.module) + textwrap.dedent(f"""
+    script.write_text(read_script("gold", args.gold, args.module, args) + textwrap.dedent(f"""
         design -load gold
         write_json {args.work / 'ports.json'}
     """))
@@ -100,7 +117,7 @@ def write_sby(args):
 
         [script]
     """)
-    text += read_script("gold", args.gold, args.module) + read_script("gate", args.gate, args.module)
+    text += read_script("gold", args.gold, args.module, args) + read_script("gate", args.gate, args.module, args)
     text += textwrap.dedent(f"""
         design -copy-from gold -as gold gold
         design -copy-from gate -as gate gate
@@ -132,8 +149,55 @@ def run_task(args, sby, task):
     return passed
 
 
+def prove_equiv(args, params):
+    """Match the signals of both sides by name and prove all matches together by induction. Both sides are
+    mapped to single-bit gates and nets first, so that a bit that reaches no output is removed and not matched."""
+    label = ",".join(f"{name}={value}" for name, value in params) or "defaults"
+    script = args.work / f"equiv_{label.replace(',', '_').replace('=', '')}.ys"
+    text = read_script("gold", args.gold, args.module, args, params)
+    text += read_script("gate", args.gate, args.module, args, params)
+    text += textwrap.dedent("""
+        design -reset
+        design -copy-from gold -as gold gold
+        design -copy-from gate -as gate gate
+        techmap
+        opt_clean
+        splitnets
+        opt_clean -purge
+        equiv_make gold gate equiv
+        hierarchy -top equiv
+        equiv_induct -seq 1
+        equiv_status -assert
+    """)
+    script.write_text(text)
+    print(f"reset_equiv: {args.module} equiv at {label} started", flush=True)
+    try:
+        result = subprocess.run(["yosys", "-s", str(script)], cwd=args.work, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        print(f"reset_equiv: {args.module} equiv at {label} timed out after {args.timeout} s", flush=True)
+        return False
+    (script.with_suffix(".log")).write_text(result.stdout + result.stderr)
+    status = [line.strip() for line in result.stdout.splitlines() if "cells" in line and
+              ("Found" in line or "proven" in line)]
+    found = [int(line.split()[1]) for line in status if line.startswith("Found")]
+    passed = result.returncode == 0 and bool(found) and found[-1] > 0
+    for line in status[-3:]:
+        print(f"reset_equiv: {line}", flush=True)
+    print(f"reset_equiv: {args.module} equiv at {label} {'passed' if passed else 'did not pass'}", flush=True)
+    if not passed:
+        print("\n".join((result.stdout + result.stderr).splitlines()[-15:]), flush=True)
+    return passed
+
+
 def main():
     args = parse_args()
+    args.work.mkdir(parents=True, exist_ok=True)
+    if args.engine == "equiv":
+        sets = [parse_params(text) for text in args.params] or [[]]
+        return 0 if all(prove_equiv(args, params) for params in sets) else 1
+    if args.params:
+        raise SystemExit("reset_equiv: the miter proves at the module defaults only")
     ports = module_ports(args)
     write_wrapper(args, ports)
     sby = write_sby(args)
