@@ -1127,6 +1127,131 @@ write or by the walk result before any read and are no longer reset. Two earlier
 executed-load record test in ``dv/unit/viol`` and M40 by
 ``no_completion_across_reset`` in ``dv/unit/mem``.
 
+Last survivors
+~~~~~~~~~~~~~~
+
+M323 sets the refusal count of a thread in the load-pipe arbiter to all ones
+when the thread is granted or offers nothing. Both counts then stay at the
+starving value, so the lead simply alternates and the 16-cycle rule is lost.
+At the top level the alternating lead keeps refusal runs to one or two
+cycles, so no top-level test sees it. ``dv/unit/ld_pipe/test_arb_refusal.py``
+tests ``tky_pipe_arb`` alone. It keeps the bank of a thread 1 load busy
+through ``ctrl_bank_busy_next`` for 16, 17, 18 and 19 cycles while thread 0
+offers a split load, which takes both pipes whenever it leads. In the cycle
+after the bank is freed, thread 1 must take pipe 0 and the split load must
+park, whichever thread the round-robin would have picked. M323 fails the
+first run (16 cycles) and is killed with ``python3 scripts/mutants.py run
+--id M323 --jobs 1`` and ``TKY_OPT=-O0``.
+
+M327 changes the default of the walk index that ``tky_tlb_miss`` gives a new
+miss. The index is read only for a port that allocates a walk in the same
+cycle, which also sets it. eqy matches the index vector by name in both
+copies and fails on it (264 of 267 partitions proved, ``alloc_id`` not), so
+the row is proved from reset by ``scripts/reset_equiv.py`` with every output
+compared. The bounded check to depth 12 took 80 s and the ``abc pdr`` proof
+7 s on the loaded machine, and ``scripts/mutants.py run --id M327`` proves it
+again after ``dv/unit/tlb_miss`` passes.
+
+M314 writes the mask bits of the last column tile above the array width in
+the macro mapping of ``tky_ram_1r1w``. Only those macro bits change, and
+``rd_data`` never returns them. The line is generated only with
+``TKY_ASAP7_MACROS`` and a width that is not a multiple of 64, so a proof at
+the default parameters would compare two identical netlists. The proof reads
+the macro simulation models of ``syn/asap7`` with that define, maps both
+copies to single-bit gates and nets, which removes every macro bit that
+reaches no output, and then proves every pair of same-named signals equal by
+induction (``scripts/reset_equiv.py --engine equiv``, yosys
+``equiv_induct``). The copies are assumed to start equal, which reset gives
+the flops and which holds for the arrays when both hold the same data. At a
+depth of 64 and a width of 72 (one full and one partial tile) the 4,753
+matched signals were proved in one induction step, in 338 s of yosys time
+under ``python3 scripts/mutants.py run --id M314``, which proves the row again
+after ``dv/unit/ram`` passes. A proof at the widths of the tag array (352) and
+the stride table (110, depth 256) was not finished. On branch ``flow``, where
+a ``MACRO`` parameter also maps small arrays onto one macro, the line keeps
+its text (line 111), and the same proof of its file passed at a depth of 64
+and a width of 40 with ``MACRO`` set, where the only tile is partial.
+
+M27 remains open. The write-back wait mask of ``tky_mshr`` differs only in an
+MSHR that has not been allocated since reset, and allocation writes it before
+the request state reads it. A miter of both copies (3,049 latches, 107,889
+AND nodes), written as AIGER with every flop at zero and the reset left free,
+gave no verdict in 20 minutes under ABC ``dprove``, which tries signal
+correspondence before PDR. A proof needs that invariant stated, because both
+the miter and eqy see a flop with two reset values.
+
+Eviction wait under a same-set miss stream
+------------------------------------------
+
+An MSHR that needs a victim waits in the EVICT state until the control pipe
+takes its eviction. ``tky_mshr`` offers the lowest-numbered MSHR in that state
+(block ``entry_pick``), and ``tky_l1_ctrl_arb`` takes it only when no
+operation to the same set is in C1 to C3 and no fill, priority drain, atomic
+or snoop is picked. Neither block ages the waiting MSHRs.
+
+On commit df16f19, which has the E1 issue check without the launch changes
+that were later merged with it, ``lrsc_loop_vs_miss_stream`` stopped on the
+default build with no operation retired for 3,000 cycles. You can repeat the
+run in a worktree of that commit with ``TKY_TOP_TESTS=lrsc_loop_vs_miss_stream
+python3 -m pytest dv/top -k "default and not known"``. Signal probes from
+cocotb gave this sequence:
+
+==========  ===================================================================
+Cycle       Event
+==========  ===================================================================
+527         MSHR 7 is allocated for line 0x8701b7c0 of thread 1 and enters
+            EVICT. MSHRs 0 to 6 hold other lines of the same set.
+1004        The load of thread 1 at 0x8701b7e0 (ROB 27, LQ entry 0) issues.
+1007        It misses in E3 and joins MSHR 7.
+1009        LQ entry 0 parks with cause MISS on MSHR 7.
+1009-10133  MSHR 7 stays in EVICT. The control pipe takes 9 to 26 evictions
+            per 1,000 cycles, all from MSHRs 0 to 6. MSHR 7 is the offered
+            entry in only 10 to 31 cycles per 1,000, and in each of them an
+            operation to the set is in C1 to C3.
+10133       The watchdog stops the test.
+==========  ===================================================================
+
+Thread 1 runs 2,400 loads and stores over 40 lines of one set and was flushed
+324 times in the run. Its misses took MSHRs 0 to 6 again as those freed, so
+MSHR 7 never became the lowest EVICT entry in a cycle in which the set was
+idle. The oldest load of the thread therefore waited on an eviction that was
+never taken. The cause is the fixed-priority pick of ``entry_pick``, which
+gives an MSHR no bound on its wait to evict. The commit of the E1 issue check
+changed neither ``tky_mshr.v`` nor ``tky_l1_ctrl_arb.v``, so it changed only
+the timing that exposed the pick.
+
+The RTL of 8287a89 has the same pick in ``tky_mshr.v`` and the same eviction gate in
+``tky_l1_ctrl_arb.v``. ``miss_stream_oldest_load`` in
+``dv/top/tky_hang_tests.py`` runs the stimulus of
+``lrsc_loop_vs_miss_stream`` with a monitor of each thread's oldest
+uncommitted load. It counts the cycles in which that load has issued and has
+no result while the L2 owes nothing it may wait for, that is no read of its
+line pending or queued and no write-back waiting for its ack (a dirty victim
+needs room in the write-back buffer). The test fails when the count passes
+the 256 cycles of ``doc/interface.rst``, and names the LQ state of the load
+and the state of its MSHR. It also counts the evictions taken while a
+higher-numbered MSHR waits to evict, and fails if there are none, because
+the case was then not reached.
+
+=========  ===============================================================
+Commit     Result
+=========  ===============================================================
+df16f19    Fails at cycle 1,642: the load of ROB 27 waits in LQ entry 0,
+           parked on MSHR 7, which is in EVICT. By cycle 7,127 an MSHR has
+           waited 6,600 cycles to evict.
+8287a89    Passes. 529 evictions were taken past a higher waiting MSHR,
+           the longest wait to evict was 158 cycles and the longest wait of
+           an oldest load 154 cycles (ROB 156 of thread 1, parked on MSHR 7
+           in EVICT).
+=========  ===============================================================
+
+So the RTL of 8287a89 reaches the state of the hang, and in this run it leaves it
+within the bound. The pick still gives no bound by construction, so a
+different replay timing can hold an MSHR in EVICT for longer. Note that the
+count stops while the L2 owes the load's line or a write-back ack. A count
+that stops while the L2 owes anything at all never passed 27 cycles, not
+even on df16f19, because the misses of MSHRs 0 to 6 kept the L2 busy.
+
 Design review coverage
 ----------------------
 
