@@ -1184,10 +1184,15 @@ Eviction wait under a same-set miss stream
 ------------------------------------------
 
 An MSHR that needs a victim waits in the EVICT state until the control pipe
-takes its eviction. ``tky_mshr`` offers the lowest-numbered MSHR in that state
-(block ``entry_pick``), and ``tky_l1_ctrl_arb`` takes it only when no
-operation to the same set is in C1 to C3 and no fill, priority drain, atomic
-or snoop is picked. Neither block ages the waiting MSHRs.
+takes its eviction. ``tky_l1_ctrl_arb`` takes the offered eviction only when
+no operation to the same set is in C1 to C3 and no fill, priority drain,
+atomic or snoop is picked. ``tky_mshr`` offers the first waiting MSHR after
+the one whose eviction was taken last, in index order with wrap-around
+(block ``entry_pick``). An MSHR that can evict (a clean victim, or room in the
+write-back buffer) is therefore taken before 16 evictions of other MSHRs
+have passed it, and ``a_evict_wait_bound`` in ``dv/sva/tky_mshr_sva.sv``
+checks this in every simulation of ``tky_mshr``. Up to commit 8287a89 the
+pick offered the lowest-numbered waiting MSHR, which had no such bound.
 
 On commit df16f19, which has the E1 issue check without the launch changes
 that were later merged with it, ``lrsc_loop_vs_miss_stream`` stopped on the
@@ -1215,13 +1220,12 @@ Thread 1 runs 2,400 loads and stores over 40 lines of one set and was flushed
 324 times in the run. Its misses took MSHRs 0 to 6 again as those freed, so
 MSHR 7 never became the lowest EVICT entry in a cycle in which the set was
 idle. The oldest load of the thread therefore waited on an eviction that was
-never taken. The cause is the fixed-priority pick of ``entry_pick``, which
-gives an MSHR no bound on its wait to evict. The commit of the E1 issue check
-changed neither ``tky_mshr.v`` nor ``tky_l1_ctrl_arb.v``, so it changed only
-the timing that exposed the pick.
+never taken. The cause is the fixed-priority eviction pick, which gave an
+MSHR no bound on its wait to evict. The commit of the E1 issue check changed
+neither ``tky_mshr.v`` nor ``tky_l1_ctrl_arb.v``, so it changed only the
+timing that exposed the pick. The RTL of 8287a89 still had that pick.
 
-The RTL of 8287a89 has the same pick in ``tky_mshr.v`` and the same eviction gate in
-``tky_l1_ctrl_arb.v``. ``miss_stream_oldest_load`` in
+``miss_stream_oldest_load`` in
 ``dv/top/tky_hang_tests.py`` runs the stimulus of
 ``lrsc_loop_vs_miss_stream`` with a monitor of each thread's oldest
 uncommitted load. It counts the cycles in which that load has issued and has
@@ -1243,14 +1247,22 @@ df16f19    Fails at cycle 1,642: the load of ROB 27 waits in LQ entry 0,
            the longest wait to evict was 158 cycles and the longest wait of
            an oldest load 154 cycles (ROB 156 of thread 1, parked on MSHR 7
            in EVICT).
+Rotating   Passes, with the rotating pick. 302 evictions were taken past a
+           higher waiting MSHR, the longest wait to evict was 85 cycles and
+           the longest wait of an oldest load 166 cycles (ROB 19 of
+           thread 1).
 =========  ===============================================================
 
-So the RTL of 8287a89 reaches the state of the hang, and in this run it leaves it
-within the bound. The pick still gives no bound by construction, so a
-different replay timing can hold an MSHR in EVICT for longer. Note that the
-count stops while the L2 owes the load's line or a write-back ack. A count
-that stops while the L2 owes anything at all never passed 27 cycles, not
-even on df16f19, because the misses of MSHRs 0 to 6 kept the L2 busy.
+The RTL of 8287a89 reached the state of the hang and left it within the
+bound in this run, but nothing in it bounded the wait. With the rotating
+pick the wait is bounded by 15 evictions of other MSHRs, and
+``a_evict_wait_bound`` held in ``dv/unit/mem``, ``dv/unit/mem_smoke`` and in
+``lrsc_loop_vs_miss_stream``, ``miss_stream_oldest_load``,
+``victim_throughput``, ``random_no_stall`` and ``throughput`` on the default
+build. Note that the count of the test stops while the L2 owes the load's
+line or a write-back ack. A count that stops while the L2 owes anything at
+all never passed 27 cycles, not even on df16f19, because the misses of MSHRs
+0 to 6 kept the L2 busy.
 
 Design review coverage
 ----------------------

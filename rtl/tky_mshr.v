@@ -113,49 +113,49 @@ module tky_mshr #(
 
 
   // Entry state
-  reg  [  `TKY_MSHR_ST_W-1:0] state_reg      [           0:SLOTS-1];
-  reg  [  `TKY_MSHR_ST_W-1:0] state_next     [           0:SLOTS-1];
-  reg  [      `TKY_TID_W-1:0] tid_reg        [           0:SLOTS-1];
-  reg  [      `TKY_TID_W-1:0] tid_next       [           0:SLOTS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] line_reg       [           0:SLOTS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] line_next      [           0:SLOTS-1];
-  reg  [      `TKY_WAY_W-1:0] way_reg        [           0:SLOTS-1];
-  reg  [      `TKY_WAY_W-1:0] way_next       [           0:SLOTS-1];
-  reg                         resv_reg       [           0:SLOTS-1];
-  reg                         resv_next      [           0:SLOTS-1];
-  reg  [                 1:0] op_reg         [           0:SLOTS-1];
-  reg  [                 1:0] op_next        [           0:SLOTS-1];
-  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg   [           0:SLOTS-1];
-  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_next  [           0:SLOTS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] owner_reg      [           0:SLOTS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] owner_next     [           0:SLOTS-1];
-  reg                         dwait_reg      [           0:SLOTS-1];
-  reg                         dwait_next     [           0:SLOTS-1];
-  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_reg       [           0:SLOTS-1];
-  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_next      [           0:SLOTS-1];
-  reg  [`TKY_GACK_HOLD_W-1:0] hold_reg       [           0:SLOTS-1];
-  reg  [`TKY_GACK_HOLD_W-1:0] hold_next      [           0:SLOTS-1];
-  reg                         used_reg       [           0:SLOTS-1];
-  reg                         used_next      [           0:SLOTS-1];
-  reg                         dirty_reg      [           0:SLOTS-1];
-  reg                         dirty_next     [           0:SLOTS-1];
+  reg  [  `TKY_MSHR_ST_W-1:0] state_reg       [           0:SLOTS-1];
+  reg  [  `TKY_MSHR_ST_W-1:0] state_next      [           0:SLOTS-1];
+  reg  [      `TKY_TID_W-1:0] tid_reg         [           0:SLOTS-1];
+  reg  [      `TKY_TID_W-1:0] tid_next        [           0:SLOTS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] line_reg        [           0:SLOTS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] line_next       [           0:SLOTS-1];
+  reg  [      `TKY_WAY_W-1:0] way_reg         [           0:SLOTS-1];
+  reg  [      `TKY_WAY_W-1:0] way_next        [           0:SLOTS-1];
+  reg                         resv_reg        [           0:SLOTS-1];
+  reg                         resv_next       [           0:SLOTS-1];
+  reg  [                 1:0] op_reg          [           0:SLOTS-1];
+  reg  [                 1:0] op_next         [           0:SLOTS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg    [           0:SLOTS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_next   [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] owner_reg       [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] owner_next      [           0:SLOTS-1];
+  reg                         dwait_reg       [           0:SLOTS-1];
+  reg                         dwait_next      [           0:SLOTS-1];
+  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_reg        [           0:SLOTS-1];
+  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_next       [           0:SLOTS-1];
+  reg  [`TKY_GACK_HOLD_W-1:0] hold_reg        [           0:SLOTS-1];
+  reg  [`TKY_GACK_HOLD_W-1:0] hold_next       [           0:SLOTS-1];
+  reg                         used_reg        [           0:SLOTS-1];
+  reg                         used_next       [           0:SLOTS-1];
+  reg                         dirty_reg       [           0:SLOTS-1];
+  reg                         dirty_next      [           0:SLOTS-1];
 
   // Requests registered at the end of E2 and C2
   reg  [            REQS-1:0] rq_valid_reg;
-  reg  [      `TKY_TID_W-1:0] rq_tid_reg     [            0:REQS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] rq_line_reg    [            0:REQS-1];
+  reg  [      `TKY_TID_W-1:0] rq_tid_reg      [            0:REQS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] rq_line_reg     [            0:REQS-1];
   reg                         dq_upgrade_reg;
   reg  [      `TKY_WAY_W-1:0] dq_way_reg;
   reg  [  `TKY_CSB_IDX_W-1:0] dq_csb_reg;
 
   // Hits registered one cycle
   reg  [            REQS-1:0] ht_valid_reg;
-  reg  [      `TKY_TID_W-1:0] ht_tid_reg     [            0:REQS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] ht_line_reg    [            0:REQS-1];
+  reg  [      `TKY_TID_W-1:0] ht_tid_reg      [            0:REQS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] ht_line_reg     [            0:REQS-1];
 
   reg                         free_any_reg;
   wire                        wbb_room;
-  reg  [                 4:0] used_count_reg [0:`TKY_MAX_THREADS-1];
+  reg  [                 4:0] used_count_reg  [0:`TKY_MAX_THREADS-1];
 
   // Per-entry classes
   reg  [           SLOTS-1:0] is_free;
@@ -178,33 +178,36 @@ module tky_mshr #(
 
   // Request decisions
   reg  [            REQS-1:0] rq_live;
-  reg  [           SLOTS-1:0] match          [            0:REQS-1];
+  reg  [           SLOTS-1:0] match           [            0:REQS-1];
   reg  [            REQS-1:0] rq_retry;
   reg  [            REQS-1:0] rq_join;
   reg  [            REQS-1:0] rq_shadow;
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_join_idx    [            0:REQS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_owner_idx   [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_join_idx     [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_owner_idx    [            0:REQS-1];
   reg  [            REQS-1:0] rq_alloc;
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_alloc_idx   [            0:REQS-1];
-  reg  [ `TKY_MISS_RSP_W-1:0] rq_kind        [            0:REQS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_idx         [            0:REQS-1];
-  reg  [                 1:0] credit_left    [0:`TKY_MAX_THREADS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_alloc_idx    [            0:REQS-1];
+  reg  [ `TKY_MISS_RSP_W-1:0] rq_kind         [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] rq_idx          [            0:REQS-1];
+  reg  [                 1:0] credit_left     [0:`TKY_MAX_THREADS-1];
   reg  [           SLOTS-1:0] pick_mask;
-  reg  [           SLOTS-1:0] pick_onehot    [            0:REQS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] pick_idx       [            0:REQS-1];
+  reg  [           SLOTS-1:0] pick_onehot     [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] pick_idx        [            0:REQS-1];
   reg  [            REQS-1:0] pick_ok;
   reg  [                 1:0] pick_used;
-  reg  [`TKY_WBB_ENTRIES-1:0] rq_wbb_wait    [            0:REQS-1];
-  reg  [                 4:0] rq_claims      [            0:REQS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] rq_wbb_wait     [            0:REQS-1];
+  reg  [                 4:0] rq_claims       [            0:REQS-1];
   reg  [            REQS-1:0] rq_no_way;
 
   reg                         evict_found;
   reg  [ `TKY_MSHR_IDX_W-1:0] evict_pick;
+  reg                         evict_low_found;
+  reg  [ `TKY_MSHR_IDX_W-1:0] evict_low_pick;
+  reg  [ `TKY_MSHR_IDX_W-1:0] evict_last_reg;
   reg                         req_found;
   reg  [ `TKY_MSHR_IDX_W-1:0] req_pick;
 
   // Grant acks in install order
-  reg  [ `TKY_MSHR_IDX_W-1:0] order_reg      [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] order_reg       [           0:SLOTS-1];
   reg  [   `TKY_MSHR_IDX_W:0] order_head_reg;
   reg  [   `TKY_MSHR_IDX_W:0] order_tail_reg;
   wire                        order_push;
@@ -212,7 +215,7 @@ module tky_mshr #(
   wire [ `TKY_MSHR_IDX_W-1:0] gack_pick;
   reg                         bce_found;
   reg  [ `TKY_MSHR_IDX_W-1:0] bce_pick;
-  reg  [                 4:0] used_count_next[0:`TKY_MAX_THREADS-1];
+  reg  [                 4:0] used_count_next [0:`TKY_MAX_THREADS-1];
 
   // Register the incoming requests and hits
   always @(posedge clk) begin
@@ -265,17 +268,24 @@ module tky_mshr #(
     end
   end
 
-  // Pick the lowest entry of each kind
+  // Pick the lowest entry of each kind, and the eviction after the last one taken.
+  // A fixed-priority eviction pick let lower entries of a busy set starve a higher one.
   always @(*) begin : entry_pick
     integer i;
-    evict_found = 1'b0;
-    evict_pick  = {`TKY_MSHR_IDX_W{1'b0}};
-    req_found   = 1'b0;
-    req_pick    = {`TKY_MSHR_IDX_W{1'b0}};
-    bce_found   = 1'b0;
-    bce_pick    = {`TKY_MSHR_IDX_W{1'b0}};
+    evict_found     = 1'b0;
+    evict_pick      = {`TKY_MSHR_IDX_W{1'b0}};
+    evict_low_found = 1'b0;
+    evict_low_pick  = {`TKY_MSHR_IDX_W{1'b0}};
+    req_found       = 1'b0;
+    req_pick        = {`TKY_MSHR_IDX_W{1'b0}};
+    bce_found       = 1'b0;
+    bce_pick        = {`TKY_MSHR_IDX_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       if (is_evict[i]) begin
+        evict_low_found = 1'b1;
+        evict_low_pick  = i[`TKY_MSHR_IDX_W-1:0];
+      end
+      if (is_evict[i] && (i[`TKY_MSHR_IDX_W-1:0] > evict_last_reg)) begin
         evict_found = 1'b1;
         evict_pick  = i[`TKY_MSHR_IDX_W-1:0];
       end
@@ -287,6 +297,21 @@ module tky_mshr #(
         bce_found = 1'b1;
         bce_pick  = i[`TKY_MSHR_IDX_W-1:0];
       end
+    end
+
+    // Wrap around to the lowest waiting eviction
+    if (!evict_found) begin
+      evict_found = evict_low_found;
+      evict_pick  = evict_low_pick;
+    end
+  end
+
+  // Remember the last eviction taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      evict_last_reg <= {`TKY_MSHR_IDX_W{1'b0}};
+    end else if (evict_take) begin
+      evict_last_reg <= evict_pick;
     end
   end
 

@@ -148,6 +148,27 @@ module tky_mshr_sva #(
   assert property (@(posedge clk) disable iff (!checks_on)
       ({1'b0, mshr_used[0+:5]} + {1'b0, mshr_used[5+:5]}) <= POOL);
 
+  // Take a waiting eviction before every other entry has passed it once
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_evict_wait
+      wire waiting = (state_reg[slot] == `TKY_MSHR_EVICT) && (!dirty_reg[slot] || !(&wbb_valid));
+      reg [4:0] passed_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || !waiting) begin
+          passed_reg <= 5'd0;
+        end else if (evict_take && evict_idx != slot) begin
+          passed_reg <= passed_reg + 5'd1;
+        end
+      end
+
+      a_evict_wait_bound :
+      assert property (@(posedge clk) disable iff (!checks_on) passed_reg <= SLOTS - 1)
+      else $error("mshr: eviction of entry %0d passed over %0d times", slot, passed_reg);
+    end
+  endgenerate
+
   // Reach a shadow entry and a set with no way left
   c_shadow :
   cover property (@(posedge clk) disable iff (!checks_on) state_reg[0] == `TKY_MSHR_SHADOW);
