@@ -31,26 +31,29 @@ $(BUILDS:%=lint-%): lint-%:
 	@slang -q -Irtl -f rtl/$*.f --top $(TOP)
 
 # Self-checking unit and top-level tests on fixed seeds; the long runs listed in dv/conftest.py wait for test-long
+# The test models are built with line coverage, so the runs of make test also give the data of make coverage
+COVERAGE   := $(abspath $(BUILD))/coverage
+TEST_ENV   := TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
+              TKY_COVERAGE_DIR=$(COVERAGE)/data TKY_BINS_DIR=$(COVERAGE)/bins
+PYTEST     := $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal --durations=0
+
 test: traces
-	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
-	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal --durations=0 -m "not long" dv
+	rm -rf $(COVERAGE)/data $(COVERAGE)/bins
+	$(TEST_ENV) $(PYTEST) -m "not long" dv
 
 test-long: traces
-	TKY_BUILD_DIR=$(abspath $(BUILD))/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
-	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(TEST_JOBS) --dist worksteal --durations=0 -m long dv
+	$(TEST_ENV) $(PYTEST) -m long dv
 
-# Line, branch and functional coverage of the unit and top-level tests (outside CI)
-COVERAGE   := $(abspath $(BUILD))/coverage
-COVER_JOBS ?= 3
-
-coverage: traces
-	rm -rf $(COVERAGE)/data $(COVERAGE)/bins
-	TKY_BUILD_DIR=$(COVERAGE)/sim TKY_JOBS=$(JOBS) TKY_TRACE_DIR=$(abspath $(BUILD))/traces \
-	  TKY_COVERAGE_DIR=$(COVERAGE)/data TKY_BINS_DIR=$(COVERAGE)/bins \
-	  $(PYTHON) -m pytest -p no:cacheprovider -v -n $(COVER_JOBS) --dist worksteal dv/unit dv/top; \
-	  status=$$?; \
-	  $(PYTHON) scripts/coverage_report.py --data $(COVERAGE)/data --bins $(COVERAGE)/bins \
-	    --out $(COVERAGE)/report && exit $$status
+# Merge and judge the coverage that make test wrote; run the tests first only when there is no data
+coverage:
+	@status=0; \
+	if ! ls $(COVERAGE)/data/*.dat > /dev/null 2>&1; then \
+	  echo "coverage: no coverage data in $(COVERAGE)/data, running make test first"; \
+	  $(MAKE) test || status=$$?; \
+	fi; \
+	$(PYTHON) scripts/coverage_report.py --data $(COVERAGE)/data --bins $(COVERAGE)/bins \
+	  --out $(COVERAGE)/report || status=1; \
+	exit $$status
 
 elab: $(ELAB_BUILDS:%=elab-%)
 
@@ -74,7 +77,7 @@ traces:
 model:
 	$(MAKE) -f dv/rumur/model.mk MODEL_BUILD=$(abspath $(BUILD))/model
 
-# SymbiYosys proofs (outside CI)
+# SymbiYosys proofs, every task of dv/formal at its own depth
 formal:
 	$(MAKE) -f dv/formal/formal.mk FORMAL_BUILD=$(abspath $(BUILD))/formal
 

@@ -318,6 +318,10 @@ def run_one(row, build, proofs, cases):
         return (row["id"], "line gone")
     env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
 
+    # Build mutant models without coverage and keep their runs out of the coverage data of make test
+    for name in ("TKY_COVERAGE_DIR", "TKY_BINS_DIR"):
+        env.pop(name, None)
+
     # Run only the fastest cocotb test that kills the row, where one is named within its catching test
     tests, options = row["test"].split(), []
     fast = cases.get(row["id"])
