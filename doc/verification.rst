@@ -6,8 +6,9 @@ Tokay-LSU is verified against one Python transaction-level reference model
 testbenches use cocotb 2.1 on Verilator 5.052 with assertions on, fixed
 seeds and a cycle watchdog. Every bound SystemVerilog checker in ``dv/sva``
 is compiled into every simulation of the module it binds to. ``make test``
-runs the unit and top-level tests, and ``make model`` runs the protocol
-models, which are not part of CI.
+runs the unit and top-level tests, ``make coverage`` judges their line,
+branch and functional coverage, and ``make formal`` runs the proofs. ``make
+model`` runs the protocol models, which are not part of CI.
 
 Testbenches
 -----------
@@ -609,19 +610,26 @@ cycles.
 Coverage
 --------
 
-``make coverage`` builds every simulation model of the unit and top-level
-tests once more with Verilator's line coverage (``--coverage-line``), each
-into its own folder under ``build/coverage/sim``, and runs the tests of
-both top-level builds and of every unit testbench on them. It runs outside
-CI because it compiles every model a second time. Each simulation writes
-its own coverage file to ``build/coverage/data``, ``verilator_coverage``
-merges them into ``build/coverage/report/merged.dat`` and writes the
-annotated sources to ``build/coverage/report/annotated``, and
-``scripts/coverage_report.py`` prints the figures of every file in
-``rtl/`` and every cover bin with its hit count. Both tables are also
-written to ``build/coverage/report/report.rst``. The target fails when a
-test fails, when a unit misses its goal or when a cover bin is empty. Up to
-three simulations run at once (``COVER_JOBS``).
+The simulation models of ``make test`` are built with Verilator's line
+coverage (``--coverage-line``) and with assertions on, and each model is
+built once for all of its runs. Every simulation writes its own coverage
+file to ``build/coverage/data`` and the hit counts of its cover bins to
+``build/coverage/bins``. ``make test`` empties both folders when it starts,
+and ``make test-long`` adds its runs to them.
+
+``make coverage`` judges what the last test run wrote. ``verilator_coverage``
+merges the coverage files into ``build/coverage/report/merged.dat`` and
+writes the annotated sources to ``build/coverage/report/annotated``, and
+``scripts/coverage_report.py`` prints the figures of every file in ``rtl/``
+and every cover bin with its hit count. Both tables are also written to
+``build/coverage/report/report.rst``. When ``build/coverage/data`` holds no
+coverage file, ``make coverage`` runs ``make test`` first. The target fails
+when a test it ran fails, when the data lacks either top-level build, when
+a unit misses its goal, when a cover bin is empty and when a sampled signal
+is missing from the model. Note that the figures follow the last ``make
+test``, so after an RTL change you run ``make test`` again before ``make
+coverage``. The mutant models of ``make mutants`` are built without
+coverage and add nothing to the data.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -651,8 +659,9 @@ taken the outputs, and writes the hit counts to that folder. Most points
 are sampled at the ports. Park causes, the predictor clear and the CSB
 drains are not visible there, so those points read the LQ record and
 writeback inputs (``u_lq``), ``u_mdp.clear_now`` and ``u_mdp.train_valid``,
-and ``drain_valid`` of the top. Sampling never drives a signal, and
-``make test`` does not load it. Every bin must be hit at least once.
+and ``drain_valid`` of the top. Sampling never drives a signal. ``make
+test`` sets ``TKY_BINS_DIR``, so every top-level run samples the points.
+Every bin must be hit at least once in the runs of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -828,106 +837,130 @@ bins, so DR-6 counts in every top-level test and DR-23 in
 Results
 ~~~~~~~
 
-One run of ``make coverage`` on the RTL of commit 53b0882 gave the figures
-below. Every unit reaches 90% of its lines and of its branches without an
-exclusion. Over all units, 863 of 865 line points and 1,128 of 1,134
-branch points are hit. ``tky_csb.v``, ``tky_l1_cache.v`` and
-``tky_l1_tag.v`` contain only instances and continuous assignments, so they
-have no points.
+The figures below come from ``make coverage`` in the CI run of commit
+c25ea9c, whose RTL is that of commit d6310d4, on the data of ``make test``
+(both top-level builds and every unit testbench, without the long runs).
+Every unit reaches 90% of its lines and of its branches without an
+exclusion. Over all units, 1,049 of 1,051 line points and 1,288 of 1,296
+branch points are hit. The files that show no points contain only
+instances, wires and continuous assignments.
 
-===================  =====  ======  ========  ========  ========  =========
-Unit                 Lines  Line %  Branches  Branch %  Excluded  Verdict
-===================  =====  ======  ========  ========  ========  =========
-tky_agu.v            5/5    100.0%  0/0       none      0         met
-tky_alloc.v          11/11  100.0%  14/14     100.0%    0         met
-tky_alloc_credit.v   6/6    100.0%  23/24     95.8%     0         met
-tky_alloc_pool.v     20/20  100.0%  40/40     100.0%    0         met
-tky_alloc_reclaim.v  18/19  94.7%   17/18     94.4%     0         met
-tky_amo.v            24/25  96.0%   54/54     100.0%    0         met
-tky_amo_alu.v        11/11  100.0%  14/14     100.0%    0         met
-tky_amo_sq.v         10/10  100.0%  4/4       100.0%    0         met
-tky_csb.v            0/0    0.0%    0/0       none      0         no points
-tky_csb_thread.v     34/34  100.0%  42/42     100.0%    0         met
-tky_csr.v            44/44  100.0%  40/40     100.0%    0         met
-tky_ctx.v            18/18  100.0%  28/28     100.0%    0         met
-tky_dtlb.v           15/15  100.0%  38/38     100.0%    0         met
-tky_l1_cache.v       0/0    0.0%    0/0       none      0         no points
-tky_l1_ctrl.v        30/30  100.0%  70/70     100.0%    0         met
-tky_l1_ctrl_arb.v    19/19  100.0%  36/36     100.0%    0         met
-tky_l1_data.v        2/2    100.0%  6/6       100.0%    0         met
-tky_l1_state.v       6/6    100.0%  12/12     100.0%    0         met
-tky_l1_tag.v         0/0    0.0%    0/0       none      0         no points
-tky_l2_if.v          19/19  100.0%  36/36     100.0%    0         met
-tky_lap.v            51/51  100.0%  70/70     100.0%    0         met
-tky_ld_pipe.v        40/40  100.0%  26/26     100.0%    0         met
-tky_lq.v             64/64  100.0%  58/58     100.0%    0         met
-tky_lq_exec.v        13/13  100.0%  14/14     100.0%    0         met
-tky_lq_order.v       25/25  100.0%  24/24     100.0%    0         met
-tky_lq_pick.v        25/25  100.0%  20/20     100.0%    0         met
-tky_lq_pred.v        33/33  100.0%  46/46     100.0%    0         met
-tky_lq_reclaim.v     8/8    100.0%  6/6       100.0%    0         met
-tky_lq_viol.v        19/19  100.0%  10/10     100.0%    0         met
-tky_lsu.v            6/6    100.0%  4/4       100.0%    0         met
-tky_mdp.v            20/20  100.0%  22/22     100.0%    0         met
-tky_mdp_sq.v         8/8    100.0%  4/4       100.0%    0         met
-tky_mdp_table.v      10/10  100.0%  20/20     100.0%    0         met
-tky_mshr.v           67/67  100.0%  86/88     97.7%     0         met
-tky_pipe_arb.v       43/43  100.0%  29/30     96.7%     0         met
-tky_ram_1r1w.v       4/4    100.0%  8/8       100.0%    0         met
-tky_rpl.v            8/8    100.0%  10/10     100.0%    0         met
-tky_sq.v             46/46  100.0%  57/58     98.3%     0         met
-tky_sq_copy.v        12/12  100.0%  22/22     100.0%    0         met
-tky_sq_fwd.v         8/8    100.0%  10/10     100.0%    0         met
-tky_sq_reclaim.v     10/10  100.0%  10/10     100.0%    0         met
-tky_st_pipe.v        25/25  100.0%  40/40     100.0%    0         met
-tky_tlb_miss.v       20/20  100.0%  42/42     100.0%    0         met
-tky_wbb.v            6/6    100.0%  16/16     100.0%    0         met
-===================  =====  ======  ========  ========  ========  =========
+====================  =====  ======  ========  ========  ========  =========
+Unit                  Lines  Line %  Branches  Branch %  Excluded  Verdict
+====================  =====  ======  ========  ========  ========  =========
+tky_agu.v             5/5    100.0%  0/0       none      0         met
+tky_alloc.v           11/11  100.0%  14/14     100.0%    0         met
+tky_alloc_credit.v    6/6    100.0%  23/24     95.8%     0         met
+tky_alloc_pool.v      20/20  100.0%  40/40     100.0%    0         met
+tky_alloc_reclaim.v   18/19  94.7%   17/18     94.4%     0         met
+tky_amo.v             24/25  96.0%   54/54     100.0%    0         met
+tky_amo_alu.v         11/11  100.0%  14/14     100.0%    0         met
+tky_amo_sq.v          10/10  100.0%  4/4       100.0%    0         met
+tky_csb.v             0/0    0.0%    0/0       none      0         no points
+tky_csb_merge.v       2/2    100.0%  0/0       none      0         met
+tky_csb_thread.v      34/34  100.0%  42/42     100.0%    0         met
+tky_csr.v             44/44  100.0%  40/40     100.0%    0         met
+tky_ctx.v             18/18  100.0%  28/28     100.0%    0         met
+tky_dtlb.v            0/0    0.0%    0/0       none      0         no points
+tky_dtlb_port.v       6/6    100.0%  18/18     100.0%    0         met
+tky_dtlb_table.v      9/9    100.0%  20/20     100.0%    0         met
+tky_l1_cache.v        0/0    0.0%    0/0       none      0         no points
+tky_l1_ctrl.v         30/30  100.0%  70/70     100.0%    0         met
+tky_l1_ctrl_arb.v     19/19  100.0%  36/36     100.0%    0         met
+tky_l1_data.v         2/2    100.0%  6/6       100.0%    0         met
+tky_l1_state.v        6/6    100.0%  12/12     100.0%    0         met
+tky_l1_tag.v          0/0    0.0%    0/0       none      0         no points
+tky_l2_if.v           19/19  100.0%  36/36     100.0%    0         met
+tky_lap.v             0/0    0.0%    0/0       none      0         no points
+tky_lap_count.v       20/20  100.0%  30/30     100.0%    0         met
+tky_lap_lookup.v      39/39  100.0%  32/32     100.0%    0         met
+tky_lap_record.v      29/29  100.0%  30/30     100.0%    0         met
+tky_lap_table.v       13/13  100.0%  10/10     100.0%    0         met
+tky_ld_pipe.v         41/41  100.0%  28/28     100.0%    0         met
+tky_lq.v              0/0    0.0%    0/0       none      0         no points
+tky_lq_addr.v         10/10  100.0%  10/10     100.0%    0         met
+tky_lq_entry.v        53/53  100.0%  48/48     100.0%    0         met
+tky_lq_exec.v         0/0    0.0%    0/0       none      0         no points
+tky_lq_exec_half.v    17/17  100.0%  14/14     100.0%    0         met
+tky_lq_order.v        0/0    0.0%    0/0       none      0         no points
+tky_lq_order_half.v   22/22  100.0%  28/28     100.0%    0         met
+tky_lq_order_pick.v   10/10  100.0%  8/8       100.0%    0         met
+tky_lq_pick.v         29/29  100.0%  20/20     100.0%    0         met
+tky_lq_pred.v         0/0    0.0%    0/0       none      0         no points
+tky_lq_pred_addr.v    14/14  100.0%  14/14     100.0%    0         met
+tky_lq_pred_launch.v  38/38  100.0%  41/42     97.6%     0         met
+tky_lq_pred_offer.v   13/13  100.0%  18/18     100.0%    0         met
+tky_lq_pred_verify.v  16/16  100.0%  22/22     100.0%    0         met
+tky_lq_reclaim.v      7/7    100.0%  6/6       100.0%    0         met
+tky_lq_viol.v         22/22  100.0%  14/14     100.0%    0         met
+tky_lq_wait.v         14/14  100.0%  16/16     100.0%    0         met
+tky_lsu.v             8/8    100.0%  4/4       100.0%    0         met
+tky_mdp.v             0/0    0.0%    0/0       none      0         no points
+tky_mdp_bits.v        7/7    100.0%  12/12     100.0%    0         met
+tky_mdp_lookup.v      12/12  100.0%  14/14     100.0%    0         met
+tky_mdp_sq.v          9/9    100.0%  6/6       100.0%    0         met
+tky_mdp_table.v       16/16  100.0%  35/36     97.2%     0         met
+tky_mdp_train.v       10/10  100.0%  10/10     100.0%    0         met
+tky_mshr.v            69/69  100.0%  88/90     97.8%     0         met
+tky_pipe_arb.v        46/46  100.0%  23/24     95.8%     0         met
+tky_ram_1r1w.v        4/4    100.0%  8/8       100.0%    0         met
+tky_rpl.v             8/8    100.0%  10/10     100.0%    0         met
+tky_sq.v              0/0    0.0%    0/0       none      0         no points
+tky_sq_addr.v         5/5    100.0%  4/4       100.0%    0         met
+tky_sq_age.v          6/6    100.0%  4/4       100.0%    0         met
+tky_sq_copy.v         12/12  100.0%  22/22     100.0%    0         met
+tky_sq_data.v         5/5    100.0%  4/4       100.0%    0         met
+tky_sq_fwd.v          8/8    100.0%  10/10     100.0%    0         met
+tky_sq_reclaim.v      10/10  100.0%  10/10     100.0%    0         met
+tky_sq_state.v        48/48  100.0%  57/58     98.3%     0         met
+tky_st_pipe.v         39/39  100.0%  46/46     100.0%    0         met
+tky_tlb_miss.v        20/20  100.0%  42/42     100.0%    0         met
+tky_wbb.v             6/6    100.0%  16/16     100.0%    0         met
+====================  =====  ======  ========  ========  ========  =========
 
-These points were not reached:
+The points below were not reached. None of them is excluded, because none
+has been shown to be out of reach of every legal input.
 
-===================  ====  ======  =========
-Unit                 Line  Kind    Comment
-===================  ====  ======  =========
-tky_alloc_credit.v   63    branch  if
-tky_alloc_reclaim.v  174   line    elsif
-tky_alloc_reclaim.v  175   branch  if
-tky_amo.v            269   line    if
-tky_mshr.v           588   branch  else
-tky_mshr.v           598   branch  else
-tky_pipe_arb.v       507   branch  cond_then
-tky_sq.v             536   branch  cond_then
-===================  ====  ======  =========
+====================  ====  ======  =========  =============================================
+Unit                  Line  Kind    Comment    What reaches it
+====================  ====  ======  =========  =============================================
+tky_alloc_credit.v    63    branch  if         A credit bounded by the free offers of the
+                                               pool rather than by the cap or the floor room
+tky_alloc_reclaim.v   174   line    elsif      A reclaim search that finds no uncommitted
+tky_alloc_reclaim.v   175   branch  if         entry of the holding thread at its last step
+tky_amo.v             274   line    if         An AMO write pass that comes back after its
+                                               lock ran out (``top.amo_retry``)
+tky_lq_pred_launch.v  324   branch  if         A launch that ends without data in the cycle
+                                               in which its load issues
+tky_mdp_table.v       207   branch  cond_then  A lookup that hits the older entry of the
+                                               write buffer while it holds an alias write
+tky_mshr.v            579   branch  else       A grant ack that waits a cycle or more for
+                                               the ack channel
+tky_mshr.v            589   branch  else       An error entry that waits a cycle or more
+                                               for its broadcast
+tky_pipe_arb.v        552   branch  cond_then  A thread refused again after its refusal
+                                               count reached the starving mark
+tky_sq_state.v        447   branch  cond_then  An AMO or SC answered with an access error
+====================  ====  ======  =========  =============================================
 
-51 of the 53 cover bins are hit, so ``make coverage`` fails. The two empty
-bins are the ``fence`` park cause of both threads. No unit produces that
-cause: the arbiter records a load held back by an incomplete fence or
-atomic with cause ``STORES``, and ``tky_lq`` only decodes ``FENCE``. The
-bins stay until the arbiter reports the cause or the cause is removed.
+70 of the 80 cover bins are hit, so ``make coverage`` fails. The empty
+bins follow.
 
-====================  ====  ===  ===========
-Cover point           Bins  Hit  Fewest hits
-====================  ====  ===  ===========
-top.corner            5     5    21
-top.replay            8     8    3
-top.fault             6     6    5
-top.park              28    26   0
-top.partition_change  6     6    108
-====================  ====  ===  ===========
-
-The bins of the design review findings and of ``top.amo_retry`` were
-added after this run, and ``make coverage`` has not been run since, so the
-table above holds the figures of commit 53b0882. Runs of single tests with
-``TKY_BINS_DIR`` set (``dv/top`` on the default build and ``dv/unit/mem``,
-commit 6a134ec and later) hit DR-1, DR-2, DR-4 to DR-20, DR-23 and DR-24 in
-their named tests, and DR-3 and DR-22 after their cases were changed (DR-3
-moved to the memory-side test, because ``litmus_message_passing`` sends no
-snoop, and DR-22 takes a launch's line from its predicted address). DR-21 stays
-empty, because ``lap_snoop_wrong_address`` launches no load at all: in one
-run the predictor model predicted 8 addresses and the ports showed no
-launch, so the test passes without reaching the case it is written for.
-DR-25 is hit in ``alias_traces``. ``top.amo_retry`` stayed empty in
-``amo_retry_flood``, which is a known issue.
+====================  ==========================================  =========================================
+Cover point           Empty bins                                  Reason
+====================  ==========================================  =========================================
+top.park              ``0/fence``, ``1/fence``, ``0/stores``,     ``tky_lq_entry`` sets these causes itself
+                      ``1/stores``, ``0/verify``, ``1/verify``    when it records an issued load, and the
+                                                                  sampler reads only the cause of the
+                                                                  arbiter's record and the E3 writeback
+top.amo_retry         ``0``, ``1``                                No test has made an AMO write pass come
+                                                                  back after its lock ran out, not even
+                                                                  ``amo_retry_flood`` in ``make test-long``
+review.finding        DR-21                                       ``lap_snoop_wrong_address`` launches no
+                                                                  load
+review.finding        DR-25                                       Hit only in ``alias_traces``, which runs
+                                                                  in ``make test-long``
+====================  ==========================================  =========================================
 
 Mutants
 -------
