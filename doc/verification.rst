@@ -585,7 +585,11 @@ tests that run them.
      - Unbounded, k-induction at depth 4, smtbmc bitwuzla
 
 Every task runs with two threads and has thirty minutes. A task that fails,
-times out or ends undecided fails ``make formal``.
+times out or ends undecided fails ``make formal``. ``dv/formal/formal.mk``
+takes every task of every ``.sby`` file in ``dv/formal``, so a new task runs
+without an edit of the makefile, and prints the depth of each task as it
+starts. ``make -j 2 formal`` took 211 s and 235 s of CPU for all 15 tasks,
+the cover tasks included (RTL of commit d6310d4).
 
 The forwarding proofs cover the SQ and the CSB parts of the forward search
 for both threads. A load hitting in the CSB gets its thread's last copied
@@ -659,7 +663,12 @@ taken the outputs, and writes the hit counts to that folder. Most points
 are sampled at the ports. Park causes, the predictor clear and the CSB
 drains are not visible there, so those points read the LQ record and
 writeback inputs (``u_lq``), ``u_mdp.clear_now`` and ``u_mdp.train_valid``,
-and ``drain_valid`` of the top. Sampling never drives a signal. ``make
+and ``drain_valid`` of the top. A load that the E1 check of the LQ parks
+leaves no record, so the causes ``stores``, ``fence`` and ``verify`` are
+taken from ``look_blocked``, ``look_verify`` and ``look_lq_idx`` of
+``u_lq`` with the wakeup of the pipe, and the cause is ``fence`` when the
+entry's ``fenced_vec`` bit was set in the cycle before. Sampling never
+drives a signal. ``make
 test`` sets ``TKY_BINS_DIR``, so every top-level run samples the points.
 Every bin must be hit at least once in the runs of ``make test``.
 
@@ -701,7 +710,7 @@ Every bin must be hit at least once in the runs of ``make test``.
    * - ``top.park``
      - Thread and each of the 14 park causes
      - The arbiter's issue record or an E3 writeback parks a load in the
-       LQ
+       LQ, or the E1 check of the LQ holds a woken load
    * - ``top.partition_change``
      - Pool (``lq``, ``sq``, ``mshr``) and field (``floor``, ``cap``)
      - An accepted partition write changes the field while both threads
@@ -711,7 +720,7 @@ Every bin must be hit at least once in the runs of ``make test``.
      - The atomic unit's C3 sends an AMO pass back to read its line again
        (``u_l1_cache.u_amo.c3_again``)
    * - ``review.finding``
-     - ``DR-1`` to ``DR-25``
+     - ``DR-1`` to ``DR-30``
      - The case of the design review finding occurs in one of the tests
        that ``doc/design_review.rst`` names for it, as listed below
 
@@ -739,8 +748,10 @@ bins, so DR-6 counts in every top-level test and DR-23 in
      - ``dr2_fill_drain_same_set``
    * - DR-3
      - A load of a line that a SnoopInvalidate took is in E0 to E2 in the
-       cycle a fill lands in its set
-     - ``dr3_snooped_line_way_reuse``
+       cycle a fill lands in its set (memory testbench), or a
+       SnoopInvalidate is taken for a line that a load woken in the last
+       three cycles reads before its result (top level)
+     - ``dr3_snooped_line_way_reuse``, ``litmus_message_passing_snooped``
    * - DR-4
      - A fill lands while a load of its line is in E2 or E3, or both pipes
        miss on one line in one cycle
@@ -832,7 +843,27 @@ bins, so DR-6 counts in every top-level test and DR-23 in
      - An order violation trains the store-set and alias entry
        ``pc[7:1] ^ pc[14:8]`` at 32 or above, which the old 256-entry
        tables would not hold
-     - ``alias_traces``
+     - ``alias_traces``, ``violation_e3_young_source``
+   * - DR-26
+     - An order violation names a load PC that violated before in the
+       test
+     - ``mdp_rare_alias``
+   * - DR-27
+     - The same at another store distance, or a later instance of that PC
+       takes its data from an older store still in flight
+     - ``mdp_distance_change``
+   * - DR-28
+     - Marked by the unit testbench of ``dv/unit/mdp``
+       (``UnitReviewCover``)
+     - ``alias_tag_two_pcs``
+   * - DR-29
+     - Marked by the unit testbench of ``dv/unit/mdp``
+       (``UnitReviewCover``)
+     - ``raise_and_lower_one_cycle``
+   * - DR-30
+     - A predictor clear in the cycle of a violation update or the cycle
+       after it
+     - ``mdp_clear_in_merge``
 
 Results
 ~~~~~~~
@@ -1159,6 +1190,49 @@ fault and walk fields of an SQ entry are written at dispatch, by the address
 write or by the walk result before any read and are no longer reset. Two earlier survivors were killed by new tests: M31 by the
 executed-load record test in ``dv/unit/viol`` and M40 by
 ``no_completion_across_reset`` in ``dv/unit/mem``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs CI in a clean clone. It installs the Debian packages
+(``rumur``, ``gcc-riscv64-unknown-elf``, ``picolibc-riscv64-unknown-elf``,
+``qemu-user``, ``ccache`` and ``time``) and the Python packages of
+``requirements.txt``, checks that Verilator, slang, Yosys and the
+SymbiYosys tools of the machine image are on the path, and builds the
+reference traces. It then runs six make targets:
+
+=================  ============================================================
+Target             How CI runs it
+=================  ============================================================
+``make test``      In the foreground, one simulation per core (``TEST_JOBS``)
+``make coverage``  After ``make test`` on the data it wrote, also after a
+                   failing test
+``make lint``      Beside the tests at ``nice -n 10``, every build at once
+``make elab``      After ``make lint``, two builds at a time, because each
+                   takes about 4 GB
+``make formal``    After ``make elab``, two tasks at a time
+``make mutants``   Beside the tests at ``nice -n 10``, on half the cores
+=================  ============================================================
+
+CI fails when any of the six fails. Every model build compiles with two
+jobs (``TKY_MAKE_JOBS``) to keep the builds that run side by side within
+memory, and Verilator's object files go through ccache in
+``build/ccache``. The script prints the number of cores and the load
+average at its start and end and the time at which each step ended. At the
+end it prints the wall-clock and CPU seconds of every step, which
+``/usr/bin/time`` keeps in ``build/ci_<step>.time``. The CPU seconds do
+not depend much on the number of cores, so you can predict the time on
+fewer cores from them.
+
+You measure CI in a clean clone with an empty home folder:
+
+.. code-block:: console
+
+   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run
+   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run
+
+The second command confines the run to two cores. CI has a hard limit of
+120 minutes, and it must finish within 100 minutes on two cores.
 
 Design review coverage
 ----------------------
