@@ -14,13 +14,16 @@ module tky_lq_pred_offer #(
 
     // Issue rule, entry release and issue record
     input wire [       LQ_DEPTH-1:0] blocked_vec,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [       LQ_DEPTH-1:0] lq_release,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                1:0] rec_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
 
     // Offers to the arbiter
     output reg  [                1:0] lch_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] offer_idx,
+    output wire [2*`TKY_LQ_IDX_W-1:0] next_offer_idx,
     input  wire [                1:0] lch_take,
 
     // Entries being issued
@@ -35,7 +38,9 @@ module tky_lq_pred_offer #(
 
   assign offer_idx = {offer_idx_reg[1], offer_idx_reg[0]};
 
-  // Find the entries ready to launch
+  // Find the entries ready to launch. The release and the issue of this cycle are left out of
+  // the pick, because both come late and an entry they end is no longer armed in the next
+  // cycle, where its offer is not driven.
   reg [LQ_DEPTH-1:0] launchable;
   reg [LQ_DEPTH-1:0] offered;
 
@@ -50,7 +55,7 @@ module tky_lq_pred_offer #(
         if (offer_valid_reg[k] && offer_idx_reg[k] == i[IDX_W-1:0]) offered[i] = 1'b1;
         if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) issuing[i] = 1'b1;
       end
-      launchable[i] = armed[i] && !blocked_vec[i] && !lq_release[i];
+      launchable[i] = armed[i] && !blocked_vec[i];
     end
   end
 
@@ -72,7 +77,7 @@ module tky_lq_pred_offer #(
     pick_thread_idx[0]   = {IDX_W{1'b0}};
     pick_thread_idx[1]   = {IDX_W{1'b0}};
     for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (launchable[i] && !offered[i] && !issuing[i]) begin
+      if (launchable[i] && !offered[i]) begin
         pick_launch_valid[1] = pick_launch_valid[0];
         pick_launch_idx[1] = pick_launch_idx[0];
         pick_launch_valid[0] = 1'b1;
@@ -83,11 +88,14 @@ module tky_lq_pred_offer #(
     end
   end
 
-  // Drive the registered offers while their entry can still launch
+  // Drive the registered offers while their entry is still armed. The issue rule of an armed
+  // entry only ever lets it go, so an offer picked while the entry was free to launch stays free
+  // to launch. Reading only local flops here keeps the LQ's release and issue rule off the path
+  // into the arbiter.
   always @* begin : drive_offers
     integer k;
 
-    for (k = 0; k < 2; k = k + 1) lch_valid[k] = offer_valid_reg[k] && launchable[offer_idx_reg[k]];
+    for (k = 0; k < 2; k = k + 1) lch_valid[k] = offer_valid_reg[k] && armed[offer_idx_reg[k]];
   end
 
   // Keep a refused offer in its slot and fill the free slots from the picks
@@ -97,31 +105,57 @@ module tky_lq_pred_offer #(
   reg [      1:0] offer_valid_next;
   reg [IDX_W-1:0] offer_idx_next   [0:1];
 
+  assign next_offer_idx = {offer_idx_next[1], offer_idx_next[0]};
+
   always @* begin : refill_offers
     integer k;
-    integer free_slot;
+    integer j;
     reg both_threads;
-    reg other;
+    reg [1:0] offer_issued;
+    reg [1:0] single_valid;
+    reg [IDX_W-1:0] single_idx[0:1];
+    reg spare_thread;
 
+    // Withdraw an offer whose entry is issued, comparing indices so that the issue meets no
+    // decode and select before the keep
     for (k = 0; k < 2; k = k + 1) begin
-      offer_keep[k] = lch_valid[k] && !lch_take[k] && !issuing[offer_idx_reg[k]];
+      offer_issued[k] = 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (rec_valid[j] && rec_lq_idx[j*IDX_W+:IDX_W] == offer_idx_reg[k]) offer_issued[k] = 1'b1;
+      end
+      offer_keep[k] = lch_valid[k] && !lch_take[k] && !offer_issued[k];
     end
+
+    // Refill a single free slot from the thread that the kept slot does not offer, found for
+    // either slot ahead of the keep
+    for (k = 0; k < 2; k = k + 1) begin
+      spare_thread = !entry_tid[offer_idx_reg[1-k]];
+      single_valid[k] = pick_launch_valid[0];
+      single_idx[k] = pick_thread_valid[spare_thread] ? pick_thread_idx[spare_thread] :
+          pick_launch_idx[0];
+    end
+
     both_threads = pick_thread_valid[0] && pick_thread_valid[1];
-    free_slot = offer_keep[0] ? 1 : 0;
-    other = !entry_tid[offer_idx_reg[1-free_slot]];
     offer_valid_next = offer_keep;
     offer_idx_next[0] = offer_idx_reg[0];
     offer_idx_next[1] = offer_idx_reg[1];
-    if (!offer_keep[0] && !offer_keep[1]) begin
-      offer_valid_next[0] = pick_launch_valid[0];
-      offer_valid_next[1] = pick_launch_valid[1];
-      offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
-      offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
-    end else if (!offer_keep[free_slot]) begin
-      offer_valid_next[free_slot] = pick_launch_valid[0];
-      offer_idx_next[free_slot] = pick_thread_valid[other] ? pick_thread_idx[other] :
-          pick_launch_idx[0];
-    end
+    case (offer_keep)
+      2'b00: begin
+        offer_valid_next[0] = pick_launch_valid[0];
+        offer_valid_next[1] = pick_launch_valid[1];
+        offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
+        offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
+      end
+      2'b01: begin
+        offer_valid_next[1] = single_valid[1];
+        offer_idx_next[1]   = single_idx[1];
+      end
+      2'b10: begin
+        offer_valid_next[0] = single_valid[0];
+        offer_idx_next[0]   = single_idx[0];
+      end
+      default: ;
+    endcase
   end
 
   // Update the offers
