@@ -871,6 +871,8 @@ Results
 The figures below come from ``make coverage`` in the CI run of commit
 c25ea9c, whose RTL is that of commit d6310d4, on the data of ``make test``
 (both top-level builds and every unit testbench, without the long runs).
+The RTL changes of the LQ, the launch unit and the arbiter merged after
+that (commit 7ab268d) have not been measured.
 Every unit reaches 90% of its lines and of its branches without an
 exclusion. Over all units, 1,049 of 1,051 line points and 1,288 of 1,296
 branch points are hit. The files that show no points contain only
@@ -1233,6 +1235,34 @@ You measure CI in a clean clone with an empty home folder:
 
 The second command confines the run to two cores. CI has a hard limit of
 120 minutes, and it must finish within 100 minutes on two cores.
+
+Both runs below were made on the shared 8-core machine while other jobs
+kept its load average between 30 and 50, so their wall-clock times are far
+longer than on an idle machine. The steps at ``nice -n 10`` got little CPU
+beside the other jobs, which ran at ``nice -n 5``. The CPU seconds are
+less affected. The 8-core run (commit c25ea9c, the first command above)
+started at a load average of 15.8 and was stopped after 3,717 s in ``make
+elab``, at a load average of 41.0, to free the machine for the two-core
+run.
+
+==================  ============  ==========  ============================================
+Step                Wall (s)      CPU (s)     Result
+==================  ============  ==========  ============================================
+traces              13            10          Built
+``make lint``       2,663         188         Clean
+``make test``       3,505         3,246       241 passed
+``make coverage``   5             4           Failed, 10 of 80 bins empty
+``make mutants``    823           2,043       144 killed
+``make elab``       stopped       about 600   Not finished. Alone (``make -j 1 elab``), 3
+                                              of the 5 builds took 104 to 127 s of CPU
+                                              each
+``make formal``     not reached   235         Passed alone (``make -j 2 formal``, 211 s)
+==================  ============  ==========  ============================================
+
+The steps need about 6,300 s of CPU in all, of which ``make test`` takes
+half and ``make mutants`` a third. On two idle cores this gives at least
+53 minutes, within the limit of 100, and on eight idle cores at least 13
+minutes. These are lower bounds from the CPU seconds, not measured times.
 
 Design review coverage
 ----------------------
