@@ -1259,10 +1259,27 @@ traces              13            10          Built
 ``make formal``     not reached   235         Passed alone (``make -j 2 formal``, 211 s)
 ==================  ============  ==========  ============================================
 
-The steps need about 6,300 s of CPU in all, of which ``make test`` takes
-half and ``make mutants`` a third. On two idle cores this gives at least
-53 minutes, within the limit of 100, and on eight idle cores at least 13
-minutes. These are lower bounds from the CPU seconds, not measured times.
+The two-core run (commit 3eebc5a, the second command above) started at a
+load average of 40.5 and ended after 4,458 s (74 minutes) at 10.6. Every
+step passed except ``make coverage``, on the same 10 empty bins.
+
+==================  ============  ==========
+Step                Wall (s)      CPU (s)
+==================  ============  ==========
+traces              13            10
+``make lint``       2,717         186
+``make elab``       1,605         600
+``make formal``     123           241
+``make test``       4,002         3,325
+``make coverage``   5             4
+``make mutants``    2,064         1,681
+==================  ============  ==========
+
+The steps need about 6,050 to 6,300 s of CPU in all, of which ``make
+test`` takes more than half and ``make mutants`` more than a quarter. On
+two idle cores this gives at least 51 minutes, and on eight idle cores at
+least 13 minutes. These two are lower bounds from the CPU seconds, not
+measured times.
 
 Design review coverage
 ----------------------
