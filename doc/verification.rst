@@ -1237,7 +1237,7 @@ The second command confines the run to two cores. CI has a hard limit of
 120 minutes, and it must finish within 100 minutes on two cores.
 
 Both runs below were made on the shared 8-core machine while other jobs
-kept its load average between 30 and 50, so their wall-clock times are far
+kept its load average between 10 and 50, so their wall-clock times are far
 longer than on an idle machine. The steps at ``nice -n 10`` got little CPU
 beside the other jobs, which ran at ``nice -n 5``. The CPU seconds are
 less affected. The 8-core run (commit c25ea9c, the first command above)
