@@ -375,9 +375,9 @@ covers it and says plainly where that has not been run yet.
        distance, whatever its confidence, until the clear.
      - Top-level test ``mdp_rare_alias``, a loop whose load reads the word
        of a late store in one iteration of twenty, and the aliasing-trace
-       measurement ``alias_traces``. ``mdp_rare_alias`` is an expected
-       failure on both builds until the dependence predictor keeps the store
-       distance, wait confidence and sticky violation count.
+       measurement ``alias_traces``. ``mdp_rare_alias`` passes on both
+       builds (violations in iterations 19 and 59 on the default build, as
+       the predictor model gives).
    * - DR-27
      - Just after a clear, ``a[i] = a[i-2] + c`` violated with neither PC in
        a set, so the first violation had no store distance to record. The
@@ -389,8 +389,11 @@ covers it and says plainly where that has not been run yet.
        overlaps, an awaited store of its set records that store's distance.
      - Top-level test ``mdp_distance_change``, a copy loop whose aliasing
        distance changes between calls, with at most one violation per call.
-       It is an expected failure on both builds until the dependence
-       predictor keeps the store distance.
+       It is an expected failure on both builds. The RTL freezes the distance
+       of a sticky load on every violation, so the in-flight instances of a
+       copy loop's first encounter freeze it, while the predictor model
+       freezes it only on a violation of an instance looked up after the
+       entry was trained (a one-bit epoch that the RTL does not have).
    * - DR-28
      - Loads A and B shared an alias entry. A violated and followed its set
        from then on, while B never aliased but read A's alias bit and waited
@@ -399,9 +402,8 @@ covers it and says plainly where that has not been run yet.
      - Alias entries carry PC tags like store-set entries, and a PC that
        finds another PC's tag reads the entry as empty.
      - Unit test ``alias_tag_two_pcs`` of ``dv/unit/mdp`` (two load PCs of
-       one index) and the aliasing-trace measurement ``alias_traces``. The
-       unit test comes with the predictor change and has not been run
-       against this table.
+       one index), which passes, and the aliasing-trace measurement
+       ``alias_traces``.
    * - DR-29
      - With the confidence in a 1R1W macro, a held load lowered the value it
        had read at dispatch and overwrote a raise that an older instance's
@@ -412,8 +414,8 @@ covers it and says plainly where that has not been run yet.
      - The distance and the confidence are kept in flops beside the valid
        and alias bits, and a raise wins over a lowering of the same entry in
        the same cycle.
-     - Unit test ``raise_and_lower_one_cycle`` of ``dv/unit/mdp``. It comes
-       with the predictor change and has not been run against this table.
+     - Unit test ``raise_and_lower_one_cycle`` of ``dv/unit/mdp``, which
+       passes.
    * - DR-30
      - A merge wrote the load's and the store's entries through one write
        port over two cycles. A clear between the two writes left the load
