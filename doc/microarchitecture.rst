@@ -61,7 +61,7 @@ Module              Contents
 ``tky_tlb_miss``    Two outstanding walks, merging, SFENCE.VMA cancel
 ``tky_st_pipe``     Store pipe S0 to S3
 ``tky_sq``          Store queue: forwarding search, completion, commit,
-                    copy into the CSB (see `Unit structure`_)
+                    copy into the CSB (see `Store queue unit structure`_)
 ``tky_csb``         Committed store buffer: coalescing, in-order drain
 ``tky_csb_thread``  Entries, coalescing and drain of one thread (two
                     instances)
@@ -1246,8 +1246,8 @@ copy the SQ entry stays searchable for two more cycles and is then
 released, so a load between E1 and E2 always finds the store in the SQ, the
 CSB or both. The copy stage sustains one store per cycle per thread.
 
-Unit structure
-~~~~~~~~~~~~~~
+Store queue unit structure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tky_sq`` contains only child units and the wires between them, so that
 each child can be laid out alone. ``tky_sq_state`` keeps the entry state and
@@ -2532,8 +2532,8 @@ every older fence and atomic of its thread has completed, and so does a
 launch, so the fence and atomic term guards the rule rather than firing in
 normal operation.
 
-Unit structure
-~~~~~~~~~~~~~~
+Ordering search unit structure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tky_lq_order`` holds only instances and wires, so that each child can be
 laid out alone. Two instances of ``tky_lq_order_half`` (``BASE`` 0 and
