@@ -345,6 +345,10 @@ def run_one(row, build, proofs, cases):
     elif verdict == "failed":
         verdict = "killed"
     print(f"mutants: {row['id']} {verdict}", flush=True)
+
+    # Drop the model of a killed row, because the models of a whole run fill tens of gigabytes
+    if verdict == "killed":
+        shutil.rmtree(work / "sim", ignore_errors=True)
     if verdict == "survived" and row["id"] in proofs:
         method, *qualifiers = proofs[row["id"]]
         verdict = prove_from_reset(row, work, qualifiers) if method == "reset" else prove(row, work)
