@@ -29,7 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'drain_error_line'*"
 // Pipe 0 never hands a high part to pipe 1, so its split outputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'peer_out_*"
 
-// The dependence predictor indexes its tables with PC bits 10:1 only
+// The dependence predictor hashes PC bits 23:1 into its index and tag, so bit 0 and the upper bits have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_ld_pc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_st_pc'*"
 
