@@ -81,6 +81,8 @@ module tky_lq #(
     input wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
     input wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
     input wire [       SQ_DEPTH-1:0] sq_order_vec,
+    input wire                       srch_valid,
+    input wire [  `TKY_SQ_IDX_W-1:0] srch_sq_idx,
 
     // Commit and flush
     input wire [                            1:0] s_ldcmt_valid,
@@ -195,6 +197,8 @@ module tky_lq #(
       .mdp_ld_lq_idx   (mdp_ld_lq_idx),
       .mdp_ld_wait_mask(mdp_ld_wait_mask),
       .sq_order_vec    (sq_order_vec),
+      .srch_valid      (srch_valid),
+      .srch_sq_idx     (srch_sq_idx),
       .free_vec        (free_vec),
       .rec_valid       (rec_valid),
       .rec_lq_idx      (rec_lq_idx),

@@ -33,6 +33,10 @@ module tky_lq_wait #(
     input wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
     input wire [       SQ_DEPTH-1:0] sq_order_vec,
 
+    // Store address resolving in this cycle
+    input wire                     srch_valid,
+    input wire [`TKY_SQ_IDX_W-1:0] srch_sq_idx,
+
     // Free entries
     input wire [LQ_DEPTH-1:0] free_vec,
 
@@ -79,6 +83,17 @@ module tky_lq_wait #(
     end
   end
 
+  // Decode the resolving store
+  reg [SQ_DEPTH-1:0] srch_hot;
+
+  always @* begin : decode_search
+    integer s;
+
+    for (s = 0; s < SQ_DEPTH; s = s + 1) begin
+      srch_hot[s] = srch_valid && srch_sq_idx == s[`TKY_SQ_IDX_W-1:0];
+    end
+  end
+
   // Compute the next mask of every entry
   always @* begin : next_masks
     integer i;
@@ -87,10 +102,12 @@ module tky_lq_wait #(
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       mask_next[i] = mask_reg[i] & sq_blocking_vec & ~sq_release;
 
-      // Narrow the wait to the predicted stores, keeping fences and atomics
+      // Narrow the wait to the predicted stores, keeping fences and atomics. The predictor
+      // registers the store search, so drop the store that resolves in this cycle here.
       for (k = 0; k < 2; k = k + 1) begin
         if (!free_vec[i] && mdp_ld_valid[k] && mdp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          mask_next[i] = mask_next[i] & (mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] | sq_order_vec);
+          mask_next[i] = mask_next[i] &
+              ((mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] & ~srch_hot) | sq_order_vec);
       end
 
       // Clear the mask of a free entry, which the release left set for one cycle

@@ -888,6 +888,8 @@ module tky_lsu #(
       .mdp_ld_lq_idx   (mdp_ld_lq_idx),
       .mdp_ld_wait_mask(mdp_ld_wait_mask),
       .sq_order_vec    (sq_order_vec),
+      .srch_valid      (srch_valid),
+      .srch_sq_idx     (aw_sq_idx),
       .s_flush_rob     (s_flush_rob),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
