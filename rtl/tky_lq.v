@@ -22,6 +22,7 @@ module tky_lq #(
     input wire                     s_disp_st_valid,
     input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
     // Store queue status
@@ -188,6 +189,7 @@ module tky_lq #(
       .s_disp_st_valid (s_disp_st_valid),
       .s_disp_st_tid   (s_disp_st_tid),
       .s_disp_st_rob   (s_disp_st_rob),
+      .s_disp_st_op    (s_disp_st_op),
       .disp_st_sq_idx  (disp_st_sq_idx),
       .sq_valid_vec    (sq_valid_vec),
       .sq_tid_vec      (sq_tid_vec),

@@ -19,6 +19,7 @@ module tky_lq_wait #(
     input wire                     s_disp_st_valid,
     input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
     // Store queue status
@@ -83,6 +84,23 @@ module tky_lq_wait #(
     end
   end
 
+  // Order bits with the dispatching store
+  // The SQ writes the fence and atomic flags of an entry at the end of its dispatch cycle, so
+  // take the bit of the entry dispatched now from the op to avoid the previous occupant's bit.
+  reg [SQ_DEPTH-1:0] order_now;
+  reg                disp_st_order;
+
+  always @* begin : merge_order
+    integer s;
+
+    disp_st_order = s_disp_st_op == `TKY_SOP_FENCE || s_disp_st_op == `TKY_SOP_AMO ||
+        s_disp_st_op == `TKY_SOP_LR || s_disp_st_op == `TKY_SOP_SC;
+    order_now = sq_order_vec;
+    for (s = 0; s < SQ_DEPTH; s = s + 1) begin
+      if (s_disp_st_valid && disp_st_sq_idx == s[`TKY_SQ_IDX_W-1:0]) order_now[s] = disp_st_order;
+    end
+  end
+
   // Decode the resolving store
   reg [SQ_DEPTH-1:0] srch_hot;
 
@@ -107,7 +125,7 @@ module tky_lq_wait #(
       for (k = 0; k < 2; k = k + 1) begin
         if (!free_vec[i] && mdp_ld_valid[k] && mdp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
           mask_next[i] = mask_next[i] &
-              ((mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] & ~srch_hot) | sq_order_vec);
+              ((mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] & ~srch_hot) | order_now);
       end
 
       // Clear the mask of a free entry, which the release left set for one cycle
@@ -120,7 +138,7 @@ module tky_lq_wait #(
       end
 
       blocked_next[i] = |mask_next[i];
-      fenced_next[i]  = |(mask_next[i] & sq_order_vec);
+      fenced_next[i]  = |(mask_next[i] & order_now);
     end
   end
 

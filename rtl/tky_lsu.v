@@ -840,6 +840,7 @@ module tky_lsu #(
       .s_disp_st_valid (s_disp_st_valid),
       .s_disp_st_tid   (s_disp_st_tid),
       .s_disp_st_rob   (s_disp_st_rob),
+      .s_disp_st_op    (s_disp_st_op),
       .disp_st_sq_idx  (disp_st_sq_idx),
       .sq_valid_vec    (sq_valid_vec),
       .sq_tid_vec      (sq_tid_vec),
