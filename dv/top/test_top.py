@@ -48,7 +48,7 @@ TESTS = {
                 "ldld_other_line_miss", "ldld_unknown_address",
                 "counters_address_prediction", "violation_e3_young_source", "violation_over_parked_load",
                 "park_fence_beside_stores", "arbiter_two_threads_one_slot", "mshr_floor_pending",
-                "litmus_message_passing_snooped", "amo_lock_runs_out"],
+                "litmus_message_passing_snooped", "amo_lock_runs_out", "park_stores_next_cycle"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
@@ -65,7 +65,7 @@ TESTS = {
               "lap_dependent_loop", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction", "ldld_other_line_miss",
               "ldld_unknown_address",
               "counters_address_prediction", "violation_e3_young_source", "violation_over_parked_load",
-              "park_fence_beside_stores"],
+              "park_fence_beside_stores", "park_stores_next_cycle"],
 }
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
@@ -85,13 +85,8 @@ SPECULATION_TESTS = {
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
                    "gave none; amo_lock_runs_out reaches that retry by timing seven fills to the AMO's set")
-PARK_CAUSE_ISSUE = ("a load issued in the cycle after its dispatch, held only by an older store whose SQ entry a FENCE "
-                    "held before, shows the fence flag of its LQ entry for that cycle and parks with cause FENCE "
-                    "instead of STORES; both causes wake on the same release, so only the cause is wrong")
 KNOWN_ISSUES = {
     ("default", "amo_retry_flood"): AMO_RETRY_ISSUE,
-    ("default", "park_stores_next_cycle"): PARK_CAUSE_ISSUE,
-    ("small", "park_stores_next_cycle"): PARK_CAUSE_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
