@@ -22,6 +22,7 @@ module tky_lq #(
     input wire                     s_disp_st_valid,
     input wire [   `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [   `TKY_ROB_W-1:0] s_disp_st_rob,
+    input wire [   `TKY_SOP_W-1:0] s_disp_st_op,
     input wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
 
     // Store queue status
@@ -81,6 +82,8 @@ module tky_lq #(
     input wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
     input wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
     input wire [       SQ_DEPTH-1:0] sq_order_vec,
+    input wire                       srch_valid,
+    input wire [  `TKY_SQ_IDX_W-1:0] srch_sq_idx,
 
     // Commit and flush
     input wire [                            1:0] s_ldcmt_valid,
@@ -186,6 +189,7 @@ module tky_lq #(
       .s_disp_st_valid (s_disp_st_valid),
       .s_disp_st_tid   (s_disp_st_tid),
       .s_disp_st_rob   (s_disp_st_rob),
+      .s_disp_st_op    (s_disp_st_op),
       .disp_st_sq_idx  (disp_st_sq_idx),
       .sq_valid_vec    (sq_valid_vec),
       .sq_tid_vec      (sq_tid_vec),
@@ -195,6 +199,8 @@ module tky_lq #(
       .mdp_ld_lq_idx   (mdp_ld_lq_idx),
       .mdp_ld_wait_mask(mdp_ld_wait_mask),
       .sq_order_vec    (sq_order_vec),
+      .srch_valid      (srch_valid),
+      .srch_sq_idx     (srch_sq_idx),
       .free_vec        (free_vec),
       .rec_valid       (rec_valid),
       .rec_lq_idx      (rec_lq_idx),
