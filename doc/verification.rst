@@ -1150,12 +1150,12 @@ row select of the RAM wrapper's macro mapping) against ``dv/unit/ram``.
 Verdict                   Count  Rows
 ========================  =====  =====================================================
 Killed                    144    Every row not listed below
-Proved equivalent         2      M25, M26
+Proved equivalent         3      M25, M26, M27
 Waived                    2      M10, M16
-Open                      7      M27, M33, M124, M133, M314, M323, M327
+Open                      6      M33, M124, M133, M314, M323, M327
 ========================  =====  =====================================================
 
-Three open rows (M27, M314, M327) change values that no legal input reads,
+Three rows (M27, M314, M327) change values that no legal input reads,
 and four (M33, M124, M133, M323) need directed tests, as
 ``dv/mutants/open.tsv`` says row by row. eqy compares flops by name, so it
 cannot prove a changed reset value. A changed reset value is proved instead
@@ -1170,7 +1170,8 @@ while the original drives its valid high, which is the rule of every valid
 and payload pair. M25 is proved this way for ``tky_st_pipe`` in about three
 minutes, with ``aw_miss`` and ``aw_miss_high`` qualified by ``aw_valid``.
 The same miter of ``tky_mshr`` for M27 reached a depth of seven cycles
-without a difference in 20 minutes and was stopped, so M27 stays open.
+without a difference in 20 minutes and was stopped, so M27 is proved by one
+induction step instead.
 
 M23 and M28 are killed by ``first_cycle_after_reset_set_zero`` in
 ``dv/unit/mem``. It resets the cache for one to four cycles in the middle of
@@ -1238,13 +1239,29 @@ a ``MACRO`` parameter also maps small arrays onto one macro, the line keeps
 its text (line 111), and the same proof of its file passed at a depth of 64
 and a width of 40 with ``MACRO`` set, where the only tile is partial.
 
-M27 remains open. The write-back wait mask of ``tky_mshr`` differs only in an
-MSHR that has not been allocated since reset, and allocation writes it before
-the request state reads it. A miter of both copies (3,049 latches, 107,889
-AND nodes), written as AIGER with every flop at zero and the reset left free,
-gave no verdict in 20 minutes under ABC ``dprove``, which tries signal
-correspondence before PDR. A proof needs that invariant stated, because both
-the miter and eqy see a flop with two reset values.
+M27 resets the write-back wait mask of every MSHR to all ones. The mask is
+read only by an entry in the REQ state, and every allocation writes it
+before the entry leaves FREE, so the two copies can differ only in the mask
+of a FREE entry. Neither the miter from reset nor ABC ``dprove`` on the same
+miter written as AIGER (3,049 latches, no verdict in 20 minutes) finds that
+relation alone, so you give it to the step engine of
+``scripts/reset_equiv.py`` (``--engine=step
+--except=wbb_wait_reg=state_reg:0``). The engine turns every flop of both
+copies into an input for its present value and an output for its next
+value. Both copies read the same inputs and present values, except the
+masks of the mutated copy, which are free in every entry whose
+``state_reg`` is FREE. The yosys SAT solver then proves every output and
+every next value equal, except the next mask of an entry that will be FREE.
+This is one induction step over the relation, and two copies that start
+from the same state satisfy it, so they stay equal from every common start
+state. Flattening merges the identical logic of the two copies, which
+leaves the solver little more than the cone of the masks. The step over 249
+flops (16 of them excepted) takes about 25 s, and the same step fails
+without the exception or with the guard value set to 1.
+``python3 scripts/mutants.py run --id M27`` proves the row again after
+``dv/unit/mem`` passes. A k-induction of the sequential miter with every
+flop compared (smtbmc with yices, depth 2) passed its base case but had not
+finished the first induction step after 10 minutes, and it was stopped.
 
 Eviction wait under a same-set miss stream
 ------------------------------------------

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import re
 import subprocess
 import sys
 import textwrap
@@ -26,9 +27,12 @@ def parse_args():
                         help="model read beside the module on both sides, such as a macro model")
     parser.add_argument("--params", action="append", default=[], metavar="NAME=VALUE,...",
                         help="parameter set to prove at; each set is proved in turn, the defaults without one")
-    parser.add_argument("--engine", choices=["miter", "equiv"], default="miter",
+    parser.add_argument("--engine", choices=["miter", "equiv", "step"], default="miter",
                         help="miter: sequential miter from reset in SymbiYosys; equiv: yosys equiv_induct over "
-                             "the signals of the same name, for a change that reaches no output")
+                             "the signals of the same name, for a change that reaches no output; step: one "
+                             "induction step over the flops, which must be equal but for the --except entries")
+    parser.add_argument("--except", dest="exceptions", action="append", default=[], metavar="ARRAY=GUARD:VALUE",
+                        help="step: entry i of the flop array ARRAY may differ while entry i of GUARD is VALUE")
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
     args.gold, args.gate, args.work = (path.resolve() for path in (args.gold, args.gate, args.work))
@@ -41,17 +45,23 @@ def parse_params(text):
 
 
 def read_script(side, folder, module, args, params=()):
-    """Read one side with the children it instantiates, flattened and renamed to the side."""
+    """Read one side with the children it instantiates, flattened and renamed to the side. The step engine
+    turns every flop into an input for its present value and an output for its next value."""
     defines = " ".join(f"-D{name}" for name in args.define)
     models = "".join(f"read_verilog -sv {defines} {path}\n" for path in args.model)
     chparams = " ".join(f"-chparam {name} {value}" for name, value in params)
+    evert = "expose -evert-dff t:$dff" if args.engine == "step" else ""
+
+    # Keep read registers out of the memories, because expose skips a flop without a public name
+    memory = "memory -nordff" if args.engine == "step" else "memory"
     return models + textwrap.dedent(f"""
         read_verilog -sv {defines} -I{folder} {folder / (module + '.v')}
         hierarchy -top {module} -libdir {folder} {chparams}
         proc
         flatten
-        memory
+        {memory}
         opt_clean
+        {evert}
         rename {module} {side}
         design -stash {side}
     """)
@@ -97,6 +107,94 @@ def write_wrapper(args, ports):
             lines.append(f"    assert (gold_{name} == gate_{name});")
     lines += ["  end", "endmodule", ""]
     (args.work / "reset_equiv_top.sv").write_text("\n".join(lines))
+
+
+def wire_name(side, name):
+    return f"{side}_" + re.sub(r"\W", "_", name)
+
+
+def port_name(name):
+    """Escape a flop port such as state_reg[3].q."""
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def prove_step(args, ports):
+    """Prove that equal flops, but for the --except entries whose guard holds, stay so and give equal outputs.
+    Both copies read the same inputs and the same present flop values, apart from the excepted entries of
+    the mutated copy, which are free while their guard holds. Flattening then merges the identical logic of
+    the two copies, so the SAT problem holds little more than the cone of those entries. Both copies start
+    from the same state, which the relation holds, so the step proves them equal from every common start."""
+    inputs = [(name, width) for name, (direction, width) in ports.items() if direction == "input"]
+    outputs = [(name, width) for name, (direction, width) in ports.items() if direction == "output"]
+    present = dict(inputs)
+    loose, checks = {}, {}
+    for item in args.exceptions:
+        array, rest = item.split("=", 1)
+        guard, value = rest.rsplit(":", 1)
+        entries = [name[:-2] for name in present if re.fullmatch(re.escape(array) + r"\[\d+\]\.q", name)]
+        if not entries:
+            raise SystemExit(f"reset_equiv: --except {item} names no flop array of {args.module}")
+        for entry in entries:
+            guard_entry = guard + entry[len(array):]
+            if guard_entry + ".q" not in present:
+                raise SystemExit(f"reset_equiv: {args.module} has no flop {guard_entry}")
+            loose[entry + ".q"] = f"{wire_name('in', guard_entry + '.q')} == {value}"
+            checks[entry + ".d"] = f"{wire_name('gold', guard_entry + '.d')} != {value}"
+    print(f"reset_equiv: {args.module} has {sum(name.endswith('.q') for name in present)} flops, "
+          f"{len(loose)} of them excepted", flush=True)
+
+    # Write the step wrapper
+    lines = ["module reset_equiv_step ("]
+    lines += [f"    input wire [{width - 1}:0] {wire_name('in', name)}," for name, width in inputs]
+    lines += [f"    input wire [{present[name] - 1}:0] {wire_name('free', name)}," for name in loose]
+    lines += ["    output wire done", ");", ""]
+    for side in ("gold", "gate"):
+        lines += [f"  wire [{width - 1}:0] {wire_name(side, name)};" for name, width in outputs]
+        lines += ["", f"  {side} u_{side} ("]
+        connections = []
+        for name, _ in inputs:
+            source = wire_name("free" if side == "gate" and name in loose else "in", name)
+            connections.append(f"      .{port_name(name)}({source})")
+        connections += [f"      .{port_name(name)}({wire_name(side, name)})" for name, _ in outputs]
+        lines += [",\n".join(connections), "  );", ""]
+    lines += ["  assign done = 1'b1;", "", "  always @* begin"]
+    for name, condition in loose.items():
+        lines.append(f"    if (!({condition})) assume ({wire_name('free', name)} == {wire_name('in', name)});")
+    for name, _ in outputs:
+        check = f"assert ({wire_name('gold', name)} == {wire_name('gate', name)});"
+        lines.append(f"    if ({checks[name]}) {check}" if name in checks else f"    {check}")
+    lines += ["  end", "endmodule", ""]
+    (args.work / "reset_equiv_step.sv").write_text("\n".join(lines))
+
+    # Prove the step with the SAT solver of yosys
+    script = args.work / "step.ys"
+    script.write_text(read_script("gold", args.gold, args.module, args) + read_script("gate", args.gate, args.module, args)
+                      + textwrap.dedent(f"""
+        design -reset
+        design -copy-from gold -as gold gold
+        design -copy-from gate -as gate gate
+        read_verilog -formal {args.work / 'reset_equiv_step.sv'}
+        hierarchy -top reset_equiv_step
+        proc
+        chformal -lower
+        flatten
+        opt -fast
+        stat
+        sat -prove-asserts -set-assumes -verify reset_equiv_step
+    """))
+    print(f"reset_equiv: {args.module} step started", flush=True)
+    try:
+        result = subprocess.run(["yosys", "-s", str(script)], cwd=args.work, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        print(f"reset_equiv: {args.module} step timed out after {args.timeout} s", flush=True)
+        return False
+    (args.work / "step.log").write_text(result.stdout + result.stderr)
+    passed = result.returncode == 0 and "SAT proof finished - no model found: SUCCESS!" in result.stdout
+    print(f"reset_equiv: {args.module} step {'passed' if passed else 'did not pass'}", flush=True)
+    if not passed:
+        print("\n".join((result.stdout + result.stderr).splitlines()[-15:]), flush=True)
+    return passed
 
 
 def write_sby(args):
@@ -199,6 +297,10 @@ def main():
     if args.params:
         raise SystemExit("reset_equiv: the miter proves at the module defaults only")
     ports = module_ports(args)
+    if args.engine == "step":
+        return 0 if prove_step(args, ports) else 1
+    if args.exceptions:
+        raise SystemExit("reset_equiv: --except needs --engine=step")
     write_wrapper(args, ports)
     sby = write_sby(args)
     if not run_task(args, sby, "bmc"):
