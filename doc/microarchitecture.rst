@@ -1733,6 +1733,11 @@ Total                   79.1%            1.51             80.7%         1.61
 The total shares are taken over 14,673 of the 28,531 loads counted on the
 default build and over 14,998 of 27,299 on the small build.
 
+On the merged RTL of commit dfd662d, which adds the bypass back and takes
+the order bit of an SQ entry in its dispatch cycle from the dispatched op,
+the default build gives 78.0% early issue and 1.51 replays per 1,000 loads.
+The small build has not been measured on it.
+
 The early-issue target of 85% is still missed on both builds, while the
 replays stay within 2 per 1,000 loads. Most of the loads still held belong to
 ``histogram``, ``linked_list`` and ``memmove_short``, whose loads alias a

@@ -1132,32 +1132,37 @@ error, a time-out or a gone line, and on more than two waivers.
 Results
 ~~~~~~~
 
-The table holds 155 rows: the first 30, four each for ``viol``, ``mdp``,
+The table holds 138 rows: the first 30, four each for ``viol``, ``mdp``,
 ``amo``, ``order``, ``lap`` and ``reclaim``, the rows drawn for the units
-that the splits for layout created (at least four per new module, M100 to
-M187 and M300 to M311), and rows added with ``python3 scripts/mutants.py draw
---top-up`` until every unit of the table holds at least four (M312 to M327).
-Every row was run with ``python3 scripts/mutants.py run``, one unit or one
-row at a time, on the RTL of its unit as split. Rows whose catching unit test
-does not reach their line run against top-level tests instead, which the
-row's test column names: M109 to M111 (atomic results in the SQ data) against
-``amo_all_ops``, M124 (fence ordering in the LQ wait masks), M126 (committed
-address of the predictor training) and M133 (executed bit of the violation
-record) against the top-level tests that use them, and M312 and M315 (the
-row select of the RAM wrapper's macro mapping) against ``dv/unit/ram``.
+that the splits for layout created (M100 to M187 and M300 to M311), rows
+added with ``python3 scripts/mutants.py draw --top-up`` until every unit of
+the table holds at least four (M312 to M331), less the 21 rows whose lines
+left the RTL when the units were changed for timing (M18, M31, M33, M44,
+M58, M127, M128, M150, M151, M153, M155, M167, M180, M184 to M186, M308 to
+M311 and M322). Rows whose catching
+unit test does not reach their line run against top-level tests instead,
+which the row's test column names: M109 to M111 (atomic results in the SQ
+data) against ``amo_all_ops``, M124 (fence ordering in the LQ wait masks),
+M126 (committed address of the predictor training) and M133 (executed bit
+of the violation record) against the top-level tests that use them, and
+M312 and M315 (the row select of the RAM wrapper's macro mapping) against
+``dv/unit/ram``. The verdicts below are those of ``make mutants`` in the CI
+run of commit 51860ed and of ``make mutants-open`` row by row.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    144    Every row not listed below
-Proved equivalent         3      M25, M26, M27
+Killed                    131    Every row not listed below
+Proved equivalent         5      M25, M26, M27, M314, M327
 Waived                    2      M10, M16
-Open                      6      M33, M124, M133, M314, M323, M327
+Open                      0
 ========================  =====  =====================================================
 
-Three rows (M27, M314, M327) change values that no legal input reads,
-and four (M33, M124, M133, M323) need directed tests, as
-``dv/mutants/open.tsv`` says row by row. eqy compares flops by name, so it
+Three rows (M27, M314, M327) change values that no legal input reads.
+M124, M133 and M323 are killed by the directed tests
+``park_fence_beside_stores``, ``violation_over_parked_load`` and the
+arbiter refusal test of ``dv/unit/ld_pipe``, and M33 left the table with its
+line. eqy compares flops by name, so it
 cannot prove a changed reset value. A changed reset value is proved instead
 by ``scripts/reset_equiv.py``, which ``scripts/mutants.py`` runs for a row
 whose ``proof`` column in ``dv/mutants/equivalent.tsv`` reads ``reset``. It
