@@ -869,14 +869,13 @@ Results
 ~~~~~~~
 
 The figures below come from ``make coverage`` in the CI run of commit
-c25ea9c, whose RTL is that of commit d6310d4, on the data of ``make test``
-(both top-level builds and every unit testbench, without the long runs).
-The RTL changes of the LQ, the launch unit and the arbiter merged after
-that (commit 7ab268d) have not been measured.
-Every unit reaches 90% of its lines and of its branches without an
-exclusion. Over all units, 1,049 of 1,051 line points and 1,288 of 1,296
-branch points are hit. The files that show no points contain only
-instances, wires and continuous assignments.
+51860ed, on the data of ``make test`` (both top-level builds and every unit
+testbench, without the long runs). The later change of ``tky_lq_wait``
+(commit dfd662d) has not been measured. Every unit reaches 90% of its lines
+and of its branches without an exclusion. Over all units, 1,157 of
+1,158 line points and 1,381 of 1,388 branch points are hit.
+The files that show no points contain only instances, wires and continuous
+assignments.
 
 ====================  =====  ======  ========  ========  ========  =========
 Unit                  Lines  Line %  Branches  Branch %  Excluded  Verdict
@@ -886,66 +885,70 @@ tky_alloc.v           11/11  100.0%  14/14     100.0%    0         met
 tky_alloc_credit.v    6/6    100.0%  23/24     95.8%     0         met
 tky_alloc_pool.v      20/20  100.0%  40/40     100.0%    0         met
 tky_alloc_reclaim.v   18/19  94.7%   17/18     94.4%     0         met
-tky_amo.v             24/25  96.0%   54/54     100.0%    0         met
+tky_amo.v             25/25  100.0%  54/54     100.0%    0         met
 tky_amo_alu.v         11/11  100.0%  14/14     100.0%    0         met
 tky_amo_sq.v          10/10  100.0%  4/4       100.0%    0         met
 tky_csb.v             0/0    0.0%    0/0       none      0         no points
-tky_csb_merge.v       2/2    100.0%  0/0       none      0         met
+tky_csb_merge.v       0/0    0.0%    0/0       none      0         no points
 tky_csb_thread.v      34/34  100.0%  42/42     100.0%    0         met
 tky_csr.v             44/44  100.0%  40/40     100.0%    0         met
 tky_ctx.v             18/18  100.0%  28/28     100.0%    0         met
 tky_dtlb.v            0/0    0.0%    0/0       none      0         no points
 tky_dtlb_port.v       6/6    100.0%  18/18     100.0%    0         met
 tky_dtlb_table.v      9/9    100.0%  20/20     100.0%    0         met
+tky_index_select.v    2/2    100.0%  2/2       100.0%    0         met
 tky_l1_cache.v        0/0    0.0%    0/0       none      0         no points
 tky_l1_ctrl.v         30/30  100.0%  70/70     100.0%    0         met
 tky_l1_ctrl_arb.v     19/19  100.0%  36/36     100.0%    0         met
 tky_l1_data.v         2/2    100.0%  6/6       100.0%    0         met
 tky_l1_state.v        6/6    100.0%  12/12     100.0%    0         met
 tky_l1_tag.v          0/0    0.0%    0/0       none      0         no points
-tky_l2_if.v           19/19  100.0%  36/36     100.0%    0         met
+tky_l2_if.v           19/19  100.0%  38/38     100.0%    0         met
 tky_lap.v             0/0    0.0%    0/0       none      0         no points
 tky_lap_count.v       20/20  100.0%  30/30     100.0%    0         met
-tky_lap_lookup.v      39/39  100.0%  32/32     100.0%    0         met
-tky_lap_record.v      29/29  100.0%  30/30     100.0%    0         met
-tky_lap_table.v       13/13  100.0%  10/10     100.0%    0         met
+tky_lap_lookup.v      48/48  100.0%  30/30     100.0%    0         met
+tky_lap_match.v       0/0    0.0%    0/0       none      0         no points
+tky_lap_record.v      34/34  100.0%  26/26     100.0%    0         met
+tky_lap_table.v       18/18  100.0%  12/12     100.0%    0         met
 tky_ld_pipe.v         41/41  100.0%  28/28     100.0%    0         met
 tky_lq.v              0/0    0.0%    0/0       none      0         no points
-tky_lq_addr.v         10/10  100.0%  10/10     100.0%    0         met
-tky_lq_entry.v        53/53  100.0%  48/48     100.0%    0         met
+tky_lq_addr.v         15/15  100.0%  16/16     100.0%    0         met
+tky_lq_entry.v        60/60  100.0%  54/54     100.0%    0         met
 tky_lq_exec.v         0/0    0.0%    0/0       none      0         no points
-tky_lq_exec_half.v    17/17  100.0%  14/14     100.0%    0         met
+tky_lq_exec_half.v    11/11  100.0%  12/12     100.0%    0         met
 tky_lq_order.v        0/0    0.0%    0/0       none      0         no points
-tky_lq_order_half.v   22/22  100.0%  28/28     100.0%    0         met
-tky_lq_order_pick.v   10/10  100.0%  8/8       100.0%    0         met
-tky_lq_pick.v         29/29  100.0%  20/20     100.0%    0         met
+tky_lq_order_half.v   23/23  100.0%  28/28     100.0%    0         met
+tky_lq_order_pick.v   7/7    100.0%  6/6       100.0%    0         met
+tky_lq_pick.v         33/33  100.0%  26/26     100.0%    0         met
 tky_lq_pred.v         0/0    0.0%    0/0       none      0         no points
-tky_lq_pred_addr.v    14/14  100.0%  14/14     100.0%    0         met
+tky_lq_pred_addr.v    26/26  100.0%  16/16     100.0%    0         met
 tky_lq_pred_launch.v  38/38  100.0%  41/42     97.6%     0         met
-tky_lq_pred_offer.v   13/13  100.0%  18/18     100.0%    0         met
-tky_lq_pred_verify.v  16/16  100.0%  22/22     100.0%    0         met
+tky_lq_pred_offer.v   18/18  100.0%  16/16     100.0%    0         met
+tky_lq_pred_verify.v  17/17  100.0%  24/24     100.0%    0         met
 tky_lq_reclaim.v      7/7    100.0%  6/6       100.0%    0         met
-tky_lq_viol.v         22/22  100.0%  14/14     100.0%    0         met
+tky_lq_viol.v         25/25  100.0%  12/12     100.0%    0         met
 tky_lq_wait.v         14/14  100.0%  16/16     100.0%    0         met
 tky_lsu.v             8/8    100.0%  4/4       100.0%    0         met
 tky_mdp.v             0/0    0.0%    0/0       none      0         no points
-tky_mdp_bits.v        7/7    100.0%  12/12     100.0%    0         met
-tky_mdp_lookup.v      12/12  100.0%  14/14     100.0%    0         met
-tky_mdp_sq.v          9/9    100.0%  6/6       100.0%    0         met
+tky_mdp_bits.v        7/7    100.0%  18/18     100.0%    0         met
+tky_mdp_conf.v        14/14  100.0%  26/26     100.0%    0         met
+tky_mdp_lookup.v      19/19  100.0%  22/22     100.0%    0         met
+tky_mdp_sq.v          13/13  100.0%  10/10     100.0%    0         met
 tky_mdp_table.v       16/16  100.0%  35/36     97.2%     0         met
-tky_mdp_train.v       10/10  100.0%  10/10     100.0%    0         met
-tky_mshr.v            69/69  100.0%  88/90     97.8%     0         met
-tky_pipe_arb.v        46/46  100.0%  23/24     95.8%     0         met
+tky_mdp_train.v       32/32  100.0%  34/34     100.0%    0         met
+tky_mshr.v            71/71  100.0%  94/96     97.9%     0         met
+tky_pipe_arb.v        46/46  100.0%  24/24     100.0%    0         met
 tky_ram_1r1w.v        4/4    100.0%  8/8       100.0%    0         met
 tky_rpl.v             8/8    100.0%  10/10     100.0%    0         met
+tky_rpl_ldld.v        3/3    100.0%  2/2       100.0%    0         met
 tky_sq.v              0/0    0.0%    0/0       none      0         no points
-tky_sq_addr.v         5/5    100.0%  4/4       100.0%    0         met
+tky_sq_addr.v         7/7    100.0%  6/6       100.0%    0         met
 tky_sq_age.v          6/6    100.0%  4/4       100.0%    0         met
 tky_sq_copy.v         12/12  100.0%  22/22     100.0%    0         met
 tky_sq_data.v         5/5    100.0%  4/4       100.0%    0         met
-tky_sq_fwd.v          8/8    100.0%  10/10     100.0%    0         met
+tky_sq_fwd.v          11/11  100.0%  8/8       100.0%    0         met
 tky_sq_reclaim.v      10/10  100.0%  10/10     100.0%    0         met
-tky_sq_state.v        48/48  100.0%  57/58     98.3%     0         met
+tky_sq_state.v        50/50  100.0%  59/60     98.3%     0         met
 tky_st_pipe.v         39/39  100.0%  46/46     100.0%    0         met
 tky_tlb_miss.v        20/20  100.0%  42/42     100.0%    0         met
 tky_wbb.v             6/6    100.0%  16/16     100.0%    0         met
@@ -961,39 +964,21 @@ tky_alloc_credit.v    63    branch  if         A credit bounded by the free offe
                                                pool rather than by the cap or the floor room
 tky_alloc_reclaim.v   174   line    elsif      A reclaim search that finds no uncommitted
 tky_alloc_reclaim.v   175   branch  if         entry of the holding thread at its last step
-tky_amo.v             274   line    if         An AMO write pass that comes back after its
-                                               lock ran out (``top.amo_retry``)
-tky_lq_pred_launch.v  324   branch  if         A launch that ends without data in the cycle
+tky_lq_pred_launch.v  335   branch  if         A launch that ends without data in the cycle
                                                in which its load issues
-tky_mdp_table.v       207   branch  cond_then  A lookup that hits the older entry of the
+tky_mdp_table.v       205   branch  cond_then  A lookup that hits the older entry of the
                                                write buffer while it holds an alias write
-tky_mshr.v            579   branch  else       A grant ack that waits a cycle or more for
+tky_mshr.v            604   branch  else       A grant ack that waits a cycle or more for
                                                the ack channel
-tky_mshr.v            589   branch  else       An error entry that waits a cycle or more
+tky_mshr.v            614   branch  else       An error entry that waits a cycle or more
                                                for its broadcast
-tky_pipe_arb.v        552   branch  cond_then  A thread refused again after its refusal
-                                               count reached the starving mark
-tky_sq_state.v        447   branch  cond_then  An AMO or SC answered with an access error
+tky_sq_state.v        468   branch  cond_then  An AMO or SC answered with an access error
 ====================  ====  ======  =========  =============================================
 
-70 of the 80 cover bins are hit, so ``make coverage`` fails. The empty
-bins follow.
-
-====================  ==========================================  =========================================
-Cover point           Empty bins                                  Reason
-====================  ==========================================  =========================================
-top.park              ``0/fence``, ``1/fence``, ``0/stores``,     ``tky_lq_entry`` sets these causes itself
-                      ``1/stores``, ``0/verify``, ``1/verify``    when it records an issued load, and the
-                                                                  sampler reads only the cause of the
-                                                                  arbiter's record and the E3 writeback
-top.amo_retry         ``0``, ``1``                                No test has made an AMO write pass come
-                                                                  back after its lock ran out, not even
-                                                                  ``amo_retry_flood`` in ``make test-long``
-review.finding        DR-21                                       ``lap_snoop_wrong_address`` launches no
-                                                                  load
-review.finding        DR-25                                       Hit only in ``alias_traces``, which runs
-                                                                  in ``make test-long``
-====================  ==========================================  =========================================
+All 85 cover bins are hit, among them the park causes of both threads, the
+AMO retry of both threads (``amo_lock_runs_out``), DR-21
+(``lap_snoop_wrong_address``), DR-25 (``violation_e3_young_source``) and
+DR-26 to DR-30.
 
 Mutants
 -------
