@@ -1380,32 +1380,32 @@ You measure CI in a clean clone with an empty home folder:
 The second command confines the run to two cores. CI has a hard limit of
 120 minutes, and it must finish within 100 minutes on two cores.
 
-Both runs below were made on the shared 8-core machine while other jobs
-kept its load average between 10 and 50, so their wall-clock times are far
-longer than on an idle machine. The steps at ``nice -n 10`` got little CPU
-beside the other jobs, which ran at ``nice -n 5``. The CPU seconds are
-less affected. The 8-core run (commit c25ea9c, the first command above)
-started at a load average of 15.8 and was stopped after 3,717 s in ``make
-elab``, at a load average of 41.0, to free the machine for the two-core
-run.
+The 8-core run of commit 51860ed (the first command above) started at a
+load average of 4.1 and passed in 1,533 s (25.6 minutes), with 291 tests
+passed, 4 expected failures, every unit at 90% or more, all 85 bins hit,
+all 15 proof tasks passed and 131 mutant rows killed. Other test runs of
+the same tree shared the machine for part of that time.
 
-==================  ============  ==========  ============================================
-Step                Wall (s)      CPU (s)     Result
-==================  ============  ==========  ============================================
-traces              13            10          Built
-``make lint``       2,663         188         Clean
-``make test``       3,505         3,246       241 passed
-``make coverage``   5             4           Failed, 10 of 80 bins empty
-``make mutants``    823           2,043       144 killed
-``make elab``       stopped       about 600   Not finished. Alone (``make -j 1 elab``), 3
-                                              of the 5 builds took 104 to 127 s of CPU
-                                              each
-``make formal``     not reached   235         Passed alone (``make -j 2 formal``, 211 s)
-==================  ============  ==========  ============================================
+==================  ============  ==========
+Step                Wall (s)      CPU (s)
+==================  ============  ==========
+traces              12            12
+``make lint``       507           229
+``make elab``       885           931
+``make formal``     129           253
+``make test``       1,047         3,881
+``make coverage``   5             5
+``make mutants``    519           2,146
+==================  ============  ==========
 
-The two-core run (commit 3eebc5a, the second command above) started at a
-load average of 40.5 and ended after 4,458 s (74 minutes) at 10.6. Every
-step passed except ``make coverage``, on the same 10 empty bins.
+The steps need 7,457 s of CPU in all, so two idle cores need at least 62
+minutes. That is a lower bound from the CPU seconds, not a measured time.
+
+The two-core run was measured once, on commit 3eebc5a (the second command
+above), while other jobs kept the shared machine's load average between 40
+and 11. It ended after 4,458 s (74 minutes). Every step passed except
+``make coverage``, on ten empty bins that the directed tests merged later
+reach.
 
 ==================  ============  ==========
 Step                Wall (s)      CPU (s)
@@ -1418,12 +1418,6 @@ traces              13            10
 ``make coverage``   5             4
 ``make mutants``    2,064         1,681
 ==================  ============  ==========
-
-The steps need about 6,050 to 6,300 s of CPU in all, of which ``make
-test`` takes more than half and ``make mutants`` more than a quarter. On
-two idle cores this gives at least 51 minutes, and on eight idle cores at
-least 13 minutes. These two are lower bounds from the CPU seconds, not
-measured times.
 
 Design review coverage
 ----------------------
