@@ -869,11 +869,10 @@ Results
 ~~~~~~~
 
 The figures below come from ``make coverage`` in the CI run of commit
-51860ed, on the data of ``make test`` (both top-level builds and every unit
-testbench, without the long runs). The later change of ``tky_lq_wait``
-(commit dfd662d) has not been measured. Every unit reaches 90% of its lines
-and of its branches without an exclusion. Over all units, 1,157 of
-1,158 line points and 1,381 of 1,388 branch points are hit.
+9bd4398, on the data of ``make test`` (both top-level builds and every unit
+testbench, without the long runs). Every unit reaches 90% of its lines and
+of its branches without an exclusion. Over all units, 1,161 of 1,162 line
+points and 1,383 of 1,390 branch points are hit.
 The files that show no points contain only instances, wires and continuous
 assignments.
 
@@ -927,7 +926,7 @@ tky_lq_pred_offer.v   18/18  100.0%  16/16     100.0%    0         met
 tky_lq_pred_verify.v  17/17  100.0%  24/24     100.0%    0         met
 tky_lq_reclaim.v      7/7    100.0%  6/6       100.0%    0         met
 tky_lq_viol.v         25/25  100.0%  12/12     100.0%    0         met
-tky_lq_wait.v         14/14  100.0%  16/16     100.0%    0         met
+tky_lq_wait.v         18/18  100.0%  18/18     100.0%    0         met
 tky_lsu.v             8/8    100.0%  4/4       100.0%    0         met
 tky_mdp.v             0/0    0.0%    0/0       none      0         no points
 tky_mdp_bits.v        7/7    100.0%  18/18     100.0%    0         met
@@ -1132,7 +1131,7 @@ M126 (committed address of the predictor training) and M133 (executed bit
 of the violation record) against the top-level tests that use them, and
 M312 and M315 (the row select of the RAM wrapper's macro mapping) against
 ``dv/unit/ram``. The verdicts below are those of ``make mutants`` in the CI
-run of commit 51860ed and of ``make mutants-open`` row by row.
+run of commit 9bd4398 and of ``make mutants-open`` row by row.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
@@ -1380,25 +1379,24 @@ You measure CI in a clean clone with an empty home folder:
 The second command confines the run to two cores. CI has a hard limit of
 120 minutes, and it must finish within 100 minutes on two cores.
 
-The 8-core run of commit 51860ed (the first command above) started at a
-load average of 4.1 and passed in 1,533 s (25.6 minutes), with 291 tests
-passed, 4 expected failures, every unit at 90% or more, all 85 bins hit,
-all 15 proof tasks passed and 131 mutant rows killed. Other test runs of
-the same tree shared the machine for part of that time.
+The 8-core run of commit 9bd4398 (the first command above) started at a
+load average of 1.0 and passed in 1,299 s (21.7 minutes), with 293 tests
+passed, 2 expected failures, every unit at 90% or more, all 85 bins hit,
+all 15 proof tasks passed and 131 mutant rows killed.
 
 ==================  ============  ==========
 Step                Wall (s)      CPU (s)
 ==================  ============  ==========
-traces              12            12
-``make lint``       507           229
-``make elab``       885           931
-``make formal``     129           253
-``make test``       1,047         3,881
+traces              15            15
+``make lint``       308           234
+``make elab``       842           984
+``make formal``     134           263
+``make test``       860           3,767
 ``make coverage``   5             5
-``make mutants``    519           2,146
+``make mutants``    454           2,099
 ==================  ============  ==========
 
-The steps need 7,457 s of CPU in all, so two idle cores need at least 62
+The steps need 7,367 s of CPU in all, so two idle cores need at least 62
 minutes. That is a lower bound from the CPU seconds, not a measured time.
 
 The two-core run was measured once, on commit 3eebc5a (the second command

@@ -122,7 +122,7 @@ unless the row says otherwise.
 | Units under 40,000 cells for layout | every unit | every unit but `tky_csb_thread` (40,159 cells) | `make synth DESIGN=<unit>` |
 | Units routed with no DRC violation and no negative slack at WC and BC, 400 MHz | every unit | 2 of 44: `tky_ctx` (commit 0c95afa) and `tky_rpl` (commit 0b5e3a2, changed since) | `make pnr`, `make pnr-report` |
 | Whole block, register to register at WC before placement | at least 0 ps | not run on this RTL; -309 ps on commit cc97c64 | `make synth` |
-| `.ci/run` on 8 cores | at most 30 minutes | 25.6 minutes (1,533 s, commit 51860ed, 7,457 s of CPU, load average 4.1 at the start with other runs of the same tree beside it) | `.ci/run` |
+| `.ci/run` on 8 cores | at most 30 minutes | 21.7 minutes (1,299 s, commit 9bd4398, 7,367 s of CPU) | `.ci/run` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | 74 minutes at a load average of 40 to 11, commit 3eebc5a, with `make coverage` failing on ten bins that later tests reach | `.ci/run` |
 
 ## Known issues
@@ -193,7 +193,7 @@ Targets and checks not met:
 - The two-core CI time was measured once, on commit 3eebc5a, at a load
   average of 40 falling to 11 on the shared machine (74 minutes), when that
   run's `make coverage` still failed on ten bins that later tests reach. It
-  has not been measured again on the release's CI, which needs 7,457 s of
+  has not been measured again on the release's CI, which needs 7,367 s of
   CPU (at least 62 minutes on two idle cores). You measure CI with `env -i
   PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run` in a clean
   clone, with `taskset -c 0,1` in front for two cores.
