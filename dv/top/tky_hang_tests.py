@@ -7,7 +7,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from tky_l2_model import L2Config
 from tky_top_env import ProgOp
-from tky_top_shared_tests import (ATOMIC_PA, SC_ATTEMPT_BOUND, SEED, STREAM_PA, THREADS, lrsc_env, wait_retired)
+from tky_top_shared_tests import (ATOMIC_PA, SC_ATTEMPT_BOUND, SEED, THREADS, lrsc_env, same_set_miss_stream,
+                                  wait_retired)
 from tky_top_tests import MSHR_COUNT, run_thread
 
 # Bound of the interface guide on the oldest uncommitted load of a thread
@@ -116,14 +117,7 @@ async def miss_stream_oldest_load(dut):
 
     # Miss stream of thread 1, every access in the set of the LR/SC line
     rng = random.Random(SEED * 100 + 149)
-    stream = []
-    for k in range(2400):
-        address = STREAM_PA + 0x1000 * (k % 40) + (target & 0xFC0) + 8 * rng.randrange(8)
-        if rng.random() < 0.3:
-            stream.append(ProgOp("store", address, 8, data=rng.getrandbits(64)))
-        else:
-            stream.append(ProgOp("load", address, 8, delay=rng.randint(0, 3)))
-    env.core.load_program(1, stream)
+    env.core.load_program(1, same_set_miss_stream(rng, target))
 
     # LR/SC loop of thread 0
     tries = []

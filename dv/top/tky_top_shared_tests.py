@@ -806,6 +806,18 @@ async def sc_after_other_thread_write(dut):
     assert not failures, failures[0]
 
 
+def same_set_miss_stream(rng, target):
+    """Loads and stores of 40 lines in the set of the target line, the miss stream of the LR/SC tests."""
+    stream = []
+    for k in range(2400):
+        address = STREAM_PA + 0x1000 * (k % 40) + (target & 0xFC0) + 8 * rng.randrange(8)
+        if rng.random() < 0.3:
+            stream.append(ProgOp("store", address, 8, data=rng.getrandbits(64)))
+        else:
+            stream.append(ProgOp("load", address, 8, delay=rng.randint(0, 3)))
+    return stream
+
+
 @cocotb.test()
 async def lrsc_loop_vs_miss_stream(dut):
     """An LR/SC loop on thread 0 succeeds within four tries while thread 1 misses to the same set
@@ -817,14 +829,7 @@ async def lrsc_loop_vs_miss_stream(dut):
     env = lrsc_env(dut, 149, max_cycles=200000, l2_cfg=l2_cfg)
     await env.start()
     rng = random.Random(SEED * 100 + 149)
-    stream = []
-    for k in range(2400):
-        address = STREAM_PA + 0x1000 * (k % 40) + (target & 0xFC0) + 8 * rng.randrange(8)
-        if rng.random() < 0.3:
-            stream.append(ProgOp("store", address, 8, data=rng.getrandbits(64)))
-        else:
-            stream.append(ProgOp("load", address, 8, delay=rng.randint(0, 3)))
-    env.core.load_program(1, stream)
+    env.core.load_program(1, same_set_miss_stream(rng, target))
     tries = []
     for iteration in range(60):
         for attempt in range(1, 20):
