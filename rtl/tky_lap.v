@@ -55,9 +55,8 @@ module tky_lap #(
   localparam THREADS = `TKY_MAX_THREADS;
 
   // Record state
-  wire [         LQ_DEPTH-1:0] rec_live;
-  wire [         LQ_DEPTH-1:0] rec_counted;
-  wire [ LQ_DEPTH*ENTRY_W-1:0] rec_entry;
+  wire [                  1:0] mis_known;
+  wire [        2*ENTRY_W-1:0] mis_entry;
   wire [                  1:0] look_live;
   wire [          THREADS-1:0] repairing;
   wire [                  1:0] pick_valid;
@@ -95,13 +94,14 @@ module tky_lap #(
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
+      .mis_valid      (mis_valid),
+      .mis_lq_idx     (mis_lq_idx),
       .look_hit       (look_hit),
       .look_idx       (look_idx),
       .trn_match      (trn_match),
       .trn_pair_match (trn_pair_match),
-      .rec_live       (rec_live),
-      .rec_counted    (rec_counted),
-      .rec_entry      (rec_entry),
+      .mis_known      (mis_known),
+      .mis_entry      (mis_entry),
       .look_live      (look_live),
       .repairing      (repairing),
       .pick_valid     (pick_valid),
@@ -136,6 +136,8 @@ module tky_lap #(
       .trn_valid      (trn_valid),
       .look_live      (look_live),
       .repairing      (repairing),
+      .mis_known      (mis_known),
+      .mis_entry      (mis_entry),
       .look_inflight  (look_inflight),
       .look_steady    (look_steady),
       .look_hit       (look_hit),
@@ -156,8 +158,7 @@ module tky_lap #(
   generate
     for (thread = 0; thread < THREADS; thread = thread + 1) begin : g_count
       tky_lap_count #(
-          .LQ_DEPTH(LQ_DEPTH),
-          .THREAD  (thread)
+          .THREAD(thread)
       ) u_count (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -168,11 +169,8 @@ module tky_lap #(
           .pflush_tid    (pflush_tid),
           .pflush_slot   (pflush_slot),
           .s_flush_valid (s_flush_valid),
-          .mis_valid     (mis_valid),
-          .mis_lq_idx    (mis_lq_idx),
-          .rec_live      (rec_live),
-          .rec_counted   (rec_counted),
-          .rec_entry     (rec_entry),
+          .mis_known     (mis_known),
+          .mis_entry     (mis_entry),
           .pick_valid    (pick_valid),
           .pick_entry    (pick_entry),
           .trn_valid     (trn_valid),

@@ -3,8 +3,7 @@
 `include "tky_lsu_defs.vh"
 
 module tky_lap_count #(
-    parameter LQ_DEPTH = 64,
-    parameter THREAD   = 0
+    parameter THREAD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,19 +19,16 @@ module tky_lap_count #(
     input wire [      `TKY_CTX_W-1:0] pflush_slot,
     input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
 
-    // Address mismatches found at issue
-    input wire [                1:0] mis_valid,
-    input wire [2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
+    // Counted records that mismatched in the previous cycle, and their entries
+    input wire [                 1:0] mis_known,
+    input wire [2*`TKY_LAP_IDX_W-1:0] mis_entry,
 
     // Record state
-    input wire [               LQ_DEPTH-1:0] rec_live,
-    input wire [               LQ_DEPTH-1:0] rec_counted,
-    input wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
-    input wire [                        1:0] pick_valid,
-    input wire [       2*`TKY_LAP_IDX_W-1:0] pick_entry,
-    input wire [                        1:0] trn_valid,
-    input wire [       2*`TKY_LAP_IDX_W-1:0] trn_entry,
-    input wire [                        1:0] trn_counted,
+    input wire [                 1:0] pick_valid,
+    input wire [2*`TKY_LAP_IDX_W-1:0] pick_entry,
+    input wire [                 1:0] trn_valid,
+    input wire [2*`TKY_LAP_IDX_W-1:0] trn_entry,
+    input wire [                 1:0] trn_counted,
 
     // Lookup and training results
     input wire [                 1:0] look_hit,
@@ -69,6 +65,22 @@ module tky_lap_count #(
     end
   endfunction
 
+  // Send the entries of last cycle's mismatches back to init before any use
+  reg [`TKY_LAP_ST_W-1:0] state_now[0:LOCALS-1];
+
+  always @* begin : apply_mismatches
+    integer n;
+    integer k;
+
+    for (n = 0; n < LOCALS; n = n + 1) begin
+      state_now[n] = state_reg[n];
+      for (k = 0; k < 2; k = k + 1) begin
+        if (mis_known[k] && mis_entry[k*ENTRY_W+:ENTRY_W] == {OWN, n[LOCAL_W-1:0]})
+          state_now[n] = `TKY_LAP_INIT;
+      end
+    end
+  end
+
   // Clear the entries of trainings that did not match
   wire [1:0] match;
   wire [1:0] trn_clear;
@@ -101,7 +113,7 @@ module tky_lap_count #(
         view_state   = t_state[0];
         t_counted[k] = trn_counted[1] && !trn_clear[0];
       end else begin
-        view_state   = state_reg[trn_local[k]];
+        view_state   = state_now[trn_local[k]];
         t_counted[k] = trn_counted[k];
       end
       t_state[k] = `TKY_LAP_INIT;
@@ -110,19 +122,13 @@ module tky_lap_count #(
     end
   end
 
-  // Apply the trainings, the younger slot last, then the mismatches
-  reg [ENTRY_W-1:0] mis_entry;
-  // The top index bit is unused in a 32-entry LQ build
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [  IDX_W-1:0] mis_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // Apply the trainings, the younger slot last
   always @* begin : next_state
     integer n;
     integer k;
 
     synced_next = synced_reg;
-    for (n = 0; n < LOCALS; n = n + 1) state_next[n] = state_reg[n];
+    for (n = 0; n < LOCALS; n = n + 1) state_next[n] = state_now[n];
 
     for (k = 0; k < 2; k = k + 1) begin
       if (trn_valid[k] && own_entry(trn_entry[k*ENTRY_W+LOCAL_W+:`TKY_TID_W])) begin
@@ -130,16 +136,6 @@ module tky_lap_count #(
         if (trn_clear[k]) synced_next[trn_local[k]] = 1'b0;
         if (match[k] && t_counted[k]) synced_next[trn_local[k]] = 1'b1;
       end
-    end
-
-    // Send mispredicted entries back to init
-    for (k = 0; k < 2; k = k + 1) begin
-      mis_idx   = mis_lq_idx[k*IDX_W+:IDX_W];
-      mis_entry = rec_entry[mis_idx*ENTRY_W+:ENTRY_W];
-      if (mis_valid[k] && rec_live[mis_idx] && rec_counted[mis_idx] && own_entry(
-              mis_entry[ENTRY_W-1:LOCAL_W]
-          ))
-        state_next[mis_entry[LOCAL_W-1:0]] = `TKY_LAP_INIT;
     end
   end
 

@@ -40,6 +40,10 @@ module tky_lap_lookup #(
     input wire [                 1:0] look_live,
     input wire [`TKY_MAX_THREADS-1:0] repairing,
 
+    // Counted records that mismatched in the previous cycle, whose entries are not steady now
+    input wire [                 1:0] mis_known,
+    input wire [2*`TKY_LAP_IDX_W-1:0] mis_entry,
+
     // Counts of the looked-up entries, per thread
     input wire [`TKY_MAX_THREADS*2*(`TKY_LQ_IDX_W+1)-1:0] look_inflight,
     input wire [                  `TKY_MAX_THREADS*2-1:0] look_steady,
@@ -349,6 +353,7 @@ module tky_lap_lookup #(
   reg [           1:0] look_count;
   reg [           1:0] look_pred;
   reg [           1:0] look_issue;
+  reg [           1:0] look_missed;
   reg [           1:0] look_killed;
   reg [ `TKY_VA_W-1:0] look_va     [0:1];
   reg [   ENTRY_W-1:0] entry;
@@ -378,8 +383,12 @@ module tky_lap_lookup #(
           look_row[TAG_LSB+:TAG_W] == look_tag_reg[k];
       look_count[k] = look_hit[k] && !look_killed[k] &&
           !(pflush_valid && entry[ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
-      look_pred[k] = look_count[k] && look_steady[look_tid*2+k] && !repairing[look_tid] &&
-          !look_issue[k];
+      look_missed[k] = 1'b0;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (mis_known[j] && mis_entry[j*ENTRY_W+:ENTRY_W] == entry) look_missed[k] = 1'b1;
+      end
+      look_pred[k] = look_count[k] && look_steady[look_tid*2+k] && !look_missed[k] &&
+          !repairing[look_tid] && !look_issue[k];
       count = look_inflight[(look_tid*2+k)*COUNT_W+:COUNT_W];
       look_mult = {1'b0, count} + ((k == 1 && look_step_reg) ? 2 : 1);
       look_va[k] = advance(
@@ -392,33 +401,29 @@ module tky_lap_lookup #(
   end
 
   // Train both commit slots in order
-  reg  [ STRIDE_W-1:0] t_stride         [0:1];
-  reg  [ TRIPLE_W-1:0] t_triple         [0:1];
-  reg                  same_train;
-  reg  [ TRIPLE_W-1:0] triple_addr      [0:1];
-  reg                  older_fits;
+  reg [ STRIDE_W-1:0] t_stride         [0:1];
+  reg [ TRIPLE_W-1:0] t_triple         [0:1];
+  reg                 same_train;
+  reg [ TRIPLE_W-1:0] triple_addr      [0:1];
+  reg                 older_fits;
 
-  reg  [`TKY_VA_W-1:0] view_last;
-  reg  [ STRIDE_W-1:0] view_stride;
-  reg  [ TRIPLE_W-1:0] view_triple;
-  reg  [ STRIDE_W-1:0] delta;
-  reg  [ TRIPLE_W-1:0] view_triple_last;
-  reg                  delta_fits;
-  reg                  known;
-  reg  [`TKY_VA_W-1:0] last_older;
-  reg  [`TKY_VA_W-1:0] stride_older;
+  reg [`TKY_VA_W-1:0] view_last;
+  reg [ STRIDE_W-1:0] delta;
+  reg [ TRIPLE_W-1:0] view_triple_last;
+  reg                 delta_fits;
+  reg                 known;
+  reg [`TKY_VA_W-1:0] last_older;
+  reg [`TKY_VA_W-1:0] stride_older;
 
   // Match each slot against its own row, and the younger slot of a pair on one entry against
   // each new stride the older slot can leave. The younger slot takes the row's stride, the older
   // address minus the row's last, or zero, so each case is checked on the row without the
   // subtraction, and the older slot's result only selects.
-  reg  [          1:0] row_known;
-  reg  [          1:0] row_match;
-  reg                  pair_known;
-  reg  [          2:0] pair_case;
-  reg  [    ROW_W-1:0] match_row;
-
-  wire [          1:0] match;
+  reg [          1:0] row_known;
+  reg [          1:0] row_match;
+  reg                 pair_known;
+  reg [          2:0] pair_case;
+  reg [    ROW_W-1:0] match_row;
 
   always @* begin : match_rows
     integer k;
@@ -450,15 +455,6 @@ module tky_lap_lookup #(
     same_train = &trn_valid && trn_entry_reg[0] == trn_entry_reg[1];
   end
 
-  // Choose the younger slot's match as the count and record units do with their own valid bits
-  tky_lap_match u_match (
-      .trn_valid     (trn_valid),
-      .trn_entry     ({trn_entry_reg[1], trn_entry_reg[0]}),
-      .trn_match     (row_match),
-      .trn_pair_match(trn_pair_match),
-      .match         (match)
-  );
-
   // Form the trained rows, the younger slot of a pair seeing the older one's row
   always @* begin : train
     integer k;
@@ -468,27 +464,22 @@ module tky_lap_lookup #(
     end
     for (k = 0; k < 2; k = k + 1) begin
       if (k == 1 && same_train) begin
-        view_last   = trn_addr_reg[0];
-        view_stride = t_stride[0];
-        view_triple = t_triple[0];
-        known       = pair_known;
+        view_last = trn_addr_reg[0];
+        known     = pair_known;
       end else begin
-        view_last   = rd_data[(PORT_TRAIN+k)*ROW_W+LAST_LSB+:`TKY_VA_W];
-        view_stride = rd_data[(PORT_TRAIN+k)*ROW_W+STRIDE_LSB+:STRIDE_W];
-        view_triple = rd_data[(PORT_TRAIN+k)*ROW_W+TRIPLE_LSB+:TRIPLE_W];
-        known       = row_known[k];
+        view_last = rd_data[(PORT_TRAIN+k)*ROW_W+LAST_LSB+:`TKY_VA_W];
+        known     = row_known[k];
       end
 
       delta = trn_addr_reg[k][STRIDE_W-1:0] - view_last[STRIDE_W-1:0];
       delta_fits = stride_fits(trn_addr_reg[k], view_last);
       view_triple_last = {view_last[TRIPLE_W-2:0], 1'b0} + view_last[TRIPLE_W-1:0];
 
+      // A matching training leaves the stride as it was, and its delta equals that stride, so
+      // the match result stays off the write data and drives only the ports.
       t_stride[k] = {STRIDE_W{1'b0}};
       t_triple[k] = {TRIPLE_W{1'b0}};
-      if (match[k]) begin
-        t_stride[k] = view_stride;
-        t_triple[k] = view_triple;
-      end else if (known && delta_fits) begin
+      if (known && delta_fits) begin
         t_stride[k] = delta;
         t_triple[k] = triple_addr[k] - view_triple_last;
       end

@@ -27,6 +27,10 @@ module tky_lap_record #(
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
+    // Address mismatches found at issue
+    input wire [                1:0] mis_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] mis_lq_idx,
+
     // Lookup and training results
     input wire [                1:0] look_hit,
     input wire [2*`TKY_LQ_IDX_W-1:0] look_idx,
@@ -34,16 +38,15 @@ module tky_lap_record #(
     input wire                       trn_pair_match,
 
     // Record state for the other parts
-    output wire [               LQ_DEPTH-1:0] rec_live,
-    output wire [               LQ_DEPTH-1:0] rec_counted,
-    output wire [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
-    output reg  [                        1:0] look_live,
-    output reg  [       `TKY_MAX_THREADS-1:0] repairing,
-    output reg  [                        1:0] pick_valid,
-    output reg  [       2*`TKY_LAP_IDX_W-1:0] pick_entry,
-    output reg  [                        1:0] trn_valid,
-    output reg  [       2*`TKY_LAP_IDX_W-1:0] trn_entry,
-    output reg  [                        1:0] trn_counted
+    output reg [                 1:0] mis_known,
+    output reg [2*`TKY_LAP_IDX_W-1:0] mis_entry,
+    output reg [                 1:0] look_live,
+    output reg [`TKY_MAX_THREADS-1:0] repairing,
+    output reg [                 1:0] pick_valid,
+    output reg [2*`TKY_LAP_IDX_W-1:0] pick_entry,
+    output reg [                 1:0] trn_valid,
+    output reg [2*`TKY_LAP_IDX_W-1:0] trn_entry,
+    output reg [                 1:0] trn_counted
 );
 
   localparam ENTRY_W = `TKY_LAP_IDX_W;
@@ -52,37 +55,27 @@ module tky_lap_record #(
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
 
   // Record fields
-  reg [  LQ_DEPTH-1:0] live_reg;
-  reg [  LQ_DEPTH-1:0] live_next;
-  reg [  LQ_DEPTH-1:0] train_reg;
-  reg [  LQ_DEPTH-1:0] train_next;
-  reg [  LQ_DEPTH-1:0] counted_reg;
-  reg [  LQ_DEPTH-1:0] counted_next;
-  reg [  LQ_DEPTH-1:0] recount_reg;
-  reg [  LQ_DEPTH-1:0] recount_next;
-  reg [  LQ_DEPTH-1:0] inst_tid_reg;
-  reg [   ENTRY_W-1:0] inst_entry_reg  [0:LQ_DEPTH-1];
-  reg [`TKY_ROB_W-1:0] inst_rob_reg    [0:LQ_DEPTH-1];
+  reg  [  LQ_DEPTH-1:0] live_reg;
+  reg  [  LQ_DEPTH-1:0] live_next;
+  reg  [  LQ_DEPTH-1:0] train_reg;
+  reg  [  LQ_DEPTH-1:0] train_next;
+  reg  [  LQ_DEPTH-1:0] counted_reg;
+  reg  [  LQ_DEPTH-1:0] counted_next;
+  reg  [  LQ_DEPTH-1:0] recount_reg;
+  reg  [  LQ_DEPTH-1:0] recount_next;
+  reg  [  LQ_DEPTH-1:0] inst_tid_reg;
+  reg  [   ENTRY_W-1:0] inst_entry_reg  [0:LQ_DEPTH-1];
+  reg  [`TKY_ROB_W-1:0] inst_rob_reg    [0:LQ_DEPTH-1];
 
   // Commit stage
-  reg [           1:0] trn_counted_reg;
-  reg [           1:0] trn_looked_reg;
-  reg [           3:0] trn_same_reg;
-  reg [           1:0] trn_clear_reg;
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < LQ_DEPTH; gi = gi + 1) begin : g_export
-      assign rec_entry[gi*ENTRY_W+:ENTRY_W] = inst_entry_reg[gi];
-    end
-  endgenerate
-
-  assign rec_live = live_reg;
-  assign rec_counted = counted_reg;
+  reg  [           1:0] trn_counted_reg;
+  reg  [           1:0] trn_looked_reg;
+  reg  [           3:0] trn_same_reg;
+  reg  [           1:0] trn_clear_reg;
 
   // Clear the entries of trainings that did not match
-  wire [1:0] match;
-  wire [1:0] trn_clear;
+  wire [           1:0] match;
+  wire [           1:0] trn_clear;
 
   tky_lap_match u_match (
       .trn_valid     (trn_valid),
@@ -305,6 +298,20 @@ module tky_lap_record #(
     end
     for (k = 0; k < 2; k = k + 1) begin
       trn_entry[k*ENTRY_W+:ENTRY_W] <= inst_entry_reg[s_ldcmt_lq_idx[k*IDX_W+:IDX_W]];
+    end
+  end
+
+  // Read the record of each mismatch as it stood at the start of the cycle. The count units
+  // apply the mismatch from these registers one cycle later.
+  always @(posedge clk) begin : read_mismatches
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      if (!rst_n) mis_known[k] <= 1'b0;
+      else
+        mis_known[k] <= mis_valid[k] && live_reg[mis_lq_idx[k*IDX_W+:IDX_W]] &&
+          counted_reg[mis_lq_idx[k*IDX_W+:IDX_W]];
+      mis_entry[k*ENTRY_W+:ENTRY_W] <= inst_entry_reg[mis_lq_idx[k*IDX_W+:IDX_W]];
     end
   end
 

@@ -119,14 +119,14 @@ module tky_lap_count_sva #(
     parameter LQ_DEPTH = 64,
     parameter THREAD   = 0
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [               LQ_DEPTH-1:0] rec_counted,
-    input logic [LQ_DEPTH*`TKY_LAP_IDX_W-1:0] rec_entry,
-    input logic [                        1:0] trn_valid,
-    input logic [                        1:0] trn_counted,
-    input logic [       2*`TKY_LAP_IDX_W-1:0] trn_entry,
-    input logic [            `TKY_LQ_IDX_W:0] counts     [`TKY_LAP_ENTRIES/`TKY_MAX_THREADS]
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [        LQ_DEPTH-1:0] rec_counted,
+    input logic [  `TKY_LAP_IDX_W-1:0] rec_entry  [                         LQ_DEPTH],
+    input logic [                 1:0] trn_valid,
+    input logic [                 1:0] trn_counted,
+    input logic [2*`TKY_LAP_IDX_W-1:0] trn_entry,
+    input logic [     `TKY_LQ_IDX_W:0] counts     [`TKY_LAP_ENTRIES/`TKY_MAX_THREADS]
 );
 
   localparam COUNT_W = `TKY_LQ_IDX_W + 1;
@@ -150,7 +150,7 @@ module tky_lap_count_sva #(
     for (int n = 0; n < LOCALS; n++) expected[n] = '0;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       logic [`TKY_LAP_IDX_W-1:0] entry;
-      entry = rec_entry[i*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W];
+      entry = rec_entry[i];
       if (rec_counted[i] && entry[`TKY_LAP_IDX_W-1:LOCAL_W] == THREAD)
         expected[entry[LOCAL_W-1:0]] += 1'b1;
     end
@@ -318,7 +318,8 @@ module tky_lap_table_sva (
       for (int s = 0; s < 2; s++) begin
         if (pend_hit_next[p*2+s] != (wr_keep[s] && wr_entry[s*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W] == entry))
           hits_ok[p] = 1'b0;
-        if (done_hit_next[p*2+s] != (pend_valid_reg[s] && pend_entry[s] == entry)) hits_ok[p] = 1'b0;
+        if (done_hit_next[p*2+s] != (pend_valid_reg[s] && pend_entry[s] == entry))
+          hits_ok[p] = 1'b0;
       end
     end
   end
@@ -365,18 +366,33 @@ bind tky_lap_record tky_lap_record_sva #(
     .pick_valid     (pick_valid)
 );
 
-bind tky_lap_count tky_lap_count_sva #(
+// The count units no longer see the records, so the counts are checked from the parent
+bind tky_lap tky_lap_count_sva #(
     .LQ_DEPTH(LQ_DEPTH),
-    .THREAD  (THREAD)
-) u_tky_lap_count_sva (
+    .THREAD  (0)
+) u_tky_lap_count0_sva (
     .clk        (clk),
     .rst_n      (rst_n),
-    .rec_counted(rec_counted),
-    .rec_entry  (rec_entry),
+    .rec_counted(u_record.counted_reg),
+    .rec_entry  (u_record.inst_entry_reg),
     .trn_valid  (trn_valid),
     .trn_counted(trn_counted),
     .trn_entry  (trn_entry),
-    .counts     (count_reg)
+    .counts     (g_count[0].u_count.count_reg)
+);
+
+bind tky_lap tky_lap_count_sva #(
+    .LQ_DEPTH(LQ_DEPTH),
+    .THREAD  (1)
+) u_tky_lap_count1_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rec_counted(u_record.counted_reg),
+    .rec_entry  (u_record.inst_entry_reg),
+    .trn_valid  (trn_valid),
+    .trn_counted(trn_counted),
+    .trn_entry  (trn_entry),
+    .counts     (g_count[1].u_count.count_reg)
 );
 
 bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
@@ -385,7 +401,7 @@ bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
     .look_count   (look_count),
     .look_step_reg(look_step_reg),
     .trn_valid    (trn_valid),
-    .trn_match    (match),
+    .trn_match    ({same_train ? trn_pair_match : trn_match[1], trn_match[0]}),
     .trn_entry    (trn_entry_reg),
     .trn_tag      (trn_tag_reg),
     .trn_addr     (trn_addr_reg),
