@@ -27,7 +27,7 @@ module tky_alloc #(
     output wire [          SQ_DEPTH-1:0] sq_alloc,
 
     // Entry release
-    input wire [LQ_DEPTH-1:0] lq_release,
+    input wire [LQ_DEPTH-1:0] lq_freed,
     input wire [SQ_DEPTH-1:0] sq_release,
 
     // Thread and ROB index of every queue entry
@@ -87,7 +87,7 @@ module tky_alloc #(
       .take_tid   (s_disp_ld_tid),
       .offer_idx  (s_disp_ld_lq_idx),
       .alloc_vec  (lq_alloc),
-      .release_vec(lq_release),
+      .release_vec(lq_freed),
       .owner_vec  (lq_owner_unused),
       .floor_count(part_lq_floor),
       .cap_count  (part_lq_cap),
@@ -141,7 +141,7 @@ module tky_alloc #(
       .disp_ld_lq_idx (s_disp_ld_lq_idx),
       .ent_tid        (lq_tid_vec),
       .ent_rob        (lq_rob_vec),
-      .lq_release     (lq_release),
+      .lq_freed       (lq_freed),
       .s_flush_valid  (s_flush_valid),
       .need           (lq_recl_need),
       .cand_valid     (lq_cand_valid),

@@ -94,10 +94,10 @@ module tky_lq #(
     // Predicted launches
     input  wire [   LQ_DEPTH-1:0] vf_done_vec,
     input  wire [   LQ_DEPTH-1:0] vf_rerun_vec,
-    output wire [2*`TKY_VA_W-1:0] cmt_va,
+    output wire [2*`TKY_VA_W-1:0] trn_va,
 
-    // Entry release
-    output wire [LQ_DEPTH-1:0] lq_release,
+    // Entries freed in the previous cycle
+    output wire [LQ_DEPTH-1:0] lq_freed,
 
     // Entry views for the searches and the predicted launch
     output wire [           LQ_DEPTH-1:0] tid_vec,
@@ -167,7 +167,7 @@ module tky_lq #(
       .s_flush_rob     (s_flush_rob),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
-      .lq_release      (lq_release),
+      .lq_freed        (lq_freed),
       .tid_vec         (tid_vec),
       .rob_vec         (rob_vec),
       .free_vec        (free_vec),
@@ -246,7 +246,7 @@ module tky_lq #(
       .rec_va         (rec_va),
       .wait_vec       (wait_vec),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .cmt_va         (cmt_va),
+      .trn_va         (trn_va),
       .wb_valid       (wb_valid),
       .wb_lq_idx      (wb_lq_idx),
       .wb_park        (wb_park),

@@ -14,9 +14,9 @@ module tky_lq_addr #(
     input wire [    2*`TKY_VA_W-1:0] rec_va,
     input wire [       LQ_DEPTH-1:0] wait_vec,
 
-    // Commit lookup
+    // Committed addresses for training, a cycle after the commit
     input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
-    output reg  [    2*`TKY_VA_W-1:0] cmt_va,
+    output reg  [    2*`TKY_VA_W-1:0] trn_va,
 
     // Writeback from E3, for the high part of a parked split load
     input wire [                1:0] wb_valid,
@@ -55,16 +55,24 @@ module tky_lq_addr #(
   end
 
   // Read the issued addresses of committed loads
+  reg [2*VA_W-1:0] commit_va;
+
   always @* begin : commit_lookup
     integer i;
     integer k;
 
-    cmt_va = {(2 * VA_W) {1'b0}};
+    commit_va = {(2 * VA_W) {1'b0}};
     for (k = 0; k < 2; k = k + 1) begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) cmt_va[k*VA_W+:VA_W] = va_reg[i];
+        if (s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) commit_va[k*VA_W+:VA_W] = va_reg[i];
       end
     end
+  end
+
+  // Register them for the training of the address predictor
+  always @(posedge clk) begin
+    if (!rst_n) trn_va <= {(2 * VA_W) {1'b0}};
+    else trn_va <= commit_va;
   end
 
   // Keep the high part flag of each parked load. It is read only with a fault, which only a

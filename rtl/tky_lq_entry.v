@@ -76,8 +76,8 @@ module tky_lq_entry #(
     input wire [LQ_DEPTH-1:0] vf_done_vec,
     input wire [LQ_DEPTH-1:0] vf_rerun_vec,
 
-    // Entry release
-    output reg [LQ_DEPTH-1:0] lq_release,
+    // Entries freed in the previous cycle
+    output reg [LQ_DEPTH-1:0] lq_freed,
 
     // Entry views
     output wire [           LQ_DEPTH-1:0] tid_vec,
@@ -152,6 +152,7 @@ module tky_lq_entry #(
   reg [                       LQ_DEPTH-1:0] kill_vec;
   reg [                       LQ_DEPTH-1:0] commit_vec;
   reg [                       LQ_DEPTH-1:0] taken_vec;
+  reg [                       LQ_DEPTH-1:0] release_vec;
   reg [                     `TKY_ROB_W-1:0] flush_rob_entry;
 
   always @* begin : find_hits
@@ -167,8 +168,8 @@ module tky_lq_entry #(
         if (s_ldcmt_valid[k] && s_ldcmt_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
           commit_vec[i] = 1'b1;
       end
-      lq_release[i] = (state_reg[i] != ST_FREE) && (kill_vec[i] || commit_vec[i]);
-      taken_vec[i]  = (rpl_take[0] && offer_onehot[i]) || (rpl_take[1] && offer_onehot[LQ_DEPTH+i]);
+      release_vec[i] = (state_reg[i] != ST_FREE) && (kill_vec[i] || commit_vec[i]);
+      taken_vec[i] = (rpl_take[0] && offer_onehot[i]) || (rpl_take[1] && offer_onehot[LQ_DEPTH+i]);
     end
   end
 
@@ -438,7 +439,7 @@ module tky_lq_entry #(
       end
 
       // Free on commit or flush
-      if (lq_release[i]) state_next[i] = ST_FREE;
+      if (release_vec[i]) state_next[i] = ST_FREE;
     end
   end
 
@@ -459,6 +460,7 @@ module tky_lq_entry #(
       tid_reg <= {LQ_DEPTH{1'b0}};
       signed_reg <= {LQ_DEPTH{1'b0}};
       ready_vec <= {LQ_DEPTH{1'b0}};
+      lq_freed <= {LQ_DEPTH{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         state_reg[i] <= ST_FREE;
         rob_reg[i]   <= {`TKY_ROB_W{1'b0}};
@@ -471,6 +473,7 @@ module tky_lq_entry #(
       tid_reg <= tid_next;
       signed_reg <= signed_next;
       ready_vec <= ready_next;
+      lq_freed <= release_vec;
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         state_reg[i] <= state_next[i];
         rob_reg[i]   <= rob_next[i];

@@ -24,7 +24,7 @@ module tky_lq_pred #(
 
     // Issue rule and entry release from the LQ
     input wire [LQ_DEPTH-1:0] blocked_vec,
-    input wire [LQ_DEPTH-1:0] lq_release,
+    input wire [LQ_DEPTH-1:0] lq_freed,
 
     // Launch offers to the arbiter
     output wire [                1:0] lch_valid,
@@ -120,7 +120,7 @@ module tky_lq_pred #(
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
       .lap_ld_va      (lap_ld_va),
-      .lq_release     (lq_release),
+      .lq_freed       (lq_freed),
       .armed          (armed),
       .blocked_vec    (blocked_vec),
       .lch_va         (lch_va),
@@ -154,7 +154,7 @@ module tky_lq_pred #(
       .lap_ld_lq_idx   (lap_ld_lq_idx),
       .lap_ld_va       (lap_ld_va),
       .blocked_vec     (blocked_vec),
-      .lq_release      (lq_release),
+      .lq_freed        (lq_freed),
       .lch_valid       (lch_valid),
       .lch_lq_idx      (lch_lq_idx),
       .lch_tid         (lch_tid),
@@ -199,7 +199,7 @@ module tky_lq_pred #(
       .rst_n          (rst_n),
       .s_disp_ld_valid(s_disp_ld_valid),
       .disp_ld_lq_idx (disp_ld_lq_idx),
-      .lq_release     (lq_release),
+      .lq_freed       (lq_freed),
       .look_verify    (look_verify),
       .rec_valid      (rec_valid),
       .rec_lq_idx     (rec_lq_idx),

@@ -20,7 +20,7 @@ module tky_lq_pred_addr #(
     input wire [    2*`TKY_VA_W-1:0] lap_ld_va,
 
     // Entry release from the LQ
-    input wire [LQ_DEPTH-1:0] lq_release,
+    input wire [LQ_DEPTH-1:0] lq_freed,
 
     // Launch offers, followed from the armed entries like the launch unit does
     input  wire [   LQ_DEPTH-1:0] armed,
@@ -77,7 +77,7 @@ module tky_lq_pred_addr #(
       .armed         (armed),
       .entry_tid     (tid_reg),
       .blocked_vec   (blocked_vec),
-      .lq_release    (lq_release),
+      .lq_freed      (lq_freed),
       .rec_valid     (rec_valid),
       .rec_lq_idx    (rec_lq_idx),
       .lch_valid     (offer_valid),
@@ -208,7 +208,7 @@ module tky_lq_pred_addr #(
     // Take predictions that arrive before their issue
     for (k = 0; k < 2; k = k + 1) begin
       idx = lap_ld_lq_idx[k*IDX_W+:IDX_W];
-      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_release[idx] && !issued[idx] &&
+      if (lap_ld_valid[k] && lap_ld_launch[k] && !lq_freed[idx] && !issued[idx] &&
           !(rec_valid[0] && rec_lq_idx[0+:IDX_W] == idx) &&
           !(rec_valid[1] && rec_lq_idx[IDX_W+:IDX_W] == idx))
         has_pred_next[idx] = 1'b1;
@@ -220,7 +220,7 @@ module tky_lq_pred_addr #(
 
     // Clear released entries and set up dispatched ones
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (lq_release[i]) begin
+      if (lq_freed[i]) begin
         has_pred_next[i] = 1'b0;
         issued_next[i]   = 1'b0;
       end

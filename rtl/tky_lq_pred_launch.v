@@ -24,7 +24,7 @@ module tky_lq_pred_launch #(
 
     // Issue rule and entry release from the LQ
     input wire [LQ_DEPTH-1:0] blocked_vec,
-    input wire [LQ_DEPTH-1:0] lq_release,
+    input wire [LQ_DEPTH-1:0] lq_freed,
 
     // Launch offers to the arbiter
     output wire [                1:0] lch_valid,
@@ -153,7 +153,7 @@ module tky_lq_pred_launch #(
       .armed         (armed),
       .entry_tid     (tid_reg),
       .blocked_vec   (blocked_vec),
-      .lq_release    (lq_release),
+      .lq_freed      (lq_freed),
       .rec_valid     (rec_valid),
       .rec_lq_idx    (rec_lq_idx),
       .lch_valid     (lch_valid),
@@ -291,7 +291,7 @@ module tky_lq_pred_launch #(
       // Arm loads whose prediction arrives before their issue
       for (k = 0; k < 2; k = k + 1) begin
         if (lap_ld_valid[k] && lap_ld_launch[k] && lap_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0] &&
-            !lq_release[i] && !issued[i] && !issuing[i] &&
+            !lq_freed[i] && !issued[i] && !issuing[i] &&
             !crosses_word(
                 lap_ld_va[k*`TKY_VA_W+:WORD_OFFSET_W], size_reg[i]
             ))
@@ -354,7 +354,7 @@ module tky_lq_pred_launch #(
       end
 
       // Clear released entries and set up dispatched ones
-      if (lq_release[i]) begin
+      if (lq_freed[i]) begin
         pstate_next[i] = PS_NONE;
         stale_next[i]  = 1'b0;
         unread_next[i] = 1'b0;

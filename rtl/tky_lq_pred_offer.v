@@ -15,7 +15,7 @@ module tky_lq_pred_offer #(
     // Issue rule, entry release and issue record
     input wire [       LQ_DEPTH-1:0] blocked_vec,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [       LQ_DEPTH-1:0] lq_release,
+    input wire [       LQ_DEPTH-1:0] lq_freed,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [                1:0] rec_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,

@@ -11,7 +11,7 @@ module tky_lq_pred_verify #(
     // Load dispatch and entry release
     input wire [                1:0] s_disp_ld_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
-    input wire [       LQ_DEPTH-1:0] lq_release,
+    input wire [       LQ_DEPTH-1:0] lq_freed,
 
     // Issue lookup and issue record
     output reg  [                1:0] look_verify,
@@ -81,7 +81,7 @@ module tky_lq_pred_verify #(
 
     for (k = 0; k < 2; k = k + 1) begin
       look_entry = rec_lq_idx[k*IDX_W+:IDX_W];
-      look_verify_next[k] = rec_valid[k] && launched[look_entry] && !lq_release[look_entry];
+      look_verify_next[k] = rec_valid[k] && launched[look_entry] && !lq_freed[look_entry];
     end
   end
 
@@ -139,7 +139,7 @@ module tky_lq_pred_verify #(
       resolve_tid[k] = entry_tid[pick_resolve_idx[k]];
 
       // Distrust data that the ordering search found, as if the address had differed
-      resolve_live = pick_resolve_valid[k] && !lq_release[pick_resolve_idx[k]];
+      resolve_live = pick_resolve_valid[k] && !lq_freed[pick_resolve_idx[k]];
       resolve_sent = resolve_live && sent[pick_resolve_idx[k]];
       trusted = match_reg[pick_resolve_idx[k]] && !stale[pick_resolve_idx[k]] &&
           !ord_discard_vec[pick_resolve_idx[k]];
@@ -194,7 +194,7 @@ module tky_lq_pred_verify #(
 
     // Clear released entries and set up dispatched ones
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (lq_release[i]) begin
+      if (lq_freed[i]) begin
         verify_next[i] = 1'b0;
         known_next[i]  = 1'b0;
       end

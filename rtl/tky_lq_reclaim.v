@@ -20,7 +20,7 @@ module tky_lq_reclaim #(
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
 
     // Entry release and flush
-    input wire [        LQ_DEPTH-1:0] lq_release,
+    input wire [        LQ_DEPTH-1:0] lq_freed,
     input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
 
     // Entries to give back per thread
@@ -46,7 +46,7 @@ module tky_lq_reclaim #(
     integer i;
     integer k;
 
-    valid_next = valid_reg & ~lq_release;
+    valid_next = valid_reg & ~lq_freed;
     for (k = 0; k < 2; k = k + 1) begin
       slot_rob[k] = s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W];
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
@@ -90,7 +90,7 @@ module tky_lq_reclaim #(
   ) u_search (
       .clk          (clk),
       .rst_n        (rst_n),
-      .ent_valid    (valid_reg & ~lq_release),
+      .ent_valid    (valid_reg & ~lq_freed),
       .ent_tid      (ent_tid),
       .ent_rob      (ent_rob),
       .young_rob    (young_reg),

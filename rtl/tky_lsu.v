@@ -197,7 +197,7 @@ module tky_lsu #(
   wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx;
   wire [LQ_DEPTH-1:0] lq_alloc;
   wire [SQ_DEPTH-1:0] sq_alloc;
-  wire [LQ_DEPTH-1:0] lq_release;
+  wire [LQ_DEPTH-1:0] lq_freed;
   wire [SQ_DEPTH-1:0] sq_release;
   wire [3:0] sq_cmt_count_t0;
   wire [3:0] sq_cmt_count_t1;
@@ -590,7 +590,7 @@ module tky_lsu #(
       .s_disp_st_credit  (s_disp_st_credit),
       .lq_alloc          (lq_alloc),
       .sq_alloc          (sq_alloc),
-      .lq_release        (lq_release),
+      .lq_freed          (lq_freed),
       .sq_release        (sq_release),
       .lq_tid_vec        (lq_tid_vec),
       .lq_rob_vec        (lq_rob_vec),
@@ -648,7 +648,7 @@ module tky_lsu #(
   wire [    2*`TKY_VA_W-1:0] lap_ld_va;
   wire [                1:0] lap_mis_valid;
   wire [2*`TKY_LQ_IDX_W-1:0] lap_mis_lq_idx;
-  wire [    2*`TKY_VA_W-1:0] cmt_va;
+  wire [    2*`TKY_VA_W-1:0] trn_va;
   wire [                1:0] lch_valid;
   wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx;
   wire [   2*`TKY_TID_W-1:0] lch_tid;
@@ -691,7 +691,7 @@ module tky_lsu #(
       .pflush_slot    (pflush_slot),
       .s_ldcmt_valid  (s_ldcmt_valid),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .cmt_va         (cmt_va),
+      .cmt_va         (trn_va),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
       .mis_valid      (lap_mis_valid),
@@ -721,7 +721,7 @@ module tky_lsu #(
       .lap_ld_lq_idx   (lap_ld_lq_idx),
       .lap_ld_va       (lap_ld_va),
       .blocked_vec     (blocked_vec),
-      .lq_release      (lq_release),
+      .lq_freed        (lq_freed),
       .lch_valid       (lch_valid),
       .lch_lq_idx      (lch_lq_idx),
       .lch_tid         (lch_tid),
@@ -800,7 +800,7 @@ module tky_lsu #(
       .srch_valid      (srch_valid),
       .srch_sq_idx     (aw_sq_idx),
       .sq_release      (sq_release),
-      .lq_release      (lq_release),
+      .lq_release      (lq_freed),
       .train_valid     (train_valid),
       .train_tid       (train_tid),
       .train_lq_idx    (train_lq_idx),
@@ -894,8 +894,8 @@ module tky_lsu #(
       .s_flush_rob     (s_flush_rob),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
-      .cmt_va          (cmt_va),
-      .lq_release      (lq_release),
+      .trn_va          (trn_va),
+      .lq_freed        (lq_freed),
       .tid_vec         (lq_tid_vec),
       .rob_vec         (lq_rob_vec),
       .blocked_vec     (blocked_vec),
@@ -1164,7 +1164,7 @@ module tky_lsu #(
       .sq_release    (sq_release),
       .s_stcmt_valid (s_stcmt_valid),
       .s_stcmt_sq_idx(s_stcmt_sq_idx),
-      .lq_release    (lq_release),
+      .lq_release    (lq_freed),
       .exec_vec      (exec_vec),
       .exec_pa0      (exec_pa0),
       .exec_mask0    (exec_mask0),
@@ -1211,7 +1211,7 @@ module tky_lsu #(
       .wb_valid       (wb_valid),
       .wb_lq_idx      (wb_lq_idx),
       .wb_exec        (wb_exec),
-      .lq_release     (lq_release),
+      .lq_release     (lq_freed),
       .stg_e2_valid   (stg_e2_valid),
       .stg_e2_tid     (stg_e2_tid),
       .stg_e2_rob     (stg_e2_rob),
@@ -1252,7 +1252,7 @@ module tky_lsu #(
       .xwr_tid          (xwr_tid),
       .xwr_line         (xwr_line),
       .lq_alloc         (lq_alloc),
-      .lq_release       (lq_release),
+      .lq_release       (lq_freed),
       .tid_vec          (lq_tid_vec),
       .rob_vec          (lq_rob_vec),
       .older_mat        (lq_older_vec),

@@ -27,7 +27,7 @@ module tky_alloc_formal_sva #(
     input wire [          SQ_DEPTH-1:0] sq_alloc,
 
     // Release and commit
-    input wire [        LQ_DEPTH-1:0] lq_release,
+    input wire [        LQ_DEPTH-1:0] lq_freed,
     input wire [        SQ_DEPTH-1:0] sq_release,
     input wire [                 1:0] s_stcmt_valid,
     input wire [ 2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
@@ -174,7 +174,7 @@ module tky_alloc_formal_sva #(
       lq_other_release[t] = 1'b0;
       sq_other_release[t] = 1'b0;
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (lq_release[i] && lq_held[i] && (lq_owner[i] != t[0])) lq_other_release[t] = 1'b1;
+        if (lq_freed[i] && lq_held[i] && (lq_owner[i] != t[0])) lq_other_release[t] = 1'b1;
       end
       for (i = 0; i < SQ_DEPTH; i = i + 1) begin
         if (sq_release[i] && sq_held[i] && (sq_owner[i] != t[0])) sq_other_release[t] = 1'b1;
@@ -200,12 +200,12 @@ module tky_alloc_formal_sva #(
       lq_idle <= {(`TKY_MAX_THREADS * WAIT_W) {1'b0}};
       sq_idle <= {(`TKY_MAX_THREADS * WAIT_W) {1'b0}};
     end else begin
-      lq_gone_1 <= lq_release & lq_held;
+      lq_gone_1 <= lq_freed & lq_held;
       sq_gone_1 <= sq_release & sq_held;
       mshr_used_1 <= mshr_used;
       mshr_credit_1 <= mshr_credit;
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (lq_release[i]) lq_held[i] <= 1'b0;
+        if (lq_freed[i]) lq_held[i] <= 1'b0;
         for (k = 0; k < 2; k = k + 1) begin
           if (s_disp_ld_valid[k] && (s_disp_ld_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] ==
               i[`TKY_LQ_IDX_W-1:0])) begin
@@ -274,7 +274,7 @@ module tky_alloc_formal_sva #(
     end
 
     // Release only held entries
-    env_release_ok = ~|(lq_release & ~lq_held) && ~|(sq_release & ~sq_held);
+    env_release_ok = ~|(lq_freed & ~lq_held) && ~|(sq_release & ~sq_held);
 
     // Commit held, uncommitted entries while the thread is ready, and report the count
     env_commit_ok  = 1'b1;
@@ -675,7 +675,7 @@ bind tky_alloc tky_alloc_formal_sva #(
     .s_disp_st_credit(s_disp_st_credit),
     .lq_alloc        (lq_alloc),
     .sq_alloc        (sq_alloc),
-    .lq_release      (lq_release),
+    .lq_freed      (lq_freed),
     .sq_release      (sq_release),
     .s_stcmt_valid   (s_stcmt_valid),
     .s_stcmt_sq_idx  (s_stcmt_sq_idx),

@@ -19,7 +19,7 @@ module tky_alloc_sva #(
     input logic [           `TKY_MAX_THREADS-1:0] s_disp_st_credit,
     input logic [                   LQ_DEPTH-1:0] lq_alloc,
     input logic [                   SQ_DEPTH-1:0] sq_alloc,
-    input logic [                   LQ_DEPTH-1:0] lq_release,
+    input logic [                   LQ_DEPTH-1:0] lq_freed,
     input logic [                   SQ_DEPTH-1:0] sq_release,
     input logic [                            1:0] s_stcmt_valid,
     input logic [           `TKY_MAX_THREADS-1:0] s_stcmt_ready,
@@ -76,7 +76,7 @@ module tky_alloc_sva #(
       end
       if (s_disp_st_valid && s_disp_st_tid == t[0]) st_new[t]++;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (lq_release[i] && lq_live[i] && lq_owner[i] == t[0]) lq_gone[t]++;
+        if (lq_freed[i] && lq_live[i] && lq_owner[i] == t[0]) lq_gone[t]++;
       end
       sq_gone[t] = 0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -94,7 +94,7 @@ module tky_alloc_sva #(
       lq_used  <= '{0, 0};
       sq_used  <= '{0, 0};
     end else begin
-      lq_live <= (lq_live & ~lq_release) | lq_alloc;
+      lq_live <= (lq_live & ~lq_freed) | lq_alloc;
       sq_live <= (sq_live & ~sq_release) | sq_alloc;
       for (int k = 0; k < 2; k++) begin
         if (s_disp_ld_valid[k])
@@ -184,7 +184,7 @@ module tky_alloc_sva #(
   a_sq_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) (sq_alloc & sq_live) == '0);
   a_lq_release_live :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) (lq_release & ~lq_live) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (lq_freed & ~lq_live) == '0);
   a_sq_release_live :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) (sq_release & ~sq_live) == '0);
 
@@ -298,7 +298,7 @@ bind tky_alloc tky_alloc_sva #(
     .s_disp_st_credit(s_disp_st_credit),
     .lq_alloc        (lq_alloc),
     .sq_alloc        (sq_alloc),
-    .lq_release      (lq_release),
+    .lq_freed      (lq_freed),
     .sq_release      (sq_release),
     .s_stcmt_valid   (s_stcmt_valid),
     .s_stcmt_ready   (s_stcmt_ready),

@@ -13,7 +13,7 @@ module tky_lq_pred_sva #(
     input logic [        LQ_DEPTH-1:0] blocked_vec,
     input logic [                 1:0] rec_valid,
     input logic [ 2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
-    input logic [        LQ_DEPTH-1:0] lq_release,
+    input logic [        LQ_DEPTH-1:0] lq_freed,
     input logic [        LQ_DEPTH-1:0] vf_done_vec,
     input logic [        LQ_DEPTH-1:0] vf_rerun_vec,
     input logic [        LQ_DEPTH-1:0] unread_reg,
@@ -145,7 +145,7 @@ module tky_lq_pred_sva #(
       // Released entries forget their launch
       a_release_clears :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        lq_release[gi] |=> state_now == PS_NONE && !verify_reg[gi]);
+        lq_freed[gi] |=> state_now == PS_NONE && !verify_reg[gi]);
     end
   endgenerate
 
@@ -171,7 +171,7 @@ bind tky_lq_pred tky_lq_pred_sva #(
     .blocked_vec    (blocked_vec),
     .rec_valid      (rec_valid),
     .rec_lq_idx     (rec_lq_idx),
-    .lq_release     (lq_release),
+    .lq_freed     (lq_freed),
     .vf_done_vec    (vf_done_vec),
     .vf_rerun_vec   (vf_rerun_vec),
     .unread_reg     (pred_unread_vec),

@@ -25,7 +25,8 @@ module tky_lq_sva #(
     input logic [                1:0] s_ldcmt_valid,
     input logic [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
     input logic [       LQ_DEPTH-1:0] kill_port,
-    input logic [       LQ_DEPTH-1:0] lq_release,
+    input logic [       LQ_DEPTH-1:0] release_port,
+    input logic [       LQ_DEPTH-1:0] lq_freed,
     input logic [                2:0] state_port     [LQ_DEPTH]
 );
 
@@ -198,7 +199,13 @@ module tky_lq_sva #(
         kill_vec[gi] |=> state_reg[gi] == ST_FREE);
       a_release_live :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        lq_release[gi] |-> state_reg[gi] != ST_FREE);
+        release_port[gi] |-> state_reg[gi] != ST_FREE);
+      a_freed_next :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        release_port[gi] |=> lq_freed[gi] && state_reg[gi] == ST_FREE);
+      a_freed_only_after_release :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        !release_port[gi] |=> !lq_freed[gi]);
     end
   endgenerate
 
@@ -227,6 +234,7 @@ bind tky_lq_entry tky_lq_sva #(
     .s_ldcmt_valid  (s_ldcmt_valid),
     .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
     .kill_port      (kill_vec),
-    .lq_release     (lq_release),
+    .release_port   (release_vec),
+    .lq_freed       (lq_freed),
     .state_port     (state_reg)
 );

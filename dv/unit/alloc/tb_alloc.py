@@ -53,6 +53,7 @@ class Bench:
         self.cycle = 0
         self.lq = Pool(LQ_DEPTH)
         self.sq = Pool(SQ_DEPTH)
+        self.lq_leaving = []  # LQ entries committed or flushed last cycle, freed this cycle
         self.committed = {}  # SQ idx -> release cycle
         self.sq_cmt = set()
         self.sq_op = {}
@@ -120,8 +121,9 @@ class Bench:
 
     def flushable(self, pool, tid, first):
         """Live entries of a thread at or after a program-order number that a flush frees."""
+        gone = self.sq_cmt if pool is self.sq else self.lq_leaving
         return [i for i, entry in pool.live.items()
-                if entry[0] == tid and entry[2] >= first and i not in (self.sq_cmt if pool is self.sq else ())]
+                if entry[0] == tid and entry[2] >= first and i not in gone]
 
     def check_candidates(self, valid, robs, c):
         """Match each reclaim request against the model and schedule the flush that answers it."""
@@ -184,7 +186,7 @@ class Bench:
         self.drive_partition()
         self.drive_entries()
         if reset:
-            for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_release", "sq_release",
+            for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_freed", "sq_release",
                          "s_stcmt_valid", "s_stcmt_sq_idx", "sq_cmt_count_t0",
                          "sq_cmt_count_t1", "mshr_used", "s_disp_ld_tid", "s_disp_st_tid",
                          "s_disp_ld_rob", "s_disp_st_rob", "s_disp_st_op", "s_flush_valid"):
@@ -257,17 +259,21 @@ class Bench:
 
         # Release entries at the end of their life
         # Release an entry once even when its life ends in the cycle a flush takes it
+        # The LQ shows a committed or flushed entry as freed in the next cycle
         lq_release = [i for i, entry in self.lq.live.items()
-                      if entry[1] <= c and not self.frozen(entry[0], entry[2])]
+                      if entry[1] <= c and not self.frozen(entry[0], entry[2])
+                      and i not in self.lq_leaving]
         lq_release += [i for i in flushed_lq if i not in lq_release]
         sq_release = [i for i, end in self.committed.items() if end <= c] + flushed_sq
-        for i in lq_release:
+        lq_freed = self.lq_leaving
+        self.lq_leaving = lq_release
+        for i in lq_freed:
             del self.lq.live[i]
         for i in sq_release:
             del self.sq.live[i]
             self.committed.pop(i, None)
             self.sq_cmt.discard(i)
-        d.lq_release.value = sum(1 << i for i in lq_release)
+        d.lq_freed.value = sum(1 << i for i in lq_freed)
         d.sq_release.value = sum(1 << i for i in sq_release)
 
         # Queue new load requests and dispatch them within the credits, slot 0 first
@@ -462,6 +468,7 @@ async def reset_mid_traffic(dut):
     for _ in range(3):
         await bench.step([0, 0], [(1, 2), (1, 2)], reset=True)
     bench.lq = Pool(LQ_DEPTH)
+    bench.lq_leaving = []
     bench.sq = Pool(SQ_DEPTH)
     bench.committed = {}
     bench.sq_cmt = set()

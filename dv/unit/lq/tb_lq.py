@@ -146,7 +146,7 @@ class Bench:
         self.next_rob = [self.rng.randrange(256) for _ in range(2)]
         self.pipe = []
         self.events = {}
-        self.pending_release = []
+        self.freed_next = set()
         self.offer_hist = {}
         self.predictions = []
         self.arrivals = []
@@ -571,12 +571,13 @@ class Bench:
             self.offer_hist[idx] = c
         await Timer(1, "ns")
 
-        # Check released entries
+        # Check the entries freed in the previous cycle
         expected = set(commits) | (killed & set(self.loads))
-        seen_release = int(d.lq_release.value)
-        seen = {i for i in range(LQ_DEPTH) if (seen_release >> i) & 1}
-        assert seen == expected, f"{self.name}: cycle {c} release {sorted(seen)}, " \
-                                 f"model {sorted(expected)}"
+        seen_freed = int(d.lq_freed.value)
+        seen = {i for i in range(LQ_DEPTH) if (seen_freed >> i) & 1}
+        assert seen == self.freed_next, f"{self.name}: cycle {c} freed {sorted(seen)}, " \
+                                        f"model {sorted(self.freed_next)}"
+        self.freed_next = expected
         for idx in expected:
             del self.loads[idx]
             self.lq_free[idx] = c

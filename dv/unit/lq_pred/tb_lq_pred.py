@@ -174,7 +174,7 @@ class Bench:
         d.lap_ld_lq_idx.value = pack([x[0] for x in lap], IDX_W)
         d.lap_ld_va.value = pack([x[2] for x in lap], VA_W)
         d.blocked_vec.value = bits(inp.blocked)
-        d.lq_release.value = bits(inp.release)
+        d.lq_freed.value = bits(inp.release)
         d.lch_take.value = pack([int(t) for t in inp.take], 1)
         d.look_lq_idx.value = pack([idx if idx is not None else self.rng.randrange(LQ_DEPTH) for idx in look],
                                    IDX_W)
