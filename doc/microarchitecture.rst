@@ -356,8 +356,13 @@ store that has committed or commits in the write cycle, is recorded as not
 forwarded, which makes its source older than every uncommitted operation.
 Later, when the source SQ entry commits or is released, the part's
 ``exec_fwd`` bit is cleared. A committed source therefore never compares by
-ROB index, however many younger operations commit while it waits. The
-record is cleared when the entry is released.
+ROB index, however many younger operations commit while it waits.
+
+The record of an entry is cleared in the cycle after its commit or flush,
+when ``lq_freed`` shows the release. In the release cycle itself the record
+still holds the load, and a writeback in that cycle may still set it. Every
+reader therefore masks the entry with ``lq_freed`` in the next cycle, as the
+violation and ordering searches below describe.
 
 The two halves of ``tky_lq_exec`` share no signal, so the only boundaries
 are those of the parent. The default build has these:
@@ -370,7 +375,7 @@ Signal               Width        From                  To                      
 ``sq_rob_vec``       384          ``tky_sq``            Both halves                        The halves
 ``sq_release``       48           ``tky_sq``            Both halves                        The halves
 ``s_stcmt_*``        14           Commit ports          Both halves                        The halves
-``lq_release``       32 per half  ``tky_lq_entry``      One half                           The half
+``lq_freed``         32 per half  ``tky_lq_entry``      One half                           ``tky_lq_entry``
 ``exec_vec``         64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
 ``exec_pa0/1``       6,784        Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
 ``exec_mask0/1``     1,024        Halves                ``tky_lq_viol``                    The halves
@@ -404,7 +409,8 @@ Stage  Work
 =====  ======================================================================
 S2     Compare the store with every record entry and with the loads in E3
        (stage exports ``stg_e3_*``), and with the loads in E2 for a retry.
-       Keep only the hits that are in the record of the next cycle
+       Keep only the hits that are in the record of the next cycle and
+       that the flush of this cycle leaves
 S3     Pick the oldest violator with a copy of the LQ age matrix, drive
        ``viol_cand_*`` and ``train_*``
 =====  ======================================================================
@@ -428,12 +434,21 @@ the ports at the WC corner before placement. The S3 pick reaches
 ``viol_cand_rob`` with +230 ps against the output budget.
 
 The record of the next cycle is ``exec_vec`` with the writebacks of the S2
-cycle set (``wb_valid`` with ``wb_exec``) and the releases of that cycle
-(``lq_release``) cleared, which is exactly the record that ``tky_lq_exec``
-shows in S3. ``tky_lq_viol`` applies it to the S2 hits before they are
+cycle set (``wb_valid`` with ``wb_exec``) and the entries that ``lq_freed``
+shows in S2 cleared, which is exactly the record that ``tky_lq_exec`` shows
+in S3. ``tky_lq_viol`` applies it to the S2 hits before they are
 registered, so ``exec_vec`` ends in flops and does not reach
 ``viol_cand_rob`` through the pick. The request therefore reaches
-``tky_rpl`` in S3 as before, and the replay is not delayed.
+``tky_rpl`` in S3, and the replay is not delayed.
+
+A load released in the S2 cycle itself is still in the record in S3, and
+``lq_freed`` shows it only then. A flush is the only such release that a
+violator can meet, so ``tky_lq_viol`` compares the flush ROB index of the
+store's thread (``s_flush_*``) with ``rob_vec`` in S2 and drops the hits
+that the flush removes. Neither the request nor the training then names a
+removed load. A violator cannot commit in S2 or S3, because it is younger
+than the store, and the store completes two cycles after S2 at the
+earliest and commits after that.
 
 No load slips between the pipes and the record. A load whose E1 search ran
 after the store's S2 cycle sees the store in the SQ, because the SQ entry
@@ -456,8 +471,9 @@ Replay port
 
 ``tky_rpl`` takes, per thread, the oldest candidate of each source
 (``viol``, ``ldld``, ``addr``, ``recl``). The ``ldld`` candidate is formed
-inside ``tky_rpl`` (``tky_rpl_ldld``) from the three registered picks of
-the ordering search and the commit ports, as that section describes.
+inside ``tky_rpl`` (``tky_rpl_ldld``) from the five registered picks of
+the ordering search, the commit ports and ``lq_freed``, as that section
+describes.
 ``make synth DESIGN=tky_rpl`` on the RTL of commit b220172 gives 1,514 cells
 and 30 flops, with +1,685 ps register to register and +186 ps from the
 commit ports through the candidate into the request registers. Each cycle it drops the held request
@@ -489,10 +505,10 @@ test_rpl, test_rpl_one_thread     Random candidates of all four sources and
 test_lq_viol,                     Random stores against a changing queue with
 test_lq_viol_small_one_thread     split and forwarded loads in the record,
                                   loads in E3 that complete or park, and
-                                  loads in E2. Each cycle's record writes
-                                  and releases are driven on ``wb_*`` and
-                                  ``lq_release`` and take effect at the
-                                  next edge
+                                  loads in E2. Record writes are driven on
+                                  ``wb_*``, commits and flushes reach the
+                                  record and ``lq_freed`` one cycle later,
+                                  and flushes drive ``s_flush_*``
 ================================  ============================================
 
 The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
@@ -892,7 +908,8 @@ and the wires between them.
 Unit                       Contents
 =========================  ====================================================
 ``tky_lap_record``         One record per LQ index, the flush removal check,
-                           the recount pick and the commit stage
+                           the recount pick, the commit stage and the
+                           mismatch read
 ``tky_lap_lookup``         ``tky_lap_table``, the valid bits of the 256
                            entries, record tags, the lookup, the training
                            check and the prediction registers
@@ -1039,9 +1056,9 @@ Signal                               Width         From                    To   
 ``s_ldis_*``                         14            Issue ports             Lookup                  Lookup
 ``ctx_*``, ``pflush_*``              10            ``tky_ctx``             Record, lookup, counts  The receivers
 ``s_ldcmt_*``                        14            Commit ports            Record, lookup          The receivers
-``cmt_va``                           128           ``tky_lq_addr``         Lookup                  Lookup
+``trn_va``                           128           ``tky_lq_addr``         Lookup                  ``tky_lq_addr``
 ``s_flush_*``                        18            Flush ports             Record, lookup, counts  The receivers
-``mis_*``                            14            ``tky_lq_pred_addr``    Counts                  Counts
+``mis_*``                            14            ``tky_lq_pred_addr``    Record                  Record
 ``look_hit``                         2             Lookup                  Record, counts          Record, counts
 ``look_entry``                       16            Lookup                  Counts                  Lookup
 ``look_idx``                         12            Lookup                  Record                  Lookup
@@ -1054,19 +1071,29 @@ Signal                               Width         From                    To   
 ``pick_valid``                       2             Record                  Counts                  Counts
 ``pick_entry``                       16            Record                  Counts                  Counts
 ``repairing``                        2             Record                  Lookup                  Lookup
-``rec_live``                         64            Record                  Counts                  Record
-``rec_counted``                      64            Record                  Counts                  Record
-``rec_entry``                        512           Record                  Counts                  Record
+``mis_known``                        2             Record                  Lookup, counts          Record
+``mis_entry``                        16            Record                  Lookup, counts          Record
 ``look_inflight``                    14 per count  Counts                  Lookup                  Counts
 ``look_steady``                      2 per count   Counts                  Lookup                  Counts
 ``lap_ld_*``                         144           Lookup                  ``tky_lq_pred``         Lookup
 ===================================  ============  ======================  ======================  ==============
 
-The count units still read ``rec_live``, ``rec_counted`` and ``rec_entry``
-at the index of each address mismatch, in the cycle the mismatch is
-reported, because a mismatch acts on the record as it stands at the start
-of that cycle. A registered read in the record unit would apply it a cycle
-late and change the predictions that follow.
+A mismatch acts on the record as it stands at the start of its cycle. The
+record unit reads the live and counted bits and the entry at each mismatch
+index and registers them (``mis_known``, ``mis_entry``), and the count unit
+of the entry's thread sets the entry to init one cycle later. The state that
+the count unit reads in that cycle, for a training or for the next-state
+read of a dispatch, already takes the mismatch as applied, and the lookup
+drops the steady state of a looked-up entry that ``mis_entry`` names. The
+predictions are therefore those of a mismatch applied in its own cycle, and
+no whole record array crosses into the count units.
+
+The training address comes from ``tky_lq_addr`` as ``trn_va``, registered
+there in the commit cycle, so the lookup keeps no copy of it. The match of a
+training slot drives only ``trn_match`` and ``trn_pair_match``. The trained
+stride is the difference of the address and ``last`` whenever that fits,
+which equals the row's stride when the slot matches, so the match does not
+select the write data.
 
 Verification
 ~~~~~~~~~~~~
@@ -2479,12 +2506,19 @@ S0      Compare the line with the executed-load record (both parts of a
         unread load, fence or atomic of their thread. Register the hits,
         and register the found launches that have not matched as
         ``discard_vec`` for ``tky_lq_pred``.
-S1      Pick the three oldest hits of each thread with the LQ age matrix
-        and register them
-S2      ``tky_rpl`` takes the oldest pick that does not commit in this
-        cycle as the thread's ldld candidate
+S1      Drop the hits that ``lq_freed`` shows, pick the five oldest of
+        each thread with the LQ age matrix and register them
+S2      ``tky_rpl`` takes the oldest pick that neither commits in this
+        cycle nor is shown by ``lq_freed`` as the thread's ldld candidate
 S2+1    ``m_rpl_*`` shows the request, if no older one is held
 ======  ====================================================================
+
+The search learns of a release one cycle late, from ``lq_freed``. S0 drops
+the entries that ``lq_freed`` shows in S0 from the hits, from the unread
+loads and from ``discard_vec``, so a record that is still visible in that
+cycle is never taken for the load of a newly allocated entry. A load
+released in S0 itself may still reach ``hit_vec`` and ``discard_vec``, and
+the pick and ``tky_lq_pred`` drop it with ``lq_freed`` in S1.
 
 A load counts as unread while its LQ entry is allocated, it has not read data
 (``exec_vec`` clear) and its line may be the searched line, or while it was
@@ -2518,16 +2552,19 @@ value enters E0 in C3+1 at the earliest and gives its result in C3+5, so the
 request is visible before the core can see the older load's data and commit
 the younger one.
 
-Between S1 and S2 the core may commit up to two loads. The first pick can
-commit only once its own older unread load has read data before the write,
-so that pick was a false alarm, but a younger hit may still need its replay.
-S2 therefore offers the second or third pick when the ones ahead of it
-commit in that cycle. Two commits per cycle can never take all three. S2
-runs in ``tky_rpl`` (``tky_rpl_ldld``), which compares the registered picks
-with the commit ports rather than with the LQ release vector, because that
-keeps the flush compare off the path. The commit ports are inputs of the
-block, so the path from them crosses only the boundary of ``tky_rpl``. A
-pick flushed in S2 is still offered, and ``tky_rpl`` drops it.
+The pick in S1 sees the releases of S0 only, so the core may commit up to
+four loads of a thread after the search before S2 offers a pick, two in S1
+and two in S2. A pick can commit only once its own older unread load has
+read data before the write, so that pick was a false alarm, but a younger
+hit may still need its replay. Commits take the oldest loads of a thread,
+so the committed picks are always the first ones, and S2 offers the first
+pick that neither commits in S2 nor is shown by ``lq_freed`` as released in
+S1. Four commits can never take all five picks. S2 runs in ``tky_rpl``
+(``tky_rpl_ldld``), which compares the registered picks with the commit
+ports and reads ``lq_freed`` at each pick index. The commit ports are inputs
+of the block and ``lq_freed`` leaves ``tky_lq_entry`` from flops, so each
+path crosses only the boundary of ``tky_rpl``. A pick flushed in S2 is still
+offered, and ``tky_rpl`` drops it.
 
 Fences and atomics
 ~~~~~~~~~~~~~~~~~~
@@ -2568,7 +2605,7 @@ Signal                Width  From                  To                 Registered
 ``ldord_*``           51     ``tky_l1_ctrl`` (C3)  Both halves        The halves
 ``dwr_*``, ``xwr_*``  104    ``tky_l1_ctrl`` (C3)  Both halves        The halves
 ``lq_alloc``          64     ``tky_alloc``         Both halves        The halves
-``lq_release``        64     ``tky_lq_entry``      Both halves, pick  The halves, pick
+``lq_freed``          64     ``tky_lq_entry``      Both halves, pick  ``tky_lq_entry``
 ``tid_vec``           64     ``tky_lq_entry``      Both halves        The halves
 ``rob_vec``           512    ``tky_lq_entry``      Both halves, pick  The halves, pick
 ``older_mat``         4,096  ``tky_lq_pick``       Both halves, pick  The halves, pick
@@ -2583,9 +2620,9 @@ Signal                Width  From                  To                 Registered
 ``hit_vec``           64     Halves                Pick               The halves
 ``hit_tid``           64     Halves                Pick               The halves
 ``discard_vec``       64     Halves                ``tky_lq_pred``    The halves
-``ldld_pick_valid``   6      Pick                  ``tky_rpl``        Pick
-``ldld_pick_lq_idx``  36     Pick                  ``tky_rpl``        Pick
-``ldld_pick_rob``     48     Pick                  ``tky_rpl``        Pick
+``ldld_pick_valid``   10     Pick                  ``tky_rpl``        Pick
+``ldld_pick_lq_idx``  60     Pick                  ``tky_rpl``        Pick
+``ldld_pick_rob``     80     Pick                  ``tky_rpl``        Pick
 ====================  =====  ====================  =================  ================
 
 The whole arrays that enter the search (``rob_vec``, ``older_mat`` and the
@@ -2626,8 +2663,8 @@ Verification
 The bound checker ``tky_lq_order_sva`` registers the events itself, decides
 by ROB index which loads need a replay, and asserts that each such load has
 the first pick of its thread at or before it two cycles later. It also
-asserts that every pick names a live load of its thread and that the picks
-of a thread are in age order. The unit testbench in ``dv/unit/lq_order``
+asserts that every pick names a live load of its thread, or one that
+``lq_freed`` shows, and that the picks of a thread are in age order. The unit testbench in ``dv/unit/lq_order``
 runs the search with the replay port's candidate logic
 (``tky_lq_order_harness.v``), drives random LQ contents, records, stage
 exports, commits, flushes and events, and compares the candidates cycle by

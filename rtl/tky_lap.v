@@ -26,10 +26,10 @@ module tky_lap #(
     input wire [                 `TKY_TID_W-1:0] pflush_tid,
     input wire [                 `TKY_CTX_W-1:0] pflush_slot,
 
-    // Commit with the issued address of each committed load
+    // Commit, and the issued address of each load committed in the previous cycle
     input wire [                1:0] s_ldcmt_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
-    input wire [    2*`TKY_VA_W-1:0] cmt_va,
+    input wire [    2*`TKY_VA_W-1:0] trn_va,
 
     // Flush per thread
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
@@ -130,7 +130,7 @@ module tky_lap #(
       .pflush_slot    (pflush_slot),
       .s_ldcmt_valid  (s_ldcmt_valid),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .cmt_va         (cmt_va),
+      .trn_va         (trn_va),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
       .trn_valid      (trn_valid),

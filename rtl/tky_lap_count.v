@@ -84,19 +84,17 @@ module tky_lap_count #(
   // Clear the entries of trainings that did not match
   wire [1:0] match;
   wire [1:0] trn_clear;
+  wire       same_train;
 
   tky_lap_match u_match (
       .trn_valid     (trn_valid),
       .trn_entry     (trn_entry),
       .trn_match     (trn_match),
       .trn_pair_match(trn_pair_match),
-      .match         (match)
+      .same_train    (same_train),
+      .match         (match),
+      .clear         (trn_clear)
   );
-
-  assign trn_clear = trn_valid & ~match;
-
-  // Find the slots that train one entry
-  wire same_train = &trn_valid && trn_entry[0+:ENTRY_W] == trn_entry[ENTRY_W+:ENTRY_W];
 
   // Find the training state of both slots, the younger slot seeing the older one's result
   reg [1:0] t_counted;

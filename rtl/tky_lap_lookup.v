@@ -26,10 +26,10 @@ module tky_lap_lookup #(
     input wire [                 `TKY_TID_W-1:0] pflush_tid,
     input wire [                 `TKY_CTX_W-1:0] pflush_slot,
 
-    // Commit with the issued address of each committed load
+    // Commit, and the issued address of each load committed in the previous cycle
     input wire [                1:0] s_ldcmt_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
-    input wire [    2*`TKY_VA_W-1:0] cmt_va,
+    input wire [    2*`TKY_VA_W-1:0] trn_va,
 
     // Flush per thread
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
@@ -91,35 +91,39 @@ module tky_lap_lookup #(
   localparam PORT_TRAIN = 2;
 
   // Entry valid bits
-  reg [     ENTRIES-1:0] valid_reg;
-  reg [     ENTRIES-1:0] valid_next;
+  reg  [     ENTRIES-1:0] valid_reg;
+  reg  [     ENTRIES-1:0] valid_next;
 
   // Record tags and entries
-  reg [       TAG_W-1:0] inst_tag_reg    [0:LQ_DEPTH-1];
-  reg [     ENTRY_W-1:0] inst_entry_reg  [0:LQ_DEPTH-1];
+  reg  [       TAG_W-1:0] inst_tag_reg    [0:LQ_DEPTH-1];
+  reg  [     ENTRY_W-1:0] inst_entry_reg  [0:LQ_DEPTH-1];
 
   // Newest write set of each record's entry, as the table's newest set will be at the next edge
-  reg [    LQ_DEPTH-1:0] inst_newest_reg;
-  reg [    LQ_DEPTH-1:0] inst_newest;
+  reg  [    LQ_DEPTH-1:0] inst_newest_reg;
+  reg  [    LQ_DEPTH-1:0] inst_newest;
 
   // Lookup stage, one cycle after dispatch
-  reg [             1:0] look_valid_reg;
-  reg [             1:0] look_ready_reg;
-  reg [             1:0] look_issued_reg;
-  reg                    look_step_reg;
-  reg [2*`TKY_TID_W-1:0] look_tid_reg;
-  reg [       IDX_W-1:0] look_idx_reg    [         0:1];
-  reg [     ENTRY_W-1:0] look_entry_reg  [         0:1];
-  reg [       TAG_W-1:0] look_tag_reg    [         0:1];
-  reg [  `TKY_ROB_W-1:0] look_rob_reg    [         0:1];
+  reg  [             1:0] look_valid_reg;
+  reg  [             1:0] look_ready_reg;
+  reg  [             1:0] look_issued_reg;
+  reg                     look_step_reg;
+  reg  [2*`TKY_TID_W-1:0] look_tid_reg;
+  reg  [       IDX_W-1:0] look_idx_reg    [         0:1];
+  reg  [     ENTRY_W-1:0] look_entry_reg  [         0:1];
+  reg  [       TAG_W-1:0] look_tag_reg    [         0:1];
+  reg  [  `TKY_ROB_W-1:0] look_rob_reg    [         0:1];
 
   // Training stage, one cycle after commit
-  reg [     ENTRY_W-1:0] trn_entry_reg   [         0:1];
-  reg [       TAG_W-1:0] trn_tag_reg     [         0:1];
-  reg [   `TKY_VA_W-1:0] trn_addr_reg    [         0:1];
+  reg  [     ENTRY_W-1:0] trn_entry_reg   [         0:1];
+  reg  [       TAG_W-1:0] trn_tag_reg     [         0:1];
+
+  wire [   `TKY_VA_W-1:0] trn_addr        [         0:1];
+
+  assign trn_addr[0] = trn_va[0+:`TKY_VA_W];
+  assign trn_addr[1] = trn_va[`TKY_VA_W+:`TKY_VA_W];
 
   assign look_entry = {look_entry_reg[1], look_entry_reg[0]};
-  assign look_idx   = {look_idx_reg[1], look_idx_reg[0]};
+  assign look_idx = {look_idx_reg[1], look_idx_reg[0]};
 
   // Pick one of 0, 1, 2 or 3 strides by a two-bit digit
   function automatic [PRODUCT_W-1:0] multiple;
@@ -434,7 +438,7 @@ module tky_lap_lookup #(
       row_match[k] = row_known[k] && sum_equal(
         match_row[LAST_LSB+:`TKY_VA_W],
         {{(`TKY_VA_W - STRIDE_W) {match_row[STRIDE_LSB+STRIDE_W-1]}}, match_row[STRIDE_LSB+:STRIDE_W]},
-        trn_addr_reg[k]
+        trn_addr[k]
       );
     end
     last_older = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
@@ -442,11 +446,11 @@ module tky_lap_lookup #(
       {(`TKY_VA_W - STRIDE_W) {rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+STRIDE_W-1]}},
       rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]
     };
-    older_fits = stride_fits(trn_addr_reg[0], last_older);
+    older_fits = stride_fits(trn_addr[0], last_older);
     pair_known = trn_tag_reg[0] == trn_tag_reg[1];
-    pair_case[0] = sum_equal(trn_addr_reg[0], stride_older, trn_addr_reg[1]);
-    pair_case[1] = sum_equal(trn_addr_reg[1], last_older, {trn_addr_reg[0][`TKY_VA_W-2:0], 1'b0});
-    pair_case[2] = trn_addr_reg[1] == trn_addr_reg[0];
+    pair_case[0] = sum_equal(trn_addr[0], stride_older, trn_addr[1]);
+    pair_case[1] = sum_equal(trn_addr[1], last_older, {trn_addr[0][`TKY_VA_W-2:0], 1'b0});
+    pair_case[2] = trn_addr[1] == trn_addr[0];
 
     if (row_match[0]) trn_pair_match = pair_known && pair_case[0];
     else if (row_known[0] && older_fits) trn_pair_match = pair_known && pair_case[1];
@@ -460,19 +464,19 @@ module tky_lap_lookup #(
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      triple_addr[k] = {trn_addr_reg[k][TRIPLE_W-2:0], 1'b0} + trn_addr_reg[k][TRIPLE_W-1:0];
+      triple_addr[k] = {trn_addr[k][TRIPLE_W-2:0], 1'b0} + trn_addr[k][TRIPLE_W-1:0];
     end
     for (k = 0; k < 2; k = k + 1) begin
       if (k == 1 && same_train) begin
-        view_last = trn_addr_reg[0];
+        view_last = trn_addr[0];
         known     = pair_known;
       end else begin
         view_last = rd_data[(PORT_TRAIN+k)*ROW_W+LAST_LSB+:`TKY_VA_W];
         known     = row_known[k];
       end
 
-      delta = trn_addr_reg[k][STRIDE_W-1:0] - view_last[STRIDE_W-1:0];
-      delta_fits = stride_fits(trn_addr_reg[k], view_last);
+      delta = trn_addr[k][STRIDE_W-1:0] - view_last[STRIDE_W-1:0];
+      delta_fits = stride_fits(trn_addr[k], view_last);
       view_triple_last = {view_last[TRIPLE_W-2:0], 1'b0} + view_last[TRIPLE_W-1:0];
 
       // A matching training leaves the stride as it was, and its delta equals that stride, so
@@ -486,7 +490,7 @@ module tky_lap_lookup #(
 
       wr_valid[k] = trn_valid[k];
       wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_reg[k];
-      wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr_reg[k], trn_tag_reg[k]};
+      wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr[k], trn_tag_reg[k]};
     end
   end
 
@@ -534,7 +538,6 @@ module tky_lap_lookup #(
     for (k = 0; k < 2; k = k + 1) begin
       trn_entry_reg[k] <= cmt_entry[k];
       trn_tag_reg[k]   <= cmt_tag[k];
-      trn_addr_reg[k]  <= cmt_va[k*`TKY_VA_W+:`TKY_VA_W];
     end
   end
 

@@ -73,8 +73,11 @@ module tky_lap_record #(
   reg  [           3:0] trn_same_reg;
   reg  [           1:0] trn_clear_reg;
 
-  // Clear the entries of trainings that did not match
+  // Clear the entries of trainings that did not match. The records need only the clears.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  same_train;
   wire [           1:0] match;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [           1:0] trn_clear;
 
   tky_lap_match u_match (
@@ -82,10 +85,10 @@ module tky_lap_record #(
       .trn_entry     (trn_entry),
       .trn_match     (trn_match),
       .trn_pair_match(trn_pair_match),
-      .match         (match)
+      .same_train    (same_train),
+      .match         (match),
+      .clear         (trn_clear)
   );
-
-  assign trn_clear = trn_valid & ~match;
 
   // Find the entry and flush state of both dispatch slots
   reg [   ENTRY_W-1:0] disp_entry   [0:1];
@@ -164,6 +167,17 @@ module tky_lap_record #(
     end
   end
 
+  // Find the records of a flushed partition
+  reg [LQ_DEPTH-1:0] in_flushed;
+
+  always @* begin : find_partition
+    integer i;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      in_flushed[i] = pflush_valid && inst_entry_reg[i][ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot};
+    end
+  end
+
   // Compute the next record state in update order
   reg [LQ_DEPTH-1:0] commit_vec;
   reg [LQ_DEPTH-1:0] disp_vec;
@@ -229,13 +243,11 @@ module tky_lap_record #(
     end
 
     // Clear the records of a flushed partition last
-    if (pflush_valid) begin
-      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (!disp_vec[i] && inst_entry_reg[i][ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot}) begin
-          train_next[i]   = 1'b0;
-          counted_next[i] = 1'b0;
-          recount_next[i] = 1'b0;
-        end
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      if (in_flushed[i] && !disp_vec[i]) begin
+        train_next[i]   = 1'b0;
+        counted_next[i] = 1'b0;
+        recount_next[i] = 1'b0;
       end
     end
   end
@@ -255,8 +267,7 @@ module tky_lap_record #(
       if (look_hit[k]) counted_looked[look_idx[k*IDX_W+:IDX_W]] = 1'b1;
     end
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      count_dropped[i] = s_flush_valid[inst_tid_reg[i]] || (pflush_valid && !disp_vec[i] &&
-          inst_entry_reg[i][ENTRY_W-1:SET_W] == {pflush_tid, pflush_slot});
+      count_dropped[i] = s_flush_valid[inst_tid_reg[i]] || (in_flushed[i] && !disp_vec[i]);
     end
     counted_kept   = counted_kept & ~count_dropped;
     counted_looked = counted_looked & ~count_dropped;

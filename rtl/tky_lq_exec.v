@@ -30,8 +30,8 @@ module tky_lq_exec #(
     input wire [                    1:0] s_stcmt_valid,
     input wire [    2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
 
-    // Entry release on commit or flush
-    input wire [LQ_DEPTH-1:0] lq_release,
+    // Entries released in the previous cycle
+    input wire [LQ_DEPTH-1:0] lq_freed,
 
     // Record per entry
     output wire [                LQ_DEPTH-1:0] exec_vec,
@@ -80,7 +80,7 @@ module tky_lq_exec #(
           .sq_release    (sq_release),
           .s_stcmt_valid (s_stcmt_valid),
           .s_stcmt_sq_idx(s_stcmt_sq_idx),
-          .lq_release    (lq_release[h*HALF+:HALF]),
+          .lq_freed      (lq_freed[h*HALF+:HALF]),
           .exec_vec      (exec_vec[h*HALF+:HALF]),
           .exec_pa0      (exec_pa0[h*HALF*PA_W+:HALF*PA_W]),
           .exec_mask0    (exec_mask0[h*HALF*MASK_W+:HALF*MASK_W]),

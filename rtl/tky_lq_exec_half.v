@@ -31,8 +31,8 @@ module tky_lq_exec_half #(
     input wire [                    1:0] s_stcmt_valid,
     input wire [    2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
 
-    // Entry release on commit or flush
-    input wire [ENTRIES-1:0] lq_release,
+    // Entries released in the previous cycle
+    input wire [ENTRIES-1:0] lq_freed,
 
     // Record per entry
     output reg [                ENTRIES-1:0] exec_vec,
@@ -194,8 +194,9 @@ module tky_lq_exec_half #(
           end
         end
 
-        // Drop the record on commit or flush
-        if (lq_release[i]) begin
+        // Drop the record in the cycle after commit or flush. A writeback in the release cycle
+        // itself stands for that one cycle, in which every reader masks the entry with lq_freed.
+        if (lq_freed[i]) begin
           exec_vec[i]  <= 1'b0;
           exec_sent[i] <= 1'b0;
           exec_fwd0[i] <= 1'b0;

@@ -5,7 +5,7 @@
 module tky_lq_order #(
     parameter THREADS  = 2,
     parameter LQ_DEPTH = 64,
-    parameter PICKS    = 3
+    parameter PICKS    = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,7 +26,7 @@ module tky_lq_order #(
 
     // Load queue entries
     input wire [           LQ_DEPTH-1:0] lq_alloc,
-    input wire [           LQ_DEPTH-1:0] lq_release,
+    input wire [           LQ_DEPTH-1:0] lq_freed,
     input wire [           LQ_DEPTH-1:0] tid_vec,
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     input wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_mat,
@@ -87,7 +87,7 @@ module tky_lq_order #(
           .xwr_tid          (xwr_tid),
           .xwr_line         (xwr_line),
           .lq_alloc         (lq_alloc),
-          .lq_release       (lq_release),
+          .lq_freed         (lq_freed),
           .tid_vec          (tid_vec),
           .exec_vec         (exec_vec),
           .pred_unread_vec  (pred_unread_vec),
@@ -120,7 +120,7 @@ module tky_lq_order #(
   ) u_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .lq_release (lq_release),
+      .lq_freed   (lq_freed),
       .rob_vec    (rob_vec),
       .older_mat  (older_mat),
       .hit_vec    (hit_vec),

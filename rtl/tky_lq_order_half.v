@@ -27,7 +27,7 @@ module tky_lq_order_half #(
 
     // Every load queue entry
     input wire [LQ_DEPTH-1:0] lq_alloc,
-    input wire [LQ_DEPTH-1:0] lq_release,
+    input wire [LQ_DEPTH-1:0] lq_freed,
     input wire [LQ_DEPTH-1:0] tid_vec,
     input wire [LQ_DEPTH-1:0] exec_vec,
     input wire [LQ_DEPTH-1:0] pred_unread_vec,
@@ -101,7 +101,7 @@ module tky_lq_order_half #(
   reg [ENTRIES-1:0] waits_vec;
   reg [ENTRIES-1:0] found_vec;
   wire [ENTRIES-1:0] live_half = live_reg[BASE+:ENTRIES];
-  wire [ENTRIES-1:0] release_half = lq_release[BASE+:ENTRIES];
+  wire [ENTRIES-1:0] freed_half = lq_freed[BASE+:ENTRIES];
 
   // Search every thread but the writer
   always @(*) begin : thread_mask
@@ -131,12 +131,13 @@ module tky_lq_order_half #(
     end
   end
 
-  // Track live entries
+  // Track live entries, an allocation winning over the release shown in its cycle. An entry
+  // is still live here in the cycle of its lq_freed, so every use below masks it.
   always @(posedge clk) begin
     if (!rst_n) begin
       live_reg <= {LQ_DEPTH{1'b0}};
     end else begin
-      live_reg <= (live_reg & ~lq_release) | lq_alloc;
+      live_reg <= (live_reg & ~lq_freed) | lq_alloc;
     end
   end
 
@@ -205,7 +206,7 @@ module tky_lq_order_half #(
   // Mark loads that have not read data and may be on a searched line, and every launched load
   // whose own data is not yet trusted
   always @(*) begin
-    unread_vec = live_reg & ((~exec_vec & near_vec) | pred_unread_vec);
+    unread_vec = live_reg & ~lq_freed & ((~exec_vec & near_vec) | pred_unread_vec);
   end
 
   // Find entries with an older unread load, fence or atomic of their thread
@@ -248,14 +249,15 @@ module tky_lq_order_half #(
     end
   end
 
-  // Keep found loads that wait on an older unread one, and discard found launches
+  // Keep found loads that wait on an older unread one, and discard found launches. An entry
+  // released in this cycle is still named, and the pick and tky_lq_pred drop it with lq_freed.
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_vec <= {ENTRIES{1'b0}};
       discard_vec <= {ENTRIES{1'b0}};
     end else begin
-      hit_vec <= found_vec & waits_vec & live_half & ~release_half;
-      discard_vec <= found_vec & pred_open_vec & live_half & ~release_half;
+      hit_vec <= found_vec & waits_vec & live_half & ~freed_half;
+      discard_vec <= found_vec & pred_open_vec & live_half & ~freed_half;
     end
   end
 

@@ -5,13 +5,13 @@
 module tky_lq_order_pick #(
     parameter THREADS  = 2,
     parameter LQ_DEPTH = 64,
-    parameter PICKS    = 3
+    parameter PICKS    = 5
 ) (
     input wire clk,
     input wire rst_n,
 
     // Load queue entries
-    input wire [           LQ_DEPTH-1:0] lq_release,
+    input wire [           LQ_DEPTH-1:0] lq_freed,
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     input wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_mat,
 
@@ -30,14 +30,16 @@ module tky_lq_order_pick #(
 
   reg [LQ_DEPTH-1:0] pick_vec[0:PICKS-1];
 
-  // Pick the oldest hits of each thread, round by round
+  // Pick the oldest hits of each thread, round by round. The release of this cycle is seen only
+  // in the next one, so up to four picks can commit before the replay port takes one, and the
+  // fifth is left.
   always @(*) begin : pick_oldest
     integer i;
     integer r;
     reg [LQ_DEPTH-1:0] same_thread;
     reg [LQ_DEPTH-1:0] rest;
 
-    rest = hit_vec & ~lq_release;
+    rest = hit_vec & ~lq_freed;
     for (r = 0; r < PICKS; r = r + 1) begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         same_thread = hit_tid[i] ? hit_tid : ~hit_tid;

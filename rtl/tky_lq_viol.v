@@ -41,11 +41,15 @@ module tky_lq_viol #(
     input wire [                LQ_DEPTH-1:0] exec_fwd1,
     input wire [     LQ_DEPTH*`TKY_ROB_W-1:0] exec_fwd_rob1,
 
-    // Record writes and releases of this cycle
+    // Record writes of this cycle, and releases of the previous one
     input wire [                1:0] wb_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] wb_lq_idx,
     input wire [                1:0] wb_exec,
-    input wire [       LQ_DEPTH-1:0] lq_release,
+    input wire [       LQ_DEPTH-1:0] lq_freed,
+
+    // Flush per thread
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
     // Loads in E2, one per pipe
     input wire [                  1:0] stg_e2_valid,
@@ -91,13 +95,6 @@ module tky_lq_viol #(
 
   // Previous-cycle store for the E2 check
   reg                   last_valid_reg;
-  reg  [`TKY_TID_W-1:0] last_tid_reg;
-  reg  [     ROB_W-1:0] last_rob_reg;
-  reg  [      PA_W-1:0] last_pa0_reg;
-  reg  [    MASK_W-1:0] last_mask0_reg;
-  reg  [      PA_W-1:0] last_pa1_reg;
-  reg  [    MASK_W-1:0] last_mask1_reg;
-  reg                   last_two_reg;
 
   // S3 registers
   reg                   s3_valid_reg;
@@ -128,18 +125,27 @@ module tky_lq_viol #(
     end
   endfunction
 
+  // Store fields packed into one word, for this cycle and the previous one
+  localparam STORE_W = 1 + 2 * (PA_W + MASK_W) + ROB_W + `TKY_TID_W;
+  localparam PA0_LSB = ROB_W + `TKY_TID_W;
+  localparam MASK0_LSB = PA0_LSB + PA_W;
+  localparam PA1_LSB = MASK0_LSB + MASK_W;
+  localparam MASK1_LSB = PA1_LSB + PA_W;
+  localparam TWO_BIT = MASK1_LSB + MASK_W;
+
+  wire [STORE_W-1:0] store_now = {
+    srch_two_words, srch_mask1, srch_pa1, srch_mask0, srch_pa0, srch_rob, srch_tid
+  };
+  reg [STORE_W-1:0] store_last_reg;
+
   // Test one load part against both words of a store
   function automatic overlaps;
     input [PA_W-1:0] pa;
     input [MASK_W-1:0] mask;
-    input [PA_W-1:0] store_pa0;
-    input [MASK_W-1:0] store_mask0;
-    input [PA_W-1:0] store_pa1;
-    input [MASK_W-1:0] store_mask1;
-    input store_two;
+    input [STORE_W-1:0] store;
     begin
-      overlaps = ((pa == store_pa0) && (|(mask & store_mask0))) ||
-          (store_two && (pa == store_pa1) && (|(mask & store_mask1)));
+      overlaps = ((pa == store[PA0_LSB+:PA_W]) && (|(mask & store[MASK0_LSB+:MASK_W]))) ||
+          (store[TWO_BIT] && (pa == store[PA1_LSB+:PA_W]) && (|(mask & store[MASK1_LSB+:MASK_W])));
     end
   endfunction
 
@@ -149,16 +155,10 @@ module tky_lq_viol #(
     input [ROB_W-1:0] rob;
     input [PA_W-1:0] pa;
     input [MASK_W-1:0] mask;
-    input [`TKY_TID_W-1:0] store_tid;
-    input [ROB_W-1:0] store_rob;
-    input [PA_W-1:0] store_pa0;
-    input [MASK_W-1:0] store_mask0;
-    input [PA_W-1:0] store_pa1;
-    input [MASK_W-1:0] store_mask1;
-    input store_two;
+    input [STORE_W-1:0] store;
     begin
-      violates = (tid == store_tid) && younger(rob, store_rob) &&
-          overlaps(pa, mask, store_pa0, store_mask0, store_pa1, store_mask1, store_two);
+      violates = (tid == store[0+:`TKY_TID_W]) && younger(rob, store[`TKY_TID_W+:ROB_W]) &&
+          overlaps(pa, mask, store);
     end
   endfunction
 
@@ -170,28 +170,11 @@ module tky_lq_viol #(
     integer i;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      part0_hit = overlaps(
-        exec_pa0[i*PA_W+:PA_W],
-        exec_mask0[i*MASK_W+:MASK_W],
-        srch_pa0,
-        srch_mask0,
-        srch_pa1,
-        srch_mask1,
-        srch_two_words
-      ) && !(exec_fwd0[i] && younger(
-        exec_fwd_rob0[i*ROB_W+:ROB_W], srch_rob
-      ));
-      part1_hit = exec_split[i] && overlaps(
-        exec_pa1[i*PA_W+:PA_W],
-        exec_mask1[i*MASK_W+:MASK_W],
-        srch_pa0,
-        srch_mask0,
-        srch_pa1,
-        srch_mask1,
-        srch_two_words
-      ) && !(exec_fwd1[i] && younger(
-        exec_fwd_rob1[i*ROB_W+:ROB_W], srch_rob
-      ));
+      part0_hit = overlaps(exec_pa0[i*PA_W+:PA_W], exec_mask0[i*MASK_W+:MASK_W], store_now) &&
+          !(exec_fwd0[i] && younger(exec_fwd_rob0[i*ROB_W+:ROB_W], srch_rob));
+      part1_hit = exec_split[i] &&
+          overlaps(exec_pa1[i*PA_W+:PA_W], exec_mask1[i*MASK_W+:MASK_W], store_now) &&
+          !(exec_fwd1[i] && younger(exec_fwd_rob1[i*ROB_W+:ROB_W], srch_rob));
       record_hit[i] = srch_valid && exec_vec[i] && (tid_vec[i] == srch_tid) &&
           younger(rob_vec[i*ROB_W+:ROB_W], srch_rob) && (part0_hit || part1_hit);
     end
@@ -224,11 +207,13 @@ module tky_lq_viol #(
     end
   endgenerate
 
-  // Compare the store with the loads in E3
+  // Compare the store with the loads in E3, and retry E2 loads that met a store now or in the
+  // previous cycle
   reg [1:0] e3_hit;
   reg       e3_source_young;
+  reg [1:0] e2_retry;
 
-  always @* begin : search_e3
+  always @* begin : search_stages
     integer p;
     integer i;
 
@@ -241,58 +226,32 @@ module tky_lq_viol #(
         stg_e3_rob[p*ROB_W+:ROB_W],
         stg_e3_pa[p*PA_W+:PA_W],
         stg_e3_mask[p*MASK_W+:MASK_W],
-        srch_tid,
-        srch_rob,
-        srch_pa0,
-        srch_mask0,
-        srch_pa1,
-        srch_mask1,
-        srch_two_words
+        store_now
       );
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         if (e3_hit[p] && stg_e3_lq_idx[p*IDX_W+:IDX_W] == i[IDX_W-1:0]) stage_hit[i] = 1'b1;
       end
-    end
-  end
 
-  // Retry E2 loads that met a store now or in the previous cycle
-  reg [1:0] e2_retry;
-
-  always @* begin : search_e2
-    integer p;
-
-    for (p = 0; p < 2; p = p + 1) begin
       e2_retry[p] = stg_e2_valid[p] && ((srch_valid && violates(
         stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W],
         stg_e2_rob[p*ROB_W+:ROB_W],
         stg_e2_pa[p*PA_W+:PA_W],
         stg_e2_mask[p*MASK_W+:MASK_W],
-        srch_tid,
-        srch_rob,
-        srch_pa0,
-        srch_mask0,
-        srch_pa1,
-        srch_mask1,
-        srch_two_words
+        store_now
       )) || (last_valid_reg && violates(
         stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W],
         stg_e2_rob[p*ROB_W+:ROB_W],
         stg_e2_pa[p*PA_W+:PA_W],
         stg_e2_mask[p*MASK_W+:MASK_W],
-        last_tid_reg,
-        last_rob_reg,
-        last_pa0_reg,
-        last_mask0_reg,
-        last_pa1_reg,
-        last_mask1_reg,
-        last_two_reg
+        store_last_reg
       )));
     end
   end
 
   // Work out the record of the next cycle. The S2 hits are masked with it here instead of
   // reading exec_vec in S3, so that no path runs from the record through the pick to the
-  // replay port. A load in E3 that parks, or an entry released now, drops out as before.
+  // replay port. A load in E3 that parks, or an entry released in the previous cycle, drops
+  // out.
   reg [LQ_DEPTH-1:0] exec_next;
 
   always @* begin : next_record
@@ -305,7 +264,22 @@ module tky_lq_viol #(
         if (wb_valid[k] && wb_exec[k] && wb_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
           exec_next[i] = 1'b1;
       end
-      if (lq_release[i]) exec_next[i] = 1'b0;
+      if (lq_freed[i]) exec_next[i] = 1'b0;
+    end
+  end
+
+  // Drop the hits that the flush of this cycle removes, which lq_freed shows only in S3. A hit
+  // cannot commit in S2 or S3, because it is younger than the store, and the store completes
+  // two cycles after S2 at the earliest and commits after that.
+  reg [LQ_DEPTH-1:0] flushed;
+  reg [ROB_W-1:0] flush_distance;
+
+  always @* begin : find_flushed
+    integer i;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      flush_distance = rob_vec[i*ROB_W+:ROB_W] - s_flush_rob[srch_tid*ROB_W+:ROB_W];
+      flushed[i] = s_flush_valid[srch_tid] && flush_distance < ROB_HALF;
     end
   end
 
@@ -324,18 +298,12 @@ module tky_lq_viol #(
       s3_valid_reg <= srch_valid;
       s3_tid_reg <= srch_tid;
       s3_sq_idx_reg <= srch_sq_idx;
-      s3_hit_reg <= (record_hit | stage_hit) & exec_next;
+      s3_hit_reg <= (record_hit | stage_hit) & exec_next & ~flushed;
     end
   end
 
   always @(posedge clk) begin
-    last_tid_reg   <= srch_tid;
-    last_rob_reg   <= srch_rob;
-    last_pa0_reg   <= srch_pa0;
-    last_mask0_reg <= srch_mask0;
-    last_pa1_reg   <= srch_pa1;
-    last_mask1_reg <= srch_mask1;
-    last_two_reg   <= srch_two_words;
+    store_last_reg <= store_now;
   end
 
   // Copy the age order and the ROB indices for the S3 pick. The copy is a cycle old, which

@@ -525,9 +525,10 @@ module tky_lsu #(
   // Replay candidates and request views
   wire [`TKY_MAX_THREADS-1:0] viol_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob;
-  wire [`TKY_MAX_THREADS*3-1:0] ldld_pick_valid;
-  wire [`TKY_MAX_THREADS*3*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx;
-  wire [`TKY_MAX_THREADS*3*`TKY_ROB_W-1:0] ldld_pick_rob;
+  localparam LDLD_PICKS = 5;
+  wire [`TKY_MAX_THREADS*LDLD_PICKS-1:0] ldld_pick_valid;
+  wire [`TKY_MAX_THREADS*LDLD_PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx;
+  wire [`TKY_MAX_THREADS*LDLD_PICKS*`TKY_ROB_W-1:0] ldld_pick_rob;
   wire [`TKY_MAX_THREADS-1:0] addr_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob;
   wire [`TKY_MAX_THREADS-1:0] recl_cand_valid;
@@ -691,7 +692,7 @@ module tky_lsu #(
       .pflush_slot    (pflush_slot),
       .s_ldcmt_valid  (s_ldcmt_valid),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .cmt_va         (trn_va),
+      .trn_va         (trn_va),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
       .mis_valid      (lap_mis_valid),
@@ -1164,7 +1165,7 @@ module tky_lsu #(
       .sq_release    (sq_release),
       .s_stcmt_valid (s_stcmt_valid),
       .s_stcmt_sq_idx(s_stcmt_sq_idx),
-      .lq_release    (lq_freed),
+      .lq_freed      (lq_freed),
       .exec_vec      (exec_vec),
       .exec_pa0      (exec_pa0),
       .exec_mask0    (exec_mask0),
@@ -1211,7 +1212,9 @@ module tky_lsu #(
       .wb_valid       (wb_valid),
       .wb_lq_idx      (wb_lq_idx),
       .wb_exec        (wb_exec),
-      .lq_release     (lq_freed),
+      .lq_freed       (lq_freed),
+      .s_flush_valid  (s_flush_valid),
+      .s_flush_rob    (s_flush_rob),
       .stg_e2_valid   (stg_e2_valid),
       .stg_e2_tid     (stg_e2_tid),
       .stg_e2_rob     (stg_e2_rob),
@@ -1239,7 +1242,8 @@ module tky_lsu #(
   // Load-load ordering search
   tky_lq_order #(
       .THREADS (THREADS),
-      .LQ_DEPTH(LQ_DEPTH)
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (LDLD_PICKS)
   ) u_lq_order (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1252,7 +1256,7 @@ module tky_lsu #(
       .xwr_tid          (xwr_tid),
       .xwr_line         (xwr_line),
       .lq_alloc         (lq_alloc),
-      .lq_release       (lq_freed),
+      .lq_freed         (lq_freed),
       .tid_vec          (lq_tid_vec),
       .rob_vec          (lq_rob_vec),
       .older_mat        (lq_older_vec),
@@ -1279,7 +1283,9 @@ module tky_lsu #(
 
   // Replay request port
   tky_rpl #(
-      .THREADS(THREADS)
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (LDLD_PICKS)
   ) u_rpl (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -1294,6 +1300,7 @@ module tky_lsu #(
       .ldld_pick_rob   (ldld_pick_rob),
       .s_ldcmt_valid   (s_ldcmt_valid),
       .s_ldcmt_lq_idx  (s_ldcmt_lq_idx),
+      .lq_freed        (lq_freed),
       .s_flush_valid   (s_flush_valid),
       .s_flush_rob     (s_flush_rob),
       .m_rpl_valid     (m_rpl_valid),

@@ -3,8 +3,9 @@
 `include "tky_lsu_defs.vh"
 
 module tky_rpl #(
-    parameter THREADS = 2,
-    parameter PICKS   = 3
+    parameter THREADS  = 2,
+    parameter LQ_DEPTH = 64,
+    parameter PICKS    = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,12 +18,13 @@ module tky_rpl #(
     input wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
 
-    // Oldest loads found by the ordering search, oldest first, and the loads committing now
+    // Oldest loads found by the ordering search, oldest first, and the loads committing or freed
     input wire [              `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
     input wire [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx,
     input wire [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] ldld_pick_rob,
     input wire [                                     1:0] s_ldcmt_valid,
     input wire [                     2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
+    input wire [                            LQ_DEPTH-1:0] lq_freed,
 
     // Flush per thread, inclusive
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
@@ -53,13 +55,15 @@ module tky_rpl #(
   wire [`TKY_MAX_THREADS*ROB_W-1:0] ldld_cand_rob;
 
   tky_rpl_ldld #(
-      .PICKS(PICKS)
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (PICKS)
   ) u_ldld (
       .pick_valid    (ldld_pick_valid),
       .pick_lq_idx   (ldld_pick_lq_idx),
       .pick_rob      (ldld_pick_rob),
       .s_ldcmt_valid (s_ldcmt_valid),
       .s_ldcmt_lq_idx(s_ldcmt_lq_idx),
+      .lq_freed      (lq_freed),
       .cand_valid    (ldld_cand_valid),
       .cand_rob      (ldld_cand_rob)
   );

@@ -3,16 +3,18 @@
 `include "tky_lsu_defs.vh"
 
 module tky_rpl_ldld #(
-    parameter PICKS = 3
+    parameter LQ_DEPTH = 64,
+    parameter PICKS    = 5
 ) (
     // Oldest found loads of each thread, oldest first, from the ordering search
     input wire [              `TKY_MAX_THREADS*PICKS-1:0] pick_valid,
     input wire [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] pick_lq_idx,
     input wire [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] pick_rob,
 
-    // Load commit
+    // Load commit, and entries released in the previous cycle
     input wire [                1:0] s_ldcmt_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
+    input wire [       LQ_DEPTH-1:0] lq_freed,
 
     // Candidate of each thread
     output reg [           `TKY_MAX_THREADS-1:0] cand_valid,
@@ -22,24 +24,33 @@ module tky_rpl_ldld #(
   localparam IDX_W = `TKY_LQ_IDX_W;
   localparam ROB_W = `TKY_ROB_W;
 
-  // Offer the oldest pick that does not commit in this cycle. Two loads commit per cycle, so
-  // one of three picks, or the searched load itself, is always left. A flush in this cycle
-  // needs no check here, because the replay port drops a candidate flushed with it.
+  // Offer the oldest pick that neither commits in this cycle nor was released in the pick
+  // cycle. Commits take the oldest loads of a thread, so at most four picks go, and the fifth,
+  // or the searched load itself, is left. A flush in this cycle needs no check here, because
+  // the replay port drops a candidate flushed with it.
   reg [`TKY_MAX_THREADS*PICKS-1:0] live;
+  reg [                 IDX_W-1:0] index;
+  reg                              freed;
 
   always @(*) begin : offer
     integer t;
     integer r;
     integer n;
+    integer e;
 
     cand_valid = {`TKY_MAX_THREADS{1'b0}};
     cand_rob   = {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       for (r = PICKS - 1; r >= 0; r = r - 1) begin
         n = t * PICKS + r;
-        live[n] = pick_valid[n] &&
-            !(s_ldcmt_valid[0] && s_ldcmt_lq_idx[0+:IDX_W] == pick_lq_idx[n*IDX_W+:IDX_W]) &&
-            !(s_ldcmt_valid[1] && s_ldcmt_lq_idx[IDX_W+:IDX_W] == pick_lq_idx[n*IDX_W+:IDX_W]);
+        index = pick_lq_idx[n*IDX_W+:IDX_W];
+        freed = 1'b0;
+        for (e = 0; e < LQ_DEPTH; e = e + 1) begin
+          if (lq_freed[e] && index == e[IDX_W-1:0]) freed = 1'b1;
+        end
+        live[n] = pick_valid[n] && !freed &&
+            !(s_ldcmt_valid[0] && s_ldcmt_lq_idx[0+:IDX_W] == index) &&
+            !(s_ldcmt_valid[1] && s_ldcmt_lq_idx[IDX_W+:IDX_W] == index);
         if (live[n]) begin
           cand_valid[t] = 1'b1;
           cand_rob[t*ROB_W+:ROB_W] = pick_rob[n*ROB_W+:ROB_W];

@@ -82,34 +82,34 @@ module tky_lq_viol_formal #(
   endfunction
 
   // Load and store queue entries of the core model
-  reg [      LQ_DEPTH-1:0] lq_valid;
-  reg [      LQ_DEPTH-1:0] lq_tid;
-  reg [LQ_DEPTH*ROB_W-1:0] lq_rob;
-  reg [      LQ_DEPTH-1:0] lq_done;
-  reg [      SQ_DEPTH-1:0] sq_valid;
-  reg [      SQ_DEPTH-1:0] sq_tid;
-  reg [SQ_DEPTH*ROB_W-1:0] sq_rob;
-  reg [      SQ_DEPTH-1:0] sq_cmt;
-  reg [      SQ_DEPTH-1:0] sq_known;
+  reg  [      LQ_DEPTH-1:0] lq_valid;
+  reg  [      LQ_DEPTH-1:0] lq_tid;
+  reg  [LQ_DEPTH*ROB_W-1:0] lq_rob;
+  reg  [      LQ_DEPTH-1:0] lq_done;
+  reg  [      SQ_DEPTH-1:0] sq_valid;
+  reg  [      SQ_DEPTH-1:0] sq_tid;
+  reg  [SQ_DEPTH*ROB_W-1:0] sq_rob;
+  reg  [      SQ_DEPTH-1:0] sq_cmt;
+  reg  [      SQ_DEPTH-1:0] sq_known;
 
   // Pipe registers, E2 and E3 of two pipes
-  reg [               1:0] e2_valid;
-  reg [       2*IDX_W-1:0] e2_idx;
-  reg [        2*PA_W-1:0] e2_pa;
-  reg [      2*MASK_W-1:0] e2_mask;
-  reg [               1:0] e2_high;
-  reg                      e2_split;
-  reg [               1:0] e3_valid;
-  reg [       2*IDX_W-1:0] e3_idx;
-  reg [        2*PA_W-1:0] e3_pa;
-  reg [      2*MASK_W-1:0] e3_mask;
-  reg [               1:0] e3_high;
-  reg                      e3_split;
-  reg [               1:0] e3_fwd;
-  reg [    2*SQ_IDX_W-1:0] e3_fwd_idx;
+  reg  [               1:0] e2_valid;
+  reg  [       2*IDX_W-1:0] e2_idx;
+  reg  [        2*PA_W-1:0] e2_pa;
+  reg  [      2*MASK_W-1:0] e2_mask;
+  reg  [               1:0] e2_high;
+  reg                       e2_split;
+  reg  [               1:0] e3_valid;
+  reg  [       2*IDX_W-1:0] e3_idx;
+  reg  [        2*PA_W-1:0] e3_pa;
+  reg  [      2*MASK_W-1:0] e3_mask;
+  reg  [               1:0] e3_high;
+  reg                       e3_split;
+  reg  [               1:0] e3_fwd;
+  reg  [    2*SQ_IDX_W-1:0] e3_fwd_idx;
 
   // Retry registered by the search
-  wire [1:0] e3_retry;
+  wire [               1:0] e3_retry;
 
   // Look up entries by index
   function automatic [TID_W-1:0] lq_tid_of;
@@ -163,6 +163,14 @@ module tky_lq_viol_formal #(
       e3_live[p] = e3_valid[p] &&
           !killed(lq_tid_of(e3_idx[p*IDX_W+:IDX_W]), lq_rob_of(e3_idx[p*IDX_W+:IDX_W]));
     end
+  end
+
+  // Show each release one cycle later, as the LQ does
+  reg [LQ_DEPTH-1:0] lq_freed;
+
+  always @(posedge clk) begin
+    if (!rst_n) lq_freed <= {LQ_DEPTH{1'b0}};
+    else lq_freed <= lq_release;
   end
 
   // Order the entries of one thread by ROB index, as the LQ age matrix does
@@ -264,7 +272,7 @@ module tky_lq_viol_formal #(
       .sq_release    (sq_release),
       .s_stcmt_valid ({1'b0, stcmt_valid}),
       .s_stcmt_sq_idx({{SQ_IDX_W{1'b0}}, stcmt_idx}),
-      .lq_release    (lq_release),
+      .lq_freed      (lq_freed),
       .exec_vec      (exec_vec),
       .exec_pa0      (exec_pa0),
       .exec_mask0    (exec_mask0),
@@ -310,7 +318,9 @@ module tky_lq_viol_formal #(
       .wb_valid       (wb_valid),
       .wb_lq_idx      (e3_idx),
       .wb_exec        (wb_exec),
-      .lq_release     (lq_release),
+      .lq_freed       (lq_freed),
+      .s_flush_valid  (flush_valid),
+      .s_flush_rob    (flush_rob),
       .stg_e2_valid   (e2_live),
       .stg_e2_tid     (stg_e2_tid),
       .stg_e2_rob     (stg_e2_rob),

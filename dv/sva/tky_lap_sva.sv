@@ -404,7 +404,7 @@ bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
     .trn_match    ({same_train ? trn_pair_match : trn_match[1], trn_match[0]}),
     .trn_entry    (trn_entry_reg),
     .trn_tag      (trn_tag_reg),
-    .trn_addr     (trn_addr_reg),
+    .trn_addr     (trn_addr),
     .valid_reg    (valid_reg),
     .rd_data      (rd_data)
 );

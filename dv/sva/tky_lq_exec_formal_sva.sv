@@ -30,7 +30,7 @@ module tky_lq_exec_formal_sva #(
     input wire [           SQ_DEPTH-1:0] sq_release,
     input wire [                    1:0] s_stcmt_valid,
     input wire [    2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
-    input wire [           LQ_DEPTH-1:0] lq_release,
+    input wire [           LQ_DEPTH-1:0] lq_freed,
 
     // Record
     input wire [                LQ_DEPTH-1:0] exec_vec,
@@ -152,7 +152,7 @@ module tky_lq_exec_formal_sva #(
             ref_rob1[i*ROB_W+:ROB_W] <= select_rob(source);
           end
         end
-        if (lq_release[i]) begin
+        if (lq_freed[i]) begin
           ref_exec[i]   <= 1'b0;
           ref_young0[i] <= 1'b0;
           ref_young1[i] <= 1'b0;
@@ -269,7 +269,7 @@ bind tky_lq_exec_half tky_lq_exec_formal_sva #(
     .sq_release    (sq_release),
     .s_stcmt_valid (s_stcmt_valid),
     .s_stcmt_sq_idx(s_stcmt_sq_idx),
-    .lq_release    (lq_release),
+    .lq_freed      (lq_freed),
     .exec_vec      (exec_vec),
     .exec_pa0      (exec_pa0),
     .exec_mask0    (exec_mask0),

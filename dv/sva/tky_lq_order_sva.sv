@@ -7,45 +7,46 @@ module tky_lq_order_sva #(
     parameter LQ_DEPTH = 64,
     parameter PICKS    = 3
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   ldord_valid,
-    input logic [           `TKY_LINE_ADDR_W-1:0] ldord_line,
-    input logic                                   dwr_valid,
-    input logic [                 `TKY_TID_W-1:0] dwr_tid,
-    input logic [           `TKY_LINE_ADDR_W-1:0] dwr_line,
-    input logic                                   xwr_valid,
-    input logic [                 `TKY_TID_W-1:0] xwr_tid,
-    input logic [           `TKY_LINE_ADDR_W-1:0] xwr_line,
-    input logic [                   LQ_DEPTH-1:0] lq_alloc,
-    input logic [                   LQ_DEPTH-1:0] lq_release,
-    input logic [                   LQ_DEPTH-1:0] tid_vec,
-    input logic [        LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
-    input logic [                   LQ_DEPTH-1:0] exec_vec,
-    input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
-    input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
-    input logic [                   LQ_DEPTH-1:0] exec_split,
-    input logic [                            1:0] stg_e2_valid,
-    input logic [          2*`TKY_LQ_IDX_W-1:0] stg_e2_lq_idx,
-    input logic [         2*`TKY_PA_WORD_W-1:0] stg_e2_pa,
-    input logic [                            1:0] stg_e3_valid,
-    input logic [          2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
-    input logic [         2*`TKY_PA_WORD_W-1:0] stg_e3_pa,
-    input logic [                   LQ_DEPTH-1:0] pred_unread_vec,
-    input logic [                   LQ_DEPTH-1:0] pred_open_vec,
-    input logic [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
-    input logic [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
-    input logic [                `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            ldord_valid,
+    input logic [                    `TKY_LINE_ADDR_W-1:0] ldord_line,
+    input logic                                            dwr_valid,
+    input logic [                          `TKY_TID_W-1:0] dwr_tid,
+    input logic [                    `TKY_LINE_ADDR_W-1:0] dwr_line,
+    input logic                                            xwr_valid,
+    input logic [                          `TKY_TID_W-1:0] xwr_tid,
+    input logic [                    `TKY_LINE_ADDR_W-1:0] xwr_line,
+    input logic [                            LQ_DEPTH-1:0] lq_alloc,
+    input logic [                            LQ_DEPTH-1:0] lq_freed,
+    input logic [                            LQ_DEPTH-1:0] tid_vec,
+    input logic [                 LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
+    input logic [                            LQ_DEPTH-1:0] exec_vec,
+    input logic [             LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
+    input logic [             LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
+    input logic [                            LQ_DEPTH-1:0] exec_split,
+    input logic [                                     1:0] stg_e2_valid,
+    input logic [                     2*`TKY_LQ_IDX_W-1:0] stg_e2_lq_idx,
+    input logic [                    2*`TKY_PA_WORD_W-1:0] stg_e2_pa,
+    input logic [                                     1:0] stg_e3_valid,
+    input logic [                     2*`TKY_LQ_IDX_W-1:0] stg_e3_lq_idx,
+    input logic [                    2*`TKY_PA_WORD_W-1:0] stg_e3_pa,
+    input logic [                            LQ_DEPTH-1:0] pred_unread_vec,
+    input logic [                            LQ_DEPTH-1:0] pred_open_vec,
+    input logic [                    `TKY_MAX_THREADS-1:0] sq_atomic_pending,
+    input logic [         `TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
+    input logic [              `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
     input logic [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx,
     input logic [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] ldld_pick_rob,
-    input logic [                   LQ_DEPTH-1:0] discard_vec
+    input logic [                            LQ_DEPTH-1:0] discard_vec
 );
 
   localparam int LINE_W = `TKY_LINE_ADDR_W;
   localparam int LINE_LSB = `TKY_PA_WORD_W - LINE_W;
   localparam int IDX_W = `TKY_LQ_IDX_W;
 
-  function automatic logic rob_older(input logic [`TKY_ROB_W-1:0] a, input logic [`TKY_ROB_W-1:0] b);
+  function automatic logic rob_older(input logic [`TKY_ROB_W-1:0] a,
+                                     input logic [`TKY_ROB_W-1:0] b);
     logic [`TKY_ROB_W-1:0] distance;
     distance = a - b;
     return distance[`TKY_ROB_W-1];
@@ -81,13 +82,13 @@ module tky_lq_order_sva #(
       srch_coh_q <= ldord_valid;
       srch_wr_q <= dwr_valid | xwr_valid;
       late_valid_q <= stg_e3_valid;
-      live_q <= (live_q & ~lq_release) | lq_alloc;
+      live_q <= (live_q & ~lq_freed) | lq_alloc;
     end
     coh_line_q <= ldord_line;
-    wr_line_q <= xwr_valid ? xwr_line : dwr_line;
-    wr_tid_q <= xwr_valid ? xwr_tid : dwr_tid;
+    wr_line_q  <= xwr_valid ? xwr_line : dwr_line;
+    wr_tid_q   <= xwr_valid ? xwr_tid : dwr_tid;
     late_idx_q <= stg_e3_lq_idx;
-    late_pa_q <= stg_e3_pa;
+    late_pa_q  <= stg_e3_pa;
   end
 
   function automatic logic [LINE_W-1:0] line_of(input logic [`TKY_PA_WORD_W-1:0] word);
@@ -96,12 +97,12 @@ module tky_lq_order_sva #(
 
   // Own record of the lines each load touched at its last translated E3
   logic [LQ_DEPTH-1:0] seen_q;
-  logic [LINE_W-1:0] low_line_q[LQ_DEPTH];
-  logic [LINE_W-1:0] high_line_q[LQ_DEPTH];
+  logic [  LINE_W-1:0] low_line_q [LQ_DEPTH];
+  logic [  LINE_W-1:0] high_line_q[LQ_DEPTH];
 
   always @(posedge clk) begin
-    logic [IDX_W-1:0] idx0;
-    logic [IDX_W-1:0] idx1;
+    logic [ IDX_W-1:0] idx0;
+    logic [ IDX_W-1:0] idx1;
     logic [LINE_W-1:0] line0;
     logic [LINE_W-1:0] line1;
     idx0  = stg_e3_lq_idx[0+:IDX_W];
@@ -148,20 +149,23 @@ module tky_lq_order_sva #(
         logic hit;
         logic waits;
         logic [LINE_W-1:0] line;
-        on = (s == 0) ? srch_coh_q : (srch_wr_q && (tid_vec[i] != wr_tid_q));
+        on   = (s == 0) ? srch_coh_q : (srch_wr_q && (tid_vec[i] != wr_tid_q));
         line = (s == 0) ? coh_line_q : wr_line_q;
-        hit = 1'b0;
+        hit  = 1'b0;
         if (on) begin
           if ((parts[0] && lines[0] == line) || (parts[1] && lines[1] == line)) hit = 1'b1;
           for (int k = 0; k < 2; k++) begin
-            if (stg_e2_valid[k] && stg_e2_lq_idx[k*IDX_W+:IDX_W] == IDX_W'(i) &&
-                line_of(stg_e2_pa[k*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]) == line)
+            if (stg_e2_valid[k] && stg_e2_lq_idx[k*IDX_W+:IDX_W] == IDX_W'(i) && line_of(
+                    stg_e2_pa[k*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]
+                ) == line)
               hit = 1'b1;
-            if (stg_e3_valid[k] && stg_e3_lq_idx[k*IDX_W+:IDX_W] == IDX_W'(i) &&
-                line_of(stg_e3_pa[k*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]) == line)
+            if (stg_e3_valid[k] && stg_e3_lq_idx[k*IDX_W+:IDX_W] == IDX_W'(i) && line_of(
+                    stg_e3_pa[k*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]
+                ) == line)
               hit = 1'b1;
-            if (late_valid_q[k] && late_idx_q[k*IDX_W+:IDX_W] == IDX_W'(i) &&
-                line_of(late_pa_q[k*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]) == line)
+            if (late_valid_q[k] && late_idx_q[k*IDX_W+:IDX_W] == IDX_W'(i) && line_of(
+                    late_pa_q[k*`TKY_PA_WORD_W+:`TKY_PA_WORD_W]
+                ) == line)
               hit = 1'b1;
           end
         end
@@ -171,30 +175,33 @@ module tky_lq_order_sva #(
         for (int j = 0; j < LQ_DEPTH; j++) begin
           logic elsewhere;
           elsewhere = seen_q[j] && low_line_q[j] != line && high_line_q[j] != line;
-          if (live_q[j] && (pred_unread_vec[j] || (!exec_vec[j] && !elsewhere)) &&
-              tid_vec[j] == tid_vec[i] && rob_older(rob_vec[j*`TKY_ROB_W+:`TKY_ROB_W], rob_i))
+          if (live_q[j] && !lq_freed[j] && (pred_unread_vec[j] || (!exec_vec[j] && !elsewhere)) &&
+              tid_vec[j] == tid_vec[i] && rob_older(
+                  rob_vec[j*`TKY_ROB_W+:`TKY_ROB_W], rob_i
+              ))
             waits = 1'b1;
         end
         found[i] = found[i] || hit;
-        need[i] = need[i] || (hit && waits);
+        need[i]  = need[i] || (hit && waits);
       end
-      found[i] = found[i] && live_q[i] && !lq_release[i];
-      need[i]  = need[i] && live_q[i] && !lq_release[i];
+      found[i] = found[i] && live_q[i] && !lq_freed[i];
+      need[i]  = need[i] && live_q[i] && !lq_freed[i];
     end
   end
 
   // Discard every found launch that has not matched, and nothing else
   a_discard_found :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      discard_vec == $past(found & pred_open_vec));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) discard_vec == $past(
+      found & pred_open_vec
+  ));
 
   // Follow each load two cycles to the pick output
-  logic [LQ_DEPTH-1:0] need1_q;
-  logic [LQ_DEPTH-1:0] need2_q;
-  logic [`TKY_ROB_W-1:0] rob1_q[LQ_DEPTH];
-  logic [`TKY_ROB_W-1:0] rob2_q[LQ_DEPTH];
-  logic [LQ_DEPTH-1:0] tid1_q;
-  logic [LQ_DEPTH-1:0] tid2_q;
+  logic [  LQ_DEPTH-1:0] need1_q;
+  logic [  LQ_DEPTH-1:0] need2_q;
+  logic [`TKY_ROB_W-1:0] rob1_q  [LQ_DEPTH];
+  logic [`TKY_ROB_W-1:0] rob2_q  [LQ_DEPTH];
+  logic [  LQ_DEPTH-1:0] tid1_q;
+  logic [  LQ_DEPTH-1:0] tid2_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -202,7 +209,7 @@ module tky_lq_order_sva #(
       need2_q <= '0;
     end else begin
       need1_q <= need;
-      need2_q <= need1_q & ~lq_release;
+      need2_q <= need1_q & ~lq_freed;
     end
     for (int i = 0; i < LQ_DEPTH; i++) begin
       rob1_q[i] <= rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W];
@@ -242,14 +249,18 @@ module tky_lq_order_sva #(
         assign rob = ldld_pick_rob[N*`TKY_ROB_W+:`TKY_ROB_W];
         assign named = live_q[idx] && tid_vec[idx] == gt && rob_vec[idx*`TKY_ROB_W+:`TKY_ROB_W] == rob;
 
+        // A load released in the pick cycle may still be named, and lq_freed shows it now
         a_pick_live :
-        assert property (@(posedge clk) disable iff (!rst_n || !armed) ldld_pick_valid[N] |-> named);
+        assert property (@(posedge clk) disable iff (!rst_n || !armed)
+            ldld_pick_valid[N] |-> named || lq_freed[idx]);
 
         if (gr > 0) begin : g_later
           a_pick_order :
           assert property (@(posedge clk) disable iff (!rst_n || !armed)
               ldld_pick_valid[N] |-> ldld_pick_valid[N-1] &&
-              rob_older(ldld_pick_rob[(N-1)*`TKY_ROB_W+:`TKY_ROB_W], rob));
+              rob_older(
+              ldld_pick_rob[(N-1)*`TKY_ROB_W+:`TKY_ROB_W], rob
+          ));
         end
 
         if (gt >= THREADS) begin : g_absent
@@ -282,7 +293,7 @@ bind tky_lq_order tky_lq_order_sva #(
     .xwr_tid          (xwr_tid),
     .xwr_line         (xwr_line),
     .lq_alloc         (lq_alloc),
-    .lq_release       (lq_release),
+    .lq_freed         (lq_freed),
     .tid_vec          (tid_vec),
     .rob_vec          (rob_vec),
     .exec_vec         (exec_vec),

@@ -51,6 +51,10 @@ module tky_lq_viol_formal_sva #(
     input wire [           SQ_DEPTH-1:0] sq_cmt_vec,
     input wire [SQ_DEPTH*`TKY_ROB_W-1:0] sq_rob_vec,
 
+    // Flush per thread
+    input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
     // Results
     input wire [                            1:0] e2_retry,
     input wire [           `TKY_MAX_THREADS-1:0] viol_cand_valid,
@@ -203,6 +207,7 @@ module tky_lq_viol_formal_sva #(
   reg [    MASK_W-1:0] last_mask1;
   reg                  last_two;
   reg [  LQ_DEPTH-1:0] named_reg;
+  reg [  LQ_DEPTH-1:0] flushed_reg;
 
   always @(posedge clk) begin
     last_valid <= rst_n && srch_valid;
@@ -214,6 +219,17 @@ module tky_lq_viol_formal_sva #(
     last_mask1 <= srch_mask1;
     last_two   <= srch_two_words;
     named_reg  <= must_name;
+  end
+
+  // Remember the loads of the store's thread that the flush of the search cycle removes, which
+  // are still in the record in the next cycle
+  always @(posedge clk) begin : remember_flushed
+    integer i;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      flushed_reg[i] <= s_flush_valid[srch_tid] &&
+          (rob_vec[i*ROB_W+:ROB_W] - s_flush_rob[srch_tid*ROB_W+:ROB_W] < ROB_HALF);
+    end
   end
 
   // Retry every E2 load that meets the previous store
@@ -239,8 +255,8 @@ module tky_lq_viol_formal_sva #(
     end
   end
 
-  // Work out the oldest named load that is still in the record
-  wire [LQ_DEPTH-1:0] named = named_reg & exec_vec;
+  // Work out the oldest named load that is still in the record and was not flushed
+  wire [LQ_DEPTH-1:0] named = named_reg & exec_vec & ~flushed_reg;
   reg  [LQ_DEPTH-1:0] oldest;
   reg  [   ROB_W-1:0] oldest_rob;
 
@@ -398,6 +414,8 @@ bind tky_lq_viol tky_lq_viol_formal_sva #(
     .stg_e3_fwd_idx (stg_e3_fwd_idx),
     .sq_cmt_vec     (sq_cmt_vec),
     .sq_rob_vec     (sq_rob_vec),
+    .s_flush_valid  (s_flush_valid),
+    .s_flush_rob    (s_flush_rob),
     .e2_retry       (e2_retry),
     .viol_cand_valid(viol_cand_valid),
     .viol_cand_rob  (viol_cand_rob),

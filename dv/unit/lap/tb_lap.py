@@ -142,6 +142,7 @@ class Bench:
         self.looking = []
         self.last_pend = (0, [0, 0])
         self.cycle = 0
+        self.trn_va = 0
         self.stats = dict(predicted=0, tracked=0, checked=0, right=0, wrong=0, pend_bypass=0,
                           done_bypass=0, steps=0, recounts=0)
 
@@ -171,7 +172,7 @@ class Bench:
         dut.pflush_slot.value = 0
         dut.s_ldcmt_valid.value = 0
         dut.s_ldcmt_lq_idx.value = 0
-        dut.cmt_va.value = 0
+        dut.trn_va.value = 0
         dut.s_flush_valid.value = 0
         dut.s_flush_rob.value = 0
         dut.mis_valid.value = 0
@@ -205,7 +206,9 @@ class Bench:
         dut.pflush_slot.value = pflush[2]
         dut.s_ldcmt_valid.value = pack([c[0] for c in cmt_t], 1)
         dut.s_ldcmt_lq_idx.value = pack([c[1] for c in cmt_t], IDX_W)
-        dut.cmt_va.value = pack([c[2] for c in cmt_t], VA_W)
+        # The LQ gives the committed address one cycle after the commit
+        dut.trn_va.value = self.trn_va
+        self.trn_va = pack([c[2] for c in cmt_t], VA_W)
         dut.s_flush_valid.value = pack([f[0] for f in flush], 1)
         dut.s_flush_rob.value = pack([f[1] for f in flush], ROB_W)
         dut.mis_valid.value = pack([m[0] for m in mis_t], 1)

@@ -92,9 +92,10 @@ class Bench:
         self.next_rob = [self.rng.randrange(256) for _ in range(THREADS)]
         self.seq = 0
         self.atomic = {}
+        self.freed = set()
         self.mat_key = None
         self.mat = 0
-        self.stats = dict(searches=0, candidates=0, fallbacks=0, checked=0, e2_hits=0, spared=0, discards=0,
+        self.stats = dict(searches=0, candidates=0, fallbacks=0, deep=0, checked=0, e2_hits=0, spared=0, discards=0,
                           lone_discards=0)
         self.stats.update({f"cand_t{t}": 0 for t in range(THREADS)})
 
@@ -225,7 +226,9 @@ class Bench:
                 self.mat |= row << (i * LQ_DEPTH)
         older_mat = self.mat
         d.lq_alloc.value = pack([int(i in cyc.alloc) for i in range(LQ_DEPTH)], 1)
-        d.lq_release.value = pack([int(i in cyc.release) for i in range(LQ_DEPTH)], 1)
+        # The LQ shows each release one cycle later
+        d.lq_freed.value = pack([int(i in self.freed) for i in range(LQ_DEPTH)], 1)
+        self.freed = set(cyc.release)
         d.s_ldcmt_valid.value = (1 << len(cyc.commits)) - 1
         d.s_ldcmt_lq_idx.value = pack(cyc.commits + [self.rng.randrange(LQ_DEPTH)] * (2 - len(cyc.commits)), IDX_W)
         d.tid_vec.value = pack(tids, 1)
@@ -305,12 +308,13 @@ class Bench:
         return result
 
     def expected_discards(self, n):
-        """Launches found by the search of cycle n-1 that had not matched."""
+        """Launches found by the search of cycle n-1 that had not matched, including loads released in
+        that cycle, which tky_lq_pred drops with lq_freed."""
         if any(k not in self.history for k in (n - 2, n - 1)):
             return None
         search = self.history[n - 1]
         found = self.found(n - 1)
-        return {i for i in found if search.entries[i][7] and i not in search.release}
+        return {i for i in found if search.entries[i][7]}
 
     def expected(self, n):
         """Candidates per thread in cycle n: the search ran in n-2 on the events of n-3."""
@@ -328,9 +332,15 @@ class Bench:
             mine = sorted((i for i in pool if pick.entries[i][0] == tid),
                           key=functools.cmp_to_key(
                               lambda a, b: -1 if older_rob(pick.entries[a][1], pick.entries[b][1]) else 1))
-            picks = [i for i in mine[:3] if i not in out.commits]
+            picks = [i for i in mine if i not in out.commits]
             if picks and picks[0] != mine[0]:
                 self.stats["fallbacks"] += 1
+            # Count offers past the third oldest hit, which the commits of two cycles reach
+            older = sorted((i for i in hits if pick.entries[i][0] == tid),
+                           key=functools.cmp_to_key(
+                               lambda a, b: -1 if older_rob(pick.entries[a][1], pick.entries[b][1]) else 1))
+            if picks and older.index(picks[0]) >= 3:
+                self.stats["deep"] += 1
             result.append(pick.entries[picks[0]][1] if picks else None)
         return result
 

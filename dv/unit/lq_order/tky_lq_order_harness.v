@@ -21,7 +21,7 @@ module tky_lq_order_harness #(
 
     // Load queue entries
     input wire [           LQ_DEPTH-1:0] lq_alloc,
-    input wire [           LQ_DEPTH-1:0] lq_release,
+    input wire [           LQ_DEPTH-1:0] lq_freed,
     input wire [           LQ_DEPTH-1:0] tid_vec,
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     input wire [  LQ_DEPTH*LQ_DEPTH-1:0] older_mat,
@@ -56,7 +56,7 @@ module tky_lq_order_harness #(
     output wire [                   LQ_DEPTH-1:0] discard_vec
 );
 
-  localparam PICKS = 3;
+  localparam PICKS = 5;
 
   wire [              `TKY_MAX_THREADS*PICKS-1:0] pick_valid;
   wire [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] pick_lq_idx;
@@ -78,7 +78,7 @@ module tky_lq_order_harness #(
       .xwr_tid          (xwr_tid),
       .xwr_line         (xwr_line),
       .lq_alloc         (lq_alloc),
-      .lq_release       (lq_release),
+      .lq_freed         (lq_freed),
       .tid_vec          (tid_vec),
       .rob_vec          (rob_vec),
       .older_mat        (older_mat),
@@ -103,13 +103,15 @@ module tky_lq_order_harness #(
   );
 
   tky_rpl_ldld #(
-      .PICKS(PICKS)
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (PICKS)
   ) u_ldld (
       .pick_valid    (pick_valid),
       .pick_lq_idx   (pick_lq_idx),
       .pick_rob      (pick_rob),
       .s_ldcmt_valid (s_ldcmt_valid),
       .s_ldcmt_lq_idx(s_ldcmt_lq_idx),
+      .lq_freed      (lq_freed),
       .cand_valid    (ldld_cand_valid),
       .cand_rob      (ldld_cand_rob)
   );

@@ -134,7 +134,7 @@ class ExecBench:
         stcmt = sq.stcmt + [0] * (2 - len(sq.stcmt))
         d.s_stcmt_valid.value = (1 << len(sq.stcmt)) - 1
         d.s_stcmt_sq_idx.value = pack(stcmt, SQ_IDX_W)
-        d.lq_release.value = pack(releases, 1)
+        d.lq_freed.value = pack(releases, 1)
 
     def drive_idle(self):
         self.drive([None, None], [False] * LQ_DEPTH)

@@ -25,6 +25,11 @@ def younger(rob, base):
     return 0 < age(rob, base) < 0x80
 
 
+def at_or_after(rob, point):
+    """A flush at point removes rob."""
+    return age(rob, point) < 0x80
+
+
 def overlaps(pa, mask, store):
     if pa == store["pa0"] and mask & store["mask0"]:
         return True
@@ -106,9 +111,11 @@ class ViolBench:
         self.sq_cmt = [0] * SQ_DEPTH
         self.sq_rob = [0] * SQ_DEPTH
         self.last_store = None
+        self.store = None
+        self.freeing = set()
         self.pending = None
         self.stats = {"stores": 0, "picks": 0,
-                      "excluded": 0, "e2_retries": 0}
+                      "excluded": 0, "e2_retries": 0, "flushed": 0}
 
     # State changes between cycles
 
@@ -119,16 +126,25 @@ class ViolBench:
         return [e for e in self.entries if e.live and e.tid == tid]
 
     def plan_allocate(self, plan):
-        """Pick a free entry for the next cycle, releasing the oldest of the thread when its
-        ROB span is full."""
+        """Pick an entry for the next cycle, free or shown by lq_freed now, committing the oldest
+        load of the thread when its ROB span is full. A load younger than the store searched
+        in this or the last cycle does not commit yet, because the store has not completed."""
         taken = {index for index, _, _, _ in plan["alloc"]}
-        free = [i for i, e in enumerate(self.entries) if not e.live and i not in taken]
+        free = [i for i, e in enumerate(self.entries)
+                if (not e.live or i in self.freeing) and i not in taken]
         if not free:
             return
         tid = self.rng.choice(self.threads())
-        owned = sorted((i for i, e in enumerate(self.entries) if e.live and e.tid == tid),
+        if plan["flush"] is not None and plan["flush"][0] == tid:
+            return
+        owned = sorted((i for i, e in enumerate(self.entries)
+                        if e.live and e.tid == tid and i not in self.freeing and i not in plan["release"]),
                        key=lambda i: age(self.entries[i].rob, self.next_rob[tid]))
         if owned and age(self.next_rob[tid], self.entries[owned[0]].rob) >= SPAN:
+            oldest = self.entries[owned[0]]
+            for store in (self.store, self.last_store):
+                if store is not None and store["tid"] == tid and younger(oldest.rob, store["rob"]):
+                    return
             plan["release"].add(owned[0])
         plan["alloc"].append((self.rng.choice(free), tid, self.next_rob[tid], self.order))
         self.order += 1
@@ -167,7 +183,7 @@ class ViolBench:
     def plan(self, e3):
         """Choose the record writes, releases and allocations that take effect at the next edge,
         so that the writeback and release inputs announce them in this cycle."""
-        plan = {"write": [None, None], "release": set(), "alloc": []}
+        plan = {"write": [None, None], "release": set(), "alloc": [], "flush": None}
         # Complete some of this cycle's E3 loads into the record, and park the others
         for p, stage in enumerate(e3):
             if stage["valid"]:
@@ -175,38 +191,55 @@ class ViolBench:
                 plan["write"][p] = (stage["lq_idx"], done, (stage["pa"], stage["mask"]))
         # Let a free writeback port fill the record of another load
         busy = {stage["lq_idx"] for stage in e3 if stage["valid"]}
-        idle = [i for i, e in enumerate(self.entries) if e.live and not e.exec and i not in busy]
+        idle = [i for i, e in enumerate(self.entries)
+                if e.live and not e.exec and i not in busy and i not in self.freeing]
         for p in range(2):
             if plan["write"][p] is None and idle and self.rng.random() < 0.5:
                 index = self.rng.choice(idle)
                 idle.remove(index)
                 plan["write"][p] = (index, True, None)
+        # Flush a thread now and then from a live load on
+        if self.rng.random() < 0.1:
+            victims = [i for i, e in enumerate(self.entries) if e.live and i not in self.freeing]
+            if victims:
+                point = self.entries[self.rng.choice(victims)]
+                plan["flush"] = (point.tid, point.rob)
+                plan["release"] |= {i for i, e in enumerate(self.entries)
+                                    if e.live and i not in self.freeing and e.tid == point.tid
+                                    and at_or_after(e.rob, point.rob)}
         for _ in range(self.rng.randrange(3)):
             self.plan_allocate(plan)
-        if self.rng.random() < 0.1:
-            victims = [i for i, e in enumerate(self.entries) if e.live]
-            if victims:
-                plan["release"].add(self.rng.choice(victims))
         return plan
 
+    def keep(self, plan, index, flush=True):
+        """The entry is in the record of the next cycle and not removed by this cycle's flush."""
+        entry = self.entries[index]
+        done = any(w is not None and w[0] == index and w[1] for w in plan["write"])
+        if not (entry.live and (entry.exec or done)) or index in self.freeing:
+            return False
+        point = plan["flush"] if flush else None
+        return not (point is not None and point[0] == entry.tid and at_or_after(entry.rob, point[1]))
+
     def apply(self, plan):
-        """Move the queue to the next cycle, releases after writes as in the record."""
+        """Move the queue to the next cycle. The record clears an entry in the cycle after its
+        release, when lq_freed shows it, and an allocation in that cycle wins."""
         for write in plan["write"]:
             if write is None:
                 continue
             index, done, part0 = write
             entry = self.entries[index]
-            if done and entry.live:
+            if done and entry.live and index not in self.freeing:
                 self.execute(entry, part0)
                 if part0 is not None:
                     entry.split = False
                     entry.fwd[1] = False
-        for index in plan["release"]:
+        for index in self.freeing:
             self.release(self.entries[index])
         for index, tid, rob, order in plan["alloc"]:
             e = self.entries[index]
             e.live, e.tid, e.rob, e.order = True, tid, rob, order
             e.clear_record()
+        self.freeing = set(plan["release"])
 
     # Stimulus
 
@@ -228,7 +261,8 @@ class ViolBench:
 
     def draw_e3(self):
         stages = []
-        idle = [(i, e) for i, e in enumerate(self.entries) if e.live and not e.exec]
+        idle = [(i, e) for i, e in enumerate(self.entries)
+                if e.live and not e.exec and i not in self.freeing]
         for _ in range(2):
             if idle and self.rng.random() < 0.6:
                 i, e = self.rng.choice(idle)
@@ -305,7 +339,10 @@ class ViolBench:
         d.wb_valid.value = pack([w is not None for w in writes], 1)
         d.wb_exec.value = pack([w is not None and w[1] for w in writes], 1)
         d.wb_lq_idx.value = pack([w[0] if w is not None else 0 for w in writes], IDX_W)
-        d.lq_release.value = pack([i in plan["release"] for i in range(LQ_DEPTH)], 1)
+        d.lq_freed.value = pack([i in self.freeing for i in range(LQ_DEPTH)], 1)
+        flush = plan["flush"]
+        d.s_flush_valid.value = 0 if flush is None else 1 << flush[0]
+        d.s_flush_rob.value = 0 if flush is None else flush[1] << (flush[0] * ROB_W)
 
     # Checks
 
@@ -327,18 +364,16 @@ class ViolBench:
         robs = int(d.viol_cand_rob.value)
         want = None
         if self.pending is not None:
-            store, hits = self.pending
-            violators = [i for i in hits if self.entries[i].live and self.entries[i].exec]
+            store, violators = self.pending
             if violators:
-                want = min(violators, key=lambda i: age(self.entries[i].rob, store["rob"]))
+                want = min(violators, key=lambda i: age(violators[i], store["rob"]))
         for tid in range(MAX_THREADS):
             expect = want is not None and tid == self.pending[0]["tid"]
             assert ((valid >> tid) & 1) == int(expect), \
                 f"thread {tid}: candidate valid {(valid >> tid) & 1}, model {expect}"
             if expect:
                 rob = (robs >> (tid * ROB_W)) & 0xFF
-                assert rob == self.entries[want].rob, \
-                    f"thread {tid}: candidate ROB {rob}, model {self.entries[want].rob}"
+                assert rob == violators[want], f"thread {tid}: candidate ROB {rob}, model {violators[want]}"
         assert int(d.train_valid.value) == int(want is not None), "train_valid differs"
         if want is not None:
             store = self.pending[0]
@@ -354,7 +389,7 @@ async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     bench.drive(None, bench.draw_e2(), [{"valid": False, "tid": 0, "rob": 0, "lq_idx": 0,
                                          "pa": 0, "mask": 0, "fwd": False, "fwd_idx": 0}] * 2,
-                {"write": [None, None], "release": set(), "alloc": []})
+                {"write": [None, None], "release": set(), "alloc": [], "flush": None})
     dut.stg_e2_valid.value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -376,6 +411,7 @@ async def random_search(dut):
             bench.pool = [bench.rng.getrandbits(PA_W) for _ in range(48)]
         bench.evolve_sq()
         store = bench.draw_store()
+        bench.store = store
         e2 = bench.draw_e2()
         e3 = bench.draw_e3()
         plan = bench.plan(e3)
@@ -396,7 +432,9 @@ async def random_search(dut):
                 if e.live and e.exec and e.tid == store["tid"] and younger(e.rob, store["rob"])
                 and e.fwd[0] and younger(e.fwd_rob[0], store["rob"])
                 and overlaps(e.pa[0], e.mask[0], store))
-            bench.pending = (store, hits | stage_hits)
+            bench.pending = (store, {i: bench.entries[i].rob for i in hits | stage_hits if bench.keep(plan, i)})
+            bench.stats["flushed"] += sum(1 for i in hits | stage_hits if bench.keep(plan, i, flush=False)
+                                          and not bench.keep(plan, i))
         else:
             bench.pending = None
         bench.last_store = store
@@ -407,3 +445,4 @@ async def random_search(dut):
     assert bench.stats["picks"] > 100, "too few violations picked"
     assert bench.stats["excluded"] > 20, "too few loads excluded by their forward source"
     assert bench.stats["e2_retries"] > 50, "too few E2 retries"
+    assert bench.stats["flushed"] > 20, "too few hits removed by a flush in their search cycle"

@@ -13,7 +13,7 @@ ROB_W = 8
 SOURCES = ("viol", "ldld", "addr", "recl")
 CAUSE = {"viol": 0, "ldld": 1, "addr": 2, "recl": 3}
 WINDOW = 120
-PICKS = 3
+PICKS = 5
 IDX_W = 6
 
 
@@ -67,6 +67,7 @@ class RplBench:
         self.fallbacks = 0
         self.picks = [[] for _ in range(MAX_THREADS)]
         self.commits = []
+        self.freed = set()
 
     def idle(self):
         for source in SOURCES:
@@ -78,18 +79,20 @@ class RplBench:
         self.dut.ldld_pick_rob.value = 0
         self.dut.s_ldcmt_valid.value = 0
         self.dut.s_ldcmt_lq_idx.value = 0
+        self.dut.lq_freed.value = 0
         self.dut.s_flush_valid.value = 0
         self.dut.s_flush_rob.value = 0
 
     def draw_picks(self, stimulus, density):
-        """Give some threads up to three load-load picks, oldest first, and commit some of them.
+        """Give some threads up to five load-load picks, oldest first, commit some of them and
+        show some as released in the cycle before.
 
-        The load-load candidate is the oldest pick that does not commit in the cycle."""
+        The load-load candidate is the oldest pick that neither commits nor was freed."""
         indices = self.rng.sample(range(64), MAX_THREADS * PICKS)
         self.picks = [[] for _ in range(MAX_THREADS)]
         for tid in range(MAX_THREADS):
             if self.rng.random() < density:
-                count = self.rng.choice((1, 2, 3, 3))
+                count = self.rng.choice((1, 2, 3, 4, 5, 5))
                 offsets = sorted(self.rng.sample(range(WINDOW), count))
                 self.picks[tid] = [(indices[tid * PICKS + r], (self.base[tid] + offsets[r]) & 0xFF)
                                    for r in range(count)]
@@ -100,8 +103,10 @@ class RplBench:
                 choice = self.rng.choice(pool) if pool and self.rng.random() < 0.8 else self.rng.randrange(64)
                 if choice not in self.commits:
                     self.commits.append(choice)
+        self.freed = {idx for idx in pool if self.rng.random() < 0.2}
+        self.freed |= {self.rng.randrange(64) for _ in range(self.rng.randrange(3))}
         for tid, (cands, _) in enumerate(stimulus):
-            left = [rob for idx, rob in self.picks[tid] if idx not in self.commits]
+            left = [rob for idx, rob in self.picks[tid] if idx not in self.commits and idx not in self.freed]
             if left:
                 cands["ldld"] = left[0]
                 if left[0] != self.picks[tid][0][1]:
@@ -111,6 +116,7 @@ class RplBench:
         """Offer each thread's load-load candidate as its only pick, with no commit."""
         self.picks = [[] for _ in range(MAX_THREADS)]
         self.commits = []
+        self.freed = set()
         for tid, (cands, _) in enumerate(stimulus):
             if "ldld" in cands:
                 self.picks[tid] = [(self.rng.randrange(64), cands["ldld"])]
@@ -175,6 +181,7 @@ class RplBench:
         commits = self.commits + [self.rng.randrange(64)] * (2 - len(self.commits))
         self.dut.s_ldcmt_valid.value = (1 << len(self.commits)) - 1
         self.dut.s_ldcmt_lq_idx.value = commits[0] | (commits[1] << IDX_W)
+        self.dut.lq_freed.value = sum(1 << idx for idx in self.freed)
         self.dut.s_flush_valid.value = flush_valid
         self.dut.s_flush_rob.value = flush_rob
 
