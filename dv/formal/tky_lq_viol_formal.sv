@@ -367,15 +367,14 @@ module tky_lq_viol_formal #(
       e3_high  <= 2'b00;
     end else begin
 
-      // Release, write back and resolve
+      // Release, write back and resolve. The record keeps a released load for one more
+      // cycle, until lq_freed shows it.
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         for (p = 0; p < 2; p = p + 1) begin
           if (wb_exec[p] && (e3_idx[p*IDX_W+:IDX_W] == i)) lq_done[i] <= 1'b1;
         end
-        if (lq_release[i]) begin
-          lq_valid[i] <= 1'b0;
-          lq_done[i]  <= 1'b0;
-        end
+        if (lq_release[i]) lq_valid[i] <= 1'b0;
+        if (lq_freed[i]) lq_done[i] <= 1'b0;
       end
       for (n = 0; n < SQ_DEPTH; n = n + 1) begin
         if (store_valid && (store_idx == n)) sq_known[n] <= 1'b1;
@@ -588,7 +587,7 @@ module tky_lq_viol_formal #(
             model_ok = 1'b0;
         end
       end
-      if (lq_done[i] && !lq_valid[i]) model_ok = 1'b0;
+      if (lq_done[i] && !lq_valid[i] && !lq_freed[i]) model_ok = 1'b0;
     end
     for (n = 0; n < SQ_DEPTH; n = n + 1) begin
       if (sq_valid[n] && !sq_cmt[n]) begin
