@@ -385,9 +385,9 @@ Signal               Width        From                  To                      
 ``exec_sent``        64           Halves                Unused                             The halves
 ===================  ===========  ====================  =================================  =============
 
-``make synth DESIGN=tky_lq_exec_half`` on the RTL of commit 0dcf1ce, which
-reads the SQ fields through the shared ``tky_index_select``, gives +390 ps
-on the ports.
+``make synth DESIGN=tky_lq_exec_half`` on the RTL of commit 949fae1 gives
+35,485 cells and 4,928 flops, with +1,895 ps register to register and
++390 ps on the ports at the WC corner before placement.
 
 The record leaves the parent whole, because the violation search and the
 ordering search compare every entry. ``sq_rob_vec`` is read only at the
@@ -428,10 +428,11 @@ in E3 by S2, so it was dispatched at least two cycles before S3, and its
 row and ROB index in the copy are those of the LQ. The order of two
 violators is therefore never stale.
 
-``make synth DESIGN=tky_lq_viol`` on the RTL of commit 0f7ab4f gives 36,506
-cells and 2,734 flops, with +1,891 ps register to register and +189 ps on
-the ports at the WC corner before placement. The S3 pick reaches
-``viol_cand_rob`` with +230 ps against the output budget.
+``make synth DESIGN=tky_lq_viol`` on the RTL of commit 949fae1 gives 37,108
+cells and 2,734 flops, with +1,904 ps register to register and +122 ps on
+the ports at the WC corner before placement. The worst port path runs from
+the flush ports into the S2 hit registers, and the S3 pick reaches
+``viol_cand_rob`` with +173 ps against the output budget.
 
 The record of the next cycle is ``exec_vec`` with the writebacks of the S2
 cycle set (``wb_valid`` with ``wb_exec``) and the entries that ``lq_freed``
@@ -1000,8 +1001,8 @@ The port slack is the worst input or output path under the unit budgets.
 =========================  ========  ======  ======  ==========  ===========  =======
 Unit                       Cells     Flops   Macros  Reg to reg  Ports        Commit
 =========================  ========  ======  ======  ==========  ===========  =======
-``tky_lap_record``         18,245    1,374   0       +1,517 ps   +64 ps       b2410f6
-``tky_lap_lookup``         34,569    4,243   32      +995 ps     -66 ps       fab401a
+``tky_lap_record``         20,428    1,392   0       +1,504 ps   +20 ps       949fae1
+``tky_lap_lookup``         33,091    3,971   32      +1,013 ps   -718 ps      949fae1
 ``tky_lap_count``          26,498    1,296   0       +1,568 ps   +27 ps       b2410f6
 ``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps       cee8237
 ``tky_lq_pred_launch``     20,036    1,694   0       +1,407 ps   +123 ps      3a268fc
@@ -1025,11 +1026,18 @@ index is registered from the issue record. The unit is now 7,134 cells
 (``make synth DESIGN=tky_lq_pred_addr``, commit 7685587).
 
 A flush now reaches the counts with +300 ps and a writeback reaches the launch
-state with +254 ps. Before placement, ``trn_match[0]`` and
-``trn_pair_match`` of ``tky_lap_lookup`` still miss their budget by 66 ps
-each: a RAM read, the bit merge and the carry-free compare of 64 bits, which
-the count and record units use in the same cycle. ``look_hit`` now meets with
-+368 ps and the commit index reaches the table with +101 ps.
+state with +254 ps. ``look_hit`` now meets with +368 ps and the commit index
+reaches the table with +101 ps.
+
+``trn_match`` and ``trn_pair_match`` miss their budget. The training address
+now arrives as ``trn_va`` from the flops of ``tky_lq_addr`` (650 ps input
+delay after the trade in ``syn/port_budgets.csv``), the compare with the row
+takes the rest of the lookup's share, and the count and record units use the
+result in the same cycle, so the path crosses two unit boundaries. The
+figures are in the table above. Closing it needs the count and record units
+to apply the training match one cycle later, with the state they read in
+that cycle corrected as is done for mismatches, or the training moved one
+cycle later in the interface guide.
 
 Boundaries
 ~~~~~~~~~~
@@ -2680,6 +2688,9 @@ predicted_and_atomic_waits  Older loads on predicted addresses and older
                             fences or atomics as the unread op
 commit_race                 Fast in-order commits that release the first
                             picks in the cycle they are offered
+commit_burst                Loads that commit in the cycle their record
+                            first shows, so that up to four picks leave
+                            before the offer
 other_line_loads            Older unread loads whose line is known from E3
                             and is not the searched line
 discarded_launches          Found launches that have not matched, with and

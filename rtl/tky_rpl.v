@@ -82,13 +82,17 @@ module tky_rpl #(
   // Keep the oldest of the held request and the candidates, held request first on a tie
   localparam ENTRIES = SOURCES + 1;
 
-  reg [   ENTRIES-1:0] entry_valid;
-  reg [     ROB_W-1:0] entry_rob   [0:ENTRIES-1];
-  reg [`TKY_RPL_W-1:0] entry_cause [0:ENTRIES-1];
-  reg [   ENTRIES-1:0] winner;
-  reg                  flush_now;
-  reg [     ROB_W-1:0] flush_point;
-  reg                  beats;
+  reg [               ENTRIES-1:0] entry_valid;
+  reg [                 ROB_W-1:0] entry_rob          [0:ENTRIES-1];
+  reg [            `TKY_RPL_W-1:0] entry_cause        [0:ENTRIES-1];
+  reg [               ENTRIES-1:0] winner;
+  reg                              flush_now;
+  reg [                 ROB_W-1:0] flush_point;
+
+  // Flush of the previous cycle, for candidates registered before they could see it
+  reg [      `TKY_MAX_THREADS-1:0] flush_last_reg;
+  reg [`TKY_MAX_THREADS*ROB_W-1:0] flush_last_rob_reg;
+  reg                              beats;
 
   always @* begin : merge_requests
     integer t;
@@ -121,9 +125,14 @@ module tky_rpl #(
       entry_rob[4] = recl_cand_rob[t*ROB_W+:ROB_W];
       entry_cause[4] = `TKY_RPL_RECLAIM;
 
-      // Drop what this cycle's flush removes
+      // Drop what this cycle's flush removes. A candidate is also dropped when the flush of the
+      // previous cycle removes it, because its source registered it before the release showed.
       for (a = 0; a < ENTRIES; a = a + 1) begin
         if (flush_now && at_or_after(entry_rob[a], flush_point)) entry_valid[a] = 1'b0;
+        if (a > 0 && flush_last_reg[t] && at_or_after(
+                entry_rob[a], flush_last_rob_reg[t*ROB_W+:ROB_W]
+            ))
+          entry_valid[a] = 1'b0;
       end
 
       // Compare every pair in parallel
@@ -166,6 +175,12 @@ module tky_rpl #(
       m_rpl_cause <= cause_next;
       rpl_evt     <= evt_next;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) flush_last_reg <= {`TKY_MAX_THREADS{1'b0}};
+    else flush_last_reg <= s_flush_valid;
+    flush_last_rob_reg <= s_flush_rob;
   end
 
   assign rpl_pending = m_rpl_valid;

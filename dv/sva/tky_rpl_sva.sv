@@ -55,6 +55,14 @@ module tky_rpl_sva #(
   logic [3:0] cand_valid[`TKY_MAX_THREADS];
   logic [`TKY_MAX_THREADS*4*ROB_W-1:0] cand_rob;
   logic [3:0] cand_live[`TKY_MAX_THREADS];
+  logic [`TKY_MAX_THREADS-1:0] flush_last;
+  logic [`TKY_MAX_THREADS*ROB_W-1:0] flush_last_rob;
+
+  // A candidate that the previous cycle's flush removed names a removed operation
+  always @(posedge clk) begin
+    flush_last <= rst_n ? s_flush_valid : '0;
+    flush_last_rob <= s_flush_rob;
+  end
 
   always_comb begin
     for (int t = 0; t < `TKY_MAX_THREADS; t++) begin
@@ -70,7 +78,8 @@ module tky_rpl_sva #(
       cand_rob[(t*4+3)*ROB_W+:ROB_W] = recl_cand_rob[t*ROB_W+:ROB_W];
       for (int s = 0; s < 4; s++)
       cand_live[t][s] = cand_valid[t][s] &&
-          !removed(cand_rob[(t*4+s)*ROB_W+:ROB_W], s_flush_valid[t], point[t]);
+          !removed(cand_rob[(t*4+s)*ROB_W+:ROB_W], s_flush_valid[t], point[t]) &&
+          !removed(cand_rob[(t*4+s)*ROB_W+:ROB_W], flush_last[t], flush_last_rob[t*ROB_W+:ROB_W]);
     end
   end
 

@@ -70,7 +70,7 @@ class Cycle:
 
 class Bench:
     def __init__(self, dut, seed, name, event_rate=0.35, exec_rate=0.08, flush_rate=0.01, commit_rate=0.5,
-                 pred_rate=0.0, atomic_rate=0.0, open_rate=0.0, stage_rate=0.4):
+                 pred_rate=0.0, atomic_rate=0.0, open_rate=0.0, stage_rate=0.4, hot_rate=0.0):
         self.dut = dut
         self.name = name
         self.rng = random.Random(seed)
@@ -82,6 +82,7 @@ class Bench:
         self.atomic_rate = atomic_rate
         self.open_rate = open_rate
         self.stage_rate = stage_rate
+        self.hot_rate = hot_rate
         self.known = {}
         self.keys = {}
         self.cycle = 0
@@ -101,12 +102,33 @@ class Bench:
 
     # Stimulus
 
+    def pick_line(self):
+        """A line for a load or a search, the first line at the hot rate."""
+        return LINES[0] if self.rng.random() < self.hot_rate else self.rng.choice(LINES)
+
     def make_cycle(self):
         rng = self.rng
         cyc = Cycle()
         cyc.live = set(self.live)
         cyc.known = dict(self.known)
         cyc.keys = dict(self.keys)
+
+        # Read data for some live loads first, so that a load can commit in the cycle its record
+        # first shows
+        for idx in self.live:
+            entry = self.entries[idx]
+            if not entry.exec and rng.random() < self.exec_rate:
+                entry.exec = True
+                line = self.pick_line()
+                entry.split = rng.random() < 0.2
+                entry.lines = (line, rng.choice(LINES) if entry.split else rng.randrange(1 << LINE_W))
+                entry.pred = rng.random() < self.pred_rate
+                entry.open = entry.pred and rng.random() < self.open_rate
+            elif entry.pred and rng.random() < 0.1:
+                entry.pred = False
+                entry.open = False
+            elif entry.open and rng.random() < 0.1:
+                entry.open = False
 
         # Commit in order and flush now and then
         commits = 0
@@ -144,22 +166,8 @@ class Bench:
             self.order[tid].append(idx)
             cyc.alloc.add(idx)
 
-        # Read data for some live loads, and put a few in the pipe stages
+        # Put a few live loads in the pipe stages
         live_now = [i for i in self.live if i not in cyc.release]
-        for idx in live_now:
-            entry = self.entries[idx]
-            if not entry.exec and rng.random() < self.exec_rate:
-                entry.exec = True
-                line = rng.choice(LINES)
-                entry.split = rng.random() < 0.2
-                entry.lines = (line, rng.choice(LINES) if entry.split else rng.randrange(1 << LINE_W))
-                entry.pred = rng.random() < self.pred_rate
-                entry.open = entry.pred and rng.random() < self.open_rate
-            elif entry.pred and rng.random() < 0.1:
-                entry.pred = False
-                entry.open = False
-            elif entry.open and rng.random() < 0.1:
-                entry.open = False
         for stage in (cyc.e2, cyc.e3):
             for _ in range(2):
                 if live_now and rng.random() < self.stage_rate:
@@ -191,7 +199,7 @@ class Bench:
 
         # Searches
         if rng.random() < self.event_rate:
-            cyc.ldord = rng.choice(LINES)
+            cyc.ldord = self.pick_line()
         if rng.random() < self.event_rate:
             cyc.write = (rng.choice(["drain", "amo"]), rng.randrange(THREADS), rng.choice(LINES))
 
@@ -425,6 +433,16 @@ async def commit_race(dut):
     await run(bench, 4000)
     assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
     assert bench.stats["fallbacks"] > 5, f"too few offers past a committing pick: {bench.stats}"
+
+
+@cocotb.test()
+async def commit_burst(dut):
+    """Loads commit in the cycle their record first shows, so up to four picks leave before the offer."""
+    bench = await start(dut, 4106, "commit_burst", exec_rate=0.3, commit_rate=1.0, event_rate=0.9, flush_rate=0.002,
+                        hot_rate=0.9)
+    await run(bench, 4000)
+    assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
+    assert bench.stats["deep"] > 0, f"no offer past the third oldest hit: {bench.stats}"
 
 
 @cocotb.test()

@@ -31,9 +31,14 @@ class RplModel:
 
     def __init__(self):
         self.request = [None] * MAX_THREADS
+        self.last_flush = [None] * MAX_THREADS
 
     def step(self, tid, cands, flush):
-        """Apply one cycle; return the new request and the source taken, if any."""
+        """Apply one cycle; return the new request and the source taken, if any.
+
+        A candidate that the flush of the previous cycle removed is dropped too, because its
+        source could not see that flush when it registered the candidate."""
+        last, self.last_flush[tid] = self.last_flush[tid], flush
         held = self.request[tid]
         if held is not None and removed(held[0], flush):
             held = None
@@ -41,7 +46,7 @@ class RplModel:
         # A candidate must be strictly older to move the request; a tie keeps the earlier one
         for source in SOURCES:
             rob = cands.get(source)
-            if rob is None or removed(rob, flush):
+            if rob is None or removed(rob, flush) or removed(rob, last):
                 continue
             if best is None or age(rob, best[0]) >= 0x80:
                 best, taken = (rob, CAUSE[source]), source
