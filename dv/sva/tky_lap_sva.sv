@@ -116,8 +116,7 @@ endmodule
 
 // In-flight counts of one thread
 module tky_lap_count_sva #(
-    parameter LQ_DEPTH = 64,
-    parameter THREAD   = 0
+    parameter LQ_DEPTH = 64
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -126,12 +125,12 @@ module tky_lap_count_sva #(
     input logic [                 1:0] trn_valid,
     input logic [                 1:0] trn_counted,
     input logic [2*`TKY_LAP_IDX_W-1:0] trn_entry,
-    input logic [     `TKY_LQ_IDX_W:0] counts     [`TKY_LAP_ENTRIES/`TKY_MAX_THREADS]
+    input logic [     `TKY_LQ_IDX_W:0] counts0    [`TKY_LAP_ENTRIES/`TKY_MAX_THREADS],
+    input logic [     `TKY_LQ_IDX_W:0] counts1    [`TKY_LAP_ENTRIES/`TKY_MAX_THREADS]
 );
 
   localparam COUNT_W = `TKY_LQ_IDX_W + 1;
   localparam LOCALS = `TKY_LAP_ENTRIES / `TKY_MAX_THREADS;
-  localparam LOCAL_W = `TKY_LAP_IDX_W - `TKY_TID_W;
 
   logic armed;
 
@@ -141,28 +140,23 @@ module tky_lap_count_sva #(
     if (!rst_n) armed <= 1'b1;
   end
 
-  // Count the in-flight records of every entry of the thread
+  // Count the in-flight records of every entry of both threads
   logic count_exact;
 
   always_comb begin
-    logic [COUNT_W-1:0] expected[LOCALS];
+    logic [COUNT_W-1:0] expected[`TKY_LAP_ENTRIES];
 
-    for (int n = 0; n < LOCALS; n++) expected[n] = '0;
+    for (int n = 0; n < `TKY_LAP_ENTRIES; n++) expected[n] = '0;
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      logic [`TKY_LAP_IDX_W-1:0] entry;
-      entry = rec_entry[i];
-      if (rec_counted[i] && entry[`TKY_LAP_IDX_W-1:LOCAL_W] == THREAD)
-        expected[entry[LOCAL_W-1:0]] += 1'b1;
+      if (rec_counted[i]) expected[rec_entry[i]] += 1'b1;
     end
     for (int k = 0; k < 2; k++) begin
-      logic [`TKY_LAP_IDX_W-1:0] entry;
-      entry = trn_entry[k*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W];
-      if (trn_valid[k] && trn_counted[k] && entry[`TKY_LAP_IDX_W-1:LOCAL_W] == THREAD)
-        expected[entry[LOCAL_W-1:0]] += 1'b1;
+      if (trn_valid[k] && trn_counted[k])
+        expected[trn_entry[k*`TKY_LAP_IDX_W+:`TKY_LAP_IDX_W]] += 1'b1;
     end
     count_exact = 1'b1;
     for (int n = 0; n < LOCALS; n++) begin
-      if (counts[n] != expected[n]) count_exact = 1'b0;
+      if (counts0[n] != expected[n] || counts1[n] != expected[LOCALS+n]) count_exact = 1'b0;
     end
   end
 
@@ -368,9 +362,8 @@ bind tky_lap_record tky_lap_record_sva #(
 
 // The count units no longer see the records, so the counts are checked from the parent
 bind tky_lap tky_lap_count_sva #(
-    .LQ_DEPTH(LQ_DEPTH),
-    .THREAD  (0)
-) u_tky_lap_count0_sva (
+    .LQ_DEPTH(LQ_DEPTH)
+) u_tky_lap_count_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .rec_counted(u_record.counted_reg),
@@ -378,21 +371,8 @@ bind tky_lap tky_lap_count_sva #(
     .trn_valid  (trn_valid),
     .trn_counted(trn_counted),
     .trn_entry  (trn_entry),
-    .counts     (g_count[0].u_count.count_reg)
-);
-
-bind tky_lap tky_lap_count_sva #(
-    .LQ_DEPTH(LQ_DEPTH),
-    .THREAD  (1)
-) u_tky_lap_count1_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rec_counted(u_record.counted_reg),
-    .rec_entry  (u_record.inst_entry_reg),
-    .trn_valid  (trn_valid),
-    .trn_counted(trn_counted),
-    .trn_entry  (trn_entry),
-    .counts     (g_count[1].u_count.count_reg)
+    .counts0    (g_count[0].u_count.count_reg),
+    .counts1    (g_count[1].u_count.count_reg)
 );
 
 bind tky_lap_lookup tky_lap_lookup_sva u_tky_lap_lookup_sva (
