@@ -475,11 +475,14 @@ Replay port
 inside ``tky_rpl`` (``tky_rpl_ldld``) from the five registered picks of
 the ordering search, the commit ports and ``lq_freed``, as that section
 describes.
-``make synth DESIGN=tky_rpl`` on the RTL of commit b220172 gives 1,514 cells
-and 30 flops, with +1,685 ps register to register and +186 ps from the
-commit ports through the candidate into the request registers. Each cycle it drops the held request
+``make synth DESIGN=tky_rpl`` on the RTL of commit 25fd934 gives 3,837 cells
+and 48 flops, with +1,619 ps register to register. The path from the commit
+ports through the ldld candidate and the merge into ``m_rpl_rob`` misses by
+20 ps at the WC corner before placement. Each cycle it drops the held request
 and every candidate that the flush of that cycle removes, and keeps the
-oldest of what is left. Every pair is compared in parallel, so the held
+oldest of what is left. A candidate that the flush of the previous cycle
+removed is dropped as well, because its source registered it before
+``lq_freed`` could show that flush. Every pair is compared in parallel, so the held
 request wins a tie, and otherwise the lower cause. The result is registered
 and drives ``m_rpl_*``. The module also exports ``rpl_pending`` and
 ``rpl_rob_vec``, and ``rpl_evt`` with one pulse for every candidate that
@@ -2568,8 +2571,10 @@ hit may still need its replay. Commits take the oldest loads of a thread,
 so the committed picks are always the first ones, and S2 offers the first
 pick that neither commits in S2 nor is shown by ``lq_freed`` as released in
 S1. Four commits can never take all five picks. S2 runs in ``tky_rpl``
-(``tky_rpl_ldld``), which compares the registered picks with the commit
-ports and reads ``lq_freed`` at each pick index. The commit ports are inputs
+(``tky_rpl_ldld``), which reads ``lq_freed`` at each pick index and keeps
+the three oldest picks that it does not show. Only these three meet the
+commit ports, which arrive late, because two commits can take at most two
+of them. The commit ports are inputs
 of the block and ``lq_freed`` leaves ``tky_lq_entry`` from flops, so each
 path crosses only the boundary of ``tky_rpl``. A pick flushed in S2 is still
 offered, and ``tky_rpl`` drops it.
@@ -2636,19 +2641,16 @@ Signal                Width  From                  To                 Registered
 The whole arrays that enter the search (``rob_vec``, ``older_mat`` and the
 record) are compared for every entry, so none of them can be read by index.
 
-Each child was synthesized alone with ``make synth DESIGN=<module>`` on the
-RTL of commit b220172, the pick with the budget rows of commit b0b2b9b, and
-timed at the WC corner before placement.
+Each child was synthesized alone with ``make synth DESIGN=<module>`` and
+timed at the WC corner before placement, on the RTL of commit 949fae1.
 
 =====================  =========  ======  =====  ==========================================
 Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
 =====================  =========  ======  =====  ==========================================
-``tky_lq_order_half``  2          29,068  1,466  +1,748 ps register to register,
+``tky_lq_order_half``  2          29,231  1,466  +1,748 ps register to register,
                                                  +152 ps on its ports
-``tky_lq_order_pick``  1          21,830  90     No register-to-register path,
-                                                 -263 ps from ``lq_release`` into the
-                                                 picks, +411 ps from the other inputs,
-                                                 +152 ps on the outputs
+``tky_lq_order_pick``  1          n/a     n/a    Not measured, the mapping of the
+                                                 five rounds did not finish
 =====================  =========  ======  =====  ==========================================
 
 The pick has no register-to-register path, because its registers are fed
@@ -2658,12 +2660,10 @@ from flops of the halves, and ``older_mat`` from the age matrix flops of
 ``syn/port_budgets.csv``. The picks leave from flops and trade with
 ``tky_rpl``.
 
-``lq_release`` still misses. It is combinational in ``tky_lq_entry`` from
-the commit ports and the flush compare, and it masks the hits before the
-three rounds of the pick, so the path crosses the block edge, the LQ and
-the pick. The mask must stay ahead of the rounds, because three picks
-without it could all commit within two cycles while a younger hit still
-needs its replay.
+``lq_freed`` now masks the hits ahead of the rounds from the flops of
+``tky_lq_entry`` (800 ps input delay after the trade), which removes the
+path from the commit and flush ports through the LQ into the pick. The pick
+now makes five rounds instead of three.
 
 Verification
 ~~~~~~~~~~~~
