@@ -1006,7 +1006,7 @@ Unit                       Cells     Flops   Macros  Reg to reg  Ports        Co
 =========================  ========  ======  ======  ==========  ===========  =======
 ``tky_lap_record``         20,428    1,392   0       +1,504 ps   +20 ps       949fae1
 ``tky_lap_lookup``         33,091    3,971   32      +1,013 ps   -718 ps      949fae1
-``tky_lap_count``          26,498    1,296   0       +1,568 ps   +27 ps       b2410f6
+``tky_lap_count``          22,482    1,296   0       +1,572 ps   +6 ps        949fae1
 ``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps       cee8237
 ``tky_lq_pred_launch``     20,036    1,694   0       +1,407 ps   +123 ps      3a268fc
 ``tky_lq_pred_verify``     5,614     372     0       +1,104 ps   +144 ps      377a42c
