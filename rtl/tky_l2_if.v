@@ -94,116 +94,116 @@ module tky_l2_if (
 );
 
   // Request output register
-  reg                         rq_valid_reg;
-  reg  [   `TKY_L2_REQ_W-1:0] rq_op_reg;
-  reg  [    `TKY_L2_ID_W-1:0] rq_id_reg;
-  reg  [`TKY_LINE_ADDR_W-1:0] rq_addr_reg;
-  reg  [  `TKY_BEAT_BITS-1:0] rq_lo_reg;
-  reg  [  `TKY_BEAT_BITS-1:0] rq_hi_reg;
-  reg                         rq_two_reg;
-  reg                         rq_beat_reg;
+  reg                         request_valid_reg;
+  reg  [   `TKY_L2_REQ_W-1:0] request_op_reg;
+  reg  [    `TKY_L2_ID_W-1:0] request_id_reg;
+  reg  [`TKY_LINE_ADDR_W-1:0] request_addr_reg;
+  reg  [  `TKY_BEAT_BITS-1:0] request_low_reg;
+  reg  [  `TKY_BEAT_BITS-1:0] request_high_reg;
+  reg                         request_two_beats_reg;
+  reg                         request_beat_reg;
 
   // Response buffer
-  reg                         rb_full_reg;
-  reg                         rb_beat_reg;
-  reg  [   `TKY_L2_RSP_W-1:0] rb_op_reg;
-  reg  [ `TKY_MSHR_IDX_W-1:0] rb_idx_reg;
-  reg  [     `TKY_MESI_W-1:0] rb_state_reg;
-  reg                         rb_error_reg;
-  reg  [  `TKY_BEAT_BITS-1:0] rb_lo_reg;
-  reg  [  `TKY_BEAT_BITS-1:0] rb_hi_reg;
+  reg                         response_full_reg;
+  reg                         response_beat_reg;
+  reg  [   `TKY_L2_RSP_W-1:0] response_op_reg;
+  reg  [ `TKY_MSHR_IDX_W-1:0] response_idx_reg;
+  reg  [     `TKY_MESI_W-1:0] response_state_reg;
+  reg                         response_error_reg;
+  reg  [  `TKY_BEAT_BITS-1:0] response_low_reg;
+  reg  [  `TKY_BEAT_BITS-1:0] response_high_reg;
   reg                         ack_valid_reg;
   reg  [  `TKY_WBB_IDX_W-1:0] ack_idx_reg;
 
   // Snoop register and snoop response buffer
-  reg                         sn_valid_reg;
-  reg  [   `TKY_L2_SNP_W-1:0] sn_op_reg;
-  reg  [`TKY_LINE_ADDR_W-1:0] sn_line_reg;
-  reg                         sr_valid_reg;
-  reg  [  `TKY_L2_SRSP_W-1:0] sr_op_reg;
-  reg  [     `TKY_MESI_W-1:0] sr_state_reg;
-  reg  [`TKY_LINE_ADDR_W-1:0] sr_line_reg;
-  reg  [  `TKY_BEAT_BITS-1:0] sr_lo_reg;
-  reg  [  `TKY_BEAT_BITS-1:0] sr_hi_reg;
-  reg                         sr_beat_reg;
+  reg                         snoop_valid_reg;
+  reg  [   `TKY_L2_SNP_W-1:0] snoop_op_reg;
+  reg  [`TKY_LINE_ADDR_W-1:0] snoop_line_reg;
+  reg                         srsp_valid_reg;
+  reg  [  `TKY_L2_SRSP_W-1:0] srsp_op_reg;
+  reg  [     `TKY_MESI_W-1:0] srsp_state_reg;
+  reg  [`TKY_LINE_ADDR_W-1:0] srsp_line_reg;
+  reg  [  `TKY_BEAT_BITS-1:0] srsp_low_reg;
+  reg  [  `TKY_BEAT_BITS-1:0] srsp_high_reg;
+  reg                         srsp_beat_reg;
 
   // Grant ack register
-  reg                         ga_valid_reg;
-  reg  [ `TKY_MSHR_IDX_W-1:0] ga_idx_reg;
+  reg                         gack_valid_reg;
+  reg  [ `TKY_MSHR_IDX_W-1:0] gack_idx_reg;
 
-  wire                        rq_last = ~rq_two_reg | rq_beat_reg;
-  wire                        rq_load = ~rq_valid_reg | (m_l2_req_ready & rq_last);
+  wire                        request_last = ~request_two_beats_reg | request_beat_reg;
+  wire                        request_load = ~request_valid_reg | (m_l2_req_ready & request_last);
   wire                        rsp_beat = s_l2_rsp_valid & s_l2_rsp_ready;
-  wire                        sr_last = (sr_op_reg == `TKY_L2_SRSP_ACK) | sr_beat_reg;
-  wire                        ga_load = ~ga_valid_reg | m_l2_gack_ready;
+  wire                        srsp_last = (srsp_op_reg == `TKY_L2_SRSP_ACK) | srsp_beat_reg;
+  wire                        gack_load = ~gack_valid_reg | m_l2_gack_ready;
   wire                        mreq_ok;
 
   // Hold back a request whose MSHR number still names a grant ack the L2 has not taken. The MSHR
   // is freed when its ack enters the output register, so the number can come back before then.
-  assign mreq_ok = mreq_valid & ~(ga_valid_reg & (ga_idx_reg == mreq_idx));
+  assign mreq_ok = mreq_valid & ~(gack_valid_reg & (gack_idx_reg == mreq_idx));
 
   // Load the request register, WriteBacks first
-  assign wbreq_take = rq_load & wbreq_valid;
-  assign mreq_take = rq_load & ~wbreq_valid & mreq_ok;
+  assign wbreq_take = request_load & wbreq_valid;
+  assign mreq_take = request_load & ~wbreq_valid & mreq_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rq_valid_reg <= 1'b0;
-      rq_beat_reg  <= 1'b0;
-      rq_two_reg   <= 1'b0;
-    end else if (rq_load) begin
-      rq_valid_reg <= wbreq_valid | mreq_ok;
-      rq_beat_reg  <= 1'b0;
-      rq_two_reg   <= wbreq_valid;
+      request_valid_reg <= 1'b0;
+      request_beat_reg <= 1'b0;
+      request_two_beats_reg <= 1'b0;
+    end else if (request_load) begin
+      request_valid_reg <= wbreq_valid | mreq_ok;
+      request_beat_reg <= 1'b0;
+      request_two_beats_reg <= wbreq_valid;
     end else if (m_l2_req_ready) begin
-      rq_beat_reg <= 1'b1;
+      request_beat_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (wbreq_take) begin
-      rq_op_reg   <= `TKY_L2_WRITEBACK;
-      rq_id_reg   <= {{(`TKY_L2_ID_W - `TKY_WBB_IDX_W) {1'b0}}, wbreq_idx};
-      rq_addr_reg <= wbreq_line;
-      rq_lo_reg   <= wbreq_data[0+:`TKY_BEAT_BITS];
-      rq_hi_reg   <= wbreq_data[`TKY_BEAT_BITS+:`TKY_BEAT_BITS];
+      request_op_reg   <= `TKY_L2_WRITEBACK;
+      request_id_reg   <= {{(`TKY_L2_ID_W - `TKY_WBB_IDX_W) {1'b0}}, wbreq_idx};
+      request_addr_reg <= wbreq_line;
+      request_low_reg  <= wbreq_data[0+:`TKY_BEAT_BITS];
+      request_high_reg <= wbreq_data[`TKY_BEAT_BITS+:`TKY_BEAT_BITS];
     end else if (mreq_take) begin
-      rq_op_reg   <= mreq_op;
-      rq_id_reg   <= mreq_idx;
-      rq_addr_reg <= mreq_line;
-      rq_lo_reg   <= {`TKY_BEAT_BITS{1'b0}};
-      rq_hi_reg   <= {`TKY_BEAT_BITS{1'b0}};
+      request_op_reg   <= mreq_op;
+      request_id_reg   <= mreq_idx;
+      request_addr_reg <= mreq_line;
+      request_low_reg  <= {`TKY_BEAT_BITS{1'b0}};
+      request_high_reg <= {`TKY_BEAT_BITS{1'b0}};
     end
   end
 
-  assign m_l2_req_valid = rq_valid_reg;
-  assign m_l2_req_op    = rq_op_reg;
-  assign m_l2_req_id    = rq_id_reg;
-  assign m_l2_req_addr  = rq_addr_reg;
-  assign m_l2_req_data  = rq_beat_reg ? rq_hi_reg : rq_lo_reg;
-  assign m_l2_req_last  = rq_last;
+  assign m_l2_req_valid = request_valid_reg;
+  assign m_l2_req_op    = request_op_reg;
+  assign m_l2_req_id    = request_id_reg;
+  assign m_l2_req_addr  = request_addr_reg;
+  assign m_l2_req_data  = request_beat_reg ? request_high_reg : request_low_reg;
+  assign m_l2_req_last  = request_last;
 
   // Collect response beats
-  assign s_l2_rsp_ready = rst_n & ~rb_full_reg;
+  assign s_l2_rsp_ready = rst_n & ~response_full_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rb_full_reg   <= 1'b0;
-      rb_beat_reg   <= 1'b0;
-      rb_error_reg  <= 1'b0;
+      response_full_reg <= 1'b0;
+      response_beat_reg <= 1'b0;
+      response_error_reg <= 1'b0;
       ack_valid_reg <= 1'b0;
     end else begin
       ack_valid_reg <= rsp_beat & (s_l2_rsp_op == `TKY_L2_RSP_WB_ACK);
-      if (rb_full_reg & (fill_take | rb_error_reg)) begin
-        rb_full_reg  <= 1'b0;
-        rb_beat_reg  <= 1'b0;
-        rb_error_reg <= 1'b0;
+      if (response_full_reg & (fill_take | response_error_reg)) begin
+        response_full_reg  <= 1'b0;
+        response_beat_reg  <= 1'b0;
+        response_error_reg <= 1'b0;
       end else if (rsp_beat & (s_l2_rsp_op != `TKY_L2_RSP_WB_ACK)) begin
-        rb_error_reg <= rb_error_reg | s_l2_rsp_error;
+        response_error_reg <= response_error_reg | s_l2_rsp_error;
         if (s_l2_rsp_last) begin
-          rb_full_reg <= 1'b1;
+          response_full_reg <= 1'b1;
         end else begin
-          rb_beat_reg <= 1'b1;
+          response_beat_reg <= 1'b1;
         end
       end
     end
@@ -214,64 +214,64 @@ module tky_l2_if (
       ack_idx_reg <= s_l2_rsp_id[`TKY_WBB_IDX_W-1:0];
     end
     if (rsp_beat & (s_l2_rsp_op != `TKY_L2_RSP_WB_ACK)) begin
-      rb_op_reg    <= s_l2_rsp_op;
-      rb_idx_reg   <= s_l2_rsp_id;
-      rb_state_reg <= s_l2_rsp_state;
-      if (rb_beat_reg) begin
-        rb_hi_reg <= s_l2_rsp_data;
+      response_op_reg    <= s_l2_rsp_op;
+      response_idx_reg   <= s_l2_rsp_id;
+      response_state_reg <= s_l2_rsp_state;
+      if (response_beat_reg) begin
+        response_high_reg <= s_l2_rsp_data;
       end else begin
-        rb_lo_reg <= s_l2_rsp_data;
+        response_low_reg <= s_l2_rsp_data;
       end
     end
   end
 
-  assign fill_valid     = rb_full_reg & ~rb_error_reg;
-  assign fill_idx       = rb_idx_reg;
-  assign fill_state     = (rb_op_reg == `TKY_L2_RSP_UPG_ACK) ? `TKY_MESI_E : rb_state_reg;
-  assign fill_upgrade   = (rb_op_reg == `TKY_L2_RSP_UPG_ACK);
-  assign fill_data      = {rb_hi_reg, rb_lo_reg};
-  assign rsp_err_valid  = rb_full_reg & rb_error_reg;
-  assign rsp_err_idx    = rb_idx_reg;
-  assign wbb_ack_valid  = ack_valid_reg;
-  assign wbb_ack_idx    = ack_idx_reg;
+  assign fill_valid = response_full_reg & ~response_error_reg;
+  assign fill_idx = response_idx_reg;
+  assign fill_state = (response_op_reg == `TKY_L2_RSP_UPG_ACK) ? `TKY_MESI_E : response_state_reg;
+  assign fill_upgrade = (response_op_reg == `TKY_L2_RSP_UPG_ACK);
+  assign fill_data = {response_high_reg, response_low_reg};
+  assign rsp_err_valid = response_full_reg & response_error_reg;
+  assign rsp_err_idx = response_idx_reg;
+  assign wbb_ack_valid = ack_valid_reg;
+  assign wbb_ack_idx = ack_idx_reg;
 
   // Hold one snoop until the control pipe takes it
-  assign s_l2_snp_ready = rst_n & ~sn_valid_reg;
+  assign s_l2_snp_ready = rst_n & ~snoop_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sn_valid_reg <= 1'b0;
+      snoop_valid_reg <= 1'b0;
     end else if (s_l2_snp_valid & s_l2_snp_ready) begin
-      sn_valid_reg <= 1'b1;
+      snoop_valid_reg <= 1'b1;
     end else if (snoop_take) begin
-      sn_valid_reg <= 1'b0;
+      snoop_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (s_l2_snp_valid & s_l2_snp_ready) begin
-      sn_op_reg   <= s_l2_snp_op;
-      sn_line_reg <= s_l2_snp_addr;
+      snoop_op_reg   <= s_l2_snp_op;
+      snoop_line_reg <= s_l2_snp_addr;
     end
   end
 
-  assign snoop_valid = sn_valid_reg;
-  assign snoop_op    = sn_op_reg;
-  assign snoop_line  = sn_line_reg;
+  assign snoop_valid = snoop_valid_reg;
+  assign snoop_op    = snoop_op_reg;
+  assign snoop_line  = snoop_line_reg;
 
   // Send the snoop response
   always @(posedge clk) begin
     if (!rst_n) begin
-      sr_valid_reg <= 1'b0;
-      sr_beat_reg  <= 1'b0;
+      srsp_valid_reg <= 1'b0;
+      srsp_beat_reg  <= 1'b0;
     end else if (srsp_push) begin
-      sr_valid_reg <= 1'b1;
-      sr_beat_reg  <= 1'b0;
-    end else if (sr_valid_reg & m_l2_srsp_ready) begin
-      if (sr_last) begin
-        sr_valid_reg <= 1'b0;
+      srsp_valid_reg <= 1'b1;
+      srsp_beat_reg  <= 1'b0;
+    end else if (srsp_valid_reg & m_l2_srsp_ready) begin
+      if (srsp_last) begin
+        srsp_valid_reg <= 1'b0;
       end else begin
-        sr_beat_reg <= 1'b1;
+        srsp_beat_reg <= 1'b1;
       end
     end
   end
@@ -285,40 +285,40 @@ module tky_l2_if (
 
   always @(posedge clk) begin
     if (srsp_push) begin
-      sr_op_reg    <= srsp_op;
-      sr_state_reg <= srsp_state;
-      sr_line_reg  <= srsp_line;
-      sr_lo_reg    <= srsp_line_data[0+:`TKY_BEAT_BITS];
-      sr_hi_reg    <= srsp_line_data[`TKY_BEAT_BITS+:`TKY_BEAT_BITS];
+      srsp_op_reg    <= srsp_op;
+      srsp_state_reg <= srsp_state;
+      srsp_line_reg  <= srsp_line;
+      srsp_low_reg    <= srsp_line_data[0+:`TKY_BEAT_BITS];
+      srsp_high_reg    <= srsp_line_data[`TKY_BEAT_BITS+:`TKY_BEAT_BITS];
     end
   end
 
-  assign srsp_empty      = ~sr_valid_reg;
-  assign m_l2_srsp_valid = sr_valid_reg;
-  assign m_l2_srsp_op    = sr_op_reg;
-  assign m_l2_srsp_state = sr_state_reg;
-  assign m_l2_srsp_addr  = sr_line_reg;
-  assign m_l2_srsp_data  = sr_beat_reg ? sr_hi_reg : sr_lo_reg;
-  assign m_l2_srsp_last  = sr_last;
+  assign srsp_empty      = ~srsp_valid_reg;
+  assign m_l2_srsp_valid = srsp_valid_reg;
+  assign m_l2_srsp_op    = srsp_op_reg;
+  assign m_l2_srsp_state = srsp_state_reg;
+  assign m_l2_srsp_addr  = srsp_line_reg;
+  assign m_l2_srsp_data  = srsp_beat_reg ? srsp_high_reg : srsp_low_reg;
+  assign m_l2_srsp_last  = srsp_last;
 
   // Send grant acks
-  assign gack_take       = ga_load & gack_valid;
+  assign gack_take       = gack_load & gack_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ga_valid_reg <= 1'b0;
-    end else if (ga_load) begin
-      ga_valid_reg <= gack_valid;
+      gack_valid_reg <= 1'b0;
+    end else if (gack_load) begin
+      gack_valid_reg <= gack_valid;
     end
   end
 
   always @(posedge clk) begin
     if (gack_take) begin
-      ga_idx_reg <= gack_idx;
+      gack_idx_reg <= gack_idx;
     end
   end
 
-  assign m_l2_gack_valid = ga_valid_reg;
-  assign m_l2_gack_id    = ga_idx_reg;
+  assign m_l2_gack_valid = gack_valid_reg;
+  assign m_l2_gack_id    = gack_idx_reg;
 
 endmodule
