@@ -146,7 +146,7 @@ module tky_l1_ctrl #(
     // Write-back buffer
     output wire                        wbb_alloc_valid,
     output wire [`TKY_LINE_ADDR_W-1:0] wbb_alloc_line,
-    output reg  [  `TKY_LINE_BITS-1:0] wbb_alloc_data,
+    output wire [  `TKY_LINE_BITS-1:0] wbb_alloc_data,
     output wire [`TKY_LINE_ADDR_W-1:0] wbb_snoop_line,
     input  wire                        wbb_snoop_hit,
     input  wire [  `TKY_LINE_BITS-1:0] wbb_snoop_data,
@@ -166,9 +166,8 @@ module tky_l1_ctrl #(
   localparam STAGES = 3;
   localparam WORD_BITS = 64;
 
-
   // Stage registers, index 0 is C1, 1 is C2, 2 is C3
-  reg [STAGES-1:0] sv_reg;
+  reg [STAGES-1:0] stage_valid_reg;
   reg [`TKY_COP_W-1:0] op_reg[0:STAGES-1];
   reg [`TKY_TID_W-1:0] tid_reg[0:STAGES-1];
   reg [`TKY_CSB_IDX_W-1:0] csb_reg[0:STAGES-1];
@@ -176,6 +175,7 @@ module tky_l1_ctrl #(
   reg [`TKY_WAY_W-1:0] way_reg[0:STAGES-1];
   reg [`TKY_MSHR_IDX_W-1:0] idx_reg[0:STAGES-1];
   reg [`TKY_MESI_W-1:0] mesi_reg[0:STAGES-1];
+  // The flag is SnoopInvalidate for a snoop and the upgrade bit for a fill
   reg flag_reg[0:STAGES-1];
   reg [`TKY_LINE_BITS-1:0] data_reg[0:STAGES-1];
   reg [`TKY_LINE_BYTES-1:0] mask_reg[0:STAGES-1];
@@ -185,9 +185,9 @@ module tky_l1_ctrl #(
   // C1 results held in C2
   reg c2_hit_reg;
   reg [`TKY_MESI_W-1:0] c2_hit_state_reg;
-  reg c2_vic_ok_reg;
-  reg [`TKY_MESI_W-1:0] c2_vic_state_reg;
-  reg [`TKY_TAG_W-1:0] c2_vic_tag_reg;
+  reg c2_victim_ok_reg;
+  reg [`TKY_MESI_W-1:0] c2_victim_state_reg;
+  reg [`TKY_TAG_W-1:0] c2_victim_tag_reg;
   reg c2_wbb_hit_reg;
   reg c2_read_reg;
   wire c2_evict_room;
@@ -228,6 +228,7 @@ module tky_l1_ctrl #(
   wire [`TKY_MAX_THREADS-1:0] drain_block;
   wire [`TKY_MAX_THREADS-1:0] drain_held;
   wire [`TKY_MAX_THREADS-1:0] drain_locked;
+  wire [`TKY_MAX_THREADS*`TKY_SET_W-1:0] drain_set;
   wire snoop_locked;
   wire [`TKY_TID_W-1:0] drain_tid;
 
@@ -247,22 +248,22 @@ module tky_l1_ctrl #(
   reg [`TKY_WAY_W-1:0] c1_free_way;
   reg [`TKY_WAYS-1:0] c1_avail;
   reg [`TKY_WAY_W-1:0] c1_plru_way;
-  reg c1_vic_ok;
-  reg [`TKY_WAY_W-1:0] c1_vic_way;
-  reg [`TKY_MESI_W-1:0] c1_vic_state;
-  wire c1_is_fill = sv_reg[0] & (op_reg[0] == `TKY_COP_FILL);
-  wire c1_is_evict = sv_reg[0] & (op_reg[0] == `TKY_COP_EVICT);
-  wire c1_is_snoop = sv_reg[0] & (op_reg[0] == `TKY_COP_SNOOP);
-  wire c1_is_drain = sv_reg[0] & (op_reg[0] == `TKY_COP_DRAIN);
-  wire c1_is_atom = sv_reg[0] & (op_reg[0] == `TKY_COP_ATOMIC);
+  reg c1_victim_ok;
+  reg [`TKY_WAY_W-1:0] c1_victim_way;
+  reg [`TKY_MESI_W-1:0] c1_victim_state;
+  wire c1_is_fill = stage_valid_reg[0] & (op_reg[0] == `TKY_COP_FILL);
+  wire c1_is_evict = stage_valid_reg[0] & (op_reg[0] == `TKY_COP_EVICT);
+  wire c1_is_snoop = stage_valid_reg[0] & (op_reg[0] == `TKY_COP_SNOOP);
+  wire c1_is_drain = stage_valid_reg[0] & (op_reg[0] == `TKY_COP_DRAIN);
+  wire c1_is_atom = stage_valid_reg[0] & (op_reg[0] == `TKY_COP_ATOMIC);
   wire c1_read;
 
   // C2 decision
-  wire c2_is_fill = sv_reg[1] & (op_reg[1] == `TKY_COP_FILL);
-  wire c2_is_evict = sv_reg[1] & (op_reg[1] == `TKY_COP_EVICT);
-  wire c2_is_snoop = sv_reg[1] & (op_reg[1] == `TKY_COP_SNOOP);
-  wire c2_is_drain = sv_reg[1] & (op_reg[1] == `TKY_COP_DRAIN) & ~killed_reg;
-  wire c2_is_atom = sv_reg[1] & (op_reg[1] == `TKY_COP_ATOMIC);
+  wire c2_is_fill = stage_valid_reg[1] & (op_reg[1] == `TKY_COP_FILL);
+  wire c2_is_evict = stage_valid_reg[1] & (op_reg[1] == `TKY_COP_EVICT);
+  wire c2_is_snoop = stage_valid_reg[1] & (op_reg[1] == `TKY_COP_SNOOP);
+  wire c2_is_drain = stage_valid_reg[1] & (op_reg[1] == `TKY_COP_DRAIN) & ~killed_reg;
+  wire c2_is_atom = stage_valid_reg[1] & (op_reg[1] == `TKY_COP_ATOMIC);
   wire c2_atom_lock;
   wire c2_owned;
   wire c2_drain_write;
@@ -289,6 +290,7 @@ module tky_l1_ctrl #(
 
   // Stage occupancy for the arbiter
   genvar stage;
+  genvar thread;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
       assign stage_drain[stage] = (op_reg[stage] == `TKY_COP_DRAIN);
@@ -300,15 +302,14 @@ module tky_l1_ctrl #(
 
   // Keep a thread's drains out while its older drain retries
   generate
-    for (stage = 0; stage < `TKY_MAX_THREADS; stage = stage + 1) begin : g_block
-      assign drain_block[stage] = (c2_drain_retry & (tid_reg[1] == stage)) |
-                                  (c3_retry_reg & sv_reg[2] & (tid_reg[2] == stage));
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_block
+      assign drain_block[thread] = (c2_drain_retry & (tid_reg[1] == thread)) |
+                                   (c3_retry_reg & stage_valid_reg[2] & (tid_reg[2] == thread));
     end
   endgenerate
 
   // Track each thread's drain from its ownership request to its next take. The fill of its MSHR
   // marks it held until the CSB offers it again.
-  genvar thread;
   generate
     for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_held
       wire retry_here = drain_retry_valid & (drain_retry_tid == thread);
@@ -345,6 +346,8 @@ module tky_l1_ctrl #(
 
   generate
     for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_locked
+      assign drain_set[thread*`TKY_SET_W+:`TKY_SET_W] =
+          drain_line[thread*`TKY_LINE_ADDR_W+:`TKY_SET_W];
       assign drain_locked[thread] = lock_valid & (lock_tid != thread) &
           (drain_line[thread*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W] == lock_line);
     end
@@ -371,11 +374,11 @@ module tky_l1_ctrl #(
       .evict_dirty   (evict_dirty),
       .wbb_free_count(wbb_free_count),
       .drain_valid   (drain_valid),
-      .drain_set     ({drain_line[`TKY_LINE_ADDR_W+:`TKY_SET_W], drain_line[0+:`TKY_SET_W]}),
+      .drain_set     (drain_set),
       .drain_block   (drain_block),
       .drain_held    (drain_held),
       .drain_locked  (drain_locked),
-      .stage_valid   (sv_reg),
+      .stage_valid   (stage_valid_reg),
       .stage_drain   (stage_drain),
       .stage_snoop   (stage_snoop),
       .stage_evict   (stage_evict),
@@ -409,11 +412,11 @@ module tky_l1_ctrl #(
   // Advance the valid bits; an older drain's retry kills the thread's drain in C1
   always @(posedge clk) begin
     if (!rst_n) begin
-      sv_reg     <= {STAGES{1'b0}};
-      killed_reg <= 1'b0;
+      stage_valid_reg <= {STAGES{1'b0}};
+      killed_reg      <= 1'b0;
     end else begin
-      sv_reg     <= {sv_reg[1:0], grant_valid};
-      killed_reg <= c1_is_drain & c2_drain_retry & (tid_reg[0] == tid_reg[1]);
+      stage_valid_reg <= {stage_valid_reg[1:0], grant_valid};
+      killed_reg      <= c1_is_drain & c2_drain_retry & (tid_reg[0] == tid_reg[1]);
     end
   end
 
@@ -480,9 +483,9 @@ module tky_l1_ctrl #(
     c1_plru_way[0] = state_plru[3+c1_plru_way[2:1]] ?
                      c1_avail[{c1_plru_way[2:1], 1'b1}] : ~c1_avail[{c1_plru_way[2:1], 1'b0}];
 
-    c1_vic_ok = |c1_avail;
-    c1_vic_way = c1_free_found ? c1_free_way : c1_plru_way;
-    c1_vic_state = state_mesi[c1_vic_way*`TKY_MESI_W+:`TKY_MESI_W];
+    c1_victim_ok = |c1_avail;
+    c1_victim_way = c1_free_found ? c1_free_way : c1_plru_way;
+    c1_victim_state = state_mesi[c1_victim_way*`TKY_MESI_W+:`TKY_MESI_W];
   end
 
   assign state_set = line_reg[0][`TKY_SET_W-1:0];
@@ -490,7 +493,7 @@ module tky_l1_ctrl #(
   assign wbb_snoop_line = line_reg[0];
 
   // Publish the C2 bank read
-  assign c1_read = (c1_is_evict & c1_vic_ok & (c1_vic_state == `TKY_MESI_M)) |
+  assign c1_read = (c1_is_evict & c1_victim_ok & (c1_victim_state == `TKY_MESI_M)) |
                    (c1_is_snoop & c1_hit & (c1_hit_state == `TKY_MESI_M)) |
                    (c1_is_atom & (pass_reg[0] == `TKY_APASS_ACQUIRE) & c1_hit &
                     ((c1_hit_state == `TKY_MESI_E) | (c1_hit_state == `TKY_MESI_M)));
@@ -503,27 +506,27 @@ module tky_l1_ctrl #(
     end else begin
       op_reg[1] <= op_reg[0];
     end
-    tid_reg[1]       <= tid_reg[0];
-    csb_reg[1]       <= csb_reg[0];
-    line_reg[1]      <= line_reg[0];
-    idx_reg[1]       <= idx_reg[0];
-    mesi_reg[1]      <= mesi_reg[0];
-    flag_reg[1]      <= flag_reg[0];
-    mask_reg[1]      <= mask_reg[0];
-    pass_reg[1]      <= pass_reg[0];
-    data_reg[1]      <= c1_is_snoop ? wbb_snoop_data : data_reg[0];
-    way_reg[1]       <= c1_is_fill ? way_reg[0] : c1_is_evict ? c1_vic_way : c1_hit_way;
-    c2_hit_reg       <= c1_hit;
-    c2_hit_state_reg <= c1_hit_state;
-    c2_vic_ok_reg    <= c1_vic_ok;
-    c2_vic_state_reg <= c1_vic_state;
-    c2_vic_tag_reg   <= tag_rd_tags[c1_vic_way*`TKY_TAG_W+:`TKY_TAG_W];
-    c2_wbb_hit_reg   <= wbb_snoop_hit;
-    c2_read_reg      <= c1_read;
+    tid_reg[1]          <= tid_reg[0];
+    csb_reg[1]          <= csb_reg[0];
+    line_reg[1]         <= line_reg[0];
+    idx_reg[1]          <= idx_reg[0];
+    mesi_reg[1]         <= mesi_reg[0];
+    flag_reg[1]         <= flag_reg[0];
+    mask_reg[1]         <= mask_reg[0];
+    pass_reg[1]         <= pass_reg[0];
+    data_reg[1]         <= c1_is_snoop ? wbb_snoop_data : data_reg[0];
+    way_reg[1]          <= c1_is_fill ? way_reg[0] : c1_is_evict ? c1_victim_way : c1_hit_way;
+    c2_hit_reg          <= c1_hit;
+    c2_hit_state_reg    <= c1_hit_state;
+    c2_victim_ok_reg    <= c1_victim_ok;
+    c2_victim_state_reg <= c1_victim_state;
+    c2_victim_tag_reg   <= tag_rd_tags[c1_victim_way*`TKY_TAG_W+:`TKY_TAG_W];
+    c2_wbb_hit_reg      <= wbb_snoop_hit;
+    c2_read_reg         <= c1_read;
   end
 
   // C2: read the banks for a dirty victim or snoop
-  assign data_rd_en_banks = {`TKY_BANKS{sv_reg[1] & c2_read_reg}};
+  assign data_rd_en_banks = {`TKY_BANKS{stage_valid_reg[1] & c2_read_reg}};
   assign data_rd_set = line_reg[1][`TKY_SET_W-1:0];
 
   // C2: decide the drain
@@ -552,8 +555,8 @@ module tky_l1_ctrl #(
   // C2: give the victim up when it is dirty and the buffer has no entry left for it. The
   // eviction in C3 takes an entry this cycle that the free count does not show yet.
   assign c2_evict_room = (wbb_free_count > {2'd0, c3_wbb_reg});
-  assign c2_evict_go = c2_is_evict & c2_vic_ok_reg &
-                       ((c2_vic_state_reg != `TKY_MESI_M) | c2_evict_room);
+  assign c2_evict_go = c2_is_evict & c2_victim_ok_reg &
+                       ((c2_victim_state_reg != `TKY_MESI_M) | c2_evict_room);
 
   // C2: decide the writes and responses of every op
   always @(*) begin
@@ -576,10 +579,10 @@ module tky_l1_ctrl #(
       c2_mesi_state = mesi_reg[1];
     end
     if (c2_evict_go) begin
-      c2_mesi_wr = (c2_vic_state_reg != `TKY_MESI_I);
-      c2_wbb     = (c2_vic_state_reg == `TKY_MESI_M);
-      c2_ldord   = (c2_vic_state_reg != `TKY_MESI_I);
-      c2_line    = {c2_vic_tag_reg, line_reg[1][`TKY_SET_W-1:0]};
+      c2_mesi_wr = (c2_victim_state_reg != `TKY_MESI_I);
+      c2_wbb     = (c2_victim_state_reg == `TKY_MESI_M);
+      c2_ldord   = (c2_victim_state_reg != `TKY_MESI_I);
+      c2_line    = {c2_victim_tag_reg, line_reg[1][`TKY_SET_W-1:0]};
     end
     if (c2_is_snoop) begin
       c2_srsp = 1'b1;
@@ -715,24 +718,21 @@ module tky_l1_ctrl #(
     end
   end
 
-  assign data_wr_set      = line_reg[2][`TKY_SET_W-1:0];
+  assign data_wr_set = line_reg[2][`TKY_SET_W-1:0];
 
-  assign mesi_wr_en       = c3_mesi_wr_reg;
-  assign mesi_wr_set      = line_reg[2][`TKY_SET_W-1:0];
-  assign mesi_wr_way      = way_reg[2];
-  assign mesi_wr_state    = c3_mesi_state_reg;
+  assign mesi_wr_en = c3_mesi_wr_reg;
+  assign mesi_wr_set = line_reg[2][`TKY_SET_W-1:0];
+  assign mesi_wr_way = way_reg[2];
+  assign mesi_wr_state = c3_mesi_state_reg;
 
   assign plru_touch_valid = c3_touch_reg;
-  assign plru_touch_set   = line_reg[2][`TKY_SET_W-1:0];
-  assign plru_touch_way   = way_reg[2];
+  assign plru_touch_set = line_reg[2][`TKY_SET_W-1:0];
+  assign plru_touch_way = way_reg[2];
 
   // C3: hand the victim to the write-back buffer
-  assign wbb_alloc_valid  = c3_wbb_reg;
-  assign wbb_alloc_line   = c3_line_reg;
-
-  always @(*) begin
-    wbb_alloc_data = c3_bank_line;
-  end
+  assign wbb_alloc_valid = c3_wbb_reg;
+  assign wbb_alloc_line = c3_line_reg;
+  assign wbb_alloc_data = c3_bank_line;
 
   // C3: answer the MSHRs
   assign evict_done_valid = c3_evict_reg;

@@ -8,7 +8,7 @@ module tky_l1_ctrl_sva (
     input wire                        grant_valid,
     input wire [      `TKY_COP_W-1:0] grant_op,
     input wire [      `TKY_SET_W-1:0] grant_set,
-    input wire [                 2:0] sv_reg,
+    input wire [                 2:0] stage_valid_reg,
     input wire [                 2:0] stage_drain,
     input wire [    3*`TKY_SET_W-1:0] stage_set,
     input wire                        fill_take,
@@ -32,8 +32,8 @@ module tky_l1_ctrl_sva (
     input wire                        drain_done_valid,
     input wire                        drain_retry_valid,
     input wire                        c2_is_evict,
-    input wire                        c2_vic_ok,
-    input wire [     `TKY_MESI_W-1:0] c2_vic_state,
+    input wire                        c2_victim_ok,
+    input wire [     `TKY_MESI_W-1:0] c2_victim_state,
     input wire                        c2_evict_go
 );
 
@@ -66,11 +66,11 @@ module tky_l1_ctrl_sva (
     for (stage = 0; stage < 3; stage = stage + 1) begin : g_stage
       a_interlock :
       assert property (@(posedge clk) disable iff (!checks_on)
-          grant_valid && (grant_op != `TKY_COP_DRAIN) && sv_reg[stage]
+          grant_valid && (grant_op != `TKY_COP_DRAIN) && stage_valid_reg[stage]
           |-> stage_set[stage*`TKY_SET_W+:`TKY_SET_W] != grant_set);
       a_drain_interlock :
       assert property (@(posedge clk) disable iff (!checks_on)
-          grant_valid && (grant_op == `TKY_COP_DRAIN) && sv_reg[stage] && !stage_drain[stage]
+          grant_valid && (grant_op == `TKY_COP_DRAIN) && stage_valid_reg[stage] && !stage_drain[stage]
           |-> stage_set[stage*`TKY_SET_W+:`TKY_SET_W] != grant_set);
     end
   endgenerate
@@ -115,17 +115,17 @@ module tky_l1_ctrl_sva (
 
   // Every eviction finds a way, because a miss to a set with no way left answers FULL
   a_evict_finds_way :
-  assert property (@(posedge clk) disable iff (!checks_on) c2_is_evict |-> c2_vic_ok);
+  assert property (@(posedge clk) disable iff (!checks_on) c2_is_evict |-> c2_victim_ok);
 
   // A clean victim never waits for a buffer entry
   a_clean_victim_goes :
   assert property (@(posedge clk) disable iff (!checks_on)
-      c2_is_evict && (c2_vic_state != `TKY_MESI_M) |-> c2_evict_go);
+      c2_is_evict && (c2_victim_state != `TKY_MESI_M) |-> c2_evict_go);
 
   // Reach back-to-back ops to one set
   c_fill_after_drain :
   cover property (@(posedge clk) disable iff (!checks_on)
-      grant_valid && (grant_op == `TKY_COP_FILL) && sv_reg[2] && stage_drain[2]
+      grant_valid && (grant_op == `TKY_COP_FILL) && stage_valid_reg[2] && stage_drain[2]
       && (stage_set[2*`TKY_SET_W+:`TKY_SET_W] == grant_set));
 
 endmodule
@@ -136,7 +136,7 @@ bind tky_l1_ctrl tky_l1_ctrl_sva u_tky_l1_ctrl_sva (
     .grant_valid           (grant_valid),
     .grant_op              (grant_op),
     .grant_set             (tag_rd_set),
-    .sv_reg                (sv_reg),
+    .stage_valid_reg       (stage_valid_reg),
     .stage_drain           (stage_drain),
     .stage_set             (stage_set),
     .fill_take             (fill_take),
@@ -160,7 +160,7 @@ bind tky_l1_ctrl tky_l1_ctrl_sva u_tky_l1_ctrl_sva (
     .drain_done_valid      (drain_done_valid),
     .drain_retry_valid     (drain_retry_valid),
     .c2_is_evict           (c2_is_evict),
-    .c2_vic_ok             (c2_vic_ok_reg),
-    .c2_vic_state          (c2_vic_state_reg),
+    .c2_victim_ok          (c2_victim_ok_reg),
+    .c2_victim_state       (c2_victim_state_reg),
     .c2_evict_go           (c2_evict_go)
 );
