@@ -274,7 +274,6 @@ module tky_l1_cache #(
   wire [                   `TKY_LINE_BITS-1:0] atom_c3_bank_line;
   wire [                  `TKY_MISS_RSP_W-1:0] atom_c3_miss_kind;
   wire [                  `TKY_MSHR_IDX_W-1:0] atom_c3_miss_idx;
-  wire                                         mshr_store_err_valid;
   wire                                         mshr_drain_error_valid;
   wire                                         srsp_push;
   wire [                   `TKY_L2_SRSP_W-1:0] srsp_op;
@@ -531,9 +530,7 @@ module tky_l1_cache #(
       .drain_error_valid  (mshr_drain_error_valid),
       .drain_error_tid    (drain_error_tid),
       .drain_error_csb_idx(drain_error_csb_idx),
-      .drain_error_line   (drain_error_line),
-      .store_err_valid    (mshr_store_err_valid),
-      .store_err_line     (store_err_line)
+      .drain_error_line   (drain_error_line)
   );
 
   // Write-back buffer
@@ -693,6 +690,7 @@ module tky_l1_cache #(
 
   // Keep an atomic's failed ownership request out of the drain error and sticky store error
   assign drain_error_valid = mshr_drain_error_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
-  assign store_err_valid   = mshr_store_err_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
+  assign store_err_valid   = drain_error_valid;
+  assign store_err_line    = drain_error_line;
 
 endmodule

@@ -90,13 +90,11 @@ module tky_mshr #(
     output wire                       mshr_fill_error,
     output wire                       mshr_free_any,
 
-    // Dropped drain and sticky store error
+    // Dropped drain
     output wire                        drain_error_valid,
     output wire [      `TKY_TID_W-1:0] drain_error_tid,
     output wire [  `TKY_CSB_IDX_W-1:0] drain_error_csb_idx,
-    output wire [`TKY_LINE_ADDR_W-1:0] drain_error_line,
-    output wire                        store_err_valid,
-    output wire [`TKY_LINE_ADDR_W-1:0] store_err_line
+    output wire [`TKY_LINE_ADDR_W-1:0] drain_error_line
 );
 
   localparam REQS = 3;
@@ -113,49 +111,49 @@ module tky_mshr #(
 
 
   // Entry state
-  reg  [  `TKY_MSHR_ST_W-1:0] state_reg       [           0:SLOTS-1];
-  reg  [  `TKY_MSHR_ST_W-1:0] state_next      [           0:SLOTS-1];
-  reg  [      `TKY_TID_W-1:0] tid_reg         [           0:SLOTS-1];
-  reg  [      `TKY_TID_W-1:0] tid_next        [           0:SLOTS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] line_reg        [           0:SLOTS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] line_next       [           0:SLOTS-1];
-  reg  [      `TKY_WAY_W-1:0] way_reg         [           0:SLOTS-1];
-  reg  [      `TKY_WAY_W-1:0] way_next        [           0:SLOTS-1];
-  reg                         resv_reg        [           0:SLOTS-1];
-  reg                         resv_next       [           0:SLOTS-1];
-  reg  [                 1:0] op_reg          [           0:SLOTS-1];
-  reg  [                 1:0] op_next         [           0:SLOTS-1];
-  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg    [           0:SLOTS-1];
-  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_next   [           0:SLOTS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] owner_reg       [           0:SLOTS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] owner_next      [           0:SLOTS-1];
-  reg                         dwait_reg       [           0:SLOTS-1];
-  reg                         dwait_next      [           0:SLOTS-1];
-  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_reg        [           0:SLOTS-1];
-  reg  [  `TKY_CSB_IDX_W-1:0] dcsb_next       [           0:SLOTS-1];
-  reg  [`TKY_GACK_HOLD_W-1:0] hold_reg        [           0:SLOTS-1];
-  reg  [`TKY_GACK_HOLD_W-1:0] hold_next       [           0:SLOTS-1];
-  reg                         used_reg        [           0:SLOTS-1];
-  reg                         used_next       [           0:SLOTS-1];
-  reg                         dirty_reg       [           0:SLOTS-1];
-  reg                         dirty_next      [           0:SLOTS-1];
+  reg  [  `TKY_MSHR_ST_W-1:0] state_reg        [           0:SLOTS-1];
+  reg  [  `TKY_MSHR_ST_W-1:0] state_next       [           0:SLOTS-1];
+  reg  [      `TKY_TID_W-1:0] tid_reg          [           0:SLOTS-1];
+  reg  [      `TKY_TID_W-1:0] tid_next         [           0:SLOTS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] line_reg         [           0:SLOTS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] line_next        [           0:SLOTS-1];
+  reg  [      `TKY_WAY_W-1:0] way_reg          [           0:SLOTS-1];
+  reg  [      `TKY_WAY_W-1:0] way_next         [           0:SLOTS-1];
+  reg                         resv_reg         [           0:SLOTS-1];
+  reg                         resv_next        [           0:SLOTS-1];
+  reg  [                 1:0] op_reg           [           0:SLOTS-1];
+  reg  [                 1:0] op_next          [           0:SLOTS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_reg     [           0:SLOTS-1];
+  reg  [`TKY_WBB_ENTRIES-1:0] wbb_wait_next    [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] owner_reg        [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] owner_next       [           0:SLOTS-1];
+  reg                         drain_reg        [           0:SLOTS-1];
+  reg                         drain_next       [           0:SLOTS-1];
+  reg  [  `TKY_CSB_IDX_W-1:0] drain_csb_reg    [           0:SLOTS-1];
+  reg  [  `TKY_CSB_IDX_W-1:0] drain_csb_next   [           0:SLOTS-1];
+  reg  [`TKY_GACK_HOLD_W-1:0] hold_reg         [           0:SLOTS-1];
+  reg  [`TKY_GACK_HOLD_W-1:0] hold_next        [           0:SLOTS-1];
+  reg                         used_reg         [           0:SLOTS-1];
+  reg                         used_next        [           0:SLOTS-1];
+  reg                         dirty_reg        [           0:SLOTS-1];
+  reg                         dirty_next       [           0:SLOTS-1];
 
   // Requests registered at the end of E2 and C2
-  reg  [            REQS-1:0] rq_valid_reg;
-  reg  [      `TKY_TID_W-1:0] rq_tid_reg      [            0:REQS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] rq_line_reg     [            0:REQS-1];
-  reg                         dq_upgrade_reg;
-  reg  [      `TKY_WAY_W-1:0] dq_way_reg;
-  reg  [  `TKY_CSB_IDX_W-1:0] dq_csb_reg;
+  reg  [            REQS-1:0] miss_valid_reg;
+  reg  [      `TKY_TID_W-1:0] miss_tid_reg     [            0:REQS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] miss_line_reg    [            0:REQS-1];
+  reg                         miss_upgrade_reg;
+  reg  [      `TKY_WAY_W-1:0] miss_way_reg;
+  reg  [  `TKY_CSB_IDX_W-1:0] miss_csb_reg;
 
   // Hits registered one cycle
-  reg  [            REQS-1:0] ht_valid_reg;
-  reg  [      `TKY_TID_W-1:0] ht_tid_reg      [            0:REQS-1];
-  reg  [`TKY_LINE_ADDR_W-1:0] ht_line_reg     [            0:REQS-1];
+  reg  [            REQS-1:0] hit_valid_reg;
+  reg  [      `TKY_TID_W-1:0] hit_tid_reg      [            0:REQS-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] hit_line_reg     [            0:REQS-1];
 
   reg                         free_any_reg;
   wire                        wbb_room;
-  reg  [                 4:0] used_count_reg  [0:`TKY_MAX_THREADS-1];
+  reg  [                 4:0] used_count_reg   [0:`TKY_MAX_THREADS-1];
 
   // Per-entry classes
   reg  [           SLOTS-1:0] is_free;
@@ -177,26 +175,26 @@ module tky_mshr #(
   reg  [           SLOTS-1:0] bc_onehot;
 
   // Request decisions
-  reg  [            REQS-1:0] rq_live;
-  reg  [           SLOTS-1:0] match           [            0:REQS-1];
-  reg  [            REQS-1:0] rq_retry;
-  reg  [            REQS-1:0] rq_join;
-  reg  [            REQS-1:0] rq_shadow;
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_join_idx     [            0:REQS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_owner_idx    [            0:REQS-1];
-  reg  [            REQS-1:0] rq_alloc;
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_alloc_idx    [            0:REQS-1];
-  reg  [ `TKY_MISS_RSP_W-1:0] rq_kind         [            0:REQS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] rq_idx          [            0:REQS-1];
-  reg  [                 1:0] credit_left     [0:`TKY_MAX_THREADS-1];
+  reg  [            REQS-1:0] miss_live;
+  reg  [           SLOTS-1:0] match            [            0:REQS-1];
+  reg  [            REQS-1:0] miss_retry;
+  reg  [            REQS-1:0] miss_join;
+  reg  [            REQS-1:0] miss_shadow;
+  reg  [ `TKY_MSHR_IDX_W-1:0] miss_join_idx    [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] miss_owner_idx   [            0:REQS-1];
+  reg  [            REQS-1:0] miss_alloc;
+  reg  [ `TKY_MSHR_IDX_W-1:0] miss_alloc_idx   [            0:REQS-1];
+  reg  [ `TKY_MISS_RSP_W-1:0] miss_kind        [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] miss_idx         [            0:REQS-1];
+  reg  [                 1:0] credit_left      [0:`TKY_MAX_THREADS-1];
   reg  [           SLOTS-1:0] pick_mask;
-  reg  [           SLOTS-1:0] pick_onehot     [            0:REQS-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] pick_idx        [            0:REQS-1];
+  reg  [           SLOTS-1:0] pick_onehot      [            0:REQS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] pick_idx         [            0:REQS-1];
   reg  [            REQS-1:0] pick_ok;
   reg  [                 1:0] pick_used;
-  reg  [`TKY_WBB_ENTRIES-1:0] rq_wbb_wait     [            0:REQS-1];
-  reg  [                 4:0] rq_claims       [            0:REQS-1];
-  reg  [            REQS-1:0] rq_no_way;
+  reg  [`TKY_WBB_ENTRIES-1:0] miss_wbb_wait    [            0:REQS-1];
+  reg  [                 4:0] miss_claims      [            0:REQS-1];
+  reg  [            REQS-1:0] miss_no_way;
 
   reg                         evict_found;
   reg  [ `TKY_MSHR_IDX_W-1:0] evict_pick;
@@ -207,7 +205,7 @@ module tky_mshr #(
   reg  [ `TKY_MSHR_IDX_W-1:0] req_pick;
 
   // Grant acks in install order
-  reg  [ `TKY_MSHR_IDX_W-1:0] order_reg       [           0:SLOTS-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] order_reg        [           0:SLOTS-1];
   reg  [   `TKY_MSHR_IDX_W:0] order_head_reg;
   reg  [   `TKY_MSHR_IDX_W:0] order_tail_reg;
   wire                        order_push;
@@ -215,35 +213,35 @@ module tky_mshr #(
   wire [ `TKY_MSHR_IDX_W-1:0] gack_pick;
   reg                         bce_found;
   reg  [ `TKY_MSHR_IDX_W-1:0] bce_pick;
-  reg  [                 4:0] used_count_next [0:`TKY_MAX_THREADS-1];
+  reg  [                 4:0] used_count_next  [0:`TKY_MAX_THREADS-1];
 
   // Register the incoming requests and hits
   always @(posedge clk) begin
     if (!rst_n) begin
-      rq_valid_reg <= {REQS{1'b0}};
-      ht_valid_reg <= {REQS{1'b0}};
+      miss_valid_reg <= {REQS{1'b0}};
+      hit_valid_reg  <= {REQS{1'b0}};
     end else begin
-      rq_valid_reg <= {dmiss_valid, miss_valid};
-      ht_valid_reg <= {dhit_valid, hit_valid};
+      miss_valid_reg <= {dmiss_valid, miss_valid};
+      hit_valid_reg  <= {dhit_valid, hit_valid};
     end
   end
 
   always @(posedge clk) begin
-    rq_tid_reg[0]  <= miss_tid[0+:`TKY_TID_W];
-    rq_tid_reg[1]  <= miss_tid[`TKY_TID_W+:`TKY_TID_W];
-    rq_tid_reg[2]  <= dmiss_tid;
-    rq_line_reg[0] <= miss_line[0+:`TKY_LINE_ADDR_W];
-    rq_line_reg[1] <= miss_line[`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
-    rq_line_reg[2] <= dmiss_line;
-    dq_upgrade_reg <= dmiss_upgrade;
-    dq_way_reg     <= dmiss_way;
-    dq_csb_reg     <= dmiss_csb_idx;
-    ht_tid_reg[0]  <= hit_tid[0+:`TKY_TID_W];
-    ht_tid_reg[1]  <= hit_tid[`TKY_TID_W+:`TKY_TID_W];
-    ht_tid_reg[2]  <= dhit_tid;
-    ht_line_reg[0] <= hit_line[0+:`TKY_LINE_ADDR_W];
-    ht_line_reg[1] <= hit_line[`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
-    ht_line_reg[2] <= dhit_line;
+    miss_tid_reg[0]  <= miss_tid[0+:`TKY_TID_W];
+    miss_tid_reg[1]  <= miss_tid[`TKY_TID_W+:`TKY_TID_W];
+    miss_tid_reg[2]  <= dmiss_tid;
+    miss_line_reg[0] <= miss_line[0+:`TKY_LINE_ADDR_W];
+    miss_line_reg[1] <= miss_line[`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
+    miss_line_reg[2] <= dmiss_line;
+    miss_upgrade_reg <= dmiss_upgrade;
+    miss_way_reg     <= dmiss_way;
+    miss_csb_reg     <= dmiss_csb_idx;
+    hit_tid_reg[0]   <= hit_tid[0+:`TKY_TID_W];
+    hit_tid_reg[1]   <= hit_tid[`TKY_TID_W+:`TKY_TID_W];
+    hit_tid_reg[2]   <= dhit_tid;
+    hit_line_reg[0]  <= hit_line[0+:`TKY_LINE_ADDR_W];
+    hit_line_reg[1]  <= hit_line[`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
+    hit_line_reg[2]  <= dhit_line;
   end
 
   // Hold back an eviction that found a dirty victim until the buffer has room
@@ -333,38 +331,36 @@ module tky_mshr #(
   assign mshr_fill_error     = bc_error;
 
   // Drop the waiting drain of an errored line
-  assign drain_error_valid   = bc_error & dwait_reg[bce_pick];
+  assign drain_error_valid   = bc_error & drain_reg[bce_pick];
   assign drain_error_tid     = tid_reg[bce_pick];
-  assign drain_error_csb_idx = dcsb_reg[bce_pick];
+  assign drain_error_csb_idx = drain_csb_reg[bce_pick];
   assign drain_error_line    = line_reg[bce_pick];
-  assign store_err_valid     = drain_error_valid;
-  assign store_err_line      = line_reg[bce_pick];
 
   // Match the three requests against the entries
   always @(*) begin : request_match
     integer i;
     integer r;
-    rq_live[0] = rq_valid_reg[0] & ~miss_kill[0];
-    rq_live[1] = rq_valid_reg[1] & ~miss_kill[1];
-    rq_live[2] = rq_valid_reg[2];
+    miss_live[0] = miss_valid_reg[0] & ~miss_kill[0];
+    miss_live[1] = miss_valid_reg[1] & ~miss_kill[1];
+    miss_live[2] = miss_valid_reg[2];
     for (r = 0; r < REQS; r = r + 1) begin
-      rq_retry[r]     = 1'b0;
-      rq_join[r]      = 1'b0;
-      rq_shadow[r]    = 1'b0;
-      rq_join_idx[r]  = {`TKY_MSHR_IDX_W{1'b0}};
-      rq_owner_idx[r] = {`TKY_MSHR_IDX_W{1'b0}};
+      miss_retry[r]     = 1'b0;
+      miss_join[r]      = 1'b0;
+      miss_shadow[r]    = 1'b0;
+      miss_join_idx[r]  = {`TKY_MSHR_IDX_W{1'b0}};
+      miss_owner_idx[r] = {`TKY_MSHR_IDX_W{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
-        match[r][i] = ~is_free[i] & (line_reg[i] == rq_line_reg[r]);
+        match[r][i] = ~is_free[i] & (line_reg[i] == miss_line_reg[r]);
         if (match[r][i] & (is_installed[i] | bc_onehot[i])) begin
-          rq_retry[r] = 1'b1;
+          miss_retry[r] = 1'b1;
         end
-        if (match[r][i] & (tid_reg[i] == rq_tid_reg[r]) & (is_prefill[i] | is_shadow[i])) begin
-          rq_join[r]     = 1'b1;
-          rq_join_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
+        if (match[r][i] & (tid_reg[i] == miss_tid_reg[r]) & (is_prefill[i] | is_shadow[i])) begin
+          miss_join[r]     = 1'b1;
+          miss_join_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
         end
-        if (match[r][i] & (tid_reg[i] != rq_tid_reg[r]) & is_prefill[i]) begin
-          rq_shadow[r]    = 1'b1;
-          rq_owner_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
+        if (match[r][i] & (tid_reg[i] != miss_tid_reg[r]) & is_prefill[i]) begin
+          miss_shadow[r]    = 1'b1;
+          miss_owner_idx[r] = i[`TKY_MSHR_IDX_W-1:0];
         end
       end
     end
@@ -376,8 +372,8 @@ module tky_mshr #(
     integer r;
     for (r = 0; r < REQS; r = r + 1) begin
       for (q = 0; q < `TKY_WBB_ENTRIES; q = q + 1) begin
-        rq_wbb_wait[r][q] = wbb_valid[q] &
-                            (wbb_line[q*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W] == rq_line_reg[r]) &
+        miss_wbb_wait[r][q] = wbb_valid[q] &
+                            (wbb_line[q*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W] == miss_line_reg[r]) &
                             ~(wbb_ack_valid & (wbb_ack_idx == q[`TKY_WBB_IDX_W-1:0]));
       end
     end
@@ -388,10 +384,10 @@ module tky_mshr #(
     integer i;
     integer r;
     for (r = 0; r < REQS; r = r + 1) begin
-      rq_claims[r] = 5'd0;
+      miss_claims[r] = 5'd0;
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (claim[i] & (line_reg[i][`TKY_SET_W-1:0] == rq_line_reg[r][`TKY_SET_W-1:0])) begin
-          rq_claims[r] = rq_claims[r] + 5'd1;
+        if (claim[i] & (line_reg[i][`TKY_SET_W-1:0] == miss_line_reg[r][`TKY_SET_W-1:0])) begin
+          miss_claims[r] = miss_claims[r] + 5'd1;
         end
       end
     end
@@ -424,106 +420,67 @@ module tky_mshr #(
 
   // Decide each request in port order
   always @(*) begin : request_decide
+    integer p;
     integer q;
     integer r;
+    reg [4:0] set_claims;
+    reg earlier_line;
     for (q = 0; q < `TKY_MAX_THREADS; q = q + 1) begin
       credit_left[q] = mshr_credit[2*q+:2];
     end
     pick_used = 2'd0;
-    rq_no_way = {REQS{1'b0}};
     for (r = 0; r < REQS; r = r + 1) begin
-      rq_alloc[r]     = 1'b0;
-      rq_alloc_idx[r] = {`TKY_MSHR_IDX_W{1'b0}};
-      rq_kind[r]      = `TKY_MISS_RETRY;
-      rq_idx[r]       = {`TKY_MSHR_IDX_W{1'b0}};
-    end
+      miss_alloc[r]     = 1'b0;
+      miss_alloc_idx[r] = {`TKY_MSHR_IDX_W{1'b0}};
+      miss_kind[r]      = `TKY_MISS_RETRY;
+      miss_idx[r]       = {`TKY_MSHR_IDX_W{1'b0}};
 
-    // Answer FULL when every way of the set is taken, and count same-cycle allocations in it.
-    // A shadow entry takes no way.
-    rq_no_way[0] = ~rq_shadow[0] & (rq_claims[0] >= WAY_COUNT);
-
-    // Pipe 0
-    if (rq_live[0]) begin
-      if (rq_retry[0]) begin
-        rq_kind[0] = `TKY_MISS_RETRY;
-      end else if (rq_join[0]) begin
-        rq_kind[0] = `TKY_MISS_JOIN;
-        rq_idx[0]  = rq_join_idx[0];
-      end else if ((credit_left[rq_tid_reg[0]] != 2'd0) & pick_ok[pick_used] & ~rq_no_way[0]) begin
-        rq_alloc[0]                = 1'b1;
-        rq_alloc_idx[0]            = pick_idx[pick_used];
-        pick_used                  = pick_used + 2'd1;
-        credit_left[rq_tid_reg[0]] = credit_left[rq_tid_reg[0]] - 2'd1;
-        rq_kind[0]                 = `TKY_MISS_ALLOC;
-        rq_idx[0]                  = rq_alloc_idx[0];
-      end else begin
-        rq_kind[0] = `TKY_MISS_FULL;
-      end
-    end
-
-    rq_no_way[1] = ~rq_shadow[1] &
-                   ((rq_claims[1] + {4'd0, rq_alloc[0] & ~rq_shadow[0] &
-                                     (rq_line_reg[0][`TKY_SET_W-1:0] == rq_line_reg[1][`TKY_SET_W-1:0])})
-                    >= WAY_COUNT);
-
-    // Pipe 1 takes pipe 0's answer for the same line and thread
-    if (rq_live[1]) begin
-      if (rq_live[0] & (rq_line_reg[1] == rq_line_reg[0])) begin
-        if (rq_tid_reg[1] == rq_tid_reg[0]) begin
-          rq_kind[1] = rq_alloc[0] ? `TKY_MISS_JOIN : rq_kind[0];
-          rq_idx[1]  = rq_idx[0];
-        end else begin
-          rq_kind[1] = `TKY_MISS_RETRY;
+      // Answer FULL when every way of the set is taken, and count same-cycle allocations in it.
+      // A shadow entry takes no way.
+      set_claims        = miss_claims[r];
+      earlier_line      = 1'b0;
+      for (p = 0; p < r; p = p + 1) begin
+        if (miss_alloc[p] & ~miss_shadow[p] &
+            (miss_line_reg[p][`TKY_SET_W-1:0] == miss_line_reg[r][`TKY_SET_W-1:0])) begin
+          set_claims = set_claims + 5'd1;
         end
-      end else if (rq_retry[1]) begin
-        rq_kind[1] = `TKY_MISS_RETRY;
-      end else if (rq_join[1]) begin
-        rq_kind[1] = `TKY_MISS_JOIN;
-        rq_idx[1]  = rq_join_idx[1];
-      end else if ((credit_left[rq_tid_reg[1]] != 2'd0) & pick_ok[pick_used] & ~rq_no_way[1]) begin
-        rq_alloc[1]                = 1'b1;
-        rq_alloc_idx[1]            = pick_idx[pick_used];
-        pick_used                  = pick_used + 2'd1;
-        credit_left[rq_tid_reg[1]] = credit_left[rq_tid_reg[1]] - 2'd1;
-        rq_kind[1]                 = `TKY_MISS_ALLOC;
-        rq_idx[1]                  = rq_alloc_idx[1];
-      end else begin
-        rq_kind[1] = `TKY_MISS_FULL;
+        if (miss_live[p] & (miss_line_reg[p] == miss_line_reg[r])) begin
+          earlier_line = 1'b1;
+        end
       end
-    end
+      miss_no_way[r] = ~miss_shadow[r] & (set_claims >= WAY_COUNT);
 
-    rq_no_way[2] = ~rq_shadow[2] &
-                   ((rq_claims[2] + {4'd0, rq_alloc[0] & ~rq_shadow[0] &
-                                     (rq_line_reg[0][`TKY_SET_W-1:0] == rq_line_reg[2][`TKY_SET_W-1:0])} +
-                     {4'd0, rq_alloc[1] & ~rq_shadow[1] &
-                            (rq_line_reg[1][`TKY_SET_W-1:0] == rq_line_reg[2][`TKY_SET_W-1:0])})
-                    >= WAY_COUNT);
-
-    // Drain port retries on a same-cycle pipe miss to its line
-    if (rq_live[2]) begin
-      if ((rq_live[0] & (rq_line_reg[2] == rq_line_reg[0])) |
-          (rq_live[1] & (rq_line_reg[2] == rq_line_reg[1])) | rq_retry[2]) begin
-        rq_kind[2] = `TKY_MISS_RETRY;
-      end else if (rq_join[2]) begin
-        rq_kind[2] = `TKY_MISS_JOIN;
-        rq_idx[2]  = rq_join_idx[2];
-      end else if ((credit_left[rq_tid_reg[2]] != 2'd0) & pick_ok[pick_used] & ~rq_no_way[2]) begin
-        rq_alloc[2]     = 1'b1;
-        rq_alloc_idx[2] = pick_idx[pick_used];
-        rq_kind[2]      = `TKY_MISS_ALLOC;
-        rq_idx[2]       = rq_alloc_idx[2];
-      end else begin
-        rq_kind[2] = `TKY_MISS_FULL;
+      // Pipe 1 takes pipe 0's answer for the same line and thread. Any other miss to the line of
+      // an earlier port in the same cycle retries.
+      if (miss_live[r]) begin
+        if ((r == 1) & earlier_line & (miss_tid_reg[1] == miss_tid_reg[0])) begin
+          miss_kind[r] = miss_alloc[0] ? `TKY_MISS_JOIN : miss_kind[0];
+          miss_idx[r]  = miss_idx[0];
+        end else if (earlier_line | miss_retry[r]) begin
+          miss_kind[r] = `TKY_MISS_RETRY;
+        end else if (miss_join[r]) begin
+          miss_kind[r] = `TKY_MISS_JOIN;
+          miss_idx[r]  = miss_join_idx[r];
+        end else if ((credit_left[miss_tid_reg[r]] != 2'd0) & pick_ok[pick_used] & ~miss_no_way[r]) begin
+          miss_alloc[r]                = 1'b1;
+          miss_alloc_idx[r]            = pick_idx[pick_used];
+          pick_used                    = pick_used + 2'd1;
+          credit_left[miss_tid_reg[r]] = credit_left[miss_tid_reg[r]] - 2'd1;
+          miss_kind[r]                 = `TKY_MISS_ALLOC;
+          miss_idx[r]                  = miss_alloc_idx[r];
+        end else begin
+          miss_kind[r] = `TKY_MISS_FULL;
+        end
       end
     end
   end
 
   // Answer the ports
   always @(*) begin
-    miss_rsp_kind  = {rq_kind[1], rq_kind[0]};
-    miss_rsp_idx   = {rq_idx[1], rq_idx[0]};
-    dmiss_rsp_kind = rq_kind[2];
-    dmiss_rsp_idx  = rq_idx[2];
+    miss_rsp_kind  = {miss_kind[1], miss_kind[0]};
+    miss_rsp_idx   = {miss_idx[1], miss_idx[0]};
+    dmiss_rsp_kind = miss_kind[2];
+    dmiss_rsp_idx  = miss_idx[2];
   end
 
   // Work out each entry's next state
@@ -531,20 +488,20 @@ module tky_mshr #(
     integer i;
     integer r;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      state_next[i]    = state_reg[i];
-      tid_next[i]      = tid_reg[i];
-      line_next[i]     = line_reg[i];
-      way_next[i]      = way_reg[i];
-      resv_next[i]     = resv_reg[i];
-      op_next[i]       = op_reg[i];
-      wbb_wait_next[i] = wbb_wait_reg[i];
-      owner_next[i]    = owner_reg[i];
-      dwait_next[i]    = dwait_reg[i];
-      dcsb_next[i]     = dcsb_reg[i];
-      hold_next[i]     = hold_reg[i];
-      used_next[i]     = used_reg[i];
-      dirty_next[i]    = dirty_reg[i];
-      freeing[i]       = 1'b0;
+      state_next[i]     = state_reg[i];
+      tid_next[i]       = tid_reg[i];
+      line_next[i]      = line_reg[i];
+      way_next[i]       = way_reg[i];
+      resv_next[i]      = resv_reg[i];
+      op_next[i]        = op_reg[i];
+      wbb_wait_next[i]  = wbb_wait_reg[i];
+      owner_next[i]     = owner_reg[i];
+      drain_next[i]     = drain_reg[i];
+      drain_csb_next[i] = drain_csb_reg[i];
+      hold_next[i]      = hold_reg[i];
+      used_next[i]      = used_reg[i];
+      dirty_next[i]     = dirty_reg[i];
+      freeing[i]        = 1'b0;
 
       // Clear write-back waits on their acks
       if (wbb_ack_valid) begin
@@ -586,7 +543,7 @@ module tky_mshr #(
         `TKY_MSHR_HOLD: begin
           hold_next[i] = hold_reg[i] + 1'b1;
           for (r = 0; r < REQS; r = r + 1) begin
-            if (ht_valid_reg[r] & (ht_tid_reg[r] == tid_reg[i]) & (ht_line_reg[r] == line_reg[i])) begin
+            if (hit_valid_reg[r] & (hit_tid_reg[r] == tid_reg[i]) & (hit_line_reg[r] == line_reg[i])) begin
               used_next[i] = 1'b1;
             end
           end
@@ -621,39 +578,39 @@ module tky_mshr #(
       endcase
 
       // Record a drain that joins
-      if (rq_live[2] & (rq_kind[2] == `TKY_MISS_JOIN) & (rq_idx[2] == i[`TKY_MSHR_IDX_W-1:0])) begin
-        dwait_next[i] = 1'b1;
-        dcsb_next[i]  = dq_csb_reg;
+      if (miss_live[2] & (miss_kind[2] == `TKY_MISS_JOIN) & (miss_idx[2] == i[`TKY_MSHR_IDX_W-1:0])) begin
+        drain_next[i] = 1'b1;
+        drain_csb_next[i] = miss_csb_reg;
       end
 
       // Forget everything on free
       if (freeing[i]) begin
         resv_next[i]  = 1'b0;
-        dwait_next[i] = 1'b0;
+        drain_next[i] = 1'b0;
       end
 
       // Set up a new entry
       for (r = 0; r < REQS; r = r + 1) begin
-        if (rq_alloc[r] & (rq_alloc_idx[r] == i[`TKY_MSHR_IDX_W-1:0])) begin
-          tid_next[i]      = rq_tid_reg[r];
-          line_next[i]     = rq_line_reg[r];
+        if (miss_alloc[r] & (miss_alloc_idx[r] == i[`TKY_MSHR_IDX_W-1:0])) begin
+          tid_next[i]      = miss_tid_reg[r];
+          line_next[i]     = miss_line_reg[r];
           way_next[i]      = {`TKY_WAY_W{1'b0}};
           resv_next[i]     = 1'b0;
           op_next[i]       = OP_READ_SHARED;
-          wbb_wait_next[i] = rq_wbb_wait[r];
-          owner_next[i]    = rq_owner_idx[r];
-          dwait_next[i]    = 1'b0;
+          wbb_wait_next[i] = miss_wbb_wait[r];
+          owner_next[i]    = miss_owner_idx[r];
+          drain_next[i]    = 1'b0;
           hold_next[i]     = {`TKY_GACK_HOLD_W{1'b0}};
           used_next[i]     = 1'b0;
           dirty_next[i]    = 1'b0;
-          state_next[i]    = rq_shadow[r] ? `TKY_MSHR_SHADOW : `TKY_MSHR_EVICT;
+          state_next[i]    = miss_shadow[r] ? `TKY_MSHR_SHADOW : `TKY_MSHR_EVICT;
           if (r == 2) begin
-            op_next[i]    = dq_upgrade_reg ? OP_UPGRADE : OP_READ_UNIQUE;
-            dwait_next[i] = 1'b1;
-            dcsb_next[i]  = dq_csb_reg;
-            if (dq_upgrade_reg & ~rq_shadow[r]) begin
+            op_next[i]    = miss_upgrade_reg ? OP_UPGRADE : OP_READ_UNIQUE;
+            drain_next[i] = 1'b1;
+            drain_csb_next[i]  = miss_csb_reg;
+            if (miss_upgrade_reg & ~miss_shadow[r]) begin
               state_next[i] = `TKY_MSHR_REQ;
-              way_next[i]   = dq_way_reg;
+              way_next[i]   = miss_way_reg;
               resv_next[i]  = 1'b1;
             end
           end
@@ -710,7 +667,7 @@ module tky_mshr #(
       if (!rst_n || (i >= MSHR_COUNT)) begin
         state_reg[i]    <= `TKY_MSHR_FREE;
         resv_reg[i]     <= 1'b0;
-        dwait_reg[i]    <= 1'b0;
+        drain_reg[i]    <= 1'b0;
         wbb_wait_reg[i] <= {`TKY_WBB_ENTRIES{1'b0}};
         hold_reg[i]     <= {`TKY_GACK_HOLD_W{1'b0}};
         used_reg[i]     <= 1'b0;
@@ -720,7 +677,7 @@ module tky_mshr #(
       end else begin
         state_reg[i]    <= state_next[i];
         resv_reg[i]     <= resv_next[i];
-        dwait_reg[i]    <= dwait_next[i];
+        drain_reg[i]    <= drain_next[i];
         wbb_wait_reg[i] <= wbb_wait_next[i];
         hold_reg[i]     <= hold_next[i];
         used_reg[i]     <= used_next[i];
@@ -732,12 +689,12 @@ module tky_mshr #(
         way_reg[i]   <= {`TKY_WAY_W{1'b0}};
         op_reg[i]    <= 2'd0;
         owner_reg[i] <= {`TKY_MSHR_IDX_W{1'b0}};
-        dcsb_reg[i]  <= {`TKY_CSB_IDX_W{1'b0}};
+        drain_csb_reg[i]  <= {`TKY_CSB_IDX_W{1'b0}};
       end else begin
         way_reg[i]   <= way_next[i];
         op_reg[i]    <= op_next[i];
         owner_reg[i] <= owner_next[i];
-        dcsb_reg[i]  <= dcsb_next[i];
+        drain_csb_reg[i]  <= drain_csb_next[i];
       end
     end
   end

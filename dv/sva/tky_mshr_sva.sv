@@ -16,8 +16,8 @@ module tky_mshr_sva #(
     input wire                          resv_reg        [0:SLOTS-1],
     input wire                          dirty_reg       [0:SLOTS-1],
     input wire [  `TKY_GACK_HOLD_W-1:0] hold_reg        [0:SLOTS-1],
-    input wire [                   2:0] rq_live,
-    input wire [                   2:0] rq_no_way,
+    input wire [                   2:0] miss_live,
+    input wire [                   2:0] miss_no_way,
     input wire [ 2*`TKY_MISS_RSP_W-1:0] miss_rsp_kind,
     input wire [ 2*`TKY_MSHR_IDX_W-1:0] miss_rsp_idx,
     input wire [   `TKY_MISS_RSP_W-1:0] dmiss_rsp_kind,
@@ -95,14 +95,14 @@ module tky_mshr_sva #(
     for (port = 0; port < 2; port = port + 1) begin : g_port
       a_alloc_free :
       assert property (@(posedge clk) disable iff (!checks_on)
-          rq_live[port] && (miss_rsp_kind[port*`TKY_MISS_RSP_W+:`TKY_MISS_RSP_W] == `TKY_MISS_ALLOC)
+          miss_live[port] && (miss_rsp_kind[port*`TKY_MISS_RSP_W+:`TKY_MISS_RSP_W] == `TKY_MISS_ALLOC)
           |-> state_reg[miss_rsp_idx[port*`TKY_MSHR_IDX_W+:`TKY_MSHR_IDX_W]] == `TKY_MSHR_FREE);
     end
   endgenerate
 
   a_drain_alloc_free :
   assert property (@(posedge clk) disable iff (!checks_on)
-      rq_live[2] && (dmiss_rsp_kind == `TKY_MISS_ALLOC) |-> state_reg[dmiss_rsp_idx] == `TKY_MSHR_FREE);
+      miss_live[2] && (dmiss_rsp_kind == `TKY_MISS_ALLOC) |-> state_reg[dmiss_rsp_idx] == `TKY_MSHR_FREE);
 
   // Entry invariants
   genvar first;
@@ -173,7 +173,7 @@ module tky_mshr_sva #(
   c_shadow :
   cover property (@(posedge clk) disable iff (!checks_on) state_reg[0] == `TKY_MSHR_SHADOW);
   c_no_way :
-  cover property (@(posedge clk) disable iff (!checks_on) |(rq_live & rq_no_way));
+  cover property (@(posedge clk) disable iff (!checks_on) |(miss_live & miss_no_way));
 
 endmodule
 
@@ -190,8 +190,8 @@ bind tky_mshr tky_mshr_sva #(
     .resv_reg        (resv_reg),
     .dirty_reg       (dirty_reg),
     .hold_reg        (hold_reg),
-    .rq_live         (rq_live),
-    .rq_no_way       (rq_no_way),
+    .miss_live       (miss_live),
+    .miss_no_way     (miss_no_way),
     .miss_rsp_kind   (miss_rsp_kind),
     .miss_rsp_idx    (miss_rsp_idx),
     .dmiss_rsp_kind  (dmiss_rsp_kind),
