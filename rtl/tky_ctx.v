@@ -44,14 +44,14 @@ module tky_ctx #(
   reg [SLOT_W-1:0] slot_next      [0:`TKY_MAX_THREADS-1];
 
   // Pending partition flushes and the round-robin start
-  reg [ PARTS-1:0] pend_reg;
-  reg [ PARTS-1:0] pend_next;
+  reg [ PARTS-1:0] pending_reg;
+  reg [ PARTS-1:0] pending_next;
   reg [PART_W-1:0] rr_reg;
   reg [ PARTS-1:0] change_flush;
 
   // Form the context key, with the ASID ignored while translation is off
   reg [ KEY_W-1:0] key            [0:`TKY_MAX_THREADS-1];
-  always @* begin : form_keys
+  always @(*) begin : form_keys
     integer t;
     reg [`TKY_PRIV_W-1:0] priv;
     reg translate;
@@ -66,7 +66,7 @@ module tky_ctx #(
   end
 
   // Match the key, else take the first unused or the least recently used slot
-  always @* begin : map_contexts
+  always @(*) begin : map_contexts
     integer t;
     integer s;
     reg [SLOTS-1:0] match;
@@ -121,7 +121,7 @@ module tky_ctx #(
           tag_next[{t[`TKY_TID_W-1:0], victim}] = key[t];
           tag_valid_next[{t[`TKY_TID_W-1:0], victim}] = 1'b1;
           // A slot unused since reset holds no entries, so only a reused slot is flushed
-          change_flush[{t[`TKY_TID_W-1:0], victim}] = found_free ? 1'b0 : 1'b1;
+          change_flush[{t[`TKY_TID_W-1:0], victim}] = !found_free;
         end
         slot_next[t] = touched;
       end
@@ -138,17 +138,17 @@ module tky_ctx #(
   end
 
   // Pick one pending flush per cycle, round-robin from rr_reg
-  reg [2*PARTS-1:0] pend_twice;
+  reg [2*PARTS-1:0] pending_twice;
   reg [ PART_W-1:0] pick;
   reg               pick_valid;
-  always @* begin : pick_flush
+  always @(*) begin : pick_flush
     integer i;
 
-    pend_twice = {pend_reg, pend_reg} >> rr_reg;
+    pending_twice = {pending_reg, pending_reg} >> rr_reg;
     pick_valid = 1'b0;
     pick = {PART_W{1'b0}};
     for (i = PARTS - 1; i >= 0; i = i - 1) begin
-      if (pend_twice[i]) begin
+      if (pending_twice[i]) begin
         pick_valid = 1'b1;
         pick = rr_reg + i[PART_W-1:0];
       end
@@ -157,10 +157,10 @@ module tky_ctx #(
 
   // Collect new requests
   wire [PARTS-1:0] thread_mask = (THREADS > 1) ? {PARTS{1'b1}} : {{SLOTS{1'b0}}, {SLOTS{1'b1}}};
-  always @* begin : collect_flush
-    pend_next = pend_reg;
-    if (pick_valid) pend_next[pick] = 1'b0;
-    pend_next = (pend_next | change_flush | ctx_flush) & thread_mask;
+  always @(*) begin : collect_flush
+    pending_next = pending_reg;
+    if (pick_valid) pending_next[pick] = 1'b0;
+    pending_next = (pending_next | change_flush | ctx_flush) & thread_mask;
   end
 
   // Update state
@@ -170,7 +170,7 @@ module tky_ctx #(
 
     if (!rst_n) begin
       tag_valid_reg <= {PARTS{1'b0}};
-      pend_reg <= {PARTS{1'b0}};
+      pending_reg <= {PARTS{1'b0}};
       rr_reg <= {PART_W{1'b0}};
       for (s = 0; s < PARTS; s = s + 1) begin
         tag_reg[s]  <= {KEY_W{1'b0}};
@@ -179,7 +179,7 @@ module tky_ctx #(
       for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) slot_reg[t] <= {SLOT_W{1'b0}};
     end else begin
       tag_valid_reg <= tag_valid_next;
-      pend_reg <= pend_next;
+      pending_reg   <= pending_next;
       if (pick_valid) rr_reg <= pick + 1'b1;
       for (s = 0; s < PARTS; s = s + 1) begin
         tag_reg[s]  <= tag_next[s];
@@ -190,11 +190,11 @@ module tky_ctx #(
   end
 
   // Drive outputs
-  genvar g;
+  genvar thread;
   generate
-    for (g = 0; g < `TKY_MAX_THREADS; g = g + 1) begin : g_out
-      assign ctx_slot[g*SLOT_W+:SLOT_W] = slot_reg[g];
-      assign ctx_ready[g] = !pend_reg[g*SLOTS+slot_reg[g]];
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_out
+      assign ctx_slot[thread*SLOT_W+:SLOT_W] = slot_reg[thread];
+      assign ctx_ready[thread] = !pending_reg[thread*SLOTS+slot_reg[thread]];
     end
   endgenerate
 

@@ -116,7 +116,7 @@ bind tky_ctx tky_ctx_sva #(
     .ctx_flush   (ctx_flush),
     .ctx_slot    (ctx_slot),
     .ctx_ready   (ctx_ready),
-    .pend_reg    (pend_reg),
+    .pend_reg    (pending_reg),
     .pflush_valid(pflush_valid),
     .pflush_tid  (pflush_tid),
     .pflush_slot (pflush_slot)
