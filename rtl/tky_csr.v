@@ -88,6 +88,12 @@ module tky_csr #(
   localparam [FLOOR_W-1:0] MSHR_FLOOR_RESET = 2;
   localparam [FLOOR_W-1:0] MSHR_CAP_RESET = MSHR_LIMIT[FLOOR_W-1:0];
 
+  // Partition registers, index 2 x pool + thread with pools LQ, SQ and MSHR
+  localparam POOLS = 3;
+  localparam PARTS = 2 * POOLS;
+  localparam [1:0] POOL_SQ = 2'd1;
+  localparam [1:0] POOL_MSHR = 2'd2;
+
   // Control registers
   reg     [          SSBD_W-1:0] ssbd_reg;
   reg     [          DATA_W-1:0] interval_reg;
@@ -96,12 +102,8 @@ module tky_csr #(
   reg     [      `TKY_TID_W-1:0] err_tid_reg;
   reg     [`TKY_LINE_ADDR_W-1:0] err_line_reg;
   reg                            irq_en_reg;
-  reg     [         FLOOR_W-1:0] lq_floor_reg         [         0:1];
-  reg     [         FLOOR_W-1:0] lq_cap_reg           [         0:1];
-  reg     [         FLOOR_W-1:0] sq_floor_reg         [         0:1];
-  reg     [         FLOOR_W-1:0] sq_cap_reg           [         0:1];
-  reg     [         FLOOR_W-1:0] mshr_floor_reg       [         0:1];
-  reg     [         FLOOR_W-1:0] mshr_cap_reg         [         0:1];
+  reg     [         FLOOR_W-1:0] floor_reg            [   0:PARTS-1];
+  reg     [         FLOOR_W-1:0] cap_reg              [   0:PARTS-1];
   reg     [         COUNT_W-1:0] count_reg            [0:COUNTERS-1];
 
   // Setup-phase decode, registered for the access phase
@@ -121,6 +123,11 @@ module tky_csr #(
   wire    [      `TKY_EVT_W-1:0] counter_event;
   wire    [         COUNT_W-1:0] counter_value;
   wire                           part_thread;
+  wire    [                 1:0] part_pool;
+  wire    [                 2:0] part_index;
+  wire    [                 2:0] part_other;
+  wire    [           FLOOR_W:0] part_depth;
+  wire    [           FLOOR_W:0] part_floor_limit;
   wire                           thread_present;
   wire                           err_clear;
   wire    [    COUNTER_ID_W-1:0] counter_id;
@@ -150,6 +157,11 @@ module tky_csr #(
   assign counter_low_read = setup && counter_addr && !s_apb_pwrite && !addr[2] &&
       (!counter_thread || (THREADS > 1));
   assign part_thread = addr[4];
+  assign part_pool = addr[3:2];
+  assign part_index = {part_pool, part_thread};
+  assign part_other = {part_pool, !part_thread};
+  assign part_depth = (part_pool == POOL_SQ) ? SQ_LIMIT : (part_pool == POOL_MSHR) ? MSHR_LIMIT : LQ_LIMIT;
+  assign part_floor_limit = (part_pool == POOL_SQ) ? SQ_FLOOR_LIMIT : part_depth;
   assign thread_present = (THREADS > 1) || !part_thread;
 
   // Check a partition write against both threads
@@ -214,34 +226,15 @@ module tky_csr #(
           rdata_next[`TKY_PA_W-DATA_W-1:0] = err_line_reg[`TKY_LINE_ADDR_W-1:DATA_W-6];
           error_next = s_apb_pwrite;
         end
-        `TKY_REG_T0_LQ_PART, `TKY_REG_T1_LQ_PART: begin
-          if (!thread_present) begin
-            error_next = 1'b1;
-          end else begin
-            rdata_next[PART_FLOOR_LSB+:FLOOR_W] = lq_floor_reg[part_thread];
-            rdata_next[PART_CAP_LSB+:FLOOR_W] = lq_cap_reg[part_thread];
-            error_next = s_apb_pwrite &&
-                part_refused(new_floor, new_cap, lq_floor_reg[!part_thread], LQ_LIMIT, LQ_LIMIT);
-          end
-        end
-        `TKY_REG_T0_SQ_PART, `TKY_REG_T1_SQ_PART: begin
-          if (!thread_present) begin
-            error_next = 1'b1;
-          end else begin
-            rdata_next[PART_FLOOR_LSB+:FLOOR_W] = sq_floor_reg[part_thread];
-            rdata_next[PART_CAP_LSB+:FLOOR_W] = sq_cap_reg[part_thread];
-            error_next = s_apb_pwrite && part_refused(
-                new_floor, new_cap, sq_floor_reg[!part_thread], SQ_LIMIT, SQ_FLOOR_LIMIT);
-          end
-        end
+        `TKY_REG_T0_LQ_PART, `TKY_REG_T1_LQ_PART, `TKY_REG_T0_SQ_PART, `TKY_REG_T1_SQ_PART,
         `TKY_REG_T0_MSHR_PART, `TKY_REG_T1_MSHR_PART: begin
           if (!thread_present) begin
             error_next = 1'b1;
           end else begin
-            rdata_next[PART_FLOOR_LSB+:FLOOR_W] = mshr_floor_reg[part_thread];
-            rdata_next[PART_CAP_LSB+:FLOOR_W] = mshr_cap_reg[part_thread];
-            error_next = s_apb_pwrite && part_refused(
-                new_floor, new_cap, mshr_floor_reg[!part_thread], MSHR_LIMIT, MSHR_LIMIT);
+            rdata_next[PART_FLOOR_LSB+:FLOOR_W] = floor_reg[part_index];
+            rdata_next[PART_CAP_LSB+:FLOOR_W] = cap_reg[part_index];
+            error_next = s_apb_pwrite && part_refused(new_floor, new_cap, floor_reg[part_other],
+                                                      part_depth, part_floor_limit);
           end
         end
         default: begin
@@ -271,21 +264,21 @@ module tky_csr #(
   // Write the control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      ssbd_reg          <= {SSBD_W{1'b0}};
-      interval_reg      <= CLEAR_INTERVAL_RESET;
-      irq_en_reg        <= 1'b0;
-      lq_floor_reg[0]   <= LQ_FLOOR_RESET;
-      lq_cap_reg[0]     <= LQ_CAP_RESET;
-      sq_floor_reg[0]   <= SQ_FLOOR_RESET;
-      sq_cap_reg[0]     <= SQ_CAP_RESET;
-      mshr_floor_reg[0] <= MSHR_FLOOR_RESET;
-      mshr_cap_reg[0]   <= MSHR_CAP_RESET;
-      lq_floor_reg[1]   <= (THREADS > 1) ? LQ_FLOOR_RESET : {FLOOR_W{1'b0}};
-      lq_cap_reg[1]     <= (THREADS > 1) ? LQ_CAP_RESET : {FLOOR_W{1'b0}};
-      sq_floor_reg[1]   <= (THREADS > 1) ? SQ_FLOOR_RESET : {FLOOR_W{1'b0}};
-      sq_cap_reg[1]     <= (THREADS > 1) ? SQ_CAP_RESET : {FLOOR_W{1'b0}};
-      mshr_floor_reg[1] <= (THREADS > 1) ? MSHR_FLOOR_RESET : {FLOOR_W{1'b0}};
-      mshr_cap_reg[1]   <= (THREADS > 1) ? MSHR_CAP_RESET : {FLOOR_W{1'b0}};
+      ssbd_reg     <= {SSBD_W{1'b0}};
+      interval_reg <= CLEAR_INTERVAL_RESET;
+      irq_en_reg   <= 1'b0;
+      floor_reg[0] <= LQ_FLOOR_RESET;
+      cap_reg[0]   <= LQ_CAP_RESET;
+      floor_reg[2] <= SQ_FLOOR_RESET;
+      cap_reg[2]   <= SQ_CAP_RESET;
+      floor_reg[4] <= MSHR_FLOOR_RESET;
+      cap_reg[4]   <= MSHR_CAP_RESET;
+      floor_reg[1] <= (THREADS > 1) ? LQ_FLOOR_RESET : {FLOOR_W{1'b0}};
+      cap_reg[1]   <= (THREADS > 1) ? LQ_CAP_RESET : {FLOOR_W{1'b0}};
+      floor_reg[3] <= (THREADS > 1) ? SQ_FLOOR_RESET : {FLOOR_W{1'b0}};
+      cap_reg[3]   <= (THREADS > 1) ? SQ_CAP_RESET : {FLOOR_W{1'b0}};
+      floor_reg[5] <= (THREADS > 1) ? MSHR_FLOOR_RESET : {FLOOR_W{1'b0}};
+      cap_reg[5]   <= (THREADS > 1) ? MSHR_CAP_RESET : {FLOOR_W{1'b0}};
     end else if (write_now) begin
       case (addr)
         `TKY_REG_CTRL, `TKY_REG_IRQ_ENABLE: begin
@@ -297,17 +290,10 @@ module tky_csr #(
         `TKY_REG_CLEAR_INTERVAL: begin
           interval_reg <= wdata;
         end
-        `TKY_REG_T0_LQ_PART, `TKY_REG_T1_LQ_PART: begin
-          lq_floor_reg[part_thread] <= new_floor;
-          lq_cap_reg[part_thread]   <= new_cap;
-        end
-        `TKY_REG_T0_SQ_PART, `TKY_REG_T1_SQ_PART: begin
-          sq_floor_reg[part_thread] <= new_floor;
-          sq_cap_reg[part_thread]   <= new_cap;
-        end
+        `TKY_REG_T0_LQ_PART, `TKY_REG_T1_LQ_PART, `TKY_REG_T0_SQ_PART, `TKY_REG_T1_SQ_PART,
         `TKY_REG_T0_MSHR_PART, `TKY_REG_T1_MSHR_PART: begin
-          mshr_floor_reg[part_thread] <= new_floor;
-          mshr_cap_reg[part_thread]   <= new_cap;
+          floor_reg[part_index] <= new_floor;
+          cap_reg[part_index]   <= new_cap;
         end
         default: begin
         end
@@ -395,12 +381,12 @@ module tky_csr #(
   end
 
   // Drive the outputs
-  assign part_lq_floor = {lq_floor_reg[1], lq_floor_reg[0]};
-  assign part_lq_cap = {lq_cap_reg[1], lq_cap_reg[0]};
-  assign part_sq_floor = {sq_floor_reg[1], sq_floor_reg[0]};
-  assign part_sq_cap = {sq_cap_reg[1], sq_cap_reg[0]};
-  assign part_mshr_floor = {mshr_floor_reg[1], mshr_floor_reg[0]};
-  assign part_mshr_cap = {mshr_cap_reg[1], mshr_cap_reg[0]};
+  assign part_lq_floor = {floor_reg[1], floor_reg[0]};
+  assign part_lq_cap = {cap_reg[1], cap_reg[0]};
+  assign part_sq_floor = {floor_reg[3], floor_reg[2]};
+  assign part_sq_cap = {cap_reg[3], cap_reg[2]};
+  assign part_mshr_floor = {floor_reg[5], floor_reg[4]};
+  assign part_mshr_cap = {cap_reg[5], cap_reg[4]};
   assign ssbd = ssbd_reg;
   assign clear_interval = interval_reg;
   assign ctx_flush = flush_reg;
