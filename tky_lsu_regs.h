@@ -25,7 +25,11 @@
 #define TKY_REG_CNT_BASE          0x100u
 #define TKY_REG_CNT_THREAD_STRIDE 0x100u
 
+/* ID, "TK" in bits 31:16, then the major and minor version */
 #define TKY_ID_VALUE              0x544B0100u
+#define TKY_ID_MAGIC(value)       (((value) >> 16) & 0xFFFFu)
+#define TKY_ID_MAJOR(value)       (((value) >> 8) & 0xFFu)
+#define TKY_ID_MINOR(value)       ((value) & 0xFFu)
 
 /* Partition register of a thread, part is 0 (LQ), 1 (SQ) or 2 (MSHR) */
 #define TKY_REG_PART(thread, part) (TKY_REG_T0_LQ_PART + 0x10u * (thread) + 4u * (part))

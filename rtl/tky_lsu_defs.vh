@@ -221,7 +221,10 @@
 `define TKY_REG_T1_MSHR_PART    12'h058
 `define TKY_REG_CNT_BASE        12'h100
 `define TKY_REG_CNT_THREAD_STRIDE 12'h100
-`define TKY_ID_VALUE            32'h544B_0100
+`define TKY_ID_MAGIC            16'h544B
+`define TKY_ID_MAJOR            8'd1
+`define TKY_ID_MINOR            8'd0
+`define TKY_ID_VALUE            {`TKY_ID_MAGIC, `TKY_ID_MAJOR, `TKY_ID_MINOR}
 
 // Event counters per thread, each 64 bits read as two words
 `define TKY_CNT_EVENTS          20
