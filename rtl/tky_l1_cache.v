@@ -98,10 +98,6 @@ module tky_l1_cache #(
     output wire [`TKY_SET_W-1:0] ctrl_set_wr_next_set,
     output wire [`TKY_BANKS-1:0] ctrl_set_wr_next_banks,
 
-    // Sticky store error
-    output wire                        store_err_valid,
-    output wire [`TKY_LINE_ADDR_W-1:0] store_err_line,
-
     // Load ordering events
     output wire                        ldord_valid,
     output wire [`TKY_LINE_ADDR_W-1:0] ldord_line,
@@ -690,7 +686,5 @@ module tky_l1_cache #(
 
   // Keep an atomic's failed ownership request out of the drain error and sticky store error
   assign drain_error_valid = mshr_drain_error_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
-  assign store_err_valid   = drain_error_valid;
-  assign store_err_line    = drain_error_line;
 
 endmodule

@@ -380,8 +380,6 @@ module tky_lsu #(
   wire ctrl_set_wr_next_valid;
   wire [`TKY_SET_W-1:0] ctrl_set_wr_next_set;
   wire [`TKY_BANKS-1:0] ctrl_set_wr_next_banks;
-  wire store_err_valid;
-  wire [`TKY_LINE_ADDR_W-1:0] store_err_line;
   wire ldord_valid;
 
   // Atomics between the store queue and the cache, and their exports
@@ -1749,9 +1747,9 @@ module tky_lsu #(
       .ssbd              (ssbd),
       .clear_interval    (clear_interval),
       .ctx_flush         (ctx_flush),
-      .store_err_valid   (store_err_valid),
+      .store_err_valid   (drain_error_valid),
       .store_err_tid     (drain_error_tid),
-      .store_err_line    (store_err_line),
+      .store_err_line    (drain_error_line),
       .evt_count_t0      (evt_t0),
       .evt_count_t1      (evt_t1),
       .err_irq           (err_irq)
@@ -1828,8 +1826,6 @@ module tky_lsu #(
       .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
       .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
       .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
-      .store_err_valid       (store_err_valid),
-      .store_err_line        (store_err_line),
       .ldord_valid           (ldord_valid),
       .ldord_line            (ldord_line),
       .mshr_credit           (mshr_credit),

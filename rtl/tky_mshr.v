@@ -109,7 +109,6 @@ module tky_mshr #(
   localparam [`TKY_GACK_HOLD_W-1:0] HOLD_LAST = `TKY_GACK_HOLD_MAX - 5'd2;
   localparam [4:0] WAY_COUNT = `TKY_WAYS;
 
-
   // Entry state
   reg  [  `TKY_MSHR_ST_W-1:0] state_reg        [           0:SLOTS-1];
   reg  [  `TKY_MSHR_ST_W-1:0] state_next       [           0:SLOTS-1];
@@ -154,6 +153,7 @@ module tky_mshr #(
   reg                         free_any_reg;
   wire                        wbb_room;
   reg  [                 4:0] used_count_reg   [0:`TKY_MAX_THREADS-1];
+  reg  [                 4:0] used_count_next  [0:`TKY_MAX_THREADS-1];
 
   // Per-entry classes
   reg  [           SLOTS-1:0] is_free;
@@ -173,6 +173,8 @@ module tky_mshr #(
   reg                         bc_error;
   reg                         bc_from_entry;
   reg  [           SLOTS-1:0] bc_onehot;
+  reg                         bce_found;
+  reg  [ `TKY_MSHR_IDX_W-1:0] bce_pick;
 
   // Request decisions
   reg  [            REQS-1:0] miss_live;
@@ -211,9 +213,6 @@ module tky_mshr #(
   wire                        order_push;
   wire                        order_empty;
   wire [ `TKY_MSHR_IDX_W-1:0] gack_pick;
-  reg                         bce_found;
-  reg  [ `TKY_MSHR_IDX_W-1:0] bce_pick;
-  reg  [                 4:0] used_count_next  [0:`TKY_MAX_THREADS-1];
 
   // Register the incoming requests and hits
   always @(posedge clk) begin

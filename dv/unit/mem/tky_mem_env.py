@@ -683,8 +683,7 @@ class MemEnv:
                 for other in self.csb[tid]:
                     other.state = "queued"
             self.drain_wait_fill[tid] = None
-        if int(dut.store_err_valid.value):
-            self.store_errors.append((now, int(dut.store_err_line.value)))
+            self.store_errors.append((now, line))
 
     def _check_hold(self, ident, now):
         """A good fill's grant ack is held 2 to 16 cycles after the install."""
