@@ -1093,17 +1093,38 @@ A write that names no register, writes a read-only register, or breaks a
 partition rule is refused: PSLVERR is high and the register keeps its value.
 A read of an unknown address returns zero with PSLVERR.
 
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``s_apb_psel``           in     1         PSEL
+``s_apb_penable``        in     1         PENABLE
+``s_apb_pwrite``         in     1         PWRITE
+``s_apb_paddr``          in     12        PADDR, byte address of a 32-bit register
+``s_apb_pwdata``         in     32        PWDATA
+``s_apb_pready``         out    1         PREADY, high whenever ``rst_n`` is high
+``s_apb_prdata``         out    32        PRDATA
+``s_apb_pslverr``        out    1         PSLVERR
+``err_irq``              out    1         Store error interrupt, a level
+=======================  =====  ========  ==========================================
+
+With ``THREADS`` = 1, an access to a thread-1 partition register or
+counter is refused and reads zero, and the thread-1 bits of ``SSBD`` and
+``CTX_FLUSH`` are ignored and read zero.
+
 =========  ====================  ======  ============================================
 Offset     Name                  Access  Contents
 =========  ====================  ======  ============================================
-0x000      ``ID``                RO      0x544B0100
+0x000      ``ID``                RO      0x544B0100: bits 31:16 hold 0x544B ("TK"),
+                                         bits 15:8 the major version (1) and bits
+                                         7:0 the minor version (0)
 0x004      ``CTRL``              RW      Bit 0: store error interrupt enable
 0x008      ``STATUS``            RO      Bits 1:0: MSHR floor pending, per thread
 0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
                                          privilege p (U 0, S 1, M 3)
 0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles
                                          (reset 50,000, zero disables)
-0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t
+0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t,
+                                         reads zero
 0x018      ``ERR_STATUS``        RW1C    Bit 0: sticky store error, bit 1: its thread
 0x01C      ``ERR_ADDR_LO``       RO      Line address of the store error, bits 31:6
                                          of the physical address in bits 31:6
