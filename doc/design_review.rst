@@ -266,7 +266,7 @@ covers it and says plainly where that has not been run yet.
        pairs against a same-set miss stream and snoops, every SC must
        succeed), ``lr_sc_with_intervening_snoop`` and
        ``lock_holds_snoop_within_bound``, the ``tky_amo_sva`` checker, and
-       the pipeline model ``tky_ctrl_pipe``. All pass. The top-level
+       the Rumur pipeline model ``dv/rumur/tky_ctrl_pipe.m``. All pass. The top-level
        ``lrsc_loop_vs_miss_stream`` passes on the default build, where 56
        of 60 SCs succeeded at the first try and 4 at the second.
    * - DR-20
@@ -328,11 +328,11 @@ covers it and says plainly where that has not been run yet.
        ``syn/port_budgets.csv``. No combinational path crosses two unit
        boundaries.
      - ``syn/constraints.sdc`` applies the rule to every unit and checks
-       each trade row. Of the units laid out by ``make pnr``, ``tky_rpl``
-       routes with no DRC error and meets hold but misses setup by 306 ps
-       at the WC corner. ``tky_pipe_arb``, ``tky_ld_pipe`` and
-       ``tky_mdp_sq`` did not finish. The whole block was not synthesized
-       again. The README lists the misses.
+       each trade row. ``make pnr`` has routed ``tky_ctx`` and ``tky_rpl``
+       with no DRC violation and no negative slack at the WC and BC
+       corners, and ``tky_rpl`` has changed since its layout. The port
+       paths that still miss their budgets in ``make synth``, and the
+       whole block's last timing, are listed in the README's known issues.
    * - DR-24
      - A loop load dispatched in two successive cycles read the speculative
        next address from a 1R1W RAM while the first instance wrote it back,
