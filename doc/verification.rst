@@ -44,6 +44,15 @@ Testbenches
    * - ``dv/unit/viol``
      - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec``
      - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, the replay request rule, and the executed-load record with its forward sources ageing as stores commit or leave, against Python models
+   * - ``dv/unit/mdp``
+     - ``tky_ctx``, ``tky_mdp``
+     - Context slots and their flushes, store-set and alias training, store distances, wait confidence and clears, every prediction against the predictor model
+   * - ``dv/unit/lap``
+     - ``tky_lap``
+     - Load-address predictions with many instances in flight, two same-PC dispatches per cycle, flush repair and partitions, against the predictor model
+   * - ``dv/unit/lq_pred``
+     - ``tky_lq_pred``
+     - Offers, launches, fills, address checks and discarded launches against a model of the launch unit
    * - ``dv/unit/lq_order``
      - ``tky_lq_order``
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
@@ -58,7 +67,7 @@ Testbenches
      - Walk merging, two slots, cancel on SFENCE.VMA
    * - ``dv/unit/csr``
      - ``tky_csr``
-     - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot
+     - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot, and the offsets and ID value of ``tky_lsu_regs.h`` against the register map
    * - ``dv/unit/l1_arrays``
      - Tag, data and state arrays
      - Both RAM builds against array models
@@ -134,6 +143,118 @@ Every access of every program matched, and each program made as many
 accesses under Spike as in its trace. This comparison is not part of
 ``make test``, because no registry that the build machines reach serves
 Spike.
+
+Core, memory and sharing tests
+------------------------------
+
+The tests of ordinary operation are in ``dv/top/tky_top_tests.py``, the
+directed cases written for single findings in
+``dv/top/tky_directed_tests.py``, and the oldest-load monitor in
+``dv/top/tky_hang_tests.py``. Unless the row says otherwise, every
+committed load is checked against the reference model and every store
+against the L2 model's record of the lines that reach memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``smoke``
+     - A few loads and stores on thread 0 in bare mode
+   * - ``random_bare``, ``random_no_stall``
+     - Random loads, stores and fences on both threads, with flushes,
+       snoops and channel stalls, and once without stalls or flushes
+   * - ``random_sv39``
+     - Random traffic under Sv39 with per-thread page tables, superpages
+       and faults
+   * - ``load_to_use``
+     - An L1 hit and a full store-to-load forward on each thread must give
+       the result four cycles after the issue
+   * - ``page_cross_second_fault``
+     - A load that crosses into an unmapped page faults with the address of
+       its second part
+   * - ``dtlb_miss_walks_busy``, ``sfence_walks_in_flight``
+     - Loads to many new pages while both walks are busy behind a slow
+       walker, and a page remapped and fenced while walks for it are in
+       flight, after which only the new mapping may be used
+   * - ``same_asid_two_tables``
+     - Both threads run ASID 5 on the same virtual addresses, and each must
+       see only its own physical pages
+   * - ``committed_store_rob_wrap``
+     - A committed store held behind ownership misses must still forward
+       after the ROB index has moved on by 128, and must survive a flush
+   * - ``flush_while_other_drains``
+     - Thread 1 is flushed again and again while thread 0 streams stores
+   * - ``store_commit_load_e1``, ``drain_same_row``, ``drain_sweep``
+     - A store commits in the cycle a younger same-address load is in E1 or
+       E2, drains meet loads to the same sets in every cycle, and a load of
+       a just-committed store's bytes is issued 1 to 16 cycles after the
+       commit, on both threads
+   * - ``reset_mid_traffic``
+     - Reset in the middle of random traffic, then an access in the first
+       cycle after reset
+   * - ``trace_replay``
+     - Every RV64 trace, two at a time on the two threads
+   * - ``throughput``, ``store_throughput_two_threads``
+     - Loads and stores completed per cycle on one thread with an
+       L1-resident stream, at least 1.8 and 0.9. Then both threads step
+       through sixteen owned lines each, so no store coalesces, and
+       together they must complete at least 0.9 stores per cycle
+   * - ``l2_error_responses``, ``sticky_store_error``
+     - Data with the error flag gives a load an access fault and a drain the
+       sticky store error, with its thread and line in ``ERR_STATUS`` and
+       ``ERR_ADDR``, and ``err_irq`` follows ``IRQ_ENABLE``
+   * - ``litmus_message_passing``, ``litmus_message_passing_fenced``,
+       ``litmus_store_buffering``, ``litmus_store_buffering_fenced``
+     - Message passing and store buffering between the threads, without
+       and with fences, each outcome against RVWMO
+   * - ``litmus_same_address_loads``, ``same_address_loads_current``
+     - Same-address loads of one thread keep coherence order while the
+       second requester and the other thread's drains write the line, and
+       no load returns a value older than a write the second requester
+       made before the load issued
+   * - ``registers_reset``, ``registers_refused``
+     - Every register reads its reset value and an unknown address reads
+       zero with an error. Refused writes raise PSLVERR and keep the
+       register, and legal writes take effect
+   * - ``partition_floor_latency``, ``partition_floor_raise``
+     - Floors and caps change while thread 1 floods misses and late stores,
+       and a floor of thread 0 is raised to 8 while thread 1 fills the LQ
+       or SQ. A thread below its floor must get a credit within 64 cycles
+   * - ``victim_throughput``, ``victim_throughput_capped``
+     - Thread 0 must keep at least 40% of its solo load throughput beside
+       an adversary on reset partitions, and again with the adversary's LQ
+       cap at ``LQ_DEPTH`` - 8
+   * - ``mshr_floor_pending``
+     - Thread 0 holds every MSHR the floors leave it, with misses the L2
+       keeps, then thread 1's MSHR floor is raised to 8. ``STATUS`` must
+       show the raise as pending, and each freed MSHR must go to thread 1
+       within the bound of ``doc/interface.rst``
+   * - ``arbiter_two_threads_one_slot``
+     - Both threads offer split loads, so one load enters the pipes per
+       cycle. The lead must change on every granting cycle, and no thread
+       may be refused more than 16 cycles in a row
+   * - ``park_fence_beside_stores``, ``park_stores_next_cycle``
+     - Loads held by older store addresses park with cause ``stores`` and
+       loads held by an older FENCE with cause ``fence``, also when the
+       load issues in the cycle after its dispatch
+   * - ``violation_e3_young_source``, ``violation_over_parked_load``
+     - A load in E3 forwarded in full from a store younger than the
+       resolving one is not named, while the younger load that read the
+       resolving store's bytes is. A store that resolves while an
+       overlapping load parks in E3 or waits without data names no load
+   * - ``litmus_message_passing_snooped``
+     - Message passing while the L2 snoops the flag and data lines away and
+       the reader's misses refill them, each outcome against RVWMO
+   * - ``amo_lock_runs_out``
+     - Seven fills to an AMO's set delay its write pass past the end of the
+       lock, so it reads the line again. The threads swap roles each round,
+       and every result is checked against the model
+   * - ``miss_stream_oldest_load``
+     - The stimulus of ``lrsc_loop_vs_miss_stream`` with a monitor of each
+       thread's oldest load, described under `Eviction wait under a
+       same-set miss stream`_
 
 Atomics, ordering, sharing and counters
 ---------------------------------------
@@ -240,9 +361,6 @@ event when it has the rl bit.
        then the older load to the same word issues. Each younger load is
        replayed for load-load order, and every counter is compared with the
        reference model
-   * - ``store_throughput_two_threads``
-     - Both threads step through sixteen owned lines each, so no store
-       coalesces. Together they must complete at least 0.9 stores per cycle
    * - ``controls_effect``
      - An LQ cap bounds the entries a thread holds, partition writes under
        traffic are accepted or refused by the rules, SSBD holds loads behind
@@ -372,6 +490,16 @@ met an unknown older store address and still entered a pipe first.
    * - ``mdp_cross_context``
      - Another thread and another ASID train aliasing at the victim's PCs;
        every non-aliasing victim load still runs early
+   * - ``mdp_rare_alias``
+     - A loop load that aliases a late store in one iteration of twenty
+       costs at most the sticky count of violations per clear interval
+   * - ``mdp_distance_change``
+     - A copy loop whose aliasing distance changes between calls takes at
+       most one violation per change. An expected failure, see the README
+   * - ``mdp_clear_in_merge``
+     - A table clear in each cycle around the merge of one violating pair.
+       The merge survives or is dropped whole, and the load never keeps an
+       alias bit without its set
    * - ``lap_stride_steady``
      - Stride streams of three PCs per thread; reports the share of loads
        completed from a predicted address
@@ -583,6 +711,12 @@ tests that run them.
    * - ``tky_alloc_bound`` seen
      - 2 LQ, 9 SQ, 2 MSHR entries
      - Unbounded, k-induction at depth 4, smtbmc bitwuzla
+   * - ``cover`` of each file
+     - As the file's proofs
+     - Bounded cover at depth 8 (``tky_csb_fwd``), 10 (``tky_sq_fwd``,
+       ``tky_lq_viol``), 12 (``tky_alloc_bound``) and 24
+       (``tky_alloc_reclaim``), smtbmc yices for the allocator files,
+       bitwuzla for the others
 
 Every task runs with two threads and has thirty minutes. A task that fails,
 times out or ends undecided fails ``make formal``. ``dv/formal/formal.mk``
@@ -1026,13 +1160,13 @@ gone, and the commit that removes it says so.
      - ``tky_alloc``, ``tky_alloc_pool``, ``tky_alloc_credit``
      - ``dv/unit/alloc/test_alloc.py::test_alloc``
    * - ``lq``
-     - ``tky_lq``, ``tky_lq_pick``
+     - ``tky_lq_entry``, ``tky_lq_wait``, ``tky_lq_addr``, ``tky_lq_pick``
      - ``dv/unit/lq/test_lq.py::test_lq``
    * - ``ld_pipe``
      - ``tky_agu``, ``tky_pipe_arb``, ``tky_ld_pipe``
      - ``dv/unit/ld_pipe/test_ld_pipe.py::test_ld_pipe[2]``
    * - ``dtlb``
-     - ``tky_dtlb``
+     - ``tky_dtlb_table``, ``tky_dtlb_port``
      - ``dv/unit/dtlb/test_dtlb.py::test_dtlb``
    * - ``tlb_miss``
      - ``tky_tlb_miss``
@@ -1044,7 +1178,7 @@ gone, and the commit that removes it says so.
      - ``tky_st_pipe``
      - ``dv/unit/st_path/test_st_path.py::test_st_pipe``
    * - ``sq_csb``
-     - ``tky_sq``, ``tky_sq_fwd``, ``tky_sq_copy``, ``tky_csb``, ``tky_csb_thread``
+     - ``tky_sq_state``, ``tky_sq_addr``, ``tky_sq_data``, ``tky_sq_age``, ``tky_sq_fwd``, ``tky_sq_copy``, ``tky_csb_merge``, ``tky_csb_thread``
      - ``dv/unit/sqcsb/test_sqcsb.py::test_sqcsb[2-24-42]``
    * - ``l1_arrays``
      - ``tky_l1_tag``, ``tky_l1_data``, ``tky_l1_state``, ``tky_ram_1r1w``
@@ -1053,16 +1187,16 @@ gone, and the commit that removes it says so.
      - ``tky_l1_ctrl``, ``tky_l1_ctrl_arb``, ``tky_mshr``, ``tky_wbb``, ``tky_l2_if``
      - ``dv/unit/mem/test_mem.py::test_mem``
    * - ``viol``
-     - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec``
+     - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec_half``, ``tky_index_select``
      - ``dv/unit/viol``
    * - ``mdp``
-     - ``tky_mdp*``, ``tky_ctx``
+     - ``tky_mdp_*``, ``tky_ctx``
      - ``dv/unit/mdp``
    * - ``lap``
-     - ``tky_lap*``, ``tky_lq_pred``
+     - ``tky_lap_*``, ``tky_lq_pred_*``
      - ``dv/unit/lap``
    * - ``order``
-     - ``tky_lq_order``
+     - ``tky_lq_order_half``, ``tky_lq_order_pick``, ``tky_rpl_ldld``
      - ``dv/unit/lq_order``
    * - ``amo``
      - ``tky_amo*``
