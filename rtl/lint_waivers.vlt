@@ -11,9 +11,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
 // SFENCE.VMA needs only the VPN bits of its address
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_sfence_va'*"
 
-// The queues take their indices from the offered slot indices, so the one-hot allocation vectors
-// are for checkers only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'lq_alloc'*"
+// The SQ takes its index from the offered slot index, so the one-hot SQ allocation vector is read
+// only by the allocator's formal checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'sq_alloc'*"
 
 // MSHRs match by line, so the load pipe's LQ index and set on the miss port have no reader there
@@ -23,14 +22,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'miss_set'*"
 // The store pipe treats a miss that is not accepted as full, so it takes no separate full flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'walk_rsp_full'*"
 
-// The CSB drops an errored entry by index, and the line goes to the error register instead
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'drain_error_line'*"
-
 // Pipe 0 never hands a high part to pipe 1, so its split outputs have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'peer_out_*"
 
-// The dependence predictor hashes PC bits 23:1 into its index and tag, so bit 0 and the upper bits have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_ld_pc'*"
+// The dependence predictor hashes store PC bits 23:1 into its index and tag, so bit 0 and the
+// upper bits have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_st_pc'*"
 
 // LQ indices are 6 bits in every build, and a 32-entry LQ selects its entries with the low 5 bits
