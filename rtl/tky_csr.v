@@ -178,7 +178,7 @@ module tky_csr #(
     end
   endfunction
 
-  // Read data and error response
+  // Decode the read data and error response
   always @(*) begin
     rdata_next = {DATA_W{1'b0}};
     error_next = 1'b0;

@@ -288,7 +288,7 @@ module tky_l1_ctrl #(
   // Drain or atomic write data
   wire [`TKY_LINE_BYTES-1:0] c2_mask = atom_c2_write ? atom_c2_wmask : mask_reg[1];
 
-  // Stage occupancy for the arbiter
+  // Show the arbiter what each stage holds
   genvar stage;
   genvar thread;
   generate

@@ -727,7 +727,7 @@ module tky_mshr #(
 
   assign mshr_free_any = free_any_reg;
 
-  // Reserved ways of the asked set
+  // Report the reserved ways of the asked set
   always @(*) begin : reserved_ways
     integer i;
     resv_ways = {`TKY_WAYS{1'b0}};

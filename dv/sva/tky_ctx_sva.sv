@@ -13,7 +13,7 @@ module tky_ctx_sva #(
     input wire [`TKY_MAX_THREADS*`TKY_CTX_SLOTS-1:0] ctx_flush,
     input wire [    `TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
     input wire [               `TKY_MAX_THREADS-1:0] ctx_ready,
-    input wire [`TKY_MAX_THREADS*`TKY_CTX_SLOTS-1:0] pend_reg,
+    input wire [`TKY_MAX_THREADS*`TKY_CTX_SLOTS-1:0] pending_reg,
     input wire                                       pflush_valid,
     input wire [                     `TKY_TID_W-1:0] pflush_tid,
     input wire [                     `TKY_CTX_W-1:0] pflush_slot
@@ -35,7 +35,7 @@ module tky_ctx_sva #(
   // Count the cycles each request and each pending flush has waited
   reg [PARTS-1:0] request_reg;
   reg [3:0] request_age_reg[0:PARTS-1];
-  reg [3:0] pend_age_reg[0:PARTS-1];
+  reg [3:0] pending_age_reg[0:PARTS-1];
   always @(posedge clk) begin : age_requests
     integer i;
 
@@ -43,11 +43,11 @@ module tky_ctx_sva #(
       if (!rst_n) begin
         request_reg[i] <= 1'b0;
         request_age_reg[i] <= 4'd0;
-        pend_age_reg[i] <= 4'd0;
+        pending_age_reg[i] <= 4'd0;
       end else begin
         request_reg[i] <= ctx_flush[i] || (request_reg[i] && !served[i]);
         request_age_reg[i] <= (request_reg[i] && !served[i]) ? request_age_reg[i] + 4'd1 : 4'd0;
-        pend_age_reg[i] <= (pend_reg[i] && !served[i]) ? pend_age_reg[i] + 4'd1 : 4'd0;
+        pending_age_reg[i] <= (pending_reg[i] && !served[i]) ? pending_age_reg[i] + 4'd1 : 4'd0;
       end
     end
   end
@@ -56,7 +56,7 @@ module tky_ctx_sva #(
   generate
     for (g = 0; g < PARTS; g = g + 1) begin : g_part
       // Serve every flush within one cycle per partition
-      assert property (@(posedge clk) disable iff (off) pend_age_reg[g] < FLUSH_BOUND)
+      assert property (@(posedge clk) disable iff (off) pending_age_reg[g] < FLUSH_BOUND)
       else $error("ctx: flush of partition %0d pending for %0d cycles", g, FLUSH_BOUND);
 
       assert property (@(posedge clk) disable iff (off) request_age_reg[g] <= FLUSH_BOUND)
@@ -91,13 +91,13 @@ module tky_ctx_sva #(
 
       // Hold ready low while the current slot waits for its flush
       assert property (@(posedge clk) disable iff (off)
-                       ctx_ready[g] == !pend_reg[g*SLOTS+ctx_slot[g*`TKY_CTX_W+:`TKY_CTX_W]])
+                       ctx_ready[g] == !pending_reg[g*SLOTS+ctx_slot[g*`TKY_CTX_W+:`TKY_CTX_W]])
       else $error("ctx: thread %0d ready while its slot has a flush pending", g);
     end
   endgenerate
 
   // Flush only a pending partition of a present thread
-  assert property (@(posedge clk) disable iff (off) pflush_valid |-> |(served & pend_reg))
+  assert property (@(posedge clk) disable iff (off) pflush_valid |-> |(served & pending_reg))
   else $error("ctx: flush of a partition with no request");
 
   assert property (@(posedge clk) disable iff (off) pflush_valid |-> (THREADS > 1) || !pflush_tid)
@@ -116,7 +116,7 @@ bind tky_ctx tky_ctx_sva #(
     .ctx_flush   (ctx_flush),
     .ctx_slot    (ctx_slot),
     .ctx_ready   (ctx_ready),
-    .pend_reg    (pending_reg),
+    .pending_reg (pending_reg),
     .pflush_valid(pflush_valid),
     .pflush_tid  (pflush_tid),
     .pflush_slot (pflush_slot)
