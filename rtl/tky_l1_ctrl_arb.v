@@ -48,7 +48,6 @@ module tky_l1_ctrl_arb #(
     output wire [      `TKY_TID_W-1:0] grant_tid
 );
 
-
   reg                            rr_reg;
   reg  [`TKY_DRAIN_STARVE_W-1:0] starve_reg;
   reg  [`TKY_DRAIN_STREAK_W-1:0] streak_reg;

@@ -33,7 +33,6 @@ module tky_wbb (
     input wire [`TKY_WBB_IDX_W-1:0] ack_idx
 );
 
-
   reg [`TKY_WBB_ENTRIES-1:0] valid_reg;
   reg [`TKY_WBB_ENTRIES-1:0] sent_reg;
   reg [`TKY_LINE_ADDR_W-1:0] line_reg    [0:`TKY_WBB_ENTRIES-1];
