@@ -268,6 +268,7 @@ module tky_l1_ctrl #(
   wire c2_owned;
   wire c2_drain_write;
   wire c2_drain_retry;
+  wire c2_snoop_dirty;
   reg [`TKY_MESI_W-1:0] c2_snoop_state;
   reg c2_tag_wr;
   reg c2_data_wr;
@@ -535,6 +536,9 @@ module tky_l1_ctrl #(
   assign c2_drain_write = c2_is_drain & c2_owned;
   assign c2_drain_retry = c2_is_drain & ~c2_owned;
 
+  // C2: find a dirty copy of the snooped line in the cache or the write-back buffer
+  assign c2_snoop_dirty = c2_hit_reg ? (c2_hit_state_reg == `TKY_MESI_M) : c2_wbb_hit_reg;
+
   assign dmiss_valid = c2_drain_retry | atom_c2_miss;
   assign dmiss_tid = tid_reg[1];
   assign dmiss_csb_idx = c2_is_atom ? `TKY_CSB_IDX_ATOMIC : csb_reg[1];
@@ -587,8 +591,7 @@ module tky_l1_ctrl #(
     if (c2_is_snoop) begin
       c2_srsp = 1'b1;
       c2_srsp_state = c2_hit_reg ? c2_hit_state_reg : (c2_wbb_hit_reg ? `TKY_MESI_M : `TKY_MESI_I);
-      c2_srsp_op    = (c2_hit_reg ? (c2_hit_state_reg == `TKY_MESI_M) : c2_wbb_hit_reg) ?
-                      `TKY_L2_SRSP_DATA : `TKY_L2_SRSP_ACK;
+      c2_srsp_op = c2_snoop_dirty ? `TKY_L2_SRSP_DATA : `TKY_L2_SRSP_ACK;
       c2_mesi_wr = c2_hit_reg & (c2_hit_state_reg != c2_snoop_state);
       c2_mesi_state = c2_snoop_state;
       c2_ldord      = c2_hit_reg & (flag_reg[1] | (c2_hit_state_reg == `TKY_MESI_E) |
