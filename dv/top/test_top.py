@@ -20,7 +20,7 @@ BUILDS = {
 }
 
 TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests",
-                "tky_directed_tests", "tky_hang_tests"]
+                "tky_directed_tests", "tky_hang_tests", "tky_flush_tests"]
 
 # Tests of each build
 TESTS = {
@@ -49,7 +49,10 @@ TESTS = {
                 "counters_address_prediction", "violation_e3_young_source", "violation_over_parked_load",
                 "park_fence_beside_stores", "arbiter_two_threads_one_slot", "mshr_floor_pending",
                 "litmus_message_passing_snooped", "amo_lock_runs_out", "miss_stream_oldest_load",
-                "park_stores_next_cycle"],
+                "park_stores_next_cycle", "flush_fill_offsets", "flush_launch_offsets",
+                "flush_store_data_offsets", "flush_atomic_offsets", "commit_beside_snoop", "commit_beside_eviction", "commit_full_lq_store_resolve",
+                "queues_full_back_to_back", "pipe_pressure_one_port", "pipe_pressure_both_ports",
+                "flush_storm_random"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
@@ -66,7 +69,11 @@ TESTS = {
               "lap_dependent_loop", "lap_pointer_mp_snoop", "lap_pointer_mp_eviction", "ldld_other_line_miss",
               "ldld_unknown_address",
               "counters_address_prediction", "violation_e3_young_source", "violation_over_parked_load",
-              "park_fence_beside_stores", "park_stores_next_cycle"],
+              "park_fence_beside_stores", "park_stores_next_cycle",
+              "flush_fill_offsets", "flush_launch_offsets", "flush_store_data_offsets", "flush_atomic_offsets",
+              "commit_beside_snoop", "commit_beside_eviction", "commit_full_lq_store_resolve",
+              "queues_full_back_to_back", "pipe_pressure_one_port", "pipe_pressure_both_ports",
+              "flush_storm_random"],
 }
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the

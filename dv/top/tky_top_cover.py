@@ -26,6 +26,8 @@ PARK_NAMES = {1: "stores", 2: "arb", 3: "bank", 4: "tlb", 5: "walk_full", 6: "mi
 POOLS = ("lq", "sq", "mshr")
 CORNERS = ("page_cross_second_fault", "snoop_between_return_and_commit", "flush_while_other_drains",
            "clear_with_violation_update", "lrsc_intervening_snoop")
+FLUSH_EVENTS = ("issue_of_removed_load", "store_address_of_removed_store", "store_data_of_removed_store",
+                "launch_in_pipe", "redispatch_next_cycle", "load_commit_with_snoop", "lq_reuse_within_three_cycles")
 
 
 def bits(value, index, width):
@@ -57,6 +59,12 @@ def sample_park(tid, cause):
     pass
 
 
+@CoverPoint("top.flush_event", xf=lambda tid, name: (tid, name),
+            bins=[(tid, name) for tid in THREADS for name in FLUSH_EVENTS])
+def sample_flush_event(tid, name):
+    pass
+
+
 @CoverPoint("top.amo_retry", xf=lambda tid: tid, bins=list(THREADS))
 def sample_amo_retry(tid):
     pass
@@ -84,6 +92,9 @@ class TopCover:
         self.fenced = 0
         self.missing = []
         self.reset_count = env.reset_count
+        self.launches = []
+        self.flushed = [None, None]
+        self.freed = {}
 
         # No port shows park causes, the predictor clear or CSB drains, so these few are read inside
         self.lq = self._handle("u_lq")
@@ -110,6 +121,7 @@ class TopCover:
         self._sample_completion(dut)
         self._sample_snoop(dut)
         self._sample_flush(dut)
+        self._sample_flush_events(dut)
         self._sample_parks()
         self._sample_clear()
         self._sample_apb(dut)
@@ -228,6 +240,79 @@ class TopCover:
             others = draining & ~(1 << tid) & ((1 << self.env.threads) - 1)
             if (valid >> tid) & 1 and others:
                 sample_corner("flush_while_other_drains")
+
+    # Flushes against offers, launches, dispatch and commit
+
+    def _sample_flush_events(self, dut):
+        now = self.env.cycle
+        removed = self.core.removed_now
+        stores = {(key[1], key[2]) for key in removed if key[0] == "st"}
+        flush = int(dut.s_flush_valid.value)
+
+        # Offers of ops that the flush of this cycle removes
+        issue = int(dut.s_ldis_valid.value)
+        for port in range(2):
+            key = ("ld", bits(int(dut.s_ldis_tid.value), port, 1), bits(int(dut.s_ldis_lq_idx.value), port, LQ_IDX_W),
+                   bits(int(dut.s_ldis_rob.value), port, ROB_W))
+            if (issue >> port) & 1 and key in removed:
+                sample_flush_event(key[1], "issue_of_removed_load")
+        for valid, index, name in ((dut.s_sta_valid, dut.s_sta_sq_idx, "store_address_of_removed_store"),
+                                   (dut.s_std_valid, dut.s_std_sq_idx, "store_data_of_removed_store")):
+            for tid in range(self.env.threads):
+                if int(valid.value) and (tid, int(index.value)) in stores:
+                    sample_flush_event(tid, name)
+
+        # Launches still in the pipes when their load is removed
+        self.launches = [item for item in self.launches if item[2] >= now - 3]
+        for tid, rob, _ in self.launches:
+            if any(key[0] == "ld" and key[1] == tid and key[3] == rob for key in removed):
+                sample_flush_event(tid, "launch_in_pipe")
+        woken = int(dut.m_ldwk_valid.value)
+        for pipe in range(2):
+            if (woken >> pipe) & 1:
+                tid = bits(int(dut.m_ldwk_tid.value), pipe, 1)
+                rob = bits(int(dut.m_ldwk_rob.value), pipe, ROB_W)
+                slot = self._load_in_flight(tid, rob)
+                if slot is not None and slot.issue_cycle is None:
+                    self.launches.append((tid, rob, now - 1))
+
+        # Dispatch into a thread flushed in the cycle before, reusing the flushed ROB index
+        for tid in range(self.env.threads):
+            flushed = self.flushed[tid]
+            if flushed is not None and flushed[0] == now - 1:
+                robs = [bits(int(dut.s_disp_ld_rob.value), slot, ROB_W) for slot in range(2)
+                        if (int(dut.s_disp_ld_valid.value) >> slot) & 1
+                        and bits(int(dut.s_disp_ld_tid.value), slot, 1) == tid]
+                if int(dut.s_disp_st_valid.value) and int(dut.s_disp_st_tid.value) == tid:
+                    robs.append(int(dut.s_disp_st_rob.value))
+                if flushed[1] in robs:
+                    sample_flush_event(tid, "redispatch_next_cycle")
+            if (flush >> tid) & 1:
+                self.flushed[tid] = (now, bits(int(dut.s_flush_rob.value), tid, ROB_W))
+
+        # Load commits beside a snoop of their line, and LQ entries taken again soon after a commit
+        snooped = None
+        if int(dut.s_l2_snp_valid.value) and int(dut.s_l2_snp_ready.value):
+            snooped = int(dut.s_l2_snp_addr.value)
+        for slot in self.core._committed_now:
+            if slot.prog.kind != "load":
+                continue
+            self.freed[slot.lq_idx] = now
+            if snooped is not None and any(pa >> LINE_SHIFT == snooped for pa, _ in slot.ref.parts):
+                sample_flush_event(slot.tid, "load_commit_with_snoop")
+        dispatched = int(dut.s_disp_ld_valid.value)
+        for slot in range(2):
+            index = bits(int(dut.s_disp_ld_lq_idx.value), slot, LQ_IDX_W)
+            if (dispatched >> slot) & 1 and now - self.freed.pop(index, -10) <= 3:
+                sample_flush_event(bits(int(dut.s_disp_ld_tid.value), slot, 1), "lq_reuse_within_three_cycles")
+
+    def _load_in_flight(self, tid, rob):
+        if tid >= self.env.threads:
+            return None
+        for slot in self.core.inflight[tid]:
+            if slot.rob == rob and slot.prog.kind == "load":
+                return slot
+        return None
 
     # Park records of the load queue
 
