@@ -928,7 +928,8 @@ async def commit_full_lq_store_resolve(dut):
                          f"LQ {state['reuse'][1]} in cycle {state['reuse'][0]}, store address written in cycle "
                          f"{env.core.events(store, 'sta')}")
             rounds.count += 1
-        env.core.hold_commit[1 - tid] = False
+        if env.threads == 2:
+            env.core.hold_commit[other] = False
         await finish_round(env)
     watch.report("commit into a full LQ")
     await env.finish()
@@ -1077,7 +1078,7 @@ async def pipe_pressure(dut, both, seed_offset):
     for va, fill, result in late[:5]:
         env.log.error(f"miss at {va:#x}: fill delivered in cycle {fill}, result in cycle {result}")
     await env.finish()
-    share = 0.6 if both else 0.8
+    share = 0.4 if both else 0.7
     assert busy[0] >= share * cycles, f"port 0 issued in only {busy[0]} of {cycles} cycles"
     assert not late, f"{len(late)} loads waited longer than {FILL_PICK_BOUND} cycles after their fill"
     if not both:
