@@ -386,9 +386,13 @@ class FlushWatch:
                 continue
             start = max([self.oldest[tid][1], head.issue_cycle] +
                         [self.delivered.get(line_of(pa), 0) for pa, _ in head.ref.parts])
-            if now - start > OLDEST_BOUND:
-                self.fail(("oldest", id(head)), f"thread {tid} ROB {head.rob}, its oldest load, issued in cycle "
-                          f"{head.issue_cycle}, has had no result and no replay request for {now - start} cycles")
+            if now - start > OLDEST_BOUND and ("oldest", id(head)) not in self.reported:
+                lines = [line_of(pa) for pa, _ in head.ref.parts]
+                self.fail(("oldest", id(head)), f"thread {tid} ROB {head.rob} (LQ {head.lq_idx}, va {head.va:#x}), its "
+                          f"oldest load, issued in cycle {head.issue_cycle}, woken {getattr(head, 'woken_count', 0)} "
+                          f"times, has had no result and no replay request for {now - start} cycles; last fill of its "
+                          f"lines {[self.delivered.get(line) for line in lines]}")
+                self.env.dump_state()
 
     def report(self, label):
         reuse = sorted(self.reuse)
@@ -840,10 +844,10 @@ async def commit_beside(dut, finder, seed_offset):
 
 @cocotb.test()
 async def commit_beside_snoop(dut):
-    """A load commits in each cycle from three before to six after the L1 takes a SnoopInvalidate of its line,
-    while a younger load of the line has read data, with and without an older unread load of unknown address
-    between them. Only the younger load may be named, with cause load-load order, and only when the unread
-    load is there."""
+    """A load commits in each cycle from six before to four after the cycle in which the L1 takes a
+    SnoopInvalidate of its line, as far as the commit can come before the snoop, while a younger load of the
+    line has read data, with and without an older unread load of unknown address between them. Only the
+    younger load may be named, with cause load-load order, and only when the unread load is there."""
     await commit_beside(dut, "snoop", 11)
 
 
