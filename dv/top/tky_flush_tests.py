@@ -615,6 +615,51 @@ async def flush_launch_offsets(dut):
         f"flushes met launches only at {sorted(positions)} cycles after the launch"
 
 
+# Issue against a launch
+
+@cocotb.test()
+async def issue_launch_offsets(dut):
+    """Steady stride loads issued in every cycle from one to ten after their dispatch, so the issue meets the
+    prediction's arrival, the launch pick, the launch in each pipe stage and its predicted result, on a
+    matching and on a wrong predicted address. Every launch, match and replay is checked against the
+    predictor model and every value against the reference model."""
+    env = bare_env(dut, seed_offset=25, operand_delay=(0, 0))
+    watch = FlushWatch(env)
+    await env.start()
+    outcomes = {}
+    for tid in range(env.threads):
+        base = region(tid, 12)
+        await warm_lines(env, tid, [base + 64 * k for k in range(64)])
+        pc = 0x9600 + 0x100 * tid
+        address = await train(env, tid, pc, base, 8)
+        for wrong in (False, True):
+            for offset in range(1, 11):
+                ops = stream(pc, address, 8, 3, offset - 1)
+                address += 8 * 3
+                if wrong:
+                    ops[1].va += 0x40
+                await run_ops(env, tid, ops)
+                probe = ops[1]
+                launched = bool(env.core.events(probe, "launch"))
+                matched = bool(env.core.events(probe, "verified"))
+                replays = [RPL_NAMES[cause] for _, cause in env.core.events(probe, "replay")]
+                key = (offset, wrong)
+                outcomes[key] = outcomes.get(key, []) + [(launched, matched, tuple(replays))]
+
+                # Bring the stride back to the steady state after a wrong address
+                if wrong:
+                    address = await train(env, tid, pc, address, 8)
+        env.log.info(f"thread {tid}: issue offset, wrong address -> (launched, matched, replays) "
+                     f"{dict(sorted(outcomes.items()))}")
+    watch.report("issue against a launch")
+    await env.finish()
+    launched = [key for key, runs in outcomes.items() if any(run[0] for run in runs)]
+    quiet = [key for key, runs in outcomes.items() if not any(run[0] for run in runs)]
+    assert launched and quiet, f"issues met launches only in {sorted(launched)}, never in {sorted(quiet)}"
+    assert any(run[1] for key, runs in outcomes.items() if not key[1] for run in runs), \
+        "no load issued on its predicted address completed from the launch"
+
+
 # Flush against a store-data write
 
 @cocotb.test()
