@@ -60,9 +60,10 @@ def expected_capacity(pool):
 
 
 class FlushWatch:
-    """Checks beside the core model: nothing is reported for an op after the cycle of the flush that removed
-    it, order and load-load replays name loads that ran, dispatches keep the partition rule, a thread below
-    its LQ floor gets a credit in time, and each thread's oldest load finishes within the guide's bound."""
+    """Checks beside the core model that nothing is reported for an op after the cycle of the flush that
+    removed it, that order and load-load replays name loads that ran, that dispatches keep the partition rule,
+    that a thread below its LQ floor gets a credit in time, and that each thread's oldest load finishes within
+    the guide's bound."""
 
     def __init__(self, env, offer_removed=False, bound_oldest=False):
         self.env = env
@@ -119,7 +120,7 @@ class FlushWatch:
                 del self.forced[tid]
                 point = window.index(target), False, "directed"
 
-        # Keep the offers of removed ops up in the flush cycle; they may drop only in the next one
+        # Keep the offers of removed ops up in the flush cycle, because they may drop only in the next one
         if point is not None:
             removed = core.inflight[tid][point[0]:]
             offers = [core._sta_slot, core._std_slot] + list(core._issue_held)
@@ -221,7 +222,7 @@ class FlushWatch:
 
     def _offer(self, removed):
         """Offer removed ops on the free issue, store-address and store-data ports in the flush cycle. The block
-        must ignore them; a store-data offer carries inverted data and a store-address offer the next line."""
+        must ignore them. A store-data offer carries inverted data and a store-address offer the next line."""
         core = self.core
         dut = self.env.dut
         loads = [s for s in removed if s.prog.kind == "load" and s.issue_cycle is None]
@@ -390,7 +391,7 @@ class FlushWatch:
                 lines = [line_of(pa) for pa, _ in head.ref.parts]
                 self.fail(("oldest", id(head)), f"thread {tid} ROB {head.rob} (LQ {head.lq_idx}, va {head.va:#x}), its "
                           f"oldest load, issued in cycle {head.issue_cycle}, woken {getattr(head, 'woken_count', 0)} "
-                          f"times, has had no result and no replay request for {now - start} cycles; last fill of its "
+                          f"times, has had no result and no replay request for {now - start} cycles, last fill of its "
                           f"lines {[self.delivered.get(line) for line in lines]}")
                 self.env.dump_state()
 
@@ -437,7 +438,7 @@ async def finish_round(env, limit=ROUND_LIMIT):
 # Capacity of the queues
 
 async def queue_capacity(env, tid, pool):
-    """Dispatch ops of one thread that stay uncommitted until the credits stop; return how many were taken."""
+    """Dispatch ops of one thread that stay uncommitted until the credits stop, and return how many it took."""
     core = env.core
     base = region(tid, 0x60)
     depth = LQ_DEPTH if pool == "lq" else SQ_DEPTH
@@ -475,7 +476,7 @@ async def check_capacity(env, label):
 # Flush against a miss fill and the replay it wakes
 
 async def directed_round(env, watch, tid, ops, place, what, hold=True):
-    """Run one round whose hook picks the flush target and cycle; commits wait for the flush when hold is
+    """Run one round whose hook picks the flush target and cycle. Commits wait for the flush when hold is
     set. Return the round's state."""
     state = {}
 
@@ -707,8 +708,8 @@ async def flush_store_data_offsets(dut):
 @cocotb.test()
 async def flush_atomic_offsets(dut):
     """An AMO on a word that younger loads and stores use. The younger ops are flushed in every cycle from
-    one to twenty after the AMO's commit, while the AMO waits for the drain, runs and completes; and the AMO
-    itself is flushed before its commit in the cycles around its address and operand writes."""
+    one to twenty after the AMO's commit, while the AMO waits for the drain, runs and completes. Other
+    AMOs are flushed before their commit in the cycles around its address and operand writes."""
     env = bare_env(dut, seed_offset=9, operand_delay=(0, 0))
     watch = FlushWatch(env, offer_removed=True)
     await env.start()
@@ -717,7 +718,7 @@ async def flush_atomic_offsets(dut):
         base = region(tid, 3)
         await warm_lines(env, tid, [base + 64 * k for k in range(8)])
 
-        # Flush the younger ops after the AMO's commit; a store whose data waits keeps them uncommitted
+        # Flush the younger ops after the AMO's commit. A store whose data waits keeps them uncommitted.
         for offset in AMO_OFFSETS:
             word = base + 64 * (offset % 8)
             amo = ProgOp("amo", word, 8, data=offset + 1, amo="add", addr_delay=0, data_delay=0, pc=0x9C04)
@@ -1069,7 +1070,7 @@ async def pipe_pressure(dut, both, seed_offset):
         strided.append((pc, await train(env, tid, pc, base, 8)))
     pressure_issue(env.core, both)
 
-    # Thread 0: hits issued at once, a stride stream issued late and misses to new lines of other sets
+    # Mix hits issued at once, a stride stream issued late and misses to new lines of other sets
     programs = []
     misses = []
     for tid in range(env.threads):
