@@ -2,6 +2,7 @@
 
 source $::env(SCRIPTS_DIR)/util.tcl
 source [file join [file dirname [info script]] fanout_buffers.tcl]
+source [file join [file dirname [info script]] mapped_netlist.tcl]
 
 set netlist $::env(TKY_BLOCK_NETLIST)
 set instance_file "[file rootname $netlist].instances.txt"
@@ -11,35 +12,10 @@ foreach needed [list $netlist $instance_file] {
   }
 }
 
-# Read the libraries, the joined netlist and the block's SDC
-source $::env(SCRIPTS_DIR)/read_liberty.tcl
-read_lef $::env(TECH_LEF)
-read_lef $::env(SC_LEF)
-foreach lef $::env(ADDITIONAL_LEFS) {
-  read_lef $lef
-}
-read_verilog $netlist
-link_design $::env(DESIGN_NAME)
-read_sdc $::env(SDC_FILE)
-source $::env(PLATFORM_DIR)/setRC.tcl
-
-# Fail on any instance without a library cell
+# Read the joined netlist and count its cells
+read_mapped_netlist $netlist
 set block [ord::get_db_block]
-set cells 0
-set flops 0
-set macros 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {$master == "NULL"} {
-    error "instance [$inst getName] has no master"
-  }
-  incr cells
-  if {[$master isBlock]} {
-    incr macros
-  } elseif {[string match "DFF*" [$master getName]]} {
-    incr flops
-  }
-}
+lassign [count_cells $block] cells flops macros
 puts "block $::env(DESIGN_NAME): $cells cells, $flops flops, $macros macros after linking"
 
 buffer_wide_nets $block 16

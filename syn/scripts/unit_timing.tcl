@@ -2,42 +2,14 @@
 
 source $::env(SCRIPTS_DIR)/util.tcl
 source [file join [file dirname [info script]] fanout_buffers.tcl]
+source [file join [file dirname [info script]] mapped_netlist.tcl]
 
-set netlist $::env(TKY_UNIT_NETLIST)
 set report_file $::env(TKY_UNIT_REPORT)
-if {![file exists $netlist]} {
-  error "$netlist not found"
-}
 
-# Read the libraries, the unit's netlist and its SDC
-source $::env(SCRIPTS_DIR)/read_liberty.tcl
-read_lef $::env(TECH_LEF)
-read_lef $::env(SC_LEF)
-foreach lef $::env(ADDITIONAL_LEFS) {
-  read_lef $lef
-}
-read_verilog $netlist
-link_design $::env(DESIGN_NAME)
-read_sdc $::env(SDC_FILE)
-source $::env(PLATFORM_DIR)/setRC.tcl
-
-# Count cells, flops and macros
+# Read the unit's netlist and count its cells
+read_mapped_netlist $::env(TKY_UNIT_NETLIST)
 set block [ord::get_db_block]
-set cells 0
-set flops 0
-set macros 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {$master == "NULL"} {
-    error "instance [$inst getName] has no master"
-  }
-  incr cells
-  if {[$master isBlock]} {
-    incr macros
-  } elseif {[string match "DFF*" [$master getName]]} {
-    incr flops
-  }
-}
+lassign [count_cells $block] cells flops macros
 puts "unit $::env(TKY_UNIT): $cells cells, $flops flops, $macros macros"
 
 buffer_wide_nets $block 16
