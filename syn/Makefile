@@ -27,6 +27,14 @@ BLOCK_NETLIST  = $(BUILD)/tky_lsu/results/asap7/tky_lsu/base/tky_lsu_units.v
 VARIANTS_MK = $(BUILD)/tky_lsu/unit_check/variants.mk
 -include $(VARIANTS_MK)
 
+# Write the last commit that changed the RTL of a unit, and a second line when
+# the checkout differs from it
+define write_commit
+	rtl_files="$$($(PYTHON) $(REPO)/syn/scripts/unit_hash.py --unit $(1) --list-rtl)" && \
+	  { git -C $(REPO) log -1 --format=%h -- $$rtl_files; \
+	    git -C $(REPO) diff --quiet HEAD -- $$rtl_files || echo "RTL differs from the commit"; } > $(BUILD)/$(2)/commit.txt
+endef
+
 # List the ports of a unit that are wired to the block's own ports, for its SDC
 EDGE_PORTS = $(BUILD)/$(1)/edge_ports.txt
 define find_edge_ports
@@ -76,12 +84,14 @@ synth-netlists: $(SYNTH_UNITS:%=netlist-%) $(SYNTH_VARIANTS:%=netlist-%) netlist
 # rows, its edge ports and the timing scripts hash the same.
 TIMING_TABLE   = $(BUILD)/tky_lsu/unit_timing.md
 TIMING_REPORT  = $(BUILD)/$(1)/unit_timing.rpt
-TIMING_SCRIPTS = $(REPO)/syn/constraints.sdc $(REPO)/syn/scripts/unit_timing.tcl $(REPO)/syn/scripts/fanout_buffers.tcl
+TIMING_SCRIPTS = $(REPO)/syn/constraints.sdc $(REPO)/syn/scripts/unit_timing.tcl $(REPO)/syn/scripts/fanout_buffers.tcl \
+                 $(REPO)/syn/scripts/mapped_netlist.tcl
 
 synth-timing: $(SYNTH_UNITS:%=timing-%) $(SYNTH_VARIANTS:%=timing-%)
 
 $(SYNTH_UNITS:%=timing-%) $(SYNTH_VARIANTS:%=timing-%): timing-%: netlist-%
 	$(call find_edge_ports,$(or $(VARIANT_UNIT_$*),$*))
+	@$(call write_commit,$(or $(VARIANT_UNIT_$*),$*),$*)
 	@{ cat $(BUILD)/$*/source_hash.txt $(TIMING_SCRIPTS) $(call EDGE_PORTS,$*); \
 	   awk -F, -v unit=$(or $(VARIANT_UNIT_$*),$*) '$$1 == unit || $$4 == unit' $(REPO)/syn/port_budgets.csv; \
 	   awk -F, -v unit=$(or $(VARIANT_UNIT_$*),$*) '$$1 == unit' $(REPO)/syn/macro_ports.csv; } \
@@ -158,9 +168,7 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%:
 	  echo "placing and routing $* into $(BUILD)/$*"; \
 	  rm -rf $(BUILD)/$*/results $(BUILD)/$*/objects $(BUILD)/$*/logs $(BUILD)/$*/reports \
 	    $(BUILD)/$*/pnr_hash.txt $(BUILD)/$*/corners_hash.txt && \
-	  rtl_files="$$($(PYTHON) $(REPO)/syn/scripts/pnr_hash.py --unit $* --edge-ports $(call EDGE_PORTS,$*) --list-rtl)" && \
-	  { git -C $(REPO) log -1 --format=%h -- $$rtl_files; \
-	    git -C $(REPO) diff --quiet HEAD -- $$rtl_files || echo "RTL differs from the commit"; } > $(BUILD)/$*/commit.txt && \
+	  $(call write_commit,$*,$*) && \
 	  for stage in synth do-floorplan do-place do-cts do-route do-finish; do \
 	    $(call ORFS,$*) -j1 $$stage TKY_EDGE_PORTS=$(call EDGE_PORTS,$*) || exit 1; \
 	  done && \

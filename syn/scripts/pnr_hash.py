@@ -90,12 +90,8 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--edge-ports", required=True, type=Path, help="the unit's list from edge_ports.py")
     parser.add_argument("--repo", type=Path, default=REPO, help="checkout whose files are hashed")
-    parser.add_argument("--list-rtl", action="store_true", help="print the unit's RTL files instead of the hash")
     args = parser.parse_args()
     repo = args.repo.resolve()
-    if args.list_rtl:
-        print(" ".join(str(path.relative_to(repo)) for path in unit_files(args.unit, repo / "rtl" / "tky_lsu.f", repo)))
-        return
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         fail("FLOW_HOME is not set")

@@ -55,6 +55,16 @@ def read_report(path, unit):
     return row
 
 
+def read_commit(path):
+    """The commit the unit was mapped from, marked when the checkout differed."""
+    if not path.exists():
+        raise Unreadable(f"{path} not found")
+    lines = [line.strip() for line in path.read_text().splitlines() if line.strip()]
+    if not lines or not re.fullmatch(r"[0-9a-f]{7,40}", lines[0]):
+        raise Unreadable(f"{path} names no commit")
+    return lines[0] + (" (changed)" if len(lines) > 1 else "")
+
+
 def ps(value):
     return "none" if value is None else f"{value:+,.0f}"
 
@@ -72,7 +82,9 @@ def main():
     for unit in args.units:
         print(f"timing table: reading {unit}", flush=True)
         try:
-            rows.append(read_report(args.build / unit / "unit_timing.rpt", unit))
+            row = read_report(args.build / unit / "unit_timing.rpt", unit)
+            row["commit"] = read_commit(args.build / unit / "commit.txt")
+            rows.append(row)
         except Unreadable as error:
             errors.append(str(error))
     if errors:
@@ -82,12 +94,12 @@ def main():
 
     # Write the table, worst register slack first
     rows.sort(key=lambda row: (row["slack"]["register"] is None, row["slack"]["register"] or 0.0))
-    lines = ["| Unit | Cells | Flops | Macros | Register to register | Input to register "
+    lines = ["| Unit | Commit | Cells | Flops | Macros | Register to register | Input to register "
              "| Register to output | Input to output |",
-             "|---|---|---|---|---|---|---|---|"]
+             "|---|---|---|---|---|---|---|---|---|"]
     for row in rows:
         slacks = " | ".join(ps(row["slack"][kind]) for kind in KINDS)
-        lines.append(f"| `{row['unit']}` | {row['cells']:,} | {row['flops']:,} | {row['macros']} | {slacks} |")
+        lines.append(f"| `{row['unit']}` | {row['commit']} | {row['cells']:,} | {row['flops']:,} | {row['macros']} | {slacks} |")
     args.out.parent.mkdir(parents=True, exist_ok=True)
     args.out.write_text("\n".join(lines) + "\n")
     print("\n".join(lines), flush=True)

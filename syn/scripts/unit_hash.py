@@ -57,7 +57,11 @@ def main():
     parser.add_argument("--file-list", type=Path, default=REPO / "rtl" / "tky_lsu.f")
     parser.add_argument("--scripts", nargs="*", default=[], help="synthesis scripts and configuration files")
     parser.add_argument("--params", default="", help="parameters given to the unit, as name value pairs")
+    parser.add_argument("--list-rtl", action="store_true", help="print the unit's RTL files instead of the hash")
     args = parser.parse_args()
+    if args.list_rtl:
+        print(" ".join(str(path.relative_to(REPO)) for path in unit_files(args.unit, args.file_list)))
+        return
 
     # Collect the unit's sources, the configuration and the scripts
     files = unit_files(args.unit, args.file_list)
