@@ -4,8 +4,12 @@
 import argparse
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
+
+from unit_hash import unit_files
+from unit_params import REPO
 
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
@@ -59,20 +63,45 @@ def corner_report(path):
     return figures
 
 
-def unit_row(folder):
+def read_commit(folder):
+    """The commit a unit was laid out from, marked when its checkout differed."""
+    lines = [line.strip() for line in (folder / "commit.txt").read_text().splitlines() if line.strip()]
+    if not lines:
+        return "unknown"
+    return lines[0] + (" (changed)" if len(lines) > 1 else "")
+
+
+def current_commit(unit):
+    """The last commit that changed the unit's RTL in this checkout."""
+    files = [str(path.relative_to(REPO)) for path in unit_files(unit, REPO / "rtl" / "tky_lsu.f")]
+    result = subprocess.run(["git", "-C", str(REPO), "log", "-1", "--format=%h", "--"] + files,
+                            capture_output=True, text=True)
+    return result.stdout.strip() if result.returncode == 0 else ""
+
+
+def in_progress(folder):
+    """Whether a running process of the flow works in the unit's folder."""
+    marker = f"WORK_HOME={folder.resolve()}".encode()
+    for command in Path("/proc").glob("[0-9]*/cmdline"):
+        try:
+            if marker in command.read_bytes().split(b"\0"):
+                return True
+        except OSError:
+            continue
+    return False
+
+
+def last_stage(logs):
+    """The name of the last log the flow wrote for a unit."""
+    found = sorted(logs.glob("*.log"), key=lambda path: path.stat().st_mtime) if logs.exists() else []
+    return found[-1].name if found else "none"
+
+
+def unit_row(folder, commit):
     """Read one unit's reports into a table row."""
     unit = folder.name
     logs = folder / "logs" / PLATFORM / unit / "base"
     reports = folder / "reports" / PLATFORM / unit / "base"
-
-    # Read the source commit
-    commit_file = folder / "commit.txt"
-    if not commit_file.exists():
-        raise Missing(f"{commit_file} not found")
-    lines = commit_file.read_text().split("\n")
-    commit = lines[0].strip()
-    if len(lines) > 2 and lines[1].strip():
-        commit += " (changed)"
 
     # Read routing, area and timing
     route_path = logs / "5_2_route.json"
@@ -113,6 +142,7 @@ def main():
     parser.add_argument("--build", type=Path, required=True, help="folder that holds one folder per unit")
     parser.add_argument("units", nargs="+", help="unit names under --build")
     args = parser.parse_args()
+    print(f"layout report: reading {len(args.units)} units in {args.build}", file=sys.stderr, flush=True)
 
     header = ("| Unit | Commit | Result | Cells | Macros | Area (um2) | DRC | Unrouted | Setup WC | TNS WC "
               "| Hold WC | Hold TNS WC | Setup BC | TNS BC | Hold BC | Hold TNS BC | Register setup WC |")
@@ -126,11 +156,23 @@ def main():
             print(f"| `{unit}` | | not run |" + " |" * 14)
             failures.append(f"{unit}: not run")
             continue
+
+        # Mark a layout of older RTL than this checkout holds
+        commit = read_commit(folder)
+        latest = current_commit(unit)
+        if latest and not commit.startswith(latest):
+            commit += f" (RTL now {latest})"
+
+        # Show a unit that the flow is still working on as not run
+        if not (folder / "pnr_hash.txt").exists() and in_progress(folder):
+            print(f"| `{unit}` | {commit} | not run (in progress) |" + " |" * 14)
+            failures.append(f"{unit}: not run, in progress after {last_stage(folder / 'logs' / PLATFORM / unit / 'base')}")
+            continue
         try:
-            row = unit_row(folder)
+            row = unit_row(folder, commit)
         except Missing as error:
-            print(f"| `{unit}` | | failed |" + " |" * 14)
-            failures.append(f"{unit}: failed, {error}")
+            print(f"| `{unit}` | {commit} | failed |" + " |" * 14)
+            failures.append(f"{unit}: failed after {last_stage(folder / 'logs' / PLATFORM / unit / 'base')}, {error}")
             continue
         figures = row["figures"]
         result = "met" if clean(row) else "missed"
