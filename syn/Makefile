@@ -189,9 +189,13 @@ pnr-report:
 # Reset a synthesized netlist from X in Icarus and check its control outputs
 NETLIST ?= $(if $(filter tky_lsu,$(SYNTH_DESIGN)),$(BLOCK_NETLIST),$(call UNIT_NETLIST,$(SYNTH_DESIGN)))
 
+# Cap the address space of each Icarus step, so that a netlist too large for
+# the machine fails the check instead of pushing other runs out of memory
+GATES_MEMORY_GB ?= 10
+
 gates: check-flow
 	$(PYTHON) $(REPO)/syn/scripts/gate_check.py --netlist $(NETLIST) --top $(SYNTH_DESIGN) \
-	  --work $(BUILD)/$(SYNTH_DESIGN)/gates
+	  --work $(BUILD)/$(SYNTH_DESIGN)/gates --memory-gb $(GATES_MEMORY_GB)
 
 # Run top-level cocotb tests on the synthesized netlist of the whole block
 TESTS     ?= smoke
@@ -201,12 +205,13 @@ GATES_SIM ?= icarus
 GATES_SOURCE ?= netlist
 
 gates-top: check-flow
+	@test "$(SYNTH_DESIGN)" = tky_lsu || { echo "gates-top runs the tests of tky_lsu and takes no DESIGN"; exit 1; }
 ifeq ($(GATES_SOURCE),rtl)
 	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --rtl --tests $(TESTS) --simulator $(GATES_SIM) \
-	  --work $(BUILD)/tky_lsu/rtl_top
+	  --work $(BUILD)/tky_lsu/rtl_top --memory-gb $(GATES_MEMORY_GB)
 else
 	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) --simulator $(GATES_SIM) \
-	  --work $(BUILD)/$(SYNTH_DESIGN)/gates_top
+	  --work $(BUILD)/tky_lsu/gates_top --memory-gb $(GATES_MEMORY_GB)
 endif
 
 clean:

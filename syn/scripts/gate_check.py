@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -11,7 +12,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 MACRO_MODELS = sorted((REPO / "syn" / "asap7").glob("*_model.v"))
-CONTROL = re.compile(r"valid|ready|credit", re.IGNORECASE)
+CONTROL = re.compile(r"valid|ready|credit|irq", re.IGNORECASE)
 RESET_CYCLES = 16
 CHECK_CYCLES = 64
 HALF_PERIOD_NS = 1.25
@@ -22,6 +23,18 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?([A-Za-z_][\w
 def fail(message):
     print(f"gate check: FAIL: {message}", flush=True)
     sys.exit(1)
+
+
+def run_limited(command, memory_gb):
+    """Run a tool with its address space capped, and give its result and peak memory in GB."""
+
+    def cap():
+        limit = int(memory_gb * 2**30)
+        resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
+
+    result = subprocess.run(command, capture_output=True, text=True, preexec_fn=cap)
+    peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
+    return result, peak
 
 
 def cell_models():
@@ -117,6 +130,7 @@ def main():
     parser.add_argument("--netlist", required=True, type=Path)
     parser.add_argument("--top", required=True)
     parser.add_argument("--work", required=True, type=Path)
+    parser.add_argument("--memory-gb", type=float, default=10.0, help="address space cap of Icarus")
     args = parser.parse_args()
 
     # Check the inputs
@@ -140,23 +154,27 @@ def main():
     image = args.work / "tky_gate_tb.vvp"
     command = ["iverilog", "-g2005", "-o", str(image), "-s", "tky_gate_tb", str(bench), str(args.netlist)]
     command += [str(m) for m in models] + [str(m) for m in MACRO_MODELS]
-    print(f"gate check: compiling {args.netlist}", flush=True)
+    print(f"gate check: compiling {args.netlist} within {args.memory_gb:g} GB", flush=True)
     started = time.monotonic()
-    result = subprocess.run(command, capture_output=True, text=True)
+    result, peak = run_limited(command, args.memory_gb)
     if result.returncode != 0:
-        print(result.stdout + result.stderr)
-        fail("iverilog could not compile the netlist")
+        print(result.stdout[-4000:] + result.stderr[-4000:])
+        fail(f"iverilog could not compile the netlist (exit {result.returncode} after "
+             f"{time.monotonic() - started:.0f} s, peak {peak:.1f} GB of {args.memory_gb:g} GB)")
 
     # Run from X and read the verdict
-    print(f"gate check: compiled in {time.monotonic() - started:.0f} s, simulating from X", flush=True)
+    print(f"gate check: compiled in {time.monotonic() - started:.0f} s, peak {peak:.1f} GB, simulating from X",
+          flush=True)
     started = time.monotonic()
-    result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True)
-    print(f"gate check: simulated in {time.monotonic() - started:.0f} s", flush=True)
+    result, peak = run_limited(["vvp", "-n", str(image)], args.memory_gb)
+    print(f"gate check: simulated in {time.monotonic() - started:.0f} s, peak of both steps {peak:.1f} GB",
+          flush=True)
     (args.work / "vvp.log").write_text(result.stdout + result.stderr)
     print(result.stdout, end="", flush=True)
     verdict = re.search(r"control errors (\d+), data outputs unknown (\d+)", result.stdout)
     if result.returncode != 0 or verdict is None:
-        fail("the simulation did not finish")
+        print(result.stderr[-4000:], end="", flush=True)
+        fail(f"the simulation did not finish (exit {result.returncode})")
     if int(verdict.group(1)) != 0:
         fail(f"unknown control outputs after reset in {args.top}")
     print(f"gate check: PASS, {len(controls)} control outputs of {args.top} known in the "

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import resource
 import sys
 import time
 from pathlib import Path
@@ -25,6 +26,7 @@ def main():
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--tests", default="smoke", help="comma-separated tests of tky_top_tests")
     parser.add_argument("--simulator", default="icarus", choices=("icarus", "verilator"))
+    parser.add_argument("--memory-gb", type=float, default=10.0, help="address space cap of the build and the run")
     args = parser.parse_args()
 
     # Check the inputs
@@ -54,6 +56,10 @@ def main():
         sys.path.insert(0, str(REPO / "dv" / folder))
     tests = args.tests.split(",")
 
+    # Cap the memory of every tool started from here
+    limit = int(args.memory_gb * 2**30)
+    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
+
     # Build the sources with the models. Verilator has no unknown state, so
     # its registers start from random values instead.
     runner = get_runner(args.simulator)
@@ -66,40 +72,49 @@ def main():
         build_args = ["-g2012"]
     print(f"gate top test: building {name} for {args.simulator}", flush=True)
     started = time.monotonic()
-    runner.build(
-        sources=sources,
-        includes=[str(REPO / "rtl")],
-        hdl_toplevel="tky_lsu",
-        build_dir=str(args.work),
-        build_args=build_args,
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
-    print(f"gate top test: built in {time.monotonic() - started:.0f} s", flush=True)
+    try:
+        runner.build(
+            sources=sources,
+            includes=[str(REPO / "rtl")],
+            hdl_toplevel="tky_lsu",
+            build_dir=str(args.work),
+            build_args=build_args,
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+    except (Exception, SystemExit) as error:
+        fail(f"the build of {name} stopped: {error}")
+    peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
+    print(f"gate top test: built in {time.monotonic() - started:.0f} s, peak {peak:.1f} GB", flush=True)
 
     # Run the selected tests on the default build's environment
     results = args.work / "results.xml"
     results.unlink(missing_ok=True)
     print(f"gate top test: running {', '.join(tests)}", flush=True)
-    runner.test(
-        test_module=TEST_MODULE,
-        hdl_toplevel="tky_lsu",
-        build_dir=str(args.work),
-        test_dir=str(args.work),
-        results_xml=str(results),
-        plusargs=plusargs,
-        extra_env={
-            "COCOTB_TEST_FILTER": f"^{TEST_MODULE}\\.({'|'.join(tests)})$",
-            "TKY_THREADS": str(DEFAULT_BUILD["THREADS"]),
-            "TKY_LQ_DEPTH": str(DEFAULT_BUILD["LQ_DEPTH"]),
-            "TKY_SQ_DEPTH": str(DEFAULT_BUILD["SQ_DEPTH"]),
-            "TKY_MSHR_COUNT": str(DEFAULT_BUILD["MSHR_COUNT"]),
-            "TKY_SEED": "1",
-            "PYTHONPATH": os.pathsep.join(str(REPO / "dv" / f) for f in ("common", "models", "top")),
-        },
-    )
+    try:
+        runner.test(
+            test_module=TEST_MODULE,
+            hdl_toplevel="tky_lsu",
+            build_dir=str(args.work),
+            test_dir=str(args.work),
+            results_xml=str(results),
+            plusargs=plusargs,
+            extra_env={
+                "COCOTB_TEST_FILTER": f"^{TEST_MODULE}\\.({'|'.join(tests)})$",
+                "TKY_THREADS": str(DEFAULT_BUILD["THREADS"]),
+                "TKY_LQ_DEPTH": str(DEFAULT_BUILD["LQ_DEPTH"]),
+                "TKY_SQ_DEPTH": str(DEFAULT_BUILD["SQ_DEPTH"]),
+                "TKY_MSHR_COUNT": str(DEFAULT_BUILD["MSHR_COUNT"]),
+                "TKY_SEED": "1",
+                "PYTHONPATH": os.pathsep.join(str(REPO / "dv" / f) for f in ("common", "models", "top")),
+            },
+        )
+    except (Exception, SystemExit) as error:
+        fail(f"the run on {name} stopped: {error}")
 
     # Read the verdict
+    peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
+    print(f"gate top test: peak of the build and the run {peak:.1f} GB", flush=True)
     if not results.exists():
         fail(f"no results file {results}")
     cases = list(ET.parse(results).getroot().iter("testcase"))
