@@ -4,6 +4,30 @@ source $::env(SCRIPTS_DIR)/util.tcl
 source [file join [file dirname [info script]] fanout_buffers.tcl]
 source [file join [file dirname [info script]] mapped_netlist.tcl]
 
+# Name the unit boundaries a path crosses, as the net on each side
+proc path_crossings { path unit_of } {
+  set crossings {}
+  set last_owner ""
+  set last_pin ""
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    set name [string map {"\\" ""} [get_full_name $pin]]
+    set slash [string first "/" $name]
+    set owner [string range $name 0 [expr {$slash - 1}]]
+    if {$slash < 0 || ![dict exists $unit_of $owner]} {
+      set owner "top"
+    }
+    if {$last_owner != "" && $owner != $last_owner} {
+      set from_net [string map {"\\" ""} [get_full_name [get_nets -of_objects $last_pin]]]
+      set to_net [string map {"\\" ""} [get_full_name [get_nets -of_objects $pin]]]
+      lappend crossings "$from_net > $to_net"
+    }
+    set last_owner $owner
+    set last_pin $pin
+  }
+  return $crossings
+}
+
 set netlist $::env(TKY_BLOCK_NETLIST)
 set instance_file "[file rootname $netlist].instances.txt"
 foreach needed [list $netlist $instance_file] {
@@ -74,6 +98,32 @@ foreach owner [lsort [dict keys $end_pins]] {
 puts "worst register-to-register setup slack per unit instance (ps, WC corner):"
 foreach line $summary {
   puts $line
+}
+
+# List the worst register paths that cross a unit boundary, one per start
+# unit, end unit and boundary nets with the bit indices left out
+set seen [dict create]
+set listed 0
+set paths [find_timing_paths -path_delay max -corner WC -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
+puts "worst register paths across unit boundaries (ps, WC corner):"
+foreach path $paths {
+  set crossings [path_crossings $path $unit_of]
+  if {[llength $crossings] == 0} {
+    continue
+  }
+  set start [string map {"\\" ""} [get_full_name [get_property $path startpoint]]]
+  set end [string map {"\\" ""} [get_full_name [get_property $path endpoint]]]
+  set key [regsub -all {\[[0-9]+\]} "[lindex [split $start /] 0] [lindex [split $end /] 0] $crossings" ""]
+  if {[dict exists $seen $key]} {
+    continue
+  }
+  dict set seen $key 1
+  puts [format "%10.1f  %s -> %s  crossing %s" [get_property $path slack] $start $end [join $crossings ", "]]
+  incr listed
+  if {$listed == 20} {
+    break
+  }
 }
 
 # Put the block's port budgets back and report the port paths
