@@ -178,17 +178,19 @@ Part                  Contents
 ====================  ======================================================
 ``tky_lq_entry``      State, thread, ROB index, size, sign, park cause, wait
                       index and fault of every entry, the wake event
-                      history, flush and commit release, the registered
-                      issue record and writeback, and the size, sign and
-                      fault of each replay offer
+                      history, flush and commit release with the
+                      ``lq_freed`` register, the registered issue record
+                      and writeback, and the size, sign and fault of each
+                      replay offer
 ``tky_lq_wait``       Older-store mask of every entry with ``blocked_vec`` and
                       ``fenced_vec``, and ``look_blocked`` from its own copy of
                       the issue record
 ``tky_lq_pick``       Age matrix (``older_vec``), replay pick, two candidate
                       registers and the offer registers with the index,
                       thread and ROB index of each offer
-``tky_lq_addr``       Issued VA and high-part flag of every entry, ``cmt_va``,
-                      and the VA and fault address of each replay offer
+``tky_lq_addr``       Issued VA and high-part flag of every entry, the
+                      ``trn_va`` register, and the VA and fault address of
+                      each replay offer
 ``tky_lq_exec_half``  Executed-load record of one half of the entries (two
                       instances, entries 0 to ``LQ_DEPTH/2 - 1`` and the rest)
 ====================  ======================================================
@@ -260,10 +262,9 @@ parking writeback, because the fault address of an offer (``rpl_prefault_va``)
 is formed from the VA before the offer register. The flag is read only with
 a fault, and only a parking writeback of the same load sets a fault.
 ``tky_lq_wait`` clears the mask of an entry in the cycle after its release,
-when ``tky_lq_entry`` shows it free, rather than from ``lq_release``, which
-is combinational from the flush and commit ports. ``blocked_vec`` of a free
-entry can stay set for that one cycle. Nothing reads it for a free entry,
-and allocation loads a new mask.
+when ``tky_lq_entry`` shows it free. ``blocked_vec`` of a free entry can stay
+set for that one cycle. Nothing reads it for a free entry, and allocation
+loads a new mask.
 
 The parts were synthesized one at a time with ``make synth DESIGN=<part>``
 (default parameters) and timed at the WC corner before placement. The port
@@ -281,18 +282,50 @@ Part                  Cells   Flops  Reg to reg  Ports       RTL commit
 ``tky_lq_exec_half``  35,485  4,928  +1,895 ps   +390 ps     0dcf1ce
 ====================  ======  =====  ==========  ==========  ==========
 
-The port misses of ``tky_lq_entry`` and ``tky_lq_addr`` are ``lq_release``
-and ``cmt_va`` alone, and every other port meets its budget. Before the
-candidate stage, ``tky_lq_pick`` missed the default budgets on
-``offer_next`` by 1,499 ps (commit 738b9bf).
+Release and training outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before the split, ``tky_lq`` synthesized to 110,092 cells and
-``tky_lq_exec`` to 67,468. ``lq_release`` is combinational from the flush
-and commit ports, so ``tky_lq_entry`` has an input-to-output path that
-misses the default unit budgets. Likewise ``cmt_va`` of ``tky_lq_addr`` is
-read combinationally at the commit index. Both are read in the same cycle
-by units outside the LQ (the allocator, the predictors and the searches),
-so registering them changes those units too.
+An entry is freed in the cycle of its commit or flush, and the units outside
+the LQ learn of it one cycle later, from a register. The VA of a committed
+load appears on ``trn_va`` in that same later cycle. Both outputs come
+straight from flops, so no path from the commit and flush ports leaves the
+LQ.
+
+============  ======  ==================  ===================================
+Signal        Bits    From                Meaning
+============  ======  ==================  ===================================
+``lq_freed``  64      ``tky_lq_entry``    Bit i is high for one cycle in the
+                                          cycle after entry i was committed
+                                          or removed by a flush. The entry is
+                                          free in that cycle.
+``trn_va``    2 x 64  ``tky_lq_addr``     VA of the load committed on port k
+                                          in the cycle before
+============  ======  ==================  ===================================
+
+``lq_freed`` goes to ``tky_alloc``, ``tky_lq_pred``, ``tky_mdp``,
+``tky_lq_exec``, ``tky_lq_viol`` and ``tky_lq_order``, and ``trn_va`` to
+``tky_lap``. In the ``lq_freed`` cycle a reader must not offer, report,
+replay or train for the entry, because the load is gone, and an allocation
+of the entry in that same cycle wins over ``lq_freed``. The allocator and
+the launch units handle the extra cycle as follows:
+
+* ``tky_alloc`` registers ``lq_freed`` before it returns the entry to its
+  pool and to its thread's count. An entry is never offered for dispatch
+  before ``lq_freed`` has shown it.
+* The reclaim search of ``tky_alloc`` leaves out the loads that commit in
+  the cycle of its check, which it reads from ``s_ldcmt_valid`` and
+  ``s_ldcmt_lq_idx``, because ``lq_freed`` shows them a cycle later.
+* ``tky_lq_pred_launch`` ends the launch state of every entry that the flush
+  of its cycle removes, from the flush ports and its own thread and ROB
+  index of each entry. Otherwise the entry would still be armed in the
+  ``lq_freed`` cycle, when the arbiter no longer drops its offer. A load that
+  commits has no launch state left, so the commit ports are not needed.
+  ``tky_lq_pred_launch`` and ``tky_lq_pred_addr`` also take no prediction
+  for an entry in its ``lq_freed`` cycle.
+* ``tky_lq_pred_verify`` drops a resolve pick whose entry ``lq_freed`` shows
+  or the flush of its own cycle removes, so no completion, replay candidate
+  or re-run is reported for a removed load. A load that waits for its
+  verification cannot commit, so the commit ports are not needed there.
 
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
@@ -835,9 +868,9 @@ Two offer registers hold the launches on offer. A register whose offer the
 arbiter took, whose entry is no longer armed, or whose entry you issue in
 that cycle, is refilled for the next cycle from the armed entries that are
 free to issue. An offer is driven while its entry is armed, read from the
-launch state flops of ``tky_lq_pred_launch``. Neither the pick nor the
-offer looks at the release or the issue of its own cycle, which come late,
-because either ends the armed state in the next cycle. The issue rule is
+launch state flops of ``tky_lq_pred_launch``. The pick does not look at the
+release or the issue of its own cycle, because either ends the armed state
+in the next cycle. The issue rule is
 read at the pick only, because the issue rule of an armed entry only ever
 lets it go (its older-store mask only loses bits after dispatch). The arbiter drops an offer that the flush of its cycle
 removes, as it does for every candidate. An entry released in the cycle of
@@ -943,10 +976,10 @@ units cross one boundary. The lookup holds its own copy of the entry number
 and tag of every record and takes the training valid bits from the record
 unit's commit stage (see Boundaries below). The
 resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
-from the same state bits. It leaves out the release of its own cycle, which
-comes late from the flush and commit ports. A picked entry that the release
-removes reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``, ``m_ldvf_*``
-or replay candidate), and the release clears its state as it would anyway. ``tky_lq_pred_addr`` holds its own
+from the same state bits, and leaves out ``lq_freed`` and the flush. A
+picked entry that ``lq_freed`` shows, or that the flush of the pick cycle
+removes, reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``, ``m_ldvf_*``
+or replay candidate), and ``lq_freed`` clears its state as it would anyway. ``tky_lq_pred_addr`` holds its own
 ``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
 the offered address is read with indices from its own flops. It also keeps
 the issued bits and the thread of each entry.

@@ -26,9 +26,11 @@ module tky_alloc #(
     output wire [          LQ_DEPTH-1:0] lq_alloc,
     output wire [          SQ_DEPTH-1:0] sq_alloc,
 
-    // Entry release
+    // Entry release and load commit
     input wire [LQ_DEPTH-1:0] lq_freed,
     input wire [SQ_DEPTH-1:0] sq_release,
+    input wire [1:0] s_ldcmt_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
 
     // Thread and ROB index of every queue entry
     input wire [           LQ_DEPTH-1:0] lq_tid_vec,
@@ -142,6 +144,8 @@ module tky_alloc #(
       .ent_tid        (lq_tid_vec),
       .ent_rob        (lq_rob_vec),
       .lq_freed       (lq_freed),
+      .s_ldcmt_valid  (s_ldcmt_valid),
+      .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
       .s_flush_valid  (s_flush_valid),
       .need           (lq_recl_need),
       .cand_valid     (lq_cand_valid),

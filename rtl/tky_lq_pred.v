@@ -26,6 +26,10 @@ module tky_lq_pred #(
     input wire [LQ_DEPTH-1:0] blocked_vec,
     input wire [LQ_DEPTH-1:0] lq_freed,
 
+    // Flush
+    input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
     // Launch offers to the arbiter
     output wire [                1:0] lch_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
@@ -155,6 +159,8 @@ module tky_lq_pred #(
       .lap_ld_va       (lap_ld_va),
       .blocked_vec     (blocked_vec),
       .lq_freed        (lq_freed),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_rob     (s_flush_rob),
       .lch_valid       (lch_valid),
       .lch_lq_idx      (lch_lq_idx),
       .lch_tid         (lch_tid),
@@ -200,6 +206,8 @@ module tky_lq_pred #(
       .s_disp_ld_valid(s_disp_ld_valid),
       .disp_ld_lq_idx (disp_ld_lq_idx),
       .lq_freed       (lq_freed),
+      .s_flush_valid  (s_flush_valid),
+      .s_flush_rob    (s_flush_rob),
       .look_verify    (look_verify),
       .rec_valid      (rec_valid),
       .rec_lq_idx     (rec_lq_idx),

@@ -77,7 +77,6 @@ module tky_lq_pred_addr #(
       .armed         (armed),
       .entry_tid     (tid_reg),
       .blocked_vec   (blocked_vec),
-      .lq_freed      (lq_freed),
       .rec_valid     (rec_valid),
       .rec_lq_idx    (rec_lq_idx),
       .lch_valid     (offer_valid),

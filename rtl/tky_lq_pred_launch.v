@@ -26,6 +26,10 @@ module tky_lq_pred_launch #(
     input wire [LQ_DEPTH-1:0] blocked_vec,
     input wire [LQ_DEPTH-1:0] lq_freed,
 
+    // Flush
+    input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
     // Launch offers to the arbiter
     output wire [                1:0] lch_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
@@ -153,7 +157,6 @@ module tky_lq_pred_launch #(
       .armed         (armed),
       .entry_tid     (tid_reg),
       .blocked_vec   (blocked_vec),
-      .lq_freed      (lq_freed),
       .rec_valid     (rec_valid),
       .rec_lq_idx    (rec_lq_idx),
       .lch_valid     (lch_valid),
@@ -276,6 +279,22 @@ module tky_lq_pred_launch #(
     end
   end
 
+  // Find the entries that the flush of this cycle removes. They leave the launch state now,
+  // because lq_freed shows them only in the next cycle, when the arbiter no longer drops their
+  // offer.
+  localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
+
+  reg [LQ_DEPTH-1:0] flushed;
+
+  always @* begin : find_flushed
+    integer i;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      flushed[i] = s_flush_valid[tid_reg[i]] &&
+          (rob_reg[i] - s_flush_rob[tid_reg[i]*`TKY_ROB_W+:`TKY_ROB_W] < ROB_HALF);
+    end
+  end
+
   // Compute the next state of every entry. Each step tests its index against the entry rather
   // than reading the entry through a mux, so the writeback inputs meet no mux before the state.
   always @* begin : next_state
@@ -353,8 +372,8 @@ module tky_lq_pred_launch #(
         if (wbx_valid[k] && wbx_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) unread_next[i] = 1'b0;
       end
 
-      // Clear released entries and set up dispatched ones
-      if (lq_freed[i]) begin
+      // Clear flushed and released entries and set up dispatched ones
+      if (flushed[i] || lq_freed[i]) begin
         pstate_next[i] = PS_NONE;
         stale_next[i]  = 1'b0;
         unread_next[i] = 1'b0;

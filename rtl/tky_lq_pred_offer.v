@@ -12,11 +12,8 @@ module tky_lq_pred_offer #(
     input wire [LQ_DEPTH-1:0] armed,
     input wire [LQ_DEPTH-1:0] entry_tid,
 
-    // Issue rule, entry release and issue record
+    // Issue rule and issue record
     input wire [       LQ_DEPTH-1:0] blocked_vec,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [       LQ_DEPTH-1:0] lq_freed,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                1:0] rec_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
 
@@ -39,8 +36,8 @@ module tky_lq_pred_offer #(
   assign offer_idx = {offer_idx_reg[1], offer_idx_reg[0]};
 
   // Find the entries ready to launch. The release and the issue of this cycle are left out of
-  // the pick, because both come late and an entry they end is no longer armed in the next
-  // cycle, where its offer is not driven.
+  // the pick, because an entry they end is no longer armed in the next cycle, where its offer is
+  // not driven.
   reg [LQ_DEPTH-1:0] launchable;
   reg [LQ_DEPTH-1:0] offered;
 

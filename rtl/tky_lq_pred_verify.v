@@ -13,6 +13,10 @@ module tky_lq_pred_verify #(
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
     input wire [       LQ_DEPTH-1:0] lq_freed,
 
+    // Flush
+    input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
     // Issue lookup and issue record
     output reg  [                1:0] look_verify,
     input  wire [                1:0] rec_valid,
@@ -90,8 +94,8 @@ module tky_lq_pred_verify #(
     else look_verify <= look_verify_next;
   end
 
-  // Pick the two lowest entries ready to resolve. A release of this cycle is left out of the pick
-  // and only suppresses the reports of a picked entry, to keep it off the long pick path.
+  // Pick the two lowest entries ready to resolve. A release or a flush is left out of the pick and
+  // only suppresses the reports of a picked entry, to keep it off the long pick path.
   reg [LQ_DEPTH-1:0] resolvable;
   reg                pick_resolve_valid[0:1];
   reg [   IDX_W-1:0] pick_resolve_idx  [0:1];
@@ -138,8 +142,13 @@ module tky_lq_pred_verify #(
       resolve_rob[k] = entry_rob[pick_resolve_idx[k]*`TKY_ROB_W+:`TKY_ROB_W];
       resolve_tid[k] = entry_tid[pick_resolve_idx[k]];
 
+      // Report nothing for a load that lq_freed shows removed, or that the flush of this cycle
+      // removes, because lq_freed shows it only in the next cycle
+      resolve_live = pick_resolve_valid[k] && !lq_freed[pick_resolve_idx[k]] &&
+          !(s_flush_valid[resolve_tid[k]] &&
+            resolve_rob[k] - s_flush_rob[resolve_tid[k]*`TKY_ROB_W+:`TKY_ROB_W] < ROB_HALF);
+
       // Distrust data that the ordering search found, as if the address had differed
-      resolve_live = pick_resolve_valid[k] && !lq_freed[pick_resolve_idx[k]];
       resolve_sent = resolve_live && sent[pick_resolve_idx[k]];
       trusted = match_reg[pick_resolve_idx[k]] && !stale[pick_resolve_idx[k]] &&
           !ord_discard_vec[pick_resolve_idx[k]];

@@ -19,8 +19,10 @@ module tky_lq_reclaim #(
     input wire [           LQ_DEPTH-1:0] ent_tid,
     input wire [LQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
 
-    // Entry release and flush
-    input wire [        LQ_DEPTH-1:0] lq_freed,
+    // Entry release, commit and flush
+    input wire [LQ_DEPTH-1:0] lq_freed,
+    input wire [1:0] s_ldcmt_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
     input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
 
     // Entries to give back per thread
@@ -83,6 +85,23 @@ module tky_lq_reclaim #(
     end
   end
 
+  // Leave out loads that commit in this cycle, because lq_freed shows them only in the next one
+  reg [LQ_DEPTH-1:0] commit_vec;
+
+  always @* begin : find_commits
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      commit_vec[i] = 1'b0;
+      for (k = 0; k < 2; k = k + 1) begin
+        if (s_ldcmt_valid[k] && (s_ldcmt_lq_idx[k*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] ==
+                                 i[`TKY_LQ_IDX_W-1:0]))
+          commit_vec[i] = 1'b1;
+      end
+    end
+  end
+
   // Search the entries for the youngest ones that cover the need
   tky_alloc_reclaim #(
       .THREADS(THREADS),
@@ -90,7 +109,7 @@ module tky_lq_reclaim #(
   ) u_search (
       .clk          (clk),
       .rst_n        (rst_n),
-      .ent_valid    (valid_reg & ~lq_freed),
+      .ent_valid    (valid_reg & ~lq_freed & ~commit_vec),
       .ent_tid      (ent_tid),
       .ent_rob      (ent_rob),
       .young_rob    (young_reg),

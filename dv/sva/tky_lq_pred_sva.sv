@@ -23,6 +23,7 @@ module tky_lq_pred_sva #(
     input logic [                 1:0] offer_valid_reg,
     input logic [   `TKY_LQ_IDX_W-1:0] offer_idx_port [       2],
     input logic [                 1:0] m_ldvf_valid,
+    input logic [ 2*`TKY_LQ_IDX_W-1:0] m_ldvf_lq_idx,
     input logic [`TKY_MAX_THREADS-1:0] addr_cand_valid,
     input logic [                 1:0] resolve_replay,
     input logic [                 1:0] resolve_done,
@@ -55,6 +56,21 @@ module tky_lq_pred_sva #(
   a_take1_unblocked :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
     lch_take[1] |-> !blocked_vec[lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
+
+  // No offer or completion names an entry committed or flushed in the cycle before
+  a_offer0_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    lch_valid[0] |-> !lq_freed[lch_lq_idx[0+:`TKY_LQ_IDX_W]]);
+  a_offer1_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    lch_valid[1] |-> !lq_freed[lch_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
+  a_done0_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    m_ldvf_valid[0] |-> !lq_freed[m_ldvf_lq_idx[0+:`TKY_LQ_IDX_W]]);
+  a_done1_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+    m_ldvf_valid[1] |-> !lq_freed[m_ldvf_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]]);
+
   // A refused offer stays in its slot unless an issue of its entry withdraws it
   logic [1:0] offer_refused;
 
@@ -137,10 +153,11 @@ module tky_lq_pred_sva #(
           unread_reg[gi]
       ) |-> state_now == PS_FLIGHT);
 
-      // A verified entry waits on a launch that was taken
+      // A verified entry waits on a launch that was taken. A flush ends the launch state a cycle
+      // before lq_freed clears the verify bit.
       a_verify_launched :
       assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        verify_reg[gi] |-> state_now != PS_NONE && state_now != PS_ARMED);
+        verify_reg[gi] && !lq_freed[gi] |-> state_now != PS_NONE && state_now != PS_ARMED);
 
       // Released entries forget their launch
       a_release_clears :
@@ -181,6 +198,7 @@ bind tky_lq_pred tky_lq_pred_sva #(
     .offer_valid_reg(u_launch.u_offer.offer_valid_reg),
     .offer_idx_port (u_launch.u_offer.offer_idx_reg),
     .m_ldvf_valid   (m_ldvf_valid),
+    .m_ldvf_lq_idx  (m_ldvf_lq_idx),
     .addr_cand_valid(addr_cand_valid),
     .resolve_replay (u_verify.resolve_replay),
     .resolve_done   (u_verify.resolve_done),

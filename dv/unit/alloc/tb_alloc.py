@@ -186,7 +186,7 @@ class Bench:
         self.drive_partition()
         self.drive_entries()
         if reset:
-            for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_freed", "sq_release",
+            for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_freed", "sq_release", "s_ldcmt_valid",
                          "s_stcmt_valid", "s_stcmt_sq_idx", "sq_cmt_count_t0",
                          "sq_cmt_count_t1", "mshr_used", "s_disp_ld_tid", "s_disp_st_tid",
                          "s_disp_ld_rob", "s_disp_st_rob", "s_disp_st_op", "s_flush_valid"):
@@ -259,11 +259,14 @@ class Bench:
 
         # Release entries at the end of their life
         # Release an entry once even when its life ends in the cycle a flush takes it
-        # The LQ shows a committed or flushed entry as freed in the next cycle
-        lq_release = [i for i, entry in self.lq.live.items()
+        # Commit at most two loads at the end of their life. The LQ shows a committed or flushed
+        # entry as freed in the next cycle.
+        ld_commits = [i for i, entry in self.lq.live.items()
                       if entry[1] <= c and not self.frozen(entry[0], entry[2])
-                      and i not in self.lq_leaving]
-        lq_release += [i for i in flushed_lq if i not in lq_release]
+                      and i not in self.lq_leaving and i not in flushed_lq][:2]
+        d.s_ldcmt_valid.value = (1 << len(ld_commits)) - 1
+        d.s_ldcmt_lq_idx.value = pack(ld_commits, IDX_W)
+        lq_release = ld_commits + flushed_lq
         sq_release = [i for i, end in self.committed.items() if end <= c] + flushed_sq
         lq_freed = self.lq_leaving
         self.lq_leaving = lq_release

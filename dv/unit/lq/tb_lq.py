@@ -40,6 +40,8 @@ OFFER_DELAY = 2
 PASS_WINDOW = 8
 LOAD_LIFE_LIMIT = 6000
 REUSE_DELAY = 3
+# An LQ entry may be dispatched again in the cycle in which lq_freed shows it
+LQ_REUSE_DELAY = 1
 
 
 def field(value, index, width):
@@ -132,7 +134,7 @@ class Bench:
         self.stats = {"dispatched": 0, "committed": 0, "flushed": 0, "offers": 0, "replays": 0,
                       "parks": 0, "prefaults": 0, "bypass": 0, "max_ready_wait": 0, "max_pass_age": 0,
                       "predicted": 0, "released_by_prediction": 0, "issue_blocked": 0,
-                      "verified": 0, "reruns": 0}
+                      "verified": 0, "reruns": 0, "reused_when_freed": 0}
         self.predict = False
         self.order_mask = 0
         self.clear()
@@ -400,7 +402,7 @@ class Bench:
             if rng.random() < 0.35:
                 slots.append("S")
             rng.shuffle(slots)
-            ld_free = [i for i, t in self.lq_free.items() if c - t >= REUSE_DELAY]
+            ld_free = [i for i, t in self.lq_free.items() if c - t >= LQ_REUSE_DELAY]
             sq_free = [i for i, t in self.sq_free.items() if c - t >= REUSE_DELAY]
             rng.shuffle(ld_free)
             rng.shuffle(sq_free)
@@ -413,6 +415,8 @@ class Bench:
                     st_disp = (idx, tid, self.next_rob[tid])
                 elif kind == "L" and ld_free and len(dispatched) < 2:
                     idx = ld_free.pop()
+                    if c - self.lq_free[idx] == LQ_REUSE_DELAY:
+                        self.stats["reused_when_freed"] += 1
                     dispatched.append((idx, tid, self.next_rob[tid], rng.randrange(4),
                                        rng.randrange(2)))
                 else:
@@ -702,6 +706,7 @@ async def random_traffic(dut):
     await drain(bench)
     bench.report()
     assert bench.stats["committed"] > 1000, "too few loads committed"
+    assert bench.stats["reused_when_freed"] > 20, "too few entries dispatched in their lq_freed cycle"
     assert bench.stats["replays"] > 500 and bench.stats["prefaults"] > 10
     assert bench.stats["bypass"] > 20, "no park met its wake event"
     assert bench.stats["issue_blocked"] > 20, "too few issued loads parked on older stores in E1"

@@ -38,7 +38,8 @@ class Inputs:
         self.disp = []              # (idx, tid, rob, size, signed)
         self.lap = []               # (idx, launch, va)
         self.blocked = set()
-        self.release = set()
+        self.release = set()        # lq_freed: committed or flushed in the cycle before
+        self.flush = None           # (tid, rob) of this cycle's flush
         self.take = [False, False]
         self.rec = []               # (port, idx, va)
         self.wbp = []               # (port, idx, sent, cause, mshr)
@@ -84,6 +85,13 @@ class LqPredModel:
         """An offer is driven while its entry is still armed."""
         return [k if k is not None and self.e[k].state == ARMED else None for k in self.offers]
 
+    def flushed(self, i, inp):
+        """The flush of this cycle removes the entry."""
+        if inp.flush is None:
+            return False
+        tid, rob = inp.flush
+        return self.e[i].tid == tid and ((self.e[i].rob - rob) & 0xFF) < ROB_HALF
+
     def look_verify(self, idx):
         """An issue recorded in the cycle before waits for its launch if it met one in FLIGHT or SENT."""
         return self.e[idx].verify
@@ -121,8 +129,8 @@ class LqPredModel:
         replays = []
         done = []
         for idx in resolving:
-            # A pick that the release of this cycle removes reports nothing
-            if idx in inp.release:
+            # A pick of an entry shown freed, or removed by this cycle's flush, reports nothing
+            if idx in inp.release or self.flushed(idx, inp):
                 continue
             x = e[idx]
             sent = x.state == SENT
@@ -204,16 +212,23 @@ class LqPredModel:
                 nxt[idx]["known"] = True
                 nxt[idx]["match"] = e[idx].va == va
 
+        # The launch state ends with the resolution, and its data counts as read when it matched,
+        # whether or not this cycle's flush removes the load
         for idx in resolving:
             nxt[idx]["verify"] = False
             nxt[idx]["stale"] = False
             nxt[idx]["state"] = NONE
-            if idx in done:
+            x = e[idx]
+            if x.state == SENT and x.match and not x.stale and idx not in inp.discard:
                 nxt[idx]["unread"] = False
 
         for idx in inp.wbx:
             nxt[idx]["unread"] = False
 
+        # The flush ends the launch state at once, and the other state when lq_freed shows it
+        for i in range(self.depth):
+            if self.flushed(i, inp):
+                nxt[i].update(state=NONE, stale=False, unread=False)
         for idx in list(inp.release) + [d[0] for d in inp.disp]:
             nxt[idx].update(state=NONE, has_pred=False, issued=False, verify=False, known=False, stale=False,
                             unread=False)

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from lq_pred_model import ARMED, FILL, PARK_MISS, STATE_NAMES, Inputs, LqPredModel
+from lq_pred_model import ARMED, FILL, NONE, PARK_MISS, STATE_NAMES, Inputs, LqPredModel
 
 LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
 IDX_W = 6
@@ -56,6 +56,7 @@ class Bench:
         self.dispatch_rate = dispatch_rate
         self.cross_rate = cross_rate
         self.live = set()
+        self.leaving = set()        # committed or flushed, shown on lq_freed in the next cycle
         self.waiting_pred = {}      # idx -> cycles until the prediction
         self.issued = set()
         self.pipe = []              # (cycle of E3, port, idx)
@@ -66,20 +67,30 @@ class Bench:
         self.trace = {}
         self.model_offer_taken = [None, None]
         self.stats = dict(launches=0, relaunches=0, done=0, reruns=0, replays=0, mismatches=0, fills=0,
-                          verify_issues=0, withdrawn_fills=0, kept_offers=0)
+                          verify_issues=0, withdrawn_fills=0, kept_offers=0, flushed=0, reused=0)
 
     def make_inputs(self):
         rng = self.rng
         m = self.model
         inp = Inputs(LQ_DEPTH)
 
-        # Commit or flush some live entries
-        for idx in list(self.live):
-            if rng.random() < self.release_rate:
-                inp.release.add(idx)
+        # Show the entries committed or flushed in the cycle before as freed, then commit some live
+        # entries and flush a thread from one of them
+        inp.release = set(self.leaving)
+        staying = [i for i in self.live if i not in inp.release]
+        commits = {idx for idx in staying if rng.random() < self.release_rate and
+                   m.e[idx].state == NONE and not m.e[idx].verify}
+        flushed = set()
+        if staying and rng.random() < self.release_rate * 4:
+            first = rng.choice(staying)
+            inp.flush = (m.e[first].tid, m.e[first].rob)
+            flushed = {i for i in staying if m.flushed(i, inp)}
+        self.leaving = commits | flushed
+        self.stats["flushed"] += len(flushed)
 
-        # Dispatch into entries free since the last cycle
-        free = [i for i in range(LQ_DEPTH) if i not in self.live]
+        # Dispatch into free entries, including those shown freed in this cycle
+        free = [i for i in range(LQ_DEPTH) if i not in self.live or i in inp.release]
+        self.stats["reused"] += sum(1 for i in free if i in inp.release)
         rng.shuffle(free)
         for _ in range(2):
             if free and rng.random() < self.dispatch_rate:
@@ -115,7 +126,8 @@ class Bench:
         # Issue live loads once, matching the prediction most of the time
         ports = [0, 1]
         rng.shuffle(ports)
-        candidates = [i for i in self.live if i not in self.issued and i not in inp.release]
+        candidates = [i for i in self.live if i not in self.issued and i not in inp.release and
+                      i not in self.leaving]
         rng.shuffle(candidates)
         for port in ports:
             if candidates and rng.random() < self.issue_rate:
@@ -130,20 +142,22 @@ class Bench:
             look[port] = idx
         self.last_rec = list(inp.rec)
 
-        # Take offers that no issue of the same entry withdraws
+        # Take offers that no issue of the same entry withdraws and that leave no earlier than the
+        # next cycle, as the arbiter drops what this cycle's flush removes
         offers = m.offers_now(inp)
         recs = {idx for _, idx, _ in inp.rec}
         for k in range(2):
-            inp.take[k] = offers[k] is not None and offers[k] not in recs and rng.random() < self.take_rate
+            inp.take[k] = offers[k] is not None and offers[k] not in recs and \
+                offers[k] not in self.leaving and rng.random() < self.take_rate
             if offers[k] is not None and not inp.take[k]:
                 self.stats["kept_offers"] += 1
 
-        # Launches reach E3 three cycles after their take unless released
+        # Launches reach E3 three cycles after their take unless flushed or committed on the way
         for cycle, port, idx in list(self.pipe):
-            if cycle == self.cycle:
+            if idx in self.leaving or idx in inp.release:
                 self.pipe.remove((cycle, port, idx))
-                if idx in inp.release:
-                    continue
+            elif cycle == self.cycle:
+                self.pipe.remove((cycle, port, idx))
                 sent = rng.random() < self.sent_rate
                 cause = PARK_MISS if rng.random() < self.miss_rate else rng.choice(OTHER_CAUSES)
                 inp.wbp.append((port, idx, sent, 0 if sent else cause, rng.randrange(MSHR_COUNT)))
@@ -152,7 +166,8 @@ class Bench:
         if rng.random() < self.fill_rate:
             inp.fill = (rng.randrange(MSHR_COUNT), rng.random() < 0.1)
         for idx in self.issued:
-            if idx in self.live and idx not in inp.release and rng.random() < 0.05 and len(inp.wbx) < 2:
+            if idx in self.live and idx not in inp.release and idx not in self.leaving and \
+                    rng.random() < 0.05 and len(inp.wbx) < 2:
                 inp.wbx.append(idx)
         for idx in self.live:
             if rng.random() < self.discard_rate:
@@ -175,6 +190,8 @@ class Bench:
         d.lap_ld_va.value = pack([x[2] for x in lap], VA_W)
         d.blocked_vec.value = bits(inp.blocked)
         d.lq_freed.value = bits(inp.release)
+        d.s_flush_valid.value = (1 << inp.flush[0]) if inp.flush else 0
+        d.s_flush_rob.value = (inp.flush[1] << (inp.flush[0] * ROB_W)) if inp.flush else 0
         d.lch_take.value = pack([int(t) for t in inp.take], 1)
         d.look_lq_idx.value = pack([idx if idx is not None else self.rng.randrange(LQ_DEPTH) for idx in look],
                                    IDX_W)
@@ -310,7 +327,8 @@ class Bench:
         events = []
         events += [(d[0], "disp") for d in inp.disp]
         events += [(x[0], f"lap{int(x[1])}") for x in inp.lap]
-        events += [(i, "release") for i in inp.release]
+        events += [(i, "freed") for i in inp.release]
+        events += [(i, "flush") for i in range(LQ_DEPTH) if self.model.flushed(i, inp)]
         events += [(self.model_offer_taken[k], "take") for k in range(2) if inp.take[k]]
         events += [(x[1], "rec") for x in inp.rec]
         events += [(x[1], f"wbp sent{int(x[2])} cause{x[3]} m{x[4]}") for x in inp.wbp]
@@ -355,6 +373,7 @@ async def random_launches(dut):
     assert s["launches"] > 300 and s["done"] > 50 and s["reruns"] > 50, f"too little traffic: {s}"
     assert s["replays"] > 10 and s["mismatches"] > 10, f"too few mismatches: {s}"
     assert s["verify_issues"] > 50, f"too few issues met a launch: {s}"
+    assert s["flushed"] > 50 and s["reused"] > 5, f"too few flushes or reused entries: {s}"
 
 
 @cocotb.test()
