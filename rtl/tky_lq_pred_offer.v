@@ -112,6 +112,9 @@ module tky_lq_pred_offer #(
     reg [1:0] single_valid;
     reg [IDX_W-1:0] single_idx[0:1];
     reg spare_thread;
+    reg [IDX_W-1:0] pair_idx;
+    reg refill_valid;
+    reg [IDX_W-1:0] refill_idx;
 
     // Withdraw an offer whose entry is issued, comparing indices so that the issue meets no
     // decode and select before the keep
@@ -132,27 +135,16 @@ module tky_lq_pred_offer #(
           pick_launch_idx[0];
     end
 
+    // Choose each slot's refill ahead of its own keep, so that the late take and issue select
+    // only the last two steps
     both_threads = pick_thread_valid[0] && pick_thread_valid[1];
-    offer_valid_next = offer_keep;
-    offer_idx_next[0] = offer_idx_reg[0];
-    offer_idx_next[1] = offer_idx_reg[1];
-    case (offer_keep)
-      2'b00: begin
-        offer_valid_next[0] = pick_launch_valid[0];
-        offer_valid_next[1] = pick_launch_valid[1];
-        offer_idx_next[0]   = both_threads ? pick_thread_idx[0] : pick_launch_idx[0];
-        offer_idx_next[1]   = both_threads ? pick_thread_idx[1] : pick_launch_idx[1];
-      end
-      2'b01: begin
-        offer_valid_next[1] = single_valid[1];
-        offer_idx_next[1]   = single_idx[1];
-      end
-      2'b10: begin
-        offer_valid_next[0] = single_valid[0];
-        offer_idx_next[0]   = single_idx[0];
-      end
-      default: ;
-    endcase
+    for (k = 0; k < 2; k = k + 1) begin
+      pair_idx = both_threads ? pick_thread_idx[k] : pick_launch_idx[k];
+      refill_valid = offer_keep[1-k] ? single_valid[k] : pick_launch_valid[k];
+      refill_idx = offer_keep[1-k] ? single_idx[k] : pair_idx;
+      offer_valid_next[k] = offer_keep[k] || refill_valid;
+      offer_idx_next[k] = offer_keep[k] ? offer_idx_reg[k] : refill_idx;
+    end
   end
 
   // Update the offers
