@@ -1221,9 +1221,9 @@ Shortfall seen by the allocator                3
 Search for the youngest entries to reclaim     18
 Request registered on ``m_rpl_valid``          1
 Your flush                                     16
-Entries released and counted free              6
+Entries released and counted free              5
 Credit registered                              2
-Total                                          46
+Total                                          45
 =============================================  ======================
 
 The table gives the path of one shortfall. When a second write raises the

@@ -309,9 +309,12 @@ replay or train for the entry, because the load is gone, and an allocation
 of the entry in that same cycle wins over ``lq_freed``. The allocator and
 the launch units handle the extra cycle as follows:
 
-* ``tky_alloc`` registers ``lq_freed`` before it returns the entry to its
-  pool and to its thread's count. An entry is never offered for dispatch
-  before ``lq_freed`` has shown it.
+* ``tky_alloc`` returns the entry to its pool and to its thread's count
+  straight from ``lq_freed``, which already leaves a flop, so the LQ pool
+  has no release register of its own (``REGISTER_RELEASE`` of
+  ``tky_alloc_pool`` is 0). An entry committed or flushed in cycle t can
+  be dispatched again in cycle t + 3 at the earliest, two cycles after its
+  ``lq_freed`` cycle.
 * The reclaim search of ``tky_alloc`` leaves out the loads that commit in
   the cycle of its check, which it reads from ``s_ldcmt_valid`` and
   ``s_ldcmt_lq_idx``, because ``lq_freed`` shows them a cycle later.

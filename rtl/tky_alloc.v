@@ -76,12 +76,13 @@ module tky_alloc #(
   wire [`TKY_MAX_THREADS*(`TKY_CNT_W+1)-1:0] sq_recl_need;
   wire [LQ_DEPTH-1:0] lq_owner_unused;
 
-  // Load queue pool
+  // Load queue pool, whose release comes from the LQ's flops
   tky_alloc_pool #(
       .THREADS(THREADS),
-      .DEPTH  (LQ_DEPTH),
-      .IDX_W  (`TKY_LQ_IDX_W),
-      .SLOTS  (2)
+      .DEPTH(LQ_DEPTH),
+      .IDX_W(`TKY_LQ_IDX_W),
+      .SLOTS(2),
+      .REGISTER_RELEASE(0)
   ) u_lq_pool (
       .clk        (clk),
       .rst_n      (rst_n),

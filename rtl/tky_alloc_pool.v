@@ -6,7 +6,10 @@ module tky_alloc_pool #(
     parameter THREADS = 2,
     parameter DEPTH   = 64,
     parameter IDX_W   = 6,
-    parameter SLOTS   = 2
+    parameter SLOTS   = 2,
+
+    // Register the release here, unless the queue drives it straight from a flop
+    parameter REGISTER_RELEASE = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -46,6 +49,7 @@ module tky_alloc_pool #(
 
   // Release pipeline and counts
   reg  [                   DEPTH-1:0] release_reg;
+  wire [                   DEPTH-1:0] release_now;
   reg  [`TKY_MAX_THREADS*COUNT_W-1:0] release_count_reg;
   reg  [`TKY_MAX_THREADS*COUNT_W-1:0] release_count_next;
   reg  [`TKY_MAX_THREADS*COUNT_W-1:0] used_reg;
@@ -81,6 +85,8 @@ module tky_alloc_pool #(
   reg  [                         1:0] take_ok;
   reg  [              `TKY_TID_W-1:0] slot_tid           [                 0:1];
   reg  [                 COUNT_W-1:0] alloc_count        [0:`TKY_MAX_THREADS-1];
+
+  assign release_now = REGISTER_RELEASE ? release_reg : release_vec;
 
   // Find the lowest and the highest free entry
   always @* begin : find_free
@@ -170,7 +176,7 @@ module tky_alloc_pool #(
       if (use_low && low_idx == i[IDX_W-1:0]) consumed[i] = 1'b1;
       if (use_high && high_idx == i[IDX_W-1:0]) consumed[i] = 1'b1;
     end
-    free_next = (free_reg & ~consumed) | release_reg;
+    free_next = (free_reg & ~consumed) | release_now;
   end
 
   // Count allocations and releases per thread
@@ -187,7 +193,7 @@ module tky_alloc_pool #(
       // Count releases with an adder tree
       for (i = 0; i < 64; i = i + 1) begin
         tree_sum[i] = {COUNT_W{1'b0}};
-        if (i < DEPTH) tree_sum[i][0] = release_reg[i] && owner_reg[i] == t[0];
+        if (i < DEPTH) tree_sum[i][0] = release_now[i] && owner_reg[i] == t[0];
       end
       for (width = 32; width > 0; width = width >> 1) begin
         for (i = 0; i < width; i = i + 1) tree_sum[i] = tree_sum[2*i] + tree_sum[2*i+1];

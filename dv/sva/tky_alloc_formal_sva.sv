@@ -59,7 +59,6 @@ module tky_alloc_formal_sva #(
     input wire [                           1:0] lq_offer_valid,
     input wire [           2*`TKY_LQ_IDX_W-1:0] lq_offer_idx,
     input wire [                  LQ_DEPTH-1:0] lq_owner_reg,
-    input wire [                  LQ_DEPTH-1:0] lq_release_reg,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] lq_release_count,
     input wire [`TKY_MAX_THREADS*(CNT_W+1)-1:0] lq_used_reg,
     input wire [                  SQ_DEPTH-1:0] sq_free_reg,
@@ -457,7 +456,8 @@ module tky_alloc_formal_sva #(
         ((sq_need[0+:CNT_W+1] == 0) || (sq_need[CNT_W+1+:CNT_W+1] == 0));
   end
 
-  // Induction invariants: every entry is held, just released, free or offered
+  // Induction invariants: every entry is held, just released, free or offered. The LQ pool takes
+  // lq_freed as it comes, so an LQ entry is never in a release register.
   reg pool_ok;
 
   always @(*) begin : invariants
@@ -465,13 +465,13 @@ module tky_alloc_formal_sva #(
     integer t;
     reg [2:0] states;
     reg [CNT_W:0] gone;
-    pool_ok = (lq_release_reg == lq_gone_1) && (sq_release_reg == sq_gone_1);
+    pool_ok = (sq_release_reg == sq_gone_1);
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      states = {2'b00, lq_held[i]} + {2'b00, lq_release_reg[i]} + {2'b00, lq_free_reg[i]} +
+      states = {2'b00, lq_held[i]} + {2'b00, lq_free_reg[i]} +
           {2'b00, lq_offer_valid[0] && (lq_offer_idx[0+:`TKY_LQ_IDX_W] == i[`TKY_LQ_IDX_W-1:0])} +
           {2'b00, lq_offer_valid[1] && (lq_offer_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == i[`TKY_LQ_IDX_W-1:0])};
       if (states != 3'd1) pool_ok = 1'b0;
-      if ((lq_held[i] || lq_release_reg[i]) && (lq_owner_reg[i] != lq_owner[i])) pool_ok = 1'b0;
+      if (lq_held[i] && (lq_owner_reg[i] != lq_owner[i])) pool_ok = 1'b0;
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
       states = {2'b00, sq_held[i]} + {2'b00, sq_release_reg[i]} + {2'b00, sq_free_reg[i]} +
@@ -484,8 +484,7 @@ module tky_alloc_formal_sva #(
       pool_ok = 1'b0;
     if (sq_offer_valid && (sq_offer_idx >= SQ_DEPTH)) pool_ok = 1'b0;
     for (t = 0; t < 2; t = t + 1) begin
-      gone = count_lq(lq_release_reg, lq_owner_reg, t[0]);
-      if (lq_used_reg[t*(CNT_W+1)+:CNT_W+1] != lq_used[t] + gone + lq_release_count[t*(CNT_W+1)+:CNT_W+1])
+      if (lq_used_reg[t*(CNT_W+1)+:CNT_W+1] != lq_used[t] + lq_release_count[t*(CNT_W+1)+:CNT_W+1])
         pool_ok = 1'b0;
       gone = count_sq(sq_release_reg, sq_owner_reg, t[0]);
       if (sq_used_reg[t*(CNT_W+1)+:CNT_W+1] != sq_used[t] + gone + sq_release_count[t*(CNT_W+1)+:CNT_W+1])
@@ -699,7 +698,6 @@ bind tky_alloc tky_alloc_formal_sva #(
     .lq_offer_valid  (u_lq_pool.offer_valid_reg),
     .lq_offer_idx    (u_lq_pool.offer_idx_reg),
     .lq_owner_reg    (u_lq_pool.owner_reg),
-    .lq_release_reg  (u_lq_pool.release_reg),
     .lq_release_count(u_lq_pool.release_count_reg),
     .lq_used_reg     (u_lq_pool.used_reg),
     .sq_free_reg     (u_sq_pool.free_reg),
