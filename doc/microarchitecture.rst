@@ -892,7 +892,21 @@ events, and turns a fault into a cancel. A launch that misses sends its miss
 request like any load, and its writeback, which goes to ``tky_lq_pred``
 only, brings the park cause and the MSHR index. An entry in FILL compares
 its MSHR index with every fill and with the fills of the two cycles before
-its writeback, and goes back to ARMED on a fill without error.
+its writeback, and goes back to ARMED on a fill without error. The fills of
+the two cycles before come from the wake history of ``tky_lq_entry``, which
+also wakes the loads parked on a miss, so the history is kept in one place.
+
+=====================  ======  ==================  ======================
+Signal                 Bits    From                To
+=====================  ======  ==================  ======================
+``fill_hist_valid``    2       ``tky_lq_entry``    ``tky_lq_pred_launch``
+``fill_hist_idx``      2 x 4   ``tky_lq_entry``    ``tky_lq_pred_launch``
+``fill_hist_error``    2       ``tky_lq_entry``    ``tky_lq_pred_launch``
+=====================  ======  ==================  ======================
+
+Index 0 of each holds the fill of the cycle before, index 1 the fill of the
+cycle before that. All three come straight from the flops of the wake
+history.
 
 Entries found by the load-load ordering search while in FLIGHT or SENT are
 marked stale. A stale entry never completes. It resolves like a mismatch.
@@ -939,6 +953,9 @@ Unit                       Contents
 ``tky_lq_pred_launch``     Launch state, offers, writebacks and fills
 ``tky_lq_pred_offer``      Offer registers and the launch pick, placed in both
                            ``tky_lq_pred_launch`` and ``tky_lq_pred_addr``
+``tky_lq_pred_pick``       Pick of the two lowest requests, the resolve pick
+                           of both ``tky_lq_pred_launch`` and
+                           ``tky_lq_pred_verify``
 ``tky_lq_pred_verify``     Verify, known and match bits, the resolve pick and
                            the verification reports
 =========================  ====================================================
@@ -978,11 +995,12 @@ A few small pieces of logic are kept twice, so that the paths between the new
 units cross one boundary. The lookup holds its own copy of the entry number
 and tag of every record and takes the training valid bits from the record
 unit's commit stage (see Boundaries below). The
-resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
-from the same state bits, and leaves out ``lq_freed`` and the flush. A
-picked entry that ``lq_freed`` shows, or that the flush of the pick cycle
-removes, reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``, ``m_ldvf_*``
-or replay candidate), and ``lq_freed`` clears its state as it would anyway. ``tky_lq_pred_addr`` holds its own
+resolve pick (``tky_lq_pred_pick``) runs in both ``tky_lq_pred_launch`` and
+``tky_lq_pred_verify`` from the same state bits, and leaves out ``lq_freed``
+and the flush. A picked entry that ``lq_freed`` shows, or that the flush of
+the pick cycle removes, reports nothing (no ``vf_done_vec``,
+``vf_rerun_vec``, ``m_ldvf_*`` or replay candidate), and ``lq_freed`` clears
+its state as it would anyway. ``tky_lq_pred_addr`` holds its own
 ``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
 the offered address is read with indices from its own flops. It also keeps
 the issued bits and the thread of each entry.

@@ -99,6 +99,11 @@ module tky_lq #(
     // Entries freed in the previous cycle
     output wire [LQ_DEPTH-1:0] lq_freed,
 
+    // Fills of the two cycles before, for the predicted launches
+    output wire [1:0] fill_hist_valid,
+    output wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx,
+    output wire [1:0] fill_hist_error,
+
     // Entry views for the searches and the predicted launch
     output wire [           LQ_DEPTH-1:0] tid_vec,
     output wire [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
@@ -168,6 +173,9 @@ module tky_lq #(
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
       .lq_freed        (lq_freed),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .tid_vec         (tid_vec),
       .rob_vec         (rob_vec),
       .free_vec        (free_vec),

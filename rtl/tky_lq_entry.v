@@ -79,6 +79,11 @@ module tky_lq_entry #(
     // Entries freed in the previous cycle
     output reg [LQ_DEPTH-1:0] lq_freed,
 
+    // Fills of the two cycles before, newest first
+    output wire [1:0] fill_hist_valid,
+    output wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx,
+    output wire [1:0] fill_hist_error,
+
     // Entry views
     output wire [           LQ_DEPTH-1:0] tid_vec,
     output reg  [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
@@ -136,7 +141,7 @@ module tky_lq_entry #(
   // Wake event history, oldest at the top index
   reg [                          HISTORY:1] fill_valid_hist;
   reg [                `TKY_MSHR_IDX_W-1:0] fill_idx_hist      [   1:HISTORY];
-  reg                                       fill_error_last;
+  reg [                                2:1] fill_error_hist;
   reg [                          HISTORY:1] free_any_hist;
   reg [                          HISTORY:1] walk_valid_hist;
   reg [                `TKY_WALK_IDX_W-1:0] walk_id_hist       [   1:HISTORY];
@@ -263,7 +268,7 @@ module tky_lq_entry #(
           event_hit = mshr_fill_valid && park_wait[`TKY_MSHR_IDX_W-1:0] == mshr_fill_idx;
           if (event_hit && mshr_fill_error) wb_fault[k] = `TKY_FAULT_ACCESS;
           if (fill_valid_hist[1] && park_wait[`TKY_MSHR_IDX_W-1:0] == fill_idx_hist[1] &&
-              fill_error_last)
+              fill_error_hist[1])
             wb_fault[k] = `TKY_FAULT_ACCESS;
           for (h = 1; h <= HISTORY; h = h + 1) begin
             if (fill_valid_hist[h] && park_wait[`TKY_MSHR_IDX_W-1:0] == fill_idx_hist[h])
@@ -496,7 +501,7 @@ module tky_lq_entry #(
       wb_cause_reg <= {(2 * `TKY_PARK_W) {1'b0}};
       wb_wait_reg <= {(2 * WAIT_W) {1'b0}};
       fill_valid_hist <= {HISTORY{1'b0}};
-      fill_error_last <= 1'b0;
+      fill_error_hist <= 2'b00;
       free_any_hist <= {HISTORY{1'b0}};
       walk_valid_hist <= {HISTORY{1'b0}};
       walk_fault_last <= `TKY_TLB_FLT_NONE;
@@ -517,7 +522,7 @@ module tky_lq_entry #(
       wb_cause_reg <= wb_cause;
       wb_wait_reg <= wb_wait;
       fill_valid_hist <= {fill_valid_hist[HISTORY-1:1], mshr_fill_valid};
-      fill_error_last <= mshr_fill_error;
+      fill_error_hist <= {fill_error_hist[1], mshr_fill_error};
       free_any_hist <= {free_any_hist[HISTORY-1:1], mshr_free_any};
       walk_valid_hist <= {walk_valid_hist[HISTORY-1:1], walk_done_valid};
       walk_fault_last <= walk_done_fault;
@@ -539,6 +544,11 @@ module tky_lq_entry #(
       end
     end
   end
+
+  // Share the fill history with the predicted launches
+  assign fill_hist_valid = fill_valid_hist[2:1];
+  assign fill_hist_idx   = {fill_idx_hist[2], fill_idx_hist[1]};
+  assign fill_hist_error = fill_error_hist;
 
   // Register the issue record for the check in E1
   always @(posedge clk) begin

@@ -62,9 +62,12 @@ module tky_lq_pred #(
     input wire [2*`TKY_LQ_IDX_W-1:0] wbx_lq_idx,
 
     // Fills that wake launches waiting on an MSHR
-    input wire                       mshr_fill_valid,
-    input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
-    input wire                       mshr_fill_error,
+    input wire                         mshr_fill_valid,
+    input wire [  `TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
+    input wire                         mshr_fill_error,
+    input wire [                  1:0] fill_hist_valid,
+    input wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx,
+    input wire [                  1:0] fill_hist_error,
 
     // Launches found by the load-load ordering search
     input wire [LQ_DEPTH-1:0] ord_discard_vec,
@@ -180,6 +183,9 @@ module tky_lq_pred #(
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_idx   (mshr_fill_idx),
       .mshr_fill_error (mshr_fill_error),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .ord_discard_vec (ord_discard_vec),
       .issued          (issued),
       .verify          (verify),

@@ -54,10 +54,13 @@ module tky_lq_pred_launch #(
     input wire [                1:0] wbx_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] wbx_lq_idx,
 
-    // Fills that wake launches waiting on an MSHR
-    input wire                       mshr_fill_valid,
-    input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
-    input wire                       mshr_fill_error,
+    // Fills that wake launches waiting on an MSHR, with the LQ's history of the two cycles before
+    input wire                         mshr_fill_valid,
+    input wire [  `TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
+    input wire                         mshr_fill_error,
+    input wire [                  1:0] fill_hist_valid,
+    input wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx,
+    input wire [                  1:0] fill_hist_error,
 
     // Launches found by the load-load ordering search
     input wire [LQ_DEPTH-1:0] ord_discard_vec,
@@ -100,24 +103,18 @@ module tky_lq_pred_launch #(
   localparam [STATE_W-1:0] PS_FILL = 3'd5;
 
   // Entry fields
-  reg [    STATE_W-1:0] pstate_reg      [  0:LQ_DEPTH-1];
-  reg [    STATE_W-1:0] pstate_next     [  0:LQ_DEPTH-1];
+  reg [    STATE_W-1:0] pstate_reg  [0:LQ_DEPTH-1];
+  reg [    STATE_W-1:0] pstate_next [0:LQ_DEPTH-1];
   reg [   LQ_DEPTH-1:0] stale_reg;
   reg [   LQ_DEPTH-1:0] stale_next;
   reg [   LQ_DEPTH-1:0] unread_reg;
   reg [   LQ_DEPTH-1:0] unread_next;
   reg [   LQ_DEPTH-1:0] tid_reg;
   reg [   LQ_DEPTH-1:0] signed_reg;
-  reg [ `TKY_ROB_W-1:0] rob_reg         [  0:LQ_DEPTH-1];
-  reg [`TKY_SIZE_W-1:0] size_reg        [  0:LQ_DEPTH-1];
-  reg [     MSHR_W-1:0] mshr_reg        [  0:LQ_DEPTH-1];
-  reg [     MSHR_W-1:0] mshr_next       [  0:LQ_DEPTH-1];
-
-
-  // Fills of the last cycles, for launches that join an MSHR as it fills
-  reg [ FILL_HISTORY:1] fill_valid_hist;
-  reg [ FILL_HISTORY:1] fill_error_hist;
-  reg [     MSHR_W-1:0] fill_idx_hist   [1:FILL_HISTORY];
+  reg [ `TKY_ROB_W-1:0] rob_reg     [0:LQ_DEPTH-1];
+  reg [`TKY_SIZE_W-1:0] size_reg    [0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_reg    [0:LQ_DEPTH-1];
+  reg [     MSHR_W-1:0] mshr_next   [0:LQ_DEPTH-1];
 
   genvar gi;
   generate
@@ -199,25 +196,19 @@ module tky_lq_pred_launch #(
   wire [LQ_DEPTH-1:0] resolvable = verify & known & settled;
 
   // Pick the two lowest entries ready to resolve
-  reg                 pick_resolve_valid                    [0:1];
-  reg  [   IDX_W-1:0] pick_resolve_idx                      [0:1];
+  wire                pick_resolve_valid                    [0:1];
+  wire [   IDX_W-1:0] pick_resolve_idx                      [0:1];
 
-  always @* begin : pick_two
-    integer i;
-
-    pick_resolve_valid[0] = 1'b0;
-    pick_resolve_valid[1] = 1'b0;
-    pick_resolve_idx[0]   = {IDX_W{1'b0}};
-    pick_resolve_idx[1]   = {IDX_W{1'b0}};
-    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (resolvable[i]) begin
-        pick_resolve_valid[1] = pick_resolve_valid[0];
-        pick_resolve_idx[1]   = pick_resolve_idx[0];
-        pick_resolve_valid[0] = 1'b1;
-        pick_resolve_idx[0]   = i[IDX_W-1:0];
-      end
-    end
-  end
+  tky_lq_pred_pick #(
+      .WIDTH(LQ_DEPTH),
+      .IDX_W(IDX_W)
+  ) u_resolve_pick (
+      .request     (resolvable),
+      .first_valid (pick_resolve_valid[0]),
+      .first_idx   (pick_resolve_idx[0]),
+      .second_valid(pick_resolve_valid[1]),
+      .second_idx  (pick_resolve_idx[1])
+  );
 
   // Read the fields of the offered entries
   always @* begin : drive_offers
@@ -248,9 +239,9 @@ module tky_lq_pred_launch #(
       filled = mshr_fill_valid && mshr_fill_idx == wait_idx;
       fill_error = filled && mshr_fill_error;
       for (h = 1; h <= FILL_HISTORY; h = h + 1) begin
-        if (fill_valid_hist[h] && fill_idx_hist[h] == wait_idx) begin
+        if (fill_hist_valid[h-1] && fill_hist_idx[(h-1)*MSHR_W+:MSHR_W] == wait_idx) begin
           filled = 1'b1;
-          fill_error = fill_error | fill_error_hist[h];
+          fill_error = fill_error | fill_hist_error[h-1];
         end
       end
       if (wbp_sent[k]) begin
@@ -391,7 +382,6 @@ module tky_lq_pred_launch #(
   // Update control state
   always @(posedge clk) begin : update_control
     integer i;
-    integer h;
 
     if (!rst_n) begin
       stale_reg <= {LQ_DEPTH{1'b0}};
@@ -401,10 +391,7 @@ module tky_lq_pred_launch #(
       settled <= {LQ_DEPTH{1'b0}};
       sent <= {LQ_DEPTH{1'b0}};
       pred_open_vec <= {LQ_DEPTH{1'b0}};
-      fill_valid_hist <= {FILL_HISTORY{1'b0}};
-      fill_error_hist <= {FILL_HISTORY{1'b0}};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= PS_NONE;
-      for (h = 1; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= {MSHR_W{1'b0}};
     end else begin
       stale_reg <= stale_next;
       unread_reg <= unread_next;
@@ -413,11 +400,7 @@ module tky_lq_pred_launch #(
       settled <= settled_next;
       sent <= sent_next;
       pred_open_vec <= open_next;
-      fill_valid_hist <= {fill_valid_hist[FILL_HISTORY-1:1], mshr_fill_valid};
-      fill_error_hist <= {fill_error_hist[FILL_HISTORY-1:1], mshr_fill_error};
       for (i = 0; i < LQ_DEPTH; i = i + 1) pstate_reg[i] <= pstate_next[i];
-      fill_idx_hist[1] <= mshr_fill_idx;
-      for (h = 2; h <= FILL_HISTORY; h = h + 1) fill_idx_hist[h] <= fill_idx_hist[h-1];
     end
   end
 

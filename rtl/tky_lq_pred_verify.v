@@ -96,27 +96,20 @@ module tky_lq_pred_verify #(
 
   // Pick the two lowest entries ready to resolve. A release or a flush is left out of the pick and
   // only suppresses the reports of a picked entry, to keep it off the long pick path.
-  reg [LQ_DEPTH-1:0] resolvable;
-  reg                pick_resolve_valid[0:1];
-  reg [   IDX_W-1:0] pick_resolve_idx  [0:1];
+  wire [LQ_DEPTH-1:0] resolvable = verify_reg & known_reg & settled;
+  wire                pick_resolve_valid                            [0:1];
+  wire [   IDX_W-1:0] pick_resolve_idx                              [0:1];
 
-  always @* begin : pick_two
-    integer i;
-
-    resolvable = verify_reg & known_reg & settled;
-    pick_resolve_valid[0] = 1'b0;
-    pick_resolve_valid[1] = 1'b0;
-    pick_resolve_idx[0] = {IDX_W{1'b0}};
-    pick_resolve_idx[1] = {IDX_W{1'b0}};
-    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (resolvable[i]) begin
-        pick_resolve_valid[1] = pick_resolve_valid[0];
-        pick_resolve_idx[1]   = pick_resolve_idx[0];
-        pick_resolve_valid[0] = 1'b1;
-        pick_resolve_idx[0]   = i[IDX_W-1:0];
-      end
-    end
-  end
+  tky_lq_pred_pick #(
+      .WIDTH(LQ_DEPTH),
+      .IDX_W(IDX_W)
+  ) u_resolve_pick (
+      .request     (resolvable),
+      .first_valid (pick_resolve_valid[0]),
+      .first_idx   (pick_resolve_idx[0]),
+      .second_valid(pick_resolve_valid[1]),
+      .second_idx  (pick_resolve_idx[1])
+  );
 
   // Sort resolved entries into completions, re-runs and replay candidates
   reg [                            1:0] resolve_done;

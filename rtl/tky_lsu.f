@@ -39,6 +39,7 @@ rtl/tky_lap_record.v
 rtl/tky_lap_lookup.v
 rtl/tky_lap_count.v
 rtl/tky_lap.v
+rtl/tky_lq_pred_pick.v
 rtl/tky_lq_pred_offer.v
 rtl/tky_lq_pred_addr.v
 rtl/tky_lq_pred_launch.v

@@ -198,6 +198,9 @@ module tky_lsu #(
   wire [LQ_DEPTH-1:0] lq_alloc;
   wire [SQ_DEPTH-1:0] sq_alloc;
   wire [LQ_DEPTH-1:0] lq_freed;
+  wire [1:0] fill_hist_valid;
+  wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx;
+  wire [1:0] fill_hist_error;
   wire [SQ_DEPTH-1:0] sq_release;
   wire [3:0] sq_cmt_count_t0;
   wire [3:0] sq_cmt_count_t1;
@@ -749,6 +752,9 @@ module tky_lsu #(
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_idx   (mshr_fill_idx),
       .mshr_fill_error (mshr_fill_error),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .ord_discard_vec (ord_discard_vec),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
@@ -900,6 +906,9 @@ module tky_lsu #(
       .vf_rerun_vec    (vf_rerun_vec),
       .trn_va          (trn_va),
       .lq_freed        (lq_freed),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .tid_vec         (lq_tid_vec),
       .rob_vec         (lq_rob_vec),
       .blocked_vec     (blocked_vec),

@@ -59,6 +59,8 @@ PNR_UNITS := \
 #   tky_lap_table placed inside tky_lap_lookup
 #   tky_lq_pred_offer
 #                 placed inside tky_lq_pred_launch and tky_lq_pred_addr
+#   tky_lq_pred_pick
+#                 placed inside tky_lq_pred_launch and tky_lq_pred_verify
 #   tky_csb_merge placed inside tky_ld_pipe, whose E2 check reads the CSB
 #                 candidate of the load's thread through it
 

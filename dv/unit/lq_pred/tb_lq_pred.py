@@ -216,6 +216,10 @@ class Bench:
         d.mshr_fill_valid.value = int(inp.fill is not None)
         d.mshr_fill_idx.value = inp.fill[0] if inp.fill else 0
         d.mshr_fill_error.value = int(inp.fill[1]) if inp.fill else 0
+        history = self.model.fills
+        d.fill_hist_valid.value = pack([int(f is not None) for f in history], 1)
+        d.fill_hist_idx.value = pack([f[0] if f else 0 for f in history], 4)
+        d.fill_hist_error.value = pack([int(f[1]) if f else 0 for f in history], 1)
         d.ord_discard_vec.value = bits(inp.discard)
 
     def check(self, out):

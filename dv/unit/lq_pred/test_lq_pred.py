@@ -7,6 +7,7 @@ import tky_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 SOURCES = [
+    REPO / "rtl/tky_lq_pred_pick.v",
     REPO / "rtl/tky_lq_pred_offer.v",
     REPO / "rtl/tky_lq_pred_addr.v",
     REPO / "rtl/tky_lq_pred_launch.v",
