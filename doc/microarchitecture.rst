@@ -150,9 +150,17 @@ Unit                                  Cells   Flops  Register to register (ps)
 ====================================  ======  =====  =========================
 ``tky_alloc`` with the copies         19,432  1,917  +1,189
 ``tky_alloc``                         14,848  909    +1,263
+``tky_alloc`` (commit 1000b72)        14,957  845    +1,251
 ``tky_lq_reclaim``                    4,953   189    +1,227
 ``tky_sq_reclaim``                    4,776   253    +1,418
 ====================================  ======  =====  =========================
+
+On commit 1000b72 three outputs of ``tky_alloc`` miss the default port
+budgets, because each is combinational from a port of the core:
+``store_cmt_count`` by 1,087 ps from ``s_stcmt_sq_idx``, and ``sq_alloc``
+and ``lq_alloc`` by up to 904 ps from the dispatch valids. ``sq_alloc`` has
+no reader in ``tky_lsu``, ``lq_alloc`` is read by ``tky_lq_order_half`` and
+``store_cmt_count`` by the event counters.
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
@@ -275,12 +283,17 @@ listed.
 ====================  ======  =====  ==========  ==========  ==========
 Part                  Cells   Flops  Reg to reg  Ports       RTL commit
 ====================  ======  =====  ==========  ==========  ==========
-``tky_lq_entry``      31,871  2,081  +1,495 ps   -1,169 ps   377a42c
+``tky_lq_entry``      31,934  2,146  +1,513 ps   +120 ps     5d6a4ad
 ``tky_lq_wait``       33,053  3,214  +1,894 ps   not listed  738b9bf
 ``tky_lq_pick``       28,271  2,357  +1,250 ps   +141 ps     377a42c
-``tky_lq_addr``       36,823  4,434  +1,693 ps   -1,241 ps   377a42c
+``tky_lq_addr``       36,351  4,562  +1,636 ps   +149 ps     8b6c75c
 ``tky_lq_exec_half``  35,485  4,928  +1,895 ps   +390 ps     0dcf1ce
 ====================  ======  =====  ==========  ==========  ==========
+
+Before the split, ``tky_lq`` synthesized to 110,092 cells and
+``tky_lq_exec`` to 67,468. Before ``lq_freed`` and ``trn_va`` were
+registered, ``tky_lq_entry`` missed its port budgets by 1,169 ps and
+``tky_lq_addr`` by 1,241 ps on commit 377a42c.
 
 Release and training outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1031,7 +1044,7 @@ cost a buffer chain of about 800 ps.
 
 The figures below were measured by ``make synth DESIGN=<unit>
 BUILD=$PWD/build/syn`` at the WC corner before placement, on the RTL of the
-commit in the last column (commit cee8237 for the ``tky_lq_pred`` units).
+commit in the last column.
 The port slack is the worst input or output path under the unit budgets.
 
 =========================  ========  ======  ======  ==========  ===========  =======
@@ -1040,17 +1053,20 @@ Unit                       Cells     Flops   Macros  Reg to reg  Ports        Co
 ``tky_lap_record``         18,245    1,374   0       +1,517 ps   +64 ps       b2410f6
 ``tky_lap_lookup``         34,569    4,243   32      +995 ps     -66 ps       fab401a
 ``tky_lap_count``          26,498    1,296   0       +1,568 ps   +27 ps       b2410f6
-``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps       cee8237
-``tky_lq_pred_launch``     20,036    1,694   0       +1,407 ps   +123 ps      3a268fc
-``tky_lq_pred_verify``     5,614     372     0       +1,104 ps   +144 ps      377a42c
+``tky_lq_pred_addr``       7,181     560     8       +1,521 ps   +178 ps      5d6a4ad
+``tky_lq_pred_launch``     21,957    1,682   0       +1,308 ps   +96 ps       5d6a4ad
+``tky_lq_pred_verify``     5,740     372     0       +1,047 ps   +144 ps      5d6a4ad
 =========================  ========  ======  ======  ==========  ===========  =======
 
 Commit 4cdacb9 only moves the choice of the younger slot's match into the
 shared ``tky_lap_match`` and was not synthesized again.
 
-The rows of ``tky_lq_pred_launch`` and ``tky_lq_pred_verify`` were measured
-later, on the RTL of commits 3a268fc and 377a42c, with the budget trades
-between the two units in ``syn/port_budgets.csv``.
+The ``tky_lq_pred`` rows were measured with the budget trades between the
+units in ``syn/port_budgets.csv``. Before the offer refill was chosen ahead
+of the keep (commit f31e813), the issue record (``rec_lq_idx``) reached the
+next offer index of ``tky_lq_pred_addr`` 71 ps late. It now meets, and the
+worst input path of that unit is the armed bits into the offer read address
+(+192 ps).
 
 The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
 the split. ``tky_lq_pred_addr`` held its 64 x 64-bit address array in flops
@@ -1058,8 +1074,7 @@ read by four ports, which made it 57,216 cells. The array now sits in eight
 ``tky_ram_1r1w`` copies with ``MACRO`` set (one per read port for each of
 the two write ports, with a bit per entry naming the copy set written last),
 because the offer index is known a cycle before the offer and the compare
-index is registered from the issue record. The unit is now 7,134 cells
-(``make synth DESIGN=tky_lq_pred_addr``, commit 7685587).
+index is registered from the issue record.
 
 A flush now reaches the counts with +300 ps and a writeback reaches the launch
 state with +254 ps. Before placement, ``trn_match[0]`` and
