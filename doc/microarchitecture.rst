@@ -150,9 +150,17 @@ Unit                                  Cells   Flops  Register to register (ps)
 ====================================  ======  =====  =========================
 ``tky_alloc`` with the copies         19,432  1,917  +1,189
 ``tky_alloc``                         14,848  909    +1,263
+``tky_alloc`` (commit 1000b72)        14,957  845    +1,251
 ``tky_lq_reclaim``                    4,953   189    +1,227
 ``tky_sq_reclaim``                    4,776   253    +1,418
 ====================================  ======  =====  =========================
+
+On commit 1000b72 three outputs of ``tky_alloc`` miss the default port
+budgets, because each is combinational from a port of the core:
+``store_cmt_count`` by 1,087 ps from ``s_stcmt_sq_idx``, and ``sq_alloc``
+and ``lq_alloc`` by up to 904 ps from the dispatch valids. ``sq_alloc`` has
+no reader in ``tky_lsu``, ``lq_alloc`` is read by ``tky_lq_order_half`` and
+``store_cmt_count`` by the event counters.
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
@@ -178,17 +186,19 @@ Part                  Contents
 ====================  ======================================================
 ``tky_lq_entry``      State, thread, ROB index, size, sign, park cause, wait
                       index and fault of every entry, the wake event
-                      history, flush and commit release, the registered
-                      issue record and writeback, and the size, sign and
-                      fault of each replay offer
+                      history, flush and commit release with the
+                      ``lq_freed`` register, the registered issue record
+                      and writeback, and the size, sign and fault of each
+                      replay offer
 ``tky_lq_wait``       Older-store mask of every entry with ``blocked_vec`` and
                       ``fenced_vec``, and ``look_blocked`` from its own copy of
                       the issue record
 ``tky_lq_pick``       Age matrix (``older_vec``), replay pick, two candidate
                       registers and the offer registers with the index,
                       thread and ROB index of each offer
-``tky_lq_addr``       Issued VA and high-part flag of every entry, ``cmt_va``,
-                      and the VA and fault address of each replay offer
+``tky_lq_addr``       Issued VA and high-part flag of every entry, the
+                      ``trn_va`` register, and the VA and fault address of
+                      each replay offer
 ``tky_lq_exec_half``  Executed-load record of one half of the entries (two
                       instances, entries 0 to ``LQ_DEPTH/2 - 1`` and the rest)
 ====================  ======================================================
@@ -260,10 +270,9 @@ parking writeback, because the fault address of an offer (``rpl_prefault_va``)
 is formed from the VA before the offer register. The flag is read only with
 a fault, and only a parking writeback of the same load sets a fault.
 ``tky_lq_wait`` clears the mask of an entry in the cycle after its release,
-when ``tky_lq_entry`` shows it free, rather than from ``lq_release``, which
-is combinational from the flush and commit ports. ``blocked_vec`` of a free
-entry can stay set for that one cycle. Nothing reads it for a free entry,
-and allocation loads a new mask.
+when ``tky_lq_entry`` shows it free. ``blocked_vec`` of a free entry can stay
+set for that one cycle. Nothing reads it for a free entry, and allocation
+loads a new mask.
 
 The parts were synthesized one at a time with ``make synth DESIGN=<part>``
 (default parameters) and timed at the WC corner before placement. The port
@@ -274,25 +283,65 @@ listed.
 ====================  ======  =====  ==========  ==========  ==========
 Part                  Cells   Flops  Reg to reg  Ports       RTL commit
 ====================  ======  =====  ==========  ==========  ==========
-``tky_lq_entry``      31,871  2,081  +1,495 ps   -1,169 ps   377a42c
+``tky_lq_entry``      31,934  2,146  +1,513 ps   +120 ps     5d6a4ad
 ``tky_lq_wait``       33,053  3,214  +1,894 ps   not listed  738b9bf
 ``tky_lq_pick``       28,271  2,357  +1,250 ps   +141 ps     377a42c
-``tky_lq_addr``       36,823  4,434  +1,693 ps   -1,241 ps   377a42c
+``tky_lq_addr``       36,351  4,562  +1,636 ps   +149 ps     8b6c75c
 ``tky_lq_exec_half``  35,485  4,928  +1,895 ps   +390 ps     0dcf1ce
 ====================  ======  =====  ==========  ==========  ==========
 
-The port misses of ``tky_lq_entry`` and ``tky_lq_addr`` are ``lq_release``
-and ``cmt_va`` alone, and every other port meets its budget. Before the
-candidate stage, ``tky_lq_pick`` missed the default budgets on
-``offer_next`` by 1,499 ps (commit 738b9bf).
-
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
-``tky_lq_exec`` to 67,468. ``lq_release`` is combinational from the flush
-and commit ports, so ``tky_lq_entry`` has an input-to-output path that
-misses the default unit budgets. Likewise ``cmt_va`` of ``tky_lq_addr`` is
-read combinationally at the commit index. Both are read in the same cycle
-by units outside the LQ (the allocator, the predictors and the searches),
-so registering them changes those units too.
+``tky_lq_exec`` to 67,468. Before ``lq_freed`` and ``trn_va`` were
+registered, ``tky_lq_entry`` missed its port budgets by 1,169 ps and
+``tky_lq_addr`` by 1,241 ps on commit 377a42c.
+
+Release and training outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is freed in the cycle of its commit or flush, and the units outside
+the LQ learn of it one cycle later, from a register. The VA of a committed
+load appears on ``trn_va`` in that same later cycle. Both outputs come
+straight from flops, so no path from the commit and flush ports leaves the
+LQ.
+
+============  ======  ==================  ===================================
+Signal        Bits    From                Meaning
+============  ======  ==================  ===================================
+``lq_freed``  64      ``tky_lq_entry``    Bit i is high for one cycle in the
+                                          cycle after entry i was committed
+                                          or removed by a flush. The entry is
+                                          free in that cycle.
+``trn_va``    2 x 64  ``tky_lq_addr``     VA of the load committed on port k
+                                          in the cycle before
+============  ======  ==================  ===================================
+
+``lq_freed`` goes to ``tky_alloc``, ``tky_lq_pred``, ``tky_mdp``,
+``tky_lq_exec``, ``tky_lq_viol`` and ``tky_lq_order``, and ``trn_va`` to
+``tky_lap``. In the ``lq_freed`` cycle a reader must not offer, report,
+replay or train for the entry, because the load is gone, and an allocation
+of the entry in that same cycle wins over ``lq_freed``. The allocator and
+the launch units handle the extra cycle as follows:
+
+* ``tky_alloc`` returns the entry to its pool and to its thread's count
+  straight from ``lq_freed``, which already leaves a flop, so the LQ pool
+  has no release register of its own (``REGISTER_RELEASE`` of
+  ``tky_alloc_pool`` is 0). An entry committed or flushed in cycle t can
+  be dispatched again in cycle t + 3 at the earliest, two cycles after its
+  ``lq_freed`` cycle.
+* The reclaim search of ``tky_alloc`` leaves out the loads that commit in
+  the cycle of its check, which it reads from ``s_ldcmt_valid`` and
+  ``s_ldcmt_lq_idx``, because ``lq_freed`` shows them a cycle later.
+* ``tky_lq_pred_launch`` ends the launch state of every entry that the flush
+  of its cycle removes, from the flush ports and its own thread and ROB
+  index of each entry. Otherwise the entry would still be armed in the
+  ``lq_freed`` cycle, when the arbiter no longer drops its offer. A load that
+  commits has no launch state left, so the commit ports are not needed.
+  ``tky_lq_pred_launch`` and ``tky_lq_pred_addr`` also take no prediction
+  for an entry in its ``lq_freed`` cycle.
+* ``tky_lq_pred_verify`` drops a resolve pick whose entry ``lq_freed`` shows
+  or the flush of its own cycle removes, so no completion, replay candidate
+  or re-run is reported for a removed load. A load that waits for its
+  verification cannot commit, so the commit ports are not needed there.
 
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
@@ -835,9 +884,9 @@ Two offer registers hold the launches on offer. A register whose offer the
 arbiter took, whose entry is no longer armed, or whose entry you issue in
 that cycle, is refilled for the next cycle from the armed entries that are
 free to issue. An offer is driven while its entry is armed, read from the
-launch state flops of ``tky_lq_pred_launch``. Neither the pick nor the
-offer looks at the release or the issue of its own cycle, which come late,
-because either ends the armed state in the next cycle. The issue rule is
+launch state flops of ``tky_lq_pred_launch``. The pick does not look at the
+release or the issue of its own cycle, because either ends the armed state
+in the next cycle. The issue rule is
 read at the pick only, because the issue rule of an armed entry only ever
 lets it go (its older-store mask only loses bits after dispatch). The arbiter drops an offer that the flush of its cycle
 removes, as it does for every candidate. An entry released in the cycle of
@@ -856,7 +905,21 @@ events, and turns a fault into a cancel. A launch that misses sends its miss
 request like any load, and its writeback, which goes to ``tky_lq_pred``
 only, brings the park cause and the MSHR index. An entry in FILL compares
 its MSHR index with every fill and with the fills of the two cycles before
-its writeback, and goes back to ARMED on a fill without error.
+its writeback, and goes back to ARMED on a fill without error. The fills of
+the two cycles before come from the wake history of ``tky_lq_entry``, which
+also wakes the loads parked on a miss, so the history is kept in one place.
+
+=====================  ======  ==================  ======================
+Signal                 Bits    From                To
+=====================  ======  ==================  ======================
+``fill_hist_valid``    2       ``tky_lq_entry``    ``tky_lq_pred_launch``
+``fill_hist_idx``      2 x 4   ``tky_lq_entry``    ``tky_lq_pred_launch``
+``fill_hist_error``    2       ``tky_lq_entry``    ``tky_lq_pred_launch``
+=====================  ======  ==================  ======================
+
+Index 0 of each holds the fill of the cycle before, index 1 the fill of the
+cycle before that. All three come straight from the flops of the wake
+history.
 
 Entries found by the load-load ordering search while in FLIGHT or SENT are
 marked stale. A stale entry never completes. It resolves like a mismatch.
@@ -903,6 +966,9 @@ Unit                       Contents
 ``tky_lq_pred_launch``     Launch state, offers, writebacks and fills
 ``tky_lq_pred_offer``      Offer registers and the launch pick, placed in both
                            ``tky_lq_pred_launch`` and ``tky_lq_pred_addr``
+``tky_lq_pred_pick``       Pick of the two lowest requests, the resolve pick
+                           of both ``tky_lq_pred_launch`` and
+                           ``tky_lq_pred_verify``
 ``tky_lq_pred_verify``     Verify, known and match bits, the resolve pick and
                            the verification reports
 =========================  ====================================================
@@ -942,11 +1008,12 @@ A few small pieces of logic are kept twice, so that the paths between the new
 units cross one boundary. The lookup holds its own copy of the entry number
 and tag of every record and takes the training valid bits from the record
 unit's commit stage (see Boundaries below). The
-resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
-from the same state bits. It leaves out the release of its own cycle, which
-comes late from the flush and commit ports. A picked entry that the release
-removes reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``, ``m_ldvf_*``
-or replay candidate), and the release clears its state as it would anyway. ``tky_lq_pred_addr`` holds its own
+resolve pick (``tky_lq_pred_pick``) runs in both ``tky_lq_pred_launch`` and
+``tky_lq_pred_verify`` from the same state bits, and leaves out ``lq_freed``
+and the flush. A picked entry that ``lq_freed`` shows, or that the flush of
+the pick cycle removes, reports nothing (no ``vf_done_vec``,
+``vf_rerun_vec``, ``m_ldvf_*`` or replay candidate), and ``lq_freed`` clears
+its state as it would anyway. ``tky_lq_pred_addr`` holds its own
 ``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
 the offered address is read with indices from its own flops. It also keeps
 the issued bits and the thread of each entry.
@@ -977,7 +1044,7 @@ cost a buffer chain of about 800 ps.
 
 The figures below were measured by ``make synth DESIGN=<unit>
 BUILD=$PWD/build/syn`` at the WC corner before placement, on the RTL of the
-commit in the last column (commit cee8237 for the ``tky_lq_pred`` units).
+commit in the last column.
 The port slack is the worst input or output path under the unit budgets.
 
 =========================  ========  ======  ======  ==========  ===========  =======
@@ -986,17 +1053,20 @@ Unit                       Cells     Flops   Macros  Reg to reg  Ports        Co
 ``tky_lap_record``         18,245    1,374   0       +1,517 ps   +64 ps       b2410f6
 ``tky_lap_lookup``         34,569    4,243   32      +995 ps     -66 ps       fab401a
 ``tky_lap_count``          26,498    1,296   0       +1,568 ps   +27 ps       b2410f6
-``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps       cee8237
-``tky_lq_pred_launch``     20,036    1,694   0       +1,407 ps   +123 ps      3a268fc
-``tky_lq_pred_verify``     5,614     372     0       +1,104 ps   +144 ps      377a42c
+``tky_lq_pred_addr``       7,181     560     8       +1,521 ps   +178 ps      5d6a4ad
+``tky_lq_pred_launch``     21,957    1,682   0       +1,308 ps   +96 ps       5d6a4ad
+``tky_lq_pred_verify``     5,740     372     0       +1,047 ps   +144 ps      5d6a4ad
 =========================  ========  ======  ======  ==========  ===========  =======
 
 Commit 4cdacb9 only moves the choice of the younger slot's match into the
 shared ``tky_lap_match`` and was not synthesized again.
 
-The rows of ``tky_lq_pred_launch`` and ``tky_lq_pred_verify`` were measured
-later, on the RTL of commits 3a268fc and 377a42c, with the budget trades
-between the two units in ``syn/port_budgets.csv``.
+The ``tky_lq_pred`` rows were measured with the budget trades between the
+units in ``syn/port_budgets.csv``. Before the offer refill was chosen ahead
+of the keep (commit f31e813), the issue record (``rec_lq_idx``) reached the
+next offer index of ``tky_lq_pred_addr`` 71 ps late. It now meets, and the
+worst input path of that unit is the armed bits into the offer read address
+(+192 ps).
 
 The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
 the split. ``tky_lq_pred_addr`` held its 64 x 64-bit address array in flops
@@ -1004,8 +1074,7 @@ read by four ports, which made it 57,216 cells. The array now sits in eight
 ``tky_ram_1r1w`` copies with ``MACRO`` set (one per read port for each of
 the two write ports, with a bit per entry naming the copy set written last),
 because the offer index is known a cycle before the offer and the compare
-index is registered from the issue record. The unit is now 7,134 cells
-(``make synth DESIGN=tky_lq_pred_addr``, commit 7685587).
+index is registered from the issue record.
 
 A flush now reaches the counts with +300 ps and a writeback reaches the launch
 state with +254 ps. Before placement, ``trn_match[0]`` and
