@@ -112,33 +112,44 @@ module tky_lq_wait #(
     end
   end
 
-  // Compute the next mask of every entry
+  // Form the terms that every entry shares
+  reg [SQ_DEPTH-1:0] keep;
+  reg [SQ_DEPTH-1:0] narrow[0:1];
+  reg [1:0] disp_fenced;
+
+  always @* begin : shared_terms
+    integer k;
+
+    keep = sq_blocking_vec & ~sq_release;
+    for (k = 0; k < 2; k = k + 1) begin
+      narrow[k] = (mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] & ~srch_hot) | order_now;
+      disp_fenced[k] = |(disp_mask[k] & order_now);
+    end
+  end
+
+  // Compute the next masks as sums of products, because a chain of selects per bit takes the
+  // unit past its cell limit. The store resolving now is dropped here, because the predictor
+  // registers the store search.
   always @* begin : next_masks
     integer i;
     integer k;
+    reg [SQ_DEPTH-1:0] kept;
+    reg [1:0] pred_hit;
+    reg [1:0] alloc_hit;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      mask_next[i] = mask_reg[i] & sq_blocking_vec & ~sq_release;
-
-      // Narrow the wait to the predicted stores, keeping fences and atomics. The predictor
-      // registers the store search, so drop the store that resolves in this cycle here.
       for (k = 0; k < 2; k = k + 1) begin
-        if (!free_vec[i] && mdp_ld_valid[k] && mdp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          mask_next[i] = mask_next[i] &
-              ((mdp_ld_wait_mask[k*SQ_DEPTH+:SQ_DEPTH] & ~srch_hot) | order_now);
+        pred_hit[k] = mdp_ld_valid[k] && mdp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0];
+        alloc_hit[k] = free_vec[i] && s_disp_ld_valid[k] &&
+            disp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0];
       end
-
-      // Clear the mask of a free entry, which the release left set for one cycle
-      if (free_vec[i]) mask_next[i] = {SQ_DEPTH{1'b0}};
-
-      // Allocate on dispatch
-      for (k = 0; k < 2; k = k + 1) begin
-        if (free_vec[i] && s_disp_ld_valid[k] && disp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
-          mask_next[i] = disp_mask[k];
-      end
-
+      kept = mask_reg[i] & keep & {SQ_DEPTH{!free_vec[i]}} &
+          (narrow[0] | {SQ_DEPTH{!pred_hit[0]}}) & (narrow[1] | {SQ_DEPTH{!pred_hit[1]}});
+      mask_next[i] = kept | ({SQ_DEPTH{alloc_hit[0]}} & disp_mask[0]) |
+          ({SQ_DEPTH{alloc_hit[1]}} & disp_mask[1]);
       blocked_next[i] = |mask_next[i];
-      fenced_next[i]  = |(mask_next[i] & order_now);
+      fenced_next[i] = |(kept & order_now) || (alloc_hit[0] && disp_fenced[0]) ||
+          (alloc_hit[1] && disp_fenced[1]);
     end
   end
 
