@@ -673,6 +673,7 @@ Valid, set, tag      1, 5, 8     Store-set entry of a load or store PC
 Store distance       3           0 while unknown, else 1 to 7 stores back
 Wait confidence      2           0 to 3
 Frozen mark          1           The distance stays unknown until the clear
+Epoch                1           Flips with the violations that count as fresh
 Alias bit, tag       1, 8        Sticky alias entry of a load PC
 Violation count      2           Violations of the alias entry's PC, 0 to 2
 Dispatch count       6 per set   Stores of each set dispatched per thread
@@ -792,10 +793,20 @@ clear or its tag is the load's, the load takes it: the entry takes the
 load's tag, the count starts again from zero if the tag was another PC's,
 and the count steps by one, up to 2. The bit is set when the count reaches
 2. An alias entry whose bit is set with another PC's tag is left as it is
-until the clear. When the load's own alias bit was already set before the
-violation, its store-set entry is also frozen: the distance stays unknown,
-so the load waits for its whole set, until the clear or a flush of the
-partition. A raise and a lowering of one entry in one cycle leave the
+until the clear.
+
+A violation is fresh when the load, at its lookup in cycle d+1, found its
+store-set entry valid with its tag (and its read port not lost to
+training), and the entry's epoch then equals its epoch at the start of the
+update cycle. In the update cycle the entry's epoch flips when the
+violation is fresh, when the alias entry's count was zero before it (after
+a clear, or when the load takes the entry from another PC), or when
+another PC's alias bit holds the entry. The clear and a flush of the
+partition set every epoch to zero. When the load's own alias bit was
+already set before a fresh violation, its store-set entry is also frozen:
+the distance stays unknown, so the load waits for its whole set, until the
+clear or a flush of the partition. A violation that is not fresh freezes
+nothing. A raise and a lowering of one entry in one cycle leave the
 confidence at 3 and the distance unknown.
 
 Both tables of every partition, with their distances, confidences and

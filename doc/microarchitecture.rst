@@ -1515,16 +1515,20 @@ The distance and the confidence change in three ways:
 The alias entry counts the violations of its PC since the clear, and the
 alias bit is set at the configured count. A second PC takes the entry over
 and restarts the count while the bit is clear, and the bit, once set, holds
-the entry for its PC until the clear. A violation of a load whose alias bit
-is already set freezes its distance at unknown until the clear, because a
-loop whose aliasing distance keeps shrinking would otherwise record a new,
-too long distance after each violation and never stop violating. A
-recorded distance otherwise stands until the next violation, and only the
-first held instance after a violation records one. The rule study below keeps a
-variant in which only a fresh violation freezes the distance (one whose
-instance was looked up after the entry's last training), which needs a
-one-bit epoch per entry and two bits per LQ entry. This release freezes on
-every violation of a load whose alias bit is set.
+the entry for its PC until the clear. A fresh violation of a load whose
+alias bit is already set freezes its distance at unknown until the clear,
+because a loop whose aliasing distance keeps shrinking would otherwise
+record a new, too long distance after each violation and never stop
+violating. A recorded distance otherwise stands until the next violation,
+and only the first held instance after a violation records one.
+
+A violation is fresh when its load was looked up with its own valid
+store-set entry in the entry's current epoch. The epoch is one flop per
+entry in ``tky_mdp_bits``. It flips with the first violation of its PC in
+an interval and with every fresh violation, and the clear and a flush of
+the partition set it to zero. The instances of a copy loop that were
+already in flight when its first violations trained the entry are stale,
+so they cannot freeze the distance on the loop's first encounter (DR-27).
 
 Learning from the load pipes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1547,13 +1551,17 @@ L3     Compare the store's set and distance with the record and register a
 =====  ======================================================================
 
 The records are written from registers of the lookup one cycle after each
-prediction is delivered. An SQ entry read in L1 cannot be reused yet,
+prediction is delivered. In the lookup cycle itself, ``tky_mdp_train``
+records whether the load found its own valid set entry (``ld1_trained``)
+and that entry's epoch, which a violation of the load reads with its PC
+index and passes to the table merge, where ``tky_mdp_table`` compares the
+epoch with the entry's current one. An SQ entry read in L1 cannot be reused yet,
 because the allocator offers a released entry again only two cycles after
 its release. A learning update applies only while the load's store-set
-entry still holds its PC. The lookup and ``tky_mdp_train`` follow this with
-an owned mark per lookup stage and per LQ entry, which a clear, a flush of
-the partition and a training write of another PC take away and a training
-write of the same PC gives back.
+entry still holds its PC. ``tky_mdp_train`` alone follows this with an
+owned mark per LQ entry, which starts from ``ld1_trained`` in the lookup
+cycle. A clear, a flush of the partition and a training write of another
+PC take it away, and a training write of the same PC gives it back.
 
 ``tky_mdp_conf`` keeps the distances, confidences and frozen marks in flops
 (6,144 bits),
@@ -1596,8 +1604,8 @@ five-bit counter of the partition, so a number comes back only after 32 new
 sets. An old set that still holds entries then shares the number with the
 new one, which costs only waits.
 
-Valid and alias bits and violation counts (4,096 flops in all) and the
-distances, confidences and frozen marks (6,144 flops) are flops, so a partition flush or
+Valid and alias bits, epochs and violation counts (5,120 flops in all) and
+the distances, confidences and frozen marks (6,144 flops) are flops, so a partition flush or
 an interval clear takes one cycle. Set numbers and PC tags are written only
 by training and sit in RAM. A RAM row holds the four slots of one thread and
 PC index, so the row address is known in the dispatch cycle, and the slot
@@ -1662,8 +1670,9 @@ not zero, and ``evt_clear`` for a table clear.
 out alone. ``tky_mdp_lookup`` holds the lookup pipeline and contains
 ``tky_mdp_table`` and ``tky_mdp_sq``, because its stage-2 registers drive
 the SQ tag compare and the wait masks in the same cycle. ``tky_mdp_bits``
-holds the valid and alias flops and the violation counts and drives them
-straight to the lookup, whose read selects and training merge use them.
+holds the valid and alias flops, the epochs and the violation counts and
+drives them straight to the lookup, whose read selects and training merge
+use them, and the epochs also to ``tky_mdp_train``.
 ``tky_mdp_conf`` holds the distances and confidences and registers the two
 dispatched rows itself, so that neither its 6,144 flops nor a 1,024-to-1
 select of them cross into the lookup. ``tky_mdp_train`` records the PC index, tag and

@@ -96,15 +96,20 @@ module tky_mdp #(
   wire [                         PC_TAG_W-1:0] train1_load_tag;
   wire [                          INDEX_W-1:0] train1_store_index;
   wire [                         PC_TAG_W-1:0] train1_store_tag;
+  wire                                         train1_trained;
+  wire                                         train1_epoch;
+  wire [                                  1:0] ld1_trained;
 
   // Entry bits and the merged training update between the tables and the bits
   wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec;
   wire [                 `TKY_MDP_ENTRIES-1:0] alias_vec;
+  wire [                 `TKY_MDP_ENTRIES-1:0] epoch_vec;
   wire                                         train2_valid;
   wire [                          INDEX_W-1:0] train2_load_index;
   wire [                          INDEX_W-1:0] train2_store_index;
   wire                                         train2_load_owner;
   wire                                         train2_load_sticky;
+  wire                                         train2_load_fresh;
   wire [                         PC_TAG_W-1:0] train2_load_tag;
   wire [                         PC_TAG_W-1:0] train2_store_tag;
   wire [         2*(1<<`TKY_CTX_W)*DIST_W-1:0] ld1_dist_row;
@@ -114,7 +119,6 @@ module tky_mdp #(
   wire [                                  1:0] ld3_valid;
   wire [                           2*LQ_W-1:0] ld3_lq_idx;
   wire [                                  1:0] ld3_held;
-  wire [                                  1:0] ld3_owned;
   wire [                      2*SET_TAG_W-1:0] ld3_tag;
   wire [                          2*SEQ_W-1:0] ld3_count;
   wire [                         2*DIST_W-1:0] ld3_dist;
@@ -167,8 +171,11 @@ module tky_mdp #(
       .train1_load_tag   (train1_load_tag),
       .train1_store_index(train1_store_index),
       .train1_store_tag  (train1_store_tag),
+      .train1_trained    (train1_trained),
+      .train1_epoch      (train1_epoch),
       .set_valid_vec     (set_valid_vec),
       .alias_vec         (alias_vec),
+      .epoch_vec         (epoch_vec),
       .ld1_dist_row      (ld1_dist_row),
       .ld1_conf_row      (ld1_conf_row),
       .train2_valid      (train2_valid),
@@ -176,6 +183,7 @@ module tky_mdp #(
       .train2_store_index(train2_store_index),
       .train2_load_owner (train2_load_owner),
       .train2_load_sticky(train2_load_sticky),
+      .train2_load_fresh (train2_load_fresh),
       .train2_load_tag   (train2_load_tag),
       .train2_store_tag  (train2_store_tag),
       .ld1_valid_reg     (ld1_valid),
@@ -188,10 +196,10 @@ module tky_mdp #(
       .st1_sq_reg        (st1_sq_idx),
       .st1_hash_reg      (st1_hash),
       .st1_tag_reg       (st1_tag),
+      .ld1_trained       (ld1_trained),
       .ld3_valid_reg     (ld3_valid),
       .ld3_lq_reg        (ld3_lq_idx),
       .ld3_held_reg      (ld3_held),
-      .ld3_owned_reg     (ld3_owned),
       .ld3_tag_reg       (ld3_tag),
       .ld3_count_reg     (ld3_count),
       .ld3_dist_reg      (ld3_dist),
@@ -223,8 +231,10 @@ module tky_mdp #(
       .train_load_index (train2_load_index),
       .train_store_index(train2_store_index),
       .train_load_owner (train2_load_owner),
+      .train_load_fresh (train2_load_fresh),
       .set_valid_vec    (set_valid_vec),
-      .alias_vec        (alias_vec)
+      .alias_vec        (alias_vec),
+      .epoch_vec        (epoch_vec)
   );
 
   // Hold the store distance and wait confidence of every entry
@@ -246,6 +256,7 @@ module tky_mdp #(
       .raise_store_index(train2_store_index),
       .raise_store_tag  (train2_store_tag),
       .raise_sticky     (train2_load_sticky),
+      .raise_fresh      (train2_load_fresh),
       .learn_valid      (learn_valid),
       .learn_index      (learn_index),
       .learn_record     (learn_record),
@@ -279,6 +290,8 @@ module tky_mdp #(
       .st1_sq_idx        (st1_sq_idx),
       .st1_hash          (st1_hash),
       .st1_tag           (st1_tag),
+      .ld1_trained       (ld1_trained),
+      .epoch_vec         (epoch_vec),
       .ctx_slot          (ctx_slot),
       .train_valid       (train_valid),
       .train_tid         (train_tid),
@@ -289,10 +302,11 @@ module tky_mdp #(
       .train1_load_tag   (train1_load_tag),
       .train1_store_index(train1_store_index),
       .train1_store_tag  (train1_store_tag),
+      .train1_trained    (train1_trained),
+      .train1_epoch      (train1_epoch),
       .ld3_valid         (ld3_valid),
       .ld3_lq_idx        (ld3_lq_idx),
       .ld3_held          (ld3_held),
-      .ld3_owned         (ld3_owned),
       .pflush_valid      (pflush_valid),
       .pflush_part       ({pflush_tid, pflush_slot}),
       .clear_interval    (clear_interval),

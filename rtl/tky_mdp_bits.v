@@ -20,10 +20,12 @@ module tky_mdp_bits #(
     input wire [INDEX_W-1:0] train_load_index,
     input wire [INDEX_W-1:0] train_store_index,
     input wire               train_load_owner,
+    input wire               train_load_fresh,
 
     // Entry bits
     output reg [ENTRIES-1:0] set_valid_vec,
-    output reg [ENTRIES-1:0] alias_vec
+    output reg [ENTRIES-1:0] alias_vec,
+    output reg [ENTRIES-1:0] epoch_vec
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
@@ -34,6 +36,7 @@ module tky_mdp_bits #(
 
   reg [ENTRIES-1:0] set_valid_next;
   reg [ENTRIES-1:0] alias_next;
+  reg [ENTRIES-1:0] epoch_next;
   reg [ENTRIES*VIOL_W-1:0] viol_vec;
   reg [ENTRIES*VIOL_W-1:0] viol_next;
   reg [DATA_W-1:0] timer_reg;
@@ -59,6 +62,11 @@ module tky_mdp_bits #(
   wire [VIOL_W:0] viol_count = {1'b0, (clear || !train_load_owner) ? {VIOL_W{1'b0}} : load_viol} + 1'b1;
   wire sticky = viol_count >= STICKY;
 
+  // Flip the load entry's epoch on a fresh violation and on the first one of its PC, so that the
+  // instances already in flight at that training count as stale
+  wire first = !take || viol_count == {{VIOL_W{1'b0}}, 1'b1};
+  wire flip = train_load_fresh || first;
+
   // Drop an update that lands on a partition being flushed
   wire train_write = train_valid && !(flush_valid && load_part == flush_part);
 
@@ -68,11 +76,13 @@ module tky_mdp_bits #(
 
     set_valid_next = clear ? {ENTRIES{1'b0}} : set_valid_vec;
     alias_next = clear ? {ENTRIES{1'b0}} : alias_vec;
+    epoch_next = clear ? {ENTRIES{1'b0}} : epoch_vec;
     viol_next = clear ? {(ENTRIES * VIOL_W) {1'b0}} : viol_vec;
     if (flush_valid) begin
       for (i = 0; i < PART_ENTRIES; i = i + 1) begin
         set_valid_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
         alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
+        epoch_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
         viol_next[{flush_part, i[LOCAL_W-1:0]}*VIOL_W+:VIOL_W] = {VIOL_W{1'b0}};
       end
     end
@@ -85,6 +95,7 @@ module tky_mdp_bits #(
             STICKY[VIOL_W-1:0] : viol_count[VIOL_W-1:0];
         if (sticky) alias_next[train_load_index] = 1'b1;
       end
+      if (flip) epoch_next[train_load_index] = !epoch_next[train_load_index];
     end
   end
 
@@ -92,10 +103,12 @@ module tky_mdp_bits #(
     if (!rst_n) begin
       set_valid_vec <= {ENTRIES{1'b0}};
       alias_vec <= {ENTRIES{1'b0}};
+      epoch_vec <= {ENTRIES{1'b0}};
       viol_vec <= {(ENTRIES * VIOL_W) {1'b0}};
     end else begin
       set_valid_vec <= set_valid_next;
       alias_vec <= alias_next;
+      epoch_vec <= epoch_next;
       viol_vec <= viol_next;
     end
   end

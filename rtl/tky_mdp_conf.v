@@ -25,6 +25,7 @@ module tky_mdp_conf #(
     input wire [       INDEX_W-1:0] raise_store_index,
     input wire [`TKY_MDP_TAG_W-1:0] raise_store_tag,
     input wire                      raise_sticky,
+    input wire                      raise_fresh,
 
     // Distance records and lowerings from the load pipes
     input wire [                  1:0] learn_valid,
@@ -135,10 +136,11 @@ module tky_mdp_conf #(
         end
       end
       // Freeze the distance of a load that violates again after its alias bit was set, so that it
-      // waits for its whole set until the clear
+      // waits for its whole set until the clear. Only a fresh violation freezes it, because the
+      // instances in flight at the last training would freeze a loop on its first encounter.
       if (raise_write && raise_index == i[INDEX_W-1:0]) begin
         distance = {DIST_W{1'b0}};
-        if (raise_sticky && !clear) frozen_next[i] = 1'b1;
+        if (raise_sticky && raise_fresh && !clear) frozen_next[i] = 1'b1;
         confidence = conf_step(clear ? {CONF_W{1'b0}} : conf_vec[i*CONF_W+:CONF_W], 1'b1);
       end
       dist_next[i*DIST_W+:DIST_W] = distance;

@@ -49,10 +49,13 @@ module tky_mdp_lookup #(
     input wire [      PC_TAG_W-1:0] train1_load_tag,
     input wire [`TKY_MDP_IDX_W-1:0] train1_store_index,
     input wire [      PC_TAG_W-1:0] train1_store_tag,
+    input wire                      train1_trained,
+    input wire                      train1_epoch,
 
     // Entry bits, and the training update merged in this cycle
     input  wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec,
     input  wire [                 `TKY_MDP_ENTRIES-1:0] alias_vec,
+    input  wire [                 `TKY_MDP_ENTRIES-1:0] epoch_vec,
     input  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_DIST_W-1:0] ld1_dist_row,
     input  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_CONF_W-1:0] ld1_conf_row,
     output wire                                         train2_valid,
@@ -60,26 +63,27 @@ module tky_mdp_lookup #(
     output wire [                   `TKY_MDP_IDX_W-1:0] train2_store_index,
     output wire                                         train2_load_owner,
     output wire                                         train2_load_sticky,
+    output wire                                         train2_load_fresh,
     output wire [                         PC_TAG_W-1:0] train2_load_tag,
     output wire [                         PC_TAG_W-1:0] train2_store_tag,
 
     // Ops in stage 1, for the training records
-    output reg [                1:0] ld1_valid_reg,
-    output reg [   2*`TKY_TID_W-1:0] ld1_tid_reg,
-    output reg [2*`TKY_LQ_IDX_W-1:0] ld1_lq_reg,
-    output reg [       2*HASH_W-1:0] ld1_hash_reg,
-    output reg [     2*PC_TAG_W-1:0] ld1_tag_reg,
-    output reg                       st1_valid_reg,
-    output reg [     `TKY_TID_W-1:0] st1_tid_reg,
-    output reg [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
-    output reg [         HASH_W-1:0] st1_hash_reg,
-    output reg [       PC_TAG_W-1:0] st1_tag_reg,
+    output reg  [                1:0] ld1_valid_reg,
+    output reg  [   2*`TKY_TID_W-1:0] ld1_tid_reg,
+    output reg  [2*`TKY_LQ_IDX_W-1:0] ld1_lq_reg,
+    output reg  [       2*HASH_W-1:0] ld1_hash_reg,
+    output reg  [     2*PC_TAG_W-1:0] ld1_tag_reg,
+    output reg                        st1_valid_reg,
+    output reg  [     `TKY_TID_W-1:0] st1_tid_reg,
+    output reg  [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
+    output reg  [         HASH_W-1:0] st1_hash_reg,
+    output reg  [       PC_TAG_W-1:0] st1_tag_reg,
+    output wire [                1:0] ld1_trained,
 
     // Predictions delivered last cycle, for the records of the load pipe's learning
     output reg [                                                 1:0] ld3_valid_reg,
     output reg [                                 2*`TKY_LQ_IDX_W-1:0] ld3_lq_reg,
     output reg [                                                 1:0] ld3_held_reg,
-    output reg [                                                 1:0] ld3_owned_reg,
     output reg [2*(`TKY_TID_W+`TKY_CTX_W+`TKY_SSID_W-`TKY_CTX_W)-1:0] ld3_tag_reg,
     output reg [                                2*`TKY_MDP_SEQ_W-1:0] ld3_count_reg,
     output reg [                               2*`TKY_MDP_DIST_W-1:0] ld3_dist_reg,
@@ -162,9 +166,6 @@ module tky_mdp_lookup #(
   reg  [     2*DIST_W-1:0] ld2_dist_reg;
   reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
   reg  [      2*SEQ_W-1:0] ld2_count_reg;
-  reg  [              1:0] ld2_owned_reg;
-  reg  [    2*INDEX_W-1:0] ld2_index_reg;
-  reg  [   2*PC_TAG_W-1:0] ld2_pc_tag_reg;
 
   // Stores dispatched per thread and set, the sequence number of the next one
   reg  [        SEQ_W-1:0] count_reg        [0:(1<<(`TKY_TID_W+SET_W))-1];
@@ -241,44 +242,26 @@ module tky_mdp_lookup #(
       .train_load_tag        (train1_load_tag),
       .train_store_index     (train1_store_index),
       .train_store_tag       (train1_store_tag),
+      .train_load_trained    (train1_trained),
+      .train_load_epoch      (train1_epoch),
       .flush_valid           (pflush_valid),
       .flush_part            ({pflush_tid, pflush_slot}),
       .clear                 (clear_now),
       .set_valid_vec         (set_valid_vec),
       .alias_vec             (alias_vec),
+      .epoch_vec             (epoch_vec),
       .train2_valid_reg      (train2_valid),
       .train2_load_index_reg (train2_load_index),
       .train2_store_index_reg(train2_store_index),
       .train2_load_tag_reg   (train2_load_tag),
       .train2_store_tag_reg  (train2_store_tag),
       .train2_load_owner     (train2_load_owner),
-      .train2_load_sticky    (train2_load_sticky)
+      .train2_load_sticky    (train2_load_sticky),
+      .train2_load_fresh     (train2_load_fresh)
   );
 
-  // Follow whether a load's set entry still belongs to its PC, as the learning requires. A clear,
-  // a flush of the partition or a training write of another PC takes it away, and a training write
-  // of the same PC gives it back.
-  wire train_write = train2_valid &&
-      !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == {pflush_tid, pflush_slot});
-  wire train_both = train2_load_index != train2_store_index;
-
-  function automatic still_owned;
-    input owned;
-    input [INDEX_W-1:0] index;
-    input [PC_TAG_W-1:0] tag;
-    reg store_hit;
-    reg load_hit;
-    begin
-      store_hit = train_write && train2_store_index == index;
-      load_hit  = train_write && train_both && train2_load_index == index;
-      if ((store_hit && train2_store_tag == tag) || (load_hit && train2_load_tag == tag)) begin
-        still_owned = 1'b1;
-      end else begin
-        still_owned = owned && !clear_now && !store_hit && !load_hit &&
-            !(pflush_valid && index[INDEX_W-1:INDEX_W-PART_W] == {pflush_tid, pflush_slot});
-      end
-    end
-  endfunction
+  // Tell the records whether each load found its own set entry
+  assign ld1_trained = tbl_ld_set_valid;
 
   // Read the sequence counts of each stage-1 op's set. A store of the same cycle that is older than
   // a load of the same set counts for that load.
@@ -380,11 +363,6 @@ module tky_mdp_lookup #(
       ld2_dist_reg[k*DIST_W+:DIST_W] <= ld1_dist[k*DIST_W+:DIST_W];
       ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
       ld2_count_reg[k*SEQ_W+:SEQ_W] <= ld1_count[k*SEQ_W+:SEQ_W];
-      ld2_owned_reg[k] <= still_owned(
-          tbl_ld_set_valid[k], ld1_index[k*INDEX_W+:INDEX_W], ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W]
-      );
-      ld2_index_reg[k*INDEX_W+:INDEX_W] <= ld1_index[k*INDEX_W+:INDEX_W];
-      ld2_pc_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W];
 
       // Find a store of the same thread dispatched with the load and older than it
       ld1_st_older_reg[k] <= s_disp_st_valid &&
@@ -460,10 +438,6 @@ module tky_mdp_lookup #(
         ld3_held_reg[k] <= out_valid[k] && !ld2_all_reg[k] && ld2_by_set_reg[k] &&
             |sq_match[k*SQ_DEPTH+:SQ_DEPTH];
       end
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      ld3_owned_reg[k] <= still_owned(ld2_owned_reg[k], ld2_index_reg[k*INDEX_W+:INDEX_W],
-                                      ld2_pc_tag_reg[k*PC_TAG_W+:PC_TAG_W]);
     end
     ld3_lq_reg <= ld2_lq_reg;
     ld3_tag_reg <= ld2_tag_reg;

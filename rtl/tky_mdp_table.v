@@ -37,6 +37,8 @@ module tky_mdp_table #(
     input wire [  TAG_W-1:0] train_load_tag,
     input wire [INDEX_W-1:0] train_store_index,
     input wire [  TAG_W-1:0] train_store_tag,
+    input wire               train_load_trained,
+    input wire               train_load_epoch,
 
     // Partition flush and interval clear
     input wire              flush_valid,
@@ -46,13 +48,15 @@ module tky_mdp_table #(
     // Entry bits, and the update merged in this cycle
     input  wire [ENTRIES-1:0] set_valid_vec,
     input  wire [ENTRIES-1:0] alias_vec,
+    input  wire [ENTRIES-1:0] epoch_vec,
     output reg                train2_valid_reg,
     output reg  [INDEX_W-1:0] train2_load_index_reg,
     output reg  [INDEX_W-1:0] train2_store_index_reg,
     output reg  [  TAG_W-1:0] train2_load_tag_reg,
     output reg  [  TAG_W-1:0] train2_store_tag_reg,
     output wire               train2_load_owner,
-    output wire               train2_load_sticky
+    output wire               train2_load_sticky,
+    output wire               train2_load_fresh
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
@@ -254,6 +258,12 @@ module tky_mdp_table #(
   // clear cycle, which keeps clear_interval off this output.
   assign train2_load_sticky = load_alias && load_owner;
 
+  // Find a violation of an instance looked up with its own set entry in the entry's current epoch
+  reg train2_trained_reg;
+  reg train2_epoch_reg;
+
+  assign train2_load_fresh = train2_trained_reg && train2_epoch_reg == epoch_vec[load_index];
+
   // Drop an update that lands on a partition being flushed
   wire train_write = train2_valid_reg && !(flush_valid && load_part == flush_part);
   wire same_entry = load_index == store_index;
@@ -277,6 +287,8 @@ module tky_mdp_table #(
     train2_load_tag_reg <= train_load_tag;
     train2_store_index_reg <= train_store_index;
     train2_store_tag_reg <= train_store_tag;
+    train2_trained_reg <= train_load_trained;
+    train2_epoch_reg <= train_load_epoch;
   end
 
   // Queue the load's row, then the store's, and write one per cycle

@@ -24,6 +24,10 @@ module tky_mdp_train #(
     input wire [  `TKY_SQ_IDX_W-1:0] st1_sq_idx,
     input wire [         HASH_W-1:0] st1_hash,
     input wire [          TAG_W-1:0] st1_tag,
+    input wire [                1:0] ld1_trained,
+
+    // Entry epochs
+    input wire [`TKY_MDP_ENTRIES-1:0] epoch_vec,
 
     // Context slot of each thread
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
@@ -40,12 +44,13 @@ module tky_mdp_train #(
     output reg [         TAG_W-1:0] train1_load_tag,
     output reg [`TKY_MDP_IDX_W-1:0] train1_store_index,
     output reg [         TAG_W-1:0] train1_store_tag,
+    output reg                      train1_trained,
+    output reg                      train1_epoch,
 
     // Predictions delivered to the LQ last cycle
     input wire [                  1:0] ld3_valid,
     input wire [  2*`TKY_LQ_IDX_W-1:0] ld3_lq_idx,
     input wire [                  1:0] ld3_held,
-    input wire [                  1:0] ld3_owned,
     input wire [      2*SET_TAG_W-1:0] ld3_tag,
     input wire [ 2*`TKY_MDP_SEQ_W-1:0] ld3_count,
     input wire [2*`TKY_MDP_DIST_W-1:0] ld3_dist,
@@ -103,6 +108,10 @@ module tky_mdp_train #(
   reg [TAG_W-1:0] sq_tag_reg[0:SQ_DEPTH-1];
   reg [PART_W-1:0] sq_part_reg[0:SQ_DEPTH-1];
 
+  // Whether each load found its own set entry at lookup, and that entry's epoch then
+  reg [LQ_DEPTH-1:0] trained_reg;
+  reg [LQ_DEPTH-1:0] epoch_reg;
+
   // Look up the partition of each stage-1 op
   wire [2*PART_W-1:0] ld1_part;
   wire [PART_W-1:0] st1_part;
@@ -120,6 +129,15 @@ module tky_mdp_train #(
 
   assign st1_part = {st1_thread, ctx_slot[st1_thread*`TKY_CTX_W+:`TKY_CTX_W]};
 
+  // Read the epoch of each stage-1 load's entry
+  wire [1:0] ld1_epoch;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_epoch
+      assign ld1_epoch[g] = epoch_vec[{ld1_part[g*PART_W+:PART_W], ld1_hash[g*HASH_W+:HASH_W]}];
+    end
+  endgenerate
+
   // Record each entry's PC index and partition in stage 1
   always @(posedge clk) begin : update_records
     integer i;
@@ -131,6 +149,8 @@ module tky_mdp_train #(
           lq_hash_reg[i] <= ld1_hash[k*HASH_W+:HASH_W];
           lq_tag_reg[i]  <= ld1_tag[k*TAG_W+:TAG_W];
           lq_part_reg[i] <= ld1_part[k*PART_W+:PART_W];
+          trained_reg[i] <= ld1_trained[k];
+          epoch_reg[i]   <= ld1_epoch[k];
         end
       end
     end
@@ -177,6 +197,10 @@ module tky_mdp_train #(
     end
   end
 
+  // Read the lookup record of the violating load
+  wire train_load_trained = |(load_pick & trained_reg);
+  wire train_load_epoch = |(load_pick & epoch_reg);
+
   // Train only inside one partition, the load's own
   wire train_ok = train_valid && train_load_part == train_store_part &&
       train_load_part[PART_W-1:`TKY_CTX_W] == train_tid;
@@ -188,6 +212,8 @@ module tky_mdp_train #(
     train1_store_index <= {train_store_part, train_store_hash};
     train1_load_tag <= train_load_tag;
     train1_store_tag <= train_store_tag;
+    train1_trained <= train_load_trained;
+    train1_epoch <= train_load_epoch;
   end
 
   // Count the interval on a copy of the timer, in step with the lookup's, because the interval
@@ -204,7 +230,9 @@ module tky_mdp_train #(
     else timer_reg <= timer_plus[DATA_W-1:0];
   end
 
-  // Follow whether a load's set entry still belongs to its PC, as tky_mdp_lookup does
+  // Follow whether a load's set entry still belongs to its PC from its lookup on, as the learning
+  // requires. A clear, a flush of the partition or a training write of another PC takes it away,
+  // and a training write of the same PC gives it back.
   wire train_write = train2_valid &&
       !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
   wire train_both = train2_load_index != train2_store_index;
@@ -282,7 +310,35 @@ module tky_mdp_train #(
     end
   end
 
+  // Start each load's owned mark at its lookup
+  wire [1:0] ld1_owned;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_owned
+      assign ld1_owned[g] = still_owned(
+          ld1_trained[g],
+          {
+            ld1_part[g*PART_W+:PART_W], ld1_hash[g*HASH_W+:HASH_W]
+          },
+          ld1_tag[g*TAG_W+:TAG_W]
+      );
+    end
+  endgenerate
+
   // Record each delivered prediction, and drop the held mark with the load's first outcome
+  reg [LQ_DEPTH-1:0] record_hit[0:1];
+
+  always @* begin : find_records
+    integer i;
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        record_hit[k][i] = ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk) begin : update_held
     integer i;
     integer k;
@@ -293,15 +349,13 @@ module tky_mdp_train #(
       owned_reg <= {LQ_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        owned = owned_reg[i];
+        owned = still_owned(owned_reg[i], {lq_part_reg[i], lq_hash_reg[i]}, lq_tag_reg[i]);
         for (k = 0; k < 2; k = k + 1) begin
           if (learn1_valid[k] && learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) held_reg[i] <= 1'b0;
-          if (ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
-            held_reg[i] <= ld3_held[k];
-            owned = ld3_owned[k];
-          end
+          if (record_hit[k][i]) held_reg[i] <= ld3_held[k];
+          if (ld1_valid[k] && ld1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) owned = ld1_owned[k];
         end
-        owned_reg[i] <= still_owned(owned, {lq_part_reg[i], lq_hash_reg[i]}, lq_tag_reg[i]);
+        owned_reg[i] <= owned;
       end
     end
   end
@@ -312,7 +366,7 @@ module tky_mdp_train #(
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
-        if (ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+        if (record_hit[k][i]) begin
           lq_set_reg[i]   <= ld3_tag[k*SET_TAG_W+:SET_TAG_W];
           lq_count_reg[i] <= ld3_count[k*SEQ_W+:SEQ_W];
           lq_dist_reg[i]  <= ld3_dist[k*DIST_W+:DIST_W];

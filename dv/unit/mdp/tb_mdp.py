@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv/models"))
 
-from tky_mdp_model import WAIT_ALL, WAIT_SET, MdpConfig, MdpModel  # noqa: E402
+from tky_mdp_model import WAIT_ALL, WAIT_SET, MdpConfig, MdpModel, Prediction  # noqa: E402
 
 THREADS = int(os.environ.get("TB_THREADS", "2"))
 LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
@@ -59,7 +59,7 @@ def rtl_config():
     config = MdpConfig(distance_bits=value["DIST_W"], confidence_bits=value["CONF_W"],
                        confidence_step=value["CONF_DOWN"], threshold=value["CONF_WAIT"],
                        sticky_count=value["STICKY"], sequence_bits=value["SEQ_W"], sticky_freeze=True,
-                       freeze_once=False)
+                       freeze_once=True)
     assert value["CONF_UP"] >= config.confidence_top, "the rule raises the confidence to the top"
     return config
 
@@ -81,6 +81,7 @@ class CycleModel:
         self.members = {}         # SQ index -> StoreTag of the last store written there, or None
         self.last_srch = None     # store address resolved last cycle
         self.lq_record = {}       # LQ index -> (thread, slot, PC)
+        self.lq_lookup = {}       # LQ index -> prediction at lookup, for the epoch of a violation
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
         self.stage1_store = None
@@ -143,8 +144,13 @@ class CycleModel:
         if ssbd or not ready or load["lost"]:
             entry["all"] = True
             st["all_ssbd" if ssbd else "all_unready" if not ready else "lost"] += 1
+            # A conservative lookup still records whether the load found its own set entry
+            load["lookup"] = Prediction(WAIT_ALL, partition=self.rule.partition(tid, slot), index=index,
+                                        tag=pc_tag(pc), trained=state["valid"] and not load["lost"],
+                                        epoch=self.rule.epoch[index])
             return entry
         pred = self.rule.load_dispatch(tid, pc, slot)
+        load["lookup"] = pred
         entry["pred"] = pred
         if pred.kind == WAIT_ALL:
             entry["all"] = True
@@ -237,7 +243,7 @@ class CycleModel:
             lrec, srec = self.lq_record.get(lq), self.sq_record.get(sq)
             if lrec is not None and srec is not None:
                 if lrec[:2] == srec[:2] and lrec[0] == tid:
-                    next_train = (lrec, srec)
+                    next_train = (lrec, srec, self.lq_lookup[lq])
                 else:
                     st["train_cross"] += 1
 
@@ -245,6 +251,7 @@ class CycleModel:
         for load in self.stage1_loads:
             if load is not None:
                 self.lq_record[load["lq"]] = load["record"]
+                self.lq_lookup[load["lq"]] = load["lookup"]
         if store is not None:
             self.sq_record[store["sq"]] = store["record"]
 
@@ -259,12 +266,12 @@ class CycleModel:
             if op is not None and op[0] == "record":
                 st["learned"] += int(self.rule.load_overlapped(op[1], op[2]))
         if self.train_stage is not None:
-            (tid, slot, load_pc), (_, _, store_pc) = self.train_stage
+            (tid, slot, load_pc), (_, _, store_pc), lookup = self.train_stage
             if inp["flush"] == tid * SLOTS + slot:
                 st["train_flushed"] += 1
             else:
                 sticky = self.rule.stats["sticky"]
-                self.rule.violation(tid, load_pc, store_pc, slot)
+                self.rule.violation(tid, load_pc, store_pc, slot, prediction=lookup)
                 st["sticky"] += self.rule.stats["sticky"] - sticky
                 st["trained"] += 1
                 st["train_in_clear"] += int(clear)
@@ -610,6 +617,7 @@ class Bench:
         fields = self.dut.u_conf
         valid = int(bits.set_valid_vec.value)
         alias = int(bits.alias_vec.value)
+        epoch = int(bits.epoch_vec.value)
         viol = int(bits.viol_vec.value)
         distance = int(fields.dist_vec.value)
         confidence = int(fields.conf_vec.value)
@@ -620,6 +628,7 @@ class Bench:
         for i in range(ENTRIES):
             assert (valid >> i & 1) == m.set_valid[i], f"{where}: set valid {i} differs"
             assert (alias >> i & 1) == m.alias[i], f"{where}: alias {i} differs"
+            assert (epoch >> i & 1) == m.epoch[i], f"{where}: epoch {i} differs"
             assert (viol >> (viol_w * i) & ((1 << viol_w) - 1)) == m.violation_count[i], \
                 f"{where}: violation count {i} differs"
             got = distance >> (CONFIG.distance_bits * i) & CONFIG.distance_top
@@ -1177,3 +1186,46 @@ async def raise_and_lower_one_cycle(dut):
     assert bench.model.stats["lowered"] == 0
     await run.idle(2)
     dut._log.info("raise_and_lower_one_cycle: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+@cocotb.test()
+async def stale_violation_keeps_distance(dut):
+    """Only a violation of an instance looked up after the last fresh training freezes a sticky load's distance.
+    An instance already in flight at that training violates without freezing it, so the next held instance
+    still records a distance."""
+    bench = await start(dut, 33)
+    run = Directed(bench)
+    load_a, store_a = pc_with(81), pc_with(99)
+    index = entry_of(bench, load_a)
+    rule = bench.model.rule
+    await run.store(1, store_a)
+    await run.load(1, load_a)
+    await run.train(1, 1)
+    epoch = rule.epoch[index]
+
+    # Look up two instances, then let the first violate: it is fresh and sets the alias bit
+    await run.store(2, store_a)
+    await run.load(2, load_a)
+    await run.load(3, load_a)
+    await run.train(2, 2)
+    assert rule.alias[index], "the second violation did not set the alias bit"
+    assert rule.epoch[index] != epoch, "a fresh violation left the epoch"
+    assert index not in rule.frozen, "the violation that set the alias bit froze the distance"
+
+    # The second instance was in flight at that training, so its violation freezes nothing
+    epoch = rule.epoch[index]
+    await run.train(3, 2)
+    assert rule.epoch[index] == epoch, "a stale violation flipped the epoch"
+    assert index not in rule.frozen, "a stale violation froze the distance"
+
+    # A held instance looked up now records the distance of the store it forwards from
+    await run.store(5, store_a)
+    assert await run.load(4, load_a) == (1 << 2) | (1 << 5)
+    await outcome(bench, 4, fwd_sq=5)
+    await run.idle(4)
+    assert rule.distance[index] == 1, f"distance {rule.distance[index]}, expected 1"
+
+    # Its own violation is fresh, so it freezes the distance until the clear
+    await run.train(4, 5)
+    assert index in rule.frozen, "a fresh violation of a sticky load did not freeze the distance"
+    dut._log.info("stale_violation_keeps_distance: checked %s, model %s", bench.checked, bench.model.stats)
