@@ -1586,12 +1586,15 @@ resolution. Dropping the store in ``tky_lq_wait`` from ``srch_sq_idx``
 beside the prediction removes that cycle without a long path, but it is not
 in this release.
 
-``mdp_ld_valid`` comes from a register. A prediction for an entry that the
-LQ releases in its delivery cycle is still delivered, and ``tky_lq_wait``
-ignores it because the entry is free from the next cycle. Only the hold
-event and the learning record still look at ``lq_release``, through
-registers, so no input of ``tky_mdp_lookup`` reaches an output in the same
-cycle.
+The LQ shows a released entry in ``lq_freed`` in the cycle after the
+release, when the entry is already free, and may allocate it again in that
+cycle. The lookup drops a load whose entry ``lq_freed`` shows in its lookup
+or delivery cycle. ``mdp_ld_valid`` comes from a register, so a prediction
+for an entry that ``lq_freed`` shows in its delivery cycle is still
+delivered, and ``tky_lq_wait`` ignores it because the entry is free. A load
+released in its delivery cycle shows in ``lq_freed`` one cycle later, when
+``tky_mdp_train`` drops its record and the lookup drops its hold event. No
+input of ``tky_mdp_lookup`` reaches an output in the same cycle.
 
 Table organization
 ~~~~~~~~~~~~~~~~~~
@@ -1662,9 +1665,10 @@ violating against the older one (DR-20).
 Events and synthesis
 ~~~~~~~~~~~~~~~~~~~~
 
-Event pulses for the counters are registered, one cycle after the event:
-``evt_hold`` with ``evt_hold_tid`` per dispatch slot for a load whose mask is
-not zero, and ``evt_clear`` for a table clear.
+Event pulses for the counters are registered. ``evt_hold`` with
+``evt_hold_tid`` comes two cycles after the delivery of a prediction whose
+mask is not zero, one per dispatch slot, and ``evt_clear`` one cycle after
+a table clear.
 
 ``tky_mdp`` holds only instances and wires, so that each child can be laid
 out alone. ``tky_mdp_lookup`` holds the lookup pipeline and contains

@@ -800,7 +800,7 @@ module tky_lsu #(
       .srch_valid      (srch_valid),
       .srch_sq_idx     (aw_sq_idx),
       .sq_release      (sq_release),
-      .lq_release      (lq_freed),
+      .lq_freed        (lq_freed),
       .train_valid     (train_valid),
       .train_tid       (train_tid),
       .train_lq_idx    (train_lq_idx),

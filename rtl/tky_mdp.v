@@ -39,7 +39,7 @@ module tky_mdp #(
     input wire                     srch_valid,
     input wire [`TKY_SQ_IDX_W-1:0] srch_sq_idx,
     input wire [     SQ_DEPTH-1:0] sq_release,
-    input wire [     LQ_DEPTH-1:0] lq_release,
+    input wire [     LQ_DEPTH-1:0] lq_freed,
 
     // Training from the violation pick
     input wire                     train_valid,
@@ -165,7 +165,7 @@ module tky_mdp #(
       .srch_valid        (srch_valid),
       .srch_sq_idx       (srch_sq_idx),
       .sq_release        (sq_release),
-      .lq_release        (lq_release),
+      .lq_freed          (lq_freed),
       .train1_valid      (train1_valid),
       .train1_load_index (train1_load_index),
       .train1_load_tag   (train1_load_tag),
@@ -292,6 +292,7 @@ module tky_mdp #(
       .st1_tag           (st1_tag),
       .ld1_trained       (ld1_trained),
       .epoch_vec         (epoch_vec),
+      .lq_freed          (lq_freed),
       .ctx_slot          (ctx_slot),
       .train_valid       (train_valid),
       .train_tid         (train_tid),

@@ -41,7 +41,7 @@ module tky_mdp_lookup #(
     input wire                     srch_valid,
     input wire [`TKY_SQ_IDX_W-1:0] srch_sq_idx,
     input wire [     SQ_DEPTH-1:0] sq_release,
-    input wire [     LQ_DEPTH-1:0] lq_release,
+    input wire [     LQ_DEPTH-1:0] lq_freed,
 
     // Training pair from the training read
     input wire                      train1_valid,
@@ -202,7 +202,7 @@ module tky_mdp_lookup #(
   assign st1_ready = ctx_ready[st1_tid];
 
   // Release vectors widened to the index range
-  wire [(1<<LQ_W)-1:0] lq_release_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_release};
+  wire [(1<<LQ_W)-1:0] lq_freed_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_freed};
   wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
 
   // Tables
@@ -340,7 +340,7 @@ module tky_mdp_lookup #(
       ld1_valid_reg <= s_disp_ld_valid;
       st1_valid_reg <= s_disp_st_valid;
       for (k = 0; k < 2; k = k + 1) begin
-        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_release_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
+        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_freed_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
       end
     end
   end
@@ -394,20 +394,23 @@ module tky_mdp_lookup #(
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_out
-      assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
+      assign out_valid[g] = ld2_valid_reg[g] && !lq_freed_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
       assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
           ld2_by_set_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
     end
   endgenerate
 
-  // Deliver a prediction even for an entry that the LQ releases in this cycle, which keeps
-  // lq_release off the output path. tky_lq_wait ignores it, because the entry is free in the
-  // next cycle and takes a new mask at its next allocation.
+  // Deliver a prediction even for an entry that lq_freed shows in this cycle, which keeps lq_freed
+  // off the output path. tky_lq_wait ignores it, because the entry is already free and takes a new
+  // mask at its next allocation.
   assign mdp_ld_valid = ld2_valid_reg;
   assign mdp_ld_lq_idx = ld2_lq_reg;
   assign mdp_ld_wait_mask = out_mask;
 
-  // Register the event pulses for the counters
+  // Register the event pulses for the counters. A hold waits one more cycle for lq_freed, so that
+  // a load released in its delivery cycle counts none.
+  reg [1:0] ld3_hold_reg;
+  reg [2*`TKY_TID_W-1:0] ld3_tid_reg;
   reg [1:0] hold_reg;
   reg [2*`TKY_TID_W-1:0] hold_tid_reg;
   reg clear_reg;
@@ -416,13 +419,18 @@ module tky_mdp_lookup #(
     integer k;
 
     if (!rst_n) begin
-      hold_reg  <= 2'b00;
+      ld3_hold_reg <= 2'b00;
+      hold_reg <= 2'b00;
       clear_reg <= 1'b0;
     end else begin
-      for (k = 0; k < 2; k = k + 1) hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
+      for (k = 0; k < 2; k = k + 1) begin
+        ld3_hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
+        hold_reg[k] <= ld3_hold_reg[k] && !lq_freed_wide[ld3_lq_reg[k*LQ_W+:LQ_W]];
+      end
       clear_reg <= clear_now;
     end
-    hold_tid_reg <= ld2_tid_reg;
+    ld3_tid_reg  <= ld2_tid_reg;
+    hold_tid_reg <= ld3_tid_reg;
   end
 
   // Keep what the LQ entry waits for, so that the load pipe's outcome can train its entry

@@ -26,8 +26,9 @@ module tky_mdp_train #(
     input wire [          TAG_W-1:0] st1_tag,
     input wire [                1:0] ld1_trained,
 
-    // Entry epochs
+    // Entry epochs, and the LQ entries freed in this cycle
     input wire [`TKY_MDP_ENTRIES-1:0] epoch_vec,
+    input wire [        LQ_DEPTH-1:0] lq_freed,
 
     // Context slot of each thread
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
@@ -325,7 +326,8 @@ module tky_mdp_train #(
     end
   endgenerate
 
-  // Record each delivered prediction, and drop the held mark with the load's first outcome
+  // Record each delivered prediction, and drop the held mark with the load's first outcome. A
+  // prediction delivered in the cycle that released its entry shows with lq_freed and is dropped.
   reg [LQ_DEPTH-1:0] record_hit[0:1];
 
   always @* begin : find_records
@@ -334,7 +336,7 @@ module tky_mdp_train #(
 
     for (k = 0; k < 2; k = k + 1) begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        record_hit[k][i] = ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0];
+        record_hit[k][i] = ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0] && !lq_freed[i];
       end
     end
   end

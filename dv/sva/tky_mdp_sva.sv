@@ -16,7 +16,7 @@ module tky_mdp_sva #(
     input wire [                 `TKY_TID_W-1:0] s_disp_st_tid,
     input wire [              `TKY_SQ_IDX_W-1:0] disp_st_sq_idx,
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
-    input wire [                   LQ_DEPTH-1:0] lq_release,
+    input wire [                   LQ_DEPTH-1:0] lq_freed,
     input wire                                   train_valid,
     input wire [              `TKY_LQ_IDX_W-1:0] train_lq_idx,
     input wire                                   train1_valid_reg,
@@ -38,7 +38,7 @@ module tky_mdp_sva #(
   always @(posedge clk) if (!rst_n) armed_reg <= 1'b1;
   wire off = !rst_n || !armed_reg;
 
-  wire [(1<<LQ_W)-1:0] lq_release_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_release};
+  wire [(1<<LQ_W)-1:0] lq_freed_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_freed};
 
   // Shadow each dispatch for two cycles and the partition it was looked up in
   reg [1:0] ld_d1_reg;
@@ -73,7 +73,7 @@ module tky_mdp_sva #(
     ld_tid_d1_reg <= s_disp_ld_tid;
     ld_idx_d2_reg <= ld_idx_d1_reg;
     for (k = 0; k < 2; k = k + 1) begin
-      ld_d2_reg[k] <= ld_d1_reg[k] && !lq_release_wide[ld_idx_d1_reg[k*LQ_W+:LQ_W]];
+      ld_d2_reg[k] <= ld_d1_reg[k] && !lq_freed_wide[ld_idx_d1_reg[k*LQ_W+:LQ_W]];
       ld_part_d2_reg[k*PART_W+:PART_W] <= part_of(ld_tid_d1_reg[k*`TKY_TID_W+:`TKY_TID_W]);
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         if (ld_d1_reg[k] && ld_idx_d1_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0])
@@ -151,7 +151,7 @@ bind tky_mdp tky_mdp_sva #(
     .s_disp_st_tid   (s_disp_st_tid),
     .disp_st_sq_idx  (disp_st_sq_idx),
     .ctx_slot        (ctx_slot),
-    .lq_release      (lq_release),
+    .lq_freed        (lq_freed),
     .train_valid     (train_valid),
     .train_lq_idx    (train_lq_idx),
     .train1_valid_reg(train1_valid),

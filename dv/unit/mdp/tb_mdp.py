@@ -26,6 +26,8 @@ SOP_STORE, SOP_AMO, SOP_FENCE = 0, 1, 4
 PARK_MISS, PARK_FWD_DATA, PARK_PARTIAL = 6, 8, 9
 ALL_ONES = (1 << SQ_DEPTH) - 1
 RELEASE_COOLDOWN = 2
+# An LQ entry shows in lq_freed in the cycle after its release, and may be allocated again in that cycle
+LQ_RELEASE_COOLDOWN = 0
 
 # Flipping PC bits 1, 8 and 16 together keeps both the index and the tag
 SAME_ENTRY = (1 << 1) | (1 << 8) | (1 << 16)
@@ -124,7 +126,7 @@ class CycleModel:
             if load is None:
                 continue
             preds[slot] = (load["lq"], self.mask_of(load, resolved), load["tid"],
-                           load["lq"] not in inp["lq_release"])
+                           load["lq"] not in inp["lq_freed"])
         return preds, self.clear_now(inp["interval"])
 
     def lookup_load(self, load, inp):
@@ -216,7 +218,7 @@ class CycleModel:
             if load is not None and load["after_store"]:
                 next_stage2[k] = self.lookup_load(load, inp)
         for k, load in enumerate(self.stage1_loads):
-            if load is not None and load["lq"] in inp["lq_release"]:
+            if load is not None and load["lq"] in inp["lq_freed"]:
                 st["dropped"] += 1
                 next_stage2[k] = None
 
@@ -290,12 +292,14 @@ class CycleModel:
             self.tags[new_tag[0]] = new_tag[1]
             st["tagged"] += 1
 
-        # Held marks: a load's first outcome drops it, a delivered prediction sets it
+        # Held marks: a load's first outcome drops it, a delivered prediction sets it unless lq_freed shows
+        # that its entry was released in the delivery cycle
         for event in self.learn1:
             if event is not None and event["lq"] in self.waits:
                 self.waits[event["lq"]] = (False, self.waits[event["lq"]][1])
         for lq, held, pred in self.stage3_loads:
-            self.waits[lq] = (held, pred)
+            if lq not in inp["lq_freed"]:
+                self.waits[lq] = (held, pred)
 
         # Learning stage 1: an executed load, or a load parked on a store it overlaps
         next_learn1 = [None, None]
@@ -365,7 +369,7 @@ class Bench:
         for name in ("s_disp_ld_valid", "s_disp_ld_tid", "s_disp_ld_pc", "disp_ld_lq_idx",
                      "s_disp_st_valid", "s_disp_st_tid", "s_disp_st_pc", "s_disp_st_op",
                      "disp_st_sq_idx", "pflush_valid", "pflush_tid", "pflush_slot", "srch_valid",
-                     "srch_sq_idx", "sq_release", "lq_release", "train_valid", "train_tid",
+                     "srch_sq_idx", "sq_release", "lq_freed", "train_valid", "train_tid",
                      "train_lq_idx", "train_sq_idx", "ctx_priv", "ctx_slot", "ssbd",
                      "clear_interval", "s_disp_ld_rob", "s_disp_st_rob", "wb_valid", "wb_lq_idx",
                      "wb_exec", "wb_park", "wb_cause", "wb_wait", "wb_fwd0", "wb_fwd_idx0",
@@ -381,6 +385,8 @@ class Bench:
             await FallingEdge(d.clk)
         d.rst_n.value = 1
         self.model.reset()
+        self.freed = set()
+        self.hold_stage = [(0, 0, 0), (0, 0, 0)]
         self.hold_expected = [(0, 0), (0, 0)]
         self.clear_expected = 0
         self.lq_free = list(range(LQ_DEPTH))
@@ -556,7 +562,7 @@ class Bench:
             d.pflush_valid.value = 0
         d.srch_valid.value = int(inp["srch"] is not None)
         d.srch_sq_idx.value = inp["srch"] or 0
-        d.lq_release.value = sum(1 << i for i in inp["lq_release"])
+        d.lq_freed.value = sum(1 << i for i in inp["lq_freed"])
         d.sq_release.value = sum(1 << i for i in inp["sq_release"])
         if inp["train"] is not None:
             t, lq, sq = inp["train"]
@@ -576,7 +582,7 @@ class Bench:
         masks = int(d.mdp_ld_wait_mask.value)
         hold = int(d.evt_hold.value)
         hold_tid = int(d.evt_hold_tid.value)
-        # Event pulses are registered, so they show the previous cycle's predictions
+        # Hold pulses show the predictions of two cycles before, and lq_freed of the cycle between drops them
         for k in range(2):
             expected_hold, tid = self.hold_expected[k]
             assert (hold >> k & 1) == expected_hold, f"{where}: slot {k} hold event wrong"
@@ -584,8 +590,9 @@ class Bench:
                 assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
                 self.checked["holds"] += 1
         assert int(d.evt_clear.value) == self.clear_expected, f"{where}: clear pulse wrong"
-        # A prediction for an entry released in its delivery cycle counts no hold
-        self.hold_expected = [(int(p is not None and p[3] and p[1] != 0), p[2] if p else 0) for p in preds]
+        self.hold_expected = [(hold and lq not in inp["lq_freed"], tid) for hold, tid, lq in self.hold_stage]
+        self.hold_stage = [(int(p is not None and p[3] and p[1] != 0), p[2] if p else 0, p[0] if p else 0)
+                           for p in preds]
         self.clear_expected = int(clear)
         for k in range(2):
             expected = preds[k]
@@ -642,7 +649,7 @@ class Bench:
         """Book-keep the queue entries after the cycle's edge."""
         for idx in inp["lq_release"]:
             self.lq_live.pop(idx, None)
-            self.cooldown.append(("lq", idx, self.cycle + RELEASE_COOLDOWN))
+            self.cooldown.append(("lq", idx, self.cycle + LQ_RELEASE_COOLDOWN))
         for idx in inp["sq_release"]:
             self.sq_live.pop(idx, None)
             self.cooldown.append(("sq", idx, self.cycle + RELEASE_COOLDOWN))
@@ -672,6 +679,8 @@ class Bench:
         """Drive one cycle, check it against the model and return the checked predictions."""
         if "numbered" not in inp:
             self.number(inp, inp.get("store_first", True))
+        inp["lq_freed"] = self.freed
+        self.freed = set(inp["lq_release"])
         self.drive(inp)
         await ReadOnly()
         self.check(inp)
