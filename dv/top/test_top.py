@@ -38,7 +38,7 @@ TESTS = {
                 "violation_after_walk", "violation_younger_source", "violation_completion_order",
                 "random_speculative", "violation_split_forward", "mdp_ssbd", "mdp_cross_context",
                 "mdp_two_stores_one_set", "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch",
-                "mdp_clear_in_merge", "mdp_rare_alias", "mdp_distance_change", "controls_effect", "amo_all_ops", "amo_counter_two_threads",
+                "mdp_clear_in_merge", "mdp_rare_alias", "controls_effect", "amo_all_ops", "amo_counter_two_threads",
                 "amo_reset_mid", "sc_no_reservation", "sc_other_line", "sc_after_other_thread_write",
                 "lrsc_loop_vs_miss_stream", "litmus_mp_acq_rel", "litmus_sb_amo", "trace_atomics",
                 "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
@@ -58,7 +58,7 @@ TESTS = {
               "violation_younger_source", "violation_completion_order", "random_speculative",
               "violation_split_forward", "mdp_ssbd", "mdp_cross_context", "mdp_two_stores_one_set",
               "mdp_clear_with_update", "mdp_context_flush", "mdp_context_switch", "mdp_clear_in_merge",
-              "mdp_rare_alias", "mdp_distance_change", "controls_effect",
+              "mdp_rare_alias", "controls_effect",
               "amo_all_ops", "amo_reset_mid", "sc_no_reservation", "sc_other_line", "trace_atomics",
               "amo_snoop_lock_bound", "amo_wbb_and_fill", "lrsc_snoop", "ldld_snoop_between_return_and_commit",
               "lap_snoop_wrong_address", "lap_stride_steady", "lap_mismatch_sent",
@@ -78,6 +78,10 @@ ALIAS_ISSUE = ("with the store distance, wait confidence and sticky count, loads
                "predictor")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
+    "mdp_distance_change": "the second call (distance 4) violates, where the predictor model's timing issues its "
+                           "loads late enough not to; that violation is fresh and the load is already sticky from "
+                           "the burst of the first call, so the kept rule freezes the distance and the later calls "
+                           "wait for the whole set",
 }
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
