@@ -1551,17 +1551,21 @@ L3     Compare the store's set and distance with the record and register a
 =====  ======================================================================
 
 The records are written from registers of the lookup one cycle after each
-prediction is delivered. In the lookup cycle itself, ``tky_mdp_train``
-records whether the load found its own valid set entry (``ld1_trained``)
-and that entry's epoch, which a violation of the load reads with its PC
-index and passes to the table merge, where ``tky_mdp_table`` compares the
-epoch with the entry's current one. An SQ entry read in L1 cannot be reused yet,
+prediction is delivered. The lookup also registers whether each load
+found its own valid set entry and that entry's epoch (``ld2_trained``,
+``ld2_epoch``), and ``tky_mdp_train`` records both for the LQ entry. A
+violation of the load reads them with its PC index and passes them to the
+table merge, where ``tky_mdp_table`` compares the epoch with the entry's
+current one. An SQ entry read in L1 cannot be reused yet,
 because the allocator offers a released entry again only two cycles after
 its release. A learning update applies only while the load's store-set
 entry still holds its PC. ``tky_mdp_train`` alone follows this with an
-owned mark per LQ entry, which starts from ``ld1_trained`` in the lookup
-cycle. A clear, a flush of the partition and a training write of another
-PC take it away, and a training write of the same PC gives it back.
+owned mark per LQ entry, which starts from ``ld2_trained``. A clear, a
+flush of the partition and a training write of another PC take it away,
+and a training write of the same PC gives it back. Because ``ld2_trained``
+comes a cycle after the lookup, ``tky_mdp_train`` keeps the table updates
+of each cycle in registers for one more cycle and applies those of the
+lookup cycle as well.
 
 ``tky_mdp_conf`` keeps the distances, confidences and frozen marks in flops
 (6,144 bits),

@@ -98,7 +98,8 @@ module tky_mdp #(
   wire [                         PC_TAG_W-1:0] train1_store_tag;
   wire                                         train1_trained;
   wire                                         train1_epoch;
-  wire [                                  1:0] ld1_trained;
+  wire [                                  1:0] ld2_trained;
+  wire [                                  1:0] ld2_epoch;
 
   // Entry bits and the merged training update between the tables and the bits
   wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec;
@@ -196,7 +197,8 @@ module tky_mdp #(
       .st1_sq_reg        (st1_sq_idx),
       .st1_hash_reg      (st1_hash),
       .st1_tag_reg       (st1_tag),
-      .ld1_trained       (ld1_trained),
+      .ld2_trained_reg   (ld2_trained),
+      .ld2_epoch_reg     (ld2_epoch),
       .ld3_valid_reg     (ld3_valid),
       .ld3_lq_reg        (ld3_lq_idx),
       .ld3_held_reg      (ld3_held),
@@ -290,8 +292,8 @@ module tky_mdp #(
       .st1_sq_idx        (st1_sq_idx),
       .st1_hash          (st1_hash),
       .st1_tag           (st1_tag),
-      .ld1_trained       (ld1_trained),
-      .epoch_vec         (epoch_vec),
+      .ld2_trained       (ld2_trained),
+      .ld2_epoch         (ld2_epoch),
       .lq_freed          (lq_freed),
       .ctx_slot          (ctx_slot),
       .train_valid       (train_valid),

@@ -95,7 +95,7 @@ module tky_mdp_bits #(
             STICKY[VIOL_W-1:0] : viol_count[VIOL_W-1:0];
         if (sticky) alias_next[train_load_index] = 1'b1;
       end
-      if (flip) epoch_next[train_load_index] = !epoch_next[train_load_index];
+      if (flip) epoch_next[train_load_index] = clear || !epoch_vec[train_load_index];
     end
   end
 

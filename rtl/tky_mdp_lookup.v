@@ -68,17 +68,18 @@ module tky_mdp_lookup #(
     output wire [                         PC_TAG_W-1:0] train2_store_tag,
 
     // Ops in stage 1, for the training records
-    output reg  [                1:0] ld1_valid_reg,
-    output reg  [   2*`TKY_TID_W-1:0] ld1_tid_reg,
-    output reg  [2*`TKY_LQ_IDX_W-1:0] ld1_lq_reg,
-    output reg  [       2*HASH_W-1:0] ld1_hash_reg,
-    output reg  [     2*PC_TAG_W-1:0] ld1_tag_reg,
-    output reg                        st1_valid_reg,
-    output reg  [     `TKY_TID_W-1:0] st1_tid_reg,
-    output reg  [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
-    output reg  [         HASH_W-1:0] st1_hash_reg,
-    output reg  [       PC_TAG_W-1:0] st1_tag_reg,
-    output wire [                1:0] ld1_trained,
+    output reg [                1:0] ld1_valid_reg,
+    output reg [   2*`TKY_TID_W-1:0] ld1_tid_reg,
+    output reg [2*`TKY_LQ_IDX_W-1:0] ld1_lq_reg,
+    output reg [       2*HASH_W-1:0] ld1_hash_reg,
+    output reg [     2*PC_TAG_W-1:0] ld1_tag_reg,
+    output reg                       st1_valid_reg,
+    output reg [     `TKY_TID_W-1:0] st1_tid_reg,
+    output reg [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
+    output reg [         HASH_W-1:0] st1_hash_reg,
+    output reg [       PC_TAG_W-1:0] st1_tag_reg,
+    output reg [                1:0] ld2_trained_reg,
+    output reg [                1:0] ld2_epoch_reg,
 
     // Predictions delivered last cycle, for the records of the load pipe's learning
     output reg [                                                 1:0] ld3_valid_reg,
@@ -260,9 +261,6 @@ module tky_mdp_lookup #(
       .train2_load_fresh     (train2_load_fresh)
   );
 
-  // Tell the records whether each load found its own set entry
-  assign ld1_trained = tbl_ld_set_valid;
-
   // Read the sequence counts of each stage-1 op's set. A store of the same cycle that is older than
   // a load of the same set counts for that load.
   wire [`TKY_TID_W+SET_W-1:0] st1_count_index = {st1_tid, tbl_st_set};
@@ -360,6 +358,10 @@ module tky_mdp_lookup #(
       ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
           (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
       ld2_by_set_reg[k] <= ld1_by_set[k];
+
+      // Tell the records whether the load found its own set entry, and that entry's epoch
+      ld2_trained_reg[k] <= tbl_ld_set_valid[k];
+      ld2_epoch_reg[k] <= epoch_vec[ld1_index[k*INDEX_W+:INDEX_W]];
       ld2_dist_reg[k*DIST_W+:DIST_W] <= ld1_dist[k*DIST_W+:DIST_W];
       ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
       ld2_count_reg[k*SEQ_W+:SEQ_W] <= ld1_count[k*SEQ_W+:SEQ_W];

@@ -24,11 +24,13 @@ module tky_mdp_train #(
     input wire [  `TKY_SQ_IDX_W-1:0] st1_sq_idx,
     input wire [         HASH_W-1:0] st1_hash,
     input wire [          TAG_W-1:0] st1_tag,
-    input wire [                1:0] ld1_trained,
 
-    // Entry epochs, and the LQ entries freed in this cycle
-    input wire [`TKY_MDP_ENTRIES-1:0] epoch_vec,
-    input wire [        LQ_DEPTH-1:0] lq_freed,
+    // Whether each stage-2 load found its own set entry, and that entry's epoch
+    input wire [1:0] ld2_trained,
+    input wire [1:0] ld2_epoch,
+
+    // LQ entries freed in this cycle
+    input wire [LQ_DEPTH-1:0] lq_freed,
 
     // Context slot of each thread
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
@@ -130,15 +132,6 @@ module tky_mdp_train #(
 
   assign st1_part = {st1_thread, ctx_slot[st1_thread*`TKY_CTX_W+:`TKY_CTX_W]};
 
-  // Read the epoch of each stage-1 load's entry
-  wire [1:0] ld1_epoch;
-
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_ld_epoch
-      assign ld1_epoch[g] = epoch_vec[{ld1_part[g*PART_W+:PART_W], ld1_hash[g*HASH_W+:HASH_W]}];
-    end
-  endgenerate
-
   // Record each entry's PC index and partition in stage 1
   always @(posedge clk) begin : update_records
     integer i;
@@ -150,8 +143,6 @@ module tky_mdp_train #(
           lq_hash_reg[i] <= ld1_hash[k*HASH_W+:HASH_W];
           lq_tag_reg[i]  <= ld1_tag[k*TAG_W+:TAG_W];
           lq_part_reg[i] <= ld1_part[k*PART_W+:PART_W];
-          trained_reg[i] <= ld1_trained[k];
-          epoch_reg[i]   <= ld1_epoch[k];
         end
       end
     end
@@ -238,23 +229,83 @@ module tky_mdp_train #(
       !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
   wire train_both = train2_load_index != train2_store_index;
 
+  function automatic owned_after;
+    input owned;
+    input [INDEX_W-1:0] index;
+    input [TAG_W-1:0] tag;
+    input write;
+    input both;
+    input [INDEX_W-1:0] load_index;
+    input [TAG_W-1:0] load_tag;
+    input [INDEX_W-1:0] store_index;
+    input [TAG_W-1:0] store_tag;
+    input cleared;
+    input flushed;
+    input [PART_W-1:0] flushed_part;
+    reg store_hit;
+    reg load_hit;
+    begin
+      store_hit = write && store_index == index;
+      load_hit  = write && both && load_index == index;
+      if ((store_hit && store_tag == tag) || (load_hit && load_tag == tag)) begin
+        owned_after = 1'b1;
+      end else begin
+        owned_after = owned && !cleared && !store_hit && !load_hit &&
+            !(flushed && index[INDEX_W-1:INDEX_W-PART_W] == flushed_part);
+      end
+    end
+  endfunction
+
   function automatic still_owned;
     input owned;
     input [INDEX_W-1:0] index;
     input [TAG_W-1:0] tag;
-    reg store_hit;
-    reg load_hit;
     begin
-      store_hit = train_write && train2_store_index == index;
-      load_hit  = train_write && train_both && train2_load_index == index;
-      if ((store_hit && train2_store_tag == tag) || (load_hit && train2_load_tag == tag)) begin
-        still_owned = 1'b1;
-      end else begin
-        still_owned = owned && !clear_now && !store_hit && !load_hit &&
-            !(pflush_valid && index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
-      end
+      still_owned = owned_after(
+          owned,
+          index,
+          tag,
+          train_write,
+          train_both,
+          train2_load_index,
+          train2_load_tag,
+          train2_store_index,
+          train2_store_tag,
+          clear_now,
+          pflush_valid,
+          pflush_part
+      );
     end
   endfunction
+
+  // Keep last cycle's updates, which a load looked up in that cycle did not see
+  reg last_write_reg;
+  reg last_both_reg;
+  reg [INDEX_W-1:0] last_load_index_reg;
+  reg [TAG_W-1:0] last_load_tag_reg;
+  reg [INDEX_W-1:0] last_store_index_reg;
+  reg [TAG_W-1:0] last_store_tag_reg;
+  reg last_clear_reg;
+  reg last_flush_reg;
+  reg [PART_W-1:0] last_flush_part_reg;
+
+  always @(posedge clk) begin : update_last
+    if (!rst_n) begin
+      last_write_reg <= 1'b0;
+      last_clear_reg <= 1'b0;
+      last_flush_reg <= 1'b0;
+    end else begin
+      last_write_reg <= train_write;
+      last_clear_reg <= clear_now;
+      last_flush_reg <= pflush_valid;
+    end
+    last_both_reg <= train_both;
+    last_load_index_reg <= train2_load_index;
+    last_load_tag_reg <= train2_load_tag;
+    last_store_index_reg <= train2_store_index;
+    last_store_tag_reg <= train2_store_tag;
+    last_flush_part_reg <= pflush_part;
+  end
 
   // What each LQ entry's prediction waits for
   reg [LQ_DEPTH-1:0] held_reg;
@@ -311,18 +362,45 @@ module tky_mdp_train #(
     end
   end
 
-  // Start each load's owned mark at its lookup
-  wire [1:0] ld1_owned;
+  // Start each load's owned mark in stage 2 from its lookup, with the updates of both cycles since
+  reg [1:0] ld2_valid_reg;
+  reg [2*LQ_W-1:0] ld2_lq_reg;
+  reg [2*INDEX_W-1:0] ld2_index_reg;
+  reg [2*TAG_W-1:0] ld2_tag_reg;
+  wire [1:0] ld2_owned;
+
+  always @(posedge clk) begin : update_stage2
+    integer k;
+
+    if (!rst_n) ld2_valid_reg <= 2'b00;
+    else ld2_valid_reg <= ld1_valid;
+    ld2_lq_reg  <= ld1_lq_idx;
+    ld2_tag_reg <= ld1_tag;
+    for (k = 0; k < 2; k = k + 1) begin
+      ld2_index_reg[k*INDEX_W+:INDEX_W] <= {ld1_part[k*PART_W+:PART_W], ld1_hash[k*HASH_W+:HASH_W]};
+    end
+  end
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld_owned
-      assign ld1_owned[g] = still_owned(
-          ld1_trained[g],
-          {
-            ld1_part[g*PART_W+:PART_W], ld1_hash[g*HASH_W+:HASH_W]
-          },
-          ld1_tag[g*TAG_W+:TAG_W]
+      wire [INDEX_W-1:0] index = ld2_index_reg[g*INDEX_W+:INDEX_W];
+      wire [TAG_W-1:0] tag = ld2_tag_reg[g*TAG_W+:TAG_W];
+      wire looked_owned = owned_after(
+          ld2_trained[g],
+          index,
+          tag,
+          last_write_reg,
+          last_both_reg,
+          last_load_index_reg,
+          last_load_tag_reg,
+          last_store_index_reg,
+          last_store_tag_reg,
+          last_clear_reg,
+          last_flush_reg,
+          last_flush_part_reg
       );
+
+      assign ld2_owned[g] = still_owned(looked_owned, index, tag);
     end
   endgenerate
 
@@ -355,9 +433,26 @@ module tky_mdp_train #(
         for (k = 0; k < 2; k = k + 1) begin
           if (learn1_valid[k] && learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) held_reg[i] <= 1'b0;
           if (record_hit[k][i]) held_reg[i] <= ld3_held[k];
-          if (ld1_valid[k] && ld1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) owned = ld1_owned[k];
+          if (ld2_valid_reg[k] && ld2_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) owned = ld2_owned[k];
         end
         owned_reg[i] <= owned;
+      end
+    end
+  end
+
+  // Record each load's lookup in stage 2. An entry not yet looked up reads as untrained.
+  always @(posedge clk) begin : update_lookups
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (!rst_n) begin
+          trained_reg[i] <= 1'b0;
+        end else if (ld2_valid_reg[k] && ld2_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+          trained_reg[i] <= ld2_trained[k];
+          epoch_reg[i]   <= ld2_epoch[k];
+        end
       end
     end
   end

@@ -67,6 +67,8 @@ def rtl_config():
 
 
 CONFIG = rtl_config()
+# The lookup record of an LQ entry that no load has reached yet
+UNTRAINED = Prediction(WAIT_ALL, partition=0, index=0, tag=0, trained=False)
 VIOL_W = rtl_defines()["VIOL_W"]
 
 
@@ -83,7 +85,8 @@ class CycleModel:
         self.members = {}         # SQ index -> StoreTag of the last store written there, or None
         self.last_srch = None     # store address resolved last cycle
         self.lq_record = {}       # LQ index -> (thread, slot, PC)
-        self.lq_lookup = {}       # LQ index -> prediction at lookup, for the epoch of a violation
+        self.lq_lookup = {}       # LQ index -> prediction at lookup, recorded in stage 2, for the epoch
+        self.stage2_lookups = []  # (LQ index, prediction) of the loads looked up last cycle
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
         self.stage1_store = None
@@ -245,15 +248,18 @@ class CycleModel:
             lrec, srec = self.lq_record.get(lq), self.sq_record.get(sq)
             if lrec is not None and srec is not None:
                 if lrec[:2] == srec[:2] and lrec[0] == tid:
-                    next_train = (lrec, srec, self.lq_lookup[lq])
+                    next_train = (lrec, srec, self.lq_lookup.get(lq, UNTRAINED))
                 else:
                     st["train_cross"] += 1
 
-        # Records written in stage 1
+        # Records written in stage 1, and the lookups of last cycle's loads in stage 2
+        for lq, lookup in self.stage2_lookups:
+            self.lq_lookup[lq] = lookup
+        self.stage2_lookups = []
         for load in self.stage1_loads:
             if load is not None:
                 self.lq_record[load["lq"]] = load["record"]
-                self.lq_lookup[load["lq"]] = load["lookup"]
+                self.stage2_lookups.append((load["lq"], load["lookup"]))
         if store is not None:
             self.sq_record[store["sq"]] = store["record"]
 
