@@ -29,7 +29,6 @@ module tky_mdp_bits #(
 );
 
   localparam LOCAL_W = INDEX_W - PART_W;
-  localparam PART_ENTRIES = ENTRIES >> PART_W;
   localparam DATA_W = `TKY_APB_DATA_W;
   localparam VIOL_W = `TKY_MDP_VIOL_W;
   localparam [VIOL_W:0] STICKY = `TKY_MDP_STICKY;
@@ -70,32 +69,27 @@ module tky_mdp_bits #(
   // Drop an update that lands on a partition being flushed
   wire train_write = train_valid && !(flush_valid && load_part == flush_part);
 
-  // Clear and flush first, then apply the update, so an update in the clear cycle survives
+  // Clear and flush first, then apply the update, so an update in the clear cycle survives. Each
+  // entry decodes the indices itself, because dynamic writes into the 1,024-bit vectors make
+  // synthesis slow and large.
+  wire [VIOL_W-1:0] viol_saturated = (viol_count > STICKY) ? STICKY[VIOL_W-1:0] : viol_count[VIOL_W-1:0];
+
   always @* begin : next_bits
     integer i;
+    reg emptied;
+    reg load_hit;
+    reg store_hit;
 
-    set_valid_next = clear ? {ENTRIES{1'b0}} : set_valid_vec;
-    alias_next = clear ? {ENTRIES{1'b0}} : alias_vec;
-    epoch_next = clear ? {ENTRIES{1'b0}} : epoch_vec;
-    viol_next = clear ? {(ENTRIES * VIOL_W) {1'b0}} : viol_vec;
-    if (flush_valid) begin
-      for (i = 0; i < PART_ENTRIES; i = i + 1) begin
-        set_valid_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-        alias_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-        epoch_next[{flush_part, i[LOCAL_W-1:0]}] = 1'b0;
-        viol_next[{flush_part, i[LOCAL_W-1:0]}*VIOL_W+:VIOL_W] = {VIOL_W{1'b0}};
-      end
-    end
-
-    if (train_write) begin
-      set_valid_next[train_load_index]  = 1'b1;
-      set_valid_next[train_store_index] = 1'b1;
-      if (take) begin
-        viol_next[train_load_index*VIOL_W+:VIOL_W] = (viol_count > STICKY) ?
-            STICKY[VIOL_W-1:0] : viol_count[VIOL_W-1:0];
-        if (sticky) alias_next[train_load_index] = 1'b1;
-      end
-      if (flip) epoch_next[train_load_index] = clear || !epoch_vec[train_load_index];
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      emptied = clear || (flush_valid && i[INDEX_W-1:LOCAL_W] == flush_part);
+      load_hit = train_write && train_load_index == i[INDEX_W-1:0];
+      store_hit = train_write && train_store_index == i[INDEX_W-1:0];
+      set_valid_next[i] = (set_valid_vec[i] && !emptied) || load_hit || store_hit;
+      alias_next[i] = (alias_vec[i] && !emptied) || (load_hit && take && sticky);
+      epoch_next[i] = epoch_vec[i] && !emptied;
+      viol_next[i*VIOL_W+:VIOL_W] = emptied ? {VIOL_W{1'b0}} : viol_vec[i*VIOL_W+:VIOL_W];
+      if (load_hit && take) viol_next[i*VIOL_W+:VIOL_W] = viol_saturated;
+      if (load_hit && flip) epoch_next[i] = !epoch_next[i];
     end
   end
 
