@@ -85,10 +85,10 @@ ALIAS_ISSUE = ("with the store distance, wait confidence and sticky count, loads
                "predictor")
 SPECULATION_TESTS = {
     "alias_traces": ALIAS_ISSUE,
-    "mdp_distance_change": "the distance of a sticky load is frozen by any violation, so the in-flight instances "
-                           "of a copy loop's first encounter set the sticky bit and freeze it at once, and the loop "
-                           "waits for its whole set in every later call; the kept rule freezes only on a fresh "
-                           "violation, which needs an epoch bit per entry that is not built",
+    "mdp_distance_change": "the second call (distance 4) violates, where the predictor model's timing issues its "
+                           "loads late enough not to; that violation is fresh and the load is already sticky from "
+                           "the burst of the first call, so the kept rule freezes the distance and the later calls "
+                           "wait for the whole set",
 }
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
