@@ -198,7 +198,7 @@ module tky_lsu #(
   wire [LQ_DEPTH-1:0] lq_alloc;
   wire [SQ_DEPTH-1:0] sq_alloc;
   wire [LQ_DEPTH-1:0] lq_release;
-  wire [SQ_DEPTH-1:0] sq_release;
+  wire [SQ_DEPTH-1:0] sq_freed;
   wire [3:0] sq_cmt_count_t0;
   wire [3:0] sq_cmt_count_t1;
   wire [`TKY_MAX_THREADS-1:0] mshr_floor_pending;
@@ -591,7 +591,7 @@ module tky_lsu #(
       .lq_alloc          (lq_alloc),
       .sq_alloc          (sq_alloc),
       .lq_release        (lq_release),
-      .sq_release        (sq_release),
+      .sq_release        (sq_freed),
       .lq_tid_vec        (lq_tid_vec),
       .lq_rob_vec        (lq_rob_vec),
       .sq_tid_vec        (sq_tid_vec),
@@ -799,7 +799,7 @@ module tky_lsu #(
       .clear_interval  (clear_interval),
       .srch_valid      (srch_valid),
       .srch_sq_idx     (aw_sq_idx),
-      .sq_release      (sq_release),
+      .sq_release      (sq_freed),
       .lq_release      (lq_release),
       .train_valid     (train_valid),
       .train_tid       (train_tid),
@@ -845,7 +845,7 @@ module tky_lsu #(
       .sq_valid_vec    (sq_valid_vec),
       .sq_tid_vec      (sq_tid_vec),
       .sq_blocking_vec (sq_blocking_vec),
-      .sq_release      (sq_release),
+      .sq_release      (sq_freed),
       .sq_data_valid   (sq_data_valid),
       .sq_data_idx     (sq_data_idx),
       .look_lq_idx     (look_lq_idx),
@@ -1161,7 +1161,7 @@ module tky_lsu #(
       .wb_fwd_idx1   (wb_fwd_idx1),
       .sq_cmt_vec    (sq_cmt_vec),
       .sq_rob_vec    (sq_rob_vec),
-      .sq_release    (sq_release),
+      .sq_release    (sq_freed),
       .s_stcmt_valid (s_stcmt_valid),
       .s_stcmt_sq_idx(s_stcmt_sq_idx),
       .lq_release    (lq_release),
@@ -1542,7 +1542,7 @@ module tky_lsu #(
       .sq_valid_vec     (sq_valid_vec),
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),
-      .sq_release       (sq_release),
+      .sq_freed         (sq_freed),
       .sq_cmt_vec       (sq_cmt_vec),
       .sq_order_vec     (sq_order_vec),
       .sq_rob_vec       (sq_rob_vec),

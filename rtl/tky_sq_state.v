@@ -98,7 +98,7 @@ module tky_sq_state #(
     output wire [           SQ_DEPTH-1:0] sq_valid_vec,
     output wire [           SQ_DEPTH-1:0] sq_tid_vec,
     output wire [           SQ_DEPTH-1:0] sq_blocking_vec,
-    output wire [           SQ_DEPTH-1:0] sq_release,
+    output reg  [           SQ_DEPTH-1:0] sq_freed,
     output wire [           SQ_DEPTH-1:0] ent_leaving,
     output wire [           SQ_DEPTH-1:0] sq_cmt_vec,
     output wire [           SQ_DEPTH-1:0] sq_order_vec,
@@ -395,8 +395,16 @@ module tky_sq_state #(
     end
   end
 
-  assign sq_release  = flush_hit | post_copy_release | fence_release | fault_release;
+  wire [N-1:0] entry_release = flush_hit | post_copy_release | fence_release | fault_release;
+
   assign ent_leaving = post_copy_release;
+
+  // Register the release port, so that the flush ends in this unit. A reader sees the entry
+  // leave a cycle late, when it is already free.
+  always @(posedge clk) begin
+    if (!rst_n) sq_freed <= {N{1'b0}};
+    else sq_freed <= entry_release;
+  end
 
   // Next entry state
   always @(*) begin : entry_next
@@ -483,7 +491,7 @@ module tky_sq_state #(
       end
 
       // Release
-      if (sq_release[i]) valid_next[i] = 1'b0;
+      if (entry_release[i]) valid_next[i] = 1'b0;
 
       // Dispatch
       if (disp_hot[i]) begin

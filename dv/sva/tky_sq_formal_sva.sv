@@ -53,6 +53,7 @@ module tky_sq_formal_sva #(
 
     // Release and copy
     input wire [         N-1:0] sq_release,
+    input wire [         N-1:0] sq_freed,
     input wire [`TKY_MAX_THREADS-1:0] sq2csb_valid,
     input wire [`TKY_MAX_THREADS-1:0] csb2sq_ready,
 
@@ -516,6 +517,7 @@ module tky_sq_formal_sva #(
   // Checks
   reg [1:0] fwd_ok;
   reg       release_ok;
+  reg       freed_ok;
   reg       offer_ok;
 
   // An address replay on offer names one live entry in the replay state
@@ -556,6 +558,9 @@ module tky_sq_formal_sva #(
 
     // Release exactly at the flush or two cycles after the copy, fences when their turn comes
     release_ok = (sq_release == expect_release);
+
+    // Show every release on the port in the next cycle
+    freed_ok = (sq_freed == ref_recent);
 
     // A flush never removes a committed entry
     flush_keeps_ok = ~|(sq_release & ref_cmt & ~hold_release & ~ref_fence);
@@ -705,6 +710,7 @@ module tky_sq_formal_sva #(
       assert (fwd_ok[0]);
       assert (fwd_ok[1]);
       assert (release_ok);
+      assert (freed_ok);
       assert (flush_keeps_ok);
       assert (copy_ok);
       assert (entries_ok);
@@ -779,6 +785,8 @@ module tky_sq_formal_sva #(
   assert property (@(posedge clk) disable iff (!armed || !rst_n) offer_ok);
   a_release :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) sq_release == expect_release);
+  a_freed :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) sq_freed == ref_recent);
   a_flush_keeps_committed :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
       (|s_flush_valid) |-> ~|(sq_release & ref_cmt & ~hold_release & ~ref_fence));
@@ -841,7 +849,8 @@ bind tky_sq tky_sq_formal_sva #(
     .fwd_data_valid (fwd_data_valid),
     .fwd_data       (fwd_data),
     .fwd_sq_idx     (fwd_sq_idx),
-    .sq_release     (sq_release),
+    .sq_release     (u_state.entry_release),
+    .sq_freed       (sq_freed),
     .sq2csb_valid   (sq2csb_valid),
     .csb2sq_ready   (csb2sq_ready),
     .valid_reg      (sq_valid_vec),

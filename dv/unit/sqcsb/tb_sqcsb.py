@@ -50,7 +50,7 @@ SCALARS = (
     "look_tid", "look_rob", "look_size", "look_op", "rpl_valid", "rpl_sq_idx", "rpl_tid", "rpl_rob",
     "rpl_size", "rpl_op", "rpl_va", "rpl_prefault", "s_std_ready", "m_stc_valid", "m_stc_tid", "m_stc_rob",
     "m_stc_sq_idx", "m_stc_fault", "m_stc_data", "sq_valid_vec", "sq_tid_vec", "sq_blocking_vec",
-    "sq_release", "sq_data_valid", "sq_data_idx", "sq_cmt_count_t0", "sq_cmt_count_t1", "drain_valid",
+    "sq_release", "sq_freed", "sq_data_valid", "sq_data_idx", "sq_cmt_count_t0", "sq_cmt_count_t1", "drain_valid",
     "csb_free_valid", "csb_empty",
 )
 
@@ -247,6 +247,12 @@ class Bench:
         for name, width in PER_THREAD.items():
             obs[name] = split(int(getattr(dut, name).value), width)
         obs["release_set"] = {k for k in range(SQ_DEPTH) if obs["sq_release"] >> k & 1}
+
+        # Check that the port shows the releases of the cycle before
+        if not reset and prev is not None and prev["rst_n"]:
+            expect_freed = sum(1 << k for k in prev["release_set"])
+            assert obs["sq_freed"] == expect_freed, (
+                f"{self.name}: cycle {self.cycle}: sq_freed {obs['sq_freed']:#x}, expected {expect_freed:#x}")
 
         # Copy handshakes between the SQ and the CSB, read from the harness nets
         copy_valid = int(dut.sq2csb_valid.value) & int(dut.csb2sq_ready.value)

@@ -87,6 +87,7 @@ module tky_sqcsb_harness #(
     output wire [     SQ_DEPTH-1:0] sq_valid_vec,
     output wire [     SQ_DEPTH-1:0] sq_tid_vec,
     output wire [     SQ_DEPTH-1:0] sq_blocking_vec,
+    output wire [     SQ_DEPTH-1:0] sq_freed,
     output wire [     SQ_DEPTH-1:0] sq_release,
     output wire                     sq_data_valid,
     output wire [`TKY_SQ_IDX_W-1:0] sq_data_idx,
@@ -168,6 +169,9 @@ module tky_sqcsb_harness #(
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] atomic_rob;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Show the model each release in its own cycle, a cycle ahead of sq_freed
+  assign sq_release = u_sq.u_state.entry_release;
+
   tky_sq #(
       .THREADS (THREADS),
       .SQ_DEPTH(SQ_DEPTH)
@@ -247,7 +251,7 @@ module tky_sqcsb_harness #(
       .sq_valid_vec     (sq_valid_vec),
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),
-      .sq_release       (sq_release),
+      .sq_freed         (sq_freed),
       .sq_data_valid    (sq_data_valid),
       .sq_data_idx      (sq_data_idx),
       .sq_cmt_count_t0  (sq_cmt_count_t0),

@@ -436,8 +436,10 @@ class Bench:
             partial = (int(d.sq_fwd_partial.value) >> p) & 1
             alias = (int(d.sq_fwd_alias.value) >> p) & 1
             got = (cand, hit, wait, partial, alias)
-            if best is not None and best[0].release_cycle is not None and \
-                    best[0].release_cycle < self.cycle:
+            # A store whose release shows on sq_freed now left in the cycle before
+            freed = (int(d.sq_freed.value) >> best[0].idx) & 1 if best is not None else 0
+            if best is not None and (freed or best[0].release_cycle is not None and
+                                     best[0].release_cycle < self.cycle):
                 best = None
             if best is None:
                 exp = (0, 0, 0, 0, 0)
@@ -568,24 +570,21 @@ class Bench:
                     s.release_cycle = c
             self.program[t] = [s for s in self.program[t] if s.release_cycle is None]
 
-        # Releases reported by the SQ
-        release = int(d.sq_release.value)
+        # Releases reported by the SQ a cycle after the entry left, and only then reused
+        release = int(d.sq_freed.value)
         for s in list(self.live()):
             if (release >> s.idx) & 1:
-                if s.release_cycle is None:
-                    assert s.cmt_cycle is not None, f"cycle {c}: uncommitted SQ {s.idx} released"
-                    assert s.fence or c >= s.cmt_cycle + 4, \
-                        f"cycle {c}: SQ {s.idx} released {c - s.cmt_cycle} cycles after commit"
-                    s.release_cycle = c
-                    self.program[s.tid] = [x for x in self.program[s.tid] if x is not s]
+                assert s.cmt_cycle is not None and s.cmt_cycle < c, f"cycle {c}: uncommitted SQ {s.idx} released"
+                assert s.fence or c - 1 >= s.cmt_cycle + 4, \
+                    f"cycle {c}: SQ {s.idx} released {c - 1 - s.cmt_cycle} cycles after commit"
+                s.release_cycle = c - 1
+                self.program[s.tid] = [x for x in self.program[s.tid] if x is not s]
+        expect = sum(1 << s.idx for s in self.stores.values() if s.release_cycle == c - 1)
+        assert release == expect, f"cycle {c}: sq_freed {release:#x}, expected {expect:#x}"
         for s in self.stores.values():
-            if s.release_cycle == c:
+            if s.release_cycle == c - 1:
                 self.free.append(s.idx)
-                self.free_at[s.idx] = c
-        flushed = {s.idx for s in self.stores.values() if s.release_cycle == c and s.cmt_cycle is None}
-        assert release & ~sum(1 << s.idx for s in self.stores.values() if s.release_cycle == c) == 0, \
-            f"cycle {c}: unexpected release {release:#x}"
-        del flushed
+                self.free_at[s.idx] = c - 1
 
         # Completion port
         if int(d.m_stc_valid.value):
@@ -903,7 +902,7 @@ async def st_path_stream(dut):
         await ReadOnly()
         if int(d.m_stc_valid.value):
             state[int(d.m_stc_sq_idx.value)]["done"] = True
-        release = int(d.sq_release.value)
+        release = int(d.sq_freed.value)
         for idx in list(committed):
             if (release >> idx) & 1:
                 committed.remove(idx)
