@@ -39,8 +39,10 @@ module tky_amo #(
 
     // C2 decision
     input  wire                        c2_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `TKY_TID_W-1:0] c2_tid,
     input  wire [`TKY_LINE_ADDR_W-1:0] c2_line,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                        c2_owned,
     output wire                        c2_write,
     output wire                        c2_miss,
@@ -97,29 +99,29 @@ module tky_amo #(
   localparam [ST_W-1:0] ST_WAIT = 2'd3;
 
   // Atomic of each thread
-  reg  [            ST_W-1:0] st_reg         [0:T-1];
-  reg  [    `TKY_APASS_W-1:0] pass_reg       [0:T-1];
-  reg                         held_reg       [0:T-1];
-  reg                         urgent_reg     [0:T-1];
-  reg                         full_reg       [0:T-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] wait_idx_reg   [0:T-1];
-  reg  [      `TKY_SOP_W-1:0] op_reg         [0:T-1];
-  reg  [      `TKY_AMO_W-1:0] func_reg       [0:T-1];
-  reg                         dword_reg      [0:T-1];
-  reg  [       `TKY_PA_W-1:0] pa_reg         [0:T-1];
-  reg  [       `TKY_XLEN-1:0] opnd_reg       [0:T-1];
-  reg  [       `TKY_XLEN-1:0] old_reg        [0:T-1];
+  reg  [            ST_W-1:0] st_reg           [0:T-1];
+  reg  [    `TKY_APASS_W-1:0] pass_reg         [0:T-1];
+  reg                         held_reg         [0:T-1];
+  reg                         urgent_reg       [0:T-1];
+  reg                         full_reg         [0:T-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] wait_idx_reg     [0:T-1];
+  reg  [      `TKY_SOP_W-1:0] op_reg           [0:T-1];
+  reg  [      `TKY_AMO_W-1:0] func_reg         [0:T-1];
+  reg                         dword_reg        [0:T-1];
+  reg  [       `TKY_PA_W-1:0] pa_reg           [0:T-1];
+  reg  [       `TKY_XLEN-1:0] opnd_reg         [0:T-1];
+  reg  [       `TKY_XLEN-1:0] old_reg          [0:T-1];
 
   // Reservations
   reg  [               T-1:0] resv_valid_reg;
-  reg  [`TKY_LINE_ADDR_W-1:0] resv_line_reg  [0:T-1];
+  reg  [`TKY_LINE_ADDR_W-1:0] resv_line_reg    [0:T-1];
 
   // Line lock
   reg                         lock_valid_reg;
   reg                         lock_amo_reg;
   reg  [      `TKY_TID_W-1:0] lock_tid_reg;
   reg  [`TKY_LINE_ADDR_W-1:0] lock_line_reg;
-  reg  [      `TKY_WAY_W-1:0] lock_way_reg;
+  reg  [       `TKY_WAYS-1:0] lock_way_hot_reg;
   reg  [     `TKY_LOCK_W-1:0] lock_count_reg;
   reg                         rr_reg;
 
@@ -128,9 +130,6 @@ module tky_amo #(
   wire                        c2_lock_match;
   wire                        c2_resv_match;
   wire [       `TKY_XLEN-1:0] alu_result;
-  wire [       `TKY_XLEN-1:0] c2_word;
-  wire [ `TKY_WORD_BYTES-1:0] c2_word_mask;
-  wire [           OFF_W-1:2] c2_off;
   wire [       `TKY_XLEN-1:0] c3_bank_word;
   wire [       `TKY_XLEN-1:0] c3_old;
   wire [           OFF_W-1:2] c3_off;
@@ -151,18 +150,42 @@ module tky_amo #(
   wire                        in_pipe;
   reg  [               T-1:0] fail_reg;
 
+  // Atomic in the control pipe and its registered write pass
+  wire                        pipe_tid;
+  wire [`TKY_LINE_ADDR_W-1:0] pipe_line;
+  reg  [               T-1:0] snoop_block_reg;
+  reg  [       `TKY_XLEN-1:0] alu_word_reg;
+  wire [       `TKY_XLEN-1:0] c2_word;
+  wire [ `TKY_WORD_BYTES-1:0] c2_word_mask;
+  wire [           OFF_W-1:2] c2_off;
+  reg                         c3_write_reg;
+  reg                         c3_amo_reg;
+  reg                         c3_sc_fail_reg;
+  reg  [      `TKY_TID_W-1:0] c3_tid_reg;
+  reg  [`TKY_LINE_ADDR_W-1:0] c3_line_reg;
+
   genvar thread;
 
   // Offer a ready atomic, one pass in the pipe at a time. Only the lock owner offers while a
   // lock is held, and a new lock is never taken on a line whose snoop is waiting.
   assign in_pipe = (st_reg[0] == ST_PIPE) | (st_reg[T-1] == ST_PIPE);
 
+  // Hold back an acquire behind the snoop seen a cycle earlier. A snoop that arrives in the
+  // cycle of the take is caught in C3, where the read pass takes no lock.
   generate
     for (thread = 0; thread < T; thread = thread + 1) begin : g_offer
+      wire accept_here = s_amo_valid[thread] & s_amo_ready[thread];
+      wire [`TKY_LINE_ADDR_W-1:0] line_next = accept_here ?
+          s_amo_pa[thread*`TKY_PA_W+OFF_W+:`TKY_LINE_ADDR_W] : pa_reg[thread][`TKY_PA_W-1:OFF_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) snoop_block_reg[thread] <= 1'b0;
+        else snoop_block_reg[thread] <= snoop_valid & (snoop_line == line_next);
+      end
+
       assign offer[thread] = (thread < THREADS) & (st_reg[thread] == ST_READY) & ~in_pipe &
           (~lock_valid_reg | (lock_tid_reg == thread)) &
-          ~((pass_reg[thread] == `TKY_APASS_ACQUIRE) & snoop_valid &
-            (snoop_line == pa_reg[thread][`TKY_PA_W-1:OFF_W]));
+          ~((pass_reg[thread] == `TKY_APASS_ACQUIRE) & snoop_block_reg[thread]);
       assign s_amo_ready[thread] = (thread < THREADS) & rst_n & (st_reg[thread] == ST_IDLE);
     end
   endgenerate
@@ -179,31 +202,41 @@ module tky_amo #(
   assign atom_held = held_reg[pick];
   assign atom_urgent = urgent_reg[pick];
 
-  // C2: check the lock or reservation of the op's thread
-  assign c2_lock_match = lock_valid_reg & lock_amo_reg & (lock_tid_reg == c2_tid) &
-                         (lock_line_reg == c2_line);
-  assign c2_resv_match = resv_valid_reg[c2_tid] & (resv_line_reg[c2_tid] == c2_line);
-  assign c2_write = c2_valid & c2_owned &
-                    (((pass_reg[c2_tid] == `TKY_APASS_WRITE) & c2_lock_match) |
-                     ((pass_reg[c2_tid] == `TKY_APASS_SC) & c2_resv_match));
-  assign c2_miss = c2_valid & ~c2_owned & (pass_reg[c2_tid] == `TKY_APASS_ACQUIRE);
+  // Take the C2 op's thread and line from the atomic in the pipe, of which there is only one, so
+  // that no C2 input but the valid and the hit reaches an output. The checker compares them with
+  // c2_tid and c2_line.
+  assign pipe_tid = (st_reg[T-1] == ST_PIPE);
+  assign pipe_line = pa_reg[pipe_tid][`TKY_PA_W-1:OFF_W];
 
-  // C2: compute the new value
+  // C2: check the lock or reservation of the op's thread
+  assign c2_lock_match = lock_valid_reg & lock_amo_reg & (lock_tid_reg == pipe_tid) &
+                         (lock_line_reg == pipe_line);
+  assign c2_resv_match = resv_valid_reg[pipe_tid] & (resv_line_reg[pipe_tid] == pipe_line);
+  assign c2_write = c2_valid & c2_owned &
+                    (((pass_reg[pipe_tid] == `TKY_APASS_WRITE) & c2_lock_match) |
+                     ((pass_reg[pipe_tid] == `TKY_APASS_SC) & c2_resv_match));
+  assign c2_miss = c2_valid & ~c2_owned & (pass_reg[pipe_tid] == `TKY_APASS_ACQUIRE);
+
+  // Compute the new value of the lock owner, the only thread that can have a write pass that
+  // writes, and register it, so that the ALU stays off the C2 port paths
   tky_amo_alu u_alu (
-      .func     (func_reg[c2_tid]),
-      .dword    (dword_reg[c2_tid]),
-      .old_value(old_reg[c2_tid]),
-      .operand  (opnd_reg[c2_tid]),
+      .func     (func_reg[lock_tid_reg]),
+      .dword    (dword_reg[lock_tid_reg]),
+      .old_value(old_reg[lock_tid_reg]),
+      .operand  (opnd_reg[lock_tid_reg]),
       .result   (alu_result)
   );
 
+  always @(posedge clk) begin
+    alu_word_reg <= dword_reg[lock_tid_reg] ? alu_result : {2{alu_result[HALF-1:0]}};
+  end
+
   // Place the stored word in its bank, a 32-bit value twice
-  assign c2_off = pa_reg[c2_tid][OFF_W-1:2];
-  assign c2_word = (pass_reg[c2_tid] == `TKY_APASS_SC) ?
-                   (dword_reg[c2_tid] ? opnd_reg[c2_tid] :
-                                        {2{opnd_reg[c2_tid][HALF-1:0]}}) :
-                   (dword_reg[c2_tid] ? alu_result : {2{alu_result[HALF-1:0]}});
-  assign c2_word_mask = dword_reg[c2_tid] ? 8'hff : (c2_off[2] ? 8'hf0 : 8'h0f);
+  assign c2_off = pa_reg[pipe_tid][OFF_W-1:2];
+  assign c2_word = (pass_reg[pipe_tid] == `TKY_APASS_SC) ?
+                   (dword_reg[pipe_tid] ? opnd_reg[pipe_tid] : {2{opnd_reg[pipe_tid][HALF-1:0]}}) :
+                   alu_word_reg;
+  assign c2_word_mask = dword_reg[pipe_tid] ? 8'hff : (c2_off[2] ? 8'hf0 : 8'h0f);
   assign c2_wdata = {(`TKY_LINE_BYTES / `TKY_WORD_BYTES) {c2_word}};
   assign c2_wmask = {{(`TKY_LINE_BYTES - `TKY_WORD_BYTES) {1'b0}}, c2_word_mask} <<
                     {c2_off[OFF_W-1:3], 3'b000};
@@ -360,9 +393,9 @@ module tky_amo #(
 
   always @(posedge clk) begin
     if (lock_set) begin
-      lock_tid_reg  <= c3_tid;
+      lock_tid_reg <= c3_tid;
       lock_line_reg <= c3_line;
-      lock_way_reg  <= c3_way;
+      lock_way_hot_reg <= {{(`TKY_WAYS - 1) {1'b0}}, 1'b1} << c3_way;
     end
   end
 
@@ -370,7 +403,7 @@ module tky_amo #(
   assign lock_tid = lock_tid_reg;
   assign lock_line = lock_line_reg;
   assign lock_ways = {`TKY_WAYS{lock_valid_reg & (lock_line_reg[`TKY_SET_W-1:0] == lock_way_set)}} &
-                     ({{(`TKY_WAYS - 1) {1'b0}}, 1'b1} << lock_way_reg);
+                     lock_way_hot_reg;
 
   // Complete an LR with its value, an AMO with the old value, an SC with 0 or 1, and an
   // atomic whose ownership request failed with an error
@@ -396,15 +429,33 @@ module tky_amo #(
     end
   end
 
+  // Register the C2 outcome for the C3 exports, so that they leave flops of this unit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c3_write_reg   <= 1'b0;
+      c3_amo_reg     <= 1'b0;
+      c3_sc_fail_reg <= 1'b0;
+    end else begin
+      c3_write_reg   <= c2_write;
+      c3_amo_reg     <= c2_write & (op_reg[pipe_tid] == `TKY_SOP_AMO);
+      c3_sc_fail_reg <= c2_valid & (pass_reg[pipe_tid] == `TKY_APASS_SC) & ~c2_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    c3_tid_reg  <= pipe_tid;
+    c3_line_reg <= pipe_line;
+  end
+
   // Export writes and events
-  assign xwr_valid = c3_valid & c3_write;
-  assign xwr_tid   = c3_tid;
-  assign xwr_line  = c3_line;
+  assign xwr_valid = c3_write_reg;
+  assign xwr_tid   = c3_tid_reg;
+  assign xwr_line  = c3_line_reg;
 
   generate
     for (thread = 0; thread < T; thread = thread + 1) begin : g_evt
-      assign evt_amo[thread] = c3_valid & c3_write & c3_amo & (c3_tid == thread);
-      assign evt_sc_fail[thread] = c3_sc_fail & (c3_tid == thread);
+      assign evt_amo[thread] = c3_amo_reg & (c3_tid_reg == thread);
+      assign evt_sc_fail[thread] = c3_sc_fail_reg & (c3_tid_reg == thread);
     end
   endgenerate
 

@@ -15,8 +15,15 @@ module tky_amo_sva (
     input wire                        atom_take,
     input wire [    `TKY_APASS_W-1:0] atom_pass,
     input wire [`TKY_LINE_ADDR_W-1:0] atom_line,
+    input wire                        c2_valid,
+    input wire [      `TKY_TID_W-1:0] c2_tid,
+    input wire [`TKY_LINE_ADDR_W-1:0] c2_line,
+    input wire [      `TKY_TID_W-1:0] pipe_tid,
+    input wire [`TKY_LINE_ADDR_W-1:0] pipe_line,
+    input wire                        lock_set,
     input wire                        c3_valid,
     input wire [      `TKY_TID_W-1:0] c3_tid,
+    input wire [`TKY_LINE_ADDR_W-1:0] c3_line,
     input wire                        c3_lock,
     input wire                        c3_write,
     input wire                        c3_sc,
@@ -108,7 +115,18 @@ module tky_amo_sva (
   // No lock is taken on a line whose snoop waits
   a_no_renewal :
   assert property (@(posedge clk) disable iff (!checks_on)
-      atom_take && (atom_pass == `TKY_APASS_ACQUIRE) |-> !(snoop_valid && (snoop_line == atom_line)));
+      lock_set |-> !(snoop_valid && (snoop_line == c3_line)));
+
+  // No acquire is offered behind a snoop to its line that waited in the cycle before
+  a_acquire_held :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      atom_take && (atom_pass == `TKY_APASS_ACQUIRE) |->
+          !($past(snoop_valid) && ($past(snoop_line) == atom_line)));
+
+  // The atomic in the pipe is the op in C2
+  a_c2_thread :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      c2_valid |-> (c2_tid == pipe_tid) && (c2_line == pipe_line));
 
   // One result per C3 pass at most, and only one lock at a time
   a_c3_result :
@@ -159,8 +177,15 @@ bind tky_amo tky_amo_sva u_tky_amo_sva (
     .atom_take   (atom_take),
     .atom_pass   (atom_pass),
     .atom_line   (atom_line),
+    .c2_valid    (c2_valid),
+    .c2_tid      (c2_tid),
+    .c2_line     (c2_line),
+    .pipe_tid    (pipe_tid),
+    .pipe_line   (pipe_line),
+    .lock_set    (lock_set),
     .c3_valid    (c3_valid),
     .c3_tid      (c3_tid),
+    .c3_line     (c3_line),
     .c3_lock     (c3_lock),
     .c3_write    (c3_write),
     .c3_sc       (c3_sc),
