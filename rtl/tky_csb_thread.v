@@ -101,6 +101,7 @@ module tky_csb_thread #(
   reg  [                 E-1:0] free_hot;
   reg  [                 E-1:0] free_slot;
   reg  [                 E-1:0] alloc_hot;
+  reg  [                 E-1:0] write_hot;
   reg  [                 E-1:0] retry_hot;
   reg  [                 E-1:0] younger_than_retry;
   reg  [    `TKY_CSB_IDX_W-1:0] send_idx;
@@ -247,6 +248,7 @@ module tky_csb_thread #(
     mask_next = mask_reg;
     data_next = data_reg;
     alloc_hot = {E{1'b0}};
+    write_hot = {E{1'b0}};
 
     for (i = 0; i < E; i = i + 1) begin
 
@@ -287,17 +289,16 @@ module tky_csb_thread #(
     if (copy_fire && merge) begin
       for (i = 0; i < E; i = i + 1) begin
         if (young_idx_reg == i[`TKY_CSB_IDX_W-1:0]) begin
+          write_hot[i] = 1'b1;
           mask_next[i*`TKY_LINE_BYTES+:`TKY_LINE_BYTES] =
               mask_reg[i*`TKY_LINE_BYTES+:`TKY_LINE_BYTES] | copy_mask_line;
-          for (b = 0; b < `TKY_LINE_BITS; b = b + 1) begin
-            if (copy_bit_mask[b]) data_next[i*`TKY_LINE_BITS+b] = copy_data_line[b];
-          end
         end
       end
     end else if (copy_fire) begin
       for (i = 0; i < E; i = i + 1) begin
         alloc_hot[i] = (alloc_idx == i[`TKY_CSB_IDX_W-1:0]);
       end
+      write_hot = alloc_hot;
       young_idx_next = alloc_idx;
       for (i = 0; i < E; i = i + 1) begin
         if (alloc_hot[i]) begin
@@ -306,10 +307,17 @@ module tky_csb_thread #(
           wait_next[i] = 1'b0;
           line_next[i*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W] = copy_line;
           mask_next[i*`TKY_LINE_BYTES+:`TKY_LINE_BYTES] = copy_mask_line;
-          data_next[i*`TKY_LINE_BITS+:`TKY_LINE_BITS] = copy_data_line;
           age_next[i*E+:E] = valid_reg;
           for (j = 0; j < E; j = j + 1) age_next[j*E+i] = 1'b0;
         end
+      end
+    end
+
+    // Write only the copied bytes, for a new entry as for a merge. The bytes outside its mask
+    // are never read, so a new entry need not clear them.
+    for (i = 0; i < E; i = i + 1) begin
+      for (b = 0; b < `TKY_LINE_BITS; b = b + 1) begin
+        if (write_hot[i] && copy_bit_mask[b]) data_next[i*`TKY_LINE_BITS+b] = copy_data_line[b];
       end
     end
   end
