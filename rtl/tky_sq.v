@@ -141,20 +141,17 @@ module tky_sq #(
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
 
   // Entry state
-  wire [                 N-1:0] ent_fence;
   wire [                 N-1:0] ent_atomic;
   wire [                 N-1:0] ent_done;
   wire [                 N-1:0] ent_staged;
   wire [                 N-1:0] ent_issued;
-  wire [                 N-1:0] ent_answered;
   wire [                 N-1:0] ent_data_valid;
   wire [                 N-1:0] ent_addr_done;
   wire [                 N-1:0] ent_search;
   wire [                 N-1:0] ent_leaving;
   wire [                 N-1:0] ent_store;
-  wire [      N*`TKY_SOP_W-1:0] ent_op;
-  wire [      N*`TKY_AMO_W-1:0] ent_func;
-  wire [     N*`TKY_SIZE_W-1:0] ent_size;
+  wire [                 N-1:0] ent_lr;
+  wire [                 N-1:0] ent_order;
   wire [               N*N-1:0] ent_age;
 
   // Entry address and data
@@ -171,7 +168,12 @@ module tky_sq #(
 
   // Events between the parts
   wire [                 N-1:0] rpl_pick_hot;
-  wire [                 N-1:0] atomic_ready;
+  wire [`TKY_MAX_THREADS*N-1:0] atomic_hot;
+  wire [`TKY_MAX_THREADS*N-1:0] order_hot;
+  wire [                 N-1:0] stc_pick_hot;
+  wire                          stc_pick_va;
+  wire                          stc_pick_answer;
+  wire [         `TKY_XLEN-1:0] stc_answer;
   wire [`TKY_MAX_THREADS*N-1:0] stage_load_hot;
   wire [`TKY_MAX_THREADS*N-1:0] copy_done_hot;
 
@@ -231,18 +233,27 @@ module tky_sq #(
       .m_stc_rob        (m_stc_rob),
       .m_stc_sq_idx     (m_stc_sq_idx),
       .m_stc_fault      (m_stc_fault),
-      .m_stc_data       (m_stc_data),
-      .atomic_ready     (atomic_ready),
+      .stc_pick_hot     (stc_pick_hot),
+      .stc_pick_va      (stc_pick_va),
+      .stc_pick_answer  (stc_pick_answer),
+      .stc_answer       (stc_answer),
+      .atomic_hot       (atomic_hot),
+      .order_hot        (order_hot),
+      .m_amo_valid      (m_amo_valid),
       .m_amo_ready      (m_amo_ready),
+      .m_amo_op         (m_amo_op),
+      .m_amo_func       (m_amo_func),
+      .m_amo_dword      (m_amo_dword),
       .s_amo_valid      (s_amo_valid),
       .s_amo_tid        (s_amo_tid),
+      .s_amo_data       (s_amo_data),
       .s_amo_error      (s_amo_error),
       .csb_empty        (csb_empty),
+      .sq_atomic_pending(sq_atomic_pending),
+      .sq_atomic_rob    (sq_atomic_rob),
       .stage_load_hot   (stage_load_hot),
       .copy_done_hot    (copy_done_hot),
       .ent_age          (ent_age),
-      .ent_va           (ent_va),
-      .ent_data         (ent_data),
       .sq_valid_vec     (sq_valid_vec),
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),
@@ -254,20 +265,17 @@ module tky_sq #(
       .sq_data_idx      (sq_data_idx),
       .sq_cmt_count_t0  (sq_cmt_count_t0),
       .sq_cmt_count_t1  (sq_cmt_count_t1),
-      .ent_fence        (ent_fence),
       .ent_atomic       (ent_atomic),
       .ent_done         (ent_done),
       .ent_staged       (ent_staged),
       .ent_issued       (ent_issued),
-      .ent_answered     (ent_answered),
       .ent_data_valid   (ent_data_valid),
       .ent_addr_done    (ent_addr_done),
       .ent_search       (ent_search),
       .ent_leaving      (ent_leaving),
       .ent_store        (ent_store),
-      .ent_op           (ent_op),
-      .ent_func         (ent_func),
-      .ent_size         (ent_size)
+      .ent_lr           (ent_lr),
+      .ent_order        (ent_order)
   );
 
   // Age matrix
@@ -300,6 +308,13 @@ module tky_sq #(
       .aw_two_words   (aw_two_words),
       .rpl_pick_hot   (rpl_pick_hot),
       .rpl_va         (rpl_va),
+      .atomic_hot     (atomic_hot),
+      .m_amo_pa       (m_amo_pa),
+      .stc_pick_hot   (stc_pick_hot),
+      .stc_pick_va    (stc_pick_va),
+      .stc_pick_answer(stc_pick_answer),
+      .stc_answer     (stc_answer),
+      .m_stc_data     (m_stc_data),
       .ent_va         (ent_va),
       .ent_ppn0       (ent_ppn0),
       .ent_ppn1       (ent_ppn1),
@@ -315,49 +330,34 @@ module tky_sq #(
   ) u_data (
       .clk         (clk),
       .ent_valid   (sq_valid_vec),
-      .ent_tid     (sq_tid_vec),
-      .ent_issued  (ent_issued),
-      .ent_answered(ent_answered),
       .s_std_valid (s_std_valid),
       .s_std_sq_idx(s_std_sq_idx),
       .s_std_data  (s_std_data),
-      .s_amo_valid (s_amo_valid),
-      .s_amo_tid   (s_amo_tid),
-      .s_amo_data  (s_amo_data),
+      .atomic_hot  (atomic_hot),
+      .m_amo_data  (m_amo_data),
       .ent_data    (ent_data)
   );
 
-  // Hand committed atomics to the cache
+  // Pick committed atomics and the oldest fence, AMO or LR of each thread
   tky_amo_sq #(
       .SQ_DEPTH(SQ_DEPTH)
   ) u_amo_sq (
-      .ent_valid        (sq_valid_vec),
-      .ent_tid          (sq_tid_vec),
-      .ent_fence        (ent_fence),
-      .ent_atomic       (ent_atomic),
-      .ent_cmt          (sq_cmt_vec),
-      .ent_done         (ent_done),
-      .ent_issued       (ent_issued),
-      .ent_addr_done    (ent_addr_done),
-      .ent_data_valid   (ent_data_valid),
-      .ent_age          (ent_age),
-      .ent_op           (ent_op),
-      .ent_func         (ent_func),
-      .ent_size         (ent_size),
-      .ent_ppn          (ent_ppn0),
-      .ent_va           (ent_va),
-      .ent_data         (ent_data),
-      .ent_rob          (sq_rob_vec),
-      .csb_empty        (csb_empty),
-      .ready_vec        (atomic_ready),
-      .m_amo_valid      (m_amo_valid),
-      .m_amo_op         (m_amo_op),
-      .m_amo_func       (m_amo_func),
-      .m_amo_dword      (m_amo_dword),
-      .m_amo_pa         (m_amo_pa),
-      .m_amo_data       (m_amo_data),
-      .sq_atomic_pending(sq_atomic_pending),
-      .sq_atomic_rob    (sq_atomic_rob)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ent_valid     (sq_valid_vec),
+      .ent_tid       (sq_tid_vec),
+      .ent_atomic    (ent_atomic),
+      .ent_lr        (ent_lr),
+      .ent_order     (ent_order),
+      .ent_cmt       (sq_cmt_vec),
+      .ent_done      (ent_done),
+      .ent_issued    (ent_issued),
+      .ent_addr_done (ent_addr_done),
+      .ent_data_valid(ent_data_valid),
+      .ent_age       (ent_age),
+      .csb_empty     (csb_empty),
+      .atomic_hot    (atomic_hot),
+      .order_hot     (order_hot)
   );
 
   // Split the page offset of each entry for the search

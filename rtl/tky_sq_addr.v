@@ -26,6 +26,17 @@ module tky_sq_addr #(
     input  wire [ SQ_DEPTH-1:0] rpl_pick_hot,
     output reg  [`TKY_VA_W-1:0] rpl_va,
 
+    // Atomic hand-over, read a cycle after its pick
+    input  wire [ `TKY_MAX_THREADS*SQ_DEPTH-1:0] atomic_hot,
+    output reg  [`TKY_MAX_THREADS*`TKY_PA_W-1:0] m_amo_pa,
+
+    // Completion value: the VA of a fault, or the atomic result
+    input  wire [ SQ_DEPTH-1:0] stc_pick_hot,
+    input  wire                 stc_pick_va,
+    input  wire                 stc_pick_answer,
+    input  wire [`TKY_XLEN-1:0] stc_answer,
+    output reg  [`TKY_XLEN-1:0] m_stc_data,
+
     // Entry fields
     output wire [          SQ_DEPTH*`TKY_VA_W-1:0] ent_va,
     output wire [         SQ_DEPTH*`TKY_PPN_W-1:0] ent_ppn0,
@@ -114,6 +125,37 @@ module tky_sq_addr #(
       if (rpl_pick_hot[i]) picked = picked | va_reg[i*`TKY_VA_W+:`TKY_VA_W];
     end
     rpl_va <= picked;
+  end
+
+  // Read the address of each thread's atomic
+  always @(posedge clk) begin : atomic_read
+    integer i;
+    integer t;
+    reg [`TKY_PA_W-1:0] picked;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      picked = {`TKY_PA_W{1'b0}};
+      for (i = 0; i < N; i = i + 1) begin
+        if (atomic_hot[t*N+i]) begin
+          picked = picked | {
+            ppn0_reg[i*`TKY_PPN_W+:`TKY_PPN_W], va_reg[i*`TKY_VA_W+:`TKY_PAGE_OFF_W]
+          };
+        end
+      end
+      m_amo_pa[t*`TKY_PA_W+:`TKY_PA_W] <= picked;
+    end
+  end
+
+  // Register the completion value
+  always @(posedge clk) begin : completion_read
+    integer i;
+    reg [`TKY_VA_W-1:0] picked;
+    picked = {`TKY_VA_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (stc_pick_hot[i]) picked = picked | va_reg[i*`TKY_VA_W+:`TKY_VA_W];
+    end
+    if (stc_pick_va) m_stc_data <= picked;
+    else if (stc_pick_answer) m_stc_data <= stc_answer;
+    else m_stc_data <= {`TKY_XLEN{1'b0}};
   end
 
   assign ent_va    = va_reg;

@@ -69,30 +69,41 @@ module tky_sq_state #(
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
-    // Completion
+    // Completion, and the pick whose address or result the address part registers
     output reg                     m_stc_valid,
     output reg [   `TKY_TID_W-1:0] m_stc_tid,
     output reg [   `TKY_ROB_W-1:0] m_stc_rob,
     output reg [`TKY_SQ_IDX_W-1:0] m_stc_sq_idx,
     output reg [ `TKY_FAULT_W-1:0] m_stc_fault,
-    output reg [    `TKY_XLEN-1:0] m_stc_data,
+    output reg [     SQ_DEPTH-1:0] stc_pick_hot,
+    output reg                     stc_pick_va,
+    output reg                     stc_pick_answer,
+    output reg [    `TKY_XLEN-1:0] stc_answer,
 
     // Atomic hand-over and result
-    input wire [        SQ_DEPTH-1:0] atomic_ready,
-    input wire [`TKY_MAX_THREADS-1:0] m_amo_ready,
-    input wire                        s_amo_valid,
-    input wire [      `TKY_TID_W-1:0] s_amo_tid,
-    input wire                        s_amo_error,
-    input wire [`TKY_MAX_THREADS-1:0] csb_empty,
+    input  wire [  `TKY_MAX_THREADS*SQ_DEPTH-1:0] atomic_hot,
+    input  wire [  `TKY_MAX_THREADS*SQ_DEPTH-1:0] order_hot,
+    output reg  [           `TKY_MAX_THREADS-1:0] m_amo_valid,
+    input  wire [           `TKY_MAX_THREADS-1:0] m_amo_ready,
+    output reg  [`TKY_MAX_THREADS*`TKY_SOP_W-1:0] m_amo_op,
+    output reg  [`TKY_MAX_THREADS*`TKY_AMO_W-1:0] m_amo_func,
+    output reg  [           `TKY_MAX_THREADS-1:0] m_amo_dword,
+    input  wire                                   s_amo_valid,
+    input  wire [                 `TKY_TID_W-1:0] s_amo_tid,
+    input  wire [                  `TKY_XLEN-1:0] s_amo_data,
+    input  wire                                   s_amo_error,
+    input  wire [           `TKY_MAX_THREADS-1:0] csb_empty,
+
+    // Oldest incomplete fence, AMO or LR per thread
+    output reg [           `TKY_MAX_THREADS-1:0] sq_atomic_pending,
+    output reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] sq_atomic_rob,
 
     // Copy stage events, one group per thread
     input wire [`TKY_MAX_THREADS*SQ_DEPTH-1:0] stage_load_hot,
     input wire [`TKY_MAX_THREADS*SQ_DEPTH-1:0] copy_done_hot,
 
-    // Entry fields held by the other parts
-    input wire [ SQ_DEPTH*SQ_DEPTH-1:0] ent_age,
-    input wire [SQ_DEPTH*`TKY_VA_W-1:0] ent_va,
-    input wire [SQ_DEPTH*`TKY_XLEN-1:0] ent_data,
+    // Age matrix
+    input wire [SQ_DEPTH*SQ_DEPTH-1:0] ent_age,
 
     // Status
     output wire [           SQ_DEPTH-1:0] sq_valid_vec,
@@ -109,19 +120,16 @@ module tky_sq_state #(
     output reg  [                    3:0] sq_cmt_count_t1,
 
     // Entry state for the searches and the other parts
-    output wire [            SQ_DEPTH-1:0] ent_fence,
-    output wire [            SQ_DEPTH-1:0] ent_atomic,
-    output wire [            SQ_DEPTH-1:0] ent_done,
-    output wire [            SQ_DEPTH-1:0] ent_staged,
-    output wire [            SQ_DEPTH-1:0] ent_issued,
-    output wire [            SQ_DEPTH-1:0] ent_answered,
-    output wire [            SQ_DEPTH-1:0] ent_data_valid,
-    output wire [            SQ_DEPTH-1:0] ent_addr_done,
-    output wire [            SQ_DEPTH-1:0] ent_search,
-    output wire [            SQ_DEPTH-1:0] ent_store,
-    output wire [ SQ_DEPTH*`TKY_SOP_W-1:0] ent_op,
-    output wire [ SQ_DEPTH*`TKY_AMO_W-1:0] ent_func,
-    output wire [SQ_DEPTH*`TKY_SIZE_W-1:0] ent_size
+    output wire [SQ_DEPTH-1:0] ent_atomic,
+    output wire [SQ_DEPTH-1:0] ent_done,
+    output wire [SQ_DEPTH-1:0] ent_staged,
+    output wire [SQ_DEPTH-1:0] ent_issued,
+    output wire [SQ_DEPTH-1:0] ent_data_valid,
+    output wire [SQ_DEPTH-1:0] ent_addr_done,
+    output wire [SQ_DEPTH-1:0] ent_search,
+    output wire [SQ_DEPTH-1:0] ent_store,
+    output wire [SQ_DEPTH-1:0] ent_lr,
+    output wire [SQ_DEPTH-1:0] ent_order
 );
 
   localparam N = SQ_DEPTH;
@@ -211,6 +219,8 @@ module tky_sq_state #(
 
 
   // Decode one-hot events
+  reg [             N-1:0] commit_port       [                 0:1];
+
   always @(*) begin : event_decode
     integer i;
     disp_hot = {N{1'b0}};
@@ -224,10 +234,11 @@ module tky_sq_state #(
       aw_hot[i] = aw_valid && (aw_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
       ww_hot[i] = ww_valid && (ww_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
       std_hot[i] = s_std_valid && (s_std_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      cmt_hot[i] = (s_stcmt_valid[0] &&
-                    (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0])) ||
-          (s_stcmt_valid[1] &&
-           (s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]));
+      commit_port[0][i] = s_stcmt_valid[0] &&
+          (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]);
+      commit_port[1][i] = s_stcmt_valid[1] &&
+          (s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]);
+      cmt_hot[i] = commit_port[0][i] || commit_port[1][i];
       rpl_hot[i] = rpl_take && (rpl_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
     end
   end
@@ -252,11 +263,23 @@ module tky_sq_state #(
     end
   end
 
+  // Register the fence check, so that the completion pick and the reads it drives in the address
+  // part start at flops of this part. A ready fence stays ready until it completes.
+  reg [N-1:0] fence_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) fence_ready_reg <= {N{1'b0}};
+    else fence_ready_reg <= fence_ready;
+  end
+
   // Match hand-overs and results to entries
+  reg [`TKY_MAX_THREADS*N-1:0] amo_offer_reg;
+
   always @(*) begin : atomic_events
     integer i;
+    atomic_take_hot = (amo_offer_reg[0+:N] & {N{m_amo_ready[0]}}) |
+        (amo_offer_reg[N+:N] & {N{m_amo_ready[`TKY_MAX_THREADS-1]}});
     for (i = 0; i < N; i = i + 1) begin
-      atomic_take_hot[i] = atomic_ready[i] && m_amo_ready[tid_reg[i]];
       atomic_answer_hot[i] = s_amo_valid && valid_reg[i] && issued_reg[i] && !answered_reg[i] &&
           (tid_reg[i] == s_amo_tid);
     end
@@ -269,10 +292,10 @@ module tky_sq_state #(
   always @(*) begin : completion_pick
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      complete_ready[i] = valid_reg[i] && !done_reg[i] && !flush_hit[i] &&
+      complete_ready[i] = valid_reg[i] && !done_reg[i] &&
           ((!fence_reg[i] && !atomic_reg[i] &&
             (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE) && data_valid_reg[i]) ||
-           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready[i] ||
+           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready_reg[i] ||
            answered_reg[i]);
     end
     complete_answered = complete_ready & answered_reg;
@@ -280,20 +303,69 @@ module tky_sq_state #(
     complete_any = |complete_ready;
 
     // Take the lowest entry of the pool
-    complete_idx = {`TKY_SQ_IDX_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      complete_hot[i] = complete_pool[i] && !(|(complete_pool & lower_mask(i)));
-      if (complete_hot[i]) complete_idx = complete_idx | i[`TKY_SQ_IDX_W-1:0];
-    end
+    complete_hot = lowest_one(complete_pool);
+    complete_idx = hot_index(complete_hot);
     fence_release = complete_hot & (fence_reg | answered_reg);
   end
 
-  // Mask of the entries below one index
-  function automatic [N-1:0] lower_mask;
-    input integer index;
+  // Keep the lowest set bit of a vector
+  function automatic [N-1:0] lowest_one;
+    input [N-1:0] vector;
+    integer n;
+    integer m;
+    begin
+      for (n = 0; n < N; n = n + 1) begin
+        lowest_one[n] = vector[n];
+        for (m = 0; m < n; m = m + 1) if (vector[m]) lowest_one[n] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Encode a one-hot vector
+  function automatic [`TKY_SQ_IDX_W-1:0] hot_index;
+    input [N-1:0] hot;
     integer n;
     begin
-      for (n = 0; n < N; n = n + 1) lower_mask[n] = n < index;
+      hot_index = {`TKY_SQ_IDX_W{1'b0}};
+      for (n = 0; n < N; n = n + 1) if (hot[n]) hot_index = hot_index | n[`TKY_SQ_IDX_W-1:0];
+    end
+  endfunction
+
+  // Gather the fields that the replay offer, the store-pipe lookup, the completion and the
+  // atomic hand-over read, so that each reads an entry with one select
+  localparam REC_HEAD_W = `TKY_TID_W + `TKY_ROB_W + `TKY_SIZE_W + `TKY_SOP_W;
+  localparam REC_TAIL_W = 2 * `TKY_FAULT_W + 3;
+  localparam REC_W = REC_HEAD_W + `TKY_AMO_W + REC_TAIL_W;
+  wire [N*REC_W-1:0] entry_rec;
+
+  genvar r;
+  generate
+    for (r = 0; r < N; r = r + 1) begin : g_rec
+      wire addr_fault = (addr_state_reg[r*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT);
+      wire fault_none = (fault_reg[r*`TKY_FAULT_W+:`TKY_FAULT_W] == `TKY_FAULT_NONE);
+      assign entry_rec[r*REC_W+:REC_W] = {
+        tid_reg[r],
+        rob_reg[r*`TKY_ROB_W+:`TKY_ROB_W],
+        size_reg[r*`TKY_SIZE_W+:`TKY_SIZE_W],
+        op_reg[r*`TKY_SOP_W+:`TKY_SOP_W],
+        func_reg[r*`TKY_AMO_W+:`TKY_AMO_W],
+        prefault_reg[r*`TKY_FAULT_W+:`TKY_FAULT_W],
+        miss_high_reg[r],
+        (addr_fault || answered_reg[r]) ? fault_reg[r*`TKY_FAULT_W+:`TKY_FAULT_W] : `TKY_FAULT_NONE,
+        addr_fault || (answered_reg[r] && !fault_none),
+        !addr_fault && answered_reg[r] && fault_none
+      };
+    end
+  endgenerate
+
+  // Select one entry's fields by a one-hot vector
+  function automatic [REC_W-1:0] pick_entry;
+    input [N-1:0] hot;
+    input [N*REC_W-1:0] records;
+    integer n;
+    begin
+      pick_entry = {REC_W{1'b0}};
+      for (n = 0; n < N; n = n + 1) if (hot[n]) pick_entry = pick_entry | records[n*REC_W+:REC_W];
     end
   endfunction
 
@@ -306,12 +378,7 @@ module tky_sq_state #(
       replay_ready[i] = valid_reg[i] && (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
       replay_stays[i] = valid_next[i] && (addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_REPLAY);
     end
-    rpl_pick_hot = offer_hot_reg;
-    if (!rpl_valid) begin
-      for (i = 0; i < N; i = i + 1) begin
-        rpl_pick_hot[i] = replay_ready[i] && !(|(replay_ready & lower_mask(i)));
-      end
-    end
+    rpl_pick_hot = rpl_valid ? offer_hot_reg : lowest_one(replay_ready);
   end
 
   // Register the offer and read its fields, so that the store pipe sees them from flops
@@ -326,43 +393,32 @@ module tky_sq_state #(
     end
   end
 
+  // Unused fields of a record drop out in synthesis
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [REC_W-1:0] rpl_rec;
+  reg [REC_W-1:0] look_rec;
+  reg [REC_W-1:0] stc_rec;
+  reg [REC_W-1:0] atomic_rec[0:`TKY_MAX_THREADS-1];
+  reg [REC_W-1:0] order_rec [0:`TKY_MAX_THREADS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    rpl_rec = pick_entry(rpl_pick_hot, entry_rec);
+  end
+
   always @(posedge clk) begin : replay_read
-    integer i;
-    rpl_sq_idx <= {`TKY_SQ_IDX_W{1'b0}};
-    rpl_tid <= {`TKY_TID_W{1'b0}};
-    rpl_rob <= {`TKY_ROB_W{1'b0}};
-    rpl_size <= {`TKY_SIZE_W{1'b0}};
-    rpl_op <= {`TKY_SOP_W{1'b0}};
-    rpl_prefault <= {`TKY_FAULT_W{1'b0}};
-    rpl_prefault_high <= 1'b0;
-    for (i = 0; i < N; i = i + 1) begin
-      if (rpl_pick_hot[i]) begin
-        rpl_sq_idx <= i[`TKY_SQ_IDX_W-1:0];
-        rpl_tid <= tid_reg[i];
-        rpl_rob <= rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-        rpl_size <= size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
-        rpl_op <= op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
-        rpl_prefault <= prefault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-        rpl_prefault_high <= miss_high_reg[i];
-      end
-    end
+    rpl_sq_idx <= hot_index(rpl_pick_hot);
+    {rpl_tid, rpl_rob, rpl_size, rpl_op} <= rpl_rec[REC_W-1-:REC_HEAD_W];
+    {rpl_prefault, rpl_prefault_high} <= rpl_rec[REC_TAIL_W-1-:`TKY_FAULT_W+1];
   end
 
   // Look up the entry named on the store-address port
   always @(*) begin : store_pipe_lookup
     integer i;
-    look_tid  = {`TKY_TID_W{1'b0}};
-    look_rob  = {`TKY_ROB_W{1'b0}};
-    look_size = {`TKY_SIZE_W{1'b0}};
-    look_op   = {`TKY_SOP_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (look_sq_idx == i[`TKY_SQ_IDX_W-1:0]) begin
-        look_tid  = tid_reg[i];
-        look_rob  = rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-        look_size = size_reg[i*`TKY_SIZE_W+:`TKY_SIZE_W];
-        look_op   = op_reg[i*`TKY_SOP_W+:`TKY_SOP_W];
-      end
-    end
+    reg [N-1:0] look_hot;
+    for (i = 0; i < N; i = i + 1) look_hot[i] = (look_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
+    look_rec = pick_entry(look_hot, entry_rec);
+    {look_tid, look_rob, look_size, look_op} = look_rec[REC_W-1-:REC_HEAD_W];
   end
 
   // Map the walker fault
@@ -410,6 +466,7 @@ module tky_sq_state #(
   always @(*) begin : entry_next
     integer i;
     integer t;
+    reg walk_woken;
     valid_next = valid_reg;
     tid_next = tid_reg;
     fence_next = fence_reg;
@@ -434,15 +491,12 @@ module tky_sq_state #(
 
     for (i = 0; i < N; i = i + 1) begin
 
-      // Walk wake
-      if ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_WALK) && walk_done_valid &&
-          (walk_done_id == walk_id_reg[i])) begin
+      // Walk wake, with the walker's fault, or a free walk slot
+      walk_woken = (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_WALK) && walk_done_valid &&
+          (walk_done_id == walk_id_reg[i]);
+      if (walk_woken || ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FULL) && walk_free)) begin
         addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
-        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = walk_fault_cause;
-      end
-      if ((addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FULL) && walk_free) begin
-        addr_state_next[i*ADDR_ST_W+:ADDR_ST_W] = ADDR_REPLAY;
-        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = `TKY_FAULT_NONE;
+        prefault_next[i*`TKY_FAULT_W+:`TKY_FAULT_W] = walk_woken ? walk_fault_cause : `TKY_FAULT_NONE;
       end
 
       // Replay taken by the store pipe
@@ -531,16 +585,9 @@ module tky_sq_state #(
   reg [  3:0] count_reg      [0:`TKY_MAX_THREADS-1];
 
   always @(*) begin : committed_count
-    integer i;
-    integer k;
     integer t;
-    for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < N; i = i + 1) begin
-        commit_new[k][i] = s_stcmt_valid[k] &&
-            (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) &&
-            valid_reg[i] && !cmt_reg[i] && !flush_hit[i];
-      end
-    end
+    commit_new[0] = commit_port[0] & valid_reg & ~cmt_reg & ~flush_hit;
+    commit_new[1] = commit_port[1] & valid_reg & ~cmt_reg & ~flush_hit;
 
     // Count an entry named on both ports once
     if (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
@@ -618,37 +665,79 @@ module tky_sq_state #(
     func_reg <= func_next;
   end
 
+  // Keep the result of each thread's atomic until its completion. A thread has at most one
+  // atomic past its hand-over.
+  reg [`TKY_XLEN-1:0] answer_reg[0:`TKY_MAX_THREADS-1];
+
+  always @(posedge clk) begin : answer_hold
+    integer t;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      if (s_amo_valid && (s_amo_tid == t[`TKY_TID_W-1:0])) answer_reg[t] <= s_amo_data;
+    end
+  end
+
+  // Name the value that the address part registers for the completion: the VA of a fault, the
+  // atomic result of the thread, or zero
+  always @(*) begin : completion_value
+    stc_rec = pick_entry(complete_hot, entry_rec);
+    stc_pick_hot = complete_hot;
+    stc_answer = answer_reg[stc_rec[REC_W-1-:`TKY_TID_W]];
+    {stc_pick_va, stc_pick_answer} = stc_rec[1:0];
+  end
+
   // Completion output
+  // The pick leaves the flush out, so that the reads it drives do not wait for the core. A
+  // completion whose entry is flushed in the pick cycle is dropped.
   always @(posedge clk) begin : completion_out
-    integer i;
     if (!rst_n) begin
       m_stc_valid <= 1'b0;
       m_stc_tid <= {`TKY_TID_W{1'b0}};
       m_stc_rob <= {`TKY_ROB_W{1'b0}};
       m_stc_sq_idx <= {`TKY_SQ_IDX_W{1'b0}};
       m_stc_fault <= {`TKY_FAULT_W{1'b0}};
-      m_stc_data <= {`TKY_XLEN{1'b0}};
     end else begin
-      m_stc_valid <= complete_any;
+      m_stc_valid <= complete_any && !(|(complete_hot & flush_hit));
       m_stc_sq_idx <= complete_idx;
-      m_stc_tid <= {`TKY_TID_W{1'b0}};
-      m_stc_rob <= {`TKY_ROB_W{1'b0}};
-      m_stc_fault <= {`TKY_FAULT_W{1'b0}};
-      m_stc_data <= {`TKY_XLEN{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        if (complete_hot[i]) begin
-          m_stc_tid <= tid_reg[i];
-          m_stc_rob <= rob_reg[i*`TKY_ROB_W+:`TKY_ROB_W];
-          if (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) begin
-            m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-            m_stc_data  <= ent_va[i*`TKY_VA_W+:`TKY_VA_W];
-          end else if (answered_reg[i]) begin
-            m_stc_fault <= fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W];
-            m_stc_data  <= (fault_reg[i*`TKY_FAULT_W+:`TKY_FAULT_W] == `TKY_FAULT_NONE) ?
-                           ent_data[i*`TKY_XLEN+:`TKY_XLEN] : ent_va[i*`TKY_VA_W+:`TKY_VA_W];
-          end
-        end
+      {m_stc_tid, m_stc_rob} <= stc_rec[REC_W-1-:`TKY_TID_W+`TKY_ROB_W];
+      m_stc_fault <= stc_rec[2+:`TKY_FAULT_W];
+    end
+  end
+
+  // Read each thread's atomic and oldest ordering op
+  always @(*) begin : thread_reads
+    integer t;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      atomic_rec[t] = pick_entry(atomic_hot[t*N+:N], entry_rec);
+      order_rec[t]  = pick_entry(order_hot[t*N+:N], entry_rec);
+    end
+  end
+
+  // Offer each thread's picked atomic from flops, and drop it in the cycle it is taken
+  always @(posedge clk) begin : atomic_offer
+    integer t;
+    reg [N-1:0] offer;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      offer = atomic_hot[t*N+:N] & ~issued_next;
+      if (!rst_n) begin
+        amo_offer_reg[t*N+:N] <= {N{1'b0}};
+        m_amo_valid[t] <= 1'b0;
+      end else begin
+        amo_offer_reg[t*N+:N] <= offer;
+        m_amo_valid[t] <= |offer;
       end
+      m_amo_dword[t] <= (atomic_rec[t][REC_W-1-`TKY_TID_W-`TKY_ROB_W-:`TKY_SIZE_W] == `TKY_SIZE_D);
+      {m_amo_op[t*`TKY_SOP_W+:`TKY_SOP_W], m_amo_func[t*`TKY_AMO_W+:`TKY_AMO_W]} <=
+          atomic_rec[t][REC_TAIL_W+:`TKY_SOP_W+`TKY_AMO_W];
+    end
+  end
+
+  // Read the ROB index of each thread's oldest incomplete fence, AMO or LR
+  always @(posedge clk) begin : order_read
+    integer t;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      if (!rst_n) sq_atomic_pending[t] <= 1'b0;
+      else sq_atomic_pending[t] <= |order_hot[t*N+:N];
+      sq_atomic_rob[t*`TKY_ROB_W+:`TKY_ROB_W] <= order_rec[t][REC_W-1-`TKY_TID_W-:`TKY_ROB_W];
     end
   end
 
@@ -671,21 +760,24 @@ module tky_sq_state #(
   endgenerate
 
   // Entry state for the other parts
-  assign ent_fence      = fence_reg;
   assign ent_atomic     = atomic_reg;
   assign ent_done       = done_reg;
   assign ent_staged     = staged_reg;
   assign ent_issued     = issued_reg;
-  assign ent_answered   = answered_reg;
   assign ent_data_valid = data_valid_reg;
   assign ent_store      = ~fence_reg & ~atomic_reg;
-  assign ent_op         = op_reg;
-  assign ent_func       = func_reg;
-  assign ent_size       = size_reg;
+  genvar h;
+  generate
+    for (h = 0; h < N; h = h + 1) begin : g_op
+      assign ent_lr[h] = (op_reg[h*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_LR);
+      assign ent_order[h] = fence_reg[h] || ent_lr[h] ||
+          (op_reg[h*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_AMO);
+    end
+  endgenerate
 
-  assign s_std_ready    = rst_n;
+  assign s_std_ready   = rst_n;
 
-  assign sq_data_valid  = |std_hot;
-  assign sq_data_idx    = s_std_sq_idx;
+  assign sq_data_valid = |std_hot;
+  assign sq_data_idx   = s_std_sq_idx;
 
 endmodule

@@ -71,6 +71,9 @@ module tky_sq_formal_sva #(
     input wire [                 N-1:0] copied_reg,
     input wire [               N*2-1:0] hold_reg,
     input wire [                 N-1:0] offer_hot_reg,
+    input wire [                 N-1:0] fence_ready_reg,
+    input wire [`TKY_MAX_THREADS*N-1:0] atomic_hot,
+    input wire [`TKY_MAX_THREADS*N-1:0] amo_offer_reg,
     input wire [               N*N-1:0] age_reg,
     input wire [      N*`TKY_ROB_W-1:0] rob_reg,
     input wire [     N*`TKY_SIZE_W-1:0] size_reg,
@@ -102,6 +105,7 @@ module tky_sq_formal_sva #(
   // Reference state of every entry, kept from the port traffic
   reg  [           N-1:0] ref_valid;
   reg  [           N-1:0] ref_recent;
+  reg  [           N-1:0] fence_ok_prev;
   reg  [           N-1:0] ref_tid;
   reg  [     N*ROB_W-1:0] ref_rob;
   reg  [         N*2-1:0] ref_size;
@@ -199,7 +203,8 @@ module tky_sq_formal_sva #(
       end
     end
 
-    expect_release = flush_match | hold_release | (sq_release & fence_release_ok);
+    // A fence completes a cycle after its check
+    expect_release = flush_match | hold_release | (sq_release & fence_ok_prev & ref_valid);
   end
 
   // Expected forward result at E1
@@ -331,6 +336,7 @@ module tky_sq_formal_sva #(
     if (!rst_n) begin
       ref_valid  <= {N{1'b0}};
       ref_recent <= {N{1'b0}};
+      fence_ok_prev <= {N{1'b0}};
       ref_cmt    <= {N{1'b0}};
       ref_copied <= {N{1'b0}};
       ref_half   <= {N{1'b0}};
@@ -341,6 +347,7 @@ module tky_sq_formal_sva #(
       ref_older  <= {(N * N) {1'b0}};
     end else begin
       ref_recent <= expect_release;
+      fence_ok_prev <= fence_release_ok;
       for (i = 0; i < N; i = i + 1) begin
 
         // Address write
@@ -583,7 +590,9 @@ module tky_sq_formal_sva #(
     integer k;
     integer t;
     reg [N-1:0] in_stage;
-    entries_ok = (valid_reg == ref_valid);
+    entries_ok = (valid_reg == ref_valid) && !(|(fence_ready_reg & ~fence_ok_prev)) &&
+        !(|(valid_reg & atomic_reg)) &&
+        !(|(atomic_hot | amo_offer_reg));
     age_ok = 1'b1;
     for (i = 0; i < N; i = i + 1) begin
       if (age_reg[i*N+i]) age_ok = 1'b0;
@@ -856,19 +865,22 @@ bind tky_sq tky_sq_formal_sva #(
     .valid_reg      (sq_valid_vec),
     .tid_reg        (sq_tid_vec),
     .cmt_reg        (sq_cmt_vec),
-    .fence_reg      (ent_fence),
+    .fence_reg      (u_state.fence_reg),
     .atomic_reg     (ent_atomic),
     .issued_reg     (ent_issued),
-    .answered_reg   (ent_answered),
+    .answered_reg   (u_state.answered_reg),
     .addr_state_reg (u_state.addr_state_reg),
     .data_valid_reg (ent_data_valid),
     .staged_reg     (ent_staged),
     .copied_reg     (u_state.copied_reg),
     .hold_reg       (u_state.hold_reg),
     .offer_hot_reg  (u_state.offer_hot_reg),
+    .fence_ready_reg(u_state.fence_ready_reg),
+    .atomic_hot     (atomic_hot),
+    .amo_offer_reg  (u_state.amo_offer_reg),
     .age_reg        (ent_age),
     .rob_reg        (sq_rob_vec),
-    .size_reg       (ent_size),
+    .size_reg       (u_state.size_reg),
     .va_reg         (ent_va),
     .ppn0_reg       (ent_ppn0),
     .ppn1_reg       (ent_ppn1),

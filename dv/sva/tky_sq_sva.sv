@@ -219,7 +219,7 @@ bind tky_sq tky_sq_sva #(
     .tid_reg          (sq_tid_vec),
     .cmt_reg          (sq_cmt_vec),
     .done_reg         (ent_done),
-    .fence_reg        (ent_fence),
+    .fence_reg        (u_state.fence_reg),
     .atomic_reg       (ent_atomic),
     .copied_reg       (u_state.copied_reg),
     .age_reg          (ent_age),
@@ -247,6 +247,6 @@ bind tky_sq tky_sq_sva #(
     .sq2csb_mask      (sq2csb_mask),
     .sq2csb_data      (sq2csb_data),
     .csb2sq_ready     (csb2sq_ready),
-    .answer_hot       (u_data.answer_hot),
+    .answer_hot       (u_state.atomic_answer_hot),
     .s_amo_valid      (s_amo_valid)
 );
