@@ -543,7 +543,7 @@ line. A snoop that waits on the LR window never holds off the SC.
 The LR window lasts 60 cycles from the LR's read of the line and ends at
 most 57 cycles after the LR's completion appears on ``m_stc_valid``. A
 committed SC whose address and data are known, with no committed store of
-its thread waiting, reaches the line about 5 cycles after its commit, later
+its thread waiting, reaches the line about 7 cycles after its commit, later
 only when fills or snoops to other lines take the control pipe first. An SC
 that you commit within 48 cycles of its LR's completion therefore reaches
 the line inside the window. It succeeds unless the other thread wrote the

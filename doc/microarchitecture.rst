@@ -1192,7 +1192,15 @@ cycle, from a register, so it comes at least two cycles after the address
 write. An answered atomic goes first, so that stores of the other thread
 cannot delay an LR's completion past the bound of its window. The pick is
 one lowest-index pick over the answered atomics when there are any, and over
-every ready entry otherwise.
+every ready entry otherwise. It reads only flops of ``tky_sq_state``, so a
+fence's own check (no older entry of its thread, CSB empty) is registered,
+and a fence completes a cycle after it becomes ready. The pick also leaves
+out the flush of its cycle. A completion whose entry that flush removes is
+dropped, and the next ready entry completes a cycle later. The value on
+``m_stc_data`` (the VA of a fault, or an atomic's result) is registered in
+``tky_sq_addr``, which reads the VA by index and takes the result from
+``tky_sq_state``. That part keeps the result of each thread's atomic until
+its entry completes.
 
 The committed entries of each thread are counted in a register
 (``sq_cmt_count_t0``, ``sq_cmt_count_t1``) that steps up by the commits of
@@ -1246,14 +1254,24 @@ copy the SQ entry stays searchable for two more cycles and is then
 released, so a load between E1 and E2 always finds the store in the SQ, the
 CSB or both. The copy stage sustains one store per cycle per thread.
 
+The units outside the SQ learn of a release from ``sq_freed``, whose bit
+for an entry is high for one cycle in the cycle after the entry left,
+whatever the cause (a flush, the end of the hold, a completed fence or
+answered atomic, an atomic fault). The entry is free by then, and the
+allocator cannot offer it again before the next cycle, so no reader sees
+a release and a new allocation of one entry in the same cycle. The
+register keeps the flush, which arrives late in the cycle, inside
+``tky_sq_state``.
+
 Store queue unit structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tky_sq`` contains only child units and the wires between them, so that
 each child can be laid out alone. ``tky_sq_state`` keeps the entry state and
-every pick of the queue. The age matrix, the address fields and the data are
-registers in units of their own, each with only its write decode, and every
-field they export is driven straight from a flop. The units that read those
+every pick of the queue but the atomic ones. The age matrix, the address
+fields and the data are registers in units of their own, each with its write
+decode and its reads by index, and every field they export is driven
+straight from a flop. The units that read those
 fields take them with 800 ps of input delay, traded against 2,200 ps of
 output delay at the source in ``syn/port_budgets.csv``.
 
@@ -1263,23 +1281,34 @@ Unit                Contents
 ``tky_sq_state``    Valid, thread, ROB index, op, address state, commit,
                     completion and copy progress of every entry; dispatch,
                     flush, completion pick, replay pick, store-pipe lookup,
-                    committed count and release
+                    committed count and release; each thread's atomic offer
+                    and result
 ``tky_sq_age``      Age matrix, written at dispatch
 ``tky_sq_addr``     VA, PPN, byte mask and two-word flag of each word,
-                    written by the address write; VA register of the replay
-                    offer
-``tky_sq_data``     Store data, replaced by the result of an atomic
+                    written by the address write; registers of the replay
+                    offer's VA, each thread's atomic PA and the completion
+                    value
+``tky_sq_data``     Store data; registers of each thread's atomic operand
 ``tky_sq_fwd``      Forward search of one load pipe and its E2 candidate
                     registers (two instances)
 ``tky_sq_copy``     Copy stage of one thread into the CSB (two instances)
-``tky_amo_sq``      Hand-over of committed atomics, oldest fence or atomic
-                    per thread
+``tky_amo_sq``      Registered picks of each thread's committed atomic and
+                    oldest incomplete fence, AMO or LR
 ==================  ========================================================
 
 The size, op, function, fault, prefault, walk slot and high-part miss fields
 of an entry are stored without reset, like the address and the data. Each is
 written at dispatch, by the address write, by the walk result or by the
 atomic result before any reader that the entry state lets through.
+
+An atomic is handed to the cache in three registered steps. ``tky_amo_sq``
+picks each thread's ready atomic and its oldest incomplete fence, AMO or LR
+and registers both picks one-hot (``atomic_hot``, ``order_hot``). In the
+next cycle ``tky_sq_state`` registers the op, function and width of the
+atomic pick and the ROB index of the ordering pick, ``tky_sq_addr`` the PA
+and ``tky_sq_data`` the operand, and these registers drive ``m_amo_*`` and
+``sq_atomic_*``. The offer of an entry that is taken in that cycle is not
+registered again.
 
 Every path between two children of ``tky_sq`` starts or ends at a flop. The
 table gives the bits that cross between the children at ``SQ_DEPTH`` = 48
@@ -1290,32 +1319,37 @@ at its destination ends in a flop of the reader.
 ==================================  ==========  ================  ==================================  =================
 Signal                              Bits        From              To                                  Registered at
 ==================================  ==========  ================  ==================================  =================
-``sq_valid_vec``, ``sq_tid_vec``,   48 each     ``tky_sq_state``  every other child                   source
-``sq_cmt_vec``
-``sq_rob_vec``                      384         ``tky_sq_state``  ``tky_sq_fwd``, ``tky_amo_sq``      source
-``ent_fence``, ``ent_atomic``,      48 each     ``tky_sq_state``  ``tky_amo_sq``, ``tky_sq_data``,    source
-``ent_done``, ``ent_staged``,                                     ``tky_sq_copy``, ``tky_sq_fwd``
-``ent_issued``, ``ent_answered``,
-``ent_data_valid``
-``ent_search``, ``ent_store``,      48 each     ``tky_sq_state``  ``tky_sq_fwd``, ``tky_sq_copy``,    source, decode of
-``ent_addr_done``, ``ent_leaving``                                ``tky_amo_sq``                      flops
-``ent_op``, ``ent_func``,           144, 192,   ``tky_sq_state``  ``tky_amo_sq``                      source
-``ent_size``                        96
+``sq_valid_vec``                    48          ``tky_sq_state``  every other child                   source
+``sq_tid_vec``, ``sq_cmt_vec``      48 each     ``tky_sq_state``  ``tky_sq_fwd``, ``tky_sq_copy``,    source
+                                                                  ``tky_amo_sq``
+``sq_rob_vec``                      384         ``tky_sq_state``  ``tky_sq_fwd``                      source
+``ent_atomic``, ``ent_done``,       48 each     ``tky_sq_state``  ``tky_amo_sq``                      source
+``ent_issued``, ``ent_addr_done``
+``ent_data_valid``                  48          ``tky_sq_state``  ``tky_amo_sq``, ``tky_sq_fwd``      source
+``ent_staged``                      48          ``tky_sq_state``  ``tky_sq_copy``                     source
+``ent_lr``, ``ent_order``           48 each     ``tky_sq_state``  ``tky_amo_sq``                      source, decode of
+                                                                                                      flops
+``ent_search``, ``ent_leaving``     48 each     ``tky_sq_state``  ``tky_sq_fwd``                      source, decode of
+                                                                                                      flops
+``ent_store``                       48          ``tky_sq_state``  ``tky_sq_copy``                     source, decode of
+                                                                                                      flops
 ``rpl_pick_hot``                    48          ``tky_sq_state``  ``tky_sq_addr``                     destination
-``ent_age``                         2,304       ``tky_sq_age``    ``tky_sq_state``, ``tky_sq_fwd``,   source
-                                                                  ``tky_sq_copy``, ``tky_amo_sq``
-``ent_va``                          3,072       ``tky_sq_addr``   ``tky_sq_state``, ``tky_sq_copy``,  source
-                                                                  ``tky_amo_sq``, ``tky_sq_fwd``
+``stc_pick_hot``, ``stc_pick_va``,  50          ``tky_sq_state``  ``tky_sq_addr``                     destination
+``stc_pick_answer``
+``stc_answer``                      64          ``tky_sq_state``  ``tky_sq_addr``                     destination
+``ent_age``                         2,304       ``tky_sq_age``    ``tky_sq_fwd``, ``tky_sq_copy``,    source
+                                                                  ``tky_amo_sq``, ``tky_sq_state``
+``ent_va``                          3,072       ``tky_sq_addr``   ``tky_sq_copy``, ``tky_sq_fwd``     source
                                                                   (bits 11:0)
-``ent_ppn0``, ``ent_ppn1``          2,112 each  ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``,    source
-                                                                  ``tky_amo_sq`` (``ent_ppn0``)
+``ent_ppn0``, ``ent_ppn1``          2,112 each  ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
 ``ent_word1``, ``ent_mask0``,       432, 384,   ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
 ``ent_mask1``, ``ent_two``          384, 48
-``ent_data``                        3,072       ``tky_sq_data``   ``tky_sq_fwd``, ``tky_sq_copy``,    source
-                                                                  ``tky_amo_sq``, ``tky_sq_state``
+``ent_data``                        3,072       ``tky_sq_data``   ``tky_sq_fwd``, ``tky_sq_copy``     source
+``atomic_hot``                      96          ``tky_amo_sq``    ``tky_sq_state``, ``tky_sq_addr``,  source
+                                                                  ``tky_sq_data``
+``order_hot``                       96          ``tky_amo_sq``    ``tky_sq_state``                    source
 ``stage_load_hot``,                 96 each     ``tky_sq_copy``   ``tky_sq_state``                    destination
 ``copy_done_hot``
-``atomic_ready``                    48          ``tky_amo_sq``    ``tky_sq_state``                    destination
 ==================================  ==========  ================  ==================================  =================
 
 Toward the load pipes ``tky_sq_fwd`` takes the E1 request straight from the
@@ -1334,33 +1368,36 @@ DESIGN=<unit> ABC_AREA=1``. The commit is that of the RTL synthesized.
 Unit                Cells   Flops  Mapping  Commit   Register to register (ps)     Worst port
                                                                                    (ps)
 ==================  ======  =====  =======  =======  ============================  ==========
-``tky_sq_state``    35,307  2,034  area     cfe539c  +904 (ROB index flop to the   -1,612
-                                                     committed count)
-``tky_sq_addr``     32,847  8,608  speed    cfe539c  +2,146                        +149
-``tky_sq_data``     18,586  3,072  speed    557075f  +2,259                        not taken
+``tky_sq_state``    22,775  2,326  speed    b21d66c  +1,370 (address state flop    -1,043
+                                                     to the replay offer)
+``tky_sq_addr``     39,502  8,784  speed    b21d66c  +2,131                        +146
+``tky_sq_data``     15,359  3,200  speed    b21d66c  +2,145                        +148
 ``tky_sq_age``      10,557  2,256  speed    557075f  +2,243                        not taken
 ``tky_sq_fwd``      17,230  121    speed    d2a8194  no register-to-register path  +178
 ``tky_sq_copy``     11,652  192    speed    d845094  +1,887                        not taken
-``tky_amo_sq``      30,061  0      speed    557075f  no register-to-register path  not taken
+``tky_amo_sq``      8,016   192    speed    b21d66c  no register-to-register path  +152
 ==================  ======  =====  =======  =======  ============================  ==========
 
 The worst port path of ``tky_sq_fwd`` runs from ``ent_search`` through the
 E1 pick and select into the data register of the candidate. The replay
-offer ports of ``tky_sq_state`` now leave flops (+841 ps and better), and
-its one-hot pick into ``tky_sq_addr`` (``rpl_pick_hot``) misses its
-default budget by 7 ps. The worst port path of ``tky_sq_state`` runs from
-the flush input to ``sq_release`` (-1,612 ps), which this release leaves
-as it was. "Not taken" marks a unit whose port slack was not read on its
-commit.
+offer ports of ``tky_sq_state`` leave flops. The flush no longer reaches
+an output of ``tky_sq_state``, because the release leaves on ``sq_freed``
+from a register, a cycle after the entry left (it missed by 1,612 ps on
+commit cfe539c). Two paths from the core through ``tky_sq_state`` to
+another unit still miss their budgets: the store-data port to the wake
+pulse ``sq_data_valid`` and ``sq_data_idx`` of the LQ (-1,043 ps), and the
+store-address index, which ``tky_st_pipe`` passes on, to the S0 lookup
+``look_tid``, ``look_rob``, ``look_size`` and ``look_op`` (-940 ps). The
+first needs the LQ to take the wake a cycle later, and the second needs
+the lookup registered with the store pipe's use of its fields moved out of
+S0. "Not taken" marks a unit whose port slack was not read on its commit.
 
-Three children still select one entry from another child's array in the
-same cycle, and are not yet rebuilt to read it by index in the child that
-holds it. ``tky_sq_state`` selects the completion's VA or data from
-``ent_va`` and ``ent_data`` into its completion register, ``tky_sq_copy``
-selects the staged store's fields into its copy stage, and ``tky_amo_sq``
-selects the ready atomic's op, address, data and ROB index without a
-register, so that its selects run from the flops of four children to the
-control pipe.
+One child still selects one entry from other children's arrays in the same
+cycle: ``tky_sq_copy`` selects the staged store's PPNs, VA offset, masks and
+data into its copy stage. Reading them by index in ``tky_sq_addr`` would add
+two 48-way selects of 126 bits to a unit that is 498 cells under the
+40,000-cell limit, so this waits for the address fields to be split into two
+children.
 
 Committed store buffer
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1417,20 +1454,22 @@ Signal                                   Bits            From                   
 =======================================  ==============  ======================  =============================  =======================
 
 The units measure as follows with ``make synth DESIGN=<unit>``.
-``tky_csb_thread`` stays within the 40,000-cell limit of a unit, 4% above
+``tky_csb_thread`` stays within the 40,000-cell limit of a unit and below
 the 35,000 that a unit aims at.
 
 ==================  ======  =====  =======  =========================  ===============
 Unit                Cells   Flops  Commit   Register to register (ps)  Worst port (ps)
 ==================  ======  =====  =======  =========================  ===============
-``tky_csb_thread``  40,159  3,873  d2a8194  +1,580                     +242
+``tky_csb_thread``  33,371  3,873  6fe3488  +1,550                     +198
 ==================  ======  =====  =======  =========================  ===============
 
-With its page compare gone to the load pipe, the worst port path of a
-thread (``copy_line`` into the entry registers) meets its budget, where the
-forward result missed by 822 ps on commit d845094. The thread is 159 cells
-over the 40,000-cell limit with speed mapping, against 36,441 cells on
-commit d845094.
+The worst port path of a thread runs from ``copy_line`` through the merge
+check into the data registers. A copy writes only its own bytes into the
+data array, whether it merges into the youngest entry or takes a new one,
+so both share one write path per data bit. The bytes of a new entry outside
+its mask keep old values, which no reader uses, because the forward search
+takes only bytes under the mask and the drain writes under its mask. This
+took the thread from 40,159 to 33,371 cells with speed mapping.
 
 Dependence prediction and context slots
 ---------------------------------------
@@ -2391,8 +2430,9 @@ function. It offers one pass at a time to the control pipe, so at most one atomi
 The lock register holds the line, its way, its owner and a count. It runs out 28 cycles (AMO) or
 60 cycles (LR) after the read pass and is cleared earlier by the owner's write or SC. The lock
 holds back snoops to the line and the other thread's drains to it in C0, and removes its way from
-victim choice in C1. A read pass is not offered while a snoop to its line waits, and one that
-meets such a snoop in C3 takes no lock. The 4 cycles between the lock length and the bounds at
+victim choice in C1. A read pass is not offered while a snoop to its line waited in the cycle
+before, and one that meets such a snoop in C3 takes no lock, which also covers a snoop that
+arrives in the cycle of the take. The 4 cycles between the lock length and the bounds at
 the ports cover a write decided in C2 under the lock, which completes before the held snoop can
 enter C1.
 
@@ -2401,8 +2441,19 @@ is answered full waits until any MSHR frees, because offered again at once it wo
 busy in C1 to C3 and hold off the evictions that free a way of the set. An errored broadcast
 completes it with an access fault, which ``tky_l1_cache`` keeps out of the drain error and the
 sticky store error. In the SQ a committed atomic is handed over once it is the thread's oldest
-entry, its address and data are known and the thread's CSB is empty. The result replaces the
-operand in the entry, which completes on ``m_stc`` and is freed like a fence.
+entry, its address and data are known and the thread's CSB is empty. The hand-over is registered
+twice, in ``tky_amo_sq`` and in the SQ parts that read the atomic's fields, so it comes three
+cycles after the commit. ``tky_sq_state`` keeps the result of each thread's atomic until the
+entry completes on ``m_stc``, and the entry is then freed like a fence.
+
+Only the C2 valid and hit of the control pipe reach an output of ``tky_amo``. The word of the
+next write pass (the ALU result or the SC operand) and its byte mask are computed for the atomic
+on offer and held in registers while it is in the pipe, so ``c2_wdata`` and ``c2_wmask`` leave
+flops. Because at most one atomic is in C1 to C3, the thread in the pipe names the C2 op, and
+``c2_write`` and ``c2_miss`` gate a check of its lock or reservation, made from flops of
+``tky_amo``, with ``atom_c2_valid`` and ``atom_c2_owned``, which ``tky_l1_ctrl`` decodes from
+its C2 flops. The lock's way is kept one-hot for ``lock_ways``, and the C3 exports below leave
+registers loaded from the C2 outcome.
 
 The SQ exports ``sq_atomic_pending`` and ``sq_atomic_rob``, the oldest incomplete fence, AMO or LR
 of each thread, and ``tky_amo`` exports each AMO and successful SC write from C3 on ``xwr_valid``,
