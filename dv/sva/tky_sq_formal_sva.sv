@@ -581,6 +581,7 @@ module tky_sq_formal_sva #(
 
   // Induction invariants tying the entry registers to the reference
   reg entries_ok;
+  reg atomic_ok;
   reg age_ok;
   reg stage_ok;
 
@@ -590,9 +591,11 @@ module tky_sq_formal_sva #(
     integer k;
     integer t;
     reg [N-1:0] in_stage;
-    entries_ok = (valid_reg == ref_valid) && !(|(fence_ready_reg & ~fence_ok_prev)) &&
-        !(|(valid_reg & atomic_reg)) &&
-        !(|(atomic_hot | amo_offer_reg));
+    entries_ok = (valid_reg == ref_valid) && !(|(fence_ready_reg & ~fence_ok_prev));
+
+    // Pick and offer only live atomics
+    atomic_ok = !(|((atomic_hot[0+:N] | atomic_hot[N+:N] | amo_offer_reg[0+:N] |
+                     amo_offer_reg[N+:N]) & ~(valid_reg & atomic_reg)));
     age_ok = 1'b1;
     for (i = 0; i < N; i = i + 1) begin
       if (age_reg[i*N+i]) age_ok = 1'b0;
@@ -723,6 +726,8 @@ module tky_sq_formal_sva #(
       assert (flush_keeps_ok);
       assert (copy_ok);
       assert (entries_ok);
+      assert (atomic_ok);
+      assert (!(|(valid_reg & atomic_reg)));
       assert (age_ok);
       assert (stage_ok);
       assert (offer_ok);
@@ -809,6 +814,8 @@ module tky_sq_formal_sva #(
   // Register state agrees with the reference
   a_entries :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) entries_ok && age_ok && stage_ok);
+  a_atomic_picks :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) atomic_ok);
 
 `endif
 
