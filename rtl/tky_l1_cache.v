@@ -98,10 +98,6 @@ module tky_l1_cache #(
     output wire [`TKY_SET_W-1:0] ctrl_set_wr_next_set,
     output wire [`TKY_BANKS-1:0] ctrl_set_wr_next_banks,
 
-    // Sticky store error
-    output wire                        store_err_valid,
-    output wire [`TKY_LINE_ADDR_W-1:0] store_err_line,
-
     // Load ordering events
     output wire                        ldord_valid,
     output wire [`TKY_LINE_ADDR_W-1:0] ldord_line,
@@ -274,7 +270,6 @@ module tky_l1_cache #(
   wire [                   `TKY_LINE_BITS-1:0] atom_c3_bank_line;
   wire [                  `TKY_MISS_RSP_W-1:0] atom_c3_miss_kind;
   wire [                  `TKY_MSHR_IDX_W-1:0] atom_c3_miss_idx;
-  wire                                         mshr_store_err_valid;
   wire                                         mshr_drain_error_valid;
   wire                                         srsp_push;
   wire [                   `TKY_L2_SRSP_W-1:0] srsp_op;
@@ -531,9 +526,7 @@ module tky_l1_cache #(
       .drain_error_valid  (mshr_drain_error_valid),
       .drain_error_tid    (drain_error_tid),
       .drain_error_csb_idx(drain_error_csb_idx),
-      .drain_error_line   (drain_error_line),
-      .store_err_valid    (mshr_store_err_valid),
-      .store_err_line     (store_err_line)
+      .drain_error_line   (drain_error_line)
   );
 
   // Write-back buffer
@@ -693,6 +686,5 @@ module tky_l1_cache #(
 
   // Keep an atomic's failed ownership request out of the drain error and sticky store error
   assign drain_error_valid = mshr_drain_error_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
-  assign store_err_valid   = mshr_store_err_valid & (drain_error_csb_idx != `TKY_CSB_IDX_ATOMIC);
 
 endmodule

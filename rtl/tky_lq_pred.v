@@ -26,6 +26,10 @@ module tky_lq_pred #(
     input wire [LQ_DEPTH-1:0] blocked_vec,
     input wire [LQ_DEPTH-1:0] lq_freed,
 
+    // Flush
+    input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
+
     // Launch offers to the arbiter
     output wire [                1:0] lch_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx,
@@ -58,9 +62,12 @@ module tky_lq_pred #(
     input wire [2*`TKY_LQ_IDX_W-1:0] wbx_lq_idx,
 
     // Fills that wake launches waiting on an MSHR
-    input wire                       mshr_fill_valid,
-    input wire [`TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
-    input wire                       mshr_fill_error,
+    input wire                         mshr_fill_valid,
+    input wire [  `TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
+    input wire                         mshr_fill_error,
+    input wire [                  1:0] fill_hist_valid,
+    input wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx,
+    input wire [                  1:0] fill_hist_error,
 
     // Launches found by the load-load ordering search
     input wire [LQ_DEPTH-1:0] ord_discard_vec,
@@ -155,6 +162,8 @@ module tky_lq_pred #(
       .lap_ld_va       (lap_ld_va),
       .blocked_vec     (blocked_vec),
       .lq_freed        (lq_freed),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_rob     (s_flush_rob),
       .lch_valid       (lch_valid),
       .lch_lq_idx      (lch_lq_idx),
       .lch_tid         (lch_tid),
@@ -174,6 +183,9 @@ module tky_lq_pred #(
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_idx   (mshr_fill_idx),
       .mshr_fill_error (mshr_fill_error),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .ord_discard_vec (ord_discard_vec),
       .issued          (issued),
       .verify          (verify),
@@ -200,6 +212,8 @@ module tky_lq_pred #(
       .s_disp_ld_valid(s_disp_ld_valid),
       .disp_ld_lq_idx (disp_ld_lq_idx),
       .lq_freed       (lq_freed),
+      .s_flush_valid  (s_flush_valid),
+      .s_flush_rob    (s_flush_rob),
       .look_verify    (look_verify),
       .rec_valid      (rec_valid),
       .rec_lq_idx     (rec_lq_idx),

@@ -53,6 +53,7 @@ module tky_sq_formal_sva #(
 
     // Release and copy
     input wire [         N-1:0] sq_release,
+    input wire [         N-1:0] sq_freed,
     input wire [`TKY_MAX_THREADS-1:0] sq2csb_valid,
     input wire [`TKY_MAX_THREADS-1:0] csb2sq_ready,
 
@@ -70,6 +71,9 @@ module tky_sq_formal_sva #(
     input wire [                 N-1:0] copied_reg,
     input wire [               N*2-1:0] hold_reg,
     input wire [                 N-1:0] offer_hot_reg,
+    input wire [                 N-1:0] fence_ready_reg,
+    input wire [`TKY_MAX_THREADS*N-1:0] atomic_hot,
+    input wire [`TKY_MAX_THREADS*N-1:0] amo_offer_reg,
     input wire [               N*N-1:0] age_reg,
     input wire [      N*`TKY_ROB_W-1:0] rob_reg,
     input wire [     N*`TKY_SIZE_W-1:0] size_reg,
@@ -101,6 +105,7 @@ module tky_sq_formal_sva #(
   // Reference state of every entry, kept from the port traffic
   reg  [           N-1:0] ref_valid;
   reg  [           N-1:0] ref_recent;
+  reg  [           N-1:0] fence_ok_prev;
   reg  [           N-1:0] ref_tid;
   reg  [     N*ROB_W-1:0] ref_rob;
   reg  [         N*2-1:0] ref_size;
@@ -198,7 +203,8 @@ module tky_sq_formal_sva #(
       end
     end
 
-    expect_release = flush_match | hold_release | (sq_release & fence_release_ok);
+    // A fence completes a cycle after its check
+    expect_release = flush_match | hold_release | (sq_release & fence_ok_prev & ref_valid);
   end
 
   // Expected forward result at E1
@@ -330,6 +336,7 @@ module tky_sq_formal_sva #(
     if (!rst_n) begin
       ref_valid  <= {N{1'b0}};
       ref_recent <= {N{1'b0}};
+      fence_ok_prev <= {N{1'b0}};
       ref_cmt    <= {N{1'b0}};
       ref_copied <= {N{1'b0}};
       ref_half   <= {N{1'b0}};
@@ -340,6 +347,7 @@ module tky_sq_formal_sva #(
       ref_older  <= {(N * N) {1'b0}};
     end else begin
       ref_recent <= expect_release;
+      fence_ok_prev <= fence_release_ok;
       for (i = 0; i < N; i = i + 1) begin
 
         // Address write
@@ -516,6 +524,7 @@ module tky_sq_formal_sva #(
   // Checks
   reg [1:0] fwd_ok;
   reg       release_ok;
+  reg       freed_ok;
   reg       offer_ok;
 
   // An address replay on offer names one live entry in the replay state
@@ -557,6 +566,9 @@ module tky_sq_formal_sva #(
     // Release exactly at the flush or two cycles after the copy, fences when their turn comes
     release_ok = (sq_release == expect_release);
 
+    // Show every release on the port in the next cycle
+    freed_ok = (sq_freed == ref_recent);
+
     // A flush never removes a committed entry
     flush_keeps_ok = ~|(sq_release & ref_cmt & ~hold_release & ~ref_fence);
 
@@ -569,6 +581,7 @@ module tky_sq_formal_sva #(
 
   // Induction invariants tying the entry registers to the reference
   reg entries_ok;
+  reg atomic_ok;
   reg age_ok;
   reg stage_ok;
 
@@ -578,7 +591,11 @@ module tky_sq_formal_sva #(
     integer k;
     integer t;
     reg [N-1:0] in_stage;
-    entries_ok = (valid_reg == ref_valid);
+    entries_ok = (valid_reg == ref_valid) && !(|(fence_ready_reg & ~fence_ok_prev));
+
+    // Pick and offer only live atomics
+    atomic_ok = !(|((atomic_hot[0+:N] | atomic_hot[N+:N] | amo_offer_reg[0+:N] |
+                     amo_offer_reg[N+:N]) & ~(valid_reg & atomic_reg)));
     age_ok = 1'b1;
     for (i = 0; i < N; i = i + 1) begin
       if (age_reg[i*N+i]) age_ok = 1'b0;
@@ -705,9 +722,12 @@ module tky_sq_formal_sva #(
       assert (fwd_ok[0]);
       assert (fwd_ok[1]);
       assert (release_ok);
+      assert (freed_ok);
       assert (flush_keeps_ok);
       assert (copy_ok);
       assert (entries_ok);
+      assert (atomic_ok);
+      assert (!(|(valid_reg & atomic_reg)));
       assert (age_ok);
       assert (stage_ok);
       assert (offer_ok);
@@ -779,6 +799,8 @@ module tky_sq_formal_sva #(
   assert property (@(posedge clk) disable iff (!armed || !rst_n) offer_ok);
   a_release :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) sq_release == expect_release);
+  a_freed :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) sq_freed == ref_recent);
   a_flush_keeps_committed :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
       (|s_flush_valid) |-> ~|(sq_release & ref_cmt & ~hold_release & ~ref_fence));
@@ -792,6 +814,8 @@ module tky_sq_formal_sva #(
   // Register state agrees with the reference
   a_entries :
   assert property (@(posedge clk) disable iff (!armed || !rst_n) entries_ok && age_ok && stage_ok);
+  a_atomic_picks :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) atomic_ok);
 
 `endif
 
@@ -841,25 +865,29 @@ bind tky_sq tky_sq_formal_sva #(
     .fwd_data_valid (fwd_data_valid),
     .fwd_data       (fwd_data),
     .fwd_sq_idx     (fwd_sq_idx),
-    .sq_release     (sq_release),
+    .sq_release     (u_state.entry_release),
+    .sq_freed       (sq_freed),
     .sq2csb_valid   (sq2csb_valid),
     .csb2sq_ready   (csb2sq_ready),
     .valid_reg      (sq_valid_vec),
     .tid_reg        (sq_tid_vec),
     .cmt_reg        (sq_cmt_vec),
-    .fence_reg      (ent_fence),
+    .fence_reg      (u_state.fence_reg),
     .atomic_reg     (ent_atomic),
     .issued_reg     (ent_issued),
-    .answered_reg   (ent_answered),
+    .answered_reg   (u_state.answered_reg),
     .addr_state_reg (u_state.addr_state_reg),
     .data_valid_reg (ent_data_valid),
     .staged_reg     (ent_staged),
     .copied_reg     (u_state.copied_reg),
     .hold_reg       (u_state.hold_reg),
     .offer_hot_reg  (u_state.offer_hot_reg),
+    .fence_ready_reg(u_state.fence_ready_reg),
+    .atomic_hot     (atomic_hot),
+    .amo_offer_reg  (u_state.amo_offer_reg),
     .age_reg        (ent_age),
     .rob_reg        (sq_rob_vec),
-    .size_reg       (ent_size),
+    .size_reg       (u_state.size_reg),
     .va_reg         (ent_va),
     .ppn0_reg       (ent_ppn0),
     .ppn1_reg       (ent_ppn1),

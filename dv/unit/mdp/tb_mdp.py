@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv/models"))
 
-from tky_mdp_model import WAIT_ALL, WAIT_SET, MdpConfig, MdpModel  # noqa: E402
+from tky_mdp_model import WAIT_ALL, WAIT_SET, MdpConfig, MdpModel, Prediction  # noqa: E402
 
 THREADS = int(os.environ.get("TB_THREADS", "2"))
 LQ_DEPTH = int(os.environ.get("TB_LQ_DEPTH", "64"))
@@ -26,6 +26,8 @@ SOP_STORE, SOP_AMO, SOP_FENCE = 0, 1, 4
 PARK_MISS, PARK_FWD_DATA, PARK_PARTIAL = 6, 8, 9
 ALL_ONES = (1 << SQ_DEPTH) - 1
 RELEASE_COOLDOWN = 2
+# An LQ entry shows in lq_freed in the cycle after its release, and may be allocated again in that cycle
+LQ_RELEASE_COOLDOWN = 0
 
 # Flipping PC bits 1, 8 and 16 together keeps both the index and the tag
 SAME_ENTRY = (1 << 1) | (1 << 8) | (1 << 16)
@@ -59,12 +61,14 @@ def rtl_config():
     config = MdpConfig(distance_bits=value["DIST_W"], confidence_bits=value["CONF_W"],
                        confidence_step=value["CONF_DOWN"], threshold=value["CONF_WAIT"],
                        sticky_count=value["STICKY"], sequence_bits=value["SEQ_W"], sticky_freeze=True,
-                       freeze_once=False)
+                       freeze_once=True)
     assert value["CONF_UP"] >= config.confidence_top, "the rule raises the confidence to the top"
     return config
 
 
 CONFIG = rtl_config()
+# The lookup record of an LQ entry that no load has reached yet
+UNTRAINED = Prediction(WAIT_ALL, partition=0, index=0, tag=0, trained=False)
 VIOL_W = rtl_defines()["VIOL_W"]
 
 
@@ -81,6 +85,8 @@ class CycleModel:
         self.members = {}         # SQ index -> StoreTag of the last store written there, or None
         self.last_srch = None     # store address resolved last cycle
         self.lq_record = {}       # LQ index -> (thread, slot, PC)
+        self.lq_lookup = {}       # LQ index -> prediction at lookup, recorded in stage 2, for the epoch
+        self.stage2_lookups = []  # (LQ index, prediction) of the loads looked up last cycle
         self.sq_record = {}
         self.stage1_loads = []    # loads dispatched last cycle
         self.stage1_store = None
@@ -123,7 +129,7 @@ class CycleModel:
             if load is None:
                 continue
             preds[slot] = (load["lq"], self.mask_of(load, resolved), load["tid"],
-                           load["lq"] not in inp["lq_release"])
+                           load["lq"] not in inp["lq_freed"])
         return preds, self.clear_now(inp["interval"])
 
     def lookup_load(self, load, inp):
@@ -143,8 +149,13 @@ class CycleModel:
         if ssbd or not ready or load["lost"]:
             entry["all"] = True
             st["all_ssbd" if ssbd else "all_unready" if not ready else "lost"] += 1
+            # A conservative lookup still records whether the load found its own set entry
+            load["lookup"] = Prediction(WAIT_ALL, partition=self.rule.partition(tid, slot), index=index,
+                                        tag=pc_tag(pc), trained=state["valid"] and not load["lost"],
+                                        epoch=self.rule.epoch[index])
             return entry
         pred = self.rule.load_dispatch(tid, pc, slot)
+        load["lookup"] = pred
         entry["pred"] = pred
         if pred.kind == WAIT_ALL:
             entry["all"] = True
@@ -210,7 +221,7 @@ class CycleModel:
             if load is not None and load["after_store"]:
                 next_stage2[k] = self.lookup_load(load, inp)
         for k, load in enumerate(self.stage1_loads):
-            if load is not None and load["lq"] in inp["lq_release"]:
+            if load is not None and load["lq"] in inp["lq_freed"]:
                 st["dropped"] += 1
                 next_stage2[k] = None
 
@@ -237,14 +248,18 @@ class CycleModel:
             lrec, srec = self.lq_record.get(lq), self.sq_record.get(sq)
             if lrec is not None and srec is not None:
                 if lrec[:2] == srec[:2] and lrec[0] == tid:
-                    next_train = (lrec, srec)
+                    next_train = (lrec, srec, self.lq_lookup.get(lq, UNTRAINED))
                 else:
                     st["train_cross"] += 1
 
-        # Records written in stage 1
+        # Records written in stage 1, and the lookups of last cycle's loads in stage 2
+        for lq, lookup in self.stage2_lookups:
+            self.lq_lookup[lq] = lookup
+        self.stage2_lookups = []
         for load in self.stage1_loads:
             if load is not None:
                 self.lq_record[load["lq"]] = load["record"]
+                self.stage2_lookups.append((load["lq"], load["lookup"]))
         if store is not None:
             self.sq_record[store["sq"]] = store["record"]
 
@@ -259,12 +274,12 @@ class CycleModel:
             if op is not None and op[0] == "record":
                 st["learned"] += int(self.rule.load_overlapped(op[1], op[2]))
         if self.train_stage is not None:
-            (tid, slot, load_pc), (_, _, store_pc) = self.train_stage
+            (tid, slot, load_pc), (_, _, store_pc), lookup = self.train_stage
             if inp["flush"] == tid * SLOTS + slot:
                 st["train_flushed"] += 1
             else:
                 sticky = self.rule.stats["sticky"]
-                self.rule.violation(tid, load_pc, store_pc, slot)
+                self.rule.violation(tid, load_pc, store_pc, slot, prediction=lookup)
                 st["sticky"] += self.rule.stats["sticky"] - sticky
                 st["trained"] += 1
                 st["train_in_clear"] += int(clear)
@@ -283,12 +298,14 @@ class CycleModel:
             self.tags[new_tag[0]] = new_tag[1]
             st["tagged"] += 1
 
-        # Held marks: a load's first outcome drops it, a delivered prediction sets it
+        # Held marks: a load's first outcome drops it, a delivered prediction sets it unless lq_freed shows
+        # that its entry was released in the delivery cycle
         for event in self.learn1:
             if event is not None and event["lq"] in self.waits:
                 self.waits[event["lq"]] = (False, self.waits[event["lq"]][1])
         for lq, held, pred in self.stage3_loads:
-            self.waits[lq] = (held, pred)
+            if lq not in inp["lq_freed"]:
+                self.waits[lq] = (held, pred)
 
         # Learning stage 1: an executed load, or a load parked on a store it overlaps
         next_learn1 = [None, None]
@@ -358,7 +375,7 @@ class Bench:
         for name in ("s_disp_ld_valid", "s_disp_ld_tid", "s_disp_ld_pc", "disp_ld_lq_idx",
                      "s_disp_st_valid", "s_disp_st_tid", "s_disp_st_pc", "s_disp_st_op",
                      "disp_st_sq_idx", "pflush_valid", "pflush_tid", "pflush_slot", "srch_valid",
-                     "srch_sq_idx", "sq_release", "lq_release", "train_valid", "train_tid",
+                     "srch_sq_idx", "sq_release", "lq_freed", "train_valid", "train_tid",
                      "train_lq_idx", "train_sq_idx", "ctx_priv", "ctx_slot", "ssbd",
                      "clear_interval", "s_disp_ld_rob", "s_disp_st_rob", "wb_valid", "wb_lq_idx",
                      "wb_exec", "wb_park", "wb_cause", "wb_wait", "wb_fwd0", "wb_fwd_idx0",
@@ -374,6 +391,8 @@ class Bench:
             await FallingEdge(d.clk)
         d.rst_n.value = 1
         self.model.reset()
+        self.freed = set()
+        self.hold_stage = [(0, 0, 0), (0, 0, 0)]
         self.hold_expected = [(0, 0), (0, 0)]
         self.clear_expected = 0
         self.lq_free = list(range(LQ_DEPTH))
@@ -549,7 +568,7 @@ class Bench:
             d.pflush_valid.value = 0
         d.srch_valid.value = int(inp["srch"] is not None)
         d.srch_sq_idx.value = inp["srch"] or 0
-        d.lq_release.value = sum(1 << i for i in inp["lq_release"])
+        d.lq_freed.value = sum(1 << i for i in inp["lq_freed"])
         d.sq_release.value = sum(1 << i for i in inp["sq_release"])
         if inp["train"] is not None:
             t, lq, sq = inp["train"]
@@ -569,7 +588,7 @@ class Bench:
         masks = int(d.mdp_ld_wait_mask.value)
         hold = int(d.evt_hold.value)
         hold_tid = int(d.evt_hold_tid.value)
-        # Event pulses are registered, so they show the previous cycle's predictions
+        # Hold pulses show the predictions of two cycles before, and lq_freed of the cycle between drops them
         for k in range(2):
             expected_hold, tid = self.hold_expected[k]
             assert (hold >> k & 1) == expected_hold, f"{where}: slot {k} hold event wrong"
@@ -577,8 +596,9 @@ class Bench:
                 assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
                 self.checked["holds"] += 1
         assert int(d.evt_clear.value) == self.clear_expected, f"{where}: clear pulse wrong"
-        # A prediction for an entry released in its delivery cycle counts no hold
-        self.hold_expected = [(int(p is not None and p[3] and p[1] != 0), p[2] if p else 0) for p in preds]
+        self.hold_expected = [(hold and lq not in inp["lq_freed"], tid) for hold, tid, lq in self.hold_stage]
+        self.hold_stage = [(int(p is not None and p[3] and p[1] != 0), p[2] if p else 0, p[0] if p else 0)
+                           for p in preds]
         self.clear_expected = int(clear)
         for k in range(2):
             expected = preds[k]
@@ -610,6 +630,7 @@ class Bench:
         fields = self.dut.u_conf
         valid = int(bits.set_valid_vec.value)
         alias = int(bits.alias_vec.value)
+        epoch = int(bits.epoch_vec.value)
         viol = int(bits.viol_vec.value)
         distance = int(fields.dist_vec.value)
         confidence = int(fields.conf_vec.value)
@@ -620,6 +641,7 @@ class Bench:
         for i in range(ENTRIES):
             assert (valid >> i & 1) == m.set_valid[i], f"{where}: set valid {i} differs"
             assert (alias >> i & 1) == m.alias[i], f"{where}: alias {i} differs"
+            assert (epoch >> i & 1) == m.epoch[i], f"{where}: epoch {i} differs"
             assert (viol >> (viol_w * i) & ((1 << viol_w) - 1)) == m.violation_count[i], \
                 f"{where}: violation count {i} differs"
             got = distance >> (CONFIG.distance_bits * i) & CONFIG.distance_top
@@ -633,7 +655,7 @@ class Bench:
         """Book-keep the queue entries after the cycle's edge."""
         for idx in inp["lq_release"]:
             self.lq_live.pop(idx, None)
-            self.cooldown.append(("lq", idx, self.cycle + RELEASE_COOLDOWN))
+            self.cooldown.append(("lq", idx, self.cycle + LQ_RELEASE_COOLDOWN))
         for idx in inp["sq_release"]:
             self.sq_live.pop(idx, None)
             self.cooldown.append(("sq", idx, self.cycle + RELEASE_COOLDOWN))
@@ -663,6 +685,8 @@ class Bench:
         """Drive one cycle, check it against the model and return the checked predictions."""
         if "numbered" not in inp:
             self.number(inp, inp.get("store_first", True))
+        inp["lq_freed"] = self.freed
+        self.freed = set(inp["lq_release"])
         self.drive(inp)
         await ReadOnly()
         self.check(inp)
@@ -1177,3 +1201,46 @@ async def raise_and_lower_one_cycle(dut):
     assert bench.model.stats["lowered"] == 0
     await run.idle(2)
     dut._log.info("raise_and_lower_one_cycle: checked %s, model %s", bench.checked, bench.model.stats)
+
+
+@cocotb.test()
+async def stale_violation_keeps_distance(dut):
+    """Only a violation of an instance looked up after the last fresh training freezes a sticky load's distance.
+    An instance already in flight at that training violates without freezing it, so the next held instance
+    still records a distance."""
+    bench = await start(dut, 33)
+    run = Directed(bench)
+    load_a, store_a = pc_with(81), pc_with(99)
+    index = entry_of(bench, load_a)
+    rule = bench.model.rule
+    await run.store(1, store_a)
+    await run.load(1, load_a)
+    await run.train(1, 1)
+    epoch = rule.epoch[index]
+
+    # Look up two instances, then let the first violate: it is fresh and sets the alias bit
+    await run.store(2, store_a)
+    await run.load(2, load_a)
+    await run.load(3, load_a)
+    await run.train(2, 2)
+    assert rule.alias[index], "the second violation did not set the alias bit"
+    assert rule.epoch[index] != epoch, "a fresh violation left the epoch"
+    assert index not in rule.frozen, "the violation that set the alias bit froze the distance"
+
+    # The second instance was in flight at that training, so its violation freezes nothing
+    epoch = rule.epoch[index]
+    await run.train(3, 2)
+    assert rule.epoch[index] == epoch, "a stale violation flipped the epoch"
+    assert index not in rule.frozen, "a stale violation froze the distance"
+
+    # A held instance looked up now records the distance of the store it forwards from
+    await run.store(5, store_a)
+    assert await run.load(4, load_a) == (1 << 2) | (1 << 5)
+    await outcome(bench, 4, fwd_sq=5)
+    await run.idle(4)
+    assert rule.distance[index] == 1, f"distance {rule.distance[index]}, expected 1"
+
+    # Its own violation is fresh, so it freezes the distance until the clear
+    await run.train(4, 5)
+    assert index in rule.frozen, "a fresh violation of a sticky load did not freeze the distance"
+    dut._log.info("stale_violation_keeps_distance: checked %s, model %s", bench.checked, bench.model.stats)
