@@ -2786,8 +2786,9 @@ Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
 =====================  =========  ======  =====  ==========================================
 ``tky_lq_order_half``  2          29,231  1,466  +1,748 ps register to register,
                                                  +152 ps on its ports
-``tky_lq_order_pick``  1          n/a     n/a    Not measured, the mapping of the
-                                                 five rounds did not finish
+``tky_lq_order_pick``  1          34,019  150    No register-to-register path,
+                                                 -209 ps from ``hit_tid`` into the
+                                                 fifth pick, +152 ps on the outputs
 =====================  =========  ======  =====  ==========================================
 
 The pick has no register-to-register path, because its registers are fed
@@ -2799,8 +2800,10 @@ from flops of the halves, and ``older_mat`` from the age matrix flops of
 
 ``lq_freed`` now masks the hits ahead of the rounds from the flops of
 ``tky_lq_entry`` (800 ps input delay after the trade), which removes the
-path from the commit and flush ports through the LQ into the pick. The pick
-now makes five rounds instead of three.
+path from the commit and flush ports through the LQ into the pick. The five
+rounds do not fit the cycle, so the fourth and fifth picks miss their
+registers. Closing it needs the last two rounds moved into S2, or the
+rounds replaced by a count of the older hits of each entry.
 
 Verification
 ~~~~~~~~~~~~
