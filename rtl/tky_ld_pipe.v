@@ -6,21 +6,21 @@ module tky_ld_pipe (
     input wire clk,
     input wire rst_n,
 
-    // E0 select from the arbiter
-    input wire                       sel_valid,
-    input wire [  `TKY_LQ_IDX_W-1:0] sel_lq_idx,
-    input wire [     `TKY_TID_W-1:0] sel_tid,
-    input wire [     `TKY_ROB_W-1:0] sel_rob,
-    input wire [      `TKY_VA_W-1:0] sel_va,
-    input wire [`TKY_WORD_BYTES-1:0] sel_mask,
-    input wire                       sel_split,
-    input wire                       sel_high,
-    input wire [    `TKY_SIZE_W-1:0] sel_size,
-    input wire                       sel_signed,
-    input wire [   `TKY_FAULT_W-1:0] sel_prefault,
-    input wire                       sel_pred,
-    input wire                       sel_issue,
-    input wire                       sel_port,
+    // E1 registers in the arbiter
+    input wire                       e1_valid,
+    input wire [  `TKY_LQ_IDX_W-1:0] e1_lq_idx,
+    input wire [     `TKY_TID_W-1:0] e1_tid,
+    input wire [     `TKY_ROB_W-1:0] e1_rob,
+    input wire [      `TKY_VA_W-1:0] e1_va,
+    input wire [`TKY_WORD_BYTES-1:0] e1_mask,
+    input wire                       e1_split,
+    input wire                       e1_high,
+    input wire [    `TKY_SIZE_W-1:0] e1_size,
+    input wire                       e1_signed,
+    input wire [   `TKY_FAULT_W-1:0] e1_prefault,
+    input wire                       e1_pred,
+    input wire                       e1_issue,
+    input wire                       e1_port,
 
     // Issue check of the loads issued in the cycle before (E1)
     input wire [1:0] issue_blocked,
@@ -49,13 +49,6 @@ module tky_ld_pipe (
     input  wire [  `TKY_WAYS*`TKY_XLEN-1:0] data_rd_row,
     output wire [           `TKY_SET_W-1:0] mesi_rd_set,
     input  wire [`TKY_WAYS*`TKY_MESI_W-1:0] mesi_rd_state,
-
-    // SQ and CSB forward search
-    output wire                       fwd_e1_valid,
-    output wire [     `TKY_TID_W-1:0] fwd_e1_tid,
-    output wire [     `TKY_ROB_W-1:0] fwd_e1_rob,
-    output wire [`TKY_PAGE_OFF_W-4:0] fwd_e1_va,
-    output wire [`TKY_WORD_BYTES-1:0] fwd_e1_mask,
 
     // SQ candidate, registered at the end of E1
     input wire                     sq_fwd_cand,
@@ -117,7 +110,10 @@ module tky_ld_pipe (
     output wire                       peer_out_fwd,
     output wire [  `TKY_SQ_IDX_W-1:0] peer_out_fwd_idx,
 
+    // Both parts of a split load are in E3 together, so only the checker reads the peer's valid.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire                       peer_in_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                       peer_in_park,
     input wire [   `TKY_FAULT_W-1:0] peer_in_fault,
     input wire [    `TKY_PARK_W-1:0] peer_in_cause,
@@ -128,6 +124,7 @@ module tky_ld_pipe (
     input wire [`TKY_WORD_BYTES-1:0] peer_in_mask,
     input wire                       peer_in_fwd,
     input wire [  `TKY_SQ_IDX_W-1:0] peer_in_fwd_idx,
+    input wire                       peer_in_retry,
 
     // Violation retry for the load in E3
     input wire viol_retry,
@@ -193,22 +190,7 @@ module tky_ld_pipe (
   localparam ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam ROW_BITS = `TKY_WAYS * `TKY_XLEN;
 
-  // E1 registers
-  reg                              e1_valid_reg;
-  reg  [        `TKY_LQ_IDX_W-1:0] e1_lq_idx_reg;
-  reg  [           `TKY_TID_W-1:0] e1_tid_reg;
-  reg  [           `TKY_ROB_W-1:0] e1_rob_reg;
-  reg  [            `TKY_VA_W-1:0] e1_va_reg;
-  reg  [      `TKY_WORD_BYTES-1:0] e1_mask_reg;
-  reg                              e1_split_reg;
-  reg                              e1_high_reg;
-  reg  [          `TKY_SIZE_W-1:0] e1_size_reg;
-  reg                              e1_signed_reg;
-  reg  [         `TKY_FAULT_W-1:0] e1_prefault_reg;
-  reg                              e1_pred_reg;
-  reg                              e1_issue_reg;
-  reg                              e1_port_reg;
-  reg                              e1_lookup_reg;
+  // Stage flags carried past E1
   reg                              e2_hold_reg;
   reg                              e3_hold_reg;
   reg                              e2_pred_reg;
@@ -295,6 +277,7 @@ module tky_ld_pipe (
   wire                             csb_fwd_hit;
   reg                              e3_miss_sent_reg;
   reg                              e3_dropped_reg;
+  reg                              e3_parked_reg;
 
   // E3 result
   reg  [            `TKY_XLEN-1:0] e3_way_word;
@@ -314,73 +297,40 @@ module tky_ld_pipe (
   reg  [           `TKY_WAY_W-1:0] e3_way_index;
   wire                             result_out;
   wire                             result_next;
-  wire                             pred_drop;
+  wire                             own_fault;
+  wire                             peer_fault;
+  wire                             peer_stop;
+  wire                             no_result;
+  wire                             low_open;
+  wire                             low_stop;
+  wire                             peer_open;
   wire                             use_peer;
+  wire                             peer_park;
 
 
   // Stage E1
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      e1_valid_reg <= 1'b0;
-      e1_split_reg <= 1'b0;
-      e1_high_reg <= 1'b0;
-      e1_prefault_reg <= `TKY_FAULT_NONE;
-      e1_pred_reg <= 1'b0;
-      e1_issue_reg <= 1'b0;
-      e1_port_reg <= 1'b0;
-      e1_lookup_reg <= 1'b0;
-      e1_tid_reg <= {`TKY_TID_W{1'b0}};
-      e1_rob_reg <= {`TKY_ROB_W{1'b0}};
-    end else begin
-      e1_valid_reg <= sel_valid;
-      e1_tid_reg <= sel_tid;
-      e1_rob_reg <= sel_rob;
-      e1_split_reg <= sel_split;
-      e1_high_reg <= sel_high;
-      e1_prefault_reg <= sel_prefault;
-      e1_pred_reg <= sel_pred;
-      e1_issue_reg <= sel_issue;
-      e1_port_reg <= sel_port;
-      e1_lookup_reg <= sel_valid & (sel_prefault == `TKY_FAULT_NONE);
-    end
-  end
-
-  always @(posedge clk) begin
-    e1_lq_idx_reg <= sel_lq_idx;
-    e1_va_reg <= sel_va;
-    e1_mask_reg <= sel_mask;
-    e1_size_reg <= sel_size;
-    e1_signed_reg <= sel_signed;
-  end
-
-  assign e1_kill = flushed(e1_tid_reg, e1_rob_reg);
-  assign e1_live = e1_valid_reg & ~e1_kill;
+  assign e1_kill = flushed(e1_tid, e1_rob);
+  assign e1_live = e1_valid & ~e1_kill;
 
   // Park an issued load that the LQ finds blocked or waiting for its launch
-  assign e1_hold = e1_issue_reg & (issue_blocked[e1_port_reg] | issue_verify[e1_port_reg]);
+  assign e1_hold = e1_issue & (issue_blocked[e1_port] | issue_verify[e1_port]);
 
   // Wake dependents once per load
   // Leave the flush out of the wakeup to keep the port flop-driven. A load removed in this cycle
   // may still wake, which the flush rule of the core interface allows.
-  assign m_ldwk_valid = e1_valid_reg & ~e1_high_reg;
-  assign m_ldwk_tid = e1_tid_reg;
-  assign m_ldwk_rob = e1_rob_reg;
+  assign m_ldwk_valid = e1_valid & ~e1_high;
+  assign m_ldwk_tid = e1_tid;
+  assign m_ldwk_rob = e1_rob;
 
-  // Start translation and the forward search
+  // Start translation
   // The outputs of E1 to E3 leave out a flush of this cycle, because the flush input would
   // otherwise reach other units in the same cycle. The stage registers take it, and the LQ drops
   // a writeback to an entry that it releases in the same cycle.
-  assign dtlb_valid = e1_lookup_reg;
-  assign dtlb_tid = e1_tid_reg;
-  assign dtlb_va = e1_va_reg;
+  assign dtlb_valid = e1_valid & (e1_prefault == `TKY_FAULT_NONE);
+  assign dtlb_tid = e1_tid;
+  assign dtlb_va = e1_va;
 
-  assign fwd_e1_valid = dtlb_valid;
-  assign fwd_e1_tid = e1_tid_reg;
-  assign fwd_e1_rob = e1_rob_reg;
-  assign fwd_e1_va = e1_va_reg[`TKY_PAGE_OFF_W-1:WORD_OFFSET_W];
-  assign fwd_e1_mask = e1_mask_reg;
-
-  assign mesi_rd_set = e1_va_reg[SET_LSB+:`TKY_SET_W];
+  assign mesi_rd_set = e1_va[SET_LSB+:`TKY_SET_W];
 
   // Stage E2
   always @(posedge clk) begin
@@ -397,10 +347,10 @@ module tky_ld_pipe (
       e2_mesi_reg <= {`TKY_WAYS * `TKY_MESI_W{1'b0}};
     end else begin
       e2_valid_reg <= e1_live;
-      e2_split_reg <= e1_split_reg;
-      e2_high_reg <= e1_high_reg;
-      e2_prefault_reg <= e1_prefault_reg;
-      e2_pred_reg <= e1_pred_reg;
+      e2_split_reg <= e1_split;
+      e2_high_reg <= e1_high;
+      e2_prefault_reg <= e1_prefault;
+      e2_pred_reg <= e1_pred;
       e2_hold_reg <= e1_hold;
       e2_tlb_hit_reg <= dtlb_hit;
       e2_tlb_miss_reg <= dtlb_miss;
@@ -410,13 +360,13 @@ module tky_ld_pipe (
   end
 
   always @(posedge clk) begin
-    e2_lq_idx_reg <= e1_lq_idx_reg;
-    e2_tid_reg <= e1_tid_reg;
-    e2_rob_reg <= e1_rob_reg;
-    e2_va_reg <= e1_va_reg;
-    e2_size_reg <= e1_size_reg;
-    e2_signed_reg <= e1_signed_reg;
-    e2_mask_reg <= e1_mask_reg;
+    e2_lq_idx_reg <= e1_lq_idx;
+    e2_tid_reg <= e1_tid;
+    e2_rob_reg <= e1_rob;
+    e2_va_reg <= e1_va;
+    e2_size_reg <= e1_size;
+    e2_signed_reg <= e1_signed;
+    e2_mask_reg <= e1_mask;
     e2_ppn_reg <= dtlb_ppn;
     e2_tags_reg <= tag_rd_tags;
     e2_row_reg <= data_rd_row;
@@ -541,6 +491,7 @@ module tky_ld_pipe (
       e3_fwd_sq_reg <= 1'b0;
       e3_miss_sent_reg <= 1'b0;
       e3_dropped_reg <= 1'b0;
+      e3_parked_reg <= 1'b0;
     end else begin
       e3_valid_reg <= e2_live;
       e3_split_reg <= e2_split_reg;
@@ -558,6 +509,7 @@ module tky_ld_pipe (
       e3_fwd_sq_reg <= e2_fwd & sq_fwd_cand;
       e3_miss_sent_reg <= miss_valid;
       e3_dropped_reg <= e2_kill;
+      e3_parked_reg <= (e2_cause != `TKY_PARK_NONE) | e2_walk | e2_miss;
     end
   end
 
@@ -600,7 +552,7 @@ module tky_ld_pipe (
 
   // Resolve the park cause from the MSHR and walk responses
   always @* begin
-    e3_park  = (e3_cause_reg != `TKY_PARK_NONE) | e3_walk_reg | e3_miss_reg;
+    e3_park  = e3_parked_reg;
     e3_cause = e3_cause_reg;
     e3_wait  = e3_wait_reg;
     if (e3_walk_reg) begin
@@ -632,8 +584,10 @@ module tky_ld_pipe (
   end
 
   // Hand a high part to pipe 0
+  // The park flag leaves out the violation retry, which pipe 0 takes from the violation search
+  // itself. The flags that decide the cancel then cross from flops and not through this pipe.
   assign peer_out_valid = e3_valid_reg & e3_high_reg;
-  assign peer_out_park = e3_park;
+  assign peer_out_park = e3_parked_reg;
   assign peer_out_fault = e3_fault_reg;
   assign peer_out_cause = e3_cause;
   assign peer_out_wait = e3_wait;
@@ -645,7 +599,8 @@ module tky_ld_pipe (
   assign peer_out_fwd_idx = e3_fwd_idx_reg;
 
   // Merge the parts, low part first
-  assign use_peer = e3_split_reg & ~e3_high_reg & peer_in_valid;
+  assign use_peer = e3_valid_reg & e3_split_reg & ~e3_high_reg;
+  assign peer_park = peer_in_park | (peer_in_retry & (peer_in_fault == `TKY_FAULT_NONE));
 
   always @* begin
     final_park = 1'b0;
@@ -664,7 +619,7 @@ module tky_ld_pipe (
       final_fault = peer_in_fault;
       final_va = peer_in_va;
       final_high = 1'b1;
-    end else if (use_peer && peer_in_park) begin
+    end else if (use_peer && peer_park) begin
       final_park  = 1'b1;
       final_cause = peer_in_cause;
       final_wait  = peer_in_wait;
@@ -686,9 +641,19 @@ module tky_ld_pipe (
   end
 
   // Write back to the LQ and cancel loads that give no result
-  // A launch on a predicted address that would fault is dropped with a cancel instead.
-  assign pred_drop = e3_pred_reg & (final_fault != `TKY_FAULT_NONE);
-  assign result_out = e3_valid_reg & ~e3_high_reg & ~final_park & ~pred_drop & ~e3_hold_reg;
+  // A launch on a predicted address that would fault is dropped with a cancel instead. The cancel
+  // is written out from the flags rather than from the final outcome, so that the violation
+  // retry and the peer flags meet only two or three gates before the port.
+  assign own_fault = e3_fault_reg != `TKY_FAULT_NONE;
+  assign peer_fault = peer_in_fault != `TKY_FAULT_NONE;
+  assign peer_stop = use_peer & (peer_fault | peer_in_park | peer_in_retry);
+  assign low_open = e3_valid_reg & ~e3_high_reg & ~own_fault & ~e3_hold_reg;
+  assign low_stop = e3_valid_reg & ~e3_high_reg &
+      (e3_hold_reg | (own_fault & e3_pred_reg) | (~own_fault & e3_parked_reg));
+  assign peer_open = low_open & ~e3_parked_reg & e3_split_reg;
+  assign no_result = low_stop | (low_open & viol_retry) | (peer_open & e3_pred_reg & peer_fault) |
+      (peer_open & ~peer_fault & (peer_in_park | peer_in_retry));
+  assign result_out = e3_valid_reg & ~e3_high_reg & ~no_result;
   assign result_next = result_out & ~e3_kill;
 
   // The LQ parked a held load in E1 already
@@ -702,7 +667,7 @@ module tky_ld_pipe (
   assign wb_pred_sent = result_out;
 
   // Record what the load read for the violation search
-  assign wb_exec = result_out & (final_fault == `TKY_FAULT_NONE);
+  assign wb_exec = low_open & ~e3_parked_reg & ~viol_retry & ~peer_stop;
   assign wb_split = use_peer;
   assign wb_pa0 = stg_e3_pa;
   assign wb_mask0 = e3_mask_reg;
@@ -733,7 +698,7 @@ module tky_ld_pipe (
   assign stg_e3_fwd_idx = e3_fwd_idx_reg;
 
   // Leave out a flush of this cycle, so the cancel does not depend on the flush input
-  assign m_ldcan_valid = e3_valid_reg & ~e3_high_reg & (final_park | pred_drop | e3_hold_reg);
+  assign m_ldcan_valid = no_result;
 
   // Touch the PLRU bits on a cache hit
   assign plru_valid = e3_valid_reg & e3_hit_reg & ~e3_hold_reg;

@@ -246,21 +246,21 @@ module tky_lsu #(
   wire [2*`TKY_VA_W-1:0] rpl_prefault_va;
   wire [1:0] rpl_take;
 
-  // Pipe selects
-  wire [1:0] sel_valid;
-  wire [2*`TKY_LQ_IDX_W-1:0] sel_lq_idx;
-  wire [2*`TKY_TID_W-1:0] sel_tid;
-  wire [2*`TKY_ROB_W-1:0] sel_rob;
-  wire [2*`TKY_VA_W-1:0] sel_va;
-  wire [2*`TKY_WORD_BYTES-1:0] sel_mask;
-  wire [1:0] sel_split;
-  wire [1:0] sel_high;
-  wire [2*`TKY_SIZE_W-1:0] sel_size;
-  wire [1:0] sel_signed;
-  wire [2*`TKY_FAULT_W-1:0] sel_prefault;
-  wire [1:0] sel_pred;
-  wire [1:0] sel_issue;
-  wire [1:0] sel_port;
+  // E1 registers of the load pipes, held in the arbiter
+  wire [1:0] e1_valid;
+  wire [2*`TKY_LQ_IDX_W-1:0] e1_lq_idx;
+  wire [2*`TKY_TID_W-1:0] e1_tid;
+  wire [2*`TKY_ROB_W-1:0] e1_rob;
+  wire [2*`TKY_VA_W-1:0] e1_va;
+  wire [2*`TKY_WORD_BYTES-1:0] e1_mask;
+  wire [1:0] e1_split;
+  wire [1:0] e1_high;
+  wire [2*`TKY_SIZE_W-1:0] e1_size;
+  wire [1:0] e1_signed;
+  wire [2*`TKY_FAULT_W-1:0] e1_prefault;
+  wire [1:0] e1_pred;
+  wire [1:0] e1_issue;
+  wire [1:0] e1_port;
 
   // Load-pipe array ports
   wire [1:0] ld_rd_en;
@@ -946,24 +946,32 @@ module tky_lsu #(
       .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
       .flush_valid           (s_flush_valid),
       .flush_rob             (s_flush_rob),
-      .sel_valid             (sel_valid),
-      .sel_lq_idx            (sel_lq_idx),
-      .sel_tid               (sel_tid),
-      .sel_rob               (sel_rob),
-      .sel_va                (sel_va),
-      .sel_mask              (sel_mask),
-      .sel_split             (sel_split),
-      .sel_high              (sel_high),
-      .sel_size              (sel_size),
-      .sel_signed            (sel_signed),
-      .sel_prefault          (sel_prefault),
-      .sel_pred              (sel_pred),
-      .sel_issue             (sel_issue),
-      .sel_port              (sel_port),
+      .e1_valid             (e1_valid),
+      .e1_lq_idx            (e1_lq_idx),
+      .e1_tid               (e1_tid),
+      .e1_rob               (e1_rob),
+      .e1_va                (e1_va),
+      .e1_mask              (e1_mask),
+      .e1_split             (e1_split),
+      .e1_high              (e1_high),
+      .e1_size              (e1_size),
+      .e1_signed            (e1_signed),
+      .e1_prefault          (e1_prefault),
+      .e1_pred              (e1_pred),
+      .e1_issue             (e1_issue),
+      .e1_port              (e1_port),
       .rd_en                 (ld_rd_en),
       .rd_set                (ld_rd_set),
       .rd_bank               (ld_rd_bank)
   );
+
+  // Search the SQ and the CSB straight from the E1 registers
+  // A load with a fault from its replay searches too, because its E2 takes the fault first.
+  assign fwd_e1_valid = e1_valid;
+  assign fwd_e1_tid = e1_tid;
+  assign fwd_e1_rob = e1_rob;
+  assign fwd_e1_va = {e1_va[`TKY_VA_W+3+:`TKY_PAGE_OFF_W-3], e1_va[3+:`TKY_PAGE_OFF_W-3]};
+  assign fwd_e1_mask = e1_mask;
 
   // Load pipes
   genvar pipe;
@@ -984,20 +992,20 @@ module tky_lsu #(
       tky_ld_pipe u_ld_pipe (
           .clk              (clk),
           .rst_n            (rst_n),
-          .sel_valid        (sel_valid[pipe]),
-          .sel_lq_idx       (sel_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
-          .sel_tid          (sel_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
-          .sel_rob          (sel_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
-          .sel_va           (sel_va[pipe*`TKY_VA_W+:`TKY_VA_W]),
-          .sel_mask         (sel_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
-          .sel_split        (sel_split[pipe]),
-          .sel_high         (sel_high[pipe]),
-          .sel_size         (sel_size[pipe*`TKY_SIZE_W+:`TKY_SIZE_W]),
-          .sel_signed       (sel_signed[pipe]),
-          .sel_prefault     (sel_prefault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
-          .sel_pred         (sel_pred[pipe]),
-          .sel_issue        (sel_issue[pipe]),
-          .sel_port         (sel_port[pipe]),
+          .e1_valid        (e1_valid[pipe]),
+          .e1_lq_idx       (e1_lq_idx[pipe*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .e1_tid          (e1_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
+          .e1_rob          (e1_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
+          .e1_va           (e1_va[pipe*`TKY_VA_W+:`TKY_VA_W]),
+          .e1_mask         (e1_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .e1_split        (e1_split[pipe]),
+          .e1_high         (e1_high[pipe]),
+          .e1_size         (e1_size[pipe*`TKY_SIZE_W+:`TKY_SIZE_W]),
+          .e1_signed       (e1_signed[pipe]),
+          .e1_prefault     (e1_prefault[pipe*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .e1_pred         (e1_pred[pipe]),
+          .e1_issue        (e1_issue[pipe]),
+          .e1_port         (e1_port[pipe]),
           .issue_blocked    (look_blocked),
           .issue_verify     (look_verify),
           .flush_valid      (s_flush_valid),
@@ -1016,11 +1024,6 @@ module tky_lsu #(
           .data_rd_row      (ld_data_rd_data[pipe*`TKY_LINE_BITS+:`TKY_LINE_BITS]),
           .mesi_rd_set      (ld_mesi_set[pipe*`TKY_SET_W+:`TKY_SET_W]),
           .mesi_rd_state    (ld_mesi_state[pipe*`TKY_WAYS*`TKY_MESI_W+:`TKY_WAYS*`TKY_MESI_W]),
-          .fwd_e1_valid     (fwd_e1_valid[pipe]),
-          .fwd_e1_tid       (fwd_e1_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
-          .fwd_e1_rob       (fwd_e1_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W]),
-          .fwd_e1_va        (fwd_e1_va[pipe*(`TKY_PAGE_OFF_W-3)+:(`TKY_PAGE_OFF_W-3)]),
-          .fwd_e1_mask      (fwd_e1_mask[pipe*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
           .sq_fwd_cand      (sq_fwd_cand[pipe]),
           .sq_fwd_ppn       (sq_fwd_ppn[pipe*`TKY_PPN_W+:`TKY_PPN_W]),
           .sq_fwd_covers    (sq_fwd_covers[pipe]),
@@ -1076,6 +1079,7 @@ module tky_lsu #(
           .peer_in_mask     (pipe == 0 ? peer_mask : {`TKY_WORD_BYTES{1'b0}}),
           .peer_in_fwd      (pipe == 0 ? peer_fwd : 1'b0),
           .peer_in_fwd_idx  (pipe == 0 ? peer_fwd_idx : {`TKY_SQ_IDX_W{1'b0}}),
+          .peer_in_retry    (pipe == 0 ? viol_retry[1] : 1'b0),
           .viol_retry       (viol_retry[pipe]),
           .stg_e2_valid     (stg_e2_valid[pipe]),
           .stg_e2_tid       (stg_e2_tid[pipe*`TKY_TID_W+:`TKY_TID_W]),
@@ -1616,29 +1620,6 @@ module tky_lsu #(
       .csb_empty             (csb_empty)
   );
 
-  // Register the pipe selects for the early-issue event, to keep it off the arbiter's path
-  reg [             1:0] early_valid_reg;
-  reg [2*`TKY_TID_W-1:0] early_tid_reg;
-  reg [2*`TKY_ROB_W-1:0] early_rob_reg;
-  reg [             1:0] early_issue_reg;
-  reg [             1:0] early_port_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      early_valid_reg <= 2'b00;
-      early_tid_reg   <= {(2 * `TKY_TID_W) {1'b0}};
-      early_rob_reg   <= {(2 * `TKY_ROB_W) {1'b0}};
-      early_issue_reg <= 2'b00;
-      early_port_reg  <= 2'b00;
-    end else begin
-      early_valid_reg <= sel_valid & ~sel_high;
-      early_tid_reg   <= sel_tid;
-      early_rob_reg   <= sel_rob;
-      early_issue_reg <= sel_issue;
-      early_port_reg  <= sel_port;
-    end
-  end
-
   // Leave out issues that the LQ holds in E1, because they read nothing and enter again later
   reg [1:0] early_held;
 
@@ -1646,8 +1627,7 @@ module tky_lsu #(
     integer p;
 
     for (p = 0; p < 2; p = p + 1) begin
-      early_held[p] = early_issue_reg[p] &
-          (look_blocked[early_port_reg[p]] | look_verify[early_port_reg[p]]);
+      early_held[p] = e1_issue[p] & (look_blocked[e1_port[p]] | look_verify[e1_port[p]]);
     end
   end
 
@@ -1662,13 +1642,13 @@ module tky_lsu #(
     for (p = 0; p < 2; p = p + 1) begin
       early_load[p] = 1'b0;
       for (s = 0; s < SQ_DEPTH; s = s + 1) begin
-        distance = sq_rob_vec[s*`TKY_ROB_W+:`TKY_ROB_W] - early_rob_reg[p*`TKY_ROB_W+:`TKY_ROB_W];
+        distance = sq_rob_vec[s*`TKY_ROB_W+:`TKY_ROB_W] - e1_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
         if (sq_valid_vec[s] && sq_blocking_vec[s] && !sq_order_vec[s] && !sq_cmt_vec[s] &&
-            (sq_tid_vec[s] == early_tid_reg[p]) &&
+            (sq_tid_vec[s] == e1_tid[p]) &&
             (distance >= {1'b1, {(`TKY_ROB_W - 1) {1'b0}}}))
           early_load[p] = 1'b1;
       end
-      early_load[p] = early_load[p] && early_valid_reg[p] && !early_held[p];
+      early_load[p] = early_load[p] && e1_valid[p] && !e1_high[p] && !early_held[p];
     end
   end
 
@@ -1693,7 +1673,7 @@ module tky_lsu #(
         pair_count(lap_evt_mis_valid, lap_evt_mis_tid, thread),
         pair_count(lap_evt_launch_valid, lap_evt_launch_tid, thread),
         pair_count(mdp_evt_hold, mdp_evt_hold_tid, thread),
-        pair_count(early_load, early_tid_reg, thread),
+        pair_count(early_load, e1_tid, thread),
         {1'b0, rpl_evt[thread_id*4+3]},
         {1'b0, rpl_evt[thread_id*4+2]},
         {1'b0, evt_walk[thread]},

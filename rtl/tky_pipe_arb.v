@@ -36,7 +36,7 @@ module tky_pipe_arb #(
     input  wire [                1:0] rpl_signed,
     input  wire [ 2*`TKY_FAULT_W-1:0] rpl_prefault,
     input  wire [    2*`TKY_VA_W-1:0] rpl_prefault_va,
-    output reg  [                1:0] rpl_take,
+    output wire [                1:0] rpl_take,
 
     // LQ launches on predicted addresses
     input  wire [                1:0] lch_valid,
@@ -46,7 +46,7 @@ module tky_pipe_arb #(
     input  wire [    2*`TKY_VA_W-1:0] lch_va,
     input  wire [  2*`TKY_SIZE_W-1:0] lch_size,
     input  wire [                1:0] lch_signed,
-    output reg  [                1:0] lch_take,
+    output wire [                1:0] lch_take,
 
     // Control pipe, published one cycle ahead
     input wire [`TKY_BANKS-1:0] ctrl_bank_busy_next,
@@ -58,21 +58,21 @@ module tky_pipe_arb #(
     input wire [           `TKY_MAX_THREADS-1:0] flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] flush_rob,
 
-    // Pipe selects
-    output reg [                  1:0] sel_valid,
-    output reg [  2*`TKY_LQ_IDX_W-1:0] sel_lq_idx,
-    output reg [     2*`TKY_TID_W-1:0] sel_tid,
-    output reg [     2*`TKY_ROB_W-1:0] sel_rob,
-    output reg [      2*`TKY_VA_W-1:0] sel_va,
-    output reg [2*`TKY_WORD_BYTES-1:0] sel_mask,
-    output reg [                  1:0] sel_split,
-    output reg [                  1:0] sel_high,
-    output reg [    2*`TKY_SIZE_W-1:0] sel_size,
-    output reg [                  1:0] sel_signed,
-    output reg [   2*`TKY_FAULT_W-1:0] sel_prefault,
-    output reg [                  1:0] sel_pred,
-    output reg [                  1:0] sel_issue,
-    output reg [                  1:0] sel_port,
+    // E1 registers of both pipes
+    output reg [                  1:0] e1_valid,
+    output reg [  2*`TKY_LQ_IDX_W-1:0] e1_lq_idx,
+    output reg [     2*`TKY_TID_W-1:0] e1_tid,
+    output reg [     2*`TKY_ROB_W-1:0] e1_rob,
+    output reg [      2*`TKY_VA_W-1:0] e1_va,
+    output reg [2*`TKY_WORD_BYTES-1:0] e1_mask,
+    output reg [                  1:0] e1_split,
+    output reg [                  1:0] e1_high,
+    output reg [    2*`TKY_SIZE_W-1:0] e1_size,
+    output reg [                  1:0] e1_signed,
+    output reg [   2*`TKY_FAULT_W-1:0] e1_prefault,
+    output reg [                  1:0] e1_pred,
+    output reg [                  1:0] e1_issue,
+    output reg [                  1:0] e1_port,
 
     // Tag and data read requests
     output reg [              1:0] rd_en,
@@ -81,8 +81,10 @@ module tky_pipe_arb #(
 );
 
   localparam CANDIDATES = 6;
-  localparam REGULAR = 4;
   localparam ISSUE_PORTS = 2;
+  localparam REPLAY_BASE = 2;
+  localparam LAUNCH_BASE = 4;
+  localparam VARIANTS = 4;
   localparam WORD_OFFSET_W = 3;
   localparam WORD_ADDR_W = `TKY_VA_W - WORD_OFFSET_W;
   localparam BANK_LSB = WORD_OFFSET_W;
@@ -105,7 +107,19 @@ module tky_pipe_arb #(
   reg                         turn_reg;
   reg                         turn_next;
 
-  // Candidate fields, issue ports first, then replay offers
+  // Replay offers taken but not yet in a pipe
+  reg  [                 1:0] rpl_hold_valid_reg;
+  reg  [   `TKY_LQ_IDX_W-1:0] rpl_hold_lq_idx_reg  [      0:ISSUE_PORTS-1];
+  reg  [      `TKY_TID_W-1:0] rpl_hold_tid_reg     [      0:ISSUE_PORTS-1];
+  reg  [      `TKY_ROB_W-1:0] rpl_hold_rob_reg     [      0:ISSUE_PORTS-1];
+  reg  [       `TKY_VA_W-1:0] rpl_hold_va_reg      [      0:ISSUE_PORTS-1];
+  reg  [     `TKY_SIZE_W-1:0] rpl_hold_size_reg    [      0:ISSUE_PORTS-1];
+  reg                         rpl_hold_signed_reg  [      0:ISSUE_PORTS-1];
+  reg  [    `TKY_FAULT_W-1:0] rpl_hold_fault_reg   [      0:ISSUE_PORTS-1];
+  reg  [       `TKY_VA_W-1:0] rpl_hold_fault_va_reg[      0:ISSUE_PORTS-1];
+  reg  [                 1:0] rpl_hold_valid_next;
+
+  // Candidate fields: issue ports, replays, then launches
   wire                        candidate_valid      [      0:CANDIDATES-1];
   wire [   `TKY_LQ_IDX_W-1:0] candidate_lq_idx     [      0:CANDIDATES-1];
   wire [      `TKY_TID_W-1:0] candidate_tid        [      0:CANDIDATES-1];
@@ -127,26 +141,53 @@ module tky_pipe_arb #(
   wire [      `TKY_SET_W-1:0] candidate_high_set   [      0:CANDIDATES-1];
   wire [      CANDIDATES-1:0] candidate_need_ram;
   wire [      CANDIDATES-1:0] candidate_kill;
-  wire [      CANDIDATES-1:0] candidate_live;
+  wire [      CANDIDATES-1:0] candidate_late;
+  wire [      CANDIDATES-1:0] split_bits;
   wire [      CANDIDATES-1:0] candidate_ready;
   wire [      CANDIDATES-1:0] candidate_blocked;
   wire [      CANDIDATES-1:0] candidate_eligible;
+  wire [     ISSUE_PORTS-1:0] launch_withdrawn;
+  wire [      CANDIDATES-1:0] candidate_drop;
 
   wire [`TKY_MAX_THREADS-1:0] starving;
   wire                        lead_thread;
-  reg  [      CANDIDATES-1:0] ahead                [      0:CANDIDATES-1];
-  reg  [      CANDIDATES-1:0] conflict             [      0:CANDIDATES-1];
+  reg  [CANDIDATES*CANDIDATES-1:0] ahead;
+  reg  [CANDIDATES*CANDIDATES-1:0] conflict;
+  reg  [      CANDIDATES-1:0] first_variant        [        0:VARIANTS-1];
+  reg  [      CANDIDATES-1:0] second_variant       [        0:VARIANTS-1];
+  reg  [                 1:0] rd_en_variant        [        0:VARIANTS-1];
+  reg  [    2*`TKY_SET_W-1:0] rd_set_variant       [        0:VARIANTS-1];
+  reg  [   2*`TKY_BANK_W-1:0] rd_bank_variant      [        0:VARIANTS-1];
   reg  [      CANDIDATES-1:0] first;
-  reg  [      CANDIDATES-1:0] fits;
   reg  [      CANDIDATES-1:0] second;
   reg  [      CANDIDATES-1:0] grant;
   reg  [      CANDIDATES-1:0] lost_bank;
-  reg                         first_split;
   reg  [`TKY_MAX_THREADS-1:0] thread_ready;
   reg  [`TKY_MAX_THREADS-1:0] thread_grant;
 
+  // E1 register inputs
+  reg  [                 1:0] e1_valid_next;
+  reg  [ 2*`TKY_LQ_IDX_W-1:0] e1_lq_idx_next;
+  reg  [    2*`TKY_TID_W-1:0] e1_tid_next;
+  reg  [    2*`TKY_ROB_W-1:0] e1_rob_next;
+  reg  [     2*`TKY_VA_W-1:0] e1_va_next;
+  reg  [2*`TKY_WORD_BYTES-1:0] e1_mask_next;
+  reg  [                 1:0] e1_split_next;
+  reg  [                 1:0] e1_high_next;
+  reg  [   2*`TKY_SIZE_W-1:0] e1_size_next;
+  reg  [                 1:0] e1_signed_next;
+  reg  [  2*`TKY_FAULT_W-1:0] e1_prefault_next;
+  reg  [                 1:0] e1_pred_next;
+  reg  [                 1:0] e1_issue_next;
+  reg  [                 1:0] e1_port_next;
+
   // Keep the issue ports ready whenever out of reset
   assign s_ldis_ready = {ISSUE_PORTS{rst_n}};
+
+  // Take every replay offer that finds its holding register free
+  // A replay taken here goes down a pipe in this cycle or waits in its holding register, so the
+  // take is a flop and an AND gate and never waits for the pick, the issue ports or the flush.
+  assign rpl_take = rpl_valid & ~rpl_hold_valid_reg;
 
   // Unpack the issue ports through their AGUs
   genvar p;
@@ -163,10 +204,9 @@ module tky_pipe_arb #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [RAM_ADDR_W-1:0] ram_va_plus_word;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [`TKY_WORD_BYTES-1:0] size_mask;
       wire [2*`TKY_WORD_BYTES-1:0] span;
 
-      // Take only the full address from the AGU, which goes to the LQ and the pipe registers.
+      // Take only the full address from the AGU, which goes to the LQ and the E1 registers.
       // The DTLB checks canonical form itself, because only it knows whether translation is on.
       /* verilator lint_off PINCONNECTEMPTY */
       tky_agu u_agu (
@@ -192,17 +232,7 @@ module tky_pipe_arb #(
           (offset_low & WORD_STEP)) << 1;
       assign ram_va_plus_word = save_sum + save_carry;
 
-      // Place the access bytes across two words
-      always @* begin
-        case (s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W])
-          `TKY_SIZE_B:   size_mask = 8'h01;
-          `TKY_SIZE_H:   size_mask = 8'h03;
-          `TKY_SIZE_W32: size_mask = 8'h0f;
-          default:       size_mask = 8'hff;
-        endcase
-      end
-
-      assign span = {{`TKY_WORD_BYTES{1'b0}}, size_mask} << ram_va[WORD_OFFSET_W-1:0];
+      assign span = span_of(ram_va[WORD_OFFSET_W-1:0], s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]);
 
       assign candidate_valid[p] = s_ldis_valid[p] & rst_n;
       assign candidate_lq_idx[p] = s_ldis_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
@@ -225,91 +255,84 @@ module tky_pipe_arb #(
     end
   endgenerate
 
-  // Unpack the replay offers
+  // Unpack the replays, a held one in place of its offer
   generate
     for (p = 0; p < ISSUE_PORTS; p = p + 1) begin : g_replay
-      wire [`TKY_VA_W-1:0] offer_va;
-      reg [`TKY_WORD_BYTES-1:0] size_mask;
+      localparam C = REPLAY_BASE + p;
+      wire held;
+      wire [`TKY_VA_W-1:0] replay_va;
+      wire [`TKY_SIZE_W-1:0] replay_size;
       wire [2*`TKY_WORD_BYTES-1:0] span;
 
-      assign offer_va = rpl_va[p*`TKY_VA_W+:`TKY_VA_W];
+      assign held = rpl_hold_valid_reg[p];
+      assign replay_va = held ? rpl_hold_va_reg[p] : rpl_va[p*`TKY_VA_W+:`TKY_VA_W];
+      assign replay_size = held ? rpl_hold_size_reg[p] : rpl_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
+      assign span = span_of(replay_va[WORD_OFFSET_W-1:0], replay_size);
 
-      always @* begin
-        case (rpl_size[p*`TKY_SIZE_W+:`TKY_SIZE_W])
-          `TKY_SIZE_B:   size_mask = 8'h01;
-          `TKY_SIZE_H:   size_mask = 8'h03;
-          `TKY_SIZE_W32: size_mask = 8'h0f;
-          default:       size_mask = 8'hff;
-        endcase
-      end
-
-      assign span = {{`TKY_WORD_BYTES{1'b0}}, size_mask} << offer_va[WORD_OFFSET_W-1:0];
-
-      assign candidate_valid[ISSUE_PORTS+p] = rpl_valid[p];
-      assign candidate_lq_idx[ISSUE_PORTS+p] = rpl_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
-      assign candidate_tid[ISSUE_PORTS+p] = rpl_tid[p*`TKY_TID_W+:`TKY_TID_W];
-      assign candidate_rob[ISSUE_PORTS+p] = rpl_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
-      assign candidate_va[ISSUE_PORTS+p] = offer_va;
-      assign candidate_next_word[ISSUE_PORTS+p] = offer_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
-      assign candidate_split[ISSUE_PORTS+p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_mask[ISSUE_PORTS+p] = span[`TKY_WORD_BYTES-1:0];
-      assign candidate_high_mask[ISSUE_PORTS+p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_bank[ISSUE_PORTS+p] = offer_va[BANK_LSB+:`TKY_BANK_W];
-      assign candidate_low_set[ISSUE_PORTS+p] = offer_va[SET_LSB+:`TKY_SET_W];
-      assign candidate_high_bank[ISSUE_PORTS+p] = candidate_next_word[ISSUE_PORTS+p][0+:`TKY_BANK_W];
-      assign candidate_high_set[ISSUE_PORTS+p] =
-          candidate_next_word[ISSUE_PORTS+p][`TKY_BANK_W+:`TKY_SET_W];
-      assign candidate_size[ISSUE_PORTS+p] = rpl_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
-      assign candidate_signed[ISSUE_PORTS+p] = rpl_signed[p];
-      assign candidate_prefault[ISSUE_PORTS+p] = rpl_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W];
-      assign candidate_prefault_va[ISSUE_PORTS+p] = rpl_prefault_va[p*`TKY_VA_W+:`TKY_VA_W];
-      assign candidate_issue_ok[ISSUE_PORTS+p] = 1'b1;
+      assign candidate_valid[C] = held | rpl_valid[p];
+      assign candidate_lq_idx[C] = held ? rpl_hold_lq_idx_reg[p] :
+          rpl_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
+      assign candidate_tid[C] = held ? rpl_hold_tid_reg[p] : rpl_tid[p*`TKY_TID_W+:`TKY_TID_W];
+      assign candidate_rob[C] = held ? rpl_hold_rob_reg[p] : rpl_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
+      assign candidate_va[C] = replay_va;
+      assign candidate_next_word[C] = replay_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
+      assign candidate_split[C] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_mask[C] = span[`TKY_WORD_BYTES-1:0];
+      assign candidate_high_mask[C] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_bank[C] = replay_va[BANK_LSB+:`TKY_BANK_W];
+      assign candidate_low_set[C] = replay_va[SET_LSB+:`TKY_SET_W];
+      assign candidate_high_bank[C] = candidate_next_word[C][0+:`TKY_BANK_W];
+      assign candidate_high_set[C] = candidate_next_word[C][`TKY_BANK_W+:`TKY_SET_W];
+      assign candidate_size[C] = replay_size;
+      assign candidate_signed[C] = held ? rpl_hold_signed_reg[p] : rpl_signed[p];
+      assign candidate_prefault[C] = held ? rpl_hold_fault_reg[p] :
+          rpl_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W];
+      assign candidate_prefault_va[C] = held ? rpl_hold_fault_va_reg[p] :
+          rpl_prefault_va[p*`TKY_VA_W+:`TKY_VA_W];
+      assign candidate_issue_ok[C] = 1'b1;
     end
   endgenerate
 
-  // Unpack the launches, which an issue of the same entry in this cycle withdraws
+  // Unpack the launches, which take only what issues and replays leave
   generate
     for (p = 0; p < ISSUE_PORTS; p = p + 1) begin : g_launch
+      localparam C = LAUNCH_BASE + p;
       wire [`TKY_VA_W-1:0] launch_va;
       wire [`TKY_LQ_IDX_W-1:0] launch_idx;
-      reg [`TKY_WORD_BYTES-1:0] size_mask;
       wire [2*`TKY_WORD_BYTES-1:0] span;
-      wire withdrawn;
 
-      assign launch_va  = lch_va[p*`TKY_VA_W+:`TKY_VA_W];
+      assign launch_va = lch_va[p*`TKY_VA_W+:`TKY_VA_W];
       assign launch_idx = lch_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
+      assign span = span_of(launch_va[WORD_OFFSET_W-1:0], lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]);
 
-      always @* begin
-        case (lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W])
-          `TKY_SIZE_B:   size_mask = 8'h01;
-          `TKY_SIZE_H:   size_mask = 8'h03;
-          `TKY_SIZE_W32: size_mask = 8'h0f;
-          default:       size_mask = 8'hff;
-        endcase
-      end
-
-      assign span = {{`TKY_WORD_BYTES{1'b0}}, size_mask} << launch_va[WORD_OFFSET_W-1:0];
-      assign withdrawn = (s_ldis_valid[0] && s_ldis_lq_idx[0+:`TKY_LQ_IDX_W] == launch_idx) ||
+      // An issue of the same entry in this cycle withdraws the launch after the pick
+      assign launch_withdrawn[p] =
+          (s_ldis_valid[0] && s_ldis_lq_idx[0+:`TKY_LQ_IDX_W] == launch_idx) ||
           (s_ldis_valid[1] && s_ldis_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == launch_idx);
 
-      assign candidate_valid[REGULAR+p] = lch_valid[p] & ~withdrawn;
-      assign candidate_lq_idx[REGULAR+p] = launch_idx;
-      assign candidate_tid[REGULAR+p] = lch_tid[p*`TKY_TID_W+:`TKY_TID_W];
-      assign candidate_rob[REGULAR+p] = lch_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
-      assign candidate_va[REGULAR+p] = launch_va;
-      assign candidate_next_word[REGULAR+p] = launch_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
-      assign candidate_split[REGULAR+p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_mask[REGULAR+p] = span[`TKY_WORD_BYTES-1:0];
-      assign candidate_high_mask[REGULAR+p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_bank[REGULAR+p] = launch_va[BANK_LSB+:`TKY_BANK_W];
-      assign candidate_low_set[REGULAR+p] = launch_va[SET_LSB+:`TKY_SET_W];
-      assign candidate_high_bank[REGULAR+p] = candidate_next_word[REGULAR+p][0+:`TKY_BANK_W];
-      assign candidate_high_set[REGULAR+p] = candidate_next_word[REGULAR+p][`TKY_BANK_W+:`TKY_SET_W];
-      assign candidate_size[REGULAR+p] = lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
-      assign candidate_signed[REGULAR+p] = lch_signed[p];
-      assign candidate_prefault[REGULAR+p] = `TKY_FAULT_NONE;
-      assign candidate_prefault_va[REGULAR+p] = launch_va;
-      assign candidate_issue_ok[REGULAR+p] = ~candidate_split[REGULAR+p];
+      assign candidate_valid[C] = lch_valid[p];
+      assign candidate_lq_idx[C] = launch_idx;
+      assign candidate_tid[C] = lch_tid[p*`TKY_TID_W+:`TKY_TID_W];
+      assign candidate_rob[C] = lch_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
+      assign candidate_va[C] = launch_va;
+      assign candidate_next_word[C] = launch_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
+      assign candidate_split[C] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_mask[C] = span[`TKY_WORD_BYTES-1:0];
+      assign candidate_high_mask[C] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_low_bank[C] = launch_va[BANK_LSB+:`TKY_BANK_W];
+      assign candidate_low_set[C] = launch_va[SET_LSB+:`TKY_SET_W];
+      assign candidate_high_bank[C] = candidate_next_word[C][0+:`TKY_BANK_W];
+      assign candidate_high_set[C] = candidate_next_word[C][`TKY_BANK_W+:`TKY_SET_W];
+      assign candidate_size[C] = lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
+      assign candidate_signed[C] = lch_signed[p];
+      assign candidate_prefault[C] = `TKY_FAULT_NONE;
+      assign candidate_prefault_va[C] = launch_va;
+      assign candidate_issue_ok[C] = ~candidate_split[C];
+      assign candidate_late[C] = 1'b1;
+      assign candidate_drop[C] = candidate_kill[C] | launch_withdrawn[p];
+
+      // Take a launch only as it enters a pipe, because the launch cycle is its E0
+      assign lch_take[p] = grant[C] & ~candidate_drop[C];
     end
   endgenerate
 
@@ -337,11 +360,16 @@ module tky_pipe_arb #(
 
       assign candidate_need_ram[p] = candidate_prefault[p] == `TKY_FAULT_NONE;
 
-      // Drop loads at or younger than a flush of their thread
+      // Drop loads at or younger than a flush of their thread after the pick, which the flush
+      // would otherwise have to cross before the read addresses
       assign flush_distance = candidate_rob[p] - flush_rob[candidate_tid[p]*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_kill[p] = flush_valid[candidate_tid[p]] & (flush_distance < ROB_HALF);
-      assign candidate_live[p] = candidate_valid[p] & ~candidate_kill[p];
-      assign candidate_ready[p] = candidate_live[p] & candidate_issue_ok[p];
+      assign candidate_ready[p] = candidate_valid[p] & candidate_issue_ok[p];
+      assign split_bits[p] = candidate_split[p];
+      if (p < LAUNCH_BASE) begin : g_regular
+        assign candidate_late[p] = 1'b0;
+        assign candidate_drop[p] = candidate_kill[p];
+      end
 
       // Keep loads off banks and sets the control pipe owns
       // Only E0 in the write cycle is unsafe. A load one cycle earlier reads the RAM row and samples
@@ -354,7 +382,13 @@ module tky_pipe_arb #(
       assign candidate_blocked[p] = candidate_need_ram[p] &
           (bank_busy_reg[candidate_low_bank[p]] | low_set_written |
            (candidate_split[p] & (bank_busy_reg[candidate_high_bank[p]] | high_set_written)));
-      assign candidate_eligible[p] = candidate_ready[p] & ~candidate_blocked[p];
+      // Leave the issue valids out of the pick, because each of the four pick variants assumes
+      // one pattern of them
+      if (p < ISSUE_PORTS) begin : g_issue_eligible
+        assign candidate_eligible[p] = rst_n & ~candidate_blocked[p];
+      end else begin : g_offer_eligible
+        assign candidate_eligible[p] = candidate_ready[p] & ~candidate_blocked[p];
+      end
     end
   endgenerate
 
@@ -376,74 +410,90 @@ module tky_pipe_arb #(
     integer j;
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        ahead[i][j] = 1'b0;
-        conflict[i][j] = candidate_need_ram[i] & candidate_need_ram[j] &
+        ahead[i*CANDIDATES+j] = 1'b0;
+        conflict[i*CANDIDATES+j] = candidate_need_ram[i] & candidate_need_ram[j] &
             (candidate_low_bank[i] == candidate_low_bank[j]) &
             (candidate_low_set[i] != candidate_low_set[j]);
       end
     end
     for (i = 0; i < CANDIDATES; i = i + 1) begin
       for (j = i + 1; j < CANDIDATES; j = j + 1) begin
-        // Launches take only what issues and replays leave
-        if (i < REGULAR && j >= REGULAR) begin
-          ahead[i][j] = 1'b1;
+        // Launches take only what the other candidates leave
+        if (candidate_late[i] != candidate_late[j]) begin
+          ahead[i*CANDIDATES+j] = candidate_late[j];
         end else if (candidate_tid[i] != candidate_tid[j]) begin
-          ahead[i][j] = candidate_tid[i] == lead_thread;
+          ahead[i*CANDIDATES+j] = candidate_tid[i] == lead_thread;
         end else begin
-          ahead[i][j] = rob_older(candidate_rob[i], candidate_rob[j]);
+          ahead[i*CANDIDATES+j] = rob_older(candidate_rob[i], candidate_rob[j]);
         end
-        ahead[j][i] = ~ahead[i][j];
+        ahead[j*CANDIDATES+i] = ~ahead[i*CANDIDATES+j];
       end
     end
   end
 
-  // Grant the first pick, then a second that fits beside it. A launch is never ahead of an issue
-  // or a replay and never split, so the picks among issues and replays look at those four alone.
-  // This keeps the launch offers off the replay takes and the issue records.
-  always @* begin : b_grant
+  // Pick for every pattern of the issue valids, which arrive last, and select the read
+  // addresses with them at the end
+  always @* begin : b_variants
+    integer k;
     integer i;
-    integer j;
-    first = {CANDIDATES{1'b0}};
-    fits = {CANDIDATES{1'b0}};
-    second = {CANDIDATES{1'b0}};
-    lost_bank = {CANDIDATES{1'b0}};
-    first_split = 1'b0;
-    for (i = 0; i < CANDIDATES; i = i + 1) begin
-      first[i] = candidate_eligible[i];
-      for (j = 0; j < CANDIDATES; j = j + 1) begin
-        if (j != i && (i >= REGULAR || j < REGULAR) && candidate_eligible[j] && ahead[j][i]) begin
-          first[i] = 1'b0;
+    reg [2*CANDIDATES-1:0] picks;
+    reg [CANDIDATES-1:0] eligible;
+    for (k = 0; k < VARIANTS; k = k + 1) begin
+      eligible = {candidate_eligible[CANDIDATES-1:ISSUE_PORTS],
+                  candidate_eligible[ISSUE_PORTS-1:0] & k[ISSUE_PORTS-1:0]};
+      picks = pick_two(eligible, ahead, conflict, split_bits);
+      first_variant[k] = picks[CANDIDATES-1:0];
+      second_variant[k] = picks[2*CANDIDATES-1:CANDIDATES];
+      rd_en_variant[k] = 2'b00;
+      rd_set_variant[k] = {2 * `TKY_SET_W{1'b0}};
+      rd_bank_variant[k] = {2 * `TKY_BANK_W{1'b0}};
+      for (i = 0; i < CANDIDATES; i = i + 1) begin
+        if (first_variant[k][i]) begin
+          rd_en_variant[k][0] = candidate_need_ram[i];
+          rd_set_variant[k][0+:`TKY_SET_W] = rd_set_variant[k][0+:`TKY_SET_W] | candidate_low_set[i];
+          rd_bank_variant[k][0+:`TKY_BANK_W] = rd_bank_variant[k][0+:`TKY_BANK_W] |
+              candidate_low_bank[i];
+        end
+        if (first_variant[k][i] && candidate_split[i]) begin
+          rd_en_variant[k][1] = candidate_need_ram[i];
+          rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] = rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] |
+              candidate_high_set[i];
+          rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] =
+              rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] | candidate_high_bank[i];
+        end
+        if (second_variant[k][i]) begin
+          rd_en_variant[k][1] = candidate_need_ram[i];
+          rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] = rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] |
+              candidate_low_set[i];
+          rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] =
+              rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] | candidate_low_bank[i];
         end
       end
     end
-    for (i = 0; i < REGULAR; i = i + 1) begin
-      first_split = first_split | (first[i] & candidate_split[i]);
-    end
-    for (i = 0; i < CANDIDATES; i = i + 1) begin
-      fits[i] = candidate_eligible[i] & ~first[i] & ~candidate_split[i] & ~first_split;
-      for (j = 0; j < CANDIDATES; j = j + 1) begin
-        if ((i >= REGULAR || j < REGULAR) && first[j] && conflict[i][j]) begin
-          fits[i] = 1'b0;
-          lost_bank[i] = candidate_eligible[i] & ~first[i];
-        end
-      end
-    end
-    for (i = 0; i < CANDIDATES; i = i + 1) begin
-      second[i] = fits[i];
-      for (j = 0; j < CANDIDATES; j = j + 1) begin
-        if (j != i && (i >= REGULAR || j < REGULAR) && fits[j] && ahead[j][i]) begin
-          second[i] = 1'b0;
-        end
-      end
-    end
+  end
+
+  // Select the picks and the read addresses by the issue valids
+  always @* begin : b_select
+    integer i;
+    first = first_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
+    second = second_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
+    rd_en = rd_en_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
+    rd_set = rd_set_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
+    rd_bank = rd_bank_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
+
     grant = first | second;
+
+    // Name the loads that lost a bank to the first pick
+    for (i = 0; i < CANDIDATES; i = i + 1) begin
+      lost_bank[i] = ~first[i] & |(first & conflict[i*CANDIDATES+:CANDIDATES]);
+    end
   end
 
   // Report issue-port loads to the LQ
   always @* begin : b_record
     integer i;
     for (i = 0; i < ISSUE_PORTS; i = i + 1) begin
-      rec_valid[i] = candidate_live[i];
+      rec_valid[i] = candidate_valid[i] & ~candidate_kill[i];
       rec_lq_idx[i*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = candidate_lq_idx[i];
       rec_va[i*`TKY_VA_W+:`TKY_VA_W] = candidate_va[i];
       rec_park[i] = ~grant[i];
@@ -454,8 +504,39 @@ module tky_pipe_arb #(
       end else begin
         rec_cause[i*`TKY_PARK_W+:`TKY_PARK_W] = `TKY_PARK_NONE;
       end
-      rpl_take[i] = grant[ISSUE_PORTS+i];
-      lch_take[i] = grant[REGULAR+i];
+    end
+  end
+
+  // Hold taken replays that found no pipe, and drop those that a flush removes
+  always @* begin : b_hold
+    integer i;
+    for (i = 0; i < ISSUE_PORTS; i = i + 1) begin
+      rpl_hold_valid_next[i] = candidate_valid[REPLAY_BASE+i] & ~grant[REPLAY_BASE+i] &
+          ~candidate_kill[REPLAY_BASE+i];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rpl_hold_valid_reg <= 2'b00;
+    end else begin
+      rpl_hold_valid_reg <= rpl_hold_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin : b_hold_fields
+    integer i;
+    for (i = 0; i < ISSUE_PORTS; i = i + 1) begin
+      if (!rpl_hold_valid_reg[i]) begin
+        rpl_hold_lq_idx_reg[i] <= rpl_lq_idx[i*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
+        rpl_hold_tid_reg[i] <= rpl_tid[i*`TKY_TID_W+:`TKY_TID_W];
+        rpl_hold_rob_reg[i] <= rpl_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
+        rpl_hold_va_reg[i] <= rpl_va[i*`TKY_VA_W+:`TKY_VA_W];
+        rpl_hold_size_reg[i] <= rpl_size[i*`TKY_SIZE_W+:`TKY_SIZE_W];
+        rpl_hold_signed_reg[i] <= rpl_signed[i];
+        rpl_hold_fault_reg[i] <= rpl_prefault[i*`TKY_FAULT_W+:`TKY_FAULT_W];
+        rpl_hold_fault_va_reg[i] <= rpl_prefault_va[i*`TKY_VA_W+:`TKY_VA_W];
+      end
     end
   end
 
@@ -463,80 +544,110 @@ module tky_pipe_arb #(
   // one-hot, so each field is an AND-OR of the candidates rather than a priority chain.
   always @* begin : b_steer
     integer i;
-    sel_valid = 2'b00;
-    sel_lq_idx = {2 * `TKY_LQ_IDX_W{1'b0}};
-    sel_tid = {2 * `TKY_TID_W{1'b0}};
-    sel_rob = {2 * `TKY_ROB_W{1'b0}};
-    sel_va = {2 * `TKY_VA_W{1'b0}};
-    sel_mask = {2 * `TKY_WORD_BYTES{1'b0}};
-    sel_split = 2'b00;
-    sel_high = 2'b00;
-    sel_size = {2 * `TKY_SIZE_W{1'b0}};
-    sel_signed = 2'b00;
-    sel_prefault = {2 * `TKY_FAULT_W{1'b0}};
-    sel_pred = 2'b00;
-    sel_issue = 2'b00;
-    sel_port = 2'b00;
-    rd_en = 2'b00;
-    rd_set = {2 * `TKY_SET_W{1'b0}};
-    rd_bank = {2 * `TKY_BANK_W{1'b0}};
+    e1_valid_next = 2'b00;
+    e1_lq_idx_next = {2 * `TKY_LQ_IDX_W{1'b0}};
+    e1_tid_next = {2 * `TKY_TID_W{1'b0}};
+    e1_rob_next = {2 * `TKY_ROB_W{1'b0}};
+    e1_va_next = {2 * `TKY_VA_W{1'b0}};
+    e1_mask_next = {2 * `TKY_WORD_BYTES{1'b0}};
+    e1_split_next = 2'b00;
+    e1_high_next = 2'b00;
+    e1_size_next = {2 * `TKY_SIZE_W{1'b0}};
+    e1_signed_next = 2'b00;
+    e1_prefault_next = {2 * `TKY_FAULT_W{1'b0}};
+    e1_pred_next = 2'b00;
+    e1_issue_next = 2'b00;
+    e1_port_next = 2'b00;
     for (i = 0; i < CANDIDATES; i = i + 1) begin
-      if (first[i]) begin
-        sel_valid[0] = 1'b1;
-        sel_lq_idx[0+:`TKY_LQ_IDX_W] = sel_lq_idx[0+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
-        sel_tid[0+:`TKY_TID_W] = sel_tid[0+:`TKY_TID_W] | candidate_tid[i];
-        sel_rob[0+:`TKY_ROB_W] = sel_rob[0+:`TKY_ROB_W] | candidate_rob[i];
-        sel_va[0+:`TKY_VA_W] = sel_va[0+:`TKY_VA_W] | (candidate_need_ram[i] ? candidate_va[i] : candidate_prefault_va[i]);
-        sel_mask[0+:`TKY_WORD_BYTES] = sel_mask[0+:`TKY_WORD_BYTES] | candidate_low_mask[i];
-        sel_split[0] = sel_split[0] | candidate_split[i];
-        sel_size[0+:`TKY_SIZE_W] = sel_size[0+:`TKY_SIZE_W] | candidate_size[i];
-        sel_signed[0] = sel_signed[0] | candidate_signed[i];
-        sel_prefault[0+:`TKY_FAULT_W] = sel_prefault[0+:`TKY_FAULT_W] | candidate_prefault[i];
-        sel_pred[0] = sel_pred[0] | (i >= REGULAR);
-        sel_issue[0] = sel_issue[0] | (i < ISSUE_PORTS);
-        sel_port[0] = sel_port[0] | (i == 1);
-        rd_en[0] = rd_en[0] | candidate_need_ram[i];
-        rd_set[0+:`TKY_SET_W] = rd_set[0+:`TKY_SET_W] | candidate_low_set[i];
-        rd_bank[0+:`TKY_BANK_W] = rd_bank[0+:`TKY_BANK_W] | candidate_low_bank[i];
+      if (first[i] && grant[i]) begin
+        e1_valid_next[0] = ~candidate_drop[i];
+        e1_lq_idx_next[0+:`TKY_LQ_IDX_W] = e1_lq_idx_next[0+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
+        e1_tid_next[0+:`TKY_TID_W] = e1_tid_next[0+:`TKY_TID_W] | candidate_tid[i];
+        e1_rob_next[0+:`TKY_ROB_W] = e1_rob_next[0+:`TKY_ROB_W] | candidate_rob[i];
+        e1_va_next[0+:`TKY_VA_W] = e1_va_next[0+:`TKY_VA_W] |
+            (candidate_need_ram[i] ? candidate_va[i] : candidate_prefault_va[i]);
+        e1_mask_next[0+:`TKY_WORD_BYTES] = e1_mask_next[0+:`TKY_WORD_BYTES] | candidate_low_mask[i];
+        e1_split_next[0] = e1_split_next[0] | candidate_split[i];
+        e1_size_next[0+:`TKY_SIZE_W] = e1_size_next[0+:`TKY_SIZE_W] | candidate_size[i];
+        e1_signed_next[0] = e1_signed_next[0] | candidate_signed[i];
+        e1_prefault_next[0+:`TKY_FAULT_W] = e1_prefault_next[0+:`TKY_FAULT_W] | candidate_prefault[i];
+        e1_pred_next[0] = e1_pred_next[0] | (i >= LAUNCH_BASE);
+        e1_issue_next[0] = e1_issue_next[0] | (i < ISSUE_PORTS);
+        e1_port_next[0] = e1_port_next[0] | (i == 1);
       end
-      if (first[i] && candidate_split[i]) begin
-        sel_valid[1] = 1'b1;
-        sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
-        sel_tid[`TKY_TID_W+:`TKY_TID_W] = sel_tid[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
-        sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = sel_rob[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
-        sel_va[`TKY_VA_W+:`TKY_VA_W] = sel_va[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
+      if (first[i] && grant[i] && candidate_split[i]) begin
+        e1_valid_next[1] = ~candidate_drop[i];
+        e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] |
+            candidate_lq_idx[i];
+        e1_tid_next[`TKY_TID_W+:`TKY_TID_W] = e1_tid_next[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
+        e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] = e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
+        e1_va_next[`TKY_VA_W+:`TKY_VA_W] = e1_va_next[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
             {candidate_next_word[i], {WORD_OFFSET_W{1'b0}}} : candidate_prefault_va[i]);
-        sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_high_mask[i];
-        sel_split[1] = 1'b1;
-        sel_high[1] = 1'b1;
-        sel_issue[1] = sel_issue[1] | (i < ISSUE_PORTS);
-        sel_port[1] = sel_port[1] | (i == 1);
-        sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] | candidate_size[i];
-        sel_signed[1] = sel_signed[1] | candidate_signed[i];
-        sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] | candidate_prefault[i];
-        rd_en[1] = rd_en[1] | candidate_need_ram[i];
-        rd_set[`TKY_SET_W+:`TKY_SET_W] = rd_set[`TKY_SET_W+:`TKY_SET_W] | candidate_high_set[i];
-        rd_bank[`TKY_BANK_W+:`TKY_BANK_W] = rd_bank[`TKY_BANK_W+:`TKY_BANK_W] | candidate_high_bank[i];
+        e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] =
+            e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_high_mask[i];
+        e1_split_next[1] = 1'b1;
+        e1_high_next[1] = 1'b1;
+        e1_issue_next[1] = e1_issue_next[1] | (i < ISSUE_PORTS);
+        e1_port_next[1] = e1_port_next[1] | (i == 1);
+        e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] = e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] |
+            candidate_size[i];
+        e1_signed_next[1] = e1_signed_next[1] | candidate_signed[i];
+        e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] = e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] |
+            candidate_prefault[i];
       end
-      if (second[i]) begin
-        sel_valid[1] = 1'b1;
-        sel_pred[1] = sel_pred[1] | (i >= REGULAR);
-        sel_issue[1] = sel_issue[1] | (i < ISSUE_PORTS);
-        sel_port[1] = sel_port[1] | (i == 1);
-        sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = sel_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
-        sel_tid[`TKY_TID_W+:`TKY_TID_W] = sel_tid[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
-        sel_rob[`TKY_ROB_W+:`TKY_ROB_W] = sel_rob[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
-        sel_va[`TKY_VA_W+:`TKY_VA_W] = sel_va[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
+      if (second[i] && grant[i]) begin
+        e1_valid_next[1] = ~candidate_drop[i];
+        e1_pred_next[1] = e1_pred_next[1] | (i >= LAUNCH_BASE);
+        e1_issue_next[1] = e1_issue_next[1] | (i < ISSUE_PORTS);
+        e1_port_next[1] = e1_port_next[1] | (i == 1);
+        e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] |
+            candidate_lq_idx[i];
+        e1_tid_next[`TKY_TID_W+:`TKY_TID_W] = e1_tid_next[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
+        e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] = e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
+        e1_va_next[`TKY_VA_W+:`TKY_VA_W] = e1_va_next[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
             candidate_va[i] : candidate_prefault_va[i]);
-        sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = sel_mask[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_low_mask[i];
-        sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] = sel_size[`TKY_SIZE_W+:`TKY_SIZE_W] | candidate_size[i];
-        sel_signed[1] = sel_signed[1] | candidate_signed[i];
-        sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] = sel_prefault[`TKY_FAULT_W+:`TKY_FAULT_W] | candidate_prefault[i];
-        rd_en[1] = rd_en[1] | candidate_need_ram[i];
-        rd_set[`TKY_SET_W+:`TKY_SET_W] = rd_set[`TKY_SET_W+:`TKY_SET_W] | candidate_low_set[i];
-        rd_bank[`TKY_BANK_W+:`TKY_BANK_W] = rd_bank[`TKY_BANK_W+:`TKY_BANK_W] | candidate_low_bank[i];
+        e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] =
+            e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_low_mask[i];
+        e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] = e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] |
+            candidate_size[i];
+        e1_signed_next[1] = e1_signed_next[1] | candidate_signed[i];
+        e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] = e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] |
+            candidate_prefault[i];
       end
     end
+  end
+
+  // Register E1 of both pipes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e1_valid <= 2'b00;
+      e1_split <= 2'b00;
+      e1_high <= 2'b00;
+      e1_prefault <= {2{`TKY_FAULT_NONE}};
+      e1_pred <= 2'b00;
+      e1_issue <= 2'b00;
+      e1_port <= 2'b00;
+      e1_tid <= {2 * `TKY_TID_W{1'b0}};
+      e1_rob <= {2 * `TKY_ROB_W{1'b0}};
+    end else begin
+      e1_valid <= e1_valid_next;
+      e1_split <= e1_split_next;
+      e1_high <= e1_high_next;
+      e1_prefault <= e1_prefault_next;
+      e1_pred <= e1_pred_next;
+      e1_issue <= e1_issue_next;
+      e1_port <= e1_port_next;
+      e1_tid <= e1_tid_next;
+      e1_rob <= e1_rob_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    e1_lq_idx <= e1_lq_idx_next;
+    e1_va <= e1_va_next;
+    e1_mask <= e1_mask_next;
+    e1_size <= e1_size_next;
+    e1_signed <= e1_signed_next;
   end
 
   // Count refusals per thread and rotate priority
@@ -545,9 +656,10 @@ module tky_pipe_arb #(
     integer t;
     thread_ready = {`TKY_MAX_THREADS{1'b0}};
     thread_grant = {`TKY_MAX_THREADS{1'b0}};
-    for (i = 0; i < REGULAR; i = i + 1) begin
-      thread_ready[candidate_tid[i]] = thread_ready[candidate_tid[i]] | candidate_ready[i];
-      thread_grant[candidate_tid[i]] = thread_grant[candidate_tid[i]] | grant[i];
+    for (i = 0; i < CANDIDATES; i = i + 1) begin
+      thread_ready[candidate_tid[i]] = thread_ready[candidate_tid[i]] |
+          (candidate_ready[i] & ~candidate_kill[i] & ~candidate_late[i]);
+      thread_grant[candidate_tid[i]] = thread_grant[candidate_tid[i]] | (grant[i] & ~candidate_late[i]);
     end
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       if (thread_ready[t] && !thread_grant[t]) begin
@@ -556,7 +668,7 @@ module tky_pipe_arb #(
         refusal_count_next[t] = {REFUSAL_W{1'b0}};
       end
     end
-    turn_next = (|grant[REGULAR-1:0]) ? ~lead_thread : turn_reg;
+    turn_next = (|(grant & ~candidate_late)) ? ~lead_thread : turn_reg;
   end
 
   always @(posedge clk) begin : b_refusal_reg
@@ -581,6 +693,56 @@ module tky_pipe_arb #(
     begin
       distance  = a - b;
       rob_older = distance >= ROB_HALF;
+    end
+  endfunction
+
+  // Pick the first candidate that no eligible one is ahead of, then a second that fits beside it
+  function automatic [2*CANDIDATES-1:0] pick_two;
+    input [CANDIDATES-1:0] eligible;
+    input [CANDIDATES*CANDIDATES-1:0] order;
+    input [CANDIDATES*CANDIDATES-1:0] clash;
+    input [CANDIDATES-1:0] split;
+    reg [CANDIDATES-1:0] pick_first;
+    reg [CANDIDATES-1:0] fits;
+    reg [CANDIDATES-1:0] pick_second;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < CANDIDATES; i = i + 1) begin
+        pick_first[i] = eligible[i];
+        for (j = 0; j < CANDIDATES; j = j + 1) begin
+          if (j != i && eligible[j] && order[j*CANDIDATES+i]) pick_first[i] = 1'b0;
+        end
+      end
+      for (i = 0; i < CANDIDATES; i = i + 1) begin
+        fits[i] = eligible[i] & ~pick_first[i] & ~split[i] & ~|(pick_first & split);
+        for (j = 0; j < CANDIDATES; j = j + 1) begin
+          if (pick_first[j] && clash[i*CANDIDATES+j]) fits[i] = 1'b0;
+        end
+      end
+      for (i = 0; i < CANDIDATES; i = i + 1) begin
+        pick_second[i] = fits[i];
+        for (j = 0; j < CANDIDATES; j = j + 1) begin
+          if (j != i && fits[j] && order[j*CANDIDATES+i]) pick_second[i] = 1'b0;
+        end
+      end
+      pick_two = {pick_second, pick_first};
+    end
+  endfunction
+
+  // Place the access bytes across two words
+  function automatic [2*`TKY_WORD_BYTES-1:0] span_of;
+    input [WORD_OFFSET_W-1:0] offset;
+    input [`TKY_SIZE_W-1:0] size;
+    reg [`TKY_WORD_BYTES-1:0] size_mask;
+    begin
+      case (size)
+        `TKY_SIZE_B:   size_mask = 8'h01;
+        `TKY_SIZE_H:   size_mask = 8'h03;
+        `TKY_SIZE_W32: size_mask = 8'h0f;
+        default:       size_mask = 8'hff;
+      endcase
+      span_of = {{`TKY_WORD_BYTES{1'b0}}, size_mask} << offset;
     end
   endfunction
 

@@ -76,7 +76,6 @@ async def refusal_run(dut, window):
             dut.ctrl_bank_busy_next.value = 0
         await ReadOnly()
         park = int(dut.rec_park.value)
-        picks = [(int(dut.sel_valid.value) >> pipe & 1, field(dut.sel_tid, pipe, 1)) for pipe in range(2)]
         if cycle < window:
             # The bank read of the control pipe wins, so the split load takes both pipes
             assert park & 0b10, f"window {window}, cycle {cycle}: thread 1 granted on a busy bank"
@@ -84,6 +83,10 @@ async def refusal_run(dut, window):
             refused += 1
         await RisingEdge(dut.clk)
     dut.s_ldis_valid.value = 0
+
+    # Read the picks of the last cycle from the E1 registers
+    await ReadOnly()
+    picks = [(int(dut.e1_valid.value) >> pipe & 1, field(dut.e1_tid, pipe, 1)) for pipe in range(2)]
     await RisingEdge(dut.clk)
     return refused, park, picks
 

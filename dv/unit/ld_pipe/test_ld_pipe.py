@@ -68,6 +68,7 @@ class Load:
         self.prefault = FAULT_NONE
         self.prefault_va = 0
         self.entered = None
+        self.taken = None
         self.pipe = None
         self.expect = None
         self.parts = []
@@ -542,6 +543,16 @@ class Bench:
         flush = self.flush
         last = {}
 
+        # Find the replays that the arbiter sent to E1 last cycle, straight from their take or from
+        # its holding register
+        for p in range(2):
+            if get(dut.e1_valid, p, 1) and not get(dut.e1_high, p, 1):
+                ld = self.live.get(get(dut.e1_lq_idx, p, 6))
+                if ld is not None and ld.taken is not None and ld.entered is None and not ld.killed:
+                    ld.entered = now - 1
+                    self.count("replays_direct" if ld.taken == now - 1 else "replays_held")
+                    ld.taken = None
+
         # Remove flushed loads; a result already registered may still appear this cycle
         killed_now = []
         for ld in list(self.live.values()):
@@ -621,15 +632,14 @@ class Bench:
                 if take:
                     self.fail(f"take of idle offer {k}")
                 continue
+            # The take does not wait for the flush, which removes the offer in the arbiter
             if self.killed_by(offer, flush):
-                if take:
-                    self.fail(f"take of a flushed offer lq {offer.lq_idx}")
                 if not offer.killed:
                     offer.killed = True
                     self.retire(offer)
                 continue
             if take:
-                offer.entered = now
+                offer.taken = now
                 offer.direct = False
                 self.ready.remove(offer)
 
@@ -821,6 +831,7 @@ class Bench:
     def after_park(self, ld, cause, high):
         """Act as the LQ and the memory side: make the parked load ready again."""
         ld.entered = None
+        ld.taken = None
         ld.pipe = None
         part_va = ld.part_list()[1][0] if high else ld.va
         if cause in ("ARB", "BANK", "WALK_FULL", "MSHR_FULL"):

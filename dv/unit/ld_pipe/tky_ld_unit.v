@@ -132,20 +132,20 @@ module tky_ld_unit #(
 
   localparam PIPES = 2;
 
-  wire [                  1:0] sel_valid;
-  wire [  2*`TKY_LQ_IDX_W-1:0] sel_lq_idx;
-  wire [     2*`TKY_TID_W-1:0] sel_tid;
-  wire [     2*`TKY_ROB_W-1:0] sel_rob;
-  wire [      2*`TKY_VA_W-1:0] sel_va;
-  wire [2*`TKY_WORD_BYTES-1:0] sel_mask;
-  wire [                  1:0] sel_split;
-  wire [                  1:0] sel_high;
-  wire [    2*`TKY_SIZE_W-1:0] sel_size;
-  wire [                  1:0] sel_signed;
-  wire [                  1:0] sel_issue;
-  wire [                  1:0] sel_port;
-  wire [   2*`TKY_FAULT_W-1:0] sel_prefault;
-  wire [                  1:0] sel_pred;
+  wire [                  1:0] e1_valid;
+  wire [  2*`TKY_LQ_IDX_W-1:0] e1_lq_idx;
+  wire [     2*`TKY_TID_W-1:0] e1_tid;
+  wire [     2*`TKY_ROB_W-1:0] e1_rob;
+  wire [      2*`TKY_VA_W-1:0] e1_va;
+  wire [2*`TKY_WORD_BYTES-1:0] e1_mask;
+  wire [                  1:0] e1_split;
+  wire [                  1:0] e1_high;
+  wire [    2*`TKY_SIZE_W-1:0] e1_size;
+  wire [                  1:0] e1_signed;
+  wire [                  1:0] e1_issue;
+  wire [                  1:0] e1_port;
+  wire [   2*`TKY_FAULT_W-1:0] e1_prefault;
+  wire [                  1:0] e1_pred;
 
   // Nothing is launched on a predicted address here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -206,24 +206,31 @@ module tky_ld_unit #(
       .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
       .flush_valid           (flush_valid),
       .flush_rob             (flush_rob),
-      .sel_valid             (sel_valid),
-      .sel_lq_idx            (sel_lq_idx),
-      .sel_tid               (sel_tid),
-      .sel_rob               (sel_rob),
-      .sel_va                (sel_va),
-      .sel_mask              (sel_mask),
-      .sel_split             (sel_split),
-      .sel_high              (sel_high),
-      .sel_size              (sel_size),
-      .sel_signed            (sel_signed),
-      .sel_prefault          (sel_prefault),
-      .sel_pred              (sel_pred),
-      .sel_issue             (sel_issue),
-      .sel_port              (sel_port),
+      .e1_valid             (e1_valid),
+      .e1_lq_idx            (e1_lq_idx),
+      .e1_tid               (e1_tid),
+      .e1_rob               (e1_rob),
+      .e1_va                (e1_va),
+      .e1_mask              (e1_mask),
+      .e1_split             (e1_split),
+      .e1_high              (e1_high),
+      .e1_size              (e1_size),
+      .e1_signed            (e1_signed),
+      .e1_prefault          (e1_prefault),
+      .e1_pred              (e1_pred),
+      .e1_issue             (e1_issue),
+      .e1_port              (e1_port),
       .rd_en                 (rd_en),
       .rd_set                (rd_set),
       .rd_bank               (rd_bank)
   );
+
+  // Search the stand-in SQ and CSB from the E1 registers, as the block does
+  assign fwd_e1_valid = e1_valid;
+  assign fwd_e1_tid = e1_tid;
+  assign fwd_e1_rob = e1_rob;
+  assign fwd_e1_va = {e1_va[`TKY_VA_W+3+:`TKY_PAGE_OFF_W-3], e1_va[3+:`TKY_PAGE_OFF_W-3]};
+  assign fwd_e1_mask = e1_mask;
 
   // Pipe 1 feeds its high part to pipe 0, and nothing feeds pipe 1
   assign peer_valid[1] = 1'b0;
@@ -251,20 +258,20 @@ module tky_ld_unit #(
       tky_ld_pipe u_pipe (
           .clk(clk),
           .rst_n(rst_n),
-          .sel_valid(sel_valid[p]),
-          .sel_lq_idx(sel_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
-          .sel_tid(sel_tid[p*`TKY_TID_W+:`TKY_TID_W]),
-          .sel_rob(sel_rob[p*`TKY_ROB_W+:`TKY_ROB_W]),
-          .sel_va(sel_va[p*`TKY_VA_W+:`TKY_VA_W]),
-          .sel_mask(sel_mask[p*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
-          .sel_split(sel_split[p]),
-          .sel_high(sel_high[p]),
-          .sel_size(sel_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]),
-          .sel_signed(sel_signed[p]),
-          .sel_prefault(sel_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W]),
-          .sel_pred(sel_pred[p]),
-          .sel_issue(sel_issue[p]),
-          .sel_port(sel_port[p]),
+          .e1_valid(e1_valid[p]),
+          .e1_lq_idx(e1_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
+          .e1_tid(e1_tid[p*`TKY_TID_W+:`TKY_TID_W]),
+          .e1_rob(e1_rob[p*`TKY_ROB_W+:`TKY_ROB_W]),
+          .e1_va(e1_va[p*`TKY_VA_W+:`TKY_VA_W]),
+          .e1_mask(e1_mask[p*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .e1_split(e1_split[p]),
+          .e1_high(e1_high[p]),
+          .e1_size(e1_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]),
+          .e1_signed(e1_signed[p]),
+          .e1_prefault(e1_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W]),
+          .e1_pred(e1_pred[p]),
+          .e1_issue(e1_issue[p]),
+          .e1_port(e1_port[p]),
           .issue_blocked(issue_blocked),
           .issue_verify(2'b00),
           .flush_valid(flush_valid),
@@ -283,11 +290,6 @@ module tky_ld_unit #(
           .data_rd_row(data_rd_row[p*`TKY_WAYS*`TKY_XLEN+:`TKY_WAYS*`TKY_XLEN]),
           .mesi_rd_set(mesi_rd_set[p*`TKY_SET_W+:`TKY_SET_W]),
           .mesi_rd_state(mesi_rd_state[p*`TKY_WAYS*`TKY_MESI_W+:`TKY_WAYS*`TKY_MESI_W]),
-          .fwd_e1_valid(fwd_e1_valid[p]),
-          .fwd_e1_tid(fwd_e1_tid[p*`TKY_TID_W+:`TKY_TID_W]),
-          .fwd_e1_rob(fwd_e1_rob[p*`TKY_ROB_W+:`TKY_ROB_W]),
-          .fwd_e1_va(fwd_e1_va[p*(`TKY_PAGE_OFF_W-3)+:(`TKY_PAGE_OFF_W-3)]),
-          .fwd_e1_mask(fwd_e1_mask[p*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
           .sq_fwd_cand(sq_fwd_cand[p]),
           .sq_fwd_ppn(sq_fwd_ppn[p*`TKY_PPN_W+:`TKY_PPN_W]),
           .sq_fwd_covers(sq_fwd_covers[p]),
@@ -339,6 +341,7 @@ module tky_ld_unit #(
           .peer_in_mask({`TKY_WORD_BYTES{1'b0}}),
           .peer_in_fwd(1'b0),
           .peer_in_fwd_idx({`TKY_SQ_IDX_W{1'b0}}),
+          .peer_in_retry(1'b0),
           .viol_retry(1'b0),
           .wb_valid(wb_valid[p]),
           .wb_lq_idx(wb_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]),
