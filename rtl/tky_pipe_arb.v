@@ -96,90 +96,90 @@ module tky_pipe_arb #(
   localparam REFUSAL_W = 5;
 
   // Control pipe publish registers
-  reg  [      `TKY_BANKS-1:0] bank_busy_reg;
-  reg                         set_wr_valid_reg;
-  reg  [      `TKY_SET_W-1:0] set_wr_set_reg;
-  reg  [      `TKY_BANKS-1:0] set_wr_banks_reg;
+  reg  [           `TKY_BANKS-1:0] bank_busy_reg;
+  reg                              set_wr_valid_reg;
+  reg  [           `TKY_SET_W-1:0] set_wr_set_reg;
+  reg  [           `TKY_BANKS-1:0] set_wr_banks_reg;
 
   // Fairness state
-  reg  [       REFUSAL_W-1:0] refusal_count_reg    [0:`TKY_MAX_THREADS-1];
-  reg  [       REFUSAL_W-1:0] refusal_count_next   [0:`TKY_MAX_THREADS-1];
-  reg                         turn_reg;
-  reg                         turn_next;
+  reg  [            REFUSAL_W-1:0] refusal_count_reg    [0:`TKY_MAX_THREADS-1];
+  reg  [            REFUSAL_W-1:0] refusal_count_next   [0:`TKY_MAX_THREADS-1];
+  reg                              turn_reg;
+  reg                              turn_next;
 
   // Replay offers taken but not yet in a pipe
-  reg  [                 1:0] rpl_hold_valid_reg;
-  reg  [   `TKY_LQ_IDX_W-1:0] rpl_hold_lq_idx_reg  [      0:ISSUE_PORTS-1];
-  reg  [      `TKY_TID_W-1:0] rpl_hold_tid_reg     [      0:ISSUE_PORTS-1];
-  reg  [      `TKY_ROB_W-1:0] rpl_hold_rob_reg     [      0:ISSUE_PORTS-1];
-  reg  [       `TKY_VA_W-1:0] rpl_hold_va_reg      [      0:ISSUE_PORTS-1];
-  reg  [     `TKY_SIZE_W-1:0] rpl_hold_size_reg    [      0:ISSUE_PORTS-1];
-  reg                         rpl_hold_signed_reg  [      0:ISSUE_PORTS-1];
-  reg  [    `TKY_FAULT_W-1:0] rpl_hold_fault_reg   [      0:ISSUE_PORTS-1];
-  reg  [       `TKY_VA_W-1:0] rpl_hold_fault_va_reg[      0:ISSUE_PORTS-1];
-  reg  [                 1:0] rpl_hold_valid_next;
+  reg  [                      1:0] rpl_hold_valid_reg;
+  reg  [        `TKY_LQ_IDX_W-1:0] rpl_hold_lq_idx_reg  [     0:ISSUE_PORTS-1];
+  reg  [           `TKY_TID_W-1:0] rpl_hold_tid_reg     [     0:ISSUE_PORTS-1];
+  reg  [           `TKY_ROB_W-1:0] rpl_hold_rob_reg     [     0:ISSUE_PORTS-1];
+  reg  [            `TKY_VA_W-1:0] rpl_hold_va_reg      [     0:ISSUE_PORTS-1];
+  reg  [          `TKY_SIZE_W-1:0] rpl_hold_size_reg    [     0:ISSUE_PORTS-1];
+  reg                              rpl_hold_signed_reg  [     0:ISSUE_PORTS-1];
+  reg  [         `TKY_FAULT_W-1:0] rpl_hold_fault_reg   [     0:ISSUE_PORTS-1];
+  reg  [            `TKY_VA_W-1:0] rpl_hold_fault_va_reg[     0:ISSUE_PORTS-1];
+  reg  [                      1:0] rpl_hold_valid_next;
 
   // Candidate fields: issue ports, replays, then launches
-  wire                        candidate_valid      [      0:CANDIDATES-1];
-  wire [   `TKY_LQ_IDX_W-1:0] candidate_lq_idx     [      0:CANDIDATES-1];
-  wire [      `TKY_TID_W-1:0] candidate_tid        [      0:CANDIDATES-1];
-  wire [      `TKY_ROB_W-1:0] candidate_rob        [      0:CANDIDATES-1];
-  wire [       `TKY_VA_W-1:0] candidate_va         [      0:CANDIDATES-1];
-  wire [     WORD_ADDR_W-1:0] candidate_next_word  [      0:CANDIDATES-1];
-  wire                        candidate_split      [      0:CANDIDATES-1];
-  wire [ `TKY_WORD_BYTES-1:0] candidate_low_mask   [      0:CANDIDATES-1];
-  wire [ `TKY_WORD_BYTES-1:0] candidate_high_mask  [      0:CANDIDATES-1];
-  wire [     `TKY_SIZE_W-1:0] candidate_size       [      0:CANDIDATES-1];
-  wire                        candidate_signed     [      0:CANDIDATES-1];
-  wire [    `TKY_FAULT_W-1:0] candidate_prefault   [      0:CANDIDATES-1];
-  wire [       `TKY_VA_W-1:0] candidate_prefault_va[      0:CANDIDATES-1];
-  wire                        candidate_issue_ok   [      0:CANDIDATES-1];
+  wire                             candidate_valid      [      0:CANDIDATES-1];
+  wire [        `TKY_LQ_IDX_W-1:0] candidate_lq_idx     [      0:CANDIDATES-1];
+  wire [           `TKY_TID_W-1:0] candidate_tid        [      0:CANDIDATES-1];
+  wire [           `TKY_ROB_W-1:0] candidate_rob        [      0:CANDIDATES-1];
+  wire [            `TKY_VA_W-1:0] candidate_va         [      0:CANDIDATES-1];
+  wire [          WORD_ADDR_W-1:0] candidate_next_word  [      0:CANDIDATES-1];
+  wire                             candidate_split      [      0:CANDIDATES-1];
+  wire [      `TKY_WORD_BYTES-1:0] candidate_low_mask   [      0:CANDIDATES-1];
+  wire [      `TKY_WORD_BYTES-1:0] candidate_high_mask  [      0:CANDIDATES-1];
+  wire [          `TKY_SIZE_W-1:0] candidate_size       [      0:CANDIDATES-1];
+  wire                             candidate_signed     [      0:CANDIDATES-1];
+  wire [         `TKY_FAULT_W-1:0] candidate_prefault   [      0:CANDIDATES-1];
+  wire [            `TKY_VA_W-1:0] candidate_prefault_va[      0:CANDIDATES-1];
+  wire                             candidate_issue_ok   [      0:CANDIDATES-1];
 
-  wire [     `TKY_BANK_W-1:0] candidate_low_bank   [      0:CANDIDATES-1];
-  wire [      `TKY_SET_W-1:0] candidate_low_set    [      0:CANDIDATES-1];
-  wire [     `TKY_BANK_W-1:0] candidate_high_bank  [      0:CANDIDATES-1];
-  wire [      `TKY_SET_W-1:0] candidate_high_set   [      0:CANDIDATES-1];
-  wire [      CANDIDATES-1:0] candidate_need_ram;
-  wire [      CANDIDATES-1:0] candidate_kill;
-  wire [      CANDIDATES-1:0] candidate_late;
-  wire [      CANDIDATES-1:0] split_bits;
-  wire [      CANDIDATES-1:0] candidate_ready;
-  wire [      CANDIDATES-1:0] candidate_blocked;
-  wire [      CANDIDATES-1:0] candidate_eligible;
-  wire [     ISSUE_PORTS-1:0] launch_withdrawn;
-  wire [      CANDIDATES-1:0] candidate_drop;
+  wire [          `TKY_BANK_W-1:0] candidate_low_bank   [      0:CANDIDATES-1];
+  wire [           `TKY_SET_W-1:0] candidate_low_set    [      0:CANDIDATES-1];
+  wire [          `TKY_BANK_W-1:0] candidate_high_bank  [      0:CANDIDATES-1];
+  wire [           `TKY_SET_W-1:0] candidate_high_set   [      0:CANDIDATES-1];
+  wire [           CANDIDATES-1:0] candidate_need_ram;
+  wire [           CANDIDATES-1:0] candidate_kill;
+  wire [           CANDIDATES-1:0] candidate_late;
+  wire [           CANDIDATES-1:0] split_bits;
+  wire [           CANDIDATES-1:0] candidate_ready;
+  wire [           CANDIDATES-1:0] candidate_blocked;
+  wire [           CANDIDATES-1:0] candidate_eligible;
+  wire [          ISSUE_PORTS-1:0] launch_withdrawn;
+  wire [           CANDIDATES-1:0] candidate_drop;
 
-  wire [`TKY_MAX_THREADS-1:0] starving;
-  wire                        lead_thread;
+  wire [     `TKY_MAX_THREADS-1:0] starving;
+  wire                             lead_thread;
   reg  [CANDIDATES*CANDIDATES-1:0] ahead;
   reg  [CANDIDATES*CANDIDATES-1:0] conflict;
-  reg  [      CANDIDATES-1:0] first_variant        [        0:VARIANTS-1];
-  reg  [      CANDIDATES-1:0] second_variant       [        0:VARIANTS-1];
-  reg  [                 1:0] rd_en_variant        [        0:VARIANTS-1];
-  reg  [    2*`TKY_SET_W-1:0] rd_set_variant       [        0:VARIANTS-1];
-  reg  [   2*`TKY_BANK_W-1:0] rd_bank_variant      [        0:VARIANTS-1];
-  reg  [      CANDIDATES-1:0] first;
-  reg  [      CANDIDATES-1:0] second;
-  reg  [      CANDIDATES-1:0] grant;
-  reg  [      CANDIDATES-1:0] lost_bank;
-  reg  [`TKY_MAX_THREADS-1:0] thread_ready;
-  reg  [`TKY_MAX_THREADS-1:0] thread_grant;
+  reg  [           CANDIDATES-1:0] first_variant        [        0:VARIANTS-1];
+  reg  [           CANDIDATES-1:0] second_variant       [        0:VARIANTS-1];
+  reg  [                      1:0] rd_en_variant        [        0:VARIANTS-1];
+  reg  [         2*`TKY_SET_W-1:0] rd_set_variant       [        0:VARIANTS-1];
+  reg  [        2*`TKY_BANK_W-1:0] rd_bank_variant      [        0:VARIANTS-1];
+  reg  [           CANDIDATES-1:0] first;
+  reg  [           CANDIDATES-1:0] second;
+  reg  [           CANDIDATES-1:0] grant;
+  reg  [           CANDIDATES-1:0] lost_bank;
+  reg  [     `TKY_MAX_THREADS-1:0] thread_ready;
+  reg  [     `TKY_MAX_THREADS-1:0] thread_grant;
 
   // E1 register inputs
-  reg  [                 1:0] e1_valid_next;
-  reg  [ 2*`TKY_LQ_IDX_W-1:0] e1_lq_idx_next;
-  reg  [    2*`TKY_TID_W-1:0] e1_tid_next;
-  reg  [    2*`TKY_ROB_W-1:0] e1_rob_next;
-  reg  [     2*`TKY_VA_W-1:0] e1_va_next;
-  reg  [2*`TKY_WORD_BYTES-1:0] e1_mask_next;
-  reg  [                 1:0] e1_split_next;
-  reg  [                 1:0] e1_high_next;
-  reg  [   2*`TKY_SIZE_W-1:0] e1_size_next;
-  reg  [                 1:0] e1_signed_next;
-  reg  [  2*`TKY_FAULT_W-1:0] e1_prefault_next;
-  reg  [                 1:0] e1_pred_next;
-  reg  [                 1:0] e1_issue_next;
-  reg  [                 1:0] e1_port_next;
+  reg  [                      1:0] e1_valid_next;
+  reg  [      2*`TKY_LQ_IDX_W-1:0] e1_lq_idx_next;
+  reg  [         2*`TKY_TID_W-1:0] e1_tid_next;
+  reg  [         2*`TKY_ROB_W-1:0] e1_rob_next;
+  reg  [          2*`TKY_VA_W-1:0] e1_va_next;
+  reg  [    2*`TKY_WORD_BYTES-1:0] e1_mask_next;
+  reg  [                      1:0] e1_split_next;
+  reg  [                      1:0] e1_high_next;
+  reg  [        2*`TKY_SIZE_W-1:0] e1_size_next;
+  reg  [                      1:0] e1_signed_next;
+  reg  [       2*`TKY_FAULT_W-1:0] e1_prefault_next;
+  reg  [                      1:0] e1_pred_next;
+  reg  [                      1:0] e1_issue_next;
+  reg  [                      1:0] e1_port_next;
 
   // Keep the issue ports ready whenever out of reset
   assign s_ldis_ready = {ISSUE_PORTS{rst_n}};
@@ -439,8 +439,10 @@ module tky_pipe_arb #(
     reg [2*CANDIDATES-1:0] picks;
     reg [CANDIDATES-1:0] eligible;
     for (k = 0; k < VARIANTS; k = k + 1) begin
-      eligible = {candidate_eligible[CANDIDATES-1:ISSUE_PORTS],
-                  candidate_eligible[ISSUE_PORTS-1:0] & k[ISSUE_PORTS-1:0]};
+      eligible = {
+        candidate_eligible[CANDIDATES-1:ISSUE_PORTS],
+        candidate_eligible[ISSUE_PORTS-1:0] & k[ISSUE_PORTS-1:0]
+      };
       picks = pick_two(eligible, ahead, conflict, split_bits);
       first_variant[k] = picks[CANDIDATES-1:0];
       second_variant[k] = picks[2*CANDIDATES-1:CANDIDATES];
@@ -475,13 +477,13 @@ module tky_pipe_arb #(
   // Select the picks and the read addresses by the issue valids
   always @* begin : b_select
     integer i;
-    first = first_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
-    second = second_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
-    rd_en = rd_en_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
-    rd_set = rd_set_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
-    rd_bank = rd_bank_variant[s_ldis_valid & {ISSUE_PORTS{rst_n}}];
+    first   = first_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
+    second  = second_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
+    rd_en   = rd_en_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
+    rd_set  = rd_set_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
+    rd_bank = rd_bank_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
 
-    grant = first | second;
+    grant   = first | second;
 
     // Name the loads that lost a bank to the first pick
     for (i = 0; i < CANDIDATES; i = i + 1) begin

@@ -115,8 +115,7 @@ module tky_pipe_arb_sva #(
                    {1'b0, lch_take[0]} + {1'b0, lch_take[1]})
   else $error("arb: predicted flag does not match the launches taken");
 
-  assert property (@(posedge clk) disable iff (!armed)
-                   |(pick_valid & pick_pred) |-> !pick_high[1])
+  assert property (@(posedge clk) disable iff (!armed) |(pick_valid & pick_pred) |-> !pick_high[1])
   else $error("arb: launch beside a split load");
 
   // Fill pipe 1 with a high part only beside its low part in pipe 0
@@ -163,19 +162,24 @@ module tky_pipe_arb_sva #(
       else $error("arb: pipe %0d reads a bank row in its write cycle", p);
 
       // Send an entered issue load down a pipe under its own index
-      assert property (@(posedge clk) disable iff (!armed)
-                       rec_valid[p] && !rec_park[p] |-> entered(s_ldis_lq_idx[p*LQ_W+:LQ_W], 1'b0))
+      assert property (@(posedge clk) disable iff (!armed) rec_valid[p] && !rec_park[p] |-> entered(
+          s_ldis_lq_idx[p*LQ_W+:LQ_W], 1'b0
+      ))
       else $error("arb: issue port %0d entered no pipe", p);
 
       // Send every taken replay down a pipe or into its holding register, unless flushed
       assert property (@(posedge clk) disable iff (!armed)
                        rpl_take[p] && !replay_kill[p] |->
-                       entered(rpl_lq_idx[p*LQ_W+:LQ_W], 1'b0) ^ rpl_hold_next[p])
+                       entered(
+          rpl_lq_idx[p*LQ_W+:LQ_W], 1'b0
+      ) ^ rpl_hold_next[p])
       else $error("arb: taken replay %0d lost", p);
 
       assert property (@(posedge clk) disable iff (!armed)
                        rpl_hold_valid[p] && !replay_kill[p] |->
-                       entered(rpl_hold_lq_idx[p*LQ_W+:LQ_W], 1'b0) ^ rpl_hold_next[p])
+                       entered(
+          rpl_hold_lq_idx[p*LQ_W+:LQ_W], 1'b0
+      ) ^ rpl_hold_next[p])
       else $error("arb: held replay %0d lost", p);
 
       assert property (@(posedge clk) disable iff (!armed)
@@ -186,8 +190,9 @@ module tky_pipe_arb_sva #(
       assert property (@(posedge clk) disable iff (!armed) lch_take[p] |-> launch_end <= 4'd8)
       else $error("arb: launch %0d taken across a word", p);
 
-      assert property (@(posedge clk) disable iff (!armed)
-                       lch_take[p] |-> entered(lch_lq_idx[p*LQ_W+:LQ_W], 1'b1))
+      assert property (@(posedge clk) disable iff (!armed) lch_take[p] |-> entered(
+          lch_lq_idx[p*LQ_W+:LQ_W], 1'b1
+      ))
       else $error("arb: launch %0d entered no pipe", p);
     end
   endgenerate
@@ -244,7 +249,9 @@ bind tky_pipe_arb tky_pipe_arb_sva #(
     .rpl_hold_next(rpl_hold_valid_next),
     .rpl_hold_lq_idx({rpl_hold_lq_idx_reg[1], rpl_hold_lq_idx_reg[0]}),
     .replay_kill(candidate_kill[3:2]),
-    .regular_eligible({candidate_eligible[5:2] & ~candidate_late[5:2], candidate_eligible[1:0] & s_ldis_valid}),
+    .regular_eligible({
+      candidate_eligible[5:2] & ~candidate_late[5:2], candidate_eligible[1:0] & s_ldis_valid
+    }),
     .regular_tid({
       candidate_tid[5],
       candidate_tid[4],
