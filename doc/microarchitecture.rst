@@ -543,8 +543,10 @@ of the unit. The bits that cross the boundary of ``tky_dtlb``:
 =================================  ===========  =============================  ===============================  =================
 Signal                             Bits         From                           To                               Registered at
 =================================  ===========  =============================  ===============================  =================
-``lookup_valid``, ``lookup_tid``,  67 per port  ``tky_ld_pipe`` (ports 0, 1),  ``tky_dtlb_port``                source (E1 and S1
-``lookup_va``, ``lookup_store``                 ``tky_st_pipe`` (port 2)                                        registers)
+``lookup_valid``, ``lookup_tid``,  67 per port  ``tky_ld_pipe`` (ports 0, 1),  ``tky_dtlb_port``                source (E1
+``lookup_va``, ``lookup_store``                 ``tky_st_pipe`` (port 2)                                        registers of
+                                                                                                                ``tky_pipe_arb``,
+                                                                                                                S1 registers)
 ``lookup_hit``, ``lookup_ppn``,    48 per port  ``tky_dtlb_port``              ``tky_ld_pipe`` (E2 registers),  destination
 ``lookup_miss``, ``lookup_fault``                                              ``tky_st_pipe`` (S1 logic)
 ``ent_valid``, ``ent_tid``,        4,752        ``tky_dtlb_table``             each ``tky_dtlb_port``           source
@@ -559,10 +561,13 @@ Signal                             Bits         From                           T
 =================================  ===========  =============================  ===============================  =================
 
 The lookup port has no register of its own, so its path from a pipe
-register back to a pipe register crosses two unit boundaries. Placing one
-``tky_dtlb_port`` inside each pipe, as ``tky_agu`` is placed, would bound it
-by the pipe's registers, with the entry vectors as the only input from
-another unit. That change is not made in this release.
+register back to a pipe register crosses two unit boundaries, and three for
+a load, whose E1 registers sit in ``tky_pipe_arb`` and whose lookup passes
+through ``tky_ld_pipe``. Placing one ``tky_dtlb_port`` inside each load pipe
+would bound a load's lookup by the E1 and E2 registers with one boundary,
+with the entry vectors as the only other input from another unit. The store
+port would still need a register at one end in ``tky_st_pipe``. That change
+is not made in this release.
 
 ``tky_tlb_miss`` registers the misses of the three ports and answers in the
 next cycle with a walk slot or "full". A miss to a page that a walk of the
@@ -586,10 +591,11 @@ counter's high word for the high-word read that follows.
 Load pipes
 ----------
 
-Two load pipes run the same four stages. ``tky_pipe_arb`` holds E0 and the
-two load AGUs, and each ``tky_ld_pipe`` holds E1 to E3 and the result
-register. A load that enters a pipe never stalls in it, so a load entering
-in cycle t is in E3 in cycle t+3 and gives its result in t+4.
+Two load pipes run the same four stages. ``tky_pipe_arb`` holds E0, the two
+load AGUs and the E1 registers of both pipes, and each ``tky_ld_pipe`` holds
+the E1 logic, E2, E3 and the result register. A load that enters a pipe never
+stalls in it, so a load entering in cycle t is in E3 in cycle t+3 and gives
+its result in t+4.
 
 =====  ======================================================================
 Stage  Work
@@ -607,18 +613,18 @@ inside the pipe and does not reach the counter adders in one cycle.
 Arbitration
 ~~~~~~~~~~~
 
-Each cycle the arbiter sees up to four candidates: the two issue ports and
-the two LQ replay offers. The candidates of the leading thread come first,
-each thread in ROB age order. The lead alternates between the threads on
-every cycle that grants a load. A thread that has had a ready load refused
-for 16 cycles in a row leads the next cycle, whatever the alternation says.
+Each cycle the arbiter sees up to six candidates: the two issue ports, the
+two replay slots and the two launch offers. A replay slot holds the LQ's
+replay offer, or a replay that the arbiter took earlier and has not yet sent
+down a pipe. Launches come after the other four and take only what issues
+and replays leave. The candidates of the leading thread come first, each
+thread in ROB age order. The lead alternates between the threads on every
+cycle that grants a load. A thread that has had a ready load refused for 16
+cycles in a row leads the next cycle, whatever the alternation says.
 
 The first pick goes to pipe 0. A second pick goes to pipe 1 when it is not
 split, the first is not split, and the two do not need one data bank in
-different sets. Launches on a predicted address come after all four and are
-never split, so the picks among the issue ports and replays are formed from
-those four alone. The launch offers reach only the launch takes and the pipe
-selects, and never ``rpl_take`` or the issue record. An issue-port load that is not picked is recorded in the LQ
+different sets. An issue-port load that is not picked is recorded in the LQ
 as parked, with one of these causes:
 
 =========  ===================================================================
@@ -630,37 +636,46 @@ ARB        No pipe was left for it
 =========  ===================================================================
 
 The E1 check of the LQ (see `Issue rule`_) overrides either cause, and parks
-a picked load too, with FENCE or STORES while its mask blocks it and VERIFY when the load's launch on a predicted address
-decides the outcome. A picked load parked this way uses its pipe slot, wakes
-in E1 and cancels in E3.
+a picked load too, with FENCE or STORES while its mask blocks it and VERIFY
+when the load's launch on a predicted address decides the outcome. A picked
+load parked this way uses its pipe slot, wakes in E1 and cancels in E3.
+
+Takes and holding registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter takes every replay offer that finds the holding register of its
+port free, so ``rpl_take`` is the offer's valid ANDed with a flop and never
+waits for the pick, the issue ports or the flush. A take still means that the
+offer is taken at that clock edge, and the LQ needs nothing else.
+
+A taken replay goes to E1 in the same cycle when it wins a pipe, so replay
+latency is unchanged while a pipe is free. A replay that loses waits in the
+holding register and competes in the next cycles as a candidate with its own
+thread and age, in place of the LQ's next offer on that port.
+
+A launch is not held. Its take cycle is its E0 cycle, because an issue that
+arrives after the take must find the launch already in a pipe (see the
+interface guide on issues against a launch). ``lch_take`` is therefore
+granted by the pick of the same cycle, and a launch whose load you issue in
+that cycle is withdrawn and not taken.
+
+A flush removes a held replay inside the arbiter in the cycle it is
+presented, as it removes an offer. The pick itself does not look at the
+flush. A killed load can therefore win a pipe, which then stays empty for
+that cycle, and its E1 valid stays low.
+
+Read addresses
+~~~~~~~~~~~~~~
 
 The tag and data read addresses of an issue-port load, its bank and its
 split come from a 12-bit add of the low bits of the base and the offset, and
 those of its high part from a 12-bit add with 8 more, apart from the 64-bit
-AGU add. The bank check, the pick and the read-address select (an AND-OR of
-the one-hot picks) therefore wait only for the low bits. The full VA reaches
-the LQ and the pipe registers (``rec_va``, ``sel_va``) from the AGU.
+AGU add. The full VA reaches the LQ (``rec_va``) and the E1 registers from
+the AGU.
 
-The arbiter has no register on these paths, so its port budgets are met
-only where a flop drives the input. Measured by ``make synth
-DESIGN=tky_pipe_arb`` on commit 768f1b8 (6,046 cells, registers +1,436 ps),
-the replay offers now reach the pipe selects with +167 ps, but these port
-paths miss:
-
-========================================  =========  ============================
-Path                                      Slack      Input budget
-========================================  =========  ============================
-``s_ldis_base`` to ``rd_set``             -360 ps    40%, only load of the port
-``s_ldis_valid`` to ``sel_valid``         -489 ps    60%, shared with ``tky_lap``
-``flush_rob`` to ``rpl_take``             -1,458 ps  60%, shared
-``rpl_va`` to ``rpl_take``                -737 ps    traded, 800 ps
-``lch_valid`` to ``lch_take``             -1,140 ps  60%
-========================================  =========  ============================
-
-A shared issue valid or flush at 60% leaves 150 ps before a traded pipe
-select, so no pick fits between them. Closing them needs the E1 registers of
-the pipe selects inside the arbiter, or the issue valid and the flush read by
-the other units from registers.
+The issue valids arrive last, so the arbiter forms the pick for each of the
+four patterns of the two valids and selects the picks and the read addresses
+with the valids at the end.
 
 The control pipe announces its bank reads and set writes one cycle ahead,
 and the arbiter registers both. A load is kept off a bank in the cycle the
@@ -689,6 +704,11 @@ order:
 #. a fault of the high part, with the address of the high part's first byte,
 #. a park of the high part,
 #. the merged data.
+
+Pipe 1 hands over its park flag from a register, without the violation
+retry of its part. Pipe 0 reads that retry (``viol_retry[1]``) from the
+violation search itself, so the cancel of a split load depends only on
+registers of both pipes and of the search.
 
 Outcomes
 ~~~~~~~~
@@ -736,6 +756,88 @@ killed in its E2 cycle is withdrawn with ``miss_kill`` in the next cycle. A
 miss request of a load killed in E3 stays, and its fill serves no load, as
 after a flush of a parked load.
 
+Boundaries and timing
+~~~~~~~~~~~~~~~~~~~~~
+
+Every signal that crosses the boundary of ``tky_pipe_arb`` towards the pipes
+and the LQ leaves a flop, except the read addresses, ``lch_take`` and the
+issue record.
+The bits that cross, per pipe where the table says so:
+
+=================================  ===========  ===================  ============================  ================
+Signal                             Bits         From                 To                            Registered at
+=================================  ===========  ===================  ============================  ================
+``e1_valid``, ``e1_lq_idx``,       98 per pipe  ``tky_pipe_arb``     ``tky_ld_pipe``, the SQ and   source (E1
+``e1_tid``, ``e1_rob``,                                              CSB search, the early-issue   registers)
+``e1_va``, ``e1_mask``,                                              event
+``e1_split``, ``e1_high``,
+``e1_size``, ``e1_signed``,
+``e1_prefault``, ``e1_pred``,
+``e1_issue``, ``e1_port``
+``rd_en``, ``rd_set``,             10 per pipe  ``tky_pipe_arb``     tag and data arrays           destination
+``rd_bank``                                                                                        (RAM macros)
+``rpl_take``                       2            ``tky_pipe_arb``     LQ                            source (a flop
+                                                                                                   ANDed with
+                                                                                                   ``rpl_valid``)
+``lch_take``                       2            ``tky_pipe_arb``     LQ                            none
+``rec_valid``, ``rec_lq_idx``,     76 per port  ``tky_pipe_arb``     LQ                            none
+``rec_va``, ``rec_park``,
+``rec_cause``
+``peer_out_valid``,                136          ``tky_ld_pipe`` 1    ``tky_ld_pipe`` 0             source (E3
+``peer_out_park``,                                                                                 registers)
+``peer_out_fault``,
+``peer_out_va``, ``peer_out_pa``,
+``peer_out_mask``,
+``peer_out_fwd``,
+``peer_out_fwd_idx``
+``peer_out_cause``,                74           ``tky_ld_pipe`` 1    ``tky_ld_pipe`` 0             none
+``peer_out_wait``,
+``peer_out_word``
+``viol_retry``                     2            ``tky_lq_viol``      ``tky_ld_pipe`` 0 and 1       source
+=================================  ===========  ===================  ============================  ================
+
+Measured by ``make synth DESIGN=tky_pipe_arb`` and ``make synth
+DESIGN=tky_ld_pipe`` on commit c5a660f, before placement at the WC corner
+with the port budgets of ``syn/port_budgets.csv``:
+
+==================  ======  =====  ==========  ==================================
+Unit                Cells   Flops  Reg to reg  Worst port path
+==================  ======  =====  ==========  ==================================
+``tky_pipe_arb``    8,418   526    +1,290 ps   -1,413 ps, to ``lch_take``
+``tky_ld_pipe``     4,986   1,860  +1,800 ps   -739 ps, to ``wb_wait``
+==================  ======  =====  ==========  ==================================
+
+The worst path into each port group, against the same measurement of the
+release before the E1 registers moved (commit 2969d20):
+
+========================================  ==========  ==========
+Endpoint                                  2969d20     c5a660f
+========================================  ==========  ==========
+Pipe select, now ``e1_*``                 -768 ps     +152 ps
+``rpl_take``                              -1,458 ps   +128 ps
+``lch_take``                              -1,470 ps   -1,413 ps
+``rd_set``                                -793 ps     -743 ps
+``rd_set`` from ``s_ldis_valid``          -520 ps     -230 ps
+``rd_set`` from ``s_ldis_base``           -360 ps     -394 ps
+``rec_cause``                             -1,402 ps   -1,382 ps
+``m_ldcan_valid`` (``tky_ld_pipe``)       -824 ps     +1 ps
+========================================  ==========  ==========
+
+Four groups of port paths still miss. The issue record (``rec_*``) is formed
+from the issue ports and the flush in the same cycle, so it closes only with
+a register at one end, which moves the LQ's use of it by a cycle. A launch
+must enter E0 in the cycle of its take, so ``lch_take`` waits for the pick
+of that cycle, and the late launch offers also reach the read addresses
+through the pick. The base and offset reach ``rd_set`` through the 12-bit
+add, the control pipe's bank and set check, the bank conflict check and the
+pick. Taking the issue loads' bank checks off that path leaves pipe 1 empty
+whenever a picked issue load conflicts. A build that did so launched no load
+in ``lap_stride_steady``, so it is not done. In ``tky_ld_pipe`` the
+MSHR and walk responses reach the park cause and wait index of the writeback
+(``wb_cause``, ``wb_wait``, ``peer_out_cause``, ``peer_out_wait``), the SQ
+and CSB candidates reach the E2 hit and miss reports, and ``ctx_asid``
+reaches ``walk_req_asid`` in the same cycle.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -743,7 +845,10 @@ The unit testbench in ``dv/unit/ld_pipe`` drives the arbiter and both pipes
 against Python stand-ins for the DTLB, the arrays, the SQ, the CSB, the MSHRs
 and the walker, and acts as the LQ. It checks every record, wakeup,
 request, writeback, cancel and result against a reference outcome computed
-from the stand-ins' state. It runs with one and with two threads.
+from the stand-ins' state. It runs with one and with two threads. A taken
+replay counts as entered when it shows in the arbiter's E1 registers, and
+the test counts the replays that went straight to E1 and those that waited
+in a holding register.
 
 ===============  =============================================================
 Test             Stimulus
