@@ -70,7 +70,7 @@ class Cycle:
 
 class Bench:
     def __init__(self, dut, seed, name, event_rate=0.35, exec_rate=0.08, flush_rate=0.01, commit_rate=0.5,
-                 pred_rate=0.0, atomic_rate=0.0, open_rate=0.0, stage_rate=0.4):
+                 pred_rate=0.0, atomic_rate=0.0, open_rate=0.0, stage_rate=0.4, hot_rate=0.0):
         self.dut = dut
         self.name = name
         self.rng = random.Random(seed)
@@ -82,6 +82,7 @@ class Bench:
         self.atomic_rate = atomic_rate
         self.open_rate = open_rate
         self.stage_rate = stage_rate
+        self.hot_rate = hot_rate
         self.known = {}
         self.keys = {}
         self.cycle = 0
@@ -92,13 +93,18 @@ class Bench:
         self.next_rob = [self.rng.randrange(256) for _ in range(THREADS)]
         self.seq = 0
         self.atomic = {}
+        self.freed = set()
         self.mat_key = None
         self.mat = 0
-        self.stats = dict(searches=0, candidates=0, fallbacks=0, checked=0, e2_hits=0, spared=0, discards=0,
+        self.stats = dict(searches=0, candidates=0, fallbacks=0, deep=0, checked=0, e2_hits=0, spared=0, discards=0,
                           lone_discards=0)
         self.stats.update({f"cand_t{t}": 0 for t in range(THREADS)})
 
     # Stimulus
+
+    def pick_line(self):
+        """A line for a load or a search, the first line at the hot rate."""
+        return LINES[0] if self.rng.random() < self.hot_rate else self.rng.choice(LINES)
 
     def make_cycle(self):
         rng = self.rng
@@ -106,6 +112,23 @@ class Bench:
         cyc.live = set(self.live)
         cyc.known = dict(self.known)
         cyc.keys = dict(self.keys)
+
+        # Read data for some live loads first, so that a load can commit in the cycle its record
+        # first shows
+        for idx in self.live:
+            entry = self.entries[idx]
+            if not entry.exec and rng.random() < self.exec_rate:
+                entry.exec = True
+                line = self.pick_line()
+                entry.split = rng.random() < 0.2
+                entry.lines = (line, rng.choice(LINES) if entry.split else rng.randrange(1 << LINE_W))
+                entry.pred = rng.random() < self.pred_rate
+                entry.open = entry.pred and rng.random() < self.open_rate
+            elif entry.pred and rng.random() < 0.1:
+                entry.pred = False
+                entry.open = False
+            elif entry.open and rng.random() < 0.1:
+                entry.open = False
 
         # Commit in order and flush now and then
         commits = 0
@@ -143,22 +166,8 @@ class Bench:
             self.order[tid].append(idx)
             cyc.alloc.add(idx)
 
-        # Read data for some live loads, and put a few in the pipe stages
+        # Put a few live loads in the pipe stages
         live_now = [i for i in self.live if i not in cyc.release]
-        for idx in live_now:
-            entry = self.entries[idx]
-            if not entry.exec and rng.random() < self.exec_rate:
-                entry.exec = True
-                line = rng.choice(LINES)
-                entry.split = rng.random() < 0.2
-                entry.lines = (line, rng.choice(LINES) if entry.split else rng.randrange(1 << LINE_W))
-                entry.pred = rng.random() < self.pred_rate
-                entry.open = entry.pred and rng.random() < self.open_rate
-            elif entry.pred and rng.random() < 0.1:
-                entry.pred = False
-                entry.open = False
-            elif entry.open and rng.random() < 0.1:
-                entry.open = False
         for stage in (cyc.e2, cyc.e3):
             for _ in range(2):
                 if live_now and rng.random() < self.stage_rate:
@@ -190,7 +199,7 @@ class Bench:
 
         # Searches
         if rng.random() < self.event_rate:
-            cyc.ldord = rng.choice(LINES)
+            cyc.ldord = self.pick_line()
         if rng.random() < self.event_rate:
             cyc.write = (rng.choice(["drain", "amo"]), rng.randrange(THREADS), rng.choice(LINES))
 
@@ -225,7 +234,9 @@ class Bench:
                 self.mat |= row << (i * LQ_DEPTH)
         older_mat = self.mat
         d.lq_alloc.value = pack([int(i in cyc.alloc) for i in range(LQ_DEPTH)], 1)
-        d.lq_release.value = pack([int(i in cyc.release) for i in range(LQ_DEPTH)], 1)
+        # The LQ shows each release one cycle later
+        d.lq_freed.value = pack([int(i in self.freed) for i in range(LQ_DEPTH)], 1)
+        self.freed = set(cyc.release)
         d.s_ldcmt_valid.value = (1 << len(cyc.commits)) - 1
         d.s_ldcmt_lq_idx.value = pack(cyc.commits + [self.rng.randrange(LQ_DEPTH)] * (2 - len(cyc.commits)), IDX_W)
         d.tid_vec.value = pack(tids, 1)
@@ -305,12 +316,13 @@ class Bench:
         return result
 
     def expected_discards(self, n):
-        """Launches found by the search of cycle n-1 that had not matched."""
+        """Launches found by the search of cycle n-1 that had not matched, including loads released in
+        that cycle, which tky_lq_pred drops with lq_freed."""
         if any(k not in self.history for k in (n - 2, n - 1)):
             return None
         search = self.history[n - 1]
         found = self.found(n - 1)
-        return {i for i in found if search.entries[i][7] and i not in search.release}
+        return {i for i in found if search.entries[i][7]}
 
     def expected(self, n):
         """Candidates per thread in cycle n: the search ran in n-2 on the events of n-3."""
@@ -328,9 +340,15 @@ class Bench:
             mine = sorted((i for i in pool if pick.entries[i][0] == tid),
                           key=functools.cmp_to_key(
                               lambda a, b: -1 if older_rob(pick.entries[a][1], pick.entries[b][1]) else 1))
-            picks = [i for i in mine[:3] if i not in out.commits]
+            picks = [i for i in mine if i not in out.commits]
             if picks and picks[0] != mine[0]:
                 self.stats["fallbacks"] += 1
+            # Count offers past the third oldest hit, which the commits of two cycles reach
+            older = sorted((i for i in hits if pick.entries[i][0] == tid),
+                           key=functools.cmp_to_key(
+                               lambda a, b: -1 if older_rob(pick.entries[a][1], pick.entries[b][1]) else 1))
+            if picks and older.index(picks[0]) >= 3:
+                self.stats["deep"] += 1
             result.append(pick.entries[picks[0]][1] if picks else None)
         return result
 
@@ -415,6 +433,16 @@ async def commit_race(dut):
     await run(bench, 4000)
     assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
     assert bench.stats["fallbacks"] > 5, f"too few offers past a committing pick: {bench.stats}"
+
+
+@cocotb.test()
+async def commit_burst(dut):
+    """Loads commit in the cycle their record first shows, so up to four picks leave before the offer."""
+    bench = await start(dut, 4106, "commit_burst", exec_rate=0.3, commit_rate=1.0, event_rate=0.9, flush_rate=0.002,
+                        hot_rate=0.9)
+    await run(bench, 4000)
+    assert bench.stats["candidates"] > 100, f"too few candidates: {bench.stats}"
+    assert bench.stats["deep"] > 0, f"no offer past the third oldest hit: {bench.stats}"
 
 
 @cocotb.test()
