@@ -193,9 +193,15 @@ NETLIST ?= $(if $(filter tky_lsu,$(SYNTH_DESIGN)),$(BLOCK_NETLIST),$(call UNIT_N
 # the machine fails the check instead of pushing other runs out of memory
 GATES_MEMORY_GB ?= 10
 
+# Units of the joined netlist to run as RTL, built with the macro models, or
+# all of them
+GATES_RTL_UNITS ?=
+GATES_UNIT_ARGS  = --rtl-units "$(if $(filter all,$(GATES_RTL_UNITS)),$(SYNTH_UNITS),$(GATES_RTL_UNITS))" \
+	--variants $(VARIANTS_MK)
+
 gates: check-flow
 	$(PYTHON) $(REPO)/syn/scripts/gate_check.py --netlist $(NETLIST) --top $(SYNTH_DESIGN) \
-	  --work $(BUILD)/$(SYNTH_DESIGN)/gates --memory-gb $(GATES_MEMORY_GB)
+	  --work $(BUILD)/$(SYNTH_DESIGN)/gates --memory-gb $(GATES_MEMORY_GB) $(GATES_UNIT_ARGS)
 
 # Run top-level cocotb tests on the synthesized netlist of the whole block
 TESTS     ?= smoke
@@ -211,7 +217,7 @@ ifeq ($(GATES_SOURCE),rtl)
 	  --work $(BUILD)/tky_lsu/rtl_top --memory-gb $(GATES_MEMORY_GB)
 else
 	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) --simulator $(GATES_SIM) \
-	  --work $(BUILD)/tky_lsu/gates_top --memory-gb $(GATES_MEMORY_GB)
+	  --work $(BUILD)/tky_lsu/gates_top --memory-gb $(GATES_MEMORY_GB) $(GATES_UNIT_ARGS)
 endif
 
 clean:

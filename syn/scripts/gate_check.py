@@ -2,7 +2,6 @@
 """Gate-level reset check of a synthesized netlist in Icarus."""
 
 import argparse
-import os
 import re
 import resource
 import subprocess
@@ -10,8 +9,8 @@ import sys
 import time
 from pathlib import Path
 
-REPO = Path(__file__).resolve().parents[2]
-MACRO_MODELS = sorted((REPO / "syn" / "asap7").glob("*_model.v"))
+from gate_sources import REPO, SourceError, cell_models, mixed_netlist
+
 CONTROL = re.compile(r"valid|ready|credit|irq", re.IGNORECASE)
 RESET_CYCLES = 16
 CHECK_CYCLES = 64
@@ -35,19 +34,6 @@ def run_limited(command, memory_gb):
     result = subprocess.run(command, capture_output=True, text=True, preexec_fn=cap)
     peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
     return result, peak
-
-
-def cell_models():
-    """The ASAP7 RVT cell models and the empty physical cells."""
-    flow_home = os.environ.get("FLOW_HOME")
-    if not flow_home:
-        fail("FLOW_HOME is not set")
-    folder = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-    models = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
-    missing = [str(m) for m in models if not m.exists()]
-    if missing or len(models) < 2:
-        fail(f"cell models missing in {folder}: {missing}")
-    return models
 
 
 def top_ports(netlist, top):
@@ -131,30 +117,44 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--memory-gb", type=float, default=10.0, help="address space cap of Icarus")
+    parser.add_argument("--rtl-units", default="", help="units to run as RTL in place of their netlists")
+    parser.add_argument("--variants", type=Path, help="make file of the unit variants of the joined netlist")
     args = parser.parse_args()
 
-    # Check the inputs
+    # Check the inputs, and swap the units named for their RTL
     if not args.netlist.exists():
         fail(f"netlist {args.netlist} not found")
-    models = cell_models()
-    if not MACRO_MODELS:
-        fail("no macro models in syn/asap7")
-    ports = top_ports(args.netlist, args.top)
+    args.work.mkdir(parents=True, exist_ok=True)
+    rtl_units = args.rtl_units.split()
+    rtl_files = []
+    netlist = args.netlist
+    try:
+        models = cell_models()
+        if rtl_units:
+            netlist = args.work / "mixed.v"
+            rtl_files = mixed_netlist(args.netlist, args.top, rtl_units, args.variants, netlist)
+            print(f"gate check: {len(rtl_units)} units as RTL from {len(rtl_files)} files", flush=True)
+    except SourceError as error:
+        fail(str(error))
+    ports = top_ports(netlist, args.top)
     controls = [name for direction, name, _ in ports if direction == "output" and CONTROL.search(name)]
     if not controls:
-        fail(f"{args.top} has no valid, ready or credit output to check")
+        fail(f"{args.top} has no valid, ready, credit or interrupt output to check")
     print(f"gate check: {args.top} has {len(ports)} ports, {len(controls)} control outputs", flush=True)
 
     # Write the testbench
-    args.work.mkdir(parents=True, exist_ok=True)
     bench = args.work / "tky_gate_tb.v"
     bench.write_text(testbench(args.top, ports))
 
     # Compile the netlist with the cell and macro models
     image = args.work / "tky_gate_tb.vvp"
-    command = ["iverilog", "-g2005", "-o", str(image), "-s", "tky_gate_tb", str(bench), str(args.netlist)]
-    command += [str(m) for m in models] + [str(m) for m in MACRO_MODELS]
-    print(f"gate check: compiling {args.netlist} within {args.memory_gb:g} GB", flush=True)
+    command = ["iverilog", "-o", str(image), "-s", "tky_gate_tb", str(bench), str(netlist)]
+    command += [str(model) for model in models]
+    if rtl_files:
+        command += ["-g2012", "-DTKY_ASAP7_MACROS", f"-I{REPO / 'rtl'}"] + [str(path) for path in rtl_files]
+    else:
+        command += ["-g2005"]
+    print(f"gate check: compiling {netlist} within {args.memory_gb:g} GB", flush=True)
     started = time.monotonic()
     result, peak = run_limited(command, args.memory_gb)
     if result.returncode != 0:

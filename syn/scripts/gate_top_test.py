@@ -9,7 +9,9 @@ import time
 from pathlib import Path
 import xml.etree.ElementTree as ET
 
-REPO = Path(__file__).resolve().parents[2]
+from gate_sources import REPO, SourceError, cell_models, mixed_netlist
+from unit_params import source_files
+
 TEST_MODULE = "tky_top_tests"
 DEFAULT_BUILD = dict(THREADS=2, LQ_DEPTH=64, SQ_DEPTH=48, MSHR_COUNT=16)
 
@@ -27,28 +29,33 @@ def main():
     parser.add_argument("--tests", default="smoke", help="comma-separated tests of tky_top_tests")
     parser.add_argument("--simulator", default="icarus", choices=("icarus", "verilator"))
     parser.add_argument("--memory-gb", type=float, default=10.0, help="address space cap of the build and the run")
+    parser.add_argument("--rtl-units", default="", help="units to run as RTL in place of their netlists")
+    parser.add_argument("--variants", type=Path, help="make file of the unit variants of the joined netlist")
     args = parser.parse_args()
 
-    # Check the inputs
-    flow_home = os.environ.get("FLOW_HOME")
+    # Check the inputs, and swap the units named for their RTL
+    defines = []
     if args.rtl:
-        sys.path.insert(0, str(REPO / "syn" / "scripts"))
-        from unit_params import source_files
-
         sources = source_files(REPO / "rtl" / "tky_lsu.f")
         name = "the RTL"
     else:
         if args.netlist is None or not args.netlist.exists():
             fail(f"netlist {args.netlist} not found")
-        if not flow_home:
-            fail("FLOW_HOME is not set")
-        cells = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-        models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
-        macros = sorted((REPO / "syn" / "asap7").glob("*_model.v"))
-        if not macros or not (cells / "empty.v").exists():
-            fail("cell or macro models missing")
-        sources = [str(args.netlist)] + [str(m) for m in models + macros]
+        rtl_units = args.rtl_units.split()
+        netlist = args.netlist
+        rtl_files = []
+        try:
+            models = cell_models()
+            if rtl_units:
+                netlist = args.work / "mixed.v"
+                rtl_files = mixed_netlist(args.netlist, "tky_lsu", rtl_units, args.variants, netlist)
+        except SourceError as error:
+            fail(str(error))
+        sources = [str(netlist)] + [str(model) for model in models] + [str(path) for path in rtl_files]
         name = "the netlist"
+        if rtl_units:
+            defines = ["-DTKY_ASAP7_MACROS"]
+            name = f"the netlist with {len(rtl_units)} units as RTL"
 
     from cocotb_tools.runner import get_runner
 
@@ -68,8 +75,9 @@ def main():
     if args.simulator == "verilator":
         build_args = ["--timing", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
         plusargs = ["+verilator+rand+reset+2"]
-    elif args.rtl:
+    elif args.rtl or defines:
         build_args = ["-g2012"]
+    build_args += defines
     print(f"gate top test: building {name} for {args.simulator}", flush=True)
     started = time.monotonic()
     try:
