@@ -42,7 +42,7 @@ define find_edge_ports
 	  --macro-libs "$(MACRO_LIBS)" --out $(call EDGE_PORTS,$(1))
 endef
 
-.PHONY: synth synth-unit synth-block synth-netlists synth-timing pnr pnr-units pnr-report gates gates-top clean check-flow \
+.PHONY: synth synth-unit synth-block synth-netlists synth-timing pnr pnr-units pnr-report gates gates-join gates-top clean check-flow \
 	$(PNR_DESIGNS:%=pnr-%) $(SYNTH_UNITS:%=netlist-%) netlist-top $(SYNTH_UNITS:%=timing-%)
 
 check-flow:
@@ -193,14 +193,23 @@ NETLIST ?= $(if $(filter tky_lsu,$(SYNTH_DESIGN)),$(BLOCK_NETLIST),$(call UNIT_N
 # the machine fails the check instead of pushing other runs out of memory
 GATES_MEMORY_GB ?= 10
 
-# Units of the joined netlist to run as RTL, built with the macro models, or
-# all of them
+# Units of the block to run as RTL, built with the macro models, or all of
+# them. The block's netlists are then joined again without those units, so a
+# unit whose netlist is missing can still be run.
 GATES_RTL_UNITS ?=
-GATES_UNIT_ARGS  = --rtl-units "$(if $(filter all,$(GATES_RTL_UNITS)),$(SYNTH_UNITS),$(GATES_RTL_UNITS))" \
-	--variants $(VARIANTS_MK)
+GATES_RTL_LIST   = $(if $(filter all,$(GATES_RTL_UNITS)),$(SYNTH_UNITS),$(GATES_RTL_UNITS))
+GATES_UNIT_ARGS  = --rtl-units "$(GATES_RTL_LIST)" --variants $(VARIANTS_MK)
+GATES_JOIN       = $(BUILD)/tky_lsu/gates_join/tky_lsu_units.v
+GATES_REJOIN     = $(and $(GATES_RTL_UNITS),$(filter file,$(origin NETLIST)),$(filter tky_lsu,$(SYNTH_DESIGN)))
+GATES_NETLIST    = $(if $(GATES_REJOIN),$(GATES_JOIN),$(NETLIST))
 
-gates: check-flow
-	$(PYTHON) $(REPO)/syn/scripts/gate_check.py --netlist $(NETLIST) --top $(SYNTH_DESIGN) \
+gates-join:
+	$(PYTHON) $(REPO)/syn/scripts/stitch_units.py --top tky_lsu --top-netlist $(TOP_NETLIST) \
+	  --units "$(SYNTH_UNITS)" --unit-netlist "$(BUILD)/{name}/results/asap7/{unit}/base/1_2_yosys.v" \
+	  --variants $(VARIANTS_MK) --libs $(ASAP7_LIBS) --out $(GATES_JOIN) --rtl-units "$(GATES_RTL_LIST)"
+
+gates: check-flow $(if $(GATES_REJOIN),gates-join)
+	$(PYTHON) $(REPO)/syn/scripts/gate_check.py --netlist $(GATES_NETLIST) --top $(SYNTH_DESIGN) \
 	  --work $(BUILD)/$(SYNTH_DESIGN)/gates --memory-gb $(GATES_MEMORY_GB) $(GATES_UNIT_ARGS)
 
 # Run top-level cocotb tests on the synthesized netlist of the whole block
@@ -210,13 +219,13 @@ GATES_SIM ?= icarus
 # GATES_SOURCE=rtl runs the same tests on the RTL, whose registers also start unknown in Icarus
 GATES_SOURCE ?= netlist
 
-gates-top: check-flow
+gates-top: check-flow $(if $(GATES_REJOIN),gates-join)
 	@test "$(SYNTH_DESIGN)" = tky_lsu || { echo "gates-top runs the tests of tky_lsu and takes no DESIGN"; exit 1; }
 ifeq ($(GATES_SOURCE),rtl)
 	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --rtl --tests $(TESTS) --simulator $(GATES_SIM) \
 	  --work $(BUILD)/tky_lsu/rtl_top --memory-gb $(GATES_MEMORY_GB)
 else
-	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(NETLIST) --tests $(TESTS) --simulator $(GATES_SIM) \
+	$(PYTHON) $(REPO)/syn/scripts/gate_top_test.py --netlist $(GATES_NETLIST) --tests $(TESTS) --simulator $(GATES_SIM) \
 	  --work $(BUILD)/tky_lsu/gates_top --memory-gb $(GATES_MEMORY_GB) $(GATES_UNIT_ARGS)
 endif
 

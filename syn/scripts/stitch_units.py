@@ -125,10 +125,13 @@ def main():
     parser.add_argument("--variants", type=Path, help="make file of the units mapped with their own parameters")
     parser.add_argument("--libs", required=True, type=Path, help="folder of the Liberty files")
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--rtl-units", default="",
+                        help="units left as instances of their RTL for a gate-level run, not read or counted")
     args = parser.parse_args()
 
-    units = args.units.split()
-    variants = read_variants(args.variants)
+    rtl_units = set(args.rtl_units.split())
+    units = [unit for unit in args.units.split() if unit not in rtl_units]
+    variants = {name: value for name, value in read_variants(args.variants).items() if value[0] not in rtl_units}
     cells = library_cells(args.libs)
     print(f"stitch: {len(cells)} library cells", flush=True)
 
@@ -162,7 +165,7 @@ def main():
     missing = set()
     for name, text in modules.items():
         for cell_type, instance in instances(text):
-            if cell_type not in modules and cell_type not in cells:
+            if cell_type not in modules and cell_type not in cells and cell_type not in rtl_units:
                 missing.add(f"{cell_type} (instance {instance} in {name})")
     if missing:
         for text in sorted(missing)[:20]:
@@ -182,6 +185,8 @@ def main():
             if cell_type in modules:
                 for key, value in count(cell_type).items():
                     totals[key] += value
+                continue
+            if cell_type in rtl_units:
                 continue
             kind = cells[cell_type]
             totals["cells"] += 1
