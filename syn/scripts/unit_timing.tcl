@@ -41,9 +41,14 @@ lappend lines [worst_path output output_ports]
 # Put the port budgets back for the paths that start at an input
 read_sdc $::env(SDC_FILE)
 set_false_path -from [get_ports rst_n]
-group_path -name input_to_register -from $inputs -to [all_registers -data_pins]
 group_path -name input_to_output -from $inputs -to $outputs
-lappend lines [worst_path input input_to_register]
+set data_pins [all_registers -data_pins]
+if {[llength $data_pins] > 0} {
+  group_path -name input_to_register -from $inputs -to $data_pins
+  lappend lines [worst_path input input_to_register]
+} else {
+  lappend lines "input none"
+}
 lappend lines [worst_path through input_to_output]
 
 # Write the report
