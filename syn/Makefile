@@ -35,11 +35,12 @@ define write_commit
 	    git -C $(REPO) diff --quiet HEAD -- $$rtl_files || echo "RTL differs from the commit"; } > $(BUILD)/$(2)/commit.txt
 endef
 
-# List the ports of a unit that are wired to the block's own ports, for its SDC
+# List the ports of a unit that are wired to the block's own ports, for its
+# SDC, in the folder of the unit or of the variant given second
 EDGE_PORTS = $(BUILD)/$(1)/edge_ports.txt
 define find_edge_ports
 	$(PYTHON) $(REPO)/syn/scripts/edge_ports.py --top tky_lsu --unit $(1) --units "$(SYNTH_UNITS)" \
-	  --macro-libs "$(MACRO_LIBS)" --out $(call EDGE_PORTS,$(1))
+	  --macro-libs "$(MACRO_LIBS)" --out $(call EDGE_PORTS,$(or $(2),$(1)))
 endef
 
 .PHONY: synth synth-unit synth-block synth-netlists synth-timing pnr pnr-units pnr-report gates gates-join gates-top clean check-flow \
@@ -90,7 +91,7 @@ TIMING_SCRIPTS = $(REPO)/syn/constraints.sdc $(REPO)/syn/scripts/unit_timing.tcl
 synth-timing: $(SYNTH_UNITS:%=timing-%) $(SYNTH_VARIANTS:%=timing-%)
 
 $(SYNTH_UNITS:%=timing-%) $(SYNTH_VARIANTS:%=timing-%): timing-%: netlist-%
-	$(call find_edge_ports,$(or $(VARIANT_UNIT_$*),$*))
+	$(call find_edge_ports,$(or $(VARIANT_UNIT_$*),$*),$*)
 	@$(call write_commit,$(or $(VARIANT_UNIT_$*),$*),$*)
 	@{ cat $(BUILD)/$*/source_hash.txt $(TIMING_SCRIPTS) $(call EDGE_PORTS,$*); \
 	   awk -F, -v unit=$(or $(VARIANT_UNIT_$*),$*) '$$1 == unit || $$4 == unit' $(REPO)/syn/port_budgets.csv; \
