@@ -543,7 +543,7 @@ line. A snoop that waits on the LR window never holds off the SC.
 The LR window lasts 60 cycles from the LR's read of the line and ends at
 most 57 cycles after the LR's completion appears on ``m_stc_valid``. A
 committed SC whose address and data are known, with no committed store of
-its thread waiting, reaches the line about 5 cycles after its commit, later
+its thread waiting, reaches the line about 7 cycles after its commit, later
 only when fills or snoops to other lines take the control pipe first. An SC
 that you commit within 48 cycles of its LR's completion therefore reaches
 the line inside the window. It succeeds unless the other thread wrote the
@@ -673,6 +673,7 @@ Valid, set, tag      1, 5, 8     Store-set entry of a load or store PC
 Store distance       3           0 while unknown, else 1 to 7 stores back
 Wait confidence      2           0 to 3
 Frozen mark          1           The distance stays unknown until the clear
+Epoch                1           Flips with the violations that count as fresh
 Alias bit, tag       1, 8        Sticky alias entry of a load PC
 Violation count      2           Violations of the alias entry's PC, 0 to 2
 Dispatch count       6 per set   Stores of each set dispatched per thread
@@ -792,10 +793,20 @@ clear or its tag is the load's, the load takes it: the entry takes the
 load's tag, the count starts again from zero if the tag was another PC's,
 and the count steps by one, up to 2. The bit is set when the count reaches
 2. An alias entry whose bit is set with another PC's tag is left as it is
-until the clear. When the load's own alias bit was already set before the
-violation, its store-set entry is also frozen: the distance stays unknown,
-so the load waits for its whole set, until the clear or a flush of the
-partition. A raise and a lowering of one entry in one cycle leave the
+until the clear.
+
+A violation is fresh when the load, at its lookup in cycle d+1, found its
+store-set entry valid with its tag (and its read port not lost to
+training), and the entry's epoch then equals its epoch at the start of the
+update cycle. In the update cycle the entry's epoch flips when the
+violation is fresh, when the alias entry's count was zero before it (after
+a clear, or when the load takes the entry from another PC), or when
+another PC's alias bit holds the entry. The clear and a flush of the
+partition set every epoch to zero. When the load's own alias bit was
+already set before a fresh violation, its store-set entry is also frozen:
+the distance stays unknown, so the load waits for its whole set, until the
+clear or a flush of the partition. A violation that is not fresh freezes
+nothing. A raise and a lowering of one entry in one cycle leave the
 confidence at 3 and the distance unknown.
 
 Both tables of every partition, with their distances, confidences and
@@ -1093,17 +1104,38 @@ A write that names no register, writes a read-only register, or breaks a
 partition rule is refused: PSLVERR is high and the register keeps its value.
 A read of an unknown address returns zero with PSLVERR.
 
+=======================  =====  ========  ==========================================
+Signal                   Dir    Width     Meaning
+=======================  =====  ========  ==========================================
+``s_apb_psel``           in     1         PSEL
+``s_apb_penable``        in     1         PENABLE
+``s_apb_pwrite``         in     1         PWRITE
+``s_apb_paddr``          in     12        PADDR, byte address of a 32-bit register
+``s_apb_pwdata``         in     32        PWDATA
+``s_apb_pready``         out    1         PREADY, high whenever ``rst_n`` is high
+``s_apb_prdata``         out    32        PRDATA
+``s_apb_pslverr``        out    1         PSLVERR
+``err_irq``              out    1         Store error interrupt, a level
+=======================  =====  ========  ==========================================
+
+With ``THREADS`` = 1, an access to a thread-1 partition register or
+counter is refused and reads zero, and the thread-1 bits of ``SSBD`` and
+``CTX_FLUSH`` are ignored and read zero.
+
 =========  ====================  ======  ============================================
 Offset     Name                  Access  Contents
 =========  ====================  ======  ============================================
-0x000      ``ID``                RO      0x544B0100
+0x000      ``ID``                RO      0x544B0100: bits 31:16 hold 0x544B ("TK"),
+                                         bits 15:8 the major version (1) and bits
+                                         7:0 the minor version (0)
 0x004      ``CTRL``              RW      Bit 0: store error interrupt enable
 0x008      ``STATUS``            RO      Bits 1:0: MSHR floor pending, per thread
 0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
                                          privilege p (U 0, S 1, M 3)
 0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles
                                          (reset 50,000, zero disables)
-0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t
+0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t,
+                                         reads zero
 0x018      ``ERR_STATUS``        RW1C    Bit 0: sticky store error, bit 1: its thread
 0x01C      ``ERR_ADDR_LO``       RO      Line address of the store error, bits 31:6
                                          of the physical address in bits 31:6

@@ -26,9 +26,11 @@ module tky_alloc #(
     output wire [          LQ_DEPTH-1:0] lq_alloc,
     output wire [          SQ_DEPTH-1:0] sq_alloc,
 
-    // Entry release
-    input wire [LQ_DEPTH-1:0] lq_release,
+    // Entry release and load commit
+    input wire [LQ_DEPTH-1:0] lq_freed,
     input wire [SQ_DEPTH-1:0] sq_release,
+    input wire [1:0] s_ldcmt_valid,
+    input wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
 
     // Thread and ROB index of every queue entry
     input wire [           LQ_DEPTH-1:0] lq_tid_vec,
@@ -74,12 +76,13 @@ module tky_alloc #(
   wire [`TKY_MAX_THREADS*(`TKY_CNT_W+1)-1:0] sq_recl_need;
   wire [LQ_DEPTH-1:0] lq_owner_unused;
 
-  // Load queue pool
+  // Load queue pool, whose release comes from the LQ's flops
   tky_alloc_pool #(
       .THREADS(THREADS),
-      .DEPTH  (LQ_DEPTH),
-      .IDX_W  (`TKY_LQ_IDX_W),
-      .SLOTS  (2)
+      .DEPTH(LQ_DEPTH),
+      .IDX_W(`TKY_LQ_IDX_W),
+      .SLOTS(2),
+      .REGISTER_RELEASE(0)
   ) u_lq_pool (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -87,7 +90,7 @@ module tky_alloc #(
       .take_tid   (s_disp_ld_tid),
       .offer_idx  (s_disp_ld_lq_idx),
       .alloc_vec  (lq_alloc),
-      .release_vec(lq_release),
+      .release_vec(lq_freed),
       .owner_vec  (lq_owner_unused),
       .floor_count(part_lq_floor),
       .cap_count  (part_lq_cap),
@@ -141,7 +144,9 @@ module tky_alloc #(
       .disp_ld_lq_idx (s_disp_ld_lq_idx),
       .ent_tid        (lq_tid_vec),
       .ent_rob        (lq_rob_vec),
-      .lq_release     (lq_release),
+      .lq_freed       (lq_freed),
+      .s_ldcmt_valid  (s_ldcmt_valid),
+      .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
       .s_flush_valid  (s_flush_valid),
       .need           (lq_recl_need),
       .cand_valid     (lq_cand_valid),

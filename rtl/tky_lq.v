@@ -94,10 +94,15 @@ module tky_lq #(
     // Predicted launches
     input  wire [   LQ_DEPTH-1:0] vf_done_vec,
     input  wire [   LQ_DEPTH-1:0] vf_rerun_vec,
-    output wire [2*`TKY_VA_W-1:0] cmt_va,
+    output wire [2*`TKY_VA_W-1:0] trn_va,
 
-    // Entry release
-    output wire [LQ_DEPTH-1:0] lq_release,
+    // Entries freed in the previous cycle
+    output wire [LQ_DEPTH-1:0] lq_freed,
+
+    // Fills of the two cycles before, for the predicted launches
+    output wire [1:0] fill_hist_valid,
+    output wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx,
+    output wire [1:0] fill_hist_error,
 
     // Entry views for the searches and the predicted launch
     output wire [           LQ_DEPTH-1:0] tid_vec,
@@ -167,7 +172,10 @@ module tky_lq #(
       .s_flush_rob     (s_flush_rob),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
-      .lq_release      (lq_release),
+      .lq_freed        (lq_freed),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .tid_vec         (tid_vec),
       .rob_vec         (rob_vec),
       .free_vec        (free_vec),
@@ -246,7 +254,7 @@ module tky_lq #(
       .rec_va         (rec_va),
       .wait_vec       (wait_vec),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .cmt_va         (cmt_va),
+      .trn_va         (trn_va),
       .wb_valid       (wb_valid),
       .wb_lq_idx      (wb_lq_idx),
       .wb_park        (wb_park),

@@ -11,7 +11,11 @@ module tky_lq_pred_verify #(
     // Load dispatch and entry release
     input wire [                1:0] s_disp_ld_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] disp_ld_lq_idx,
-    input wire [       LQ_DEPTH-1:0] lq_release,
+    input wire [       LQ_DEPTH-1:0] lq_freed,
+
+    // Flush
+    input wire [`TKY_MAX_THREADS-1:0] s_flush_valid,
+    input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
     // Issue lookup and issue record
     output reg  [                1:0] look_verify,
@@ -81,7 +85,7 @@ module tky_lq_pred_verify #(
 
     for (k = 0; k < 2; k = k + 1) begin
       look_entry = rec_lq_idx[k*IDX_W+:IDX_W];
-      look_verify_next[k] = rec_valid[k] && launched[look_entry] && !lq_release[look_entry];
+      look_verify_next[k] = rec_valid[k] && launched[look_entry] && !lq_freed[look_entry];
     end
   end
 
@@ -90,29 +94,22 @@ module tky_lq_pred_verify #(
     else look_verify <= look_verify_next;
   end
 
-  // Pick the two lowest entries ready to resolve. A release of this cycle is left out of the pick
-  // and only suppresses the reports of a picked entry, to keep it off the long pick path.
-  reg [LQ_DEPTH-1:0] resolvable;
-  reg                pick_resolve_valid[0:1];
-  reg [   IDX_W-1:0] pick_resolve_idx  [0:1];
+  // Pick the two lowest entries ready to resolve. A release or a flush is left out of the pick and
+  // only suppresses the reports of a picked entry, to keep it off the long pick path.
+  wire [LQ_DEPTH-1:0] resolvable = verify_reg & known_reg & settled;
+  wire                pick_resolve_valid                            [0:1];
+  wire [   IDX_W-1:0] pick_resolve_idx                              [0:1];
 
-  always @* begin : pick_two
-    integer i;
-
-    resolvable = verify_reg & known_reg & settled;
-    pick_resolve_valid[0] = 1'b0;
-    pick_resolve_valid[1] = 1'b0;
-    pick_resolve_idx[0] = {IDX_W{1'b0}};
-    pick_resolve_idx[1] = {IDX_W{1'b0}};
-    for (i = LQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      if (resolvable[i]) begin
-        pick_resolve_valid[1] = pick_resolve_valid[0];
-        pick_resolve_idx[1]   = pick_resolve_idx[0];
-        pick_resolve_valid[0] = 1'b1;
-        pick_resolve_idx[0]   = i[IDX_W-1:0];
-      end
-    end
-  end
+  tky_lq_pred_pick #(
+      .WIDTH(LQ_DEPTH),
+      .IDX_W(IDX_W)
+  ) u_resolve_pick (
+      .request     (resolvable),
+      .first_valid (pick_resolve_valid[0]),
+      .first_idx   (pick_resolve_idx[0]),
+      .second_valid(pick_resolve_valid[1]),
+      .second_idx  (pick_resolve_idx[1])
+  );
 
   // Sort resolved entries into completions, re-runs and replay candidates
   reg [                            1:0] resolve_done;
@@ -138,8 +135,13 @@ module tky_lq_pred_verify #(
       resolve_rob[k] = entry_rob[pick_resolve_idx[k]*`TKY_ROB_W+:`TKY_ROB_W];
       resolve_tid[k] = entry_tid[pick_resolve_idx[k]];
 
+      // Report nothing for a load that lq_freed shows removed, or that the flush of this cycle
+      // removes, because lq_freed shows it only in the next cycle
+      resolve_live = pick_resolve_valid[k] && !lq_freed[pick_resolve_idx[k]] &&
+          !(s_flush_valid[resolve_tid[k]] &&
+            resolve_rob[k] - s_flush_rob[resolve_tid[k]*`TKY_ROB_W+:`TKY_ROB_W] < ROB_HALF);
+
       // Distrust data that the ordering search found, as if the address had differed
-      resolve_live = pick_resolve_valid[k] && !lq_release[pick_resolve_idx[k]];
       resolve_sent = resolve_live && sent[pick_resolve_idx[k]];
       trusted = match_reg[pick_resolve_idx[k]] && !stale[pick_resolve_idx[k]] &&
           !ord_discard_vec[pick_resolve_idx[k]];
@@ -194,7 +196,7 @@ module tky_lq_pred_verify #(
 
     // Clear released entries and set up dispatched ones
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (lq_release[i]) begin
+      if (lq_freed[i]) begin
         verify_next[i] = 1'b0;
         known_next[i]  = 1'b0;
       end

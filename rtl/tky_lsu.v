@@ -197,8 +197,11 @@ module tky_lsu #(
   wire [`TKY_SQ_IDX_W-1:0] disp_st_sq_idx;
   wire [LQ_DEPTH-1:0] lq_alloc;
   wire [SQ_DEPTH-1:0] sq_alloc;
-  wire [LQ_DEPTH-1:0] lq_release;
-  wire [SQ_DEPTH-1:0] sq_release;
+  wire [LQ_DEPTH-1:0] lq_freed;
+  wire [1:0] fill_hist_valid;
+  wire [2*`TKY_MSHR_IDX_W-1:0] fill_hist_idx;
+  wire [1:0] fill_hist_error;
+  wire [SQ_DEPTH-1:0] sq_freed;
   wire [3:0] sq_cmt_count_t0;
   wire [3:0] sq_cmt_count_t1;
   wire [`TKY_MAX_THREADS-1:0] mshr_floor_pending;
@@ -380,8 +383,6 @@ module tky_lsu #(
   wire ctrl_set_wr_next_valid;
   wire [`TKY_SET_W-1:0] ctrl_set_wr_next_set;
   wire [`TKY_BANKS-1:0] ctrl_set_wr_next_banks;
-  wire store_err_valid;
-  wire [`TKY_LINE_ADDR_W-1:0] store_err_line;
   wire ldord_valid;
 
   // Atomics between the store queue and the cache, and their exports
@@ -525,9 +526,10 @@ module tky_lsu #(
   // Replay candidates and request views
   wire [`TKY_MAX_THREADS-1:0] viol_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] viol_cand_rob;
-  wire [`TKY_MAX_THREADS*3-1:0] ldld_pick_valid;
-  wire [`TKY_MAX_THREADS*3*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx;
-  wire [`TKY_MAX_THREADS*3*`TKY_ROB_W-1:0] ldld_pick_rob;
+  localparam LDLD_PICKS = 5;
+  wire [`TKY_MAX_THREADS*LDLD_PICKS-1:0] ldld_pick_valid;
+  wire [`TKY_MAX_THREADS*LDLD_PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx;
+  wire [`TKY_MAX_THREADS*LDLD_PICKS*`TKY_ROB_W-1:0] ldld_pick_rob;
   wire [`TKY_MAX_THREADS-1:0] addr_cand_valid;
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] addr_cand_rob;
   wire [`TKY_MAX_THREADS-1:0] recl_cand_valid;
@@ -590,8 +592,10 @@ module tky_lsu #(
       .s_disp_st_credit  (s_disp_st_credit),
       .lq_alloc          (lq_alloc),
       .sq_alloc          (sq_alloc),
-      .lq_release        (lq_release),
-      .sq_release        (sq_release),
+      .lq_freed          (lq_freed),
+      .sq_release        (sq_freed),
+      .s_ldcmt_valid     (s_ldcmt_valid),
+      .s_ldcmt_lq_idx    (s_ldcmt_lq_idx),
       .lq_tid_vec        (lq_tid_vec),
       .lq_rob_vec        (lq_rob_vec),
       .sq_tid_vec        (sq_tid_vec),
@@ -648,7 +652,7 @@ module tky_lsu #(
   wire [    2*`TKY_VA_W-1:0] lap_ld_va;
   wire [                1:0] lap_mis_valid;
   wire [2*`TKY_LQ_IDX_W-1:0] lap_mis_lq_idx;
-  wire [    2*`TKY_VA_W-1:0] cmt_va;
+  wire [    2*`TKY_VA_W-1:0] trn_va;
   wire [                1:0] lch_valid;
   wire [2*`TKY_LQ_IDX_W-1:0] lch_lq_idx;
   wire [   2*`TKY_TID_W-1:0] lch_tid;
@@ -691,7 +695,7 @@ module tky_lsu #(
       .pflush_slot    (pflush_slot),
       .s_ldcmt_valid  (s_ldcmt_valid),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
-      .cmt_va         (cmt_va),
+      .trn_va         (trn_va),
       .s_flush_valid  (s_flush_valid),
       .s_flush_rob    (s_flush_rob),
       .mis_valid      (lap_mis_valid),
@@ -721,7 +725,9 @@ module tky_lsu #(
       .lap_ld_lq_idx   (lap_ld_lq_idx),
       .lap_ld_va       (lap_ld_va),
       .blocked_vec     (blocked_vec),
-      .lq_release      (lq_release),
+      .lq_freed        (lq_freed),
+      .s_flush_valid   (s_flush_valid),
+      .s_flush_rob     (s_flush_rob),
       .lch_valid       (lch_valid),
       .lch_lq_idx      (lch_lq_idx),
       .lch_tid         (lch_tid),
@@ -745,6 +751,9 @@ module tky_lsu #(
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_idx   (mshr_fill_idx),
       .mshr_fill_error (mshr_fill_error),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .ord_discard_vec (ord_discard_vec),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
@@ -799,8 +808,8 @@ module tky_lsu #(
       .clear_interval  (clear_interval),
       .srch_valid      (srch_valid),
       .srch_sq_idx     (aw_sq_idx),
-      .sq_release      (sq_release),
-      .lq_release      (lq_release),
+      .sq_release      (sq_freed),
+      .lq_freed        (lq_freed),
       .train_valid     (train_valid),
       .train_tid       (train_tid),
       .train_lq_idx    (train_lq_idx),
@@ -845,7 +854,7 @@ module tky_lsu #(
       .sq_valid_vec    (sq_valid_vec),
       .sq_tid_vec      (sq_tid_vec),
       .sq_blocking_vec (sq_blocking_vec),
-      .sq_release      (sq_release),
+      .sq_release      (sq_freed),
       .sq_data_valid   (sq_data_valid),
       .sq_data_idx     (sq_data_idx),
       .look_lq_idx     (look_lq_idx),
@@ -894,8 +903,11 @@ module tky_lsu #(
       .s_flush_rob     (s_flush_rob),
       .vf_done_vec     (vf_done_vec),
       .vf_rerun_vec    (vf_rerun_vec),
-      .cmt_va          (cmt_va),
-      .lq_release      (lq_release),
+      .trn_va          (trn_va),
+      .lq_freed        (lq_freed),
+      .fill_hist_valid (fill_hist_valid),
+      .fill_hist_idx   (fill_hist_idx),
+      .fill_hist_error (fill_hist_error),
       .tid_vec         (lq_tid_vec),
       .rob_vec         (lq_rob_vec),
       .blocked_vec     (blocked_vec),
@@ -1161,10 +1173,10 @@ module tky_lsu #(
       .wb_fwd_idx1   (wb_fwd_idx1),
       .sq_cmt_vec    (sq_cmt_vec),
       .sq_rob_vec    (sq_rob_vec),
-      .sq_release    (sq_release),
+      .sq_release    (sq_freed),
       .s_stcmt_valid (s_stcmt_valid),
       .s_stcmt_sq_idx(s_stcmt_sq_idx),
-      .lq_release    (lq_release),
+      .lq_freed      (lq_freed),
       .exec_vec      (exec_vec),
       .exec_pa0      (exec_pa0),
       .exec_mask0    (exec_mask0),
@@ -1211,7 +1223,9 @@ module tky_lsu #(
       .wb_valid       (wb_valid),
       .wb_lq_idx      (wb_lq_idx),
       .wb_exec        (wb_exec),
-      .lq_release     (lq_release),
+      .lq_freed       (lq_freed),
+      .s_flush_valid  (s_flush_valid),
+      .s_flush_rob    (s_flush_rob),
       .stg_e2_valid   (stg_e2_valid),
       .stg_e2_tid     (stg_e2_tid),
       .stg_e2_rob     (stg_e2_rob),
@@ -1239,7 +1253,8 @@ module tky_lsu #(
   // Load-load ordering search
   tky_lq_order #(
       .THREADS (THREADS),
-      .LQ_DEPTH(LQ_DEPTH)
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (LDLD_PICKS)
   ) u_lq_order (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1252,7 +1267,7 @@ module tky_lsu #(
       .xwr_tid          (xwr_tid),
       .xwr_line         (xwr_line),
       .lq_alloc         (lq_alloc),
-      .lq_release       (lq_release),
+      .lq_freed         (lq_freed),
       .tid_vec          (lq_tid_vec),
       .rob_vec          (lq_rob_vec),
       .older_mat        (lq_older_vec),
@@ -1279,7 +1294,9 @@ module tky_lsu #(
 
   // Replay request port
   tky_rpl #(
-      .THREADS(THREADS)
+      .THREADS (THREADS),
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (LDLD_PICKS)
   ) u_rpl (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -1294,6 +1311,7 @@ module tky_lsu #(
       .ldld_pick_rob   (ldld_pick_rob),
       .s_ldcmt_valid   (s_ldcmt_valid),
       .s_ldcmt_lq_idx  (s_ldcmt_lq_idx),
+      .lq_freed        (lq_freed),
       .s_flush_valid   (s_flush_valid),
       .s_flush_rob     (s_flush_rob),
       .m_rpl_valid     (m_rpl_valid),
@@ -1542,7 +1560,7 @@ module tky_lsu #(
       .sq_valid_vec     (sq_valid_vec),
       .sq_tid_vec       (sq_tid_vec),
       .sq_blocking_vec  (sq_blocking_vec),
-      .sq_release       (sq_release),
+      .sq_freed         (sq_freed),
       .sq_cmt_vec       (sq_cmt_vec),
       .sq_order_vec     (sq_order_vec),
       .sq_rob_vec       (sq_rob_vec),
@@ -1749,9 +1767,9 @@ module tky_lsu #(
       .ssbd              (ssbd),
       .clear_interval    (clear_interval),
       .ctx_flush         (ctx_flush),
-      .store_err_valid   (store_err_valid),
+      .store_err_valid   (drain_error_valid),
       .store_err_tid     (drain_error_tid),
-      .store_err_line    (store_err_line),
+      .store_err_line    (drain_error_line),
       .evt_count_t0      (evt_t0),
       .evt_count_t1      (evt_t1),
       .err_irq           (err_irq)
@@ -1828,8 +1846,6 @@ module tky_lsu #(
       .ctrl_set_wr_next_valid(ctrl_set_wr_next_valid),
       .ctrl_set_wr_next_set  (ctrl_set_wr_next_set),
       .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
-      .store_err_valid       (store_err_valid),
-      .store_err_line        (store_err_line),
       .ldord_valid           (ldord_valid),
       .ldord_line            (ldord_line),
       .mshr_credit           (mshr_credit),

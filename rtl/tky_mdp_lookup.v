@@ -41,7 +41,7 @@ module tky_mdp_lookup #(
     input wire                     srch_valid,
     input wire [`TKY_SQ_IDX_W-1:0] srch_sq_idx,
     input wire [     SQ_DEPTH-1:0] sq_release,
-    input wire [     LQ_DEPTH-1:0] lq_release,
+    input wire [     LQ_DEPTH-1:0] lq_freed,
 
     // Training pair from the training read
     input wire                      train1_valid,
@@ -49,10 +49,13 @@ module tky_mdp_lookup #(
     input wire [      PC_TAG_W-1:0] train1_load_tag,
     input wire [`TKY_MDP_IDX_W-1:0] train1_store_index,
     input wire [      PC_TAG_W-1:0] train1_store_tag,
+    input wire                      train1_trained,
+    input wire                      train1_epoch,
 
     // Entry bits, and the training update merged in this cycle
     input  wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec,
     input  wire [                 `TKY_MDP_ENTRIES-1:0] alias_vec,
+    input  wire [                 `TKY_MDP_ENTRIES-1:0] epoch_vec,
     input  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_DIST_W-1:0] ld1_dist_row,
     input  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_CONF_W-1:0] ld1_conf_row,
     output wire                                         train2_valid,
@@ -60,6 +63,7 @@ module tky_mdp_lookup #(
     output wire [                   `TKY_MDP_IDX_W-1:0] train2_store_index,
     output wire                                         train2_load_owner,
     output wire                                         train2_load_sticky,
+    output wire                                         train2_load_fresh,
     output wire [                         PC_TAG_W-1:0] train2_load_tag,
     output wire [                         PC_TAG_W-1:0] train2_store_tag,
 
@@ -74,12 +78,13 @@ module tky_mdp_lookup #(
     output reg [  `TKY_SQ_IDX_W-1:0] st1_sq_reg,
     output reg [         HASH_W-1:0] st1_hash_reg,
     output reg [       PC_TAG_W-1:0] st1_tag_reg,
+    output reg [                1:0] ld2_trained_reg,
+    output reg [                1:0] ld2_epoch_reg,
 
     // Predictions delivered last cycle, for the records of the load pipe's learning
     output reg [                                                 1:0] ld3_valid_reg,
     output reg [                                 2*`TKY_LQ_IDX_W-1:0] ld3_lq_reg,
     output reg [                                                 1:0] ld3_held_reg,
-    output reg [                                                 1:0] ld3_owned_reg,
     output reg [2*(`TKY_TID_W+`TKY_CTX_W+`TKY_SSID_W-`TKY_CTX_W)-1:0] ld3_tag_reg,
     output reg [                                2*`TKY_MDP_SEQ_W-1:0] ld3_count_reg,
     output reg [                               2*`TKY_MDP_DIST_W-1:0] ld3_dist_reg,
@@ -162,9 +167,6 @@ module tky_mdp_lookup #(
   reg  [     2*DIST_W-1:0] ld2_dist_reg;
   reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
   reg  [      2*SEQ_W-1:0] ld2_count_reg;
-  reg  [              1:0] ld2_owned_reg;
-  reg  [    2*INDEX_W-1:0] ld2_index_reg;
-  reg  [   2*PC_TAG_W-1:0] ld2_pc_tag_reg;
 
   // Stores dispatched per thread and set, the sequence number of the next one
   reg  [        SEQ_W-1:0] count_reg        [0:(1<<(`TKY_TID_W+SET_W))-1];
@@ -201,7 +203,7 @@ module tky_mdp_lookup #(
   assign st1_ready = ctx_ready[st1_tid];
 
   // Release vectors widened to the index range
-  wire [(1<<LQ_W)-1:0] lq_release_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_release};
+  wire [(1<<LQ_W)-1:0] lq_freed_wide = {{((1 << LQ_W) - LQ_DEPTH) {1'b0}}, lq_freed};
   wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
 
   // Tables
@@ -241,44 +243,23 @@ module tky_mdp_lookup #(
       .train_load_tag        (train1_load_tag),
       .train_store_index     (train1_store_index),
       .train_store_tag       (train1_store_tag),
+      .train_load_trained    (train1_trained),
+      .train_load_epoch      (train1_epoch),
       .flush_valid           (pflush_valid),
       .flush_part            ({pflush_tid, pflush_slot}),
       .clear                 (clear_now),
       .set_valid_vec         (set_valid_vec),
       .alias_vec             (alias_vec),
+      .epoch_vec             (epoch_vec),
       .train2_valid_reg      (train2_valid),
       .train2_load_index_reg (train2_load_index),
       .train2_store_index_reg(train2_store_index),
       .train2_load_tag_reg   (train2_load_tag),
       .train2_store_tag_reg  (train2_store_tag),
       .train2_load_owner     (train2_load_owner),
-      .train2_load_sticky    (train2_load_sticky)
+      .train2_load_sticky    (train2_load_sticky),
+      .train2_load_fresh     (train2_load_fresh)
   );
-
-  // Follow whether a load's set entry still belongs to its PC, as the learning requires. A clear,
-  // a flush of the partition or a training write of another PC takes it away, and a training write
-  // of the same PC gives it back.
-  wire train_write = train2_valid &&
-      !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == {pflush_tid, pflush_slot});
-  wire train_both = train2_load_index != train2_store_index;
-
-  function automatic still_owned;
-    input owned;
-    input [INDEX_W-1:0] index;
-    input [PC_TAG_W-1:0] tag;
-    reg store_hit;
-    reg load_hit;
-    begin
-      store_hit = train_write && train2_store_index == index;
-      load_hit  = train_write && train_both && train2_load_index == index;
-      if ((store_hit && train2_store_tag == tag) || (load_hit && train2_load_tag == tag)) begin
-        still_owned = 1'b1;
-      end else begin
-        still_owned = owned && !clear_now && !store_hit && !load_hit &&
-            !(pflush_valid && index[INDEX_W-1:INDEX_W-PART_W] == {pflush_tid, pflush_slot});
-      end
-    end
-  endfunction
 
   // Read the sequence counts of each stage-1 op's set. A store of the same cycle that is older than
   // a load of the same set counts for that load.
@@ -357,7 +338,7 @@ module tky_mdp_lookup #(
       ld1_valid_reg <= s_disp_ld_valid;
       st1_valid_reg <= s_disp_st_valid;
       for (k = 0; k < 2; k = k + 1) begin
-        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_release_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
+        ld2_valid_reg[k] <= ld1_valid_reg[k] && !lq_freed_wide[ld1_lq_reg[k*LQ_W+:LQ_W]];
       end
     end
   end
@@ -377,14 +358,13 @@ module tky_mdp_lookup #(
       ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
           (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
       ld2_by_set_reg[k] <= ld1_by_set[k];
+
+      // Tell the records whether the load found its own set entry, and that entry's epoch
+      ld2_trained_reg[k] <= tbl_ld_set_valid[k];
+      ld2_epoch_reg[k] <= epoch_vec[ld1_index[k*INDEX_W+:INDEX_W]];
       ld2_dist_reg[k*DIST_W+:DIST_W] <= ld1_dist[k*DIST_W+:DIST_W];
       ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
       ld2_count_reg[k*SEQ_W+:SEQ_W] <= ld1_count[k*SEQ_W+:SEQ_W];
-      ld2_owned_reg[k] <= still_owned(
-          tbl_ld_set_valid[k], ld1_index[k*INDEX_W+:INDEX_W], ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W]
-      );
-      ld2_index_reg[k*INDEX_W+:INDEX_W] <= ld1_index[k*INDEX_W+:INDEX_W];
-      ld2_pc_tag_reg[k*PC_TAG_W+:PC_TAG_W] <= ld1_tag_reg[k*PC_TAG_W+:PC_TAG_W];
 
       // Find a store of the same thread dispatched with the load and older than it
       ld1_st_older_reg[k] <= s_disp_st_valid &&
@@ -416,20 +396,23 @@ module tky_mdp_lookup #(
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_out
-      assign out_valid[g] = ld2_valid_reg[g] && !lq_release_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
+      assign out_valid[g] = ld2_valid_reg[g] && !lq_freed_wide[ld2_lq_reg[g*LQ_W+:LQ_W]];
       assign out_mask[g*SQ_DEPTH+:SQ_DEPTH] = ld2_all_reg[g] ? {SQ_DEPTH{1'b1}} :
           ld2_by_set_reg[g] ? sq_match[g*SQ_DEPTH+:SQ_DEPTH] : {SQ_DEPTH{1'b0}};
     end
   endgenerate
 
-  // Deliver a prediction even for an entry that the LQ releases in this cycle, which keeps
-  // lq_release off the output path. tky_lq_wait ignores it, because the entry is free in the
-  // next cycle and takes a new mask at its next allocation.
+  // Deliver a prediction even for an entry that lq_freed shows in this cycle, which keeps lq_freed
+  // off the output path. tky_lq_wait ignores it, because the entry is already free and takes a new
+  // mask at its next allocation.
   assign mdp_ld_valid = ld2_valid_reg;
   assign mdp_ld_lq_idx = ld2_lq_reg;
   assign mdp_ld_wait_mask = out_mask;
 
-  // Register the event pulses for the counters
+  // Register the event pulses for the counters. A hold waits one more cycle for lq_freed, so that
+  // a load released in its delivery cycle counts none.
+  reg [1:0] ld3_hold_reg;
+  reg [2*`TKY_TID_W-1:0] ld3_tid_reg;
   reg [1:0] hold_reg;
   reg [2*`TKY_TID_W-1:0] hold_tid_reg;
   reg clear_reg;
@@ -438,13 +421,18 @@ module tky_mdp_lookup #(
     integer k;
 
     if (!rst_n) begin
-      hold_reg  <= 2'b00;
+      ld3_hold_reg <= 2'b00;
+      hold_reg <= 2'b00;
       clear_reg <= 1'b0;
     end else begin
-      for (k = 0; k < 2; k = k + 1) hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
+      for (k = 0; k < 2; k = k + 1) begin
+        ld3_hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
+        hold_reg[k] <= ld3_hold_reg[k] && !lq_freed_wide[ld3_lq_reg[k*LQ_W+:LQ_W]];
+      end
       clear_reg <= clear_now;
     end
-    hold_tid_reg <= ld2_tid_reg;
+    ld3_tid_reg  <= ld2_tid_reg;
+    hold_tid_reg <= ld3_tid_reg;
   end
 
   // Keep what the LQ entry waits for, so that the load pipe's outcome can train its entry
@@ -460,10 +448,6 @@ module tky_mdp_lookup #(
         ld3_held_reg[k] <= out_valid[k] && !ld2_all_reg[k] && ld2_by_set_reg[k] &&
             |sq_match[k*SQ_DEPTH+:SQ_DEPTH];
       end
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      ld3_owned_reg[k] <= still_owned(ld2_owned_reg[k], ld2_index_reg[k*INDEX_W+:INDEX_W],
-                                      ld2_pc_tag_reg[k*PC_TAG_W+:PC_TAG_W]);
     end
     ld3_lq_reg <= ld2_lq_reg;
     ld3_tag_reg <= ld2_tag_reg;

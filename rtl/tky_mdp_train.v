@@ -25,6 +25,13 @@ module tky_mdp_train #(
     input wire [         HASH_W-1:0] st1_hash,
     input wire [          TAG_W-1:0] st1_tag,
 
+    // Whether each stage-2 load found its own set entry, and that entry's epoch
+    input wire [1:0] ld2_trained,
+    input wire [1:0] ld2_epoch,
+
+    // LQ entries freed in this cycle
+    input wire [LQ_DEPTH-1:0] lq_freed,
+
     // Context slot of each thread
     input wire [`TKY_MAX_THREADS*`TKY_CTX_W-1:0] ctx_slot,
 
@@ -40,12 +47,13 @@ module tky_mdp_train #(
     output reg [         TAG_W-1:0] train1_load_tag,
     output reg [`TKY_MDP_IDX_W-1:0] train1_store_index,
     output reg [         TAG_W-1:0] train1_store_tag,
+    output reg                      train1_trained,
+    output reg                      train1_epoch,
 
     // Predictions delivered to the LQ last cycle
     input wire [                  1:0] ld3_valid,
     input wire [  2*`TKY_LQ_IDX_W-1:0] ld3_lq_idx,
     input wire [                  1:0] ld3_held,
-    input wire [                  1:0] ld3_owned,
     input wire [      2*SET_TAG_W-1:0] ld3_tag,
     input wire [ 2*`TKY_MDP_SEQ_W-1:0] ld3_count,
     input wire [2*`TKY_MDP_DIST_W-1:0] ld3_dist,
@@ -102,6 +110,10 @@ module tky_mdp_train #(
   reg [HASH_W-1:0] sq_hash_reg[0:SQ_DEPTH-1];
   reg [TAG_W-1:0] sq_tag_reg[0:SQ_DEPTH-1];
   reg [PART_W-1:0] sq_part_reg[0:SQ_DEPTH-1];
+
+  // Whether each load found its own set entry at lookup, and that entry's epoch then
+  reg [LQ_DEPTH-1:0] trained_reg;
+  reg [LQ_DEPTH-1:0] epoch_reg;
 
   // Look up the partition of each stage-1 op
   wire [2*PART_W-1:0] ld1_part;
@@ -177,6 +189,10 @@ module tky_mdp_train #(
     end
   end
 
+  // Read the lookup record of the violating load
+  wire train_load_trained = |(load_pick & trained_reg);
+  wire train_load_epoch = |(load_pick & epoch_reg);
+
   // Train only inside one partition, the load's own
   wire train_ok = train_valid && train_load_part == train_store_part &&
       train_load_part[PART_W-1:`TKY_CTX_W] == train_tid;
@@ -188,6 +204,8 @@ module tky_mdp_train #(
     train1_store_index <= {train_store_part, train_store_hash};
     train1_load_tag <= train_load_tag;
     train1_store_tag <= train_store_tag;
+    train1_trained <= train_load_trained;
+    train1_epoch <= train_load_epoch;
   end
 
   // Count the interval on a copy of the timer, in step with the lookup's, because the interval
@@ -204,28 +222,90 @@ module tky_mdp_train #(
     else timer_reg <= timer_plus[DATA_W-1:0];
   end
 
-  // Follow whether a load's set entry still belongs to its PC, as tky_mdp_lookup does
+  // Follow whether a load's set entry still belongs to its PC from its lookup on, as the learning
+  // requires. A clear, a flush of the partition or a training write of another PC takes it away,
+  // and a training write of the same PC gives it back.
   wire train_write = train2_valid &&
       !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
   wire train_both = train2_load_index != train2_store_index;
+
+  function automatic owned_after;
+    input owned;
+    input [INDEX_W-1:0] index;
+    input [TAG_W-1:0] tag;
+    input write;
+    input both;
+    input [INDEX_W-1:0] load_index;
+    input [TAG_W-1:0] load_tag;
+    input [INDEX_W-1:0] store_index;
+    input [TAG_W-1:0] store_tag;
+    input cleared;
+    input flushed;
+    input [PART_W-1:0] flushed_part;
+    reg store_hit;
+    reg load_hit;
+    begin
+      store_hit = write && store_index == index;
+      load_hit  = write && both && load_index == index;
+      if ((store_hit && store_tag == tag) || (load_hit && load_tag == tag)) begin
+        owned_after = 1'b1;
+      end else begin
+        owned_after = owned && !cleared && !store_hit && !load_hit &&
+            !(flushed && index[INDEX_W-1:INDEX_W-PART_W] == flushed_part);
+      end
+    end
+  endfunction
 
   function automatic still_owned;
     input owned;
     input [INDEX_W-1:0] index;
     input [TAG_W-1:0] tag;
-    reg store_hit;
-    reg load_hit;
     begin
-      store_hit = train_write && train2_store_index == index;
-      load_hit  = train_write && train_both && train2_load_index == index;
-      if ((store_hit && train2_store_tag == tag) || (load_hit && train2_load_tag == tag)) begin
-        still_owned = 1'b1;
-      end else begin
-        still_owned = owned && !clear_now && !store_hit && !load_hit &&
-            !(pflush_valid && index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
-      end
+      still_owned = owned_after(
+          owned,
+          index,
+          tag,
+          train_write,
+          train_both,
+          train2_load_index,
+          train2_load_tag,
+          train2_store_index,
+          train2_store_tag,
+          clear_now,
+          pflush_valid,
+          pflush_part
+      );
     end
   endfunction
+
+  // Keep last cycle's updates, which a load looked up in that cycle did not see
+  reg last_write_reg;
+  reg last_both_reg;
+  reg [INDEX_W-1:0] last_load_index_reg;
+  reg [TAG_W-1:0] last_load_tag_reg;
+  reg [INDEX_W-1:0] last_store_index_reg;
+  reg [TAG_W-1:0] last_store_tag_reg;
+  reg last_clear_reg;
+  reg last_flush_reg;
+  reg [PART_W-1:0] last_flush_part_reg;
+
+  always @(posedge clk) begin : update_last
+    if (!rst_n) begin
+      last_write_reg <= 1'b0;
+      last_clear_reg <= 1'b0;
+      last_flush_reg <= 1'b0;
+    end else begin
+      last_write_reg <= train_write;
+      last_clear_reg <= clear_now;
+      last_flush_reg <= pflush_valid;
+    end
+    last_both_reg <= train_both;
+    last_load_index_reg <= train2_load_index;
+    last_load_tag_reg <= train2_load_tag;
+    last_store_index_reg <= train2_store_index;
+    last_store_tag_reg <= train2_store_tag;
+    last_flush_part_reg <= pflush_part;
+  end
 
   // What each LQ entry's prediction waits for
   reg [LQ_DEPTH-1:0] held_reg;
@@ -282,7 +362,63 @@ module tky_mdp_train #(
     end
   end
 
-  // Record each delivered prediction, and drop the held mark with the load's first outcome
+  // Start each load's owned mark in stage 2 from its lookup, with the updates of both cycles since
+  reg [1:0] ld2_valid_reg;
+  reg [2*LQ_W-1:0] ld2_lq_reg;
+  reg [2*INDEX_W-1:0] ld2_index_reg;
+  reg [2*TAG_W-1:0] ld2_tag_reg;
+  wire [1:0] ld2_owned;
+
+  always @(posedge clk) begin : update_stage2
+    integer k;
+
+    if (!rst_n) ld2_valid_reg <= 2'b00;
+    else ld2_valid_reg <= ld1_valid;
+    ld2_lq_reg  <= ld1_lq_idx;
+    ld2_tag_reg <= ld1_tag;
+    for (k = 0; k < 2; k = k + 1) begin
+      ld2_index_reg[k*INDEX_W+:INDEX_W] <= {ld1_part[k*PART_W+:PART_W], ld1_hash[k*HASH_W+:HASH_W]};
+    end
+  end
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_owned
+      wire [INDEX_W-1:0] index = ld2_index_reg[g*INDEX_W+:INDEX_W];
+      wire [TAG_W-1:0] tag = ld2_tag_reg[g*TAG_W+:TAG_W];
+      wire looked_owned = owned_after(
+          ld2_trained[g],
+          index,
+          tag,
+          last_write_reg,
+          last_both_reg,
+          last_load_index_reg,
+          last_load_tag_reg,
+          last_store_index_reg,
+          last_store_tag_reg,
+          last_clear_reg,
+          last_flush_reg,
+          last_flush_part_reg
+      );
+
+      assign ld2_owned[g] = still_owned(looked_owned, index, tag);
+    end
+  endgenerate
+
+  // Record each delivered prediction, and drop the held mark with the load's first outcome. A
+  // prediction delivered in the cycle that released its entry shows with lq_freed and is dropped.
+  reg [LQ_DEPTH-1:0] record_hit[0:1];
+
+  always @* begin : find_records
+    integer i;
+    integer k;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        record_hit[k][i] = ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0] && !lq_freed[i];
+      end
+    end
+  end
+
   always @(posedge clk) begin : update_held
     integer i;
     integer k;
@@ -293,15 +429,30 @@ module tky_mdp_train #(
       owned_reg <= {LQ_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        owned = owned_reg[i];
+        owned = still_owned(owned_reg[i], {lq_part_reg[i], lq_hash_reg[i]}, lq_tag_reg[i]);
         for (k = 0; k < 2; k = k + 1) begin
           if (learn1_valid[k] && learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) held_reg[i] <= 1'b0;
-          if (ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
-            held_reg[i] <= ld3_held[k];
-            owned = ld3_owned[k];
-          end
+          if (record_hit[k][i]) held_reg[i] <= ld3_held[k];
+          if (ld2_valid_reg[k] && ld2_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) owned = ld2_owned[k];
         end
-        owned_reg[i] <= still_owned(owned, {lq_part_reg[i], lq_hash_reg[i]}, lq_tag_reg[i]);
+        owned_reg[i] <= owned;
+      end
+    end
+  end
+
+  // Record each load's lookup in stage 2. An entry not yet looked up reads as untrained.
+  always @(posedge clk) begin : update_lookups
+    integer i;
+    integer k;
+
+    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        if (!rst_n) begin
+          trained_reg[i] <= 1'b0;
+        end else if (ld2_valid_reg[k] && ld2_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+          trained_reg[i] <= ld2_trained[k];
+          epoch_reg[i]   <= ld2_epoch[k];
+        end
       end
     end
   end
@@ -312,7 +463,7 @@ module tky_mdp_train #(
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
-        if (ld3_valid[k] && ld3_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+        if (record_hit[k][i]) begin
           lq_set_reg[i]   <= ld3_tag[k*SET_TAG_W+:SET_TAG_W];
           lq_count_reg[i] <= ld3_count[k*SEQ_W+:SEQ_W];
           lq_dist_reg[i]  <= ld3_dist[k*DIST_W+:DIST_W];
