@@ -113,12 +113,18 @@ steps:
    defined nor a library cell.
 4. ``syn/scripts/block_timing.tcl`` times the joined netlist at the WC corner
    with the block's SDC. It reports the worst register-to-register path of
-   the block and of each unit instance, then the block's port paths.
+   the block and of each unit instance, and lists the worst register paths
+   that cross a unit boundary with the net on each side of every boundary
+   they cross. Then it reports the block's port paths.
 5. ``syn/scripts/unit_timing.tcl`` times each unit netlist alone at the WC
    corner with the unit's own budgets, two at a time, and
    ``syn/scripts/timing_table.py`` writes the block timing table to
-   ``build/syn/tky_lsu/unit_timing.md``. The table fails on a missing report
-   or a line it cannot parse.
+   ``build/syn/tky_lsu/unit_timing.md``. The table fails on a missing report,
+   a missing commit or a line it cannot parse.
+
+Both timing scripts read and count a netlist through the procedures of
+``syn/scripts/mapped_netlist.tcl``, which fail on an instance that has no
+library cell.
 
 The run can be stopped and started again. A unit is mapped again only when
 the hash of what its synthesis reads changes (``syn/scripts/unit_hash.py``):
@@ -129,10 +135,13 @@ and the Yosys version. The hash is kept beside the netlist as
 SDC, the unit's trade and macro rows, its edge ports and the timing scripts
 hash the same (``timing_hash.txt``).
 
-The block timing table has one row per unit netlist.
+The block timing table has one row per unit netlist. Its commit is the last
+one that changed the unit's RTL, written to ``commit.txt`` when the unit is
+timed, with "(changed)" added when the checkout differed from it. The slack
+columns give the worst setup slack at the WC corner.
 
 =======================  ======================================================
-Column                   Worst setup slack at the WC corner
+Column                   Paths
 =======================  ======================================================
 Register to register     Between two flops or macros of the unit
 Input to register        From a unit input, with its input delay
@@ -176,11 +185,31 @@ folder's ``pnr_hash.txt``, or computed from the checkout you name with
    make pnr PNR_IMPORT=/path/to/build/pnr PNR_IMPORT_REPO=/path/to/checkout
 
 ``make pnr-report`` (``syn/scripts/pnr_table.py``) writes one row per unit of
-``PNR_UNITS``. A unit without a ``commit.txt`` is shown as not run, and a
-unit with a missing report, metric or section as failed. A unit is met when
-every net is routed, the router leaves no violation, its RTL matched its
-commit, and setup and hold slack are not negative at either corner. The
-target fails unless every unit is met.
+``PNR_UNITS`` with one of these results.
+
+======================  ======================================================
+Result                  Meaning
+======================  ======================================================
+met                     Every net is routed, the router leaves no violation,
+                        the RTL matched its commit, and setup and hold slack
+                        are not negative at either corner
+missed                  The reports are complete and one of those figures
+                        fails
+failed                  A report, metric or section is missing. The script
+                        names it and the last log the flow wrote.
+not run                 The unit has no ``commit.txt``
+not run (in progress)   A process of the flow still works in the unit's
+                        folder
+======================  ======================================================
+
+The commit column adds "(RTL now <commit>)" when this checkout holds newer
+RTL of the unit than the layout was made from. The target fails unless every
+unit is met. It only reads the build folder, so you can point it at a layout
+run in progress in another checkout.
+
+.. code-block:: sh
+
+   make pnr-report BUILD=/path/to/build
 
 =====================  ========================================================
 Column                 Source
@@ -203,15 +232,32 @@ Gate-level checks
 ``make gates DESIGN=<module>`` resets a synthesized netlist from unknown
 values in Icarus with the ASAP7 cell models and the macro models
 (``syn/scripts/gate_check.py``). Every data input is held at zero, reset is
-held for 16 cycles, and the check fails when a valid, ready or credit output
-is unknown in any of the 64 cycles after reset. With ``DESIGN`` left out it
-takes the joined netlist of ``tky_lsu``.
+held for 16 cycles, and the check fails when a valid, ready, credit or
+interrupt output is unknown in any of the 64 cycles after reset. With
+``DESIGN`` left out it takes the joined netlist of ``tky_lsu``.
+
+Each Icarus step of ``make gates`` and ``make gates-top`` runs with its
+address space capped at ``GATES_MEMORY_GB`` (10 GB by default), because a
+netlist of the whole block can need more memory than the machine has left
+beside a layout run. A step that reaches the cap fails the target, and both
+scripts print the peak memory of their steps.
 
 ``make gates-top TESTS=<tests>`` runs top-level cocotb tests of ``dv/top``
 on the joined netlist against the reference model, in Icarus by default or
 in Verilator with ``GATES_SIM=verilator``, whose registers start from random
 values rather than unknown ones. ``GATES_SOURCE=rtl`` runs the same tests on
 the RTL in Icarus, where every register also starts unknown.
+
+``GATES_RTL_UNITS`` names units of the joined netlist to run as RTL in both
+targets. Their netlists are taken out, and their RTL files are built with
+``TKY_ASAP7_MACROS`` and the macro models, so the RAMs of every unit are
+the same tiles that the netlist holds. A variant instance gets its unit
+back with the variant's parameters. Use it when the whole netlist does not
+fit in memory, and name the units left as RTL with the result.
+
+.. code-block:: sh
+
+   make gates GATES_RTL_UNITS="tky_sq_state tky_lq_entry"
 
 Results
 -------
@@ -252,11 +298,13 @@ own index register as well, so the macro read adds 3 ps to it.
 Layout
 ~~~~~~
 
-The table is the output of ``make pnr-report DESIGN="tky_rpl tky_ctx"`` for
-the two units that ``make pnr`` finished in this release on the flow branch.
-The commit is the last one that changed each unit's RTL, and slacks are in
-ps. The other units of ``PNR_UNITS`` were not reached, and ``make
-pnr-report`` without ``DESIGN`` shows them as not run.
+The layout run of commit 2969d20 lays the units of ``PNR_UNITS`` out one at
+a time, smallest first. The table is the output of ``make pnr-report`` with
+``BUILD`` pointing at that run's build folder while it was in progress, read
+from the checkout of the merged tree, with the rows of the 39 units it had
+not reached left out. The commit is the one each layout was made from, and
+the mark in brackets names the newer RTL of the merged tree. Slacks are in
+ps.
 
 .. list-table::
    :header-rows: 1
@@ -279,24 +327,24 @@ pnr-report`` without ``DESIGN`` shows them as not run.
      - Hold TNS BC
      - Register setup WC
    * - ``tky_rpl``
-     - 0b5e3a2
+     - 2987e1a (RTL now ca9958b)
      - met
-     - 1,562
+     - 1,771
      - 0
-     - 166
+     - 190
      - 0
      - 0
-     - +370
+     - +158
      - 0
-     - +109
+     - +59
      - 0
-     - +694
+     - +591
      - 0
-     - +45
+     - +27
      - 0
-     - +1,722
+     - +1,628
    * - ``tky_ctx``
-     - 0c95afa
+     - 6a32d67 (RTL now e697e83)
      - met
      - 2,012
      - 0
@@ -312,23 +360,108 @@ pnr-report`` without ``DESIGN`` shows them as not run.
      - +7
      - 0
      - +1,657
+   * - ``tky_ld_pipe``
+     - 2987e1a (RTL now e697e83)
+     - missed
+     - 8,225
+     - 0
+     - 1,284
+     - 0
+     - 0
+     - -858
+     - -73,144
+     - +32
+     - 0
+     - -694
+     - -66,521
+     - +3
+     - 0
+     - +1,483
+   * - ``tky_pipe_arb``
+     - 2987e1a (RTL now e697e83)
+     - missed
+     - 8,671
+     - 0
+     - 834
+     - 0
+     - 0
+     - -1,324
+     - -297,404
+     - +55
+     - 0
+     - -915
+     - -133,185
+     - +21
+     - 0
+     - +1,332
+   * - ``tky_alloc``
+     - 6a32d67 (RTL now 28b6176)
+     - not run (in progress)
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     -
 
-Both units route with every net connected and no violation left, and meet
-setup and hold at both corners. The layout run started from main in the same
-release reached no routed unit, because its single make run of the whole
-flow stopped at the missing floorplan SDC of every unit. The staged flow
-above does not depend on those files.
+``tky_rpl`` and ``tky_ctx`` meet every figure. ``tky_ld_pipe`` and
+``tky_pipe_arb`` route clean and meet hold, but miss setup at both corners on
+paths that run from an input straight to an output, while their
+register-to-register paths meet with more than 1,300 ps to spare. The worst
+run from ``peer_in_valid`` to ``m_ldcan_valid`` in ``tky_ld_pipe`` and from
+``flush_rob`` to ``rpl_take`` in ``tky_pipe_arb``.
 
-Block timing
-~~~~~~~~~~~~
+Block synthesis
+~~~~~~~~~~~~~~~
 
-The block synthesis of this release did not finish on the shared machine, so
-the table below is not the output of ``make synth``. It was written by
-``syn/scripts/timing_table.py`` from the reports of the 20 units that
-``syn/scripts/unit_timing.tcl`` had timed, each at the WC corner before
-placement with the unit's own budgets. Each unit was mapped from the commit
-given, the last one that changed its RTL. Slacks are in ps, and none means
-that the unit has no path of that kind.
+``make synth`` of ``tky_lsu`` on commit 2969d20 did not reach a joined
+netlist, because ``tky_mdp_bits`` does not map. Yosys spent 36 minutes in
+the technology mapping that follows the memory mapping of that unit and
+grew to 10 GB, still growing by about 20 MB a second, and the run was
+stopped there to keep the shared machine alive. The likely cause is the
+flush loop of ``tky_mdp_bits``, which clears the violation counts at a
+variable base for every local entry. On commit cc97c64, before the counts
+were added, the unit mapped to 17,470 cells.
+
+The other units mapped. The run started with ``SYNTH_JOBS`` at 2 on a
+machine shared with seven other builds and a layout run, at a load average
+near 30 on eight cores. After 60 minutes the variants, the top and the
+smaller units were mapped by further ``make -C syn netlist-<unit>`` runs
+beside it, so at most four units were mapped at a time.
+
+==================================================  ======================
+Figure                                              Commit 2969d20
+==================================================  ======================
+Units and variants mapped when the run was stopped  37 of 49
+Wall time until it was stopped                      2 h 2 min
+Yosys time of one unit (``1_2_yosys.log``)          22 s to 14 min 24 s
+Yosys peak memory of one unit, other than           380 MB
+``tky_mdp_bits``
+Peak memory of ``tky_mdp_bits`` when stopped        10 GB
+Peak memory of the whole run                        11.9 GB
+==================================================  ======================
+
+The peak memory of the run is the sum of the resident memory of its
+processes, sampled every 5 s, and nearly all of it is ``tky_mdp_bits``. The
+twelve units left unmapped are ``tky_mdp_bits``, ``tky_mdp_conf`` (stopped
+after 80 minutes in ABC), ``tky_lq_order_pick``, ``tky_lq_viol``,
+``tky_l1_data``, ``tky_l1_ctrl``, ``tky_mshr``, ``tky_pipe_arb``,
+``tky_alloc``, ``tky_ld_pipe``, ``tky_l1_tag`` and ``tky_st_pipe``.
+
+The table below is the output of ``syn/scripts/timing_table.py`` for the 19
+units that ``syn/scripts/unit_timing.tcl`` timed on this run, each at the WC
+corner before placement with the unit's own budgets. ``make synth`` itself
+fails at ``tky_mdp_bits`` before this step, and the table script fails on
+the missing reports when it is given the whole unit list. Slacks are in ps,
+and none means that the unit has no path of that kind.
 
 .. list-table::
    :header-rows: 1
@@ -343,34 +476,79 @@ that the unit has no path of that kind.
      - Register to output
      - Input to output
    * - ``tky_lap_lookup``
-     - 6028355
-     - 30,448
-     - 2,153
+     - 2987e1a
+     - 34,278
+     - 4,243
      - 32
-     - +917
-     - -306
-     - -535
+     - +977
+     - +92
+     - -46
      - none
    * - ``tky_sq_state``
-     - 557075f
-     - 29,359
-     - 1,962
+     - 2987e1a
+     - 28,269
+     - 2,034
      - 0
-     - +1,056
-     - -331
-     - -311
-     - -1,668
-   * - ``tky_alloc``
-     - a33ee96
-     - 14,848
-     - 909
+     - +1,051
+     - -336
+     - -274
+     - -1,638
+   * - ``tky_lq_pred_verify``
+     - 2987e1a
+     - 5,614
+     - 372
      - 0
-     - +1,263
-     - -31
-     - +386
-     - -1,119
+     - +1,104
+     - +327
+     - +144
+     - none
+   * - ``tky_lq_pick``
+     - 2987e1a
+     - 28,271
+     - 2,357
+     - 0
+     - +1,250
+     - +171
+     - +128
+     - none
+   * - ``tky_lq_pred_launch``
+     - 2987e1a
+     - 20,036
+     - 1,694
+     - 0
+     - +1,407
+     - +123
+     - +132
+     - none
+   * - ``tky_lq_pred_addr``
+     - 2987e1a
+     - 7,327
+     - 560
+     - 8
+     - +1,487
+     - +197
+     - +107
+     - none
+   * - ``tky_lq_entry``
+     - 2987e1a
+     - 31,871
+     - 2,081
+     - 0
+     - +1,495
+     - +212
+     - +142
+     - -1,169
+   * - ``tky_lap_record``
+     - 2987e1a
+     - 18,595
+     - 1,374
+     - 0
+     - +1,500
+     - +233
+     - +24
+     - none
    * - ``tky_dtlb_table``
-     - da5e023
+     - 6a32d67
      - 23,423
      - 4,758
      - 0
@@ -378,125 +556,62 @@ that the unit has no path of that kind.
      - +64
      - +120
      - none
+   * - ``tky_lap_count``
+     - 2987e1a
+     - 26,094
+     - 1,296
+     - 0
+     - +1,562
+     - +35
+     - +252
+     - none
    * - ``tky_csb_thread``
-     - 0c95afa
-     - 36,441
+     - 2987e1a
+     - 40,159
      - 3,873
      - 0
-     - +1,557
-     - +261
-     - +276
-     - -822
-   * - ``tky_mdp_lookup``
-     - 6028355
-     - 27,722
-     - 752
-     - 10
-     - +1,591
-     - +255
-     - +319
-     - -810
-   * - ``tky_lq_entry``
-     - 738b9bf
-     - 30,985
-     - 2,073
-     - 0
-     - +1,614
-     - +279
-     - +322
-     - -1,137
-   * - ``tky_tlb_miss``
-     - 6ac3e3f
-     - 1,894
-     - 297
-     - 0
-     - +1,645
-     - +787
-     - +308
-     - -664
-   * - ``tky_csr``
-     - 0c95afa
-     - 18,372
-     - 2,895
-     - 0
-     - +1,705
-     - +208
-     - +846
+     - +1,580
+     - +242
+     - +258
      - none
-   * - ``tky_ctx``
-     - 0c95afa
-     - 1,835
-     - 191
+   * - ``tky_lq_addr``
+     - 2987e1a
+     - 36,823
+     - 4,434
      - 0
-     - +1,708
-     - +250
-     - +345
-     - none
-   * - ``tky_amo``
-     - 6ac3e3f
-     - 7,561
-     - 636
-     - 0
-     - +1,712
-     - +309
-     - -83
-     - -1,483
+     - +1,693
+     - +537
+     - +149
+     - -1,241
    * - ``tky_lq_order_half``
-     - ca74453
-     - 29,120
-     - 1,434
+     - 2987e1a
+     - 29,068
+     - 1,466
      - 0
-     - +1,723
-     - +318
+     - +1,748
+     - +355
      - +152
      - none
-   * - ``tky_rpl``
-     - 0b5e3a2
-     - 1,418
-     - 30
-     - 0
-     - +1,833
-     - +426
-     - +813
-     - none
    * - ``tky_lq_exec_half``
-     - 6fb56ff
-     - 34,985
+     - 2987e1a
+     - 35,485
      - 4,928
      - 0
-     - +1,835
-     - +360
+     - +1,895
+     - +390
      - +826
      - none
-   * - ``tky_sq_copy``
-     - 0c95afa
-     - 11,652
-     - 192
+   * - ``tky_lq_wait``
+     - 8d3a040
+     - 40,306
+     - 3,214
      - 0
-     - +1,887
-     - +529
-     - +514
-     - -913
-   * - ``tky_l2_if``
-     - 2d94931
-     - 5,848
-     - 1,721
-     - 0
-     - +2,004
-     - +606
-     - +606
-     - -792
-   * - ``tky_sq_age``
-     - 557075f
-     - 10,557
-     - 2,256
-     - 0
-     - +2,243
-     - +608
-     - +151
+     - +1,945
+     - +275
+     - +370
      - none
    * - ``tky_sq_data``
-     - 557075f
+     - 6a32d67
      - 18,586
      - 3,072
      - 0
@@ -504,39 +619,115 @@ that the unit has no path of that kind.
      - +588
      - +151
      - none
-   * - ``tky_sq_addr``
-     - 557075f
-     - 28,646
-     - 8,544
+   * - ``tky_amo_sq``
+     - 6a32d67
+     - 30,061
      - 0
-     - +2,270
-     - +578
-     - +151
+     - 0
      - none
+     - none
+     - none
+     - -1,339
+   * - ``tky_dtlb_port``
+     - 6a32d67
+     - 5,640
+     - 0
+     - 0
+     - none
+     - none
+     - none
+     - -1,240
    * - ``tky_sq_fwd``
-     - 0c95afa
-     - 12,730
-     - 58
+     - 2987e1a
+     - 17,230
+     - 121
      - 0
      - none
-     - +170
-     - +235
-     - -817
+     - +178
+     - +531
+     - none
 
-Every unit meets between registers. The input-to-output paths that miss are
-those listed among the port budgets still missed in the known issues, such as
-the flush that reaches the release outputs of ``tky_sq_state`` and
-``tky_lq_entry`` in the same cycle.
+Every unit timed meets between registers. Five input-to-output paths miss
+by more than 1,000 ps, each through a unit that has no register on the way:
+the flush (``s_flush_rob``) into the release outputs of ``tky_sq_state`` and
+``tky_lq_entry``, the commit index (``s_ldcmt_lq_idx``) into ``cmt_va`` of
+``tky_lq_addr``, and the purely combinational ``tky_amo_sq`` (``csb_empty``
+to ``m_amo_pa``) and ``tky_dtlb_port`` (``lookup_tid`` to ``lookup_hit``).
+``tky_lq_wait`` (40,306 cells) and ``tky_csb_thread`` (40,159 cells) are
+past the 40,000-cell limit for a unit laid out alone. The other port paths that miss are
+those of ``tky_sq_state`` into and out of its registers, and the output of
+``tky_lap_lookup`` that starts at a macro read (``trn_match``).
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-The joined netlist of this release was not reached, so ``make gates`` and
-``make gates-top`` have not run on it. ``make gates DESIGN=<unit>`` passed on
-the unit netlists of ``tky_l2_if`` (9 control outputs, commit 2d94931),
-``tky_wbb`` (2), ``tky_amo`` (5), ``tky_st_pipe`` (6), ``tky_tlb_miss`` (5),
-``tky_ctx`` (2) and ``tky_rpl`` (1), each compiled in under 10 s. It fails on
-``tky_l1_tag``, which has no valid, ready or credit output to check.
+No joined netlist of commit 2969d20 exists, because ``tky_mdp_bits`` does not
+map, so ``make gates`` and ``make gates-top`` without ``GATES_RTL_UNITS`` fail
+on the missing netlist. The runs below took the units that had no netlist
+yet as RTL with the macro models, and the rest of the block at gate level.
+Each ran in Icarus from unknown values, with ``GATES_MEMORY_GB`` at 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Gate-level cells
+     - Units as RTL
+     - Compile
+     - Run
+     - Peak memory
+     - Result
+   * - ``make gates GATES_RTL_UNITS=all``
+     - 2,662
+     - 44
+     - 12 s
+     - 12 s
+     - 0.3 GB
+     - pass, 22 control outputs known
+   * - ``make gates-top TESTS=smoke GATES_RTL_UNITS=all``
+     - 2,662
+     - 44
+     - 15 s
+     - 34 s
+     - 0.3 GB
+     - pass, 145 cycles
+   * - ``make gates GATES_RTL_UNITS="<23 units>"``
+     - 606,722
+     - 23
+     - 366 s
+     - 157 s
+     - 6.3 GB
+     - pass, 22 control outputs known
+   * - ``make gates-top TESTS=smoke GATES_RTL_UNITS="<21 units>"``
+     - 686,885
+     - 21
+     - 685 s
+     - 293 s
+     - 7.1 GB
+     - pass, 145 cycles
+
+The third run took as RTL the twelve units that were not mapped, with
+``tky_csb_thread``, ``tky_lap_count``, ``tky_mdp_train``, ``tky_wbb``,
+``tky_amo``, ``tky_l2_if``, ``tky_l1_state``, ``tky_tlb_miss``, ``tky_csr``,
+``tky_ctx`` and ``tky_rpl``, whose netlists were not ready when it started.
+The fourth took the same list without ``tky_lap_count`` and
+``tky_mdp_train``. The first two runs hold only the glue logic of the top at
+gate level, so they check the RAM wrapper on the macro models and the reset
+of the RTL from unknown values, not the mapping.
+
+The measured compile memory of Icarus is about 10 kB per gate-level cell
+(6.3 GB for 606,722 cells), so a joined netlist of the size reached on
+commit cc97c64 (997,680 cells) would need about 10 GB to compile, at the
+default cap. Beside a layout run of up to 18 GB, this machine cannot give
+it that. Raise ``GATES_MEMORY_GB`` only when the machine has the memory
+free.
+
+``make gates DESIGN=<unit>`` passed on the unit netlists of ``tky_l2_if`` (9
+control outputs, commit 2d94931), ``tky_wbb`` (2), ``tky_amo`` (5),
+``tky_st_pipe`` (6), ``tky_tlb_miss`` (5), ``tky_ctx`` (2) and ``tky_rpl`` (1),
+each compiled in under 10 s, and on ``tky_sq_state`` (6, commit 2969d20, 0.3
+GB). It fails on ``tky_l1_tag``, which has no valid, ready, credit or
+interrupt output to check.
 
 Run on the RTL in Icarus, ``smoke`` read an unknown snoop response payload at
 1,335 ns. The snoop answered a line held in S with an Ack, and the control
