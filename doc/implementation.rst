@@ -248,12 +248,14 @@ in Verilator with ``GATES_SIM=verilator``, whose registers start from random
 values rather than unknown ones. ``GATES_SOURCE=rtl`` runs the same tests on
 the RTL in Icarus, where every register also starts unknown.
 
-``GATES_RTL_UNITS`` names units of the joined netlist to run as RTL in both
-targets. Their netlists are taken out, and their RTL files are built with
-``TKY_ASAP7_MACROS`` and the macro models, so the RAMs of every unit are
-the same tiles that the netlist holds. A variant instance gets its unit
-back with the variant's parameters. Use it when the whole netlist does not
-fit in memory, and name the units left as RTL with the result.
+``GATES_RTL_UNITS`` names units of the block to run as RTL in both targets,
+or ``all`` for every unit. The targets then join the unit netlists again
+without those units (``make gates-join``), so a unit whose netlist is
+missing can run as RTL. The RTL files are built with ``TKY_ASAP7_MACROS``
+and the macro models, so the RAMs of every unit are the same tiles that the
+netlist holds, and a variant instance gets its unit back with the variant's
+parameters. Use it when the whole netlist does not fit in memory or is not
+complete, and name the units left as RTL with the result.
 
 .. code-block:: sh
 
