@@ -431,7 +431,10 @@ grew to 10 GB, still growing by about 20 MB a second, and the run was
 stopped there to keep the shared machine alive. The likely cause is the
 flush loop of ``tky_mdp_bits``, which clears the violation counts at a
 variable base for every local entry. On commit cc97c64, before the counts
-were added, the unit mapped to 17,470 cells.
+were added, the unit mapped to 17,470 cells. On the merged tree of commit
+2923b02, where the training indices are decoded per entry, the netlist step
+of ``make synth`` maps it in 8 minutes with a peak of 0.41 GB, to 30,416
+cells and 5,152 flops.
 
 The other units mapped. The run started with ``SYNTH_JOBS`` at 2 on a
 machine shared with seven other builds and a layout run, at a load average
