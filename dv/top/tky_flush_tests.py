@@ -355,9 +355,14 @@ class FlushWatch:
                 continue
             slot = self.core.inflight[tid][index]
             if slot.prog.kind != "load" or not getattr(slot, "woken_count", 0):
+                flushed = self.last_flush[tid]
+                gone = self.removed.get((tid, rob))
+                before = "" if gone is None else (f", the op it held before was removed in cycle {gone.removed_cycle} "
+                                                  f"(LQ {gone.lq_idx}, woken {getattr(gone, 'woken_count', 0)} times)")
                 self.fail(("replay", id(slot), cause), f"replay request with cause {RPL_NAMES[cause]} in cycle {now} "
                           f"names thread {tid} ROB {rob}, a {slot.prog.kind} dispatched in cycle "
-                          f"{slot.dispatch_cycle} that has not entered a pipe")
+                          f"{slot.dispatch_cycle} that has not entered a pipe, last flush of the thread "
+                          f"{flushed}{before}")
 
     def _watch_l2(self, now):
         dut = self.env.dut
