@@ -231,6 +231,7 @@ class FlushWatch:
             chosen = list(core._issue_slots)
             port = ports[0]
             chosen[port] = self.rng.choice(loads)
+            chosen[port].offered_removed = port
             dut.s_ldis_valid.value = core._issue_valid | (1 << port)
             dut.s_ldis_lq_idx.value = pack([s.lq_idx if s else 0 for s in chosen], LQ_IDX_W)
             dut.s_ldis_base.value = pack([s.base if s else 0 for s in chosen], 64)
@@ -324,7 +325,12 @@ class FlushWatch:
         if gone is not None and gone.removed_cycle == now:
             self.woken[pipe][now] = gone
             return
-        where = f", removed by the flush of cycle {gone.removed_cycle}" if gone is not None else ""
+        where = ""
+        if gone is not None:
+            where = (f", removed by the flush of cycle {gone.removed_cycle} (LQ {gone.lq_idx}, dispatched in cycle "
+                     f"{gone.dispatch_cycle}, issued in cycle {gone.issue_cycle}, launched in cycle "
+                     f"{gone.launch_cycle}, woken {getattr(gone, 'woken_count', 0)} times, pc {gone.prog.pc:#x}, "
+                     f"offered on issue port {getattr(gone, 'offered_removed', None)} in the flush cycle)")
         self.fail(("wakeup", pipe, now), f"pipe {pipe} wakeup in cycle {now} for thread {tid} ROB {rob}, which is "
                   f"not in flight{where}")
 
