@@ -3,8 +3,9 @@
 `include "tky_lsu_defs.vh"
 
 module tky_rpl #(
-    parameter THREADS = 2,
-    parameter PICKS   = 3
+    parameter THREADS  = 2,
+    parameter LQ_DEPTH = 64,
+    parameter PICKS    = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,12 +18,13 @@ module tky_rpl #(
     input wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
 
-    // Oldest loads found by the ordering search, oldest first, and the loads committing now
+    // Oldest loads found by the ordering search, oldest first, and the loads committing or freed
     input wire [              `TKY_MAX_THREADS*PICKS-1:0] ldld_pick_valid,
     input wire [`TKY_MAX_THREADS*PICKS*`TKY_LQ_IDX_W-1:0] ldld_pick_lq_idx,
     input wire [   `TKY_MAX_THREADS*PICKS*`TKY_ROB_W-1:0] ldld_pick_rob,
     input wire [                                     1:0] s_ldcmt_valid,
     input wire [                     2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
+    input wire [                            LQ_DEPTH-1:0] lq_freed,
 
     // Flush per thread, inclusive
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
@@ -53,13 +55,15 @@ module tky_rpl #(
   wire [`TKY_MAX_THREADS*ROB_W-1:0] ldld_cand_rob;
 
   tky_rpl_ldld #(
-      .PICKS(PICKS)
+      .LQ_DEPTH(LQ_DEPTH),
+      .PICKS   (PICKS)
   ) u_ldld (
       .pick_valid    (ldld_pick_valid),
       .pick_lq_idx   (ldld_pick_lq_idx),
       .pick_rob      (ldld_pick_rob),
       .s_ldcmt_valid (s_ldcmt_valid),
       .s_ldcmt_lq_idx(s_ldcmt_lq_idx),
+      .lq_freed      (lq_freed),
       .cand_valid    (ldld_cand_valid),
       .cand_rob      (ldld_cand_rob)
   );
@@ -78,13 +82,17 @@ module tky_rpl #(
   // Keep the oldest of the held request and the candidates, held request first on a tie
   localparam ENTRIES = SOURCES + 1;
 
-  reg [   ENTRIES-1:0] entry_valid;
-  reg [     ROB_W-1:0] entry_rob   [0:ENTRIES-1];
-  reg [`TKY_RPL_W-1:0] entry_cause [0:ENTRIES-1];
-  reg [   ENTRIES-1:0] winner;
-  reg                  flush_now;
-  reg [     ROB_W-1:0] flush_point;
-  reg                  beats;
+  reg [               ENTRIES-1:0] entry_valid;
+  reg [                 ROB_W-1:0] entry_rob          [0:ENTRIES-1];
+  reg [            `TKY_RPL_W-1:0] entry_cause        [0:ENTRIES-1];
+  reg [               ENTRIES-1:0] winner;
+  reg                              flush_now;
+  reg [                 ROB_W-1:0] flush_point;
+
+  // Flush of the previous cycle, for candidates registered before they could see it
+  reg [      `TKY_MAX_THREADS-1:0] flush_last_reg;
+  reg [`TKY_MAX_THREADS*ROB_W-1:0] flush_last_rob_reg;
+  reg                              beats;
 
   always @* begin : merge_requests
     integer t;
@@ -117,9 +125,14 @@ module tky_rpl #(
       entry_rob[4] = recl_cand_rob[t*ROB_W+:ROB_W];
       entry_cause[4] = `TKY_RPL_RECLAIM;
 
-      // Drop what this cycle's flush removes
+      // Drop what this cycle's flush removes. A candidate is also dropped when the flush of the
+      // previous cycle removes it, because its source registered it before the release showed.
       for (a = 0; a < ENTRIES; a = a + 1) begin
         if (flush_now && at_or_after(entry_rob[a], flush_point)) entry_valid[a] = 1'b0;
+        if (a > 0 && flush_last_reg[t] && at_or_after(
+                entry_rob[a], flush_last_rob_reg[t*ROB_W+:ROB_W]
+            ))
+          entry_valid[a] = 1'b0;
       end
 
       // Compare every pair in parallel
@@ -162,6 +175,12 @@ module tky_rpl #(
       m_rpl_cause <= cause_next;
       rpl_evt     <= evt_next;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) flush_last_reg <= {`TKY_MAX_THREADS{1'b0}};
+    else flush_last_reg <= s_flush_valid;
+    flush_last_rob_reg <= s_flush_rob;
   end
 
   assign rpl_pending = m_rpl_valid;
