@@ -150,9 +150,17 @@ Unit                                  Cells   Flops  Register to register (ps)
 ====================================  ======  =====  =========================
 ``tky_alloc`` with the copies         19,432  1,917  +1,189
 ``tky_alloc``                         14,848  909    +1,263
+``tky_alloc`` (commit 1000b72)        14,957  845    +1,251
 ``tky_lq_reclaim``                    4,953   189    +1,227
 ``tky_sq_reclaim``                    4,776   253    +1,418
 ====================================  ======  =====  =========================
+
+On commit 1000b72 three outputs of ``tky_alloc`` miss the default port
+budgets, because each is combinational from a port of the core:
+``store_cmt_count`` by 1,087 ps from ``s_stcmt_sq_idx``, and ``sq_alloc``
+and ``lq_alloc`` by up to 904 ps from the dispatch valids. ``sq_alloc`` has
+no reader in ``tky_lsu``, ``lq_alloc`` is read by ``tky_lq_order_half`` and
+``store_cmt_count`` by the event counters.
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
@@ -178,17 +186,19 @@ Part                  Contents
 ====================  ======================================================
 ``tky_lq_entry``      State, thread, ROB index, size, sign, park cause, wait
                       index and fault of every entry, the wake event
-                      history, flush and commit release, the registered
-                      issue record and writeback, and the size, sign and
-                      fault of each replay offer
+                      history, flush and commit release with the
+                      ``lq_freed`` register, the registered issue record
+                      and writeback, and the size, sign and fault of each
+                      replay offer
 ``tky_lq_wait``       Older-store mask of every entry with ``blocked_vec`` and
                       ``fenced_vec``, and ``look_blocked`` from its own copy of
                       the issue record
 ``tky_lq_pick``       Age matrix (``older_vec``), replay pick, two candidate
                       registers and the offer registers with the index,
                       thread and ROB index of each offer
-``tky_lq_addr``       Issued VA and high-part flag of every entry, ``cmt_va``,
-                      and the VA and fault address of each replay offer
+``tky_lq_addr``       Issued VA and high-part flag of every entry, the
+                      ``trn_va`` register, and the VA and fault address of
+                      each replay offer
 ``tky_lq_exec_half``  Executed-load record of one half of the entries (two
                       instances, entries 0 to ``LQ_DEPTH/2 - 1`` and the rest)
 ====================  ======================================================
@@ -260,10 +270,9 @@ parking writeback, because the fault address of an offer (``rpl_prefault_va``)
 is formed from the VA before the offer register. The flag is read only with
 a fault, and only a parking writeback of the same load sets a fault.
 ``tky_lq_wait`` clears the mask of an entry in the cycle after its release,
-when ``tky_lq_entry`` shows it free, rather than from ``lq_release``, which
-is combinational from the flush and commit ports. ``blocked_vec`` of a free
-entry can stay set for that one cycle. Nothing reads it for a free entry,
-and allocation loads a new mask.
+when ``tky_lq_entry`` shows it free. ``blocked_vec`` of a free entry can stay
+set for that one cycle. Nothing reads it for a free entry, and allocation
+loads a new mask.
 
 The parts were synthesized one at a time with ``make synth DESIGN=<part>``
 (default parameters) and timed at the WC corner before placement. The port
@@ -274,25 +283,65 @@ listed.
 ====================  ======  =====  ==========  ==========  ==========
 Part                  Cells   Flops  Reg to reg  Ports       RTL commit
 ====================  ======  =====  ==========  ==========  ==========
-``tky_lq_entry``      31,871  2,081  +1,495 ps   -1,169 ps   377a42c
+``tky_lq_entry``      31,934  2,146  +1,513 ps   +120 ps     5d6a4ad
 ``tky_lq_wait``       33,053  3,214  +1,894 ps   not listed  738b9bf
 ``tky_lq_pick``       28,271  2,357  +1,250 ps   +141 ps     377a42c
-``tky_lq_addr``       36,823  4,434  +1,693 ps   -1,241 ps   377a42c
+``tky_lq_addr``       36,351  4,562  +1,636 ps   +149 ps     8b6c75c
 ``tky_lq_exec_half``  35,485  4,928  +1,895 ps   +390 ps     0dcf1ce
 ====================  ======  =====  ==========  ==========  ==========
 
-The port misses of ``tky_lq_entry`` and ``tky_lq_addr`` are ``lq_release``
-and ``cmt_va`` alone, and every other port meets its budget. Before the
-candidate stage, ``tky_lq_pick`` missed the default budgets on
-``offer_next`` by 1,499 ps (commit 738b9bf).
-
 Before the split, ``tky_lq`` synthesized to 110,092 cells and
-``tky_lq_exec`` to 67,468. ``lq_release`` is combinational from the flush
-and commit ports, so ``tky_lq_entry`` has an input-to-output path that
-misses the default unit budgets. Likewise ``cmt_va`` of ``tky_lq_addr`` is
-read combinationally at the commit index. Both are read in the same cycle
-by units outside the LQ (the allocator, the predictors and the searches),
-so registering them changes those units too.
+``tky_lq_exec`` to 67,468. Before ``lq_freed`` and ``trn_va`` were
+registered, ``tky_lq_entry`` missed its port budgets by 1,169 ps and
+``tky_lq_addr`` by 1,241 ps on commit 377a42c.
+
+Release and training outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry is freed in the cycle of its commit or flush, and the units outside
+the LQ learn of it one cycle later, from a register. The VA of a committed
+load appears on ``trn_va`` in that same later cycle. Both outputs come
+straight from flops, so no path from the commit and flush ports leaves the
+LQ.
+
+============  ======  ==================  ===================================
+Signal        Bits    From                Meaning
+============  ======  ==================  ===================================
+``lq_freed``  64      ``tky_lq_entry``    Bit i is high for one cycle in the
+                                          cycle after entry i was committed
+                                          or removed by a flush. The entry is
+                                          free in that cycle.
+``trn_va``    2 x 64  ``tky_lq_addr``     VA of the load committed on port k
+                                          in the cycle before
+============  ======  ==================  ===================================
+
+``lq_freed`` goes to ``tky_alloc``, ``tky_lq_pred``, ``tky_mdp``,
+``tky_lq_exec``, ``tky_lq_viol`` and ``tky_lq_order``, and ``trn_va`` to
+``tky_lap``. In the ``lq_freed`` cycle a reader must not offer, report,
+replay or train for the entry, because the load is gone, and an allocation
+of the entry in that same cycle wins over ``lq_freed``. The allocator and
+the launch units handle the extra cycle as follows:
+
+* ``tky_alloc`` returns the entry to its pool and to its thread's count
+  straight from ``lq_freed``, which already leaves a flop, so the LQ pool
+  has no release register of its own (``REGISTER_RELEASE`` of
+  ``tky_alloc_pool`` is 0). An entry committed or flushed in cycle t can
+  be dispatched again in cycle t + 3 at the earliest, two cycles after its
+  ``lq_freed`` cycle.
+* The reclaim search of ``tky_alloc`` leaves out the loads that commit in
+  the cycle of its check, which it reads from ``s_ldcmt_valid`` and
+  ``s_ldcmt_lq_idx``, because ``lq_freed`` shows them a cycle later.
+* ``tky_lq_pred_launch`` ends the launch state of every entry that the flush
+  of its cycle removes, from the flush ports and its own thread and ROB
+  index of each entry. Otherwise the entry would still be armed in the
+  ``lq_freed`` cycle, when the arbiter no longer drops its offer. A load that
+  commits has no launch state left, so the commit ports are not needed.
+  ``tky_lq_pred_launch`` and ``tky_lq_pred_addr`` also take no prediction
+  for an entry in its ``lq_freed`` cycle.
+* ``tky_lq_pred_verify`` drops a resolve pick whose entry ``lq_freed`` shows
+  or the flush of its own cycle removes, so no completion, replay candidate
+  or re-run is reported for a removed load. A load that waits for its
+  verification cannot commit, so the commit ports are not needed there.
 
 ``tky_lq_entry`` moves an entry from READY to FLIGHT when the arbiter's
 ``rpl_take`` meets the registered one-hot offer of that entry. The arbiter
@@ -356,8 +405,13 @@ store that has committed or commits in the write cycle, is recorded as not
 forwarded, which makes its source older than every uncommitted operation.
 Later, when the source SQ entry commits or is released, the part's
 ``exec_fwd`` bit is cleared. A committed source therefore never compares by
-ROB index, however many younger operations commit while it waits. The
-record is cleared when the entry is released.
+ROB index, however many younger operations commit while it waits.
+
+The record of an entry is cleared in the cycle after its commit or flush,
+when ``lq_freed`` shows the release. In the release cycle itself the record
+still holds the load, and a writeback in that cycle may still set it. Every
+reader therefore masks the entry with ``lq_freed`` in the next cycle, as the
+violation and ordering searches below describe.
 
 The two halves of ``tky_lq_exec`` share no signal, so the only boundaries
 are those of the parent. The default build has these:
@@ -370,7 +424,7 @@ Signal               Width        From                  To                      
 ``sq_rob_vec``       384          ``tky_sq``            Both halves                        The halves
 ``sq_release``       48           ``tky_sq``            Both halves                        The halves
 ``s_stcmt_*``        14           Commit ports          Both halves                        The halves
-``lq_release``       32 per half  ``tky_lq_entry``      One half                           The half
+``lq_freed``         32 per half  ``tky_lq_entry``      One half                           ``tky_lq_entry``
 ``exec_vec``         64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
 ``exec_pa0/1``       6,784        Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
 ``exec_mask0/1``     1,024        Halves                ``tky_lq_viol``                    The halves
@@ -380,9 +434,9 @@ Signal               Width        From                  To                      
 ``exec_sent``        64           Halves                Unused                             The halves
 ===================  ===========  ====================  =================================  =============
 
-``make synth DESIGN=tky_lq_exec_half`` on the RTL of commit 0dcf1ce, which
-reads the SQ fields through the shared ``tky_index_select``, gives +390 ps
-on the ports.
+``make synth DESIGN=tky_lq_exec_half`` on the RTL of commit 949fae1 gives
+35,485 cells and 4,928 flops, with +1,895 ps register to register and
++390 ps on the ports at the WC corner before placement.
 
 The record leaves the parent whole, because the violation search and the
 ordering search compare every entry. ``sq_rob_vec`` is read only at the
@@ -404,7 +458,8 @@ Stage  Work
 =====  ======================================================================
 S2     Compare the store with every record entry and with the loads in E3
        (stage exports ``stg_e3_*``), and with the loads in E2 for a retry.
-       Keep only the hits that are in the record of the next cycle
+       Keep only the hits that are in the record of the next cycle and
+       that the flush of this cycle leaves
 S3     Pick the oldest violator with a copy of the LQ age matrix, drive
        ``viol_cand_*`` and ``train_*``
 =====  ======================================================================
@@ -422,18 +477,28 @@ in E3 by S2, so it was dispatched at least two cycles before S3, and its
 row and ROB index in the copy are those of the LQ. The order of two
 violators is therefore never stale.
 
-``make synth DESIGN=tky_lq_viol`` on the RTL of commit 0f7ab4f gives 36,506
-cells and 2,734 flops, with +1,891 ps register to register and +189 ps on
-the ports at the WC corner before placement. The S3 pick reaches
-``viol_cand_rob`` with +230 ps against the output budget.
+``make synth DESIGN=tky_lq_viol`` on the RTL of commit 949fae1 gives 37,108
+cells and 2,734 flops, with +1,904 ps register to register and +122 ps on
+the ports at the WC corner before placement. The worst port path runs from
+the flush ports into the S2 hit registers, and the S3 pick reaches
+``viol_cand_rob`` with +173 ps against the output budget.
 
 The record of the next cycle is ``exec_vec`` with the writebacks of the S2
-cycle set (``wb_valid`` with ``wb_exec``) and the releases of that cycle
-(``lq_release``) cleared, which is exactly the record that ``tky_lq_exec``
-shows in S3. ``tky_lq_viol`` applies it to the S2 hits before they are
+cycle set (``wb_valid`` with ``wb_exec``) and the entries that ``lq_freed``
+shows in S2 cleared, which is exactly the record that ``tky_lq_exec`` shows
+in S3. ``tky_lq_viol`` applies it to the S2 hits before they are
 registered, so ``exec_vec`` ends in flops and does not reach
 ``viol_cand_rob`` through the pick. The request therefore reaches
-``tky_rpl`` in S3 as before, and the replay is not delayed.
+``tky_rpl`` in S3, and the replay is not delayed.
+
+A load released in the S2 cycle itself is still in the record in S3, and
+``lq_freed`` shows it only then. A flush is the only such release that a
+violator can meet, so ``tky_lq_viol`` compares the flush ROB index of the
+store's thread (``s_flush_*``) with ``rob_vec`` in S2 and drops the hits
+that the flush removes. Neither the request nor the training then names a
+removed load. A violator cannot commit in S2 or S3, because it is younger
+than the store, and the store completes two cycles after S2 at the
+earliest and commits after that.
 
 No load slips between the pipes and the record. A load whose E1 search ran
 after the store's S2 cycle sees the store in the SQ, because the SQ entry
@@ -456,8 +521,9 @@ Replay port
 
 ``tky_rpl`` takes, per thread, the oldest candidate of each source
 (``viol``, ``ldld``, ``addr``, ``recl``). The ``ldld`` candidate is formed
-inside ``tky_rpl`` (``tky_rpl_ldld``) from the three registered picks of
-the ordering search and the commit ports, as that section describes.
+inside ``tky_rpl`` (``tky_rpl_ldld``) from the five registered picks of
+the ordering search, the commit ports and ``lq_freed``, as that section
+describes.
 ``make synth DESIGN=tky_rpl`` on the RTL of commit b220172 gives 1,514 cells
 and 30 flops, with +1,685 ps register to register and +186 ps from the
 commit ports through the candidate into the request registers. Each cycle it drops the held request
@@ -489,10 +555,10 @@ test_rpl, test_rpl_one_thread     Random candidates of all four sources and
 test_lq_viol,                     Random stores against a changing queue with
 test_lq_viol_small_one_thread     split and forwarded loads in the record,
                                   loads in E3 that complete or park, and
-                                  loads in E2. Each cycle's record writes
-                                  and releases are driven on ``wb_*`` and
-                                  ``lq_release`` and take effect at the
-                                  next edge
+                                  loads in E2. Record writes are driven on
+                                  ``wb_*``, commits and flushes reach the
+                                  record and ``lq_freed`` one cycle later,
+                                  and flushes drive ``s_flush_*``
 ================================  ============================================
 
 The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
@@ -835,9 +901,9 @@ Two offer registers hold the launches on offer. A register whose offer the
 arbiter took, whose entry is no longer armed, or whose entry you issue in
 that cycle, is refilled for the next cycle from the armed entries that are
 free to issue. An offer is driven while its entry is armed, read from the
-launch state flops of ``tky_lq_pred_launch``. Neither the pick nor the
-offer looks at the release or the issue of its own cycle, which come late,
-because either ends the armed state in the next cycle. The issue rule is
+launch state flops of ``tky_lq_pred_launch``. The pick does not look at the
+release or the issue of its own cycle, because either ends the armed state
+in the next cycle. The issue rule is
 read at the pick only, because the issue rule of an armed entry only ever
 lets it go (its older-store mask only loses bits after dispatch). The arbiter drops an offer that the flush of its cycle
 removes, as it does for every candidate. An entry released in the cycle of
@@ -856,7 +922,21 @@ events, and turns a fault into a cancel. A launch that misses sends its miss
 request like any load, and its writeback, which goes to ``tky_lq_pred``
 only, brings the park cause and the MSHR index. An entry in FILL compares
 its MSHR index with every fill and with the fills of the two cycles before
-its writeback, and goes back to ARMED on a fill without error.
+its writeback, and goes back to ARMED on a fill without error. The fills of
+the two cycles before come from the wake history of ``tky_lq_entry``, which
+also wakes the loads parked on a miss, so the history is kept in one place.
+
+=====================  ======  ==================  ======================
+Signal                 Bits    From                To
+=====================  ======  ==================  ======================
+``fill_hist_valid``    2       ``tky_lq_entry``    ``tky_lq_pred_launch``
+``fill_hist_idx``      2 x 4   ``tky_lq_entry``    ``tky_lq_pred_launch``
+``fill_hist_error``    2       ``tky_lq_entry``    ``tky_lq_pred_launch``
+=====================  ======  ==================  ======================
+
+Index 0 of each holds the fill of the cycle before, index 1 the fill of the
+cycle before that. All three come straight from the flops of the wake
+history.
 
 Entries found by the load-load ordering search while in FLIGHT or SENT are
 marked stale. A stale entry never completes. It resolves like a mismatch.
@@ -892,7 +972,8 @@ and the wires between them.
 Unit                       Contents
 =========================  ====================================================
 ``tky_lap_record``         One record per LQ index, the flush removal check,
-                           the recount pick and the commit stage
+                           the recount pick, the commit stage and the
+                           mismatch read
 ``tky_lap_lookup``         ``tky_lap_table``, the valid bits of the 256
                            entries, record tags, the lookup, the training
                            check and the prediction registers
@@ -903,6 +984,9 @@ Unit                       Contents
 ``tky_lq_pred_launch``     Launch state, offers, writebacks and fills
 ``tky_lq_pred_offer``      Offer registers and the launch pick, placed in both
                            ``tky_lq_pred_launch`` and ``tky_lq_pred_addr``
+``tky_lq_pred_pick``       Pick of the two lowest requests, the resolve pick
+                           of both ``tky_lq_pred_launch`` and
+                           ``tky_lq_pred_verify``
 ``tky_lq_pred_verify``     Verify, known and match bits, the resolve pick and
                            the verification reports
 =========================  ====================================================
@@ -942,11 +1026,12 @@ A few small pieces of logic are kept twice, so that the paths between the new
 units cross one boundary. The lookup holds its own copy of the entry number
 and tag of every record and takes the training valid bits from the record
 unit's commit stage (see Boundaries below). The
-resolve pick runs in both ``tky_lq_pred_launch`` and ``tky_lq_pred_verify``
-from the same state bits. It leaves out the release of its own cycle, which
-comes late from the flush and commit ports. A picked entry that the release
-removes reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``, ``m_ldvf_*``
-or replay candidate), and the release clears its state as it would anyway. ``tky_lq_pred_addr`` holds its own
+resolve pick (``tky_lq_pred_pick``) runs in both ``tky_lq_pred_launch`` and
+``tky_lq_pred_verify`` from the same state bits, and leaves out ``lq_freed``
+and the flush. A picked entry that ``lq_freed`` shows, or that the flush of
+the pick cycle removes, reports nothing (no ``vf_done_vec``,
+``vf_rerun_vec``, ``m_ldvf_*`` or replay candidate), and ``lq_freed`` clears
+its state as it would anyway. ``tky_lq_pred_addr`` holds its own
 ``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
 the offered address is read with indices from its own flops. It also keeps
 the issued bits and the thread of each entry.
@@ -977,26 +1062,29 @@ cost a buffer chain of about 800 ps.
 
 The figures below were measured by ``make synth DESIGN=<unit>
 BUILD=$PWD/build/syn`` at the WC corner before placement, on the RTL of the
-commit in the last column (commit cee8237 for the ``tky_lq_pred`` units).
+commit in the last column.
 The port slack is the worst input or output path under the unit budgets.
 
 =========================  ========  ======  ======  ==========  ===========  =======
 Unit                       Cells     Flops   Macros  Reg to reg  Ports        Commit
 =========================  ========  ======  ======  ==========  ===========  =======
-``tky_lap_record``         18,245    1,374   0       +1,517 ps   +64 ps       b2410f6
-``tky_lap_lookup``         34,569    4,243   32      +995 ps     -66 ps       fab401a
+``tky_lap_record``         20,428    1,392   0       +1,504 ps   +20 ps       949fae1
+``tky_lap_lookup``         33,091    3,971   32      +1,013 ps   -718 ps      949fae1
 ``tky_lap_count``          26,498    1,296   0       +1,568 ps   +27 ps       b2410f6
-``tky_lq_pred_addr``       57,216    4,444   0       +1,460 ps   +58 ps       cee8237
-``tky_lq_pred_launch``     20,036    1,694   0       +1,407 ps   +123 ps      3a268fc
-``tky_lq_pred_verify``     5,614     372     0       +1,104 ps   +144 ps      377a42c
+``tky_lq_pred_addr``       7,181     560     8       +1,521 ps   +178 ps      5d6a4ad
+``tky_lq_pred_launch``     21,957    1,682   0       +1,308 ps   +96 ps       5d6a4ad
+``tky_lq_pred_verify``     5,740     372     0       +1,047 ps   +144 ps      5d6a4ad
 =========================  ========  ======  ======  ==========  ===========  =======
 
 Commit 4cdacb9 only moves the choice of the younger slot's match into the
 shared ``tky_lap_match`` and was not synthesized again.
 
-The rows of ``tky_lq_pred_launch`` and ``tky_lq_pred_verify`` were measured
-later, on the RTL of commits 3a268fc and 377a42c, with the budget trades
-between the two units in ``syn/port_budgets.csv``.
+The ``tky_lq_pred`` rows were measured with the budget trades between the
+units in ``syn/port_budgets.csv``. Before the offer refill was chosen ahead
+of the keep (commit f31e813), the issue record (``rec_lq_idx``) reached the
+next offer index of ``tky_lq_pred_addr`` 71 ps late. It now meets, and the
+worst input path of that unit is the armed bits into the offer read address
+(+192 ps).
 
 The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
 the split. ``tky_lq_pred_addr`` held its 64 x 64-bit address array in flops
@@ -1004,15 +1092,21 @@ read by four ports, which made it 57,216 cells. The array now sits in eight
 ``tky_ram_1r1w`` copies with ``MACRO`` set (one per read port for each of
 the two write ports, with a bit per entry naming the copy set written last),
 because the offer index is known a cycle before the offer and the compare
-index is registered from the issue record. The unit is now 7,134 cells
-(``make synth DESIGN=tky_lq_pred_addr``, commit 7685587).
+index is registered from the issue record.
 
 A flush now reaches the counts with +300 ps and a writeback reaches the launch
-state with +254 ps. Before placement, ``trn_match[0]`` and
-``trn_pair_match`` of ``tky_lap_lookup`` still miss their budget by 66 ps
-each: a RAM read, the bit merge and the carry-free compare of 64 bits, which
-the count and record units use in the same cycle. ``look_hit`` now meets with
-+368 ps and the commit index reaches the table with +101 ps.
+state with +254 ps. ``look_hit`` now meets with +368 ps and the commit index
+reaches the table with +101 ps.
+
+``trn_match`` and ``trn_pair_match`` miss their budget. The training address
+now arrives as ``trn_va`` from the flops of ``tky_lq_addr`` (650 ps input
+delay after the trade in ``syn/port_budgets.csv``), the compare with the row
+takes the rest of the lookup's share, and the count and record units use the
+result in the same cycle, so the path crosses two unit boundaries. The
+figures are in the table above. Closing it needs the count and record units
+to apply the training match one cycle later, with the state they read in
+that cycle corrected as is done for mismatches, or the training moved one
+cycle later in the interface guide.
 
 Boundaries
 ~~~~~~~~~~
@@ -1039,9 +1133,9 @@ Signal                               Width         From                    To   
 ``s_ldis_*``                         14            Issue ports             Lookup                  Lookup
 ``ctx_*``, ``pflush_*``              10            ``tky_ctx``             Record, lookup, counts  The receivers
 ``s_ldcmt_*``                        14            Commit ports            Record, lookup          The receivers
-``cmt_va``                           128           ``tky_lq_addr``         Lookup                  Lookup
+``trn_va``                           128           ``tky_lq_addr``         Lookup                  ``tky_lq_addr``
 ``s_flush_*``                        18            Flush ports             Record, lookup, counts  The receivers
-``mis_*``                            14            ``tky_lq_pred_addr``    Counts                  Counts
+``mis_*``                            14            ``tky_lq_pred_addr``    Record                  Record
 ``look_hit``                         2             Lookup                  Record, counts          Record, counts
 ``look_entry``                       16            Lookup                  Counts                  Lookup
 ``look_idx``                         12            Lookup                  Record                  Lookup
@@ -1054,19 +1148,29 @@ Signal                               Width         From                    To   
 ``pick_valid``                       2             Record                  Counts                  Counts
 ``pick_entry``                       16            Record                  Counts                  Counts
 ``repairing``                        2             Record                  Lookup                  Lookup
-``rec_live``                         64            Record                  Counts                  Record
-``rec_counted``                      64            Record                  Counts                  Record
-``rec_entry``                        512           Record                  Counts                  Record
+``mis_known``                        2             Record                  Lookup, counts          Record
+``mis_entry``                        16            Record                  Lookup, counts          Record
 ``look_inflight``                    14 per count  Counts                  Lookup                  Counts
 ``look_steady``                      2 per count   Counts                  Lookup                  Counts
 ``lap_ld_*``                         144           Lookup                  ``tky_lq_pred``         Lookup
 ===================================  ============  ======================  ======================  ==============
 
-The count units still read ``rec_live``, ``rec_counted`` and ``rec_entry``
-at the index of each address mismatch, in the cycle the mismatch is
-reported, because a mismatch acts on the record as it stands at the start
-of that cycle. A registered read in the record unit would apply it a cycle
-late and change the predictions that follow.
+A mismatch acts on the record as it stands at the start of its cycle. The
+record unit reads the live and counted bits and the entry at each mismatch
+index and registers them (``mis_known``, ``mis_entry``), and the count unit
+of the entry's thread sets the entry to init one cycle later. The state that
+the count unit reads in that cycle, for a training or for the next-state
+read of a dispatch, already takes the mismatch as applied, and the lookup
+drops the steady state of a looked-up entry that ``mis_entry`` names. The
+predictions are therefore those of a mismatch applied in its own cycle, and
+no whole record array crosses into the count units.
+
+The training address comes from ``tky_lq_addr`` as ``trn_va``, registered
+there in the commit cycle, so the lookup keeps no copy of it. The match of a
+training slot drives only ``trn_match`` and ``trn_pair_match``. The trained
+stride is the difference of the address and ``last`` whenever that fits,
+which equals the row's stride when the slot matches, so the match does not
+select the write data.
 
 Verification
 ~~~~~~~~~~~~
@@ -1192,7 +1296,15 @@ cycle, from a register, so it comes at least two cycles after the address
 write. An answered atomic goes first, so that stores of the other thread
 cannot delay an LR's completion past the bound of its window. The pick is
 one lowest-index pick over the answered atomics when there are any, and over
-every ready entry otherwise.
+every ready entry otherwise. It reads only flops of ``tky_sq_state``, so a
+fence's own check (no older entry of its thread, CSB empty) is registered,
+and a fence completes a cycle after it becomes ready. The pick also leaves
+out the flush of its cycle. A completion whose entry that flush removes is
+dropped, and the next ready entry completes a cycle later. The value on
+``m_stc_data`` (the VA of a fault, or an atomic's result) is registered in
+``tky_sq_addr``, which reads the VA by index and takes the result from
+``tky_sq_state``. That part keeps the result of each thread's atomic until
+its entry completes.
 
 The committed entries of each thread are counted in a register
 (``sq_cmt_count_t0``, ``sq_cmt_count_t1``) that steps up by the commits of
@@ -1246,14 +1358,24 @@ copy the SQ entry stays searchable for two more cycles and is then
 released, so a load between E1 and E2 always finds the store in the SQ, the
 CSB or both. The copy stage sustains one store per cycle per thread.
 
+The units outside the SQ learn of a release from ``sq_freed``, whose bit
+for an entry is high for one cycle in the cycle after the entry left,
+whatever the cause (a flush, the end of the hold, a completed fence or
+answered atomic, an atomic fault). The entry is free by then, and the
+allocator cannot offer it again before the next cycle, so no reader sees
+a release and a new allocation of one entry in the same cycle. The
+register keeps the flush, which arrives late in the cycle, inside
+``tky_sq_state``.
+
 Store queue unit structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tky_sq`` contains only child units and the wires between them, so that
 each child can be laid out alone. ``tky_sq_state`` keeps the entry state and
-every pick of the queue. The age matrix, the address fields and the data are
-registers in units of their own, each with only its write decode, and every
-field they export is driven straight from a flop. The units that read those
+every pick of the queue but the atomic ones. The age matrix, the address
+fields and the data are registers in units of their own, each with its write
+decode and its reads by index, and every field they export is driven
+straight from a flop. The units that read those
 fields take them with 800 ps of input delay, traded against 2,200 ps of
 output delay at the source in ``syn/port_budgets.csv``.
 
@@ -1263,23 +1385,34 @@ Unit                Contents
 ``tky_sq_state``    Valid, thread, ROB index, op, address state, commit,
                     completion and copy progress of every entry; dispatch,
                     flush, completion pick, replay pick, store-pipe lookup,
-                    committed count and release
+                    committed count and release; each thread's atomic offer
+                    and result
 ``tky_sq_age``      Age matrix, written at dispatch
 ``tky_sq_addr``     VA, PPN, byte mask and two-word flag of each word,
-                    written by the address write; VA register of the replay
-                    offer
-``tky_sq_data``     Store data, replaced by the result of an atomic
+                    written by the address write; registers of the replay
+                    offer's VA, each thread's atomic PA and the completion
+                    value
+``tky_sq_data``     Store data; registers of each thread's atomic operand
 ``tky_sq_fwd``      Forward search of one load pipe and its E2 candidate
                     registers (two instances)
 ``tky_sq_copy``     Copy stage of one thread into the CSB (two instances)
-``tky_amo_sq``      Hand-over of committed atomics, oldest fence or atomic
-                    per thread
+``tky_amo_sq``      Registered picks of each thread's committed atomic and
+                    oldest incomplete fence, AMO or LR
 ==================  ========================================================
 
 The size, op, function, fault, prefault, walk slot and high-part miss fields
 of an entry are stored without reset, like the address and the data. Each is
 written at dispatch, by the address write, by the walk result or by the
 atomic result before any reader that the entry state lets through.
+
+An atomic is handed to the cache in three registered steps. ``tky_amo_sq``
+picks each thread's ready atomic and its oldest incomplete fence, AMO or LR
+and registers both picks one-hot (``atomic_hot``, ``order_hot``). In the
+next cycle ``tky_sq_state`` registers the op, function and width of the
+atomic pick and the ROB index of the ordering pick, ``tky_sq_addr`` the PA
+and ``tky_sq_data`` the operand, and these registers drive ``m_amo_*`` and
+``sq_atomic_*``. The offer of an entry that is taken in that cycle is not
+registered again.
 
 Every path between two children of ``tky_sq`` starts or ends at a flop. The
 table gives the bits that cross between the children at ``SQ_DEPTH`` = 48
@@ -1290,32 +1423,37 @@ at its destination ends in a flop of the reader.
 ==================================  ==========  ================  ==================================  =================
 Signal                              Bits        From              To                                  Registered at
 ==================================  ==========  ================  ==================================  =================
-``sq_valid_vec``, ``sq_tid_vec``,   48 each     ``tky_sq_state``  every other child                   source
-``sq_cmt_vec``
-``sq_rob_vec``                      384         ``tky_sq_state``  ``tky_sq_fwd``, ``tky_amo_sq``      source
-``ent_fence``, ``ent_atomic``,      48 each     ``tky_sq_state``  ``tky_amo_sq``, ``tky_sq_data``,    source
-``ent_done``, ``ent_staged``,                                     ``tky_sq_copy``, ``tky_sq_fwd``
-``ent_issued``, ``ent_answered``,
-``ent_data_valid``
-``ent_search``, ``ent_store``,      48 each     ``tky_sq_state``  ``tky_sq_fwd``, ``tky_sq_copy``,    source, decode of
-``ent_addr_done``, ``ent_leaving``                                ``tky_amo_sq``                      flops
-``ent_op``, ``ent_func``,           144, 192,   ``tky_sq_state``  ``tky_amo_sq``                      source
-``ent_size``                        96
+``sq_valid_vec``                    48          ``tky_sq_state``  every other child                   source
+``sq_tid_vec``, ``sq_cmt_vec``      48 each     ``tky_sq_state``  ``tky_sq_fwd``, ``tky_sq_copy``,    source
+                                                                  ``tky_amo_sq``
+``sq_rob_vec``                      384         ``tky_sq_state``  ``tky_sq_fwd``                      source
+``ent_atomic``, ``ent_done``,       48 each     ``tky_sq_state``  ``tky_amo_sq``                      source
+``ent_issued``, ``ent_addr_done``
+``ent_data_valid``                  48          ``tky_sq_state``  ``tky_amo_sq``, ``tky_sq_fwd``      source
+``ent_staged``                      48          ``tky_sq_state``  ``tky_sq_copy``                     source
+``ent_lr``, ``ent_order``           48 each     ``tky_sq_state``  ``tky_amo_sq``                      source, decode of
+                                                                                                      flops
+``ent_search``, ``ent_leaving``     48 each     ``tky_sq_state``  ``tky_sq_fwd``                      source, decode of
+                                                                                                      flops
+``ent_store``                       48          ``tky_sq_state``  ``tky_sq_copy``                     source, decode of
+                                                                                                      flops
 ``rpl_pick_hot``                    48          ``tky_sq_state``  ``tky_sq_addr``                     destination
-``ent_age``                         2,304       ``tky_sq_age``    ``tky_sq_state``, ``tky_sq_fwd``,   source
-                                                                  ``tky_sq_copy``, ``tky_amo_sq``
-``ent_va``                          3,072       ``tky_sq_addr``   ``tky_sq_state``, ``tky_sq_copy``,  source
-                                                                  ``tky_amo_sq``, ``tky_sq_fwd``
+``stc_pick_hot``, ``stc_pick_va``,  50          ``tky_sq_state``  ``tky_sq_addr``                     destination
+``stc_pick_answer``
+``stc_answer``                      64          ``tky_sq_state``  ``tky_sq_addr``                     destination
+``ent_age``                         2,304       ``tky_sq_age``    ``tky_sq_fwd``, ``tky_sq_copy``,    source
+                                                                  ``tky_amo_sq``, ``tky_sq_state``
+``ent_va``                          3,072       ``tky_sq_addr``   ``tky_sq_copy``, ``tky_sq_fwd``     source
                                                                   (bits 11:0)
-``ent_ppn0``, ``ent_ppn1``          2,112 each  ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``,    source
-                                                                  ``tky_amo_sq`` (``ent_ppn0``)
+``ent_ppn0``, ``ent_ppn1``          2,112 each  ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
 ``ent_word1``, ``ent_mask0``,       432, 384,   ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
 ``ent_mask1``, ``ent_two``          384, 48
-``ent_data``                        3,072       ``tky_sq_data``   ``tky_sq_fwd``, ``tky_sq_copy``,    source
-                                                                  ``tky_amo_sq``, ``tky_sq_state``
+``ent_data``                        3,072       ``tky_sq_data``   ``tky_sq_fwd``, ``tky_sq_copy``     source
+``atomic_hot``                      96          ``tky_amo_sq``    ``tky_sq_state``, ``tky_sq_addr``,  source
+                                                                  ``tky_sq_data``
+``order_hot``                       96          ``tky_amo_sq``    ``tky_sq_state``                    source
 ``stage_load_hot``,                 96 each     ``tky_sq_copy``   ``tky_sq_state``                    destination
 ``copy_done_hot``
-``atomic_ready``                    48          ``tky_amo_sq``    ``tky_sq_state``                    destination
 ==================================  ==========  ================  ==================================  =================
 
 Toward the load pipes ``tky_sq_fwd`` takes the E1 request straight from the
@@ -1334,33 +1472,36 @@ DESIGN=<unit> ABC_AREA=1``. The commit is that of the RTL synthesized.
 Unit                Cells   Flops  Mapping  Commit   Register to register (ps)     Worst port
                                                                                    (ps)
 ==================  ======  =====  =======  =======  ============================  ==========
-``tky_sq_state``    35,307  2,034  area     cfe539c  +904 (ROB index flop to the   -1,612
-                                                     committed count)
-``tky_sq_addr``     32,847  8,608  speed    cfe539c  +2,146                        +149
-``tky_sq_data``     18,586  3,072  speed    557075f  +2,259                        not taken
+``tky_sq_state``    22,775  2,326  speed    b21d66c  +1,370 (address state flop    -1,043
+                                                     to the replay offer)
+``tky_sq_addr``     39,502  8,784  speed    b21d66c  +2,131                        +146
+``tky_sq_data``     15,359  3,200  speed    b21d66c  +2,145                        +148
 ``tky_sq_age``      10,557  2,256  speed    557075f  +2,243                        not taken
 ``tky_sq_fwd``      17,230  121    speed    d2a8194  no register-to-register path  +178
 ``tky_sq_copy``     11,652  192    speed    d845094  +1,887                        not taken
-``tky_amo_sq``      30,061  0      speed    557075f  no register-to-register path  not taken
+``tky_amo_sq``      8,016   192    speed    b21d66c  no register-to-register path  +152
 ==================  ======  =====  =======  =======  ============================  ==========
 
 The worst port path of ``tky_sq_fwd`` runs from ``ent_search`` through the
 E1 pick and select into the data register of the candidate. The replay
-offer ports of ``tky_sq_state`` now leave flops (+841 ps and better), and
-its one-hot pick into ``tky_sq_addr`` (``rpl_pick_hot``) misses its
-default budget by 7 ps. The worst port path of ``tky_sq_state`` runs from
-the flush input to ``sq_release`` (-1,612 ps), which this release leaves
-as it was. "Not taken" marks a unit whose port slack was not read on its
-commit.
+offer ports of ``tky_sq_state`` leave flops. The flush no longer reaches
+an output of ``tky_sq_state``, because the release leaves on ``sq_freed``
+from a register, a cycle after the entry left (it missed by 1,612 ps on
+commit cfe539c). Two paths from the core through ``tky_sq_state`` to
+another unit still miss their budgets: the store-data port to the wake
+pulse ``sq_data_valid`` and ``sq_data_idx`` of the LQ (-1,043 ps), and the
+store-address index, which ``tky_st_pipe`` passes on, to the S0 lookup
+``look_tid``, ``look_rob``, ``look_size`` and ``look_op`` (-940 ps). The
+first needs the LQ to take the wake a cycle later, and the second needs
+the lookup registered with the store pipe's use of its fields moved out of
+S0. "Not taken" marks a unit whose port slack was not read on its commit.
 
-Three children still select one entry from another child's array in the
-same cycle, and are not yet rebuilt to read it by index in the child that
-holds it. ``tky_sq_state`` selects the completion's VA or data from
-``ent_va`` and ``ent_data`` into its completion register, ``tky_sq_copy``
-selects the staged store's fields into its copy stage, and ``tky_amo_sq``
-selects the ready atomic's op, address, data and ROB index without a
-register, so that its selects run from the flops of four children to the
-control pipe.
+One child still selects one entry from other children's arrays in the same
+cycle: ``tky_sq_copy`` selects the staged store's PPNs, VA offset, masks and
+data into its copy stage. Reading them by index in ``tky_sq_addr`` would add
+two 48-way selects of 126 bits to a unit that is 498 cells under the
+40,000-cell limit, so this waits for the address fields to be split into two
+children.
 
 Committed store buffer
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1417,20 +1558,22 @@ Signal                                   Bits            From                   
 =======================================  ==============  ======================  =============================  =======================
 
 The units measure as follows with ``make synth DESIGN=<unit>``.
-``tky_csb_thread`` stays within the 40,000-cell limit of a unit, 4% above
+``tky_csb_thread`` stays within the 40,000-cell limit of a unit and below
 the 35,000 that a unit aims at.
 
 ==================  ======  =====  =======  =========================  ===============
 Unit                Cells   Flops  Commit   Register to register (ps)  Worst port (ps)
 ==================  ======  =====  =======  =========================  ===============
-``tky_csb_thread``  40,159  3,873  d2a8194  +1,580                     +242
+``tky_csb_thread``  33,371  3,873  6fe3488  +1,550                     +198
 ==================  ======  =====  =======  =========================  ===============
 
-With its page compare gone to the load pipe, the worst port path of a
-thread (``copy_line`` into the entry registers) meets its budget, where the
-forward result missed by 822 ps on commit d845094. The thread is 159 cells
-over the 40,000-cell limit with speed mapping, against 36,441 cells on
-commit d845094.
+The worst port path of a thread runs from ``copy_line`` through the merge
+check into the data registers. A copy writes only its own bytes into the
+data array, whether it merges into the youngest entry or takes a new one,
+so both share one write path per data bit. The bytes of a new entry outside
+its mask keep old values, which no reader uses, because the forward search
+takes only bytes under the mask and the drain writes under its mask. This
+took the thread from 40,159 to 33,371 cells with speed mapping.
 
 Dependence prediction and context slots
 ---------------------------------------
@@ -2408,8 +2551,9 @@ function. It offers one pass at a time to the control pipe, so at most one atomi
 The lock register holds the line, its way, its owner and a count. It runs out 28 cycles (AMO) or
 60 cycles (LR) after the read pass and is cleared earlier by the owner's write or SC. The lock
 holds back snoops to the line and the other thread's drains to it in C0, and removes its way from
-victim choice in C1. A read pass is not offered while a snoop to its line waits, and one that
-meets such a snoop in C3 takes no lock. The 4 cycles between the lock length and the bounds at
+victim choice in C1. A read pass is not offered while a snoop to its line waited in the cycle
+before, and one that meets such a snoop in C3 takes no lock, which also covers a snoop that
+arrives in the cycle of the take. The 4 cycles between the lock length and the bounds at
 the ports cover a write decided in C2 under the lock, which completes before the held snoop can
 enter C1.
 
@@ -2418,8 +2562,19 @@ is answered full waits until any MSHR frees, because offered again at once it wo
 busy in C1 to C3 and hold off the evictions that free a way of the set. An errored broadcast
 completes it with an access fault, which ``tky_l1_cache`` keeps out of the drain error and the
 sticky store error. In the SQ a committed atomic is handed over once it is the thread's oldest
-entry, its address and data are known and the thread's CSB is empty. The result replaces the
-operand in the entry, which completes on ``m_stc`` and is freed like a fence.
+entry, its address and data are known and the thread's CSB is empty. The hand-over is registered
+twice, in ``tky_amo_sq`` and in the SQ parts that read the atomic's fields, so it comes three
+cycles after the commit. ``tky_sq_state`` keeps the result of each thread's atomic until the
+entry completes on ``m_stc``, and the entry is then freed like a fence.
+
+Only the C2 valid and hit of the control pipe reach an output of ``tky_amo``. The word of the
+next write pass (the ALU result or the SC operand) and its byte mask are computed for the atomic
+on offer and held in registers while it is in the pipe, so ``c2_wdata`` and ``c2_wmask`` leave
+flops. Because at most one atomic is in C1 to C3, the thread in the pipe names the C2 op, and
+``c2_write`` and ``c2_miss`` gate a check of its lock or reservation, made from flops of
+``tky_amo``, with ``atom_c2_valid`` and ``atom_c2_owned``, which ``tky_l1_ctrl`` decodes from
+its C2 flops. The lock's way is kept one-hot for ``lock_ways``, and the C3 exports below leave
+registers loaded from the C2 outcome.
 
 The SQ exports ``sq_atomic_pending`` and ``sq_atomic_rob``, the oldest incomplete fence, AMO or LR
 of each thread, and ``tky_amo`` exports each AMO and successful SC write from C3 on ``xwr_valid``,
@@ -2496,12 +2651,19 @@ S0      Compare the line with the executed-load record (both parts of a
         unread load, fence or atomic of their thread. Register the hits,
         and register the found launches that have not matched as
         ``discard_vec`` for ``tky_lq_pred``.
-S1      Pick the three oldest hits of each thread with the LQ age matrix
-        and register them
-S2      ``tky_rpl`` takes the oldest pick that does not commit in this
-        cycle as the thread's ldld candidate
+S1      Drop the hits that ``lq_freed`` shows, pick the five oldest of
+        each thread with the LQ age matrix and register them
+S2      ``tky_rpl`` takes the oldest pick that neither commits in this
+        cycle nor is shown by ``lq_freed`` as the thread's ldld candidate
 S2+1    ``m_rpl_*`` shows the request, if no older one is held
 ======  ====================================================================
+
+The search learns of a release one cycle late, from ``lq_freed``. S0 drops
+the entries that ``lq_freed`` shows in S0 from the hits, from the unread
+loads and from ``discard_vec``, so a record that is still visible in that
+cycle is never taken for the load of a newly allocated entry. A load
+released in S0 itself may still reach ``hit_vec`` and ``discard_vec``, and
+the pick and ``tky_lq_pred`` drop it with ``lq_freed`` in S1.
 
 A load counts as unread while its LQ entry is allocated, it has not read data
 (``exec_vec`` clear) and its line may be the searched line, or while it was
@@ -2535,16 +2697,19 @@ value enters E0 in C3+1 at the earliest and gives its result in C3+5, so the
 request is visible before the core can see the older load's data and commit
 the younger one.
 
-Between S1 and S2 the core may commit up to two loads. The first pick can
-commit only once its own older unread load has read data before the write,
-so that pick was a false alarm, but a younger hit may still need its replay.
-S2 therefore offers the second or third pick when the ones ahead of it
-commit in that cycle. Two commits per cycle can never take all three. S2
-runs in ``tky_rpl`` (``tky_rpl_ldld``), which compares the registered picks
-with the commit ports rather than with the LQ release vector, because that
-keeps the flush compare off the path. The commit ports are inputs of the
-block, so the path from them crosses only the boundary of ``tky_rpl``. A
-pick flushed in S2 is still offered, and ``tky_rpl`` drops it.
+The pick in S1 sees the releases of S0 only, so the core may commit up to
+four loads of a thread after the search before S2 offers a pick, two in S1
+and two in S2. A pick can commit only once its own older unread load has
+read data before the write, so that pick was a false alarm, but a younger
+hit may still need its replay. Commits take the oldest loads of a thread,
+so the committed picks are always the first ones, and S2 offers the first
+pick that neither commits in S2 nor is shown by ``lq_freed`` as released in
+S1. Four commits can never take all five picks. S2 runs in ``tky_rpl``
+(``tky_rpl_ldld``), which compares the registered picks with the commit
+ports and reads ``lq_freed`` at each pick index. The commit ports are inputs
+of the block and ``lq_freed`` leaves ``tky_lq_entry`` from flops, so each
+path crosses only the boundary of ``tky_rpl``. A pick flushed in S2 is still
+offered, and ``tky_rpl`` drops it.
 
 Fences and atomics
 ~~~~~~~~~~~~~~~~~~
@@ -2585,7 +2750,7 @@ Signal                Width  From                  To                 Registered
 ``ldord_*``           51     ``tky_l1_ctrl`` (C3)  Both halves        The halves
 ``dwr_*``, ``xwr_*``  104    ``tky_l1_ctrl`` (C3)  Both halves        The halves
 ``lq_alloc``          64     ``tky_alloc``         Both halves        The halves
-``lq_release``        64     ``tky_lq_entry``      Both halves, pick  The halves, pick
+``lq_freed``          64     ``tky_lq_entry``      Both halves, pick  ``tky_lq_entry``
 ``tid_vec``           64     ``tky_lq_entry``      Both halves        The halves
 ``rob_vec``           512    ``tky_lq_entry``      Both halves, pick  The halves, pick
 ``older_mat``         4,096  ``tky_lq_pick``       Both halves, pick  The halves, pick
@@ -2600,9 +2765,9 @@ Signal                Width  From                  To                 Registered
 ``hit_vec``           64     Halves                Pick               The halves
 ``hit_tid``           64     Halves                Pick               The halves
 ``discard_vec``       64     Halves                ``tky_lq_pred``    The halves
-``ldld_pick_valid``   6      Pick                  ``tky_rpl``        Pick
-``ldld_pick_lq_idx``  36     Pick                  ``tky_rpl``        Pick
-``ldld_pick_rob``     48     Pick                  ``tky_rpl``        Pick
+``ldld_pick_valid``   10     Pick                  ``tky_rpl``        Pick
+``ldld_pick_lq_idx``  60     Pick                  ``tky_rpl``        Pick
+``ldld_pick_rob``     80     Pick                  ``tky_rpl``        Pick
 ====================  =====  ====================  =================  ================
 
 The whole arrays that enter the search (``rob_vec``, ``older_mat`` and the
@@ -2643,8 +2808,8 @@ Verification
 The bound checker ``tky_lq_order_sva`` registers the events itself, decides
 by ROB index which loads need a replay, and asserts that each such load has
 the first pick of its thread at or before it two cycles later. It also
-asserts that every pick names a live load of its thread and that the picks
-of a thread are in age order. The unit testbench in ``dv/unit/lq_order``
+asserts that every pick names a live load of its thread, or one that
+``lq_freed`` shows, and that the picks of a thread are in age order. The unit testbench in ``dv/unit/lq_order``
 runs the search with the replay port's candidate logic
 (``tky_lq_order_harness.v``), drives random LQ contents, records, stage
 exports, commits, flushes and events, and compares the candidates cycle by
@@ -2660,6 +2825,9 @@ predicted_and_atomic_waits  Older loads on predicted addresses and older
                             fences or atomics as the unread op
 commit_race                 Fast in-order commits that release the first
                             picks in the cycle they are offered
+commit_burst                Loads that commit in the cycle their record
+                            first shows, so that up to four picks leave
+                            before the offer
 other_line_loads            Older unread loads whose line is known from E3
                             and is not the searched line
 discarded_launches          Found launches that have not matched, with and
