@@ -1834,28 +1834,36 @@ their own copy of the clear timer, because ``clear_interval`` may cross only
 one unit boundary on its way to their flops, and the copies count in step
 with the one in the lookup.
 
-The children were last synthesized alone with ``make synth
-DESIGN=<module>`` on the RTL of commit 4ae1a7d, before the distance and
-confidence were added, and timed at the WC corner before placement.
+Each child and ``tky_lq_wait`` was synthesized alone with ``make synth
+DESIGN=<module>`` and timed at the WC corner before placement, with the
+port budgets of ``syn/port_budgets.csv``. ``tky_mdp_table`` and
+``tky_mdp_sq`` are counted in ``tky_mdp_lookup``.
 
-==================  ======  =====  ======  ===================================
-Module              Cells   Flops  Macros  Worst setup slack at 400 MHz
-==================  ======  =====  ======  ===================================
-``tky_mdp_train``   10,478  2,053  0       +1,937 ps register to register,
-                                           +437 ps on its ports
-``tky_mdp_lookup``  27,722  752    10      +1,591 ps register to register,
-                                           -810 ps from ``lq_release`` to
-                                           ``mdp_ld_valid``
-``tky_mdp_bits``    17,470  3,104  0       +1,593 ps register to register,
-                                           +149 ps on its ports
-==================  ======  =====  ======  ===================================
+==================  ======  =====  ======  =======  =========================  ===============
+Module              Cells   Flops  Macros  Commit   Register to register (ps)  Worst port (ps)
+==================  ======  =====  ======  =======  =========================  ===============
+``tky_mdp_lookup``  37,991  1,580  10      875a757  +1,344                     +18
+``tky_mdp_train``   30,198  3,676  0       875a757  +1,405                     +147
+``tky_mdp_bits``    30,416  5,152  0       875a757  +1,488                     +137
+``tky_mdp_conf``    73,041  6,216  0       18eec55  +1,233                     -60
+``tky_lq_wait``     32,491  3,214  0       b26e6fc  +1,944                     +242
+==================  ======  =====  ======  =======  =========================  ===============
 
-The children of this release (``tky_mdp_conf`` new, the others changed)
-have not been synthesized to completion yet, so their cell counts and
-slacks are open. The path from ``lq_release`` to ``mdp_ld_valid`` is gone
-from the RTL. The 1,024-to-1 selects of the distance and confidence are in
-``tky_mdp_conf`` rather than the lookup, because in the lookup they took it
-past 40,000 cells.
+The worst port path of the lookup runs from ``ctx_slot`` through the
+slot's set number into the dispatch count it reads. The lookup registers
+the own-entry bit and the epoch that ``tky_mdp_train`` records, because
+sending the own-entry bit straight from the table read missed its budget
+by 1,302 ps. ``tky_lq_wait`` forms its masks as sums of products, which
+took it from 40,306 to 32,491 cells. The 1,024-to-1 selects of the distance
+and confidence are in ``tky_mdp_conf`` rather than the lookup, because in
+the lookup they took it past 40,000 cells.
+
+``tky_mdp_conf`` is past the 40,000-cell limit of a unit and misses its
+port budget by 60 ps. Its dispatch rows are read from the next-state
+values, so the flush, the learning updates and the raise all lie on the
+path from ``flush_part`` into ``ld1_conf_row``. Splitting it per thread
+and reading the rows from the flops with a bypass of the updating entries
+would bring both within their limits, but it is not done in this release.
 
 Measured on the trace set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1897,6 +1905,14 @@ On the merged RTL of commit dfd662d, which adds the bypass back and takes
 the order bit of an SQ entry in its dispatch cycle from the dispatched op,
 the default build gives 78.0% early issue and 1.51 replays per 1,000 loads.
 The small build has not been measured on it.
+
+The RTL with the epoch and with ``lq_freed`` (commit 5124c54) has no
+figures of its own. ``alias_traces`` (``make test-long``) stops on both
+builds near cycle 1,550, because the top-level environment sees a launch
+on a predicted address that its predictor model does not arm. That check
+belongs to the load-address predictor, whose units take ``lq_freed`` and
+``trn_va`` in the same release, so the figures above are still the last
+measured ones.
 
 The early-issue target of 85% is still missed on both builds, while the
 replays stay within 2 per 1,000 loads. Most of the loads still held belong to
@@ -2068,13 +2084,19 @@ The ``histogram`` loss is inherent to a PC-indexed predictor. Its loads read
 bins that recur at random distances, so they must wait for their set, and
 no rule of this kind can tell the iterations apart.
 
-The RTL builds the kept widths and values with the distance frozen by any
-violation of a sticky load, without the epoch. ``alias_traces`` on that RTL
-gives 79.1% early and 1.51 replays per 1,000 loads on the default build and
-80.7% and 1.61 on the small build. The model of the same rule gives 80.9%
-and 1.51, and 82.0% and 1.21. Without the epoch, ``mdp_distance_change``
-(DR-27) stays an expected failure, because the burst of its first encounter
-freezes the copy loop.
+The RTL builds the kept setting with the epoch, and the unit testbench
+runs the same rule model and compares every distance, confidence, frozen
+mark and epoch with it in each cycle. Before the epoch, ``alias_traces``
+gave 79.1% early and 1.51 replays per 1,000 loads on the default build and
+80.7% and 1.61 on the small build, against 80.9% and 1.51, and 82.0% and
+1.21, for the model of that rule.
+
+``mdp_distance_change`` (DR-27) is still an expected failure on both
+builds. Its first call sets the alias bit, because the stale instances of
+the first burst count towards the sticky count. The second call (distance
+4) then violates in the RTL, where the model's timing issues its loads late
+enough not to, and since that violation is fresh and the load is already
+sticky, the distance freezes and the later calls wait for the whole set.
 
 Violations of ``callee_saved`` and ``stack_spill``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
