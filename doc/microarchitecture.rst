@@ -1842,10 +1842,10 @@ port budgets of ``syn/port_budgets.csv``. ``tky_mdp_table`` and
 ==================  ======  =====  ======  =======  =========================  ===============
 Module              Cells   Flops  Macros  Commit   Register to register (ps)  Worst port (ps)
 ==================  ======  =====  ======  =======  =========================  ===============
-``tky_mdp_lookup``  37,991  1,580  10      875a757  +1,344                     +18
-``tky_mdp_train``   30,198  3,676  0       875a757  +1,405                     +147
+``tky_mdp_lookup``  37,991  1,580  10      db47d60  +1,344                     +18
+``tky_mdp_train``   30,198  3,676  0       dcbdac6  +1,405                     +147
 ``tky_mdp_bits``    30,416  5,152  0       875a757  +1,488                     +137
-``tky_mdp_conf``    73,041  6,216  0       18eec55  +1,233                     -60
+``tky_mdp_conf``    73,041  6,216  0       dcbdac6  +1,233                     -60
 ``tky_lq_wait``     32,491  3,214  0       b26e6fc  +1,944                     +242
 ==================  ======  =====  ======  =======  =========================  ===============
 
