@@ -81,8 +81,8 @@ Module              Contents
 ``tky_mdp_lookup``  Lookup pipeline, clear timer, event pulses
 ``tky_mdp_table``   Store-set and alias RAM fields, read ports, training
                     merge and write buffer
-``tky_mdp_bits``    Valid and alias bits and violation counts of every
-                    table entry
+``tky_mdp_bits``    Valid and alias bits, epochs and violation counts of
+                    every table entry
 ``tky_mdp_conf``    Store distance and wait confidence of every table
                     entry
 ``tky_mdp_sq``      Store-set tags and sequence numbers of SQ entries,
