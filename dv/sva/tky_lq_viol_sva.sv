@@ -22,6 +22,7 @@ module tky_lq_viol_sva #(
     input logic [                   LQ_DEPTH-1:0] tid_vec,
     input logic [        LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     input logic [                   LQ_DEPTH-1:0] exec_vec,
+    input logic [                   LQ_DEPTH-1:0] lq_freed,
     input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa0,
     input logic [   LQ_DEPTH*`TKY_WORD_BYTES-1:0] exec_mask0,
     input logic [    LQ_DEPTH*`TKY_PA_WORD_W-1:0] exec_pa1,
@@ -212,10 +213,11 @@ module tky_lq_viol_sva #(
     exec_last_reg <= exec_wide;
   end
 
-  // Name every executed overlapping load, or an older one, in the cycle after the search
+  // Name every executed overlapping load, or an older one, in the cycle after the search. A
+  // load removed in the search cycle still shows in exec_vec for a cycle, beside its lq_freed.
   for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_entry
     assert property (@(posedge clk) disable iff (!armed || !rst_n)
-                     caught_reg[i] && exec_vec[i] |->
+                     caught_reg[i] && exec_vec[i] && !lq_freed[i] |->
                      viol_cand_valid[caught_tid_reg] &&
                      !is_younger(
         viol_cand_rob[caught_tid_reg*ROB_W+:ROB_W], rob_vec[i*ROB_W+:ROB_W]
@@ -268,6 +270,7 @@ bind tky_lsu tky_lq_viol_sva #(
     .exec_mask0     (exec_mask0),
     .exec_pa1       (exec_pa1),
     .exec_mask1     (exec_mask1),
+    .lq_freed       (lq_freed),
     .exec_split     (exec_split),
     .exec_fwd0      (exec_fwd0),
     .exec_fwd_rob0  (exec_fwd_rob0),
