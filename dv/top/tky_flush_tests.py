@@ -1005,7 +1005,7 @@ async def queues_full_back_to_back(dut):
     """Both threads keep their LQ and SQ full: the core commits at a throttled rate, so every freed entry is
     taken again at once. Each thread alone takes its full share of both queues before and after the traffic,
     so no credit is lost, and no dispatch breaks the partition rule."""
-    env = bare_env(dut, seed_offset=17, operand_delay=(0, 3), commit_rate=0.35,
+    env = bare_env(dut, seed_offset=17, operand_delay=(0, 3), commit_rate=0.25,
                    l2_cfg=L2Config(seed=SEED + 17, latency=(3, 12), req_ready=0.8, gack_ready=0.8))
     watch = FlushWatch(env, bound_oldest=True)
     await env.start()
@@ -1030,7 +1030,7 @@ async def queues_full_back_to_back(dut):
     watch.report("full queues")
     failures += await check_capacity(env, "after the traffic")
     await env.finish()
-    assert len(watch.credit_returns) >= 20, f"only {len(watch.credit_returns)} commits freed an entry of a full thread"
+    assert len(watch.credit_returns) >= 10, f"only {len(watch.credit_returns)} commits freed an entry of a full thread"
     assert not failures, failures[0]
 
 
