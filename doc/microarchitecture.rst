@@ -422,7 +422,7 @@ Signal               Width        From                  To                      
 ``wb_*``             290          ``tky_ld_pipe`` (E3)  Both halves                        The halves
 ``sq_cmt_vec``       48           ``tky_sq``            Both halves                        The halves
 ``sq_rob_vec``       384          ``tky_sq``            Both halves                        The halves
-``sq_release``       48           ``tky_sq``            Both halves                        The halves
+``sq_release``       48           ``tky_sq``            Both halves                        ``tky_sq_state``
 ``s_stcmt_*``        14           Commit ports          Both halves                        The halves
 ``lq_freed``         32 per half  ``tky_lq_entry``      One half                           ``tky_lq_entry``
 ``exec_vec``         64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves

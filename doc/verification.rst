@@ -256,6 +256,68 @@ against the L2 model's record of the lines that reach memory.
        thread's oldest load, described under `Eviction wait under a
        same-set miss stream`_
 
+Flush, commit and pipe-pressure tests
+-------------------------------------
+
+The tests of ``dv/top/tky_flush_tests.py`` place a flush, a commit or a
+full queue in every cycle position around one event, and check every result
+and completion against the reference model and the flush rules of
+``doc/interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``flush_fill_offsets``
+     - A load waits for its fill with a younger load of the line. The
+       thread is flushed at either load in every cycle from two before the
+       fill's release to sixteen after, so the flush meets the fill, the
+       wakeups and the replays in every pipe stage
+   * - ``flush_launch_offsets``
+     - A steady stride load issued late is launched on its predicted
+       address, and the thread is flushed at that load or an older one in
+       every cycle from one to twelve after its dispatch
+   * - ``issue_launch_offsets``
+     - A steady stride load is issued in every cycle from one to ten
+       after its dispatch, on a matching and on a wrong predicted
+       address, so that the issue meets its own launch in every stage
+   * - ``flush_store_data_offsets``
+     - A store's data comes late and a younger load of its bytes waits for
+       it. The thread is flushed at either op in every cycle from two
+       before the data write to four after, and the removed ops are offered
+       on the issue, store-address and store-data ports in the flush cycle,
+       where the block must ignore them
+   * - ``flush_atomic_offsets``
+     - Younger ops of an AMO are flushed in every cycle from one to twenty
+       after its commit, and the AMO itself before its commit around its
+       address and operand writes
+   * - ``commit_beside_snoop``, ``commit_beside_eviction``
+     - A load commits in each cycle from three before to six after a
+       SnoopInvalidate or a dirty eviction of its line, while a younger load
+       of the line has read data. Only the younger load may be named, with
+       cause load-load order, and only when an older unread load of unknown
+       address lies between them
+   * - ``commit_full_lq_store_resolve``
+     - A load commits while the LQ is full and a younger load takes its
+       entry at once, while an overlapping younger store resolves in each
+       cycle from two before the commit to five after. No order violation
+       may be named
+   * - ``queues_full_back_to_back``
+     - Both threads keep their LQ and SQ full under a throttled commit
+       rate. Each thread must take its full share of both queues before and
+       after the traffic
+   * - ``pipe_pressure_one_port``, ``pipe_pressure_both_ports``
+     - One or both issue ports busy in every cycle while misses wait for
+       their fills and stride loads wait for a launch slot. Each waiting
+       load gives its result within 32 cycles of its fill and each thread's
+       oldest load within 256 cycles
+   * - ``flush_storm_random``
+     - Random loads, stores, atomics and fences with stride streams on both
+       threads, flushed at a high rate with wrong-path ops, snoops and
+       channel stalls
+
 Atomics, ordering, sharing and counters
 ---------------------------------------
 
@@ -853,6 +915,16 @@ Every bin must be hit at least once in the runs of ``make test``.
      - Thread (0, 1)
      - The atomic unit's C3 sends an AMO pass back to read its line again
        (``u_l1_cache.u_amo.c3_again``)
+   * - ``top.flush_event``
+     - Thread (0, 1) and event (``issue_of_removed_load``,
+       ``store_address_of_removed_store``, ``store_data_of_removed_store``,
+       ``launch_in_pipe``, ``redispatch_next_cycle``,
+       ``load_commit_with_snoop``, ``lq_reuse_within_three_cycles``)
+     - An op that a flush of the cycle removes is offered on a port, a
+       launch is in a pipe when its load is removed, a flushed ROB index is
+       dispatched again in the next cycle, a load commits in the cycle a
+       snoop of its line is taken, or an LQ entry is taken again within
+       three cycles of its commit
    * - ``review.finding``
      - ``DR-1`` to ``DR-30``
      - The case of the design review finding occurs in one of the tests

@@ -104,24 +104,24 @@ unless the row says otherwise.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Load-to-use, L1 hit and full store-to-load forward, both threads | 4 cycles | 4 cycles | `make test` (`load_to_use`) |
-| Loads and stores per cycle, single-thread L1-resident stream | at least 1.8 and 0.9 | 1.86 and 0.93 | `make test` (`throughput`) |
+| Loads and stores per cycle, single-thread L1-resident stream | at least 1.8 and 0.9 | 1.87 and 0.93 | `make test` (`throughput`) |
 | Stores per cycle, two non-coalescing store streams, both threads | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`store_throughput_two_threads`) |
-| Victim load throughput beside an adversary, share of its solo figure | at least 40% | 41% (0.810 of 1.971 loads per cycle), 40% with the adversary's LQ cap at 56 (0.790) | `make test` (`victim_throughput`, `victim_throughput_capped`) |
-| Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 17 cycles (LQ) with random changes, 28 (LQ) and 15 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
+| Victim load throughput beside an adversary, share of its solo figure | at least 40% | 41% (0.809 of 1.971 loads per cycle), 41% with the adversary's LQ cap at 56 (0.814) | `make test` (`victim_throughput`, `victim_throughput_capped`) |
+| Wait of a thread below its LQ or SQ floor after a floor or cap change | at most 64 cycles | 24 cycles (LQ) with random changes, 30 (LQ) and 24 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
 | Read request of a thread below a raised MSHR floor, from the last beat of the Data response that frees an MSHR | at most 64 cycles | 34 cycles (26 to 34 over six freed MSHRs) | `make test` (`mshr_floor_pending`) |
-| Oldest load's wait without a result under a same-set miss stream, L2 owing nothing it needs | at most 256 cycles | 223 cycles | `make test` (`miss_stream_oldest_load`) |
-| Early issue of loads without a true older alias, aliasing traces | at least 85% | 78.0% on this RTL (commit dfd662d); best 79.1% (commit 8e91df0); small build 80.7% (commit ef0686a) (missed) | `make test-long` (`alias_traces`) |
-| Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.51, 1.51 and 1.61 | `make test-long` (`alias_traces`) |
+| Oldest load's wait without a result under a same-set miss stream, L2 owing nothing it needs | at most 256 cycles | 166 cycles | `make test` (`miss_stream_oldest_load`) |
+| Early issue of loads without a true older alias, aliasing traces | at least 85% | 74.4% on this RTL, small build 80.9%; best default figure 79.1% (commit 8e91df0) (missed) | `make test-long` (`alias_traces`) |
+| Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96 on this RTL, small build 1.79 | `make test-long` (`alias_traces`) |
 | The same two figures in the predictor study's model, kept setting | at least 85%, at most 2 | 80.9% and 1.66, small build 82.3% and 1.49; a perfect predictor 98.1% | `make mdp-study` |
 | Line and branch coverage of every RTL unit | at least 90% each | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches), no exclusion | `make coverage` |
 | Cover bins: corner cases, replay causes, fault kinds, park causes on both threads, partition changes, review findings DR-1 to DR-30, AMO retry | every bin hit | 85 of 85 | `make coverage` |
-| Proofs: SQ and CSB forwarding, violation search, allocator bound and reclaim | proved | all 15 tasks proved, k-induction depths 1 to 8 (bounded cover tasks to depth 10) | `make formal` |
-| Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 62 cycles | `make formal` (`dv/formal/README.rst`) |
-| Rumur message and control-pipe models | no error | no error (753,103 and 1,255,836 states) | `make model` |
+| Proofs: SQ and CSB forwarding, violation search, allocator bound and reclaim | proved | all 15 tasks passed: 10 proofs by k-induction at depths 1 to 8, 5 bounded cover tasks at depths 8 to 24 | `make formal` |
+| Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
+| Rumur message and control-pipe models | no error | no error (3,324,970 and 3,625,756 states) | `make model` |
 | Mutants killed, proved equivalent or waived | every row | 131 of 138 rows killed, 5 proved equivalent (M25, M26, M27, M314, M327), 2 waived (M10, M16), none open | `make mutants`, `make mutants-open` |
-| Units under 40,000 cells for layout | every unit | every unit but `tky_csb_thread` (40,159 cells) | `make synth DESIGN=<unit>` |
-| Units routed with no DRC violation and no negative slack at WC and BC, 400 MHz | every unit | 2 of 44: `tky_ctx` (commit 0c95afa) and `tky_rpl` (commit 0b5e3a2, changed since) | `make pnr`, `make pnr-report` |
-| Whole block, register to register at WC before placement | at least 0 ps | not run on this RTL; -309 ps on commit cc97c64 | `make synth` |
+| Units under 40,000 cells for layout | every unit | every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
+| Units routed with no DRC violation and no negative slack at WC and BC, 400 MHz | every unit | 2 of 44: `tky_ctx` and `tky_rpl`, on RTL that has changed since; `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20); 40 not laid out | `make pnr`, `make pnr-report` |
+| Whole block, register to register at WC before placement | at least 0 ps | not run on this RTL (the block run did not finish); -309 ps on commit cc97c64 | `make synth` |
 | `.ci/run` on 8 cores | at most 30 minutes | 21.7 minutes (1,299 s, commit 9bd4398, 7,367 s of CPU) | `.ci/run` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | 74 minutes at a load average of 40 to 11, commit 3eebc5a, with `make coverage` failing on ten bins that later tests reach | `.ci/run` |
 
@@ -130,76 +130,94 @@ unless the row says otherwise.
 Expected failures, each with its reason in `dv/top/test_top.py`:
 
 - `alias_traces` on both builds (`make test-long`) misses the early-issue
-  target: 78.0% on the default build of this RTL, 79.1% at best, and 80.7%
-  on the small build, against 85%, with the replay target met. The small
-  build has not been measured again on this RTL. This is the third design measured against the target. The
-  predictor study (`doc/microarchitecture.rst`, `make mdp-study`) swept 66
-  settings of the store distance, wait confidence and sticky count, and none
-  reached 85% in the model. A perfect predictor reaches 98.1%, so the gap is
-  the PC-indexed rule itself, above all the loads of `histogram`, which alias
-  at random distances. The miss stands with 79.1% as its best figure.
-- `mdp_distance_change` (DR-27) on both builds. The RTL freezes the distance
-  of a sticky load on every violation, so the in-flight instances of a copy
-  loop's first encounter freeze it, and the loop waits for its whole set in
-  later calls. The study's kept rule freezes only on a violation of an
-  instance looked up after the entry was trained, which needs a one-bit
-  epoch per entry that is not built. The trace figures are the same for
-  both rules.
+  target of 85%, with the replay target met. On this RTL the default build gives 74.4% and 1.96 violation replays
+  per 1,000 loads, and the small build 80.9% and 1.79. The best default
+  figure was 79.1% (commit 8e91df0), so this RTL loses ground on the
+  default build while the small build gains. This is
+  the third design measured against the target. The predictor study
+  (`doc/microarchitecture.rst`, `make mdp-study`) swept 66 settings of the
+  store distance, wait confidence and sticky count, and none reached 85% in
+  the model. A perfect predictor reaches 98.1%, so the gap is the PC-indexed
+  rule itself, above all the loads of `histogram`, which alias at random
+  distances. The miss stands with 79.1% as its best figure, and the study's
+  best setting is the kept one (distance 3 bits, confidence 2 bits raised
+  to 3 and lowered by 1, threshold 2, sticky after 2 violations, the
+  distance frozen on a fresh violation).
+- `mdp_distance_change` (DR-27) on both builds. The RTL builds the kept
+  rule with a one-bit epoch per entry and matches the model cycle by cycle
+  in `dv/unit/mdp`. In this test the first call's burst makes the load
+  sticky, because stale violations still count towards the sticky bit. The
+  second call (distance 4) then violates where the model's timing issues its
+  loads late enough not to, and that violation is fresh, so the distance
+  freezes and the later calls wait for the whole set. Counting only fresh
+  violations towards the sticky bit would change the study's rule and has
+  not been evaluated.
 - `amo_retry_flood` (`make test-long`) never makes an AMO write pass come
   back after its lock ran out. `amo_lock_runs_out` reaches that retry on
   both threads by timing seven fills to the AMO's set, and passes.
+Targets and checks not met (figures from `make synth DESIGN=<unit>` at the
+WC corner before placement, commits in `doc/microarchitecture.rst`):
 
-Targets and checks not met:
-
-- Port paths that miss their budgets before placement (`make synth
-  DESIGN=<unit>`, WC corner, commit in `doc/microarchitecture.rst`):
-  `lq_release` of `tky_lq_entry` (-1,169 ps) and `cmt_va` of `tky_lq_addr`
-  (-1,241 ps), both combinational from the flush and commit ports, which
-  every reader would have to take a cycle later; `lq_release` into the picks
-  of `tky_lq_order_pick` (-263 ps); `tky_pipe_arb` from `s_ldis_base` to
-  `rd_set` (-360 ps), `s_ldis_valid` to `sel_valid` (-489 ps), the flush and
-  `rpl_va` to `rpl_take` (-1,458 and -737 ps) and `lch_valid` to `lch_take`
-  (-1,140 ps), which need the E1 registers moved from the load pipe into the
-  arbiter; `tky_dtlb_port` from `lookup_tid` to `lookup_hit` (-1,240 ps);
-  the flush into `sq_release` of `tky_sq_state` (-1,612 ps); `peer_in_valid`
-  to `m_ldcan_valid` of `tky_ld_pipe` (-824 ps); `trn_match[0]` and
-  `trn_pair_match` of `tky_lap_lookup` (-66 ps); `rec_lq_idx` into the next
-  offer index of `tky_lq_pred_addr` (-71 ps); and an input-to-output path of
-  `tky_amo` (-1,483 ps). The predictor units `tky_mdp_lookup`,
-  `tky_mdp_conf`, `tky_mdp_train`, `tky_mdp_bits` and `tky_lq_wait` were not
-  synthesized on their final RTL.
+- Port paths that still miss their budgets. `tky_pipe_arb`: the issue
+  record `rec_cause`, `rec_park`, `rec_valid`, `rec_va` and `rec_lq_idx`
+  (-1,382 to -571 ps), formed from the core's issue ports and flush in the
+  same cycle, which needs the record registered in the arbiter and read a
+  cycle later by the LQ; `lch_take` (-1,413 ps), because a launch must
+  enter E0 in its take cycle; `rd_set` (-743 ps, -394 ps from
+  `s_ldis_base`). `tky_ld_pipe`: the park cause and wait outputs (about
+  -739 ps), `hit_valid` and `miss_valid` (-682 ps), `walk_req_asid`
+  (-602 ps) and `wb_pred_sent` (-26 ps). `tky_dtlb_port`: `lookup_tid` to
+  `lookup_hit` (-1,240 ps), which needs one lookup port inside each load
+  pipe. `tky_sq_state`: `s_std_*` to `sq_data_valid` (-1,043 ps) and
+  `s_sta_sq_idx` to the `look_*` outputs (-940 ps). `tky_alloc`:
+  `store_cmt_count` from `tky_sq_reclaim` (-1,087 ps), and `sq_alloc` and
+  `lq_alloc` from the dispatch valids (up to -904 ps). `tky_lap_lookup`:
+  `trn_match` and `trn_pair_match` (-228 and -718 ps), a path from the
+  `trn_va` flops through the lookup into the record and count units.
+  `tky_lq_order_pick`: `hit_tid` into the fifth pick (-209 ps).
+  `tky_mdp_conf`: `flush_part` into `ld1_conf_row` (-60 ps). `tky_rpl`:
+  `s_ldcmt_lq_idx` to `m_rpl_rob` (-20 ps). `tky_amo` meets its budgets
+  only with three traded rows on `tky_l1_ctrl` outputs, which `make synth
+  DESIGN=tky_l1_ctrl` has not checked.
 - Boundaries that still carry a whole array where one entry is used:
-  `tky_amo_sq` selects the ready atomic from four SQ children without a
-  register, `tky_sq_state` (completion data) and `tky_sq_copy` select from
-  other children's arrays, `tky_lq_exec` takes the whole `sq_rob_vec`, and
-  the count units of `tky_lap` read `rec_live`, `rec_counted` and
-  `rec_entry` at a mismatch index in the same cycle.
-- `tky_csb_thread` has 40,159 cells, past the 40,000-cell limit for a unit
-  laid out alone.
-- The whole block has not been synthesized on this RTL. On commit cc97c64
-  it missed 2,500 ps between registers by 309 ps at WC before placement.
-  That chain is now cut at two boundaries, but the offer and take loops
-  between the LQ and the arbiter still cross two unit boundaries.
-- Only `tky_ctx` and `tky_rpl` are routed with every figure met (`make pnr`,
-  `make pnr-report`), and `tky_rpl` has changed since its layout. The
-  layout loop continues unit by unit and lays out again every unit whose
-  inputs change.
-- No joined netlist of the whole block exists for this RTL, so `make gates`
-  and `make gates-top` have not run on it. `make gates` passes on the unit
-  netlists of `tky_l2_if`, `tky_wbb`, `tky_amo`, `tky_st_pipe`,
-  `tky_tlb_miss`, `tky_ctx` and `tky_rpl`, and fails on `tky_l1_tag`, which
-  has no control output to check. `make gates-top GATES_SOURCE=rtl
-  TESTS=smoke` passes on the RTL in Icarus.
+  `tky_sq_copy` selects the staged store's fields from the `tky_sq_addr`
+  and `tky_sq_data` arrays in the same cycle, `tky_lq_exec` takes the whole
+  `sq_rob_vec`, and `tky_lq_viol` reads `sq_rob_vec` and `sq_cmt_vec` at
+  its E3 forward index.
+- `tky_mdp_conf` has 73,041 cells, past the 40,000-cell limit for a unit
+  laid out alone. It needs a split per thread.
+- The whole block has not been synthesized on this RTL. `make synth` on
+  commit 2969d20 stopped after two hours with 37 of 49 unit netlists,
+  because `tky_mdp_bits` of that commit did not map (Yosys passed 10 GB).
+  The unit now maps, but `tky_mdp_conf` takes about 1.5 hours on this
+  machine, and the block run on the merged RTL did not finish. The last
+  joined figure is -309 ps between registers on commit cc97c64.
+- `make gates` and `make gates-top` have not run on a complete joined
+  netlist. On commit 2969d20, with the unmapped units taken as RTL
+  (`GATES_RTL_UNITS`), `make gates` passes with 606,722 cells at gate level
+  and `make gates-top TESTS=smoke` with 686,885. A joined netlist of about
+  1,000,000 cells would need about 10 GB in Icarus (an estimate).
+- Layout (`make pnr`, `make pnr-report`): `tky_rpl` and `tky_ctx` are routed
+  with every figure met, on RTL that has changed since. `tky_ld_pipe` and
+  `tky_pipe_arb` are routed with no DRC violation but miss setup at WC by
+  858 and 1,324 ps on commit 2969d20, on input-to-output paths that this
+  RTL has since reworked. The other 40 units have not been laid out. The
+  loop lays out about one unit an hour beside other work.
+- Mutant M378 (the reset value of the E3 walk flag of `tky_ld_pipe`)
+  survives and is listed in `dv/mutants/open.tsv`. It reaches only park
+  outputs that no reader takes while E3 is empty, and needs a reset miter
+  that compares them under their valid.
+- The RTL has RTL_LINES lines in `rtl/*.v` and `rtl/*.vh`, past the
+  16,000 to 20,000 lines of the requirements.
 - The two-core CI time was measured once, on commit 3eebc5a, at a load
-  average of 40 falling to 11 on the shared machine (74 minutes), when that
-  run's `make coverage` still failed on ten bins that later tests reach. It
-  has not been measured again on the release's CI, which needs 7,367 s of
-  CPU (at least 62 minutes on two idle cores). You measure CI with `env -i
-  PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run` in a clean
-  clone, with `taskset -c 0,1` in front for two cores.
-- The 64-cycle floor bound is composed from proved steps, not proved in one
-  piece, and the proofs hold only at the small sizes of `dv/formal`
-  (`dv/formal/README.rst` gives every assumption).
+  average of 40 falling to 11 on the shared machine (74 minutes). It has
+  not been measured on this release's CI, which needs CPU_SECONDS s of CPU.
+  You measure CI with `env -i PATH=$PATH HOME=$(mktemp -d)
+  FLOW_HOME=$FLOW_HOME .ci/run` in a clean clone, with `taskset -c 0,1` in
+  front for two cores.
+- The 64-cycle floor bound is composed from proved steps (63 cycles), not
+  proved in one piece, and the proofs hold only at the small sizes of
+  `dv/formal` (`dv/formal/README.rst` gives every assumption).
 
 Weaknesses found:
 
@@ -211,12 +229,11 @@ Weaknesses found:
   a thread's oldest load waited 280 cycles parked on cause CSB. That count
   stopped only while the L2 owed the load's own line, so it is not a
   confirmed breach of the 256-cycle bound, but it has not been explained.
-- `miss_stream_oldest_load` passes with a longest wait of 223 cycles
-  against its 256-cycle bound, and `victim_throughput_capped` with 40.1%
-  against 40%, so both figures sit close to their limits.
-- Few loads complete from a predicted address (0.6% of the stride streams of
-  `lap_stride_steady` on the default build), because a launch takes only a
-  pipe slot that no issue or replay claims.
+- `victim_throughput` and `victim_throughput_capped` pass with 41% against
+  40%, close to the limit.
+- Few loads complete from a predicted address (0.8% and 0.2% of the stride
+  streams of the two threads in `lap_stride_steady` on the default build),
+  because a launch takes only a pipe slot that no issue or replay claims.
 - A launch that misses the DTLB is dropped without a walk, a new PC predicts
   only after one of its instances commits, and a thread gets no address
   prediction for up to 32 cycles after a flush.
@@ -230,3 +247,13 @@ Weaknesses found:
   bytes of the line also replays a younger load. Its cost has not been
   measured.
 - No event counter counts the dependence predictor's periodic clears.
+- The atomic hand-over from the SQ to the cache now reads its fields by
+  index in the SQ parts that hold them, so it comes three cycles after the
+  commit instead of one, and an SC reaches its line about 7 cycles after its
+  commit. A fence completes a cycle after it becomes ready.
+- `mdp_context_flush` depends on load-pipe timing: a flushed thread's first
+  untrained loads violate only if they reach a pipe within the store's
+  24-cycle address delay. It failed on an intermediate merge with a correct
+  predictor (no training survived the flush), so its address delay should
+  grow.
+- `tky_sq_addr` has 39,502 cells, close to the 40,000-cell limit.
