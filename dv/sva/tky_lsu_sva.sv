@@ -68,13 +68,7 @@ module tky_lsu_sva #(
 
   localparam int RSP_ACCEPT_BOUND = 8;
 
-  // Track reset held over two edges
-  logic reset_settled_reg;
   logic [3:0] rsp_wait_reg;
-
-  always_ff @(posedge clk) begin
-    reset_settled_reg <= !rst_n;
-  end
 
   // Count cycles a response waits for ready
   always_ff @(posedge clk) begin
@@ -90,14 +84,16 @@ module tky_lsu_sva #(
   end
 
   // Quiet ports in reset
+  // The checks start at the second edge of reset and take it from a sequence, not a flop. A flop
+  // would start from a random value, and the first edge can find the block not yet reset.
   reset_readies_low :
-  assert property (@(posedge clk) !rst_n && reset_settled_reg |->
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
       s_disp_ld_credit == '0 && s_disp_st_credit == '0 && s_ldis_ready == '0 && !s_sta_ready &&
       !s_std_ready && s_stcmt_ready == '0 && !s_sfence_ready && !s_l2_rsp_ready &&
       !s_l2_snp_ready && !s_tlb_rsp_ready && !s_apb_pready);
 
   reset_valids_low :
-  assert property (@(posedge clk) !rst_n && reset_settled_reg |->
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
       m_ldwk_valid == '0 && m_ldcan_valid == '0 && m_ldres_valid == '0 && m_rpl_valid == '0 &&
       !m_stc_valid && !m_l2_req_valid && !m_l2_srsp_valid && !m_l2_gack_valid && !m_tlb_req_valid);
 
