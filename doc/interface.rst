@@ -51,8 +51,9 @@ is the ROB index of load slot 1.
 A channel with a ``valid`` and a ``ready`` transfers in every cycle in which
 both are high. Once ``valid`` is raised, the sender holds it and every
 payload bit until the transfer. Ready never depends combinationally on the
-same channel's valid. Every ready of the block is low while ``rst_n`` is low.
-The block drives no valid while ``rst_n`` is low.
+same channel's valid. Because the reset is synchronous, every ready and
+every valid of the block is low from the first rising edge of ``clk`` with
+``rst_n`` low until ``rst_n`` rises.
 
 Age inside a thread follows the ROB index. Index ``a`` is older than ``b``
 when ``(a - b) mod 256`` is 128 or more. You must keep at most 128 operations
@@ -1392,9 +1393,10 @@ Reset in mid-traffic                             Every queue, MSHR and buffer en
 Reset
 -----
 
-``rst_n`` resets the whole block in one clock domain. While it is low, every
-ready and every valid output is low and every queue is empty. Reset clears
-every control flop, the MESI and PLRU bits, the DTLB valid bits, the
+``rst_n`` resets the whole block in one clock domain. From the first rising
+edge of ``clk`` with ``rst_n`` low, every ready and every valid output is low
+and every queue is empty. Before that edge the outputs are undefined. Reset
+clears every control flop, the MESI and PLRU bits, the DTLB valid bits, the
 registers (to the values above) and the counters. RAM contents are not
 reset, because the MESI bits mark every line Invalid. The L2 and TLB sides
 share ``clk`` and ``rst_n`` and must be reset with the block. An access

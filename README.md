@@ -254,6 +254,7 @@ Weaknesses found:
 - `mdp_context_flush` depends on load-pipe timing: a flushed thread's first
   untrained loads violate only if they reach a pipe within the store's
   24-cycle address delay. It failed on an intermediate merge with a correct
-  predictor (no training survived the flush), so its address delay should
-  grow.
+  predictor (no training survived the flush), and it fails with
+  `TKY_SEED=2` on the default build in the same way, so its address delay
+  should grow.
 - `tky_sq_addr` has 39,502 cells, close to the 40,000-cell limit.
