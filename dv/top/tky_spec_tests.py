@@ -1008,10 +1008,12 @@ async def mdp_two_stores_one_set(dut):
         await warm_region(env, tid, base)
 
         # The second store aliases the load late in one iteration only, so it joins the load's set once.
-        # Otherwise it writes another word of the line, which keeps it clear of a 4 KiB alias stall.
+        # Its address comes well after the first store's, so the load, released by the first store,
+        # reads before it. Otherwise it writes another word of the line, which keeps it clear of a
+        # 4 KiB alias stall.
         def second(index):
             if index == 3:
-                return base + 0x40 * (index % 16), 30
+                return base + 0x40 * (index % 16), 60
             return base + 0x40 * (index % 16) + 0x20, 0
 
         ops = alias_loop(0xD000 + 0x100 * tid, base, 200, True, second_store=second)
