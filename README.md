@@ -113,17 +113,17 @@ unless the row says otherwise.
 | Early issue of loads without a true older alias, aliasing traces | at least 85% | 74.4% on this RTL, small build 80.9%; best default figure 79.1% (commit 8e91df0) (missed) | `make test-long` (`alias_traces`) |
 | Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96 on this RTL, small build 1.79 | `make test-long` (`alias_traces`) |
 | The same two figures in the predictor study's model, kept setting | at least 85%, at most 2 | 80.9% and 1.66, small build 82.3% and 1.49; a perfect predictor 98.1% | `make mdp-study` |
-| Line and branch coverage of every RTL unit | at least 90% each | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches), no exclusion | `make coverage` |
-| Cover bins: corner cases, replay causes, fault kinds, park causes on both threads, partition changes, review findings DR-1 to DR-30, AMO retry | every bin hit | 85 of 85 | `make coverage` |
+| Line and branch coverage of every RTL unit | at least 90% each | met by every unit, lowest 94.4% (`tky_alloc_reclaim.v` branches), no exclusion (commit df3f14e) | `make coverage` |
+| Cover bins: corner cases, replay causes, fault kinds, park causes on both threads, partition changes, review findings DR-1 to DR-30, AMO retry | every bin hit | 99 of 99 | `make coverage` |
 | Proofs: SQ and CSB forwarding, violation search, allocator bound and reclaim | proved | all 15 tasks passed: 10 proofs by k-induction at depths 1 to 8, 5 bounded cover tasks at depths 8 to 24 | `make formal` |
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Rumur message and control-pipe models | no error | no error (3,324,970 and 3,625,756 states) | `make model` |
-| Mutants killed, proved equivalent or waived | every row | 131 of 138 rows killed, 5 proved equivalent (M25, M26, M27, M314, M327), 2 waived (M10, M16), none open | `make mutants`, `make mutants-open` |
+| Mutants killed, proved equivalent or waived | every row | 151 of 158 rows killed in CI, 5 proved equivalent (M25, M26, M27, M314, M327), 1 waived (M10), 1 open (M378) | `make mutants`, `make mutants-open` |
 | Units under 40,000 cells for layout | every unit | every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
 | Units routed with no DRC violation and no negative slack at WC and BC, 400 MHz | every unit | 2 of 44: `tky_ctx` and `tky_rpl`, on RTL that has changed since; `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20); 40 not laid out | `make pnr`, `make pnr-report` |
 | Whole block, register to register at WC before placement | at least 0 ps | not run on this RTL (the block run did not finish); -309 ps on commit cc97c64 | `make synth` |
-| `.ci/run` on 8 cores | at most 30 minutes | 21.7 minutes (1,299 s, commit 9bd4398, 7,367 s of CPU) | `.ci/run` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | 74 minutes at a load average of 40 to 11, commit 3eebc5a, with `make coverage` failing on ten bins that later tests reach | `.ci/run` |
+| `.ci/run` on 8 cores | at most 30 minutes | 37.3 minutes (2,237 s, commit df3f14e, 12,047 s of CPU, started at a load average of 15.7 beside a layout run) (missed) | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this RTL; its 12,047 s of CPU need at least 100 minutes on two cores; 74 minutes on commit 3eebc5a | `.ci/run` |
 
 ## Known issues
 
@@ -207,14 +207,20 @@ WC corner before placement, commits in `doc/microarchitecture.rst`):
   survives and is listed in `dv/mutants/open.tsv`. It reaches only park
   outputs that no reader takes while E3 is empty, and needs a reset miter
   that compares them under their valid.
-- The RTL has RTL_LINES lines in `rtl/*.v` and `rtl/*.vh`, past the
+- The RTL has 21,481 lines in `rtl/*.v` and `rtl/*.vh`, past the
   16,000 to 20,000 lines of the requirements.
-- The two-core CI time was measured once, on commit 3eebc5a, at a load
-  average of 40 falling to 11 on the shared machine (74 minutes). It has
-  not been measured on this release's CI, which needs CPU_SECONDS s of CPU.
-  You measure CI with `env -i PATH=$PATH HOME=$(mktemp -d)
-  FLOW_HOME=$FLOW_HOME .ci/run` in a clean clone, with `taskset -c 0,1` in
-  front for two cores.
+- CI took 2,237 s (37.3 minutes) on 8 cores on commit df3f14e, over the
+  30-minute aim, and needs 12,047 s of CPU (7,530 s of it in `make test`),
+  so two cores need at least 100 minutes, the limit. The run started at a
+  load average of 15.7 beside a layout run. The two-core time has not been
+  measured on this RTL (74 minutes on commit 3eebc5a). In that run `make
+  coverage` failed on one empty bin (DR-20), because the second store of
+  `mdp_two_stores_one_set` no longer joined the load's set. Its address
+  delay was raised from 30 to 60 cycles, and that test on both builds and
+  `make coverage` were then run again on the run's data (99 of 99 bins);
+  the whole CI has not been run again. You measure CI with `env -i
+  PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run` in a clean
+  clone, with `taskset -c 0,1` in front for two cores.
 - The 64-cycle floor bound is composed from proved steps (63 cycles), not
   proved in one piece, and the proofs hold only at the small sizes of
   `dv/formal` (`dv/formal/README.rst` gives every assumption).
