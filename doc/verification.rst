@@ -1338,16 +1338,21 @@ data) against ``amo_all_ops``, M124 (fence ordering in the LQ wait masks),
 M126 (committed address of the predictor training) and M133 (executed bit
 of the violation record) against the top-level tests that use them, and
 M312 and M315 (the row select of the RAM wrapper's macro mapping) against
-``dv/unit/ram``. The verdicts below are those of ``make mutants`` in the CI
-run of commit 9bd4398 and of ``make mutants-open`` row by row.
+``dv/unit/ram``. This release's changes for timing added rows M332 to
+M338, M360 to M367 and M370 to M379, redrew the rows whose lines moved, and
+removed M03, M16 and M109 to M111, whose lines are gone, so the table holds
+158 rows. The verdicts below are those of ``make mutants`` in the CI run of
+commit df3f14e, and those of the listed rows come from ``make mutants-open``
+of earlier commits (M378 was found surviving by ``python3 scripts/mutants.py
+run --unit ld_pipe``).
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    131    Every row not listed below
+Killed                    151    Every row not listed below
 Proved equivalent         5      M25, M26, M27, M314, M327
-Waived                    2      M10, M16
-Open                      0
+Waived                    1      M10
+Open                      1      M378
 ========================  =====  =====================================================
 
 Three rows (M27, M314, M327) change values that no legal input reads.
