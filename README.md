@@ -130,19 +130,19 @@ unless the row says otherwise.
 Expected failures, each with its reason in `dv/top/test_top.py`:
 
 - `alias_traces` on both builds (`make test-long`) misses the early-issue
-  target of 85%, with the replay target met. On this RTL the default build gives 74.4% and 1.96 violation replays
-  per 1,000 loads, and the small build 80.9% and 1.79. The best default
-  figure was 79.1% (commit 8e91df0), so this RTL loses ground on the
-  default build while the small build gains. This is
-  the third design measured against the target. The predictor study
-  (`doc/microarchitecture.rst`, `make mdp-study`) swept 66 settings of the
-  store distance, wait confidence and sticky count, and none reached 85% in
-  the model. A perfect predictor reaches 98.1%, so the gap is the PC-indexed
-  rule itself, above all the loads of `histogram`, which alias at random
-  distances. The miss stands with 79.1% as its best figure, and the study's
-  best setting is the kept one (distance 3 bits, confidence 2 bits raised
-  to 3 and lowered by 1, threshold 2, sticky after 2 violations, the
-  distance frozen on a fresh violation).
+  target of 85%, with the replay target met. On this RTL the default build
+  gives 74.4% and 1.96 violation replays per 1,000 loads, and the small
+  build 80.9% and 1.79. This is the third design measured against the
+  target. The predictor study (`doc/microarchitecture.rst`, `make
+  mdp-study`) swept 66 settings of the store distance, wait confidence and
+  sticky count, and none reached 85% in the model. A perfect predictor
+  reaches 98.1%, so the gap is the PC-indexed rule itself, above all the
+  loads of `histogram`, which alias at random distances. The miss stands
+  with 79.1% as the best default figure (commit 8e91df0) and 80.9% as the
+  best small-build figure (this RTL). The study's best setting is the kept
+  one (distance 3 bits, confidence 2 bits raised to 3 and lowered by 1,
+  threshold 2, sticky after 2 violations, the distance frozen on a fresh
+  violation).
 - `mdp_distance_change` (DR-27) on both builds. The RTL builds the kept
   rule with a one-bit epoch per entry and matches the model cycle by cycle
   in `dv/unit/mdp`. In this test the first call's burst makes the load
@@ -155,6 +155,7 @@ Expected failures, each with its reason in `dv/top/test_top.py`:
 - `amo_retry_flood` (`make test-long`) never makes an AMO write pass come
   back after its lock ran out. `amo_lock_runs_out` reaches that retry on
   both threads by timing seven fills to the AMO's set, and passes.
+
 Targets and checks not met (figures from `make synth DESIGN=<unit>` at the
 WC corner before placement, commits in `doc/microarchitecture.rst`):
 
