@@ -90,6 +90,7 @@ module tky_pipe_arb #(
   localparam BANK_LSB = WORD_OFFSET_W;
   localparam SET_LSB = BANK_LSB + `TKY_BANK_W;
   localparam RAM_ADDR_W = SET_LSB + `TKY_SET_W;
+  localparam RAM_WORD_W = RAM_ADDR_W - WORD_OFFSET_W;
   localparam [RAM_ADDR_W-1:0] WORD_STEP = `TKY_WORD_BYTES;
   localparam ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam REFUSAL_LIMIT = 16;
@@ -126,23 +127,23 @@ module tky_pipe_arb #(
   wire [           `TKY_ROB_W-1:0] candidate_rob        [      0:CANDIDATES-1];
   wire [            `TKY_VA_W-1:0] candidate_va         [      0:CANDIDATES-1];
   wire [          WORD_ADDR_W-1:0] candidate_next_word  [      0:CANDIDATES-1];
-  wire                             candidate_split      [      0:CANDIDATES-1];
+  wire [           RAM_ADDR_W-1:0] candidate_ram_va     [      0:CANDIDATES-1];
+  wire [           RAM_WORD_W-1:0] candidate_ram_next   [      0:CANDIDATES-1];
   wire [      `TKY_WORD_BYTES-1:0] candidate_low_mask   [      0:CANDIDATES-1];
   wire [      `TKY_WORD_BYTES-1:0] candidate_high_mask  [      0:CANDIDATES-1];
   wire [          `TKY_SIZE_W-1:0] candidate_size       [      0:CANDIDATES-1];
   wire                             candidate_signed     [      0:CANDIDATES-1];
   wire [         `TKY_FAULT_W-1:0] candidate_prefault   [      0:CANDIDATES-1];
   wire [            `TKY_VA_W-1:0] candidate_prefault_va[      0:CANDIDATES-1];
-  wire                             candidate_issue_ok   [      0:CANDIDATES-1];
 
   wire [          `TKY_BANK_W-1:0] candidate_low_bank   [      0:CANDIDATES-1];
   wire [           `TKY_SET_W-1:0] candidate_low_set    [      0:CANDIDATES-1];
   wire [          `TKY_BANK_W-1:0] candidate_high_bank  [      0:CANDIDATES-1];
   wire [           `TKY_SET_W-1:0] candidate_high_set   [      0:CANDIDATES-1];
+  wire [           CANDIDATES-1:0] candidate_split;
   wire [           CANDIDATES-1:0] candidate_need_ram;
   wire [           CANDIDATES-1:0] candidate_kill;
   wire [           CANDIDATES-1:0] candidate_late;
-  wire [           CANDIDATES-1:0] split_bits;
   wire [           CANDIDATES-1:0] candidate_ready;
   wire [           CANDIDATES-1:0] candidate_blocked;
   wire [           CANDIDATES-1:0] candidate_eligible;
@@ -158,6 +159,7 @@ module tky_pipe_arb #(
   reg  [                      1:0] rd_en_variant        [        0:VARIANTS-1];
   reg  [         2*`TKY_SET_W-1:0] rd_set_variant       [        0:VARIANTS-1];
   reg  [        2*`TKY_BANK_W-1:0] rd_bank_variant      [        0:VARIANTS-1];
+  wire [          ISSUE_PORTS-1:0] issue_pattern;
   reg  [           CANDIDATES-1:0] first;
   reg  [           CANDIDATES-1:0] second;
   reg  [           CANDIDATES-1:0] grant;
@@ -193,34 +195,25 @@ module tky_pipe_arb #(
   genvar p;
   generate
     for (p = 0; p < ISSUE_PORTS; p = p + 1) begin : g_issue
-      wire [`TKY_VA_W-1:0] agu_va;
+      wire [  `TKY_VA_W-1:0] agu_va;
       wire [WORD_ADDR_W-1:0] agu_next_word;
-      wire [RAM_ADDR_W-1:0] base_low;
-      wire [RAM_ADDR_W-1:0] offset_low;
-      wire [RAM_ADDR_W-1:0] save_sum;
-      wire [RAM_ADDR_W-1:0] save_carry;
-      wire [RAM_ADDR_W-1:0] ram_va;
+      wire [ RAM_ADDR_W-1:0] base_low;
+      wire [ RAM_ADDR_W-1:0] offset_low;
+      wire [ RAM_ADDR_W-1:0] save_sum;
+      wire [ RAM_ADDR_W-1:0] save_carry;
+      wire [ RAM_ADDR_W-1:0] ram_va;
       // The low three bits of va + 8 equal those of va and are not used.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [RAM_ADDR_W-1:0] ram_va_plus_word;
+      wire [ RAM_ADDR_W-1:0] ram_va_plus_word;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [2*`TKY_WORD_BYTES-1:0] span;
 
-      // Take only the full address from the AGU, which goes to the LQ and the E1 registers.
-      // The DTLB checks canonical form itself, because only it knows whether translation is on.
-      /* verilator lint_off PINCONNECTEMPTY */
+      // Form the full address, which goes to the LQ and the E1 registers
       tky_agu u_agu (
-          .base        (s_ldis_base[p*`TKY_XLEN+:`TKY_XLEN]),
-          .offset      (s_ldis_offset[p*`TKY_OFFSET_W+:`TKY_OFFSET_W]),
-          .size        (s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]),
-          .va          (agu_va),
-          .next_word   (agu_next_word),
-          .canonical_ok(),
-          .split       (),
-          .low_mask    (),
-          .high_mask   ()
+          .base     (s_ldis_base[p*`TKY_XLEN+:`TKY_XLEN]),
+          .offset   (s_ldis_offset[p*`TKY_OFFSET_W+:`TKY_OFFSET_W]),
+          .va       (agu_va),
+          .next_word(agu_next_word)
       );
-      /* verilator lint_on PINCONNECTEMPTY */
 
       // Form the RAM addresses and the split from separate 12-bit adds, so that the bank check
       // and the pick wait only for the low bits and not for the 64-bit carry
@@ -232,26 +225,18 @@ module tky_pipe_arb #(
           (offset_low & WORD_STEP)) << 1;
       assign ram_va_plus_word = save_sum + save_carry;
 
-      assign span = span_of(ram_va[WORD_OFFSET_W-1:0], s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]);
-
       assign candidate_valid[p] = s_ldis_valid[p] & rst_n;
       assign candidate_lq_idx[p] = s_ldis_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
       assign candidate_tid[p] = s_ldis_tid[p*`TKY_TID_W+:`TKY_TID_W];
       assign candidate_rob[p] = s_ldis_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_va[p] = agu_va;
       assign candidate_next_word[p] = agu_next_word;
-      assign candidate_split[p] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_mask[p] = span[`TKY_WORD_BYTES-1:0];
-      assign candidate_high_mask[p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_bank[p] = ram_va[BANK_LSB+:`TKY_BANK_W];
-      assign candidate_low_set[p] = ram_va[SET_LSB+:`TKY_SET_W];
-      assign candidate_high_bank[p] = ram_va_plus_word[BANK_LSB+:`TKY_BANK_W];
-      assign candidate_high_set[p] = ram_va_plus_word[SET_LSB+:`TKY_SET_W];
+      assign candidate_ram_va[p] = ram_va;
+      assign candidate_ram_next[p] = ram_va_plus_word[RAM_ADDR_W-1:WORD_OFFSET_W];
       assign candidate_size[p] = s_ldis_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
       assign candidate_signed[p] = s_ldis_signed[p];
       assign candidate_prefault[p] = `TKY_FAULT_NONE;
       assign candidate_prefault_va[p] = agu_va;
-      assign candidate_issue_ok[p] = 1'b1;
     end
   endgenerate
 
@@ -261,13 +246,9 @@ module tky_pipe_arb #(
       localparam C = REPLAY_BASE + p;
       wire held;
       wire [`TKY_VA_W-1:0] replay_va;
-      wire [`TKY_SIZE_W-1:0] replay_size;
-      wire [2*`TKY_WORD_BYTES-1:0] span;
 
       assign held = rpl_hold_valid_reg[p];
       assign replay_va = held ? rpl_hold_va_reg[p] : rpl_va[p*`TKY_VA_W+:`TKY_VA_W];
-      assign replay_size = held ? rpl_hold_size_reg[p] : rpl_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
-      assign span = span_of(replay_va[WORD_OFFSET_W-1:0], replay_size);
 
       assign candidate_valid[C] = held | rpl_valid[p];
       assign candidate_lq_idx[C] = held ? rpl_hold_lq_idx_reg[p] :
@@ -276,20 +257,14 @@ module tky_pipe_arb #(
       assign candidate_rob[C] = held ? rpl_hold_rob_reg[p] : rpl_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_va[C] = replay_va;
       assign candidate_next_word[C] = replay_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
-      assign candidate_split[C] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_mask[C] = span[`TKY_WORD_BYTES-1:0];
-      assign candidate_high_mask[C] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_bank[C] = replay_va[BANK_LSB+:`TKY_BANK_W];
-      assign candidate_low_set[C] = replay_va[SET_LSB+:`TKY_SET_W];
-      assign candidate_high_bank[C] = candidate_next_word[C][0+:`TKY_BANK_W];
-      assign candidate_high_set[C] = candidate_next_word[C][`TKY_BANK_W+:`TKY_SET_W];
-      assign candidate_size[C] = replay_size;
+      assign candidate_ram_va[C] = replay_va[RAM_ADDR_W-1:0];
+      assign candidate_ram_next[C] = candidate_next_word[C][RAM_WORD_W-1:0];
+      assign candidate_size[C] = held ? rpl_hold_size_reg[p] : rpl_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
       assign candidate_signed[C] = held ? rpl_hold_signed_reg[p] : rpl_signed[p];
       assign candidate_prefault[C] = held ? rpl_hold_fault_reg[p] :
           rpl_prefault[p*`TKY_FAULT_W+:`TKY_FAULT_W];
       assign candidate_prefault_va[C] = held ? rpl_hold_fault_va_reg[p] :
           rpl_prefault_va[p*`TKY_VA_W+:`TKY_VA_W];
-      assign candidate_issue_ok[C] = 1'b1;
     end
   endgenerate
 
@@ -299,11 +274,9 @@ module tky_pipe_arb #(
       localparam C = LAUNCH_BASE + p;
       wire [`TKY_VA_W-1:0] launch_va;
       wire [`TKY_LQ_IDX_W-1:0] launch_idx;
-      wire [2*`TKY_WORD_BYTES-1:0] span;
 
       assign launch_va = lch_va[p*`TKY_VA_W+:`TKY_VA_W];
       assign launch_idx = lch_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
-      assign span = span_of(launch_va[WORD_OFFSET_W-1:0], lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W]);
 
       // An issue of the same entry in this cycle withdraws the launch after the pick
       assign launch_withdrawn[p] =
@@ -316,18 +289,12 @@ module tky_pipe_arb #(
       assign candidate_rob[C] = lch_rob[p*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_va[C] = launch_va;
       assign candidate_next_word[C] = launch_va[`TKY_VA_W-1:WORD_OFFSET_W] + 1'b1;
-      assign candidate_split[C] = |span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_mask[C] = span[`TKY_WORD_BYTES-1:0];
-      assign candidate_high_mask[C] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-      assign candidate_low_bank[C] = launch_va[BANK_LSB+:`TKY_BANK_W];
-      assign candidate_low_set[C] = launch_va[SET_LSB+:`TKY_SET_W];
-      assign candidate_high_bank[C] = candidate_next_word[C][0+:`TKY_BANK_W];
-      assign candidate_high_set[C] = candidate_next_word[C][`TKY_BANK_W+:`TKY_SET_W];
+      assign candidate_ram_va[C] = launch_va[RAM_ADDR_W-1:0];
+      assign candidate_ram_next[C] = candidate_next_word[C][RAM_WORD_W-1:0];
       assign candidate_size[C] = lch_size[p*`TKY_SIZE_W+:`TKY_SIZE_W];
       assign candidate_signed[C] = lch_signed[p];
       assign candidate_prefault[C] = `TKY_FAULT_NONE;
       assign candidate_prefault_va[C] = launch_va;
-      assign candidate_issue_ok[C] = ~candidate_split[C];
       assign candidate_late[C] = 1'b1;
       assign candidate_drop[C] = candidate_kill[C] | launch_withdrawn[p];
 
@@ -354,9 +321,20 @@ module tky_pipe_arb #(
   // Qualify each candidate
   generate
     for (p = 0; p < CANDIDATES; p = p + 1) begin : g_qualify
+      wire [2*`TKY_WORD_BYTES-1:0] span;
       wire [`TKY_ROB_W-1:0] flush_distance;
       wire low_set_written;
       wire high_set_written;
+
+      // Place the bytes and find the bank and set of each word
+      assign span = span_of(candidate_ram_va[p][WORD_OFFSET_W-1:0], candidate_size[p]);
+      assign candidate_low_mask[p] = span[`TKY_WORD_BYTES-1:0];
+      assign candidate_high_mask[p] = span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+      assign candidate_split[p] = |candidate_high_mask[p];
+      assign candidate_low_bank[p] = candidate_ram_va[p][BANK_LSB+:`TKY_BANK_W];
+      assign candidate_low_set[p] = candidate_ram_va[p][SET_LSB+:`TKY_SET_W];
+      assign candidate_high_bank[p] = candidate_ram_next[p][0+:`TKY_BANK_W];
+      assign candidate_high_set[p] = candidate_ram_next[p][`TKY_BANK_W+:`TKY_SET_W];
 
       assign candidate_need_ram[p] = candidate_prefault[p] == `TKY_FAULT_NONE;
 
@@ -364,8 +342,9 @@ module tky_pipe_arb #(
       // would otherwise have to cross before the read addresses
       assign flush_distance = candidate_rob[p] - flush_rob[candidate_tid[p]*`TKY_ROB_W+:`TKY_ROB_W];
       assign candidate_kill[p] = flush_valid[candidate_tid[p]] & (flush_distance < ROB_HALF);
-      assign candidate_ready[p] = candidate_valid[p] & candidate_issue_ok[p];
-      assign split_bits[p] = candidate_split[p];
+
+      // Launch only loads that fit in one word
+      assign candidate_ready[p] = candidate_valid[p] & ~(candidate_late[p] & candidate_split[p]);
       if (p < LAUNCH_BASE) begin : g_regular
         assign candidate_late[p] = 1'b0;
         assign candidate_drop[p] = candidate_kill[p];
@@ -438,50 +417,51 @@ module tky_pipe_arb #(
     integer i;
     reg [2*CANDIDATES-1:0] picks;
     reg [CANDIDATES-1:0] eligible;
+    reg split_pick;
     for (k = 0; k < VARIANTS; k = k + 1) begin
       eligible = {
         candidate_eligible[CANDIDATES-1:ISSUE_PORTS],
         candidate_eligible[ISSUE_PORTS-1:0] & k[ISSUE_PORTS-1:0]
       };
-      picks = pick_two(eligible, ahead, conflict, split_bits);
+      picks = pick_two(eligible, ahead, conflict, candidate_split);
       first_variant[k] = picks[CANDIDATES-1:0];
       second_variant[k] = picks[2*CANDIDATES-1:CANDIDATES];
       rd_en_variant[k] = 2'b00;
       rd_set_variant[k] = {2 * `TKY_SET_W{1'b0}};
       rd_bank_variant[k] = {2 * `TKY_BANK_W{1'b0}};
       for (i = 0; i < CANDIDATES; i = i + 1) begin
+        // Read the first pick's low word in pipe 0
         if (first_variant[k][i]) begin
           rd_en_variant[k][0] = candidate_need_ram[i];
           rd_set_variant[k][0+:`TKY_SET_W] = rd_set_variant[k][0+:`TKY_SET_W] | candidate_low_set[i];
           rd_bank_variant[k][0+:`TKY_BANK_W] = rd_bank_variant[k][0+:`TKY_BANK_W] |
               candidate_low_bank[i];
         end
-        if (first_variant[k][i] && candidate_split[i]) begin
+
+        // Read its high word or the second pick in pipe 1
+        split_pick = first_variant[k][i] & candidate_split[i];
+        if (split_pick || second_variant[k][i]) begin
           rd_en_variant[k][1] = candidate_need_ram[i];
           rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] = rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] |
-              candidate_high_set[i];
+              (split_pick ? candidate_high_set[i] : candidate_low_set[i]);
           rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] =
-              rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] | candidate_high_bank[i];
-        end
-        if (second_variant[k][i]) begin
-          rd_en_variant[k][1] = candidate_need_ram[i];
-          rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] = rd_set_variant[k][`TKY_SET_W+:`TKY_SET_W] |
-              candidate_low_set[i];
-          rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] =
-              rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] | candidate_low_bank[i];
+              rd_bank_variant[k][`TKY_BANK_W+:`TKY_BANK_W] |
+              (split_pick ? candidate_high_bank[i] : candidate_low_bank[i]);
         end
       end
     end
   end
 
   // Select the picks and the read addresses by the issue valids
+  assign issue_pattern = s_ldis_valid & {ISSUE_PORTS{rst_n}};
+
   always @* begin : b_select
     integer i;
-    first   = first_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
-    second  = second_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
-    rd_en   = rd_en_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
-    rd_set  = rd_set_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
-    rd_bank = rd_bank_variant[s_ldis_valid&{ISSUE_PORTS{rst_n}}];
+    first   = first_variant[issue_pattern];
+    second  = second_variant[issue_pattern];
+    rd_en   = rd_en_variant[issue_pattern];
+    rd_set  = rd_set_variant[issue_pattern];
+    rd_bank = rd_bank_variant[issue_pattern];
 
     grant   = first | second;
 
@@ -542,10 +522,14 @@ module tky_pipe_arb #(
     end
   end
 
-  // Steer the first pick to pipe 0 and the second or a high part to pipe 1. The picks are
+  // Steer the first pick to pipe 0 and the second pick or a high part to pipe 1. The picks are
   // one-hot, so each field is an AND-OR of the candidates rather than a priority chain.
   always @* begin : b_steer
     integer i;
+    integer q;
+    reg [1:0] steer;
+    reg split_pick;
+    reg high_word;
     e1_valid_next = 2'b00;
     e1_lq_idx_next = {2 * `TKY_LQ_IDX_W{1'b0}};
     e1_tid_next = {2 * `TKY_TID_W{1'b0}};
@@ -561,60 +545,36 @@ module tky_pipe_arb #(
     e1_issue_next = 2'b00;
     e1_port_next = 2'b00;
     for (i = 0; i < CANDIDATES; i = i + 1) begin
-      if (first[i] && grant[i]) begin
-        e1_valid_next[0] = ~candidate_drop[i];
-        e1_lq_idx_next[0+:`TKY_LQ_IDX_W] = e1_lq_idx_next[0+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
-        e1_tid_next[0+:`TKY_TID_W] = e1_tid_next[0+:`TKY_TID_W] | candidate_tid[i];
-        e1_rob_next[0+:`TKY_ROB_W] = e1_rob_next[0+:`TKY_ROB_W] | candidate_rob[i];
-        e1_va_next[0+:`TKY_VA_W] = e1_va_next[0+:`TKY_VA_W] |
-            (candidate_need_ram[i] ? candidate_va[i] : candidate_prefault_va[i]);
-        e1_mask_next[0+:`TKY_WORD_BYTES] = e1_mask_next[0+:`TKY_WORD_BYTES] | candidate_low_mask[i];
-        e1_split_next[0] = e1_split_next[0] | candidate_split[i];
-        e1_size_next[0+:`TKY_SIZE_W] = e1_size_next[0+:`TKY_SIZE_W] | candidate_size[i];
-        e1_signed_next[0] = e1_signed_next[0] | candidate_signed[i];
-        e1_prefault_next[0+:`TKY_FAULT_W] = e1_prefault_next[0+:`TKY_FAULT_W] | candidate_prefault[i];
-        e1_pred_next[0] = e1_pred_next[0] | (i >= LAUNCH_BASE);
-        e1_issue_next[0] = e1_issue_next[0] | (i < ISSUE_PORTS);
-        e1_port_next[0] = e1_port_next[0] | (i == 1);
-      end
-      if (first[i] && grant[i] && candidate_split[i]) begin
-        e1_valid_next[1] = ~candidate_drop[i];
-        e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] |
-            candidate_lq_idx[i];
-        e1_tid_next[`TKY_TID_W+:`TKY_TID_W] = e1_tid_next[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
-        e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] = e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
-        e1_va_next[`TKY_VA_W+:`TKY_VA_W] = e1_va_next[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
-            {candidate_next_word[i], {WORD_OFFSET_W{1'b0}}} : candidate_prefault_va[i]);
-        e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] =
-            e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_high_mask[i];
-        e1_split_next[1] = 1'b1;
-        e1_high_next[1] = 1'b1;
-        e1_issue_next[1] = e1_issue_next[1] | (i < ISSUE_PORTS);
-        e1_port_next[1] = e1_port_next[1] | (i == 1);
-        e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] = e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] |
-            candidate_size[i];
-        e1_signed_next[1] = e1_signed_next[1] | candidate_signed[i];
-        e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] = e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] |
-            candidate_prefault[i];
-      end
-      if (second[i] && grant[i]) begin
-        e1_valid_next[1] = ~candidate_drop[i];
-        e1_pred_next[1] = e1_pred_next[1] | (i >= LAUNCH_BASE);
-        e1_issue_next[1] = e1_issue_next[1] | (i < ISSUE_PORTS);
-        e1_port_next[1] = e1_port_next[1] | (i == 1);
-        e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] = e1_lq_idx_next[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] |
-            candidate_lq_idx[i];
-        e1_tid_next[`TKY_TID_W+:`TKY_TID_W] = e1_tid_next[`TKY_TID_W+:`TKY_TID_W] | candidate_tid[i];
-        e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] = e1_rob_next[`TKY_ROB_W+:`TKY_ROB_W] | candidate_rob[i];
-        e1_va_next[`TKY_VA_W+:`TKY_VA_W] = e1_va_next[`TKY_VA_W+:`TKY_VA_W] | (candidate_need_ram[i] ?
-            candidate_va[i] : candidate_prefault_va[i]);
-        e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] =
-            e1_mask_next[`TKY_WORD_BYTES+:`TKY_WORD_BYTES] | candidate_low_mask[i];
-        e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] = e1_size_next[`TKY_SIZE_W+:`TKY_SIZE_W] |
-            candidate_size[i];
-        e1_signed_next[1] = e1_signed_next[1] | candidate_signed[i];
-        e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] = e1_prefault_next[`TKY_FAULT_W+:`TKY_FAULT_W] |
-            candidate_prefault[i];
+      split_pick = first[i] & candidate_split[i];
+      steer[0]   = first[i];
+      steer[1]   = split_pick | second[i];
+      for (q = 0; q < 2; q = q + 1) begin
+        high_word = (q == 1) & split_pick;
+        if (steer[q]) begin
+          e1_valid_next[q] = ~candidate_drop[i];
+          e1_lq_idx_next[q*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] =
+              e1_lq_idx_next[q*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] | candidate_lq_idx[i];
+          e1_tid_next[q*`TKY_TID_W+:`TKY_TID_W] = e1_tid_next[q*`TKY_TID_W+:`TKY_TID_W] |
+              candidate_tid[i];
+          e1_rob_next[q*`TKY_ROB_W+:`TKY_ROB_W] = e1_rob_next[q*`TKY_ROB_W+:`TKY_ROB_W] |
+              candidate_rob[i];
+          e1_va_next[q*`TKY_VA_W+:`TKY_VA_W] = e1_va_next[q*`TKY_VA_W+:`TKY_VA_W] |
+              (!candidate_need_ram[i] ? candidate_prefault_va[i] :
+               high_word ? {candidate_next_word[i], {WORD_OFFSET_W{1'b0}}} : candidate_va[i]);
+          e1_mask_next[q*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] =
+              e1_mask_next[q*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] |
+              (high_word ? candidate_high_mask[i] : candidate_low_mask[i]);
+          e1_split_next[q] = e1_split_next[q] | candidate_split[i];
+          e1_high_next[q] = e1_high_next[q] | high_word;
+          e1_size_next[q*`TKY_SIZE_W+:`TKY_SIZE_W] = e1_size_next[q*`TKY_SIZE_W+:`TKY_SIZE_W] |
+              candidate_size[i];
+          e1_signed_next[q] = e1_signed_next[q] | candidate_signed[i];
+          e1_prefault_next[q*`TKY_FAULT_W+:`TKY_FAULT_W] =
+              e1_prefault_next[q*`TKY_FAULT_W+:`TKY_FAULT_W] | candidate_prefault[i];
+          e1_pred_next[q] = e1_pred_next[q] | (i >= LAUNCH_BASE);
+          e1_issue_next[q] = e1_issue_next[q] | (i < ISSUE_PORTS);
+          e1_port_next[q] = e1_port_next[q] | (i == 1);
+        end
       end
     end
   end
