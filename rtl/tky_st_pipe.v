@@ -97,7 +97,7 @@ module tky_st_pipe #(
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
   localparam LOW_W = 3;
   localparam PAGE_W = `TKY_VA_W - `TKY_PAGE_OFF_W;
-  localparam [`TKY_ROB_W-1:0] ROB_HALF = 8'h80;
+  localparam ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam [`TKY_MAX_THREADS-1:0] THREAD_MASK = (THREADS > 1) ? 2'b11 : 2'b01;
 
   // S0
@@ -126,9 +126,9 @@ module tky_st_pipe #(
   wire [2*`TKY_WORD_BYTES-1:0] s0_span;
   wire [ `TKY_MAX_THREADS-1:0] flush_valid;
   wire                         tlb_missed;
-  wire                         agu_split;
-  wire [  `TKY_WORD_BYTES-1:0] agu_low_mask;
-  wire [  `TKY_WORD_BYTES-1:0] agu_high_mask;
+  wire                         s0_split;
+  wire [  `TKY_WORD_BYTES-1:0] s0_low_mask;
+  wire [  `TKY_WORD_BYTES-1:0] s0_high_mask;
   wire [        `TKY_VA_W-1:0] s0_va;
   wire [        `TKY_VA_W-1:0] s0_next_va;
   wire                         s0_atomic;
@@ -201,20 +201,9 @@ module tky_st_pipe #(
   reg  [     `TKY_FAULT_W-1:0] s3_fault;
   reg  [   `TKY_TLB_FLT_W-1:0] s3_walk_fault;
 
-  // Flush match per stage
-  function automatic flushed;
-    input [`TKY_MAX_THREADS-1:0] flush_vec;
-    input [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] flush_rob;
-    input [`TKY_TID_W-1:0] tid;
-    input [`TKY_ROB_W-1:0] rob;
-    begin
-      flushed = flush_vec[tid] && !(|((rob - flush_rob[tid*`TKY_ROB_W+:`TKY_ROB_W]) & ROB_HALF));
-    end
-  endfunction
-
   assign flush_valid = s_flush_valid & THREAD_MASK;
 
-  // S0: pick the source
+  // Pick the source in S0
   assign s1_first_of_two = s1_valid_reg && s1_two_reg && !s1_high_reg;
   assign pipe_free = !s1_first_of_two;
   assign s_sta_ready = rst_n && pipe_free && !rpl_valid;
@@ -230,7 +219,7 @@ module tky_st_pipe #(
   assign s0_size = take_rpl ? rpl_size : look_size;
   assign s0_op = take_rpl ? rpl_op : look_op;
 
-  // S0: address generation; a replay carries its VA and adds nothing
+  // Add nothing to a replay, which carries its VA
   assign s0_base = take_rpl ? rpl_va : s_sta_base;
   assign s0_offset = take_rpl ? {`TKY_OFFSET_W{1'b0}} : s_sta_offset;
 
@@ -280,9 +269,9 @@ module tky_st_pipe #(
   end
 
   assign s0_span = {{`TKY_WORD_BYTES{1'b0}}, s0_size_mask} << s0_va[LOW_W-1:0];
-  assign agu_low_mask = s0_span[`TKY_WORD_BYTES-1:0];
-  assign agu_high_mask = s0_span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
-  assign agu_split = |agu_high_mask;
+  assign s0_low_mask = s0_span[`TKY_WORD_BYTES-1:0];
+  assign s0_high_mask = s0_span[2*`TKY_WORD_BYTES-1:`TKY_WORD_BYTES];
+  assign s0_split = |s0_high_mask;
 
   assign s0_atomic = (s0_op == `TKY_SOP_AMO) || (s0_op == `TKY_SOP_LR) || (s0_op == `TKY_SOP_SC);
 
@@ -297,7 +286,7 @@ module tky_st_pipe #(
 
   assign s0_kill = flushed(flush_valid, s_flush_rob, s0_tid, s0_rob);
 
-  // S1: translate one part per cycle
+  // Translate one part per cycle in S1
   assign s1_kill = flushed(flush_valid, s_flush_rob, s1_tid_reg, s1_rob_reg);
   assign s1_advance = s1_valid_reg && !s1_first_of_two && !s1_kill;
 
@@ -363,7 +352,7 @@ module tky_st_pipe #(
       s1_tid_reg <= s0_tid;
       s1_rob_reg <= s0_rob;
       s1_sq_idx_reg <= s0_sq_idx;
-      s1_two_reg <= agu_split && !(s0_atomic && s0_misaligned);
+      s1_two_reg <= s0_split && !(s0_atomic && s0_misaligned);
       s1_misaligned_reg <= s0_atomic && s0_misaligned;
       s1_prefault_reg <= take_rpl ? rpl_prefault : `TKY_FAULT_NONE;
       s1_prefault_high_reg <= take_rpl && rpl_prefault_high;
@@ -380,12 +369,12 @@ module tky_st_pipe #(
       s1_va_reg <= s0_va;
       s1_look_va_reg <= s0_va;
       s1_next_va_reg <= s0_next_va;
-      s1_mask0_reg <= agu_low_mask;
-      s1_mask1_reg <= agu_high_mask;
+      s1_mask0_reg <= s0_low_mask;
+      s1_mask1_reg <= s0_high_mask;
     end
   end
 
-  // S2: address write, LQ search and TLB miss request
+  // Write the address, search the LQ and request a walk in S2
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
@@ -448,7 +437,7 @@ module tky_st_pipe #(
   assign srch_mask1 = s2_mask1_reg;
   assign srch_two_words = s2_two_reg;
 
-  // S3: pass the walk result on, catching a walk that finished in S2 or S3
+  // Pass the walk result on in S3, catching a walk that finished in S2 or S3
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
@@ -493,5 +482,17 @@ module tky_st_pipe #(
   assign ww_full = !miss_rsp_accepted;
   assign ww_fault = (miss_rsp_accepted && (s3_done_now || s3_done_before)) ? s3_fault :
       `TKY_FAULT_NONE;
+
+  function automatic flushed;
+    input [`TKY_MAX_THREADS-1:0] flush_vec;
+    input [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] flush_rob;
+    input [`TKY_TID_W-1:0] tid;
+    input [`TKY_ROB_W-1:0] rob;
+    reg [`TKY_ROB_W-1:0] distance;
+    begin
+      distance = rob - flush_rob[tid*`TKY_ROB_W+:`TKY_ROB_W];
+      flushed  = flush_vec[tid] & (distance < ROB_HALF);
+    end
+  endfunction
 
 endmodule

@@ -42,7 +42,7 @@ def test_st_path(threads, depth, seed):
 def test_st_pipe():
     tky_runner.run(
         "tky_st_pipe",
-        [REPO / "rtl/tky_st_pipe.v", REPO / "rtl/tky_agu.v", REPO / "dv/sva/tky_st_pipe_sva.sv"],
+        [REPO / "rtl/tky_st_pipe.v", REPO / "dv/sva/tky_st_pipe_sva.sv"],
         "tb_st_pipe",
         HERE,
         seed=31,
