@@ -101,7 +101,6 @@ module tky_tlb_miss #(
   wire                                  done_cancel;
   wire                                  rsp_take;
   reg  [          `TKY_MAX_THREADS-1:0] evt_walk_reg;
-  reg  [          `TKY_MAX_THREADS-1:0] evt_walk_next;
 
   // Per-request outcome
   reg  [                MISS_PORTS-1:0] accepted;
@@ -111,9 +110,6 @@ module tky_tlb_miss #(
   reg  [                     WALKS-1:0] taken;
   reg  [                MISS_PORTS-1:0] allocated;
   reg  [MISS_PORTS*`TKY_WALK_IDX_W-1:0] alloc_id;
-  reg                                   found;
-  reg  [           `TKY_WALK_IDX_W-1:0] found_id;
-
 
   // Register the misses
   always @(posedge clk) begin
@@ -132,10 +128,15 @@ module tky_tlb_miss #(
   end
 
   // Merge or allocate each miss in port order
-  always @(*) begin : miss_merge
+  always @(*) begin : b_merge
     integer q;
     integer r;
     integer s;
+    reg found;
+    reg [`TKY_WALK_IDX_W-1:0] found_id;
+    reg [`TKY_TID_W-1:0] tid;
+    reg [`TKY_VPN_W-1:0] vpn;
+    reg [`TKY_ASID_W-1:0] asid;
     for (s = 0; s < WALKS; s = s + 1) begin
       busy[s] = (state_reg[s] != WALK_IDLE);
     end
@@ -148,12 +149,13 @@ module tky_tlb_miss #(
     for (r = 0; r < MISS_PORTS; r = r + 1) begin
       found    = 1'b0;
       found_id = {`TKY_WALK_IDX_W{1'b0}};
+      tid      = req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W];
+      vpn      = req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W];
+      asid     = req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W];
 
       // Join a walk already in flight
       for (s = WALKS - 1; s >= 0; s = s - 1) begin
-        if (busy[s] && (tid_reg[s] == req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W]) &&
-            (vpn_reg[s] == req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W]) &&
-            (asid_reg[s] == req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W])) begin
+        if (busy[s] && same_page(tid_reg[s], vpn_reg[s], asid_reg[s], tid, vpn, asid)) begin
           found    = 1'b1;
           found_id = s[`TKY_WALK_IDX_W-1:0];
         end
@@ -161,10 +163,14 @@ module tky_tlb_miss #(
 
       // Join a walk started by an earlier port this cycle
       for (q = 0; q < r; q = q + 1) begin
-        if (!found && allocated[q] &&
-            (req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W] == req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W]) &&
-            (req_vpn_reg[q*`TKY_VPN_W+:`TKY_VPN_W] == req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W]) &&
-            (req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W] == req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W])) begin
+        if (!found && allocated[q] && same_page(
+                req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W],
+                req_vpn_reg[q*`TKY_VPN_W+:`TKY_VPN_W],
+                req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W],
+                tid,
+                vpn,
+                asid
+            )) begin
           found    = 1'b1;
           found_id = alloc_id[q*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W];
         end
@@ -258,7 +264,7 @@ module tky_tlb_miss #(
   assign walk_free = done_valid_reg;
 
   // Advance the walk slots
-  always @(*) begin : walk_next
+  always @(*) begin : b_walk_next
     integer w;
     for (w = 0; w < WALKS; w = w + 1) begin
       state_next[w]  = state_reg[w];
@@ -280,7 +286,7 @@ module tky_tlb_miss #(
     end
   end
 
-  always @(posedge clk) begin : walk_state
+  always @(posedge clk) begin : b_walk_state
     integer w;
     if (!rst_n) begin
       for (w = 0; w < WALKS; w = w + 1) begin
@@ -296,7 +302,7 @@ module tky_tlb_miss #(
   end
 
   // Record a new walk
-  always @(posedge clk) begin : walk_record
+  always @(posedge clk) begin : b_walk_record
     integer m;
     for (m = MISS_PORTS - 1; m >= 0; m = m - 1) begin
       if (allocated[m]) begin
@@ -310,21 +316,29 @@ module tky_tlb_miss #(
   end
 
   // Count walk requests per thread
-  always @(*) begin
-    evt_walk_next = {`TKY_MAX_THREADS{1'b0}};
-    if (send_take) begin
-      evt_walk_next[m_tlb_req_tid] = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      evt_walk_reg <= {`TKY_MAX_THREADS{1'b0}};
-    end else begin
-      evt_walk_reg <= evt_walk_next;
+  always @(posedge clk) begin : b_walk_count
+    integer t;
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      if (!rst_n) begin
+        evt_walk_reg[t] <= 1'b0;
+      end else begin
+        evt_walk_reg[t] <= send_take && (m_tlb_req_tid == t[`TKY_TID_W-1:0]);
+      end
     end
   end
 
   assign evt_walk = evt_walk_reg;
+
+  function automatic same_page;
+    input [`TKY_TID_W-1:0] tid_a;
+    input [`TKY_VPN_W-1:0] vpn_a;
+    input [`TKY_ASID_W-1:0] asid_a;
+    input [`TKY_TID_W-1:0] tid_b;
+    input [`TKY_VPN_W-1:0] vpn_b;
+    input [`TKY_ASID_W-1:0] asid_b;
+    begin
+      same_page = (tid_a == tid_b) && (vpn_a == vpn_b) && (asid_a == asid_b);
+    end
+  endfunction
 
 endmodule
