@@ -90,6 +90,19 @@ module tky_dtlb_table (
     end
   endfunction
 
+  // Compare two VPNs down to the level of the larger page
+  function automatic same_page;
+    input [`TKY_VPN_W-1:0] vpn_a;
+    input [`TKY_VPN_W-1:0] vpn_b;
+    input gigapage;
+    input superpage;
+    begin
+      same_page = (vpn_a[3*LEVEL_W-1:2*LEVEL_W] == vpn_b[3*LEVEL_W-1:2*LEVEL_W]) &&
+          (gigapage || (vpn_a[2*LEVEL_W-1:LEVEL_W] == vpn_b[2*LEVEL_W-1:LEVEL_W])) &&
+          (superpage || (vpn_a[LEVEL_W-1:0] == vpn_b[LEVEL_W-1:0]));
+    end
+  endfunction
+
   // Reuse an overlapped entry first, so an install into a full table evicts nothing else
   assign {free_found, free_idx} = first_set(~valid_reg);
   assign {overlap_found, overlap_idx} = first_set(overlap_vec);
@@ -99,21 +112,22 @@ module tky_dtlb_table (
   // Match entries that the new page overlaps or the fence names
   always @(*) begin : overlap_match
     integer e;
+    reg entry_gigapage;
+    reg entry_superpage;
+    reg either_gigapage;
+    reg either_superpage;
     for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_gigapage = size_reg[e] == `TKY_PGSZ_1G;
+      entry_superpage = size_reg[e] != `TKY_PGSZ_4K;
+      either_gigapage = entry_gigapage || (fill_size == `TKY_PGSZ_1G);
+      either_superpage = entry_superpage || (fill_size != `TKY_PGSZ_4K);
       overlap_vec[e] = valid_reg[e] && (tid_reg[e] == fill_tid) &&
           (perm_reg[e][`TKY_PTE_G] || fill_global || (asid_reg[e] == fill_asid)) &&
-          (vpn_reg[e][3*LEVEL_W-1:2*LEVEL_W] == fill_vpn[3*LEVEL_W-1:2*LEVEL_W]) &&
-          ((size_reg[e] == `TKY_PGSZ_1G) || (fill_size == `TKY_PGSZ_1G) ||
-           (vpn_reg[e][2*LEVEL_W-1:LEVEL_W] == fill_vpn[2*LEVEL_W-1:LEVEL_W])) &&
-          ((size_reg[e] != `TKY_PGSZ_4K) || (fill_size != `TKY_PGSZ_4K) ||
-           (vpn_reg[e][LEVEL_W-1:0] == fill_vpn[LEVEL_W-1:0]));
+          same_page(vpn_reg[e], fill_vpn, either_gigapage, either_superpage);
 
       fence_vec[e] = valid_reg[e] && (tid_reg[e] == sfence_tid) &&
           (!sfence_asid_valid || (!perm_reg[e][`TKY_PTE_G] && (asid_reg[e] == sfence_asid))) &&
-          (!sfence_va_valid ||
-           ((vpn_reg[e][3*LEVEL_W-1:2*LEVEL_W] == sfence_vpn[3*LEVEL_W-1:2*LEVEL_W]) &&
-            ((size_reg[e] == `TKY_PGSZ_1G) || (vpn_reg[e][2*LEVEL_W-1:LEVEL_W] == sfence_vpn[2*LEVEL_W-1:LEVEL_W])) &&
-            ((size_reg[e] != `TKY_PGSZ_4K) || (vpn_reg[e][LEVEL_W-1:0] == sfence_vpn[LEVEL_W-1:0]))));
+          (!sfence_va_valid || same_page(vpn_reg[e], sfence_vpn, entry_gigapage, entry_superpage));
     end
   end
 
