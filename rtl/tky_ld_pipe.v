@@ -190,14 +190,10 @@ module tky_ld_pipe (
   localparam ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam ROW_BITS = `TKY_WAYS * `TKY_XLEN;
 
-  // Stage flags carried past E1
-  reg                              e2_hold_reg;
-  reg                              e3_hold_reg;
-  reg                              e2_pred_reg;
-  reg                              e3_pred_reg;
-
   // E2 registers
   reg                              e2_valid_reg;
+  reg                              e2_hold_reg;
+  reg                              e2_pred_reg;
   reg  [        `TKY_LQ_IDX_W-1:0] e2_lq_idx_reg;
   reg  [           `TKY_TID_W-1:0] e2_tid_reg;
   reg  [           `TKY_ROB_W-1:0] e2_rob_reg;
@@ -218,6 +214,8 @@ module tky_ld_pipe (
 
   // E3 registers
   reg                              e3_valid_reg;
+  reg                              e3_hold_reg;
+  reg                              e3_pred_reg;
   reg  [        `TKY_LQ_IDX_W-1:0] e3_lq_idx_reg;
   reg  [           `TKY_TID_W-1:0] e3_tid_reg;
   reg  [           `TKY_ROB_W-1:0] e3_rob_reg;
@@ -241,6 +239,9 @@ module tky_ld_pipe (
   reg  [            `TKY_WAYS-1:0] e3_way_reg;
   reg  [             ROW_BITS-1:0] e3_row_reg;
   reg  [            `TKY_XLEN-1:0] e3_fwd_data_reg;
+  reg                              e3_miss_sent_reg;
+  reg                              e3_dropped_reg;
+  reg                              e3_parked_reg;
 
   // E1 to E3 flush kills
   wire                             e1_kill;
@@ -275,9 +276,6 @@ module tky_ld_pipe (
   wire                             csb_upper_equal;
   wire                             sq_fwd_hit;
   wire                             csb_fwd_hit;
-  reg                              e3_miss_sent_reg;
-  reg                              e3_dropped_reg;
-  reg                              e3_parked_reg;
 
   // E3 result
   reg  [            `TKY_XLEN-1:0] e3_way_word;
@@ -306,7 +304,6 @@ module tky_ld_pipe (
   wire                             peer_open;
   wire                             use_peer;
   wire                             peer_park;
-
 
   // Stage E1
   assign e1_kill = flushed(e1_tid, e1_rob);
@@ -451,7 +448,6 @@ module tky_ld_pipe (
       e2_miss = 1'b1;
     end
   end
-
 
   // Request a line or a walk
   assign e2_line = {e2_ppn_reg, e2_va_reg[SET_LSB+:`TKY_SET_W]};
