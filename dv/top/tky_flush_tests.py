@@ -143,10 +143,11 @@ class FlushWatch:
         self._drive()
 
         # Note removed ops and the flush point of each thread
+        # Walk them in window order and not in set order, because string hashes change with every interpreter
+        # and the offers of removed ops below must follow from the seed alone.
         removed = []
-        for key in core.removed_now:
-            slot = before.get(key)
-            if slot is not None and getattr(slot, "removed_cycle", None) is None:
+        for key, slot in before.items():
+            if key in core.removed_now and getattr(slot, "removed_cycle", None) is None:
                 slot.removed_cycle = now
                 self.removed[(slot.tid, slot.rob)] = slot
                 removed.append(slot)
