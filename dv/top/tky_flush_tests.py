@@ -26,6 +26,10 @@ OLDEST_BOUND = 256
 FLOOR_BOUND = 64
 FILL_PICK_BOUND = 8 + 20 + 4
 
+# Lines that a thread's committed stores may still hold: six CSB entries and eight committed SQ entries,
+# each of those split over two lines at most
+HELD_STORE_LINES = 6 + 2 * 8
+
 # Cycle positions swept against each event
 FILL_OFFSETS = range(-2, 17)
 LAUNCH_OFFSETS = range(1, 13)
@@ -87,6 +91,7 @@ class FlushWatch:
         self.snoops_taken = []
         self.writebacks = []
         self.last_flush = [None, None]
+        self.store_lines = [[], []]
         self.counts = dict(flushes=0, removed=0, redispatched=0, offered_removed=0, removed_launches=0)
         self._drive = env.core.drive
         self._sample = env.core.sample
@@ -161,6 +166,8 @@ class FlushWatch:
         # Note commits and the dispatches that take a freed entry again
         for slot in core._committed_now:
             slot.commit_cycle = now
+            if slot.prog.kind == "store":
+                self._note_store_lines(slot)
             if slot.prog.kind == "load":
                 self.commit_cycle[slot.lq_idx] = now
                 others = sum(1 for s in core.lq_owner.values() if s.tid != slot.tid)
@@ -181,6 +188,14 @@ class FlushWatch:
             self._offer(removed)
         for hook in list(self.hooks):
             hook(now)
+
+    def _note_store_lines(self, slot):
+        held = self.store_lines[slot.tid]
+        for pa, _ in slot.ref.parts:
+            if line_of(pa) in held:
+                held.remove(line_of(pa))
+            held.append(line_of(pa))
+        del held[:-HELD_STORE_LINES]
 
     def _check_partition(self, now):
         core = self.core
@@ -397,14 +412,18 @@ class FlushWatch:
             if (pending is not None and pending.slot is head) or head.issue_cycle is None:
                 self.oldest[tid][1] = now
                 continue
-            start = max([self.oldest[tid][1], head.issue_cycle] +
-                        [self.delivered.get(line_of(pa), 0) for pa, _ in head.ref.parts])
+            # Count from the last fill that the load may need, which includes the ownership fills of the
+            # thread's committed stores, because a load stalled on a CSB entry or a 4 KiB alias waits for the
+            # in-order drain of every entry ahead of that one.
+            needed = [line_of(pa) for pa, _ in head.ref.parts] + self.store_lines[tid]
+            start = max([self.oldest[tid][1], head.issue_cycle] + [self.delivered.get(line, 0) for line in needed])
             if now - start > OLDEST_BOUND and ("oldest", id(head)) not in self.reported:
                 lines = [line_of(pa) for pa, _ in head.ref.parts]
                 self.fail(("oldest", id(head)), f"thread {tid} ROB {head.rob} (LQ {head.lq_idx}, va {head.va:#x}), its "
                           f"oldest load, issued in cycle {head.issue_cycle}, woken {getattr(head, 'woken_count', 0)} "
                           f"times, has had no result and no replay request for {now - start} cycles, last fill of its "
-                          f"lines {[self.delivered.get(line) for line in lines]}")
+                          f"lines {[self.delivered.get(line) for line in lines]}, of its thread's store lines "
+                          f"{max([self.delivered.get(line, 0) for line in self.store_lines[tid]], default=None)}")
                 self.env.dump_state()
 
     def report(self, label):
@@ -997,6 +1016,7 @@ async def commit_full_lq_store_resolve(dut):
     await env.finish()
     rounds.check()
     assert same >= rounds.count // 2, f"the new load took A's entry in only {same} of {rounds.count} rounds"
+
 
 
 # Full queues with commit and dispatch back to back
