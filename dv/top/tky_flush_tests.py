@@ -1019,6 +1019,49 @@ async def commit_full_lq_store_resolve(dut):
 
 
 
+# Oldest load behind a chain of store ownership misses
+
+ALIAS_CHAIN_STORES = 7
+ALIAS_CHAIN_LATENCY = 60
+
+
+@cocotb.test()
+async def oldest_load_behind_store_misses(dut):
+    """Each thread commits seven stores to cold lines, so its CSB drains them one ownership miss at a time
+    against an L2 that answers in 60 cycles. A load to a warm line, issued behind them, shares its page offset
+    with the last store, so it waits on the 4 KiB alias and then on that store's CSB entry. Its result must come
+    within 256 cycles of the last fill of the lines its thread's stores need, and later than 256 cycles after
+    its issue, which shows that it waited for the whole chain."""
+    latency = (ALIAS_CHAIN_LATENCY, ALIAS_CHAIN_LATENCY)
+    env = bare_env(dut, seed_offset=31, operand_delay=(0, 0), l2_cfg=L2Config(seed=SEED + 31, latency=latency))
+    watch = FlushWatch(env, bound_oldest=True)
+    await env.start()
+    waits = []
+    for tid in range(env.threads):
+        page = region(tid, 24)
+        target = page + 0xFC0 + 8 * tid
+        await warm_lines(env, tid, [target])
+
+        # Put every store on a line of its own in a page of its own, the last one at the load's page offset
+        stores = [ProgOp("store", page + 0x1000 * (1 + k) + 0x40 * k, 8, data=0x5A00 + 0x10 * tid + k,
+                         pc=0xE000 + 4 * k, addr_delay=0, data_delay=0)
+                  for k in range(ALIAS_CHAIN_STORES - 1)]
+        stores.append(ProgOp("store", page + 0x1000 * ALIAS_CHAIN_STORES + 0xFC0 + 8 * tid, 8, data=0x5AFF + tid,
+                             pc=0xE040, addr_delay=0, data_delay=0))
+        load = ProgOp("load", target, 8, pc=0xE080, delay=0)
+        await run_ops(env, tid, stores + [load], max_cycles=4000)
+        issue = env.core.events(load, "issue")
+        result = env.core.events(load, "result")
+        assert issue and result, f"thread {tid}: the load has no issue or no result"
+        waits.append(result[-1][0] - issue[0])
+        env.log.info(f"thread {tid}: load issued in cycle {issue[0]}, result in cycle {result[-1][0]}, "
+                     f"{waits[-1]} cycles")
+    watch.report("oldest load behind store misses")
+    await env.finish()
+    assert all(wait > OLDEST_BOUND for wait in waits), \
+        f"a load waited only {min(waits)} cycles after its issue, so it did not wait for the drain chain"
+
+
 # Full queues with commit and dispatch back to back
 
 @cocotb.test()
