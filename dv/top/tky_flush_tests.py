@@ -1054,8 +1054,9 @@ async def oldest_load_behind_store_misses(dut):
         result = env.core.events(load, "result")
         assert issue and result, f"thread {tid}: the load has no issue or no result"
         waits.append(result[-1][0] - issue[0])
+        fill = max(watch.delivered.get(line_of(store.va), 0) for store in stores)
         env.log.info(f"thread {tid}: load issued in cycle {issue[0]}, result in cycle {result[-1][0]}, "
-                     f"{waits[-1]} cycles")
+                     f"{waits[-1]} cycles after its issue and {result[-1][0] - fill} after the last store fill")
     watch.report("oldest load behind store misses")
     await env.finish()
     assert all(wait > OLDEST_BOUND for wait in waits), \
