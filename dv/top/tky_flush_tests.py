@@ -26,6 +26,10 @@ OLDEST_BOUND = 256
 FLOOR_BOUND = 64
 FILL_PICK_BOUND = 8 + 20 + 4
 
+# Lines that a thread's committed stores may still hold: six CSB entries and eight committed SQ entries,
+# each of those split over two lines at most
+HELD_STORE_LINES = 6 + 2 * 8
+
 # Cycle positions swept against each event
 FILL_OFFSETS = range(-2, 17)
 LAUNCH_OFFSETS = range(1, 13)
@@ -87,6 +91,7 @@ class FlushWatch:
         self.snoops_taken = []
         self.writebacks = []
         self.last_flush = [None, None]
+        self.store_lines = [[], []]
         self.counts = dict(flushes=0, removed=0, redispatched=0, offered_removed=0, removed_launches=0)
         self._drive = env.core.drive
         self._sample = env.core.sample
@@ -143,10 +148,11 @@ class FlushWatch:
         self._drive()
 
         # Note removed ops and the flush point of each thread
+        # Walk them in window order and not in set order, because string hashes change with every interpreter
+        # and the offers of removed ops below must follow from the seed alone.
         removed = []
-        for key in core.removed_now:
-            slot = before.get(key)
-            if slot is not None and getattr(slot, "removed_cycle", None) is None:
+        for key, slot in before.items():
+            if key in core.removed_now and getattr(slot, "removed_cycle", None) is None:
                 slot.removed_cycle = now
                 self.removed[(slot.tid, slot.rob)] = slot
                 removed.append(slot)
@@ -160,6 +166,8 @@ class FlushWatch:
         # Note commits and the dispatches that take a freed entry again
         for slot in core._committed_now:
             slot.commit_cycle = now
+            if slot.prog.kind == "store":
+                self._note_store_lines(slot)
             if slot.prog.kind == "load":
                 self.commit_cycle[slot.lq_idx] = now
                 others = sum(1 for s in core.lq_owner.values() if s.tid != slot.tid)
@@ -180,6 +188,14 @@ class FlushWatch:
             self._offer(removed)
         for hook in list(self.hooks):
             hook(now)
+
+    def _note_store_lines(self, slot):
+        held = self.store_lines[slot.tid]
+        for pa, _ in slot.ref.parts:
+            if line_of(pa) in held:
+                held.remove(line_of(pa))
+            held.append(line_of(pa))
+        del held[:-HELD_STORE_LINES]
 
     def _check_partition(self, now):
         core = self.core
@@ -396,14 +412,18 @@ class FlushWatch:
             if (pending is not None and pending.slot is head) or head.issue_cycle is None:
                 self.oldest[tid][1] = now
                 continue
-            start = max([self.oldest[tid][1], head.issue_cycle] +
-                        [self.delivered.get(line_of(pa), 0) for pa, _ in head.ref.parts])
+            # Count from the last fill that the load may need, which includes the ownership fills of the
+            # thread's committed stores, because a load stalled on a CSB entry or a 4 KiB alias waits for the
+            # in-order drain of every entry ahead of that one.
+            needed = [line_of(pa) for pa, _ in head.ref.parts] + self.store_lines[tid]
+            start = max([self.oldest[tid][1], head.issue_cycle] + [self.delivered.get(line, 0) for line in needed])
             if now - start > OLDEST_BOUND and ("oldest", id(head)) not in self.reported:
                 lines = [line_of(pa) for pa, _ in head.ref.parts]
                 self.fail(("oldest", id(head)), f"thread {tid} ROB {head.rob} (LQ {head.lq_idx}, va {head.va:#x}), its "
                           f"oldest load, issued in cycle {head.issue_cycle}, woken {getattr(head, 'woken_count', 0)} "
                           f"times, has had no result and no replay request for {now - start} cycles, last fill of its "
-                          f"lines {[self.delivered.get(line) for line in lines]}")
+                          f"lines {[self.delivered.get(line) for line in lines]}, of its thread's store lines "
+                          f"{max([self.delivered.get(line, 0) for line in self.store_lines[tid]], default=None)}")
                 self.env.dump_state()
 
     def report(self, label):
@@ -996,6 +1016,51 @@ async def commit_full_lq_store_resolve(dut):
     await env.finish()
     rounds.check()
     assert same >= rounds.count // 2, f"the new load took A's entry in only {same} of {rounds.count} rounds"
+
+
+
+# Oldest load behind a chain of store ownership misses
+
+ALIAS_CHAIN_STORES = 7
+ALIAS_CHAIN_LATENCY = 60
+
+
+@cocotb.test()
+async def oldest_load_behind_store_misses(dut):
+    """Each thread commits seven stores to cold lines, so its CSB drains them one ownership miss at a time
+    against an L2 that answers in 60 cycles. A load to a warm line, issued behind them, shares its page offset
+    with the last store, so it waits on the 4 KiB alias and then on that store's CSB entry. Its result must come
+    within 256 cycles of the last fill of the lines its thread's stores need, and later than 256 cycles after
+    its issue, which shows that it waited for the whole chain."""
+    latency = (ALIAS_CHAIN_LATENCY, ALIAS_CHAIN_LATENCY)
+    env = bare_env(dut, seed_offset=31, operand_delay=(0, 0), l2_cfg=L2Config(seed=SEED + 31, latency=latency))
+    watch = FlushWatch(env, bound_oldest=True)
+    await env.start()
+    waits = []
+    for tid in range(env.threads):
+        page = region(tid, 24)
+        target = page + 0xFC0 + 8 * tid
+        await warm_lines(env, tid, [target])
+
+        # Put every store on a line of its own in a page of its own, the last one at the load's page offset
+        stores = [ProgOp("store", page + 0x1000 * (1 + k) + 0x40 * k, 8, data=0x5A00 + 0x10 * tid + k,
+                         pc=0xE000 + 4 * k, addr_delay=0, data_delay=0)
+                  for k in range(ALIAS_CHAIN_STORES - 1)]
+        stores.append(ProgOp("store", page + 0x1000 * ALIAS_CHAIN_STORES + 0xFC0 + 8 * tid, 8, data=0x5AFF + tid,
+                             pc=0xE040, addr_delay=0, data_delay=0))
+        load = ProgOp("load", target, 8, pc=0xE080, delay=0)
+        await run_ops(env, tid, stores + [load], max_cycles=4000)
+        issue = env.core.events(load, "issue")
+        result = env.core.events(load, "result")
+        assert issue and result, f"thread {tid}: the load has no issue or no result"
+        waits.append(result[-1][0] - issue[0])
+        fill = max(watch.delivered.get(line_of(store.va), 0) for store in stores)
+        env.log.info(f"thread {tid}: load issued in cycle {issue[0]}, result in cycle {result[-1][0]}, "
+                     f"{waits[-1]} cycles after its issue and {result[-1][0] - fill} after the last store fill")
+    watch.report("oldest load behind store misses")
+    await env.finish()
+    assert all(wait > OLDEST_BOUND for wait in waits), \
+        f"a load waited only {min(waits)} cycles after its issue, so it did not wait for the drain chain"
 
 
 # Full queues with commit and dispatch back to back
