@@ -32,6 +32,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_st_pc
 // LQ indices are 6 bits in every build, and a 32-entry LQ selects its entries with the low 5 bits
 lint_off -rule WIDTHTRUNC -file "*rtl/tky_lq_pred*.v" -match "*requires 5 bit index, not 6 bits*"
 lint_off -rule WIDTHTRUNC -file "*rtl/tky_lap*.v" -match "*requires 5 bit index, not 6 bits*"
+lint_off -rule WIDTHTRUNC -file "*rtl/tky_rpl_ldld.v" -match "*requires 5 bit index, not 6 bits*"
 
 // The flop build of the RAM wrapper has no use for the macro request
 lint_off -rule UNUSEDPARAM -file "*rtl/tky_ram_1r1w.v" -match "*'MACRO'*"

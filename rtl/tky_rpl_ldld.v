@@ -36,23 +36,18 @@ module tky_rpl_ldld #(
   reg [KEPT*IDX_W-1:0] kept_idx  [0:`TKY_MAX_THREADS-1];
   reg [KEPT*ROB_W-1:0] kept_rob  [0:`TKY_MAX_THREADS-1];
   reg [     PICKS-1:0] open;
-  reg [     IDX_W-1:0] index;
 
   always @(*) begin : keep_picks
     integer t;
     integer r;
     integer j;
-    integer e;
     integer n;
 
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       for (r = 0; r < PICKS; r = r + 1) begin
         n = t * PICKS + r;
-        index = pick_lq_idx[n*IDX_W+:IDX_W];
         open[r] = pick_valid[n];
-        for (e = 0; e < LQ_DEPTH; e = e + 1) begin
-          if (lq_freed[e] && index == e[IDX_W-1:0]) open[r] = 1'b0;
-        end
+        if (lq_freed[pick_lq_idx[n*IDX_W+:IDX_W]]) open[r] = 1'b0;
       end
       for (j = 0; j < KEPT; j = j + 1) begin
         kept_valid[t][j] = 1'b0;
