@@ -41,7 +41,6 @@ module tky_lq_exec_half #(
     output reg [ ENTRIES*`TKY_PA_WORD_W-1:0] exec_pa1,
     output reg [ENTRIES*`TKY_WORD_BYTES-1:0] exec_mask1,
     output reg [                ENTRIES-1:0] exec_split,
-    output reg [                ENTRIES-1:0] exec_sent,
     output reg [                ENTRIES-1:0] exec_fwd0,
     output reg [     ENTRIES*`TKY_ROB_W-1:0] exec_fwd_rob0,
     output reg [                ENTRIES-1:0] exec_fwd1,
@@ -173,7 +172,6 @@ module tky_lq_exec_half #(
     if (!rst_n) begin
       exec_vec   <= {ENTRIES{1'b0}};
       exec_split <= {ENTRIES{1'b0}};
-      exec_sent  <= {ENTRIES{1'b0}};
       exec_fwd0  <= {ENTRIES{1'b0}};
       exec_fwd1  <= {ENTRIES{1'b0}};
     end else begin
@@ -188,7 +186,6 @@ module tky_lq_exec_half #(
           if (write_hit[k][i]) begin
             exec_vec[i]   <= 1'b1;
             exec_split[i] <= wb_split[k];
-            exec_sent[i]  <= 1'b1;
             exec_fwd0[i]  <= write_young0[k];
             exec_fwd1[i]  <= wb_split[k] && write_young1[k];
           end
@@ -198,7 +195,6 @@ module tky_lq_exec_half #(
         // itself stands for that one cycle, in which every reader masks the entry with lq_freed.
         if (lq_freed[i]) begin
           exec_vec[i]  <= 1'b0;
-          exec_sent[i] <= 1'b0;
           exec_fwd0[i] <= 1'b0;
           exec_fwd1[i] <= 1'b0;
         end

@@ -485,7 +485,6 @@ module tky_lsu #(
   wire [2*`TKY_LQ_IDX_W-1:0] stg_e2_lq_idx;
   wire [1:0] stg_e2_high;
   wire [1:0] stg_e3_high;
-  wire [LQ_DEPTH-1:0] exec_sent;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2*`TKY_PA_WORD_W-1:0] stg_e2_pa;
   wire [2*`TKY_WORD_BYTES-1:0] stg_e2_mask;
@@ -1187,7 +1186,6 @@ module tky_lsu #(
       .exec_pa1      (exec_pa1),
       .exec_mask1    (exec_mask1),
       .exec_split    (exec_split),
-      .exec_sent     (exec_sent),
       .exec_fwd0     (exec_fwd0),
       .exec_fwd_rob0 (exec_fwd_rob0),
       .exec_fwd1     (exec_fwd1),

@@ -237,7 +237,6 @@ module tky_lq_viol_formal #(
   wire [         LQ_DEPTH*PA_W-1:0] exec_pa1;
   wire [       LQ_DEPTH*MASK_W-1:0] exec_mask1;
   wire [              LQ_DEPTH-1:0] exec_split;
-  wire [              LQ_DEPTH-1:0] exec_sent;
   wire [              LQ_DEPTH-1:0] exec_fwd0;
   wire [        LQ_DEPTH*ROB_W-1:0] exec_fwd_rob0;
   wire [              LQ_DEPTH-1:0] exec_fwd1;
@@ -279,7 +278,6 @@ module tky_lq_viol_formal #(
       .exec_pa1      (exec_pa1),
       .exec_mask1    (exec_mask1),
       .exec_split    (exec_split),
-      .exec_sent     (exec_sent),
       .exec_fwd0     (exec_fwd0),
       .exec_fwd_rob0 (exec_fwd_rob0),
       .exec_fwd1     (exec_fwd1),

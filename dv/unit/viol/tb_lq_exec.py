@@ -27,7 +27,6 @@ def field(word, index, width):
 class Record:
     def __init__(self):
         self.exec = False
-        self.sent = False
         self.split = False
         self.pa = [0, 0]
         self.mask = [0, 0]
@@ -157,7 +156,7 @@ class ExecBench:
             if w is None or not w["exec"]:
                 continue
             r = self.records[w["lq_idx"]]
-            r.exec = r.sent = True
+            r.exec = True
             r.split = w["split"]
             for part in range(2):
                 r.pa[part] = w[f"pa{part}"]
@@ -180,12 +179,11 @@ class ExecBench:
     def check(self, cycle):
         d = self.dut
         got = {name: int(getattr(d, name).value) for name in (
-            "exec_vec", "exec_sent", "exec_split", "exec_pa0", "exec_mask0", "exec_pa1",
+            "exec_vec", "exec_split", "exec_pa0", "exec_mask0", "exec_pa1",
             "exec_mask1", "exec_fwd0", "exec_fwd1", "exec_fwd_rob0", "exec_fwd_rob1")}
         for i, r in enumerate(self.records):
             where = f"cycle {cycle} entry {i}"
             assert field(got["exec_vec"], i, 1) == int(r.exec), f"{where}: exec_vec differs"
-            assert field(got["exec_sent"], i, 1) == int(r.sent), f"{where}: exec_sent differs"
             for part in range(2):
                 assert field(got[f"exec_fwd{part}"], i, 1) == int(r.fwd[part]), \
                     f"{where}: exec_fwd{part} {field(got[f'exec_fwd{part}'], i, 1)}, model {r.fwd[part]}"
