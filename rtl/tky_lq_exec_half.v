@@ -70,55 +70,45 @@ module tky_lq_exec_half #(
     end
   end
 
-  // Classify the written parts by the state of their forward sources
-  wire [1:0] write_old0;
-  wire [1:0] write_old1;
-  wire [ROB_W-1:0] write_rob0[0:1];
-  wire [ROB_W-1:0] write_rob1[0:1];
+  // Read the state and ROB index of each written part's source
+  localparam SOURCE_W = 1 + ROB_W;
+
+  wire [SQ_DEPTH*SOURCE_W-1:0] source_vec;
   wire [1:0] write_young0;
   wire [1:0] write_young1;
+  wire [SOURCE_W-1:0] write_source0[0:1];
+  wire [SOURCE_W-1:0] write_source1[0:1];
+
+  genvar gn;
+  generate
+    for (gn = 0; gn < SQ_DEPTH; gn = gn + 1) begin : g_source
+      assign source_vec[gn*SOURCE_W+:SOURCE_W] = {source_old_vec[gn], sq_rob_vec[gn*ROB_W+:ROB_W]};
+    end
+  endgenerate
 
   genvar gk;
   generate
     for (gk = 0; gk < 2; gk = gk + 1) begin : g_write
       tky_index_select #(
           .DEPTH(SQ_DEPTH),
-          .WIDTH(1)
-      ) u_old0 (
-          .vector(source_old_vec),
+          .WIDTH(SOURCE_W)
+      ) u_source0 (
+          .vector(source_vec),
           .index (wb_fwd_idx0[gk*SQ_IDX_W+:SQ_IDX_W]),
-          .value (write_old0[gk])
+          .value (write_source0[gk])
       );
 
       tky_index_select #(
           .DEPTH(SQ_DEPTH),
-          .WIDTH(1)
-      ) u_old1 (
-          .vector(source_old_vec),
+          .WIDTH(SOURCE_W)
+      ) u_source1 (
+          .vector(source_vec),
           .index (wb_fwd_idx1[gk*SQ_IDX_W+:SQ_IDX_W]),
-          .value (write_old1[gk])
+          .value (write_source1[gk])
       );
 
-      tky_index_select #(
-          .DEPTH(SQ_DEPTH),
-          .WIDTH(ROB_W)
-      ) u_rob0 (
-          .vector(sq_rob_vec),
-          .index (wb_fwd_idx0[gk*SQ_IDX_W+:SQ_IDX_W]),
-          .value (write_rob0[gk])
-      );
-
-      tky_index_select #(
-          .DEPTH(SQ_DEPTH),
-          .WIDTH(ROB_W)
-      ) u_rob1 (
-          .vector(sq_rob_vec),
-          .index (wb_fwd_idx1[gk*SQ_IDX_W+:SQ_IDX_W]),
-          .value (write_rob1[gk])
-      );
-
-      assign write_young0[gk] = wb_fwd0[gk] && !write_old0[gk];
-      assign write_young1[gk] = wb_fwd1[gk] && !write_old1[gk];
+      assign write_young0[gk] = wb_fwd0[gk] && !write_source0[gk][ROB_W];
+      assign write_young1[gk] = wb_fwd1[gk] && !write_source1[gk][ROB_W];
     end
   endgenerate
 
@@ -214,8 +204,8 @@ module tky_lq_exec_half #(
           exec_mask0[i*MASK_W+:MASK_W] <= wb_mask0[k*MASK_W+:MASK_W];
           exec_pa1[i*PA_W+:PA_W] <= wb_pa1[k*PA_W+:PA_W];
           exec_mask1[i*MASK_W+:MASK_W] <= wb_mask1[k*MASK_W+:MASK_W];
-          exec_fwd_rob0[i*ROB_W+:ROB_W] <= write_rob0[k];
-          exec_fwd_rob1[i*ROB_W+:ROB_W] <= write_rob1[k];
+          exec_fwd_rob0[i*ROB_W+:ROB_W] <= write_source0[k][ROB_W-1:0];
+          exec_fwd_rob1[i*ROB_W+:ROB_W] <= write_source1[k][ROB_W-1:0];
           fwd_idx0_reg[i*SQ_IDX_W+:SQ_IDX_W] <= wb_fwd_idx0[k*SQ_IDX_W+:SQ_IDX_W];
           fwd_idx1_reg[i*SQ_IDX_W+:SQ_IDX_W] <= wb_fwd_idx1[k*SQ_IDX_W+:SQ_IDX_W];
         end
