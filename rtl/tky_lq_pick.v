@@ -26,9 +26,9 @@ module tky_lq_pick #(
     // Offers
     output wire [                1:0] offer_valid,
     output wire [     2*LQ_DEPTH-1:0] offer_onehot,
-    output reg  [2*`TKY_LQ_IDX_W-1:0] offer_lq_idx,
-    output reg  [   2*`TKY_TID_W-1:0] offer_tid,
-    output reg  [   2*`TKY_ROB_W-1:0] offer_rob,
+    output wire [2*`TKY_LQ_IDX_W-1:0] offer_lq_idx,
+    output wire [   2*`TKY_TID_W-1:0] offer_tid,
+    output wire [   2*`TKY_ROB_W-1:0] offer_rob,
     input  wire [                1:0] offer_take,
 
     // Offers kept unless taken, and the candidates that refill the others
@@ -57,10 +57,10 @@ module tky_lq_pick #(
     integer i;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      alloc_hit[i] = (alloc_valid[0] && alloc_idx[0+:`TKY_LQ_IDX_W] == i[`TKY_LQ_IDX_W-1:0]) ||
-          (alloc_valid[1] && alloc_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == i[`TKY_LQ_IDX_W-1:0]);
+      alloc_hit[i] = (alloc_valid[0] && alloc_idx[0+:IDX_W] == i[IDX_W-1:0]) ||
+          (alloc_valid[1] && alloc_idx[IDX_W+:IDX_W] == i[IDX_W-1:0]);
       alloc_first[i] = alloc_slot1_older ==
-          (alloc_valid[1] && alloc_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == i[`TKY_LQ_IDX_W-1:0]);
+          (alloc_valid[1] && alloc_idx[IDX_W+:IDX_W] == i[IDX_W-1:0]);
     end
   end
 
@@ -91,55 +91,48 @@ module tky_lq_pick #(
     for (i = 0; i < LQ_DEPTH; i = i + 1) older_vec[i*LQ_DEPTH+:LQ_DEPTH] = older_row[i];
   end
 
-  // Offer and candidate registers
-  reg  [           1:0] offer_valid_reg;
-  reg  [2*LQ_DEPTH-1:0] offer_onehot_reg;
-  reg  [           1:0] hold_reg;
-  reg  [           1:0] cand_valid_reg;
-  reg  [2*LQ_DEPTH-1:0] cand_onehot_reg;
-  reg  [   2*IDX_W-1:0] cand_idx_reg;
-  reg  [           1:0] cand_tid_reg;
-  reg  [   2*ROB_W-1:0] cand_rob_reg;
-  reg                   prio_reg;
+  // Offer and candidate records: one-hot entry, index, thread and ROB index
+  localparam ROB_LSB = 0;
+  localparam TID_BIT = ROB_LSB + ROB_W;
+  localparam IDX_LSB = TID_BIT + 1;
+  localparam ONEHOT_LSB = IDX_LSB + IDX_W;
+  localparam RECORD_W = ONEHOT_LSB + LQ_DEPTH;
 
-  // Gather ready entries that are neither offered nor candidates
-  wire [  LQ_DEPTH-1:0] pool;
-  wire [  LQ_DEPTH-1:0] pool_thread1;
-  wire [  LQ_DEPTH-1:0] pool_thread0;
-  wire [  LQ_DEPTH-1:0] pool_rest;
-  wire [  LQ_DEPTH-1:0] rest_thread1;
-  wire [  LQ_DEPTH-1:0] rest_thread0;
+  reg [1:0] offer_valid_reg;
+  reg [RECORD_W-1:0] offer_reg[0:1];
+  reg [1:0] hold_reg;
+  reg [1:0] cand_valid_reg;
+  reg [RECORD_W-1:0] cand_reg[0:1];
+  reg prio_reg;
 
-  // Leave flushed entries in the pool to keep the flush off the pick path. A candidate is
-  // checked against the flush of its pick cycle in the next cycle instead.
-  assign pool = ready_vec & ~offer_onehot_reg[0+:LQ_DEPTH] & ~offer_onehot_reg[LQ_DEPTH+:LQ_DEPTH] &
-      ~cand_onehot_reg[0+:LQ_DEPTH] & ~cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
-  assign pool_thread1 = pool & tid_vec;
-  assign pool_thread0 = pool & ~tid_vec;
+  wire [2*LQ_DEPTH-1:0] cand_onehot = {
+    cand_reg[1][ONEHOT_LSB+:LQ_DEPTH], cand_reg[0][ONEHOT_LSB+:LQ_DEPTH]
+  };
+  wire [LQ_DEPTH-1:0] offered = offer_onehot[0+:LQ_DEPTH] | offer_onehot[LQ_DEPTH+:LQ_DEPTH];
+  wire [LQ_DEPTH-1:0] chosen = cand_onehot[0+:LQ_DEPTH] | cand_onehot[LQ_DEPTH+:LQ_DEPTH];
+
+  // Gather ready entries that are neither offered nor candidates. Flushed entries stay in the
+  // pool to keep the flush off the pick path, and a candidate is checked against the flush of
+  // its pick cycle in the next cycle instead.
+  wire [LQ_DEPTH-1:0] pool = ready_vec & ~offered & ~chosen;
+
+  // Keep the oldest entry of each thread in a set
+  function automatic [LQ_DEPTH-1:0] oldest;
+    input [LQ_DEPTH-1:0] set;
+    input [LQ_DEPTH-1:0] threads;
+    input [LQ_DEPTH*LQ_DEPTH-1:0] rows;
+    integer i;
+    begin
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        oldest[i] = set[i] &&
+            !(|(set & (threads[i] ? threads : ~threads) & rows[i*LQ_DEPTH+:LQ_DEPTH]));
+      end
+    end
+  endfunction
 
   // Pick the oldest and second oldest of each thread
-  reg [LQ_DEPTH-1:0] first;
-  reg [LQ_DEPTH-1:0] second;
-
-  always @* begin : pick_first
-    integer i;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      first[i] = pool[i] && !(|((tid_vec[i] ? pool_thread1 : pool_thread0) & older_row[i]));
-    end
-  end
-
-  assign pool_rest = pool & ~first;
-  assign rest_thread1 = pool_rest & tid_vec;
-  assign rest_thread0 = pool_rest & ~tid_vec;
-
-  always @* begin : pick_second
-    integer i;
-
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      second[i] = pool_rest[i] && !(|((tid_vec[i] ? rest_thread1 : rest_thread0) & older_row[i]));
-    end
-  end
+  wire [LQ_DEPTH-1:0] first = oldest(pool, tid_vec, older_vec);
+  wire [LQ_DEPTH-1:0] second = oldest(pool & ~first, tid_vec, older_vec);
 
   // Order the picks, preferred thread first
   wire [LQ_DEPTH-1:0] first_pref = prio_reg ? first & tid_vec : first & ~tid_vec;
@@ -154,36 +147,27 @@ module tky_lq_pick #(
   wire has_x = has_pref || has_other;
   wire has_y = |pick_y;
 
-  // Read the index, thread and ROB index of both picks
-  reg [IDX_W-1:0] x_idx;
-  reg [IDX_W-1:0] y_idx;
-  reg x_tid;
-  reg y_tid;
-  reg [ROB_W-1:0] x_rob;
-  reg [ROB_W-1:0] y_rob;
-
-  always @* begin : read_picks
+  // Read the record of a one-hot pick
+  function automatic [RECORD_W-1:0] record_of;
+    input [LQ_DEPTH-1:0] onehot;
+    input [LQ_DEPTH-1:0] threads;
+    input [LQ_DEPTH*ROB_W-1:0] robs;
     integer i;
-
-    x_idx = {IDX_W{1'b0}};
-    y_idx = {IDX_W{1'b0}};
-    x_tid = 1'b0;
-    y_tid = 1'b0;
-    x_rob = {ROB_W{1'b0}};
-    y_rob = {ROB_W{1'b0}};
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (pick_x[i]) begin
-        x_idx = x_idx | i[IDX_W-1:0];
-        x_tid = x_tid | tid_vec[i];
-        x_rob = x_rob | rob_vec[i*ROB_W+:ROB_W];
-      end
-      if (pick_y[i]) begin
-        y_idx = y_idx | i[IDX_W-1:0];
-        y_tid = y_tid | tid_vec[i];
-        y_rob = y_rob | rob_vec[i*ROB_W+:ROB_W];
+    begin
+      record_of = {RECORD_W{1'b0}};
+      record_of[ONEHOT_LSB+:LQ_DEPTH] = onehot;
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (onehot[i]) begin
+          record_of[IDX_LSB+:IDX_W] = record_of[IDX_LSB+:IDX_W] | i[IDX_W-1:0];
+          record_of[TID_BIT] = record_of[TID_BIT] | threads[i];
+          record_of[ROB_LSB+:ROB_W] = record_of[ROB_LSB+:ROB_W] | robs[i*ROB_W+:ROB_W];
+        end
       end
     end
-  end
+  endfunction
+
+  wire [RECORD_W-1:0] x_record = record_of(pick_x, tid_vec, rob_vec);
+  wire [RECORD_W-1:0] y_record = record_of(pick_y, tid_vec, rob_vec);
 
   // Find offers and candidates that a flush removes
   reg [`TKY_MAX_THREADS-1:0] flush_valid_last;
@@ -195,18 +179,16 @@ module tky_lq_pick #(
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      offer_killed[k] =
-          flushed(s_flush_valid, s_flush_rob, offer_tid[k], offer_rob[k*ROB_W+:ROB_W]);
-      cand_live[k] = cand_valid_reg[k] &&
-          !flushed(s_flush_valid, s_flush_rob, cand_tid_reg[k], cand_rob_reg[k*ROB_W+:ROB_W]) &&
-          !flushed(flush_valid_last, flush_rob_last, cand_tid_reg[k], cand_rob_reg[k*ROB_W+:ROB_W]);
+      offer_killed[k] = flushed(s_flush_valid, s_flush_rob, offer_reg[k]);
+      cand_live[k] = cand_valid_reg[k] && !flushed(s_flush_valid, s_flush_rob, cand_reg[k]) &&
+          !flushed(flush_valid_last, flush_rob_last, cand_reg[k]);
     end
   end
 
   // Drop a standing offer when an older entry of its thread waits, one cycle later
   reg [1:0] replace;
   reg [LQ_DEPTH-1:0] older_than_offer;
-  wire [LQ_DEPTH-1:0] waiting = pool | cand_onehot_reg[0+:LQ_DEPTH] | cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
+  wire [LQ_DEPTH-1:0] waiting = pool | chosen;
 
   always @* begin : check_offers
     integer i;
@@ -223,46 +205,37 @@ module tky_lq_pick #(
 
   // Keep each held offer that the arbiter did not take. The entry and address units load their
   // offer fields with the same rule from hold_reg, so the take is the only late input.
-  wire [           1:0] keep = hold_reg & ~offer_take;
-  wire [           1:0] consumed = {~keep[0] & ~keep[1], ~keep[0] | ~keep[1]};
+  wire [1:0] keep;
+  wire [1:0] consumed;
+
+  assign keep = hold_reg & ~offer_take;
+  assign consumed = {~keep[0] & ~keep[1], ~keep[0] | ~keep[1]};
 
   // Refill free offer slots, the first free slot from candidate 0
-  reg  [           1:0] offer_valid_next;
-  reg  [2*LQ_DEPTH-1:0] offer_onehot_next;
-  reg  [   2*IDX_W-1:0] offer_idx_next;
-  reg  [           1:0] offer_tid_next;
-  reg  [   2*ROB_W-1:0] offer_rob_next;
-  reg  [           1:0] hold_next;
+  reg [         1:0] offer_valid_next;
+  reg [RECORD_W-1:0] offer_next       [0:1];
+  reg [         1:0] hold_next;
 
   always @* begin : refill_offers
     integer k;
-    integer source;
+    reg source;
 
     for (k = 0; k < 2; k = k + 1) begin
-      source = (k == 1 && keep[0]) ? 0 : k;
+      source = k == 1 && !keep[0];
       if (keep[k]) begin
         offer_valid_next[k] = offer_valid_reg[k] && !offer_killed[k];
-        offer_onehot_next[k*LQ_DEPTH+:LQ_DEPTH] = offer_onehot_reg[k*LQ_DEPTH+:LQ_DEPTH];
-        offer_idx_next[k*IDX_W+:IDX_W] = offer_lq_idx[k*IDX_W+:IDX_W];
-        offer_tid_next[k] = offer_tid[k];
-        offer_rob_next[k*ROB_W+:ROB_W] = offer_rob[k*ROB_W+:ROB_W];
+        offer_next[k] = offer_reg[k];
       end else begin
         offer_valid_next[k] = cand_live[source];
-        offer_onehot_next[k*LQ_DEPTH+:LQ_DEPTH] = cand_onehot_reg[source*LQ_DEPTH+:LQ_DEPTH];
-        offer_idx_next[k*IDX_W+:IDX_W] = cand_idx_reg[source*IDX_W+:IDX_W];
-        offer_tid_next[k] = cand_tid_reg[source];
-        offer_rob_next[k*ROB_W+:ROB_W] = cand_rob_reg[source*ROB_W+:ROB_W];
+        offer_next[k] = cand_reg[source];
       end
       hold_next[k] = offer_valid_next[k] && !(keep[k] && replace[k]);
     end
   end
 
   // Refill the candidates, moving a remaining candidate 1 ahead of the new picks
-  reg [           1:0] cand_valid_next;
-  reg [2*LQ_DEPTH-1:0] cand_onehot_next;
-  reg [   2*IDX_W-1:0] cand_idx_next;
-  reg [           1:0] cand_tid_next;
-  reg [   2*ROB_W-1:0] cand_rob_next;
+  reg [         1:0] cand_valid_next;
+  reg [RECORD_W-1:0] cand_next       [0:1];
 
   always @* begin : refill_candidates
     reg keep_first;
@@ -276,88 +249,65 @@ module tky_lq_pick #(
     // Candidate 0
     if (keep_first) begin
       cand_valid_next[0] = 1'b1;
-      cand_onehot_next[0+:LQ_DEPTH] = cand_onehot_reg[0+:LQ_DEPTH];
-      cand_idx_next[0+:IDX_W] = cand_idx_reg[0+:IDX_W];
-      cand_tid_next[0] = cand_tid_reg[0];
-      cand_rob_next[0+:ROB_W] = cand_rob_reg[0+:ROB_W];
+      cand_next[0] = cand_reg[0];
     end else if (second_to_first) begin
       cand_valid_next[0] = 1'b1;
-      cand_onehot_next[0+:LQ_DEPTH] = cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
-      cand_idx_next[0+:IDX_W] = cand_idx_reg[IDX_W+:IDX_W];
-      cand_tid_next[0] = cand_tid_reg[1];
-      cand_rob_next[0+:ROB_W] = cand_rob_reg[ROB_W+:ROB_W];
+      cand_next[0] = cand_reg[1];
     end else begin
       cand_valid_next[0] = has_x;
-      cand_onehot_next[0+:LQ_DEPTH] = pick_x;
-      cand_idx_next[0+:IDX_W] = x_idx;
-      cand_tid_next[0] = x_tid;
-      cand_rob_next[0+:ROB_W] = x_rob;
+      cand_next[0] = x_record;
     end
 
     // Candidate 1
     if (keep_first && keep_second) begin
       cand_valid_next[1] = 1'b1;
-      cand_onehot_next[LQ_DEPTH+:LQ_DEPTH] = cand_onehot_reg[LQ_DEPTH+:LQ_DEPTH];
-      cand_idx_next[IDX_W+:IDX_W] = cand_idx_reg[IDX_W+:IDX_W];
-      cand_tid_next[1] = cand_tid_reg[1];
-      cand_rob_next[ROB_W+:ROB_W] = cand_rob_reg[ROB_W+:ROB_W];
+      cand_next[1] = cand_reg[1];
     end else if (keep_first || second_to_first) begin
       cand_valid_next[1] = has_x;
-      cand_onehot_next[LQ_DEPTH+:LQ_DEPTH] = pick_x;
-      cand_idx_next[IDX_W+:IDX_W] = x_idx;
-      cand_tid_next[1] = x_tid;
-      cand_rob_next[ROB_W+:ROB_W] = x_rob;
+      cand_next[1] = x_record;
     end else begin
       cand_valid_next[1] = has_y;
-      cand_onehot_next[LQ_DEPTH+:LQ_DEPTH] = pick_y;
-      cand_idx_next[IDX_W+:IDX_W] = y_idx;
-      cand_tid_next[1] = y_tid;
-      cand_rob_next[ROB_W+:ROB_W] = y_rob;
+      cand_next[1] = y_record;
     end
   end
 
-  // Tell whether a flush removes an entry of the given thread and ROB index
+  // Tell whether a flush removes the entry of a record
   function automatic flushed;
     input [`TKY_MAX_THREADS-1:0] valid;
     input [`TKY_MAX_THREADS*ROB_W-1:0] rob;
-    input thread;
-    input [ROB_W-1:0] entry_rob;
+    input [RECORD_W-1:0] record;
+    reg thread;
     begin
-      flushed = valid[thread] && (entry_rob - rob[thread*ROB_W+:ROB_W] < ROB_HALF);
+      thread  = record[TID_BIT];
+      flushed = valid[thread] && (record[ROB_LSB+:ROB_W] - rob[thread*ROB_W+:ROB_W] < ROB_HALF);
     end
   endfunction
 
   // Update age matrix, offers and candidates
   always @(posedge clk) begin : update_offers
+    integer k;
+
     if (!rst_n) begin
       order_reg <= {PAIRS{1'b0}};
       offer_valid_reg <= 2'b00;
-      offer_onehot_reg <= {(2 * LQ_DEPTH) {1'b0}};
-      offer_lq_idx <= {(2 * IDX_W) {1'b0}};
-      offer_tid <= 2'b00;
-      offer_rob <= {(2 * ROB_W) {1'b0}};
       hold_reg <= 2'b00;
       cand_valid_reg <= 2'b00;
-      cand_onehot_reg <= {(2 * LQ_DEPTH) {1'b0}};
-      cand_idx_reg <= {(2 * IDX_W) {1'b0}};
-      cand_tid_reg <= 2'b00;
-      cand_rob_reg <= {(2 * ROB_W) {1'b0}};
+      for (k = 0; k < 2; k = k + 1) begin
+        offer_reg[k] <= {RECORD_W{1'b0}};
+        cand_reg[k]  <= {RECORD_W{1'b0}};
+      end
       flush_valid_last <= {`TKY_MAX_THREADS{1'b0}};
       flush_rob_last <= {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
       prio_reg <= 1'b0;
     end else begin
       order_reg <= order_next;
       offer_valid_reg <= offer_valid_next;
-      offer_onehot_reg <= offer_onehot_next;
-      offer_lq_idx <= offer_idx_next;
-      offer_tid <= offer_tid_next;
-      offer_rob <= offer_rob_next;
       hold_reg <= hold_next;
       cand_valid_reg <= cand_valid_next;
-      cand_onehot_reg <= cand_onehot_next;
-      cand_idx_reg <= cand_idx_next;
-      cand_tid_reg <= cand_tid_next;
-      cand_rob_reg <= cand_rob_next;
+      for (k = 0; k < 2; k = k + 1) begin
+        offer_reg[k] <= offer_next[k];
+        cand_reg[k]  <= cand_next[k];
+      end
       flush_valid_last <= s_flush_valid;
       flush_rob_last <= s_flush_rob;
       prio_reg <= (THREADS > 1) ? !prio_reg : 1'b0;
@@ -367,8 +317,11 @@ module tky_lq_pick #(
   // Drive outputs. A flush in the cycle of an offer is left to the arbiter, which drops every
   // candidate that the flush removes.
   assign offer_valid  = offer_valid_reg;
-  assign offer_onehot = offer_onehot_reg;
+  assign offer_onehot = {offer_reg[1][ONEHOT_LSB+:LQ_DEPTH], offer_reg[0][ONEHOT_LSB+:LQ_DEPTH]};
+  assign offer_lq_idx = {offer_reg[1][IDX_LSB+:IDX_W], offer_reg[0][IDX_LSB+:IDX_W]};
+  assign offer_tid    = {offer_reg[1][TID_BIT], offer_reg[0][TID_BIT]};
+  assign offer_rob    = {offer_reg[1][ROB_LSB+:ROB_W], offer_reg[0][ROB_LSB+:ROB_W]};
   assign offer_hold   = hold_reg;
-  assign cand_lq_idx  = cand_idx_reg;
+  assign cand_lq_idx  = {cand_reg[1][IDX_LSB+:IDX_W], cand_reg[0][IDX_LSB+:IDX_W]};
 
 endmodule

@@ -101,7 +101,7 @@ bind tky_lq_pick tky_lq_pick_sva #(
     .offer_take  (offer_take),
     .offer_hold  (offer_hold),
     .cand_valid  (cand_valid_reg),
-    .cand_onehot (cand_onehot_reg),
+    .cand_onehot (cand_onehot),
     .ready_vec   (ready_vec),
     .tid_vec     (tid_vec),
     .rob_vec     (rob_vec)
