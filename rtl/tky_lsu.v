@@ -535,12 +535,6 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob;
 
   wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
-  // The replay port carries the pending request, and the replay counters count from rpl_evt,
-  // so these views of the units have no reader here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`TKY_MAX_THREADS-1:0] rpl_pending;
-  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Predictor training from the violation pick
   wire train_valid;
@@ -1319,8 +1313,6 @@ module tky_lsu #(
       .m_rpl_valid     (m_rpl_valid),
       .m_rpl_rob       (m_rpl_rob),
       .m_rpl_cause     (m_rpl_cause),
-      .rpl_pending     (rpl_pending),
-      .rpl_rob_vec     (rpl_rob_vec),
       .rpl_evt         (rpl_evt)
   );
 

@@ -35,10 +35,8 @@ module tky_rpl #(
     output reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] m_rpl_rob,
     output reg [`TKY_MAX_THREADS*`TKY_RPL_W-1:0] m_rpl_cause,
 
-    // Views for store completion and the counters
-    output wire [           `TKY_MAX_THREADS-1:0] rpl_pending,
-    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec,
-    output reg  [         `TKY_MAX_THREADS*4-1:0] rpl_evt
+    // Pulses for the counters
+    output reg [`TKY_MAX_THREADS*4-1:0] rpl_evt
 );
 
   localparam ROB_W = `TKY_ROB_W;
@@ -182,8 +180,5 @@ module tky_rpl #(
     else flush_last_reg <= s_flush_valid;
     flush_last_rob_reg <= s_flush_rob;
   end
-
-  assign rpl_pending = m_rpl_valid;
-  assign rpl_rob_vec = m_rpl_rob;
 
 endmodule

@@ -195,8 +195,6 @@ class RplBench:
         valid = int(dut.m_rpl_valid.value)
         robs = int(dut.m_rpl_rob.value)
         causes = int(dut.m_rpl_cause.value)
-        assert int(dut.rpl_pending.value) == valid, "rpl_pending differs from m_rpl_valid"
-        assert int(dut.rpl_rob_vec.value) == robs, "rpl_rob_vec differs from m_rpl_rob"
         for tid in range(MAX_THREADS):
             want = self.model.request[tid]
             got_valid = (valid >> tid) & 1
