@@ -43,11 +43,7 @@ module tky_lap #(
     output wire [                1:0] lap_ld_valid,
     output wire [                1:0] lap_ld_launch,
     output wire [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
-    output wire [    2*`TKY_VA_W-1:0] lap_ld_va,
-
-    // Predicted dispatches for the counters
-    output wire [             1:0] evt_pred_valid,
-    output wire [2*`TKY_TID_W-1:0] evt_pred_tid
+    output wire [    2*`TKY_VA_W-1:0] lap_ld_va
 );
 
   localparam ENTRY_W = `TKY_LAP_IDX_W;
@@ -148,9 +144,7 @@ module tky_lap #(
       .lap_ld_valid   (lap_ld_valid),
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
-      .lap_ld_va      (lap_ld_va),
-      .evt_pred_valid (evt_pred_valid),
-      .evt_pred_tid   (evt_pred_tid)
+      .lap_ld_va      (lap_ld_va)
   );
 
   // Count the entries of each thread in its own unit

@@ -59,11 +59,7 @@ module tky_lap_lookup #(
     output reg [                1:0] lap_ld_valid,
     output reg [                1:0] lap_ld_launch,
     output reg [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
-    output reg [    2*`TKY_VA_W-1:0] lap_ld_va,
-
-    // Predicted dispatches for the counters
-    output reg [             1:0] evt_pred_valid,
-    output reg [2*`TKY_TID_W-1:0] evt_pred_tid
+    output reg [    2*`TKY_VA_W-1:0] lap_ld_va
 );
 
   localparam ENTRIES = `TKY_LAP_ENTRIES;
@@ -584,15 +580,11 @@ module tky_lap_lookup #(
       lap_ld_launch <= 2'b00;
       lap_ld_lq_idx <= {(2 * IDX_W) {1'b0}};
       lap_ld_va <= {(2 * `TKY_VA_W) {1'b0}};
-      evt_pred_valid <= 2'b00;
-      evt_pred_tid <= {(2 * `TKY_TID_W) {1'b0}};
     end else begin
       lap_ld_valid <= look_count;
       lap_ld_launch <= look_pred;
       lap_ld_lq_idx <= {look_idx_reg[1], look_idx_reg[0]};
       lap_ld_va <= {look_va[1], look_va[0]};
-      evt_pred_valid <= look_pred;
-      evt_pred_tid <= look_tid_reg;
     end
   end
 

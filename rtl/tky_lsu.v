@@ -659,11 +659,6 @@ module tky_lsu #(
   wire [       LQ_DEPTH-1:0] pred_open_vec;
   wire [       LQ_DEPTH-1:0] ord_discard_vec;
   wire [       LQ_DEPTH-1:0] pred_unread_vec;
-  // No counter counts address predictions as such, so their pulses have no reader
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                1:0] lap_evt_pred_valid;
-  wire [   2*`TKY_TID_W-1:0] lap_evt_pred_tid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                1:0] lap_evt_launch_valid;
   wire [   2*`TKY_TID_W-1:0] lap_evt_launch_tid;
   wire [                1:0] lap_evt_mis_valid;
@@ -696,9 +691,7 @@ module tky_lsu #(
       .lap_ld_valid   (lap_ld_valid),
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
-      .lap_ld_va      (lap_ld_va),
-      .evt_pred_valid (lap_evt_pred_valid),
-      .evt_pred_tid   (lap_evt_pred_tid)
+      .lap_ld_va      (lap_ld_va)
   );
 
   // Predicted launches and their verification

@@ -10,7 +10,7 @@ module tky_lap_sva #(
     input logic [                 1:0] s_disp_ld_valid,
     input logic [                 1:0] lap_ld_valid,
     input logic [                 1:0] lap_ld_launch,
-    input logic [    2*`TKY_TID_W-1:0] evt_pred_tid,
+    input logic [    2*`TKY_TID_W-1:0] look_tid,
     input logic [`TKY_MAX_THREADS-1:0] repairing
 );
 
@@ -33,14 +33,18 @@ module tky_lap_sva #(
 
   // A thread predicts nothing while it recounts
   logic [`TKY_MAX_THREADS-1:0] repairing_prev;
+  logic [    2*`TKY_TID_W-1:0] launch_tid;
   logic                        launch_in_repair;
 
-  always @(posedge clk) repairing_prev <= repairing;
+  always @(posedge clk) begin
+    repairing_prev <= repairing;
+    launch_tid <= look_tid;
+  end
 
   always_comb begin
     launch_in_repair = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (lap_ld_launch[k] && repairing_prev[evt_pred_tid[k*`TKY_TID_W+:`TKY_TID_W]])
+      if (lap_ld_launch[k] && repairing_prev[launch_tid[k*`TKY_TID_W+:`TKY_TID_W]])
         launch_in_repair = 1'b1;
     end
   end
@@ -341,7 +345,7 @@ bind tky_lap tky_lap_sva #(
     .s_disp_ld_valid(s_disp_ld_valid),
     .lap_ld_valid   (lap_ld_valid),
     .lap_ld_launch  (lap_ld_launch),
-    .evt_pred_tid   (evt_pred_tid),
+    .look_tid       (u_lookup.look_tid_reg),
     .repairing      (repairing)
 );
 

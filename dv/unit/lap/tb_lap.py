@@ -259,7 +259,6 @@ class Bench:
         launch = int(dut.lap_ld_launch.value)
         idx = int(dut.lap_ld_lq_idx.value)
         va = int(dut.lap_ld_va.value)
-        evt = int(dut.evt_pred_valid.value)
         for k, (counted, pred, lq, want_va) in enumerate(outputs):
             got_valid = (valid >> k) & 1
             got_launch = (launch >> k) & 1
@@ -267,7 +266,6 @@ class Bench:
                 f"cycle {self.cycle} slot {k}: counted {got_valid}, model {int(counted)}")
             assert got_launch == int(pred), (
                 f"cycle {self.cycle} slot {k}: predicted {got_launch}, model {int(pred)}")
-            assert ((evt >> k) & 1) == int(pred), f"cycle {self.cycle} slot {k}: event mismatch"
             if counted:
                 assert field(idx, k, IDX_W) == lq, f"cycle {self.cycle} slot {k}: LQ index"
                 assert field(va, k, VA_W) == want_va, (
