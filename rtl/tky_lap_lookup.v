@@ -186,39 +186,29 @@ module tky_lap_lookup #(
 
   // Tell whether address minus last fits a signed stride. The carry out of the low bits picks
   // which high differences of 0, +1 or -1 fit, and each is checked without a carry chain.
+  localparam [`TKY_VA_W-1:0] HIGH_ONE = 1 << (STRIDE_W - 1);
+
   function automatic stride_fits;
     input [`TKY_VA_W-1:0] address;
     input [`TKY_VA_W-1:0] last;
+    reg [`TKY_VA_W-1:0] address_high;
+    reg [`TKY_VA_W-1:0] last_high;
     reg low_carry;
-    reg same_high;
-    reg address_above;
-    reg last_above;
     begin
+      address_high = {address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}};
+      last_high = {last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}};
       low_carry = address[STRIDE_W-2:0] >= last[STRIDE_W-2:0];
-      same_high = address[`TKY_VA_W-1:STRIDE_W-1] == last[`TKY_VA_W-1:STRIDE_W-1];
-      address_above = sum_equal(
-          {
-            last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            {(`TKY_VA_W - STRIDE_W) {1'b0}}, 1'b1, {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          }
-      );
-      last_above = sum_equal(
-          {
-            address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            {(`TKY_VA_W - STRIDE_W) {1'b0}}, 1'b1, {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          }
-      );
-      stride_fits = same_high || (low_carry ? last_above : address_above);
+      stride_fits = address_high == last_high ||
+          (low_carry ? sum_equal(address_high, HIGH_ONE, last_high) :
+           sum_equal(last_high, HIGH_ONE, address_high));
+    end
+  endfunction
+
+  // Sign-extend a stride to an address
+  function automatic [`TKY_VA_W-1:0] widen;
+    input [STRIDE_W-1:0] stride;
+    begin
+      widen = {{(`TKY_VA_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
     end
   endfunction
 
@@ -401,49 +391,43 @@ module tky_lap_lookup #(
   end
 
   // Train both commit slots in order
-  reg [ STRIDE_W-1:0] t_stride         [0:1];
-  reg [ TRIPLE_W-1:0] t_triple         [0:1];
-  reg                 same_train;
-  reg [ TRIPLE_W-1:0] triple_addr      [0:1];
-  reg                 older_fits;
+  reg [  STRIDE_W-1:0] train_stride     [0:1];
+  reg [  TRIPLE_W-1:0] train_triple     [0:1];
+  reg                  same_train;
+  reg [  TRIPLE_W-1:0] triple_addr      [0:1];
+  reg                  older_fits;
 
-  reg [`TKY_VA_W-1:0] view_last;
-  reg [ STRIDE_W-1:0] delta;
-  reg [ TRIPLE_W-1:0] view_triple_last;
-  reg                 delta_fits;
-  reg                 known;
-  reg [`TKY_VA_W-1:0] last_older;
-  reg [`TKY_VA_W-1:0] stride_older;
+  reg [ `TKY_VA_W-1:0] view_last;
+  reg [  STRIDE_W-1:0] delta;
+  reg [  TRIPLE_W-1:0] view_triple_last;
+  reg                  delta_fits;
+  reg                  known;
+  reg [ `TKY_VA_W-1:0] last_older;
+  reg [ `TKY_VA_W-1:0] stride_older;
 
   // Match each slot against its own row, and the younger slot of a pair on one entry against
   // each new stride the older slot can leave. The younger slot takes the row's stride, the older
   // address minus the row's last, or zero, so each case is checked on the row without the
   // subtraction, and the older slot's result only selects.
-  reg [          1:0] row_known;
-  reg [          1:0] row_match;
-  reg                 pair_known;
-  reg [          2:0] pair_case;
-  reg [    ROW_W-1:0] match_row;
+  reg [           1:0] row_known;
+  reg [           1:0] row_match;
+  reg                  pair_known;
+  reg [           2:0] pair_case;
+  reg [TRIPLE_LSB-1:0] match_row;
 
   always @* begin : match_rows
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      match_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
+      match_row = rd_data[(PORT_TRAIN+k)*ROW_W+:TRIPLE_LSB];
       row_known[k] = valid_reg[trn_entry_reg[k]] && match_row[TAG_LSB+:TAG_W] == trn_tag_reg[k];
-      row_match[k] = row_known[k] && sum_equal(
-        match_row[LAST_LSB+:`TKY_VA_W],
-        {{(`TKY_VA_W - STRIDE_W) {match_row[STRIDE_LSB+STRIDE_W-1]}}, match_row[STRIDE_LSB+:STRIDE_W]},
-        trn_addr[k]
-      );
+      row_match[k] = row_known[k] && sum_equal(match_row[LAST_LSB+:`TKY_VA_W],
+                                               widen(match_row[STRIDE_LSB+:STRIDE_W]), trn_addr[k]);
     end
-    last_older = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
-    stride_older = {
-      {(`TKY_VA_W - STRIDE_W) {rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+STRIDE_W-1]}},
-      rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]
-    };
-    older_fits = stride_fits(trn_addr[0], last_older);
-    pair_known = trn_tag_reg[0] == trn_tag_reg[1];
+    last_older   = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
+    stride_older = widen(rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]);
+    older_fits   = stride_fits(trn_addr[0], last_older);
+    pair_known   = trn_tag_reg[0] == trn_tag_reg[1];
     pair_case[0] = sum_equal(trn_addr[0], stride_older, trn_addr[1]);
     pair_case[1] = sum_equal(trn_addr[1], last_older, {trn_addr[0][`TKY_VA_W-2:0], 1'b0});
     pair_case[2] = trn_addr[1] == trn_addr[0];
@@ -477,16 +461,16 @@ module tky_lap_lookup #(
 
       // A matching training leaves the stride as it was, and its delta equals that stride, so
       // the match result stays off the write data and drives only the ports.
-      t_stride[k] = {STRIDE_W{1'b0}};
-      t_triple[k] = {TRIPLE_W{1'b0}};
+      train_stride[k] = {STRIDE_W{1'b0}};
+      train_triple[k] = {TRIPLE_W{1'b0}};
       if (known && delta_fits) begin
-        t_stride[k] = delta;
-        t_triple[k] = triple_addr[k] - view_triple_last;
+        train_stride[k] = delta;
+        train_triple[k] = triple_addr[k] - view_triple_last;
       end
 
       wr_valid[k] = trn_valid[k];
       wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_reg[k];
-      wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr[k], trn_tag_reg[k]};
+      wr_data[k*ROW_W+:ROW_W] = {train_triple[k], train_stride[k], trn_addr[k], trn_tag_reg[k]};
     end
   end
 
