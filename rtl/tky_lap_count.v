@@ -57,16 +57,8 @@ module tky_lap_count #(
   reg [      COUNT_W-1:0] count_reg   [0:LOCALS-1];
   reg [      COUNT_W-1:0] count_next  [0:LOCALS-1];
 
-  // Tell whether an entry number belongs to this thread
-  function automatic own_entry;
-    input [`TKY_TID_W-1:0] tid;
-    begin
-      own_entry = tid == OWN;
-    end
-  endfunction
-
   // Send the entries of last cycle's mismatches back to init before any use
-  reg [`TKY_LAP_ST_W-1:0] state_now[0:LOCALS-1];
+  reg [`TKY_LAP_ST_W-1:0] state_now   [0:LOCALS-1];
 
   always @* begin : apply_mismatches
     integer n;
@@ -97,26 +89,26 @@ module tky_lap_count #(
   );
 
   // Find the training state of both slots, the younger slot seeing the older one's result
-  reg [1:0] t_counted;
-  reg [`TKY_LAP_ST_W-1:0] t_state[0:1];
+  reg [1:0] train_counted;
+  reg [`TKY_LAP_ST_W-1:0] train_state[0:1];
   reg [`TKY_LAP_ST_W-1:0] view_state;
   reg [LOCAL_W-1:0] trn_local[0:1];
 
-  always @* begin : train_state
+  always @* begin : find_training
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
       trn_local[k] = trn_entry[k*ENTRY_W+:LOCAL_W];
       if (k == 1 && same_train) begin
-        view_state   = t_state[0];
-        t_counted[k] = trn_counted[1] && !trn_clear[0];
+        view_state = train_state[0];
+        train_counted[k] = trn_counted[1] && !trn_clear[0];
       end else begin
-        view_state   = state_now[trn_local[k]];
-        t_counted[k] = trn_counted[k];
+        view_state = state_now[trn_local[k]];
+        train_counted[k] = trn_counted[k];
       end
-      t_state[k] = `TKY_LAP_INIT;
+      train_state[k] = `TKY_LAP_INIT;
       if (match[k])
-        t_state[k] = (view_state == `TKY_LAP_INIT) ? `TKY_LAP_TRANSIENT : `TKY_LAP_STEADY;
+        train_state[k] = (view_state == `TKY_LAP_INIT) ? `TKY_LAP_TRANSIENT : `TKY_LAP_STEADY;
     end
   end
 
@@ -129,10 +121,10 @@ module tky_lap_count #(
     for (n = 0; n < LOCALS; n = n + 1) state_next[n] = state_now[n];
 
     for (k = 0; k < 2; k = k + 1) begin
-      if (trn_valid[k] && own_entry(trn_entry[k*ENTRY_W+LOCAL_W+:`TKY_TID_W])) begin
-        state_next[trn_local[k]] = t_state[k];
+      if (trn_valid[k] && trn_entry[k*ENTRY_W+LOCAL_W+:`TKY_TID_W] == OWN) begin
+        state_next[trn_local[k]] = train_state[k];
         if (trn_clear[k]) synced_next[trn_local[k]] = 1'b0;
-        if (match[k] && t_counted[k]) synced_next[trn_local[k]] = 1'b1;
+        if (match[k] && train_counted[k]) synced_next[trn_local[k]] = 1'b1;
       end
     end
   end
@@ -164,7 +156,7 @@ module tky_lap_count #(
           look_add = look_add + 2'd1;
         if (trn_valid[k] && trn_entry[k*ENTRY_W+:ENTRY_W] == {OWN, n[LOCAL_W-1:0]}) begin
           if (trn_clear[k]) clear_count = 1'b1;
-          if (match[k] && t_counted[k]) sub_count = sub_count + 2'd1;
+          if (match[k] && train_counted[k]) sub_count = sub_count + 2'd1;
         end
       end
       count_keep = count_reg[n] + {{(COUNT_W - 2) {1'b0}}, add_count} +
