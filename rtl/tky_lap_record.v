@@ -153,17 +153,14 @@ module tky_lap_record #(
 
   always @* begin : pick_recount
     integer i;
-    integer k;
 
     pick_first  = lowest(live_reg & recount_reg);
     pick_second = lowest(live_reg & recount_reg & ~pick_first);
     pick_valid  = {|pick_second, |pick_first};
     pick_entry  = {(2 * ENTRY_W) {1'b0}};
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      for (k = 0; k < ENTRY_W; k = k + 1) begin
-        pick_entry[k] = pick_entry[k] | (pick_first[i] & inst_entry_reg[i][k]);
-        pick_entry[ENTRY_W+k] = pick_entry[ENTRY_W+k] | (pick_second[i] & inst_entry_reg[i][k]);
-      end
+      pick_entry = pick_entry |
+          ({{ENTRY_W{pick_second[i]}}, {ENTRY_W{pick_first[i]}}} & {2{inst_entry_reg[i]}});
     end
   end
 
