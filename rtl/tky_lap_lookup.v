@@ -35,7 +35,7 @@ module tky_lap_lookup #(
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
-    // Record state: the commits that train, registered, and the looked-up records still live
+    // Registered trainings, and the looked-up records still live
     input wire [                 1:0] trn_valid,
     input wire [                 1:0] look_live,
     input wire [`TKY_MAX_THREADS-1:0] repairing,

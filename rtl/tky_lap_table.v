@@ -38,7 +38,7 @@ module tky_lap_table #(
   localparam HALVES = 2;
   localparam COPIES = SETS * HALVES;
 
-  // Write buffer: rows being written
+  // Rows being written
   reg  [        1:0] pend_valid_reg;
   reg  [ENTRY_W-1:0] pend_entry_reg [             0:1];
   reg  [  ROW_W-1:0] pend_data_reg  [             0:1];
@@ -117,8 +117,8 @@ module tky_lap_table #(
   // Choose each bit of a read while its address is presented, from the four copies of its row
   // and the row that the write buffer will hold. A select shared by the whole row would fan out to
   // every bit, which costs the read cycle a long buffer chain, so each bit keeps its own select
-  // per copy. A bit reads the copies whose selects are set, and one where the selects of the two
-  // halves of set 0 are both set, which happens only for a buffered row.
+  // per copy. A buffered row loads its own bits into every select, and the AND of the first two
+  // selects returns them.
   reg [READS*COPIES*ROW_W-1:0] sel_next;
   reg [READS*COPIES*ROW_W-1:0] sel_reg;
   reg [             ROW_W-1:0] buffer_row;

@@ -189,9 +189,8 @@ module tky_lq_order_half #(
     end
   end
 
-  // Find loads that may be on a searched line
-  // Both searches share one vector, so a load on either line counts for both, which can only add
-  // replays.
+  // Find loads that may be on a searched line. Both searches share one vector, so a load on
+  // either line counts for both, which can only add replays.
   always @(*) begin : find_near
     integer i;
     integer s;
