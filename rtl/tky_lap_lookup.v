@@ -35,7 +35,7 @@ module tky_lap_lookup #(
     input wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
     input wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] s_flush_rob,
 
-    // Record state: the commits that train, registered, and the looked-up records still live
+    // Registered trainings, and the looked-up records still live
     input wire [                 1:0] trn_valid,
     input wire [                 1:0] look_live,
     input wire [`TKY_MAX_THREADS-1:0] repairing,
@@ -59,11 +59,7 @@ module tky_lap_lookup #(
     output reg [                1:0] lap_ld_valid,
     output reg [                1:0] lap_ld_launch,
     output reg [2*`TKY_LQ_IDX_W-1:0] lap_ld_lq_idx,
-    output reg [    2*`TKY_VA_W-1:0] lap_ld_va,
-
-    // Predicted dispatches for the counters
-    output reg [             1:0] evt_pred_valid,
-    output reg [2*`TKY_TID_W-1:0] evt_pred_tid
+    output reg [    2*`TKY_VA_W-1:0] lap_ld_va
 );
 
   localparam ENTRIES = `TKY_LAP_ENTRIES;
@@ -190,39 +186,29 @@ module tky_lap_lookup #(
 
   // Tell whether address minus last fits a signed stride. The carry out of the low bits picks
   // which high differences of 0, +1 or -1 fit, and each is checked without a carry chain.
+  localparam [`TKY_VA_W-1:0] HIGH_ONE = 1 << (STRIDE_W - 1);
+
   function automatic stride_fits;
     input [`TKY_VA_W-1:0] address;
     input [`TKY_VA_W-1:0] last;
+    reg [`TKY_VA_W-1:0] address_high;
+    reg [`TKY_VA_W-1:0] last_high;
     reg low_carry;
-    reg same_high;
-    reg address_above;
-    reg last_above;
     begin
+      address_high = {address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}};
+      last_high = {last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}};
       low_carry = address[STRIDE_W-2:0] >= last[STRIDE_W-2:0];
-      same_high = address[`TKY_VA_W-1:STRIDE_W-1] == last[`TKY_VA_W-1:STRIDE_W-1];
-      address_above = sum_equal(
-          {
-            last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            {(`TKY_VA_W - STRIDE_W) {1'b0}}, 1'b1, {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          }
-      );
-      last_above = sum_equal(
-          {
-            address[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            {(`TKY_VA_W - STRIDE_W) {1'b0}}, 1'b1, {(STRIDE_W - 1) {1'b0}}
-          },
-          {
-            last[`TKY_VA_W-1:STRIDE_W-1], {(STRIDE_W - 1) {1'b0}}
-          }
-      );
-      stride_fits = same_high || (low_carry ? last_above : address_above);
+      stride_fits = address_high == last_high ||
+          (low_carry ? sum_equal(address_high, HIGH_ONE, last_high) :
+           sum_equal(last_high, HIGH_ONE, address_high));
+    end
+  endfunction
+
+  // Sign-extend a stride to an address
+  function automatic [`TKY_VA_W-1:0] widen;
+    input [STRIDE_W-1:0] stride;
+    begin
+      widen = {{(`TKY_VA_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
     end
   endfunction
 
@@ -405,49 +391,43 @@ module tky_lap_lookup #(
   end
 
   // Train both commit slots in order
-  reg [ STRIDE_W-1:0] t_stride         [0:1];
-  reg [ TRIPLE_W-1:0] t_triple         [0:1];
-  reg                 same_train;
-  reg [ TRIPLE_W-1:0] triple_addr      [0:1];
-  reg                 older_fits;
+  reg [  STRIDE_W-1:0] train_stride     [0:1];
+  reg [  TRIPLE_W-1:0] train_triple     [0:1];
+  reg                  same_train;
+  reg [  TRIPLE_W-1:0] triple_addr      [0:1];
+  reg                  older_fits;
 
-  reg [`TKY_VA_W-1:0] view_last;
-  reg [ STRIDE_W-1:0] delta;
-  reg [ TRIPLE_W-1:0] view_triple_last;
-  reg                 delta_fits;
-  reg                 known;
-  reg [`TKY_VA_W-1:0] last_older;
-  reg [`TKY_VA_W-1:0] stride_older;
+  reg [ `TKY_VA_W-1:0] view_last;
+  reg [  STRIDE_W-1:0] delta;
+  reg [  TRIPLE_W-1:0] view_triple_last;
+  reg                  delta_fits;
+  reg                  known;
+  reg [ `TKY_VA_W-1:0] last_older;
+  reg [ `TKY_VA_W-1:0] stride_older;
 
   // Match each slot against its own row, and the younger slot of a pair on one entry against
   // each new stride the older slot can leave. The younger slot takes the row's stride, the older
   // address minus the row's last, or zero, so each case is checked on the row without the
   // subtraction, and the older slot's result only selects.
-  reg [          1:0] row_known;
-  reg [          1:0] row_match;
-  reg                 pair_known;
-  reg [          2:0] pair_case;
-  reg [    ROW_W-1:0] match_row;
+  reg [           1:0] row_known;
+  reg [           1:0] row_match;
+  reg                  pair_known;
+  reg [           2:0] pair_case;
+  reg [TRIPLE_LSB-1:0] match_row;
 
   always @* begin : match_rows
     integer k;
 
     for (k = 0; k < 2; k = k + 1) begin
-      match_row = rd_data[(PORT_TRAIN+k)*ROW_W+:ROW_W];
+      match_row = rd_data[(PORT_TRAIN+k)*ROW_W+:TRIPLE_LSB];
       row_known[k] = valid_reg[trn_entry_reg[k]] && match_row[TAG_LSB+:TAG_W] == trn_tag_reg[k];
-      row_match[k] = row_known[k] && sum_equal(
-        match_row[LAST_LSB+:`TKY_VA_W],
-        {{(`TKY_VA_W - STRIDE_W) {match_row[STRIDE_LSB+STRIDE_W-1]}}, match_row[STRIDE_LSB+:STRIDE_W]},
-        trn_addr[k]
-      );
+      row_match[k] = row_known[k] && sum_equal(match_row[LAST_LSB+:`TKY_VA_W],
+                                               widen(match_row[STRIDE_LSB+:STRIDE_W]), trn_addr[k]);
     end
-    last_older = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
-    stride_older = {
-      {(`TKY_VA_W - STRIDE_W) {rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+STRIDE_W-1]}},
-      rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]
-    };
-    older_fits = stride_fits(trn_addr[0], last_older);
-    pair_known = trn_tag_reg[0] == trn_tag_reg[1];
+    last_older   = rd_data[PORT_TRAIN*ROW_W+LAST_LSB+:`TKY_VA_W];
+    stride_older = widen(rd_data[PORT_TRAIN*ROW_W+STRIDE_LSB+:STRIDE_W]);
+    older_fits   = stride_fits(trn_addr[0], last_older);
+    pair_known   = trn_tag_reg[0] == trn_tag_reg[1];
     pair_case[0] = sum_equal(trn_addr[0], stride_older, trn_addr[1]);
     pair_case[1] = sum_equal(trn_addr[1], last_older, {trn_addr[0][`TKY_VA_W-2:0], 1'b0});
     pair_case[2] = trn_addr[1] == trn_addr[0];
@@ -481,16 +461,16 @@ module tky_lap_lookup #(
 
       // A matching training leaves the stride as it was, and its delta equals that stride, so
       // the match result stays off the write data and drives only the ports.
-      t_stride[k] = {STRIDE_W{1'b0}};
-      t_triple[k] = {TRIPLE_W{1'b0}};
+      train_stride[k] = {STRIDE_W{1'b0}};
+      train_triple[k] = {TRIPLE_W{1'b0}};
       if (known && delta_fits) begin
-        t_stride[k] = delta;
-        t_triple[k] = triple_addr[k] - view_triple_last;
+        train_stride[k] = delta;
+        train_triple[k] = triple_addr[k] - view_triple_last;
       end
 
       wr_valid[k] = trn_valid[k];
       wr_entry[k*ENTRY_W+:ENTRY_W] = trn_entry_reg[k];
-      wr_data[k*ROW_W+:ROW_W] = {t_triple[k], t_stride[k], trn_addr[k], trn_tag_reg[k]};
+      wr_data[k*ROW_W+:ROW_W] = {train_triple[k], train_stride[k], trn_addr[k], trn_tag_reg[k]};
     end
   end
 
@@ -584,15 +564,11 @@ module tky_lap_lookup #(
       lap_ld_launch <= 2'b00;
       lap_ld_lq_idx <= {(2 * IDX_W) {1'b0}};
       lap_ld_va <= {(2 * `TKY_VA_W) {1'b0}};
-      evt_pred_valid <= 2'b00;
-      evt_pred_tid <= {(2 * `TKY_TID_W) {1'b0}};
     end else begin
       lap_ld_valid <= look_count;
       lap_ld_launch <= look_pred;
       lap_ld_lq_idx <= {look_idx_reg[1], look_idx_reg[0]};
       lap_ld_va <= {look_va[1], look_va[0]};
-      evt_pred_valid <= look_pred;
-      evt_pred_tid <= look_tid_reg;
     end
   end
 

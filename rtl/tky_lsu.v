@@ -485,7 +485,6 @@ module tky_lsu #(
   wire [2*`TKY_LQ_IDX_W-1:0] stg_e2_lq_idx;
   wire [1:0] stg_e2_high;
   wire [1:0] stg_e3_high;
-  wire [LQ_DEPTH-1:0] exec_sent;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2*`TKY_PA_WORD_W-1:0] stg_e2_pa;
   wire [2*`TKY_WORD_BYTES-1:0] stg_e2_mask;
@@ -536,12 +535,6 @@ module tky_lsu #(
   wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob;
 
   wire [`TKY_MAX_THREADS*4-1:0] rpl_evt;
-  // The replay port carries the pending request, and the replay counters count from rpl_evt,
-  // so these views of the units have no reader here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`TKY_MAX_THREADS-1:0] rpl_pending;
-  wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] rpl_rob_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Predictor training from the violation pick
   wire train_valid;
@@ -666,11 +659,6 @@ module tky_lsu #(
   wire [       LQ_DEPTH-1:0] pred_open_vec;
   wire [       LQ_DEPTH-1:0] ord_discard_vec;
   wire [       LQ_DEPTH-1:0] pred_unread_vec;
-  // No counter counts address predictions as such, so their pulses have no reader
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                1:0] lap_evt_pred_valid;
-  wire [   2*`TKY_TID_W-1:0] lap_evt_pred_tid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                1:0] lap_evt_launch_valid;
   wire [   2*`TKY_TID_W-1:0] lap_evt_launch_tid;
   wire [                1:0] lap_evt_mis_valid;
@@ -703,9 +691,7 @@ module tky_lsu #(
       .lap_ld_valid   (lap_ld_valid),
       .lap_ld_launch  (lap_ld_launch),
       .lap_ld_lq_idx  (lap_ld_lq_idx),
-      .lap_ld_va      (lap_ld_va),
-      .evt_pred_valid (lap_evt_pred_valid),
-      .evt_pred_tid   (lap_evt_pred_tid)
+      .lap_ld_va      (lap_ld_va)
   );
 
   // Predicted launches and their verification
@@ -1187,7 +1173,6 @@ module tky_lsu #(
       .exec_pa1      (exec_pa1),
       .exec_mask1    (exec_mask1),
       .exec_split    (exec_split),
-      .exec_sent     (exec_sent),
       .exec_fwd0     (exec_fwd0),
       .exec_fwd_rob0 (exec_fwd_rob0),
       .exec_fwd1     (exec_fwd1),
@@ -1321,8 +1306,6 @@ module tky_lsu #(
       .m_rpl_valid     (m_rpl_valid),
       .m_rpl_rob       (m_rpl_rob),
       .m_rpl_cause     (m_rpl_cause),
-      .rpl_pending     (rpl_pending),
-      .rpl_rob_vec     (rpl_rob_vec),
       .rpl_evt         (rpl_evt)
   );
 
