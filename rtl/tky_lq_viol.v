@@ -209,9 +209,13 @@ module tky_lq_viol #(
 
   // Compare the store with the loads in E3, and retry E2 loads that met a store now or in the
   // previous cycle
-  reg [1:0] e3_hit;
-  reg       e3_source_young;
-  reg [1:0] e2_retry;
+  reg [           1:0] e3_hit;
+  reg                  e3_source_young;
+  reg [           1:0] e2_retry;
+  reg [`TKY_TID_W-1:0] e2_tid;
+  reg [     ROB_W-1:0] e2_rob;
+  reg [      PA_W-1:0] e2_pa;
+  reg [    MASK_W-1:0] e2_mask;
 
   always @* begin : search_stages
     integer p;
@@ -232,19 +236,13 @@ module tky_lq_viol #(
         if (e3_hit[p] && stg_e3_lq_idx[p*IDX_W+:IDX_W] == i[IDX_W-1:0]) stage_hit[i] = 1'b1;
       end
 
-      e2_retry[p] = stg_e2_valid[p] && ((srch_valid && violates(
-        stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W],
-        stg_e2_rob[p*ROB_W+:ROB_W],
-        stg_e2_pa[p*PA_W+:PA_W],
-        stg_e2_mask[p*MASK_W+:MASK_W],
-        store_now
-      )) || (last_valid_reg && violates(
-        stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W],
-        stg_e2_rob[p*ROB_W+:ROB_W],
-        stg_e2_pa[p*PA_W+:PA_W],
-        stg_e2_mask[p*MASK_W+:MASK_W],
-        store_last_reg
-      )));
+      e2_tid = stg_e2_tid[p*`TKY_TID_W+:`TKY_TID_W];
+      e2_rob = stg_e2_rob[p*ROB_W+:ROB_W];
+      e2_pa = stg_e2_pa[p*PA_W+:PA_W];
+      e2_mask = stg_e2_mask[p*MASK_W+:MASK_W];
+      e2_retry[p] = stg_e2_valid[p] &&
+          ((srch_valid && violates(e2_tid, e2_rob, e2_pa, e2_mask, store_now)) ||
+           (last_valid_reg && violates(e2_tid, e2_rob, e2_pa, e2_mask, store_last_reg)));
     end
   end
 
