@@ -155,7 +155,7 @@ module tky_tlb_miss #(
 
       // Join a walk already in flight
       for (s = WALKS - 1; s >= 0; s = s - 1) begin
-        if (busy[s] && same_page(tid_reg[s], vpn_reg[s], asid_reg[s], tid, vpn, asid)) begin
+        if (busy[s] && (tid_reg[s] == tid) && (vpn_reg[s] == vpn) && (asid_reg[s] == asid)) begin
           found    = 1'b1;
           found_id = s[`TKY_WALK_IDX_W-1:0];
         end
@@ -163,14 +163,9 @@ module tky_tlb_miss #(
 
       // Join a walk started by an earlier port this cycle
       for (q = 0; q < r; q = q + 1) begin
-        if (!found && allocated[q] && same_page(
-                req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W],
-                req_vpn_reg[q*`TKY_VPN_W+:`TKY_VPN_W],
-                req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W],
-                tid,
-                vpn,
-                asid
-            )) begin
+        if (!found && allocated[q] && (req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W] == tid) &&
+            (req_vpn_reg[q*`TKY_VPN_W+:`TKY_VPN_W] == vpn) &&
+            (req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W] == asid)) begin
           found    = 1'b1;
           found_id = alloc_id[q*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W];
         end
@@ -328,17 +323,5 @@ module tky_tlb_miss #(
   end
 
   assign evt_walk = evt_walk_reg;
-
-  function automatic same_page;
-    input [`TKY_TID_W-1:0] tid_a;
-    input [`TKY_VPN_W-1:0] vpn_a;
-    input [`TKY_ASID_W-1:0] asid_a;
-    input [`TKY_TID_W-1:0] tid_b;
-    input [`TKY_VPN_W-1:0] vpn_b;
-    input [`TKY_ASID_W-1:0] asid_b;
-    begin
-      same_page = (tid_a == tid_b) && (vpn_a == vpn_b) && (asid_a == asid_b);
-    end
-  endfunction
 
 endmodule
