@@ -1,9 +1,6 @@
 `verilator_config
 // Lint waivers, each with its reason
 
-// No event counter counts the dependence predictor's periodic clears, so its clear pulse has no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'mdp_evt_clear'*"
-
 // Every atomic runs after the older stores have drained and holds younger loads until it
 // completes, so it acts as if both aq and rl were set and the bits have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"

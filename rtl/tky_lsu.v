@@ -778,7 +778,6 @@ module tky_lsu #(
   // Memory dependence predictor
   wire [1:0] mdp_evt_hold;
   wire [2*`TKY_TID_W-1:0] mdp_evt_hold_tid;
-  wire mdp_evt_clear;
 
   tky_mdp #(
       .THREADS (THREADS),
@@ -828,8 +827,7 @@ module tky_lsu #(
       .mdp_ld_lq_idx   (mdp_ld_lq_idx),
       .mdp_ld_wait_mask(mdp_ld_wait_mask),
       .evt_hold        (mdp_evt_hold),
-      .evt_hold_tid    (mdp_evt_hold_tid),
-      .evt_clear       (mdp_evt_clear)
+      .evt_hold_tid    (mdp_evt_hold_tid)
   );
 
   // Load queue

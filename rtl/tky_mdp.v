@@ -64,13 +64,13 @@ module tky_mdp #(
     output wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
     output wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
 
-    // Event pulses
+    // Hold events
     output wire [             1:0] evt_hold,
-    output wire [2*`TKY_TID_W-1:0] evt_hold_tid,
-    output wire                    evt_clear
+    output wire [2*`TKY_TID_W-1:0] evt_hold_tid
 );
 
-  localparam HASH_W = `TKY_MDP_IDX_W - `TKY_TID_W - `TKY_CTX_W;
+  localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
+  localparam HASH_W = `TKY_MDP_IDX_W - PART_W;
   localparam PC_TAG_W = `TKY_MDP_TAG_W;
   localparam INDEX_W = `TKY_MDP_IDX_W;
   localparam LQ_W = `TKY_LQ_IDX_W;
@@ -79,68 +79,70 @@ module tky_mdp #(
   localparam SEQ_W = `TKY_MDP_SEQ_W;
   localparam DIST_W = `TKY_MDP_DIST_W;
   localparam ENTRIES = `TKY_MDP_ENTRIES;
+  localparam SLOTS = 1 << `TKY_CTX_W;
 
   // Stage-1 ops and the training pair between the lookup and the training read
-  wire [                                  1:0] ld1_valid;
-  wire [                     2*`TKY_TID_W-1:0] ld1_tid;
-  wire [                           2*LQ_W-1:0] ld1_lq_idx;
-  wire [                         2*HASH_W-1:0] ld1_hash;
-  wire [                       2*PC_TAG_W-1:0] ld1_tag;
-  wire                                         st1_valid;
-  wire [                       `TKY_TID_W-1:0] st1_tid;
-  wire [                             SQ_W-1:0] st1_sq_idx;
-  wire [                           HASH_W-1:0] st1_hash;
-  wire [                         PC_TAG_W-1:0] st1_tag;
-  wire                                         train1_valid;
-  wire [                          INDEX_W-1:0] train1_load_index;
-  wire [                         PC_TAG_W-1:0] train1_load_tag;
-  wire [                          INDEX_W-1:0] train1_store_index;
-  wire [                         PC_TAG_W-1:0] train1_store_tag;
-  wire                                         train1_trained;
-  wire                                         train1_epoch;
-  wire [                                  1:0] ld2_trained;
-  wire [                                  1:0] ld2_epoch;
+  wire [                        1:0] ld1_valid;
+  wire [           2*`TKY_TID_W-1:0] ld1_tid;
+  wire [                 2*LQ_W-1:0] ld1_lq_idx;
+  wire [               2*HASH_W-1:0] ld1_hash;
+  wire [             2*PC_TAG_W-1:0] ld1_tag;
+  wire                               st1_valid;
+  wire [             `TKY_TID_W-1:0] st1_tid;
+  wire [                   SQ_W-1:0] st1_sq_idx;
+  wire [                 HASH_W-1:0] st1_hash;
+  wire [               PC_TAG_W-1:0] st1_tag;
+  wire                               train1_valid;
+  wire [                INDEX_W-1:0] train1_load_index;
+  wire [               PC_TAG_W-1:0] train1_load_tag;
+  wire [                INDEX_W-1:0] train1_store_index;
+  wire [               PC_TAG_W-1:0] train1_store_tag;
+  wire                               train1_trained;
+  wire                               train1_epoch;
+  wire [                        1:0] ld2_trained;
+  wire [                        1:0] ld2_epoch;
 
   // Entry bits and the merged training update between the tables and the bits
-  wire [                 `TKY_MDP_ENTRIES-1:0] set_valid_vec;
-  wire [                 `TKY_MDP_ENTRIES-1:0] alias_vec;
-  wire [                 `TKY_MDP_ENTRIES-1:0] epoch_vec;
-  wire                                         train2_valid;
-  wire [                          INDEX_W-1:0] train2_load_index;
-  wire [                          INDEX_W-1:0] train2_store_index;
-  wire                                         train2_load_owner;
-  wire                                         train2_load_sticky;
-  wire                                         train2_load_fresh;
-  wire [                         PC_TAG_W-1:0] train2_load_tag;
-  wire [                         PC_TAG_W-1:0] train2_store_tag;
-  wire [         2*(1<<`TKY_CTX_W)*DIST_W-1:0] ld1_dist_row;
-  wire [2*(1<<`TKY_CTX_W)*`TKY_MDP_CONF_W-1:0] ld1_conf_row;
+  wire [                ENTRIES-1:0] set_valid_vec;
+  wire [                ENTRIES-1:0] alias_vec;
+  wire [                ENTRIES-1:0] epoch_vec;
+  wire                               train2_valid;
+  wire [                INDEX_W-1:0] train2_load_index;
+  wire [                INDEX_W-1:0] train2_store_index;
+  wire                               train2_load_owner;
+  wire                               train2_load_sticky;
+  wire                               train2_load_fresh;
+  wire [               PC_TAG_W-1:0] train2_load_tag;
+  wire [               PC_TAG_W-1:0] train2_store_tag;
+  wire [         2*SLOTS*DIST_W-1:0] ld1_dist_row;
+  wire [2*SLOTS*`TKY_MDP_CONF_W-1:0] ld1_conf_row;
 
   // Delivered predictions and the load pipe's learning between the lookup, the records and the fields
-  wire [                                  1:0] ld3_valid;
-  wire [                           2*LQ_W-1:0] ld3_lq_idx;
-  wire [                                  1:0] ld3_held;
-  wire [                      2*SET_TAG_W-1:0] ld3_tag;
-  wire [                          2*SEQ_W-1:0] ld3_count;
-  wire [                         2*DIST_W-1:0] ld3_dist;
-  wire [                                  1:0] learn1_store;
-  wire [                           2*SQ_W-1:0] learn1_sq_idx;
-  wire [                                  1:0] learn2_member;
-  wire [                      2*SET_TAG_W-1:0] learn2_tag;
-  wire [                          2*SEQ_W-1:0] learn2_seq;
-  wire [                                  1:0] learn_valid;
-  wire [                        2*INDEX_W-1:0] learn_index;
-  wire [                                  1:0] learn_record;
-  wire [                       2*PC_TAG_W-1:0] learn_tag;
-  wire [                         2*DIST_W-1:0] learn_dist;
+  wire [                        1:0] ld3_valid;
+  wire [                 2*LQ_W-1:0] ld3_lq_idx;
+  wire [                        1:0] ld3_held;
+  wire [            2*SET_TAG_W-1:0] ld3_tag;
+  wire [                2*SEQ_W-1:0] ld3_count;
+  wire [               2*DIST_W-1:0] ld3_dist;
+  wire [                        1:0] learn1_store;
+  wire [                 2*SQ_W-1:0] learn1_sq_idx;
+  wire [                        1:0] learn2_member;
+  wire [            2*SET_TAG_W-1:0] learn2_tag;
+  wire [                2*SEQ_W-1:0] learn2_seq;
+  wire [                        1:0] learn_valid;
+  wire [              2*INDEX_W-1:0] learn_index;
+  wire [                        1:0] learn_record;
+  wire [             2*PC_TAG_W-1:0] learn_tag;
+  wire [               2*DIST_W-1:0] learn_dist;
 
   // Look up the tables and form the wait masks
   tky_mdp_lookup #(
       .THREADS (THREADS),
       .LQ_DEPTH(LQ_DEPTH),
       .SQ_DEPTH(SQ_DEPTH),
-      .HASH_W  (HASH_W),
-      .PC_TAG_W(PC_TAG_W)
+      .HASH_W   (HASH_W),
+      .PC_TAG_W (PC_TAG_W),
+      .SET_TAG_W(SET_TAG_W)
   ) u_lookup (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -214,15 +216,14 @@ module tky_mdp #(
       .mdp_ld_lq_idx     (mdp_ld_lq_idx),
       .mdp_ld_wait_mask  (mdp_ld_wait_mask),
       .evt_hold          (evt_hold),
-      .evt_hold_tid      (evt_hold_tid),
-      .evt_clear         (evt_clear)
+      .evt_hold_tid      (evt_hold_tid)
   );
 
   // Hold the valid, alias and violation bits of every entry
   tky_mdp_bits #(
-      .ENTRIES(`TKY_MDP_ENTRIES),
+      .ENTRIES(ENTRIES),
       .INDEX_W(INDEX_W),
-      .PART_W (`TKY_TID_W + `TKY_CTX_W)
+      .PART_W (PART_W)
   ) u_bits (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -245,7 +246,7 @@ module tky_mdp #(
       .HASH_W (HASH_W),
       .ENTRIES(ENTRIES),
       .INDEX_W(INDEX_W),
-      .PART_W (`TKY_TID_W + `TKY_CTX_W)
+      .PART_W (PART_W)
   ) u_conf (
       .clk              (clk),
       .rst_n            (rst_n),

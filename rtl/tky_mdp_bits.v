@@ -40,8 +40,8 @@ module tky_mdp_bits #(
   reg [ENTRIES*VIOL_W-1:0] viol_next;
   reg [DATA_W-1:0] timer_reg;
 
-  // Keep a copy of the clear timer, because the interval input may reach only one unit boundary
-  // on its way to these flops
+  // Count the interval on a copy of the lookup's clear timer, because clear_interval may cross only
+  // one unit boundary on its way to these flops
   wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
   wire clear = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
 
@@ -58,7 +58,10 @@ module tky_mdp_bits #(
   wire [VIOL_W-1:0] load_viol = viol_vec[train_load_index*VIOL_W+:VIOL_W];
   wire load_alias = alias_vec[train_load_index] && !clear;
   wire take = !load_alias || train_load_owner;
-  wire [VIOL_W:0] viol_count = {1'b0, (clear || !train_load_owner) ? {VIOL_W{1'b0}} : load_viol} + 1'b1;
+  wire restart = clear || !train_load_owner;
+  wire [VIOL_W:0] viol_count = {1'b0, restart ? {VIOL_W{1'b0}} : load_viol} + 1'b1;
+  wire [VIOL_W-1:0] viol_saturated = (viol_count > STICKY) ? STICKY[VIOL_W-1:0] :
+      viol_count[VIOL_W-1:0];
   wire sticky = viol_count >= STICKY;
 
   // Flip the load entry's epoch on a fresh violation and on the first one of its PC, so that the
@@ -72,8 +75,6 @@ module tky_mdp_bits #(
   // Clear and flush first, then apply the update, so an update in the clear cycle survives. Each
   // entry decodes the indices itself, because dynamic writes into the 1,024-bit vectors make
   // synthesis slow and large.
-  wire [VIOL_W-1:0] viol_saturated = (viol_count > STICKY) ? STICKY[VIOL_W-1:0] : viol_count[VIOL_W-1:0];
-
   always @* begin : next_bits
     integer i;
     reg emptied;

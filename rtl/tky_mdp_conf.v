@@ -56,7 +56,8 @@ module tky_mdp_conf #(
   reg [ENTRIES-1:0] frozen_vec;
   reg [ENTRIES-1:0] frozen_next;
 
-  // Count the interval on a copy of the timer, in step with the lookup's
+  // Count the interval on a copy of the lookup's clear timer, because clear_interval may cross only
+  // one unit boundary on its way to these flops
   wire [DATA_W:0] timer_plus = {1'b0, timer_reg} + 1'b1;
   wire clear = (clear_interval != {DATA_W{1'b0}}) && (timer_plus >= {1'b0, clear_interval});
 

@@ -6,8 +6,9 @@ module tky_mdp_lookup #(
     parameter THREADS  = 2,
     parameter LQ_DEPTH = 64,
     parameter SQ_DEPTH = 48,
-    parameter HASH_W   = 7,
-    parameter PC_TAG_W = 8
+    parameter HASH_W    = 7,
+    parameter PC_TAG_W  = 8,
+    parameter SET_TAG_W = `TKY_TID_W + `TKY_SSID_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -82,36 +83,34 @@ module tky_mdp_lookup #(
     output reg [                1:0] ld2_epoch_reg,
 
     // Predictions delivered last cycle, for the records of the load pipe's learning
-    output reg [                                                 1:0] ld3_valid_reg,
-    output reg [                                 2*`TKY_LQ_IDX_W-1:0] ld3_lq_reg,
-    output reg [                                                 1:0] ld3_held_reg,
-    output reg [2*(`TKY_TID_W+`TKY_CTX_W+`TKY_SSID_W-`TKY_CTX_W)-1:0] ld3_tag_reg,
-    output reg [                                2*`TKY_MDP_SEQ_W-1:0] ld3_count_reg,
-    output reg [                               2*`TKY_MDP_DIST_W-1:0] ld3_dist_reg,
+    output reg [                  1:0] ld3_valid_reg,
+    output reg [  2*`TKY_LQ_IDX_W-1:0] ld3_lq_reg,
+    output reg [                  1:0] ld3_held_reg,
+    output reg [      2*SET_TAG_W-1:0] ld3_tag_reg,
+    output reg [ 2*`TKY_MDP_SEQ_W-1:0] ld3_count_reg,
+    output reg [2*`TKY_MDP_DIST_W-1:0] ld3_dist_reg,
 
     // SQ entry read for the load pipe's learning
-    input  wire [                                                 1:0] learn_read_valid,
-    input  wire [                                 2*`TKY_SQ_IDX_W-1:0] learn_read_sq_idx,
-    output wire [                                                 1:0] learn_read_member,
-    output wire [2*(`TKY_TID_W+`TKY_CTX_W+`TKY_SSID_W-`TKY_CTX_W)-1:0] learn_read_tag,
-    output wire [                                2*`TKY_MDP_SEQ_W-1:0] learn_read_seq,
+    input  wire [                 1:0] learn_read_valid,
+    input  wire [ 2*`TKY_SQ_IDX_W-1:0] learn_read_sq_idx,
+    output wire [                 1:0] learn_read_member,
+    output wire [     2*SET_TAG_W-1:0] learn_read_tag,
+    output wire [2*`TKY_MDP_SEQ_W-1:0] learn_read_seq,
 
     // Prediction to the LQ
     output wire [                1:0] mdp_ld_valid,
     output wire [2*`TKY_LQ_IDX_W-1:0] mdp_ld_lq_idx,
     output wire [     2*SQ_DEPTH-1:0] mdp_ld_wait_mask,
 
-    // Event pulses
+    // Hold events
     output wire [             1:0] evt_hold,
-    output wire [2*`TKY_TID_W-1:0] evt_hold_tid,
-    output wire                    evt_clear
+    output wire [2*`TKY_TID_W-1:0] evt_hold_tid
 );
 
   localparam PART_W = `TKY_TID_W + `TKY_CTX_W;
   localparam INDEX_W = `TKY_MDP_IDX_W;
   localparam ROW_W = `TKY_TID_W + HASH_W;
   localparam SET_W = `TKY_SSID_W - `TKY_CTX_W;
-  localparam SQ_TAG_W = PART_W + SET_W;
   localparam LQ_W = `TKY_LQ_IDX_W;
   localparam SQ_W = `TKY_SQ_IDX_W;
   localparam DATA_W = `TKY_APB_DATA_W;
@@ -165,7 +164,7 @@ module tky_mdp_lookup #(
   reg  [              1:0] ld2_all_reg;
   reg  [              1:0] ld2_by_set_reg;
   reg  [     2*DIST_W-1:0] ld2_dist_reg;
-  reg  [   2*SQ_TAG_W-1:0] ld2_tag_reg;
+  reg  [  2*SET_TAG_W-1:0] ld2_tag_reg;
   reg  [      2*SEQ_W-1:0] ld2_count_reg;
 
   // Stores dispatched per thread and set, the sequence number of the next one
@@ -207,12 +206,12 @@ module tky_mdp_lookup #(
   wire [(1<<SQ_W)-1:0] sq_release_wide = {{((1 << SQ_W) - SQ_DEPTH) {1'b0}}, sq_release};
 
   // Tables
-  wire [          1:0] tbl_ld_lost;
-  wire [          1:0] tbl_ld_alias;
-  wire [          1:0] tbl_ld_set_valid;
-  wire [  2*SET_W-1:0] tbl_ld_set;
-  wire                 tbl_st_set_valid;
-  wire [    SET_W-1:0] tbl_st_set;
+  wire [          1:0] table_ld_lost;
+  wire [          1:0] table_ld_alias;
+  wire [          1:0] table_ld_set_valid;
+  wire [  2*SET_W-1:0] table_ld_set;
+  wire                 table_st_set_valid;
+  wire [    SET_W-1:0] table_st_set;
 
   tky_mdp_table #(
       .ENTRIES(`TKY_MDP_ENTRIES),
@@ -230,14 +229,14 @@ module tky_mdp_lookup #(
       .st_row                (disp_st_row),
       .ld_index              (ld1_index),
       .ld_tag                (ld1_tag_reg),
-      .ld_lost               (tbl_ld_lost),
-      .ld_alias              (tbl_ld_alias),
-      .ld_set_valid          (tbl_ld_set_valid),
-      .ld_set                (tbl_ld_set),
+      .ld_lost               (table_ld_lost),
+      .ld_alias              (table_ld_alias),
+      .ld_set_valid          (table_ld_set_valid),
+      .ld_set                (table_ld_set),
       .st_index              ({st1_part, st1_hash_reg}),
       .st_tag                (st1_tag_reg),
-      .st_set_valid          (tbl_st_set_valid),
-      .st_set                (tbl_st_set),
+      .st_set_valid          (table_st_set_valid),
+      .st_set                (table_st_set),
       .train_valid           (train1_valid),
       .train_load_index      (train1_load_index),
       .train_load_tag        (train1_load_tag),
@@ -263,8 +262,8 @@ module tky_mdp_lookup #(
 
   // Read the sequence counts of each stage-1 op's set. A store of the same cycle that is older than
   // a load of the same set counts for that load.
-  wire [`TKY_TID_W+SET_W-1:0] st1_count_index = {st1_tid, tbl_st_set};
-  wire st1_live = st1_valid_reg && st1_store_reg && st1_ready && tbl_st_set_valid;
+  wire [`TKY_TID_W+SET_W-1:0] st1_count_index = {st1_tid, table_st_set};
+  wire st1_live = st1_valid_reg && st1_store_reg && st1_ready && table_st_set_valid;
   wire [SEQ_W-1:0] st1_seq = count_reg[st1_count_index];
   wire [2*SEQ_W-1:0] ld1_count;
   wire [2*DIST_W-1:0] ld1_dist;
@@ -272,17 +271,17 @@ module tky_mdp_lookup #(
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld_count
-      wire [`TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid_reg[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
-      wire [SET_W-1:0] set = tbl_ld_set[g*SET_W+:SET_W];
-      wire older_same_set = st1_live && ld1_st_older_reg[g] && tbl_st_set == set;
-      wire [`TKY_CTX_W-1:0] slot = ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W];
+      wire [`TKY_TID_W-1:0] tid = ld1_part[g*PART_W+`TKY_CTX_W+:`TKY_TID_W];
+      wire [`TKY_CTX_W-1:0] slot = ld1_part[g*PART_W+:`TKY_CTX_W];
+      wire [SET_W-1:0] set = table_ld_set[g*SET_W+:SET_W];
+      wire older_same_set = st1_live && ld1_st_older_reg[g] && table_st_set == set;
       wire [CONF_W-1:0] conf = ld1_conf_row[(g*SLOTS+slot)*CONF_W+:CONF_W];
 
       assign ld1_count[g*SEQ_W+:SEQ_W] = count_reg[{tid, set}] + {{(SEQ_W - 1) {1'b0}}, older_same_set};
       assign ld1_dist[g*DIST_W+:DIST_W] = ld1_dist_row[(g*SLOTS+slot)*DIST_W+:DIST_W];
 
       // Wait by the set while the confidence holds or the sticky alias bit is set
-      assign ld1_by_set[g] = tbl_ld_set_valid[g] && (conf >= CONF_WAIT || tbl_ld_alias[g]);
+      assign ld1_by_set[g] = table_ld_set_valid[g] && (conf >= CONF_WAIT || table_ld_alias[g]);
     end
   endgenerate
 
@@ -303,14 +302,14 @@ module tky_mdp_lookup #(
 
   tky_mdp_sq #(
       .SQ_DEPTH(SQ_DEPTH),
-      .TAG_W   (SQ_TAG_W)
+      .TAG_W   (SET_TAG_W)
   ) u_sq (
       .clk        (clk),
       .rst_n      (rst_n),
       .tag_valid  (st1_write),
       .tag_live   (st1_live),
       .tag_sq_idx (st1_sq_reg),
-      .tag        ({st1_part, tbl_st_set}),
+      .tag        ({st1_part, table_st_set}),
       .tag_seq    (st1_seq),
       .srch_valid (srch_valid),
       .srch_sq_idx(srch_sq_idx),
@@ -355,15 +354,17 @@ module tky_mdp_lookup #(
       ld2_tid_reg[k*`TKY_TID_W+:`TKY_TID_W] <= ld1_tid_reg[k*`TKY_TID_W+:`TKY_TID_W];
 
       // Let a valid set entry override the alias bit
-      ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || tbl_ld_lost[k] ||
-          (tbl_ld_alias[k] && !tbl_ld_set_valid[k]);
+      ld2_all_reg[k] <= ld1_ssbd[k] || !ld1_ready[k] || table_ld_lost[k] ||
+          (table_ld_alias[k] && !table_ld_set_valid[k]);
       ld2_by_set_reg[k] <= ld1_by_set[k];
 
       // Tell the records whether the load found its own set entry, and that entry's epoch
-      ld2_trained_reg[k] <= tbl_ld_set_valid[k];
+      ld2_trained_reg[k] <= table_ld_set_valid[k];
       ld2_epoch_reg[k] <= epoch_vec[ld1_index[k*INDEX_W+:INDEX_W]];
       ld2_dist_reg[k*DIST_W+:DIST_W] <= ld1_dist[k*DIST_W+:DIST_W];
-      ld2_tag_reg[k*SQ_TAG_W+:SQ_TAG_W] <= {ld1_part[k*PART_W+:PART_W], tbl_ld_set[k*SET_W+:SET_W]};
+      ld2_tag_reg[k*SET_TAG_W+:SET_TAG_W] <= {
+        ld1_part[k*PART_W+:PART_W], table_ld_set[k*SET_W+:SET_W]
+      };
       ld2_count_reg[k*SEQ_W+:SEQ_W] <= ld1_count[k*SEQ_W+:SEQ_W];
 
       // Find a store of the same thread dispatched with the load and older than it
@@ -409,13 +410,12 @@ module tky_mdp_lookup #(
   assign mdp_ld_lq_idx = ld2_lq_reg;
   assign mdp_ld_wait_mask = out_mask;
 
-  // Register the event pulses for the counters. A hold waits one more cycle for lq_freed, so that
+  // Register the hold events for the counters. A hold waits one more cycle for lq_freed, so that
   // a load released in its delivery cycle counts none.
   reg [1:0] ld3_hold_reg;
   reg [2*`TKY_TID_W-1:0] ld3_tid_reg;
   reg [1:0] hold_reg;
   reg [2*`TKY_TID_W-1:0] hold_tid_reg;
-  reg clear_reg;
 
   always @(posedge clk) begin : update_events
     integer k;
@@ -423,13 +423,11 @@ module tky_mdp_lookup #(
     if (!rst_n) begin
       ld3_hold_reg <= 2'b00;
       hold_reg <= 2'b00;
-      clear_reg <= 1'b0;
     end else begin
       for (k = 0; k < 2; k = k + 1) begin
         ld3_hold_reg[k] <= out_valid[k] && |out_mask[k*SQ_DEPTH+:SQ_DEPTH];
         hold_reg[k] <= ld3_hold_reg[k] && !lq_freed_wide[ld3_lq_reg[k*LQ_W+:LQ_W]];
       end
-      clear_reg <= clear_now;
     end
     ld3_tid_reg  <= ld2_tid_reg;
     hold_tid_reg <= ld3_tid_reg;
@@ -457,6 +455,5 @@ module tky_mdp_lookup #(
 
   assign evt_hold = hold_reg;
   assign evt_hold_tid = hold_tid_reg;
-  assign evt_clear = clear_reg;
 
 endmodule

@@ -25,7 +25,7 @@ module tky_mdp_sq #(
     input  wire [          2*TAG_W-1:0] look_tag,
     input  wire [ 2*`TKY_MDP_SEQ_W-1:0] look_count,
     input  wire [2*`TKY_MDP_DIST_W-1:0] look_dist,
-    output wire [       2*SQ_DEPTH-1:0] look_mask,
+    output reg  [       2*SQ_DEPTH-1:0] look_mask,
 
     // Set and sequence number of one entry for each load pipe, registered
     input  wire [                 1:0] read_valid,
@@ -70,7 +70,6 @@ module tky_mdp_sq #(
 
   // Compare tags of stores still live after last cycle's resolutions, and their distance back from
   // the load, where a recorded distance of zero means unknown
-  reg [2*SQ_DEPTH-1:0] mask;
   always @* begin : match_sets
     integer i;
     integer k;
@@ -81,7 +80,7 @@ module tky_mdp_sq #(
       recorded = look_dist[k*DIST_W+:DIST_W];
       for (i = 0; i < SQ_DEPTH; i = i + 1) begin
         distance = look_count[k*SEQ_W+:SEQ_W] - seq_reg[i];
-        mask[k*SQ_DEPTH+i] = live_reg[i] && !resolved[i] &&
+        look_mask[k*SQ_DEPTH+i] = live_reg[i] && !resolved[i] &&
             (tag_reg[i] == look_tag[k*TAG_W+:TAG_W]) &&
             (recorded == {DIST_W{1'b0}} || distance >= {{(SEQ_W - DIST_W) {1'b0}}, recorded});
       end
@@ -108,8 +107,6 @@ module tky_mdp_sq #(
       end
     end
   end
-
-  assign look_mask = mask;
 
   // Read an entry for the distance of a forward or a partial overlap
   reg [        1:0] read_member_next;

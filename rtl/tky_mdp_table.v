@@ -71,32 +71,32 @@ module tky_mdp_table #(
   localparam TRAIN_STORE = 4;
   localparam TID_LSB = LOCAL_W + `TKY_CTX_W;
 
-  // Write buffer, drained one row per cycle from entry 0
+  // Write buffer, drained one row per cycle from entry 0. A store-set field holds the set number
+  // above the PC tag, as in the RAM row.
   reg [1:0] buffer_valid_reg;
   reg [INDEX_W-1:0] buffer_index_reg[0:1];
-  reg [SET_W-1:0] buffer_set_reg[0:1];
-  reg [TAG_W-1:0] buffer_set_tag_reg[0:1];
+  reg [FIELD_W-1:0] buffer_field_reg[0:1];
   reg [1:0] buffer_alias_write_reg;
   reg [TAG_W-1:0] buffer_alias_tag_reg[0:1];
 
   // Row written in the last cycle, which a read in that cycle missed
   reg written_valid_reg;
   reg [INDEX_W-1:0] written_index_reg;
-  reg [SET_W-1:0] written_set_reg;
-  reg [TAG_W-1:0] written_set_tag_reg;
+  reg [FIELD_W-1:0] written_field_reg;
   reg written_alias_write_reg;
   reg [TAG_W-1:0] written_alias_tag_reg;
 
-  // Drop the slot bits to form a row
-  wire [ROW_W-1:0] train_load_row = {
-    train_load_index[INDEX_W-1:TID_LSB], train_load_index[LOCAL_W-1:0]
-  };
-  wire [ROW_W-1:0] train_store_row = {
-    train_store_index[INDEX_W-1:TID_LSB], train_store_index[LOCAL_W-1:0]
-  };
-  wire [ROW_W-1:0] write_row = {
-    buffer_index_reg[0][INDEX_W-1:TID_LSB], buffer_index_reg[0][LOCAL_W-1:0]
-  };
+  // Drop the slot bits of an index to form its row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [ROW_W-1:0] row_of;
+    input [INDEX_W-1:0] index;
+    begin
+      row_of = {index[INDEX_W-1:TID_LSB], index[LOCAL_W-1:0]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [ROW_W-1:0] write_row = row_of(buffer_index_reg[0]);
 
   // Take both load read ports for an accepted training update
   wire train_take = train_valid && !train2_valid_reg;
@@ -118,9 +118,9 @@ module tky_mdp_table #(
   wire [ALIAS_ROW_W-1:0] alias_row_data[0:1];
 
   assign set_read_en[0] = ld_read[0] || train_take;
-  assign set_read_row[0] = train_take ? train_load_row : ld_row[0+:ROW_W];
+  assign set_read_row[0] = train_take ? row_of(train_load_index) : ld_row[0+:ROW_W];
   assign set_read_en[1] = ld_read[1] || train_take;
-  assign set_read_row[1] = train_take ? train_store_row : ld_row[ROW_W+:ROW_W];
+  assign set_read_row[1] = train_take ? row_of(train_store_index) : ld_row[ROW_W+:ROW_W];
   assign set_read_en[2] = st_read;
   assign set_read_row[2] = st_row;
   assign alias_read_en[0] = set_read_en[0];
@@ -134,7 +134,7 @@ module tky_mdp_table #(
       (write_slot * FIELD_W);
   wire [ALIAS_ROW_W-1:0] alias_write_mask = {{(ALIAS_ROW_W - TAG_W) {1'b0}}, {TAG_W{1'b1}}} <<
       (write_slot * TAG_W);
-  wire [SET_ROW_W-1:0] set_write_data = {SLOTS{buffer_set_reg[0], buffer_set_tag_reg[0]}};
+  wire [SET_ROW_W-1:0] set_write_data = {SLOTS{buffer_field_reg[0]}};
   wire [ALIAS_ROW_W-1:0] alias_write_data = {SLOTS{buffer_alias_tag_reg[0]}};
 
   genvar g;
@@ -193,19 +193,19 @@ module tky_mdp_table #(
       localparam SET_COPY = (g == TRAIN_LOAD) ? 0 : (g == TRAIN_STORE) ? 1 : g;
       localparam ALIAS_COPY = (g == 1) ? 1 : 0;
 
-      wire [   INDEX_W-1:0] index = port_index[g];
+      wire [INDEX_W-1:0] index = port_index[g];
       wire [`TKY_CTX_W-1:0] slot = index[LOCAL_W+:`TKY_CTX_W];
-      wire [   FIELD_W-1:0] ram_field = set_row_data[SET_COPY][slot*FIELD_W+:FIELD_W];
-      wire [     TAG_W-1:0] ram_alias_tag = alias_row_data[ALIAS_COPY][slot*TAG_W+:TAG_W];
-      wire                  hit_buffer0 = buffer_valid_reg[0] && buffer_index_reg[0] == index;
-      wire                  hit_buffer1 = buffer_valid_reg[1] && buffer_index_reg[1] == index;
-      wire                  hit_written = written_valid_reg && written_index_reg == index;
+      wire [FIELD_W-1:0] ram_field = set_row_data[SET_COPY][slot*FIELD_W+:FIELD_W];
+      wire [TAG_W-1:0] ram_alias_tag = alias_row_data[ALIAS_COPY][slot*TAG_W+:TAG_W];
+      wire hit_buffer0 = buffer_valid_reg[0] && buffer_index_reg[0] == index;
+      wire hit_buffer1 = buffer_valid_reg[1] && buffer_index_reg[1] == index;
+      wire hit_written = written_valid_reg && written_index_reg == index;
 
-      assign port_set[g] = hit_buffer1 ? buffer_set_reg[1] : hit_buffer0 ? buffer_set_reg[0] :
-          hit_written ? written_set_reg : ram_field[TAG_W+:SET_W];
-      assign port_set_tag[g] = hit_buffer1 ? buffer_set_tag_reg[1] :
-          hit_buffer0 ? buffer_set_tag_reg[0] : hit_written ? written_set_tag_reg :
-          ram_field[0+:TAG_W];
+      wire [FIELD_W-1:0] field = hit_buffer1 ? buffer_field_reg[1] :
+          hit_buffer0 ? buffer_field_reg[0] : hit_written ? written_field_reg : ram_field;
+
+      assign port_set[g] = field[TAG_W+:SET_W];
+      assign port_set_tag[g] = field[0+:TAG_W];
       assign port_alias_tag[g] = (hit_buffer1 && buffer_alias_write_reg[1]) ? buffer_alias_tag_reg[1] :
           (hit_buffer0 && buffer_alias_write_reg[0]) ? buffer_alias_tag_reg[0] :
           (hit_written && written_alias_write_reg) ? written_alias_tag_reg : ram_alias_tag;
@@ -306,19 +306,16 @@ module tky_mdp_table #(
   always @(posedge clk) begin : update_buffer_data
     if (train_write) begin
       buffer_index_reg[0] <= load_index;
-      buffer_set_reg[0] <= merged_set;
-      buffer_set_tag_reg[0] <= same_entry ? train2_store_tag_reg : train2_load_tag_reg;
+      buffer_field_reg[0] <= {merged_set, same_entry ? train2_store_tag_reg : train2_load_tag_reg};
       buffer_alias_write_reg[0] <= !load_alias || load_owner || clear;
       buffer_alias_tag_reg[0] <= train2_load_tag_reg;
       buffer_index_reg[1] <= store_index;
-      buffer_set_reg[1] <= merged_set;
-      buffer_set_tag_reg[1] <= train2_store_tag_reg;
+      buffer_field_reg[1] <= {merged_set, train2_store_tag_reg};
       buffer_alias_write_reg[1] <= 1'b0;
       buffer_alias_tag_reg[1] <= train2_store_tag_reg;
     end else begin
       buffer_index_reg[0] <= buffer_index_reg[1];
-      buffer_set_reg[0] <= buffer_set_reg[1];
-      buffer_set_tag_reg[0] <= buffer_set_tag_reg[1];
+      buffer_field_reg[0] <= buffer_field_reg[1];
       buffer_alias_write_reg[0] <= buffer_alias_write_reg[1];
       buffer_alias_tag_reg[0] <= buffer_alias_tag_reg[1];
     end
@@ -329,8 +326,7 @@ module tky_mdp_table #(
     if (!rst_n) written_valid_reg <= 1'b0;
     else written_valid_reg <= buffer_valid_reg[0];
     written_index_reg <= buffer_index_reg[0];
-    written_set_reg <= buffer_set_reg[0];
-    written_set_tag_reg <= buffer_set_tag_reg[0];
+    written_field_reg <= buffer_field_reg[0];
     written_alias_write_reg <= buffer_alias_write_reg[0];
     written_alias_tag_reg <= buffer_alias_tag_reg[0];
   end

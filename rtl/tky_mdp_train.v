@@ -101,38 +101,39 @@ module tky_mdp_train #(
   localparam SEQ_W = `TKY_MDP_SEQ_W;
   localparam DIST_W = `TKY_MDP_DIST_W;
   localparam INDEX_W = `TKY_MDP_IDX_W;
+  localparam LOCAL_W = INDEX_W - PART_W;
   localparam [SEQ_W-1:0] DIST_TOP = (1 << DIST_W) - 1;
 
-  // PC index, tag and partition of every LQ and SQ entry
-  reg [HASH_W-1:0] lq_hash_reg[0:LQ_DEPTH-1];
+  // PC index and tag of every LQ and SQ entry
+  reg [INDEX_W-1:0] lq_index_reg[0:LQ_DEPTH-1];
   reg [TAG_W-1:0] lq_tag_reg[0:LQ_DEPTH-1];
-  reg [PART_W-1:0] lq_part_reg[0:LQ_DEPTH-1];
-  reg [HASH_W-1:0] sq_hash_reg[0:SQ_DEPTH-1];
+  reg [INDEX_W-1:0] sq_index_reg[0:SQ_DEPTH-1];
   reg [TAG_W-1:0] sq_tag_reg[0:SQ_DEPTH-1];
-  reg [PART_W-1:0] sq_part_reg[0:SQ_DEPTH-1];
 
   // Whether each load found its own set entry at lookup, and that entry's epoch then
   reg [LQ_DEPTH-1:0] trained_reg;
   reg [LQ_DEPTH-1:0] epoch_reg;
 
-  // Look up the partition of each stage-1 op
-  wire [2*PART_W-1:0] ld1_part;
-  wire [PART_W-1:0] st1_part;
+  // Place each stage-1 op in its thread's current partition
+  wire [2*INDEX_W-1:0] ld1_index;
+  wire [INDEX_W-1:0] st1_index;
 
   genvar g;
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_ld_part
+    for (g = 0; g < 2; g = g + 1) begin : g_ld_index
       wire [`TKY_TID_W-1:0] tid = (THREADS > 1) ? ld1_tid[g*`TKY_TID_W+:`TKY_TID_W] : 1'b0;
 
-      assign ld1_part[g*PART_W+:PART_W] = {tid, ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W]};
+      assign ld1_index[g*INDEX_W+:INDEX_W] = {
+        tid, ctx_slot[tid*`TKY_CTX_W+:`TKY_CTX_W], ld1_hash[g*HASH_W+:HASH_W]
+      };
     end
   endgenerate
 
   wire [`TKY_TID_W-1:0] st1_thread = (THREADS > 1) ? st1_tid : 1'b0;
 
-  assign st1_part = {st1_thread, ctx_slot[st1_thread*`TKY_CTX_W+:`TKY_CTX_W]};
+  assign st1_index = {st1_thread, ctx_slot[st1_thread*`TKY_CTX_W+:`TKY_CTX_W], st1_hash};
 
-  // Record each entry's PC index and partition in stage 1
+  // Record each entry's PC index and tag in stage 1
   always @(posedge clk) begin : update_records
     integer i;
     integer k;
@@ -140,29 +141,25 @@ module tky_mdp_train #(
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
         if (ld1_valid[k] && ld1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
-          lq_hash_reg[i] <= ld1_hash[k*HASH_W+:HASH_W];
-          lq_tag_reg[i]  <= ld1_tag[k*TAG_W+:TAG_W];
-          lq_part_reg[i] <= ld1_part[k*PART_W+:PART_W];
+          lq_index_reg[i] <= ld1_index[k*INDEX_W+:INDEX_W];
+          lq_tag_reg[i]   <= ld1_tag[k*TAG_W+:TAG_W];
         end
       end
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
       if (st1_valid && st1_sq_idx == i[SQ_W-1:0]) begin
-        sq_hash_reg[i] <= st1_hash;
-        sq_tag_reg[i]  <= st1_tag;
-        sq_part_reg[i] <= st1_part;
+        sq_index_reg[i] <= st1_index;
+        sq_tag_reg[i]   <= st1_tag;
       end
     end
   end
 
   // Read the records of the violating pair with one-hot selects, so that the read is an OR tree
   // rather than a chain of muxes
-  reg [HASH_W-1:0] train_load_hash;
+  reg [INDEX_W-1:0] train_load_index;
   reg [TAG_W-1:0] train_load_tag;
-  reg [PART_W-1:0] train_load_part;
-  reg [HASH_W-1:0] train_store_hash;
+  reg [INDEX_W-1:0] train_store_index;
   reg [TAG_W-1:0] train_store_tag;
-  reg [PART_W-1:0] train_store_part;
   reg [LQ_DEPTH-1:0] load_pick;
   reg [SQ_DEPTH-1:0] store_pick;
 
@@ -171,21 +168,17 @@ module tky_mdp_train #(
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) load_pick[i] = train_lq_idx == i[LQ_W-1:0];
     for (i = 0; i < SQ_DEPTH; i = i + 1) store_pick[i] = train_sq_idx == i[SQ_W-1:0];
-    train_load_hash  = {HASH_W{1'b0}};
-    train_load_tag   = {TAG_W{1'b0}};
-    train_load_part  = {PART_W{1'b0}};
-    train_store_hash = {HASH_W{1'b0}};
-    train_store_tag  = {TAG_W{1'b0}};
-    train_store_part = {PART_W{1'b0}};
+    train_load_index  = {INDEX_W{1'b0}};
+    train_load_tag    = {TAG_W{1'b0}};
+    train_store_index = {INDEX_W{1'b0}};
+    train_store_tag   = {TAG_W{1'b0}};
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      train_load_hash = train_load_hash | ({HASH_W{load_pick[i]}} & lq_hash_reg[i]);
-      train_load_tag  = train_load_tag | ({TAG_W{load_pick[i]}} & lq_tag_reg[i]);
-      train_load_part = train_load_part | ({PART_W{load_pick[i]}} & lq_part_reg[i]);
+      train_load_index = train_load_index | ({INDEX_W{load_pick[i]}} & lq_index_reg[i]);
+      train_load_tag   = train_load_tag | ({TAG_W{load_pick[i]}} & lq_tag_reg[i]);
     end
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      train_store_hash = train_store_hash | ({HASH_W{store_pick[i]}} & sq_hash_reg[i]);
-      train_store_tag  = train_store_tag | ({TAG_W{store_pick[i]}} & sq_tag_reg[i]);
-      train_store_part = train_store_part | ({PART_W{store_pick[i]}} & sq_part_reg[i]);
+      train_store_index = train_store_index | ({INDEX_W{store_pick[i]}} & sq_index_reg[i]);
+      train_store_tag   = train_store_tag | ({TAG_W{store_pick[i]}} & sq_tag_reg[i]);
     end
   end
 
@@ -194,22 +187,24 @@ module tky_mdp_train #(
   wire train_load_epoch = |(load_pick & epoch_reg);
 
   // Train only inside one partition, the load's own
+  wire [PART_W-1:0] train_load_part = train_load_index[INDEX_W-1:LOCAL_W];
+  wire [PART_W-1:0] train_store_part = train_store_index[INDEX_W-1:LOCAL_W];
   wire train_ok = train_valid && train_load_part == train_store_part &&
       train_load_part[PART_W-1:`TKY_CTX_W] == train_tid;
 
   always @(posedge clk) begin : update_train
     if (!rst_n) train1_valid <= 1'b0;
     else train1_valid <= train_ok;
-    train1_load_index <= {train_load_part, train_load_hash};
-    train1_store_index <= {train_store_part, train_store_hash};
+    train1_load_index <= train_load_index;
+    train1_store_index <= train_store_index;
     train1_load_tag <= train_load_tag;
     train1_store_tag <= train_store_tag;
     train1_trained <= train_load_trained;
     train1_epoch <= train_load_epoch;
   end
 
-  // Count the interval on a copy of the timer, in step with the lookup's, because the interval
-  // input may cross only one unit boundary on its way to these flops
+  // Count the interval on a copy of the lookup's clear timer, because clear_interval may cross only
+  // one unit boundary on its way to these flops
   localparam DATA_W = `TKY_APB_DATA_W;
 
   reg [DATA_W-1:0] timer_reg;
@@ -222,90 +217,64 @@ module tky_mdp_train #(
     else timer_reg <= timer_plus[DATA_W-1:0];
   end
 
+  // Gather the table updates of this cycle that take a set entry from its PC or give it back
+  localparam UPDATE_W = 2 * (INDEX_W + TAG_W) + PART_W + 4;
+
+  wire train_write = train2_valid &&
+      !(pflush_valid && train2_load_index[INDEX_W-1:LOCAL_W] == pflush_part);
+  wire train_both = train2_load_index != train2_store_index;
+  wire [UPDATE_W-1:0] table_update = {
+    train_write,
+    train_both,
+    train2_load_index,
+    train2_load_tag,
+    train2_store_index,
+    train2_store_tag,
+    clear_now,
+    pflush_valid,
+    pflush_part
+  };
+
+  // Keep last cycle's updates, which a load looked up in that cycle did not see
+  reg [UPDATE_W-1:0] last_update_reg;
+
+  always @(posedge clk) begin : update_last
+    if (!rst_n) last_update_reg <= {UPDATE_W{1'b0}};
+    else last_update_reg <= table_update;
+  end
+
   // Follow whether a load's set entry still belongs to its PC from its lookup on, as the learning
   // requires. A clear, a flush of the partition or a training write of another PC takes it away,
   // and a training write of the same PC gives it back.
-  wire train_write = train2_valid &&
-      !(pflush_valid && train2_load_index[INDEX_W-1:INDEX_W-PART_W] == pflush_part);
-  wire train_both = train2_load_index != train2_store_index;
-
   function automatic owned_after;
     input owned;
     input [INDEX_W-1:0] index;
     input [TAG_W-1:0] tag;
-    input write;
-    input both;
-    input [INDEX_W-1:0] load_index;
-    input [TAG_W-1:0] load_tag;
-    input [INDEX_W-1:0] store_index;
-    input [TAG_W-1:0] store_tag;
-    input cleared;
-    input flushed;
-    input [PART_W-1:0] flushed_part;
+    input [UPDATE_W-1:0] update;
+    reg write;
+    reg both;
+    reg [INDEX_W-1:0] load_index;
+    reg [TAG_W-1:0] load_tag;
+    reg [INDEX_W-1:0] store_index;
+    reg [TAG_W-1:0] store_tag;
+    reg cleared;
+    reg flushed;
+    reg [PART_W-1:0] flushed_part;
     reg store_hit;
     reg load_hit;
     begin
+      {write, both, load_index, load_tag, store_index, store_tag, cleared, flushed, flushed_part} =
+          update;
       store_hit = write && store_index == index;
-      load_hit  = write && both && load_index == index;
+      load_hit = write && both && load_index == index;
       if ((store_hit && store_tag == tag) || (load_hit && load_tag == tag)) begin
         owned_after = 1'b1;
       end else begin
         owned_after = owned && !cleared && !store_hit && !load_hit &&
-            !(flushed && index[INDEX_W-1:INDEX_W-PART_W] == flushed_part);
+            !(flushed && index[INDEX_W-1:LOCAL_W] == flushed_part);
       end
     end
   endfunction
-
-  function automatic still_owned;
-    input owned;
-    input [INDEX_W-1:0] index;
-    input [TAG_W-1:0] tag;
-    begin
-      still_owned = owned_after(
-          owned,
-          index,
-          tag,
-          train_write,
-          train_both,
-          train2_load_index,
-          train2_load_tag,
-          train2_store_index,
-          train2_store_tag,
-          clear_now,
-          pflush_valid,
-          pflush_part
-      );
-    end
-  endfunction
-
-  // Keep last cycle's updates, which a load looked up in that cycle did not see
-  reg last_write_reg;
-  reg last_both_reg;
-  reg [INDEX_W-1:0] last_load_index_reg;
-  reg [TAG_W-1:0] last_load_tag_reg;
-  reg [INDEX_W-1:0] last_store_index_reg;
-  reg [TAG_W-1:0] last_store_tag_reg;
-  reg last_clear_reg;
-  reg last_flush_reg;
-  reg [PART_W-1:0] last_flush_part_reg;
-
-  always @(posedge clk) begin : update_last
-    if (!rst_n) begin
-      last_write_reg <= 1'b0;
-      last_clear_reg <= 1'b0;
-      last_flush_reg <= 1'b0;
-    end else begin
-      last_write_reg <= train_write;
-      last_clear_reg <= clear_now;
-      last_flush_reg <= pflush_valid;
-    end
-    last_both_reg <= train_both;
-    last_load_index_reg <= train2_load_index;
-    last_load_tag_reg <= train2_load_tag;
-    last_store_index_reg <= train2_store_index;
-    last_store_tag_reg <= train2_store_tag;
-    last_flush_part_reg <= pflush_part;
-  end
 
   // What each LQ entry's prediction waits for
   reg [LQ_DEPTH-1:0] held_reg;
@@ -315,19 +284,19 @@ module tky_mdp_train #(
   reg [DIST_W-1:0] lq_dist_reg[0:LQ_DEPTH-1];
 
   // Stage 1 of the learning: the load's outcome and the store it met
-  reg [1:0] learn1_valid;
-  reg [2*LQ_W-1:0] learn1_lq_idx;
+  reg [1:0] learn1_valid_reg;
+  reg [2*LQ_W-1:0] learn1_lq_idx_reg;
 
   // Stage 2: the load's record read out, the store's entry coming from the SQ tags
-  reg [1:0] learn2_valid;
-  reg [1:0] learn2_store;
-  reg [1:0] learn2_held;
-  reg [1:0] learn2_owned;
-  reg [2*INDEX_W-1:0] learn2_index;
-  reg [2*TAG_W-1:0] learn2_pc_tag;
-  reg [2*SET_TAG_W-1:0] learn2_set;
-  reg [2*SEQ_W-1:0] learn2_count;
-  reg [2*DIST_W-1:0] learn2_dist;
+  reg [1:0] learn2_valid_reg;
+  reg [1:0] learn2_store_reg;
+  reg [1:0] learn2_held_reg;
+  reg [1:0] learn2_owned_reg;
+  reg [2*INDEX_W-1:0] learn2_index_reg;
+  reg [2*TAG_W-1:0] learn2_pc_tag_reg;
+  reg [2*SET_TAG_W-1:0] learn2_set_reg;
+  reg [2*SEQ_W-1:0] learn2_count_reg;
+  reg [2*DIST_W-1:0] learn2_dist_reg;
 
   // Take an executed load, or a load parked on a store it overlaps
   wire [1:0] wb_overlap;
@@ -347,15 +316,15 @@ module tky_mdp_train #(
     integer k;
 
     if (!rst_n) begin
-      learn1_valid <= 2'b00;
+      learn1_valid_reg <= 2'b00;
       learn1_store <= 2'b00;
     end else begin
-      learn1_valid <= wb_outcome;
+      learn1_valid_reg <= wb_outcome;
       for (k = 0; k < 2; k = k + 1) begin
         learn1_store[k] <= wb_outcome[k] && (wb_overlap[k] || wb_fwd0[k] || wb_fwd1[k]);
       end
     end
-    learn1_lq_idx <= wb_lq_idx;
+    learn1_lq_idx_reg <= wb_lq_idx;
     for (k = 0; k < 2; k = k + 1) begin
       learn1_sq_idx[k*SQ_W+:SQ_W] <= wb_overlap[k] ? wb_wait[k*SQ_W+:SQ_W] :
           wb_fwd0[k] ? wb_fwd_idx0[k*SQ_W+:SQ_W] : wb_fwd_idx1[k*SQ_W+:SQ_W];
@@ -370,37 +339,20 @@ module tky_mdp_train #(
   wire [1:0] ld2_owned;
 
   always @(posedge clk) begin : update_stage2
-    integer k;
-
     if (!rst_n) ld2_valid_reg <= 2'b00;
     else ld2_valid_reg <= ld1_valid;
-    ld2_lq_reg  <= ld1_lq_idx;
+    ld2_lq_reg <= ld1_lq_idx;
+    ld2_index_reg <= ld1_index;
     ld2_tag_reg <= ld1_tag;
-    for (k = 0; k < 2; k = k + 1) begin
-      ld2_index_reg[k*INDEX_W+:INDEX_W] <= {ld1_part[k*PART_W+:PART_W], ld1_hash[k*HASH_W+:HASH_W]};
-    end
   end
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ld_owned
       wire [INDEX_W-1:0] index = ld2_index_reg[g*INDEX_W+:INDEX_W];
       wire [TAG_W-1:0] tag = ld2_tag_reg[g*TAG_W+:TAG_W];
-      wire looked_owned = owned_after(
-          ld2_trained[g],
-          index,
-          tag,
-          last_write_reg,
-          last_both_reg,
-          last_load_index_reg,
-          last_load_tag_reg,
-          last_store_index_reg,
-          last_store_tag_reg,
-          last_clear_reg,
-          last_flush_reg,
-          last_flush_part_reg
-      );
+      wire looked_owned = owned_after(ld2_trained[g], index, tag, last_update_reg);
 
-      assign ld2_owned[g] = still_owned(looked_owned, index, tag);
+      assign ld2_owned[g] = owned_after(looked_owned, index, tag, table_update);
     end
   endgenerate
 
@@ -429,9 +381,10 @@ module tky_mdp_train #(
       owned_reg <= {LQ_DEPTH{1'b0}};
     end else begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        owned = still_owned(owned_reg[i], {lq_part_reg[i], lq_hash_reg[i]}, lq_tag_reg[i]);
+        owned = owned_after(owned_reg[i], lq_index_reg[i], lq_tag_reg[i], table_update);
         for (k = 0; k < 2; k = k + 1) begin
-          if (learn1_valid[k] && learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) held_reg[i] <= 1'b0;
+          if (learn1_valid_reg[k] && learn1_lq_idx_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0])
+            held_reg[i] <= 1'b0;
           if (record_hit[k][i]) held_reg[i] <= ld3_held[k];
           if (ld2_valid_reg[k] && ld2_lq_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) owned = ld2_owned[k];
         end
@@ -494,10 +447,10 @@ module tky_mdp_train #(
     read_dist   = {(2 * DIST_W) {1'b0}};
     for (k = 0; k < 2; k = k + 1) begin
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-        if (learn1_lq_idx[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
+        if (learn1_lq_idx_reg[k*LQ_W+:LQ_W] == i[LQ_W-1:0]) begin
           read_held[k] = held_reg[i];
           read_owned[k] = owned_reg[i];
-          read_index[k*INDEX_W+:INDEX_W] = {lq_part_reg[i], lq_hash_reg[i]};
+          read_index[k*INDEX_W+:INDEX_W] = lq_index_reg[i];
           read_pc_tag[k*TAG_W+:TAG_W] = lq_tag_reg[i];
           read_set[k*SET_TAG_W+:SET_TAG_W] = lq_set_reg[i];
           read_count[k*SEQ_W+:SEQ_W] = lq_count_reg[i];
@@ -511,24 +464,24 @@ module tky_mdp_train #(
     integer k;
 
     if (!rst_n) begin
-      learn2_valid <= 2'b00;
-      learn2_store <= 2'b00;
-      learn2_held  <= 2'b00;
-      learn2_owned <= 2'b00;
+      learn2_valid_reg <= 2'b00;
+      learn2_store_reg <= 2'b00;
+      learn2_held_reg  <= 2'b00;
+      learn2_owned_reg <= 2'b00;
     end else begin
-      learn2_valid <= learn1_valid;
-      learn2_store <= learn1_store;
-      learn2_held  <= read_held;
+      learn2_valid_reg <= learn1_valid_reg;
+      learn2_store_reg <= learn1_store;
+      learn2_held_reg  <= read_held;
       for (k = 0; k < 2; k = k + 1) begin
-        learn2_owned[k] <=
-            still_owned(read_owned[k], read_index[k*INDEX_W+:INDEX_W], read_pc_tag[k*TAG_W+:TAG_W]);
+        learn2_owned_reg[k] <= owned_after(read_owned[k], read_index[k*INDEX_W+:INDEX_W],
+                                           read_pc_tag[k*TAG_W+:TAG_W], table_update);
       end
     end
-    learn2_index  <= read_index;
-    learn2_pc_tag <= read_pc_tag;
-    learn2_set    <= read_set;
-    learn2_count  <= read_count;
-    learn2_dist   <= read_dist;
+    learn2_index_reg  <= read_index;
+    learn2_pc_tag_reg <= read_pc_tag;
+    learn2_set_reg    <= read_set;
+    learn2_count_reg  <= read_count;
+    learn2_dist_reg   <= read_dist;
   end
 
   // Offer the distance of an awaited store of the load's own set that the load met, and lower the
@@ -545,14 +498,18 @@ module tky_mdp_train #(
     reg owned;
 
     for (k = 0; k < 2; k = k + 1) begin
-      distance = learn2_count[k*SEQ_W+:SEQ_W] - learn2_seq[k*SEQ_W+:SEQ_W];
-      recorded = learn2_dist[k*DIST_W+:DIST_W];
-      awaited = learn2_store[k] && learn2_member[k] &&
-          learn2_tag[k*SET_TAG_W+:SET_TAG_W] == learn2_set[k*SET_TAG_W+:SET_TAG_W] &&
+      distance = learn2_count_reg[k*SEQ_W+:SEQ_W] - learn2_seq[k*SEQ_W+:SEQ_W];
+      recorded = learn2_dist_reg[k*DIST_W+:DIST_W];
+      awaited = learn2_store_reg[k] && learn2_member[k] &&
+          learn2_tag[k*SET_TAG_W+:SET_TAG_W] == learn2_set_reg[k*SET_TAG_W+:SET_TAG_W] &&
           (recorded == {DIST_W{1'b0}} || distance >= {{(SEQ_W - DIST_W) {1'b0}}, recorded});
-      owned = still_owned(learn2_owned[k], learn2_index[k*INDEX_W+:INDEX_W],
-                          learn2_pc_tag[k*TAG_W+:TAG_W]);
-      learn_valid_next[k] = learn2_valid[k] && learn2_held[k] && owned &&
+      owned = owned_after(
+        learn2_owned_reg[k],
+        learn2_index_reg[k*INDEX_W+:INDEX_W],
+        learn2_pc_tag_reg[k*TAG_W+:TAG_W],
+        table_update
+      );
+      learn_valid_next[k] = learn2_valid_reg[k] && learn2_held_reg[k] && owned &&
           !(awaited && distance == {SEQ_W{1'b0}});
       learn_record_next[k] = awaited;
       learn_dist_next[k*DIST_W+:DIST_W] = (distance > DIST_TOP) ? DIST_TOP[DIST_W-1:0] :
@@ -563,10 +520,10 @@ module tky_mdp_train #(
   always @(posedge clk) begin : update_learn
     if (!rst_n) learn_valid <= 2'b00;
     else learn_valid <= learn_valid_next;
-    learn_index  <= learn2_index;
+    learn_index  <= learn2_index_reg;
     learn_record <= learn_record_next;
     learn_dist   <= learn_dist_next;
-    learn_tag    <= learn2_pc_tag;
+    learn_tag    <= learn2_pc_tag_reg;
   end
 
 endmodule

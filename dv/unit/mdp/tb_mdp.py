@@ -394,7 +394,6 @@ class Bench:
         self.freed = set()
         self.hold_stage = [(0, 0, 0), (0, 0, 0)]
         self.hold_expected = [(0, 0), (0, 0)]
-        self.clear_expected = 0
         self.lq_free = list(range(LQ_DEPTH))
         self.sq_free = list(range(SQ_DEPTH))
         self.lq_live, self.sq_live, self.cooldown = {}, {}, []
@@ -595,11 +594,14 @@ class Bench:
             if expected_hold:
                 assert (hold_tid >> k & 1) == tid, f"{where}: slot {k} hold thread wrong"
                 self.checked["holds"] += 1
-        assert int(d.evt_clear.value) == self.clear_expected, f"{where}: clear pulse wrong"
+        # Every copy of the clear timer clears in the model's clear cycle
+        timers = {"lookup": d.u_lookup.clear_now, "training": d.u_train.clear_now,
+                  "bits": d.u_bits.clear, "fields": d.u_conf.clear}
+        for name, timer in timers.items():
+            assert int(timer.value) == int(clear), f"{where}: clear of the {name} timer wrong"
         self.hold_expected = [(hold and lq not in inp["lq_freed"], tid) for hold, tid, lq in self.hold_stage]
         self.hold_stage = [(int(p is not None and p[3] and p[1] != 0), p[2] if p else 0, p[0] if p else 0)
                            for p in preds]
-        self.clear_expected = int(clear)
         for k in range(2):
             expected = preds[k]
             got_valid = valid >> k & 1
