@@ -66,12 +66,12 @@ module tky_lq_wait #(
 
   // Build older-store masks for both load slots
   reg [SQ_DEPTH-1:0] disp_mask      [         0:1];
-  reg [SQ_DEPTH-1:0] same_thread_sq;
-  reg                store_older;
 
   always @* begin : build_masks
     integer k;
     integer s;
+    reg [SQ_DEPTH-1:0] same_thread_sq;
+    reg store_older;
 
     for (k = 0; k < 2; k = k + 1) begin
       same_thread_sq = s_disp_ld_tid[k] ? sq_tid_vec : ~sq_tid_vec;
@@ -88,10 +88,10 @@ module tky_lq_wait #(
   // The SQ writes the fence and atomic flags of an entry at the end of its dispatch cycle, so
   // take the bit of the entry dispatched now from the op to avoid the previous occupant's bit.
   reg [SQ_DEPTH-1:0] order_now;
-  reg                disp_st_order;
 
   always @* begin : merge_order
     integer s;
+    reg disp_st_order;
 
     disp_st_order = s_disp_st_op == `TKY_SOP_FENCE || s_disp_st_op == `TKY_SOP_AMO ||
         s_disp_st_op == `TKY_SOP_LR || s_disp_st_op == `TKY_SOP_SC;
