@@ -87,12 +87,11 @@ module tky_lq_pred_addr #(
   );
 
   // Predicted address array
-  // The array has two write ports and four read ports. Each write port owns a
-  // bank of four 1R1W copies, one per read port, and a live-value bit per
-  // entry names the bank written last. Every read knows its index a cycle
-  // ahead, so the copies are read then, and a write of that cycle to the same
-  // entry is forwarded from its register. The live-value bits are part of the
-  // array and keep their value through reset like its rows.
+  // The array has two write ports and four read ports. Each write port owns a bank of four 1R1W
+  // copies, one per read port, and a live-value bit per entry names the bank written last. Every
+  // read knows its index a cycle ahead, so the copies are read then, and a write of that cycle to
+  // the same entry is forwarded from its register. The live-value bits are part of the array and
+  // keep their value through reset like its rows.
   localparam READS = 4;
   localparam OFFERS = 2;
   localparam ROW_W = $clog2(LQ_DEPTH);
@@ -112,8 +111,8 @@ module tky_lq_pred_addr #(
 
   assign write_en = lap_ld_valid & lap_ld_launch;
 
-  // Read the offers and the compares at the indices they take next. Reset
-  // clears both index registers, so the reads follow them to entry 0.
+  // Read the offers and the compares at the indices they take next. Reset clears both index
+  // registers, so the reads follow them to entry 0.
   assign read_idx_next = rst_n ? {rec_lq_idx, offer_idx_next} : {READS * IDX_W{1'b0}};
 
   genvar bank, port;
@@ -139,8 +138,8 @@ module tky_lq_pred_addr #(
     end
   endgenerate
 
-  // Choose the compare reads' sources a cycle ahead, because their data
-  // feeds the mismatch outputs through the address compare
+  // Choose the compare reads' sources a cycle ahead, because their data feeds the mismatch outputs
+  // through the address compare
   always @* begin : choose_compare_sources
     integer c;
     integer k;
@@ -155,9 +154,8 @@ module tky_lq_pred_addr #(
     end
   end
 
-  // Take a forwarded write, the second port first, or else the live bank.
-  // Offers choose from their registered index beside the read, because
-  // their next index arrives late in the cycle.
+  // Take a forwarded write, the second port first, or else the live bank. Offers choose from their
+  // registered index beside the read, because their next index arrives late in the cycle.
   always @* begin : select_reads
     integer r;
     reg [IDX_W-1:0] entry;
@@ -198,7 +196,6 @@ module tky_lq_pred_addr #(
   reg [IDX_W-1:0] idx;
 
   always @* begin : next_state
-    integer i;
     integer k;
 
     has_pred_next = has_pred_reg;
@@ -218,12 +215,8 @@ module tky_lq_pred_addr #(
     end
 
     // Clear released entries and set up dispatched ones
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (lq_freed[i]) begin
-        has_pred_next[i] = 1'b0;
-        issued_next[i]   = 1'b0;
-      end
-    end
+    has_pred_next = has_pred_next & ~lq_freed;
+    issued_next   = issued_next & ~lq_freed;
     for (k = 0; k < 2; k = k + 1) begin
       idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
       if (s_disp_ld_valid[k]) begin

@@ -291,6 +291,7 @@ module tky_lq_pred_launch #(
   always @* begin : next_state
     integer i;
     integer k;
+    reg emptied;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       pstate_next[i] = pstate_reg[i];
@@ -364,17 +365,14 @@ module tky_lq_pred_launch #(
       end
 
       // Clear flushed and released entries and set up dispatched ones
-      if (flushed[i] || lq_freed[i]) begin
+      emptied = flushed[i] || lq_freed[i];
+      for (k = 0; k < 2; k = k + 1) begin
+        if (s_disp_ld_valid[k] && disp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) emptied = 1'b1;
+      end
+      if (emptied) begin
         pstate_next[i] = PS_NONE;
         stale_next[i]  = 1'b0;
         unread_next[i] = 1'b0;
-      end
-      for (k = 0; k < 2; k = k + 1) begin
-        if (s_disp_ld_valid[k] && disp_ld_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0]) begin
-          pstate_next[i] = PS_NONE;
-          stale_next[i]  = 1'b0;
-          unread_next[i] = 1'b0;
-        end
       end
     end
   end

@@ -168,7 +168,6 @@ module tky_lq_pred_verify #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin : next_state
-    integer i;
     integer k;
 
     verify_next = verify_reg;
@@ -195,12 +194,8 @@ module tky_lq_pred_verify #(
     end
 
     // Clear released entries and set up dispatched ones
-    for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-      if (lq_freed[i]) begin
-        verify_next[i] = 1'b0;
-        known_next[i]  = 1'b0;
-      end
-    end
+    verify_next = verify_next & ~lq_freed;
+    known_next  = known_next & ~lq_freed;
     for (k = 0; k < 2; k = k + 1) begin
       idx = disp_ld_lq_idx[k*IDX_W+:IDX_W];
       if (s_disp_ld_valid[k]) begin
