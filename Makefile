@@ -60,14 +60,16 @@ elab: $(ELAB_BUILDS:%=elab-%)
 $(ELAB_BUILDS:%=elab-%): elab-%:
 	@scripts/elab.sh rtl/$*.f $(TOP) $(BUILD)/elab/$*
 
-# Deliberate one-line RTL faults, each run against its catching test; rows listed as surviving wait for mutants-open
+# Deliberate one-line RTL faults: every row against its fastest catching test, or through its proof
 # Mutant models are compiled without optimization, because the compile takes far longer than their short runs
 mutants:
-	TKY_JOBS=$(JOBS) TKY_OPT=-O0 $(PYTHON) scripts/mutants.py run --listed skip --jobs $(TEST_JOBS) \
+	TKY_JOBS=$(JOBS) TKY_OPT=-O0 $(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) \
 	  --build $(abspath $(BUILD))/mutants
 
+# Only the rows listed as waived, proved equivalent or open
 mutants-open:
-	TKY_JOBS=$(JOBS) $(PYTHON) scripts/mutants.py run --listed only --jobs $(TEST_JOBS) --build $(abspath $(BUILD))/mutants
+	TKY_JOBS=$(JOBS) TKY_OPT=-O0 $(PYTHON) scripts/mutants.py run --listed only --jobs $(TEST_JOBS) \
+	  --build $(abspath $(BUILD))/mutants
 
 # RV64 test programs and their QEMU reference traces
 traces:

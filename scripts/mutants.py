@@ -243,11 +243,13 @@ def follow():
     return 1 if gone else 0
 
 
-def run(units, ids, build, jobs, listed="all"):
+def run(units, ids, build, jobs, listed="all", record=None):
     rows = [r for r in read_table() if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
 
-    # Rows listed as open, waived or equivalent cannot fail the run by surviving, so CI may leave them out
-    survivors = set(read_reasons(OPEN)) | set(read_reasons(WAIVERS)) | set(read_reasons(EQUIVALENT))
+    # Rows listed as open, waived or equivalent can be left out or run alone
+    waived = read_reasons(WAIVERS)
+    open_rows = read_reasons(OPEN)
+    survivors = set(open_rows) | set(waived) | set(read_reasons(EQUIVALENT))
     if listed == "skip":
         rows = [r for r in rows if r["id"] not in survivors]
     elif listed == "only":
@@ -258,27 +260,45 @@ def run(units, ids, build, jobs, listed="all"):
     from concurrent.futures import ThreadPoolExecutor
     proofs = {r["id"]: (r.get("proof") or "eqy").split() for r in read_tsv(EQUIVALENT)}
     cases = read_cases()
+    print(f"mutants: running {len(rows)} rows, {sum(r['id'] in proofs for r in rows)} of them through "
+          f"their proof, with {jobs} jobs", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, proofs, cases), rows))
-    waived = read_reasons(WAIVERS)
-    open_rows = read_reasons(OPEN)
-    killed = sum(1 for r in results if r[1] == "killed")
-    equivalent = sum(1 for r in results if r[1] == "equivalent")
-    survived = [r for r in results if r[1] not in ("killed", "equivalent")]
-    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {len(survived)} not killed")
-    failing = []
-    for mutant, verdict in survived:
-        if verdict == "survived" and mutant in waived:
-            print(f"mutants: {mutant} survived, waived: {waived[mutant]}")
-        elif verdict == "survived" and mutant in open_rows:
-            print(f"mutants: {mutant} survived, open: {open_rows[mutant]}")
-        else:
-            print(f"mutants: {mutant} {verdict}")
+    if record:
+        write_kills(record, results)
+
+    # Count each verdict, and fail on every row that is neither killed nor proved, unless it is waived
+    killed = [r for r in results if r[1] == "killed"]
+    equivalent = [r for r in results if r[1] == "equivalent"]
+    waived_rows = [r for r in results if r[1] == "survived" and r[0] in waived]
+    failing = [r for r in results if r not in killed + equivalent + waived_rows]
+    cpu = sum(r[2] for r in results)
+    print(f"mutants: {len(killed)} killed, {len(equivalent)} proved equivalent, {len(waived_rows)} waived, "
+          f"{len(failing)} not killed, {cpu:.0f} s of CPU in the rows")
+    for mutant, verdict, _, _ in waived_rows:
+        print(f"mutants: {mutant} survived, waived: {waived[mutant]}")
+    for mutant, verdict, _, _ in failing:
+        reason = f", open: {open_rows[mutant]}" if mutant in open_rows else ""
+        print(f"mutants: {mutant} {verdict}{reason}")
+    for mutant, _, _, _ in killed:
+        if mutant in waived or mutant in open_rows:
+            print(f"mutants: {mutant} is killed, so its entry in {'waivers' if mutant in waived else 'open'}.tsv "
+                  "is stale")
             failing.append(mutant)
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, more than {MAX_WAIVERS}")
         return 1
     return 1 if failing else 0
+
+
+def write_kills(path, results):
+    """Write the failing cocotb tests of each killed row with their run times, fastest first."""
+    with open(path, "w") as handle:
+        handle.write("id\tcpu\ttest\tcase\tseconds\n")
+        for mutant, verdict, cpu, kills in results:
+            for test, case, seconds in sorted(kills, key=lambda k: k[2]):
+                handle.write(f"{mutant}\t{cpu:.1f}\t{test}\t{case}\t{seconds:.2f}\n")
+    print(f"mutants: failing cases of the killed rows in {path}")
 
 
 def read_cases():
@@ -312,10 +332,20 @@ def apply_row(row, build):
 
 
 def run_one(row, build, proofs, cases):
-    """Apply one row to a copy of the RTL and run its catching test, then its proof if it has one."""
+    """Apply one row to a copy of the RTL and run its proof, or else its catching test. Return the row's
+    id, its verdict, the CPU seconds of its runs and the cocotb tests that failed."""
     work = apply_row(row, build)
     if work is None:
-        return (row["id"], "line gone")
+        return (row["id"], "line gone", 0.0, [])
+
+    # A proved row goes to its proof alone, because no test can kill an equivalent mutant
+    if row["id"] in proofs:
+        method, *qualifiers = proofs[row["id"]]
+        if method == "reset":
+            verdict, cpu = prove_from_reset(row, work, qualifiers)
+        else:
+            verdict, cpu = prove(row, work)
+        return (row["id"], verdict, cpu, [])
     env = dict(os.environ, TKY_RTL_DIR=str(work / "rtl"), TKY_BUILD_DIR=str(work / "sim"))
 
     # Build mutant models without coverage and keep their runs out of the coverage data of make test
@@ -330,12 +360,13 @@ def run_one(row, build, proofs, cases):
                      for t in tests)
         if not inside:
             print(f"mutants: {row['id']} fast test {fast['test']} is not part of {row['test']}", flush=True)
-            return (row["id"], "fast test outside its catching test")
+            return (row["id"], "fast test outside its catching test", 0.0, [])
         tests, options = [fast["test"]], [f"--cases={fast['cases']}"]
     print(f"mutants: {row['id']} {row['file']} against {' '.join(tests + options)}", flush=True)
-    verdict = run_limited(row["id"], [sys.executable, "-m", "pytest", "-q", "-x", "-p",
-                                      "no:cacheprovider", *options, *tests], env,
-                          work / "pytest.log", TIME_LIMIT)
+    verdict, cpu = run_limited(row["id"], [sys.executable, "-m", "pytest", "-q", "-x", "-rf", "-p",
+                                           "no:cacheprovider", *options, *tests], env,
+                               work / "pytest.log", TIME_LIMIT)
+    kills = []
     if verdict == "passed":
         verdict = "survived"
     elif verdict == "failed" and any((work / "sim").rglob("BUILD_FAILED")):
@@ -344,32 +375,50 @@ def run_one(row, build, proofs, cases):
         verdict = "named test missing"
     elif verdict == "failed":
         verdict = "killed"
-    print(f"mutants: {row['id']} {verdict}", flush=True)
+        kills = failing_cases(work)
+    print(f"mutants: {row['id']} {verdict}, {cpu:.0f} s of CPU", flush=True)
 
     # Drop the model of a killed row, because the models of a whole run fill tens of gigabytes
     if verdict == "killed":
         shutil.rmtree(work / "sim", ignore_errors=True)
-    if verdict == "survived" and row["id"] in proofs:
-        method, *qualifiers = proofs[row["id"]]
-        verdict = prove_from_reset(row, work, qualifiers) if method == "reset" else prove(row, work)
-    return (row["id"], verdict)
+    return (row["id"], verdict, cpu, kills)
+
+
+def failing_cases(work):
+    """Return the pytest item that failed and each cocotb test of it that failed after it had started, with its
+    wall-clock seconds. A test that the simulator's stop ended before it started shows no simulated time."""
+    log = (work / "pytest.log").read_text()
+    items = re.findall(r"^FAILED (\S+)", log, re.MULTILINE)
+    if not items:
+        return []
+    kills = []
+    for name, sim_ns, seconds in re.findall(r"\*\*\s+\S+\.(\w+)\s+FAIL\s+([\d.]+)\s+([\d.]+)", log):
+        if float(sim_ns) > 0:
+            kills.append((items[-1], name, float(seconds)))
+    return kills
 
 
 def run_limited(mutant, command, env, log, limit):
-    """Run a command under a wall-clock limit, returning passed, failed or time-out."""
-    proc = subprocess.Popen(command, cwd=REPO, env=env, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    """Run a command under a wall-clock limit, returning passed, failed or time-out, and its CPU seconds."""
+    times = log.with_suffix(".cpu")
+    times.unlink(missing_ok=True)
+    proc = subprocess.Popen(["/usr/bin/time", "-f", "%U %S", "-o", str(times), *command], cwd=REPO, env=env,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
         output, _ = proc.communicate(timeout=limit)
+        verdict = "passed" if proc.returncode == 0 else "failed"
     except subprocess.TimeoutExpired:
         # Stop the simulator or solver too, which run in the same process group
         os.killpg(proc.pid, signal.SIGKILL)
         output, _ = proc.communicate()
-        log.write_text(output)
         print(f"mutants: {mutant} time-out after {limit} s", flush=True)
-        return "time-out"
+        verdict = "time-out"
     log.write_text(output)
-    return "passed" if proc.returncode == 0 else "failed"
+    try:
+        cpu = sum(float(field) for field in times.read_text().split()[-2:])
+    except (OSError, ValueError):
+        cpu = 0.0
+    return verdict, cpu
 
 
 def prove(row, work):
@@ -389,11 +438,11 @@ def prove(row, work):
         "use sat\n"
         "depth 5\n")
     print(f"mutants: {row['id']} proving {module} equivalent with eqy", flush=True)
-    verdict = run_limited(row["id"], ["eqy", "-f", "-d", str(work / "proof"), str(config)],
-                          dict(os.environ), work / "eqy.log", PROOF_LIMIT)
+    verdict, cpu = run_limited(row["id"], ["eqy", "-f", "-d", str(work / "proof"), str(config)],
+                               dict(os.environ), work / "eqy.log", PROOF_LIMIT)
     verdict = "equivalent" if verdict == "passed" else f"survived, proof {verdict}"
-    print(f"mutants: {row['id']} {verdict}", flush=True)
-    return verdict
+    print(f"mutants: {row['id']} {verdict}, {cpu:.0f} s of CPU", flush=True)
+    return verdict, cpu
 
 
 def prove_from_reset(row, work, qualifiers):
@@ -406,10 +455,10 @@ def prove_from_reset(row, work, qualifiers):
     for item in qualifiers:
         command += [item] if item.startswith("--") else ["--qualify", item]
     print(f"mutants: {row['id']} proving {module} equivalent from reset", flush=True)
-    verdict = run_limited(row["id"], command, dict(os.environ), work / "reset_equiv.log", 3 * PROOF_LIMIT)
+    verdict, cpu = run_limited(row["id"], command, dict(os.environ), work / "reset_equiv.log", 3 * PROOF_LIMIT)
     verdict = "equivalent" if verdict == "passed" else f"survived, proof {verdict}"
-    print(f"mutants: {row['id']} {verdict}", flush=True)
-    return verdict
+    print(f"mutants: {row['id']} {verdict}, {cpu:.0f} s of CPU", flush=True)
+    return verdict, cpu
 
 
 def main():
@@ -429,12 +478,13 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=4)
     run_cmd.add_argument("--listed", choices=["all", "skip", "only"], default="all",
                          help="rows listed as open, waived or equivalent: run them too, leave them out, or run only them")
+    run_cmd.add_argument("--record", help="file for the failing cocotb tests of each killed row and their times")
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.unit or list(UNITS), args.count, args.seed, args.top_up)
     if args.command == "follow":
         return follow()
-    return run(args.unit, args.id, Path(args.build), args.jobs, args.listed)
+    return run(args.unit, args.id, Path(args.build), args.jobs, args.listed, args.record)
 
 
 if __name__ == "__main__":
