@@ -278,7 +278,7 @@ def prove_equiv(args, params):
     (script.with_suffix(".log")).write_text(result.stdout + result.stderr)
     status = [line.strip() for line in result.stdout.splitlines() if "cells" in line and
               ("Found" in line or "proven" in line)]
-    found = [int(line.split()[1]) for line in status if line.startswith("Found")]
+    found = [int(count) for count in re.findall(r"^Found (\d+) \$equiv cells in", result.stdout, re.MULTILINE)]
     passed = result.returncode == 0 and bool(found) and found[-1] > 0
     for line in status[-3:]:
         print(f"reset_equiv: {line}", flush=True)
