@@ -373,6 +373,8 @@ def run_one(row, build, proofs, cases):
         verdict = "build error"
     elif verdict == "failed" and any((work / "sim").rglob("CASES_MISSING")):
         verdict = "named test missing"
+    elif verdict == "failed" and not simulated_failure(work):
+        verdict = "runner error"
     elif verdict == "failed":
         verdict = "killed"
         kills = failing_cases(work)
@@ -382,6 +384,13 @@ def run_one(row, build, proofs, cases):
     if verdict == "killed":
         shutil.rmtree(work / "sim", ignore_errors=True)
     return (row["id"], verdict, cpu, kills)
+
+
+def simulated_failure(work):
+    """Tell whether a cocotb test failed in a simulation, by the summary that cocotb prints at its end. A failure
+    before any simulation ran, such as a runner error or a missing results file, leaves no such summary."""
+    log = (work / "pytest.log").read_text()
+    return re.search(r"\*\*\s+TESTS=\d+\s+PASS=\d+\s+FAIL=[1-9]", log) is not None
 
 
 def failing_cases(work):
@@ -484,7 +493,7 @@ def main():
         return draw(args.unit or list(UNITS), args.count, args.seed, args.top_up)
     if args.command == "follow":
         return follow()
-    return run(args.unit, args.id, Path(args.build), args.jobs, args.listed, args.record)
+    return run(args.unit, args.id, Path(args.build).resolve(), args.jobs, args.listed, args.record)
 
 
 if __name__ == "__main__":
