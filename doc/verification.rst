@@ -1221,7 +1221,10 @@ which its own tests first pass on main:
 The script refuses to draw again for a unit that already has rows. The
 table is committed before any of its rows is run, and later draws only add
 rows. A row leaves the table only when it does not build or its line is
-gone, and the commit that removes it says so.
+gone, and the commit that removes it says so. When a change removes a
+row's line but keeps the logic that the row faults, the same fault is put
+on the line that now does that job, and where the old row was dropped it
+comes back as a new row.
 
 .. list-table::
    :header-rows: 1
@@ -1282,15 +1285,16 @@ gone, and the commit that removes it says so.
 Running
 ~~~~~~~
 
-``make mutants`` runs every row. You can also run one unit or one row:
+``make mutants`` runs every row of the table, and CI runs it. You can also
+run one unit, one row, or only the rows listed as waived, proved or open:
 
 .. code-block:: console
 
    $ python3 scripts/mutants.py run --unit viol --jobs 2
    $ python3 scripts/mutants.py run --id M31
+   $ make mutants-open
 
-Each row is applied to its own copy in ``build/mutants/<id>``, and its
-catching test is run on that copy through ``TKY_RTL_DIR``. When edits
+Each row is applied to its own copy in ``build/mutants/<id>``. When edits
 above a row have moved its line, the run follows the unchanged text. Text
 that occurs more than once is told apart by its rank in the latest
 committed version of the file that still held the text at the row's line
@@ -1298,68 +1302,240 @@ number.
 ``python3 scripts/mutants.py follow`` writes the new line numbers into the
 table.
 
+A row listed in ``dv/mutants/equivalent.tsv`` goes straight to its proof,
+because no test can kill an equivalent mutant. Every other row runs its
+catching test on its copy through ``TKY_RTL_DIR``. Where
+``dv/mutants/cases.tsv`` names a pytest item of the catching test and the
+cocotb tests that kill the row, only those run. pytest stops at the first
+failing item, and an assertion of a bound checker stops the simulation at
+once. The models of mutant runs are compiled with ``-O0``, and their object
+files go through ccache where ``OBJCACHE=ccache`` is set, as CI does, so
+the files of unchanged modules are compiled once per run.
+
 ============  ================================================================
 Verdict       Meaning
 ============  ================================================================
-killed        The catching test fails, which includes a stop by the
-              testbench's cycle watchdog
-equivalent    The test passes, and eqy proves the mutated module equal to the
-              original at its default parameters
-survived      The test passes and there is no such proof
+killed        A cocotb test of the catching test fails in its simulation,
+              which includes a stop by an assertion or by the testbench's
+              cycle watchdog
+equivalent    The row's proof passes (eqy at the default parameters, or one of
+              the proofs of ``scripts/reset_equiv.py`` described below)
+waived        The catching test passes and the row is listed in
+              ``dv/mutants/waivers.tsv``
+survived      The test passes and the row is neither proved nor waived, or its
+              proof fails, times out or is undecided
 build error   The mutated copy does not build, which is not a kill
+runner error  The catching test fails before any cocotb test has failed in a
+              simulation (a runner error or a missing results file), which is
+              not a kill
 time-out      The test ran for more than 30 minutes of wall-clock time, which
               is not a kill
 line gone     The row's text is no longer in its file
 ============  ================================================================
 
+At the end the run prints one line with the counts, for example
+``mutants: 170 killed, 6 proved equivalent, 1 waived, 0 not killed, 1234 s
+of CPU in the rows``, and then each waived and each failing row with its
+verdict. The run fails on any row that is neither killed nor proved
+equivalent unless it is waived, on a waived or open row that a test now
+kills, and on more than two waivers.
+
 A survivor gets a new test in its unit's testbench, with expected values
-from a model and never from the design, or an equivalence proof.
-``dv/mutants/equivalent.tsv`` lists the proved rows with the reason, and
-every run proves them again, so a stale entry fails. At most two survivors
-are waived, each with its reason in ``dv/mutants/waivers.tsv``. A survivor
-that has neither a test nor a proof yet is listed with its reason in
-``dv/mutants/open.tsv``. A run fails on any other survivor, on a build
-error, a time-out or a gone line, and on more than two waivers.
+from a model and never from the design, or a proof by a tool.
+``dv/mutants/equivalent.tsv`` lists the proved rows with the reason and the
+proof, and every run proves them again, so a stale entry fails. At most two
+survivors of the whole table are waived, each with its reason in
+``dv/mutants/waivers.tsv``. A survivor that has neither a test nor a proof
+yet is listed with its reason in ``dv/mutants/open.tsv``, and it fails
+``make mutants`` like any other survivor.
+
+The cases of ``dv/mutants/cases.tsv`` are the fastest cocotb test that
+failed when the row ran against its whole catching test.
+``python3 scripts/mutants.py run --record FILE`` writes, for every killed
+row, its CPU seconds and each cocotb test that failed after it had started,
+with its wall-clock seconds, fastest first.
 
 Results
 ~~~~~~~
 
-The table holds 138 rows: the first 30, four each for ``viol``, ``mdp``,
+The table holds 172 rows: the first 30, four each for ``viol``, ``mdp``,
 ``amo``, ``order``, ``lap`` and ``reclaim``, the rows drawn for the units
 that the splits for layout created (M100 to M187 and M300 to M311), rows
 added with ``python3 scripts/mutants.py draw --top-up`` until every unit of
-the table holds at least four (M312 to M331), less the 21 rows whose lines
-left the RTL when the units were changed for timing (M18, M31, M33, M44,
-M58, M127, M128, M150, M151, M153, M155, M167, M180, M184 to M186, M308 to
-M311 and M322). Rows whose catching
-unit test does not reach their line run against top-level tests instead,
-which the row's test column names: M109 to M111 (atomic results in the SQ
-data) against ``amo_all_ops``, M124 (fence ordering in the LQ wait masks),
-M126 (committed address of the predictor training) and M133 (executed bit
-of the violation record) against the top-level tests that use them, and
-M312 and M315 (the row select of the RAM wrapper's macro mapping) against
-``dv/unit/ram``. This release's changes for timing added rows M332 to
-M338, M360 to M367 and M370 to M379, redrew the rows whose lines moved, and
-removed M03, M16 and M109 to M111, whose lines are gone, so the table holds
-158 rows. The verdicts below are those of ``make mutants`` in the CI run of
-commit df3f14e, and those of the listed rows come from ``make mutants-open``
-of earlier commits (M378 was found surviving by ``python3 scripts/mutants.py
-run --unit ld_pipe``).
+the table holds at least four (M312 to M331), the rows of the changes for
+timing (M332 to M338, M360 to M367 and M370 to M379), and the rows M380 to
+M393, which put back faults whose rows had left while their logic stayed in
+the design. Rows whose catching unit test does not reach their line run
+against top-level tests instead, which the row's test column names: M124
+(fence ordering in the LQ wait masks), M126 (committed address of the
+predictor training), M133 (executed bit of the violation record), M375 and
+M383 to M385 (atomic results) against the top-level tests that use them,
+and M312 and M315 (the row select of the RAM wrapper's macro mapping)
+against ``dv/unit/ram``.
 
 ========================  =====  =====================================================
 Verdict                   Count  Rows
 ========================  =====  =====================================================
-Killed                    151    Every row not listed below
-Proved equivalent         5      M25, M26, M27, M314, M327
+Killed                    165    Every row not listed below
+Proved equivalent         6      M25, M26, M27, M314, M327, M378
 Waived                    1      M10
-Open                      1      M378
+Not killed                0
 ========================  =====  =====================================================
 
-Three rows (M27, M314, M327) change values that no legal input reads.
-M124, M133 and M323 are killed by the directed tests
-``park_fence_beside_stores``, ``violation_over_parked_load`` and the
-arbiter refusal test of ``dv/unit/ld_pipe``, and M33 left the table with its
-line. eqy compares flops by name, so it
+These are the verdicts of ``make mutants`` on commit e2d55de, which exited
+with 0. Every killed row failed in a simulation, by the cocotb summary of
+its log. The step took 2,775 s of CPU (user and system time of
+``/usr/bin/time``) and 25 minutes of wall-clock time with ``TEST_JOBS=3``,
+``JOBS=2``, ``TKY_MAKE_JOBS=2`` and an empty ccache, on a shared machine at a
+load average of about 20. The rows report 2,765 s of CPU between them: 863
+s for the seven rows against top-level tests, 226 s for the six proofs, 66
+s for the waived M10 against the whole of ``dv/unit/lq``, and 1,610 s for
+the other 158 rows, about 10 s each. M383 then moved to
+``amo_counter_two_threads``, which kills it with 24 s of CPU where
+``amo_all_ops`` needed 160 s. An earlier run of 165 rows, with cases named for
+only 52 of them and the earlier proofs of M26 (eqy, 205 s) and M314 (a
+width of 72, 384 s), took 4,310 s of CPU. It recorded the fastest failing
+case of every killed row, which ``dv/mutants/cases.tsv`` now names.
+
+Before this release, ``make mutants`` ran with ``--listed skip`` and left
+out the rows of ``waivers.tsv``, ``equivalent.tsv`` and ``open.tsv``, so CI
+printed ``151 killed, 0 proved equivalent, 0 not killed`` for a table of 158
+rows, and the seven listed rows (M10, M25, M26, M27, M314, M327 and M378)
+ran only under ``make mutants-open``. Of those, M378 was open.
+
+History of the table
+^^^^^^^^^^^^^^^^^^^^
+
+The table below lists every row that left the table or whose line or fault
+was changed by hand, taken from the history of ``dv/mutants/*.tsv``. A row
+whose text only moved to another line or file is left out, unless it
+survived at some time. Rows that ever
+stood in ``waivers.tsv``, ``equivalent.tsv`` or ``open.tsv``, or that a run
+found surviving, come first. For those, the logic that the row faults was
+traced to today's RTL. For the other rows that left, it was traced where
+the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Change
+     - Today
+   * - M10
+     - Waived. Moved with its text to ``tky_lq_entry`` when the LQ was split
+       (3415a7c).
+     - Still waived, and run against the whole of ``dv/unit/lq``.
+   * - M16
+     - Waived (default SQ lookup for an index past the last entry). Its line
+       was replaced by the shared record select of ``tky_sq_state``
+       (b21d66c), and the row and its waiver were dropped (c1fcb69,
+       fbf2118).
+     - The lookup's default is now the zero seed of the AND-OR select
+       ``pick_entry``. The same fault is back as M380.
+   * - M23, M28
+     - Open (reset values in the control pipe). M28 followed the renaming of
+       ``sv_reg`` to ``stage_valid_reg`` (e761ff2) with the same fault.
+     - Killed by ``first_cycle_after_reset_set_zero``.
+   * - M24, M29
+     - Open (reset values of the SQ size and fault fields). The fields lost
+       their reset in the SQ split (557075f), and the rows were dropped.
+     - Left with their logic, because these fields are no longer reset.
+   * - M25, M26, M27, M314, M327
+     - Open, then proved. M26 was proved by eqy and M314 at a width of 72
+       until this release.
+     - Proved again by every run, M26 by one induction step and M314 at a
+       width of 40 (below).
+   * - M31
+     - Surviving, then killed by the executed-load record test. Its line was
+       replaced by ``tky_index_select`` (0dcf1ce), and the row was dropped
+       (080aa06).
+     - M329 carries the same fault on the select loop of
+       ``tky_index_select``, so it was not added again.
+   * - M33
+     - Open, then killed by a directed test (5077de0). Its line, the default
+       of the SQ ROB select, was replaced by ``tky_index_select`` (0dcf1ce),
+       and the row was dropped (080aa06).
+     - The default is now the zero seed of ``tky_index_select``. The same
+       fault is back as M381.
+   * - M37, M38
+     - Open. Moved with their text to ``tky_mdp_train`` (b714249).
+     - Killed by ``dv/unit/mdp``.
+   * - M40
+     - Found surviving.
+     - Killed by ``no_completion_across_reset``.
+   * - M48
+     - Open, then killed by ``dv/unit/lq_pred``. Rewritten (5d6a4ad) from the
+       default of ``pick_resolve_valid`` onto the default of
+       ``first_valid`` in ``tky_lq_pred_pick``, which now drives
+       ``pick_resolve_valid``.
+     - The same fault on the line that does the job, so the row stands.
+   * - M49
+     - Open, with a stopped eqy proof (default of the LAP repair index). The
+       repair pick left the RTL when the predictor grew to 256 entries
+       (677338e), and 506745a redrew the row onto the reset of
+       ``count_reg`` without saying so.
+     - The recount pick of ``tky_lap_record`` now picks the records to
+       repair, with a zero seed for the picked entry. The original fault is
+       back on that seed as M382, and the redrawn M49 stays.
+   * - M50
+     - Open (reset value of the launch unit's match bits). The bits lost
+       their reset when the launch unit was split (cb0efdb), and the row was
+       dropped.
+     - Left with its logic.
+   * - M109, M110, M111
+     - Drawn as M68 to M70 on the SQ split and renumbered (02098d0). Open,
+       then killed by ``amo_all_ops`` (f8b604b). The atomic result match and
+       write moved to ``tky_sq_state`` (b21d66c), and the rows were dropped
+       (c1fcb69).
+     - The same faults are back as M383 (answered bit of the match), M384
+       (thread compare) and M385 (the store data in place of the atomic
+       result, on the port that feeds the result register).
+   * - M124
+     - Open, then killed by ``park_fence_beside_stores``. Its line was
+       recoded twice (8d3a040, b26e6fc), and the row followed with the same
+       fault.
+     - Killed.
+   * - M133, M323
+     - Open.
+     - Killed by ``violation_over_parked_load`` and
+       ``test_arb_refusal``.
+   * - M378
+     - Drawn as M333 on the load-pipe branch and renumbered in its merge
+       (071dba2). Open.
+     - Proved from reset with qualified outputs (below).
+   * - M03
+     - Its line left ``tky_ld_pipe`` when the E1 registers moved into
+       ``tky_pipe_arb`` (c5a660f), and the row was dropped.
+     - The same fault on the E1 valid reset of ``tky_pipe_arb`` is back as
+       M386.
+   * - M151, M153, M155, M167, M180, M185, M186
+     - Dropped when their lines were recoded (080aa06, a592fe1, e228ab2).
+     - The logic stays, so the same faults are back as M387 (LAP entry
+       valid on training), M388 (launch address compare), M389 (launch
+       address of the second offer), M390 (store lookup of the dependence
+       predictor), M391 (armed check of a launch offer), M392 (blocked check
+       of a launchable entry) and M393 (take check of a kept offer).
+   * - M05, M22, M55
+     - Redrawn onto other faults when their lines were recoded (ddb419a,
+       df16f19, 5124c54).
+     - Stand as redrawn. The original logic was not traced.
+   * - M18
+     - Dropped when the LQ replay fields were read by index (fba4d4d).
+     - The read's default (``cand_va`` in ``tky_lq_addr``) is overwritten
+       for every index of the default build. It was not put back.
+   * - M44, M58, M127, M128, M150, M184, M308 to M311, M322
+     - Dropped when their lines left the RTL (080aa06, a592fe1, e228ab2,
+       d2a8194).
+     - The logic was not traced.
+   * - M59 to M86
+     - Numbers used on parallel branches before their merges and renumbered
+       as M100 to M118, M140 to M159, M160 to M170 and M180 to M187
+       (02098d0, 201e2a5, bc36a39).
+     - As their new rows.
+
+Four rows (M27, M314, M327, M378) change values that no legal input reads.
+eqy compares flops by name, so it
 cannot prove a changed reset value. A changed reset value is proved instead
 by ``scripts/reset_equiv.py``, which ``scripts/mutants.py`` runs for a row
 whose ``proof`` column in ``dv/mutants/equivalent.tsv`` reads ``reset``. It
@@ -1369,8 +1545,8 @@ zero and asserts that every output is equal in every cycle. SymbiYosys
 checks this first to depth 12 with smtbmc and then proves it with ``abc
 pdr``. An ``OUTPUT=VALID`` item after ``reset`` compares that output only
 while the original drives its valid high, which is the rule of every valid
-and payload pair. M25 is proved this way for ``tky_st_pipe`` in about three
-minutes, with ``aw_miss`` and ``aw_miss_high`` qualified by ``aw_valid``.
+and payload pair. M25 is proved this way for ``tky_st_pipe`` with 22 s of
+CPU, with ``aw_miss`` and ``aw_miss_high`` qualified by ``aw_valid``.
 The same miter of ``tky_mshr`` for M27 reached a depth of seven cycles
 without a difference in 20 minutes and was stopped, so M27 is proved by one
 induction step instead.
@@ -1387,14 +1563,10 @@ notice that ``tky_l1_ctrl_sva`` requires (``a_banks_published``).
 M37 and M38, the partition defaults of the training read, are killed by
 ``dv/unit/mdp`` since the read moved to ``tky_mdp_train``: it selects the
 records with one-hot AND-OR trees seeded with zero, so a changed seed enters
-every training read. M48 is killed by ``dv/unit/lq_pred``. The line of M50
-is gone, because the compare-match bits of the launch unit are payload read
-only with their known bits and are no longer reset, so the row left the
-table. The lines of M24 and M29 are gone for the same reason: the size, op,
-fault and walk fields of an SQ entry are written at dispatch, by the address
-write or by the walk result before any read and are no longer reset. Two earlier survivors were killed by new tests: M31 by the
-executed-load record test in ``dv/unit/viol`` and M40 by
-``no_completion_across_reset`` in ``dv/unit/mem``.
+every training read. The restored rows M380 to M382 change such a seed
+too. M48 is killed by ``dv/unit/lq_pred``, M31 (whose fault M329 now carries) by
+the executed-load record test in ``dv/unit/viol`` and M40 by ``no_completion_across_reset`` in
+``dv/unit/mem``.
 
 Last survivors
 ~~~~~~~~~~~~~~
@@ -1418,28 +1590,35 @@ cycle, which also sets it. eqy matches the index vector by name in both
 copies and fails on it (264 of 267 partitions proved, ``alloc_id`` not), so
 the row is proved from reset by ``scripts/reset_equiv.py`` with every output
 compared. The bounded check to depth 12 took 80 s and the ``abc pdr`` proof
-7 s on the loaded machine, and ``scripts/mutants.py run --id M327`` proves it
-again after ``dv/unit/tlb_miss`` passes.
+7 s on the loaded machine, and every run of ``make mutants`` proves it
+again.
 
 M314 writes the mask bits of the last column tile above the array width in
 the macro mapping of ``tky_ram_1r1w``. Only those macro bits change, and
-``rd_data`` never returns them. The line is generated only with
-``TKY_ASAP7_MACROS`` and a width that is not a multiple of 64, so a proof at
-the default parameters would compare two identical netlists. The proof reads
-the macro simulation models of ``syn/asap7`` with that define, maps both
-copies to single-bit gates and nets, which removes every macro bit that
-reaches no output, and then proves every pair of same-named signals equal by
-induction (``scripts/reset_equiv.py --engine equiv``, yosys
-``equiv_induct``). The copies are assumed to start equal, which reset gives
-the flops and which holds for the arrays when both hold the same data. At a
-depth of 64 and a width of 72 (one full and one partial tile) the 4,753
-matched signals were proved in one induction step, in 338 s of yosys time
-under ``python3 scripts/mutants.py run --id M314``, which proves the row again
-after ``dv/unit/ram`` passes. A proof at the widths of the tag array (352) and
-the stride table (110, depth 256) was not finished. On branch ``flow``, where
-a ``MACRO`` parameter also maps small arrays onto one macro, the line keeps
-its text (line 111), and the same proof of its file passed at a depth of 64
-and a width of 40 with ``MACRO`` set, where the only tile is partial.
+``rd_data`` never returns them. The line is used only with
+``TKY_ASAP7_MACROS``, in an array mapped to macros whose width is not a
+multiple of 64, so a proof at the default parameters would compare two
+identical netlists. The proof reads the macro simulation models of
+``syn/asap7`` with that define, maps both copies to single-bit gates and
+nets, which removes every macro bit that reaches no output, and then proves
+every pair of same-named signals equal by induction (``scripts/reset_equiv.py
+--engine equiv``, yosys ``equiv_induct``). The copies are assumed to start
+equal, which reset gives the flops and which holds for the arrays when both
+hold the same data. The proof runs at a depth of 64 and a width of 40 with
+``MACRO`` set, where the only tile is the partial one that the line masks.
+There the 2,641 matched signals were proved in 84 s of CPU. The same proof
+fails, with 2,560 unproven signals, on a copy that inverts the used mask
+bits of that line. At a width of 72 (one full and one partial tile) it
+passed in 384 s of CPU. A proof at the widths of the tag array (352) and the
+stride table (110, depth 256) was not finished.
+
+M26 gives a one-hot vector of ``tky_mshr`` an all-ones default, which the
+loop below it overwrites bit by bit. The change is combinational, so it is
+proved by one induction step of ``scripts/reset_equiv.py --engine step``
+with no exception: from every state that both copies share, they drive
+equal outputs and equal next values of all 249 flops. The step took 14 s of
+CPU, where eqy had needed 205 s, and it fails on a copy whose one-hot
+decode ORs the valid bit in.
 
 M27 resets the write-back wait mask of every MSHR to all ones. The mask is
 read only by an entry in the REQ state, and every allocation writes it
@@ -1460,10 +1639,21 @@ state. Flattening merges the identical logic of the two copies, which
 leaves the solver little more than the cone of the masks. The step over 249
 flops (16 of them excepted) takes about 25 s, and the same step fails
 without the exception or with the guard value set to 1.
-``python3 scripts/mutants.py run --id M27`` proves the row again after
-``dv/unit/mem`` passes. A k-induction of the sequential miter with every
-flop compared (smtbmc with yices, depth 2) passed its base case but had not
+Every run of ``make mutants`` proves the row again. A k-induction of the
+sequential miter with every flop compared (smtbmc with yices, depth 2) passed its base case but had not
 finished the first induction step after 10 minutes, and it was stopped.
+
+M378 resets the E3 walk flag of ``tky_ld_pipe`` to one. E2 writes the flag
+in every cycle after reset, so the two copies differ only in the first
+cycle, while E3 holds no load. The flag is read only where the park cause
+and wait of E3 are formed. Those reach the write-back outputs only behind
+the park flag, which resets to zero, and they leave to pipe 0 as the high
+part's ``peer_out_cause`` and ``peer_out_wait``, which pipe 0 reads only
+with ``peer_out_valid``. The row is proved from reset with those two outputs
+qualified by ``peer_out_valid`` and every other output compared in every
+cycle. The proof took 17 s of CPU (bounded check and ``abc pdr``), and the
+same miter without the qualifiers fails in the first cycle on
+``peer_out_cause``, as it should.
 
 Eviction wait under a same-set miss stream
 ------------------------------------------
