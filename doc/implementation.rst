@@ -261,6 +261,72 @@ complete, and name the units left as RTL with the result.
 
    make gates GATES_RTL_UNITS="tky_sq_state tky_lq_entry"
 
+Continuous integration
+----------------------
+
+``.ci/run`` runs CI in a clean clone. It installs the Debian packages
+(``rumur``, ``gcc-riscv64-unknown-elf``, ``picolibc-riscv64-unknown-elf``,
+``qemu-user``, ``ccache`` and ``time``) and the Python packages of
+``requirements.txt``, checks that Verilator, slang, Yosys and the
+SymbiYosys tools of the machine image are on the path, and builds the
+reference traces. It then runs six make targets.
+
+=================  ============================================================
+Target             How CI runs it
+=================  ============================================================
+``make test``      In the foreground, one simulation per core (``TEST_JOBS``)
+``make coverage``  After ``make test`` on the data it wrote, also after a
+                   failing test
+``make lint``      Beside the tests at ``nice -n 10``, every build at once
+``make elab``      After ``make lint``, two builds at a time, because each
+                   takes about 4 GB
+``make formal``    After ``make elab``, two tasks at a time
+``make mutants``   Beside the tests at ``nice -n 10``, on half the cores
+=================  ============================================================
+
+CI fails when any of the six fails. Every model build compiles with two
+jobs (``TKY_MAKE_JOBS``) so that the builds that run side by side fit in
+memory, and Verilator's object files go through ccache in
+``build/ccache``. The script prints the number of cores and the load
+average at its start and end, the time at which each step ended, and the
+wall-clock and CPU seconds of every step, which ``/usr/bin/time`` keeps in
+``build/ci_<step>.time``. The CPU seconds change little with the number of
+cores, so you can predict the time on fewer cores from them.
+
+These runs stay out of CI. ``dv/conftest.py`` marks the long ones, and the
+mutant runner reads the listed rows from the tables named below.
+
+=============================================  ======================  ==================================
+Run                                            Target                  Reason
+=============================================  ======================  ==================================
+``alias_traces`` of ``dv/top``, default and    ``make test-long``      The early-issue figure over the
+small builds                                                           nine trace programs, an expected
+                                                                       failure of over three minutes per
+                                                                       build
+``amo_retry_flood`` of ``dv/top``, default     ``make test-long``      An expected failure that floods
+build                                                                  fills and snoops around 64 atomics
+                                                                       for over a minute
+Rows of ``dv/mutants/open.tsv``,               ``make mutants-open``   They run the whole catching test
+``waivers.tsv`` and ``equivalent.tsv``                                 or a proof, and their survival
+                                                                       cannot fail CI
+=============================================  ======================  ==================================
+
+``make mutants`` compiles its models without optimization (``TKY_OPT=-O0``),
+because a mutant's compile takes far longer than its short run. The
+verification guide (section Mutants) gives the table, the verdicts and the
+rules for survivors.
+
+You measure CI in a clean clone with an empty home folder, the second
+command confined to two cores:
+
+.. code-block:: console
+
+   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run
+   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run
+
+CI aims at 30 minutes on eight cores and must finish within 100 minutes on
+two.
+
 Results
 -------
 
@@ -296,6 +362,54 @@ the block's issue port passed through
 ``tky_pipe_arb`` without a register, and runs through the offer copy's keep
 decision into the next offer index. It misses by 69 ps into the offer copy's
 own index register as well, so the macro read adds 3 ps to it.
+
+Unit port budgets
+~~~~~~~~~~~~~~~~~
+
+The port paths below still miss their budgets in ``make synth
+DESIGN=<unit>`` at the WC corner before placement. The commits are those of
+the microarchitecture guide's timing sections.
+
+==========================  ================================================  ===============
+Unit                        Path                                              Slack (ps)
+==========================  ================================================  ===============
+``tky_pipe_arb``            Issue record (``rec_cause``, ``rec_park``,        -1,382 to -571
+                            ``rec_valid``, ``rec_va``, ``rec_lq_idx``),
+                            formed from the issue ports and flush in the
+                            same cycle
+``tky_pipe_arb``            ``lch_take``, because a launch enters E0 in its   -1,413
+                            take cycle
+``tky_pipe_arb``            ``rd_set`` (-394 ps from ``s_ldis_base``)         -743
+``tky_ld_pipe``             Park cause and wait outputs                       about -739
+``tky_ld_pipe``             ``hit_valid`` and ``miss_valid``                  -682
+``tky_ld_pipe``             ``walk_req_asid``                                 -602
+``tky_ld_pipe``             ``wb_pred_sent``                                  -26
+``tky_dtlb_port``           ``lookup_tid`` to ``lookup_hit``                  -1,240
+``tky_sq_state``            ``s_std_*`` to ``sq_data_valid``                  -1,043
+``tky_sq_state``            ``s_sta_sq_idx`` to the ``look_*`` outputs        -940
+``tky_alloc``               ``store_cmt_count`` from ``tky_sq_reclaim``       -1,087
+``tky_alloc``               ``sq_alloc`` and ``lq_alloc`` from the dispatch   down to -904
+                            valids
+``tky_lap_lookup``          ``trn_match`` and ``trn_pair_match``, from the    -228, -718
+                            ``trn_va`` flops through the lookup
+``tky_lq_order_pick``       ``hit_tid`` into the fifth pick                   -209
+``tky_mdp_conf``            ``flush_part`` into ``ld1_conf_row``              -60
+``tky_rpl``                 ``s_ldcmt_lq_idx`` to ``m_rpl_rob``               -20
+==========================  ================================================  ===============
+
+The issue record of ``tky_pipe_arb`` needs a register in the arbiter, read a
+cycle later by the LQ, and ``tky_dtlb_port`` needs one lookup port inside
+each load pipe. ``tky_amo`` meets its budgets only with three trade rows on
+outputs of ``tky_l1_ctrl``, which ``make synth DESIGN=tky_l1_ctrl`` has not
+checked. Three boundaries still carry a whole array where one entry is
+used: ``tky_sq_copy`` selects the staged store's fields from the
+``tky_sq_addr`` and ``tky_sq_data`` arrays in the same cycle, ``tky_lq_exec``
+takes the whole ``sq_rob_vec``, and ``tky_lq_viol`` reads ``sq_rob_vec`` and
+``sq_cmt_vec`` at its E3 forward index.
+
+``tky_mdp_conf`` has 73,041 cells, past the 40,000-cell limit for a unit
+laid out alone, and needs a split per thread. ``tky_sq_addr`` has 39,502
+cells, close to the limit.
 
 Layout
 ~~~~~~
@@ -436,7 +550,12 @@ were added, the unit mapped to 17,470 cells. On the merged tree of commit
 of ``make synth`` maps it in 8 minutes with a peak of 0.41 GB, to 30,416
 cells and 5,152 flops.
 
-The other units mapped. The run started with ``SYNTH_JOBS`` at 2 on a
+Since then ``tky_mdp_bits`` maps, but ``tky_mdp_conf`` takes about 1.5
+hours on this machine, and a block run on the merged RTL did not finish.
+The last joined figure is -309 ps between registers at the WC corner, on
+commit cc97c64.
+
+The other units of commit 2969d20 mapped. The run started with ``SYNTH_JOBS`` at 2 on a
 machine shared with seven other builds and a layout run, at a load average
 near 30 on eight cores. After 60 minutes the variants, the top and the
 smaller units were mapped by further ``make -C syn netlist-<unit>`` runs
@@ -741,3 +860,34 @@ eviction had written yet. ``tky_l2_if`` now sends zero data with every Ack,
 and ``a_srsp_ack_zero`` in ``dv/sva/tky_l2_if_sva.sv`` checks it. On the RTL
 before the fix that assertion failed in ``dv/unit/mem`` at 1,115 ns. ``make
 gates-top GATES_SOURCE=rtl TESTS=smoke`` passes on commit 4d65b85.
+
+CI times
+~~~~~~~~
+
+The eight-core run of commit df3f14e (the first command of `Continuous
+integration`_) started at a load average of 15.7 beside a layout run and
+took 2,237 s (37.3 minutes), over the 30-minute aim. Its steps needed
+12,047 s of CPU, 7,530 s of it in ``make test``, so two idle cores need at
+least 100 minutes, the limit. That is a lower bound from the CPU seconds,
+not a measured time. In that run ``make coverage`` failed on one empty bin
+(DR-20), because the second store of ``mdp_two_stores_one_set`` no longer
+joined the load's set. Its address delay was raised from 30 to 60 cycles,
+and that test on both builds and ``make coverage`` on the run's data then
+passed with every bin hit. The whole CI has not been run again since.
+
+The two-core run was measured once, on commit 3eebc5a (the second command),
+while other jobs kept the load average of the machine between 11 and 40. It
+ended after 4,458 s (74 minutes). Every step passed except ``make
+coverage``, on ten empty bins that directed tests merged later reach.
+
+==================  ============  ==========
+Step                Wall (s)      CPU (s)
+==================  ============  ==========
+traces              13            10
+``make lint``       2,717         186
+``make elab``       1,605         600
+``make formal``     123           241
+``make test``       4,002         3,325
+``make coverage``   5             4
+``make mutants``    2,064         1,681
+==================  ============  ==========

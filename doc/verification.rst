@@ -1552,83 +1552,11 @@ all never passed 27 cycles, not even on df16f19, because the misses of MSHRs
 Continuous integration
 ----------------------
 
-``.ci/run`` runs CI in a clean clone. It installs the Debian packages
-(``rumur``, ``gcc-riscv64-unknown-elf``, ``picolibc-riscv64-unknown-elf``,
-``qemu-user``, ``ccache`` and ``time``) and the Python packages of
-``requirements.txt``, checks that Verilator, slang, Yosys and the
-SymbiYosys tools of the machine image are on the path, and builds the
-reference traces. It then runs six make targets:
-
-=================  ============================================================
-Target             How CI runs it
-=================  ============================================================
-``make test``      In the foreground, one simulation per core (``TEST_JOBS``)
-``make coverage``  After ``make test`` on the data it wrote, also after a
-                   failing test
-``make lint``      Beside the tests at ``nice -n 10``, every build at once
-``make elab``      After ``make lint``, two builds at a time, because each
-                   takes about 4 GB
-``make formal``    After ``make elab``, two tasks at a time
-``make mutants``   Beside the tests at ``nice -n 10``, on half the cores
-=================  ============================================================
-
-CI fails when any of the six fails. Every model build compiles with two
-jobs (``TKY_MAKE_JOBS``) to keep the builds that run side by side within
-memory, and Verilator's object files go through ccache in
-``build/ccache``. The script prints the number of cores and the load
-average at its start and end and the time at which each step ended. At the
-end it prints the wall-clock and CPU seconds of every step, which
-``/usr/bin/time`` keeps in ``build/ci_<step>.time``. The CPU seconds do
-not depend much on the number of cores, so you can predict the time on
-fewer cores from them.
-
-You measure CI in a clean clone with an empty home folder:
-
-.. code-block:: console
-
-   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run
-   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run
-
-The second command confines the run to two cores. CI has a hard limit of
-120 minutes, and it must finish within 100 minutes on two cores.
-
-The 8-core run of commit 9bd4398 (the first command above) started at a
-load average of 1.0 and passed in 1,299 s (21.7 minutes), with 293 tests
-passed, 2 expected failures, every unit at 90% or more, all 85 bins hit,
-all 15 proof tasks passed and 131 mutant rows killed.
-
-==================  ============  ==========
-Step                Wall (s)      CPU (s)
-==================  ============  ==========
-traces              15            15
-``make lint``       308           234
-``make elab``       842           984
-``make formal``     134           263
-``make test``       860           3,767
-``make coverage``   5             5
-``make mutants``    454           2,099
-==================  ============  ==========
-
-The steps need 7,367 s of CPU in all, so two idle cores need at least 62
-minutes. That is a lower bound from the CPU seconds, not a measured time.
-
-The two-core run was measured once, on commit 3eebc5a (the second command
-above), while other jobs kept the shared machine's load average between 40
-and 11. It ended after 4,458 s (74 minutes). Every step passed except
-``make coverage``, on ten empty bins that the directed tests merged later
-reach.
-
-==================  ============  ==========
-Step                Wall (s)      CPU (s)
-==================  ============  ==========
-traces              13            10
-``make lint``       2,717         186
-``make elab``       1,605         600
-``make formal``     123           241
-``make test``       4,002         3,325
-``make coverage``   5             4
-``make mutants``    2,064         1,681
-==================  ============  ==========
+CI runs ``make lint``, ``make test``, ``make elab``, ``make coverage``,
+``make formal`` and ``make mutants`` through ``.ci/run``. The
+implementation guide (section Continuous integration) describes how the
+steps share the machine, which runs stay out of CI and how you measure its
+time.
 
 Design review coverage
 ----------------------
