@@ -330,7 +330,7 @@ covers it and says plainly where that has not been run yet.
      - ``syn/constraints.sdc`` applies the rule to every unit and checks
        each trade row. ``make pnr`` has routed ``tky_ctx`` and ``tky_rpl``
        with no DRC violation and no negative slack at the WC and BC
-       corners, and ``tky_rpl`` has changed since its layout. The port
+       corners, and both have changed since their layout. The port
        paths that still miss their budgets in ``make synth``, and the
        whole block's last timing, are listed in the README's known issues.
    * - DR-24
@@ -389,11 +389,13 @@ covers it and says plainly where that has not been run yet.
        overlaps, an awaited store of its set records that store's distance.
      - Top-level test ``mdp_distance_change``, a copy loop whose aliasing
        distance changes between calls, with at most one violation per call.
-       It is an expected failure on both builds. The RTL freezes the distance
-       of a sticky load on every violation, so the in-flight instances of a
-       copy loop's first encounter freeze it, while the predictor model
-       freezes it only on a violation of an instance looked up after the
-       entry was trained (a one-bit epoch that the RTL does not have).
+       It is an expected failure on both builds. The RTL keeps the rule of
+       the predictor model with a one-bit epoch per entry and matches the
+       model cycle by cycle in ``dv/unit/mdp``. In this test the first
+       call's burst makes the load sticky, and the second call (distance 4)
+       violates where the model's timing issues its loads late enough not
+       to. That violation is fresh, so the distance freezes and the later
+       calls wait for the whole set.
    * - DR-28
      - Loads A and B shared an alias entry. A violated and followed its set
        from then on, while B never aliased but read A's alias bit and waited
