@@ -75,6 +75,10 @@ Module              Contents
 ``tky_mshr``        MSHRs, victim reservation, fill wake
 ``tky_wbb``         Write-back buffer
 ``tky_l2_if``       L2 channels, beat assembly, grant acks
+``tky_amo``         Atomic of each thread, its control-pipe passes,
+                    reservations and the line lock
+``tky_lq_order``    Load-load ordering search on snoops, evictions and the
+                    other thread's writes
 ``tky_csr``         Registers, sticky errors, counters
 ``tky_ctx``         Context slots per thread, partition flush queue
 ``tky_mdp``         Dependence predictor, instances and wires only
@@ -92,6 +96,9 @@ Module              Contents
 ``tky_ram_1r1w``    RAM wrapper with a behavioural model and the ASAP7
                     macro mapping
 ==================  =========================================================
+
+The sections below name the children of the units that are split for
+layout.
 
 Allocator and load queue
 ------------------------
@@ -139,28 +146,6 @@ entry's ROB index, and otherwise the search runs again. ``tky_alloc`` offers
 the older of the LQ and SQ requests of a thread to the replay port. A flush
 of the thread holds off the next search for six cycles, until the pool
 counts have caught up, so one shortfall is not reclaimed twice.
-
-Dropping the copies removes 1,008 flops from ``tky_alloc``, which is laid out
-with both reclaim units inside it. ``make synth DESIGN=<unit>`` gives the
-figures below, before the change on commit d845094 and after it on commit
-a33ee96 (``tky_lq_reclaim`` on commit e6d978f, whose file a33ee96 keeps).
-
-====================================  ======  =====  =========================
-Unit                                  Cells   Flops  Register to register (ps)
-====================================  ======  =====  =========================
-``tky_alloc`` with the copies         19,432  1,917  +1,189
-``tky_alloc``                         14,848  909    +1,263
-``tky_alloc`` (commit 1000b72)        14,957  845    +1,251
-``tky_lq_reclaim``                    4,953   189    +1,227
-``tky_sq_reclaim``                    4,776   253    +1,418
-====================================  ======  =====  =========================
-
-On commit 1000b72 three outputs of ``tky_alloc`` miss the default port
-budgets, because each is combinational from a port of the core:
-``store_cmt_count`` by 1,087 ps from ``s_stcmt_sq_idx``, and ``sq_alloc``
-and ``lq_alloc`` by up to 904 ps from the dispatch valids. ``sq_alloc`` has
-no reader in ``tky_lsu``, ``lq_alloc`` is read by ``tky_lq_order_half`` and
-``store_cmt_count`` by the event counters.
 
 ``tky_lq`` holds, per entry, the thread, ROB index, size, sign, VA, state,
 park cause and wait index, a stored fault and the older-store mask. The mask
@@ -273,27 +258,6 @@ a fault, and only a parking writeback of the same load sets a fault.
 when ``tky_lq_entry`` shows it free. ``blocked_vec`` of a free entry can stay
 set for that one cycle. Nothing reads it for a free entry, and allocation
 loads a new mask.
-
-The parts were synthesized one at a time with ``make synth DESIGN=<part>``
-(default parameters) and timed at the WC corner before placement. The port
-slack is the worst input or output path under the budgets of the SDC and
-``syn/port_budgets.csv``. The row of ``tky_lq_wait`` is that of the split, whose port paths were not
-listed.
-
-====================  ======  =====  ==========  ==========  ==========
-Part                  Cells   Flops  Reg to reg  Ports       RTL commit
-====================  ======  =====  ==========  ==========  ==========
-``tky_lq_entry``      31,934  2,146  +1,513 ps   +120 ps     5d6a4ad
-``tky_lq_wait``       33,053  3,214  +1,894 ps   not listed  738b9bf
-``tky_lq_pick``       28,271  2,357  +1,250 ps   +141 ps     377a42c
-``tky_lq_addr``       36,351  4,562  +1,636 ps   +149 ps     8b6c75c
-``tky_lq_exec_half``  35,485  4,928  +1,895 ps   +390 ps     0dcf1ce
-====================  ======  =====  ==========  ==========  ==========
-
-Before the split, ``tky_lq`` synthesized to 110,092 cells and
-``tky_lq_exec`` to 67,468. Before ``lq_freed`` and ``trn_va`` were
-registered, ``tky_lq_entry`` missed its port budgets by 1,169 ps and
-``tky_lq_addr`` by 1,241 ps on commit 377a42c.
 
 Release and training outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,35 +377,10 @@ still holds the load, and a writeback in that cycle may still set it. Every
 reader therefore masks the entry with ``lq_freed`` in the next cycle, as the
 violation and ordering searches below describe.
 
-The two halves of ``tky_lq_exec`` share no signal, so the only boundaries
-are those of the parent. The default build has these:
-
-===================  ===========  ====================  =================================  =============
-Signal               Width        From                  To                                 Registered in
-===================  ===========  ====================  =================================  =============
-``wb_*``             290          ``tky_ld_pipe`` (E3)  Both halves                        The halves
-``sq_cmt_vec``       48           ``tky_sq``            Both halves                        The halves
-``sq_rob_vec``       384          ``tky_sq``            Both halves                        The halves
-``sq_release``       48           ``tky_sq``            Both halves                        ``tky_sq_state``
-``s_stcmt_*``        14           Commit ports          Both halves                        The halves
-``lq_freed``         32 per half  ``tky_lq_entry``      One half                           ``tky_lq_entry``
-``exec_vec``         64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
-``exec_pa0/1``       6,784        Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
-``exec_mask0/1``     1,024        Halves                ``tky_lq_viol``                    The halves
-``exec_split``       64           Halves                ``tky_lq_viol``, ``tky_lq_order``  The halves
-``exec_fwd0/1``      128          Halves                ``tky_lq_viol``                    The halves
-``exec_fwd_rob0/1``  1,024        Halves                ``tky_lq_viol``                    The halves
-``exec_sent``        64           Halves                Unused                             The halves
-===================  ===========  ====================  =================================  =============
-
-``make synth DESIGN=tky_lq_exec_half`` on the RTL of commit 949fae1 gives
-35,485 cells and 4,928 flops, with +1,895 ps register to register and
-+390 ps on the ports at the WC corner before placement.
-
-The record leaves the parent whole, because the violation search and the
-ordering search compare every entry. ``sq_rob_vec`` is read only at the
-forward index of each writeback (four entries per half), but the SQ holds
-that array, so reading it by index there is a change to ``tky_sq``.
+The record leaves ``tky_lq_exec`` whole, because the violation search and
+the ordering search compare every entry. ``sq_rob_vec`` is read only at the
+forward index of each writeback, but it crosses whole because the SQ holds
+that array.
 
 Violation search
 ~~~~~~~~~~~~~~~~
@@ -476,12 +415,6 @@ boundaries. The copy is one cycle old. A violator has been in the record or
 in E3 by S2, so it was dispatched at least two cycles before S3, and its
 row and ROB index in the copy are those of the LQ. The order of two
 violators is therefore never stale.
-
-``make synth DESIGN=tky_lq_viol`` on the RTL of commit 949fae1 gives 37,108
-cells and 2,734 flops, with +1,904 ps register to register and +122 ps on
-the ports at the WC corner before placement. The worst port path runs from
-the flush ports into the S2 hit registers, and the S3 pick reaches
-``viol_cand_rob`` with +173 ps against the output budget.
 
 The record of the next cycle is ``exec_vec`` with the writebacks of the S2
 cycle set (``wb_valid`` with ``wb_exec``) and the entries that ``lq_freed``
@@ -523,11 +456,7 @@ Replay port
 (``viol``, ``ldld``, ``addr``, ``recl``). The ``ldld`` candidate is formed
 inside ``tky_rpl`` (``tky_rpl_ldld``) from the five registered picks of
 the ordering search, the commit ports and ``lq_freed``, as that section
-describes.
-``make synth DESIGN=tky_rpl`` on the RTL of commit 25fd934 gives 3,837 cells
-and 48 flops, with +1,619 ps register to register. The path from the commit
-ports through the ldld candidate and the merge into ``m_rpl_rob`` misses by
-20 ps at the WC corner before placement. Each cycle it drops the held request
+describes. Each cycle it drops the held request
 and every candidate that the flush of that cycle removes, and keeps the
 oldest of what is left. A candidate that the flush of the previous cycle
 removed is dropped as well, because its source registered it before
@@ -586,57 +515,16 @@ Replacement takes the first invalid entry, else a round-robin pointer.
 
 ``tky_dtlb`` holds only instances and wires. ``tky_dtlb_table`` keeps the
 entries and computes the install victim and the entries that an install
-overlaps or an SFENCE.VMA names. It drives every entry field straight from
-its register, and each of the three ``tky_dtlb_port`` instances compares
-the tags, selects the matching entry and checks its permissions for one
-lookup port. Because the entry vectors leave the table from flops, they
-trade budget with the lookup ports (2,200 ps output delay on the table,
-800 ps input delay on the port). A lookup port contains no register, so its
-only paths run from the pipe's address and the entry vectors to the pipe,
-as they did before the split. With ``make synth DESIGN=<unit>`` on commit
-da5e023 the units measure as follows. The last column is the worst setup
-path with the port budgets applied.
-
-==================  ======  =====  =========================  ===============
-Unit                Cells   Flops  Register to register (ps)  Worst path (ps)
-==================  ======  =====  =========================  ===============
-``tky_dtlb_table``  23,423  4,758  +1,502                     +64
-``tky_dtlb_port``   5,640   0      no register                -1,240
-==================  ======  =====  =========================  ===============
-
-The worst path of a lookup port runs from ``lookup_tid`` to ``lookup_hit``,
-from one pipe register to another through the tag compare, which takes
-about 690 ps against the default budget of 60% of the cycle on each side
-of the unit. The bits that cross the boundary of ``tky_dtlb``:
-
-=================================  ===========  =============================  ===============================  =================
-Signal                             Bits         From                           To                               Registered at
-=================================  ===========  =============================  ===============================  =================
-``lookup_valid``, ``lookup_tid``,  67 per port  ``tky_ld_pipe`` (ports 0, 1),  ``tky_dtlb_port``                source (E1
-``lookup_va``, ``lookup_store``                 ``tky_st_pipe`` (port 2)                                        registers of
-                                                                                                                ``tky_pipe_arb``,
-                                                                                                                S1 registers)
-``lookup_hit``, ``lookup_ppn``,    48 per port  ``tky_dtlb_port``              ``tky_ld_pipe`` (E2 registers),  destination
-``lookup_miss``, ``lookup_fault``                                              ``tky_st_pipe`` (S1 logic)
-``ent_valid``, ``ent_tid``,        4,752        ``tky_dtlb_table``             each ``tky_dtlb_port``           source
-``ent_asid``, ``ent_vpn``,
-``ent_ppn``, ``ent_size``,
-``ent_perm``
-``ctx_priv``, ``ctx_sv39``,        42           block inputs                   each ``tky_dtlb_port``           level inputs
-``ctx_asid``, ``ctx_sum``,
-``ctx_mxr``
-``fill_*``                         99           ``tky_tlb_miss``               ``tky_dtlb_table``               destination
-``sfence_*``                       47           block inputs                   ``tky_dtlb_table``               destination
-=================================  ===========  =============================  ===============================  =================
-
-The lookup port has no register of its own, so its path from a pipe
-register back to a pipe register crosses two unit boundaries, and three for
-a load, whose E1 registers sit in ``tky_pipe_arb`` and whose lookup passes
-through ``tky_ld_pipe``. Placing one ``tky_dtlb_port`` inside each load pipe
-would bound a load's lookup by the E1 and E2 registers with one boundary,
-with the entry vectors as the only other input from another unit. The store
-port would still need a register at one end in ``tky_st_pipe``. That change
-is not made in this release.
+overlaps or an SFENCE.VMA names, and drives every entry field straight from
+its register. Each of the three ``tky_dtlb_port`` instances compares the
+tags, selects the matching entry and checks its permissions for one lookup
+port. The entry vectors trade budget with the lookup ports (2,200 ps output
+delay on the table, 800 ps input delay on the port). A lookup port has no
+register, so its path from a pipe register back to a pipe register crosses
+two unit boundaries, and three for a load, whose E1 registers sit in
+``tky_pipe_arb``. Placing one ``tky_dtlb_port`` inside each load pipe would
+bound a load's lookup by the E1 and E2 registers with one boundary. That
+change is not made in this release.
 
 ``tky_tlb_miss`` registers the misses of the three ports and answers in the
 next cycle with a walk slot or "full". A miss to a page that a walk of the
@@ -830,69 +718,10 @@ Boundaries and timing
 
 Every signal that crosses the boundary of ``tky_pipe_arb`` towards the pipes
 and the LQ leaves a flop, except the read addresses, ``lch_take`` and the
-issue record.
-The bits that cross, per pipe where the table says so:
+issue record (``rec_*``). From pipe 1 to pipe 0 the peer hand-over leaves
+the E3 registers, except its park cause, wait index and word.
 
-=================================  ===========  ===================  ============================  ================
-Signal                             Bits         From                 To                            Registered at
-=================================  ===========  ===================  ============================  ================
-``e1_valid``, ``e1_lq_idx``,       98 per pipe  ``tky_pipe_arb``     ``tky_ld_pipe``, the SQ and   source (E1
-``e1_tid``, ``e1_rob``,                                              CSB search, the early-issue   registers)
-``e1_va``, ``e1_mask``,                                              event
-``e1_split``, ``e1_high``,
-``e1_size``, ``e1_signed``,
-``e1_prefault``, ``e1_pred``,
-``e1_issue``, ``e1_port``
-``rd_en``, ``rd_set``,             10 per pipe  ``tky_pipe_arb``     tag and data arrays           destination
-``rd_bank``                                                                                        (RAM macros)
-``rpl_take``                       2            ``tky_pipe_arb``     LQ                            source (a flop
-                                                                                                   ANDed with
-                                                                                                   ``rpl_valid``)
-``lch_take``                       2            ``tky_pipe_arb``     LQ                            none
-``rec_valid``, ``rec_lq_idx``,     76 per port  ``tky_pipe_arb``     LQ                            none
-``rec_va``, ``rec_park``,
-``rec_cause``
-``peer_out_valid``,                136          ``tky_ld_pipe`` 1    ``tky_ld_pipe`` 0             source (E3
-``peer_out_park``,                                                                                 registers)
-``peer_out_fault``,
-``peer_out_va``, ``peer_out_pa``,
-``peer_out_mask``,
-``peer_out_fwd``,
-``peer_out_fwd_idx``
-``peer_out_cause``,                74           ``tky_ld_pipe`` 1    ``tky_ld_pipe`` 0             none
-``peer_out_wait``,
-``peer_out_word``
-``viol_retry``                     2            ``tky_lq_viol``      ``tky_ld_pipe`` 0 and 1       source
-=================================  ===========  ===================  ============================  ================
-
-Measured by ``make synth DESIGN=tky_pipe_arb`` and ``make synth
-DESIGN=tky_ld_pipe`` on commit c5a660f, before placement at the WC corner
-with the port budgets of ``syn/port_budgets.csv``:
-
-==================  ======  =====  ==========  ==================================
-Unit                Cells   Flops  Reg to reg  Worst port path
-==================  ======  =====  ==========  ==================================
-``tky_pipe_arb``    8,418   526    +1,290 ps   -1,413 ps, to ``lch_take``
-``tky_ld_pipe``     4,986   1,860  +1,800 ps   -739 ps, to ``wb_wait``
-==================  ======  =====  ==========  ==================================
-
-The worst path into each port group, against the same measurement of the
-release before the E1 registers moved (commit 2969d20):
-
-========================================  ==========  ==========
-Endpoint                                  2969d20     c5a660f
-========================================  ==========  ==========
-Pipe select, now ``e1_*``                 -768 ps     +152 ps
-``rpl_take``                              -1,458 ps   +128 ps
-``lch_take``                              -1,470 ps   -1,413 ps
-``rd_set``                                -793 ps     -743 ps
-``rd_set`` from ``s_ldis_valid``          -520 ps     -230 ps
-``rd_set`` from ``s_ldis_base``           -360 ps     -394 ps
-``rec_cause``                             -1,402 ps   -1,382 ps
-``m_ldcan_valid`` (``tky_ld_pipe``)       -824 ps     +1 ps
-========================================  ==========  ==========
-
-Four groups of port paths still miss. The issue record (``rec_*``) is formed
+Four groups of port paths still miss their budgets. The issue record (``rec_*``) is formed
 from the issue ports and the flush in the same cycle, so it closes only with
 a register at one end, which moves the LQ's use of it by a cycle. A launch
 must enter E0 in the cycle of its take, so ``lch_take`` waits for the pick
@@ -1065,9 +894,7 @@ after a withdrawal, a drop or a re-run, until a run with its real address
 writes back data (``wbx_valid``). ``pred_open_vec`` marks the entries in
 FLIGHT, SENT, DROPPED and FILL, whose launch has not been resolved.
 
-The context slot and partition flushes come from ``tky_ctx``. Until the
-replay port is built, the top level holds the oldest
-address-mispredict candidate of each thread and drives ``m_rpl_*`` from it.
+The context slot and partition flushes come from ``tky_ctx``.
 
 Unit split
 ~~~~~~~~~~
@@ -1098,29 +925,6 @@ Unit                       Contents
 ``tky_lq_pred_verify``     Verify, known and match bits, the resolve pick and
                            the verification reports
 =========================  ====================================================
-
-The table gives every signal between the units of ``tky_lq_pred`` (default
-widths). Each whole vector is read entry by entry on the receiving side.
-
-========================  ====  ========================  ========================  =============
-Signal                    Bits  From                      To                        Registered
-========================  ====  ========================  ========================  =============
-``armed``                 64    ``tky_lq_pred_launch``    ``tky_lq_pred_addr``      at the source
-``issued``                64    ``tky_lq_pred_addr``      ``tky_lq_pred_launch``    at the source
-``cmp_valid``             2     ``tky_lq_pred_addr``      ``tky_lq_pred_verify``    at the source
-``cmp_idx``               12    ``tky_lq_pred_addr``      ``tky_lq_pred_verify``    at the source
-``cmp_match``             2     ``tky_lq_pred_addr``      ``tky_lq_pred_verify``    at the
-                                                                                    destination
-``launched``              64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
-``settled``               64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
-``sent``                  64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
-``stale``                 64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
-``entry_tid``             64    ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
-``entry_rob``             512   ``tky_lq_pred_launch``    ``tky_lq_pred_verify``    at the source
-``verify``                64    ``tky_lq_pred_verify``    ``tky_lq_pred_launch``    at the source
-``known``                 64    ``tky_lq_pred_verify``    ``tky_lq_pred_launch``    at the source
-``match``                 64    ``tky_lq_pred_verify``    ``tky_lq_pred_launch``    at the source
-========================  ====  ========================  ========================  =============
 
 ``cmp_match`` is the compare of the registered issue address with the
 prediction at the registered index, and ``tky_lq_pred_verify`` registers it
@@ -1168,50 +972,17 @@ when the write buffer holds the row. The read cycle then merges each bit in
 two gate levels, and no select drives a whole row, which before placement
 cost a buffer chain of about 800 ps.
 
-The figures below were measured by ``make synth DESIGN=<unit>
-BUILD=$PWD/build/syn`` at the WC corner before placement, on the RTL of the
-commit in the last column.
-The port slack is the worst input or output path under the unit budgets.
-
-=========================  ========  ======  ======  ==========  ===========  =======
-Unit                       Cells     Flops   Macros  Reg to reg  Ports        Commit
-=========================  ========  ======  ======  ==========  ===========  =======
-``tky_lap_record``         20,428    1,392   0       +1,504 ps   +20 ps       949fae1
-``tky_lap_lookup``         33,091    3,971   32      +1,013 ps   -718 ps      949fae1
-``tky_lap_count``          22,482    1,296   0       +1,572 ps   +6 ps        949fae1
-``tky_lq_pred_addr``       7,181     560     8       +1,521 ps   +178 ps      5d6a4ad
-``tky_lq_pred_launch``     21,957    1,682   0       +1,308 ps   +96 ps       5d6a4ad
-``tky_lq_pred_verify``     5,740     372     0       +1,047 ps   +144 ps      5d6a4ad
-=========================  ========  ======  ======  ==========  ===========  =======
-
-Commit 4cdacb9 only moves the choice of the younger slot's match into the
-shared ``tky_lap_match`` and was not synthesized again.
-
-The ``tky_lq_pred`` rows were measured with the budget trades between the
-units in ``syn/port_budgets.csv``. Before the offer refill was chosen ahead
-of the keep (commit f31e813), the issue record (``rec_lq_idx``) reached the
-next offer index of ``tky_lq_pred_addr`` 71 ps late. It now meets, and the
-worst input path of that unit is the armed bits into the offer read address
-(+192 ps).
-
-The whole predictor was 86,236 cells and ``tky_lq_pred`` 77,684 cells before
-the split. ``tky_lq_pred_addr`` held its 64 x 64-bit address array in flops
-read by four ports, which made it 57,216 cells. The array now sits in eight
-``tky_ram_1r1w`` copies with ``MACRO`` set (one per read port for each of
-the two write ports, with a bit per entry naming the copy set written last),
+The address array of ``tky_lq_pred_addr`` sits in eight ``tky_ram_1r1w``
+copies with ``MACRO`` set (one per read port for each of the two write
+ports, with a bit per entry naming the copy set written last). This works
 because the offer index is known a cycle before the offer and the compare
 index is registered from the issue record.
 
-A flush now reaches the counts with +300 ps and a writeback reaches the launch
-state with +254 ps. ``look_hit`` now meets with +368 ps and the commit index
-reaches the table with +101 ps.
-
 ``trn_match`` and ``trn_pair_match`` miss their budget. The training address
-now arrives as ``trn_va`` from the flops of ``tky_lq_addr`` (650 ps input
-delay after the trade in ``syn/port_budgets.csv``), the compare with the row
-takes the rest of the lookup's share, and the count and record units use the
-result in the same cycle, so the path crosses two unit boundaries. The
-figures are in the table above. Closing it needs the count and record units
+arrives as ``trn_va`` from the flops of ``tky_lq_addr`` (650 ps input delay
+after the trade in ``syn/port_budgets.csv``), the compare with the row takes
+the rest of the lookup's share, and the count and record units use the
+result in the same cycle, so the path crosses two unit boundaries. Closing it needs the count and record units
 to apply the training match one cycle later, with the state they read in
 that cycle corrected as is done for mismatches, or the training moved one
 cycle later in the interface guide.
@@ -1219,8 +990,7 @@ cycle later in the interface guide.
 Boundaries
 ~~~~~~~~~~
 
-The signals that cross the boundaries of the ``tky_lap`` units are listed
-below for the default build. The lookup keeps its own copy of the entry
+The lookup keeps its own copy of the entry
 number of every record, written at dispatch like the record tags, and
 reads it at the commit index for the training read. It also keeps the
 newest write set of every record's entry and compares every record's entry
@@ -1233,35 +1003,6 @@ match after an older slot on the same entry (``trn_pair_match``). The
 record and count units choose between the two and derive the training clear
 from their own ``trn_valid`` and ``trn_entry``, so no valid bit passes
 through the lookup to them.
-
-===================================  ============  ======================  ======================  ==============
-Signal                               Width         From                    To                      Registered in
-===================================  ============  ======================  ======================  ==============
-``s_disp_ld_*``, ``disp_ld_lq_idx``  160           Dispatch ports          Record, lookup, counts  The receivers
-``s_ldis_*``                         14            Issue ports             Lookup                  Lookup
-``ctx_*``, ``pflush_*``              10            ``tky_ctx``             Record, lookup, counts  The receivers
-``s_ldcmt_*``                        14            Commit ports            Record, lookup          The receivers
-``trn_va``                           128           ``tky_lq_addr``         Lookup                  ``tky_lq_addr``
-``s_flush_*``                        18            Flush ports             Record, lookup, counts  The receivers
-``mis_*``                            14            ``tky_lq_pred_addr``    Record                  Record
-``look_hit``                         2             Lookup                  Record, counts          Record, counts
-``look_entry``                       16            Lookup                  Counts                  Lookup
-``look_idx``                         12            Lookup                  Record                  Lookup
-``trn_match``                        2             Lookup                  Record, counts          Record, counts
-``trn_pair_match``                   1             Lookup                  Record, counts          Record, counts
-``trn_valid``                        2             Record                  Lookup, counts          Record
-``trn_entry``                        16            Record                  Counts                  Record
-``trn_counted``                      2             Record                  Counts                  Counts
-``look_live``                        2             Record                  Lookup                  Record
-``pick_valid``                       2             Record                  Counts                  Counts
-``pick_entry``                       16            Record                  Counts                  Counts
-``repairing``                        2             Record                  Lookup                  Lookup
-``mis_known``                        2             Record                  Lookup, counts          Record
-``mis_entry``                        16            Record                  Lookup, counts          Record
-``look_inflight``                    14 per count  Counts                  Lookup                  Counts
-``look_steady``                      2 per count   Counts                  Lookup                  Counts
-``lap_ld_*``                         144           Lookup                  ``tky_lq_pred``         Lookup
-===================================  ============  ======================  ======================  ==============
 
 A mismatch acts on the record as it stands at the start of its cycle. The
 record unit reads the live and counted bits and the entry at each mismatch
@@ -1522,48 +1263,7 @@ and ``tky_sq_data`` the operand, and these registers drive ``m_amo_*`` and
 ``sq_atomic_*``. The offer of an entry that is taken in that cycle is not
 registered again.
 
-Every path between two children of ``tky_sq`` starts or ends at a flop. The
-table gives the bits that cross between the children at ``SQ_DEPTH`` = 48
-and the side that registers them. A signal registered at its source leaves
-a flop (or a decode of flops, where the table says so), and one registered
-at its destination ends in a flop of the reader.
-
-==================================  ==========  ================  ==================================  =================
-Signal                              Bits        From              To                                  Registered at
-==================================  ==========  ================  ==================================  =================
-``sq_valid_vec``                    48          ``tky_sq_state``  every other child                   source
-``sq_tid_vec``, ``sq_cmt_vec``      48 each     ``tky_sq_state``  ``tky_sq_fwd``, ``tky_sq_copy``,    source
-                                                                  ``tky_amo_sq``
-``sq_rob_vec``                      384         ``tky_sq_state``  ``tky_sq_fwd``                      source
-``ent_atomic``, ``ent_done``,       48 each     ``tky_sq_state``  ``tky_amo_sq``                      source
-``ent_issued``, ``ent_addr_done``
-``ent_data_valid``                  48          ``tky_sq_state``  ``tky_amo_sq``, ``tky_sq_fwd``      source
-``ent_staged``                      48          ``tky_sq_state``  ``tky_sq_copy``                     source
-``ent_lr``, ``ent_order``           48 each     ``tky_sq_state``  ``tky_amo_sq``                      source, decode of
-                                                                                                      flops
-``ent_search``, ``ent_leaving``     48 each     ``tky_sq_state``  ``tky_sq_fwd``                      source, decode of
-                                                                                                      flops
-``ent_store``                       48          ``tky_sq_state``  ``tky_sq_copy``                     source, decode of
-                                                                                                      flops
-``rpl_pick_hot``                    48          ``tky_sq_state``  ``tky_sq_addr``                     destination
-``stc_pick_hot``, ``stc_pick_va``,  50          ``tky_sq_state``  ``tky_sq_addr``                     destination
-``stc_pick_answer``
-``stc_answer``                      64          ``tky_sq_state``  ``tky_sq_addr``                     destination
-``ent_age``                         2,304       ``tky_sq_age``    ``tky_sq_fwd``, ``tky_sq_copy``,    source
-                                                                  ``tky_amo_sq``, ``tky_sq_state``
-``ent_va``                          3,072       ``tky_sq_addr``   ``tky_sq_copy``, ``tky_sq_fwd``     source
-                                                                  (bits 11:0)
-``ent_ppn0``, ``ent_ppn1``          2,112 each  ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
-``ent_word1``, ``ent_mask0``,       432, 384,   ``tky_sq_addr``   ``tky_sq_fwd``, ``tky_sq_copy``     source
-``ent_mask1``, ``ent_two``          384, 48
-``ent_data``                        3,072       ``tky_sq_data``   ``tky_sq_fwd``, ``tky_sq_copy``     source
-``atomic_hot``                      96          ``tky_amo_sq``    ``tky_sq_state``, ``tky_sq_addr``,  source
-                                                                  ``tky_sq_data``
-``order_hot``                       96          ``tky_amo_sq``    ``tky_sq_state``                    source
-``stage_load_hot``,                 96 each     ``tky_sq_copy``   ``tky_sq_state``                    destination
-``copy_done_hot``
-==================================  ==========  ================  ==================================  =================
-
+Every path between two children of ``tky_sq`` starts or ends at a flop.
 Toward the load pipes ``tky_sq_fwd`` takes the E1 request straight from the
 pipe's E1 registers and drives its E2 candidate (``fwd_cand``, ``fwd_ppn``,
 ``fwd_covers``, ``fwd_data_valid``, ``fwd_data``, ``fwd_sq_idx``, 119 bits
@@ -1572,43 +1272,21 @@ live flags and the rotation of the data by the store's offset sit between
 those registers and the port. Toward the store pipe the replay offer leaves
 ``tky_sq_state`` and ``tky_sq_addr`` from registers.
 
-Each unit was synthesized alone with ``make synth DESIGN=<unit>`` and timed
-at the WC corner before placement. The area mapping is ``make synth
-DESIGN=<unit> ABC_AREA=1``. The commit is that of the RTL synthesized.
-
-==================  ======  =====  =======  =======  ============================  ==========
-Unit                Cells   Flops  Mapping  Commit   Register to register (ps)     Worst port
-                                                                                   (ps)
-==================  ======  =====  =======  =======  ============================  ==========
-``tky_sq_state``    22,775  2,326  speed    b21d66c  +1,370 (address state flop    -1,043
-                                                     to the replay offer)
-``tky_sq_addr``     39,502  8,784  speed    b21d66c  +2,131                        +146
-``tky_sq_data``     15,359  3,200  speed    b21d66c  +2,145                        +148
-``tky_sq_age``      10,557  2,256  speed    557075f  +2,243                        not taken
-``tky_sq_fwd``      17,230  121    speed    d2a8194  no register-to-register path  +178
-``tky_sq_copy``     11,652  192    speed    d845094  +1,887                        not taken
-``tky_amo_sq``      8,016   192    speed    b21d66c  no register-to-register path  +152
-==================  ======  =====  =======  =======  ============================  ==========
-
-The worst port path of ``tky_sq_fwd`` runs from ``ent_search`` through the
-E1 pick and select into the data register of the candidate. The replay
-offer ports of ``tky_sq_state`` leave flops. The flush no longer reaches
-an output of ``tky_sq_state``, because the release leaves on ``sq_freed``
-from a register, a cycle after the entry left (it missed by 1,612 ps on
-commit cfe539c). Two paths from the core through ``tky_sq_state`` to
-another unit still miss their budgets: the store-data port to the wake
-pulse ``sq_data_valid`` and ``sq_data_idx`` of the LQ (-1,043 ps), and the
-store-address index, which ``tky_st_pipe`` passes on, to the S0 lookup
-``look_tid``, ``look_rob``, ``look_size`` and ``look_op`` (-940 ps). The
-first needs the LQ to take the wake a cycle later, and the second needs
-the lookup registered with the store pipe's use of its fields moved out of
-S0. "Not taken" marks a unit whose port slack was not read on its commit.
+The flush reaches no output of ``tky_sq_state``, because the release
+leaves on ``sq_freed`` from a register, a cycle after the entry left. Two
+paths from the core through ``tky_sq_state`` to another unit still miss
+their budgets: the store-data port to the wake pulse ``sq_data_valid`` and
+``sq_data_idx`` of the LQ, and the store-address index, which
+``tky_st_pipe`` passes on, to the S0 lookup ``look_tid``, ``look_rob``,
+``look_size`` and ``look_op``. The first needs the LQ to take the wake a
+cycle later, and the second needs the lookup registered with the store
+pipe's use of its fields moved out of S0.
 
 One child still selects one entry from other children's arrays in the same
 cycle: ``tky_sq_copy`` selects the staged store's PPNs, VA offset, masks and
 data into its copy stage. Reading them by index in ``tky_sq_addr`` would add
-two 48-way selects of 126 bits to a unit that is 498 cells under the
-40,000-cell limit, so this waits for the address fields to be split into two
+two 48-way selects of 126 bits to a unit that is close to the 40,000-cell
+limit, so this waits for the address fields to be split into two
 children.
 
 Committed store buffer
@@ -1637,51 +1315,13 @@ E1 and of the drain results with its own, so that no strobe passes another
 unit on its way in. Its E2 candidate goes to both load pipes, and each pipe
 selects the one of its load's thread through ``tky_csb_merge``, which is
 placed inside ``tky_ld_pipe``. The candidate therefore crosses one unit
-boundary, from the thread's E2 select to the pipe's page compare. The bits
-that cross the boundary of ``tky_csb`` (drain widths per thread, forward
-widths per load pipe):
+boundary, from the thread's E2 select to the pipe's page compare.
 
-=======================================  ==============  ======================  =============================  =======================
-Signal                                   Bits            From                    To                             Registered at
-=======================================  ==============  ======================  =============================  =======================
-``sq2csb_valid``, ``sq2csb_line``,       198 per thread  ``tky_sq_copy``         ``tky_csb_thread``             source
-``sq2csb_word``, ``sq2csb_mask``,
-``sq2csb_data``
-``csb2sq_ready``                         1 per thread    ``tky_csb_thread``      ``tky_sq_copy``                source, decode of flops
-``fwd_e1_valid``, ``fwd_e1_tid``,        38              ``tky_ld_pipe`` (both)  each ``tky_csb_thread``        source
-``fwd_e1_va``, ``fwd_e1_mask``
-``fwd_cand``, ``fwd_ppn``,               113 per thread  ``tky_csb_thread``      ``tky_ld_pipe``                source, through the
-``fwd_covers``, ``fwd_data``,            and pipe                                                               E2 select
-``fwd_csb_idx``
-``drain_valid``, ``drain_csb_idx``,      630 per thread  ``tky_csb_thread``      ``tky_l1_ctrl``                source, through the
-``drain_line``, ``drain_mask``,                                                                                 drain select
-``drain_data``
-``drain_take``                           1 per thread    ``tky_l1_ctrl``         ``tky_csb_thread``             destination
-``drain_done_*``, ``drain_retry_*``,     20              ``tky_l1_ctrl``         each ``tky_csb_thread``        destination
-``drain_error_*``
-``mshr_fill_valid``, ``mshr_fill_idx``,  6               ``tky_mshr``            each ``tky_csb_thread``        destination
-``mshr_fill_error``
-``csb_free_valid``, ``csb_free_idx``,    5 per thread    ``tky_csb_thread``      ``tky_lq``, ``tky_sq_state``,  source, decode of flops
-``csb_empty``                                                                    ``tky_amo_sq``
-=======================================  ==============  ======================  =============================  =======================
-
-The units measure as follows with ``make synth DESIGN=<unit>``.
-``tky_csb_thread`` stays within the 40,000-cell limit of a unit and below
-the 35,000 that a unit aims at.
-
-==================  ======  =====  =======  =========================  ===============
-Unit                Cells   Flops  Commit   Register to register (ps)  Worst port (ps)
-==================  ======  =====  =======  =========================  ===============
-``tky_csb_thread``  33,371  3,873  6fe3488  +1,550                     +198
-==================  ======  =====  =======  =========================  ===============
-
-The worst port path of a thread runs from ``copy_line`` through the merge
-check into the data registers. A copy writes only its own bytes into the
-data array, whether it merges into the youngest entry or takes a new one,
-so both share one write path per data bit. The bytes of a new entry outside
-its mask keep old values, which no reader uses, because the forward search
-takes only bytes under the mask and the drain writes under its mask. This
-took the thread from 40,159 to 33,371 cells with speed mapping.
+A copy writes only its own bytes into the data array, whether it merges
+into the youngest entry or takes a new one, so both share one write path
+per data bit. The bytes of a new entry outside its mask keep old values,
+which no reader uses, because the forward search takes only bytes under the
+mask and the drain writes under its mask.
 
 Dependence prediction and context slots
 ---------------------------------------
@@ -1917,8 +1557,8 @@ store of the set and not only the youngest one. With a last-store pointer a
 load whose set held two stores waited for the younger store only and kept
 violating against the older one (DR-20).
 
-Events and synthesis
-~~~~~~~~~~~~~~~~~~~~
+Events and unit split
+~~~~~~~~~~~~~~~~~~~~~
 
 Event pulses for the counters are registered. ``evt_hold`` with
 ``evt_hold_tid`` comes two cycles after the delivery of a prediction whose
@@ -1942,32 +1582,15 @@ their own copy of the clear timer, because ``clear_interval`` may cross only
 one unit boundary on its way to their flops, and the copies count in step
 with the one in the lookup.
 
-Each child and ``tky_lq_wait`` was synthesized alone with ``make synth
-DESIGN=<module>`` and timed at the WC corner before placement, with the
-port budgets of ``syn/port_budgets.csv``. ``tky_mdp_table`` and
-``tky_mdp_sq`` are counted in ``tky_mdp_lookup``.
-
-==================  ======  =====  ======  =======  =========================  ===============
-Module              Cells   Flops  Macros  Commit   Register to register (ps)  Worst port (ps)
-==================  ======  =====  ======  =======  =========================  ===============
-``tky_mdp_lookup``  37,991  1,580  10      db47d60  +1,344                     +18
-``tky_mdp_train``   30,198  3,676  0       dcbdac6  +1,405                     +147
-``tky_mdp_bits``    30,416  5,152  0       875a757  +1,488                     +137
-``tky_mdp_conf``    73,041  6,216  0       dcbdac6  +1,233                     -60
-``tky_lq_wait``     32,491  3,214  0       b26e6fc  +1,944                     +242
-==================  ======  =====  ======  =======  =========================  ===============
-
-The worst port path of the lookup runs from ``ctx_slot`` through the
-slot's set number into the dispatch count it reads. The lookup registers
-the own-entry bit and the epoch that ``tky_mdp_train`` records, because
-sending the own-entry bit straight from the table read missed its budget
-by 1,302 ps. ``tky_lq_wait`` forms its masks as sums of products, which
-took it from 40,306 to 32,491 cells. The 1,024-to-1 selects of the distance
-and confidence are in ``tky_mdp_conf`` rather than the lookup, because in
-the lookup they took it past 40,000 cells.
+The lookup registers the own-entry bit and the epoch that
+``tky_mdp_train`` records, because sending the own-entry bit straight from
+the table read missed its budget. ``tky_lq_wait`` forms its masks as sums of
+products to stay within the cell limit. The 1,024-to-1 selects of the
+distance and confidence are in ``tky_mdp_conf`` rather than the lookup,
+because in the lookup they took it past 40,000 cells.
 
 ``tky_mdp_conf`` is past the 40,000-cell limit of a unit and misses its
-port budget by 60 ps. Its dispatch rows are read from the next-state
+port budget. Its dispatch rows are read from the next-state
 values, so the flush, the learning updates and the raise all lie on the
 path from ``flush_part`` into ``ld1_conf_row``. Splitting it per thread
 and reading the rows from the flops with a bypass of the updating entries
@@ -2410,95 +2033,6 @@ the macro pins. The 218 ps macro access and, for the data array, the 8:1 bank
 select fall in E1. The control pipe's bank read wins the bank in E0, so its
 own address mux adds one 3:1 mux level in front of the macro.
 
-Synthesis and layout
-~~~~~~~~~~~~~~~~~~~~
-
-The ``syn`` folder holds one OpenROAD flow configuration for ASAP7 and one SDC.
-The clock is 2,500 ps. Every data input has a maximum delay of 1,000 ps and a
-minimum delay of 30 ps, and every output a maximum delay of 1,000 ps and a
-minimum delay of -20 ps, which models a 20 ps hold requirement at the receiver.
-Setup is timed at the WC corner and hold at the BC corner. The SDC has no
-timing exceptions. The synthesis report alone leaves ``rst_n`` out, because
-its fan-out is unbuffered until placement.
-
-You run synthesis of a unit or of the whole block with::
-
-    make -C syn synth DESIGN=tky_l1_data BUILD=/path/to/build
-
-``DESIGN`` defaults to ``tky_lsu``. The report prints the cell, flop and macro
-counts, the area, and the worst setup and hold slack. Hold slack before the
-clock tree is expected to be negative on the inputs, because the flow repairs
-hold after clock tree synthesis. ``make -C syn pnr DESIGN=...`` runs the whole
-flow to a routed block and is not part of CI. When ``tky_l1_data`` is laid out
-alone, the configuration lowers the core utilization to 15%, because its
-13,362 pins need more die edge than the cells need area.
-
-================ ======= ====== ====== =========== ==================== ==================
-Design           Cells   Flops  Macros Area (um2)  Setup slack WC (ps)  Hold slack BC (ps)
-================ ======= ====== ====== =========== ==================== ==================
-``tky_l1_tag``   20      0      18     4,128       1,232                -40 (before CTS)
-``tky_l1_data``  13,961  6      64     15,978      916                  -40 (before CTS)
-``tky_lsu``      585,840 65,605 82     95,675      -589                 -3 (before CTS)
-``tky_lsu`` area 701,139 68,421 82     106,999     -1,498               -7 (before CTS)
-================ ======= ====== ====== =========== ==================== ==================
-
-Most cells of ``tky_l1_data`` form the two 512-bit 8:1 bank selects of the
-load pipes. The first ``tky_lsu`` row was measured with speed mapping on
-the RTL of commit 14e5ec7, before the 895 fanout buffers that the report
-adds. Its setup slack is set by the 1,000 ps input budget (from
-``s_ldis_lq_idx`` to the data-array read address in E0), and its
-register-to-register paths alone have +191 ps. The second row was measured
-with ``ABC_AREA=1`` on the RTL of commit 985af7e, where register-to-register
-paths alone have -759 ps.
-
-Whole block
-~~~~~~~~~~~
-
-For ``tky_lsu`` the configuration synthesizes hierarchically. Every module
-above 5,000 NAND2 equivalents is kept as a module of its own, so that ABC
-maps each one alone, and smaller modules are flattened into their parent.
-Every register is marked so that no pass extracts a state machine, because
-FSM extraction stalls on the whole block. Note that the flow's first
-hierarchical pass ignores ``SYNTH_ARGS``, so ``-nofsm`` alone does not reach
-it. Synthesis of the whole block with ABC speed mapping takes about 70
-minutes on an 8-core machine under load, and the report about 5 more. You
-can pass ``ABC_AREA=1`` for a quicker run with slower gates.
-
-Before timing, the report buffers every signal net with more than 16 loads
-in a tree of ``BUFx4f`` cells. ABC buffers the nets it maps, but a register
-output that fans out across kept modules or into macro pins reaches them
-unbuffered, and ``repair_design`` before placement took 13 minutes on the
-32,000 cells of ``tky_lq_viol`` alone. The report then times register-to-register paths with the input
-delays removed, because an input port with a delay carries timing tags of its
-own through its whole cone and the timing update becomes a hundred times
-slower. It puts the port budgets back for the overall worst slack. Wire
-delay is not included before placement.
-
-The report names the worst register-to-register path of each path group
-below. It takes them from the worst four paths into each of the worst
-endpoints (20,000 paths), and searches the end registers of a group that
-does not appear among them on their own. A group still not found is given
-the slack of the worst path into its end registers as a lower bound, and a
-group whose registers are not in the design is reported as absent. The
-slacks below were measured by ``make synth`` at the WC corner before
-placement, with speed mapping on the RTL of commit 14e5ec7 and with
-``ABC_AREA=1`` on the RTL of commit 985af7e, which adds the dependence
-predictor.
-
-==================== ============================== ==================================== =================== ==================
-Path group           Start registers                End registers                        Speed, 14e5ec7 (ps) Area, 985af7e (ps)
-==================== ============================== ==================================== =================== ==================
-``lq_offer_to_e1``   ``tky_lq`` (replay offer)      Load pipes, through ``tky_pipe_arb`` +913                +935
-``sq_csb_search_e1`` Load pipes (E1)                SQ and CSB forward search (E2)       +860                +1,309
-``sq_csb_search_e2`` SQ and CSB forward search (E2) Load pipes                           at least +191       at least +935
-``viol_s2``          Any                            ``tky_lq_viol`` (S3)                 +1,517              +1,509
-``viol_s3_to_rpl``   ``tky_lq_viol`` (S3)           ``tky_rpl``                          +1,214              +1,281
-``mdp_lookup``       Any                            ``tky_mdp``                          absent              +684
-``lap_lookup``       Any                            ``tky_lap``                          absent              absent
-``lq_order_search``  Any                            ``tky_lq_order``                     absent              absent
-``l1_ctrl_pipe``     ``tky_l1_ctrl``                ``tky_l1_ctrl`` (C1 to C3)           at least +191       at least +864
-==================== ============================== ==================================== =================== ==================
-
 Verification
 ~~~~~~~~~~~~
 
@@ -2872,60 +2406,16 @@ may not hold logic. The wait term of an entry looks at the unread loads of
 the whole queue, so each half keeps its own copy of the search registers,
 the late E3 stage, the live bits and the line keys of all entries.
 
-The signals that cross the boundaries of the children are listed below for
-the default build. Every one of them is registered on one side, so no path
-crosses two boundaries.
-
-====================  =====  ====================  =================  ================
-Signal                Width  From                  To                 Registered in
-====================  =====  ====================  =================  ================
-``ldord_*``           51     ``tky_l1_ctrl`` (C3)  Both halves        The halves
-``dwr_*``, ``xwr_*``  104    ``tky_l1_ctrl`` (C3)  Both halves        The halves
-``lq_alloc``          64     ``tky_alloc``         Both halves        The halves
-``lq_freed``          64     ``tky_lq_entry``      Both halves, pick  ``tky_lq_entry``
-``tid_vec``           64     ``tky_lq_entry``      Both halves        The halves
-``rob_vec``           512    ``tky_lq_entry``      Both halves, pick  The halves, pick
-``older_mat``         4,096  ``tky_lq_pick``       Both halves, pick  The halves, pick
-``exec_vec``          64     ``tky_lq_exec_half``  Both halves        The halves
-``exec_pa0/1``        6,784  ``tky_lq_exec_half``  Both halves        The halves
-``exec_split``        64     ``tky_lq_exec_half``  Both halves        The halves
-``stg_e2_*``          120    ``tky_ld_pipe``       Both halves        The halves
-``stg_e3_*``          120    ``tky_ld_pipe``       Both halves        The halves
-``pred_unread_vec``   64     ``tky_lq_pred``       Both halves        The halves
-``pred_open_vec``     64     ``tky_lq_pred``       Both halves        The halves
-``sq_atomic_*``       18     ``tky_sq``            Both halves        The halves
-``hit_vec``           64     Halves                Pick               The halves
-``hit_tid``           64     Halves                Pick               The halves
-``discard_vec``       64     Halves                ``tky_lq_pred``    The halves
-``ldld_pick_valid``   10     Pick                  ``tky_rpl``        Pick
-``ldld_pick_lq_idx``  60     Pick                  ``tky_rpl``        Pick
-``ldld_pick_rob``     80     Pick                  ``tky_rpl``        Pick
-====================  =====  ====================  =================  ================
-
-The whole arrays that enter the search (``rob_vec``, ``older_mat`` and the
-record) are compared for every entry, so none of them can be read by index.
-
-Each child was synthesized alone with ``make synth DESIGN=<module>`` and
-timed at the WC corner before placement, on the RTL of commit 949fae1.
-
-=====================  =========  ======  =====  ==========================================
-Module                 Instances  Cells   Flops  Worst setup slack at 400 MHz
-=====================  =========  ======  =====  ==========================================
-``tky_lq_order_half``  2          29,231  1,466  +1,748 ps register to register,
-                                                 +152 ps on its ports
-``tky_lq_order_pick``  1          34,019  150    No register-to-register path,
-                                                 -209 ps from ``hit_tid`` into the
-                                                 fifth pick, +152 ps on the outputs
-=====================  =========  ======  =====  ==========================================
-
-The pick has no register-to-register path, because its registers are fed
-from its inputs and drive only its outputs. ``hit_vec`` and ``hit_tid`` come
-from flops of the halves, and ``older_mat`` from the age matrix flops of
+Every signal between the children is registered on one side, so no path
+crosses two boundaries. The whole arrays that enter the search
+(``rob_vec``, ``older_mat`` and the record) are compared for every entry,
+so none of them can be read by index. ``hit_vec`` and ``hit_tid`` come from
+flops of the halves, and ``older_mat`` from the age matrix flops of
 ``tky_lq_pick`` through one inverter, so each trades to 800 ps in
 ``syn/port_budgets.csv``. The picks leave from flops and trade with
 ``tky_rpl``.
 
-``lq_freed`` now masks the hits ahead of the rounds from the flops of
+``lq_freed`` masks the hits ahead of the rounds from the flops of
 ``tky_lq_entry`` (800 ps input delay after the trade), which removes the
 path from the commit and flush ports through the LQ into the pick. The five
 rounds do not fit the cycle, so the fourth and fifth picks miss their
