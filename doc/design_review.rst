@@ -11,9 +11,9 @@ alias bit, server-sized predictor tables, fills for predicted launches,
 same-line load-load ordering and unit-by-unit layout budgets) added DR-22 to
 DR-25. A review of the dependence predictor's store distance and wait
 confidence added DR-26 to DR-30.
-Every fault below was fixed in the plan or, where the affected unit is not
-built yet, in the specification. The last column names the test or run that
-covers it and says plainly where that has not been run yet.
+Every fault below was fixed in the plan or in the specification before the
+affected unit was built. The last column names the test or run that covers
+it and says where that has not been run.
 
 .. list-table::
    :header-rows: 1

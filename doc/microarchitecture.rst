@@ -1387,31 +1387,14 @@ step. With at most 48 stores in flight the six bits never wrap within the
 stores that the SQ holds, except after a flush, which can leave a count
 ahead of the surviving stores.
 
-A load waits by its set while its confidence is at least the threshold or
-its alias bit is set. It waits for the stores of its set whose distance is at
-least the recorded one, or for all of them while the distance is unknown. A
-load without a valid set entry whose alias bit is set waits for every older
-store address.
-
-The distance and the confidence change in three ways:
-
-* A violation raises the load's confidence to the top and marks its distance
-  unknown, in the cycle of the table update.
-* A held load (one whose prediction named at least one store of its set)
-  that forwards from, or parks on a partial overlap or a missing-data wait
-  with, a store of its own set at or beyond its distance records that
-  store's distance, if the entry's distance is unknown and not frozen.
-* Any other first outcome of a held load lowers the confidence by one step.
-
-The alias entry counts the violations of its PC since the clear, and the
-alias bit is set at the configured count. A second PC takes the entry over
-and restarts the count while the bit is clear, and the bit, once set, holds
-the entry for its PC until the clear. A fresh violation of a load whose
-alias bit is already set freezes its distance at unknown until the clear,
-because a loop whose aliasing distance keeps shrinking would otherwise
-record a new, too long distance after each violation and never stop
-violating. A recorded distance otherwise stands until the next violation,
-and only the first held instance after a violation records one.
+The interface guide (section Memory dependence prediction) gives the wait
+rule and every update of the distance, the confidence and the violation
+count. A fresh violation of a load whose alias bit is already set freezes
+its distance at unknown until the clear, because a loop whose aliasing
+distance keeps shrinking would otherwise record a new, too long distance
+after each violation and never stop violating. A recorded distance otherwise
+stands until the next violation, and only the first held instance after a
+violation records one.
 
 A violation is fresh when its load was looked up with its own valid
 store-set entry in the entry's current epoch. The epoch is one flop per

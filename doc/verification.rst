@@ -797,7 +797,7 @@ registers, and ``dv/formal/README.rst`` states what that model leaves out.
 
 The 64-cycle floor bound is not proved in one piece. It is composed from the
 proved steps (shortfall seen, search started, request raised, credit given)
-and the flush response time of the specification, which add up to 62
+and the flush response time of the specification, which add up to 63
 cycles. The composition assumes that the holding thread commits nothing and
 is flushed only by the reclaim while the shortfall lasts, and that the
 floors and caps do not change again. ``dv/formal/README.rst`` gives the
@@ -1473,81 +1473,28 @@ takes its eviction. ``tky_l1_ctrl_arb`` takes the offered eviction only when
 no operation to the same set is in C1 to C3 and no fill, priority drain,
 atomic or snoop is picked. ``tky_mshr`` offers the first waiting MSHR after
 the one whose eviction was taken last, in index order with wrap-around
-(block ``entry_pick``). An MSHR that can evict (a clean victim, or room in the
-write-back buffer) is therefore taken before 16 evictions of other MSHRs
-have passed it, and ``a_evict_wait_bound`` in ``dv/sva/tky_mshr_sva.sv``
-checks this in every simulation of ``tky_mshr``. Up to commit 8287a89 the
-pick offered the lowest-numbered waiting MSHR, which had no such bound.
+(block ``entry_pick``). An MSHR that can evict (a clean victim, or room in
+the write-back buffer) is therefore taken before 16 evictions of other
+MSHRs have passed it, and ``a_evict_wait_bound`` in
+``dv/sva/tky_mshr_sva.sv`` checks this in every simulation of ``tky_mshr``.
+An earlier pick that always offered the lowest-numbered waiting MSHR had no
+such bound. Under the miss stream of ``lrsc_loop_vs_miss_stream`` one MSHR
+then waited in EVICT for over 6,000 cycles while MSHRs 0 to 6 of the same
+set kept taking the evictions, and the oldest load parked on it until the
+watchdog stopped the test.
 
-On commit df16f19, which has the E1 issue check without the launch changes
-that were later merged with it, ``lrsc_loop_vs_miss_stream`` stopped on the
-default build with no operation retired for 3,000 cycles. You can repeat the
-run in a worktree of that commit with ``TKY_TOP_TESTS=lrsc_loop_vs_miss_stream
-python3 -m pytest dv/top -k "default and not known"``. Signal probes from
-cocotb gave this sequence:
-
-==========  ===================================================================
-Cycle       Event
-==========  ===================================================================
-527         MSHR 7 is allocated for line 0x8701b7c0 of thread 1 and enters
-            EVICT. MSHRs 0 to 6 hold other lines of the same set.
-1004        The load of thread 1 at 0x8701b7e0 (ROB 27, LQ entry 0) issues.
-1007        It misses in E3 and joins MSHR 7.
-1009        LQ entry 0 parks with cause MISS on MSHR 7.
-1009-10133  MSHR 7 stays in EVICT. The control pipe takes 9 to 26 evictions
-            per 1,000 cycles, all from MSHRs 0 to 6. MSHR 7 is the offered
-            entry in only 10 to 31 cycles per 1,000, and in each of them an
-            operation to the set is in C1 to C3.
-10133       The watchdog stops the test.
-==========  ===================================================================
-
-Thread 1 runs 2,400 loads and stores over 40 lines of one set and was flushed
-324 times in the run. Its misses took MSHRs 0 to 6 again as those freed, so
-MSHR 7 never became the lowest EVICT entry in a cycle in which the set was
-idle. The oldest load of the thread therefore waited on an eviction that was
-never taken. The cause is the fixed-priority eviction pick, which gave an
-MSHR no bound on its wait to evict. The commit of the E1 issue check changed
-neither ``tky_mshr.v`` nor ``tky_l1_ctrl_arb.v``, so it changed only the
-timing that exposed the pick. The RTL of 8287a89 still had that pick.
-
-``miss_stream_oldest_load`` in
-``dv/top/tky_hang_tests.py`` runs the stimulus of
-``lrsc_loop_vs_miss_stream`` with a monitor of each thread's oldest
-uncommitted load. It counts the cycles in which that load has issued and has
-no result while the L2 owes nothing it may wait for, that is no read of its
-line pending or queued and no write-back waiting for its ack (a dirty victim
-needs room in the write-back buffer). The test fails when the count passes
-the 256 cycles of ``doc/interface.rst``, and names the LQ state of the load
-and the state of its MSHR. It also counts the evictions taken while a
-higher-numbered MSHR waits to evict, and fails if there are none, because
-the case was then not reached.
-
-=========  ===============================================================
-Commit     Result
-=========  ===============================================================
-df16f19    Fails at cycle 1,642: the load of ROB 27 waits in LQ entry 0,
-           parked on MSHR 7, which is in EVICT. By cycle 7,127 an MSHR has
-           waited 6,600 cycles to evict.
-8287a89    Passes. 529 evictions were taken past a higher waiting MSHR,
-           the longest wait to evict was 158 cycles and the longest wait of
-           an oldest load 154 cycles (ROB 156 of thread 1, parked on MSHR 7
-           in EVICT).
-Rotating   Passes, with the rotating pick. 302 evictions were taken past a
-           higher waiting MSHR, the longest wait to evict was 85 cycles and
-           the longest wait of an oldest load 166 cycles (ROB 19 of
-           thread 1).
-=========  ===============================================================
-
-The RTL of 8287a89 reached the state of the hang and left it within the
-bound in this run, but nothing in it bounded the wait. With the rotating
-pick the wait is bounded by 15 evictions of other MSHRs, and
-``a_evict_wait_bound`` held in ``dv/unit/mem``, ``dv/unit/mem_smoke`` and in
-``lrsc_loop_vs_miss_stream``, ``miss_stream_oldest_load``,
-``victim_throughput``, ``random_no_stall`` and ``throughput`` on the default
-build. Note that the count of the test stops while the L2 owes the load's
-line or a write-back ack. A count that stops while the L2 owes anything at
-all never passed 27 cycles, not even on df16f19, because the misses of MSHRs
-0 to 6 kept the L2 busy.
+``miss_stream_oldest_load`` in ``dv/top/tky_hang_tests.py`` runs the
+stimulus of ``lrsc_loop_vs_miss_stream`` with a monitor of each thread's
+oldest uncommitted load. It counts the cycles in which that load has issued
+and has no result while the L2 owes nothing it may wait for, that is no
+read of its line pending or queued and no write-back waiting for its ack (a
+dirty victim needs room in the write-back buffer). The test fails when the
+count passes the 256 cycles of ``doc/interface.rst``, and names the LQ
+state of the load and the state of its MSHR. It also counts the evictions
+taken while a higher-numbered MSHR waits to evict, and fails if there are
+none, because the case was then not reached. Note that the count stops
+while the L2 owes the load's line or a write-back ack, so the test does not
+check the bound for a load whose own line is slow.
 
 Continuous integration
 ----------------------
