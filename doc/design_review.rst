@@ -95,8 +95,9 @@ it and says where that has not been run.
        E2 checks only its upper address, beside the tag compare. A mismatch
        is a 4 KiB alias stall.
      - The 4 KiB alias case of the SQ and CSB unit test ``forward_sweep``
-       passes. Synthesis and timing of the load pipe and SQ: see the README's
-       measured results.
+       passes. The port paths of the load pipe and SQ that still miss their
+       budgets are listed in the implementation guide (section Unit port
+       budgets).
    * - DR-7
      - Interleaved store streams took a new CSB entry per store and a line
        interlock added bubbles, giving 0.67 stores per cycle. Four CSB entries
@@ -331,8 +332,9 @@ it and says where that has not been run.
        each trade row. ``make pnr`` has routed ``tky_ctx`` and ``tky_rpl``
        with no DRC violation and no negative slack at the WC and BC
        corners, and both have changed since their layout. The port
-       paths that still miss their budgets in ``make synth``, and the
-       whole block's last timing, are listed in the README's known issues.
+       paths that still miss their budgets in ``make synth`` are listed in
+       the implementation guide (section Unit port budgets), and the whole
+       block's last timing in the README's known issues.
    * - DR-24
      - A loop load dispatched in two successive cycles read the speculative
        next address from a 1R1W RAM while the first instance wrote it back,

@@ -1590,49 +1590,22 @@ figures skip the first 1,000 committed loads. On the default build two
 programs run side by side, one per thread, and ``callee_saved`` runs twice to
 fill the last pair.
 
-The default build was run on the RTL of commit 8e91df0, which still had
-the resolving-store bypass in ``tky_lq_wait`` that a later commit takes
-out, and the small build on the RTL of commit ef0686a, without it. Both use
-the distance and confidence rule with the frozen distance on every
-violation of a sticky load.
+On the RTL of commit 989f287 the default build gives 74.4% early issue and
+1.96 replays per 1,000 loads, and the small build 80.9% and 1.79. The per-
+program figures are in the table of the rule study below. The totals are
+taken over 14,585 of the 28,531 loads counted on the default build and over
+15,149 of 27,299 on the small build. The best default figure, 79.1% with
+1.51 replays per 1,000 loads, was measured on commit 8e91df0, before the
+epoch and with the resolving-store bypass in ``tky_lq_wait``.
 
-======================  ===============  ===============  ============  ============
-Program                 Early, default   Replays/1,000    Early, small  Replays/1,000
-                                         default                        small
-======================  ===============  ===============  ============  ============
-``callee_saved``        88.2% and 85.6%  4.29 and 8.12    95.7%         0.00
-``histogram``           66.7%            1.23             64.3%         1.47
-``known_values``        none met         0.00             none met      0.00
-``linked_list``         60.1%            0.75             70.8%         1.50
-``memcpy_overlap``      95.2%            0.42             96.1%         0.42
-``memmove_short``       50.7%            1.49             60.3%         2.15
-``misaligned_records``  98.9%            0.00             99.7%         0.00
-``pointer_chase``       97.7%            1.32             97.9%         1.54
-``stack_spill``         79.6%            3.70             95.8%         7.40
-Total                   79.1%            1.51             80.7%         1.61
-======================  ===============  ===============  ============  ============
-
-The total shares are taken over 14,673 of the 28,531 loads counted on the
-default build and over 14,998 of 27,299 on the small build.
-
-On the merged RTL of commit dfd662d, which adds the bypass back and takes
-the order bit of an SQ entry in its dispatch cycle from the dispatched op,
-the default build gives 78.0% early issue and 1.51 replays per 1,000 loads.
-The small build has not been measured on it.
-
-The RTL with the epoch and with ``lq_freed`` (commit 5124c54) has no
-figures of its own. ``alias_traces`` (``make test-long``) stops on both
-builds near cycle 1,550, because the top-level environment sees a launch
-on a predicted address that its predictor model does not arm. That check
-belongs to the load-address predictor, whose units take ``lq_freed`` and
-``trn_va`` in the same release, so the figures above are still the last
-measured ones.
-
-The early-issue target of 85% is still missed on both builds, while the
-replays stay within 2 per 1,000 loads. Most of the loads still held belong to
+The early-issue target of 85% is missed on both builds, while the replays
+stay within 2 per 1,000 loads. Most of the loads still held belong to
 ``histogram``, ``linked_list`` and ``memmove_short``, whose loads alias a
 store of an earlier iteration at a distance that changes from iteration to
-iteration.
+iteration. ``linked_list`` gives 36.6% on thread 1 of the default build and
+78.4% on the small build. Had it reached the 68.6% of the predictor model
+(see below), the default total would be 5.6 points higher. The cause has
+not been found.
 
 Rule study
 ~~~~~~~~~~
@@ -1677,35 +1650,16 @@ stalls are not modelled.
 Check against the RTL
 ^^^^^^^^^^^^^^^^^^^^^
 
-With today's rule the model was compared with one run of ``alias_traces`` on
-the default build (``make test-long``) on the RTL of commit d6310d4.
-
-==========================  ============  =============  ============  =============
-Program, thread             Early, RTL    Replays/1,000  Early, model  Replays/1,000
-                                          RTL                          model
-==========================  ============  =============  ============  =============
-``callee_saved``, 0         90.8%         2.86           86.0%         1.39
-``histogram``, 1            67.3%         0.53           71.4%         0.71
-``known_values``, 0         none met      0.00           none met      0.00
-``linked_list``, 1          36.0%         0.75           38.8%         1.31
-``memcpy_overlap``, 0       96.2%         0.42           93.4%         1.27
-``memmove_short``, 1        42.8%         1.16           47.1%         0.83
-``misaligned_records``, 0   97.5%         0.00           100.0%        0.00
-``pointer_chase``, 1        96.0%         1.32           96.3%         0.88
-``stack_spill``, 0          73.1%         1.23           68.8%         6.17
-``callee_saved``, 1         88.4%         8.12           91.4%         6.49
-Total                       73.8%         1.19           75.2%         1.30
-==========================  ============  =============  ============  =============
-
-The model is 1.4 points above the RTL in total and within 5 points for every
-program. On the small build the RTL gave 76.2% early and 1.14 replays per
-1,000 loads, and the model 78.3% and 1.03. The replays agree in total, and per program they differ most for
-``stack_spill`` (one replay in the RTL, five in the model), because the
-first encounters of a program depend on which store-set entries the earlier
-programs of its thread left behind. Without the sharing of the load pipes
-the model gave 81.2% early, so pipe contention is a part of the model that
-matters. The figures above come from that RTL, and the
-earlier figures of this section from an older one.
+Against the kept setting with seed 1 (the per-program table below), the RTL
+of commit 989f287 is 6.9 points below the model on the default build (74.4%
+against 81.3%) with 0.28 more replays per 1,000 loads, and 0.8 points below
+it on the small build (80.9% against 81.7%). Apart from ``linked_list`` (36.6% against 68.6%) and ``callee_saved`` on
+thread 0 (75.8% against 87.2%) on the default build, every program is
+within 6 points of the model. The rule of the RTL before the study (commit d6310d4) gave
+73.8% in the RTL and 75.2% in the model on the default build, and 76.2%
+and 78.3% on the small build. Without the sharing of the load pipes the
+model gave 81.2% early for that rule, so pipe contention is a part of the
+model that matters.
 
 Results
 ^^^^^^^
@@ -1714,7 +1668,7 @@ Results
 Rule                                                       Early, default  Replays/1,000 default  Lost to contention, default  Early, small  Replays/1,000 small  Lost to contention, small
 =========================================================  ==============  =====================  ===========================  ============  ===================  =========================
 Perfect predictor                                          98.1%           0.00                   1.9%                         99.8%         0.00                 0.2%
-Today's rule                                               75.2%           1.30                   3.0%                         78.3%         1.03                 0.8%
+Rule before the study                                      75.2%           1.30                   3.0%                         78.3%         1.03                 0.8%
 Distance only                                              81.4%           3.47                   3.4%                         84.2%         2.93                 0.7%
 Confidence only                                            84.0%           17.38                  1.8%                         85.7%         16.70                0.2%
 Confidence and sticky bit                                  76.1%           1.51                   3.7%                         77.2%         1.14                 0.8%
@@ -1776,23 +1730,23 @@ Kept (d3 c2 step1 t2 s2 freeze), mean of 4 seeds  80.9%           1.66          
 The kept setting is a 3-bit distance, a 2-bit confidence that is raised to 3
 and lowered by 1, a threshold of 2, a sticky count of 2 and the frozen
 distance. A 2-bit distance costs half a point, and a 4-bit one gains
-nothing. Each program under today's rule and under the kept setting, with
-seed 1:
+nothing. Each program under the kept setting with seed 1, beside the RTL
+of commit 989f287 (``alias_traces``, ``make test-long``):
 
-================================  ==============  =======  =============  =======  ============  =======  ===========  =======
-Program                           Today, default  Replays  Kept, default  Replays  Today, small  Replays  Kept, small  Replays
-================================  ==============  =======  =============  =======  ============  =======  ===========  =======
-``callee_saved``, thread 0        86.0%           1.39     87.2%          1.39     100.0%        0.00     100.0%       0.00
-``histogram``, thread 1           71.4%           0.71     69.3%          0.88     71.1%         0.98     67.6%        1.47
-``known_values``, thread 0        none met        0.00     none met       0.00     none met      0.00     none met     0.00
-``linked_list``, thread 1         38.8%           1.31     68.6%          1.12     46.2%         1.12     69.1%        0.93
-``memcpy_overlap``, thread 0      93.4%           1.27     96.1%          0.42     96.5%         0.42     96.8%        0.84
-``memmove_short``, thread 1       47.1%           0.83     50.3%          1.65     45.4%         0.83     54.7%        1.82
-``misaligned_records``, thread 0  100.0%          0.00     100.0%         0.00     100.0%        0.00     100.0%       0.00
-``pointer_chase``, thread 1       96.3%           0.88     97.5%          1.76     96.2%         1.10     96.8%        1.54
-``stack_spill``, thread 0         68.8%           6.17     78.6%          7.40     94.7%         6.17     97.1%        7.40
-``callee_saved``, thread 1        91.4%           6.49     87.5%          8.93
-================================  ==============  =======  =============  =======  ============  =======  ===========  =======
+================================  ============  =======  =============  =======  ==========  =======  ===========  =======
+Program                           RTL, default  Replays  Kept, default  Replays  RTL, small  Replays  Kept, small  Replays
+================================  ============  =======  =============  =======  ==========  =======  ===========  =======
+``callee_saved``, thread 0        75.8%         9.19     87.2%          1.39     95.9%       0.00     100.0%       0.00
+``histogram``, thread 1           66.4%         1.05     69.3%          0.88     64.2%       1.47     67.6%        1.47
+``known_values``, thread 0        none met      0.00     none met       0.00     none met    0.00     none met     0.00
+``linked_list``, thread 1         36.6%         1.12     68.6%          1.12     78.4%       1.31     69.1%        0.93
+``memcpy_overlap``, thread 0      95.1%         0.42     96.1%          0.42     96.0%       0.42     96.8%        0.84
+``memmove_short``, thread 1       46.0%         1.82     50.3%          1.65     54.7%       3.31     54.7%        1.82
+``misaligned_records``, thread 0  97.4%         0.00     100.0%         0.00     99.7%       0.00     100.0%       0.00
+``pointer_chase``, thread 1       98.0%         1.76     97.5%          1.76     96.8%       1.10     96.8%        1.54
+``stack_spill``, thread 0         77.2%         4.93     78.6%          7.40     95.7%       8.63     97.1%        7.40
+``callee_saved``, thread 1        82.2%         11.36    87.5%          8.93
+================================  ============  =======  =============  =======  ==========  =======  ===========  =======
 
 The ``histogram`` loss is inherent to a PC-indexed predictor. Its loads read
 bins that recur at random distances, so they must wait for their set, and
@@ -1800,10 +1754,7 @@ no rule of this kind can tell the iterations apart.
 
 The RTL builds the kept setting with the epoch, and the unit testbench
 runs the same rule model and compares every distance, confidence, frozen
-mark and epoch with it in each cycle. Before the epoch, ``alias_traces``
-gave 79.1% early and 1.51 replays per 1,000 loads on the default build and
-80.7% and 1.61 on the small build, against 80.9% and 1.51, and 82.0% and
-1.21, for the model of that rule.
+mark and epoch with it in each cycle.
 
 ``mdp_distance_change`` (DR-27) is still an expected failure on both
 builds. Its first call sets the alias bit, because the stale instances of
@@ -1815,21 +1766,20 @@ sticky, the distance freezes and the later calls wait for the whole set.
 Violations of ``callee_saved`` and ``stack_spill``
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every violation of these two programs after the warm-up is the first
-encounter of its load and store pair in the thread's own partition. In the
-RTL runs above, ``callee_saved`` on thread 1 violated once at each of ten
-load PCs (the restores of its callee-saved registers). ``stack_spill``
-violated once on the default build and once at each of four load PCs on the
-small build (4.93 per 1,000), and the model's five violations of that
-program include the same four PCs. In the model with today's rule, 36 of
-the 37 violations after the warm-up of the default build are first
-encounters. On the default build ``callee_saved`` runs on thread 1 only in
-the last round, and its pairs were trained on thread 0 in the first round.
-Partitions are separate per thread by design, so that training does not
-help thread 1, and the few loads that the program runs after the warm-up
-make ten first encounters weigh 8 replays per 1,000 loads. On the small
-build the same first encounters fall within the warm-up. Nothing in the
-rule causes them, and the rule is not changed for them.
+Nearly every violation of these two programs after the warm-up is the
+first encounter of its load and store pair in the thread's own partition.
+In the model with the rule before the study, 36 of the 37 violations after
+the warm-up of the default build are first encounters. On the RTL of commit
+989f287, ``callee_saved`` violated once at each of 6 load PCs on thread 0
+and once at each of 14 load PCs (the restores of its callee-saved
+registers) on thread 1. On the default build ``callee_saved`` runs on
+thread 1 only in the last round, and its pairs were trained on thread 0 in
+the first round. Partitions are separate per thread by design, so that
+training does not help thread 1, and the few loads that the program runs
+after the warm-up make each first encounter weigh about 0.8 replays per
+1,000 of its loads. ``stack_spill`` violated at 3 load PCs on the default build
+and at 4 on the small build. Nothing in the rule causes these first
+encounters, and the rule is not changed for them.
 
 L1 arrays and macro mapping
 ---------------------------

@@ -99,7 +99,9 @@ value for the RV64 programs in `dv/tests/cases`.
 ## Measured results
 
 Each figure comes from the make target or test beside it, on the default
-build unless the row says otherwise.
+build unless the row says otherwise. The rows of `make test` and `make
+test-long` were measured on the RTL of commit 989f287. The other rows name
+their commit or come from the implementation and verification guides.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
