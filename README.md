@@ -130,6 +130,13 @@ their commit or come from the implementation and verification guides.
 
 ## Known issues
 
+Open defect:
+
+- `flush_storm_random` on the default build stops at the cycle watchdog
+  (cycle 7,377) in the coverage model of `make test` on the RTL of commit
+  df3f14e, a hang. It passes in a model built without coverage on commit
+  989f287, and the cause is being traced.
+
 Expected failures, each with its reason in `dv/top/test_top.py`:
 
 - `alias_traces` on both builds (`make test-long`) misses the 85%
