@@ -117,14 +117,14 @@ their commit or come from the implementation and verification guides.
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 166 cycles | `make test` (`miss_stream_oldest_load`) |
 | Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 2 of 44 (`tky_ctx`, `tky_rpl`, on older RTL); `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20); 40 not laid out | `make pnr`, `make pnr-report` |
-| Units under 40,000 cells for layout | every unit | every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
+| Units under 40,000 cells for layout | every unit | missed: every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
 | Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL; -309 ps on commit cc97c64 | `make synth` |
 | Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist; pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
 | Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.4% (`tky_alloc_reclaim.v` branches), no exclusion (commit df3f14e) | `make coverage` |
 | Cover bins: corner cases, replay causes, faults, park causes, partition changes, flush events, review findings | every bin hit | 99 of 99 (commit df3f14e) | `make coverage` |
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
-| Mutant rows killed, proved equivalent or waived (at most two waived) | every row | 151 of 158 killed, 5 proved equivalent, 1 waived (M10), 1 open (M378) (commit df3f14e) | `make mutants`, `make mutants-open` |
+| Mutant rows killed, proved equivalent or waived (at most two waived) | every row | missed: 151 of 158 killed, 5 proved equivalent, 1 waived (M10), 1 open (M378) (commit df3f14e) | `make mutants`, `make mutants-open` |
 | `.ci/run` on 8 cores | at most 30 minutes | missed: 37.3 minutes (commit df3f14e, load average 15.7 at the start) | `.ci/run` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this RTL; 12,047 s of CPU need at least 100 minutes; 74 minutes on commit 3eebc5a | `.ci/run` |
 
