@@ -330,39 +330,6 @@ two.
 Results
 -------
 
-Register-file copies of the predicted addresses
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``tky_lq_pred_addr`` held its 64 x 64-bit address array in flops, read by
-four ports through 64-to-1 selects, and had 57,216 cells. The array now sits
-in eight ``tky_ram_1r1w`` copies of 64 x 64 bits with ``MACRO`` set, one per
-read port for each of the two write ports, and a live-value bit per entry
-names the write port that wrote the entry last. Each read is made a cycle
-ahead, from the next offer index of the offer copy and from the issue record
-that loads the compare index, so the unit keeps its behaviour cycle for
-cycle. A write in the cycle of the read is forwarded from a register. The
-``dv/unit/lq_pred`` tests at both LQ depths and the ``lap_*`` tests of
-``dv/top`` on the default build pass on it.
-
-=======================  ===============  ===============
-Figure                   Commit cee8237   Commit 7685587
-=======================  ===============  ===============
-Cells                    57,216           7,134
-Flops                    4,444            560
-Macros                   0                8
-Register to register     +1,460 ps        +1,330 ps
-Worst input path         +58 ps           -71 ps
-Worst output path        +58 ps           +134 ps
-=======================  ===============  ===============
-
-Both columns come from ``make synth DESIGN=tky_lq_pred_addr`` at the WC
-corner before placement. Commit cee8237 gave one worst port slack for both
-directions. The input path that misses starts at ``rec_lq_idx``, which is
-the block's issue port passed through
-``tky_pipe_arb`` without a register, and runs through the offer copy's keep
-decision into the next offer index. It misses by 69 ps into the offer copy's
-own index register as well, so the macro read adds 3 ps to it.
-
 Unit port budgets
 ~~~~~~~~~~~~~~~~~
 

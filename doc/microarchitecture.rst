@@ -33,8 +33,8 @@ Module              Contents
                     reclaim requests
 ``tky_lq_reclaim``  Reclaim search over the LQ entries
 ``tky_sq_reclaim``  Reclaim search over the uncommitted SQ entries
-``tky_agu``         64-bit address add, Sv39 sign check, 8-byte boundary
-                    split (three instances)
+``tky_agu``         64-bit address add and the next word's address of an
+                    issue port (two instances in ``tky_pipe_arb``)
 ``tky_pipe_arb``    Fills the two load pipes from the issue ports and LQ
                     replays, bank conflicts, control-pipe blocking
 ``tky_ld_pipe``     Load pipe E0 to E3 (two instances)
