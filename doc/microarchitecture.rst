@@ -471,37 +471,6 @@ after its address write at the earliest, and its violation candidate enters
 ``tky_rpl`` in S3, which is the cycle before. A replay request that a store
 causes is therefore visible no later than the store's completion.
 
-Verification
-~~~~~~~~~~~~
-
-The unit testbench in ``dv/unit/viol`` checks ``tky_rpl`` and
-``tky_lq_viol`` against Python models of the request and search rules.
-
-================================  ============================================
-Test                              Stimulus
-================================  ============================================
-test_rpl, test_rpl_one_thread     Random candidates of all four sources and
-                                  random flushes inside a moving window of
-                                  ROB indices, directed hold, move, tie and
-                                  flush cases
-test_lq_viol,                     Random stores against a changing queue with
-test_lq_viol_small_one_thread     split and forwarded loads in the record,
-                                  loads in E3 that complete or park, and
-                                  loads in E2. Record writes are driven on
-                                  ``wb_*``, commits and flushes reach the
-                                  record and ``lq_freed`` one cycle later,
-                                  and flushes drive ``s_flush_*``
-================================  ============================================
-
-The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
-checks that every executed load that overlaps a resolving store, or an
-older one, is named in the next cycle, that a load which met a resolving
-store in E2 does not reach the record from that pass, that every load
-result is in the record, and that no store completes before the cycle
-after its violation pick. ``dv/sva/tky_rpl_sva.sv`` checks that the request
-is held until a flush at or before it, moves only to older operations, and
-takes every candidate that the flush leaves.
-
 Translation
 -----------
 
@@ -735,30 +704,6 @@ MSHR and walk responses reach the park cause and wait index of the writeback
 (``wb_cause``, ``wb_wait``, ``peer_out_cause``, ``peer_out_wait``), the SQ
 and CSB candidates reach the E2 hit and miss reports, and ``ctx_asid``
 reaches ``walk_req_asid`` in the same cycle.
-
-Verification
-~~~~~~~~~~~~
-
-The unit testbench in ``dv/unit/ld_pipe`` drives the arbiter and both pipes
-against Python stand-ins for the DTLB, the arrays, the SQ, the CSB, the MSHRs
-and the walker, and acts as the LQ. It checks every record, wakeup,
-request, writeback, cancel and result against a reference outcome computed
-from the stand-ins' state. It runs with one and with two threads. A taken
-replay counts as entered when it shows in the arbiter's E1 registers, and
-the test counts the replays that went straight to E1 and those that waited
-in a holding register.
-
-===============  =============================================================
-Test             Stimulus
-===============  =============================================================
-test_hits        L1-resident loads of every size and alignment
-test_mixed       Misses, walks, faults, forwards, store waits, bank and set
-                 blocks, fill errors and walk faults carried by replays
-test_flush       Random flushes against loads in every stage
-test_reset       Reset with loads in flight, loads issued in the first cycle
-                 after it
-test_starvation  One thread refused until its refusal counter wins
-===============  =============================================================
 
 Load-address prediction
 -----------------------
@@ -1020,58 +965,6 @@ training slot drives only ``trn_match`` and ``trn_pair_match``. The trained
 stride is the difference of the address and ``last`` whenever that fits,
 which equals the row's stride when the slot matches, so the match does not
 select the write data.
-
-Verification
-~~~~~~~~~~~~
-
-The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against the cycle model
-in ``dv/models/tky_lap_model.py``, written from the interface guide, and compares every prediction, its address
-and the event pulse. It checks every predicted address against the load's
-real address as well, which the model does not supply.
-
-The unit testbench in ``dv/unit/lq_pred`` runs ``tky_lq_pred`` against a
-cycle model of the launch rules in ``lq_pred_model.py``. The bench plays the
-arbiter, the load pipes, the MSHR fills and the ordering search, and compares
-the offers, the issue lookup, the compares, the completions, the re-runs, the
-replay candidates and both marks every cycle. It runs with 64 and 32 entries.
-
-=====================  ======================================================
-Test                   Stimulus
-=====================  ======================================================
-random_launches        Launches, issues, mismatches and resolutions in random
-                       order
-misses_and_fills       Most launches miss and wait for a fill, and some issues
-                       meet a launch in FILL
-discarded_launches     The ordering search discards launches, with no address
-                       mismatch
-idle_offers            The arbiter refuses most offers
-=====================  ======================================================
-
-==============================  ===============================================
-Test                            Stimulus
-==============================  ===============================================
-test_random_against_model       Random dispatch, commit, flush, mismatch,
-                                context flush and context-slot traffic
-test_deep_loops_against_model   48 instances in flight, rare stride changes,
-                                frequent flushes
-test_same_pc_pairs_and_flush    One strided load dispatched twice per cycle,
-                                back to back, 40 instances in flight and four
-                                flushes with survivors, the thread dispatching
-                                again in the cycle after each: every prediction
-                                must be the real address, a load dispatched
-                                after each recount must be predicted, and the
-                                write-buffer bypass must be taken
-test_partitions                 One PC with other strides on the other thread
-                                and on another context slot: every prediction
-                                must be the real address, and the first
-                                context must predict at once on its return
-==============================  ===============================================
-
-The random tests also issue loads in the cycle of their dispatch and in the
-next one, which withdraws their prediction. The checker counts the records
-of every entry in every cycle and compares the sum with ``count``. Another
-checker trains both slots again by full subtraction and compares the match
-of each with the lookup's carry-free check.
 
 Store path
 ----------
@@ -1966,17 +1859,6 @@ the macro pins. The 218 ps macro access and, for the data array, the 8:1 bank
 select fall in E1. The control pipe's bank read wins the bank in E0, so its
 own address mux adds one 3:1 mux level in front of the macro.
 
-Verification
-~~~~~~~~~~~~
-
-The testbench in ``dv/unit/ram`` runs the same random sequence of masked
-reads and writes, resets and same-row collisions on the flop build and on the
-macro build of three shapes (64 x 352, 200 x 70 and 16 x 40). Each run is
-checked against a Python model that tracks which bits are known, and the two
-builds must return identical read data. The testbench in ``dv/unit/l1_arrays``
-checks the tag and data arrays on both builds and the state array on one,
-each against its own model, including a hand-worked PLRU sequence.
-
 Miss handling and the cache control pipe
 ----------------------------------------
 
@@ -2178,30 +2060,6 @@ of each thread, and ``tky_amo`` exports each AMO and successful SC write from C3
 ``xwr_tid`` and ``xwr_line``, for the load-load ordering search. Its event pulses count AMOs and
 failed SCs per thread.
 
-Verification
-~~~~~~~~~~~~
-
-The memory side is checked by bound assertions (``tky_l1_ctrl_sva``, ``tky_amo_sva``, ``tky_mshr_sva``,
-``tky_wbb_sva``, ``tky_l2_if_sva``) and by a smoke testbench on ``tky_mem_harness`` with a simple
-L2 responder and a byte-level memory model.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Checked property
-     - Where
-   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
-     - ``tky_l1_ctrl_sva``
-   * - Snoop wait behind the lock, no read pass taken while a snoop to its line waits, one lock
-       owner, reservations cleared by snoops, evictions, the other thread's writes and the SC
-     - ``tky_amo_sva``
-   * - One owner and one request per line, one reservation per way, grant-ack hold bound
-     - ``tky_mshr_sva``
-   * - One buffer entry per line, room for every victim, acks only for sent entries
-     - ``tky_wbb_sva``
-   * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
-     - ``tky_l2_if_sva``
-
 Load-load ordering search
 -------------------------
 
@@ -2355,34 +2213,3 @@ rounds do not fit the cycle, so the fourth and fifth picks miss their
 registers. Closing it needs the last two rounds moved into S2, or the
 rounds replaced by a count of the older hits of each entry.
 
-Verification
-~~~~~~~~~~~~
-
-The bound checker ``tky_lq_order_sva`` registers the events itself, decides
-by ROB index which loads need a replay, and asserts that each such load has
-the first pick of its thread at or before it two cycles later. It also
-asserts that every pick names a live load of its thread, or one that
-``lq_freed`` shows, and that the picks of a thread are in age order. The unit testbench in ``dv/unit/lq_order``
-runs the search with the replay port's candidate logic
-(``tky_lq_order_harness.v``), drives random LQ contents, records, stage
-exports, commits, flushes and events, and compares the candidates cycle by
-cycle with a Python model of the rule. It runs with two threads and 64
-entries and with one thread and 32 entries.
-
-==========================  ===============================================
-Test                        Stimulus
-==========================  ===============================================
-random_searches             Snoops, evictions, drains and AMO writes
-                            against loads of both threads
-predicted_and_atomic_waits  Older loads on predicted addresses and older
-                            fences or atomics as the unread op
-commit_race                 Fast in-order commits that release the first
-                            picks in the cycle they are offered
-commit_burst                Loads that commit in the cycle their record
-                            first shows, so that up to four picks leave
-                            before the offer
-other_line_loads            Older unread loads whose line is known from E3
-                            and is not the searched line
-discarded_launches          Found launches that have not matched, with and
-                            without an older unread load
-==========================  ===============================================

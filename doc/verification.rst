@@ -89,6 +89,188 @@ and logs every line that reaches memory, so the testbench can check that each
 store arrives exactly once and in program order. The walker model builds
 Sv39 page tables per thread with superpages and A and D updates.
 
+Unit testbenches
+----------------
+
+The unit testbenches of the hardest units run them against Python models of
+their rules, with the bound checkers of the units compiled in.
+
+Violation search and replay port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/viol`` checks ``tky_rpl`` and
+``tky_lq_viol`` against Python models of the request and search rules.
+
+================================  ============================================
+Test                              Stimulus
+================================  ============================================
+test_rpl, test_rpl_one_thread     Random candidates of all four sources and
+                                  random flushes inside a moving window of
+                                  ROB indices, directed hold, move, tie and
+                                  flush cases
+test_lq_viol,                     Random stores against a changing queue with
+test_lq_viol_small_one_thread     split and forwarded loads in the record,
+                                  loads in E3 that complete or park, and
+                                  loads in E2. Record writes are driven on
+                                  ``wb_*``, commits and flushes reach the
+                                  record and ``lq_freed`` one cycle later,
+                                  and flushes drive ``s_flush_*``
+================================  ============================================
+
+The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
+checks that every executed load that overlaps a resolving store, or an
+older one, is named in the next cycle, that a load which met a resolving
+store in E2 does not reach the record from that pass, that every load
+result is in the record, and that no store completes before the cycle
+after its violation pick. ``dv/sva/tky_rpl_sva.sv`` checks that the request
+is held until a flush at or before it, moves only to older operations, and
+takes every candidate that the flush leaves.
+
+Load pipes
+~~~~~~~~~~
+
+The unit testbench in ``dv/unit/ld_pipe`` drives the arbiter and both pipes
+against Python stand-ins for the DTLB, the arrays, the SQ, the CSB, the MSHRs
+and the walker, and acts as the LQ. It checks every record, wakeup,
+request, writeback, cancel and result against a reference outcome computed
+from the stand-ins' state. It runs with one and with two threads. A taken
+replay counts as entered when it shows in the arbiter's E1 registers, and
+the test counts the replays that went straight to E1 and those that waited
+in a holding register.
+
+===============  =============================================================
+Test             Stimulus
+===============  =============================================================
+test_hits        L1-resident loads of every size and alignment
+test_mixed       Misses, walks, faults, forwards, store waits, bank and set
+                 blocks, fill errors and walk faults carried by replays
+test_flush       Random flushes against loads in every stage
+test_reset       Reset with loads in flight, loads issued in the first cycle
+                 after it
+test_starvation  One thread refused until its refusal counter wins
+===============  =============================================================
+
+Load-address prediction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against the cycle
+model in ``dv/models/tky_lap_model.py``, written from the interface guide,
+and compares every prediction, its address and the event pulse. It checks
+every predicted address against the load's real address as well, which the
+model does not supply.
+
+==============================  ===============================================
+Test                            Stimulus
+==============================  ===============================================
+test_random_against_model       Random dispatch, commit, flush, mismatch,
+                                context flush and context-slot traffic
+test_deep_loops_against_model   48 instances in flight, rare stride changes,
+                                frequent flushes
+test_same_pc_pairs_and_flush    One strided load dispatched twice per cycle,
+                                back to back, 40 instances in flight and four
+                                flushes with survivors, the thread dispatching
+                                again in the cycle after each: every prediction
+                                must be the real address, a load dispatched
+                                after each recount must be predicted, and the
+                                write-buffer bypass must be taken
+test_partitions                 One PC with other strides on the other thread
+                                and on another context slot: every prediction
+                                must be the real address, and the first
+                                context must predict at once on its return
+==============================  ===============================================
+
+The random tests also issue loads in the cycle of their dispatch and in the
+next one, which withdraws their prediction. The checker counts the records
+of every entry in every cycle and compares the sum with ``count``. Another
+checker trains both slots again by full subtraction and compares the match
+of each with the lookup's carry-free check.
+
+The unit testbench in ``dv/unit/lq_pred`` runs ``tky_lq_pred`` against a
+cycle model of the launch rules in ``dv/unit/lq_pred/lq_pred_model.py``. The bench plays the
+arbiter, the load pipes, the MSHR fills and the ordering search, and compares
+the offers, the issue lookup, the compares, the completions, the re-runs, the
+replay candidates and both marks every cycle. It runs with 64 and 32 entries.
+
+=====================  ======================================================
+Test                   Stimulus
+=====================  ======================================================
+random_launches        Launches, issues, mismatches and resolutions in random
+                       order
+misses_and_fills       Most launches miss and wait for a fill, and some issues
+                       meet a launch in FILL
+discarded_launches     The ordering search discards launches, with no address
+                       mismatch
+idle_offers            The arbiter refuses most offers
+=====================  ======================================================
+
+L1 arrays
+~~~~~~~~~
+
+The testbench in ``dv/unit/ram`` runs the same random sequence of masked
+reads and writes, resets and same-row collisions on the flop build and on the
+macro build of three shapes (64 x 352, 200 x 70 and 16 x 40). Each run is
+checked against a Python model that tracks which bits are known, and the two
+builds must return identical read data. The testbench in ``dv/unit/l1_arrays``
+checks the tag and data arrays on both builds and the state array on one,
+each against its own model, including a hand-worked PLRU sequence.
+
+Memory side
+~~~~~~~~~~~
+
+The testbenches ``dv/unit/mem`` and ``dv/unit/mem_smoke`` drive
+``tky_l1_cache`` through its load-pipe, drain and atomic interfaces with
+the shared L2 model and a byte-level memory image. The bound checkers below
+run in every simulation of the memory side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checked property
+     - Where
+   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
+     - ``tky_l1_ctrl_sva``
+   * - Snoop wait behind the lock, no read pass taken while a snoop to its line waits, one lock
+       owner, reservations cleared by snoops, evictions, the other thread's writes and the SC
+     - ``tky_amo_sva``
+   * - One owner and one request per line, one reservation per way, grant-ack hold bound
+     - ``tky_mshr_sva``
+   * - One buffer entry per line, room for every victim, acks only for sent entries
+     - ``tky_wbb_sva``
+   * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
+     - ``tky_l2_if_sva``
+
+Load-load ordering search
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound checker ``tky_lq_order_sva`` registers the events itself, decides
+by ROB index which loads need a replay, and asserts that each such load has
+the first pick of its thread at or before it two cycles later. It also
+asserts that every pick names a live load of its thread, or one that
+``lq_freed`` shows, and that the picks of a thread are in age order. The
+unit testbench in ``dv/unit/lq_order`` runs the search with the replay
+port's candidate logic (``tky_lq_order_harness.v``), drives random LQ
+contents, records, stage exports, commits, flushes and events, and compares
+the candidates cycle by cycle with a Python model of the rule. It runs with
+two threads and 64 entries and with one thread and 32 entries.
+
+==========================  ===============================================
+Test                        Stimulus
+==========================  ===============================================
+random_searches             Snoops, evictions, drains and AMO writes
+                            against loads of both threads
+predicted_and_atomic_waits  Older loads on predicted addresses and older
+                            fences or atomics as the unread op
+commit_race                 Fast in-order commits that release the first
+                            picks in the cycle they are offered
+commit_burst                Loads that commit in the cycle their record
+                            first shows, so that up to four picks leave
+                            before the offer
+other_line_loads            Older unread loads whose line is known from E3
+                            and is not the searched line
+discarded_launches          Found launches that have not matched, with and
+                            without an older unread load
+==========================  ===============================================
+
 RV64 programs
 -------------
 
