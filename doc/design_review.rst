@@ -362,7 +362,7 @@ it and says where that has not been run.
      - ``dv/top/test_table_sizes.py`` checks the sizes stated in the
        interface guide against the definitions file and the per-slot
        minimum. The aliasing-trace measurement ``alias_traces`` runs on
-       both builds; see the README for its figures. Violations in
+       both builds, and the README gives its figures. Violations in
        ``violation_e3_young_source`` train entries that the old table size
        did not have.
    * - DR-26

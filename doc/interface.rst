@@ -1337,7 +1337,7 @@ Two pipes miss on one line in one cycle          One request. Both loads wait on
                                                  nothing until the first fill lands.
 Two threads on one line                          No forwarding and no miss merging across threads.
                                                  Each thread's stores reach the cache in its own
-                                                 program order; the interleaving of the two
+                                                 program order. The interleaving of the two
                                                  threads is free.
 Snoop against an MSHR in flight                  The snoop is answered from the cache's current
                                                  state. The MSHR's response installs afterwards.

@@ -69,7 +69,7 @@ make coverage
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make test` | Unit and top-level cocotb tests on fixed seeds with assertions on, which also write the coverage data |
-| `make elab` | Yosys elaboration of the default build and the lower parameter ends; fails on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of the default build and the lower parameter ends, failing on a latch, loop, undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-bin goals on the data of `make test` |
 | `make formal` | SymbiYosys proofs of `dv/formal` |
 | `make mutants` | One-line RTL faults of `dv/mutants/mutants.tsv`, each run on a copy against its catching test |
@@ -108,25 +108,25 @@ their commit or come from the implementation and verification guides.
 | Load-to-use, L1 hit and full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles on both threads | `make test` (`load_to_use`) |
 | Loads and stores per cycle, single-thread L1-resident stream without aliasing | at least 1.8 and 0.9 | 1.87 and 0.93 | `make test` (`throughput`) |
 | Stores per cycle, two non-coalescing store streams, both threads | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`store_throughput_two_threads`) |
-| Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 74.4%, small build 80.9%; best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
+| Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 74.4%, small build 80.9%, best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
 | Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96, small build 1.79 | `make test-long` (`alias_traces`) |
-| The same two figures in the predictor study's model, kept setting | at least 85%, at most 2 | missed: 80.9% and 1.66, small build 82.3% and 1.49; a perfect predictor 98.1% | `make mdp-study` |
-| Victim load throughput beside an adversary that floods misses and unresolved stores, share of its solo figure | at least 40% | 41% (0.809 of 1.971 loads per cycle); 41% with the adversary's LQ cap at 56 | `make test` (`victim_throughput`, `victim_throughput_capped`) |
-| Wait of a thread below its LQ or SQ floor for an entry | at most 64 cycles | 24 (LQ) with random floor and cap changes; 30 (LQ) and 24 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
+| The same two figures in the predictor study's model, kept setting | at least 85%, at most 2 | missed: 80.9% and 1.66, small build 82.3% and 1.49, against 98.1% for a perfect predictor | `make mdp-study` |
+| Victim load throughput beside an adversary that floods misses and unresolved stores, share of its solo figure | at least 40% | 41% (0.809 of 1.971 loads per cycle), and 41% with the adversary's LQ cap at 56 | `make test` (`victim_throughput`, `victim_throughput_capped`) |
+| Wait of a thread below its LQ or SQ floor for an entry | at most 64 cycles | 24 (LQ) with random floor and cap changes, 30 (LQ) and 24 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
 | Read request of a thread below a raised MSHR floor, from the last Data beat that frees an MSHR | at most 64 cycles | 34 (26 to 34 over six freed MSHRs) | `make test` (`mshr_floor_pending`) |
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 166 cycles | `make test` (`miss_stream_oldest_load`) |
-| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 2 of 44 (`tky_ctx`, `tky_rpl`, on older RTL); `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20); 40 not laid out | `make pnr`, `make pnr-report` |
+| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 2 of 44 (`tky_ctx`, `tky_rpl`, on older RTL). `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20). 40 not laid out | `make pnr`, `make pnr-report` |
 | Units under 40,000 cells for layout | every unit | missed: every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
-| Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL; -309 ps on commit cc97c64 | `make synth` |
-| Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist; pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
+| Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL, -309 ps on commit cc97c64 | `make synth` |
+| Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist, pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
 | Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.4% (`tky_alloc_reclaim.v` branches), no exclusion (commit df3f14e) | `make coverage` |
 | Cover bins: corner cases, replay causes, faults, park causes, partition changes, flush events, review findings | every bin hit | 99 of 99 (commit df3f14e) | `make coverage` |
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
 | Mutant rows killed, proved equivalent or waived (at most two waived) | every row | missed: 151 of 158 killed, 5 proved equivalent, 1 waived (M10), 1 open (M378) (commit df3f14e) | `make mutants`, `make mutants-open` |
 | `.ci/run` on 8 cores | at most 30 minutes | missed: 37.3 minutes (commit df3f14e, load average 15.7 at the start) | `.ci/run` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this RTL; 12,047 s of CPU need at least 100 minutes; 74 minutes on commit 3eebc5a | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this RTL. The 12,047 s of CPU of the 8-core run need at least 100 minutes. 74 minutes on commit 3eebc5a | `.ci/run` |
 
 ## Known issues
 
