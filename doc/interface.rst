@@ -1132,7 +1132,8 @@ Offset     Name                  Access  Contents
 0x004      ``CTRL``              RW      Bit 0: store error interrupt enable
 0x008      ``STATUS``            RO      Bits 1:0: MSHR floor pending, per thread
 0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
-                                         privilege p (U 0, S 1, M 3)
+                                         privilege p (U 0, S 1, M 3). Bits 4t+2
+                                         read zero
 0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles
                                          (reset 50,000, zero disables)
 0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t,
