@@ -190,26 +190,8 @@ Part                  Contents
 
 Every signal that leaves one part for another is driven from a flop, or ends
 in a flop of the receiving part, so no path between registers crosses two
-part boundaries. The table gives every signal between the parts of
-``tky_lq`` (default widths). The other ports of ``tky_lq`` go straight to the
-parts that use them.
-
-==================  ======  =================  ===================  ===============
-Signal              Bits    From               To                   Registered
-==================  ======  =================  ===================  ===============
-``tid_vec``         64      ``tky_lq_entry``   ``tky_lq_pick``      at the source
-``rob_vec``         512     ``tky_lq_entry``   ``tky_lq_pick``      at the source
-``ready_vec``       64      ``tky_lq_entry``   ``tky_lq_pick``      at the source
-``free_vec``        64      ``tky_lq_entry``   ``tky_lq_wait``      at the source
-``wait_vec``        64      ``tky_lq_entry``   ``tky_lq_addr``      at the source
-``blocked_vec``     64      ``tky_lq_wait``    ``tky_lq_entry``     at the source
-``fenced_vec``      64      ``tky_lq_wait``    ``tky_lq_entry``     at the source
-``offer_onehot``    128     ``tky_lq_pick``    ``tky_lq_entry``     at the source
-``offer_hold``      2       ``tky_lq_pick``    ``tky_lq_entry``,    at the source
-                                               ``tky_lq_addr``
-``cand_lq_idx``     12      ``tky_lq_pick``    ``tky_lq_entry``,    at both sides
-                                               ``tky_lq_addr``
-==================  ======  =================  ===================  ===============
+part boundaries. The other ports of ``tky_lq`` go straight to the parts
+that use them.
 
 ``tid_vec`` and ``rob_vec`` cross whole, because the pick reads every entry
 of them (the thread split of the pool and the age test of the offers).
