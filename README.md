@@ -184,6 +184,10 @@ Weaknesses found:
   partly because a replay offer comes two cycles after its entry is ready.
 - A younger replay offer can pass an older ready entry of its thread for a
   few cycles (5 seen, the LQ testbench fails at 8).
+- In `alias_traces`, `linked_list` issues 36.6% of its loads early on
+  thread 1 of the default build, against 78.4% on the small build and
+  68.6% in the predictor model. That gap costs 5.6 points of the default
+  figure and has not been explained.
 - Few loads complete from a predicted address (0.8% and 0.2% in
   `lap_stride_steady`), because a launch takes only a pipe slot that no
   issue or replay claims.
