@@ -1418,10 +1418,9 @@ violating against the older one (DR-20).
 Events and unit split
 ~~~~~~~~~~~~~~~~~~~~~
 
-Event pulses for the counters are registered. ``evt_hold`` with
+The event pulse for the counters is registered. ``evt_hold`` with
 ``evt_hold_tid`` comes two cycles after the delivery of a prediction whose
-mask is not zero, one per dispatch slot, and ``evt_clear`` one cycle after
-a table clear.
+mask is not zero, one per dispatch slot.
 
 ``tky_mdp`` holds only instances and wires, so that each child can be laid
 out alone. ``tky_mdp_lookup`` holds the lookup pipeline and contains
