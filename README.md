@@ -132,10 +132,12 @@ their commit or come from the implementation and verification guides.
 
 Open defect:
 
-- `flush_storm_random` on the default build stops at the cycle watchdog
-  (cycle 7,377) in the coverage model of `make test` on the RTL of commit
-  df3f14e, a hang. It passes in a model built without coverage on commit
-  989f287, and the cause is being traced.
+- `flush_storm_random` on the default build fails at cycle 7,377 for some
+  Python hash seeds (`PYTHONHASHSEED` 2 and 3), because its flush watch
+  picks a removed op from a set. An oldest load then waits past the test's
+  bound on a 4 KiB alias behind a full CSB of ownership misses, and
+  completes at cycle 7,403. Whether the RTL or the bound is at fault has
+  not been decided.
 
 Expected failures, each with its reason in `dv/top/test_top.py`:
 
