@@ -334,35 +334,35 @@ Unit port budgets
 ~~~~~~~~~~~~~~~~~
 
 The port paths below still miss their budgets in ``make synth
-DESIGN=<unit>`` at the WC corner before placement. The commits are those of
-the microarchitecture guide's timing sections.
+DESIGN=<unit>`` at the WC corner before placement, on the RTL of the commit
+in the last column.
 
-==========================  ================================================  ===============
-Unit                        Path                                              Slack (ps)
-==========================  ================================================  ===============
-``tky_pipe_arb``            Issue record (``rec_cause``, ``rec_park``,        -1,382 to -571
-                            ``rec_valid``, ``rec_va``, ``rec_lq_idx``),
-                            formed from the issue ports and flush in the
-                            same cycle
-``tky_pipe_arb``            ``lch_take``, because a launch enters E0 in its   -1,413
-                            take cycle
-``tky_pipe_arb``            ``rd_set`` (-394 ps from ``s_ldis_base``)         -743
-``tky_ld_pipe``             Park cause and wait outputs                       about -739
-``tky_ld_pipe``             ``hit_valid`` and ``miss_valid``                  -682
-``tky_ld_pipe``             ``walk_req_asid``                                 -602
-``tky_ld_pipe``             ``wb_pred_sent``                                  -26
-``tky_dtlb_port``           ``lookup_tid`` to ``lookup_hit``                  -1,240
-``tky_sq_state``            ``s_std_*`` to ``sq_data_valid``                  -1,043
-``tky_sq_state``            ``s_sta_sq_idx`` to the ``look_*`` outputs        -940
-``tky_alloc``               ``store_cmt_count`` from ``tky_sq_reclaim``       -1,087
-``tky_alloc``               ``sq_alloc`` and ``lq_alloc`` from the dispatch   down to -904
-                            valids
-``tky_lap_lookup``          ``trn_match`` and ``trn_pair_match``, from the    -228, -718
-                            ``trn_va`` flops through the lookup
-``tky_lq_order_pick``       ``hit_tid`` into the fifth pick                   -209
-``tky_mdp_conf``            ``flush_part`` into ``ld1_conf_row``              -60
-``tky_rpl``                 ``s_ldcmt_lq_idx`` to ``m_rpl_rob``               -20
-==========================  ================================================  ===============
+=====================  ================================================  ==============  =======
+Unit                   Path                                              Slack (ps)      Commit
+=====================  ================================================  ==============  =======
+``tky_pipe_arb``       Issue record (``rec_cause``, ``rec_park``,        -1,382 to -571  c5a660f
+                       ``rec_valid``, ``rec_va``, ``rec_lq_idx``),
+                       formed from the issue ports and flush in the
+                       same cycle
+``tky_pipe_arb``       ``lch_take``, because a launch enters E0 in its   -1,413          c5a660f
+                       take cycle
+``tky_pipe_arb``       ``rd_set`` (-394 ps from ``s_ldis_base``)         -743            c5a660f
+``tky_ld_pipe``        Park cause and wait outputs                       about -739      c5a660f
+``tky_ld_pipe``        ``hit_valid`` and ``miss_valid``                  -682            c5a660f
+``tky_ld_pipe``        ``walk_req_asid``                                 -602            c5a660f
+``tky_ld_pipe``        ``wb_pred_sent``                                  -26             c5a660f
+``tky_dtlb_port``      ``lookup_tid`` to ``lookup_hit``                  -1,240          da5e023
+``tky_sq_state``       ``s_std_*`` to ``sq_data_valid``                  -1,043          b21d66c
+``tky_sq_state``       ``s_sta_sq_idx`` to the ``look_*`` outputs        -940            b21d66c
+``tky_alloc``          ``store_cmt_count`` from ``tky_sq_reclaim``       -1,087          1000b72
+``tky_alloc``          ``sq_alloc`` and ``lq_alloc`` from the dispatch   down to -904    1000b72
+                       valids
+``tky_lap_lookup``     ``trn_match`` and ``trn_pair_match``, from the    -228, -718      949fae1
+                       ``trn_va`` flops through the lookup
+``tky_lq_order_pick``  ``hit_tid`` into the fifth pick                   -209            949fae1
+``tky_mdp_conf``       ``flush_part`` into ``ld1_conf_row``              -60             dcbdac6
+``tky_rpl``            ``s_ldcmt_lq_idx`` to ``m_rpl_rob``               -20             25fd934
+=====================  ================================================  ==============  =======
 
 The issue record of ``tky_pipe_arb`` needs a register in the arbiter, read a
 cycle later by the LQ, and ``tky_dtlb_port`` needs one lookup port inside
