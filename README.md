@@ -78,6 +78,11 @@ make coverage
 | `make mdp-study` | The dependence predictor study on the aliasing traces (outside CI) |
 | `make synth`, `make pnr`, `make pnr-report`, `make gates`, `make gates-top` | Synthesis, layout and gate-level checks on ASAP7 (outside CI) |
 
+The block is past the 40,000 cells of one routed run, so `make pnr` lays
+it out unit by unit from one configuration (`syn/config.mk`) and one SDC
+(`syn/constraints.sdc`), and `make synth` maps the units alone and times
+them joined (`doc/implementation.rst`).
+
 `rtl/tky_lsu.f` is the default build. `tky_lsu_lq32.f`, `tky_lsu_lq64.f`,
 `tky_lsu_sq24.f`, `tky_lsu_sq48.f`, `tky_lsu_mshr8.f`, `tky_lsu_mshr16.f`,
 `tky_lsu_t1.f` and `tky_lsu_t2.f` set one parameter to one end of its
