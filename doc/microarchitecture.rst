@@ -693,8 +693,7 @@ Load-address prediction
 ``tky_lap`` holds the stride table and one record per LQ index, and
 ``tky_lq_pred`` runs the launches. The rules they follow, and every case
 where your issue meets a launch, are given in the interface guide, section
-Loads launched on a predicted address. This section describes how the two
-modules are built.
+Loads launched on a predicted address.
 
 Predictor
 ~~~~~~~~~
