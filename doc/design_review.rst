@@ -173,7 +173,8 @@ it and says where that has not been run.
        younger load's data and its commit
        (``ldld_snoop_between_return_and_commit``) passes. AMO and successful
        SC writes reach the same search through the control pipe's C3
-       (``xwr_valid``), which no directed test isolates yet.
+       (``xwr_valid``), which ``random_searches`` of ``dv/unit/lq_order``
+       drives and no top-level directed test isolates.
    * - DR-13
      - A drain to a set entered the control pipe at least every third cycle.
        A snoop or fill waiting for that set never found it free, because
