@@ -4,8 +4,8 @@ Tokay-LSU implementation
 Tokay-LSU is implemented on ASAP7 at 400 MHz with the OpenROAD flow scripts
 (ORFS) in ``$FLOW_HOME``. The whole block is too large for one synthesis or
 one routed run on the project's machines, so it is synthesized and laid out
-unit by unit. Each unit is a module of at most 40,000 cells that is mapped
-and placed alone against port budgets that leave room for the unit on the
+unit by unit. Each unit is a module meant to stay within 40,000 cells
+that is mapped and placed alone against port budgets that leave room for the unit on the
 other side of every boundary. The unit netlists are then joined into one
 netlist of ``tky_lsu``, which is timed as a whole and simulated at gate level.
 
