@@ -341,7 +341,6 @@ Field                   Contents
 ``exec_split``          The load has a high part
 ``exec_fwd0/1``         The part was forwarded from an SQ store not yet committed
 ``exec_fwd_rob0/1``     ROB index of that store
-``exec_sent``           The data was sent on ``m_ldres``
 ======================  ==========================================================
 
 The record is written at the end of E3 from the writeback of a load that
@@ -436,16 +435,15 @@ Replay port
 
 ``tky_rpl`` takes, per thread, the oldest candidate of each source
 (``viol``, ``ldld``, ``addr``, ``recl``). The ``ldld`` candidate is formed
-inside ``tky_rpl`` (``tky_rpl_ldld``) from the five registered picks of
-the ordering search, the commit ports and ``lq_freed``, as that section
-describes. Each cycle it drops the held request
-and every candidate that the flush of that cycle removes, and keeps the
-oldest of what is left. A candidate that the flush of the previous cycle
-removed is dropped as well, because its source registered it before
-``lq_freed`` could show that flush. Every pair is compared in parallel, so the held
-request wins a tie, and otherwise the lower cause. The result is registered
-and drives ``m_rpl_*``. The module also exports ``rpl_pending`` and
-``rpl_rob_vec``, and ``rpl_evt`` with one pulse for every candidate that
+inside ``tky_rpl`` (``tky_rpl_ldld``) from the five registered picks of the
+ordering search, the commit ports and ``lq_freed``, as that section
+describes. Each cycle it drops the held request and every candidate that the
+flush of that cycle removes, and keeps the oldest of what is left. A
+candidate that the flush of the previous cycle removed is dropped as well,
+because its source registered it before ``lq_freed`` could show that flush.
+Every pair is compared in parallel, so the held request wins a tie, and
+otherwise the lower cause. The result is registered and drives ``m_rpl_*``.
+The module also exports ``rpl_evt``, with one pulse for every candidate that
 becomes the request. The pulses are registered with the request.
 
 A store's completion leaves the SQ from a register in the second cycle
