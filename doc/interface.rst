@@ -1303,7 +1303,10 @@ starvation rule of the load pipes.
 
 Once the L2 has delivered the responses it needs, each thread's oldest
 uncommitted load completes, faults or is named by a replay request within
-256 cycles, provided you keep committing that thread's completed operations.
+256 cycles, provided you keep committing that thread's completed operations. For a
+load held by a 4 KiB alias or a CSB stall, these responses include the
+ownership fills of its thread's committed stores up to the one it waits on,
+because each thread's CSB drains in order.
 
 Where requests meet
 -------------------

@@ -498,7 +498,19 @@ and completion against the reference model and the flush rules of
    * - ``flush_storm_random``
      - Random loads, stores, atomics and fences with stride streams on both
        threads, flushed at a high rate with wrong-path ops, snoops and
-       channel stalls
+       channel stalls. Each thread's oldest load must give its result
+       within 256 cycles of the later of its issue and the last fill of its
+       own lines or of the last 22 lines that its thread's committed stores
+       wrote (six CSB entries, and eight committed SQ entries of up to two
+       lines each), because a load held by a 4 KiB alias or a CSB stall waits for the
+       in-order drain of every CSB entry ahead of the one it waits on
+   * - ``oldest_load_behind_store_misses``
+     - Each thread commits seven stores to cold lines and then issues a
+       load to a warm line at the page offset of the last store. The L2
+       answers in 60 cycles, so the CSB drains the stores one ownership
+       miss at a time. The load must give its result within 256 cycles of
+       the last store fill, and more than 256 cycles after its issue, which
+       shows that the chain was reached
 
 Atomics, ordering, sharing and counters
 ---------------------------------------

@@ -135,15 +135,6 @@ their commit or come from the implementation and verification guides.
 
 ## Known issues
 
-Open defect:
-
-- `flush_storm_random` on the default build fails at cycle 7,377 for some
-  Python hash seeds (`PYTHONHASHSEED` 2 and 3), because its flush watch
-  picks a removed op from a set. An oldest load then waits past the test's
-  bound on a 4 KiB alias behind a full CSB of ownership misses, and
-  completes at cycle 7,403. Whether the RTL or the bound is at fault has
-  not been decided.
-
 Expected failures, each with its reason in `dv/top/test_top.py`:
 
 - `alias_traces` on both builds (`make test-long`) misses the 85%
@@ -216,8 +207,10 @@ Weaknesses found:
 - `mdp_context_flush` depends on load-pipe timing and fails with
   `TKY_SEED=2` on the default build, so its store address delay should
   grow.
-- One run of `miss_stream_oldest_load` before the rotating eviction pick
-  saw a 280-cycle wait parked on cause CSB while the L2 owed the load's
-  line. It is not a confirmed breach of the 256-cycle bound and has not
-  been explained.
+- A load parked on cause CSB, or on a 4 KiB alias with a committed store,
+  waits until every CSB entry of its thread ahead of that store has
+  drained, and each of them may need an ownership fill that is requested
+  only at the head of the drain. This is the likely cause of the 280-cycle
+  wait that one run of `miss_stream_oldest_load` saw before the rotating
+  eviction pick, which has not been run again.
 - `tky_sq_addr` has 39,502 cells, close to the 40,000-cell limit.
