@@ -121,6 +121,7 @@ their commit or come from the implementation and verification guides.
 | Read request of a thread below a raised MSHR floor, from the last Data beat that frees an MSHR | at most 64 cycles | 34 (26 to 34 over six freed MSHRs) | `make test` (`mshr_floor_pending`) |
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 166 cycles | `make test` (`miss_stream_oldest_load`) |
+| Oldest load behind seven store ownership misses at an L2 latency of 60 cycles, from the last store fill | at most 256 cycles | 16 cycles on both threads (544 cycles from its issue) | `make test` (`oldest_load_behind_store_misses`) |
 | Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 2 of 44 (`tky_ctx`, `tky_rpl`, on older RTL). `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20). 40 not laid out | `make pnr`, `make pnr-report` |
 | Units under 40,000 cells for layout | every unit | missed: every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
 | Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL, -309 ps on commit cc97c64 | `make synth` |
