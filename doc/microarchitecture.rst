@@ -284,7 +284,7 @@ the launch units handle the extra cycle as follows:
   commits has no launch state left, so the commit ports are not needed.
   ``tky_lq_pred_launch`` and ``tky_lq_pred_addr`` also take no prediction
   for an entry in its ``lq_freed`` cycle.
-* ``tky_lq_pred_launch`` drops a resolve pick whose entry ``lq_freed`` shows
+* ``tky_lq_pred_verify`` drops a resolve pick whose entry ``lq_freed`` shows
   or the flush of its own cycle removes, so no completion, replay candidate
   or re-run is reported for a removed load. A load that waits for its
   verification cannot commit, so the commit ports are not needed there.
@@ -804,7 +804,7 @@ marked stale. A stale entry never completes. It resolves like a mismatch.
 
 When you issue a load whose launch is in FLIGHT or SENT, ``tky_lq`` finds it
 in E1 through ``look_verify`` and the entry waits in its VERIFY state.
-``tky_lq_pred_launch`` registers ``look_verify`` at the issue record, from
+``tky_lq_pred_verify`` registers ``look_verify`` at the issue record, from
 the launch state of the recorded entry, rather than reading its verify bits
 at the E1 index. A load is issued once, so its entry has no compare pending,
 and the two give the same answer. The issued address is compared with the
@@ -840,33 +840,37 @@ Unit                       Contents
                            entries of one thread (one instance per thread)
 ``tky_lq_pred_addr``       Predicted addresses, the issue compare and the
                            mismatch report
-``tky_lq_pred_launch``     Launch state, offers, writebacks and fills, the
-                           verify, known and match bits, the resolve pick and
-                           the verification reports
+``tky_lq_pred_launch``     Launch state, offers, writebacks and fills
 ``tky_lq_pred_offer``      Offer registers and the launch pick, placed in both
                            ``tky_lq_pred_launch`` and ``tky_lq_pred_addr``
-``tky_lq_pred_pick``       Pick of the two lowest requests, placed in
-                           ``tky_lq_pred_launch`` for the resolve pick
+``tky_lq_pred_pick``       Pick of the two lowest requests, the resolve pick
+                           of both ``tky_lq_pred_launch`` and
+                           ``tky_lq_pred_verify``
+``tky_lq_pred_verify``     Verify, known and match bits, the resolve pick and
+                           the verification reports
 =========================  ====================================================
 
 ``cmp_match`` is the compare of the registered issue address with the
-prediction at the registered index, and ``tky_lq_pred_launch`` registers it
-in its match bits. The launch state bits are flops decoded from the next
-launch state, so ``armed`` leaves the unit straight from a flop.
+prediction at the registered index, and ``tky_lq_pred_verify`` registers it
+in its match bits. The launch state bits (``armed``, ``launched``,
+``settled``, ``sent``) are flops decoded from the next launch state, so each
+equals the decode of the state register and leaves the unit straight from a
+flop. ``entry_tid`` and ``entry_rob`` are read at the two resolve picks, in
+both units.
 
-A few small pieces of logic are kept twice, so that the paths between the
+A few small pieces of logic are kept twice, so that the paths between the new
 units cross one boundary. The lookup holds its own copy of the entry number
 and tag of every record and takes the training valid bits from the record
-unit's commit stage (see Boundaries below). ``tky_lq_pred_addr`` holds its
-own ``tky_lq_pred_offer``, fed with the armed bits of
-``tky_lq_pred_launch``, so the offered address is read with indices from its
-own flops. It also keeps the issued bits and the thread of each entry.
-
-The resolve pick (``tky_lq_pred_pick``) leaves out ``lq_freed`` and the
-flush. A picked entry that ``lq_freed`` shows, or that the flush of the pick
-cycle removes, reports nothing (no ``vf_done_vec``, ``vf_rerun_vec``,
-``m_ldvf_*`` or replay candidate), and ``lq_freed`` clears its state as it
-would anyway.
+unit's commit stage (see Boundaries below). The
+resolve pick (``tky_lq_pred_pick``) runs in both ``tky_lq_pred_launch`` and
+``tky_lq_pred_verify`` from the same state bits, and leaves out ``lq_freed``
+and the flush. A picked entry that ``lq_freed`` shows, or that the flush of
+the pick cycle removes, reports nothing (no ``vf_done_vec``,
+``vf_rerun_vec``, ``m_ldvf_*`` or replay candidate), and ``lq_freed`` clears
+its state as it would anyway. ``tky_lq_pred_addr`` holds its own
+``tky_lq_pred_offer``, fed with the armed bits of ``tky_lq_pred_launch``, so
+the offered address is read with indices from its own flops. It also keeps
+the issued bits and the thread of each entry.
 
 The count unit registers the count and steady state of each dispatched entry
 from the next state of its counts. That value equals what the lookup would
