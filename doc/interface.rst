@@ -462,7 +462,8 @@ for loads. A load may be committed once its result has been reported. A store
 may be committed once it has completed, and only while ``s_stcmt_ready`` of
 its thread is high. That ready is registered and is low while the thread has
 more than six committed stores waiting in the store queue, so at most eight
-ever wait.
+ever wait. The two store commit ports are independent. You may commit on
+port 1 alone, and the index on a port whose valid is low is ignored.
 
 For an AMO, LR, SC or fence, a commit means that the operation is no longer
 speculative and may execute. The block executes it once the thread's
