@@ -293,8 +293,7 @@ wall-clock and CPU seconds of every step, which ``/usr/bin/time`` keeps in
 ``build/ci_<step>.time``. The CPU seconds change little with the number of
 cores, so you can predict the time on fewer cores from them.
 
-These runs stay out of CI. ``dv/conftest.py`` marks the long ones, and the
-mutant runner reads the listed rows from the tables named below.
+These runs stay out of CI, and ``dv/conftest.py`` marks them as long.
 
 =============================================  ======================  ==================================
 Run                                            Target                  Reason
@@ -306,15 +305,14 @@ small builds                                                           nine trac
 ``amo_retry_flood`` of ``dv/top``, default     ``make test-long``      An expected failure that floods
 build                                                                  fills and snoops around 64 atomics
                                                                        for over a minute
-Rows of ``dv/mutants/open.tsv``,               ``make mutants-open``   They run the whole catching test
-``waivers.tsv`` and ``equivalent.tsv``                                 or a proof, and their survival
-                                                                       cannot fail CI
 =============================================  ======================  ==================================
 
-``make mutants`` compiles its models without optimization (``TKY_OPT=-O0``),
-because a mutant's compile takes far longer than its short run. The
-verification guide (section Mutants) gives the table, the verdicts and the
-rules for survivors.
+``make mutants`` runs every row of the mutant table, and proves the rows
+listed as equivalent through their proofs. It compiles its models without
+optimization (``TKY_OPT=-O0``), because a mutant's compile takes far longer
+than its short run. ``make mutants-open`` runs only the waived, proved and
+open rows. The verification guide (section Mutants) gives the table, the
+verdicts and the rules for survivors.
 
 You measure CI in a clean clone with an empty home folder, the second
 command confined to two cores:
@@ -841,6 +839,12 @@ not a measured time. In that run ``make coverage`` failed on one empty bin
 joined the load's set. Its address delay was raised from 30 to 60 cycles,
 and that test on both builds and ``make coverage`` on the run's data then
 passed with every bin hit. The whole CI has not been run again since.
+
+The CI step of commit df3f14e ran 151 mutant rows and no proof. ``make
+mutants`` with every row and proof took 25 minutes and 2,775 s of CPU on
+three jobs (``TEST_JOBS=3``, ``JOBS=2``, empty ccache, load average about
+20) on commit e2d55de of the mutant work, so the CPU total of CI grows by
+the difference.
 
 The two-core run was measured once, on commit 3eebc5a (the second command),
 while other jobs kept the load average of the machine between 11 and 40. It

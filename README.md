@@ -72,8 +72,8 @@ make coverage
 | `make elab` | Yosys elaboration of the default build and the lower parameter ends, failing on a latch, loop, undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-bin goals on the data of `make test` |
 | `make formal` | SymbiYosys proofs of `dv/formal` |
-| `make mutants` | One-line RTL faults of `dv/mutants/mutants.tsv`, each run on a copy against its catching test |
-| `make test-long`, `make mutants-open` | Long runs and surviving mutant rows (outside CI) |
+| `make mutants` | Every row of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its fastest catching test, or proved by its proof. Prints the killed, proved, waived and not-killed counts and fails on any survivor that is not waived |
+| `make test-long`, `make mutants-open` | The long runs, and the waived, proved and open mutant rows alone (outside CI) |
 | `make model` | Rumur protocol models (outside CI) |
 | `make mdp-study` | The dependence predictor study on the aliasing traces (outside CI) |
 | `make synth`, `make pnr`, `make pnr-report`, `make gates`, `make gates-top` | Synthesis, layout and gate-level checks on ASAP7 (outside CI) |
@@ -130,7 +130,7 @@ their commit or come from the implementation and verification guides.
 | Cover bins: corner cases, replay causes, faults, park causes, partition changes, flush events, review findings | every bin hit | 99 of 99 (commit df3f14e) | `make coverage` |
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
-| Mutant rows killed, proved equivalent or waived (at most two waived) | every row | missed: 151 of 158 killed, 5 proved equivalent, 1 waived (M10), 1 open (M378) (commit df3f14e) | `make mutants`, `make mutants-open` |
+| Mutant rows killed, proved equivalent or waived (at most two waived) | every row | 165 of 172 killed, 6 proved equivalent (M25, M26, M27, M314, M327, M378), 1 waived (M10), none left, every row in CI (branch mut) | `make mutants` |
 | `.ci/run` on 8 cores | at most 30 minutes | missed: 37.3 minutes (commit df3f14e, load average 15.7 at the start) | `.ci/run` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this RTL. The 12,047 s of CPU of the 8-core run need at least 100 minutes. 74 minutes on commit 3eebc5a | `.ci/run` |
 
@@ -169,9 +169,9 @@ Targets and checks not met:
 - CI took 37.3 minutes on 8 cores, over the 30-minute aim, and needs 12,047
   s of CPU, so two cores need at least 100 minutes, the limit. The two-core
   time has not been measured on this RTL.
-- Mutant M378 (reset value of the E3 walk flag of `tky_ld_pipe`) survives,
-  because it reaches only park outputs that no reader takes while E3 is
-  empty. It is listed in `dv/mutants/open.tsv`.
+- Mutant M10 (the reset value of the SQ data wake history of
+  `tky_lq_entry`) survives and is waived. It wakes a load parked in the
+  first three cycles after reset once too early, which costs one replay.
 - The 64-cycle floor bound is composed from proved steps, not proved in one
   piece, and the proofs hold only at the small sizes of `dv/formal`.
 - The RTL has 21,481 lines, past the 16,000 to 20,000 lines of the
@@ -202,6 +202,10 @@ Weaknesses found:
 - The load-load ordering search compares lines, so a write to other bytes
   of the line also replays a younger load. The cost has not been measured.
 - No event counter counts the dependence predictor's periodic clears.
+- `LOAD_MISS` counts every load part that misses in E2, so a split load
+  that misses in both words, or a load that misses again after a replay,
+  counts more than once, where the interface guide counts loads that
+  missed. This was found by reading the RTL and has not been run.
 - An atomic reaches the cache three cycles after its commit and an SC its
   line about 7 cycles after, because its fields are read by index in the SQ
   parts that hold them.
