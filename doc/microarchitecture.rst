@@ -1475,8 +1475,12 @@ stay within 2 per 1,000 loads. Most of the loads still held belong to
 store of an earlier iteration at a distance that changes from iteration to
 iteration. ``linked_list`` gives 36.6% on thread 1 of the default build and
 78.4% on the small build. Had it reached the 68.6% of the predictor model
-(see below), the default total would be 5.6 points higher. The cause has
-not been found.
+(see below), the default total would be 5.6 points higher. No cause was
+found in the predictor. A likely cause, not checked by a run, is that
+``linked_list`` follows ``histogram`` on the same thread and context, and
+every trace program is linked at the same base address, so its loads may
+find the store-set entries and alias bits that ``histogram`` trained at the
+same PCs.
 
 Rule study
 ~~~~~~~~~~

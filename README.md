@@ -185,8 +185,11 @@ Weaknesses found:
   few cycles (5 seen, the LQ testbench fails at 8).
 - In `alias_traces`, `linked_list` issues 36.6% of its loads early on
   thread 1 of the default build, against 78.4% on the small build and
-  68.6% in the predictor model. That gap costs 5.6 points of the default
-  figure and has not been explained.
+  68.6% in the predictor model, which costs 5.6 points of the default
+  figure. A likely cause, not checked by a run, is that it follows
+  `histogram` on the same thread and context, and every trace program is
+  linked at the same base address, so its loads may find `histogram`'s
+  trained store-set entries and alias bits at the same PCs.
 - Few loads complete from a predicted address (0.8% and 0.2% in
   `lap_stride_steady`), because a launch takes only a pipe slot that no
   issue or replay claims.
