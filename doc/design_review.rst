@@ -11,9 +11,9 @@ alias bit, server-sized predictor tables, fills for predicted launches,
 same-line load-load ordering and unit-by-unit layout budgets) added DR-22 to
 DR-25. A review of the dependence predictor's store distance and wait
 confidence added DR-26 to DR-30.
-Every fault below was fixed in the plan or, where the affected unit is not
-built yet, in the specification. The last column names the test or run that
-covers it and says plainly where that has not been run yet.
+Every fault below was fixed in the plan or in the specification before the
+affected unit was built. The last column names the test or run that covers
+it and says where that has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -95,8 +95,9 @@ covers it and says plainly where that has not been run yet.
        E2 checks only its upper address, beside the tag compare. A mismatch
        is a 4 KiB alias stall.
      - The 4 KiB alias case of the SQ and CSB unit test ``forward_sweep``
-       passes. Synthesis and timing of the load pipe and SQ: see the README's
-       measured results.
+       passes. The port paths of the load pipe and SQ that still miss their
+       budgets are listed in the implementation guide (section Unit port
+       budgets).
    * - DR-7
      - Interleaved store streams took a new CSB entry per store and a line
        interlock added bubbles, giving 0.67 stores per cycle. Four CSB entries
@@ -172,7 +173,8 @@ covers it and says plainly where that has not been run yet.
        younger load's data and its commit
        (``ldld_snoop_between_return_and_commit``) passes. AMO and successful
        SC writes reach the same search through the control pipe's C3
-       (``xwr_valid``), which no directed test isolates yet.
+       (``xwr_valid``), which ``random_searches`` of ``dv/unit/lq_order``
+       drives and no top-level directed test isolates.
    * - DR-13
      - A drain to a set entered the control pipe at least every third cycle.
        A snoop or fill waiting for that set never found it free, because
@@ -330,9 +332,10 @@ covers it and says plainly where that has not been run yet.
      - ``syn/constraints.sdc`` applies the rule to every unit and checks
        each trade row. ``make pnr`` has routed ``tky_ctx`` and ``tky_rpl``
        with no DRC violation and no negative slack at the WC and BC
-       corners, and ``tky_rpl`` has changed since its layout. The port
-       paths that still miss their budgets in ``make synth``, and the
-       whole block's last timing, are listed in the README's known issues.
+       corners, and both have changed since their layout. The port
+       paths that still miss their budgets in ``make synth`` are listed in
+       the implementation guide (section Unit port budgets), and the whole
+       block's last timing in the README's known issues.
    * - DR-24
      - A loop load dispatched in two successive cycles read the speculative
        next address from a 1R1W RAM while the first instance wrote it back,
@@ -360,7 +363,7 @@ covers it and says plainly where that has not been run yet.
      - ``dv/top/test_table_sizes.py`` checks the sizes stated in the
        interface guide against the definitions file and the per-slot
        minimum. The aliasing-trace measurement ``alias_traces`` runs on
-       both builds; see the README for its figures. Violations in
+       both builds, and the README gives its figures. Violations in
        ``violation_e3_young_source`` train entries that the old table size
        did not have.
    * - DR-26
@@ -389,11 +392,13 @@ covers it and says plainly where that has not been run yet.
        overlaps, an awaited store of its set records that store's distance.
      - Top-level test ``mdp_distance_change``, a copy loop whose aliasing
        distance changes between calls, with at most one violation per call.
-       It is an expected failure on both builds. The RTL freezes the distance
-       of a sticky load on every violation, so the in-flight instances of a
-       copy loop's first encounter freeze it, while the predictor model
-       freezes it only on a violation of an instance looked up after the
-       entry was trained (a one-bit epoch that the RTL does not have).
+       It is an expected failure on both builds. The RTL keeps the rule of
+       the predictor model with a one-bit epoch per entry and matches the
+       model cycle by cycle in ``dv/unit/mdp``. In this test the first
+       call's burst makes the load sticky, and the second call (distance 4)
+       violates where the model's timing issues its loads late enough not
+       to. That violation is fresh, so the distance freezes and the later
+       calls wait for the whole set.
    * - DR-28
      - Loads A and B shared an alias entry. A violated and followed its set
        from then on, while B never aliased but read A's alias bit and waited

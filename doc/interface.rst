@@ -462,7 +462,8 @@ for loads. A load may be committed once its result has been reported. A store
 may be committed once it has completed, and only while ``s_stcmt_ready`` of
 its thread is high. That ready is registered and is low while the thread has
 more than six committed stores waiting in the store queue, so at most eight
-ever wait.
+ever wait. The two store commit ports are independent. You may commit on
+port 1 alone, and the index on a port whose valid is low is ignored.
 
 For an AMO, LR, SC or fence, a commit means that the operation is no longer
 speculative and may execute. The block executes it once the thread's
@@ -1132,7 +1133,8 @@ Offset     Name                  Access  Contents
 0x004      ``CTRL``              RW      Bit 0: store error interrupt enable
 0x008      ``STATUS``            RO      Bits 1:0: MSHR floor pending, per thread
 0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
-                                         privilege p (U 0, S 1, M 3)
+                                         privilege p (U 0, S 1, M 3). Bits 4t+2
+                                         read zero
 0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles
                                          (reset 50,000, zero disables)
 0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t,
@@ -1302,7 +1304,10 @@ starvation rule of the load pipes.
 
 Once the L2 has delivered the responses it needs, each thread's oldest
 uncommitted load completes, faults or is named by a replay request within
-256 cycles, provided you keep committing that thread's completed operations.
+256 cycles, provided you keep committing that thread's completed operations. For a
+load held by a 4 KiB alias or a CSB stall, these responses include the
+ownership fills of its thread's committed stores up to the one it waits on,
+because each thread's CSB drains in order.
 
 Where requests meet
 -------------------
@@ -1337,7 +1342,7 @@ Two pipes miss on one line in one cycle          One request. Both loads wait on
                                                  nothing until the first fill lands.
 Two threads on one line                          No forwarding and no miss merging across threads.
                                                  Each thread's stores reach the cache in its own
-                                                 program order; the interleaving of the two
+                                                 program order. The interleaving of the two
                                                  threads is free.
 Snoop against an MSHR in flight                  The snoop is answered from the cache's current
                                                  state. The MSHR's response installs afterwards.

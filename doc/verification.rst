@@ -89,6 +89,188 @@ and logs every line that reaches memory, so the testbench can check that each
 store arrives exactly once and in program order. The walker model builds
 Sv39 page tables per thread with superpages and A and D updates.
 
+Unit testbenches
+----------------
+
+The unit testbenches of the hardest units run them against Python models of
+their rules, with the bound checkers of the units compiled in.
+
+Violation search and replay port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/viol`` checks ``tky_rpl`` and
+``tky_lq_viol`` against Python models of the request and search rules.
+
+================================  ============================================
+Test                              Stimulus
+================================  ============================================
+test_rpl, test_rpl_one_thread     Random candidates of all four sources and
+                                  random flushes inside a moving window of
+                                  ROB indices, directed hold, move, tie and
+                                  flush cases
+test_lq_viol,                     Random stores against a changing queue with
+test_lq_viol_small_one_thread     split and forwarded loads in the record,
+                                  loads in E3 that complete or park, and
+                                  loads in E2. Record writes are driven on
+                                  ``wb_*``, commits and flushes reach the
+                                  record and ``lq_freed`` one cycle later,
+                                  and flushes drive ``s_flush_*``
+================================  ============================================
+
+The bound checker ``dv/sva/tky_lq_viol_sva.sv`` runs at the top level. It
+checks that every executed load that overlaps a resolving store, or an
+older one, is named in the next cycle, that a load which met a resolving
+store in E2 does not reach the record from that pass, that every load
+result is in the record, and that no store completes before the cycle
+after its violation pick. ``dv/sva/tky_rpl_sva.sv`` checks that the request
+is held until a flush at or before it, moves only to older operations, and
+takes every candidate that the flush leaves.
+
+Load pipes
+~~~~~~~~~~
+
+The unit testbench in ``dv/unit/ld_pipe`` drives the arbiter and both pipes
+against Python stand-ins for the DTLB, the arrays, the SQ, the CSB, the MSHRs
+and the walker, and acts as the LQ. It checks every record, wakeup,
+request, writeback, cancel and result against a reference outcome computed
+from the stand-ins' state. It runs with one and with two threads. A taken
+replay counts as entered when it shows in the arbiter's E1 registers, and
+the test counts the replays that went straight to E1 and those that waited
+in a holding register.
+
+===============  =============================================================
+Test             Stimulus
+===============  =============================================================
+test_hits        L1-resident loads of every size and alignment
+test_mixed       Misses, walks, faults, forwards, store waits, bank and set
+                 blocks, fill errors and walk faults carried by replays
+test_flush       Random flushes against loads in every stage
+test_reset       Reset with loads in flight, loads issued in the first cycle
+                 after it
+test_starvation  One thread refused until its refusal counter wins
+===============  =============================================================
+
+Load-address prediction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/lap`` runs ``tky_lap`` against the cycle
+model in ``dv/models/tky_lap_model.py``, written from the interface guide,
+and compares every prediction, its address and the event pulse. It checks
+every predicted address against the load's real address as well, which the
+model does not supply.
+
+==============================  ===============================================
+Test                            Stimulus
+==============================  ===============================================
+test_random_against_model       Random dispatch, commit, flush, mismatch,
+                                context flush and context-slot traffic
+test_deep_loops_against_model   48 instances in flight, rare stride changes,
+                                frequent flushes
+test_same_pc_pairs_and_flush    One strided load dispatched twice per cycle,
+                                back to back, 40 instances in flight and four
+                                flushes with survivors, the thread dispatching
+                                again in the cycle after each: every prediction
+                                must be the real address, a load dispatched
+                                after each recount must be predicted, and the
+                                write-buffer bypass must be taken
+test_partitions                 One PC with other strides on the other thread
+                                and on another context slot: every prediction
+                                must be the real address, and the first
+                                context must predict at once on its return
+==============================  ===============================================
+
+The random tests also issue loads in the cycle of their dispatch and in the
+next one, which withdraws their prediction. The checker counts the records
+of every entry in every cycle and compares the sum with ``count``. Another
+checker trains both slots again by full subtraction and compares the match
+of each with the lookup's carry-free check.
+
+The unit testbench in ``dv/unit/lq_pred`` runs ``tky_lq_pred`` against a
+cycle model of the launch rules in ``dv/unit/lq_pred/lq_pred_model.py``. The bench plays the
+arbiter, the load pipes, the MSHR fills and the ordering search, and compares
+the offers, the issue lookup, the compares, the completions, the re-runs, the
+replay candidates and both marks every cycle. It runs with 64 and 32 entries.
+
+=====================  ======================================================
+Test                   Stimulus
+=====================  ======================================================
+random_launches        Launches, issues, mismatches and resolutions in random
+                       order
+misses_and_fills       Most launches miss and wait for a fill, and some issues
+                       meet a launch in FILL
+discarded_launches     The ordering search discards launches, with no address
+                       mismatch
+idle_offers            The arbiter refuses most offers
+=====================  ======================================================
+
+L1 arrays
+~~~~~~~~~
+
+The testbench in ``dv/unit/ram`` runs the same random sequence of masked
+reads and writes, resets and same-row collisions on the flop build and on the
+macro build of three shapes (64 x 352, 200 x 70 and 16 x 40). Each run is
+checked against a Python model that tracks which bits are known, and the two
+builds must return identical read data. The testbench in ``dv/unit/l1_arrays``
+checks the tag and data arrays on both builds and the state array on one,
+each against its own model, including a hand-worked PLRU sequence.
+
+Memory side
+~~~~~~~~~~~
+
+The testbenches ``dv/unit/mem`` and ``dv/unit/mem_smoke`` drive
+``tky_l1_cache`` through its load-pipe, drain and atomic interfaces with
+the shared L2 model and a byte-level memory image. The bound checkers below
+run in every simulation of the memory side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checked property
+     - Where
+   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
+     - ``tky_l1_ctrl_sva``
+   * - Snoop wait behind the lock, no read pass taken while a snoop to its line waits, one lock
+       owner, reservations cleared by snoops, evictions, the other thread's writes and the SC
+     - ``tky_amo_sva``
+   * - One owner and one request per line, one reservation per way, grant-ack hold bound
+     - ``tky_mshr_sva``
+   * - One buffer entry per line, room for every victim, acks only for sent entries
+     - ``tky_wbb_sva``
+   * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
+     - ``tky_l2_if_sva``
+
+Load-load ordering search
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound checker ``tky_lq_order_sva`` registers the events itself, decides
+by ROB index which loads need a replay, and asserts that each such load has
+the first pick of its thread at or before it two cycles later. It also
+asserts that every pick names a live load of its thread, or one that
+``lq_freed`` shows, and that the picks of a thread are in age order. The
+unit testbench in ``dv/unit/lq_order`` runs the search with the replay
+port's candidate logic (``tky_lq_order_harness.v``), drives random LQ
+contents, records, stage exports, commits, flushes and events, and compares
+the candidates cycle by cycle with a Python model of the rule. It runs with
+two threads and 64 entries and with one thread and 32 entries.
+
+==========================  ===============================================
+Test                        Stimulus
+==========================  ===============================================
+random_searches             Snoops, evictions, drains and AMO writes
+                            against loads of both threads
+predicted_and_atomic_waits  Older loads on predicted addresses and older
+                            fences or atomics as the unread op
+commit_race                 Fast in-order commits that release the first
+                            picks in the cycle they are offered
+commit_burst                Loads that commit in the cycle their record
+                            first shows, so that up to four picks leave
+                            before the offer
+other_line_loads            Older unread loads whose line is known from E3
+                            and is not the searched line
+discarded_launches          Found launches that have not matched, with and
+                            without an older unread load
+==========================  ===============================================
+
 RV64 programs
 -------------
 
@@ -316,7 +498,19 @@ and completion against the reference model and the flush rules of
    * - ``flush_storm_random``
      - Random loads, stores, atomics and fences with stride streams on both
        threads, flushed at a high rate with wrong-path ops, snoops and
-       channel stalls
+       channel stalls. Each thread's oldest load must give its result
+       within 256 cycles of the later of its issue and the last fill of its
+       own lines or of the last 22 lines that its thread's committed stores
+       wrote (six CSB entries, and eight committed SQ entries of up to two
+       lines each), because a load held by a 4 KiB alias or a CSB stall waits for the
+       in-order drain of every CSB entry ahead of the one it waits on
+   * - ``oldest_load_behind_store_misses``
+     - Each thread commits seven stores to cold lines and then issues a
+       load to a warm line at the page offset of the last store. The L2
+       answers in 60 cycles, so the CSB drains the stores one ownership
+       miss at a time. The load must give its result within 256 cycles of
+       the last store fill, and more than 256 cycles after its issue, which
+       shows that the chain was reached
 
 Atomics, ordering, sharing and counters
 ---------------------------------------
@@ -797,7 +991,7 @@ registers, and ``dv/formal/README.rst`` states what that model leaves out.
 
 The 64-cycle floor bound is not proved in one piece. It is composed from the
 proved steps (shortfall seen, search started, request raised, credit given)
-and the flush response time of the specification, which add up to 62
+and the flush response time of the specification, which add up to 63
 cycles. The composition assumes that the holding thread commits nothing and
 is flushed only by the reclaim while the shortfall lasts, and that the
 floors and caps do not change again. ``dv/formal/README.rst`` gives the
@@ -1663,162 +1857,37 @@ takes its eviction. ``tky_l1_ctrl_arb`` takes the offered eviction only when
 no operation to the same set is in C1 to C3 and no fill, priority drain,
 atomic or snoop is picked. ``tky_mshr`` offers the first waiting MSHR after
 the one whose eviction was taken last, in index order with wrap-around
-(block ``entry_pick``). An MSHR that can evict (a clean victim, or room in the
-write-back buffer) is therefore taken before 16 evictions of other MSHRs
-have passed it, and ``a_evict_wait_bound`` in ``dv/sva/tky_mshr_sva.sv``
-checks this in every simulation of ``tky_mshr``. Up to commit 8287a89 the
-pick offered the lowest-numbered waiting MSHR, which had no such bound.
+(block ``entry_pick``). An MSHR that can evict (a clean victim, or room in
+the write-back buffer) is therefore taken before 16 evictions of other
+MSHRs have passed it, and ``a_evict_wait_bound`` in
+``dv/sva/tky_mshr_sva.sv`` checks this in every simulation of ``tky_mshr``.
+An earlier pick that always offered the lowest-numbered waiting MSHR had no
+such bound. Under the miss stream of ``lrsc_loop_vs_miss_stream`` one MSHR
+then waited in EVICT for over 6,000 cycles while MSHRs 0 to 6 of the same
+set kept taking the evictions, and the oldest load parked on it until the
+watchdog stopped the test.
 
-On commit df16f19, which has the E1 issue check without the launch changes
-that were later merged with it, ``lrsc_loop_vs_miss_stream`` stopped on the
-default build with no operation retired for 3,000 cycles. You can repeat the
-run in a worktree of that commit with ``TKY_TOP_TESTS=lrsc_loop_vs_miss_stream
-python3 -m pytest dv/top -k "default and not known"``. Signal probes from
-cocotb gave this sequence:
-
-==========  ===================================================================
-Cycle       Event
-==========  ===================================================================
-527         MSHR 7 is allocated for line 0x8701b7c0 of thread 1 and enters
-            EVICT. MSHRs 0 to 6 hold other lines of the same set.
-1004        The load of thread 1 at 0x8701b7e0 (ROB 27, LQ entry 0) issues.
-1007        It misses in E3 and joins MSHR 7.
-1009        LQ entry 0 parks with cause MISS on MSHR 7.
-1009-10133  MSHR 7 stays in EVICT. The control pipe takes 9 to 26 evictions
-            per 1,000 cycles, all from MSHRs 0 to 6. MSHR 7 is the offered
-            entry in only 10 to 31 cycles per 1,000, and in each of them an
-            operation to the set is in C1 to C3.
-10133       The watchdog stops the test.
-==========  ===================================================================
-
-Thread 1 runs 2,400 loads and stores over 40 lines of one set and was flushed
-324 times in the run. Its misses took MSHRs 0 to 6 again as those freed, so
-MSHR 7 never became the lowest EVICT entry in a cycle in which the set was
-idle. The oldest load of the thread therefore waited on an eviction that was
-never taken. The cause is the fixed-priority eviction pick, which gave an
-MSHR no bound on its wait to evict. The commit of the E1 issue check changed
-neither ``tky_mshr.v`` nor ``tky_l1_ctrl_arb.v``, so it changed only the
-timing that exposed the pick. The RTL of 8287a89 still had that pick.
-
-``miss_stream_oldest_load`` in
-``dv/top/tky_hang_tests.py`` runs the stimulus of
-``lrsc_loop_vs_miss_stream`` with a monitor of each thread's oldest
-uncommitted load. It counts the cycles in which that load has issued and has
-no result while the L2 owes nothing it may wait for, that is no read of its
-line pending or queued and no write-back waiting for its ack (a dirty victim
-needs room in the write-back buffer). The test fails when the count passes
-the 256 cycles of ``doc/interface.rst``, and names the LQ state of the load
-and the state of its MSHR. It also counts the evictions taken while a
-higher-numbered MSHR waits to evict, and fails if there are none, because
-the case was then not reached.
-
-=========  ===============================================================
-Commit     Result
-=========  ===============================================================
-df16f19    Fails at cycle 1,642: the load of ROB 27 waits in LQ entry 0,
-           parked on MSHR 7, which is in EVICT. By cycle 7,127 an MSHR has
-           waited 6,600 cycles to evict.
-8287a89    Passes. 529 evictions were taken past a higher waiting MSHR,
-           the longest wait to evict was 158 cycles and the longest wait of
-           an oldest load 154 cycles (ROB 156 of thread 1, parked on MSHR 7
-           in EVICT).
-Rotating   Passes, with the rotating pick. 302 evictions were taken past a
-           higher waiting MSHR, the longest wait to evict was 85 cycles and
-           the longest wait of an oldest load 166 cycles (ROB 19 of
-           thread 1).
-=========  ===============================================================
-
-The RTL of 8287a89 reached the state of the hang and left it within the
-bound in this run, but nothing in it bounded the wait. With the rotating
-pick the wait is bounded by 15 evictions of other MSHRs, and
-``a_evict_wait_bound`` held in ``dv/unit/mem``, ``dv/unit/mem_smoke`` and in
-``lrsc_loop_vs_miss_stream``, ``miss_stream_oldest_load``,
-``victim_throughput``, ``random_no_stall`` and ``throughput`` on the default
-build. Note that the count of the test stops while the L2 owes the load's
-line or a write-back ack. A count that stops while the L2 owes anything at
-all never passed 27 cycles, not even on df16f19, because the misses of MSHRs
-0 to 6 kept the L2 busy.
+``miss_stream_oldest_load`` in ``dv/top/tky_hang_tests.py`` runs the
+stimulus of ``lrsc_loop_vs_miss_stream`` with a monitor of each thread's
+oldest uncommitted load. It counts the cycles in which that load has issued
+and has no result while the L2 owes nothing it may wait for, that is no
+read of its line pending or queued and no write-back waiting for its ack (a
+dirty victim needs room in the write-back buffer). The test fails when the
+count passes the 256 cycles of ``doc/interface.rst``, and names the LQ
+state of the load and the state of its MSHR. It also counts the evictions
+taken while a higher-numbered MSHR waits to evict, and fails if there are
+none, because the case was then not reached. Note that the count stops
+while the L2 owes the load's line or a write-back ack, so the test does not
+check the bound for a load whose own line is slow.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` runs CI in a clean clone. It installs the Debian packages
-(``rumur``, ``gcc-riscv64-unknown-elf``, ``picolibc-riscv64-unknown-elf``,
-``qemu-user``, ``ccache`` and ``time``) and the Python packages of
-``requirements.txt``, checks that Verilator, slang, Yosys and the
-SymbiYosys tools of the machine image are on the path, and builds the
-reference traces. It then runs six make targets:
-
-=================  ============================================================
-Target             How CI runs it
-=================  ============================================================
-``make test``      In the foreground, one simulation per core (``TEST_JOBS``)
-``make coverage``  After ``make test`` on the data it wrote, also after a
-                   failing test
-``make lint``      Beside the tests at ``nice -n 10``, every build at once
-``make elab``      After ``make lint``, two builds at a time, because each
-                   takes about 4 GB
-``make formal``    After ``make elab``, two tasks at a time
-``make mutants``   Beside the tests at ``nice -n 10``, on half the cores
-=================  ============================================================
-
-CI fails when any of the six fails. Every model build compiles with two
-jobs (``TKY_MAKE_JOBS``) to keep the builds that run side by side within
-memory, and Verilator's object files go through ccache in
-``build/ccache``. The script prints the number of cores and the load
-average at its start and end and the time at which each step ended. At the
-end it prints the wall-clock and CPU seconds of every step, which
-``/usr/bin/time`` keeps in ``build/ci_<step>.time``. The CPU seconds do
-not depend much on the number of cores, so you can predict the time on
-fewer cores from them.
-
-You measure CI in a clean clone with an empty home folder:
-
-.. code-block:: console
-
-   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME .ci/run
-   $ env -i PATH=$PATH HOME=$(mktemp -d) FLOW_HOME=$FLOW_HOME taskset -c 0,1 .ci/run
-
-The second command confines the run to two cores. CI has a hard limit of
-120 minutes, and it must finish within 100 minutes on two cores.
-
-The 8-core run of commit 9bd4398 (the first command above) started at a
-load average of 1.0 and passed in 1,299 s (21.7 minutes), with 293 tests
-passed, 2 expected failures, every unit at 90% or more, all 85 bins hit,
-all 15 proof tasks passed and 131 mutant rows killed.
-
-==================  ============  ==========
-Step                Wall (s)      CPU (s)
-==================  ============  ==========
-traces              15            15
-``make lint``       308           234
-``make elab``       842           984
-``make formal``     134           263
-``make test``       860           3,767
-``make coverage``   5             5
-``make mutants``    454           2,099
-==================  ============  ==========
-
-The steps need 7,367 s of CPU in all, so two idle cores need at least 62
-minutes. That is a lower bound from the CPU seconds, not a measured time.
-
-The two-core run was measured once, on commit 3eebc5a (the second command
-above), while other jobs kept the shared machine's load average between 40
-and 11. It ended after 4,458 s (74 minutes). Every step passed except
-``make coverage``, on ten empty bins that the directed tests merged later
-reach.
-
-==================  ============  ==========
-Step                Wall (s)      CPU (s)
-==================  ============  ==========
-traces              13            10
-``make lint``       2,717         186
-``make elab``       1,605         600
-``make formal``     123           241
-``make test``       4,002         3,325
-``make coverage``   5             4
-``make mutants``    2,064         1,681
-==================  ============  ==========
+CI runs ``make lint``, ``make test``, ``make elab``, ``make coverage``,
+``make formal`` and ``make mutants`` through ``.ci/run``. The
+implementation guide (section Continuous integration) describes how the
+steps share the machine, which runs stay out of CI and how you measure its
+time.
 
 Design review coverage
 ----------------------
