@@ -1382,18 +1382,18 @@ Waived                    1      M10
 Not killed                0
 ========================  =====  =====================================================
 
-These are the verdicts of ``make mutants`` on commit e2d55de, which exited
+These are the verdicts of ``make mutants`` on commit 2c2e7c1, which exited
 with 0. Every killed row failed in a simulation, by the cocotb summary of
-its log. The step took 2,775 s of CPU (user and system time of
-``/usr/bin/time``) and 25 minutes of wall-clock time with ``TEST_JOBS=3``,
+its log. The step took 2,379 s of CPU (user and system time of
+``/usr/bin/time``) and 13 minutes of wall-clock time with ``TEST_JOBS=3``,
 ``JOBS=2``, ``TKY_MAKE_JOBS=2`` and an empty ccache, on a shared machine at a
-load average of about 20. The rows report 2,765 s of CPU between them: 863
-s for the seven rows against top-level tests, 226 s for the six proofs, 66
-s for the waived M10 against the whole of ``dv/unit/lq``, and 1,610 s for
-the other 158 rows, about 10 s each. M383 then moved to
-``amo_counter_two_threads``, which kills it with 24 s of CPU where
-``amo_all_ops`` needed 160 s. An earlier run of 165 rows, with cases named for
-only 52 of them and the earlier proofs of M26 (eqy, 205 s) and M314 (a
+load average of 20 to 28. The rows report 2,365 s of CPU between them: 631 s
+for the seven rows against top-level tests, 192 s for the six proofs, 61 s
+for the waived M10 against the whole of ``dv/unit/lq``, and 1,481 s for the
+other 158 rows, about 9 s each. The run of commit e2d55de, on which M383 ran
+against ``amo_all_ops`` instead of ``amo_counter_two_threads``, gave the same
+verdicts with 2,775 s of CPU. An earlier run of 165 rows, with cases named
+for only 52 of them and the earlier proofs of M26 (eqy, 205 s) and M314 (a
 width of 72, 384 s), took 4,310 s of CPU. It recorded the fastest failing
 case of every killed row, which ``dv/mutants/cases.tsv`` now names.
 
