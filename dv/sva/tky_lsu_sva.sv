@@ -68,6 +68,18 @@ module tky_lsu_sva #(
 
   localparam int RSP_ACCEPT_BOUND = 8;
 
+  // Check only after a reset, because flops start random
+  logic reset_seen;
+  wire  checks_on = rst_n & reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic [3:0] rsp_wait_reg;
 
   // Count cycles a response waits for ready
@@ -101,34 +113,34 @@ module tky_lsu_sva #(
   generate
     if (THREADS == 1) begin : g_one_thread
       thread1_quiet :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checks_on)
           s_disp_ld_credit[3:2] == 2'b00 && !s_disp_st_credit[1] && !s_stcmt_ready[1] && !m_rpl_valid[1]);
     end
   endgenerate
 
   // Hold requests until accepted
   l2_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_l2_req_valid && !m_l2_req_ready |=> m_l2_req_valid &&
       $stable(
       {m_l2_req_op, m_l2_req_id, m_l2_req_addr, m_l2_req_data, m_l2_req_last}
   ));
 
   l2_srsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_l2_srsp_valid && !m_l2_srsp_ready |=> m_l2_srsp_valid &&
       $stable(
       {m_l2_srsp_op, m_l2_srsp_state, m_l2_srsp_addr, m_l2_srsp_data, m_l2_srsp_last}
   ));
 
   l2_gack_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_l2_gack_valid && !m_l2_gack_ready |=> m_l2_gack_valid && $stable(
       m_l2_gack_id
   ));
 
   tlb_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_tlb_req_valid && !m_tlb_req_ready |=> m_tlb_req_valid &&
       $stable(
       {m_tlb_req_id, m_tlb_req_tid, m_tlb_req_vpn, m_tlb_req_asid, m_tlb_req_write}
@@ -136,7 +148,7 @@ module tky_lsu_sva #(
 
   // Keep WriteBack beats together
   l2_writeback_second_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_l2_req_valid && m_l2_req_ready && m_l2_req_op == `TKY_L2_WRITEBACK && !m_l2_req_last |=>
       m_l2_req_valid && m_l2_req_op == `TKY_L2_WRITEBACK && m_l2_req_last &&
       $stable(
@@ -146,12 +158,12 @@ module tky_lsu_sva #(
   ));
 
   l2_read_single_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_l2_req_valid && m_l2_req_op != `TKY_L2_WRITEBACK |-> m_l2_req_last);
 
   // Accept responses in bounded time
   l2_rsp_accept_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_wait_reg <= 4'(RSP_ACCEPT_BOUND));
+  assert property (@(posedge clk) disable iff (!checks_on) rsp_wait_reg <= 4'(RSP_ACCEPT_BOUND));
 
   // Keep what was dispatched into each LQ index
   localparam int LQ_SLOTS = 1 << `TKY_LQ_IDX_W;
@@ -184,10 +196,14 @@ module tky_lsu_sva #(
       };
 
       issue_fields_match_dispatch :
-      assert property (@(posedge clk) disable iff (!rst_n) s_ldis_valid[port] |->
+      assert property (@(posedge clk) disable iff (!checks_on) s_ldis_valid[port] |->
           issued == dispatched_reg[s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]])
-      else $error("issue port %0d: fields differ from the dispatch of LQ index %0d", port,
-                  s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]);
+      else
+        $error(
+            "issue port %0d: fields differ from the dispatch of LQ index %0d",
+            port,
+            s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]
+        );
     end
   endgenerate
 
@@ -196,19 +212,19 @@ module tky_lsu_sva #(
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_pipe
       cancel_after_wakeup :
-      assert property (@(posedge clk) disable iff (!rst_n) m_ldcan_valid[pipe] |-> $past(
+      assert property (@(posedge clk) disable iff (!checks_on) m_ldcan_valid[pipe] |-> $past(
           m_ldwk_valid[pipe], 2
       ));
 
       result_after_wakeup :
-      assert property (@(posedge clk) disable iff (!rst_n) m_ldres_valid[pipe] |-> $past(
+      assert property (@(posedge clk) disable iff (!checks_on) m_ldres_valid[pipe] |-> $past(
           m_ldwk_valid[pipe], 3
       ) && !$past(
           m_ldcan_valid[pipe], 1
       ));
 
       result_names_woken_load :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checks_on)
           m_ldres_valid[pipe] |->
           m_ldres_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W] == $past(
           m_ldwk_rob[pipe*`TKY_ROB_W+:`TKY_ROB_W], 3

@@ -33,6 +33,18 @@ module tky_tlb_miss_sva #(
     input wire                       fill_valid
 );
 
+  // Check only after a reset, because flops start random
+  reg  reset_seen;
+  wire checks_on = rst_n & reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam WALK_IDLE = 2'd0;
   localparam WALK_SENT = 2'd2;
 
@@ -43,18 +55,18 @@ module tky_tlb_miss_sva #(
   generate
     for (r = 0; r < MISS_PORTS; r = r + 1) begin : g_port
       // Answer every registered miss once
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checks_on)
                        req_valid_reg[r] |-> (miss_rsp_accepted[r] ^ miss_rsp_full[r]))
       else $error("tlb_miss port %0d: miss not answered exactly once", r);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checks_on)
                        !req_valid_reg[r] |-> !miss_rsp_accepted[r] && !miss_rsp_full[r])
       else $error("tlb_miss port %0d: answer without a miss", r);
     end
   endgenerate
 
   // Hold the request until it is taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    m_tlb_req_valid && !m_tlb_req_ready |=>
                    m_tlb_req_valid && $stable(
       m_tlb_req_id
@@ -70,20 +82,20 @@ module tky_tlb_miss_sva #(
   else $error("tlb_miss: request changed before it was taken");
 
   // Take a response only for a walk that was sent
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    s_tlb_rsp_valid && s_tlb_rsp_ready |-> (state_of_rsp == WALK_SENT) &&
                    !(walk_done_valid && (walk_done_id == s_tlb_rsp_id)))
   else $error("tlb_miss: response for walk %0d that is not outstanding", s_tlb_rsp_id);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    walk_done_valid |-> (state_of_done == WALK_SENT))
   else $error("tlb_miss: walk done for an idle slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> walk_done_valid)
+  assert property (@(posedge clk) disable iff (!checks_on) fill_valid |-> walk_done_valid)
   else $error("tlb_miss: install without a finished walk");
 
   // Never run two walks of one page, whatever their intent
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (state_0 != WALK_IDLE) && (state_1 != WALK_IDLE) |->
                    !((tid_0 == tid_1) && (vpn_0 == vpn_1) && (asid_0 == asid_1)))
   else $error("tlb_miss: two walks for the same page");

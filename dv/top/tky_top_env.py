@@ -8,6 +8,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "models"))
@@ -1089,6 +1090,7 @@ class TopEnv:
     def __init__(self, dut, threads=2, seed=1, l2_cfg=None, walker_cfg=None, core_cfg=None,
                  max_cycles=20000, stall_limit=3000, hw_ad=True):
         self.dut = dut
+        self.hold_clock_and_reset()
         self.threads = threads
         self.seed = seed
         self.cycle = 0
@@ -1185,6 +1187,14 @@ class TopEnv:
                      "m_tlb_req_ready", "s_tlb_rsp_valid", "s_tlb_rsp_id", "s_tlb_rsp_fault", "s_tlb_rsp_ppn",
                      "s_tlb_rsp_size", "s_tlb_rsp_perm"):
             getattr(dut, name).value = 0
+
+    def hold_clock_and_reset(self):
+        """Hold clk and rst_n low before the simulator first evaluates the design."""
+        # Write both now, not at the next write phase. Verilator starts each instance's copy of clk
+        # and rst_n at its own random value, so its first evaluation can clock some instances with
+        # rst_n high before reset has reached them.
+        self.dut.rst_n.set(Immediate(0))
+        self.dut.clk.set(Immediate(0))
 
     async def start(self, reset_cycles=5):
         """Start the clock and the models and apply the first reset."""
