@@ -77,8 +77,10 @@ def run(
             (build_dir / "BUILD_FAILED").write_text("build failed\n")
             raise
 
+    # Pin the string hash seed, so that a testbench walking a set of strings runs the same way every time
+    extra_env = {"PYTHONHASHSEED": "0", **(extra_env or {})}
+
     # Narrow the run to the named cocotb tests, as a mutant's catching test asks
-    extra_env = dict(extra_env or {})
     cases = [c for c in os.environ.get("TKY_CASES", "").split(",") if c]
     if cases:
         named = r"(?=.*\.(" + "|".join(cases) + r")$)"
@@ -122,6 +124,8 @@ def _from_rtl(path: Path) -> Path:
 
 
 def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args):
+    # Split the generated functions at 1,000 statements, because gcc takes superlinear time on the 20,000-statement
+    # functions of Verilator's default split
     runner.build(
         sources=[str(s) for s in sources],
         includes=[str(RTL)],
@@ -138,6 +142,7 @@ def _build(runner, toplevel, sources, parameters, defines, build_dir, build_args
             *(["--coverage-line"] if coverage_dir() else []),
             *(["-CFLAGS", os.environ["TKY_OPT"]] if os.environ.get("TKY_OPT") else []),
             *(build_args or []),
+            "--output-split-cfuncs", "1000",
         ],
         timescale=("1ns", "1ps"),
     )
