@@ -12,7 +12,9 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+threads: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 prove: read_slang -DFORMAL -I . --top tky_csb_thread tky_csb_thread.v tky_csb_thread_formal_sva.sv

@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 10
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -I . -G SQ_DEPTH=4 -G THREADS=2 --top tky_sq tky_sq_state.v tky_sq_age.v tky_sq_addr.v tky_sq_data.v tky_amo_sq.v tky_sq.v tky_sq_fwd.v tky_sq_copy.v tky_sq_formal_sva.sv
