@@ -171,3 +171,16 @@ def test_top_known_issue(build, test):
     if not selected_tests([test]):
         pytest.skip(f"{test} not selected")
     run_build(build, [test])
+
+
+# Start-up from other random initial states
+STARTUP_SEEDS = range(2, 13)
+
+
+@pytest.mark.parametrize("build,seed", [(build, seed) for build in BUILDS for seed in STARTUP_SEEDS],
+                         ids=[f"{build}-smoke-seed{seed}" for build in BUILDS for seed in STARTUP_SEEDS])
+def test_top_startup(build, seed, monkeypatch):
+    if not selected_tests(["smoke"]):
+        pytest.skip("smoke not selected")
+    monkeypatch.setenv("TKY_SEED", str(seed))
+    run_build(build, ["smoke"])
