@@ -47,8 +47,8 @@ module tky_alloc #(
 
     // Flush and reclaim replay candidates
     input  wire [           `TKY_MAX_THREADS-1:0] s_flush_valid,
-    output wire [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
-    output wire [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
+    output reg  [           `TKY_MAX_THREADS-1:0] recl_cand_valid,
+    output reg  [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_cand_rob,
     output wire [         `TKY_MAX_THREADS*2-1:0] store_cmt_count,
 
     // MSHR share
@@ -153,6 +153,22 @@ module tky_alloc #(
       .cand_rob       (lq_cand_rob)
   );
 
+  // Look up the thread of each committed entry
+  reg [1:0] commit_owner;
+
+  always @* begin : commit_lookup
+    integer k;
+    integer i;
+
+    for (k = 0; k < 2; k = k + 1) begin
+      commit_owner[k] = 1'b0;
+      for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+        if (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0])
+          commit_owner[k] = sq_owner[i];
+      end
+    end
+  end
+
   tky_sq_reclaim #(
       .THREADS (THREADS),
       .SQ_DEPTH(SQ_DEPTH)
@@ -166,7 +182,7 @@ module tky_alloc #(
       .disp_st_sq_idx (s_disp_st_sq_idx),
       .ent_tid        (sq_tid_vec),
       .ent_rob        (sq_rob_vec),
-      .ent_owner      (sq_owner),
+      .cmt_owner      (commit_owner),
       .s_stcmt_valid  (s_stcmt_valid),
       .s_stcmt_sq_idx (s_stcmt_sq_idx),
       .sq_release     (sq_release),
@@ -178,9 +194,6 @@ module tky_alloc #(
   );
 
   // Offer the older of the two candidates of each thread
-  reg [           `TKY_MAX_THREADS-1:0] recl_valid_mux;
-  reg [`TKY_MAX_THREADS*`TKY_ROB_W-1:0] recl_rob_mux;
-
   always @* begin : pick_candidate
     integer t;
     reg [`TKY_ROB_W-1:0] lq_rob;
@@ -191,47 +204,28 @@ module tky_alloc #(
       lq_rob = lq_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
       sq_rob = sq_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W];
       lq_older = ((lq_rob - sq_rob) & ROB_HALF) != {`TKY_ROB_W{1'b0}};
-      recl_valid_mux[t] = lq_cand_valid[t] || sq_cand_valid[t];
+      recl_cand_valid[t] = lq_cand_valid[t] || sq_cand_valid[t];
       if (lq_cand_valid[t] && (!sq_cand_valid[t] || lq_older))
-        recl_rob_mux[t*`TKY_ROB_W+:`TKY_ROB_W] = lq_rob;
-      else recl_rob_mux[t*`TKY_ROB_W+:`TKY_ROB_W] = sq_rob;
+        recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W] = lq_rob;
+      else recl_cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W] = sq_rob;
     end
   end
 
-  assign recl_cand_valid = recl_valid_mux;
-  assign recl_cand_rob   = recl_rob_mux;
-
   // Count commits against the per-thread limit
-  reg [                 4:0] commit_total      [0:`TKY_MAX_THREADS-1];
+  reg [                 4:0] commit_total;
   reg [`TKY_MAX_THREADS-1:0] commit_ready_next;
   reg [`TKY_MAX_THREADS-1:0] commit_ready_reg;
-  reg [   `TKY_SQ_IDX_W-1:0] commit_idx;
-  reg [                 1:0] commit_owner;
-  reg [                 1:0] commit_thread0;
-  reg [                 1:0] commit_thread1;
+  reg [                 1:0] commit_thread;
 
   always @* begin : commit_count
-    integer k;
     integer t;
 
-    // Look up the thread of each committed entry
-    for (k = 0; k < 2; k = k + 1) begin
-      commit_idx = s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W];
-      commit_owner[k] = 1'b0;
-      for (t = 0; t < SQ_DEPTH; t = t + 1) begin
-        commit_owner[k] = commit_owner[k] | (sq_owner[t] & (commit_idx == t[`TKY_SQ_IDX_W-1:0]));
-      end
-    end
-    commit_thread0 = s_stcmt_valid & ~commit_owner;
-    commit_thread1 = s_stcmt_valid & commit_owner;
-
     // Add this cycle's commits to the waiting ones
-    commit_total[0] = {1'b0, sq_cmt_count_t0} + {4'd0, commit_thread0[0]} +
-        {4'd0, commit_thread0[1]};
-    commit_total[1] = {1'b0, sq_cmt_count_t1} + {4'd0, commit_thread1[0]} +
-        {4'd0, commit_thread1[1]};
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
-      commit_ready_next[t] = (t < THREADS) && (commit_total[t] <= COMMIT_READY_MAX);
+      commit_thread = s_stcmt_valid & (t == 0 ? ~commit_owner : commit_owner);
+      commit_total = {1'b0, (t == 0) ? sq_cmt_count_t0 : sq_cmt_count_t1} +
+          {4'd0, commit_thread[0]} + {4'd0, commit_thread[1]};
+      commit_ready_next[t] = (t < THREADS) && (commit_total <= COMMIT_READY_MAX);
     end
   end
 

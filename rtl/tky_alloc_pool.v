@@ -47,8 +47,7 @@ module tky_alloc_pool #(
   reg  [                   DEPTH-1:0] owner_reg;
   reg  [                   DEPTH-1:0] owner_next;
 
-  // Release pipeline and counts
-  reg  [                   DEPTH-1:0] release_reg;
+  // Release and counts
   wire [                   DEPTH-1:0] release_now;
   reg  [`TKY_MAX_THREADS*COUNT_W-1:0] release_count_reg;
   reg  [`TKY_MAX_THREADS*COUNT_W-1:0] release_count_next;
@@ -86,7 +85,21 @@ module tky_alloc_pool #(
   reg  [              `TKY_TID_W-1:0] slot_tid           [                 0:1];
   reg  [                 COUNT_W-1:0] alloc_count        [0:`TKY_MAX_THREADS-1];
 
-  assign release_now = REGISTER_RELEASE ? release_reg : release_vec;
+  // Release register
+  generate
+    if (REGISTER_RELEASE != 0) begin : g_release
+      reg [DEPTH-1:0] release_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) release_reg <= {DEPTH{1'b0}};
+        else release_reg <= release_vec;
+      end
+
+      assign release_now = release_reg;
+    end else begin : g_release_direct
+      assign release_now = release_vec;
+    end
+  endgenerate
 
   // Find the lowest and the highest free entry
   always @* begin : find_free
@@ -266,7 +279,6 @@ module tky_alloc_pool #(
       offer_valid_reg <= (SLOTS > 1) ? 2'b11 : 2'b01;
       offer_idx_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1, {IDX_W{1'b0}}};
       owner_reg <= {DEPTH{1'b0}};
-      release_reg <= {DEPTH{1'b0}};
       release_count_reg <= {(`TKY_MAX_THREADS * COUNT_W) {1'b0}};
       used_reg <= {(`TKY_MAX_THREADS * COUNT_W) {1'b0}};
       credit_reg <= (THREADS > 1) ? {2{SLOTS[1:0]}} : {2'd0, SLOTS[1:0]};
@@ -277,7 +289,6 @@ module tky_alloc_pool #(
       offer_valid_reg <= offer_valid_next;
       offer_idx_reg <= offer_idx_next;
       owner_reg <= owner_next;
-      release_reg <= release_vec;
       release_count_reg <= release_count_next;
       used_reg <= used_next;
       credit_reg <= credit_next;

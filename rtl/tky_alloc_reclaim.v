@@ -92,15 +92,15 @@ module tky_alloc_reclaim #(
   // Mark the thread's entries within the trial distance of its youngest op
   always @* begin : match_entries
     integer i;
+    reg in_thread;
 
     if (step_reg == STEP_TOTAL) trial = DIST_MAX;
     else trial = dist_reg | (({{(DIST_W - 1) {1'b0}}, 1'b1} << step_reg) - 1'b1);
     for (i = 0; i < DEPTH; i = i + 1) begin
       entry_dist = young_reg - ent_rob[i*`TKY_ROB_W+:`TKY_ROB_W];
-      match_next[i] = ent_valid[i] && (ent_tid[i] == thread_reg) && !entry_dist[DIST_W] &&
-          (entry_dist[DIST_W-1:0] <= trial);
-      hit[i] = ent_valid[i] && (ent_tid[i] == thread_reg) && (entry_dist[DIST_W-1:0] == dist_reg) &&
-          !entry_dist[DIST_W];
+      in_thread = ent_valid[i] && (ent_tid[i] == thread_reg) && !entry_dist[DIST_W];
+      match_next[i] = in_thread && (entry_dist[DIST_W-1:0] <= trial);
+      hit[i] = in_thread && (entry_dist[DIST_W-1:0] == dist_reg);
     end
   end
 

@@ -20,12 +20,10 @@ module tky_sq_reclaim #(
     input wire [           SQ_DEPTH-1:0] ent_tid,
     input wire [SQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
 
-    // Owner of every entry in the allocator's pool
-    input wire [SQ_DEPTH-1:0] ent_owner,
-
-    // Store commit
+    // Store commit, with the owner of each entry in the allocator's pool
     input wire [                1:0] s_stcmt_valid,
     input wire [2*`TKY_SQ_IDX_W-1:0] s_stcmt_sq_idx,
+    input wire [                1:0] cmt_owner,
 
     // Entry release and flush
     input wire [        SQ_DEPTH-1:0] sq_release,
@@ -80,21 +78,17 @@ module tky_sq_reclaim #(
     integer k;
     integer i;
     reg [1:0] slot_store;
-    reg [1:0] slot_tid;
 
     for (k = 0; k < 2; k = k + 1) begin
       slot_store[k] = 1'b0;
-      slot_tid[k]   = 1'b0;
       for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-        if (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]) begin
+        if (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0])
           slot_store[k] = s_stcmt_valid[k] && store_reg[i];
-          slot_tid[k]   = ent_owner[i];
-        end
       end
     end
     store_cmt_count = {
-      {1'b0, slot_store[0] && slot_tid[0]} + {1'b0, slot_store[1] && slot_tid[1]},
-      {1'b0, slot_store[0] && !slot_tid[0]} + {1'b0, slot_store[1] && !slot_tid[1]}
+      {1'b0, slot_store[0] && cmt_owner[0]} + {1'b0, slot_store[1] && cmt_owner[1]},
+      {1'b0, slot_store[0] && !cmt_owner[0]} + {1'b0, slot_store[1] && !cmt_owner[1]}
     };
   end
 

@@ -704,7 +704,7 @@ bind tky_alloc tky_alloc_formal_sva #(
     .sq_offer_valid  (u_sq_pool.offer_valid_reg[0]),
     .sq_offer_idx    (u_sq_pool.offer_idx_reg[`TKY_SQ_IDX_W-1:0]),
     .sq_owner_reg    (u_sq_pool.owner_reg),
-    .sq_release_reg  (u_sq_pool.release_reg),
+    .sq_release_reg  (u_sq_pool.g_release.release_reg),
     .sq_release_count(u_sq_pool.release_count_reg),
     .sq_used_reg     (u_sq_pool.used_reg),
     .lq_need         (lq_recl_need),
