@@ -54,19 +54,12 @@ module tky_sq_addr #(
   reg [                N-1:0] aw_hot;
 
   reg [      N*`TKY_VA_W-1:0] va_reg;
-  reg [      N*`TKY_VA_W-1:0] va_next;
   reg [     N*`TKY_PPN_W-1:0] ppn0_reg;
-  reg [     N*`TKY_PPN_W-1:0] ppn0_next;
   reg [     N*`TKY_PPN_W-1:0] ppn1_reg;
-  reg [     N*`TKY_PPN_W-1:0] ppn1_next;
   reg [     N*WORD_OFF_W-1:0] word1_reg;
-  reg [     N*WORD_OFF_W-1:0] word1_next;
   reg [N*`TKY_WORD_BYTES-1:0] mask0_reg;
-  reg [N*`TKY_WORD_BYTES-1:0] mask0_next;
   reg [N*`TKY_WORD_BYTES-1:0] mask1_reg;
-  reg [N*`TKY_WORD_BYTES-1:0] mask1_next;
   reg [                N-1:0] two_reg;
-  reg [                N-1:0] two_next;
 
   // Decode the dispatch and the address write
   always @(*) begin : event_decode
@@ -77,54 +70,41 @@ module tky_sq_addr #(
     end
   end
 
-  // Write the address, and clear the masks of a new entry
-  always @(*) begin : entry_next
+  // Write the address, and clear the masks of a new entry. The fields have no reset, because
+  // every reader qualifies them with the entry state.
+  always @(posedge clk) begin : update_entries
     integer i;
-    va_next    = va_reg;
-    ppn0_next  = ppn0_reg;
-    ppn1_next  = ppn1_reg;
-    word1_next = word1_reg;
-    mask0_next = mask0_reg;
-    mask1_next = mask1_reg;
-    two_next   = two_reg;
     for (i = 0; i < N; i = i + 1) begin
       if (aw_hot[i]) begin
-        va_next[i*`TKY_VA_W+:`TKY_VA_W] = aw_va;
-        ppn0_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn0;
-        ppn1_next[i*`TKY_PPN_W+:`TKY_PPN_W] = aw_ppn1;
-        word1_next[i*WORD_OFF_W+:WORD_OFF_W] = aw_va[`TKY_PAGE_OFF_W-1:3] + 1'b1;
-        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask0;
-        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = aw_mask1;
-        two_next[i] = aw_two_words;
+        va_reg[i*`TKY_VA_W+:`TKY_VA_W] <= aw_va;
+        ppn0_reg[i*`TKY_PPN_W+:`TKY_PPN_W] <= aw_ppn0;
+        ppn1_reg[i*`TKY_PPN_W+:`TKY_PPN_W] <= aw_ppn1;
+        word1_reg[i*WORD_OFF_W+:WORD_OFF_W] <= aw_va[`TKY_PAGE_OFF_W-1:3] + 1'b1;
+        mask0_reg[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] <= aw_mask0;
+        mask1_reg[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] <= aw_mask1;
+        two_reg[i] <= aw_two_words;
       end
       if (disp_hot[i]) begin
-        mask0_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
-        mask1_next[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] = {`TKY_WORD_BYTES{1'b0}};
-        two_next[i] = 1'b0;
+        mask0_reg[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] <= {`TKY_WORD_BYTES{1'b0}};
+        mask1_reg[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] <= {`TKY_WORD_BYTES{1'b0}};
+        two_reg[i] <= 1'b0;
       end
     end
   end
 
-  // Store the fields without reset, because every reader qualifies them with the entry state
-  always @(posedge clk) begin : update_entries
-    va_reg    <= va_next;
-    ppn0_reg  <= ppn0_next;
-    ppn1_reg  <= ppn1_next;
-    word1_reg <= word1_next;
-    mask0_reg <= mask0_next;
-    mask1_reg <= mask1_next;
-    two_reg   <= two_next;
-  end
+  // Select one entry's VA by a one-hot vector
+  function automatic [`TKY_VA_W-1:0] pick_va;
+    input [N-1:0] hot;
+    integer n;
+    begin
+      pick_va = {`TKY_VA_W{1'b0}};
+      for (n = 0; n < N; n = n + 1) if (hot[n]) pick_va = pick_va | va_reg[n*`TKY_VA_W+:`TKY_VA_W];
+    end
+  endfunction
 
   // Read the VA of the next replay offer
   always @(posedge clk) begin : replay_read
-    integer i;
-    reg [`TKY_VA_W-1:0] picked;
-    picked = {`TKY_VA_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (rpl_pick_hot[i]) picked = picked | va_reg[i*`TKY_VA_W+:`TKY_VA_W];
-    end
-    rpl_va <= picked;
+    rpl_va <= pick_va(rpl_pick_hot);
   end
 
   // Read the address of each thread's atomic
@@ -147,13 +127,7 @@ module tky_sq_addr #(
 
   // Register the completion value
   always @(posedge clk) begin : completion_read
-    integer i;
-    reg [`TKY_VA_W-1:0] picked;
-    picked = {`TKY_VA_W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (stc_pick_hot[i]) picked = picked | va_reg[i*`TKY_VA_W+:`TKY_VA_W];
-    end
-    if (stc_pick_va) m_stc_data <= picked;
+    if (stc_pick_va) m_stc_data <= pick_va(stc_pick_hot);
     else if (stc_pick_answer) m_stc_data <= stc_answer;
     else m_stc_data <= {`TKY_XLEN{1'b0}};
   end

@@ -27,8 +27,8 @@ module tky_sq_copy #(
     input wire [          SQ_DEPTH*`TKY_XLEN-1:0] ent_data,
 
     // Entry updates
-    output wire [SQ_DEPTH-1:0] stage_load_hot,
-    output wire [SQ_DEPTH-1:0] copy_done_hot,
+    output reg [SQ_DEPTH-1:0] stage_load_hot,
+    output reg [SQ_DEPTH-1:0] copy_done_hot,
 
     // Copy port
     output wire                         copy_valid,
@@ -45,8 +45,6 @@ module tky_sq_copy #(
 
   reg  [                N-1:0] waiting;
   reg  [                N-1:0] oldest;
-  reg  [                N-1:0] load_hot;
-  reg  [                N-1:0] done_hot;
   reg  [        `TKY_VA_W-1:0] pick_va;
   reg  [       `TKY_PPN_W-1:0] pick_ppn0;
   reg  [       `TKY_PPN_W-1:0] pick_ppn1;
@@ -55,31 +53,21 @@ module tky_sq_copy #(
   reg  [  `TKY_WORD_BYTES-1:0] pick_mask1;
   reg                          pick_two;
   reg  [        `TKY_XLEN-1:0] pick_data;
+  reg  [    `TKY_SQ_IDX_W-1:0] pick_idx;
   wire                         pick_store;
-  wire [        `TKY_XLEN-1:0] pick_word_data;
 
   reg                          stage_valid_reg;
-  reg                          stage_valid_next;
   reg  [    `TKY_SQ_IDX_W-1:0] stage_idx_reg;
-  reg  [    `TKY_SQ_IDX_W-1:0] stage_idx_next;
   reg                          stage_high_reg;
-  reg                          stage_high_next;
   reg                          stage_cross_reg;
-  reg                          stage_cross_next;
   reg  [ `TKY_LINE_ADDR_W-1:0] stage_line0_reg;
-  reg  [ `TKY_LINE_ADDR_W-1:0] stage_line0_next;
   reg  [ `TKY_LINE_ADDR_W-1:0] stage_line1_reg;
-  reg  [ `TKY_LINE_ADDR_W-1:0] stage_line1_next;
   reg  [                  2:0] stage_word_reg;
-  reg  [                  2:0] stage_word_next;
   reg  [2*`TKY_WORD_BYTES-1:0] stage_mask_reg;
-  reg  [2*`TKY_WORD_BYTES-1:0] stage_mask_next;
   reg  [        `TKY_XLEN-1:0] stage_data_reg;
-  reg  [        `TKY_XLEN-1:0] stage_data_next;
   wire                         fire;
   wire                         last;
   wire                         can_load;
-
 
   // Find the oldest committed entry of the thread not yet staged
   always @(*) begin : oldest_committed
@@ -108,6 +96,7 @@ module tky_sq_copy #(
     pick_mask1 = {`TKY_WORD_BYTES{1'b0}};
     pick_two = 1'b0;
     pick_data = {`TKY_XLEN{1'b0}};
+    pick_idx = {`TKY_SQ_IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       if (oldest[i]) begin
         pick_va = pick_va | ent_va[i*`TKY_VA_W+:`TKY_VA_W];
@@ -118,14 +107,13 @@ module tky_sq_copy #(
         pick_mask1 = pick_mask1 | ent_mask1[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES];
         pick_two = pick_two | ent_two[i];
         pick_data = pick_data | ent_data[i*`TKY_XLEN+:`TKY_XLEN];
+        pick_idx = pick_idx | i[`TKY_SQ_IDX_W-1:0];
       end
     end
   end
 
   // A fence at the head holds back every younger store of the thread.
   assign pick_store = |(oldest & ent_store);
-  assign pick_word_data = (pick_data << {pick_va[2:0], 3'b000}) |
-      (pick_data >> (7'd64 - {1'b0, pick_va[2:0], 3'b000}));
 
   // Handshake
   assign fire = stage_valid_reg && copy_ready;
@@ -134,69 +122,42 @@ module tky_sq_copy #(
 
   always @(*) begin : entry_updates
     integer i;
-    load_hot = {N{1'b0}};
-    done_hot = {N{1'b0}};
-    if (can_load && pick_store) load_hot = oldest;
+    stage_load_hot = (can_load && pick_store) ? oldest : {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      done_hot[i] = last && (stage_idx_reg == i[`TKY_SQ_IDX_W-1:0]);
+      copy_done_hot[i] = last && (stage_idx_reg == i[`TKY_SQ_IDX_W-1:0]);
     end
   end
 
-  assign stage_load_hot = load_hot;
-  assign copy_done_hot  = done_hot;
-
-  // Next stage state
-  always @(*) begin : stage_next
-    integer i;
-    stage_valid_next = stage_valid_reg;
-    stage_idx_next   = stage_idx_reg;
-    stage_high_next  = stage_high_reg;
-    stage_cross_next = stage_cross_reg;
-    stage_line0_next = stage_line0_reg;
-    stage_line1_next = stage_line1_reg;
-    stage_word_next  = stage_word_reg;
-    stage_mask_next  = stage_mask_reg;
-    stage_data_next  = stage_data_reg;
-    if (fire && !last) stage_high_next = 1'b1;
-    if (can_load) begin
-      stage_valid_next = pick_store;
-      stage_high_next  = 1'b0;
-      stage_idx_next   = {`TKY_SQ_IDX_W{1'b0}};
-      for (i = 0; i < N; i = i + 1) begin
-        if (oldest[i]) stage_idx_next = stage_idx_next | i[`TKY_SQ_IDX_W-1:0];
-      end
-      stage_cross_next = pick_two && (pick_va[LINE_OFF_W-1:3] == 3'd7);
-      stage_line0_next = {pick_ppn0, pick_va[`TKY_PAGE_OFF_W-1:LINE_OFF_W]};
-      stage_line1_next = {pick_ppn1, pick_word1[WORD_OFF_W-1:3]};
-      stage_word_next  = pick_va[LINE_OFF_W-1:3];
-      stage_mask_next  = {(pick_two ? pick_mask1 : {`TKY_WORD_BYTES{1'b0}}), pick_mask0};
-      stage_data_next  = pick_word_data;
-    end
-  end
-
+  // Load the stage with the pick, or step to the high word of a line-crossing store
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_reg <= 1'b0;
       stage_idx_reg   <= {`TKY_SQ_IDX_W{1'b0}};
       stage_high_reg  <= 1'b0;
       stage_cross_reg <= 1'b0;
-    end else begin
-      stage_valid_reg <= stage_valid_next;
-      stage_idx_reg   <= stage_idx_next;
-      stage_high_reg  <= stage_high_next;
-      stage_cross_reg <= stage_cross_next;
+    end else if (can_load) begin
+      stage_valid_reg <= pick_store;
+      stage_idx_reg   <= pick_idx;
+      stage_high_reg  <= 1'b0;
+      stage_cross_reg <= pick_two && (pick_va[LINE_OFF_W-1:3] == 3'd7);
+    end else if (fire) begin
+      stage_high_reg <= 1'b1;
     end
   end
 
+  // Store the stage payload without reset, because the stage valid bit guards it
   always @(posedge clk) begin
-    stage_line0_reg <= stage_line0_next;
-    stage_line1_reg <= stage_line1_next;
-    stage_word_reg  <= stage_word_next;
-    stage_mask_reg  <= stage_mask_next;
-    stage_data_reg  <= stage_data_next;
+    if (can_load) begin
+      stage_line0_reg <= {pick_ppn0, pick_va[`TKY_PAGE_OFF_W-1:LINE_OFF_W]};
+      stage_line1_reg <= {pick_ppn1, pick_word1[WORD_OFF_W-1:3]};
+      stage_word_reg <= pick_va[LINE_OFF_W-1:3];
+      stage_mask_reg <= {(pick_two ? pick_mask1 : {`TKY_WORD_BYTES{1'b0}}), pick_mask0};
+      stage_data_reg  <= (pick_data << {pick_va[2:0], 3'b000}) |
+          (pick_data >> (7'd64 - {1'b0, pick_va[2:0], 3'b000}));
+    end
   end
 
-  // Present one line at a time; the high word of a line-crossing store goes second
+  // Present one line at a time, the high word of a line-crossing store second
   assign copy_valid = stage_valid_reg;
   assign copy_line = stage_high_reg ? stage_line1_reg : stage_line0_reg;
   assign copy_word = stage_high_reg ? 3'd0 : stage_word_reg;

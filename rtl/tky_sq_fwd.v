@@ -102,7 +102,7 @@ module tky_sq_fwd #(
     end
   end
 
-  // Select the candidate's fields in E1, the word it matched on first
+  // Select the candidate's fields in E1, from its high word where that word matched
   always @(*) begin : e1_select
     integer i;
     sel_ppn    = {`TKY_PPN_W{1'b0}};

@@ -217,12 +217,12 @@ module tky_sq_state #(
   reg [  `TKY_FAULT_W-1:0] walk_fault_cause;
   reg [               3:0] count_next        [0:`TKY_MAX_THREADS-1];
 
-
   // Decode one-hot events
   reg [             N-1:0] commit_port       [                 0:1];
 
   always @(*) begin : event_decode
     integer i;
+    integer k;
     disp_hot = {N{1'b0}};
     aw_hot   = {N{1'b0}};
     ww_hot   = {N{1'b0}};
@@ -231,17 +231,32 @@ module tky_sq_state #(
     rpl_hot  = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       disp_hot[i] = s_disp_st_valid && (disp_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
-      aw_hot[i] = aw_valid && (aw_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      ww_hot[i] = ww_valid && (ww_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      std_hot[i] = s_std_valid && (s_std_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
-      commit_port[0][i] = s_stcmt_valid[0] &&
-          (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]);
-      commit_port[1][i] = s_stcmt_valid[1] &&
-          (s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]);
+      aw_hot[i]   = aw_valid && (aw_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
+      ww_hot[i]   = ww_valid && (ww_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
+      std_hot[i]  = s_std_valid && (s_std_sq_idx == i[`TKY_SQ_IDX_W-1:0]) && valid_reg[i];
+      for (k = 0; k < 2; k = k + 1) begin
+        commit_port[k][i] = s_stcmt_valid[k] &&
+            (s_stcmt_sq_idx[k*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == i[`TKY_SQ_IDX_W-1:0]);
+      end
       cmt_hot[i] = commit_port[0][i] || commit_port[1][i];
       rpl_hot[i] = rpl_take && (rpl_sq_idx == i[`TKY_SQ_IDX_W-1:0]);
     end
   end
+
+  // Decode the address state and the op of each entry
+  wire [N-1:0] addr_done;
+  wire [N-1:0] addr_fault;
+
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_decode
+      assign addr_done[g] = (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
+      assign addr_fault[g] = (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT);
+      assign ent_lr[g] = (op_reg[g*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_LR);
+      assign ent_order[g] = fence_reg[g] || ent_lr[g] ||
+          (op_reg[g*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_AMO);
+    end
+  endgenerate
 
   // Find flushed entries
   always @(*) begin : flush_find
@@ -293,10 +308,8 @@ module tky_sq_state #(
     integer i;
     for (i = 0; i < N; i = i + 1) begin
       complete_ready[i] = valid_reg[i] && !done_reg[i] &&
-          ((!fence_reg[i] && !atomic_reg[i] &&
-            (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE) && data_valid_reg[i]) ||
-           (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT) || fence_ready_reg[i] ||
-           answered_reg[i]);
+          ((!fence_reg[i] && !atomic_reg[i] && addr_done[i] && data_valid_reg[i]) ||
+           addr_fault[i] || fence_ready_reg[i] || answered_reg[i]);
     end
     complete_answered = complete_ready & answered_reg;
     complete_pool = (|complete_answered) ? complete_answered : complete_ready;
@@ -338,22 +351,20 @@ module tky_sq_state #(
   localparam REC_W = REC_HEAD_W + `TKY_AMO_W + REC_TAIL_W;
   wire [N*REC_W-1:0] entry_rec;
 
-  genvar r;
   generate
-    for (r = 0; r < N; r = r + 1) begin : g_rec
-      wire addr_fault = (addr_state_reg[r*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT);
-      wire fault_none = (fault_reg[r*`TKY_FAULT_W+:`TKY_FAULT_W] == `TKY_FAULT_NONE);
-      assign entry_rec[r*REC_W+:REC_W] = {
-        tid_reg[r],
-        rob_reg[r*`TKY_ROB_W+:`TKY_ROB_W],
-        size_reg[r*`TKY_SIZE_W+:`TKY_SIZE_W],
-        op_reg[r*`TKY_SOP_W+:`TKY_SOP_W],
-        func_reg[r*`TKY_AMO_W+:`TKY_AMO_W],
-        prefault_reg[r*`TKY_FAULT_W+:`TKY_FAULT_W],
-        miss_high_reg[r],
-        (addr_fault || answered_reg[r]) ? fault_reg[r*`TKY_FAULT_W+:`TKY_FAULT_W] : `TKY_FAULT_NONE,
-        addr_fault || (answered_reg[r] && !fault_none),
-        !addr_fault && answered_reg[r] && fault_none
+    for (g = 0; g < N; g = g + 1) begin : g_rec
+      wire fault_none = (fault_reg[g*`TKY_FAULT_W+:`TKY_FAULT_W] == `TKY_FAULT_NONE);
+      assign entry_rec[g*REC_W+:REC_W] = {
+        tid_reg[g],
+        rob_reg[g*`TKY_ROB_W+:`TKY_ROB_W],
+        size_reg[g*`TKY_SIZE_W+:`TKY_SIZE_W],
+        op_reg[g*`TKY_SOP_W+:`TKY_SOP_W],
+        func_reg[g*`TKY_AMO_W+:`TKY_AMO_W],
+        prefault_reg[g*`TKY_FAULT_W+:`TKY_FAULT_W],
+        miss_high_reg[g],
+        (addr_fault[g] || answered_reg[g]) ? fault_reg[g*`TKY_FAULT_W+:`TKY_FAULT_W] : `TKY_FAULT_NONE,
+        addr_fault[g] || (answered_reg[g] && !fault_none),
+        !addr_fault[g] && answered_reg[g] && fault_none
       };
     end
   endgenerate
@@ -430,9 +441,8 @@ module tky_sq_state #(
     endcase
   end
 
-  // Keep a copied entry searchable for two more cycles, so that a load between E1 and E2
-  // never loses a store that is only now becoming visible in the CSB.
-  // Release copied entries after their hold
+  // Release a copied entry after its hold. The hold keeps it searchable for two more cycles, so
+  // that a load between E1 and E2 never loses a store that is only now becoming visible in the CSB.
   always @(*) begin : hold_release
     integer i;
     for (i = 0; i < N; i = i + 1) begin
@@ -443,12 +453,8 @@ module tky_sq_state #(
 
   // Release a committed atomic once its address fault is reported. The core commits an atomic as
   // soon as its address is taken, which can be before a misaligned fault is reported.
-  always @(*) begin : fault_release_find
-    integer i;
-    for (i = 0; i < N; i = i + 1) begin
-      fault_release[i] = valid_reg[i] && atomic_reg[i] && cmt_reg[i] && done_reg[i] &&
-          (addr_state_reg[i*ADDR_ST_W+:ADDR_ST_W] == ADDR_FAULT);
-    end
+  always @(*) begin
+    fault_release = valid_reg & atomic_reg & cmt_reg & done_reg & addr_fault;
   end
 
   wire [N-1:0] entry_release = flush_hit | post_copy_release | fence_release | fault_release;
@@ -652,9 +658,8 @@ module tky_sq_state #(
     end
   end
 
-  // Store the payload without reset, because dispatch or the state that reads a field writes it
-  // first: size, op and function at dispatch, the faults at dispatch and again with the address
-  // or the result, the walk slot with the walk result
+  // Store the payload without reset, because every field is written before any state that reads
+  // it, at dispatch or, for the walk slot, with the walk result
   always @(posedge clk) begin : update_payload
     walk_id_reg <= walk_id_next;
     prefault_reg <= prefault_next;
@@ -676,8 +681,8 @@ module tky_sq_state #(
     end
   end
 
-  // Name the value that the address part registers for the completion: the VA of a fault, the
-  // atomic result of the thread, or zero
+  // Select what the address part registers as the completion value, which is the VA of a fault,
+  // the atomic result of the thread, or zero
   always @(*) begin : completion_value
     stc_rec = pick_entry(complete_hot, entry_rec);
     stc_pick_hot = complete_hot;
@@ -743,41 +748,25 @@ module tky_sq_state #(
 
   // Status outputs
   assign sq_valid_vec = valid_reg;
-  assign sq_tid_vec   = tid_reg;
-  assign sq_cmt_vec   = cmt_reg;
+  assign sq_tid_vec = tid_reg;
+  assign sq_cmt_vec = cmt_reg;
   assign sq_order_vec = fence_reg | atomic_reg;
-  assign sq_rob_vec   = rob_reg;
-  genvar g;
-  generate
-    for (g = 0; g < N; g = g + 1) begin : g_status
-      assign sq_blocking_vec[g] = valid_reg[g] &&
-          (((fence_reg[g] || atomic_reg[g]) && !done_reg[g]) ||
-           (!fence_reg[g] && (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] != ADDR_DONE)));
-      assign ent_search[g] = valid_reg[g] && !fence_reg[g] && !atomic_reg[g] &&
-          (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
-      assign ent_addr_done[g] = (addr_state_reg[g*ADDR_ST_W+:ADDR_ST_W] == ADDR_DONE);
-    end
-  endgenerate
+  assign sq_rob_vec = rob_reg;
+  assign sq_blocking_vec = valid_reg & (((fence_reg | atomic_reg) & ~done_reg) | (~fence_reg & ~addr_done));
 
   // Entry state for the other parts
-  assign ent_atomic     = atomic_reg;
-  assign ent_done       = done_reg;
-  assign ent_staged     = staged_reg;
-  assign ent_issued     = issued_reg;
+  assign ent_atomic = atomic_reg;
+  assign ent_done = done_reg;
+  assign ent_staged = staged_reg;
+  assign ent_issued = issued_reg;
   assign ent_data_valid = data_valid_reg;
-  assign ent_store      = ~fence_reg & ~atomic_reg;
-  genvar h;
-  generate
-    for (h = 0; h < N; h = h + 1) begin : g_op
-      assign ent_lr[h] = (op_reg[h*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_LR);
-      assign ent_order[h] = fence_reg[h] || ent_lr[h] ||
-          (op_reg[h*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_AMO);
-    end
-  endgenerate
+  assign ent_store = ~fence_reg & ~atomic_reg;
+  assign ent_addr_done = addr_done;
+  assign ent_search = valid_reg & ent_store & addr_done;
 
-  assign s_std_ready   = rst_n;
+  assign s_std_ready = rst_n;
 
   assign sq_data_valid = |std_hot;
-  assign sq_data_idx   = s_std_sq_idx;
+  assign sq_data_idx = s_std_sq_idx;
 
 endmodule
