@@ -99,22 +99,22 @@ module tky_amo #(
   localparam [ST_W-1:0] ST_WAIT = 2'd3;
 
   // Atomic of each thread
-  reg  [            ST_W-1:0] st_reg           [0:T-1];
-  reg  [    `TKY_APASS_W-1:0] pass_reg         [0:T-1];
-  reg                         held_reg         [0:T-1];
-  reg                         urgent_reg       [0:T-1];
-  reg                         full_reg         [0:T-1];
-  reg  [ `TKY_MSHR_IDX_W-1:0] wait_idx_reg     [0:T-1];
-  reg  [      `TKY_SOP_W-1:0] op_reg           [0:T-1];
-  reg  [      `TKY_AMO_W-1:0] func_reg         [0:T-1];
-  reg                         dword_reg        [0:T-1];
-  reg  [       `TKY_PA_W-1:0] pa_reg           [0:T-1];
-  reg  [       `TKY_XLEN-1:0] opnd_reg         [0:T-1];
-  reg  [       `TKY_XLEN-1:0] old_reg          [0:T-1];
+  reg  [            ST_W-1:0] state_reg             [0:T-1];
+  reg  [    `TKY_APASS_W-1:0] pass_reg              [0:T-1];
+  reg                         held_reg              [0:T-1];
+  reg                         urgent_reg            [0:T-1];
+  reg                         full_reg              [0:T-1];
+  reg  [ `TKY_MSHR_IDX_W-1:0] wait_idx_reg          [0:T-1];
+  reg  [      `TKY_SOP_W-1:0] op_reg                [0:T-1];
+  reg  [      `TKY_AMO_W-1:0] func_reg              [0:T-1];
+  reg                         dword_reg             [0:T-1];
+  reg  [       `TKY_PA_W-1:0] pa_reg                [0:T-1];
+  reg  [       `TKY_XLEN-1:0] operand_reg           [0:T-1];
+  reg  [       `TKY_XLEN-1:0] old_reg               [0:T-1];
 
   // Reservations
-  reg  [               T-1:0] resv_valid_reg;
-  reg  [`TKY_LINE_ADDR_W-1:0] resv_line_reg    [0:T-1];
+  reg  [               T-1:0] reservation_valid_reg;
+  reg  [`TKY_LINE_ADDR_W-1:0] reservation_line_reg  [0:T-1];
 
   // Line lock
   reg                         lock_valid_reg;
@@ -123,12 +123,12 @@ module tky_amo #(
   reg  [`TKY_LINE_ADDR_W-1:0] lock_line_reg;
   reg  [       `TKY_WAYS-1:0] lock_way_hot_reg;
   reg  [     `TKY_LOCK_W-1:0] lock_count_reg;
-  reg                         rr_reg;
+  reg                         turn_reg;
 
   wire [               T-1:0] offer;
   wire                        pick;
   wire                        c2_lock_match;
-  wire                        c2_resv_match;
+  wire                        c2_reservation_match;
   wire [       `TKY_XLEN-1:0] alu_result;
   wire [       `TKY_XLEN-1:0] c3_bank_word;
   wire [       `TKY_XLEN-1:0] c3_old;
@@ -168,7 +168,7 @@ module tky_amo #(
 
   // Offer a ready atomic, one pass in the pipe at a time. Only the lock owner offers while a
   // lock is held, and a new lock is never taken on a line whose snoop is waiting.
-  assign in_pipe = (st_reg[0] == ST_PIPE) | (st_reg[T-1] == ST_PIPE);
+  assign in_pipe = (state_reg[0] == ST_PIPE) | (state_reg[T-1] == ST_PIPE);
 
   // Hold back an acquire behind the snoop seen a cycle earlier. A snoop that arrives in the
   // cycle of the take is caught in C3, where the read pass takes no lock.
@@ -183,17 +183,17 @@ module tky_amo #(
         else snoop_block_reg[thread] <= snoop_valid & (snoop_line == line_next);
       end
 
-      assign offer[thread] = (thread < THREADS) & (st_reg[thread] == ST_READY) & ~in_pipe &
+      assign offer[thread] = (thread < THREADS) & (state_reg[thread] == ST_READY) & ~in_pipe &
           (~lock_valid_reg | (lock_tid_reg == thread)) &
           ~((pass_reg[thread] == `TKY_APASS_ACQUIRE) & snoop_block_reg[thread]);
-      assign s_amo_ready[thread] = (thread < THREADS) & rst_n & (st_reg[thread] == ST_IDLE);
+      assign s_amo_ready[thread] = (thread < THREADS) & rst_n & (state_reg[thread] == ST_IDLE);
     end
   endgenerate
 
   // Alternate threads, a held thread first
   assign pick = (offer[1] & held_reg[1] & ~(offer[0] & held_reg[0])) ? 1'b1 :
                 (offer[0] & held_reg[0]) ? 1'b0 :
-                offer[rr_reg] ? rr_reg : ~rr_reg;
+                offer[turn_reg] ? turn_reg : ~turn_reg;
 
   assign atom_valid = |offer;
   assign atom_tid = pick;
@@ -205,16 +205,16 @@ module tky_amo #(
   // Take the C2 op's thread and line from the atomic in the pipe, of which there is only one, so
   // that no C2 input but the valid and the hit reaches an output. The checker compares them with
   // c2_tid and c2_line.
-  assign pipe_tid = (st_reg[T-1] == ST_PIPE);
+  assign pipe_tid = (state_reg[T-1] == ST_PIPE);
   assign pipe_line = pa_reg[pipe_tid][`TKY_PA_W-1:OFF_W];
 
   // C2: check the lock or reservation of the op's thread
   assign c2_lock_match = lock_valid_reg & lock_amo_reg & (lock_tid_reg == pipe_tid) &
                          (lock_line_reg == pipe_line);
-  assign c2_resv_match = resv_valid_reg[pipe_tid] & (resv_line_reg[pipe_tid] == pipe_line);
+  assign c2_reservation_match = reservation_valid_reg[pipe_tid] & (reservation_line_reg[pipe_tid] == pipe_line);
   assign c2_write = c2_valid & c2_owned &
                     (((pass_reg[pipe_tid] == `TKY_APASS_WRITE) & c2_lock_match) |
-                     ((pass_reg[pipe_tid] == `TKY_APASS_SC) & c2_resv_match));
+                     ((pass_reg[pipe_tid] == `TKY_APASS_SC) & c2_reservation_match));
   assign c2_miss = c2_valid & ~c2_owned & (pass_reg[pipe_tid] == `TKY_APASS_ACQUIRE);
 
   // Compute the new value of the lock owner, the only thread that can have a write pass that
@@ -223,7 +223,7 @@ module tky_amo #(
       .func     (func_reg[lock_tid_reg]),
       .dword    (dword_reg[lock_tid_reg]),
       .old_value(old_reg[lock_tid_reg]),
-      .operand  (opnd_reg[lock_tid_reg]),
+      .operand  (operand_reg[lock_tid_reg]),
       .result   (alu_result)
   );
 
@@ -234,7 +234,7 @@ module tky_amo #(
   // Place the stored word in its bank, a 32-bit value twice
   assign c2_off = pa_reg[pipe_tid][OFF_W-1:2];
   assign c2_word = (pass_reg[pipe_tid] == `TKY_APASS_SC) ?
-                   (dword_reg[pipe_tid] ? opnd_reg[pipe_tid] : {2{opnd_reg[pipe_tid][HALF-1:0]}}) :
+                   (dword_reg[pipe_tid] ? operand_reg[pipe_tid] : {2{operand_reg[pipe_tid][HALF-1:0]}}) :
                    alu_word_reg;
   assign c2_word_mask = dword_reg[pipe_tid] ? 8'hff : (c2_off[2] ? 8'hf0 : 8'h0f);
   assign c2_wdata = {(`TKY_LINE_BYTES / `TKY_WORD_BYTES) {c2_word}};
@@ -274,51 +274,51 @@ module tky_amo #(
     for (thread = 0; thread < T; thread = thread + 1) begin : g_thread
       wire take_here = atom_take & (atom_tid == thread);
       wire c3_here = c3_valid & (c3_tid == thread);
-      wire wake_here = mshr_fill_valid & (st_reg[thread] == ST_WAIT) & ~fail_reg[thread] &
+      wire wake_here = mshr_fill_valid & (state_reg[thread] == ST_WAIT) & ~fail_reg[thread] &
                        ~full_reg[thread] & (wait_idx_reg[thread] == mshr_fill_idx);
-      wire free_here = mshr_free_any & (st_reg[thread] == ST_WAIT) & full_reg[thread];
+      wire free_here = mshr_free_any & (state_reg[thread] == ST_WAIT) & full_reg[thread];
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          st_reg[thread] <= ST_IDLE;
-          pass_reg[thread] <= `TKY_APASS_ACQUIRE;
-          held_reg[thread] <= 1'b0;
-          fail_reg[thread] <= 1'b0;
-          full_reg[thread] <= 1'b0;
+          state_reg[thread]  <= ST_IDLE;
+          pass_reg[thread]   <= `TKY_APASS_ACQUIRE;
+          held_reg[thread]   <= 1'b0;
+          fail_reg[thread]   <= 1'b0;
+          full_reg[thread]   <= 1'b0;
           urgent_reg[thread] <= 1'b0;
         end else if (fail_send & (fail_tid == thread)) begin
-          st_reg[thread]   <= ST_IDLE;
-          fail_reg[thread] <= 1'b0;
+          state_reg[thread] <= ST_IDLE;
+          fail_reg[thread]  <= 1'b0;
         end else if (s_amo_valid[thread] & s_amo_ready[thread]) begin
-          st_reg[thread] <= ST_READY;
+          state_reg[thread] <= ST_READY;
           urgent_reg[thread] <= 1'b0;
           pass_reg[thread] <= (s_amo_op[thread*`TKY_SOP_W+:`TKY_SOP_W] == `TKY_SOP_SC) ?
                               `TKY_APASS_SC : `TKY_APASS_ACQUIRE;
           held_reg[thread] <= 1'b0;
         end else if (take_here) begin
-          st_reg[thread]   <= ST_PIPE;
-          held_reg[thread] <= 1'b0;
+          state_reg[thread] <= ST_PIPE;
+          held_reg[thread]  <= 1'b0;
         end else if (c3_here) begin
           if (c3_lock & (op_reg[thread] == `TKY_SOP_AMO)) begin
-            st_reg[thread]   <= ST_READY;
-            pass_reg[thread] <= c3_snooped ? `TKY_APASS_ACQUIRE : `TKY_APASS_WRITE;
+            state_reg[thread] <= ST_READY;
+            pass_reg[thread]  <= c3_snooped ? `TKY_APASS_ACQUIRE : `TKY_APASS_WRITE;
           end else if (c3_lock | c3_write | c3_sc_fail) begin
-            st_reg[thread] <= ST_IDLE;
+            state_reg[thread] <= ST_IDLE;
           end else if (c3_again) begin
-            st_reg[thread]     <= ST_READY;
+            state_reg[thread]  <= ST_READY;
             pass_reg[thread]   <= `TKY_APASS_ACQUIRE;
             urgent_reg[thread] <= 1'b1;
           end else begin
-            st_reg[thread]   <= (c3_wait | c3_full) ? ST_WAIT : ST_READY;
-            full_reg[thread] <= c3_full;
+            state_reg[thread] <= (c3_wait | c3_full) ? ST_WAIT : ST_READY;
+            full_reg[thread]  <= c3_full;
           end
         end else if (free_here) begin
-          st_reg[thread]   <= ST_READY;
-          full_reg[thread] <= 1'b0;
+          state_reg[thread] <= ST_READY;
+          full_reg[thread]  <= 1'b0;
         end else if (wake_here) begin
-          st_reg[thread]   <= mshr_fill_error ? ST_WAIT : ST_READY;
-          held_reg[thread] <= ~mshr_fill_error;
-          fail_reg[thread] <= mshr_fill_error;
+          state_reg[thread] <= mshr_fill_error ? ST_WAIT : ST_READY;
+          held_reg[thread]  <= ~mshr_fill_error;
+          fail_reg[thread]  <= mshr_fill_error;
         end
       end
 
@@ -329,7 +329,7 @@ module tky_amo #(
           func_reg[thread]  <= s_amo_func[thread*`TKY_AMO_W+:`TKY_AMO_W];
           dword_reg[thread] <= s_amo_dword[thread];
           pa_reg[thread]    <= s_amo_pa[thread*`TKY_PA_W+:`TKY_PA_W];
-          opnd_reg[thread]  <= s_amo_data[thread*`TKY_XLEN+:`TKY_XLEN];
+          operand_reg[thread]  <= s_amo_data[thread*`TKY_XLEN+:`TKY_XLEN];
         end
         if (c3_here & c3_lock) begin
           old_reg[thread] <= c3_old;
@@ -343,20 +343,20 @@ module tky_amo #(
       // on the other thread's drain or atomic write to it
       always @(posedge clk) begin
         if (!rst_n) begin
-          resv_valid_reg[thread] <= 1'b0;
+          reservation_valid_reg[thread] <= 1'b0;
         end else if (c3_here & c3_lock & (op_reg[thread] == `TKY_SOP_LR)) begin
-          resv_valid_reg[thread] <= 1'b1;
+          reservation_valid_reg[thread] <= 1'b1;
         end else if ((c3_here & c3_sc) |
-                     (ldord_valid & (ldord_line == resv_line_reg[thread])) |
-                     (dwrite_valid & (dwrite_tid != thread) & (dwrite_line == resv_line_reg[thread])) |
-                     (xwr_valid & (xwr_tid != thread) & (xwr_line == resv_line_reg[thread]))) begin
-          resv_valid_reg[thread] <= 1'b0;
+                     (ldord_valid & (ldord_line == reservation_line_reg[thread])) |
+                     (dwrite_valid & (dwrite_tid != thread) & (dwrite_line == reservation_line_reg[thread])) |
+                     (xwr_valid & (xwr_tid != thread) & (xwr_line == reservation_line_reg[thread]))) begin
+          reservation_valid_reg[thread] <= 1'b0;
         end
       end
 
       always @(posedge clk) begin
         if (c3_here & c3_lock & (op_reg[thread] == `TKY_SOP_LR)) begin
-          resv_line_reg[thread] <= c3_line;
+          reservation_line_reg[thread] <= c3_line;
         end
       end
     end
@@ -374,7 +374,7 @@ module tky_amo #(
       lock_valid_reg <= 1'b0;
       lock_amo_reg   <= 1'b0;
       lock_count_reg <= {`TKY_LOCK_W{1'b0}};
-      rr_reg         <= 1'b0;
+      turn_reg       <= 1'b0;
     end else begin
       if (lock_set) begin
         lock_valid_reg <= 1'b1;
@@ -386,7 +386,7 @@ module tky_amo #(
         lock_count_reg <= lock_count_reg + 1'b1;
       end
       if (atom_take) begin
-        rr_reg <= ~atom_tid;
+        turn_reg <= ~atom_tid;
       end
     end
   end
