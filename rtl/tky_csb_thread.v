@@ -29,11 +29,11 @@ module tky_csb_thread #(
     output wire [     2*`TKY_CSB_IDX_W-1:0] fwd_csb_idx,
 
     // Drain to the control pipe
-    output wire                        drain_valid,
-    output wire [  `TKY_CSB_IDX_W-1:0] drain_csb_idx,
-    output wire [`TKY_LINE_ADDR_W-1:0] drain_line,
-    output wire [ `TKY_LINE_BYTES-1:0] drain_mask,
-    output wire [  `TKY_LINE_BITS-1:0] drain_data,
+    output reg                         drain_valid,
+    output reg  [  `TKY_CSB_IDX_W-1:0] drain_csb_idx,
+    output reg  [`TKY_LINE_ADDR_W-1:0] drain_line,
+    output reg  [ `TKY_LINE_BYTES-1:0] drain_mask,
+    output reg  [  `TKY_LINE_BITS-1:0] drain_data,
     input  wire                        drain_take,
 
     // Drain results
@@ -99,17 +99,10 @@ module tky_csb_thread #(
   reg  [                 E-1:0] pending;
   reg  [                 E-1:0] send_hot;
   reg  [                 E-1:0] free_hot;
-  reg  [                 E-1:0] free_slot;
-  reg  [                 E-1:0] alloc_hot;
   reg  [                 E-1:0] write_hot;
   reg  [                 E-1:0] retry_hot;
   reg  [                 E-1:0] younger_than_retry;
-  reg  [    `TKY_CSB_IDX_W-1:0] send_idx;
   reg  [    `TKY_CSB_IDX_W-1:0] alloc_idx;
-  reg                           send_ok;
-  reg  [  `TKY_LINE_ADDR_W-1:0] send_line;
-  reg  [   `TKY_LINE_BYTES-1:0] send_mask;
-  reg  [    `TKY_LINE_BITS-1:0] send_data;
   reg                           young_mergeable;
   reg  [  `TKY_LINE_ADDR_W-1:0] young_line;
   reg  [              ST_W-1:0] young_state;
@@ -135,27 +128,21 @@ module tky_csb_thread #(
         if (pending[j] && age_reg[i*E+j]) send_hot[i] = 1'b0;
       end
     end
-    send_idx  = {`TKY_CSB_IDX_W{1'b0}};
-    send_ok   = 1'b0;
-    send_line = {`TKY_LINE_ADDR_W{1'b0}};
-    send_mask = {`TKY_LINE_BYTES{1'b0}};
-    send_data = {`TKY_LINE_BITS{1'b0}};
+    drain_csb_idx = {`TKY_CSB_IDX_W{1'b0}};
+    drain_valid   = 1'b0;
+    drain_line    = {`TKY_LINE_ADDR_W{1'b0}};
+    drain_mask    = {`TKY_LINE_BYTES{1'b0}};
+    drain_data    = {`TKY_LINE_BITS{1'b0}};
     for (i = 0; i < E; i = i + 1) begin
       if (send_hot[i]) begin
-        send_idx  = i[`TKY_CSB_IDX_W-1:0];
-        send_ok   = !wait_reg[i];
-        send_line = line_reg[i*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
-        send_mask = mask_reg[i*`TKY_LINE_BYTES+:`TKY_LINE_BYTES];
-        send_data = data_reg[i*`TKY_LINE_BITS+:`TKY_LINE_BITS];
+        drain_csb_idx = i[`TKY_CSB_IDX_W-1:0];
+        drain_valid   = !wait_reg[i];
+        drain_line    = line_reg[i*`TKY_LINE_ADDR_W+:`TKY_LINE_ADDR_W];
+        drain_mask    = mask_reg[i*`TKY_LINE_BYTES+:`TKY_LINE_BYTES];
+        drain_data    = data_reg[i*`TKY_LINE_BITS+:`TKY_LINE_BITS];
       end
     end
   end
-
-  assign drain_valid = send_ok;
-  assign drain_csb_idx = send_idx;
-  assign drain_line = send_line;
-  assign drain_mask = send_mask;
-  assign drain_data = send_data;
 
   // Free written entries one cycle after the write
   always @(*) begin : free_pick
@@ -172,17 +159,16 @@ module tky_csb_thread #(
   assign free_valid = |free_hot;
   assign empty = ~|valid_reg;
 
-  // Find a free slot for a new entry
+  // Find the lowest free slot for a new entry
   always @(*) begin : alloc_pick
     integer i;
-    for (i = 0; i < E; i = i + 1) free_slot[i] = !valid_reg[i];
     alloc_idx = {`TKY_CSB_IDX_W{1'b0}};
     for (i = E - 1; i >= 0; i = i - 1) begin
-      if (free_slot[i]) alloc_idx = i[`TKY_CSB_IDX_W-1:0];
+      if (!valid_reg[i]) alloc_idx = i[`TKY_CSB_IDX_W-1:0];
     end
   end
 
-  assign copy_ready = (ENABLE != 0) && rst_n && (|free_slot);
+  assign copy_ready = (ENABLE != 0) && rst_n && !(&valid_reg);
   assign copy_fire  = copy_valid && copy_ready;
 
   // Merge only into the youngest entry, and only while it is neither offered nor sent
@@ -196,7 +182,8 @@ module tky_csb_thread #(
         young_state = state_reg[i*ST_W+:ST_W];
       end
     end
-    young_mergeable = (young_state == ST_QUEUED) && !(send_ok && (send_idx == young_idx_reg));
+    young_mergeable = (young_state == ST_QUEUED) &&
+        !(drain_valid && (drain_csb_idx == young_idx_reg));
   end
 
   assign young_valid = valid_reg[young_idx_reg];
@@ -247,7 +234,6 @@ module tky_csb_thread #(
     line_next = line_reg;
     mask_next = mask_reg;
     data_next = data_reg;
-    alloc_hot = {E{1'b0}};
     write_hot = {E{1'b0}};
 
     for (i = 0; i < E; i = i + 1) begin
@@ -259,7 +245,7 @@ module tky_csb_thread #(
       end
 
       // Offer taken
-      if (drain_take && send_ok && send_hot[i]) state_next[i*ST_W+:ST_W] = ST_SENT;
+      if (drain_take && drain_valid && send_hot[i]) state_next[i*ST_W+:ST_W] = ST_SENT;
 
       // The control pipe drops the younger drains of the thread without a report
       if (younger_than_retry[i] && (state_reg[i*ST_W+:ST_W] == ST_SENT)) begin
@@ -295,13 +281,10 @@ module tky_csb_thread #(
         end
       end
     end else if (copy_fire) begin
-      for (i = 0; i < E; i = i + 1) begin
-        alloc_hot[i] = (alloc_idx == i[`TKY_CSB_IDX_W-1:0]);
-      end
-      write_hot = alloc_hot;
       young_idx_next = alloc_idx;
       for (i = 0; i < E; i = i + 1) begin
-        if (alloc_hot[i]) begin
+        write_hot[i] = (alloc_idx == i[`TKY_CSB_IDX_W-1:0]);
+        if (write_hot[i]) begin
           valid_next[i] = 1'b1;
           state_next[i*ST_W+:ST_W] = ST_QUEUED;
           wait_next[i] = 1'b0;
