@@ -12,7 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_disp_st_aqrl'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'s_sfence_va'*"
 
 // The SQ takes its index from the offered slot index, so the one-hot SQ allocation vector is read
-// only by the allocator's formal checker
+// only by the allocator's checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'sq_alloc'*"
 
 // MSHRs match by line, so the load pipe's LQ index and set on the miss port have no reader there
