@@ -592,12 +592,9 @@ module tky_sq_state #(
 
   always @(*) begin : committed_count
     integer t;
-    commit_new[0] = commit_port[0] & valid_reg & ~cmt_reg & ~flush_hit;
-    commit_new[1] = commit_port[1] & valid_reg & ~cmt_reg & ~flush_hit;
-
     // Count an entry named on both ports once
-    if (s_stcmt_sq_idx[0+:`TKY_SQ_IDX_W] == s_stcmt_sq_idx[`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
-      commit_new[1] = {N{1'b0}};
+    commit_new[0] = commit_port[0] & valid_reg & ~cmt_reg & ~flush_hit;
+    commit_new[1] = commit_port[1] & ~commit_port[0] & valid_reg & ~cmt_reg & ~flush_hit;
 
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       thread_entries = (t == 0) ? ~tid_reg : tid_reg;

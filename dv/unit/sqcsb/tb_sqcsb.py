@@ -367,6 +367,10 @@ class Bench:
         if not commits and traffic and rng.random() < knobs.commit:
             commits = self.pick_commits()
         for slot, idx in enumerate(commits):
+            if idx is None:
+                # Leave the slot idle, with the index that a directed case gives it
+                drive["s_stcmt_sq_idx"] |= forced.get("idle_idx", 0) << (IDX_W * slot)
+                continue
             entry = self.entries[idx]
             if self.model.tracing:
                 self.log(f"cycle {cycle} commit {idx} t{entry.tid} rob {entry.rob} op {entry.op} "
@@ -1203,6 +1207,26 @@ async def flush_keeps_committed(dut):
         await do(bench, flush=[(tid, older_store.rob)])
         bench.knobs.take = 1.0
         await bench.idle(20)
+        bench.knobs.take = 0
+    await bench.finish()
+
+
+@cocotb.test()
+async def commit_second_port(dut):
+    """A commit on the second port alone, while the idle first port carries the same index."""
+    bench = await start(dut, SEED * 100 + 14, "commit_second_port", Knobs(take=0))
+    for tid in range(THREADS):
+        # Fill the CSB so that the committed store waits in the SQ
+        await committed_lines(bench, tid, [0x20 + n for n in range(6)])
+        store = await new_store(bench, tid, 3, 0x70, 0, PPNS[0])
+        await wait_for(bench, lambda: store.completed, "store completion")
+        await do(bench, commit=[None, store.idx], idle_idx=store.idx)
+        await bench.idle(4)
+        count = bench.record[bench.cycle][f"sq_cmt_count_t{tid}"]
+        bench.log(f"thread {tid}: committed count {count} after a second-port commit")
+        assert count == 1, f"thread {tid}: committed count {count} after one commit, expected 1"
+        bench.knobs.take = 1.0
+        await bench.idle(40)
         bench.knobs.take = 0
     await bench.finish()
 
