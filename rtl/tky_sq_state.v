@@ -349,6 +349,13 @@ module tky_sq_state #(
   localparam REC_HEAD_W = `TKY_TID_W + `TKY_ROB_W + `TKY_SIZE_W + `TKY_SOP_W;
   localparam REC_TAIL_W = 2 * `TKY_FAULT_W + 3;
   localparam REC_W = REC_HEAD_W + `TKY_AMO_W + REC_TAIL_W;
+
+  // Record field positions
+  localparam REC_FAULT_LSB = 2;
+  localparam REC_FUNC_LSB = REC_TAIL_W;
+  localparam REC_SIZE_LSB = REC_FUNC_LSB + `TKY_AMO_W + `TKY_SOP_W;
+  localparam REC_ROB_LSB = REC_SIZE_LSB + `TKY_SIZE_W;
+  localparam REC_TID_LSB = REC_ROB_LSB + `TKY_ROB_W;
   wire [N*REC_W-1:0] entry_rec;
 
   generate
@@ -683,7 +690,7 @@ module tky_sq_state #(
   always @(*) begin : completion_value
     stc_rec = pick_entry(complete_hot, entry_rec);
     stc_pick_hot = complete_hot;
-    stc_answer = answer_reg[stc_rec[REC_W-1-:`TKY_TID_W]];
+    stc_answer = answer_reg[stc_rec[REC_TID_LSB+:`TKY_TID_W]];
     {stc_pick_va, stc_pick_answer} = stc_rec[1:0];
   end
 
@@ -700,8 +707,8 @@ module tky_sq_state #(
     end else begin
       m_stc_valid <= complete_any && !(|(complete_hot & flush_hit));
       m_stc_sq_idx <= complete_idx;
-      {m_stc_tid, m_stc_rob} <= stc_rec[REC_W-1-:`TKY_TID_W+`TKY_ROB_W];
-      m_stc_fault <= stc_rec[2+:`TKY_FAULT_W];
+      {m_stc_tid, m_stc_rob} <= stc_rec[REC_ROB_LSB+:`TKY_TID_W+`TKY_ROB_W];
+      m_stc_fault <= stc_rec[REC_FAULT_LSB+:`TKY_FAULT_W];
     end
   end
 
@@ -727,9 +734,9 @@ module tky_sq_state #(
         amo_offer_reg[t*N+:N] <= offer;
         m_amo_valid[t] <= |offer;
       end
-      m_amo_dword[t] <= (atomic_rec[t][REC_W-1-`TKY_TID_W-`TKY_ROB_W-:`TKY_SIZE_W] == `TKY_SIZE_D);
+      m_amo_dword[t] <= (atomic_rec[t][REC_SIZE_LSB+:`TKY_SIZE_W] == `TKY_SIZE_D);
       {m_amo_op[t*`TKY_SOP_W+:`TKY_SOP_W], m_amo_func[t*`TKY_AMO_W+:`TKY_AMO_W]} <=
-          atomic_rec[t][REC_TAIL_W+:`TKY_SOP_W+`TKY_AMO_W];
+          atomic_rec[t][REC_FUNC_LSB+:`TKY_SOP_W+`TKY_AMO_W];
     end
   end
 
@@ -739,7 +746,7 @@ module tky_sq_state #(
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       if (!rst_n) sq_atomic_pending[t] <= 1'b0;
       else sq_atomic_pending[t] <= |order_hot[t*N+:N];
-      sq_atomic_rob[t*`TKY_ROB_W+:`TKY_ROB_W] <= order_rec[t][REC_W-1-`TKY_TID_W-:`TKY_ROB_W];
+      sq_atomic_rob[t*`TKY_ROB_W+:`TKY_ROB_W] <= order_rec[t][REC_ROB_LSB+:`TKY_ROB_W];
     end
   end
 
