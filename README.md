@@ -174,8 +174,8 @@ Targets and checks not met:
   first three cycles after reset once too early, which costs one replay.
 - The 64-cycle floor bound is composed from proved steps, not proved in one
   piece, and the proofs hold only at the small sizes of `dv/formal`.
-- The RTL has 21,481 lines, past the 16,000 to 20,000 lines of the
-  requirements.
+- The RTL has 21,133 lines in `rtl/*.v` and `rtl/*.vh`, past the 16,000
+  to 20,000 lines of the requirements.
 
 Weaknesses found:
 
