@@ -829,36 +829,34 @@ gates-top GATES_SOURCE=rtl TESTS=smoke`` passes on commit 4d65b85.
 CI times
 ~~~~~~~~
 
-The eight-core run of commit df3f14e (the first command of `Continuous
-integration`_) started at a load average of 15.7 beside a layout run and
-took 2,237 s (37.3 minutes), over the 30-minute aim. Its steps needed
-12,047 s of CPU, 7,530 s of it in ``make test``, so two idle cores need at
-least 100 minutes, the limit. That is a lower bound from the CPU seconds,
-not a measured time. In that run ``make coverage`` failed on one empty bin
-(DR-20), because the second store of ``mdp_two_stores_one_set`` no longer
-joined the load's set. Its address delay was raised from 30 to 60 cycles,
-and that test on both builds and ``make coverage`` on the run's data then
-passed with every bin hit. The whole CI has not been run again since.
+The release was checked by two runs of ``.ci/run`` on clean clones with an
+empty HOME, started together on separate cores of one eight-core machine:
+one on two cores (``taskset -c 0,1``) and one on six (``taskset -c 2-7``).
+A layout run was paused while both ran and was restarted on cores 2 to 7
+after the six-core run ended. Both runs passed every step. The two-core run
+took 4,060 s (67.7 minutes) and the six-core run 1,507 s (25.1 minutes).
+The eight-core time was not measured. ``make lint``, ``make elab``, ``make
+formal`` and ``make mutants`` run in the background beside ``make test`` at
+a lower priority, so their wall times overlap.
 
-The CI step of commit df3f14e ran 151 mutant rows and no proof. ``make
-mutants`` with every row and proof took 25 minutes and 2,775 s of CPU on
-three jobs (``TEST_JOBS=3``, ``JOBS=2``, empty ccache, load average about
-20) on commit e2d55de of the mutant work, so the CPU total of CI grows by
-the difference.
+==================  ==================  ==================
+Step                2 cores, wall, CPU  6 cores, wall, CPU
+==================  ==================  ==================
+traces              9 s, 9 s            9 s, 9 s
+``make lint``       2,066 s, 235 s      562 s, 223 s
+``make elab``       1,868 s, 865 s      818 s, 699 s
+``make formal``     116 s, 223 s        117 s, 236 s
+``make test``       3,621 s, 4,557 s    1,162 s, 4,109 s
+``make coverage``   8 s, 7 s            4 s, 4 s
+``make mutants``    2,048 s, 2,083 s    620 s, 2,234 s
+Total               4,060 s, 7,979 s    1,507 s, 7,514 s
+==================  ==================  ==================
 
-The two-core run was measured once, on commit 3eebc5a (the second command),
-while other jobs kept the load average of the machine between 11 and 40. It
-ended after 4,458 s (74 minutes). Every step passed except ``make
-coverage``, on ten empty bins that directed tests merged later reach.
-
-==================  ============  ==========
-Step                Wall (s)      CPU (s)
-==================  ============  ==========
-traces              13            10
-``make lint``       2,717         186
-``make elab``       1,605         600
-``make formal``     123           241
-``make test``       4,002         3,325
-``make coverage``   5             4
-``make mutants``    2,064         1,681
-==================  ============  ==========
+Three changes brought the CPU total down from 12,047 s on the earlier RTL.
+Every Verilator model is built with ``--output-split-cfuncs 1000``, because
+gcc takes superlinear time on the very long functions of Verilator's
+default split. This cut the build of the default top-level model from
+1,513 to 281 CPU seconds at -Os without slowing its simulation. The cover
+tasks of ``tky_csb_fwd.sby`` and ``tky_sq_fwd.sby`` run on yices, which
+reaches every cover at the same depth in seconds. ``make mutants`` runs
+each row against its fastest catching case from ``dv/mutants/cases.tsv``.

@@ -133,8 +133,8 @@ commit or come from the implementation and verification guides.
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
 | Mutant rows killed, proved equivalent or waived (at most two waived) | every row | 165 of 172 killed, 6 proved equivalent (M25, M26, M27, M314, M327, M378), 1 waived (M10), none left, every row in CI | `make mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | missed: 37.3 minutes (commit df3f14e, load average 15.7 at the start) | `.ci/run` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this RTL. The 12,047 s of CPU of the 8-core run need at least 100 minutes. 74 minutes on commit 3eebc5a | `.ci/run` |
+| `.ci/run` on 8 cores | at most 30 minutes | not measured on 8 cores. 25.1 minutes on 6 cores (`taskset -c 2-7`), 7,514 s of CPU | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | 67.7 minutes, 7,979 s of CPU | `.ci/run` |
 
 ## Known issues
 
@@ -168,9 +168,9 @@ Targets and checks not met:
   cc97c64).
 - `make gates` and `make gates-top` have not run on a complete joined
   netlist, which would need about 10 GB in Icarus.
-- CI took 37.3 minutes on 8 cores, over the 30-minute aim, and needs 12,047
-  s of CPU, so two cores need at least 100 minutes, the limit. The two-core
-  time has not been measured on this RTL.
+- The CI time on eight cores has not been measured on this release. It
+  took 25.1 minutes on six cores and 67.7 minutes on two, in two runs side
+  by side on separate cores.
 - Mutant M10 (the reset value of the SQ data wake history of
   `tky_lq_entry`) survives and is waived. It wakes a load parked in the
   first three cycles after reset once too early, which costs one replay.
@@ -224,3 +224,10 @@ Weaknesses found:
   wait that one run of `miss_stream_oldest_load` saw before the rotating
   eviction pick, which has not been run again.
 - `tky_sq_addr` has 39,502 cells, close to the 40,000-cell limit.
+- The unit testbenches start their clocks without first driving `clk` and
+  `rst_n` low, and fourteen bound checkers (for example those of the
+  allocator, the LQ and the predictor) check from any edge with `rst_n`
+  high, even before a first reset. They pass on the fixed seeds of the unit
+  tests, which have not been swept. The top-level testbench drives both low
+  before the first evaluation, and `make test` runs `smoke` from eleven
+  more seeds on both builds.
