@@ -280,15 +280,14 @@ def run(units, ids, build, jobs, listed="all", record=None):
     for mutant, verdict, _, _ in failing:
         reason = f", open: {open_rows[mutant]}" if mutant in open_rows else ""
         print(f"mutants: {mutant} {verdict}{reason}")
-    for mutant, _, _, _ in killed:
-        if mutant in waived or mutant in open_rows:
-            print(f"mutants: {mutant} is killed, so its entry in {'waivers' if mutant in waived else 'open'}.tsv "
-                  "is stale")
-            failing.append(mutant)
+    stale = [r[0] for r in killed if r[0] in waived or r[0] in open_rows]
+    for mutant in stale:
+        print(f"mutants: {mutant} is killed, so its entry in {'waivers' if mutant in waived else 'open'}.tsv "
+              "is stale")
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, more than {MAX_WAIVERS}")
         return 1
-    return 1 if failing else 0
+    return 1 if failing or stale else 0
 
 
 def write_kills(path, results):
