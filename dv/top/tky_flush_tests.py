@@ -1018,7 +1018,6 @@ async def commit_full_lq_store_resolve(dut):
     assert same >= rounds.count // 2, f"the new load took A's entry in only {same} of {rounds.count} rounds"
 
 
-
 # Oldest load behind a chain of store ownership misses
 
 ALIAS_CHAIN_STORES = 7
