@@ -14,7 +14,8 @@ synchronous to ``clk``, so there is no clock crossing. The target clock is
 The block is timed with every input arriving 1,000 ps (40% of the cycle)
 after the rising edge of ``clk`` and every output needed by your logic
 1,000 ps before the next edge. An input must not change earlier than 30 ps
-after the edge.
+after the edge, and an output does not change earlier than 20 ps after the
+edge.
 
 Parameters
 ----------
@@ -103,7 +104,9 @@ and ``s_disp_st_sq_idx`` are offered before you dispatch and belong to the
 slot, not to the thread. An index is consumed only when its slot is valid.
 When both slots carry one thread, slot 0 is the older load. When the store
 slot and a load slot carry one thread in the same cycle, their ROB indices
-give the order.
+give the order. A credit offered in one cycle counts as taken in the next,
+so a thread within two entries of its cap, or of what the other thread's
+floor leaves, may see a credit only every other cycle.
 
 Credits are zero during reset and in the first cycle after it. A thread below
 its floor receives a credit within 64 cycles (see `Sharing between threads`_).
@@ -151,7 +154,7 @@ load waits for older store addresses only in these cases:
 * When its prediction names older stores (see `Memory dependence
   prediction`_), it waits for those stores' addresses.
 
-A load never enters a pipe while an older fence or atomic of its thread is
+A load returns no data while an older fence or atomic of its thread is
 incomplete.
 
 Load results
@@ -185,8 +188,9 @@ Signal                      Dir    Width     Meaning
 A wakeup in cycle t+1 is followed by exactly one of a cancel in t+3 or a
 result in t+4 on the same pipe. A cancelled load comes back later as a
 replay, with a new wakeup. A load issued while it still has to wait (for older
-store addresses, or for the check of its launch on a predicted address) may
-enter a pipe, wake in t+1 and cancel in t+3. An L1 hit and a load forwarded in full from one
+store addresses, for an older fence, AMO, LR or SC of its thread to complete,
+or for the check of its launch on a predicted address) may enter a pipe, wake
+in t+1 and cancel in t+3. An L1 hit and a load forwarded in full from one
 older store both give the result in t+4, which is a load-to-use of four
 cycles.
 
@@ -393,9 +397,9 @@ A load launched on a predicted address counts as not having read data for
 the load-load ordering search from its launch until its address matches. If
 the launch is withdrawn, dropped or not trusted, the load counts as unread
 until a run of it with its real address reads data. It takes part in the
-violation search like any load that has read data. Three events per
-thread are counted for the counters: a predicted dispatch, a launch, and an
-address mismatch of a predicted load. A load launched again after a fill
+violation search like any load that has read data. Two events per
+thread are counted for the counters: a launch, and an address mismatch of a
+predicted load. A load launched again after a fill
 counts as a second launch.
 
 Store address and store data
@@ -415,7 +419,8 @@ Signal                   Dir    Width     Meaning
 ``s_std_data``           in     64        Store data, right aligned
 =======================  =====  ========  ==========================================
 
-Address and data may arrive in either order. AMO and SC operands come on
+You may send a store's address and data from the cycle after its dispatch,
+in either order. AMO and SC operands come on
 the data port. A store that crosses an aligned 8-byte boundary holds the
 store pipe for two cycles, so ``s_sta_ready`` is low in its second cycle.
 
@@ -435,14 +440,16 @@ Signal                   Dir    Width     Meaning
 =======================  =====  ========  ==========================================
 
 A store is complete when its address and data are both present and its
-address did not fault. The completion is reported no earlier than the second
-cycle after the store address was written into the store queue, which is the
-cycle after its violation pick, and never before a replay request that the
-store causes is visible on ``m_rpl_*``. A completion and the replay request
+address did not fault. S0 is the cycle in which ``s_sta`` transfers, and
+with a DTLB hit the address is written in S2. The completion is reported no
+earlier than the second cycle after the store address was written into the
+store queue, which is the cycle after its violation pick, and never before a
+replay request that the store causes is visible on ``m_rpl_*``. A completion and the replay request
 that its store causes may appear in the same cycle. You must not commit at
 or past an operation named by a pending replay request.
 
-Atomics and fences complete only after you commit them (see below).
+Atomics and fences complete only after you commit them, unless their address
+faults (see below).
 
 Commit
 ------
@@ -458,7 +465,8 @@ Signal                       Dir    Width     Meaning
 ===========================  =====  ========  ==========================================
 
 Commits are in program order within a thread and have no ready of their own
-for loads. A load may be committed once its result has been reported. A store
+for loads. A load may be committed once its result has been reported. When both load
+commit ports carry one thread, port 0 carries the older load. A store
 may be committed once it has completed, and only while ``s_stcmt_ready`` of
 its thread is high. That ready is registered and is low while the thread has
 more than six committed stores waiting in the store queue, so at most eight
@@ -468,8 +476,8 @@ port 1 alone, and the index on a port whose valid is low is ignored.
 For an AMO, LR, SC or fence, a commit means that the operation is no longer
 speculative and may execute. The block executes it once the thread's
 committed stores have drained and then reports its completion. You retire it
-after that completion. Until it completes, younger loads of its thread do
-not enter a pipe.
+after that completion. Until it completes, younger loads of its thread
+return no data.
 
 Atomics and fences
 ------------------
@@ -478,7 +486,7 @@ A committed AMO, LR or SC goes to the L1 once every older store of its
 thread has been written to the cache. It runs in the cache control pipe on a
 line that the L1 holds in E or M, and asks the L2 for ownership (ReadUnique,
 or Upgrade from S) when it does not. No younger store of the thread leaves
-the store queue and no younger load enters a pipe until the atomic has
+the store queue and no younger load returns data until the atomic has
 completed. Every atomic therefore behaves as if both ``aq`` and ``rl`` were
 set, and ``s_disp_st_aqrl`` does not change its execution. A FENCE completes
 once the thread's older stores have drained and holds younger loads the same
@@ -495,8 +503,11 @@ SC         0 when the store was written, 1 when it failed
 FENCE      0
 =========  =====================================================================
 
-An AMO, LR or SC whose address is not aligned to its size completes with the
-misaligned-atomic fault without reaching the cache. You may commit an atomic
+An AMO, LR or SC whose address is misaligned or faults in translation
+completes with that fault as soon as it is known, which can be before you
+commit it. You then take the fault without committing it. A misaligned
+atomic completes with the misaligned-atomic fault without reaching the
+cache. You may commit an atomic
 as soon as its address and operand have been accepted, before that fault can
 be reported. A committed atomic that faults leaves the store queue with its
 completion, and you then take the fault. When the L2 answers an
@@ -702,7 +713,8 @@ is older than the load and joins set j. The distance of an older store of
 set j is the load's count minus the store's sequence number, modulo 64, so
 the youngest older store of the set is at distance 1. A flush may leave a
 count ahead of the stores that survive it, which only lengthens the
-distances measured across the flush.
+distances measured across the flush. A flush of 64 or more stores of the
+set can also shorten a distance, which costs at most a violation replay.
 
 Prediction
 ~~~~~~~~~~
@@ -747,7 +759,7 @@ Learning from the load pipes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A load is held by its set when its prediction in cycle d+2 makes it wait for
-at least one store of set j. The first outcome of a held load on a load pipe
+at least one store of set j whose address is still unknown. The first outcome of a held load on a load pipe
 in cycle w trains its store-set entry in cycle w+3. An outcome is a result
 written back in E3 or a park on a store that the load partly overlaps or
 whose data is missing. When that store (the forward source of either part,
@@ -1000,7 +1012,9 @@ Signal                     Width  Meaning
 ``m_l2_srsp_valid``        1      Snoop response beat valid
 ``m_l2_srsp_ready``        1      L2 accepts the beat
 ``m_l2_srsp_op``           1      Ack (0), AckData (1)
-``m_l2_srsp_state``        2      State the L1 held before the snoop
+``m_l2_srsp_state``        2      State the L1 held before the snoop: I 0,
+                                         S 1, E 2, M 3. A line found dirty only in
+                                         the write-back buffer is reported as M
 ``m_l2_srsp_addr``         50     Line address of the snoop answered
 ``m_l2_srsp_data``         256    Data beat of AckData, lower half first (zero with Ack)
 ``m_l2_srsp_last``         1      Last beat
@@ -1104,7 +1118,8 @@ The register port is APB with a 12-bit address and 32-bit data. PREADY is
 high whenever the block is out of reset, so every access takes two cycles.
 A write that names no register, writes a read-only register, or breaks a
 partition rule is refused: PSLVERR is high and the register keeps its value.
-A read of an unknown address returns zero with PSLVERR.
+A read of an unknown address returns zero with PSLVERR. An address with bit
+1 or 0 set is unknown.
 
 =======================  =====  ========  ==========================================
 Signal                   Dir    Width     Meaning
@@ -1135,16 +1150,19 @@ Offset     Name                  Access  Contents
 0x00C      ``SSBD``              RW      Bit 4t+p: store-bypass disable, thread t,
                                          privilege p (U 0, S 1, M 3). Bits 4t+2
                                          read zero
-0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles
-                                         (reset 50,000, zero disables)
+0x010      ``CLEAR_INTERVAL``    RW      Predictor table clear interval in cycles,
+                                         32 bits (reset 50,000, zero disables)
 0x014      ``CTX_FLUSH``         WO      Bit 4t+s: flush context slot s of thread t,
                                          reads zero
-0x018      ``ERR_STATUS``        RW1C    Bit 0: sticky store error, bit 1: its thread
+0x018      ``ERR_STATUS``        RW1C    Bit 0: sticky store error. Bit 1 keeps the
+                                         thread of the last captured error
 0x01C      ``ERR_ADDR_LO``       RO      Line address of the store error, bits 31:6
                                          of the physical address in bits 31:6
 0x020      ``ERR_ADDR_HI``       RO      Physical address bits 55:32
 0x024      ``IRQ_ENABLE``        RW      Bit 0: raise ``err_irq`` on a store error
-0x040      ``T0_LQ_PART``        RW      Thread 0 LQ floor (bits 6:0), cap (bits 22:16)
+0x040      ``T0_LQ_PART``        RW      Thread 0 LQ floor (bits 6:0), cap (bits
+                                         22:16). Other bits of every partition
+                                         register read zero and are ignored
 0x044      ``T0_SQ_PART``        RW      Thread 0 SQ floor and cap
 0x048      ``T0_MSHR_PART``      RW      Thread 0 MSHR floor and cap
 0x050      ``T1_LQ_PART``        RW      Thread 1 LQ floor and cap
@@ -1204,12 +1222,13 @@ n   Name                      Counts
 9   ``RPL_RECLAIM``           Replays for a reclaim
 10  ``LOAD_EARLY``            Loads issued before every older store address
                               of the thread was known
-11  ``LOAD_HELD``             Loads whose dependence prediction holds them
-                              back: a store-set prediction that names at
-                              least one older in-flight store of the set,
-                              or a wait for every older store (SSBD,
-                              context slot not ready, alias bit without a
-                              set, or a prediction read lost to training)
+11  ``LOAD_HELD``             Loads whose prediction in cycle d+2 makes
+                              them wait for at least one older store of
+                              the thread whose address is still unknown:
+                              a store of the load's set, or any older
+                              store (SSBD, context slot not ready, alias
+                              bit without a set, or a prediction read
+                              lost to training)
 12  ``PRED_LAUNCH``           Loads launched on a predicted address
 13  ``ADDR_MISPRED``          Predicted addresses that did not match
 14  ``SNOOP``                 Snoops taken from the L2, counted in the
@@ -1218,8 +1237,10 @@ n   Name                      Counts
 16  ``SC_FAIL``               SC instructions that failed
 17  ``RECLAIM_REQ``           Reclaim requests raised against the thread
                               (see `Sharing between threads`_)
-18  ``LQ_NO_CREDIT``          Cycles in which the thread had no load credit
-19  ``SQ_NO_CREDIT``          Cycles in which the thread had no store credit
+18  ``LQ_NO_CREDIT``          Cycles in which the thread had no load
+                              credit, from the second cycle after reset
+19  ``SQ_NO_CREDIT``          Cycles in which the thread had no store
+                              credit, from the second cycle after reset
 ==  ========================  ==============================================
 
 ``RPL_RECLAIM`` counts the reclaim replays that reach the replay port, and
@@ -1237,10 +1258,12 @@ Sharing between threads
 The LQ, SQ and MSHRs are shared pools. Each thread has a floor and a cap per
 pool. A thread may take an entry only while it is below its cap and the pool
 keeps enough free entries for the other thread to reach its floor. A floor or
-cap write takes effect for new allocations in the cycle after the write.
+cap write takes effect for new allocations from the second cycle after the
+write's access phase.
 
-A thread below its floor gets a credit within 64 cycles of the cycle in
-which it is below its floor without one, under the floor in effect. A floor
+A thread below its floor gets a credit within 64 cycles, counted from the
+floor or cap write, or from the commit or flush that leaves the thread below
+its floor. A floor
 raise or a cap cut can leave the other thread holding entries that the
 thread below its floor needs. The allocator then raises a replay request
 with cause reclaim for the holding thread's youngest uncommitted LQ or SQ
@@ -1264,7 +1287,9 @@ Total                                          45
 The table gives the path of one shortfall. When a second write raises the
 shortfall while the search for the first is under way, the second search
 starts when the first ends, which adds up to 18 cycles, and the whole stays
-within 64. A search runs on through a flush of the holding thread. A new
+within 64. A search runs on through a flush of the holding thread, so a search that
+such a flush meets may still name the shortfall counted when it started,
+which frees more entries than needed. A new
 search starts only six cycles after such a flush, once the freed entries are
 counted, so a flush that frees fewer entries than asked for is followed by a
 new request. A search during which the holding thread dispatched is dropped
@@ -1277,8 +1302,9 @@ at most eight committed SQ entries, which is why an SQ floor may be at most
 An MSHR cannot be taken back from the L2, so a raised MSHR floor is met as
 the other thread's misses complete. ``STATUS`` bit t is set while thread t
 holds fewer MSHRs than its floor and fewer MSHRs are free than it lacks.
-From the cycle after the write, the other thread takes no MSHR that the
-thread below its floor needs, so each MSHR that frees goes to that thread.
+From the second cycle after the write's access phase, the other thread
+takes no MSHR that the thread below its floor needs, so each MSHR that frees
+goes to that thread.
 A miss of the thread below its floor that waits for an MSHR is sent as a
 read request no later than 64 cycles after the last beat of the Data
 response that frees an MSHR. The bound holds while the L2 takes grant acks
@@ -1381,7 +1407,7 @@ for a removed entry                              in the flush cycle or later is 
 Floor or cap write while both threads run        Takes effect for the next allocation. Entries
                                                  already held are kept. A raised MSHR floor may be
                                                  pending.
-Predictor clear in the cycle of a violation      The update is written one cycle after the
+Predictor clear in the cycle of a violation      The update is written two cycles after the
 update                                           violation pick. If a clear falls in that cycle,
                                                  the update is applied after the clear and
                                                  survives it.
