@@ -133,10 +133,12 @@ module tky_tlb_miss #(
     integer r;
     integer s;
     reg found;
+    reg page_walked;
     reg [`TKY_WALK_IDX_W-1:0] found_id;
     reg [`TKY_TID_W-1:0] tid;
     reg [`TKY_VPN_W-1:0] vpn;
     reg [`TKY_ASID_W-1:0] asid;
+    reg write_intent;
     for (s = 0; s < WALKS; s = s + 1) begin
       busy[s] = (state_reg[s] != WALK_IDLE);
     end
@@ -147,32 +149,38 @@ module tky_tlb_miss #(
     allocated = {MISS_PORTS{1'b0}};
     alloc_id  = {MISS_PORTS * `TKY_WALK_IDX_W{1'b0}};
     for (r = 0; r < MISS_PORTS; r = r + 1) begin
-      found    = 1'b0;
-      found_id = {`TKY_WALK_IDX_W{1'b0}};
-      tid      = req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W];
-      vpn      = req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W];
-      asid     = req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W];
+      found        = 1'b0;
+      page_walked  = 1'b0;
+      found_id     = {`TKY_WALK_IDX_W{1'b0}};
+      tid          = req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W];
+      vpn          = req_vpn_reg[r*`TKY_VPN_W+:`TKY_VPN_W];
+      asid         = req_asid_reg[r*`TKY_ASID_W+:`TKY_ASID_W];
+      write_intent = req_write_reg[r];
 
-      // Join a walk already in flight
+      // Join a walk already in flight. A miss without write intent is refused as full by a walk
+      // of its page with write intent, whose fault may be the walker's refusal to set D, and
+      // translates again once a walk finishes.
       for (s = WALKS - 1; s >= 0; s = s - 1) begin
         if (busy[s] && (tid_reg[s] == tid) && (vpn_reg[s] == vpn) && (asid_reg[s] == asid)) begin
-          found    = 1'b1;
-          found_id = s[`TKY_WALK_IDX_W-1:0];
+          page_walked = 1'b1;
+          found       = write_intent || !write_reg[s];
+          found_id    = s[`TKY_WALK_IDX_W-1:0];
         end
       end
 
       // Join a walk started by an earlier port this cycle
       for (q = 0; q < r; q = q + 1) begin
-        if (!found && allocated[q] && (req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W] == tid) &&
+        if (!page_walked && allocated[q] && (req_tid_reg[q*`TKY_TID_W+:`TKY_TID_W] == tid) &&
             (req_vpn_reg[q*`TKY_VPN_W+:`TKY_VPN_W] == vpn) &&
             (req_asid_reg[q*`TKY_ASID_W+:`TKY_ASID_W] == asid)) begin
-          found    = 1'b1;
-          found_id = alloc_id[q*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W];
+          page_walked = 1'b1;
+          found       = write_intent || !req_write_reg[q];
+          found_id    = alloc_id[q*`TKY_WALK_IDX_W+:`TKY_WALK_IDX_W];
         end
       end
 
       // Start a new walk in a free slot
-      if (!found) begin
+      if (!page_walked) begin
         for (s = WALKS - 1; s >= 0; s = s - 1) begin
           if (!busy[s] && !taken[s]) begin
             found    = 1'b1;

@@ -41,7 +41,7 @@ class Bench:
         self.sent = [0, 0]
         self.events = [0, 0]
         self.stats = {"new": 0, "merged": 0, "full": 0, "done": 0, "cancelled": 0, "faulted": 0,
-                      "write_joined_read": 0}
+                      "write_joined_read": 0, "read_refused_by_write": 0}
         self.vpns = [self.rng.getrandbits(27) for _ in range(5)]
 
     def idle(self):
@@ -181,21 +181,26 @@ class Bench:
         new_this_cycle = []
         for p, key in self.presented:
             tid, vpn, asid, write = key
-            compatible = [
+            # A miss waits for a walk of its page, but one without write intent never takes the
+            # answer of a walk with write intent, which may be a refusal to set D
+            same_page = [
                 n for n, walk in enumerate(self.slots)
                 if walk is not None and walk.key[:3] == key[:3]
             ]
+            compatible = [n for n in same_page if write or not self.slots[n].key[3]]
             if full >> p & 1:
                 assert not (accepted >> p & 1), f"{where}: port {p} both accepted and full"
                 assert not compatible, f"{where}: port {p} full but walk {compatible} fits"
-                assert all(walk is not None for walk in self.slots), f"{where}: port {p} full with a free slot"
+                assert same_page or all(walk is not None for walk in self.slots), \
+                    f"{where}: port {p} full with a free slot"
                 self.stats["full"] += 1
+                self.stats["read_refused_by_write"] += bool(same_page)
                 continue
             assert accepted >> p & 1, f"{where}: port {p} got no answer"
             walk_id = field(ids, p, 1)
             walk = self.slots[walk_id]
             if walk is None:
-                assert not compatible, f"{where}: port {p} started a walk while {compatible} fits"
+                assert not same_page, f"{where}: port {p} started a walk while {same_page} walks its page"
                 self.slots[walk_id] = Walk(key, self.cycle)
                 new_this_cycle.append(walk_id)
                 self.stats["new"] += 1
@@ -270,7 +275,8 @@ async def random_traffic(dut):
             dut._log.info("cycle %d: %s", bench.cycle, bench.stats)
     await drain(bench)
     dut._log.info("drained: %s, requests per thread %s", bench.stats, bench.sent)
-    for kind in ("new", "merged", "full", "cancelled", "faulted", "write_joined_read"):
+    for kind in ("new", "merged", "full", "cancelled", "faulted", "write_joined_read",
+                 "read_refused_by_write"):
         assert bench.stats[kind] > 20, f"too few {kind} cases: {bench.stats}"
 
 
@@ -327,3 +333,39 @@ async def store_waits_for_load_walk(dut):
     await drain(bench)
     assert bench.stats["write_joined_read"] == 13, bench.stats
     assert sum(bench.sent) == 2 * 12 + 1, f"requests per thread {bench.sent}"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def load_refused_by_write_walk(dut):
+    """A miss without write intent never joins a write walk of its page, which may refuse D."""
+    bench = await start(dut, 11)
+    page = (THREADS - 1, bench.vpns[2], 1)
+    refused = 0
+    for round_index in range(12):
+        # Start a write walk, then miss a load on its page while the walk waits or runs
+        await bench.step(ready_rate=0.0, fence_rate=0.0, forced={2: page + (1,)})
+        ready = 0.0 if round_index % 2 else 1.0
+        for _ in range(round_index % 4):
+            await bench.step(ready_rate=ready, fence_rate=0.0, forced={})
+        await bench.step(ready_rate=ready, fence_rate=0.0, forced={0: page + (0,)})
+        await bench.step(ready_rate=ready, fence_rate=0.0, forced={})
+        walks = [w.key for w in bench.slots if w is not None and w.key[:3] == page]
+        assert walks == [page + (1,)], f"round {round_index}: walks of the page {walks}"
+        assert bench.stats["read_refused_by_write"] == refused + 1, bench.stats
+        refused += 1
+        await drain(bench)
+
+        # Once the write walk has finished, the load starts a walk of its own
+        await bench.step(ready_rate=0.0, fence_rate=0.0, forced={0: page + (0,)})
+        await bench.step(ready_rate=0.0, fence_rate=0.0, forced={})
+        walks = [w.key for w in bench.slots if w is not None and w.key[:3] == page]
+        assert walks == [page + (0,)], f"round {round_index}: walks after the write {walks}"
+        await drain(bench)
+        dut._log.info("round %d: %s", round_index, bench.stats)
+
+    # Also refuse a load behind a write walk started by an earlier port in the same cycle
+    await bench.step(ready_rate=0.0, fence_rate=0.0, forced={0: page + (1,), 2: page + (0,)})
+    await bench.step(ready_rate=0.0, fence_rate=0.0, forced={})
+    await drain(bench)
+    assert bench.stats["read_refused_by_write"] == 13, bench.stats
+    assert bench.stats["merged"] == 0, bench.stats
