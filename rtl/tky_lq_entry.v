@@ -143,8 +143,8 @@ module tky_lq_entry #(
   reg [                `TKY_MSHR_IDX_W-1:0] fill_idx_hist      [   1:HISTORY];
   reg [                                2:1] fill_error_hist;
   reg [                          HISTORY:1] free_any_hist;
-  reg [                          HISTORY:1] walk_valid_hist;
-  reg [                `TKY_WALK_IDX_W-1:0] walk_id_hist       [   1:HISTORY];
+  reg                                       walk_valid_last;
+  reg [                `TKY_WALK_IDX_W-1:0] walk_id_last;
   reg [                 `TKY_TLB_FLT_W-1:0] walk_fault_last;
   reg [                          HISTORY:1] walk_free_hist;
   reg [                          HISTORY:1] sq_data_valid_hist;
@@ -277,14 +277,12 @@ module tky_lq_entry #(
         end
         `TKY_PARK_MSHR_FULL: event_hit = mshr_free_any || (|free_any_hist);
         `TKY_PARK_TLB: begin
+          // Take only answers from E3 on, when the slot already holds this load's walk
           event_hit = walk_done_valid && park_wait[`TKY_WALK_IDX_W-1:0] == walk_done_id;
           if (event_hit) wb_fault[k] = tlb_fault(walk_done_fault);
-          if (walk_valid_hist[1] && park_wait[`TKY_WALK_IDX_W-1:0] == walk_id_hist[1] &&
-              wb_fault[k] == `TKY_FAULT_NONE)
-            wb_fault[k] = tlb_fault(walk_fault_last);
-          for (h = 1; h <= HISTORY; h = h + 1) begin
-            if (walk_valid_hist[h] && park_wait[`TKY_WALK_IDX_W-1:0] == walk_id_hist[h])
-              event_hit = 1'b1;
+          if (walk_valid_last && park_wait[`TKY_WALK_IDX_W-1:0] == walk_id_last) begin
+            if (wb_fault[k] == `TKY_FAULT_NONE) wb_fault[k] = tlb_fault(walk_fault_last);
+            event_hit = 1'b1;
           end
         end
         `TKY_PARK_WALK_FULL: event_hit = walk_free || (|walk_free_hist);
@@ -503,13 +501,13 @@ module tky_lq_entry #(
       fill_valid_hist <= {HISTORY{1'b0}};
       fill_error_hist <= 2'b00;
       free_any_hist <= {HISTORY{1'b0}};
-      walk_valid_hist <= {HISTORY{1'b0}};
+      walk_valid_last <= 1'b0;
+      walk_id_last <= {`TKY_WALK_IDX_W{1'b0}};
       walk_fault_last <= `TKY_TLB_FLT_NONE;
       walk_free_hist <= {HISTORY{1'b0}};
       sq_data_valid_hist <= {HISTORY{1'b0}};
       for (h = 1; h <= HISTORY; h = h + 1) begin
         fill_idx_hist[h] <= {`TKY_MSHR_IDX_W{1'b0}};
-        walk_id_hist[h] <= {`TKY_WALK_IDX_W{1'b0}};
         sq_data_idx_hist[h] <= {`TKY_SQ_IDX_W{1'b0}};
         sq_release_hist[h] <= {SQ_DEPTH{1'b0}};
         csb_valid_hist[h] <= {`TKY_MAX_THREADS{1'b0}};
@@ -524,19 +522,18 @@ module tky_lq_entry #(
       fill_valid_hist <= {fill_valid_hist[HISTORY-1:1], mshr_fill_valid};
       fill_error_hist <= {fill_error_hist[1], mshr_fill_error};
       free_any_hist <= {free_any_hist[HISTORY-1:1], mshr_free_any};
-      walk_valid_hist <= {walk_valid_hist[HISTORY-1:1], walk_done_valid};
+      walk_valid_last <= walk_done_valid;
+      walk_id_last <= walk_done_id;
       walk_fault_last <= walk_done_fault;
       walk_free_hist <= {walk_free_hist[HISTORY-1:1], walk_free};
       sq_data_valid_hist <= {sq_data_valid_hist[HISTORY-1:1], sq_data_valid};
       fill_idx_hist[1] <= mshr_fill_idx;
-      walk_id_hist[1] <= walk_done_id;
       sq_data_idx_hist[1] <= sq_data_idx;
       sq_release_hist[1] <= sq_release;
       csb_valid_hist[1] <= csb_free_valid;
       csb_idx_hist[1] <= csb_free_idx;
       for (h = 2; h <= HISTORY; h = h + 1) begin
         fill_idx_hist[h] <= fill_idx_hist[h-1];
-        walk_id_hist[h] <= walk_id_hist[h-1];
         sq_data_idx_hist[h] <= sq_data_idx_hist[h-1];
         sq_release_hist[h] <= sq_release_hist[h-1];
         csb_valid_hist[h] <= csb_valid_hist[h-1];

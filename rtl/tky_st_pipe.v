@@ -191,15 +191,10 @@ module tky_st_pipe #(
   reg  [       `TKY_TID_W-1:0] s3_tid_reg;
   reg  [       `TKY_ROB_W-1:0] s3_rob_reg;
   reg  [    `TKY_SQ_IDX_W-1:0] s3_sq_idx_reg;
-  reg                          s3_seen_done_reg;
-  reg  [  `TKY_WALK_IDX_W-1:0] s3_seen_id_reg;
-  reg  [   `TKY_TLB_FLT_W-1:0] s3_seen_fault_reg;
   reg                          s3_seen_free_reg;
   wire                         s3_kill;
   wire                         s3_done_now;
-  wire                         s3_done_before;
   reg  [     `TKY_FAULT_W-1:0] s3_fault;
-  reg  [   `TKY_TLB_FLT_W-1:0] s3_walk_fault;
 
   assign flush_valid = s_flush_valid & THREAD_MASK;
 
@@ -437,36 +432,29 @@ module tky_st_pipe #(
   assign srch_mask1 = s2_mask1_reg;
   assign srch_two_words = s2_two_reg;
 
-  // Pass the walk result on in S3, catching a walk that finished in S2 or S3
+  // Pass the walk result on in S3. An accepted miss holds its walk slot from this cycle, so an
+  // answer of the cycle before belongs to the walk that the slot held until then and is not taken.
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
       s3_tid_reg <= {`TKY_TID_W{1'b0}};
       s3_rob_reg <= {`TKY_ROB_W{1'b0}};
       s3_sq_idx_reg <= {`TKY_SQ_IDX_W{1'b0}};
-      s3_seen_done_reg <= 1'b0;
-      s3_seen_id_reg <= {`TKY_WALK_IDX_W{1'b0}};
-      s3_seen_fault_reg <= {`TKY_TLB_FLT_W{1'b0}};
       s3_seen_free_reg <= 1'b0;
     end else begin
       s3_valid_reg <= miss_valid;
       s3_tid_reg <= s2_tid_reg;
       s3_rob_reg <= s2_rob_reg;
       s3_sq_idx_reg <= s2_sq_idx_reg;
-      s3_seen_done_reg <= walk_done_valid;
-      s3_seen_id_reg <= walk_done_id;
-      s3_seen_fault_reg <= walk_done_fault;
       s3_seen_free_reg <= walk_free;
     end
   end
 
   assign s3_kill = flushed(flush_valid, s_flush_rob, s3_tid_reg, s3_rob_reg);
   assign s3_done_now = walk_done_valid && (walk_done_id == miss_rsp_walk_id);
-  assign s3_done_before = s3_seen_done_reg && (s3_seen_id_reg == miss_rsp_walk_id);
 
   always @(*) begin
-    s3_walk_fault = s3_done_now ? walk_done_fault : s3_seen_fault_reg;
-    case (s3_walk_fault)
+    case (walk_done_fault)
       `TKY_TLB_FLT_PAGE:   s3_fault = `TKY_FAULT_PAGE;
       `TKY_TLB_FLT_ACCESS: s3_fault = `TKY_FAULT_ACCESS;
       default:             s3_fault = `TKY_FAULT_NONE;
@@ -477,11 +465,9 @@ module tky_st_pipe #(
   assign ww_valid = s3_valid_reg && !s3_kill;
   assign ww_sq_idx = s3_sq_idx_reg;
   assign ww_walk_id = miss_rsp_walk_id;
-  assign ww_done = miss_rsp_accepted ? (s3_done_now || s3_done_before) :
-      (walk_free || s3_seen_free_reg);
+  assign ww_done = miss_rsp_accepted ? s3_done_now : (walk_free || s3_seen_free_reg);
   assign ww_full = !miss_rsp_accepted;
-  assign ww_fault = (miss_rsp_accepted && (s3_done_now || s3_done_before)) ? s3_fault :
-      `TKY_FAULT_NONE;
+  assign ww_fault = (miss_rsp_accepted && s3_done_now) ? s3_fault : `TKY_FAULT_NONE;
 
   function automatic flushed;
     input [`TKY_MAX_THREADS-1:0] flush_vec;

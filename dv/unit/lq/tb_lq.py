@@ -641,7 +641,10 @@ class Bench:
                 elif ld.cause in EVENT_CAUSES:
                     hit = False
                     fault = FAULT_NONE
-                    for e in range(c0 - 2, c0 + 2):
+                    # A walk slot holds the load's own walk only from E3, so earlier answers of
+                    # the slot belong to another walk
+                    first = c0 if ld.cause == PARK_TLB else c0 - 2
+                    for e in range(first, c0 + 2):
                         past = self.events.get(e)
                         if past is None:
                             continue

@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 CYCLES = int(os.environ.get("TB_CYCLES", "3000"))
 FAULT_NONE, FAULT_PAGE, FAULT_ACCESS, FAULT_MISALIGN = 0, 1, 2, 3
 SOP_STORE, SOP_AMO = 0, 1
+TLB_FLT_NONE, TLB_FLT_PAGE, TLB_FLT_ACCESS = 0, 1, 2
 SIZES = (1, 2, 4, 8)
 MASK64 = (1 << 64) - 1
 
@@ -51,7 +52,6 @@ class Bench:
         self.expected_ww = {}
         self.inflight = []
         self.rob_base = [self.rng.randrange(256), self.rng.randrange(256)]
-        self.last_walk_done = None
         self.last_walk_free = False
         self.held = None
         self.flush = None
@@ -253,13 +253,13 @@ class Bench:
         assert ww == int(exp_ww), f"cycle {c}: ww_valid {ww}"
         if exp_ww:
             accepted, walk_id = rsp
+            # An accepted miss holds its slot from S3, so only an answer in S3 is its own. An
+            # answer in S2 belongs to the walk that the slot held before.
             done_now = int(d.walk_done_valid.value) and int(d.walk_done_id.value) == walk_id
-            done_before = self.last_walk_done is not None and self.last_walk_done[0] == walk_id
             free = int(d.walk_free.value) or self.last_walk_free
             if accepted:
-                exp_done = int(bool(done_now or done_before))
-                raw = int(d.walk_done_fault.value) if done_now else \
-                    (self.last_walk_done[1] if done_before else 0)
+                exp_done = int(bool(done_now))
+                raw = int(d.walk_done_fault.value) if done_now else 0
             else:
                 exp_done = int(bool(free))
                 raw = 0
@@ -271,8 +271,6 @@ class Bench:
             assert int(d.ww_fault.value) == (raw if exp_done and accepted else 0), \
                 f"cycle {c}: ww_fault"
             self.counts["ww"] += 1
-        self.last_walk_done = (int(d.walk_done_id.value), int(d.walk_done_fault.value)) \
-            if int(d.walk_done_valid.value) else None
         self.last_walk_free = bool(int(d.walk_free.value))
 
         # Advance the model's pipe
@@ -325,3 +323,97 @@ async def st_pipe_random(dut):
             dut._log.info("cycle %d: %s", cycle, bench.counts)
     dut._log.info("done: %s", bench.counts)
     assert bench.counts["split"] > 20 and bench.counts["miss"] > 20 and bench.counts["ww"] > 10
+
+
+class Directed:
+    """Drives one store-slot operation at a time, with the DTLB and walk answers of each stage."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+
+    def idle(self):
+        d = self.dut
+        for name in ("s_sta_valid", "s_flush_valid", "rpl_valid", "tlb_hit", "tlb_miss",
+                     "tlb_fault", "miss_rsp_accepted", "miss_rsp_walk_id", "walk_done_valid",
+                     "walk_done_id", "walk_done_fault", "walk_free", "look_tid", "look_rob",
+                     "look_size", "look_op", "s_sta_sq_idx", "s_sta_base", "s_sta_offset"):
+            getattr(d, name).value = 0
+        d.ctx_asid.value = 0x1234 | (0x5678 << 16)
+
+    async def step(self, **drive):
+        """Drive one cycle's inputs after the falling edge; return the outputs of that cycle."""
+        d = self.dut
+        await FallingEdge(d.clk)
+        self.cycle += 1
+        self.idle()
+        for name, value in drive.items():
+            getattr(d, name).value = value
+        await ReadOnly()
+        names = ("s_sta_ready", "tlb_valid", "tlb_store", "miss_valid", "miss_write", "miss_vpn",
+                 "ww_valid", "ww_sq_idx", "ww_done", "ww_full", "ww_walk_id", "ww_fault",
+                 "aw_valid", "aw_miss", "aw_fault")
+        return {name: int(getattr(d, name).value) for name in names}
+
+    async def run(self, idx, va, op, walk_id, done_s2=None, done_s3=None):
+        """Send one 8-byte access that misses the DTLB; return the S1, S2 and S3 outputs.
+
+        done_s2 and done_s3 are (slot, fault) answers of the walk port in those cycles."""
+        s0 = await self.step(s_sta_valid=1, s_sta_sq_idx=idx, s_sta_base=va, look_tid=0,
+                             look_rob=5, look_size=3, look_op=op)
+        assert s0["s_sta_ready"], f"cycle {self.cycle}: address not taken"
+        s1 = await self.step(tlb_miss=1)
+        walk = {}
+        if done_s2 is not None:
+            walk = dict(walk_done_valid=1, walk_done_id=done_s2[0], walk_done_fault=done_s2[1],
+                        walk_free=1)
+        s2 = await self.step(**walk)
+        walk = dict(miss_rsp_accepted=1, miss_rsp_walk_id=walk_id)
+        if done_s3 is not None:
+            walk.update(walk_done_valid=1, walk_done_id=done_s3[0], walk_done_fault=done_s3[1],
+                        walk_free=1)
+        s3 = await self.step(**walk)
+        await self.step()
+        return s1, s2, s3
+
+
+async def directed_start(dut):
+    bench = Directed(dut)
+    bench.idle()
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return bench
+
+
+@cocotb.test()
+async def st_pipe_slot_answer_before_miss(dut):
+    """A miss given a walk slot takes no answer that the slot gave in the cycle before."""
+    bench = await directed_start(dut)
+    for slot in (0, 1):
+        for fault in (TLB_FLT_PAGE, TLB_FLT_ACCESS, TLB_FLT_NONE):
+            va = 0x4000_0000 + 0x1000 * (slot * 4 + fault)
+            s1, s2, s3 = await bench.run(idx=7, va=va, op=SOP_STORE, walk_id=slot,
+                                         done_s2=(slot, fault))
+            assert s2["miss_valid"] and s2["aw_miss"], f"cycle {bench.cycle}: no miss request"
+            assert s3["ww_valid"] and s3["ww_walk_id"] == slot and not s3["ww_full"]
+            assert s3["ww_done"] == 0 and s3["ww_fault"] == FAULT_NONE, (
+                f"slot {slot} fault {fault}: took the slot's previous answer, done "
+                f"{s3['ww_done']} fault {s3['ww_fault']}")
+            dut._log.info("slot %d, answer %d in S2: walk result waits for its own answer", slot, fault)
+
+            # The answer in S3 is the miss's own, because the slot is already held for it
+            s1, s2, s3 = await bench.run(idx=8, va=va, op=SOP_STORE, walk_id=slot,
+                                         done_s3=(slot, fault))
+            assert s3["ww_done"] == 1 and s3["ww_fault"] == fault, (
+                f"slot {slot} fault {fault}: own answer in S3 gave done {s3['ww_done']} "
+                f"fault {s3['ww_fault']}")
+
+            # The other slot's answer in S3 is not the miss's
+            s1, s2, s3 = await bench.run(idx=9, va=va, op=SOP_STORE, walk_id=slot,
+                                         done_s3=(1 - slot, fault))
+            assert s3["ww_done"] == 0 and s3["ww_fault"] == FAULT_NONE
+
