@@ -148,6 +148,7 @@ module tky_st_pipe #(
   reg  [  `TKY_WORD_BYTES-1:0] s1_mask1_reg;
   reg                          s1_two_reg;
   reg                          s1_misaligned_reg;
+  reg                          s1_lr_reg;
   reg  [     `TKY_FAULT_W-1:0] s1_prefault_reg;
   reg                          s1_prefault_high_reg;
   reg  [       `TKY_PPN_W-1:0] s1_ppn0_reg;
@@ -182,6 +183,7 @@ module tky_st_pipe #(
   reg  [     `TKY_FAULT_W-1:0] s2_fault_reg;
   reg                          s2_miss_reg;
   reg                          s2_miss_high_reg;
+  reg                          s2_write_reg;
   reg  [       `TKY_VPN_W-1:0] s2_miss_vpn_reg;
   reg  [       WORD_OFF_W-1:0] s2_word1_reg;
   wire                         s2_kill;
@@ -288,7 +290,7 @@ module tky_st_pipe #(
   assign tlb_valid = s1_valid_reg && !s1_misaligned_reg;
   assign tlb_tid = s1_tid_reg;
   assign tlb_va = s1_look_va_reg;
-  assign tlb_store = 1'b1;
+  assign tlb_store = !s1_lr_reg;
 
   assign tlb_missed = tlb_miss || (!tlb_hit && (tlb_fault == `TKY_FAULT_NONE));
   assign part0_ppn = s1_high_reg ? s1_ppn0_reg : tlb_ppn;
@@ -332,6 +334,7 @@ module tky_st_pipe #(
       s1_sq_idx_reg <= {`TKY_SQ_IDX_W{1'b0}};
       s1_two_reg <= 1'b0;
       s1_misaligned_reg <= 1'b0;
+      s1_lr_reg <= 1'b0;
       s1_prefault_reg <= {`TKY_FAULT_W{1'b0}};
       s1_prefault_high_reg <= 1'b0;
       s1_miss0_reg <= 1'b0;
@@ -349,6 +352,7 @@ module tky_st_pipe #(
       s1_sq_idx_reg <= s0_sq_idx;
       s1_two_reg <= s0_split && !(s0_atomic && s0_misaligned);
       s1_misaligned_reg <= s0_atomic && s0_misaligned;
+      s1_lr_reg <= (s0_op == `TKY_SOP_LR);
       s1_prefault_reg <= take_rpl ? rpl_prefault : `TKY_FAULT_NONE;
       s1_prefault_high_reg <= take_rpl && rpl_prefault_high;
       s1_miss0_reg <= 1'b0;
@@ -401,6 +405,7 @@ module tky_st_pipe #(
     s2_miss_vpn_reg <= s1_miss_high ? s1_look_va_reg[`TKY_SV39_W-1:`TKY_PAGE_OFF_W] :
         s1_va_reg[`TKY_SV39_W-1:`TKY_PAGE_OFF_W];
     s2_word1_reg <= s1_next_va_reg[`TKY_PAGE_OFF_W-1:LOW_W];
+    s2_write_reg <= !s1_lr_reg;
   end
 
   assign s2_kill = flushed(flush_valid, s_flush_rob, s2_tid_reg, s2_rob_reg);
@@ -421,7 +426,7 @@ module tky_st_pipe #(
   assign miss_tid = s2_tid_reg;
   assign miss_vpn = s2_miss_vpn_reg;
   assign miss_asid = ctx_asid[s2_tid_reg*`TKY_ASID_W+:`TKY_ASID_W];
-  assign miss_write = 1'b1;
+  assign miss_write = s2_write_reg;
 
   assign srch_valid = s2_valid_reg && !s2_kill && !s2_miss_reg && (s2_fault_reg == `TKY_FAULT_NONE);
   assign srch_tid = s2_tid_reg;

@@ -9,7 +9,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 CYCLES = int(os.environ.get("TB_CYCLES", "3000"))
 FAULT_NONE, FAULT_PAGE, FAULT_ACCESS, FAULT_MISALIGN = 0, 1, 2, 3
-SOP_STORE, SOP_AMO = 0, 1
+SOP_STORE, SOP_AMO, SOP_LR, SOP_SC = 0, 1, 2, 3
+ATOMICS = (SOP_AMO, SOP_LR, SOP_SC)
 TLB_FLT_NONE, TLB_FLT_PAGE, TLB_FLT_ACCESS = 0, 1, 2
 SIZES = (1, 2, 4, 8)
 MASK64 = (1 << 64) - 1
@@ -36,7 +37,7 @@ class Op:
         span = ((1 << size) - 1) << (va & 7)
         self.mask0 = span & 0xFF
         self.mask1 = span >> 8
-        misaligned = op == SOP_AMO and va % size != 0
+        misaligned = op in ATOMICS and va % size != 0
         self.misaligned = misaligned
         self.two = bool(self.mask1) and not misaligned
         self.va1 = ((va >> 3) + 1 << 3) & MASK64
@@ -56,7 +57,7 @@ class Bench:
         self.held = None
         self.flush = None
         self.counts = {"aw": 0, "split": 0, "miss": 0, "fault": 0, "killed": 0, "replay": 0,
-                       "ww": 0}
+                       "ww": 0, "lr_lookup": 0, "lr_miss": 0}
 
     def page(self, tid, vpn):
         key = (tid, vpn)
@@ -106,11 +107,15 @@ class Bench:
         self.idle()
         d.ctx_asid.value = 0x1234 | (0x5678 << 16)
 
-        # DTLB answer for the S1 lookup, from the model's pages
+        # DTLB answer for the S1 lookup, from the model's pages. An LR is looked up as a load.
         if int(d.tlb_valid.value):
             tid = int(d.tlb_tid.value)
             va = int(d.tlb_va.value)
-            assert int(d.tlb_store.value) == 1
+            in_s1 = [op for op, stage in self.inflight if stage == 1 or (op.two and stage == 2)]
+            assert len(in_s1) == 1, f"cycle {c}: DTLB lookup with S1 holding {len(in_s1)} ops"
+            assert int(d.tlb_store.value) == int(in_s1[0].op != SOP_LR), \
+                f"cycle {c}: op {in_s1[0].op} looked up with store {int(d.tlb_store.value)}"
+            self.counts["lr_lookup"] += int(in_s1[0].op == SOP_LR)
             kind, ppn = self.translate(tid, va)
             d.tlb_hit.value = int(kind == "hit")
             d.tlb_miss.value = int(kind == "miss")
@@ -138,7 +143,7 @@ class Bench:
         tid = rng.randrange(2)
         rob = (self.rob_base[tid] + rng.randrange(40)) & 0xFF
         size_code = rng.randrange(4)
-        op_code = SOP_AMO if rng.random() < 0.05 else SOP_STORE
+        op_code = rng.choice([SOP_AMO, SOP_LR, SOP_SC]) if rng.random() < 0.15 else SOP_STORE
         idx = rng.randrange(48)
         vpn = rng.choice([0x10, 0x11, 0x12, 0x7FFFFFF])
         if rng.random() < 0.2:
@@ -237,7 +242,9 @@ class Bench:
             if exp["miss"]:
                 assert int(d.miss_vpn.value) == exp_vpn
                 assert int(d.miss_asid.value) == (0x1234, 0x5678)[live_done[0].tid]
-                assert int(d.miss_write.value) == 1
+                assert int(d.miss_write.value) == int(live_done[0].op != SOP_LR), \
+                    f"cycle {c}: op {live_done[0].op} walks with write {int(d.miss_write.value)}"
+                self.counts["lr_miss"] += int(live_done[0].op == SOP_LR)
                 self.pending_miss = live_done[0]
                 self.counts["miss"] += 1
             self.counts["fault"] += int(exp["fault"] != 0)
@@ -323,6 +330,7 @@ async def st_pipe_random(dut):
             dut._log.info("cycle %d: %s", cycle, bench.counts)
     dut._log.info("done: %s", bench.counts)
     assert bench.counts["split"] > 20 and bench.counts["miss"] > 20 and bench.counts["ww"] > 10
+    assert bench.counts["lr_lookup"] > 10 and bench.counts["lr_miss"] > 2, bench.counts
 
 
 class Directed:
@@ -417,3 +425,16 @@ async def st_pipe_slot_answer_before_miss(dut):
                                          done_s3=(1 - slot, fault))
             assert s3["ww_done"] == 0 and s3["ww_fault"] == FAULT_NONE
 
+
+@cocotb.test()
+async def st_pipe_lr_translates_as_load(dut):
+    """An LR is looked up and walked as a load, an SC, an AMO and a store with write intent."""
+    bench = await directed_start(dut)
+    for op, name in ((SOP_LR, "LR"), (SOP_SC, "SC"), (SOP_AMO, "AMO"), (SOP_STORE, "store")):
+        s1, s2, s3 = await bench.run(idx=3, va=0x5000_0000, op=op, walk_id=0)
+        wants_write = int(op != SOP_LR)
+        assert s1["tlb_valid"] and s1["tlb_store"] == wants_write, \
+            f"{name}: DTLB lookup with store {s1['tlb_store']}"
+        assert s2["miss_valid"] and s2["miss_write"] == wants_write, \
+            f"{name}: walk request with write intent {s2['miss_write']}"
+        dut._log.info("%s: lookup store %d, walk write %d", name, s1["tlb_store"], s2["miss_write"])
