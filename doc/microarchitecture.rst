@@ -158,6 +158,10 @@ ready entries per cycle, oldest first within a thread, and the threads
 alternate priority. A park that arrives in the cycle of its wake event, or
 up to three cycles after it, is woken at once, so no wake is lost. A flush
 compares every entry's ROB index with the flush index in one cycle.
+A park on a walk is the exception. It takes only the walk answers of E3 and
+later, because the slot holds the load's own walk only from the cycle that
+the miss is accepted, and an earlier answer of the slot belongs to the walk
+it held before.
 
 Load queue parts
 ~~~~~~~~~~~~~~~~
@@ -458,7 +462,8 @@ Translation
 bit, VPN, page size, PPN and PTE permission bits. Its three lookup ports
 answer in the cycle of the lookup with exactly one of hit, miss or fault,
 and the PPN already holds the VA bits of a superpage. A store to an entry
-with D clear is a miss with write intent. An install replaces any entry of
+with D clear is a miss with write intent. An LR is looked up as a load, so it
+needs R (or X with MXR) and never D. An install replaces any entry of
 the same thread whose page overlaps, so a lookup never hits two entries.
 Replacement takes the first invalid entry, else a round-robin pointer.
 
@@ -477,10 +482,17 @@ change is not made in this release.
 
 ``tky_tlb_miss`` registers the misses of the three ports and answers in the
 next cycle with a walk slot or "full". A miss to a page that a walk of the
-same thread already covers joins it, a write-intent miss only a write walk.
-When a walk returns, the entry is installed unless an SFENCE.VMA of that
-thread arrived while it was in flight, and the walk-done broadcast carries
-any fault to the waiting loads and stores.
+same thread already covers joins it, so a page has one walk at a time. A
+miss without write intent (a load or LR) is answered "full" by a write-intent
+walk of its page instead, because that walk's fault can be the walker's
+refusal to set D. It translates again after a walk finishes. A write-intent
+miss joins a walk without write intent, whose faults hold for every access,
+and misses again on the replay if the installed entry has D clear. When a
+walk returns, the entry is installed unless an SFENCE.VMA of that thread
+arrived while it was in flight, and the walk-done broadcast carries any
+fault to the waiting loads and stores. A miss holds its slot from the cycle
+it is accepted until the slot's answer, so the first answer of that slot from
+that cycle on is its own.
 
 Registers
 ---------
@@ -976,7 +988,9 @@ low part first, and ``s_sta_ready`` is low in the second. Its entry gets two
 word addresses. The outcome is chosen in this order: a misaligned atomic,
 a fault of the low part, a miss of the low part, a fault of the high part,
 a miss of the high part. A fault of the high part reports the address of
-its first byte. A miss sends a walk with write intent and parks the entry.
+its first byte. A miss sends a walk and parks the entry. The walk has write
+intent unless the operation is an LR, which is looked up and walked as a
+load.
 The entry is offered again on the replay port when its walk finishes, or
 when a walk slot frees after a full answer. The offer comes from registers:
 ``tky_sq_state`` picks the entry one-hot a cycle ahead and registers its
@@ -984,8 +998,9 @@ fields, and ``tky_sq_addr`` reads that entry's VA into a register in the
 same cycle. An offer stays until the
 store pipe takes it. A taken entry leaves the replay state in the next
 cycle, which withdraws the offer, and the next entry is offered one cycle
-later. The S3 stage also catches a walk
-that finishes in the S2 or S3 cycle. If the walk faulted and the same part
+later. The S3 stage also catches the answer of a walk that finishes in the
+S3 cycle. An answer of the slot in S2 belongs to the walk that the slot held
+before and is not taken. If the walk faulted and the same part
 misses again on the replay, the store takes the walker's fault. A replay
 wins S0 over a new store address. A flush kills a store-address operation
 in any stage.

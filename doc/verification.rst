@@ -34,7 +34,7 @@ Testbenches
      - Forwarding, coalescing, drain order, completion and flush, against a model of both
    * - ``dv/unit/st_path``
      - Store path
-     - Store pipe, SQ and CSB under random traffic
+     - Store pipe, SQ and CSB under random traffic, the lookup kind and walk intent of each store-slot operation, and the walk answers a miss may take
    * - ``dv/unit/ld_pipe``
      - Arbiter and load pipes
      - Every record, wakeup, writeback, cancel and result against stand-ins for the neighbours
@@ -64,7 +64,7 @@ Testbenches
      - Lookups, permissions, installs, SFENCE.VMA
    * - ``dv/unit/tlb_miss``
      - ``tky_tlb_miss``
-     - Walk merging, two slots, cancel on SFENCE.VMA
+     - Walk merging, a miss without write intent refused by a write-intent walk of its page, two slots, cancel on SFENCE.VMA
    * - ``dv/unit/csr``
      - ``tky_csr``
      - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot, and the offsets and ID value of ``tky_lsu_regs.h`` against the register map
