@@ -25,7 +25,12 @@ module tky_st_pipe_sva (
     input wire [               `TKY_FAULT_W-1:0] aw_fault,
     input wire                                   miss_valid,
     input wire                                   srch_valid,
-    input wire                                   ww_valid
+    input wire                                   ww_valid,
+    input wire                                   ww_full,
+    input wire                                   ww_done,
+    input wire [            `TKY_WALK_IDX_W-1:0] ww_walk_id,
+    input wire                                   walk_done_valid,
+    input wire [            `TKY_WALK_IDX_W-1:0] walk_done_id
 );
 
   // Arm the checks once reset has been applied, so random start-up values are not checked
@@ -75,6 +80,12 @@ module tky_st_pipe_sva (
       miss_valid
   ));
 
+  // An accepted miss is done only by its slot's answer in S3, because an earlier answer of the
+  // slot belongs to the walk that the slot held before
+  a_ww_own_answer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (ww_valid && !ww_full && ww_done) |-> (walk_done_valid && (walk_done_id == ww_walk_id)));
+
   // Reach a split store
   c_split :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_valid_reg && s1_two_reg && s1_high_reg);
@@ -82,27 +93,32 @@ module tky_st_pipe_sva (
 endmodule
 
 bind tky_st_pipe tky_st_pipe_sva u_tky_st_pipe_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_sta_valid  (s_sta_valid),
-    .s_sta_ready  (s_sta_ready),
-    .s_sta_sq_idx (s_sta_sq_idx),
-    .s_sta_base   (s_sta_base),
-    .s_sta_offset (s_sta_offset),
-    .take_sta     (take_sta),
-    .look_tid     (look_tid),
-    .look_rob     (look_rob),
-    .s_flush_valid(s_flush_valid),
-    .s_flush_rob  (s_flush_rob),
-    .rpl_valid    (rpl_valid),
-    .rpl_take     (rpl_take),
-    .s1_valid_reg (s1_valid_reg),
-    .s1_two_reg   (s1_two_reg),
-    .s1_high_reg  (s1_high_reg),
-    .aw_valid     (aw_valid),
-    .aw_miss      (aw_miss),
-    .aw_fault     (aw_fault),
-    .miss_valid   (miss_valid),
-    .srch_valid   (srch_valid),
-    .ww_valid     (ww_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_sta_valid    (s_sta_valid),
+    .s_sta_ready    (s_sta_ready),
+    .s_sta_sq_idx   (s_sta_sq_idx),
+    .s_sta_base     (s_sta_base),
+    .s_sta_offset   (s_sta_offset),
+    .take_sta       (take_sta),
+    .look_tid       (look_tid),
+    .look_rob       (look_rob),
+    .s_flush_valid  (s_flush_valid),
+    .s_flush_rob    (s_flush_rob),
+    .rpl_valid      (rpl_valid),
+    .rpl_take       (rpl_take),
+    .s1_valid_reg   (s1_valid_reg),
+    .s1_two_reg     (s1_two_reg),
+    .s1_high_reg    (s1_high_reg),
+    .aw_valid       (aw_valid),
+    .aw_miss        (aw_miss),
+    .aw_fault       (aw_fault),
+    .miss_valid     (miss_valid),
+    .srch_valid     (srch_valid),
+    .ww_valid       (ww_valid),
+    .ww_full        (ww_full),
+    .ww_done        (ww_done),
+    .ww_walk_id     (ww_walk_id),
+    .walk_done_valid(walk_done_valid),
+    .walk_done_id   (walk_done_id)
 );

@@ -84,8 +84,8 @@ module tky_tlb_miss_sva #(
       reg [`TKY_ASID_W-1:0] held_asid;
 
       always @(posedge clk) begin
-        held_check  <= miss_rsp_accepted[r] && !answered;
-        held_accept <= miss_rsp_accepted[r];
+        held_check  <= rst_n && miss_rsp_accepted[r] && !answered;
+        held_accept <= rst_n && miss_rsp_accepted[r];
         held_id     <= id;
         held_write  <= req_write_reg[r];
         held_tid    <= req_tid_reg[r*`TKY_TID_W+:`TKY_TID_W];
