@@ -148,6 +148,7 @@ module tky_st_pipe #(
   reg  [  `TKY_WORD_BYTES-1:0] s1_mask1_reg;
   reg                          s1_two_reg;
   reg                          s1_misaligned_reg;
+  reg                          s1_lr_reg;
   reg  [     `TKY_FAULT_W-1:0] s1_prefault_reg;
   reg                          s1_prefault_high_reg;
   reg  [       `TKY_PPN_W-1:0] s1_ppn0_reg;
@@ -182,6 +183,7 @@ module tky_st_pipe #(
   reg  [     `TKY_FAULT_W-1:0] s2_fault_reg;
   reg                          s2_miss_reg;
   reg                          s2_miss_high_reg;
+  reg                          s2_write_reg;
   reg  [       `TKY_VPN_W-1:0] s2_miss_vpn_reg;
   reg  [       WORD_OFF_W-1:0] s2_word1_reg;
   wire                         s2_kill;
@@ -191,15 +193,10 @@ module tky_st_pipe #(
   reg  [       `TKY_TID_W-1:0] s3_tid_reg;
   reg  [       `TKY_ROB_W-1:0] s3_rob_reg;
   reg  [    `TKY_SQ_IDX_W-1:0] s3_sq_idx_reg;
-  reg                          s3_seen_done_reg;
-  reg  [  `TKY_WALK_IDX_W-1:0] s3_seen_id_reg;
-  reg  [   `TKY_TLB_FLT_W-1:0] s3_seen_fault_reg;
   reg                          s3_seen_free_reg;
   wire                         s3_kill;
   wire                         s3_done_now;
-  wire                         s3_done_before;
   reg  [     `TKY_FAULT_W-1:0] s3_fault;
-  reg  [   `TKY_TLB_FLT_W-1:0] s3_walk_fault;
 
   assign flush_valid = s_flush_valid & THREAD_MASK;
 
@@ -293,7 +290,7 @@ module tky_st_pipe #(
   assign tlb_valid = s1_valid_reg && !s1_misaligned_reg;
   assign tlb_tid = s1_tid_reg;
   assign tlb_va = s1_look_va_reg;
-  assign tlb_store = 1'b1;
+  assign tlb_store = !s1_lr_reg;
 
   assign tlb_missed = tlb_miss || (!tlb_hit && (tlb_fault == `TKY_FAULT_NONE));
   assign part0_ppn = s1_high_reg ? s1_ppn0_reg : tlb_ppn;
@@ -337,6 +334,7 @@ module tky_st_pipe #(
       s1_sq_idx_reg <= {`TKY_SQ_IDX_W{1'b0}};
       s1_two_reg <= 1'b0;
       s1_misaligned_reg <= 1'b0;
+      s1_lr_reg <= 1'b0;
       s1_prefault_reg <= {`TKY_FAULT_W{1'b0}};
       s1_prefault_high_reg <= 1'b0;
       s1_miss0_reg <= 1'b0;
@@ -354,6 +352,7 @@ module tky_st_pipe #(
       s1_sq_idx_reg <= s0_sq_idx;
       s1_two_reg <= s0_split && !(s0_atomic && s0_misaligned);
       s1_misaligned_reg <= s0_atomic && s0_misaligned;
+      s1_lr_reg <= (s0_op == `TKY_SOP_LR);
       s1_prefault_reg <= take_rpl ? rpl_prefault : `TKY_FAULT_NONE;
       s1_prefault_high_reg <= take_rpl && rpl_prefault_high;
       s1_miss0_reg <= 1'b0;
@@ -406,6 +405,7 @@ module tky_st_pipe #(
     s2_miss_vpn_reg <= s1_miss_high ? s1_look_va_reg[`TKY_SV39_W-1:`TKY_PAGE_OFF_W] :
         s1_va_reg[`TKY_SV39_W-1:`TKY_PAGE_OFF_W];
     s2_word1_reg <= s1_next_va_reg[`TKY_PAGE_OFF_W-1:LOW_W];
+    s2_write_reg <= !s1_lr_reg;
   end
 
   assign s2_kill = flushed(flush_valid, s_flush_rob, s2_tid_reg, s2_rob_reg);
@@ -426,7 +426,7 @@ module tky_st_pipe #(
   assign miss_tid = s2_tid_reg;
   assign miss_vpn = s2_miss_vpn_reg;
   assign miss_asid = ctx_asid[s2_tid_reg*`TKY_ASID_W+:`TKY_ASID_W];
-  assign miss_write = 1'b1;
+  assign miss_write = s2_write_reg;
 
   assign srch_valid = s2_valid_reg && !s2_kill && !s2_miss_reg && (s2_fault_reg == `TKY_FAULT_NONE);
   assign srch_tid = s2_tid_reg;
@@ -437,36 +437,29 @@ module tky_st_pipe #(
   assign srch_mask1 = s2_mask1_reg;
   assign srch_two_words = s2_two_reg;
 
-  // Pass the walk result on in S3, catching a walk that finished in S2 or S3
+  // Pass the walk result on in S3. An accepted miss holds its walk slot from this cycle, so an
+  // answer of the cycle before belongs to the walk that the slot held until then and is not taken.
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
       s3_tid_reg <= {`TKY_TID_W{1'b0}};
       s3_rob_reg <= {`TKY_ROB_W{1'b0}};
       s3_sq_idx_reg <= {`TKY_SQ_IDX_W{1'b0}};
-      s3_seen_done_reg <= 1'b0;
-      s3_seen_id_reg <= {`TKY_WALK_IDX_W{1'b0}};
-      s3_seen_fault_reg <= {`TKY_TLB_FLT_W{1'b0}};
       s3_seen_free_reg <= 1'b0;
     end else begin
       s3_valid_reg <= miss_valid;
       s3_tid_reg <= s2_tid_reg;
       s3_rob_reg <= s2_rob_reg;
       s3_sq_idx_reg <= s2_sq_idx_reg;
-      s3_seen_done_reg <= walk_done_valid;
-      s3_seen_id_reg <= walk_done_id;
-      s3_seen_fault_reg <= walk_done_fault;
       s3_seen_free_reg <= walk_free;
     end
   end
 
   assign s3_kill = flushed(flush_valid, s_flush_rob, s3_tid_reg, s3_rob_reg);
   assign s3_done_now = walk_done_valid && (walk_done_id == miss_rsp_walk_id);
-  assign s3_done_before = s3_seen_done_reg && (s3_seen_id_reg == miss_rsp_walk_id);
 
   always @(*) begin
-    s3_walk_fault = s3_done_now ? walk_done_fault : s3_seen_fault_reg;
-    case (s3_walk_fault)
+    case (walk_done_fault)
       `TKY_TLB_FLT_PAGE:   s3_fault = `TKY_FAULT_PAGE;
       `TKY_TLB_FLT_ACCESS: s3_fault = `TKY_FAULT_ACCESS;
       default:             s3_fault = `TKY_FAULT_NONE;
@@ -477,11 +470,9 @@ module tky_st_pipe #(
   assign ww_valid = s3_valid_reg && !s3_kill;
   assign ww_sq_idx = s3_sq_idx_reg;
   assign ww_walk_id = miss_rsp_walk_id;
-  assign ww_done = miss_rsp_accepted ? (s3_done_now || s3_done_before) :
-      (walk_free || s3_seen_free_reg);
+  assign ww_done = miss_rsp_accepted ? s3_done_now : (walk_free || s3_seen_free_reg);
   assign ww_full = !miss_rsp_accepted;
-  assign ww_fault = (miss_rsp_accepted && (s3_done_now || s3_done_before)) ? s3_fault :
-      `TKY_FAULT_NONE;
+  assign ww_fault = (miss_rsp_accepted && s3_done_now) ? s3_fault : `TKY_FAULT_NONE;
 
   function automatic flushed;
     input [`TKY_MAX_THREADS-1:0] flush_vec;
