@@ -113,7 +113,6 @@ module tky_lq #(
 
   // Wires between the parts
   wire [       LQ_DEPTH-1:0] free_vec;
-  wire [       LQ_DEPTH-1:0] wait_vec;
   wire [       LQ_DEPTH-1:0] ready_vec;
   wire [       LQ_DEPTH-1:0] fenced_vec;
   wire [     2*LQ_DEPTH-1:0] offer_onehot;
@@ -179,7 +178,6 @@ module tky_lq #(
       .tid_vec         (tid_vec),
       .rob_vec         (rob_vec),
       .free_vec        (free_vec),
-      .wait_vec        (wait_vec),
       .ready_vec       (ready_vec)
   );
 
@@ -252,7 +250,6 @@ module tky_lq #(
       .rec_valid      (rec_valid),
       .rec_lq_idx     (rec_lq_idx),
       .rec_va         (rec_va),
-      .wait_vec       (wait_vec),
       .s_ldcmt_lq_idx (s_ldcmt_lq_idx),
       .trn_va         (trn_va),
       .wb_valid       (wb_valid),

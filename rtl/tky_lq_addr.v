@@ -12,7 +12,6 @@ module tky_lq_addr #(
     input wire [                1:0] rec_valid,
     input wire [2*`TKY_LQ_IDX_W-1:0] rec_lq_idx,
     input wire [    2*`TKY_VA_W-1:0] rec_va,
-    input wire [       LQ_DEPTH-1:0] wait_vec,
 
     // Committed addresses for training, a cycle after the commit
     input  wire [2*`TKY_LQ_IDX_W-1:0] s_ldcmt_lq_idx,
@@ -41,14 +40,15 @@ module tky_lq_addr #(
   // Issued address per entry
   reg [VA_W-1:0] va_reg[0:LQ_DEPTH-1];
 
-  // Keep the issued address, without reset because no output reads it from a free entry
+  // Keep the issued address, without reset because no output reads it from a free entry. The
+  // write does not wait for the entry state, because a load may issue in its dispatch cycle.
   always @(posedge clk) begin : store_address
     integer i;
     integer k;
 
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       for (k = 0; k < 2; k = k + 1) begin
-        if (wait_vec[i] && rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
+        if (rec_valid[k] && rec_lq_idx[k*IDX_W+:IDX_W] == i[IDX_W-1:0])
           va_reg[i] <= rec_va[k*VA_W+:VA_W];
       end
     end

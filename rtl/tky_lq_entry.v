@@ -88,7 +88,6 @@ module tky_lq_entry #(
     output wire [           LQ_DEPTH-1:0] tid_vec,
     output reg  [LQ_DEPTH*`TKY_ROB_W-1:0] rob_vec,
     output reg  [           LQ_DEPTH-1:0] free_vec,
-    output reg  [           LQ_DEPTH-1:0] wait_vec,
     output reg  [           LQ_DEPTH-1:0] ready_vec
 );
 
@@ -187,7 +186,6 @@ module tky_lq_entry #(
     for (i = 0; i < LQ_DEPTH; i = i + 1) begin
       rob_vec[i*`TKY_ROB_W+:`TKY_ROB_W] = rob_reg[i];
       free_vec[i] = state_reg[i] == ST_FREE;
-      wait_vec[i] = state_reg[i] == ST_WAIT;
     end
   end
 

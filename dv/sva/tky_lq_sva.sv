@@ -80,19 +80,32 @@ module tky_lq_sva #(
       disp_ld_lq_idx, 1
   ));
 
-  // Issue records land on dispatched, unissued entries
+  // Issue records land on dispatched, unissued entries, or on an entry dispatched in the same cycle
+  function automatic logic dispatched_now(input logic [`TKY_LQ_IDX_W-1:0] idx);
+    return (s_disp_ld_valid[0] && slot_idx(disp_ld_lq_idx, 0) == idx) ||
+        (s_disp_ld_valid[1] && slot_idx(disp_ld_lq_idx, 1) == idx);
+  endfunction
+
   a_rec0_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rec_valid[0] && !kill_vec[slot_idx(
       rec_lq_idx, 0
   )] |-> state_reg[slot_idx(
       rec_lq_idx, 0
-  )] == ST_WAIT);
+  )] == ST_WAIT || state_reg[slot_idx(
+      rec_lq_idx, 0
+  )] == ST_FREE && dispatched_now(
+      slot_idx(rec_lq_idx, 0)
+  ));
   a_rec1_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rec_valid[1] && !kill_vec[slot_idx(
       rec_lq_idx, 1
   )] |-> state_reg[slot_idx(
       rec_lq_idx, 1
-  )] == ST_WAIT);
+  )] == ST_WAIT || state_reg[slot_idx(
+      rec_lq_idx, 1
+  )] == ST_FREE && dispatched_now(
+      slot_idx(rec_lq_idx, 1)
+  ));
 
   // Keep a recorded entry waiting for its E1 check
   a_rec0_check_wait :

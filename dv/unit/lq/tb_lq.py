@@ -134,7 +134,8 @@ class Bench:
         self.stats = {"dispatched": 0, "committed": 0, "flushed": 0, "offers": 0, "replays": 0,
                       "parks": 0, "prefaults": 0, "bypass": 0, "max_ready_wait": 0, "max_pass_age": 0,
                       "predicted": 0, "released_by_prediction": 0, "issue_blocked": 0,
-                      "verified": 0, "reruns": 0, "reused_when_freed": 0}
+                      "verified": 0, "reruns": 0, "reused_when_freed": 0,
+                      "dispatch_issues": 0}
         self.predict = False
         self.order_mask = 0
         self.clear()
@@ -473,6 +474,9 @@ class Bench:
         waiting = [ld for ld in self.loads.values()
                    if ld.state == "WAIT" and ld.born < c and ld.idx not in killed]
         issuing = rng.sample(waiting, min(len(waiting), rng.choice([0, 1, 1, 2])))
+        fresh = []
+        if dispatched and len(issuing) < 2 and rng.random() < 0.15:
+            fresh.append(rng.choice(dispatched)[0])
         await Timer(1, "ns")
 
         # Check the E1 issue check and settle the loads recorded last cycle
@@ -514,6 +518,22 @@ class Bench:
                 pipe_slots -= 1
             ld.state = "ISSUED"
             self.recorded.append((k, ld, cause))
+
+        # Issue a load in its dispatch cycle on the next port. Its entry is created below.
+        issued_now = []
+        for k, idx in enumerate(fresh, start=len(issuing)):
+            va = rng.getrandbits(VA_W)
+            rec["valid"] |= 1 << k
+            rec["idx"] |= idx << (IDX_W * k)
+            rec["va"] |= va << (VA_W * k)
+            if rng.random() < 0.15 or pipe_slots == 0:
+                cause = rng.choice([PARK_ARB, PARK_BANK])
+                rec["park"] |= 1 << k
+                rec["cause"] |= cause << (4 * k)
+            else:
+                cause = None
+                pipe_slots -= 1
+            issued_now.append((k, idx, va, cause))
         d.rec_valid.value = rec["valid"]
         d.rec_lq_idx.value = rec["idx"]
         d.rec_va.value = rec["va"]
@@ -599,6 +619,12 @@ class Bench:
                 blockset.add(st_disp[0])
             self.loads[idx] = Load(idx, tid, rob, size, sign, blockset, c)
             self.stats["dispatched"] += 1
+        for k, idx, va, cause in issued_now:
+            ld = self.loads[idx]
+            ld.va = va
+            ld.state = "ISSUED"
+            self.recorded.append((k, ld, cause))
+            self.stats["dispatch_issues"] += 1
         if st_disp:
             self.stores[st_disp[0]] = Store(*st_disp)
             del self.sq_free[st_disp[0]]
@@ -711,6 +737,7 @@ async def random_traffic(dut):
     assert bench.stats["bypass"] > 20, "no park met its wake event"
     assert bench.stats["issue_blocked"] > 20, "too few issued loads parked on older stores in E1"
     assert bench.stats["verified"] > 5 and bench.stats["reruns"] > 5, "too few launch waits ended"
+    assert bench.stats["dispatch_issues"] > 200, "too few loads issued in their dispatch cycle"
 
 
 @cocotb.test()
