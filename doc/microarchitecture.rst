@@ -159,6 +159,12 @@ alternate priority. A park that arrives in the cycle of its wake event, or
 up to three cycles after it, is woken at once, so no wake is lost. A flush
 compares every entry's ROB index with the flush index in one cycle.
 
+You may issue a load in its dispatch cycle. Its issue record writes the VA
+into the entry that the dispatch allocates in the same cycle, whatever the
+entry's state, and the E1 check in the next cycle finds the entry waiting
+with the mask taken at dispatch. Every record that both the dispatch and the
+issue write takes the issue's value.
+
 Load queue parts
 ~~~~~~~~~~~~~~~~
 
@@ -196,7 +202,7 @@ that use them.
 ``tid_vec`` and ``rob_vec`` cross whole, because the pick reads every entry
 of them (the thread split of the pool and the age test of the offers).
 ``ready_vec`` has flops of its own, set from the next entry state, and
-``free_vec`` and ``wait_vec`` are decoded from the state flops. Fields of one
+``free_vec`` is decoded from the state flops. Fields of one
 entry cross only as an index (``cand_lq_idx``), and the part that holds the
 array registers the entry it reads. The pick splits a replay into two steps:
 
@@ -817,6 +823,10 @@ dropped launch or one in FILL re-runs the load.
 after a withdrawal, a drop or a re-run, until a run with its real address
 writes back data (``wbx_valid``). ``pred_open_vec`` marks the entries in
 FLIGHT, SENT, DROPPED and FILL, whose launch has not been resolved.
+
+An issue in the dispatch cycle marks the entry issued after the dispatch
+has cleared it, so a prediction that arrives later arms nothing, and the
+load runs as issued.
 
 The context slot and partition flushes come from ``tky_ctx``.
 

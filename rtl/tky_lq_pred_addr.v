@@ -210,10 +210,6 @@ module tky_lq_pred_addr #(
         has_pred_next[idx] = 1'b1;
     end
 
-    for (k = 0; k < 2; k = k + 1) begin
-      if (rec_valid[k]) issued_next[rec_lq_idx[k*IDX_W+:IDX_W]] = 1'b1;
-    end
-
     // Clear released entries and set up dispatched ones
     has_pred_next = has_pred_next & ~lq_freed;
     issued_next   = issued_next & ~lq_freed;
@@ -223,6 +219,11 @@ module tky_lq_pred_addr #(
         has_pred_next[idx] = 1'b0;
         issued_next[idx]   = 1'b0;
       end
+    end
+
+    // Mark issued entries last to keep an issue in the dispatch cycle
+    for (k = 0; k < 2; k = k + 1) begin
+      if (rec_valid[k]) issued_next[rec_lq_idx[k*IDX_W+:IDX_W]] = 1'b1;
     end
   end
 

@@ -197,7 +197,6 @@ class LqPredModel:
 
         # The core's issue withdraws a launch without data and waits for one that may send data
         for _, idx, _ in inp.rec:
-            nxt[idx]["issued"] = True
             if e[idx].state in (ARMED, FILL, DROPPED):
                 nxt[idx]["state"] = NONE
             elif e[idx].state in (FLIGHT, SENT):
@@ -232,6 +231,10 @@ class LqPredModel:
         for idx in list(inp.release) + [d[0] for d in inp.disp]:
             nxt[idx].update(state=NONE, has_pred=False, issued=False, verify=False, known=False, stale=False,
                             unread=False)
+
+        # An issue in the dispatch cycle belongs to the load dispatched now
+        for _, idx, _ in inp.rec:
+            nxt[idx]["issued"] = True
 
         # Fields written without reset
         for idx, tid, rob, size, signed in inp.disp:

@@ -39,7 +39,7 @@ def bits(values):
 class Bench:
     def __init__(self, dut, seed, name, issue_rate=0.05, take_rate=0.6, sent_rate=0.6, miss_rate=0.7,
                  fill_rate=0.15, discard_rate=0.01, blocked_rate=0.1, mismatch_rate=0.15, release_rate=0.01,
-                 dispatch_rate=0.5, cross_rate=0.05):
+                 dispatch_rate=0.5, cross_rate=0.05, dispatch_issue_rate=0.1):
         self.dut = dut
         self.name = name
         self.rng = random.Random(seed)
@@ -55,6 +55,7 @@ class Bench:
         self.release_rate = release_rate
         self.dispatch_rate = dispatch_rate
         self.cross_rate = cross_rate
+        self.dispatch_issue_rate = dispatch_issue_rate
         self.live = set()
         self.leaving = set()        # committed or flushed, shown on lq_freed in the next cycle
         self.waiting_pred = {}      # idx -> cycles until the prediction
@@ -67,7 +68,8 @@ class Bench:
         self.trace = {}
         self.model_offer_taken = [None, None]
         self.stats = dict(launches=0, relaunches=0, done=0, reruns=0, replays=0, mismatches=0, fills=0,
-                          verify_issues=0, withdrawn_fills=0, kept_offers=0, flushed=0, reused=0)
+                          verify_issues=0, withdrawn_fills=0, kept_offers=0, flushed=0, reused=0,
+                          dispatch_issues=0)
 
     def make_inputs(self):
         rng = self.rng
@@ -136,6 +138,15 @@ class Bench:
                 if rng.random() < self.mismatch_rate:
                     va ^= 8 << rng.randrange(20)
                 inp.rec.append((port, idx, va))
+
+        # Issue some loads in their dispatch cycle, before their prediction arrives
+        used = {port for port, _, _ in inp.rec}
+        for port in [p for p in ports if p not in used]:
+            fresh = [x[0] for x in inp.disp if x[0] not in {idx for _, idx, _ in inp.rec}]
+            if fresh and rng.random() < self.dispatch_issue_rate:
+                inp.rec.append((port, rng.choice(fresh), rng.randrange(1 << 40) & ~7))
+                self.stats["dispatch_issues"] += 1
+
         # Look up the loads recorded in the cycle before, as the LQ does from its E1 record
         look = [None, None]
         for port, idx, _ in self.last_rec:
@@ -378,6 +389,7 @@ async def random_launches(dut):
     assert s["replays"] > 10 and s["mismatches"] > 10, f"too few mismatches: {s}"
     assert s["verify_issues"] > 50, f"too few issues met a launch: {s}"
     assert s["flushed"] > 50 and s["reused"] > 5, f"too few flushes or reused entries: {s}"
+    assert s["dispatch_issues"] > 100, f"too few loads issued in their dispatch cycle: {s}"
 
 
 @cocotb.test()
