@@ -184,20 +184,40 @@ module tky_lsu_sva #(
     end
   end
 
-  // Check the issue fields against the dispatch of their LQ index
+  // Check the issue fields against the dispatch of their LQ index, which may be in the same cycle
+  logic [ENTRY_W-1:0] dispatch_now[2];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      dispatch_now[k] = {
+        s_disp_ld_tid[k*`TKY_TID_W+:`TKY_TID_W],
+        s_disp_ld_rob[k*`TKY_ROB_W+:`TKY_ROB_W],
+        s_disp_ld_size[k*`TKY_SIZE_W+:`TKY_SIZE_W],
+        s_disp_ld_signed[k]
+      };
+    end
+  end
+
   genvar port;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_issue
+      wire [`TKY_LQ_IDX_W-1:0] issue_idx = s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
       wire [ENTRY_W-1:0] issued = {
         s_ldis_tid[port*`TKY_TID_W+:`TKY_TID_W],
         s_ldis_rob[port*`TKY_ROB_W+:`TKY_ROB_W],
         s_ldis_size[port*`TKY_SIZE_W+:`TKY_SIZE_W],
         s_ldis_signed[port]
       };
+      wire [1:0] same_cycle = {
+        s_disp_ld_valid[1] && s_disp_ld_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] == issue_idx,
+        s_disp_ld_valid[0] && s_disp_ld_lq_idx[0+:`TKY_LQ_IDX_W] == issue_idx
+      };
+      wire [ENTRY_W-1:0] expected = same_cycle[1] ? dispatch_now[1] :
+          same_cycle[0] ? dispatch_now[0] : dispatched_reg[issue_idx];
 
       issue_fields_match_dispatch :
       assert property (@(posedge clk) disable iff (!checks_on) s_ldis_valid[port] |->
-          issued == dispatched_reg[s_ldis_lq_idx[port*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]])
+          issued == expected)
       else
         $error(
             "issue port %0d: fields differ from the dispatch of LQ index %0d",
