@@ -40,7 +40,7 @@ Testbenches
      - Every record, wakeup, writeback, cancel and result against stand-ins for the neighbours
    * - ``dv/unit/lq``
      - ``tky_lq``
-     - Parking, wake, replay order, flush, dependence predictions narrowing the older-store wait
+     - Parking, wake, replay order, flush, dependence predictions narrowing the older-store wait, loads issued in their dispatch cycle
    * - ``dv/unit/viol``
      - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec``
      - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, the replay request rule, and the executed-load record with its forward sources ageing as stores commit or leave, against Python models
@@ -52,7 +52,7 @@ Testbenches
      - Load-address predictions with many instances in flight, two same-PC dispatches per cycle, flush repair and partitions, against the predictor model
    * - ``dv/unit/lq_pred``
      - ``tky_lq_pred``
-     - Offers, launches, fills, address checks and discarded launches against a model of the launch unit
+     - Offers, launches, fills, address checks and discarded launches against a model of the launch unit, with loads issued in their dispatch cycle ahead of their prediction
    * - ``dv/unit/lq_order``
      - ``tky_lq_order``
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
@@ -195,7 +195,7 @@ replay candidates and both marks every cycle. It runs with 64 and 32 entries.
 Test                   Stimulus
 =====================  ======================================================
 random_launches        Launches, issues, mismatches and resolutions in random
-                       order
+                       order, and loads issued in their dispatch cycle
 misses_and_fills       Most launches miss and wait for a fill, and some issues
                        meet a launch in FILL
 discarded_launches     The ordering search discards launches, with no address
