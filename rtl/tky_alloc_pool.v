@@ -82,6 +82,7 @@ module tky_alloc_pool #(
   reg                                 use_high;
   reg  [                   DEPTH-1:0] alloc_bits;
   reg  [                         1:0] take_ok;
+  reg                                 take_shared;
   reg  [              `TKY_TID_W-1:0] slot_tid           [                 0:1];
   reg  [                 COUNT_W-1:0] alloc_count        [0:`TKY_MAX_THREADS-1];
 
@@ -129,12 +130,16 @@ module tky_alloc_pool #(
     offer_idx_next = offer_idx_reg;
     use_low = 1'b0;
     use_high = 1'b0;
+    take_shared = 1'b0;
     take_ok[0] = take_valid[0] && offer_valid_reg[0];
     if (SLOTS > 1) begin
-      take_ok[1]  = take_valid[SLOTS-1] && offer_valid_reg[1];
+      // Let slot 1 alone take a single offer, which both slots show
+      take_shared = take_valid[SLOTS-1] && !take_valid[0] && offer_valid_reg[0] &&
+          !offer_valid_reg[1];
+      take_ok[1] = take_valid[SLOTS-1] && offer_valid_reg[1] || take_shared;
       slot_tid[1] = take_tid[(SLOTS-1)*`TKY_TID_W+:`TKY_TID_W];
       case ({
-        offer_valid_reg[1] && !take_ok[1], offer_valid_reg[0] && !take_ok[0]
+        offer_valid_reg[1] && !take_ok[1], offer_valid_reg[0] && !take_ok[0] && !take_shared
       })
         2'b11: ;
         2'b01: begin
@@ -158,6 +163,9 @@ module tky_alloc_pool #(
           use_high = two_free;
         end
       endcase
+
+      // Show a single offer on both slots
+      if (!offer_valid_next[1]) offer_idx_next[IDX_W+:IDX_W] = offer_idx_next[0+:IDX_W];
     end else begin
       offer_valid_next[1] = 1'b0;
       if (!offer_valid_reg[0] || take_ok[0]) begin

@@ -151,9 +151,24 @@ module tky_alloc_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) sq_entries_match)
   else $error("alloc: SQ thread or ROB index of a live entry differs from its dispatch");
 
-  // Core keeps to its credits and slot order
-  a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_disp_ld_valid[1] |-> s_disp_ld_valid[0]);
+  // Offer a free entry on both slots while a load credit is up, and two entries for two credits
+  int ld_credit_sum;
+  logic [(1<<`TKY_LQ_IDX_W)-1:0] lq_live_wide;
+
+  assign lq_live_wide = {{((1 << `TKY_LQ_IDX_W) - LQ_DEPTH) {1'b1}}, lq_live};
+  assign ld_credit_sum = int'(s_disp_ld_credit[1:0]) + int'(s_disp_ld_credit[3:2]);
+
+  a_ld_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ld_credit_sum > 0 |->
+    !lq_live_wide[s_disp_ld_lq_idx[0+:`TKY_LQ_IDX_W]] &&
+      !lq_live_wide[s_disp_ld_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]])
+  else $error("alloc: an LQ index offered under a credit is held");
+  a_ld_offer_two :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ld_credit_sum > 1 |->
+    s_disp_ld_lq_idx[0+:`TKY_LQ_IDX_W] != s_disp_ld_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W])
+  else $error("alloc: one LQ index offered on both slots under two credits");
+
+  // Core keeps to its credits
   a_ld_credit0 :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) lq_new[0] <= int'(s_disp_ld_credit[1:0]));
   a_ld_credit1 :
