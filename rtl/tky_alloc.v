@@ -53,7 +53,9 @@ module tky_alloc #(
 
     // MSHR share
     input  wire [`TKY_MAX_THREADS*5-1:0] mshr_used,
+    input  wire [`TKY_MAX_THREADS*2-1:0] mshr_req_count,
     output wire [`TKY_MAX_THREADS*2-1:0] mshr_credit,
+    output wire [  `TKY_MAX_THREADS-1:0] mshr_credit_wake,
     output wire [  `TKY_MAX_THREADS-1:0] mshr_floor_pending,
 
     // Floors and caps
@@ -70,6 +72,9 @@ module tky_alloc #(
   localparam [COUNT_W-1:0] MSHR_TOTAL = MSHR_WORD[COUNT_W-1:0];
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 1 << (`TKY_ROB_W - 1);
   localparam [4:0] COMMIT_READY_MAX = `TKY_CMT_STORE_MAX - 2;
+
+  // Cycles the MSHR priority stays with a thread, longer than a woken load takes to reach E3
+  localparam [4:0] PRIO_HOLD = 5'd31;
 
   wire [SQ_DEPTH-1:0] sq_owner;
   wire [`TKY_MAX_THREADS*(`TKY_CNT_W+1)-1:0] lq_recl_need;
@@ -241,8 +246,17 @@ module tky_alloc #(
   reg  [        `TKY_MAX_THREADS-1:0] pending_next;
   reg  [        `TKY_MAX_THREADS-1:0] pending_reg;
   reg                                 mshr_prio_reg;
+  reg                                 mshr_prio_next;
+  reg  [                         4:0] prio_hold_reg;
+  reg  [                         4:0] prio_hold_next;
+  reg  [        `TKY_MAX_THREADS-1:0] mshr_want_reg;
+  reg  [        `TKY_MAX_THREADS-1:0] mshr_want_next;
+  reg  [        `TKY_MAX_THREADS-1:0] credit_wake_reg;
+  reg  [        `TKY_MAX_THREADS-1:0] credit_wake_next;
+  reg  [                         1:0] mshr_taken       [0:`TKY_MAX_THREADS-1];
+  reg  [        `TKY_MAX_THREADS-1:0] mshr_refused;
 
-  // Count MSHRs that may already be taken under the current credit
+  // Count MSHRs that this cycle's requests may take under the current credit
   always @* begin : mshr_base_sum
     integer t;
 
@@ -251,8 +265,10 @@ module tky_alloc #(
     for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
       mshr_used_t[t] = (t < THREADS) ? {3'b000, mshr_used[t*5+:5]} : {COUNT_W{1'b0}};
       mshr_floor_t[t] = {1'b0, part_mshr_floor[t*`TKY_CNT_W+:`TKY_CNT_W]};
-      mshr_base[t*COUNT_W+:COUNT_W] = mshr_used_t[t] +
-          {{(COUNT_W - 2) {1'b0}}, mshr_credit_reg[t*2+:2]};
+      mshr_taken[t] = (mshr_req_count[t*2+:2] < mshr_credit_reg[t*2+:2]) ?
+          mshr_req_count[t*2+:2] : mshr_credit_reg[t*2+:2];
+      mshr_refused[t] = (t < THREADS) && (mshr_req_count[t*2+:2] > mshr_credit_reg[t*2+:2]);
+      mshr_base[t*COUNT_W+:COUNT_W] = mshr_used_t[t] + {{(COUNT_W - 2) {1'b0}}, mshr_taken[t]};
       mshr_used_sum = mshr_used_sum + mshr_base[t*COUNT_W+:COUNT_W];
     end
     mshr_free = (MSHR_TOTAL > mshr_used_sum) ? MSHR_TOTAL - mshr_used_sum : {COUNT_W{1'b0}};
@@ -278,6 +294,27 @@ module tky_alloc #(
       .credit     (mshr_credit_next)
   );
 
+  // Hand the MSHR priority to a refused thread and keep it until the thread takes an MSHR or for
+  // PRIO_HOLD cycles, so that the miss woken by the change reaches E3 while the credit is offered
+  wire prio_other = !mshr_prio_reg;
+  wire prio_taken = (mshr_taken[mshr_prio_reg] != 2'd0);
+
+  always @* begin : mshr_priority
+    integer t;
+
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      mshr_want_next[t] = mshr_refused[t] || (mshr_want_reg[t] && (mshr_credit_reg[t*2+:2] == 2'd0));
+      credit_wake_next[t] = (mshr_credit_next[t*2+:2] != 2'd0) &&
+          ((mshr_credit_reg[t*2+:2] == 2'd0) || mshr_refused[t]);
+    end
+    mshr_prio_next = mshr_prio_reg;
+    prio_hold_next = (prio_hold_reg != 5'd0 && !prio_taken) ? prio_hold_reg - 5'd1 : 5'd0;
+    if ((THREADS > 1) && (prio_hold_reg == 5'd0) && mshr_want_reg[prio_other]) begin
+      mshr_prio_next = !mshr_prio_reg;
+      prio_hold_next = PRIO_HOLD;
+    end
+  end
+
   // Flag a floor that the MSHRs in flight leave no room for
   always @* begin : floor_pending
     integer t;
@@ -296,17 +333,24 @@ module tky_alloc #(
       mshr_credit_reg <= {(`TKY_MAX_THREADS * 2) {1'b0}};
       pending_reg <= {`TKY_MAX_THREADS{1'b0}};
       mshr_prio_reg <= 1'b0;
+      prio_hold_reg <= 5'd0;
+      mshr_want_reg <= {`TKY_MAX_THREADS{1'b0}};
+      credit_wake_reg <= {`TKY_MAX_THREADS{1'b0}};
     end else begin
       commit_ready_reg <= commit_ready_next;
       mshr_credit_reg <= mshr_credit_next;
       pending_reg <= pending_next;
-      mshr_prio_reg <= (THREADS > 1) ? !mshr_prio_reg : 1'b0;
+      mshr_prio_reg <= mshr_prio_next;
+      prio_hold_reg <= prio_hold_next;
+      mshr_want_reg <= mshr_want_next;
+      credit_wake_reg <= credit_wake_next;
     end
   end
 
   // Drive outputs
   assign s_stcmt_ready = rst_n ? commit_ready_reg : {`TKY_MAX_THREADS{1'b0}};
   assign mshr_credit = mshr_credit_reg;
+  assign mshr_credit_wake = credit_wake_reg;
   assign mshr_floor_pending = pending_reg;
 
 endmodule

@@ -105,6 +105,7 @@ module tky_l1_cache #(
     // MSHR partition
     input  wire [2*`TKY_MAX_THREADS-1:0] mshr_credit,
     output wire [5*`TKY_MAX_THREADS-1:0] mshr_used,
+    output wire [2*`TKY_MAX_THREADS-1:0] mshr_req_count,
 
     // L2 request
     output wire                        m_l2_req_valid,
@@ -489,6 +490,7 @@ module tky_l1_cache #(
       .dhit_line          (dhit_line),
       .mshr_credit        (mshr_credit),
       .mshr_used          (mshr_used),
+      .mshr_req_count     (mshr_req_count),
       .evict_valid        (evict_valid),
       .evict_idx          (evict_idx),
       .evict_line         (evict_line),

@@ -59,6 +59,7 @@ module tky_lq_entry #(
     input wire [                `TKY_MSHR_IDX_W-1:0] mshr_fill_idx,
     input wire                                       mshr_fill_error,
     input wire                                       mshr_free_any,
+    input wire [               `TKY_MAX_THREADS-1:0] mshr_credit_wake,
     input wire                                       walk_done_valid,
     input wire [                `TKY_WALK_IDX_W-1:0] walk_done_id,
     input wire [                 `TKY_TLB_FLT_W-1:0] walk_done_fault,
@@ -238,6 +239,28 @@ module tky_lq_entry #(
     end
   end
 
+  // Keep the MSHR credit wakes of the last cycles
+  reg  [`TKY_MAX_THREADS-1:0] credit_wake_hist[1:HISTORY];
+  reg  [`TKY_MAX_THREADS-1:0] credit_wake_recent;
+
+  always @* begin : recent_credit_wakes
+    integer h;
+
+    credit_wake_recent = mshr_credit_wake;
+    for (h = 1; h <= HISTORY; h = h + 1) credit_wake_recent = credit_wake_recent | credit_wake_hist[h];
+  end
+
+  always @(posedge clk) begin : register_credit_wakes
+    integer h;
+
+    if (!rst_n) begin
+      for (h = 1; h <= HISTORY; h = h + 1) credit_wake_hist[h] <= {`TKY_MAX_THREADS{1'b0}};
+    end else begin
+      credit_wake_hist[1] <= mshr_credit_wake;
+      for (h = 2; h <= HISTORY; h = h + 1) credit_wake_hist[h] <= credit_wake_hist[h-1];
+    end
+  end
+
   // Match parked writebacks against recent events
   reg [             1:0] wb_wake;
   reg [`TKY_FAULT_W-1:0] wb_fault       [0:1];
@@ -275,7 +298,8 @@ module tky_lq_entry #(
               event_hit = 1'b1;
           end
         end
-        `TKY_PARK_MSHR_FULL: event_hit = mshr_free_any || (|free_any_hist);
+        `TKY_PARK_MSHR_FULL:
+        event_hit = mshr_free_any || (|free_any_hist) || credit_wake_recent[park_tid];
         `TKY_PARK_TLB: begin
           event_hit = walk_done_valid && park_wait[`TKY_WALK_IDX_W-1:0] == walk_done_id;
           if (event_hit) wb_fault[k] = tlb_fault(walk_done_fault);
@@ -364,7 +388,7 @@ module tky_lq_entry #(
           wake_now = mshr_fill_valid && wait_reg[i][`TKY_MSHR_IDX_W-1:0] == mshr_fill_idx;
           if (mshr_fill_error) wake_fault = `TKY_FAULT_ACCESS;
         end
-        `TKY_PARK_MSHR_FULL: wake_now = mshr_free_any;
+        `TKY_PARK_MSHR_FULL: wake_now = mshr_free_any || mshr_credit_wake[tid_reg[i]];
         `TKY_PARK_TLB: begin
           wake_now   = walk_done_valid && wait_reg[i][`TKY_WALK_IDX_W-1:0] == walk_done_id;
           wake_fault = tlb_fault(walk_done_fault);

@@ -407,6 +407,8 @@ module tky_lsu #(
   wire [`TKY_LINE_ADDR_W-1:0] ldord_line;
   wire [2*`TKY_MAX_THREADS-1:0] mshr_credit;
   wire [5*`TKY_MAX_THREADS-1:0] mshr_used;
+  wire [2*`TKY_MAX_THREADS-1:0] mshr_req_count;
+  wire [  `TKY_MAX_THREADS-1:0] mshr_credit_wake;
 
   // Store pipe to SQ
   wire [`TKY_SQ_IDX_W-1:0] st_look_sq_idx;
@@ -603,7 +605,9 @@ module tky_lsu #(
       .recl_cand_rob     (recl_cand_rob),
       .store_cmt_count   (store_cmt_count),
       .mshr_used         (mshr_used),
+      .mshr_req_count    (mshr_req_count),
       .mshr_credit       (mshr_credit),
+      .mshr_credit_wake  (mshr_credit_wake),
       .mshr_floor_pending(mshr_floor_pending),
       .part_lq_floor     (part_lq_floor),
       .part_lq_cap       (part_lq_cap),
@@ -869,6 +873,7 @@ module tky_lsu #(
       .mshr_fill_idx   (mshr_fill_idx),
       .mshr_fill_error (mshr_fill_error),
       .mshr_free_any   (mshr_free_any),
+      .mshr_credit_wake(mshr_credit_wake),
       .walk_done_valid (walk_done_valid),
       .walk_done_id    (walk_done_id),
       .walk_done_fault (walk_done_fault),
@@ -1811,6 +1816,7 @@ module tky_lsu #(
       .ldord_line            (ldord_line),
       .mshr_credit           (mshr_credit),
       .mshr_used             (mshr_used),
+      .mshr_req_count        (mshr_req_count),
       .m_l2_req_valid        (m_l2_req_valid),
       .m_l2_req_ready        (m_l2_req_ready),
       .m_l2_req_op           (m_l2_req_op),

@@ -39,6 +39,7 @@ module tky_mshr #(
     // Partition
     input  wire [2*`TKY_MAX_THREADS-1:0] mshr_credit,
     output wire [5*`TKY_MAX_THREADS-1:0] mshr_used,
+    output wire [2*`TKY_MAX_THREADS-1:0] mshr_req_count,
 
     // Victim eviction through the control pipe
     output wire                        evict_valid,
@@ -154,6 +155,7 @@ module tky_mshr #(
   wire                        wbb_room;
   reg  [                 4:0] used_count_reg   [0:`TKY_MAX_THREADS-1];
   reg  [                 4:0] used_count_next  [0:`TKY_MAX_THREADS-1];
+  reg  [                 1:0] req_count_reg    [0:`TKY_MAX_THREADS-1];
 
   // Per-entry classes
   reg  [           SLOTS-1:0] is_free;
@@ -222,6 +224,20 @@ module tky_mshr #(
     end else begin
       miss_valid_reg <= {dmiss_valid, miss_valid};
       hit_valid_reg  <= {dhit_valid, hit_valid};
+    end
+  end
+
+  // Count each thread's requests, the most MSHRs it can take in the next cycle
+  always @(posedge clk) begin : request_count
+    integer q;
+    for (q = 0; q < `TKY_MAX_THREADS; q = q + 1) begin
+      if (!rst_n) begin
+        req_count_reg[q] <= 2'd0;
+      end else begin
+        req_count_reg[q] <= {1'b0, miss_valid[0] & (miss_tid[0+:`TKY_TID_W] == q[`TKY_TID_W-1:0])} +
+            {1'b0, miss_valid[1] & (miss_tid[`TKY_TID_W+:`TKY_TID_W] == q[`TKY_TID_W-1:0])} +
+            {1'b0, dmiss_valid & (dmiss_tid == q[`TKY_TID_W-1:0])};
+      end
     end
   end
 
@@ -722,6 +738,7 @@ module tky_mshr #(
   generate
     for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_used
       assign mshr_used[5*thread+:5] = used_count_reg[thread];
+      assign mshr_req_count[2*thread+:2] = req_count_reg[thread];
     end
   endgenerate
 

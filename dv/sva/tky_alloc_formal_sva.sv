@@ -37,6 +37,7 @@ module tky_alloc_formal_sva #(
 
     // MSHR share
     input wire [`TKY_MAX_THREADS*5-1:0] mshr_used,
+    input wire [`TKY_MAX_THREADS*2-1:0] mshr_req_count,
     input wire [`TKY_MAX_THREADS*2-1:0] mshr_credit,
 
     // Floors and caps
@@ -86,6 +87,7 @@ module tky_alloc_formal_sva #(
   reg [SQ_DEPTH-1:0] sq_gone_1;
   reg [`TKY_MAX_THREADS*5-1:0] mshr_used_1;
   reg [`TKY_MAX_THREADS*2-1:0] mshr_credit_1;
+  reg [`TKY_MAX_THREADS*2-1:0] mshr_req_count_1;
   reg [`TKY_MAX_THREADS*WAIT_W-1:0] lq_wait;
   reg [`TKY_MAX_THREADS*WAIT_W-1:0] sq_wait;
   reg [`TKY_MAX_THREADS*WAIT_W-1:0] lq_idle;
@@ -194,6 +196,7 @@ module tky_alloc_formal_sva #(
       sq_gone_1 <= {SQ_DEPTH{1'b0}};
       mshr_used_1 <= {(`TKY_MAX_THREADS * 5) {1'b0}};
       mshr_credit_1 <= {(`TKY_MAX_THREADS * 2) {1'b0}};
+      mshr_req_count_1 <= {(`TKY_MAX_THREADS * 2) {1'b0}};
       lq_wait <= {(`TKY_MAX_THREADS * WAIT_W) {1'b0}};
       sq_wait <= {(`TKY_MAX_THREADS * WAIT_W) {1'b0}};
       lq_idle <= {(`TKY_MAX_THREADS * WAIT_W) {1'b0}};
@@ -203,6 +206,7 @@ module tky_alloc_formal_sva #(
       sq_gone_1 <= sq_release & sq_held;
       mshr_used_1 <= mshr_used;
       mshr_credit_1 <= mshr_credit;
+      mshr_req_count_1 <= mshr_req_count;
       for (i = 0; i < LQ_DEPTH; i = i + 1) begin
         if (lq_freed[i]) lq_held[i] <= 1'b0;
         for (k = 0; k < 2; k = k + 1) begin
@@ -260,8 +264,8 @@ module tky_alloc_formal_sva #(
     reg [2:0] loads;
     reg [`TKY_SQ_IDX_W-1:0] idx;
 
-    // Dispatch within the credits, slot 1 only with slot 0
-    env_dispatch_ok = !(s_disp_ld_valid[1] && !s_disp_ld_valid[0]);
+    // Dispatch within the credits, on either slot
+    env_dispatch_ok = 1'b1;
     for (t = 0; t < 2; t = t + 1) begin
       loads = 3'd0;
       for (k = 0; k < 2; k = k + 1) begin
@@ -297,10 +301,13 @@ module tky_alloc_formal_sva #(
         (sq_committed[0] > 15) || (sq_committed[1] > 15))
       env_commit_ok = 1'b0;
 
-    // MSHRs are taken only within the credit of the cycle before
+    // MSHRs are taken in the cycle before only within its credit and its requests
     env_mshr_ok = 1'b1;
     for (t = 0; t < 2; t = t + 1) begin
       if ({1'b0, mshr_used[t*5+:5]} > {1'b0, mshr_used_1[t*5+:5]} + {4'd0, mshr_credit_1[t*2+:2]})
+        env_mshr_ok = 1'b0;
+      if ({1'b0, mshr_used[t*5+:5]} > {1'b0, mshr_used_1[t*5+:5]} +
+          {4'd0, mshr_req_count_1[t*2+:2]})
         env_mshr_ok = 1'b0;
       if ((t >= THREADS) && (mshr_used[t*5+:5] != 5'd0)) env_mshr_ok = 1'b0;
     end
@@ -480,6 +487,12 @@ module tky_alloc_formal_sva #(
       if ((sq_held[i] || sq_release_reg[i]) && (sq_owner_reg[i] != sq_owner[i])) pool_ok = 1'b0;
     end
     if (lq_offer_valid[0] && (lq_offer_idx[0+:`TKY_LQ_IDX_W] >= LQ_DEPTH)) pool_ok = 1'b0;
+
+    // Keep offer 1 behind offer 0, and show a single offer on both slots
+    if (lq_offer_valid[1] && !lq_offer_valid[0]) pool_ok = 1'b0;
+    if (lq_offer_valid[0] && !lq_offer_valid[1] &&
+        (lq_offer_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] != lq_offer_idx[0+:`TKY_LQ_IDX_W]))
+      pool_ok = 1'b0;
     if (lq_offer_valid[1] && (lq_offer_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W] >= LQ_DEPTH))
       pool_ok = 1'b0;
     if (sq_offer_valid && (sq_offer_idx >= SQ_DEPTH)) pool_ok = 1'b0;
@@ -682,6 +695,7 @@ bind tky_alloc tky_alloc_formal_sva #(
     .sq_cmt_count_t1 (sq_cmt_count_t1),
     .s_stcmt_ready   (s_stcmt_ready),
     .mshr_used       (mshr_used),
+    .mshr_req_count  (mshr_req_count),
     .mshr_credit     (mshr_credit),
     .part_lq_floor   (part_lq_floor),
     .part_lq_cap     (part_lq_cap),

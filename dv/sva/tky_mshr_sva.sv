@@ -38,7 +38,12 @@ module tky_mshr_sva #(
     input wire                          evict_done_valid,
     input wire [   `TKY_MSHR_IDX_W-1:0] evict_done_idx,
     input wire                          evict_done_ok,
-    input wire [5*`TKY_MAX_THREADS-1:0] mshr_used
+    input wire [5*`TKY_MAX_THREADS-1:0] mshr_used,
+    input wire [2*`TKY_MAX_THREADS-1:0] mshr_credit,
+    input wire [2*`TKY_MAX_THREADS-1:0] mshr_req_count,
+    input wire [                   2:0] miss_valid_reg,
+    input wire [        `TKY_TID_W-1:0] miss_tid_reg    [0:2],
+    input wire [                   2:0] miss_alloc
 );
 
   // Check only after a reset, because flops start random
@@ -169,6 +174,30 @@ module tky_mshr_sva #(
     end
   endgenerate
 
+  // Take MSHRs only within the credit and within the requests the allocator counts
+  genvar thread;
+  generate
+    for (thread = 0; thread < `TKY_MAX_THREADS; thread = thread + 1) begin : g_credit
+      wire [1:0] taken = {1'b0, miss_alloc[0] && miss_tid_reg[0] == thread} +
+          {1'b0, miss_alloc[1] && miss_tid_reg[1] == thread} +
+          {1'b0, miss_alloc[2] && miss_tid_reg[2] == thread};
+      wire [1:0] sent = {1'b0, miss_valid_reg[0] && miss_tid_reg[0] == thread} +
+          {1'b0, miss_valid_reg[1] && miss_tid_reg[1] == thread} +
+          {1'b0, miss_valid_reg[2] && miss_tid_reg[2] == thread};
+
+      a_alloc_credit :
+      assert property (@(posedge clk) disable iff (!checks_on)
+        taken <= mshr_credit[2*thread+:2])
+      else $error("mshr: thread %0d took %0d MSHRs on a credit of %0d", thread, taken,
+                  mshr_credit[2*thread+:2]);
+      a_req_count :
+      assert property (@(posedge clk) disable iff (!checks_on)
+        mshr_req_count[2*thread+:2] == sent)
+      else $error("mshr: thread %0d request count %0d for %0d requests", thread,
+                  mshr_req_count[2*thread+:2], sent);
+    end
+  endgenerate
+
   // Reach a shadow entry and a set with no way left
   c_shadow :
   cover property (@(posedge clk) disable iff (!checks_on) state_reg[0] == `TKY_MSHR_SHADOW);
@@ -212,5 +241,10 @@ bind tky_mshr tky_mshr_sva #(
     .evict_done_valid(evict_done_valid),
     .evict_done_idx  (evict_done_idx),
     .evict_done_ok   (evict_done_ok),
-    .mshr_used       (mshr_used)
+    .mshr_used       (mshr_used),
+    .mshr_credit     (mshr_credit),
+    .mshr_req_count  (mshr_req_count),
+    .miss_valid_reg  (miss_valid_reg),
+    .miss_tid_reg    (miss_tid_reg),
+    .miss_alloc      (miss_alloc)
 );

@@ -21,6 +21,7 @@ SOP_FENCE = 4
 ROB_WINDOW = 120
 ROB_W = 8
 WATCHDOG_CYCLES = 40000
+WAKE_TRIP = 24  # a woken load is picked within 20 cycles and reaches its MSHR in E3 3 cycles later
 
 
 def field(value, index, width):
@@ -68,6 +69,13 @@ class Bench:
         self.set_partition([8, 8], [LQ_DEPTH, LQ_DEPTH], [8, 8], [SQ_DEPTH - 8, SQ_DEPTH - 8],
                            [2, 2], [MSHRS, MSHRS])
         self.prev_mshr_used = [0, 0]
+        self.prev_mshr_credit = [0, 0]
+        self.prev_sent = [0, 0]
+        self.prev_mshr_refused = [False, False]
+        self.mshr_credit_now = [0, 0]
+        self.mshr_wake_now = [0, 0]
+        self.mshr_script = None  # (thread, cycle, credit) -> (requests, takes), else random misses
+        self.slot1_rate = 0.0  # share of single loads sent on slot 1 alone
         self.prev_parts = None
         self.seq = [0, 0]
         self.pending = [None, None]  # (seq, flush cycle) of an unanswered reclaim request
@@ -188,7 +196,7 @@ class Bench:
         if reset:
             for name in ("s_disp_ld_valid", "s_disp_st_valid", "lq_freed", "sq_release", "s_ldcmt_valid",
                          "s_stcmt_valid", "s_stcmt_sq_idx", "sq_cmt_count_t0",
-                         "sq_cmt_count_t1", "mshr_used", "s_disp_ld_tid", "s_disp_st_tid",
+                         "sq_cmt_count_t1", "mshr_used", "mshr_req_count", "s_disp_ld_tid", "s_disp_st_tid",
                          "s_disp_ld_rob", "s_disp_st_rob", "s_disp_st_op", "s_flush_valid"):
                 getattr(d, name).value = 0
             return
@@ -200,12 +208,22 @@ class Bench:
         st_offer = int(d.s_disp_st_sq_idx.value)
         ready = [field(int(d.s_stcmt_ready.value), t, 1) for t in range(2)]
         mshr_credit = [field(int(d.mshr_credit.value), t, 2) for t in range(2)]
+        mshr_wake = [field(int(d.mshr_credit_wake.value), t, 1) for t in range(2)]
+        self.mshr_credit_now = mshr_credit
+        self.mshr_wake_now = mshr_wake
         pending = [field(int(d.mshr_floor_pending.value), t, 1) for t in range(2)]
         recl_valid = [field(int(d.recl_cand_valid.value), t, 1) for t in range(2)]
         recl_rob = [field(int(d.recl_cand_rob.value), t, ROB_W) for t in range(2)]
         for t in range(THREADS, 2):
             assert ld_credit[t] == 0 and st_credit[t] == 0 and ready[t] == 0 \
-                and mshr_credit[t] == 0 and pending[t] == 0, f"{self.name}: absent thread active"
+                and mshr_credit[t] == 0 and pending[t] == 0 and mshr_wake[t] == 0, \
+                f"{self.name}: absent thread active"
+
+        # Wake the MSHR_FULL parks of a thread whose credit comes up, or stays up after a refusal
+        for t in range(THREADS):
+            if mshr_credit[t] and (not self.prev_mshr_credit[t] or self.prev_mshr_refused[t]):
+                assert mshr_wake[t], \
+                    f"{self.name}: cycle {c} MSHR credit {mshr_credit[t]} of thread {t} came without a wake"
 
         # Check reclaim requests and the floor bound
         for name, pool in (("lq", self.lq), ("sq", self.sq)):
@@ -291,16 +309,24 @@ class Bench:
                     sum(1 for x in loads if x == t) < ld_credit[t] and not self.window_full(t):
                 loads.append(t)
                 self.requests[t] -= 1
-        d.s_disp_ld_valid.value = (1 << len(loads)) - 1
-        d.s_disp_ld_tid.value = pack(loads, 1)
+        slots = list(range(len(loads)))
+        if len(loads) == 1 and rng.random() < self.slot1_rate:
+            slots = [1]
+            self.stats["slot1_alone"] = self.stats.get("slot1_alone", 0) + 1
+        d.s_disp_ld_valid.value = sum(1 << k for k in slots)
+        d.s_disp_ld_tid.value = sum(tid << k for k, tid in zip(slots, loads))
         if len(loads) == 2:
             assert ld_offer[0] != ld_offer[1], f"{self.name}: same LQ index offered twice"
-        robs = []
-        for k, tid in enumerate(loads):
+        if ld_credit[0] + ld_credit[1]:
+            for k in range(2):
+                assert ld_offer[k] not in self.lq.live, \
+                    f"{self.name}: cycle {c} slot {k} shows LQ index {ld_offer[k]}, held by a load in flight"
+        robs = [0, 0]
+        for k, tid in zip(slots, loads):
             assert ld_offer[k] not in self.lq.live, f"{self.name}: live LQ entry offered"
             assert ld_offer[k] < LQ_DEPTH
             seq = self.take_seq(tid)
-            robs.append(seq % 256)
+            robs[k] = seq % 256
             self.lq.live[ld_offer[k]] = (tid, c + rng.randrange(*hold[tid]), seq)
             self.lq_vec[ld_offer[k]] = [tid, seq % 256]
             self.stats["loads"] += 1
@@ -358,26 +384,37 @@ class Bench:
             self.committed[i] = c + rng.randrange(*self.commit_hold)
             self.stats["commits"] += 1
 
-        # Count MSHRs in use and allocate within the credit
+        # Count MSHRs in use, send miss requests and allocate within the credit and the requests
         self.mshr = [(t, end) for t, end in self.mshr if end > c]
         mshr_used = [sum(1 for t, _ in self.mshr if t == tid) for tid in range(2)]
         d.mshr_used.value = pack(mshr_used, 5)
-        assert mshr_used[0] + mshr_used[1] + mshr_credit[0] + mshr_credit[1] <= MSHRS
+        assert mshr_used[0] + mshr_used[1] + mshr_credit[0] + mshr_credit[1] <= MSHRS, \
+            f"{self.name}: cycle {c} MSHR credits {mshr_credit} with {mshr_used} held, last {self.prev_mshr_credit} {self.prev_mshr_used} {self.prev_sent}"
+        sent = [0, 0]
         for t in range(THREADS):
             if self.prev_parts == self.part:
                 assert mshr_used[t] + mshr_credit[t] <= max(self.part["mshr_cap"][t],
                                                             mshr_used[t])
-            take = rng.randrange(0, mshr_credit[t] + 1) if rng.random() < demand[t] * 2 else 0
+            if self.mshr_script:
+                sent[t], take = self.mshr_script(t, c, mshr_credit[t])
+            else:
+                sent[t] = rng.randrange(1, 4) if rng.random() < demand[t] * 2 else 0
+                take = rng.randrange(0, min(sent[t], mshr_credit[t]) + 1)
+            assert take <= min(sent[t], mshr_credit[t])
             for _ in range(take):
                 self.mshr.append((t, c + rng.randrange(*hold[t])))
                 self.stats["mshrs"] += 1
+        d.mshr_req_count.value = pack(sent, 2)
+        self.prev_sent = sent
+        self.prev_mshr_refused = [sent[t] > mshr_credit[t] for t in range(2)]
+        self.prev_mshr_credit = mshr_credit
         self.prev_mshr_used = mshr_used
         self.prev_parts = dict(self.part)
         self.peak = [max(self.peak[0], self.lq.used(0)), max(self.peak[1], self.sq.used(0))]
 
         # Check the allocation vectors
         await Timer(1, "ns")
-        expect_lq = sum(1 << ld_offer[k] for k in range(len(loads)))
+        expect_lq = sum(1 << ld_offer[k] for k in slots)
         assert int(d.lq_alloc.value) == expect_lq, f"{self.name}: cycle {c} lq_alloc"
         expect_sq = (1 << store[0]) if store else 0
         assert int(d.sq_alloc.value) == expect_sq, f"{self.name}: cycle {c} sq_alloc"
@@ -542,3 +579,125 @@ async def reclaim_random_partition(dut):
     bench.report()
     if THREADS > 1:
         assert bench.stats["reclaims"] > 0, "no reclaim request in the run"
+
+
+async def hold_mshrs(bench, counts, cycles):
+    """Take long-lived MSHRs within the credits up to the given counts, then run with no miss."""
+    need = [counts[t] - sum(1 for tid, end in bench.mshr if tid == t and end > bench.cycle + 1)
+            for t in range(2)]
+    assert min(need) >= 0
+
+    def fill(t, c, credit):
+        sent = min(need[t], 2)
+        take = min(credit, sent)
+        need[t] -= take
+        return (sent, take)
+
+    bench.mshr_script = fill
+    for _ in range(4 * MSHRS):
+        await bench.step([0.2, 0.2], [(100000, 100001), (100000, 100001)])
+        if max(need) == 0:
+            break
+    assert max(need) == 0, f"{bench.name}: MSHRs {counts} not reached"
+    bench.mshr_script = lambda t, c, credit: (0, 0)
+    credits = []
+    for _ in range(cycles):
+        await bench.step([0.2, 0.2], [(2, 30), (2, 30)])
+        credits.append(list(bench.mshr_credit_now))
+    return credits
+
+
+def drop_mshrs(bench):
+    """End every MSHR in the next cycle."""
+    bench.mshr = [(t, bench.cycle + 1) for t, _ in bench.mshr]
+
+
+@cocotb.test()
+async def mshr_credit_steady(dut):
+    """A thread that sends no miss keeps its MSHR credit in every cycle, at one below its cap and
+    next to the other thread's floor."""
+    bench = await start(dut, 2009, "mshr_credit_steady")
+
+    # Cap 1 with nothing outstanding allows one MSHR in every cycle
+    bench.set_partition([8, 8], [LQ_DEPTH, LQ_DEPTH], [8, 8], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                        [0, 0], [1, MSHRS])
+    credits = (await hold_mshrs(bench, [0, 0], 40))[8:]
+    dut._log.info(f"cap 1: thread 0 MSHR credits {[x[0] for x in credits]}")
+    assert all(x[0] == 1 for x in credits), "thread 0 at one below its cap lost its MSHR credit"
+
+    # Cap 2 with one outstanding allows one more in every cycle
+    drop_mshrs(bench)
+    bench.set_partition([8, 8], [LQ_DEPTH, LQ_DEPTH], [8, 8], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                        [0, 0], [2, MSHRS])
+    credits = (await hold_mshrs(bench, [1, 0], 40))[8:]
+    assert all(x[0] == 1 for x in credits), "thread 0 at one below its cap lost its MSHR credit"
+    if THREADS < 2:
+        bench.report()
+        return
+
+    # Thread 0 holds all but two and thread 1 has floor 2, so thread 1 may take both
+    drop_mshrs(bench)
+    bench.set_partition([8, 8], [LQ_DEPTH, LQ_DEPTH], [8, 8], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                        [0, 2], [MSHRS, MSHRS])
+    credits = (await hold_mshrs(bench, [MSHRS - 2, 0], 40))[8:]
+    dut._log.info(f"floor 2: MSHR credits {credits}")
+    assert all(x == [0, 2] for x in credits), f"thread 1 below its floor lost its MSHR credit: {credits}"
+    bench.report()
+
+
+@cocotb.test()
+async def mshr_shared_last(dut):
+    """Both threads may take the last free MSHR. A miss refused for the credit must find its thread's
+    credit offered long enough for the woken load to reach the MSHR again."""
+    bench = await start(dut, 2010, "mshr_shared_last")
+    if THREADS < 2:
+        return
+    bench.set_partition([8, 8], [LQ_DEPTH, LQ_DEPTH], [8, 8], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                        [0, 0], [MSHRS, MSHRS])
+    for trial in range(8):
+        thread = trial % 2
+        other = 1 - thread
+        drop_mshrs(bench)
+        await hold_mshrs(bench, [MSHRS - 1, 0] if thread else [0, MSHRS - 1], 8)
+
+        # Refuse a miss of the other thread until this thread's credit drops
+        for _ in range(80):
+            if not bench.mshr_credit_now[thread]:
+                break
+            ask = bench.cycle + 1 if not bench.mshr_credit_now[other] else None
+            bench.mshr_script = lambda t, c, credit, ask=ask: (1 if t == other and c == ask else 0, 0)
+            await bench.step([0.2, 0.2], [(2, 30), (2, 30)])
+        assert not bench.mshr_credit_now[thread], f"trial {trial}: thread {thread} credit never dropped"
+        refused_at = bench.cycle + 1
+        bench.mshr_script = lambda t, c, credit: (1 if t == thread and c == refused_at else 0, 0)
+        run_length = 0
+        first = None
+        for _ in range(2 * WAKE_TRIP + 24):
+            await bench.step([0.2, 0.2], [(2, 30), (2, 30)])
+            if bench.mshr_credit_now[thread]:
+                if first is None:
+                    first = bench.cycle - refused_at
+                    assert bench.mshr_wake_now[thread], f"trial {trial}: credit came without a wake"
+                run_length += 1
+            elif first is not None:
+                break
+        dut._log.info(f"trial {trial}: thread {thread} credit {first} cycles after the refusal, "
+                      f"offered for {run_length} cycles")
+        assert first is not None and first <= WAKE_TRIP + 16, \
+            f"trial {trial}: refused thread {thread} got no credit within {WAKE_TRIP + 16} cycles"
+        assert run_length >= WAKE_TRIP, \
+            f"trial {trial}: credit of refused thread {thread} lasted {run_length} cycles"
+    bench.report()
+
+
+@cocotb.test()
+async def slot_one_alone(dut):
+    """Single loads go on slot 1 alone while the LQ runs full, so that one free entry is often the only
+    offer."""
+    bench = await start(dut, 2011, "slot_one_alone")
+    bench.slot1_rate = 0.5
+    bench.set_partition([0, 0], [LQ_DEPTH, LQ_DEPTH], [8, 8], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                        [2, 2], [MSHRS, MSHRS])
+    await run(bench, 3000, [0.5, 0.5], [(60, 120), (60, 120)])
+    bench.report()
+    assert bench.stats.get("slot1_alone", 0) > 200, "few loads went on slot 1 alone"

@@ -98,6 +98,7 @@ class Events:
     def __init__(self):
         self.fill = None
         self.free_any = False
+        self.credit_wake = set()
         self.walk = None
         self.walk_free = False
         self.sq_data = None
@@ -109,7 +110,7 @@ class Events:
         if cause == PARK_MISS and self.fill and self.fill[0] == (wait & (MSHRS - 1)):
             return True, FAULT_ACCESS if self.fill[1] else FAULT_NONE
         if cause == PARK_MSHR_FULL:
-            return self.free_any, FAULT_NONE
+            return self.free_any or tid in self.credit_wake, FAULT_NONE
         if cause == PARK_TLB and self.walk and self.walk[0] == (wait & (WALKS - 1)):
             return True, tlb_fault(self.walk[1])
         if cause == PARK_WALK_FULL:
@@ -134,9 +135,13 @@ class Bench:
         self.stats = {"dispatched": 0, "committed": 0, "flushed": 0, "offers": 0, "replays": 0,
                       "parks": 0, "prefaults": 0, "bypass": 0, "max_ready_wait": 0, "max_pass_age": 0,
                       "predicted": 0, "released_by_prediction": 0, "issue_blocked": 0,
-                      "verified": 0, "reruns": 0, "reused_when_freed": 0}
+                      "verified": 0, "reruns": 0, "reused_when_freed": 0,
+                      "full_wakes": 0}
         self.predict = False
         self.order_mask = 0
+        self.free_any_rate = 0.08
+        self.credit_wake_rate = 0.04
+        self.full_rate = 0.0  # share of parks that wait for an MSHR credit
         self.clear()
 
     def clear(self):
@@ -165,7 +170,7 @@ class Bench:
                      "look_verify", "rec_valid", "rec_lq_idx", "rec_va", "rec_park", "rec_cause",
                      "rpl_take", "wb_valid", "wb_lq_idx", "wb_park", "wb_cause", "wb_wait",
                      "wb_high", "mshr_fill_valid", "mshr_fill_idx", "mshr_fill_error",
-                     "mshr_free_any", "walk_done_valid", "walk_done_id", "walk_done_fault",
+                     "mshr_free_any", "mshr_credit_wake", "walk_done_valid", "walk_done_id", "walk_done_fault",
                      "walk_free", "csb_free_valid", "csb_free_idx", "s_ldcmt_valid",
                      "s_ldcmt_lq_idx", "s_flush_valid", "s_flush_rob", "mdp_ld_valid",
                      "mdp_ld_lq_idx", "mdp_ld_wait_mask", "sq_order_vec", "vf_done_vec",
@@ -266,9 +271,15 @@ class Bench:
             d.mshr_fill_valid.value = 1
             d.mshr_fill_idx.value = idx
             d.mshr_fill_error.value = ev.fill[1]
-        if rng.random() < 0.08:
+        if rng.random() < self.free_any_rate:
             ev.free_any = True
             d.mshr_free_any.value = 1
+        credit_wake = 0
+        for tid in range(THREADS):
+            if rng.random() < self.credit_wake_rate:
+                ev.credit_wake.add(tid)
+                credit_wake |= 1 << tid
+        d.mshr_credit_wake.value = credit_wake
         if rng.random() < 0.1:
             fault = rng.choice([TLB_FLT_NONE] * 6 + [TLB_FLT_PAGE, TLB_FLT_ACCESS])
             ev.walk = (rng.randrange(WALKS), fault)
@@ -356,6 +367,8 @@ class Bench:
             cause = None
             if not prefault and rng.random() < 0.55:
                 cause = rng.choice(EVENT_CAUSES + (PARK_ARB, PARK_BANK, PARK_STORES))
+                if rng.random() < self.full_rate:
+                    cause = PARK_MSHR_FULL
                 older_stores = [s.idx for s in self.stores.values()
                                 if s.tid == ld.tid and (s.committed or older(s.rob, ld.rob))]
                 if cause in (PARK_FWD_DATA, PARK_PARTIAL, PARK_ALIAS):
@@ -630,6 +643,8 @@ class Bench:
                     hit, fault = ev.match(ld.cause, ld.wait, ld.tid)
                     if hit:
                         ld.state, ld.ready_at, ld.fault = "READY", c + 1, fault
+                        if ld.cause == PARK_MSHR_FULL:
+                            self.stats["full_wakes"] += 1
                 else:
                     ld.state, ld.ready_at = "READY", c + 1
 
@@ -725,6 +740,20 @@ async def predicted_waits(dut):
     bench.report()
     assert bench.stats["committed"] > 500, "too few loads committed"
     assert bench.stats["released_by_prediction"] > 200, "too few waits dropped by a prediction"
+
+
+@cocotb.test()
+async def mshr_credit_wakes(dut):
+    """Many loads park for an MSHR credit, and only the credit wakes of their own thread wake them."""
+    bench = await start(dut, 1005, "mshr_credit_wakes")
+    bench.free_any_rate = 0.0
+    bench.credit_wake_rate = 0.03
+    bench.full_rate = 0.5
+    await run_traffic(bench, 3000)
+    await drain(bench)
+    bench.report()
+    assert bench.stats["committed"] > 500, "too few loads committed"
+    assert bench.stats["full_wakes"] > 200, "too few MSHR_FULL parks woken by a credit wake"
 
 
 @cocotb.test()
