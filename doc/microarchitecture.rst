@@ -106,8 +106,10 @@ Allocator and load queue
 ``tky_alloc`` keeps a free mask for the LQ pool and one for the SQ pool, with
 the owner of every entry. Each cycle it offers two LQ indices and one SQ
 index from registers, so the dispatch ports see them at once, and publishes
-registered per-thread credits. A released entry is offered again two cycles
-after its release. A thread takes an entry only while it is below its cap
+registered per-thread credits. When a single LQ entry is free, both load
+slots show its index and the credits allow one load, so either slot alone
+can take it. A released entry is offered again two cycles after its
+release. A thread takes an entry only while it is below its cap
 and the pool keeps enough free entries for the other thread to reach its
 floor. The same rule gives the MSHR credit that ``tky_mshr`` spends.
 
@@ -116,8 +118,22 @@ computed before the dispatches of the current cycle are known. Each thread's
 count is therefore raised by its full current credit, and the other thread's
 count only by what the dispatch slots leave over. Raising both counts by their
 full credits would hide a floor deficit of the other thread, which is why the
-pools bound the two counts separately for each thread. The MSHR credits never
-sum to more than the free MSHRs, so both MSHR counts are raised in full.
+pools bound the two counts separately for each thread.
+
+An MSHR count is raised only by what its thread's requests of the current
+cycle can take, the smaller of the credit and the thread's miss requests at
+the MSHR (``mshr_req_count``, registered in ``tky_mshr``). A thread that
+sends no miss therefore sees the same credit in every cycle. The MSHR
+credits never sum to more than the free MSHRs. When both threads have room
+for the last free MSHRs, the priority goes to a thread whose requests
+exceeded its credit. It stays there until that thread takes an MSHR, or for
+32 cycles, which is longer than a woken load needs to reach E3 again.
+
+A miss refused for the credit parks with cause MSHR_FULL. The park is woken
+by ``mshr_free_any`` and by its thread's ``mshr_credit_wake``, which the
+allocator raises in the first cycle of a nonzero credit after a cycle
+without one or after a refusal, so a floor or cap write that gives a credit
+also wakes the park.
 
 Each pool also registers, per thread, the shortfall it would have to give
 back: the other thread's deficit below its floor minus the free entries,

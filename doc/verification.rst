@@ -40,7 +40,7 @@ Testbenches
      - Every record, wakeup, writeback, cancel and result against stand-ins for the neighbours
    * - ``dv/unit/lq``
      - ``tky_lq``
-     - Parking, wake, replay order, flush, dependence predictions narrowing the older-store wait
+     - Parking, wake, replay order, flush, dependence predictions narrowing the older-store wait, MSHR_FULL parks woken by their thread's credit wake
    * - ``dv/unit/viol``
      - ``tky_lq_viol``, ``tky_rpl``, ``tky_lq_exec``
      - Violation search over the record, E3 and E2 loads with per-part forward exclusion and the oldest pick, the replay request rule, and the executed-load record with its forward sources ageing as stores commit or leave, against Python models
@@ -58,7 +58,7 @@ Testbenches
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
    * - ``dv/unit/alloc``
      - ``tky_alloc``
-     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, the 64-cycle floor bound
+     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, the 64-cycle floor bound, MSHR credits at one below a cap, beside the other thread's floor and for the last shared MSHR, single loads on slot 1 alone
    * - ``dv/unit/dtlb``
      - ``tky_dtlb``
      - Lookups, permissions, installs, SFENCE.VMA

@@ -603,12 +603,13 @@ module tky_alloc_formal_sva #(
     end
   end
 
-  // Reach a long wait, a full commit limit and both credits at once
+  // Reach a long wait, a full commit limit, both credits at once and slot 1 alone on a single offer
   always @(*) begin
     if (armed) begin
       cover (lq_wait[0+:WAIT_W] == 8'd4);
       cover (sq_committed[0] == `TKY_CMT_STORE_MAX);
       cover ((lq_credit[0] != 0) && (lq_credit[1] != 0) && (&s_disp_ld_valid));
+      cover ((s_disp_ld_valid == 2'b10) && !lq_offer_valid[1]);
     end
   end
 
