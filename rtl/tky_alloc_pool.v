@@ -136,7 +136,7 @@ module tky_alloc_pool #(
       // Let slot 1 alone take a single offer, which both slots show
       take_shared = take_valid[SLOTS-1] && !take_valid[0] && offer_valid_reg[0] &&
           !offer_valid_reg[1];
-      take_ok[1] = take_valid[SLOTS-1] && offer_valid_reg[1] || take_shared;
+      take_ok[1] = (take_valid[SLOTS-1] && offer_valid_reg[1]) || take_shared;
       slot_tid[1] = take_tid[(SLOTS-1)*`TKY_TID_W+:`TKY_TID_W];
       case ({
         offer_valid_reg[1] && !take_ok[1], offer_valid_reg[0] && !take_ok[0] && !take_shared

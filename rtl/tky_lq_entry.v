@@ -240,14 +240,16 @@ module tky_lq_entry #(
   end
 
   // Keep the MSHR credit wakes of the last cycles
-  reg  [`TKY_MAX_THREADS-1:0] credit_wake_hist[1:HISTORY];
-  reg  [`TKY_MAX_THREADS-1:0] credit_wake_recent;
+  reg [`TKY_MAX_THREADS-1:0] credit_wake_hist[1:HISTORY];
+  reg [`TKY_MAX_THREADS-1:0] credit_wake_recent;
 
   always @* begin : recent_credit_wakes
     integer h;
 
     credit_wake_recent = mshr_credit_wake;
-    for (h = 1; h <= HISTORY; h = h + 1) credit_wake_recent = credit_wake_recent | credit_wake_hist[h];
+    for (h = 1; h <= HISTORY; h = h + 1) begin
+      credit_wake_recent = credit_wake_recent | credit_wake_hist[h];
+    end
   end
 
   always @(posedge clk) begin : register_credit_wakes

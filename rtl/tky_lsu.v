@@ -408,7 +408,7 @@ module tky_lsu #(
   wire [2*`TKY_MAX_THREADS-1:0] mshr_credit;
   wire [5*`TKY_MAX_THREADS-1:0] mshr_used;
   wire [2*`TKY_MAX_THREADS-1:0] mshr_req_count;
-  wire [  `TKY_MAX_THREADS-1:0] mshr_credit_wake;
+  wire [`TKY_MAX_THREADS-1:0] mshr_credit_wake;
 
   // Store pipe to SQ
   wire [`TKY_SQ_IDX_W-1:0] st_look_sq_idx;

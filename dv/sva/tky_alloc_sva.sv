@@ -155,7 +155,7 @@ module tky_alloc_sva #(
   int ld_credit_sum;
   logic [(1<<`TKY_LQ_IDX_W)-1:0] lq_live_wide;
 
-  assign lq_live_wide = {{((1 << `TKY_LQ_IDX_W) - LQ_DEPTH) {1'b1}}, lq_live};
+  assign lq_live_wide  = {{((1 << `TKY_LQ_IDX_W) - LQ_DEPTH) {1'b1}}, lq_live};
   assign ld_credit_sum = int'(s_disp_ld_credit[1:0]) + int'(s_disp_ld_credit[3:2]);
 
   a_ld_offer_free :

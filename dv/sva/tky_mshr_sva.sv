@@ -42,7 +42,7 @@ module tky_mshr_sva #(
     input wire [2*`TKY_MAX_THREADS-1:0] mshr_credit,
     input wire [2*`TKY_MAX_THREADS-1:0] mshr_req_count,
     input wire [                   2:0] miss_valid_reg,
-    input wire [        `TKY_TID_W-1:0] miss_tid_reg    [0:2],
+    input wire [        `TKY_TID_W-1:0] miss_tid_reg    [      0:2],
     input wire [                   2:0] miss_alloc
 );
 
@@ -186,15 +186,23 @@ module tky_mshr_sva #(
           {1'b0, miss_valid_reg[2] && miss_tid_reg[2] == thread};
 
       a_alloc_credit :
-      assert property (@(posedge clk) disable iff (!checks_on)
-        taken <= mshr_credit[2*thread+:2])
-      else $error("mshr: thread %0d took %0d MSHRs on a credit of %0d", thread, taken,
-                  mshr_credit[2*thread+:2]);
+      assert property (@(posedge clk) disable iff (!checks_on) taken <= mshr_credit[2*thread+:2])
+      else
+        $error(
+            "mshr: thread %0d took %0d MSHRs on a credit of %0d",
+            thread,
+            taken,
+            mshr_credit[2*thread+:2]
+        );
       a_req_count :
-      assert property (@(posedge clk) disable iff (!checks_on)
-        mshr_req_count[2*thread+:2] == sent)
-      else $error("mshr: thread %0d request count %0d for %0d requests", thread,
-                  mshr_req_count[2*thread+:2], sent);
+      assert property (@(posedge clk) disable iff (!checks_on) mshr_req_count[2*thread+:2] == sent)
+      else
+        $error(
+            "mshr: thread %0d request count %0d for %0d requests",
+            thread,
+            mshr_req_count[2*thread+:2],
+            sent
+        );
     end
   endgenerate
 
