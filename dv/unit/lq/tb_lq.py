@@ -752,7 +752,7 @@ async def mshr_credit_wakes(dut):
     await run_traffic(bench, 3000)
     await drain(bench)
     bench.report()
-    assert bench.stats["committed"] > 500, "too few loads committed"
+    assert bench.stats["committed"] > 250 * THREADS, "too few loads committed"
     assert bench.stats["full_wakes"] > 200, "too few MSHR_FULL parks woken by a credit wake"
 
 
