@@ -162,8 +162,7 @@ compares every entry's ROB index with the flush index in one cycle.
 You may issue a load in its dispatch cycle. Its issue record writes the VA
 into the entry that the dispatch allocates in the same cycle, whatever the
 entry's state, and the E1 check in the next cycle finds the entry waiting
-with the mask taken at dispatch. Every record that both the dispatch and the
-issue write takes the issue's value.
+with the mask taken at dispatch.
 
 Load queue parts
 ~~~~~~~~~~~~~~~~
@@ -826,7 +825,9 @@ FLIGHT, SENT, DROPPED and FILL, whose launch has not been resolved.
 
 An issue in the dispatch cycle marks the entry issued after the dispatch
 has cleared it, so a prediction that arrives later arms nothing, and the
-load runs as issued.
+load runs as issued. The dispatch still clears the launch and verify state
+of that cycle, because what the issue finds there belongs to the previous
+occupant.
 
 The context slot and partition flushes come from ``tky_ctx``.
 
