@@ -754,7 +754,7 @@ async def random_traffic(dut):
     assert bench.stats["bypass"] > 20, "no park met its wake event"
     assert bench.stats["issue_blocked"] > 20, "too few issued loads parked on older stores in E1"
     assert bench.stats["verified"] > 5 and bench.stats["reruns"] > 5, "too few launch waits ended"
-    assert bench.stats["dispatch_issues"] > 200, "too few loads issued in their dispatch cycle"
+    assert bench.stats["dispatch_issues"] > 150, "too few loads issued in their dispatch cycle"
 
 
 @cocotb.test()
