@@ -142,7 +142,12 @@ step counts every entry, so the request never asks for more than the thread
 holds. A last cycle checks that the entry at the found distance is still
 live and that the thread has dispatched nothing since the search started,
 because a flush would also take the new entries. The request then names the
-entry's ROB index, and otherwise the search runs again. ``tky_alloc`` offers
+entry's ROB index, and otherwise the search runs again. The request reaches
+``m_rpl_valid`` two registers after the check, so the candidate keeps the
+entry it names and is withdrawn in the cycle it is offered if that entry
+commits or leaves in that cycle, and the replay port drops it when the flush
+of that cycle removes it. A request therefore names only an entry that is
+uncommitted and live when it becomes visible. ``tky_alloc`` offers
 the older of the LQ and SQ requests of a thread to the replay port. A flush
 of the thread holds off the next search for six cycles, until the pool
 counts have caught up, so one shortfall is not reclaimed twice.

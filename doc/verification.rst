@@ -58,7 +58,7 @@ Testbenches
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
    * - ``dv/unit/alloc``
      - ``tky_alloc``
-     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, the 64-cycle floor bound
+     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, reclaim candidates against the commits of their offer cycle, the 64-cycle floor bound
    * - ``dv/unit/dtlb``
      - ``tky_dtlb``
      - Lookups, permissions, installs, SFENCE.VMA
@@ -1363,8 +1363,8 @@ Unit                  Line  Kind    Comment    What reaches it
 ====================  ====  ======  =========  =============================================
 tky_alloc_credit.v    63    branch  if         A credit bounded by the free offers of the
                                                pool rather than by the cap or the floor room
-tky_alloc_reclaim.v   174   line    elsif      A reclaim search that finds no uncommitted
-tky_alloc_reclaim.v   175   branch  if         entry of the holding thread at its last step
+tky_alloc_reclaim.v   177   line    elsif      A reclaim search that finds no uncommitted
+tky_alloc_reclaim.v   178   branch  if         entry of the holding thread at its last step
 tky_lq_pred_launch.v  345   branch  if         A launch that ends without data in the cycle
                                                in which its load issues
 tky_mdp_table.v       209   branch  cond_then  A lookup that hits the older entry of the

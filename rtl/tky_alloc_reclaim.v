@@ -66,6 +66,8 @@ module tky_alloc_reclaim #(
   reg [         `TKY_MAX_THREADS-1:0] cand_valid_next;
   reg [               `TKY_ROB_W-1:0] cand_rob_reg;
   reg [               `TKY_ROB_W-1:0] cand_rob_next;
+  reg [                    DEPTH-1:0] cand_entry_reg;
+  reg [                    DEPTH-1:0] cand_entry_next;
 
   reg [                  COUNT_W-1:0] need_t          [0:`TKY_MAX_THREADS-1];
   reg [                   DIST_W-1:0] trial;
@@ -131,6 +133,7 @@ module tky_alloc_reclaim #(
     step_next = step_reg;
     cand_valid_next = {`TKY_MAX_THREADS{1'b0}};
     cand_rob_next = cand_rob_reg;
+    cand_entry_next = hit;
     flushed = s_flush_valid[thread_reg];
 
     // Count down the settle time after each flush
@@ -196,6 +199,7 @@ module tky_alloc_reclaim #(
       settle_reg <= {(`TKY_MAX_THREADS * SETTLE_W) {1'b0}};
       cand_valid_reg <= {`TKY_MAX_THREADS{1'b0}};
       cand_rob_reg <= {`TKY_ROB_W{1'b0}};
+      cand_entry_reg <= {DEPTH{1'b0}};
     end else begin
       state_reg <= state_next;
       thread_reg <= thread_next;
@@ -207,11 +211,16 @@ module tky_alloc_reclaim #(
       settle_reg <= settle_next;
       cand_valid_reg <= cand_valid_next;
       cand_rob_reg <= cand_rob_next;
+      cand_entry_reg <= cand_entry_next;
     end
   end
 
+  // Withdraw a candidate whose entry commits or leaves in the cycle it is offered. The replay port
+  // registers it, so the core could otherwise commit it before the request is visible.
+  wire cand_live = |(cand_entry_reg & ent_valid);
+
   // Drive outputs
-  assign cand_valid = cand_valid_reg;
+  assign cand_valid = cand_valid_reg & {`TKY_MAX_THREADS{cand_live}};
   assign cand_rob   = {2{cand_rob_reg}};
 
 endmodule

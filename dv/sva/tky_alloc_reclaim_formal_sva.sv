@@ -65,6 +65,7 @@ module tky_alloc_reclaim_formal_sva #(
 
   // Tell whether a thread must give entries back while its side holds still
   reg [1:0] calm;
+  reg [1:0] held;
 
   always @* begin : hold_still
     integer             t;
@@ -78,14 +79,15 @@ module tky_alloc_reclaim_formal_sva #(
           (need == need_1) && !s_flush_valid[t] &&
           (young_rob[t*ROB_W+:ROB_W] == young_1[t*ROB_W+:ROB_W]);
       any = 1'b0;
+      held[t] = 1'b1;
       for (i = 0; i < DEPTH; i = i + 1) begin
-        if ((ent_valid[i] && (ent_tid[i] == t)) != (valid_1[i] && (tid_1[i] == t))) calm[t] = 1'b0;
+        if ((ent_valid[i] && (ent_tid[i] == t)) != (valid_1[i] && (tid_1[i] == t))) held[t] = 1'b0;
         if (ent_valid[i] && (ent_tid[i] == t) && (ent_rob[i*ROB_W+:ROB_W] != rob_1[i*ROB_W+:ROB_W]))
-          calm[t] = 1'b0;
+          held[t] = 1'b0;
         gap = young_rob[t*ROB_W+:ROB_W] - ent_rob[i*ROB_W+:ROB_W];
         if (ent_valid[i] && (ent_tid[i] == t) && (gap < ROB_HALF)) any = 1'b1;
       end
-      if (!any) calm[t] = 1'b0;
+      if (!any || !held[t]) calm[t] = 1'b0;
     end
   end
 
@@ -99,6 +101,7 @@ module tky_alloc_reclaim_formal_sva #(
   end
 
   // Step checks: a calm thread's search starts once settled, and its check raises the request
+  // unless the thread's entries change in the cycle it is offered
   reg [1:0] start_due;
   reg       check_due;
   reg       thread_1;
@@ -127,7 +130,7 @@ module tky_alloc_reclaim_formal_sva #(
         start_ok = 1'b0;
       if (settle_reg[t*3+:3] > SETTLE) settle_ok = 1'b0;
     end
-    check_ok = !check_due || cand_valid[thread_1];
+    check_ok = !check_due || cand_valid[thread_1] || !held[thread_1];
   end
 
   // Tie a calm search to the inputs of its thread for the induction

@@ -170,6 +170,23 @@ module tky_alloc_reclaim_sva #(
   // A raised candidate names the searched thread's entry at the found distance
   wire [`TKY_ROB_W-1:0] found_rob = young_reg - {1'b0, dist_reg};
 
+  // Tell whether each offered candidate names a live entry of its thread
+  reg [`TKY_MAX_THREADS-1:0] cand_live;
+
+  always @(*) begin : find_candidates
+    integer t;
+    integer i;
+
+    for (t = 0; t < `TKY_MAX_THREADS; t = t + 1) begin
+      cand_live[t] = 1'b0;
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (ent_valid[i] && (ent_tid[i] == t[0]) &&
+            (ent_rob[i*`TKY_ROB_W+:`TKY_ROB_W] == cand_rob[t*`TKY_ROB_W+:`TKY_ROB_W]))
+          cand_live[t] = 1'b1;
+      end
+    end
+  end
+
 `ifdef FORMAL
 
   // Start in reset, then run
@@ -227,6 +244,9 @@ module tky_alloc_reclaim_sva #(
   assert property (@(posedge clk) disable iff (!armed || !rst_n) (cand_valid != 2'b00) |-> $past(
       state_reg == ST_CHECK
   ));
+  a_cand_live :
+  assert property (@(posedge clk) disable iff (!armed || !rst_n) (cand_valid & ~cand_live) == 2'b00)
+  else $error("alloc_reclaim: candidate names an entry that is committed or gone");
   a_cand_rob :
   assert property (@(posedge clk) disable iff (!armed || !rst_n)
       (state_reg == ST_CHECK) |=> (cand_valid == 2'b00) || (cand_rob[`TKY_ROB_W-1:0] == $past(

@@ -77,6 +77,10 @@ class Bench:
         self.starve = {(t, name): 0 for t in range(2) for name in ("lq", "sq")}
         self.stats.update({"reclaims": 0, "reclaimed": 0, "worst_starve": 0})
 
+        # Take requests as the replay port shows them, a cycle after the candidate
+        self.port_timing = False
+        self.flushed_robs = [set(), set()]
+
         # Entry vectors of the queues, written at dispatch; free entries keep junk
         rng = random.Random(seed + 7919)
         self.lq_vec = [[rng.randrange(2), rng.randrange(256)] for _ in range(LQ_DEPTH)]
@@ -129,6 +133,9 @@ class Bench:
         """Match each reclaim request against the model and schedule the flush that answers it."""
         for t in range(2):
             if not valid[t]:
+                continue
+            if self.port_timing and robs[t] in self.flushed_robs[t]:
+                # The replay port drops a candidate that this cycle's flush removes
                 continue
             assert t < THREADS, f"{self.name}: reclaim request for an absent thread"
             found = None
@@ -211,7 +218,8 @@ class Bench:
         for name, pool in (("lq", self.lq), ("sq", self.sq)):
             self.short_history[name] = (self.short_history[name] +
                                         [[self.shortfall(name, pool, t) for t in range(2)]])[-24:]
-        self.check_candidates(recl_valid, recl_rob, c)
+        if not self.port_timing:
+            self.check_candidates(recl_valid, recl_rob, c)
         if self.prev_parts is not None:
             self.check_starvation(ld_credit, st_credit, c)
 
@@ -244,11 +252,15 @@ class Bench:
         flush = 0
         flushed_lq = []
         flushed_sq = []
+        self.flushed_robs = [set(), set()]
         for t in range(2):
             if self.pending[t] is not None and self.pending[t][1] <= c:
                 first = self.pending[t][0]
                 flushed_lq += self.flushable(self.lq, t, first)
                 flushed_sq += self.flushable(self.sq, t, first)
+                self.flushed_robs[t] = {entry[2] % 256 for pool in (self.lq, self.sq)
+                                        for entry in pool.live.values()
+                                        if entry[0] == t and entry[2] >= first}
                 self.stats["reclaimed"] += len(self.flushable(self.lq, t, first)) + \
                     len(self.flushable(self.sq, t, first))
                 self.seq[t] = first
@@ -386,6 +398,12 @@ class Bench:
         assert int(d.store_cmt_count.value) == pack(stored, 2), \
             f"{self.name}: cycle {c} store commit count {int(d.store_cmt_count.value):#x}, expected {stored}"
         self.stats["store_commits"] = self.stats.get("store_commits", 0) + sum(stored)
+
+        # Check the candidate against this cycle's commits and flushes; the core sees it next cycle
+        if self.port_timing:
+            recl_valid = [field(int(d.recl_cand_valid.value), t, 1) for t in range(2)]
+            recl_rob = [field(int(d.recl_cand_rob.value), t, ROB_W) for t in range(2)]
+            self.check_candidates(recl_valid, recl_rob, c)
 
     def report(self):
         self.dut._log.info(f"{self.name} cycle {self.cycle}: {self.stats}")
@@ -542,3 +560,51 @@ async def reclaim_random_partition(dut):
     bench.report()
     if THREADS > 1:
         assert bench.stats["reclaims"] > 0, "no reclaim request in the run"
+
+
+@cocotb.test()
+async def reclaim_commit_race(dut):
+    """Thread 0 holds most of the LQ when thread 1's floor is raised, and starts committing its loads two a
+    cycle a varied number of cycles later. The core sees a request one cycle after the allocator offers it,
+    so the offered entry must still be uncommitted after that cycle's commits."""
+    bench = await start(dut, 2009, "reclaim_commit_race")
+    if THREADS < 2:
+        return
+    bench.port_timing = True
+    bench.commit_burst = (0, 1)
+    forever = (10**6, 10**6 + 1)
+    raised = 0
+    for delay in range(10, 34):
+        bench.set_partition([0, 0], [LQ_DEPTH, LQ_DEPTH], [0, 0], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                            [2, 2], [MSHRS, MSHRS])
+        await run(bench, 4, [0.0, 0.0], [forever, forever])
+        while bench.lq.used(0) < LQ_DEPTH - 5:
+            await bench.step([1.0, 0.0], [forever, forever])
+        bench.requests = [0, 0]
+        while bench.lq.used(1) < 4:
+            await bench.step([0.0, 1.0], [forever, forever])
+        bench.requests = [0, 0]
+        before = bench.stats["reclaims"]
+        bench.set_partition([0, LQ_DEPTH - 4], [LQ_DEPTH, LQ_DEPTH], [0, 0],
+                            [SQ_DEPTH - 8, SQ_DEPTH - 8], [2, 2], [MSHRS, MSHRS])
+        await run(bench, delay, [0.0, 1.0], [forever, forever])
+        for entry in list(bench.lq.live):
+            tid, end, seq = bench.lq.live[entry]
+            if tid == 0:
+                bench.lq.live[entry] = (tid, bench.cycle, seq)
+        await run(bench, 100, [0.0, 1.0], [forever, forever])
+        raised += bench.stats["reclaims"] > before
+        dut._log.info(f"commits {delay} cycles after the floor raise: "
+                      f"{bench.stats['reclaims'] - before} reclaim requests")
+
+        # Drain both threads before the next trial
+        bench.set_partition([0, 0], [LQ_DEPTH, LQ_DEPTH], [0, 0], [SQ_DEPTH - 8, SQ_DEPTH - 8],
+                            [2, 2], [MSHRS, MSHRS])
+        bench.commit_burst = (1, 3)
+        for entry in list(bench.lq.live):
+            tid, end, seq = bench.lq.live[entry]
+            bench.lq.live[entry] = (tid, bench.cycle, seq)
+        await run(bench, 200, [0.0, 0.0], [forever, forever])
+        bench.commit_burst = (0, 1)
+    bench.report()
+    assert raised > 0, "no floor raise led to a reclaim request"
