@@ -1983,7 +1983,9 @@ Snoops
 
 A snoop is answered from the cache's state when it reaches C3, whatever MSHRs are in flight. A
 line in M answers with AckData, and a line that is only in the write-back buffer answers with the
-buffer's data and prior state M. The WriteBack is still sent later. An Upgrade whose S copy a snoop
+buffer's data and prior state M. The WriteBack is still sent later. The buffer marks a copy that a
+snoop has taken, so a later snoop of the line is answered with Ack, with prior state S after a
+SnoopShared and I after a SnoopInvalidate. An Upgrade whose S copy a snoop
 took away is answered with Data by the L2, which the fill writes into the reserved way.
 
 Atomics

@@ -234,7 +234,8 @@ run in every simulation of the memory side.
      - ``tky_amo_sva``
    * - One owner and one request per line, one reservation per way, grant-ack hold bound
      - ``tky_mshr_sva``
-   * - One buffer entry per line, room for every victim, acks only for sent entries
+   * - One buffer entry per line, room for every victim, acks only for sent entries, a buffered
+       copy answering a snoop either dirty or shared
      - ``tky_wbb_sva``
    * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
      - ``tky_l2_if_sva``

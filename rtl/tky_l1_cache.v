@@ -207,6 +207,9 @@ module tky_l1_cache #(
   wire [`TKY_WBB_ENTRIES*`TKY_LINE_ADDR_W-1:0] wbb_line;
   wire [                 `TKY_LINE_ADDR_W-1:0] wbb_snoop_line;
   wire                                         wbb_snoop_hit;
+  wire                                         wbb_snoop_shared;
+  wire                                         wbb_snoop_take;
+  wire                                         wbb_snoop_inval;
   wire [                   `TKY_LINE_BITS-1:0] wbb_snoop_data;
   wire                                         wbreq_valid;
   wire [                   `TKY_WBB_IDX_W-1:0] wbreq_idx;
@@ -450,6 +453,9 @@ module tky_l1_cache #(
       .wbb_alloc_data        (wbb_alloc_data),
       .wbb_snoop_line        (wbb_snoop_line),
       .wbb_snoop_hit         (wbb_snoop_hit),
+      .wbb_snoop_shared      (wbb_snoop_shared),
+      .wbb_snoop_take        (wbb_snoop_take),
+      .wbb_snoop_inval       (wbb_snoop_inval),
       .wbb_snoop_data        (wbb_snoop_data),
       .srsp_push             (srsp_push),
       .srsp_op               (srsp_op),
@@ -531,24 +537,27 @@ module tky_l1_cache #(
 
   // Write-back buffer
   tky_wbb u_wbb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(wbb_alloc_valid),
-      .alloc_line (wbb_alloc_line),
-      .alloc_data (wbb_alloc_data),
-      .free_count (wbb_free_count),
-      .entry_valid(wbb_valid),
-      .entry_line (wbb_line),
-      .snoop_line (wbb_snoop_line),
-      .snoop_hit  (wbb_snoop_hit),
-      .snoop_data (wbb_snoop_data),
-      .wbreq_valid(wbreq_valid),
-      .wbreq_idx  (wbreq_idx),
-      .wbreq_line (wbreq_line),
-      .wbreq_data (wbreq_data),
-      .wbreq_take (wbreq_take),
-      .ack_valid  (wbb_ack_valid),
-      .ack_idx    (wbb_ack_idx)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (wbb_alloc_valid),
+      .alloc_line  (wbb_alloc_line),
+      .alloc_data  (wbb_alloc_data),
+      .free_count  (wbb_free_count),
+      .entry_valid (wbb_valid),
+      .entry_line  (wbb_line),
+      .snoop_line  (wbb_snoop_line),
+      .snoop_hit   (wbb_snoop_hit),
+      .snoop_shared(wbb_snoop_shared),
+      .snoop_data  (wbb_snoop_data),
+      .snoop_take  (wbb_snoop_take),
+      .snoop_inval (wbb_snoop_inval),
+      .wbreq_valid (wbreq_valid),
+      .wbreq_idx   (wbreq_idx),
+      .wbreq_line  (wbreq_line),
+      .wbreq_data  (wbreq_data),
+      .wbreq_take  (wbreq_take),
+      .ack_valid   (wbb_ack_valid),
+      .ack_idx     (wbb_ack_idx)
   );
 
   // L2 channels

@@ -149,6 +149,9 @@ module tky_l1_ctrl #(
     output wire [  `TKY_LINE_BITS-1:0] wbb_alloc_data,
     output wire [`TKY_LINE_ADDR_W-1:0] wbb_snoop_line,
     input  wire                        wbb_snoop_hit,
+    input  wire                        wbb_snoop_shared,
+    output wire                        wbb_snoop_take,
+    output wire                        wbb_snoop_inval,
     input  wire [  `TKY_LINE_BITS-1:0] wbb_snoop_data,
 
     // Snoop response
@@ -189,6 +192,7 @@ module tky_l1_ctrl #(
   reg [`TKY_MESI_W-1:0] c2_victim_state_reg;
   reg [`TKY_TAG_W-1:0] c2_victim_tag_reg;
   reg c2_wbb_hit_reg;
+  reg c2_wbb_shared_reg;
   reg c2_read_reg;
   wire c2_evict_room;
   wire c2_evict_go;
@@ -523,6 +527,7 @@ module tky_l1_ctrl #(
     c2_victim_state_reg <= c1_victim_state;
     c2_victim_tag_reg   <= tag_rd_tags[c1_victim_way*`TKY_TAG_W+:`TKY_TAG_W];
     c2_wbb_hit_reg      <= wbb_snoop_hit;
+    c2_wbb_shared_reg   <= wbb_snoop_shared;
     c2_read_reg         <= c1_read;
   end
 
@@ -538,6 +543,8 @@ module tky_l1_ctrl #(
 
   // C2: find a dirty copy of the snooped line in the cache or the write-back buffer
   assign c2_snoop_dirty = c2_hit_reg ? (c2_hit_state_reg == `TKY_MESI_M) : c2_wbb_hit_reg;
+  assign wbb_snoop_take = c2_is_snoop & ~c2_hit_reg;
+  assign wbb_snoop_inval = flag_reg[1];
 
   assign dmiss_valid = c2_drain_retry | atom_c2_miss;
   assign dmiss_tid = tid_reg[1];
@@ -590,7 +597,8 @@ module tky_l1_ctrl #(
     end
     if (c2_is_snoop) begin
       c2_srsp = 1'b1;
-      c2_srsp_state = c2_hit_reg ? c2_hit_state_reg : (c2_wbb_hit_reg ? `TKY_MESI_M : `TKY_MESI_I);
+      c2_srsp_state = c2_hit_reg ? c2_hit_state_reg :
+          c2_wbb_hit_reg ? `TKY_MESI_M : c2_wbb_shared_reg ? `TKY_MESI_S : `TKY_MESI_I;
       c2_srsp_op = c2_snoop_dirty ? `TKY_L2_SRSP_DATA : `TKY_L2_SRSP_ACK;
       c2_mesi_wr = c2_hit_reg & (c2_hit_state_reg != c2_snoop_state);
       c2_mesi_state = c2_snoop_state;

@@ -16,10 +16,13 @@ module tky_wbb (
     output wire [                 `TKY_WBB_ENTRIES-1:0] entry_valid,
     output wire [`TKY_WBB_ENTRIES*`TKY_LINE_ADDR_W-1:0] entry_line,
 
-    // Snoop lookup
+    // Snoop lookup, and the snoop answered from the buffer one cycle later
     input  wire [`TKY_LINE_ADDR_W-1:0] snoop_line,
     output reg                         snoop_hit,
+    output reg                         snoop_shared,
     output reg  [  `TKY_LINE_BITS-1:0] snoop_data,
+    input  wire                        snoop_take,
+    input  wire                        snoop_inval,
 
     // WriteBack requests
     output wire                        wbreq_valid,
@@ -35,8 +38,13 @@ module tky_wbb (
 
   reg [`TKY_WBB_ENTRIES-1:0] valid_reg;
   reg [`TKY_WBB_ENTRIES-1:0] sent_reg;
-  reg [`TKY_LINE_ADDR_W-1:0] line_reg    [0:`TKY_WBB_ENTRIES-1];
-  reg [  `TKY_LINE_BITS-1:0] data_reg    [0:`TKY_WBB_ENTRIES-1];
+  reg [`TKY_WBB_ENTRIES-1:0] shared_reg;
+  reg [`TKY_WBB_ENTRIES-1:0] inval_reg;
+  reg [`TKY_WBB_ENTRIES-1:0] snoop_vec;
+  reg [`TKY_WBB_ENTRIES-1:0] snoop_vec_reg;
+  reg [`TKY_WBB_ENTRIES-1:0] alloc_vec;
+  reg [`TKY_LINE_ADDR_W-1:0] line_reg      [0:`TKY_WBB_ENTRIES-1];
+  reg [  `TKY_LINE_BITS-1:0] data_reg      [0:`TKY_WBB_ENTRIES-1];
 
   reg                        alloc_found;
   reg [  `TKY_WBB_IDX_W-1:0] alloc_pick;
@@ -62,6 +70,7 @@ module tky_wbb (
         send_pick  = i[`TKY_WBB_IDX_W-1:0];
       end
     end
+    alloc_vec = {{(`TKY_WBB_ENTRIES - 1) {1'b0}}, alloc_valid & alloc_found} << alloc_pick;
   end
 
   // Track entry state
@@ -83,6 +92,22 @@ module tky_wbb (
     end
   end
 
+  // Mark a copy that a snoop took, shared after a SnoopShared and gone after a SnoopInvalidate,
+  // so that later snoops of the line answer without data
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shared_reg <= {`TKY_WBB_ENTRIES{1'b0}};
+      inval_reg <= {`TKY_WBB_ENTRIES{1'b0}};
+      snoop_vec_reg <= {`TKY_WBB_ENTRIES{1'b0}};
+    end else begin
+      snoop_vec_reg <= snoop_vec;
+      shared_reg <= (shared_reg | ({`TKY_WBB_ENTRIES{snoop_take & ~snoop_inval}} & snoop_vec_reg)) &
+          ~alloc_vec;
+      inval_reg <= (inval_reg | ({`TKY_WBB_ENTRIES{snoop_take & snoop_inval}} & snoop_vec_reg)) &
+          ~alloc_vec;
+    end
+  end
+
   // Store the victim
   always @(posedge clk) begin
     if (alloc_valid & alloc_found) begin
@@ -91,15 +116,18 @@ module tky_wbb (
     end
   end
 
-  // Answer snoops from the buffer
+  // Answer snoops from the buffer, with data only from a copy that no snoop has taken
   always @(*) begin : snoop_match
     integer i;
-    snoop_hit  = 1'b0;
-    snoop_data = data_reg[0];
+    snoop_hit    = 1'b0;
+    snoop_shared = 1'b0;
+    snoop_data   = data_reg[0];
     for (i = 0; i < `TKY_WBB_ENTRIES; i = i + 1) begin
-      if (valid_reg[i] & (line_reg[i] == snoop_line)) begin
-        snoop_hit  = 1'b1;
-        snoop_data = data_reg[i];
+      snoop_vec[i] = valid_reg[i] & ~inval_reg[i] & (line_reg[i] == snoop_line);
+      if (snoop_vec[i]) begin
+        snoop_hit    = ~shared_reg[i];
+        snoop_shared = shared_reg[i];
+        snoop_data   = data_reg[i];
       end
     end
   end

@@ -7,13 +7,17 @@ module tky_wbb_sva (
     input wire                        rst_n,
     input wire [`TKY_WBB_ENTRIES-1:0] valid_reg,
     input wire [`TKY_WBB_ENTRIES-1:0] sent_reg,
-    input wire [`TKY_LINE_ADDR_W-1:0] line_reg   [0:`TKY_WBB_ENTRIES-1],
+    input wire [`TKY_LINE_ADDR_W-1:0] line_reg     [0:`TKY_WBB_ENTRIES-1],
     input wire                        alloc_valid,
     input wire [                 2:0] free_count,
     input wire                        wbreq_valid,
     input wire                        wbreq_take,
     input wire                        ack_valid,
-    input wire [  `TKY_WBB_IDX_W-1:0] ack_idx
+    input wire [  `TKY_WBB_IDX_W-1:0] ack_idx,
+    input wire                        snoop_hit,
+    input wire                        snoop_shared,
+    input wire                        snoop_take,
+    input wire [`TKY_WBB_ENTRIES-1:0] snoop_vec_reg
 );
 
   // Check only after a reset, because flops start random
@@ -52,6 +56,16 @@ module tky_wbb_sva (
     end
   endgenerate
 
+  // A buffered copy answers as dirty or as shared, and a snoop takes at most one entry
+  a_snoop_one_state :
+  assert property (@(posedge clk) disable iff (!checks_on) !(snoop_hit && snoop_shared));
+  a_snoop_one_entry :
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(snoop_vec_reg));
+
+  // Reach a snoop of a copy that an earlier snoop shared
+  c_shared_snooped :
+  cover property (@(posedge clk) disable iff (!checks_on) snoop_shared ##1 snoop_take);
+
   // Reach a full buffer
   c_full :
   cover property (@(posedge clk) disable iff (!checks_on) &valid_reg);
@@ -59,15 +73,19 @@ module tky_wbb_sva (
 endmodule
 
 bind tky_wbb tky_wbb_sva u_tky_wbb_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .valid_reg  (valid_reg),
-    .sent_reg   (sent_reg),
-    .line_reg   (line_reg),
-    .alloc_valid(alloc_valid),
-    .free_count (free_count),
-    .wbreq_valid(wbreq_valid),
-    .wbreq_take (wbreq_take),
-    .ack_valid  (ack_valid),
-    .ack_idx    (ack_idx)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid_reg    (valid_reg),
+    .sent_reg     (sent_reg),
+    .line_reg     (line_reg),
+    .alloc_valid  (alloc_valid),
+    .free_count   (free_count),
+    .wbreq_valid  (wbreq_valid),
+    .wbreq_take   (wbreq_take),
+    .ack_valid    (ack_valid),
+    .ack_idx      (ack_idx),
+    .snoop_hit    (snoop_hit),
+    .snoop_shared (snoop_shared),
+    .snoop_take   (snoop_take),
+    .snoop_vec_reg(snoop_vec_reg)
 );

@@ -908,6 +908,49 @@ async def no_completion_across_reset(dut):
     await env.final_check()
 
 
+# A SnoopShared answered from the write-back buffer leaves the buffered copy shared
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def wbb_snoop_shared_then_invalidate(dut):
+    env = await setup(dut, latency=(2, 6), snp_gap=0.0)
+    set_index = 40
+    await fill_set(env, set_index, range(8), dirty=True)
+
+    # Evict a dirty line while the request channel holds its WriteBack back
+    env.l2.cfg.req_ready = 0.0
+    newcomer = env.load(0, line_of(set_index, 0x90))
+    await env.wait_for(lambda: int(dut.u_wbb.valid_reg.value) != 0, 200, "dirty victim in the write-back buffer")
+    entry = (int(dut.u_wbb.valid_reg.value) & -int(dut.u_wbb.valid_reg.value)).bit_length() - 1
+    victim = (int(dut.u_wbb.entry_line.value) >> (entry * 50)) & ((1 << 50) - 1)
+    dut._log.info(f"line {victim:#x} waits in write-back buffer entry {entry}")
+
+    # Record the last beat of every snoop response
+    answers = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.m_l2_srsp_valid.value) and int(dut.m_l2_srsp_ready.value) \
+                    and int(dut.m_l2_srsp_last.value) and int(dut.m_l2_srsp_addr.value) == victim:
+                answers.append((int(dut.m_l2_srsp_op.value), int(dut.m_l2_srsp_state.value)))
+
+    watcher = cocotb.start_soon(watch())
+    for op in (SNP_SHARED, SNP_INVAL, SNP_SHARED):
+        await snoop_wait(env, victim, op=op, write=False)
+    await env.cycles(2)
+    watcher.cancel()
+    dut._log.info(f"answers (op, state): {answers}")
+    assert answers[0] == (1, 3), f"SnoopShared of a dirty buffered line answered {answers[0]}, expected AckData in M"
+    assert answers[1][0] == 0, f"SnoopInvalidate after the SnoopShared answered {answers[1]}, expected Ack"
+    assert answers[1][1] in (0, 1), f"SnoopInvalidate after the SnoopShared reported state {answers[1][1]}"
+    assert answers[2][0] == 0, f"second SnoopShared answered {answers[2]}, expected Ack"
+
+    # Let the stale WriteBack and the load go
+    env.l2.cfg.req_ready = 1.0
+    await env.wait_for(lambda: newcomer.state == "done", 400, "load of the new line")
+    await env.final_check()
+
+
 # Runner
 
 def sources():
