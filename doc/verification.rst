@@ -227,7 +227,8 @@ run in every simulation of the memory side.
 
    * - Checked property
      - Where
-   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
+   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead, an
+       unreserved way for every eviction, which finds no way only behind the LR or AMO lock
      - ``tky_l1_ctrl_sva``
    * - Snoop wait behind the lock, no read pass taken while a snoop to its line waits, one lock
        owner, reservations cleared by snoops, evictions, the other thread's writes and the SC

@@ -31,6 +31,9 @@ module tky_l1_ctrl_sva (
     input wire [      `TKY_BANKS-1:0] ctrl_set_wr_next_banks,
     input wire                        drain_done_valid,
     input wire                        drain_retry_valid,
+    input wire                        c1_is_evict,
+    input wire [       `TKY_WAYS-1:0] resv_ways,
+    input wire [       `TKY_WAYS-1:0] lock_ways,
     input wire                        c2_is_evict,
     input wire                        c2_victim_ok,
     input wire [     `TKY_MESI_W-1:0] c2_victim_state,
@@ -113,9 +116,17 @@ module tky_l1_ctrl_sva (
   a_drain_result :
   assert property (@(posedge clk) disable iff (!checks_on) !(drain_done_valid && drain_retry_valid));
 
-  // Every eviction finds a way, because a miss to a set with no way left answers FULL
+  // Every eviction has a way that no fill has reserved, because a miss to a set with no way left
+  // answers FULL. The LR or AMO lock is not counted there, so an eviction finds no way only while
+  // the lock holds the one way left, and it waits for the lock.
+  a_evict_unreserved_way :
+  assert property (@(posedge clk) disable iff (!checks_on) c1_is_evict |-> ~resv_ways != {`TKY_WAYS{1'b0}});
   a_evict_finds_way :
-  assert property (@(posedge clk) disable iff (!checks_on) c2_is_evict |-> c2_victim_ok);
+  assert property (@(posedge clk) disable iff (!checks_on) c2_is_evict && !c2_victim_ok |-> $past(
+      (lock_ways & ~resv_ways) != {`TKY_WAYS{1'b0}}
+  ));
+  c_evict_waits_lock :
+  cover property (@(posedge clk) disable iff (!checks_on) c2_is_evict && !c2_victim_ok);
 
   // A clean victim never waits for a buffer entry
   a_clean_victim_goes :
@@ -159,6 +170,9 @@ bind tky_l1_ctrl tky_l1_ctrl_sva u_tky_l1_ctrl_sva (
     .ctrl_set_wr_next_banks(ctrl_set_wr_next_banks),
     .drain_done_valid      (drain_done_valid),
     .drain_retry_valid     (drain_retry_valid),
+    .c1_is_evict           (c1_is_evict),
+    .resv_ways             (resv_ways),
+    .lock_ways             (lock_ways),
     .c2_is_evict           (c2_is_evict),
     .c2_victim_ok          (c2_victim_ok_reg),
     .c2_victim_state       (c2_victim_state_reg),

@@ -951,6 +951,36 @@ async def wbb_snoop_shared_then_invalidate(dut):
     await env.final_check()
 
 
+# An eviction waits while an LR lock holds the one way that no fill has reserved
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def evict_waits_for_lr_lock(dut):
+    env = await setup(dut, latency=(60, 60), snp_gap=0.0)
+    set_index = 8
+    locked = line_of(set_index, 0x300)
+    lr = env.atomic(0, SOP_LR, locked, 0, True)
+    await run_atomics(env, [lr])
+    dut._log.info(f"LR holds line {locked:#x} of set {set_index} from cycle {env.cycle}")
+
+    # Reserve the other seven ways for fills, then miss once more in the set
+    lines = [line_of(set_index, 0x400 + tag) for tag in range(8)]
+    misses = [env.load(1, line) for line in lines]
+    sent = lambda: [r for r in env.requests if r[2] in lines]
+    await env.wait_for(lambda: len(sent()) >= 7, 200, "seven read requests of the set")
+    await env.cycles(10)
+    assert len(sent()) == 7, "the eighth miss was sent while the LR holds the last way"
+
+    # The SC ends the lock, and only then may the eighth miss evict the locked line
+    sc = env.atomic(0, SOP_SC, locked, 0, True, operand=0x77, expect_sc=0)
+    await run_atomics(env, [sc])
+    sc_done = env.cycle
+    await env.wait_for(lambda: all(item.state == "done" for item in misses), 2000, "eight misses of the set")
+    last = sent()[-1][0]
+    dut._log.info(f"SC done at cycle {sc_done}, eighth read request at cycle {last}")
+    assert last >= sc_done - 2, "the eighth miss left before the SC"
+    await env.final_check()
+
+
 # Runner
 
 def sources():
