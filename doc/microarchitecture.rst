@@ -495,7 +495,7 @@ response, so every access completes without a wait state. It holds the
 partition floors and caps, the store-bypass-disable bits, the clear
 interval, the sticky store error with its line address, the interrupt
 enable and 64-bit event counters per thread. The event counts of a cycle,
-two bits per event and thread, are registered before they are added, so
+three bits per event and thread, are registered before they are added, so
 each counter has one 64-bit add per cycle. A low-word read latches the
 counter's high word for the high-word read that follows.
 
@@ -520,6 +520,12 @@ E3     Way select, forward merge, align and extend, LQ writeback, cancel
 The completion, miss and forward events of a load go to the counters from a
 register in the cycle after E3, with the result. The flush of E3 then stays
 inside the pipe and does not reach the counter adders in one cycle.
+``LOAD_DONE`` adds the loads that complete on ``m_ldvf_*`` to these results.
+``tky_lsu`` keeps a flag per LQ entry that the first miss of the load sets
+and its dispatch clears, and ``LOAD_MISS`` counts only a miss of a load
+without the flag, so a split load or a load that misses again after a
+replay counts once. The flag is indexed by ``m_ldres_lq_idx``, whose
+register is loaded in every cycle with the E3 load's index.
 
 Arbitration
 ~~~~~~~~~~~

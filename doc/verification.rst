@@ -67,7 +67,7 @@ Testbenches
      - Walk merging, two slots, cancel on SFENCE.VMA
    * - ``dv/unit/csr``
      - ``tky_csr``
-     - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot, and the offsets and ID value of ``tky_lsu_regs.h`` against the register map
+     - Register map, refused writes, counters with up to seven events per cycle, carry and wrap from preset values, the low-then-high read snapshot, and the offsets and ID value of ``tky_lsu_regs.h`` against the register map
    * - ``dv/unit/l1_arrays``
      - Tag, data and state arrays
      - Both RAM builds against array models

@@ -1651,11 +1651,60 @@ module tky_lsu #(
     end
   end
 
+  // Count a load's first miss only, so that a split load or a load run again counts once. The
+  // result's LQ index register is loaded in every cycle, in step with the miss pulse.
+  reg [LQ_DEPTH-1:0] miss_seen_reg;
+  reg [LQ_DEPTH-1:0] miss_seen_next;
+  reg [         1:0] first_miss;
+
+  always @* begin : find_first_misses
+    integer p;
+    integer i;
+    reg [`TKY_LQ_IDX_W-1:0] index;
+
+    miss_seen_next = miss_seen_reg & ~lq_alloc;
+    for (p = 0; p < 2; p = p + 1) begin
+      index = m_ldres_lq_idx[p*`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W];
+      first_miss[p] = ld_evt_miss[p];
+      for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+        if (index == i[`TKY_LQ_IDX_W-1:0]) begin
+          if (miss_seen_reg[i]) first_miss[p] = 1'b0;
+          if (ld_evt_miss[p]) miss_seen_next[i] = 1'b1;
+        end
+      end
+    end
+    if (ld_evt_miss[0] && (m_ldres_lq_idx[0+:`TKY_LQ_IDX_W] ==
+                           m_ldres_lq_idx[`TKY_LQ_IDX_W+:`TKY_LQ_IDX_W]))
+      first_miss[1] = 1'b0;
+  end
+
+  always @(posedge clk) begin : update_miss_seen
+    if (!rst_n) miss_seen_reg <= {LQ_DEPTH{1'b0}};
+    else miss_seen_reg <= miss_seen_next;
+  end
+
+  // Count load results with data and predicted loads completed after their address matched
+  function automatic [`TKY_EVT_COUNT_W-1:0] load_done_count;
+    input thread;
+    begin
+      load_done_count = {1'b0, pair_count(ld_evt_done, ld_evt_tid, thread)} +
+          {1'b0, pair_count(m_ldvf_valid, m_ldvf_tid, thread)};
+    end
+  endfunction
+
   wire snoop_taken = s_l2_snp_valid && s_l2_snp_ready;
 
   // Count AMOs and failed SCs, at most one of each per thread and cycle
   wire [`TKY_MAX_THREADS*2-1:0] amo_count = {1'b0, evt_amo[1], 1'b0, evt_amo[0]};
   wire [`TKY_MAX_THREADS*2-1:0] sc_fail_count = {1'b0, evt_sc_fail[1], 1'b0, evt_sc_fail[0]};
+
+  // Widen a count of up to three to the event field
+  function automatic [`TKY_EVT_COUNT_W-1:0] widen;
+    input [1:0] count;
+    begin
+      widen = {{(`TKY_EVT_COUNT_W - 2) {1'b0}}, count};
+    end
+  endfunction
 
   function automatic [`TKY_CNT_EVENTS*`TKY_EVT_COUNT_W-1:0] thread_events;
     input thread;
@@ -1663,26 +1712,26 @@ module tky_lsu #(
     begin
       thread_id = {1'b0, thread};
       thread_events = {
-        {1'b0, !s_disp_st_credit[thread]},
-        {1'b0, s_disp_ld_credit[thread_id*2+:2] == 2'd0},
-        {1'b0, recl_cand_valid[thread]},
-        sc_fail_count[thread_id*2+:2],
-        amo_count[thread_id*2+:2],
-        {1'b0, snoop_taken},
-        pair_count(lap_evt_mis_valid, lap_evt_mis_tid, thread),
-        pair_count(lap_evt_launch_valid, lap_evt_launch_tid, thread),
-        pair_count(mdp_evt_hold, mdp_evt_hold_tid, thread),
-        pair_count(early_load, e1_tid, thread),
-        {1'b0, rpl_evt[thread_id*4+3]},
-        {1'b0, rpl_evt[thread_id*4+2]},
-        {1'b0, evt_walk[thread]},
-        pair_count(ld_evt_fwd, ld_evt_tid, thread),
-        {1'b0, rpl_evt[thread_id*4+1]},
-        {1'b0, rpl_evt[thread_id*4+0]},
-        {1'b0, drain_retry_mshr_valid & (drain_retry_tid == thread)},
-        pair_count(ld_evt_miss, ld_evt_tid, thread),
-        store_cmt_count[thread_id*2+:2],
-        pair_count(ld_evt_done, ld_evt_tid, thread)
+        widen({1'b0, !s_disp_st_credit[thread]}),
+        widen({1'b0, s_disp_ld_credit[thread_id*2+:2] == 2'd0}),
+        widen({1'b0, recl_cand_valid[thread]}),
+        widen(sc_fail_count[thread_id*2+:2]),
+        widen(amo_count[thread_id*2+:2]),
+        widen({1'b0, snoop_taken}),
+        widen(pair_count(lap_evt_mis_valid, lap_evt_mis_tid, thread)),
+        widen(pair_count(lap_evt_launch_valid, lap_evt_launch_tid, thread)),
+        widen(pair_count(mdp_evt_hold, mdp_evt_hold_tid, thread)),
+        widen(pair_count(early_load, e1_tid, thread)),
+        widen({1'b0, rpl_evt[thread_id*4+3]}),
+        widen({1'b0, rpl_evt[thread_id*4+2]}),
+        widen({1'b0, evt_walk[thread]}),
+        widen(pair_count(ld_evt_fwd, ld_evt_tid, thread)),
+        widen({1'b0, rpl_evt[thread_id*4+1]}),
+        widen({1'b0, rpl_evt[thread_id*4+0]}),
+        widen({1'b0, drain_retry_mshr_valid & (drain_retry_tid == thread)}),
+        widen(pair_count(first_miss, ld_evt_tid, thread)),
+        widen(store_cmt_count[thread_id*2+:2]),
+        load_done_count(thread)
       };
     end
   endfunction

@@ -229,7 +229,7 @@
 // Event counters per thread, each 64 bits read as two words
 `define TKY_CNT_EVENTS          20
 `define TKY_EVT_W               5
-`define TKY_EVT_COUNT_W         2
+`define TKY_EVT_COUNT_W         3
 `define TKY_EVT_LOAD_DONE       5'd0
 `define TKY_EVT_STORE_CMT       5'd1
 `define TKY_EVT_LOAD_MISS       5'd2

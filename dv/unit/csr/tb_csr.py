@@ -22,7 +22,7 @@ KINDS = ("lq", "sq", "mshr")
 DEPTH = {"lq": LQ_DEPTH, "sq": SQ_DEPTH, "mshr": MSHR_COUNT}
 FLOOR_LIMIT = {"lq": LQ_DEPTH, "sq": SQ_DEPTH - 8, "mshr": MSHR_COUNT}
 EVENTS = 20
-EVT_COUNT_W = 2
+EVT_COUNT_W = 3
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 
@@ -149,7 +149,7 @@ class CsrModel:
         # Counters add the counts of the cycle before
         for t in range(THREADS):
             for e in range(EVENTS):
-                amount = self.events_1[t] >> (EVT_COUNT_W * e) & 3
+                amount = self.events_1[t] >> (EVT_COUNT_W * e) & ((1 << EVT_COUNT_W) - 1)
                 self.counts[t][e] = (self.counts[t][e] + amount) & MASK64
         self.events_1 = list(events)
 
@@ -261,9 +261,9 @@ class Bench:
         return result
 
     def random_events(self):
-        """Draw a count of 0 to 3 per event, mostly at the ends of the range."""
+        """Draw a count of 0 to 7 per event, mostly at the ends of the range."""
         rng = self.rng
-        return pack([rng.choice((0, 0, 1, 2, 3, 3)) for _ in range(EVENTS)], EVT_COUNT_W)
+        return pack([rng.choice((0, 0, 1, 2, 3, 4, 7, 7)) for _ in range(EVENTS)], EVT_COUNT_W)
 
     async def read_counter(self, thread, event):
         """Read the low word, then the high word, and check the pair is one snapshot."""
