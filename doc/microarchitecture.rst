@@ -158,7 +158,12 @@ step counts every entry, so the request never asks for more than the thread
 holds. A last cycle checks that the entry at the found distance is still
 live and that the thread has dispatched nothing since the search started,
 because a flush would also take the new entries. The request then names the
-entry's ROB index, and otherwise the search runs again. ``tky_alloc`` offers
+entry's ROB index, and otherwise the search runs again. The request reaches
+``m_rpl_valid`` two registers after the check, so the candidate keeps the
+entry it names and is withdrawn in the cycle it is offered if that entry
+commits or leaves in that cycle, and the replay port drops it when the flush
+of that cycle removes it. A request therefore names only an entry that is
+uncommitted and live when it becomes visible. ``tky_alloc`` offers
 the older of the LQ and SQ requests of a thread to the replay port. A flush
 of the thread holds off the next search for six cycles, until the pool
 counts have caught up, so one shortfall is not reclaimed twice.
@@ -523,7 +528,7 @@ response, so every access completes without a wait state. It holds the
 partition floors and caps, the store-bypass-disable bits, the clear
 interval, the sticky store error with its line address, the interrupt
 enable and 64-bit event counters per thread. The event counts of a cycle,
-two bits per event and thread, are registered before they are added, so
+three bits per event and thread, are registered before they are added, so
 each counter has one 64-bit add per cycle. A low-word read latches the
 counter's high word for the high-word read that follows.
 
@@ -548,6 +553,12 @@ E3     Way select, forward merge, align and extend, LQ writeback, cancel
 The completion, miss and forward events of a load go to the counters from a
 register in the cycle after E3, with the result. The flush of E3 then stays
 inside the pipe and does not reach the counter adders in one cycle.
+``LOAD_DONE`` adds the loads that complete on ``m_ldvf_*`` to these results.
+``tky_lsu`` keeps a flag per LQ entry that the first miss of the load sets
+and its dispatch clears, and ``LOAD_MISS`` counts only a miss of a load
+without the flag, so a split load or a load that misses again after a
+replay counts once. The flag is indexed by ``m_ldres_lq_idx``, whose
+register is loaded in every cycle with the E3 load's index.
 
 Arbitration
 ~~~~~~~~~~~
@@ -1995,7 +2006,10 @@ so no response ever waits for a buffer entry. A miss to a line in the write-back
 request after that line's WriteBackAck.
 
 A miss to a set whose eight ways are all reserved, counting allocations still choosing their
-victim, answers FULL and waits for an MSHR to free, so every eviction finds a way. A way stays
+victim, answers FULL and waits for an MSHR to free, so every eviction finds a way that no fill
+has reserved. The way that an LR or AMO lock holds is not counted, so the last way of a set can
+be locked when an eviction looks for it. C2 then gives the eviction up and the MSHR offers it
+again, so the miss waits until the lock ends. A way stays
 reserved until the grant ack of its fill is sent, so a line in its hold window is never a victim.
 MSHR allocation is serialized in one cycle in the order pipe 0, pipe 1, drain, and a drain never
 joins a ReadShared MSHR of its own thread. It waits behind it and drains again after that fill.
@@ -2020,7 +2034,9 @@ Snoops
 
 A snoop is answered from the cache's state when it reaches C3, whatever MSHRs are in flight. A
 line in M answers with AckData, and a line that is only in the write-back buffer answers with the
-buffer's data and prior state M. The WriteBack is still sent later. An Upgrade whose S copy a snoop
+buffer's data and prior state M. The WriteBack is still sent later. The buffer marks a copy that a
+snoop has taken, so a later snoop of the line is answered with Ack, with prior state S after a
+SnoopShared and I after a SnoopInvalidate. An Upgrade whose S copy a snoop
 took away is answered with Data by the L2, which the fill writes into the reserved way.
 
 Atomics

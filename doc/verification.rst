@@ -58,7 +58,7 @@ Testbenches
      - Load-load ordering candidates cycle by cycle against a model of the replay rule, with commits and flushes in the offer cycle
    * - ``dv/unit/alloc``
      - ``tky_alloc``
-     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, the 64-cycle floor bound, MSHR credits at one below a cap, beside the other thread's floor and for the last shared MSHR, single loads on slot 1 alone
+     - Credits, floors and caps, store-commit ready, reclaim requests answered by a flush after 1 to 16 cycles, reclaim candidates against the commits of their offer cycle, the 64-cycle floor bound, MSHR credits at one below a cap, beside the other thread's floor and for the last shared MSHR, single loads on slot 1 alone
    * - ``dv/unit/dtlb``
      - ``tky_dtlb``
      - Lookups, permissions, installs, SFENCE.VMA
@@ -67,7 +67,7 @@ Testbenches
      - Walk merging, a miss without write intent refused by a write-intent walk of its page, two slots, cancel on SFENCE.VMA
    * - ``dv/unit/csr``
      - ``tky_csr``
-     - Register map, refused writes, counters with up to three events per cycle, carry and wrap from preset values, the low-then-high read snapshot, and the offsets and ID value of ``tky_lsu_regs.h`` against the register map
+     - Register map, refused writes, counters with up to seven events per cycle, carry and wrap from preset values, the low-then-high read snapshot, and the offsets and ID value of ``tky_lsu_regs.h`` against the register map
    * - ``dv/unit/l1_arrays``
      - Tag, data and state arrays
      - Both RAM builds against array models
@@ -227,14 +227,16 @@ run in every simulation of the memory side.
 
    * - Checked property
      - Where
-   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead
+   * - One op taken per cycle, set interlock, writes and bank reads published a cycle ahead, an
+       unreserved way for every eviction, which finds no way only behind the LR or AMO lock
      - ``tky_l1_ctrl_sva``
    * - Snoop wait behind the lock, no read pass taken while a snoop to its line waits, one lock
        owner, reservations cleared by snoops, evictions, the other thread's writes and the SC
      - ``tky_amo_sva``
    * - One owner and one request per line, one reservation per way, grant-ack hold bound
      - ``tky_mshr_sva``
-   * - One buffer entry per line, room for every victim, acks only for sent entries
+   * - One buffer entry per line, room for every victim, acks only for sent entries, a buffered
+       copy answering a snoop either dirty or shared
      - ``tky_wbb_sva``
    * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
      - ``tky_l2_if_sva``
@@ -1363,8 +1365,8 @@ Unit                  Line  Kind    Comment    What reaches it
 ====================  ====  ======  =========  =============================================
 tky_alloc_credit.v    63    branch  if         A credit bounded by the free offers of the
                                                pool rather than by the cap or the floor room
-tky_alloc_reclaim.v   174   line    elsif      A reclaim search that finds no uncommitted
-tky_alloc_reclaim.v   175   branch  if         entry of the holding thread at its last step
+tky_alloc_reclaim.v   177   line    elsif      A reclaim search that finds no uncommitted
+tky_alloc_reclaim.v   178   branch  if         entry of the holding thread at its last step
 tky_lq_pred_launch.v  345   branch  if         A launch that ends without data in the cycle
                                                in which its load issues
 tky_mdp_table.v       209   branch  cond_then  A lookup that hits the older entry of the

@@ -908,6 +908,79 @@ async def no_completion_across_reset(dut):
     await env.final_check()
 
 
+# A SnoopShared answered from the write-back buffer leaves the buffered copy shared
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def wbb_snoop_shared_then_invalidate(dut):
+    env = await setup(dut, latency=(2, 6), snp_gap=0.0)
+    set_index = 40
+    await fill_set(env, set_index, range(8), dirty=True)
+
+    # Evict a dirty line while the request channel holds its WriteBack back
+    env.l2.cfg.req_ready = 0.0
+    newcomer = env.load(0, line_of(set_index, 0x90))
+    await env.wait_for(lambda: int(dut.u_wbb.valid_reg.value) != 0, 200, "dirty victim in the write-back buffer")
+    entry = (int(dut.u_wbb.valid_reg.value) & -int(dut.u_wbb.valid_reg.value)).bit_length() - 1
+    victim = (int(dut.u_wbb.entry_line.value) >> (entry * 50)) & ((1 << 50) - 1)
+    dut._log.info(f"line {victim:#x} waits in write-back buffer entry {entry}")
+
+    # Record the last beat of every snoop response
+    answers = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.m_l2_srsp_valid.value) and int(dut.m_l2_srsp_ready.value) \
+                    and int(dut.m_l2_srsp_last.value) and int(dut.m_l2_srsp_addr.value) == victim:
+                answers.append((int(dut.m_l2_srsp_op.value), int(dut.m_l2_srsp_state.value)))
+
+    watcher = cocotb.start_soon(watch())
+    for op in (SNP_SHARED, SNP_INVAL, SNP_SHARED):
+        await snoop_wait(env, victim, op=op, write=False)
+    await env.cycles(2)
+    watcher.cancel()
+    dut._log.info(f"answers (op, state): {answers}")
+    assert answers[0] == (1, 3), f"SnoopShared of a dirty buffered line answered {answers[0]}, expected AckData in M"
+    assert answers[1][0] == 0, f"SnoopInvalidate after the SnoopShared answered {answers[1]}, expected Ack"
+    assert answers[1][1] in (0, 1), f"SnoopInvalidate after the SnoopShared reported state {answers[1][1]}"
+    assert answers[2][0] == 0, f"second SnoopShared answered {answers[2]}, expected Ack"
+
+    # Let the stale WriteBack and the load go
+    env.l2.cfg.req_ready = 1.0
+    await env.wait_for(lambda: newcomer.state == "done", 400, "load of the new line")
+    await env.final_check()
+
+
+# An eviction waits while an LR lock holds the one way that no fill has reserved
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def evict_waits_for_lr_lock(dut):
+    env = await setup(dut, latency=(60, 60), snp_gap=0.0)
+    set_index = 8
+    locked = line_of(set_index, 0x300)
+    lr = env.atomic(0, SOP_LR, locked, 0, True)
+    await run_atomics(env, [lr])
+    dut._log.info(f"LR holds line {locked:#x} of set {set_index} from cycle {env.cycle}")
+
+    # Reserve the other seven ways for fills, then miss once more in the set
+    lines = [line_of(set_index, 0x400 + tag) for tag in range(8)]
+    misses = [env.load(1, line) for line in lines]
+    sent = lambda: [r for r in env.requests if r[2] in lines]
+    await env.wait_for(lambda: len(sent()) >= 7, 200, "seven read requests of the set")
+    await env.cycles(10)
+    assert len(sent()) == 7, "the eighth miss was sent while the LR holds the last way"
+
+    # The SC ends the lock, and only then may the eighth miss evict the locked line
+    sc = env.atomic(0, SOP_SC, locked, 0, True, operand=0x77, expect_sc=0)
+    await run_atomics(env, [sc])
+    sc_done = env.cycle
+    await env.wait_for(lambda: all(item.state == "done" for item in misses), 2000, "eight misses of the set")
+    last = sent()[-1][0]
+    dut._log.info(f"SC done at cycle {sc_done}, eighth read request at cycle {last}")
+    assert last >= sc_done - 2, "the eighth miss left before the SC"
+    await env.final_check()
+
+
 # Runner
 
 def sources():
