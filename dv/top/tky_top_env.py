@@ -73,6 +73,8 @@ class ProgOp:
     after: object = field(default=None, compare=False)
     after_delay: int = 0
     address_from: bool = False
+    # Dispatch a load on load slot 1 with slot 0 idle
+    port: int = None
 
 
 @dataclass(eq=False)
@@ -132,6 +134,7 @@ class CoreConfig:
     replay_delay: tuple = (1, 16)
     commit_on_sample: bool = False
     redispatch_delay: int = 0
+    lone_load_slot_one: float = 0.0
 
 
 class CoreModel:
@@ -618,6 +621,7 @@ class CoreModel:
         lq_offer = [bits(int(dut.s_disp_ld_lq_idx.value), i, LQ_IDX_W) for i in range(2)]
         sq_offer = int(dut.s_disp_st_sq_idx.value)
         ld_slots = []
+        lone = False
         st_slot = None
         order = list(range(self.threads))
         self.rng.shuffle(order)
@@ -634,16 +638,17 @@ class CoreModel:
                     break
                 op, wrong = picked
                 if op.kind == "load":
-                    if loads_left == 0 or len(ld_slots) == 2:
+                    if loads_left == 0 or len(ld_slots) == 2 or lone or (op.port == 1 and ld_slots):
                         break
                     slot = self._new_slot(tid, op, wrong, now)
-                    port = len(ld_slots)
+                    port = 1 if op.port == 1 else len(ld_slots)
                     slot.lq_idx = lq_offer[port]
                     if slot.lq_idx in self.lq_owner:
                         self.env.error(f"LQ index {slot.lq_idx} offered while still in use")
                     self.lq_owner[slot.lq_idx] = slot
                     ld_slots.append(slot)
                     loads_left -= 1
+                    lone = op.port == 1
                 else:
                     if store_left == 0 or st_slot is not None:
                         break
@@ -655,16 +660,30 @@ class CoreModel:
                     st_slot = slot
                     store_left = 0
                 self._consume(tid, wrong, slot, now)
-        self._disp_ld_valid = (1 << len(ld_slots)) - 1
+
+        # Move a lone load to slot 1 when its op or the configuration asks for it
+        ports = ld_slots + [None] * (2 - len(ld_slots))
+        if len(ld_slots) == 1 and (lone or (self.cfg.lone_load_slot_one
+                                            and self.rng.random() < self.cfg.lone_load_slot_one)):
+            slot = ld_slots[0]
+            if not lone:
+                del self.lq_owner[slot.lq_idx]
+                slot.lq_idx = lq_offer[1]
+                if slot.lq_idx in self.lq_owner:
+                    self.env.error(f"LQ index {slot.lq_idx} offered on slot 1 while still in use")
+                self.lq_owner[slot.lq_idx] = slot
+            ports = [None, slot]
+            self.stats["lone_slot_one"] = self.stats.get("lone_slot_one", 0) + 1
+        self._disp_ld_valid = sum(1 << port for port in range(2) if ports[port] is not None)
         for slot in ld_slots:
             context = self.context_slots.current[slot.tid]
             self.lap_events["dispatches"].append((slot.lq_idx, slot.tid, slot.ref.seq, slot.prog.pc, slot.prog.size,
                                                   0 if context is None else context))
-        dut.s_disp_ld_tid.value = pack([s.tid for s in ld_slots] + [0, 0], 1)
-        dut.s_disp_ld_rob.value = pack([s.rob for s in ld_slots] + [0, 0], ROB_W)
-        dut.s_disp_ld_pc.value = pack([s.prog.pc for s in ld_slots] + [0, 0], PC_W)
-        dut.s_disp_ld_size.value = pack([SIZE_CODE[s.prog.size] for s in ld_slots] + [0, 0], 2)
-        dut.s_disp_ld_signed.value = pack([int(s.prog.signed) for s in ld_slots] + [0, 0], 1)
+        dut.s_disp_ld_tid.value = pack([s.tid if s else 0 for s in ports], 1)
+        dut.s_disp_ld_rob.value = pack([s.rob if s else 0 for s in ports], ROB_W)
+        dut.s_disp_ld_pc.value = pack([s.prog.pc if s else 0 for s in ports], PC_W)
+        dut.s_disp_ld_size.value = pack([SIZE_CODE[s.prog.size] if s else 0 for s in ports], 2)
+        dut.s_disp_ld_signed.value = pack([int(s.prog.signed) if s else 0 for s in ports], 1)
         if st_slot is not None:
             dut.s_disp_st_valid.value = 1
             dut.s_disp_st_tid.value = st_slot.tid
