@@ -131,9 +131,9 @@ async def mshr_cap_one_miss_retry(dut):
     # Cap 2: twelve loads to twelve lines
     await write_part(env, 0, "mshr", 1, 2)
     watch.cap = 2
-    for round_index in range(4, 6):
-        ops = [ProgOp("load", fresh_line(0, round_index, line), 8, delay=rng.randint(1, 5), pc=0x9100 + 4 * line)
-               for line in range(12)]
+    for round_index in range(4, 10):
+        ops = [ProgOp("load", fresh_line(0, round_index, line) + rng.randrange(0, 64, 4), rng.choice((1, 2, 4)),
+                      delay=rng.randint(1, 5), pc=0x9100 + 4 * line) for line in range(12)]
         env.log.info(f"cycle {env.cycle}: cap 2, round {round_index}, twelve loads to twelve lines")
         await run_ops(env, 0, ops, max_cycles=3000)
         env.log.info(f"cycle {env.cycle}: round done, longest wait of the oldest load {watch.worst[0]} cycles")
