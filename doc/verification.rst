@@ -512,6 +512,47 @@ and completion against the reference model and the flush rules of
        the last store fill, and more than 256 cycles after its issue, which
        shows that the chain was reached
 
+Credit, reclaim and load-counter tests
+--------------------------------------
+
+The tests of ``dv/top/tky_credit_tests.py`` drive the MSHR partition, a
+lone load on dispatch slot 1, commits and flushes beside a reclaim, and the
+load counters. The core model can dispatch a load on slot 1 with slot 0
+idle, either for one op or for a share of the lone loads of random traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``mshr_cap_one_miss_retry``
+     - Thread 0's MSHR cap is 1 for four loads to three missing lines, then
+       2 for twelve loads to twelve lines, with an L2 latency of 20. Every
+       load completes with the model's data, the oldest issued load gives
+       its result within 256 cycles of the L2's last response, and no more
+       reads are outstanding than the cap
+   * - ``mshr_other_floor_retry``
+     - Thread 0 takes 14 of the 16 MSHRs on misses answered after 400
+       cycles. Thread 1, below its floor of 2 with two MSHRs free, issues
+       two misses 0 to 22 cycles later and must send both reads within 64
+       cycles of their issue
+   * - ``dispatch_slot_one_alone``
+     - With one LQ entry free and a load credit of 1, one load is
+       dispatched on slot 1 alone, then random traffic with long misses
+       puts half the lone loads on slot 1. While a thread has a load
+       credit, no slot may offer an index held by a load in flight, and the
+       two slots must differ when two loads may go
+   * - ``reclaim_beside_commits``, ``reclaim_beside_flush``
+     - Thread 1's LQ floor is raised beside thread 0's held loads, and 14
+       to 26 cycles after the write the core commits thread 0's loads two a
+       cycle or flushes its youngest loads. No reclaim request may name a
+       committed or removed operation
+   * - ``counters_launch_done``, ``counters_split_miss``
+     - ``LOAD_DONE`` must count each load of a dependent stride loop once,
+       also those completed on ``m_ldvf``, and an 8-byte load over two lines
+       must add 1 to ``LOAD_MISS`` when either or both lines are absent
+
 Atomics, ordering, sharing and counters
 ---------------------------------------
 
