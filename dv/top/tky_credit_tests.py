@@ -444,6 +444,7 @@ async def reclaim_beside_commits(dut):
     for text in failures:
         env.log.error(text)
     assert not failures, failures[0]
+    assert requests, "no round raised a reclaim request"
 
 
 @cocotb.test()
@@ -497,8 +498,8 @@ async def reclaim_beside_flush(dut):
                 and entry[3] == "wrong path"]
         flushes += bool(done)
         await env.wait_cycles(40)
-        env.log.info(f"round {round_index}: {kind} loads, thread 1 holds {held_other}, floor raised to {floor}, flush of thread 0's "
-                     f"{removed} youngest loads from ROB {target.rob} "
+        env.log.info(f"round {round_index}: {kind} loads, thread 1 holds {held_other}, floor raised to {floor}, "
+                     f"flush of thread 0's {removed} youngest loads from ROB {target.rob} "
                      f"{'at write + ' + str(done[0][0] - access) if done else 'not made'}, reclaim requests "
                      f"answered {[(since - access, rob) for since, _, _, rob, _ in reclaim_requests(env, first)]}")
         env.l2.release_all()
