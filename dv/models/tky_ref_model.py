@@ -93,6 +93,7 @@ class Mapping:
     size: int
     perm: int
     access_fault: bool = False
+    refuse_d: bool = False
 
 
 class PageMap:
@@ -101,7 +102,7 @@ class PageMap:
     def __init__(self):
         self.leaves = {}
 
-    def map(self, va, pa, size=PAGE_4K, perm="rwad", access_fault=False):
+    def map(self, va, pa, size=PAGE_4K, perm="rwad", access_fault=False, refuse_d=False):
         if size not in PGSZ_CODE:
             raise ValueError(f"bad page size {size:#x}")
         if va % size or pa % size:
@@ -114,7 +115,7 @@ class PageMap:
         for key, leaf in self.leaves.items():
             if leaf.va >= va and leaf.va < va + size and (leaf.va, leaf.size) != (va, size):
                 raise ValueError(f"mapping at {va:#x} covers {leaf.va:#x}")
-        self.leaves[(size, va)] = Mapping(va, pa, size, perm, access_fault)
+        self.leaves[(size, va)] = Mapping(va, pa, size, perm, access_fault, refuse_d)
 
     def unmap(self, va, size=PAGE_4K):
         self.leaves.pop((size, va), None)
@@ -221,7 +222,7 @@ def translate(ctx, pages, va, is_store, hw_ad=True):
         return None, FAULT_PAGE
     if not perm & PTE_A and not hw_ad:
         return None, FAULT_PAGE
-    if is_store and not perm & PTE_D and not hw_ad:
+    if is_store and not perm & PTE_D and (not hw_ad or leaf.refuse_d):
         return None, FAULT_PAGE
     return (leaf.pa + (va - leaf.va)) & PA_MASK, FAULT_NONE
 
@@ -348,7 +349,8 @@ class RefModel:
         if op.kind in ("amo", "lr", "sc") and op.va % op.size:
             op.fault = Result(FAULT_MISALIGN, op.va & MASK64)
         elif op.kind != "fence":
-            is_store = op.kind != "load"
+            # Check LR like a load, because only SC and AMOs need W
+            is_store = op.kind not in ("load", "lr")
             for part_va, length in split_parts(op.va, op.size):
                 pa, fault = translate(self.ctx[op.tid], self.pages[op.tid], part_va,
                                       is_store, self.hw_ad)

@@ -30,6 +30,7 @@ class PageTables:
     def __init__(self, base):
         self.words = {}
         self.fetch_errors = set()
+        self.dirty_refusals = set()
         self.next_table = base
         self.root = self._new_table()
 
@@ -57,6 +58,8 @@ class PageTables:
             self.words[address] = ((leaf.pa >> 12) << 10) | leaf.perm
             if leaf.access_fault:
                 self.fetch_errors.add(address)
+            if leaf.refuse_d:
+                self.dirty_refusals.add(address)
 
     def walk(self, vpn, write, hw_ad):
         """Run the Sv39 walk; return (fault, ppn, size_code, perm)."""
@@ -71,6 +74,9 @@ class PageTables:
             if pte & (PTE_R | PTE_X):
                 ppn = pte >> 10 & ((1 << 44) - 1)
                 if level and ppn & ((1 << (9 * level)) - 1):
+                    return TLB_FLT_PAGE, 0, 0, 0
+                # Refuse to set D with a page fault, as a walker without hardware D updates does
+                if write and pte & PTE_W and not pte & PTE_D and address in self.dirty_refusals:
                     return TLB_FLT_PAGE, 0, 0, 0
                 if hw_ad:
                     pte |= PTE_A

@@ -63,6 +63,7 @@ class ProgOp:
     data: int = 0
     pc: int = 0
     expect: int = None
+    # Issue delay after the dispatch cycle; -1 issues in the dispatch cycle itself
     delay: int = None
     addr_delay: int = None
     data_delay: int = None
@@ -550,6 +551,7 @@ class CoreModel:
         slot.offset = self.rng.randint(-2048, 2047)
         slot.base = (op.va - slot.offset) & MASK64
         slot.va = op.va & MASK64
+        self.note(op, "dispatch", now)
         if op.after is not None:
             self._chain(slot, tid, now)
         if op.kind == "load":
@@ -695,8 +697,11 @@ class CoreModel:
                 continue
             ready.extend(s for s in self.inflight[tid]
                          if s.prog.kind == "load" and s.issue_cycle is None and s.issue_at <= now
-                         and s.dispatch_cycle < now and s not in held)
+                         and (s.dispatch_cycle < now or s.issue_at <= s.dispatch_cycle) and s not in held)
         self.rng.shuffle(ready)
+
+        # Take loads due in their dispatch cycle first, because that cycle is their only chance
+        ready.sort(key=lambda s: s.dispatch_cycle == now)
         chosen = list(held)
         for port in range(2):
             if chosen[port] is None and ready and not self.hold_issue:
