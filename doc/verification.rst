@@ -87,7 +87,9 @@ channel, a second requester that reads and writes lines and so sends snoops,
 and error injection. It checks the protocol rules of ``doc/interface.rst``
 and logs every line that reaches memory, so the testbench can check that each
 store arrives exactly once and in program order. The walker model builds
-Sv39 page tables per thread with superpages and A and D updates.
+Sv39 page tables per thread with superpages and A and D updates. A page can
+be mapped so that its walks return an access fault, or so that a
+write-intent walk of it is refused with a page fault while D is clear.
 
 Unit testbenches
 ----------------
@@ -511,6 +513,60 @@ and completion against the reference model and the flush rules of
        miss at a time. The load must give its result within 256 cycles of
        the last store fill, and more than 256 cycles after its issue, which
        shows that the chain was reached
+
+Access outcome tests
+--------------------
+
+The tests of ``dv/top/tky_access_tests.py`` check that every access takes
+the outcome of its own address, page and access type. A port monitor
+compares each load result and each store-slot completion with the
+translation of the op's own access as soon as it appears, so a fault taken
+from another access fails the test even when a later flush removes the op.
+The walk tests run Sv39 in S mode on pages used once, so every access
+misses the DTLB, and sweep the timing over each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``issue_in_dispatch_cycle``
+     - A store and a load of its address are dispatched in one cycle, the
+       load is issued in that cycle and the store address follows one to
+       five cycles later. The load must return the store's data, also when
+       its LQ entry last held a load of another address
+   * - ``walk_write_intent_join``
+     - A store to a page whose walker refuses D sends a write-intent walk,
+       and a load of the page, older or younger, is issued while it is out.
+       The store takes the page fault and the load returns data
+   * - ``walk_slot_reuse``
+     - Two stores of one thread whose walks follow each other, the first
+       to an access-fault, refused or unmapped page and the second to a
+       good page with its address 2 to 23 cycles later. The second store
+       completes without a fault
+   * - ``walk_slot_after_wrong_path``
+     - A wrong-path load of a faulting page is flushed with its walk out,
+       and a store's walk of a good page follows the answer in the same
+       slot. The store completes without a fault
+   * - ``walk_flushed_store``
+     - A trap flushes a store whose walk of an access-fault page is out,
+       and the store is dispatched again to an unmapped or a good page with
+       its address 20 to 43 cycles later. It takes the outcome of the new
+       page
+   * - ``lr_read_only_page``
+     - LR.D and LR.W of pages with R and without W complete with the
+       memory value, an SC through a writable alias of the same physical
+       page succeeds, and an SC to the read-only page takes a page fault
+   * - ``wbb_snoop_shared_then_invalidate``
+     - A dirty victim waits in the write-back buffer behind a held request
+       channel while its set is snooped with SnoopShared and then
+       SnoopInvalidate. Every SnoopInvalidate is answered with Ack, and the
+       stale WriteBack follows the snoops
+   * - ``evict_beside_locked_way``
+     - An LR holds the lock of a line of set 8 while the other thread
+       misses to eight other lines of the set at L2 latency 60. The run
+       completes with the bound checkers on and the SC succeeds
 
 Atomics, ordering, sharing and counters
 ---------------------------------------
