@@ -238,7 +238,7 @@ async def issue_in_dispatch_cycle(dut):
         address = rng.choice(lines) + 8 * rng.randrange(8)
         data = rng.getrandbits(64)
 
-        # From the second half on, give every LQ entry a load of another address first
+        # Give every LQ entry a load of another address first, from the second half on
         if round_index >= 12:
             filler = [ProgOp("load", rng.choice(others) + 8 * rng.randrange(8), 8, delay=0)
                       for _ in range(LQ_DEPTH // 4)]
@@ -276,7 +276,7 @@ async def walk_write_intent_join(dut):
         load = ProgOp("load", page + 0x18, 8, delay=gap)
         blocker = ProgOp("load", HOME_VA + 8 * (round_index % 8), 8, delay=40)
 
-        # The load is older than the store in even rounds and younger in odd rounds
+        # Place the load before the store in even rounds and after it in odd rounds
         ops = [blocker, load, store] if round_index % 2 == 0 else [blocker, store, load]
         await run_round(env, tid, ops)
         walk = monitor.walk(tid, page, 1)
@@ -478,7 +478,7 @@ async def lr_read_only_page(dut):
                 successes.append(sc_value == 0)
                 check_clean(env, monitor)
 
-                # An SC to the read-only page itself takes a page fault
+                # Send an SC to the read-only page itself, which takes a page fault
                 lr = ProgOp("lr", read_only + 0x10, size)
                 sc = ProgOp("sc", read_only + 0x10, size, data=0xBAD, addr_delay=0, data_delay=0)
                 await run_round(env, tid, [lr, sc])
@@ -513,7 +513,7 @@ async def wbb_snoop_shared_then_invalidate(dut):
     assert int(dut.m_l2_req_valid.value), "no request waits on the held channel"
     held = len(monitor.l2_requests)
 
-    # SnoopShared of every line of the set, then SnoopInvalidate of every one
+    # Snoop every line of the set with SnoopShared, then with SnoopInvalidate
     first_snoop = len(monitor.snoops)
     for op in (SNP_SHARED, SNP_INVAL):
         for line in lines:
@@ -574,7 +574,7 @@ async def evict_beside_locked_way(dut):
     lr_done = env.cycle
     env.log.info(f"cycle {lr_done}: LR complete")
 
-    # Eight misses of thread 1 to other lines of set 8
+    # Miss on thread 1 to eight other lines of set 8
     misses = [ProgOp("load", LOCK_PA[1] + SET8 + 0x1000 * k + 8, 8, delay=0) for k in range(8)]
     env.core.load_program(1, misses)
     await env.wait_cycles(30)
