@@ -507,7 +507,8 @@ its result in t+4.
 Stage  Work
 =====  ======================================================================
 E0     AGU add, pick of up to two loads, tag and data read addresses
-E1     Wakeup, DTLB lookup, MESI sample, SQ and CSB compare on VA bits 11:3
+E1     Wakeup, DTLB lookup, MESI sample, SQ compare on VA bits 19:3, CSB
+       compare on VA bits 11:3
 E2     Tag compare with the PPN, forward checks, miss, walk or hit report
 E3     Way select, forward merge, align and extend, LQ writeback, cancel
 =====  ======================================================================
@@ -633,6 +634,8 @@ DTLB miss                          Walk request; park TLB, or WALK_FULL
 SQ candidate covers, data present  Data from the store
 SQ candidate, data missing         Park FWD_DATA on the SQ entry
 SQ candidate covers part only      Park PARTIAL on the SQ entry
+SQ store of another VA page whose  Park ALIAS on that SQ entry
+low PPN bits equal the load's
 SQ candidate, other page           Park ALIAS on the SQ entry
 CSB candidate covers               Data from the CSB entry
 CSB candidate, partial or alias    Park CSB on the entry
@@ -1041,7 +1044,12 @@ Forwarding
 
 In E1 every entry compares its word offsets (VA bits 11:3) and byte masks
 with the load's, and checks that it is of the load's thread, older than the
-load and has a known address. The age matrix picks the youngest candidate.
+load and has a known address. Such a store is a candidate when its VA bits
+19:12 also equal the load's, and the age matrix picks the youngest
+candidate. The high word of a store that crosses into the next page matches
+only a load in that page's first double word, and it is a candidate there
+whatever its VA bits 19:12, because the entry keeps the page bits of its
+first word only.
 ``tky_sq_fwd`` then selects that candidate's PPN and byte mask for the word
 it matched on, its data, offset and index, and registers them with two
 flags: the candidate covers every byte of the load, and its data is
@@ -1053,13 +1061,29 @@ compare, and classifies the load:
 ==========  ==================================================================
 Result      Condition
 ==========  ==================================================================
-Alias       The PA bits 55:12 differ (4 KiB alias stall)
+Alias       The PA bits 55:12 differ (alias stall)
 Partial     Same PA, the store misses some load bytes
 Wait        Same PA, every byte covered, data not yet present
 Hit         Same PA, every byte covered, data present
 ==========  ==================================================================
 
-The CSB does the same over the thread's six entries, without the wait case.
+A store that matches on VA bits 11:3 but not on bits 19:12 is passed over,
+so a load no longer waits for an unrelated store of another page with the
+same page offset. Two VAs can name one physical page (a synonym), so such a
+store may still write the load's bytes. ``tky_sq_fwd`` registers the
+entries it passed over, and in E2 compares their PPN bits 7:0 with those of
+the load, registered from the DTLB. When one of them is equal, the load
+parks ALIAS on the lowest-numbered entry that was passed over, whatever the
+SQ candidate says. Every older store to the load's bytes is then either a
+candidate, and the youngest candidate decides as before, or it parks the
+load, so the forwarding stays exact under synonyms. A store of another page
+whose PPN bits 7:0 happen to equal the load's also parks the load until it
+leaves, which is rare.
+
+The CSB does the same over the thread's six entries, without the wait case
+and on VA bits 11:3 only. A load whose youngest CSB candidate lies on
+another page parks CSB until that entry is written to the cache, which
+takes a few cycles.
 Each thread's buffer searches only for loads of its own thread and
 registers its pick. In E2 it selects the picked entry's PPN, coverage, data
 and index from its own registers, and the load pipe takes the candidate of
@@ -1519,7 +1543,7 @@ The timing model abstracts the pipe as follows:
   pick. The core flushes from the load 1 to 16 cycles after the request, and
   the request moves only to an older load until then.
 
-Bank conflicts, 4 KiB alias stalls, split stores, the MSHR limit and L2
+Bank conflicts, alias stalls, split stores, the MSHR limit and L2
 stalls are not modelled.
 
 Check against the RTL

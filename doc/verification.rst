@@ -984,7 +984,9 @@ the cover tasks included (RTL of commit d6310d4).
 The forwarding proofs cover the SQ and the CSB parts of the forward search
 for both threads. A load hitting in the CSB gets its thread's last copied
 value of every byte, and nothing from the other thread, in every reachable
-state. The choice in E2 between an SQ and a CSB candidate is
+state. The SQ proof also checks the stores of other VA pages that the pick
+passes over: the E2 flag is raised exactly when one of them has the load's
+PPN bits 7:0, and the entry it names is one of them. The choice in E2 between an SQ and a CSB candidate is
 checked only in simulation. The violation proof runs the executed-load record and the
 violation search with a model of the core and of the E2 and E3 pipe
 registers, and ``dv/formal/README.rst`` states what that model leaves out.

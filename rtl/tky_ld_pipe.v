@@ -58,6 +58,10 @@ module tky_ld_pipe (
     input wire [    `TKY_XLEN-1:0] sq_fwd_data,
     input wire [`TKY_SQ_IDX_W-1:0] sq_fwd_idx,
 
+    // SQ store of another virtual page that may share the load's physical page (E2)
+    input wire                     sq_fwd_alias,
+    input wire [`TKY_SQ_IDX_W-1:0] sq_fwd_alias_idx,
+
     // CSB candidate of each thread's buffer (E2)
     input wire [               `TKY_MAX_THREADS-1:0] csb_fwd_cand,
     input wire [    `TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_fwd_ppn,
@@ -424,6 +428,9 @@ module tky_ld_pipe (
       e2_walk = 1'b1;
     end else if (!e2_tlb_hit_reg) begin
       e2_cause = `TKY_PARK_ARB;
+    end else if (sq_fwd_alias) begin
+      e2_wait  = sq_fwd_alias_idx;
+      e2_cause = `TKY_PARK_ALIAS;
     end else if (sq_fwd_cand) begin
       e2_wait = sq_fwd_idx;
       if (sq_fwd_hit) begin

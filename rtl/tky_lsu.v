@@ -317,6 +317,10 @@ module tky_lsu #(
   wire [2*`TKY_ROB_W-1:0] fwd_e1_rob;
   wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va;
   wire [2*`TKY_WORD_BYTES-1:0] fwd_e1_mask;
+  wire [2*`TKY_PAGE_TAG_W-1:0] fwd_e1_vpn;
+  wire [2*`TKY_PAGE_TAG_W-1:0] fwd_e1_ppn;
+  wire [1:0] sq_fwd_alias;
+  wire [2*`TKY_SQ_IDX_W-1:0] sq_fwd_alias_idx;
   wire [1:0] sq_fwd_cand;
   wire [2*`TKY_PPN_W-1:0] sq_fwd_ppn;
   wire [1:0] sq_fwd_covers;
@@ -969,6 +973,12 @@ module tky_lsu #(
   assign fwd_e1_va = {e1_va[`TKY_VA_W+3+:`TKY_PAGE_OFF_W-3], e1_va[3+:`TKY_PAGE_OFF_W-3]};
   assign fwd_e1_mask = e1_mask;
 
+  // Give the SQ search the low page bits of the load's VA and of its PPN from the DTLB
+  assign fwd_e1_vpn = {
+    e1_va[`TKY_VA_W+`TKY_PAGE_OFF_W+:`TKY_PAGE_TAG_W], e1_va[`TKY_PAGE_OFF_W+:`TKY_PAGE_TAG_W]
+  };
+  assign fwd_e1_ppn = {dtlb_ppn[`TKY_PPN_W+:`TKY_PAGE_TAG_W], dtlb_ppn[0+:`TKY_PAGE_TAG_W]};
+
   // Load pipes
   genvar pipe;
   generate
@@ -1026,6 +1036,8 @@ module tky_lsu #(
           .sq_fwd_has_data  (sq_fwd_has_data[pipe]),
           .sq_fwd_data      (sq_fwd_data[pipe*`TKY_XLEN+:`TKY_XLEN]),
           .sq_fwd_idx       (sq_fwd_idx[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
+          .sq_fwd_alias     (sq_fwd_alias[pipe]),
+          .sq_fwd_alias_idx (sq_fwd_alias_idx[pipe*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
           .csb_fwd_cand     (csb_fwd_cand[pipe*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
           .csb_fwd_ppn      (csb_fwd_ppn[pipe*CSB_PPN_BITS+:CSB_PPN_BITS]),
           .csb_fwd_covers   (csb_fwd_covers[pipe*`TKY_MAX_THREADS+:`TKY_MAX_THREADS]),
@@ -1558,12 +1570,16 @@ module tky_lsu #(
       .fwd_e1_rob       (fwd_e1_rob),
       .fwd_e1_va        (fwd_e1_va),
       .fwd_e1_mask      (fwd_e1_mask),
+      .fwd_e1_vpn       (fwd_e1_vpn),
+      .fwd_e1_ppn       (fwd_e1_ppn),
       .fwd_cand         (sq_fwd_cand),
       .fwd_ppn          (sq_fwd_ppn),
       .fwd_covers       (sq_fwd_covers),
       .fwd_data_valid   (sq_fwd_has_data),
       .fwd_data         (sq_fwd_data),
       .fwd_sq_idx       (sq_fwd_idx),
+      .fwd_alias        (sq_fwd_alias),
+      .fwd_alias_idx    (sq_fwd_alias_idx),
       .sq2csb_valid     (sq2csb_valid),
       .sq2csb_line      (sq2csb_line),
       .sq2csb_word      (sq2csb_word),

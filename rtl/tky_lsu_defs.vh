@@ -14,6 +14,7 @@
 `define TKY_ASID_W          16
 `define TKY_PC_W            64
 `define TKY_OFFSET_W        12
+`define TKY_PAGE_TAG_W      8
 
 // Line, word and array geometry
 `define TKY_LINE_BYTES      64

@@ -120,12 +120,16 @@ module tky_sq #(
     input  wire [         2*`TKY_ROB_W-1:0] fwd_e1_rob,
     input  wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input  wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
+    input  wire [    2*`TKY_PAGE_TAG_W-1:0] fwd_e1_vpn,
+    input  wire [    2*`TKY_PAGE_TAG_W-1:0] fwd_e1_ppn,
     output wire [                      1:0] fwd_cand,
     output wire [         2*`TKY_PPN_W-1:0] fwd_ppn,
     output wire [                      1:0] fwd_covers,
     output wire [                      1:0] fwd_data_valid,
     output wire [          2*`TKY_XLEN-1:0] fwd_data,
     output wire [      2*`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
+    output wire [                      1:0] fwd_alias,
+    output wire [      2*`TKY_SQ_IDX_W-1:0] fwd_alias_idx,
 
     // Committed-store copy to the CSB, one per thread
     output wire [                  `TKY_MAX_THREADS-1:0] sq2csb_valid,
@@ -165,6 +169,7 @@ module tky_sq #(
   wire [       N*`TKY_XLEN-1:0] ent_data;
   wire [               N*3-1:0] ent_offset;
   wire [      N*WORD_OFF_W-1:0] ent_word0;
+  wire [ N*`TKY_PAGE_TAG_W-1:0] ent_vpn;
 
   // Events between the parts
   wire [                 N-1:0] rpl_pick_hot;
@@ -360,12 +365,14 @@ module tky_sq #(
       .order_hot     (order_hot)
   );
 
-  // Split the page offset of each entry for the search
+  // Split the page offset and the low page bits of each entry for the search
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_offset
       assign ent_offset[g*3+:3] = ent_va[g*`TKY_VA_W+:3];
       assign ent_word0[g*WORD_OFF_W+:WORD_OFF_W] = ent_va[g*`TKY_VA_W+3+:WORD_OFF_W];
+      assign ent_vpn[g*`TKY_PAGE_TAG_W+:`TKY_PAGE_TAG_W] =
+          ent_va[g*`TKY_VA_W+`TKY_PAGE_OFF_W+:`TKY_PAGE_TAG_W];
     end
   endgenerate
 
@@ -382,6 +389,7 @@ module tky_sq #(
           .ent_tid       (sq_tid_vec),
           .ent_cmt       (sq_cmt_vec),
           .ent_rob       (sq_rob_vec),
+          .ent_vpn       (ent_vpn),
           .ent_word0     (ent_word0),
           .ent_word1     (ent_word1),
           .ent_mask0     (ent_mask0),
@@ -400,12 +408,16 @@ module tky_sq #(
           .e1_rob        (fwd_e1_rob[g*`TKY_ROB_W+:`TKY_ROB_W]),
           .e1_va         (fwd_e1_va[g*WORD_OFF_W+:WORD_OFF_W]),
           .e1_mask       (fwd_e1_mask[g*`TKY_WORD_BYTES+:`TKY_WORD_BYTES]),
+          .e1_vpn        (fwd_e1_vpn[g*`TKY_PAGE_TAG_W+:`TKY_PAGE_TAG_W]),
+          .e1_ppn        (fwd_e1_ppn[g*`TKY_PAGE_TAG_W+:`TKY_PAGE_TAG_W]),
           .fwd_cand      (fwd_cand[g]),
           .fwd_ppn       (fwd_ppn[g*`TKY_PPN_W+:`TKY_PPN_W]),
           .fwd_covers    (fwd_covers[g]),
           .fwd_data_valid(fwd_data_valid[g]),
           .fwd_data      (fwd_data[g*`TKY_XLEN+:`TKY_XLEN]),
-          .fwd_sq_idx    (fwd_sq_idx[g*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
+          .fwd_sq_idx    (fwd_sq_idx[g*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W]),
+          .fwd_alias     (fwd_alias[g]),
+          .fwd_alias_idx (fwd_alias_idx[g*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W])
       );
     end
   endgenerate

@@ -14,6 +14,7 @@ module tky_sq_fwd #(
     input wire [                    SQ_DEPTH-1:0] ent_tid,
     input wire [                    SQ_DEPTH-1:0] ent_cmt,
     input wire [         SQ_DEPTH*`TKY_ROB_W-1:0] ent_rob,
+    input wire [    SQ_DEPTH*`TKY_PAGE_TAG_W-1:0] ent_vpn,
     input wire [SQ_DEPTH*(`TKY_PAGE_OFF_W-3)-1:0] ent_word0,
     input wire [SQ_DEPTH*(`TKY_PAGE_OFF_W-3)-1:0] ent_word1,
     input wire [    SQ_DEPTH*`TKY_WORD_BYTES-1:0] ent_mask0,
@@ -36,6 +37,8 @@ module tky_sq_fwd #(
     input wire [     `TKY_ROB_W-1:0] e1_rob,
     input wire [`TKY_PAGE_OFF_W-4:0] e1_va,
     input wire [`TKY_WORD_BYTES-1:0] e1_mask,
+    input wire [`TKY_PAGE_TAG_W-1:0] e1_vpn,
+    input wire [`TKY_PAGE_TAG_W-1:0] e1_ppn,
 
     // E2 candidate
     output wire                     fwd_cand,
@@ -43,14 +46,24 @@ module tky_sq_fwd #(
     output reg                      fwd_covers,
     output reg                      fwd_data_valid,
     output wire [    `TKY_XLEN-1:0] fwd_data,
-    output reg  [`TKY_SQ_IDX_W-1:0] fwd_sq_idx
+    output reg  [`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
+
+    // E2 store of another virtual page that may share the load's physical page
+    output wire                     fwd_alias,
+    output reg  [`TKY_SQ_IDX_W-1:0] fwd_alias_idx
 );
 
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
+  localparam TAG_W = `TKY_PAGE_TAG_W;
   localparam [`TKY_ROB_W-1:0] ROB_HALF = 8'h80;
 
   reg  [       SQ_DEPTH-1:0] candidate;
   reg  [       SQ_DEPTH-1:0] match_high;
+  reg  [       SQ_DEPTH-1:0] other_low;
+  reg  [       SQ_DEPTH-1:0] other_high;
+  reg  [       SQ_DEPTH-1:0] other_first;
+  reg  [  `TKY_SQ_IDX_W-1:0] other_idx;
+  wire                       e1_first_word;
   reg  [       SQ_DEPTH-1:0] youngest;
   reg  [       SQ_DEPTH-1:0] std_hot;
 
@@ -65,20 +78,47 @@ module tky_sq_fwd #(
   reg                        e2_live_reg;
   reg  [      `TKY_XLEN-1:0] e2_data_reg;
   reg  [                2:0] e2_offset_reg;
+  reg  [       SQ_DEPTH-1:0] e2_other_low_reg;
+  reg  [       SQ_DEPTH-1:0] e2_other_high_reg;
+  reg  [          TAG_W-1:0] e2_ppn_reg;
+  reg  [       SQ_DEPTH-1:0] other_hit;
 
+  // A part-1 match in the page's first double word comes from a store that crosses in from the
+  // page before, whose page bits are not kept, so it stays a candidate
+  assign e1_first_word = ~|e1_va;
 
-  // Match older same-thread stores on VA[11:3] and bytes
+  // Match older same-thread stores on VA[11:3] and bytes, and split them by VA[19:12]
   always @(*) begin : e1_match
     integer i;
-    candidate  = {SQ_DEPTH{1'b0}};
-    match_high = {SQ_DEPTH{1'b0}};
+    reg older;
+    reg same_page;
+    reg match_low;
     for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      older = e1_valid && ent_search[i] && (ent_tid[i] == e1_tid) &&
+          (ent_cmt[i] || (|((ent_rob[i*`TKY_ROB_W+:`TKY_ROB_W] - e1_rob) & ROB_HALF)));
+      same_page = ent_vpn[i*TAG_W+:TAG_W] == e1_vpn;
+      match_low = (ent_word0[i*WORD_OFF_W+:WORD_OFF_W] == e1_va) &&
+          (|(ent_mask0[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] & e1_mask));
       match_high[i] = (ent_word1[i*WORD_OFF_W+:WORD_OFF_W] == e1_va) &&
           (|(ent_mask1[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] & e1_mask));
-      candidate[i] = e1_valid && ent_search[i] && (ent_tid[i] == e1_tid) &&
-          (ent_cmt[i] || (|((ent_rob[i*`TKY_ROB_W+:`TKY_ROB_W] - e1_rob) & ROB_HALF))) &&
-          (((ent_word0[i*WORD_OFF_W+:WORD_OFF_W] == e1_va) &&
-            (|(ent_mask0[i*`TKY_WORD_BYTES+:`TKY_WORD_BYTES] & e1_mask))) || match_high[i]);
+      candidate[i] = older && ((match_low && same_page) ||
+                               (match_high[i] && (same_page || e1_first_word)));
+      other_low[i] = older && !ent_leaving[i] && match_low && !same_page;
+      other_high[i] = older && !ent_leaving[i] && match_high[i] && !same_page && !e1_first_word;
+    end
+  end
+
+  // Name the lowest-numbered store of another page for the load to wait on
+  always @(*) begin : e1_other_pick
+    integer i;
+    integer j;
+    other_idx = {`TKY_SQ_IDX_W{1'b0}};
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      other_first[i] = other_low[i] || other_high[i];
+      for (j = 0; j < i; j = j + 1) begin
+        if (other_low[j] || other_high[j]) other_first[i] = 1'b0;
+      end
+      if (other_first[i]) other_idx = other_idx | i[`TKY_SQ_IDX_W-1:0];
     end
   end
 
@@ -131,26 +171,45 @@ module tky_sq_fwd #(
   // A candidate leaving after its hold is already visible in the CSB, so it is dropped at E2.
   always @(posedge clk) begin
     if (!rst_n) begin
-      e2_valid_reg   <= 1'b0;
-      e2_live_reg    <= 1'b0;
-      fwd_data_valid <= 1'b0;
-      fwd_covers     <= 1'b0;
+      e2_valid_reg      <= 1'b0;
+      e2_live_reg       <= 1'b0;
+      fwd_data_valid    <= 1'b0;
+      fwd_covers        <= 1'b0;
+      e2_other_low_reg  <= {SQ_DEPTH{1'b0}};
+      e2_other_high_reg <= {SQ_DEPTH{1'b0}};
     end else begin
-      e2_valid_reg   <= |candidate;
-      e2_live_reg    <= ~|(youngest & ent_leaving);
-      fwd_data_valid <= (|(youngest & ent_data_valid)) | sel_written;
-      fwd_covers     <= ~|(e1_mask & ~sel_mask);
+      e2_valid_reg      <= |candidate;
+      e2_live_reg       <= ~|(youngest & ent_leaving);
+      fwd_data_valid    <= (|(youngest & ent_data_valid)) | sel_written;
+      fwd_covers        <= ~|(e1_mask & ~sel_mask);
+      e2_other_low_reg  <= other_low;
+      e2_other_high_reg <= other_high;
     end
   end
 
   always @(posedge clk) begin
     fwd_ppn <= sel_ppn;
     fwd_sq_idx <= sel_idx;
+    fwd_alias_idx <= other_idx;
     e2_offset_reg <= sel_offset;
     e2_data_reg <= sel_written ? s_std_data : sel_data;
+    e2_ppn_reg <= e1_ppn;
   end
 
   assign fwd_cand = e2_valid_reg & e2_live_reg;
+
+  // Compare the low PPN bits of the other pages' stores with the load's, so that a synonym of
+  // the load's page parks the load instead of being passed over
+  always @(*) begin : e2_other_check
+    integer i;
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      other_hit[i] = (e2_other_low_reg[i] &&
+                      (ent_ppn0[i*`TKY_PPN_W+:TAG_W] == e2_ppn_reg)) ||
+          (e2_other_high_reg[i] && (ent_ppn1[i*`TKY_PPN_W+:TAG_W] == e2_ppn_reg));
+    end
+  end
+
+  assign fwd_alias = |other_hit;
 
   // Place the store bytes where they sit in memory
   assign fwd_data = (e2_data_reg << {e2_offset_reg, 3'b000}) |

@@ -44,12 +44,16 @@ module tky_sq_formal_sva #(
     input wire [         2*`TKY_ROB_W-1:0] fwd_e1_rob,
     input wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
+    input wire [    2*`TKY_PAGE_TAG_W-1:0] fwd_e1_vpn,
+    input wire [    2*`TKY_PAGE_TAG_W-1:0] fwd_e1_ppn,
     input wire [                      1:0] fwd_cand,
     input wire [         2*`TKY_PPN_W-1:0] fwd_ppn,
     input wire [                      1:0] fwd_covers,
     input wire [                      1:0] fwd_data_valid,
     input wire [          2*`TKY_XLEN-1:0] fwd_data,
     input wire [      2*`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
+    input wire [                      1:0] fwd_alias,
+    input wire [      2*`TKY_SQ_IDX_W-1:0] fwd_alias_idx,
 
     // Release and copy
     input wire [         N-1:0] sq_release,
@@ -95,6 +99,7 @@ module tky_sq_formal_sva #(
   localparam PPN_W = `TKY_PPN_W;
   localparam WB = `TKY_WORD_BYTES;
   localparam OFF_W = `TKY_PAGE_OFF_W;
+  localparam TAG_W = `TKY_PAGE_TAG_W;
   localparam [2:0] ADDR_NONE = 3'd0;
   localparam [2:0] ADDR_REPLAY = 3'd4;
   localparam [2:0] ADDR_DONE = 3'd5;
@@ -115,6 +120,7 @@ module tky_sq_formal_sva #(
   reg  [           N-1:0] ref_known;
   reg  [           N-1:0] ref_fault;
   reg  [     N*OFF_W-1:0] ref_va;
+  reg  [     N*TAG_W-1:0] ref_vpn;
   reg  [     N*PPN_W-1:0] ref_ppn0;
   reg  [     N*PPN_W-1:0] ref_ppn1;
   reg  [      N*2*WB-1:0] ref_mask;
@@ -212,6 +218,9 @@ module tky_sq_formal_sva #(
   reg [2*`TKY_SQ_IDX_W-1:0] e1_idx;
   reg [1:0] e1_word1;
   reg [2*N-1:0] e1_cand;
+  reg [2*N-1:0] e1_other_low;
+  reg [2*N-1:0] e1_other_high;
+  reg [1:0] e1_cross;
 
   always @(*) begin : e1_expect
     integer p;
@@ -222,21 +231,35 @@ module tky_sq_formal_sva #(
     reg [N-1:0] hit_high;
     reg [8:0] word0;
     reg [8:0] word1;
+    reg older;
+    reg hit_low;
+    reg same_page;
+    reg crossing;
+    reg [N-1:0] cross_other;
     for (p = 0; p < 2; p = p + 1) begin
       for (i = 0; i < N; i = i + 1) begin
         word0 = ref_va[i*OFF_W+3+:9];
         word1 = word0 + 9'd1;
+        hit_low = (word0 == fwd_e1_va[p*9+:9]) &&
+            (|(ref_mask[i*2*WB+:WB] & fwd_e1_mask[p*WB+:WB]));
         hit_high[i] = (word1 == fwd_e1_va[p*9+:9]) &&
             (|(ref_mask[i*2*WB+WB+:WB] & fwd_e1_mask[p*WB+:WB]));
-        cand[i] = fwd_e1_valid[p] && ref_valid[i] && ref_store[i] && ref_known[i] &&
+        older = fwd_e1_valid[p] && ref_valid[i] && ref_store[i] && ref_known[i] &&
             (ref_tid[i] == fwd_e1_tid[p]) &&
-            (ref_cmt[i] || (|((ref_rob[i*ROB_W+:ROB_W] - fwd_e1_rob[p*ROB_W+:ROB_W]) & ROB_HALF))) &&
-            (((word0 == fwd_e1_va[p*9+:9]) && (|(ref_mask[i*2*WB+:WB] & fwd_e1_mask[p*WB+:WB]))) ||
-             hit_high[i]);
+            (ref_cmt[i] || (|((ref_rob[i*ROB_W+:ROB_W] - fwd_e1_rob[p*ROB_W+:ROB_W]) & ROB_HALF)));
+
+        // VA[19:12] of the word the store writes there, unknown for the page after its first
+        same_page = ref_vpn[i*TAG_W+:TAG_W] == fwd_e1_vpn[p*TAG_W+:TAG_W];
+        crossing = hit_high[i] && (word1 == 9'd0);
+        cand[i] = older && ((hit_low && same_page) || (hit_high[i] && (same_page || crossing)));
+        cross_other[i] = crossing && !same_page;
+        e1_other_low[p*N+i] = older && !hold_release[i] && hit_low && !same_page;
+        e1_other_high[p*N+i] = older && !hold_release[i] && hit_high[i] && !same_page && !crossing;
       end
       e1_any[p] = |cand;
       e1_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] = {`TKY_SQ_IDX_W{1'b0}};
       e1_word1[p] = 1'b0;
+      e1_cross[p] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
         youngest[i] = cand[i];
         for (j = 0; j < N; j = j + 1) begin
@@ -245,6 +268,7 @@ module tky_sq_formal_sva #(
         if (youngest[i]) begin
           e1_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] = i[`TKY_SQ_IDX_W-1:0];
           e1_word1[p] = hit_high[i];
+          e1_cross[p] = cross_other[i];
         end
       end
       e1_cand[p*N+:N] = cand;
@@ -258,6 +282,10 @@ module tky_sq_formal_sva #(
   reg [1:0] e2_word1;
   reg [2*WB-1:0] e2_mask;
   reg [1:0] e2_uncommitted;
+  reg [2*N-1:0] e2_other_low;
+  reg [2*N-1:0] e2_other_high;
+  reg [2*TAG_W-1:0] e2_load_ppn;
+  reg [1:0] e2_cross;
 
   always @(posedge clk) begin : carry_expectation
     integer p;
@@ -267,6 +295,10 @@ module tky_sq_formal_sva #(
     e2_idx   <= e1_idx;
     e2_word1 <= e1_word1;
     e2_mask  <= fwd_e1_mask;
+    e2_other_low <= e1_other_low;
+    e2_other_high <= e1_other_high;
+    e2_load_ppn <= fwd_e1_ppn;
+    e2_cross <= e1_cross;
     for (p = 0; p < 2; p = p + 1) begin
       e2_uncommitted[p] <= 1'b0;
       for (k = 0; k < N; k = k + 1) begin
@@ -282,6 +314,8 @@ module tky_sq_formal_sva #(
   reg [1:0] e2_covers;
   reg [1:0] e2_dv;
   reg [1:0] e2_bytes_ok;
+  reg [1:0] e2_alias;
+  reg [1:0] e2_alias_idx_ok;
 
   always @(*) begin : e2_expect
     integer p;
@@ -311,6 +345,22 @@ module tky_sq_formal_sva #(
         end
       end
       e2_upper[p] = (ppn == fwd_ppn[p*PPN_W+:PPN_W]);
+
+      // A store of another page whose low PPN bits equal the load's may write the load's bytes
+      e2_alias[p] = 1'b0;
+      e2_alias_idx_ok[p] = 1'b0;
+      for (k = 0; k < N; k = k + 1) begin
+        if ((e2_other_low[p*N+k] &&
+             (ref_ppn0[k*PPN_W+:TAG_W] == e2_load_ppn[p*TAG_W+:TAG_W])) ||
+            (e2_other_high[p*N+k] &&
+             (ref_ppn1[k*PPN_W+:TAG_W] == e2_load_ppn[p*TAG_W+:TAG_W]))) begin
+          e2_alias[p] = 1'b1;
+        end
+        if ((e2_other_low[p*N+k] || e2_other_high[p*N+k]) &&
+            (fwd_alias_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == k[`TKY_SQ_IDX_W-1:0])) begin
+          e2_alias_idx_ok[p] = 1'b1;
+        end
+      end
       e2_covers[p] = ~|(e2_mask[p*WB+:WB] & ~smask);
 
       // An uncommitted candidate leaves only by a flush, which takes the younger load as well
@@ -355,6 +405,7 @@ module tky_sq_formal_sva #(
           ref_known[i] <= (aw_fault == `TKY_FAULT_NONE) && !aw_miss;
           ref_fault[i] <= (aw_fault != `TKY_FAULT_NONE);
           ref_va[i*OFF_W+:OFF_W] <= aw_va[OFF_W-1:0];
+          ref_vpn[i*TAG_W+:TAG_W] <= aw_va[OFF_W+:TAG_W];
           ref_ppn0[i*PPN_W+:PPN_W] <= aw_ppn0;
           ref_ppn1[i*PPN_W+:PPN_W] <= aw_ppn1;
           ref_mask[i*2*WB+:2*WB] <= {aw_mask1, aw_mask0};
@@ -523,6 +574,7 @@ module tky_sq_formal_sva #(
 
   // Checks
   reg [1:0] fwd_ok;
+  reg [1:0] alias_ok;
   reg       release_ok;
   reg       freed_ok;
   reg       offer_ok;
@@ -546,6 +598,13 @@ module tky_sq_formal_sva #(
     integer t;
     for (p = 0; p < 2; p = p + 1) begin
       fwd_ok[p] = 1'b1;
+      alias_ok[p] = 1'b1;
+      if (e2_check[p]) begin
+        if (fwd_alias[p] != e2_alias[p]) alias_ok[p] = 1'b0;
+        if (fwd_alias[p] && !e2_alias_idx_ok[p]) alias_ok[p] = 1'b0;
+      end else if (armed && fwd_alias[p]) begin
+        alias_ok[p] = 1'b0;
+      end
       if (e2_check[p]) begin
         if (!e2_any[p] || (!e2_live[p] && !e2_flushed[p])) begin
           if (fwd_cand[p]) fwd_ok[p] = 1'b0;
@@ -622,6 +681,7 @@ module tky_sq_formal_sva #(
         if (ref_dv[i] && (data_reg[i*`TKY_XLEN+:`TKY_XLEN] != ref_data[i*`TKY_XLEN+:`TKY_XLEN]))
           entries_ok = 1'b0;
         if (ref_known[i] && ((va_reg[i*`TKY_VA_W+:OFF_W] != ref_va[i*OFF_W+:OFF_W]) ||
+            (va_reg[i*`TKY_VA_W+OFF_W+:TAG_W] != ref_vpn[i*TAG_W+:TAG_W]) ||
             (ppn0_reg[i*PPN_W+:PPN_W] != ref_ppn0[i*PPN_W+:PPN_W]) ||
             (ppn1_reg[i*PPN_W+:PPN_W] != ref_ppn1[i*PPN_W+:PPN_W]) ||
             ({mask1_reg[i*WB+:WB], mask0_reg[i*WB+:WB]} != ref_mask[i*2*WB+:2*WB]) ||
@@ -721,6 +781,8 @@ module tky_sq_formal_sva #(
     if (armed) begin
       assert (fwd_ok[0]);
       assert (fwd_ok[1]);
+      assert (alias_ok[0]);
+      assert (alias_ok[1]);
       assert (release_ok);
       assert (freed_ok);
       assert (flush_keeps_ok);
@@ -743,6 +805,11 @@ module tky_sq_formal_sva #(
       cover (e2_check[0] && fwd_cand[0] && !fwd_covers[0]);
       cover (e2_check[0] && fwd_cand[0] && fwd_covers[0] && !fwd_data_valid[0]);
       cover (e2_check[0] && e2_any[0] && !e2_live[0] && !e2_flushed[0]);
+      cover (e2_check[0] && fwd_alias[0] && !fwd_cand[0]);
+      cover (e2_check[1] && fwd_alias[1] && e2_other_high[N+:N] != {N{1'b0}});
+      cover (e2_check[0] && !fwd_alias[0] && e2_other_low[0+:N] != {N{1'b0}} && fwd_cand[0] &&
+             fwd_covers[0] && fwd_data_valid[0]);
+      cover (e2_check[1] && fwd_cand[1] && e2_cross[1]);
       cover (|(sq_release & hold_release));
       cover (|(flush_match & ~ref_cmt) && (|(ref_valid & ref_cmt)));
       cover (|(copy_first));
@@ -784,6 +851,8 @@ module tky_sq_formal_sva #(
       a_fwd_outcome :
       assert property (@(posedge clk) disable iff (!armed || !rst_n)
           (fwd_e1_valid[gp] && e1_any[gp]) |=> fwd_ok[gp]);
+      a_fwd_alias :
+      assert property (@(posedge clk) disable iff (!armed || !rst_n) alias_ok[gp]);
       a_fwd_bytes :
       assert property (@(posedge clk) disable iff (!armed || !rst_n)
           $past(fwd_e1_valid[gp]) && fwd_cand[gp] && fwd_covers[gp] && fwd_data_valid[gp] &&
@@ -859,12 +928,16 @@ bind tky_sq tky_sq_formal_sva #(
     .fwd_e1_rob     (fwd_e1_rob),
     .fwd_e1_va      (fwd_e1_va),
     .fwd_e1_mask    (fwd_e1_mask),
+    .fwd_e1_vpn     (fwd_e1_vpn),
+    .fwd_e1_ppn     (fwd_e1_ppn),
     .fwd_cand       (fwd_cand),
     .fwd_ppn        (fwd_ppn),
     .fwd_covers     (fwd_covers),
     .fwd_data_valid (fwd_data_valid),
     .fwd_data       (fwd_data),
     .fwd_sq_idx     (fwd_sq_idx),
+    .fwd_alias      (fwd_alias),
+    .fwd_alias_idx  (fwd_alias_idx),
     .sq_release     (u_state.entry_release),
     .sq_freed       (sq_freed),
     .sq2csb_valid   (sq2csb_valid),

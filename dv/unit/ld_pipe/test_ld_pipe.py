@@ -103,6 +103,7 @@ class Env:
         self.sq = [[] for _ in range(threads)]
         self.csb = [[] for _ in range(threads)]
         self.vpns = []
+        self.synonym_parks = 0
 
     def map_pages(self, count, fault_rate):
         for tid in range(len(self.pages)):
@@ -154,17 +155,28 @@ class Env:
             return "fault", ppn, fault
         return "hit", ppn, FAULT_NONE
 
-    def sq_pick(self, tid, rob, va, mask):
-        """Youngest older store of the thread overlapping on VA[11:3] and the byte mask."""
-        best = None
+    def sq_matches(self, tid, rob, va, mask):
+        """Older stores of the thread overlapping on VA[11:3] and the byte mask."""
         for index, st in enumerate(self.sq[tid]):
-            if not older(st["rob"], rob):
-                continue
-            if ((st["pa"] >> 3) & 0x1FF) != ((va >> 3) & 0x1FF) or not (st["mask"] & mask):
+            if older(st["rob"], rob) and ((st["pa"] >> 3) & 0x1FF) == ((va >> 3) & 0x1FF) and st["mask"] & mask:
+                yield index, st
+
+    def sq_pick(self, tid, rob, va, mask):
+        """Youngest of those stores whose VA[19:12] equals the load's."""
+        best = None
+        for index, st in self.sq_matches(tid, rob, va, mask):
+            if (st["vpn"] & 0xFF) != ((va >> 12) & 0xFF):
                 continue
             if best is None or older(self.sq[tid][best]["rob"], st["rob"]):
                 best = index
         return best
+
+    def sq_other(self, tid, rob, va, mask, ppn):
+        """Lowest-numbered store of another VA[19:12] whose low PPN bits equal the load's."""
+        for index, st in self.sq_matches(tid, rob, va, mask):
+            if (st["vpn"] & 0xFF) != ((va >> 12) & 0xFF) and ((st["pa"] >> 12) & 0xFF) == (ppn & 0xFF):
+                return index
+        return None
 
     def csb_pick(self, tid, va, mask):
         best = None
@@ -183,6 +195,10 @@ class Env:
         if kind == "miss":
             return ("walk", None, None)
         pa = (ppn << 12) | (va & 0xFFF)
+        other = self.sq_other(load.tid, load.rob, va, mask, ppn)
+        if other is not None:
+            self.synonym_parks += 1
+            return ("park", "ALIAS", other)
         pick = self.sq_pick(load.tid, load.rob, va, mask)
         if pick is not None:
             st = self.sq[load.tid][pick]
@@ -239,6 +255,7 @@ class Bench:
         self.results_no_fault = 0
         self.evt_done = 0
         self.last = {}
+        self.looked_up = [None, None]
         self.set_writes = []
         self.wr_publish = None
         self.wr_now = None
@@ -266,6 +283,8 @@ class Bench:
             target = self.rng.choice(self.env.sq[tid] + self.env.csb[tid])
             if self.rng.random() < 0.8:
                 vpn = target["vpn"]
+            elif "synonym" in target:
+                vpn = target["synonym"]
             va = (vpn << 12) | (target["pa"] & 0xFF8) | self.rng.randrange(8)
         elif self.rng.random() < 0.1:
             va = ((vpn + 1) << 12) - self.rng.randrange(1, 8)
@@ -283,14 +302,26 @@ class Bench:
         for tid in range(2):
             for n in range(count):
                 vpn = self.rng.choice(self.env.vpns)
+                other_page = self.rng.random() < 0.15
+
+                # Place one store on a page it does not map and one on another VPN's page, as a synonym
+                readable = [v for v in self.env.vpns if self.env.pages[tid][v][1] == FAULT_NONE]
+                synonym = None
+                if n in (0, 3) and len(readable) > 1:
+                    vpn = readable[n // 3]
+                    synonym = readable[0] if n == 3 else None
                 ppn = self.env.pages[tid][vpn][0]
-                if self.rng.random() < 0.15:
+                if synonym is not None:
+                    ppn = self.env.pages[tid][synonym][0]
+                elif other_page or n == 0:
                     ppn ^= 0x5
                 pa = (ppn << 12) | (self.rng.randrange(512) << 3)
                 mask = self.rng.choice([0xFF, 0x0F, 0xF0, 0x3C, 0x01, 0xFF])
                 data = self.rng.getrandbits(64)
                 entry = {"rob": self.rng.randrange(128), "pa": pa, "mask": mask, "vpn": vpn,
                          "data": data, "data_present": n > 0 and self.rng.random() < 0.8}
+                if synonym is not None:
+                    entry["synonym"] = synonym
                 if n % 3 == 2:
                     self.env.csb[tid].append(entry)
                 else:
@@ -302,7 +333,9 @@ class Bench:
         env = self.env
         last = self.last
 
-        # Answer the DTLB lookups
+        # Answer the DTLB lookups, keeping the address and page of last cycle's for the SQ offers
+        looked_up = self.looked_up
+        self.looked_up = [None, None]
         hit = [0, 0]
         miss = [0, 0]
         fault = [0, 0]
@@ -314,6 +347,7 @@ class Bench:
                 miss[p] = int(kind == "miss")
                 fault[p] = code
                 ppn[p] = page if kind != "miss" else self.rng.getrandbits(44)
+                self.looked_up[p] = (get(dut.dtlb_va, p, 64), ppn[p])
             else:
                 ppn[p] = self.rng.getrandbits(44)
         dut.dtlb_hit.value = pack(hit, 1)
@@ -336,7 +370,8 @@ class Bench:
         dut.mesi_rd_state.value = pack([env.mesi_row(get(dut.mesi_rd_set, p, 6)) for p in range(2)], 16)
 
         # Offer the SQ and CSB candidates picked in E1; the load pipe checks them in E2
-        fields = {k: [0, 0] for k in ("sq_cand", "sq_ppn", "sq_covers", "sq_dv", "sq_idx")}
+        fields = {k: [0, 0] for k in ("sq_cand", "sq_ppn", "sq_covers", "sq_dv", "sq_idx", "sq_alias",
+                                      "sq_alias_idx")}
         csb_fields = {k: [0] * 4 for k in ("cand", "ppn", "covers", "idx")}
         sq_data = [self.rng.getrandbits(64), self.rng.getrandbits(64)]
         csb_data = [self.rng.getrandbits(64) for _ in range(4)]
@@ -346,7 +381,14 @@ class Bench:
                 continue
             tid, rob, va_bits, mask = e1
             va = va_bits << 3
-            pick = env.sq_pick(tid, rob, va, mask)
+            pick = None
+            if looked_up[p] is not None:
+                va, load_ppn = looked_up[p]
+                pick = env.sq_pick(tid, rob, va, mask)
+                other = env.sq_other(tid, rob, va, mask, load_ppn)
+                if other is not None:
+                    fields["sq_alias"][p] = 1
+                    fields["sq_alias_idx"][p] = other
             if pick is not None:
                 st = env.sq[tid][pick]
                 fields["sq_cand"][p] = 1
@@ -371,6 +413,8 @@ class Bench:
         dut.sq_fwd_has_data.value = pack(fields["sq_dv"], 1)
         dut.sq_fwd_idx.value = pack(fields["sq_idx"], 6)
         dut.sq_fwd_data.value = pack(sq_data, 64)
+        dut.sq_fwd_alias.value = pack(fields["sq_alias"], 1)
+        dut.sq_fwd_alias_idx.value = pack(fields["sq_alias_idx"], 6)
         dut.csb_fwd_cand.value = pack(csb_fields["cand"], 1)
         dut.csb_fwd_ppn.value = pack(csb_fields["ppn"], 44)
         dut.csb_fwd_covers.value = pack(csb_fields["covers"], 1)
@@ -974,6 +1018,7 @@ async def test_mixed(dut):
     for key in ("park_MISS", "park_TLB", "done_fault", "park_ARB", "done_forward", "park_FWD_DATA",
                 "park_ALIAS", "park_CSB", "park_STORES", "done_split"):
         assert bench.counts.get(key, 0) > 0, f"no {key} seen"
+    assert bench.env.synonym_parks > 0, "no load parked on a store of another VA page with its PPN"
 
 
 @cocotb.test()

@@ -99,12 +99,16 @@ class CsbEntry:
 
 
 class Load:
-    def __init__(self, pipe, tid, rob, va9, mask, cycle):
+    def __init__(self, pipe, tid, rob, va9, mask, cycle, vpn=0, ppn=0):
         self.pipe = pipe
         self.tid = tid
         self.rob = rob
         self.va9 = va9
         self.mask = mask
+        self.vpn = vpn
+        self.ppn = ppn
+        self.others = []
+        self.others_leaving = []
         self.e1 = cycle
         self.pa = None
         self.kill = 0
@@ -148,7 +152,10 @@ class SqCsbModel:
     def committed_before(self, store, cycle):
         return store.cmt_cycle is not None and store.cmt_cycle < cycle
 
-    def sq_pick(self, load, cycle):
+    def sq_pick(self, load, cycle, leaving):
+        """Youngest older store of the load's VA[19:12] on its word, and the stores of other pages there.
+        A high word in the page's first double word crosses in from the page before and counts as the
+        load's page."""
         best = None
         for store in self.sq.values():
             if store.tid != load.tid or store.op != OP_STORE:
@@ -157,10 +164,15 @@ class SqCsbModel:
                 continue
             if store.cmt_cycle is None and not older(store.rob, load.rob):
                 continue
-            if not any((paw & 0x1FF) == load.va9 and mask & load.mask for paw, mask in store.words):
-                continue
-            if best is None or store.seq > best.seq:
-                best = store
+            same_page = ((store.va >> 12) & 0xFF) == load.vpn
+            for k, (paw, mask) in enumerate(store.words):
+                if (paw & 0x1FF) != load.va9 or not mask & load.mask:
+                    continue
+                if same_page or (k == 1 and load.va9 == 0):
+                    if best is None or store.seq > best.seq:
+                        best = store
+                else:
+                    (load.others_leaving if store.idx in leaving else load.others).append((store, paw >> 9))
         return best
 
     def csb_pick(self, load, cycle):
@@ -392,6 +404,7 @@ class SqCsbModel:
             sq = {k: obs[f"sq_fwd_{k}"][pipe] for k in ("cand", "hit", "wait_data", "partial", "alias", "data", "idx")}
             csb = {k: obs[f"csb_fwd_{k}"][pipe] for k in ("cand", "hit", "partial", "alias", "data", "idx")}
             self.check_sq_result(cycle, load, sq, obs["std"])
+            self.check_sq_other(cycle, load, obs["sq_fwd_other"][pipe], obs["sq_fwd_other_idx"][pipe])
             self.check_csb_result(cycle, load, csb)
         self.e1_loads = []
 
@@ -434,6 +447,23 @@ class SqCsbModel:
         if store.cmt_cycle is not None:
             self.bump("sq_committed_pick")
 
+    def check_sq_other(self, cycle, load, other, other_idx):
+        """A store of another page whose low PPN bits equal the load's must be flagged."""
+        where = f"pipe {load.pipe} load t{load.tid} rob {load.rob} word {load.va9:#x} page {load.vpn:#x}"
+        sure = any(ppn & 0xFF == load.ppn for _, ppn in load.others)
+        maybe = any(ppn & 0xFF == load.ppn for _, ppn in load.others_leaving)
+        if load.kill:
+            sure = maybe = False
+        if other != sure and not maybe:
+            self.fail(cycle, f"{where}: other-page flag {other}, model {int(sure)} from "
+                      f"{[(s.idx, hex(p)) for s, p in load.others]}")
+        if other and other_idx not in {s.idx for s, _ in load.others + load.others_leaving}:
+            self.fail(cycle, f"{where}: other-page store {other_idx} is none of the model's")
+        if sure:
+            self.bump("sq_other_page_synonym")
+        elif load.others:
+            self.bump("sq_other_page_passed")
+
     def check_csb_result(self, cycle, load, csb):
         flags = (csb["cand"], csb["hit"], csb["partial"], csb["alias"])
         entry = load.csb_pick
@@ -470,9 +500,9 @@ class SqCsbModel:
         for pipe in range(2):
             if not obs["fwd_e1_valid"] >> pipe & 1:
                 continue
-            tid, rob, va9, mask = obs["fwd_e1"][pipe]
-            load = Load(pipe, tid, rob, va9, mask, cycle)
-            load.sq_pick = self.sq_pick(load, cycle)
+            tid, rob, va9, mask, vpn, ppn = obs["fwd_e1"][pipe]
+            load = Load(pipe, tid, rob, va9, mask, cycle, vpn, ppn)
+            load.sq_pick = self.sq_pick(load, cycle, obs["release_set"])
             if load.sq_pick is not None and load.sq_pick.idx in obs["release_set"]:
                 load.sq_ambiguous = True
             load.csb_pick = self.csb_pick(load, cycle)

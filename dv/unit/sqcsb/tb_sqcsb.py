@@ -39,7 +39,8 @@ INPUTS = (
     "aw_mask1", "aw_two_words", "aw_fault", "aw_miss", "aw_miss_high", "ww_valid", "ww_sq_idx", "ww_full",
     "ww_done", "ww_walk_id", "ww_fault", "walk_done_valid", "walk_done_id", "walk_done_fault", "walk_free",
     "s_std_valid", "s_std_sq_idx", "s_std_data", "s_stcmt_valid", "s_stcmt_sq_idx", "s_flush_valid",
-    "s_flush_rob", "fwd_e1_valid", "fwd_e1_tid", "fwd_e1_rob", "fwd_e1_va", "fwd_e1_mask", "fwd_e2_pa",
+    "s_flush_rob", "fwd_e1_valid", "fwd_e1_tid", "fwd_e1_rob", "fwd_e1_va", "fwd_e1_mask", "fwd_e1_vpn",
+    "fwd_e1_ppn", "fwd_e2_pa",
     "fwd_e2_kill", "drain_take", "drain_done_valid", "drain_done_tid", "drain_done_csb_idx",
     "drain_retry_valid", "drain_retry_tid", "drain_retry_csb_idx", "drain_retry_mshr_valid",
     "drain_retry_mshr_idx", "drain_error_valid", "drain_error_tid", "drain_error_csb_idx", "mshr_fill_valid",
@@ -57,7 +58,8 @@ SCALARS = (
 PER_PIPE = {
     "sq_fwd_cand": 1, "sq_fwd_hit": 1, "sq_fwd_wait_data": 1, "sq_fwd_partial": 1, "sq_fwd_alias": 1,
     "sq_fwd_data": 64, "sq_fwd_idx": IDX_W, "csb_fwd_cand": 1, "csb_fwd_hit": 1, "csb_fwd_partial": 1,
-    "csb_fwd_alias": 1, "csb_fwd_data": 64, "csb_fwd_idx": CSB_IDX_W,
+    "csb_fwd_alias": 1, "csb_fwd_data": 64, "csb_fwd_idx": CSB_IDX_W, "sq_fwd_other": 1,
+    "sq_fwd_other_idx": IDX_W,
 }
 
 PER_THREAD = {"drain_csb_idx": CSB_IDX_W, "drain_line": LINE_W, "drain_mask": 64, "drain_data": 512,
@@ -489,8 +491,12 @@ class Bench:
             drive["fwd_e1_va"] |= load["va9"] << (9 * pipe)
             drive["fwd_e1_mask"] |= load["mask"] << (8 * pipe)
             load.setdefault("kill", 0)
+            load.setdefault("vpn", load["pa"])
+            drive["fwd_e1_vpn"] |= (load["vpn"] & 0xFF) << (8 * pipe)
+            drive["fwd_e1_ppn"] |= (load["pa"] & 0xFF) << (8 * pipe)
             self.e2[pipe] = load
-            obs["fwd_e1"][pipe] = (load["tid"], load["rob"], load["va9"], load["mask"])
+            obs["fwd_e1"][pipe] = (load["tid"], load["rob"], load["va9"], load["mask"], load["vpn"] & 0xFF,
+                                   load["pa"] & 0xFF)
 
     def make_load(self, pipe):
         rng = self.rng
@@ -520,10 +526,14 @@ class Bench:
             ppn = rng.choice(PPNS)
         kill = int(rng.random() < self.knobs.kill)
 
+        # Reach some pages through the VA of another, as a synonym does
+        vpn = rng.choice([p for p in PPNS if p != ppn]) if rng.random() < 0.1 else ppn
+
         # Kill a load of a thread flushed in its E1 cycle
         if tid in self.flushing and at_or_younger(rob, self.flushing[tid]):
             kill = 1
-        return {"pipe": pipe, "tid": tid, "rob": rob, "va9": word, "mask": load_mask(rng), "pa": ppn, "kill": kill}
+        return {"pipe": pipe, "tid": tid, "rob": rob, "va9": word, "mask": load_mask(rng), "pa": ppn, "vpn": vpn,
+                "kill": kill}
 
     def drive_control(self, drive, obs, flops, forced, traffic):
         rng, knobs, cycle = self.rng, self.knobs, self.cycle
@@ -672,7 +682,7 @@ async def random_traffic(dut):
         await bench.step()
     await bench.finish()
     require(bench, sq_hit=50, sq_partial=10, sq_alias=5, sq_wait=5, csb_hit=20, merge=5, drain_done=50,
-            drain_retry=2, drain_retry_mshr=2, complete=200)
+            drain_retry=2, drain_retry_mshr=2, complete=200, sq_other_page_synonym=5, sq_other_page_passed=5)
 
 
 async def do(bench, **forced):
@@ -736,7 +746,7 @@ def offers(bench, tid, first, last):
 async def forward_sweep(dut):
     """Every store size and offset against every load size and offset in its words."""
     bench = await start(dut, SEED * 100 + 2, "forward_sweep", Knobs(take=0.5, retry=0, retry_mshr=0))
-    counts = {"hit": 0, "partial": 0, "alias": 0, "none": 0}
+    counts = {"hit": 0, "partial": 0, "alias": 0, "none": 0, "other_page": 0, "synonym": 0}
     for tid in range(THREADS):
         for size in range(4):
             for offset in range(8):
@@ -757,36 +767,53 @@ async def forward_sweep(dut):
                         load_count = 1 << load_size
                         for load_offset in range(9 - load_count):
                             mask = ((1 << load_count) - 1) << load_offset
-                            plan.append((k, load_word, load_ppn, store_mask, mask, tid, younger))
+                            plan.append((k, load_word, load_ppn, store_mask, mask, tid, younger, load_ppn))
                     alias_ppn = PPNS[2] if load_ppn != PPNS[2] else PPNS[0]
-                    plan.append((k, load_word, alias_ppn, store_mask, 0xFF, tid, younger))
-                    plan.append((k, load_word, load_ppn, store_mask, 0xFF, tid, (entry.rob - 1) & 0xFF))
+                    plan.append((k, load_word, alias_ppn, store_mask, 0xFF, tid, younger, alias_ppn))
+                    plan.append((k, load_word, load_ppn, store_mask, 0xFF, tid, younger, alias_ppn))
+                    plan.append((k, load_word, alias_ppn, store_mask, 0xFF, tid, younger, load_ppn))
+                    plan.append((k, load_word, load_ppn, store_mask, 0xFF, tid, (entry.rob - 1) & 0xFF, load_ppn))
                     if THREADS == 2:
-                        plan.append((k, load_word, load_ppn, store_mask, 0xFF, 1 - tid, bench.next_rob[1 - tid]))
+                        plan.append((k, load_word, load_ppn, store_mask, 0xFF, 1 - tid, bench.next_rob[1 - tid],
+                                     load_ppn))
 
                 # Issue two loads per cycle
                 issued = []
                 for first in range(0, len(plan), 2):
                     loads = []
                     for pipe, item in enumerate(plan[first:first + 2]):
-                        k, load_word, load_ppn, store_mask, mask, load_tid, rob = item
+                        k, load_word, load_ppn, store_mask, mask, load_tid, rob, load_vpn = item
                         loads.append({"pipe": pipe, "tid": load_tid, "rob": rob, "va9": load_word, "mask": mask,
-                                      "pa": load_ppn})
+                                      "pa": load_ppn, "vpn": load_vpn})
                         issued.append((bench.cycle + 1, pipe, item))
                     await do(bench, loads=loads)
                 await do(bench)
 
                 # Check against the byte arithmetic of this test
                 for cycle, pipe, item in issued:
-                    k, load_word, load_ppn, store_mask, mask, load_tid, rob = item
+                    k, load_word, load_ppn, store_mask, mask, load_tid, rob, load_vpn = item
                     source, flags, data = forward(bench.record[cycle + 1], pipe)
+                    other = bench.record[cycle + 1]["sq_fwd_other"][pipe]
+                    other_idx = bench.record[cycle + 1]["sq_fwd_other_idx"][pipe]
                     overlap = store_mask & mask
                     own = load_tid == tid and older(entry.rob, rob)
-                    where = f"store size {size} offset {offset} word {k} load mask {mask:#04x} rob {rob} t{load_tid}"
+                    where = (f"store size {size} offset {offset} word {k} load mask {mask:#04x} rob {rob} "
+                             f"t{load_tid} page {load_vpn:#x}")
                     if not own or not overlap:
-                        assert source is None, f"{where}: forwarded from {source}"
+                        assert source is None and not other, f"{where}: forwarded from {source}, other {other}"
                         counts["none"] += 1
                         continue
+
+                    # A store of another VA page is passed over, and flagged if its low PPN bits are the load's
+                    crossing = k == 1 and load_word == 0
+                    if (load_vpn & 0xFF) != (ppn & 0xFF) and not crossing:
+                        synonym = (words[k][1] & 0xFF) == (load_ppn & 0xFF)
+                        assert source is None, f"{where}: forwarded from {source} across pages"
+                        assert other == int(synonym) and (not other or other_idx == entry.idx), \
+                            f"{where}: other-page flag {other} index {other_idx}, expected {int(synonym)}"
+                        counts["synonym" if synonym else "other_page"] += 1
+                        continue
+                    assert not other, f"{where}: other-page flag for a store of the load's page"
                     assert source == "sq", f"{where}: source {source}"
                     if load_ppn != words[k][1]:
                         assert flags == (0, 0, 0, 1), f"{where}: flags {flags}, expected alias"

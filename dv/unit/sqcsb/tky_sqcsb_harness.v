@@ -100,6 +100,8 @@ module tky_sqcsb_harness #(
     input wire [         2*`TKY_ROB_W-1:0] fwd_e1_rob,
     input wire [2*(`TKY_PAGE_OFF_W-3)-1:0] fwd_e1_va,
     input wire [    2*`TKY_WORD_BYTES-1:0] fwd_e1_mask,
+    input wire [    2*`TKY_PAGE_TAG_W-1:0] fwd_e1_vpn,
+    input wire [    2*`TKY_PAGE_TAG_W-1:0] fwd_e1_ppn,
     input wire [         2*`TKY_PPN_W-1:0] fwd_e2_pa,
     input wire [                      1:0] fwd_e2_kill,
 
@@ -111,6 +113,8 @@ module tky_sqcsb_harness #(
     output wire [                1:0] sq_fwd_alias,
     output wire [    2*`TKY_XLEN-1:0] sq_fwd_data,
     output wire [2*`TKY_SQ_IDX_W-1:0] sq_fwd_idx,
+    output wire [                1:0] sq_fwd_other,
+    output wire [2*`TKY_SQ_IDX_W-1:0] sq_fwd_other_idx,
 
     // CSB forward results
     output wire [                 1:0] csb_fwd_cand,
@@ -261,12 +265,16 @@ module tky_sqcsb_harness #(
       .fwd_e1_rob       (fwd_e1_rob),
       .fwd_e1_va        (fwd_e1_va),
       .fwd_e1_mask      (fwd_e1_mask),
+      .fwd_e1_vpn       (fwd_e1_vpn),
+      .fwd_e1_ppn       (fwd_e1_ppn),
       .fwd_cand         (sq_cand),
       .fwd_ppn          (sq_ppn),
       .fwd_covers       (sq_covers),
       .fwd_data_valid   (sq_dv_e2),
       .fwd_data         (sq_fwd_data),
       .fwd_sq_idx       (sq_fwd_idx),
+      .fwd_alias        (sq_other),
+      .fwd_alias_idx    (sq_fwd_other_idx),
       .sq2csb_valid     (sq2csb_valid),
       .sq2csb_line      (sq2csb_line),
       .sq2csb_word      (sq2csb_word),
@@ -281,6 +289,7 @@ module tky_sqcsb_harness #(
   wire [              2*`TKY_PPN_W-1:0] sq_ppn;
   wire [                           1:0] sq_covers;
   wire [                           1:0] sq_dv_e2;
+  wire [                           1:0] sq_other;
   wire [        2*`TKY_MAX_THREADS-1:0] csb_cand;
   wire [2*`TKY_MAX_THREADS*`TKY_PPN_W-1:0] csb_ppn;
   wire [        2*`TKY_MAX_THREADS-1:0] csb_covers;
@@ -304,6 +313,7 @@ module tky_sqcsb_harness #(
       wire                      csb_equal;
 
       assign sq_fwd_cand[p] = sq_live;
+      assign sq_fwd_other[p] = sq_other[p] && !fwd_e2_kill[p];
       assign sq_fwd_alias[p] = sq_live && !sq_equal;
       assign sq_fwd_partial[p] = sq_live && sq_equal && !sq_covers[p];
       assign sq_fwd_hit[p] = sq_live && sq_equal && sq_covers[p] && sq_dv_e2[p];
