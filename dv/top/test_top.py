@@ -20,7 +20,7 @@ BUILDS = {
 }
 
 TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests",
-                "tky_directed_tests", "tky_hang_tests", "tky_flush_tests"]
+                "tky_directed_tests", "tky_hang_tests", "tky_flush_tests", "tky_throughput_tests"]
 
 # Tests of each build
 TESTS = {
@@ -52,7 +52,8 @@ TESTS = {
                 "park_stores_next_cycle", "flush_fill_offsets", "flush_launch_offsets",
                 "flush_store_data_offsets", "flush_atomic_offsets", "commit_beside_snoop", "commit_beside_eviction", "commit_full_lq_store_resolve",
                 "queues_full_back_to_back", "pipe_pressure_one_port", "pipe_pressure_both_ports",
-                "flush_storm_random", "issue_launch_offsets", "oldest_load_behind_store_misses"],
+                "flush_storm_random", "issue_launch_offsets", "oldest_load_behind_store_misses",
+                "throughput_other_pages"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",

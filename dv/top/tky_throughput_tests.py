@@ -1,0 +1,68 @@
+"""Throughput of L1-resident streams whose loads and stores use different pages"""
+
+import random
+
+import cocotb
+
+from tky_top_env import CoreConfig, ProgOp, TopEnv
+from tky_top_tests import PRIVATE_PA, SEED, THREADS, bare_setup
+
+# Target of the requirements on one thread
+LOADS_PER_CYCLE = 1.8
+STORES_PER_CYCLE = 0.9
+MIN_CYCLES = 3000
+
+PAGE = 0x1000
+LINES_PER_PAGE = PAGE // 64
+
+
+@cocotb.test()
+async def throughput_other_pages(dut):
+    """Two loads and one store per cycle, the loads on three pages and the stores on three others, so that many
+    loads share a page offset with an older store of another page."""
+    core_cfg = CoreConfig(seed=SEED + 31, operand_delay=(0, 0), max_inflight=120)
+    env = TopEnv(dut, threads=THREADS, seed=SEED + 31, core_cfg=core_cfg, max_cycles=40000)
+    bare_setup(env)
+    await env.start()
+
+    # Bring the six pages into the L1, the store pages owned
+    base = PRIVATE_PA[0] + 0x10000
+    load_pages = [base + PAGE * page for page in range(3)]
+    store_pages = [base + PAGE * page for page in range(3, 6)]
+    warm = [ProgOp("store", page + 64 * line, 8, data=line) for page in store_pages
+            for line in range(LINES_PER_PAGE)]
+    warm += [ProgOp("load", page + 64 * line, 8) for page in load_pages for line in range(LINES_PER_PAGE)]
+    env.core.load_program(0, warm)
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=8000)
+    env.log.info(f"other pages: {len(load_pages) + len(store_pages)} pages warm at cycle {env.cycle}")
+
+    # Draw every access from a random double word of its pages
+    rng = random.Random(SEED + 31)
+    groups = MIN_CYCLES + 100
+    stream = []
+    for index in range(groups):
+        for _ in range(2):
+            stream.append(ProgOp("load", rng.choice(load_pages) + 8 * rng.randrange(PAGE // 8), 8, delay=0))
+        stream.append(ProgOp("store", rng.choice(store_pages) + 8 * rng.randrange(PAGE // 8), 8,
+                             data=index, addr_delay=0, data_delay=0))
+    loads_before = len(env.core.result_log)
+    stores_before = len(env.core.stc_log)
+    start = env.cycle
+    env.core.load_program(0, stream)
+    await env.run_until_done(max_cycles=30000)
+    cycles = env.cycle - start
+    loads = len(env.core.result_log) - loads_before
+    stores = len(env.core.stc_log) - stores_before
+    env.log.info(f"other pages: {loads} loads and {stores} stores in {cycles} cycles, "
+                 f"{loads / cycles:.3f} loads and {stores / cycles:.3f} stores per cycle")
+
+    # Check the results at commit and the memory image against the reference model
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=8000)
+    await env.finish()
+    assert loads == 2 * groups and stores == groups, f"{loads} loads and {stores} stores completed"
+    assert cycles >= MIN_CYCLES, f"stream took {cycles} cycles, fewer than {MIN_CYCLES}"
+    assert loads / cycles >= LOADS_PER_CYCLE, f"load throughput {loads / cycles:.3f} below {LOADS_PER_CYCLE} per cycle"
+    assert stores / cycles >= STORES_PER_CYCLE, \
+        f"store throughput {stores / cycles:.3f} below {STORES_PER_CYCLE} per cycle"
