@@ -53,7 +53,7 @@ TESTS = {
                 "flush_store_data_offsets", "flush_atomic_offsets", "commit_beside_snoop", "commit_beside_eviction", "commit_full_lq_store_resolve",
                 "queues_full_back_to_back", "pipe_pressure_one_port", "pipe_pressure_both_ports",
                 "flush_storm_random", "issue_launch_offsets", "oldest_load_behind_store_misses",
-                "throughput_other_pages"],
+                "throughput_other_pages", "forward_synonym"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
@@ -74,7 +74,8 @@ TESTS = {
               "flush_fill_offsets", "flush_launch_offsets", "flush_store_data_offsets", "flush_atomic_offsets",
               "commit_beside_snoop", "commit_beside_eviction", "commit_full_lq_store_resolve",
               "queues_full_back_to_back", "pipe_pressure_one_port", "pipe_pressure_both_ports",
-              "flush_storm_random", "issue_launch_offsets", "oldest_load_behind_store_misses"],
+              "flush_storm_random", "issue_launch_offsets", "oldest_load_behind_store_misses",
+              "forward_synonym"],
 }
 
 # Each known issue runs in a simulation of its own, because a bound checker that fires stops the
