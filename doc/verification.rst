@@ -383,6 +383,14 @@ against the L2 model's record of the lines that reach memory.
        L1-resident stream, at least 1.8 and 0.9. Then both threads step
        through sixteen owned lines each, so no store coalesces, and
        together they must complete at least 0.9 stores per cycle
+   * - ``throughput_other_pages``
+     - The same targets over at least 3,000 cycles on one thread, with the
+       loads on three pages and the stores on three others, so that most
+       loads share a page offset with an older store of another page
+   * - ``forward_synonym``
+     - One physical page mapped at two VAs with different bits 19:12:
+       loads through one VA return the bytes of older stores through the
+       other, and some of them park ALIAS on such a store
    * - ``l2_error_responses``, ``sticky_store_error``
      - Data with the error flag gives a load an access fault and a drain the
        sticky store error, with its thread and line in ``ERR_STATUS`` and
