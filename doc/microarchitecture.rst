@@ -1070,11 +1070,11 @@ Hit         Same PA, every byte covered, data present
 A store that matches on VA bits 11:3 but not on bits 19:12 is passed over,
 so a load does not wait for an unrelated store of another page with the
 same page offset. Two VAs can name one physical page (a synonym), so such a
-store may still write the load's bytes. ``tky_sq_fwd`` registers the
-entries it passed over, and in E2 compares their PPN bits 7:0 with those of
-the load, registered from the DTLB. When one of them is equal, the load
-parks ALIAS on the lowest-numbered entry that was passed over, whatever the
-SQ candidate says. Every older store to the load's bytes is then either a
+store may still write the load's bytes. In E1 ``tky_sq_fwd`` compares the
+PPN bits 7:0 of the entries it passed over with those of the load from the
+DTLB, and registers whether one of them is equal. In that case the load
+parks ALIAS in E2 on the lowest-numbered entry that was passed over,
+whatever the SQ candidate says. Every older store to the load's bytes is then either a
 candidate, and the youngest candidate decides, or it parks the
 load, so the forwarding stays exact under synonyms. A store of another page
 whose PPN bits 7:0 happen to equal the load's also parks the load until it

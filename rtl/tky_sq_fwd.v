@@ -49,8 +49,8 @@ module tky_sq_fwd #(
     output reg  [`TKY_SQ_IDX_W-1:0] fwd_sq_idx,
 
     // E2 store of another virtual page that may share the load's physical page
-    output wire                     fwd_alias,
-    output reg  [`TKY_SQ_IDX_W-1:0] fwd_alias_idx
+    output reg                     fwd_alias,
+    output reg [`TKY_SQ_IDX_W-1:0] fwd_alias_idx
 );
 
   localparam WORD_OFF_W = `TKY_PAGE_OFF_W - 3;
@@ -62,6 +62,7 @@ module tky_sq_fwd #(
   reg  [       SQ_DEPTH-1:0] other_low;
   reg  [       SQ_DEPTH-1:0] other_high;
   reg  [       SQ_DEPTH-1:0] other_first;
+  reg  [       SQ_DEPTH-1:0] other_hit;
   reg  [  `TKY_SQ_IDX_W-1:0] other_idx;
   wire                       e1_first_word;
   reg  [       SQ_DEPTH-1:0] youngest;
@@ -78,10 +79,6 @@ module tky_sq_fwd #(
   reg                        e2_live_reg;
   reg  [      `TKY_XLEN-1:0] e2_data_reg;
   reg  [                2:0] e2_offset_reg;
-  reg  [       SQ_DEPTH-1:0] e2_other_low_reg;
-  reg  [       SQ_DEPTH-1:0] e2_other_high_reg;
-  reg  [          TAG_W-1:0] e2_ppn_reg;
-  reg  [       SQ_DEPTH-1:0] other_hit;
 
   // A part-1 match in the page's first double word comes from a store that crosses in from the
   // page before, whose page bits are not kept, so it stays a candidate
@@ -105,6 +102,18 @@ module tky_sq_fwd #(
                                (match_high[i] && (same_page || e1_first_word)));
       other_low[i] = older && !ent_leaving[i] && match_low && !same_page;
       other_high[i] = older && !ent_leaving[i] && match_high[i] && !same_page && !e1_first_word;
+    end
+  end
+
+  // Compare the low PPN bits of the other pages' stores with the load's from the DTLB, so that a
+  // synonym of the load's page parks the load instead of being passed over. The compare is done
+  // in E1 and registered, because the entry PPNs come from tky_sq_addr and the flag goes on to the
+  // load pipe, so a compare in E2 would cross two unit boundaries.
+  always @(*) begin : e1_other_check
+    integer i;
+    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
+      other_hit[i] = (other_low[i] && (ent_ppn0[i*`TKY_PPN_W+:TAG_W] == e1_ppn)) ||
+          (other_high[i] && (ent_ppn1[i*`TKY_PPN_W+:TAG_W] == e1_ppn));
     end
   end
 
@@ -171,19 +180,17 @@ module tky_sq_fwd #(
   // A candidate leaving after its hold is already visible in the CSB, so it is dropped at E2.
   always @(posedge clk) begin
     if (!rst_n) begin
-      e2_valid_reg      <= 1'b0;
-      e2_live_reg       <= 1'b0;
-      fwd_data_valid    <= 1'b0;
-      fwd_covers        <= 1'b0;
-      e2_other_low_reg  <= {SQ_DEPTH{1'b0}};
-      e2_other_high_reg <= {SQ_DEPTH{1'b0}};
+      e2_valid_reg   <= 1'b0;
+      e2_live_reg    <= 1'b0;
+      fwd_data_valid <= 1'b0;
+      fwd_covers     <= 1'b0;
+      fwd_alias      <= 1'b0;
     end else begin
-      e2_valid_reg      <= |candidate;
-      e2_live_reg       <= ~|(youngest & ent_leaving);
-      fwd_data_valid    <= (|(youngest & ent_data_valid)) | sel_written;
-      fwd_covers        <= ~|(e1_mask & ~sel_mask);
-      e2_other_low_reg  <= other_low;
-      e2_other_high_reg <= other_high;
+      e2_valid_reg   <= |candidate;
+      e2_live_reg    <= ~|(youngest & ent_leaving);
+      fwd_data_valid <= (|(youngest & ent_data_valid)) | sel_written;
+      fwd_covers     <= ~|(e1_mask & ~sel_mask);
+      fwd_alias      <= |other_hit;
     end
   end
 
@@ -193,23 +200,9 @@ module tky_sq_fwd #(
     fwd_alias_idx <= other_idx;
     e2_offset_reg <= sel_offset;
     e2_data_reg <= sel_written ? s_std_data : sel_data;
-    e2_ppn_reg <= e1_ppn;
   end
 
   assign fwd_cand = e2_valid_reg & e2_live_reg;
-
-  // Compare the low PPN bits of the other pages' stores with the load's, so that a synonym of
-  // the load's page parks the load instead of being passed over
-  always @(*) begin : e2_other_check
-    integer i;
-    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      other_hit[i] = (e2_other_low_reg[i] &&
-                      (ent_ppn0[i*`TKY_PPN_W+:TAG_W] == e2_ppn_reg)) ||
-          (e2_other_high_reg[i] && (ent_ppn1[i*`TKY_PPN_W+:TAG_W] == e2_ppn_reg));
-    end
-  end
-
-  assign fwd_alias = |other_hit;
 
   // Place the store bytes where they sit in memory
   assign fwd_data = (e2_data_reg << {e2_offset_reg, 3'b000}) |

@@ -218,8 +218,9 @@ module tky_sq_formal_sva #(
   reg [2*`TKY_SQ_IDX_W-1:0] e1_idx;
   reg [1:0] e1_word1;
   reg [2*N-1:0] e1_cand;
-  reg [2*N-1:0] e1_other_low;
-  reg [2*N-1:0] e1_other_high;
+  reg [2*N-1:0] e1_other;
+  reg [1:0] e1_alias;
+  reg [1:0] e1_alias_high;
   reg [1:0] e1_cross;
 
   always @(*) begin : e1_expect
@@ -235,8 +236,12 @@ module tky_sq_formal_sva #(
     reg hit_low;
     reg same_page;
     reg crossing;
+    reg other_low;
+    reg other_high;
     reg [N-1:0] cross_other;
     for (p = 0; p < 2; p = p + 1) begin
+      e1_alias[p] = 1'b0;
+      e1_alias_high[p] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
         word0 = ref_va[i*OFF_W+3+:9];
         word1 = word0 + 9'd1;
@@ -253,8 +258,18 @@ module tky_sq_formal_sva #(
         crossing = hit_high[i] && (word1 == 9'd0);
         cand[i] = older && ((hit_low && same_page) || (hit_high[i] && (same_page || crossing)));
         cross_other[i] = crossing && !same_page;
-        e1_other_low[p*N+i] = older && !hold_release[i] && hit_low && !same_page;
-        e1_other_high[p*N+i] = older && !hold_release[i] && hit_high[i] && !same_page && !crossing;
+
+        // A store of another page whose low PPN bits equal the load's may write the load's bytes
+        other_low = older && !hold_release[i] && hit_low && !same_page;
+        other_high = older && !hold_release[i] && hit_high[i] && !same_page && !crossing;
+        e1_other[p*N+i] = other_low || other_high;
+        if (other_low && (ref_ppn0[i*PPN_W+:TAG_W] == fwd_e1_ppn[p*TAG_W+:TAG_W])) begin
+          e1_alias[p] = 1'b1;
+        end
+        if (other_high && (ref_ppn1[i*PPN_W+:TAG_W] == fwd_e1_ppn[p*TAG_W+:TAG_W])) begin
+          e1_alias[p] = 1'b1;
+          e1_alias_high[p] = 1'b1;
+        end
       end
       e1_any[p] = |cand;
       e1_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] = {`TKY_SQ_IDX_W{1'b0}};
@@ -282,9 +297,9 @@ module tky_sq_formal_sva #(
   reg [1:0] e2_word1;
   reg [2*WB-1:0] e2_mask;
   reg [1:0] e2_uncommitted;
-  reg [2*N-1:0] e2_other_low;
-  reg [2*N-1:0] e2_other_high;
-  reg [2*TAG_W-1:0] e2_load_ppn;
+  reg [2*N-1:0] e2_other;
+  reg [1:0] e2_alias;
+  reg [1:0] e2_alias_high;
   reg [1:0] e2_cross;
 
   always @(posedge clk) begin : carry_expectation
@@ -295,9 +310,9 @@ module tky_sq_formal_sva #(
     e2_idx   <= e1_idx;
     e2_word1 <= e1_word1;
     e2_mask  <= fwd_e1_mask;
-    e2_other_low <= e1_other_low;
-    e2_other_high <= e1_other_high;
-    e2_load_ppn <= fwd_e1_ppn;
+    e2_other <= e1_other;
+    e2_alias <= e1_alias;
+    e2_alias_high <= e1_alias_high;
     e2_cross <= e1_cross;
     for (p = 0; p < 2; p = p + 1) begin
       e2_uncommitted[p] <= 1'b0;
@@ -314,7 +329,6 @@ module tky_sq_formal_sva #(
   reg [1:0] e2_covers;
   reg [1:0] e2_dv;
   reg [1:0] e2_bytes_ok;
-  reg [1:0] e2_alias;
   reg [1:0] e2_alias_idx_ok;
 
   always @(*) begin : e2_expect
@@ -346,17 +360,10 @@ module tky_sq_formal_sva #(
       end
       e2_upper[p] = (ppn == fwd_ppn[p*PPN_W+:PPN_W]);
 
-      // A store of another page whose low PPN bits equal the load's may write the load's bytes
-      e2_alias[p] = 1'b0;
+      // The store named for a park is one of those passed over
       e2_alias_idx_ok[p] = 1'b0;
       for (k = 0; k < N; k = k + 1) begin
-        if ((e2_other_low[p*N+k] &&
-             (ref_ppn0[k*PPN_W+:TAG_W] == e2_load_ppn[p*TAG_W+:TAG_W])) ||
-            (e2_other_high[p*N+k] &&
-             (ref_ppn1[k*PPN_W+:TAG_W] == e2_load_ppn[p*TAG_W+:TAG_W]))) begin
-          e2_alias[p] = 1'b1;
-        end
-        if ((e2_other_low[p*N+k] || e2_other_high[p*N+k]) &&
+        if (e2_other[p*N+k] &&
             (fwd_alias_idx[p*`TKY_SQ_IDX_W+:`TKY_SQ_IDX_W] == k[`TKY_SQ_IDX_W-1:0])) begin
           e2_alias_idx_ok[p] = 1'b1;
         end
@@ -806,8 +813,9 @@ module tky_sq_formal_sva #(
       cover (e2_check[0] && fwd_cand[0] && fwd_covers[0] && !fwd_data_valid[0]);
       cover (e2_check[0] && e2_any[0] && !e2_live[0] && !e2_flushed[0]);
       cover (e2_check[0] && fwd_alias[0] && !fwd_cand[0]);
-      cover (e2_check[1] && fwd_alias[1] && e2_other_high[N+:N] != {N{1'b0}});
-      cover (e2_check[0] && !fwd_alias[0] && e2_other_low[0+:N] != {N{1'b0}} && fwd_cand[0] &&
+      cover (e2_check[1] && fwd_alias[1] && fwd_cand[1]);
+      cover (e2_check[0] && fwd_alias[0] && e2_alias_high[0]);
+      cover (e2_check[0] && !fwd_alias[0] && e2_other[0+:N] != {N{1'b0}} && fwd_cand[0] &&
              fwd_covers[0] && fwd_data_valid[0]);
       cover (e2_check[1] && fwd_cand[1] && e2_cross[1]);
       cover (|(sq_release & hold_release));
