@@ -387,6 +387,14 @@ against the L2 model's record of the lines that reach memory.
        L1-resident stream, at least 1.8 and 0.9. Then both threads step
        through sixteen owned lines each, so no store coalesces, and
        together they must complete at least 0.9 stores per cycle
+   * - ``throughput_other_pages``
+     - The same targets over at least 3,000 cycles on one thread, with the
+       loads on three pages and the stores on three others, so that most
+       loads share a page offset with an older store of another page
+   * - ``forward_synonym``
+     - One physical page mapped at two VAs with different bits 19:12:
+       loads through one VA return the bytes of older stores through the
+       other, and some of them park ALIAS on such a store
    * - ``l2_error_responses``, ``sticky_store_error``
      - Data with the error flag gives a load an access fault and a drain the
        sticky store error, with its thread and line in ``ERR_STATUS`` and
@@ -1083,7 +1091,9 @@ the cover tasks included (RTL of commit d6310d4).
 The forwarding proofs cover the SQ and the CSB parts of the forward search
 for both threads. A load hitting in the CSB gets its thread's last copied
 value of every byte, and nothing from the other thread, in every reachable
-state. The choice in E2 between an SQ and a CSB candidate is
+state. The SQ proof also checks the stores of other VA pages that the pick
+passes over: the E2 flag is raised exactly when one of them has the load's
+PPN bits 7:0, and the entry it names is one of them. The choice in E2 between an SQ and a CSB candidate is
 checked only in simulation. The violation proof runs the executed-load record and the
 violation search with a model of the core and of the E2 and E3 pipe
 registers, and ``dv/formal/README.rst`` states what that model leaves out.
