@@ -19,6 +19,7 @@ PIPE_WINDOW = 4
 RSP_DATA = 0
 FINDINGS = [f"DR-{number}" for number in range(1, 31)]
 TEST_MODULES = ("tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests", "tky_directed_tests",
+                "tky_hang_tests", "tky_flush_tests", "tky_credit_tests", "tky_access_tests", "tky_throughput_tests",
                 "test_mem")
 
 # Tests in which each finding's bin may be hit; None means any top-level test
