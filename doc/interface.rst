@@ -942,7 +942,7 @@ Error on an atomic's ownership request                     Access fault
 Error on a committed store's ownership request             Sticky store error
 =========================================================  ===================
 
-A load needs R, or X with MXR. A store needs W. A user page accessed from S
+A load or LR needs R, or X with MXR. A store, SC or AMO needs W. A user page accessed from S
 needs SUM, and a supervisor page accessed from U faults. A store that finds
 D clear asks the walker again with write intent, and the walker returns the
 updated entry or a fault. A load's fault is reported on its result port, a
@@ -1109,7 +1109,9 @@ At most two walks are outstanding, one per slot, and a slot is reused only
 after its response. Responses may return in any order. The walker sets A on
 every walk and D on a walk with write intent to a writable page. A miss to a
 page that is already being walked for the same thread waits for that walk
-instead of sending a new one.
+instead of sending a new one. A load or LR that misses on a page being
+walked with write intent waits for that walk to finish and then translates
+again, so it never takes that walk's fault.
 
 Register port
 -------------
