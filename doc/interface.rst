@@ -104,9 +104,12 @@ and ``s_disp_st_sq_idx`` are offered before you dispatch and belong to the
 slot, not to the thread. An index is consumed only when its slot is valid.
 When both slots carry one thread, slot 0 is the older load. When the store
 slot and a load slot carry one thread in the same cycle, their ROB indices
-give the order. A credit offered in one cycle counts as taken in the next,
-so a thread within two entries of its cap, or of what the other thread's
-floor leaves, may see a credit only every other cycle.
+give the order. While a credit is up, no index shown on a slot is held by
+an operation in flight, and when a single LQ entry is free, both slots show
+its index and the credits allow one load, on either slot. With every credit
+zero the indices have no meaning. A credit offered in one cycle counts as
+taken in the next, so a thread within two entries of its cap, or of what the
+other thread's floor leaves, may see a credit only every other cycle.
 
 Credits are zero during reset and in the first cycle after it. A thread below
 its floor receives a credit within 64 cycles (see `Sharing between threads`_).
@@ -1259,9 +1262,14 @@ Sharing between threads
 
 The LQ, SQ and MSHRs are shared pools. Each thread has a floor and a cap per
 pool. A thread may take an entry only while it is below its cap and the pool
-keeps enough free entries for the other thread to reach its floor. A floor or
-cap write takes effect for new allocations from the second cycle after the
-write's access phase.
+keeps enough free entries for the other thread to reach its floor. An MSHR
+credit offered in one cycle counts as taken in the next only for the misses
+of its thread that reached the MSHRs in that cycle, so a thread that sends
+no miss sees the same MSHR credit in every cycle. When both threads may take
+the last free MSHRs, a thread whose miss was refused keeps the priority
+until it takes an MSHR, for at most 32 cycles. A floor or cap write takes
+effect for new allocations from the second cycle after the write's access
+phase.
 
 A thread below its floor gets a credit within 64 cycles, counted from the
 floor or cap write, or from the commit or flush that leaves the thread below
