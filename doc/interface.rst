@@ -863,7 +863,9 @@ must commit nothing at or past the operation it names while it is pending.
 The 64-cycle floor bound of `Sharing between threads`_ assumes this response
 time. The request is still visible in the cycle of your flush and is gone
 from the next cycle, unless a new cause has named an operation that the
-flush did not remove.
+flush did not remove. A request names only operations that are uncommitted
+when it becomes visible, and a request visible in the cycle of a flush may
+name an operation that the flush removes.
 
 An order violation (cause 0) is raised when a store address resolves and a
 younger load of the same thread has already read bytes that the store
@@ -1016,8 +1018,10 @@ Signal                     Width  Meaning
 ``m_l2_srsp_ready``        1      L2 accepts the beat
 ``m_l2_srsp_op``           1      Ack (0), AckData (1)
 ``m_l2_srsp_state``        2      State the L1 held before the snoop: I 0,
-                                         S 1, E 2, M 3. A line found dirty only in
-                                         the write-back buffer is reported as M
+                                         S 1, E 2, M 3. A line found only in the
+                                         write-back buffer is reported as M, or
+                                         as S or I once a SnoopShared or a
+                                         SnoopInvalidate has taken it
 ``m_l2_srsp_addr``         50     Line address of the snoop answered
 ``m_l2_srsp_data``         256    Data beat of AckData, lower half first (zero with Ack)
 ``m_l2_srsp_last``         1      Last beat
@@ -1025,8 +1029,9 @@ Signal                     Width  Meaning
 
 SnoopShared leaves the line in S at most. SnoopInvalidate leaves it Invalid.
 The L1 answers with AckData (two beats) when it held the line in M, or when
-the line sits dirty in the write-back buffer, and with Ack otherwise. Snoop
-responses come in the order of the snoops.
+the line sits dirty in the write-back buffer and no earlier snoop has taken
+it, and with Ack otherwise. Snoop responses come in the order of the
+snoops.
 
 Grant ack (L1 to L2)
 ~~~~~~~~~~~~~~~~~~~~
@@ -1382,8 +1387,10 @@ Two threads on one line                          No forwarding and no miss mergi
                                                  threads is free.
 Snoop against an MSHR in flight                  The snoop is answered from the cache's current
                                                  state. The MSHR's response installs afterwards.
-Snoop against the write-back buffer              Answered with the buffer's data (AckData). The
-                                                 later WriteBack is stale at the L2.
+Snoop against the write-back buffer              The first snoop is answered with the buffer's
+                                                 data (AckData, prior state M), and later snoops
+                                                 of the line with Ack. The later WriteBack is
+                                                 stale at the L2.
 Snoop against an AMO lock or LR window           The snoop waits, at most 32 cycles behind an AMO
                                                  and 64 behind an LR. It then finds the line in
                                                  M. A snoop that finds the line clears the
