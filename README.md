@@ -200,17 +200,20 @@ Weaknesses found:
   address prediction for up to 32 cycles after a flush.
 - A thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
-- A reclaim request can name an operation that commits in the two cycles
-  before it reaches the port, so the flush frees more than the shortfall.
 - A one-set drain stream pauses after seven drains so that loads reach the
   set, which limits it to about 0.63 drains per cycle.
 - The load-load ordering search compares lines, so a write to other bytes
   of the line also replays a younger load. The cost has not been measured.
 - No event counter counts the dependence predictor's periodic clears.
-- `LOAD_MISS` counts every load part that misses in E2, so a split load
-  that misses in both words, or a load that misses again after a replay,
-  counts more than once, where the interface guide counts loads that
-  missed. This was found by reading the RTL and has not been run.
+- A miss that was refused an MSHR hands the MSHR priority to its thread
+  for up to 32 cycles, so when that load is flushed the other thread can
+  wait up to 32 cycles for the last free MSHR. The MSHR credit counts every
+  miss request of the cycle as taken, also one that then joins an MSHR or
+  retries, so a credit can be understated for one cycle.
+- With one LQ or SQ entry left to a thread, its dispatch credit is offered
+  only every other cycle, which costs dispatch bandwidth near a cap.
+- A load or store miss whose page's walk answered between its DTLB lookup
+  and its miss request sends a walk of its own instead of replaying at once.
 - An atomic reaches the cache three cycles after its commit and an SC its
   line about 7 cycles after, because its fields are read by index in the SQ
   parts that hold them.
