@@ -353,7 +353,7 @@ It cancels in t+3, waits for the fill, and is launched again when the fill
 arrives. In every other case the launch is dropped: it cancels in t+3, sends
 no walk, reports no fault, and is not launched again. These cases are a DTLB
 miss, a translation that would fault, a miss that may take no MSHR, an error
-on the fill, and a partial-overlap, data-wait, 4 KiB alias or CSB stall. A
+on the fill, and a partial-overlap, data-wait, page alias or CSB stall. A
 flush that removes the load removes its launch like any load in a pipe.
 
 Issue against a launch
@@ -1346,7 +1346,7 @@ starvation rule of the load pipes.
 Once the L2 has delivered the responses it needs, each thread's oldest
 uncommitted load completes, faults or is named by a replay request within
 256 cycles, provided you keep committing that thread's completed operations. For a
-load held by a 4 KiB alias or a CSB stall, these responses include the
+load held by a page alias or a CSB stall, these responses include the
 ownership fills of its thread's committed stores up to the one it waits on,
 because each thread's CSB drains in order.
 

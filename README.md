@@ -114,6 +114,7 @@ commit or come from the implementation and verification guides.
 |---|---|---|---|
 | Load-to-use, L1 hit and full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles on both threads | `make test` (`load_to_use`) |
 | Loads and stores per cycle, single-thread L1-resident stream without aliasing | at least 1.8 and 0.9 | 1.87 and 0.93 | `make test` (`throughput`) |
+| The same, loads and stores on three pages each, sharing page offsets | at least 1.8 and 0.9 | 1.85 and 0.93 (6,200 loads and 3,100 stores in 3,350 cycles) | `make test` (`throughput_other_pages`) |
 | Stores per cycle, two non-coalescing store streams, both threads | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`store_throughput_two_threads`) |
 | Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 74.4%, small build 80.9%, best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
 | Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96, small build 1.79 | `make test-long` (`alias_traces`) |
@@ -220,7 +221,7 @@ Weaknesses found:
 - `mdp_context_flush` depends on load-pipe timing and fails with
   `TKY_SEED=2` on the default build, so its store address delay should
   grow.
-- A load parked on cause CSB, or on a 4 KiB alias with a committed store,
+- A load parked on cause CSB, or on a page alias with a committed store,
   waits until every CSB entry of its thread ahead of that store has
   drained, and each of them may need an ownership fill that is requested
   only at the head of the drain. This is the likely cause of the 280-cycle
