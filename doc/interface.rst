@@ -104,9 +104,12 @@ and ``s_disp_st_sq_idx`` are offered before you dispatch and belong to the
 slot, not to the thread. An index is consumed only when its slot is valid.
 When both slots carry one thread, slot 0 is the older load. When the store
 slot and a load slot carry one thread in the same cycle, their ROB indices
-give the order. A credit offered in one cycle counts as taken in the next,
-so a thread within two entries of its cap, or of what the other thread's
-floor leaves, may see a credit only every other cycle.
+give the order. While a credit is up, no index shown on a slot is held by
+an operation in flight, and when a single LQ entry is free, both slots show
+its index and the credits allow one load, on either slot. With every credit
+zero the indices have no meaning. A credit offered in one cycle counts as
+taken in the next, so a thread within two entries of its cap, or of what the
+other thread's floor leaves, may see a credit only every other cycle.
 
 Credits are zero during reset and in the first cycle after it. A thread below
 its floor receives a credit within 64 cycles (see `Sharing between threads`_).
@@ -350,7 +353,7 @@ It cancels in t+3, waits for the fill, and is launched again when the fill
 arrives. In every other case the launch is dropped: it cancels in t+3, sends
 no walk, reports no fault, and is not launched again. These cases are a DTLB
 miss, a translation that would fault, a miss that may take no MSHR, an error
-on the fill, and a partial-overlap, data-wait, 4 KiB alias or CSB stall. A
+on the fill, and a partial-overlap, data-wait, page alias or CSB stall. A
 flush that removes the load removes its launch like any load in a pipe.
 
 Issue against a launch
@@ -860,7 +863,9 @@ must commit nothing at or past the operation it names while it is pending.
 The 64-cycle floor bound of `Sharing between threads`_ assumes this response
 time. The request is still visible in the cycle of your flush and is gone
 from the next cycle, unless a new cause has named an operation that the
-flush did not remove.
+flush did not remove. A request names only operations that are uncommitted
+when it becomes visible, and a request visible in the cycle of a flush may
+name an operation that the flush removes.
 
 An order violation (cause 0) is raised when a store address resolves and a
 younger load of the same thread has already read bytes that the store
@@ -942,7 +947,7 @@ Error on an atomic's ownership request                     Access fault
 Error on a committed store's ownership request             Sticky store error
 =========================================================  ===================
 
-A load needs R, or X with MXR. A store needs W. A user page accessed from S
+A load or LR needs R, or X with MXR. A store, SC or AMO needs W. A user page accessed from S
 needs SUM, and a supervisor page accessed from U faults. A store that finds
 D clear asks the walker again with write intent, and the walker returns the
 updated entry or a fault. A load's fault is reported on its result port, a
@@ -1013,8 +1018,10 @@ Signal                     Width  Meaning
 ``m_l2_srsp_ready``        1      L2 accepts the beat
 ``m_l2_srsp_op``           1      Ack (0), AckData (1)
 ``m_l2_srsp_state``        2      State the L1 held before the snoop: I 0,
-                                         S 1, E 2, M 3. A line found dirty only in
-                                         the write-back buffer is reported as M
+                                         S 1, E 2, M 3. A line found only in the
+                                         write-back buffer is reported as M, or
+                                         as S or I once a SnoopShared or a
+                                         SnoopInvalidate has taken it
 ``m_l2_srsp_addr``         50     Line address of the snoop answered
 ``m_l2_srsp_data``         256    Data beat of AckData, lower half first (zero with Ack)
 ``m_l2_srsp_last``         1      Last beat
@@ -1022,8 +1029,9 @@ Signal                     Width  Meaning
 
 SnoopShared leaves the line in S at most. SnoopInvalidate leaves it Invalid.
 The L1 answers with AckData (two beats) when it held the line in M, or when
-the line sits dirty in the write-back buffer, and with Ack otherwise. Snoop
-responses come in the order of the snoops.
+the line sits dirty in the write-back buffer and no earlier snoop has taken
+it, and with Ack otherwise. Snoop responses come in the order of the
+snoops.
 
 Grant ack (L1 to L2)
 ~~~~~~~~~~~~~~~~~~~~
@@ -1109,7 +1117,9 @@ At most two walks are outstanding, one per slot, and a slot is reused only
 after its response. Responses may return in any order. The walker sets A on
 every walk and D on a walk with write intent to a writable page. A miss to a
 page that is already being walked for the same thread waits for that walk
-instead of sending a new one.
+instead of sending a new one. A load or LR that misses on a page being
+walked with write intent waits for that walk to finish and then translates
+again, so it never takes that walk's fault.
 
 Register port
 -------------
@@ -1257,9 +1267,14 @@ Sharing between threads
 
 The LQ, SQ and MSHRs are shared pools. Each thread has a floor and a cap per
 pool. A thread may take an entry only while it is below its cap and the pool
-keeps enough free entries for the other thread to reach its floor. A floor or
-cap write takes effect for new allocations from the second cycle after the
-write's access phase.
+keeps enough free entries for the other thread to reach its floor. An MSHR
+credit offered in one cycle counts as taken in the next only for the misses
+of its thread that reached the MSHRs in that cycle, so a thread that sends
+no miss sees the same MSHR credit in every cycle. When both threads may take
+the last free MSHRs, a thread whose miss was refused keeps the priority
+until it takes an MSHR, for at most 32 cycles. A floor or cap write takes
+effect for new allocations from the second cycle after the write's access
+phase.
 
 A thread below its floor gets a credit within 64 cycles, counted from the
 floor or cap write, or from the commit or flush that leaves the thread below
@@ -1331,7 +1346,7 @@ starvation rule of the load pipes.
 Once the L2 has delivered the responses it needs, each thread's oldest
 uncommitted load completes, faults or is named by a replay request within
 256 cycles, provided you keep committing that thread's completed operations. For a
-load held by a 4 KiB alias or a CSB stall, these responses include the
+load held by a page alias or a CSB stall, these responses include the
 ownership fills of its thread's committed stores up to the one it waits on,
 because each thread's CSB drains in order.
 
@@ -1372,8 +1387,10 @@ Two threads on one line                          No forwarding and no miss mergi
                                                  threads is free.
 Snoop against an MSHR in flight                  The snoop is answered from the cache's current
                                                  state. The MSHR's response installs afterwards.
-Snoop against the write-back buffer              Answered with the buffer's data (AckData). The
-                                                 later WriteBack is stale at the L2.
+Snoop against the write-back buffer              The first snoop is answered with the buffer's
+                                                 data (AckData, prior state M), and later snoops
+                                                 of the line with Ack. The later WriteBack is
+                                                 stale at the L2.
 Snoop against an AMO lock or LR window           The snoop waits, at most 32 cycles behind an AMO
                                                  and 64 behind an LR. It then finds the line in
                                                  M. A snoop that finds the line clears the

@@ -114,6 +114,7 @@ commit or come from the implementation and verification guides.
 |---|---|---|---|
 | Load-to-use, L1 hit and full store-to-load forward, thread 0 and thread 1 | 4 cycles | 4 cycles on both threads | `make test` (`load_to_use`) |
 | Loads and stores per cycle, single-thread L1-resident stream without aliasing | at least 1.8 and 0.9 | 1.87 and 0.93 | `make test` (`throughput`) |
+| The same, loads and stores on three pages each, sharing page offsets | at least 1.8 and 0.9 | 1.85 and 0.93 (6,200 loads and 3,100 stores in 3,350 cycles) | `make test` (`throughput_other_pages`) |
 | Stores per cycle, two non-coalescing store streams, both threads | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`store_throughput_two_threads`) |
 | Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 74.4%, small build 80.9%, best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
 | Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96, small build 1.79 | `make test-long` (`alias_traces`) |
@@ -200,24 +201,27 @@ Weaknesses found:
   address prediction for up to 32 cycles after a flush.
 - A thread running one context uses a quarter of its predictor entries,
   because the partitions are static.
-- A reclaim request can name an operation that commits in the two cycles
-  before it reaches the port, so the flush frees more than the shortfall.
 - A one-set drain stream pauses after seven drains so that loads reach the
   set, which limits it to about 0.63 drains per cycle.
 - The load-load ordering search compares lines, so a write to other bytes
   of the line also replays a younger load. The cost has not been measured.
 - No event counter counts the dependence predictor's periodic clears.
-- `LOAD_MISS` counts every load part that misses in E2, so a split load
-  that misses in both words, or a load that misses again after a replay,
-  counts more than once, where the interface guide counts loads that
-  missed. This was found by reading the RTL and has not been run.
+- A miss that was refused an MSHR hands the MSHR priority to its thread
+  for up to 32 cycles, so when that load is flushed the other thread can
+  wait up to 32 cycles for the last free MSHR. The MSHR credit counts every
+  miss request of the cycle as taken, also one that then joins an MSHR or
+  retries, so a credit can be understated for one cycle.
+- With one LQ or SQ entry left to a thread, its dispatch credit is offered
+  only every other cycle, which costs dispatch bandwidth near a cap.
+- A load or store miss whose page's walk answered between its DTLB lookup
+  and its miss request sends a walk of its own instead of replaying at once.
 - An atomic reaches the cache three cycles after its commit and an SC its
   line about 7 cycles after, because its fields are read by index in the SQ
   parts that hold them.
 - `mdp_context_flush` depends on load-pipe timing and fails with
   `TKY_SEED=2` on the default build, so its store address delay should
   grow.
-- A load parked on cause CSB, or on a 4 KiB alias with a committed store,
+- A load parked on cause CSB, or on a page alias with a committed store,
   waits until every CSB entry of its thread ahead of that store has
   drained, and each of them may need an ownership fill that is requested
   only at the head of the drain. This is the likely cause of the 280-cycle
