@@ -53,10 +53,12 @@ boundary keep 1,000 ps each and the wire between them 500 ps. A combinational
 path may cross at most one unit boundary.
 
 The minimum output delay is -20 ps. The minimum input delay of a unit port is
-180 ps, the 30 ps clock-to-output delay of a partner flop after an estimated
-clock insertion delay of 150 ps, because the unit's own flops see their
-insertion delay after clock tree synthesis. Three tables change these
-defaults.
+65 ps, the 30 ps clock-to-output delay of a partner flop after the shortest
+clock insertion delay of a unit tree at the BC corner, 35 ps. That figure is
+measured on the routed ``tky_rpl``, the smallest unit, whose flops see the
+clock 35 to 39 ps after the clock port at BC and 68 to 74 ps at WC. One
+minimum delay serves both corners, so it is taken at BC, where hold is
+tightest, and at WC it is pessimistic. Three tables change these defaults.
 
 =========================  ====================================================
 Table                      Rows
@@ -64,25 +66,58 @@ Table                      Rows
 ``syn/port_budgets.csv``   A flop-driven output and the input it feeds, which
                            trade budget. The two delays must add up to
                            3,000 ps, and each row gives its reason.
-``syn/macro_ports.csv``    An input driven straight from a RAM macro. Its
-                           minimum delay is the insertion delay plus the
-                           macro's clock-to-output delay, which the SDC reads
-                           from the macro's Liberty file (218 ps).
+``syn/macro_ports.csv``    An input driven straight from a RAM macro through
+                           wires only. Its minimum delay is the insertion
+                           delay plus the macro's clock-to-output delay,
+                           which the SDC reads from the macro's Liberty file
+                           (218 ps), so 253 ps.
 ``edge_ports.txt``         Written per unit by ``syn/scripts/edge_ports.py``
                            at every run: the unit ports wired to a port of the
-                           block
+                           block, and the number of receivers of each output
 =========================  ====================================================
 
-A unit port wired to a block port gets the block's minimum input delay of
-30 ps, because its launch does not follow the unit's clock tree. When it is
-the only load of a block input, or the only driver of a block output, the
-block's pin is placed against the unit and the port gets the interface
-guide's 1,000 ps. A port whose block net also reaches another unit keeps
-1,500 ps. Such a port cannot trade budget, because its partner is outside
-the block. The SDC stops with an error when a trade row does not add up,
-names a port the unit lacks, names a port wired to the block, or gives one
-port two different delays. A row may name a bit range (``rd_set[11:0]``)
-when only part of a bus comes from the partner.
+A port that a macro drives through logic stays out of ``macro_ports.csv``
+and keeps the flop default. ``data_rd_row`` of ``tky_ld_pipe`` is such a
+port, because ``tky_l1_data`` steers each pipe's row through the bank it
+registered in ``pipe_bank_reg``.
+
+A unit port wired to a block port, ``rst_n`` included, gets the block's
+minimum input delay of 30 ps, because its launch does not follow the unit's
+clock tree. When it is the only load of a block input, or the only driver
+of a block output, the block's pin is placed against the unit and the port
+gets the interface guide's 1,000 ps. A port whose block net also reaches
+another unit keeps 1,500 ps. Such a port cannot trade budget, because its
+partner is outside the block. The SDC stops with an error when a trade row
+does not add up, names a port the unit lacks, names a port wired to the
+block, or gives one port two different delays. A row may name a bit range
+(``rd_set[11:0]``) when only part of a bus comes from the partner.
+
+Every input is driven by ``BUFx2_ASAP7_75t_R``, the buffer that the flow puts
+on each output port of the partner, so the input arrives one buffer delay
+after its input delay (12 ps at BC into one wire). Every output is loaded
+with 9.2 fF per receiver, the 0.58 fF of the buffer on the receiving port
+and 50 um of wire at the flow's 0.173 fF/um, and every input with the same
+8.65 fF of wire. ``edge_ports.py`` counts the receivers of each output in
+the block elaborated with every unit as a blackbox. Each unit instance and
+each block port that reads the output counts once, and the top's own gates
+count once together. The count is the largest over the bits of the port and
+the instances of the unit (12 for ``lq_freed`` of ``tky_lq_entry``, which
+reaches eleven units and one half of the LQ execution check), and an output
+that nothing reads gets no load.
+
+Hold is checked only inside each unit layout, at both corners, with the
+unit's own clock tree and extracted wires. A path across a unit boundary is
+checked in the unit that captures it, against the minimum input delay above.
+These cases are not checked:
+
+- Skew between the clock ports of the units. The block is not laid out
+  whole, so every unit takes its own clock port as time zero, and a unit
+  whose clock arrives earlier than a partner's by more than the hold margin
+  is not covered.
+- A path that enters the block at a port and reaches a unit input through
+  another unit's logic without a flop. It is credited as if a partner flop
+  launched it, 35 ps later than the interface guide allows.
+- The joined netlist. ``syn/scripts/block_timing.tcl`` times setup only.
 
 Synthesis
 ---------

@@ -31,18 +31,32 @@ set_input_delay -max $port_delay -clock core_clock $data_inputs
 set_output_delay -max $port_delay -clock core_clock $data_outputs
 
 # Set minimum delays for hold. A unit input is launched by a partner flop on
-# a clock tree like this unit's, so it changes no earlier than the insertion
-# delay (150 ps estimated, 75 to 190 ps measured on unit trees) plus 30 ps of
-# clock-to-output. Without the insertion delay every input path into a flop
-# needs hold buffers that the assembled block does not. The block's own
-# inputs keep the 30 ps of the interface guide.
+# a clock tree like this unit's, so it changes no earlier than the shortest
+# insertion delay of a unit tree at the BC corner plus 30 ps of
+# clock-to-output (32 ps for DFFHQNx1 at BC). The shortest tree, that of
+# tky_rpl, reaches its flops 35 to 39 ps after the clock port at BC and 68
+# to 74 ps at WC. One minimum delay serves both corners, so it is taken at
+# BC, where hold is tightest.
+# Hold across a boundary is checked only this way, in the unit that
+# captures. The block's own inputs keep the 30 ps of the interface guide.
 if {$design_name == "tky_lsu"} {
   set clock_insertion 0
 } else {
-  set clock_insertion 150
+  set clock_insertion 35
 }
 set_input_delay -min [expr {$clock_insertion + 30}] -clock core_clock $data_inputs
 set_output_delay -min -20 -clock core_clock $data_outputs
+
+# Drive every input from the buffer that the flow puts on the partner's
+# output port, and load every output with one receiver. A receiver stands
+# for the buffer on the far input port (BUFx2, 0.58 fF) and 50 um of wire at
+# the flow's 0.173 fF/um. The same wire loads the driver of each input.
+set driver_cell BUFx2_ASAP7_75t_R
+set wire_load [expr {50 * 0.173}]
+set receiver_load [expr {0.58 + $wire_load}]
+set_driving_cell -lib_cell $driver_cell -pin Y $data_inputs
+set_load $wire_load $data_inputs
+set_load $receiver_load $data_outputs
 
 # Read a comma-separated table, skipping its header and blank lines
 proc read_table { file_name } {
@@ -139,7 +153,11 @@ if {$design_name != "tky_lsu"} {
   set edge_channel [open $::env(TKY_EDGE_PORTS)]
   set edge_ports {}
   foreach line [split [read $edge_channel] "\n"] {
-    if {[llength $line] == 4} {
+    if {[llength $line] == 3 && [lindex $line 0] == "receivers"} {
+      # Load an output with each unit or block port that reads it
+      lassign $line - port receivers
+      set_load [expr {$receivers * $receiver_load}] [unit_ports $design_name $port $::env(TKY_EDGE_PORTS)]
+    } elseif {[llength $line] == 4} {
       lassign $line direction port block_port sharing
       lappend edge_ports $port
       set ports [unit_ports $design_name $port $::env(TKY_EDGE_PORTS)]

@@ -11,6 +11,10 @@ from pathlib import Path
 from unit_params import REPO, source_files
 
 NAME = re.compile(r"\\(\S+)")
+SIGNAL = re.compile(r"\{|\}|([\\$]\S+)(?:\s+\[(\d+)(?::(\d+))?\])?|(\d+)'([01xzm-]*)|(-?\d+)")
+
+# Cell ports that drive, for the cells Yosys makes itself
+CELL_OUTPUTS = ("Y", "Q", "X", "CO", "RD_DATA")
 
 
 def fail(message):
@@ -31,24 +35,117 @@ def read_modules(path):
         if words[0] in ("module", "cell", "process", "switch"):
             blocks.append(words[0])
             if words[0] == "module":
-                module = dict(ports={}, cells=[], aliases=[])
+                module = dict(ports={}, cells=[], aliases=[], widths={}, bit_aliases=[])
                 modules[words[1].lstrip("\\")] = module
             elif words[0] == "cell":
-                cell = dict(type=words[1].lstrip("\\"), name=words[2].lstrip("\\"), connections={})
+                cell = dict(type=words[1].lstrip("\\"), name=words[2].lstrip("\\"), connections={}, signals={})
                 module["cells"].append(cell)
         elif words[0] == "end":
             kind = blocks.pop()
             if kind == "cell":
                 cell = None
         elif words[0] == "wire" and module is not None:
+            if words[1] == "width":
+                module["widths"][words[-1]] = int(words[2])
             for direction in ("input", "output", "inout"):
                 if direction in words:
                     module["ports"][words[-1].lstrip("\\")] = direction
         elif words[0] == "connect" and cell is not None:
             cell["connections"][words[1].lstrip("\\")] = NAME.findall(" ".join(words[2:]))
+            cell["signals"][words[1].lstrip("\\")] = " ".join(words[2:])
         elif words[0] == "connect" and module is not None and blocks == ["module"]:
             module["aliases"].append(NAME.findall(" ".join(words[1:])))
+            module["bit_aliases"].append(" ".join(words[1:]))
     return modules
+
+
+def signal_bits(text, widths):
+    """The bits of an RTLIL signal, least significant first, each a wire and index or None for a constant."""
+    parts = []
+    for match in SIGNAL.finditer(text):
+        if match.group(0) in ("{", "}"):
+            continue
+        wire, high, low, size = match.groups()[:4]
+        if wire is not None:
+            if high is None:
+                bits = [(wire, index) for index in range(widths.get(wire, 1))]
+            else:
+                low = high if low is None else low
+                bits = [(wire, index) for index in range(int(low), int(high) + 1)]
+        elif size is not None:
+            bits = [None] * int(size)
+        else:
+            bits = [None] * 32
+        parts.append(bits)
+    return [bit for part in reversed(parts) for bit in part]
+
+
+def split_connection(text, widths):
+    """The two sides of a module-level connect, as bit lists."""
+    # Find the end of the first signal, which may be a concatenation
+    depth = 0
+    for position, character in enumerate(text):
+        if character == "{":
+            depth += 1
+        elif character == "}":
+            depth -= 1
+        elif character == " " and depth == 0 and position > 0:
+            rest = text[position:].lstrip()
+            if not rest.startswith("["):
+                return signal_bits(text[:position], widths), signal_bits(rest, widths)
+    return [], []
+
+
+def count_receivers(modules, top_name, unit):
+    """The most receivers that any bit of each output of a unit reaches in the top."""
+    top = modules[top_name]
+    widths = top["widths"]
+
+    # Join the bits that the top connects by assignment
+    parent = {}
+
+    def root(bit):
+        while parent.get(bit, bit) != bit:
+            parent[bit] = parent.get(parent[bit], parent[bit])
+            bit = parent[bit]
+        return bit
+
+    for text in top["bit_aliases"]:
+        left, right = split_connection(text, widths)
+        for one, other in zip(left, right):
+            if one is not None and other is not None:
+                parent[root(one)] = root(other)
+
+    # Collect the unit instances and block outputs that read each joined bit.
+    # The top's own gates count once, because they are placed together.
+    readers = {}
+    for cell in top["cells"]:
+        reader = "top logic" if cell["type"].startswith("$") else cell["name"]
+        ports = modules.get(cell["type"], {}).get("ports", {})
+        for port, text in cell["signals"].items():
+            direction = ports.get(port, "output" if port in CELL_OUTPUTS else "input")
+            if direction != "input":
+                continue
+            for bit in signal_bits(text, widths):
+                if bit is not None:
+                    readers.setdefault(root(bit), set()).add(reader)
+    for port, direction in top["ports"].items():
+        if direction == "output":
+            for index in range(widths.get("\\" + port, 1)):
+                readers.setdefault(root(("\\" + port, index)), set()).add("port " + port)
+
+    # Take the widest reach over the bits and instances of each output
+    outputs = [port for port, direction in modules[unit]["ports"].items() if direction == "output"]
+    counts = {port: 0 for port in outputs}
+    for cell in top["cells"]:
+        if cell["type"] != unit:
+            continue
+        for port in outputs:
+            for bit in signal_bits(cell["signals"].get(port, ""), widths):
+                if bit is not None:
+                    reach = len(readers.get(root(bit), set()) - {cell["name"]})
+                    counts[port] = max(counts[port], reach)
+    return counts
 
 
 def holding_module(unit, file_list):
@@ -145,7 +242,7 @@ def main():
             continue
         instances += 1
         for port, nets in cell["connections"].items():
-            if port in ("clk", "rst_n") or port not in unit_ports:
+            if port == "clk" or port not in unit_ports:
                 continue
             for net in nets:
                 for name in group.get(net, {net}):
@@ -157,11 +254,16 @@ def main():
     if instances == 0:
         fail(f"no instance of {args.unit} in the flattened {args.top}")
 
-    # Write one line per port
+    # Count the receivers of each output for its load
+    receivers = count_receivers(modules, args.top, args.unit)
+
+    # Write one line per edge port, then one per output with its receivers
     lines = [f"{direction} {port} {net} {sharing}" for port, (direction, net, sharing) in sorted(edge.items())]
-    args.out.write_text("".join(line + "\n" for line in lines))
-    print(f"edge ports: {len(lines)} ports of {args.unit} wired to {args.top} ports, "
-          f"written to {args.out}", flush=True)
+    loads = [f"receivers {port} {count}" for port, count in sorted(receivers.items())]
+    args.out.write_text("".join(line + "\n" for line in lines + loads))
+    widest = max(receivers.items(), key=lambda item: item[1], default=("none", 0))
+    print(f"edge ports: {len(lines)} ports of {args.unit} wired to {args.top} ports, {len(loads)} outputs "
+          f"with up to {widest[1]} receivers ({widest[0]}), written to {args.out}", flush=True)
 
 
 if __name__ == "__main__":
