@@ -92,18 +92,20 @@ does not add up, names a port the unit lacks, names a port wired to the
 block, or gives one port two different delays. A row may name a bit range
 (``rd_set[11:0]``) when only part of a bus comes from the partner.
 
-Every input is driven by ``BUFx2_ASAP7_75t_R``, the buffer that the flow puts
-on each output port of the partner, so the input arrives one buffer delay
-after its input delay (12 ps at BC into one wire). Every output is loaded
-with 9.2 fF per receiver, the 0.58 fF of the buffer on the receiving port
-and 50 um of wire at the flow's 0.173 fF/um, and every input with the same
-8.65 fF of wire. ``edge_ports.py`` counts the receivers of each output in
-the block elaborated with every unit as a blackbox. Each unit instance and
-each block port that reads the output counts once, and the top's own gates
-count once together. The count is the largest over the bits of the port and
-the instances of the unit (12 for ``lq_freed`` of ``tky_lq_entry``, which
-reaches eleven units and one half of the LQ execution check), and an output
-that nothing reads gets no load.
+An input from another unit is driven by ``BUFx2_ASAP7_75t_R``, the buffer
+that the flow puts on each output port of the partner, so it arrives one
+buffer delay after its input delay (12 ps at BC into one wire). An input
+wired to a block port changes at its pin, as the interface guide states, so
+it gets that buffer's slew (74 ps at WC, 26 ps at BC) and no delay. Every
+output is loaded with 9.2 fF per receiver, the 0.58 fF of the buffer on the
+receiving port and 50 um of wire at the flow's 0.173 fF/um, and every input
+with the same 8.65 fF of wire. ``edge_ports.py`` counts the receivers of
+each output in the block elaborated with every unit as a blackbox. Each unit
+instance and each block port that reads the output counts once, and the
+top's own gates count once together. The count is the largest over the bits
+of the port and the instances of the unit (12 for ``lq_freed`` of
+``tky_lq_entry``, which reaches eleven units and one half of the LQ
+execution check), and an output that nothing reads gets no load.
 
 Hold is checked only inside each unit layout, at both corners, with the
 unit's own clock tree and extracted wires. A path across a unit boundary is
@@ -116,7 +118,11 @@ These cases are not checked:
   is not covered.
 - A path that enters the block at a port and reaches a unit input through
   another unit's logic without a flop. It is credited as if a partner flop
-  launched it, 35 ps later than the interface guide allows.
+  launched it, 65 ps after the edge and one buffer later, where the block
+  pin may change at 30 ps, so the logic of the unit between must make up
+  the difference.
+- A partner whose output port buffer was sized up by the flow. It is a few
+  ps faster at BC than the ``BUFx2`` the capturing unit is credited with.
 - The joined netlist. ``syn/scripts/block_timing.tcl`` times setup only.
 
 Synthesis

@@ -47,16 +47,28 @@ if {$design_name == "tky_lsu"} {
 set_input_delay -min [expr {$clock_insertion + 30}] -clock core_clock $data_inputs
 set_output_delay -min -20 -clock core_clock $data_outputs
 
-# Drive every input from the buffer that the flow puts on the partner's
-# output port, and load every output with one receiver. A receiver stands
-# for the buffer on the far input port (BUFx2, 0.58 fF) and 50 um of wire at
-# the flow's 0.173 fF/um. The same wire loads the driver of each input.
-set driver_cell BUFx2_ASAP7_75t_R
+# Load every output with one receiver and every input with its wire. A
+# receiver stands for the buffer that the flow puts on the far input port
+# (BUFx2, 0.58 fF) and 50 um of wire at the flow's 0.173 fF/um.
 set wire_load [expr {50 * 0.173}]
 set receiver_load [expr {0.58 + $wire_load}]
-set_driving_cell -lib_cell $driver_cell -pin Y $data_inputs
 set_load $wire_load $data_inputs
 set_load $receiver_load $data_outputs
+
+# Drive inputs from a partner unit through the buffer that the flow puts on
+# the partner's output port, which adds that buffer's delay to the input
+# delay. A block input changes at its pin no earlier than the interface guide
+# allows, so it gets only the slew of that buffer into one wire (74 ps at
+# WC, 26 ps at BC) and no delay.
+proc drive_inputs { unit_inputs block_inputs } {
+  if {[llength $unit_inputs] > 0} {
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs
+  }
+  if {[llength $block_inputs] > 0} {
+    set_input_transition -max 74 $block_inputs
+    set_input_transition -min 26 $block_inputs
+  }
+}
 
 # Read a comma-separated table, skipping its header and blank lines
 proc read_table { file_name } {
@@ -162,6 +174,9 @@ if {$design_name != "tky_lsu"} {
       lappend edge_ports $port
       set ports [unit_ports $design_name $port $::env(TKY_EDGE_PORTS)]
       if {$direction == "input"} {
+        foreach edge_input $ports {
+          set ::block_input([get_full_name $edge_input]) 1
+        }
         set_input_delay -min 30 -clock core_clock $ports
         if {$sharing == "alone"} {
           set_input_delay -max $edge_delay -clock core_clock $ports
@@ -173,6 +188,18 @@ if {$design_name != "tky_lsu"} {
   }
   close $edge_channel
 
+  # Drive the inputs from partner units and from the block's pins
+  set unit_inputs {}
+  set block_inputs {}
+  foreach input $data_inputs {
+    if {[info exists ::block_input([get_full_name $input])]} {
+      lappend block_inputs $input
+    } else {
+      lappend unit_inputs $input
+    }
+  }
+  drive_inputs $unit_inputs $block_inputs
+
   # Raise the minimum delay of ports driven straight from RAM macros to the
   # insertion delay plus the macro's clock-to-output delay
   set macro_file [table_file TKY_MACRO_PORTS macro_ports.csv]
@@ -183,6 +210,10 @@ if {$design_name != "tky_lsu"} {
       set_input_delay -min $delay -clock core_clock [unit_ports $design_name $port $macro_file]
     }
   }
+}
+
+if {$design_name == "tky_lsu"} {
+  drive_inputs {} $data_inputs
 }
 
 # Apply the traded budgets of flop-bounded ports. A port wired to the
