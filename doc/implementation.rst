@@ -173,8 +173,8 @@ its RTL files and those of every module below it with their includes,
 ``syn/config.mk``, the synthesis scripts, the clock period, its parameters
 and the Yosys version. The hash is kept beside the netlist as
 ``source_hash.txt``. A unit timing report is kept while the netlist hash, the
-SDC, the unit's trade and macro rows, its edge ports and the timing scripts
-hash the same (``timing_hash.txt``).
+SDC, the unit's trade and macro rows, its ``edge_ports.txt`` and the timing
+scripts hash the same (``timing_hash.txt``).
 
 The block timing table has one row per unit netlist. Its commit is the last
 one that changed the unit's RTL, written to ``commit.txt`` when the unit is
@@ -209,8 +209,8 @@ its extracted parasitics at both corners and writes ``6_corners.rpt``.
 A unit is laid out again only when the hash of what its layout reads changes
 (``syn/scripts/pnr_hash.py``): its RTL files and includes, the settings that
 ``syn/config.mk`` gives that unit, the SDC and the synthesis script, the
-trade and macro rows that name the unit, its edge ports, the flow's scripts
-and platform settings, and the Yosys and OpenROAD versions. The hash is kept
+trade and macro rows that name the unit, its ``edge_ports.txt`` with the
+receiver counts, the flow's scripts and platform settings, and the Yosys and OpenROAD versions. The hash is kept
 as ``pnr_hash.txt``. The corner report runs again on its own whenever
 ``pnr_corners.tcl`` changes.
 
@@ -420,13 +420,11 @@ cells, close to the limit.
 Layout
 ~~~~~~
 
-The layout run of commit 2969d20 lays the units of ``PNR_UNITS`` out one at
-a time, smallest first. The table is the output of ``make pnr-report`` with
-``BUILD`` pointing at that run's build folder while it was in progress, read
-from the checkout of the merged tree, with the rows of the 39 units it had
-not reached left out. The commit is the one each layout was made from, and
-the mark in brackets names the newer RTL of the merged tree. Slacks are in
-ps.
+The layout run of commit 7cb07b3 lays the units out one at a time with
+``make pnr DESIGN=<unit>`` on the constraints above. The table is the output
+of ``make pnr-report`` on that run. The commit column is the last commit
+that changed each unit's RTL. Units of ``PNR_UNITS`` that are not in the
+table have no layout on these constraints. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -448,98 +446,94 @@ ps.
      - Hold BC
      - Hold TNS BC
      - Register setup WC
-   * - ``tky_rpl``
-     - 2987e1a (RTL now ca9958b)
-     - met
-     - 1,771
-     - 0
-     - 190
-     - 0
-     - 0
-     - +158
-     - 0
-     - +59
-     - 0
-     - +591
-     - 0
-     - +27
-     - 0
-     - +1,628
    * - ``tky_ctx``
-     - 6a32d67 (RTL now e697e83)
+     - e697e83
      - met
-     - 2,012
+     - 2,008
      - 0
      - 237
      - 0
      - 0
-     - +109
+     - +33
      - 0
-     - +13
+     - +6
      - 0
-     - +568
+     - +528
      - 0
-     - +7
+     - +8
      - 0
-     - +1,657
-   * - ``tky_ld_pipe``
-     - 2987e1a (RTL now e697e83)
-     - missed
-     - 8,225
-     - 0
-     - 1,284
-     - 0
-     - 0
-     - -858
-     - -73,144
-     - +32
-     - 0
-     - -694
-     - -66,521
-     - +3
-     - 0
-     - +1,483
+     - +1,640
    * - ``tky_pipe_arb``
-     - 2987e1a (RTL now e697e83)
+     - 262f477
      - missed
-     - 8,671
+     - 10,962
      - 0
-     - 834
+     - 1,221
      - 0
      - 0
-     - -1,324
-     - -297,404
-     - +55
+     - -1,396
+     - -148,798
+     - +12
      - 0
-     - -915
-     - -133,185
-     - +21
+     - -943
+     - -71,619
+     - +17
      - 0
-     - +1,332
-   * - ``tky_alloc``
-     - 6a32d67 (RTL now 28b6176)
-     - not run (in progress)
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - +928
+   * - ``tky_l1_tag``
+     - e697e83
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
      -
 
-``tky_rpl`` and ``tky_ctx`` meet every figure. ``tky_ld_pipe`` and
-``tky_pipe_arb`` route clean and meet hold, but miss setup at both corners on
-paths that run from an input straight to an output, while their
-register-to-register paths meet with more than 1,300 ps to spare. The worst
-run from ``peer_in_valid`` to ``m_ldcan_valid`` in ``tky_ld_pipe`` and from
-``flush_rob`` to ``rpl_take`` in ``tky_pipe_arb``.
+``tky_ctx`` meets every figure. ``tky_pipe_arb`` routes clean and meets
+hold, but misses setup at both corners on paths from its inputs to its
+outputs, the worst from ``lch_size`` to ``lch_take`` (-1,396 ps at WC),
+while its register-to-register paths meet with 928 ps to spare.
+``tky_l1_tag`` stops in clock tree synthesis. The tree reaches the clock
+pins of its tag tiles 209 to 375 ps after the clock port at BC (259 to
+439 ps at WC), while its inputs may change 65 ps after the edge, so the
+paths from ``rd_set`` and the write ports into ``raddr_in`` and ``wdata_in``
+miss hold by up to 304 ps at 1,874 endpoints. Hold repair inserts 617
+buffers and then stops at the flow's buffer limit (``RSZ-0060``).
+
+The worst hold slack of each routed unit, by the start of the path, shows
+where the constraints above bind. ``rst_n`` and block inputs start at 30 ps,
+inputs from other units at 65 ps plus the driving buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``rst_n``, BC
+     - Block inputs, BC
+     - Unit inputs, BC
+     - Registers, BC
+     - Hold buffers
+   * - ``tky_ctx``
+     - +10
+     - +8
+     - +36
+     - +30
+     - 18
+   * - ``tky_pipe_arb``
+     - +22
+     - +18
+     - +17
+     - +34
+     - 277
 
 Block synthesis
 ~~~~~~~~~~~~~~~
