@@ -497,11 +497,50 @@ table have no layout on these constraints. Slacks are in ps.
      -
      -
      -
+   * - ``tky_l1_state``
+     - e697e83
+     - missed
+     - 16,081
+     - 0
+     - 1,907
+     - 0
+     - 0
+     - -1,131
+     - -61,184
+     - +50
+     - 0
+     - -848
+     - -45,348
+     - +29
+     - 0
+     - +2,153
+   * - ``tky_l2_if``
+     - e697e83
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
 
 ``tky_ctx`` meets every figure. ``tky_pipe_arb`` routes clean and meets
 hold, but misses setup at both corners on paths from its inputs to its
 outputs, the worst from ``lch_size`` to ``lch_take`` (-1,396 ps at WC),
 while its register-to-register paths meet with 928 ps to spare.
+``tky_l1_state`` routes clean and meets hold, but misses setup at both
+corners on its read paths from set to state (``ld_set`` to ``ld_mesi``,
+-1,131 ps at WC), with 2,153 ps to spare between registers.
+``tky_l2_if`` stops in I/O placement, because its 2,735 pins need a die
+perimeter of 263 um and the default utilization gives 212 um.
 ``tky_l1_tag`` stops in clock tree synthesis. The tree reaches the clock
 pins of its tag tiles 209 to 375 ps after the clock port at BC (259 to
 439 ps at WC), while its inputs may change 65 ps after the edge, so the
@@ -534,6 +573,12 @@ inputs from other units at 65 ps plus the driving buffer.
      - +17
      - +34
      - 277
+   * - ``tky_l1_state``
+     - +32
+     - none
+     - +29
+     - +40
+     - 24
 
 Block synthesis
 ~~~~~~~~~~~~~~~
