@@ -53,10 +53,12 @@ boundary keep 1,000 ps each and the wire between them 500 ps. A combinational
 path may cross at most one unit boundary.
 
 The minimum output delay is -20 ps. The minimum input delay of a unit port is
-180 ps, the 30 ps clock-to-output delay of a partner flop after an estimated
-clock insertion delay of 150 ps, because the unit's own flops see their
-insertion delay after clock tree synthesis. Three tables change these
-defaults.
+65 ps, the 30 ps clock-to-output delay of a partner flop after the shortest
+clock insertion delay of a unit tree at the BC corner, 35 ps. That figure is
+measured on the routed ``tky_rpl``, the smallest unit, whose flops see the
+clock 35 to 39 ps after the clock port at BC and 68 to 74 ps at WC. One
+minimum delay serves both corners, so it is taken at BC, where hold is
+tightest, and at WC it is pessimistic. Three tables change these defaults.
 
 =========================  ====================================================
 Table                      Rows
@@ -64,25 +66,64 @@ Table                      Rows
 ``syn/port_budgets.csv``   A flop-driven output and the input it feeds, which
                            trade budget. The two delays must add up to
                            3,000 ps, and each row gives its reason.
-``syn/macro_ports.csv``    An input driven straight from a RAM macro. Its
-                           minimum delay is the insertion delay plus the
-                           macro's clock-to-output delay, which the SDC reads
-                           from the macro's Liberty file (218 ps).
+``syn/macro_ports.csv``    An input driven straight from a RAM macro through
+                           wires only. Its minimum delay is the insertion
+                           delay plus the macro's clock-to-output delay,
+                           which the SDC reads from the macro's Liberty file
+                           (218 ps), so 253 ps.
 ``edge_ports.txt``         Written per unit by ``syn/scripts/edge_ports.py``
                            at every run: the unit ports wired to a port of the
-                           block
+                           block, and the number of receivers of each output
 =========================  ====================================================
 
-A unit port wired to a block port gets the block's minimum input delay of
-30 ps, because its launch does not follow the unit's clock tree. When it is
-the only load of a block input, or the only driver of a block output, the
-block's pin is placed against the unit and the port gets the interface
-guide's 1,000 ps. A port whose block net also reaches another unit keeps
-1,500 ps. Such a port cannot trade budget, because its partner is outside
-the block. The SDC stops with an error when a trade row does not add up,
-names a port the unit lacks, names a port wired to the block, or gives one
-port two different delays. A row may name a bit range (``rd_set[11:0]``)
-when only part of a bus comes from the partner.
+A port that a macro drives through logic stays out of ``macro_ports.csv``
+and keeps the flop default. ``data_rd_row`` of ``tky_ld_pipe`` is such a
+port, because ``tky_l1_data`` steers each pipe's row through the bank it
+registered in ``pipe_bank_reg``.
+
+A unit port wired to a block port, ``rst_n`` included, gets the block's
+minimum input delay of 30 ps, because its launch does not follow the unit's
+clock tree. When it is the only load of a block input, or the only driver
+of a block output, the block's pin is placed against the unit and the port
+gets the interface guide's 1,000 ps. A port whose block net also reaches
+another unit keeps 1,500 ps. Such a port cannot trade budget, because its
+partner is outside the block. The SDC stops with an error when a trade row
+does not add up, names a port the unit lacks, names a port wired to the
+block, or gives one port two different delays. A row may name a bit range
+(``rd_set[11:0]``) when only part of a bus comes from the partner.
+
+An input from another unit is driven by ``BUFx2_ASAP7_75t_R``, the buffer
+that the flow puts on each output port of the partner, so it arrives one
+buffer delay after its input delay (12 ps at BC into one wire). An input
+wired to a block port changes at its pin, as the interface guide states, so
+it gets that buffer's slew (74 ps at WC, 26 ps at BC) and no delay. Every
+output is loaded with 9.2 fF per receiver, the 0.58 fF of the buffer on the
+receiving port and 50 um of wire at the flow's 0.173 fF/um, and every input
+with the same 8.65 fF of wire. ``edge_ports.py`` counts the receivers of
+each output in the block elaborated with every unit as a blackbox. Each unit
+instance and each block port that reads the output counts once, and the
+top's own gates count once together. The count is the largest over the bits
+of the port and the instances of the unit (12 for ``lq_freed`` of
+``tky_lq_entry``, which reaches eleven units and one half of the LQ
+execution check), and an output that nothing reads gets no load.
+
+Hold is checked only inside each unit layout, at both corners, with the
+unit's own clock tree and extracted wires. A path across a unit boundary is
+checked in the unit that captures it, against the minimum input delay above.
+These cases are not checked:
+
+- Skew between the clock ports of the units. The block is not laid out
+  whole, so every unit takes its own clock port as time zero, and a unit
+  whose clock arrives earlier than a partner's by more than the hold margin
+  is not covered.
+- A path that enters the block at a port and reaches a unit input through
+  another unit's logic without a flop. It is credited as if a partner flop
+  launched it, 65 ps after the edge and one buffer later, where the block
+  pin may change at 30 ps, so the logic of the unit between must make up
+  the difference.
+- A partner whose output port buffer was sized up by the flow. It is a few
+  ps faster at BC than the ``BUFx2`` the capturing unit is credited with.
+- The joined netlist. ``syn/scripts/block_timing.tcl`` times setup only.
 
 Synthesis
 ---------
@@ -132,8 +173,8 @@ its RTL files and those of every module below it with their includes,
 ``syn/config.mk``, the synthesis scripts, the clock period, its parameters
 and the Yosys version. The hash is kept beside the netlist as
 ``source_hash.txt``. A unit timing report is kept while the netlist hash, the
-SDC, the unit's trade and macro rows, its edge ports and the timing scripts
-hash the same (``timing_hash.txt``).
+SDC, the unit's trade and macro rows, its ``edge_ports.txt`` and the timing
+scripts hash the same (``timing_hash.txt``).
 
 The block timing table has one row per unit netlist. Its commit is the last
 one that changed the unit's RTL, written to ``commit.txt`` when the unit is
@@ -168,8 +209,8 @@ its extracted parasitics at both corners and writes ``6_corners.rpt``.
 A unit is laid out again only when the hash of what its layout reads changes
 (``syn/scripts/pnr_hash.py``): its RTL files and includes, the settings that
 ``syn/config.mk`` gives that unit, the SDC and the synthesis script, the
-trade and macro rows that name the unit, its edge ports, the flow's scripts
-and platform settings, and the Yosys and OpenROAD versions. The hash is kept
+trade and macro rows that name the unit, its ``edge_ports.txt`` with the
+receiver counts, the flow's scripts and platform settings, and the Yosys and OpenROAD versions. The hash is kept
 as ``pnr_hash.txt``. The corner report runs again on its own whenever
 ``pnr_corners.tcl`` changes.
 
@@ -379,13 +420,11 @@ cells, close to the limit.
 Layout
 ~~~~~~
 
-The layout run of commit 2969d20 lays the units of ``PNR_UNITS`` out one at
-a time, smallest first. The table is the output of ``make pnr-report`` with
-``BUILD`` pointing at that run's build folder while it was in progress, read
-from the checkout of the merged tree, with the rows of the 39 units it had
-not reached left out. The commit is the one each layout was made from, and
-the mark in brackets names the newer RTL of the merged tree. Slacks are in
-ps.
+The layout run of commit 7cb07b3 lays the units out one at a time with
+``make pnr DESIGN=<unit>`` on the constraints above. The table is the output
+of ``make pnr-report`` on that run. The commit column is the last commit
+that changed each unit's RTL. Units of ``PNR_UNITS`` that are not in the
+table have no layout on these constraints. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -407,98 +446,139 @@ ps.
      - Hold BC
      - Hold TNS BC
      - Register setup WC
-   * - ``tky_rpl``
-     - 2987e1a (RTL now ca9958b)
-     - met
-     - 1,771
-     - 0
-     - 190
-     - 0
-     - 0
-     - +158
-     - 0
-     - +59
-     - 0
-     - +591
-     - 0
-     - +27
-     - 0
-     - +1,628
    * - ``tky_ctx``
-     - 6a32d67 (RTL now e697e83)
+     - e697e83
      - met
-     - 2,012
+     - 2,008
      - 0
      - 237
      - 0
      - 0
-     - +109
+     - +33
      - 0
-     - +13
+     - +6
      - 0
-     - +568
+     - +528
      - 0
-     - +7
+     - +8
      - 0
-     - +1,657
-   * - ``tky_ld_pipe``
-     - 2987e1a (RTL now e697e83)
-     - missed
-     - 8,225
-     - 0
-     - 1,284
-     - 0
-     - 0
-     - -858
-     - -73,144
-     - +32
-     - 0
-     - -694
-     - -66,521
-     - +3
-     - 0
-     - +1,483
+     - +1,640
    * - ``tky_pipe_arb``
-     - 2987e1a (RTL now e697e83)
+     - 262f477
      - missed
-     - 8,671
+     - 10,962
      - 0
-     - 834
+     - 1,221
      - 0
      - 0
-     - -1,324
-     - -297,404
-     - +55
+     - -1,396
+     - -148,798
+     - +12
      - 0
-     - -915
-     - -133,185
-     - +21
+     - -943
+     - -71,619
+     - +17
      - 0
-     - +1,332
-   * - ``tky_alloc``
-     - 6a32d67 (RTL now 28b6176)
-     - not run (in progress)
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - +928
+   * - ``tky_l1_tag``
+     - e697e83
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``tky_l1_state``
+     - e697e83
+     - missed
+     - 16,081
+     - 0
+     - 1,907
+     - 0
+     - 0
+     - -1,131
+     - -61,184
+     - +50
+     - 0
+     - -848
+     - -45,348
+     - +29
+     - 0
+     - +2,153
+   * - ``tky_l2_if``
+     - e697e83
+     - failed
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
      -
 
-``tky_rpl`` and ``tky_ctx`` meet every figure. ``tky_ld_pipe`` and
-``tky_pipe_arb`` route clean and meet hold, but miss setup at both corners on
-paths that run from an input straight to an output, while their
-register-to-register paths meet with more than 1,300 ps to spare. The worst
-run from ``peer_in_valid`` to ``m_ldcan_valid`` in ``tky_ld_pipe`` and from
-``flush_rob`` to ``rpl_take`` in ``tky_pipe_arb``.
+``tky_ctx`` meets every figure. ``tky_pipe_arb`` routes clean and meets
+hold, but misses setup at both corners on paths from its inputs to its
+outputs, the worst from ``lch_size`` to ``lch_take`` (-1,396 ps at WC),
+while its register-to-register paths meet with 928 ps to spare.
+``tky_l1_state`` routes clean and meets hold, but misses setup at both
+corners on its read paths from set to state (``ld_set`` to ``ld_mesi``,
+-1,131 ps at WC), with 2,153 ps to spare between registers.
+``tky_l2_if`` stops in I/O placement, because its 2,735 pins need a die
+perimeter of 263 um and the default utilization gives 212 um.
+``tky_l1_tag`` stops in clock tree synthesis. The tree reaches the clock
+pins of its tag tiles 209 to 375 ps after the clock port at BC (259 to
+439 ps at WC), while its inputs may change 65 ps after the edge, so the
+paths from ``rd_set`` and the write ports into ``raddr_in`` and ``wdata_in``
+miss hold by up to 304 ps at 1,874 endpoints. Hold repair inserts 617
+buffers and then stops at the flow's buffer limit (``RSZ-0060``).
+
+The worst hold slack of each routed unit, by the start of the path, shows
+where the constraints above bind. ``rst_n`` and block inputs start at 30 ps,
+inputs from other units at 65 ps plus the driving buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``rst_n``, BC
+     - Block inputs, BC
+     - Unit inputs, BC
+     - Registers, BC
+     - Hold buffers
+   * - ``tky_ctx``
+     - +10
+     - +8
+     - +36
+     - +30
+     - 18
+   * - ``tky_pipe_arb``
+     - +22
+     - +18
+     - +17
+     - +34
+     - 277
+   * - ``tky_l1_state``
+     - +32
+     - none
+     - +29
+     - +40
+     - 24
 
 Block synthesis
 ~~~~~~~~~~~~~~~
