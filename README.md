@@ -125,8 +125,8 @@ commit or come from the implementation and verification guides.
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 166 cycles | `make test` (`miss_stream_oldest_load`) |
 | Oldest load behind seven store ownership misses at an L2 latency of 60 cycles, from the last store fill | at most 256 cycles | 16 cycles on both threads (544 cycles from its issue) | `make test` (`oldest_load_behind_store_misses`) |
-| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 2 of 44 (`tky_ctx`, `tky_rpl`, on older RTL). `tky_ld_pipe` and `tky_pipe_arb` miss setup at WC by 858 and 1,324 ps (commit 2969d20). 40 not laid out | `make pnr`, `make pnr-report` |
-| Units under 40,000 cells for layout | every unit | missed: every unit but `tky_mdp_conf` (73,041 cells) | `make synth DESIGN=<unit>` |
+| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 1 of 44 (`tky_ctx`), laid out on the constraints of commit 7cb07b3. `tky_pipe_arb` and `tky_l1_state` miss setup at WC by 1,396 and 1,131 ps, `tky_l1_tag` stops in clock tree synthesis on hold, `tky_l2_if` stops in I/O placement. 39 not laid out on these constraints | `make pnr`, `make pnr-report` |
+| Units under 40,000 cells for layout | every unit | missed: `tky_mdp_conf` (73,041 cells), `tky_lq_wait` (40,306) and `tky_csb_thread` (40,159) are over | `make synth DESIGN=<unit>` |
 | Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL, -309 ps on commit cc97c64 | `make synth` |
 | Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist, pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
 | Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.4% (`tky_alloc_reclaim.v` branches), 1,184 of 1,186 lines and 1,400 of 1,404 branches, no exclusion | `make coverage` |
@@ -156,14 +156,22 @@ Expected failures, each with its reason in `dv/top/test_top.py`:
 
 Targets and checks not met:
 
-- Layout: 2 of 44 units routed with every figure met, on older RTL
-  (`tky_ctx`, `tky_rpl`). `tky_ld_pipe` and `tky_pipe_arb` miss setup on
-  input-to-output paths, and 40 units have not been laid out.
+- Layout: 1 of 44 units routed with every figure met on the constraints of
+  commit 7cb07b3 (`tky_ctx`). `tky_pipe_arb` and `tky_l1_state` miss setup
+  on port paths, `tky_l1_tag` stops in clock tree synthesis because hold
+  repair of its tile inputs reaches the flow's buffer limit, `tky_l2_if`
+  stops in I/O placement for want of die edge, and 39 units have not been
+  laid out on these constraints.
 - Port paths of 9 units miss their budgets in `make synth DESIGN=<unit>`,
   and three boundaries carry a whole array where one entry is used
   (`doc/implementation.rst`, section Unit port budgets).
 - `tky_mdp_conf` has 73,041 cells, past the 40,000-cell limit for a unit
-  laid out alone, because it is not split per thread.
+  laid out alone, because it is not split per thread. `tky_lq_wait`
+  (40,306) and `tky_csb_thread` (40,159) are just past it.
+- The unit layouts check hold at each unit's ports against the credits of
+  `syn/constraints.sdc`, not across joined units: clock skew between units,
+  block inputs that reach a unit through another unit's logic, and the
+  joined netlist are not timed for hold (`doc/implementation.rst`).
 - The whole block has not been synthesized on this RTL, because the block
   run did not finish beside other work (last figure -309 ps, commit
   cc97c64).
