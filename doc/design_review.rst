@@ -91,11 +91,13 @@ it and says where that has not been run.
        a one-hot select and the coverage check in series, about 28 gate levels
        against 2.5 ns.
      - Timing failure
-     - The youngest older candidate is picked in E1 on address bits 11:3, and
-       E2 checks only its upper address, beside the tag compare. A mismatch
-       is a 4 KiB alias stall.
-     - The 4 KiB alias case of the SQ and CSB unit test ``forward_sweep``
-       passes. The port paths of the load pipe and SQ that still miss their
+     - The youngest older candidate is picked in E1 on VA bits 19:3 (CSB on
+       bits 11:3), and E2 checks only its upper address, beside the tag
+       compare. A mismatch is a page alias stall. Older stores of other VA
+       pages whose PPN bits 7:0 match the load's also stall it, from an E1
+       compare.
+     - The page alias case of the SQ and CSB unit test ``forward_sweep``
+       and the top-level ``forward_synonym`` pass. The port paths of the load pipe and SQ that still miss their
        budgets are listed in the implementation guide (section Unit port
        budgets).
    * - DR-7

@@ -514,11 +514,12 @@ and completion against the reference model and the flush rules of
        within 256 cycles of the later of its issue and the last fill of its
        own lines or of the last 22 lines that its thread's committed stores
        wrote (six CSB entries, and eight committed SQ entries of up to two
-       lines each), because a load held by a 4 KiB alias or a CSB stall waits for the
+       lines each), because a load held by a page alias or a CSB stall waits for the
        in-order drain of every CSB entry ahead of the one it waits on
    * - ``oldest_load_behind_store_misses``
      - Each thread commits seven stores to cold lines and then issues a
-       load to a warm line at the page offset of the last store. The L2
+       load to a warm line at the VA bits 19:3 of the last store, which
+       lies on another page 4 MiB away. The L2
        answers in 60 cycles, so the CSB drains the stores one ownership
        miss at a time. The load must give its result within 256 cycles of
        the last store fill, and more than 256 cycles after its issue, which
@@ -1269,7 +1270,7 @@ bins, so DR-6 counts in every top-level test and DR-23 in
      - An L2 response with the error flag is accepted
      - ``l2_error_responses``
    * - DR-6
-     - A load parks with cause ``alias`` (4 KiB alias)
+     - A load parks with cause ``alias`` (page alias)
      - Every top-level test
    * - DR-7
      - Stores to two different lines complete in consecutive cycles

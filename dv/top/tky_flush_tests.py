@@ -413,7 +413,7 @@ class FlushWatch:
                 self.oldest[tid][1] = now
                 continue
             # Count from the last fill that the load may need, which includes the ownership fills of the
-            # thread's committed stores, because a load stalled on a CSB entry or a 4 KiB alias waits for the
+            # thread's committed stores, because a load stalled on a CSB entry or a page alias waits for the
             # in-order drain of every entry ahead of that one.
             needed = [line_of(pa) for pa, _ in head.ref.parts] + self.store_lines[tid]
             start = max([self.oldest[tid][1], head.issue_cycle] + [self.delivered.get(line, 0) for line in needed])
@@ -1022,13 +1022,14 @@ async def commit_full_lq_store_resolve(dut):
 
 ALIAS_CHAIN_STORES = 7
 ALIAS_CHAIN_LATENCY = 60
+ALIAS_CHAIN_OFFSET = 0x40_0000
 
 
 @cocotb.test()
 async def oldest_load_behind_store_misses(dut):
     """Each thread commits seven stores to cold lines, so its CSB drains them one ownership miss at a time
-    against an L2 that answers in 60 cycles. A load to a warm line, issued behind them, shares its page offset
-    with the last store, so it waits on the 4 KiB alias and then on that store's CSB entry. Its result must come
+    against an L2 that answers in 60 cycles. A load to a warm line, issued behind them, shares its VA bits 19:3
+    with the last store, which lies 4 MiB away, so it waits on the page alias and then on that store's CSB entry. Its result must come
     within 256 cycles of the last fill of the lines its thread's stores need, and later than 256 cycles after
     its issue, which shows that it waited for the whole chain."""
     latency = (ALIAS_CHAIN_LATENCY, ALIAS_CHAIN_LATENCY)
@@ -1041,11 +1042,11 @@ async def oldest_load_behind_store_misses(dut):
         target = page + 0xFC0 + 8 * tid
         await warm_lines(env, tid, [target])
 
-        # Put every store on a line of its own in a page of its own, the last one at the load's page offset
+        # Put every store on a line of its own in a page of its own, the last one at the load's VA bits 19:3
         stores = [ProgOp("store", page + 0x1000 * (1 + k) + 0x40 * k, 8, data=0x5A00 + 0x10 * tid + k,
                          pc=0xE000 + 4 * k, addr_delay=0, data_delay=0)
                   for k in range(ALIAS_CHAIN_STORES - 1)]
-        stores.append(ProgOp("store", page + 0x1000 * ALIAS_CHAIN_STORES + 0xFC0 + 8 * tid, 8, data=0x5AFF + tid,
+        stores.append(ProgOp("store", page + ALIAS_CHAIN_OFFSET + 0xFC0 + 8 * tid, 8, data=0x5AFF + tid,
                              pc=0xE040, addr_delay=0, data_delay=0))
         load = ProgOp("load", target, 8, pc=0xE080, delay=0)
         await run_ops(env, tid, stores + [load], max_cycles=4000)

@@ -14,6 +14,7 @@ DEPENDENT_PA = 0x8A00_0000
 BLOCK_PA = 0x8B00_0000
 POINTER_PA = 0x8C00_0000
 LDLD_PA = 0x8D00_0000
+POINTER_STALL_OFFSET = 0x80_0000
 ROUND_STRIDE = 0x2000
 
 # Dependent loop: one load every LOOP_PERIOD cycles once the first base arrives LOOP_START cycles late
@@ -426,9 +427,10 @@ async def remote_finder(env, round_data, first, second, finder, x_line):
 
 async def drain_finder(env, round_data, first, second):
     """Thread 1 writes X, fences and writes P while thread 0's first load waits behind its own older store to
-    the same page offset in another page (a 4 KiB alias stall), so its address is known and its data unread
-    when thread 1's drain of X finds the second load."""
-    stall = ProgOp("store", round_data.pointer + 0x1000, 8, data=0x77, addr_delay=0, data_delay=OPERAND_NEVER >> 1)
+    the same VA bits 19:3 in another page 8 MiB away (a page alias stall), so its address is known and its data
+    unread when thread 1's drain of X finds the second load."""
+    stall = ProgOp("store", round_data.pointer + POINTER_STALL_OFFSET, 8, data=0x77, addr_delay=0,
+                   data_delay=OPERAND_NEVER >> 1)
     first.delay = 6
     writer = [ProgOp("store", round_data.x, 8, data=round_data.new_x, pc=0xC500, addr_delay=24, data_delay=0),
               ProgOp("fence", pc=0xC504),

@@ -1010,7 +1010,7 @@ async def mdp_two_stores_one_set(dut):
         # The second store aliases the load late in one iteration only, so it joins the load's set once.
         # Its address comes well after the first store's, so the load, released by the first store,
         # reads before it. Otherwise it writes another word of the line, which keeps it clear of a
-        # 4 KiB alias stall.
+        # page alias stall.
         def second(index):
             if index == 3:
                 return base + 0x40 * (index % 16), 60
@@ -1073,6 +1073,10 @@ async def mdp_clear_with_update(dut):
     rounds.check()
 
 
+# Store address delay of the context flush loops, long enough that a trained load's wait decides its timing
+CONTEXT_FLUSH_ADDR_DELAY = 40
+
+
 @cocotb.test()
 async def mdp_context_flush(dut):
     """CTX_FLUSH of one thread's slots in mid-traffic drops that thread's training only."""
@@ -1082,7 +1086,7 @@ async def mdp_context_flush(dut):
     bases = [MDP_PA + t * THREAD_STRIDE + 0xC000 for t in range(env.threads)]
     for tid in range(env.threads):
         await warm_region(env, tid, bases[tid])
-    programs = [alias_loop(0xF000, bases[t], 80, True) for t in range(env.threads)]
+    programs = [alias_loop(0xF000, bases[t], 80, True, CONTEXT_FLUSH_ADDR_DELAY) for t in range(env.threads)]
     for t in range(env.threads):
         env.core.load_program(t, programs[t])
     env.core.append_fences()
@@ -1095,7 +1099,7 @@ async def mdp_context_flush(dut):
             rounds.fail(f"thread {tid}: the trained loop still violated at iterations {late[:8]}")
 
     # Flush thread 0's slots while both threads run the same trained loops again
-    programs = [alias_loop(0xF000, bases[t], 120, True) for t in range(env.threads)]
+    programs = [alias_loop(0xF000, bases[t], 120, True, CONTEXT_FLUSH_ADDR_DELAY) for t in range(env.threads)]
     for t in range(env.threads):
         env.core.load_program(t, programs[t])
     env.core.append_fences()
