@@ -226,9 +226,6 @@ Weaknesses found:
 - An atomic reaches the cache three cycles after its commit and an SC its
   line about 7 cycles after, because its fields are read by index in the SQ
   parts that hold them.
-- `mdp_context_flush` depends on load-pipe timing and fails with
-  `TKY_SEED=2` on the default build, so its store address delay should
-  grow.
 - A load parked on cause CSB, or on a page alias with a committed store,
   waits until every CSB entry of its thread ahead of that store has
   drained, and each of them may need an ownership fill that is requested
