@@ -17,6 +17,9 @@ FAULT_NONE, FAULT_PAGE, FAULT_ACCESS, FAULT_MISALIGN = 0, 1, 2, 3
 SOP_STORE, SOP_FENCE = 0, 4
 PPNS = ({0: 0x100, 1: 0x101}, {0: 0x200, 1: 0x201})
 
+# Page bits of the forward pick, VA and PPN bits 19:12, with every page mapped at its own VA
+PAGE_TAG_MASK = 0xFF
+
 
 def older(a, b):
     """ROB index a is older than b."""
@@ -339,18 +342,22 @@ class Bench:
 
     def drive_probes_e1(self):
         d = self.dut
-        e1_valid = e1_tid = e1_rob = e1_va = e1_mask = 0
-        for p, t, rob, _, off, mask in self.drive_info["probes"]:
+        e1_valid = e1_tid = e1_rob = e1_va = e1_mask = e1_vpn = e1_ppn = 0
+        for p, t, rob, ppn, off, mask in self.drive_info["probes"]:
             e1_valid |= 1 << p
             e1_tid |= t << p
             e1_rob |= rob << (8 * p)
             e1_va |= (off >> 3) << (9 * p)
             e1_mask |= mask << (8 * p)
+            e1_vpn |= (ppn & PAGE_TAG_MASK) << (8 * p)
+            e1_ppn |= (ppn & PAGE_TAG_MASK) << (8 * p)
         d.fwd_e1_valid.value = e1_valid
         d.fwd_e1_tid.value = e1_tid
         d.fwd_e1_rob.value = e1_rob
         d.fwd_e1_va.value = e1_va
         d.fwd_e1_mask.value = e1_mask
+        d.fwd_e1_vpn.value = e1_vpn
+        d.fwd_e1_ppn.value = e1_ppn
 
     def pending_dispatch(self):
         return {self.drive_info["disp"].seq} if "disp" in self.drive_info else set()
@@ -407,7 +414,7 @@ class Bench:
         d.drain_take.value = take
 
     # Expected forwarding result from the model, at E1
-    def expect_sq(self, t, rob, off, mask):
+    def expect_sq(self, t, rob, ppn, off, mask):
         best = None
         for s in self.live(t):
             if s.fence or s.addr != "done" or s.addr_cycle >= self.cycle:
@@ -415,7 +422,13 @@ class Bench:
             committed = s.cmt_cycle is not None and s.cmt_cycle < self.cycle
             if not (committed or older(s.rob, rob)):
                 continue
-            for word, wmask in s.words().items():
+
+            # Pass over a store whose first word's VA bits 19:12 differ from the load's, except for the high
+            # word of a store that crosses into the load's page at its first double word
+            same_page = ((s.va() >> 12) & PAGE_TAG_MASK) == (ppn & PAGE_TAG_MASK)
+            for part, (word, wmask) in enumerate(s.words().items()):
+                if not (same_page or (part == 1 and off >> 3 == 0)):
+                    continue
                 if (word & 0x1FF) == (off >> 3) and wmask & mask:
                     if best is None or s.seq > best[0].seq:
                         best = (s, word, wmask)
@@ -504,7 +517,7 @@ class Bench:
 
         # Snapshot the forwarding expectation as the SQ stood during E1
         self.probes = info["probes"]
-        self.e2_probes = [(p, t, rob, ppn, off, mask, self.expect_sq(t, rob, off, mask))
+        self.e2_probes = [(p, t, rob, ppn, off, mask, self.expect_sq(t, rob, ppn, off, mask))
                           for p, t, rob, ppn, off, mask in self.probes]
 
         if "disp" in info:
