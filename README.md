@@ -104,10 +104,9 @@ value for the RV64 programs in `dv/tests/cases`.
 ## Measured results
 
 Each figure comes from the make target or test beside it, on the default
-build unless the row says otherwise. The rows of `make test` and `make
-test-long` were measured on the RTL of commit 989f287, before the clean-ups
-and the SQ commit count fix of this release. The coverage, proof, mutant and
-CI rows come from `.ci/run` on the release. The other rows name their
+build unless the row says otherwise. The rows of `make test` were measured
+on the RTL of commit b664c6e, which is the RTL of this release. The
+coverage, proof, mutant and CI rows come from `.ci/run` on the release. The other rows name their
 commit or come from the implementation and verification guides.
 
 | Figure | Target | Measured | Make target (test) |
@@ -119,11 +118,11 @@ commit or come from the implementation and verification guides.
 | Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 74.4%, small build 80.9%, best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
 | Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96, small build 1.79 | `make test-long` (`alias_traces`) |
 | The same two figures in the predictor study's model, kept setting | at least 85%, at most 2 | missed: 80.9% and 1.66, small build 82.3% and 1.49, against 98.1% for a perfect predictor | `make mdp-study` |
-| Victim load throughput beside an adversary that floods misses and unresolved stores, share of its solo figure | at least 40% | 41% (0.809 of 1.971 loads per cycle), and 41% with the adversary's LQ cap at 56 | `make test` (`victim_throughput`, `victim_throughput_capped`) |
-| Wait of a thread below its LQ or SQ floor for an entry | at most 64 cycles | 24 (LQ) with random floor and cap changes, 30 (LQ) and 24 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
-| Read request of a thread below a raised MSHR floor, from the last Data beat that frees an MSHR | at most 64 cycles | 34 (26 to 34 over six freed MSHRs) | `make test` (`mshr_floor_pending`) |
+| Victim load throughput beside an adversary that floods misses and unresolved stores, share of its solo figure | at least 40% | 40% (0.797 of 1.971 loads per cycle), and 41% (0.810) with the adversary's LQ cap at 56 | `make test` (`victim_throughput`, `victim_throughput_capped`) |
+| Wait of a thread below its LQ or SQ floor for an entry | at most 64 cycles | 18 (LQ) with random floor and cap changes, 27 (LQ) and 19 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
+| Read request of a thread below a raised MSHR floor, from the last Data beat that frees an MSHR | at most 64 cycles | 26 (25 to 26 over six freed MSHRs) | `make test` (`mshr_floor_pending`) |
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
-| Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 166 cycles | `make test` (`miss_stream_oldest_load`) |
+| Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 191 cycles | `make test` (`miss_stream_oldest_load`) |
 | Oldest load behind seven store ownership misses at an L2 latency of 60 cycles, from the last store fill | at most 256 cycles | 16 cycles on both threads (544 cycles from its issue) | `make test` (`oldest_load_behind_store_misses`) |
 | Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 1 of 44 (`tky_ctx`), laid out on the constraints of commit 7cb07b3. `tky_pipe_arb` and `tky_l1_state` miss setup at WC by 1,396 and 1,131 ps, `tky_l1_tag` stops in clock tree synthesis on hold, `tky_l2_if` stops in I/O placement. 39 not laid out on these constraints | `make pnr`, `make pnr-report` |
 | Units under 40,000 cells for layout | every unit | missed: `tky_mdp_conf` (73,041 cells), `tky_lq_wait` (40,306) and `tky_csb_thread` (40,159) are over | `make synth DESIGN=<unit>` |
@@ -190,8 +189,9 @@ Targets and checks not met:
 
 Weaknesses found:
 
-- Victim throughput passes with 41% against 40%, close to the limit,
-  partly because a replay offer comes two cycles after its entry is ready.
+- Victim throughput passes with 40.4% against 40% (41.0% on the previous
+  release), at the limit, partly because a replay offer comes two cycles
+  after its entry is ready. The cause of the drop has not been traced.
 - A younger replay offer can pass an older ready entry of its thread for a
   few cycles (5 seen, the LQ testbench fails at 8).
 - In `alias_traces`, `linked_list` issues 36.6% of its loads early on
