@@ -105,8 +105,10 @@ value for the RV64 programs in `dv/tests/cases`.
 
 Each figure comes from the make target or test beside it, on the default
 build unless the row says otherwise. The rows of `make test` were measured
-on the RTL of commit b664c6e, which is the RTL of this release. The
-coverage, proof, mutant and CI rows come from `.ci/run` on the release. The other rows name their
+on the RTL of commit b664c6e, which is the RTL of this release. The rows of
+`make test-long` were measured on commit 989f287 and not again on this RTL,
+where `alias_traces` still fails as expected on both builds. The coverage,
+proof, mutant and CI rows come from `.ci/run` on the release. The other rows name their
 commit or come from the implementation and verification guides.
 
 | Figure | Target | Measured | Make target (test) |
@@ -184,7 +186,7 @@ Targets and checks not met:
   first three cycles after reset once too early, which costs one replay.
 - The 64-cycle floor bound is composed from proved steps, not proved in one
   piece, and the proofs hold only at the small sizes of `dv/formal`.
-- The RTL has 21,133 lines in `rtl/*.v` and `rtl/*.vh`, past the 16,000
+- The RTL has 21,421 lines in `rtl/*.v` and `rtl/*.vh`, past the 16,000
   to 20,000 lines of the requirements.
 
 Weaknesses found:
