@@ -1379,90 +1379,88 @@ Results
 ~~~~~~~
 
 The figures below come from ``make coverage`` in the CI run of commit
-df3f14e, on the data of ``make test`` (both top-level builds and every unit
-testbench, without the long runs), with ``mdp_two_stores_one_set`` run again
-after the change of its second store's address delay. Every unit reaches 90%
-of its lines and of its branches without an exclusion. Over all units, 1,193
-of 1,195 line points and 1,430 of 1,436 branch points are hit.
-The files that show no points contain only instances, wires and continuous
-assignments.
+e4e71f0, on the data of ``make test`` (both top-level builds and every unit
+testbench, without the long runs). Every unit reaches 90% of its lines and
+of its branches without an exclusion. Over all units, 1,206 of 1,207 line
+points and 1,427 of 1,430 branch points are hit. The files that show no
+points contain no procedural code that the simulator counts.
 
 ====================  =====  ======  ========  ========  ========  =========
 Unit                  Lines  Line %  Branches  Branch %  Excluded  Verdict
 ====================  =====  ======  ========  ========  ========  =========
-tky_agu.v             5/5    100.0%  0/0       none      0         met
-tky_alloc.v           11/11  100.0%  14/14     100.0%    0         met
+tky_agu.v             0/0    0.0%    0/0       none      0         no points
+tky_alloc.v           14/14  100.0%  20/20     100.0%    0         met
 tky_alloc_credit.v    6/6    100.0%  23/24     95.8%     0         met
-tky_alloc_pool.v      20/20  100.0%  42/42     100.0%    0         met
-tky_alloc_reclaim.v   18/19  94.7%   17/18     94.4%     0         met
+tky_alloc_pool.v      21/21  100.0%  44/44     100.0%    0         met
+tky_alloc_reclaim.v   18/19  94.7%   18/18     100.0%    0         met
 tky_amo.v             29/29  100.0%  60/60     100.0%    0         met
 tky_amo_alu.v         11/11  100.0%  14/14     100.0%    0         met
 tky_amo_sq.v          5/5    100.0%  2/2       100.0%    0         met
 tky_csb.v             0/0    0.0%    0/0       none      0         no points
 tky_csb_merge.v       0/0    0.0%    0/0       none      0         no points
-tky_csb_thread.v      35/35  100.0%  42/42     100.0%    0         met
+tky_csb_thread.v      33/33  100.0%  42/42     100.0%    0         met
 tky_csr.v             40/40  100.0%  42/42     100.0%    0         met
 tky_ctx.v             18/18  100.0%  26/26     100.0%    0         met
 tky_dtlb.v            0/0    0.0%    0/0       none      0         no points
 tky_dtlb_port.v       6/6    100.0%  18/18     100.0%    0         met
-tky_dtlb_table.v      9/9    100.0%  20/20     100.0%    0         met
+tky_dtlb_table.v      10/10  100.0%  20/20     100.0%    0         met
 tky_index_select.v    2/2    100.0%  2/2       100.0%    0         met
 tky_l1_cache.v        0/0    0.0%    0/0       none      0         no points
-tky_l1_ctrl.v         29/29  100.0%  72/72     100.0%    0         met
+tky_l1_ctrl.v         29/29  100.0%  74/74     100.0%    0         met
 tky_l1_ctrl_arb.v     19/19  100.0%  36/36     100.0%    0         met
 tky_l1_data.v         2/2    100.0%  6/6       100.0%    0         met
 tky_l1_state.v        6/6    100.0%  12/12     100.0%    0         met
 tky_l1_tag.v          0/0    0.0%    0/0       none      0         no points
 tky_l2_if.v           19/19  100.0%  38/38     100.0%    0         met
 tky_lap.v             0/0    0.0%    0/0       none      0         no points
-tky_lap_count.v       22/22  100.0%  30/30     100.0%    0         met
-tky_lap_lookup.v      48/48  100.0%  32/32     100.0%    0         met
+tky_lap_count.v       21/21  100.0%  30/30     100.0%    0         met
+tky_lap_lookup.v      49/49  100.0%  32/32     100.0%    0         met
 tky_lap_match.v       0/0    0.0%    0/0       none      0         no points
-tky_lap_record.v      38/38  100.0%  26/26     100.0%    0         met
+tky_lap_record.v      37/37  100.0%  26/26     100.0%    0         met
 tky_lap_table.v       18/18  100.0%  12/12     100.0%    0         met
-tky_ld_pipe.v         39/39  100.0%  26/26     100.0%    0         met
+tky_ld_pipe.v         40/40  100.0%  26/26     100.0%    0         met
 tky_lq.v              0/0    0.0%    0/0       none      0         no points
 tky_lq_addr.v         16/16  100.0%  18/18     100.0%    0         met
-tky_lq_entry.v        60/60  100.0%  54/54     100.0%    0         met
+tky_lq_entry.v        64/64  100.0%  56/56     100.0%    0         met
 tky_lq_exec.v         0/0    0.0%    0/0       none      0         no points
 tky_lq_exec_half.v    11/11  100.0%  12/12     100.0%    0         met
 tky_lq_order.v        0/0    0.0%    0/0       none      0         no points
 tky_lq_order_half.v   23/23  100.0%  28/28     100.0%    0         met
 tky_lq_order_pick.v   7/7    100.0%  6/6       100.0%    0         met
-tky_lq_pick.v         33/33  100.0%  26/26     100.0%    0         met
+tky_lq_pick.v         33/33  100.0%  22/22     100.0%    0         met
 tky_lq_pred.v         0/0    0.0%    0/0       none      0         no points
-tky_lq_pred_addr.v    26/26  100.0%  16/16     100.0%    0         met
+tky_lq_pred_addr.v    25/25  100.0%  14/14     100.0%    0         met
 tky_lq_pred_launch.v  36/36  100.0%  39/40     97.5%     0         met
 tky_lq_pred_offer.v   15/15  100.0%  20/20     100.0%    0         met
 tky_lq_pred_pick.v    2/2    100.0%  2/2       100.0%    0         met
-tky_lq_pred_verify.v  15/15  100.0%  22/22     100.0%    0         met
+tky_lq_pred_verify.v  14/14  100.0%  20/20     100.0%    0         met
 tky_lq_reclaim.v      10/10  100.0%  8/8       100.0%    0         met
 tky_lq_viol.v         25/25  100.0%  12/12     100.0%    0         met
 tky_lq_wait.v         19/19  100.0%  12/12     100.0%    0         met
-tky_lsu.v             7/7    100.0%  2/2       100.0%    0         met
+tky_lsu.v             13/13  100.0%  12/12     100.0%    0         met
 tky_mdp.v             0/0    0.0%    0/0       none      0         no points
 tky_mdp_bits.v        7/7    100.0%  10/10     100.0%    0         met
 tky_mdp_conf.v        14/14  100.0%  26/26     100.0%    0         met
-tky_mdp_lookup.v      17/17  100.0%  20/20     100.0%    0         met
+tky_mdp_lookup.v      17/17  100.0%  18/18     100.0%    0         met
 tky_mdp_sq.v          13/13  100.0%  10/10     100.0%    0         met
-tky_mdp_table.v       16/16  100.0%  35/36     97.2%     0         met
-tky_mdp_train.v       43/43  100.0%  42/42     100.0%    0         met
-tky_mshr.v            64/64  100.0%  93/94     98.9%     0         met
-tky_pipe_arb.v        47/47  100.0%  52/52     100.0%    0         met
+tky_mdp_table.v       17/17  100.0%  27/28     96.4%     0         met
+tky_mdp_train.v       41/41  100.0%  42/42     100.0%    0         met
+tky_mshr.v            66/66  100.0%  96/96     100.0%    0         met
+tky_pipe_arb.v        48/48  100.0%  46/46     100.0%    0         met
 tky_ram_1r1w.v        4/4    100.0%  8/8       100.0%    0         met
 tky_rpl.v             9/9    100.0%  14/14     100.0%    0         met
-tky_rpl_ldld.v        13/13  100.0%  6/6       100.0%    0         met
+tky_rpl_ldld.v        12/12  100.0%  6/6       100.0%    0         met
 tky_sq.v              0/0    0.0%    0/0       none      0         no points
-tky_sq_addr.v         15/15  100.0%  10/10     100.0%    0         met
+tky_sq_addr.v         14/14  100.0%  8/8       100.0%    0         met
 tky_sq_age.v          6/6    100.0%  4/4       100.0%    0         met
-tky_sq_copy.v         12/12  100.0%  22/22     100.0%    0         met
+tky_sq_copy.v         12/12  100.0%  18/18     100.0%    0         met
 tky_sq_data.v         8/8    100.0%  4/4       100.0%    0         met
-tky_sq_fwd.v          11/11  100.0%  8/8       100.0%    0         met
+tky_sq_fwd.v          16/16  100.0%  12/12     100.0%    0         met
 tky_sq_reclaim.v      10/10  100.0%  10/10     100.0%    0         met
-tky_sq_state.v        60/60  100.0%  63/64     98.4%     0         met
-tky_st_pipe.v         38/39  97.4%   46/46     100.0%    0         met
-tky_tlb_miss.v        20/20  100.0%  42/42     100.0%    0         met
-tky_wbb.v             6/6    100.0%  16/16     100.0%    0         met
+tky_sq_state.v        60/60  100.0%  62/62     100.0%    0         met
+tky_st_pipe.v         39/39  100.0%  44/44     100.0%    0         met
+tky_tlb_miss.v        20/20  100.0%  40/40     100.0%    0         met
+tky_wbb.v             7/7    100.0%  18/18     100.0%    0         met
 ====================  =====  ======  ========  ========  ========  =========
 
 The points below were not reached. None of them is excluded, because none
@@ -1474,16 +1472,11 @@ Unit                  Line  Kind    Comment    What reaches it
 tky_alloc_credit.v    63    branch  if         A credit bounded by the free offers of the
                                                pool rather than by the cap or the floor room
 tky_alloc_reclaim.v   177   line    elsif      A reclaim search that finds no uncommitted
-tky_alloc_reclaim.v   178   branch  if         entry of the holding thread at its last step
-tky_lq_pred_launch.v  345   branch  if         A launch that ends without data in the cycle
+                                               entry of the holding thread at its last step
+tky_lq_pred_launch.v  346   branch  if         A launch that ends without data in the cycle
                                                in which its load issues
 tky_mdp_table.v       209   branch  cond_then  A lookup that hits the older entry of the
                                                write buffer while it holds an alias write
-tky_mshr.v            560   branch  else       An error entry that waits a cycle or more
-                                               for its broadcast
-tky_sq_state.v        530   branch  cond_then  An AMO or SC answered with an access error
-tky_st_pipe.v         264   line    elsif      A store with a negative offset whose word
-                                               and next word both carry into the page above
 ====================  ====  ======  =========  =============================================
 
 All 99 cover bins are hit, among them the 14 bins of ``top.flush_event``,

@@ -130,7 +130,7 @@ commit or come from the implementation and verification guides.
 | Units under 40,000 cells for layout | every unit | missed: `tky_mdp_conf` (73,041 cells), `tky_lq_wait` (40,306) and `tky_csb_thread` (40,159) are over | `make synth DESIGN=<unit>` |
 | Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL, -309 ps on commit cc97c64 | `make synth` |
 | Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist, pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
-| Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.4% (`tky_alloc_reclaim.v` branches), 1,184 of 1,186 lines and 1,400 of 1,404 branches, no exclusion | `make coverage` |
+| Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.7% (`tky_alloc_reclaim.v` lines), 1,206 of 1,207 lines and 1,427 of 1,430 branches, no exclusion | `make coverage` |
 | Cover bins: corner cases, replay causes, faults, park causes, partition changes, flush events, review findings | every bin hit | 99 of 99 | `make coverage` |
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
