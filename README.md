@@ -108,8 +108,9 @@ build unless the row says otherwise. The rows of `make test` were measured
 on the RTL of commit b664c6e, which is the RTL of this release. The rows of
 `make test-long` were measured on commit 989f287 and not again on this RTL,
 where `alias_traces` still fails as expected on both builds. The coverage,
-proof, mutant and CI rows come from `.ci/run` on the release. The other rows name their
-commit or come from the implementation and verification guides.
+proof, mutant and CI rows come from `.ci/run` on commit e4e71f0. The other
+rows name their commit or come from the implementation and verification
+guides.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -135,8 +136,8 @@ commit or come from the implementation and verification guides.
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
 | Mutant rows killed, proved equivalent or waived (at most two waived) | every row | 165 of 172 killed, 6 proved equivalent (M25, M26, M27, M314, M327, M378), 1 waived (M10), none left, every row in CI | `make mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | not measured on 8 cores. 25.1 minutes on 6 cores (`taskset -c 2-7`), 7,514 s of CPU | `.ci/run` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | 67.7 minutes, 7,979 s of CPU | `.ci/run` |
+| `.ci/run` on 8 cores | at most 30 minutes | missed: 38.9 minutes (2,334 s, elaboration the longest step at 1,386 s), with two other simulations beside it for its first 13 minutes | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this release, which adds 28 top-level test runs. 67.7 minutes on the previous release | `.ci/run` |
 
 ## Known issues
 
@@ -178,9 +179,10 @@ Targets and checks not met:
   cc97c64).
 - `make gates` and `make gates-top` have not run on a complete joined
   netlist, which would need about 10 GB in Icarus.
-- The CI time on eight cores has not been measured on this release. It
-  took 25.1 minutes on six cores and 67.7 minutes on two, in two runs side
-  by side on separate cores.
+- `.ci/run` took 38.9 minutes on eight cores, past the 30-minute aim, in a
+  run that had two other simulations beside it for its first 13 minutes.
+  The time on two cores has not been measured on this release, which adds
+  28 top-level test runs to the 67.7 minutes of the previous release.
 - Mutant M10 (the reset value of the SQ data wake history of
   `tky_lq_entry`) survives and is waived. It wakes a load parked in the
   first three cycles after reset once too early, which costs one replay.
