@@ -237,6 +237,16 @@ Weaknesses found:
   wait that one run of `miss_stream_oldest_load` saw before the rotating
   eviction pick, which has not been run again.
 - `tky_sq_addr` has 39,502 cells, close to the 40,000-cell limit.
+- The CSB forward pick still compares VA bits 11:3 only, so a load parks on
+  a committed store of another page at its page offset (50 parks in 6,200
+  loads of `throughput_other_pages`). The SQ's synonym check parks a load
+  on the lowest-numbered store of another VA page that it passed over,
+  which may not be the store that matched, and also on a store whose PPN
+  bits 7:0 match by chance. Both cost only replays.
+- The SQ's synonym check compares the DTLB's PPN in E1, about 400 ps after
+  it arrives, and the reclaim candidate is checked against the commits of
+  its offer cycle on the way to the replay register. Neither path has been
+  timed in a unit synthesis of the joined block.
 - The unit testbenches start their clocks without first driving `clk` and
   `rst_n` low, and fourteen bound checkers (for example those of the
   allocator, the LQ and the predictor) check from any edge with `rst_n`
