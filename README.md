@@ -243,10 +243,11 @@ Weaknesses found:
   on the lowest-numbered store of another VA page that it passed over,
   which may not be the store that matched, and also on a store whose PPN
   bits 7:0 match by chance. Both cost only replays.
-- The SQ's synonym check compares the DTLB's PPN in E1, about 400 ps after
-  it arrives, and the reclaim candidate is checked against the commits of
-  its offer cycle on the way to the replay register. Neither path has been
-  timed in a unit synthesis of the joined block.
+- The SQ's synonym check uses about 400 ps after the DTLB's PPN arrives in
+  E1. `tky_sq_fwd` meets its budgets alone (+152 ps), but `tky_dtlb_port`
+  already misses its lookup budget, and fixing that miss must now meet
+  this path too. The reclaim candidate's check against the commits of its
+  offer cycle, on the way to the replay register, has not been synthesized.
 - The unit testbenches start their clocks without first driving `clk` and
   `rst_n` low, and fourteen bound checkers (for example those of the
   allocator, the LQ and the predictor) check from any edge with `rst_n`
