@@ -61,7 +61,6 @@ module tky_sq_fwd #(
   reg  [       SQ_DEPTH-1:0] match_high;
   reg  [       SQ_DEPTH-1:0] other_low;
   reg  [       SQ_DEPTH-1:0] other_high;
-  reg  [       SQ_DEPTH-1:0] other_first;
   reg  [       SQ_DEPTH-1:0] other_hit;
   reg  [  `TKY_SQ_IDX_W-1:0] other_idx;
   wire                       e1_first_word;
@@ -120,14 +119,9 @@ module tky_sq_fwd #(
   // Name the lowest-numbered store of another page for the load to wait on
   always @(*) begin : e1_other_pick
     integer i;
-    integer j;
     other_idx = {`TKY_SQ_IDX_W{1'b0}};
-    for (i = 0; i < SQ_DEPTH; i = i + 1) begin
-      other_first[i] = other_low[i] || other_high[i];
-      for (j = 0; j < i; j = j + 1) begin
-        if (other_low[j] || other_high[j]) other_first[i] = 1'b0;
-      end
-      if (other_first[i]) other_idx = other_idx | i[`TKY_SQ_IDX_W-1:0];
+    for (i = SQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (other_low[i] || other_high[i]) other_idx = i[`TKY_SQ_IDX_W-1:0];
     end
   end
 
