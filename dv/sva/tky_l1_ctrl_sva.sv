@@ -128,10 +128,10 @@ module tky_l1_ctrl_sva (
   c_evict_waits_lock :
   cover property (@(posedge clk) disable iff (!checks_on) c2_is_evict && !c2_victim_ok);
 
-  // A clean victim never waits for a buffer entry
+  // A chosen clean victim never waits for a buffer entry
   a_clean_victim_goes :
   assert property (@(posedge clk) disable iff (!checks_on)
-      c2_is_evict && (c2_victim_state != `TKY_MESI_M) |-> c2_evict_go);
+      c2_is_evict && c2_victim_ok && (c2_victim_state != `TKY_MESI_M) |-> c2_evict_go);
 
   // Reach back-to-back ops to one set
   c_fill_after_drain :
