@@ -2033,7 +2033,9 @@ A miss to a set whose eight ways are all reserved, counting allocations still ch
 victim, answers FULL and waits for an MSHR to free, so every eviction finds a way that no fill
 has reserved. The way that an LR or AMO lock holds is not counted, so the last way of a set can
 be locked when an eviction looks for it. C2 then gives the eviction up and the MSHR offers it
-again, so the miss waits until the lock ends. A way stays
+again, so the miss waits until the lock ends. The MSHR marks every eviction that C2 gave up as
+dirty, so an eviction that waited for the lock is also offered again only when the buffer has an
+entry free, even if the victim it then finds is clean. A way stays
 reserved until the grant ack of its fill is sent, so a line in its hold window is never a victim.
 MSHR allocation is serialized in one cycle in the order pipe 0, pipe 1, drain, and a drain never
 joins a ReadShared MSHR of its own thread. It waits behind it and drains again after that fill.
