@@ -243,6 +243,35 @@ run in every simulation of the memory side.
    * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
      - ``tky_l2_if_sva``
 
+An eviction whose set has no usable way waits for the LR or AMO lock on the
+last way. The tests below build that case in ``dv/unit/mem``, where the other
+thread's misses reserve the set's other seven ways. Every test also checks
+the results against the memory image. An AMO's write pass ranks above an
+eviction in C0, so under an AMO lock the eviction of the locked set waits
+in C0 and never reaches C1. Only the LR tests therefore reach C2 with no
+usable way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``evict_waits_for_lr_lock``
+     - An LR holds a line of set 8 while eight misses go to the set at L2
+       latency 60. The eighth read request must wait for the SC, and the SC
+       must succeed
+   * - ``evict_waits_for_lr_lock_other_state``
+     - As above, with the fills held in the L2 model. In set 10 the walk
+       with no usable way lands on a reserved way in I, and in set 11 on a
+       filled way in E or S whose grant ack is held. Each state must be seen
+       in C2 of an eviction that found no way
+   * - ``evict_waits_for_amo_lock``
+     - An AMO on a line of sets 32 to 35 in M while seven held fills reserve
+       the other ways, and the eighth miss enters the load pipe 0 to 3 cycles
+       after the AMO is offered. Each round must offer that miss's eviction
+       under the AMO lock, and its read request must follow the AMO
+
 Load-load ordering search
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

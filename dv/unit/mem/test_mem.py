@@ -13,8 +13,8 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[1] / "models"))
 
 from tky_l2_model import L2Config  # noqa: E402
-from tky_mem_env import (AMO_NAMES, LINE_BYTES, SOP_AMO, SOP_LR, SOP_SC, MemEnv,  # noqa: E402
-                         line_of)
+from tky_mem_env import (AMO_ADD, AMO_NAMES, LINE_BYTES, MESI_E, MESI_I, MESI_S, SETS, SOP_AMO,  # noqa: E402
+                         SOP_LR, SOP_SC, MemEnv, line_of)
 
 REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK = range(4)
 SNP_SHARED, SNP_INVAL = range(2)
@@ -978,6 +978,134 @@ async def evict_waits_for_lr_lock(dut):
     last = sent()[-1][0]
     dut._log.info(f"SC done at cycle {sc_done}, eighth read request at cycle {last}")
     assert last >= sc_done - 2, "the eighth miss left before the SC"
+    await env.final_check()
+
+
+def watch_no_victim(env):
+    """Record the cycle and victim state of every eviction in C2 that found no usable way."""
+    ctrl = env.dut.u_ctrl
+    seen = []
+
+    async def watch():
+        while True:
+            await FallingEdge(env.dut.clk)
+            await ReadOnly()
+            if int(ctrl.c2_is_evict.value) and not int(ctrl.c2_victim_ok_reg.value):
+                seen.append((env.cycle, int(ctrl.c2_victim_state_reg.value)))
+
+    return seen, cocotb.start_soon(watch())
+
+
+# An eviction that waits for an LR lock holds the state of another way, not of the locked line
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def evict_waits_for_lr_lock_other_state(dut):
+    env = await setup(dut, latency=(4, 4), snp_gap=0.0)
+    for set_index, walk in ((10, "reserved"), (11, "filled")):
+        await fill_set(env, set_index, range(0x500, 0x508), tid=1)
+        locked = line_of(set_index, 0x500)
+        lr = env.atomic(0, SOP_LR, locked, 0, True)
+        await run_atomics(env, [lr])
+        dut._log.info(f"LR holds line {locked:#x} of set {set_index} from cycle {env.cycle}")
+
+        # Hold the fills of eight misses, so that seven keep the other ways reserved
+        seen, watcher = watch_no_victim(env)
+        lines = [line_of(set_index, 0x600 + tag) for tag in range(8)]
+        env.l2.cfg.hold_lines = set(lines)
+        if walk == "reserved":
+            # Touch a way last, so that the walk with no usable way lands on it once it is reserved
+            touched = line_of(set_index, 0x501)
+            hit = env.load(1, touched)
+        misses = [env.load(1, line) for line in lines]
+        sent = lambda: [r for r in env.requests if r[2] in lines]
+        await env.wait_for(lambda: len(sent()) >= 7, 200, "seven read requests of the set")
+        if walk == "reserved":
+            await env.cycles(10)
+            assert hit.state == "done" and not hit.responses, f"line {touched:#x} missed: {hit.responses}"
+        else:
+            # Land one fill and keep its waiters out, so that its way stays reserved under the walk
+            env.pipe_enable = [False, False]
+            fills = len(env.fills)
+            env.l2.release(sent()[0][2])
+            await env.wait_for(lambda: len(env.fills) > fills, 100, "first fill of the set")
+            await env.cycles(6)
+        assert len(sent()) == 7, "the eighth miss was sent while the LR holds the last way"
+
+        # End the lock with the SC, after which the eighth miss evicts the locked line
+        sc = env.atomic(0, SOP_SC, locked, 0, True, operand=0x55 + set_index, expect_sc=0)
+        await run_atomics(env, [sc])
+        sc_done = env.cycle
+        env.pipe_enable = [True, True]
+        env.l2.release_all()
+        await env.wait_for(lambda: all(item.state == "done" for item in misses), 2000, "eight misses of the set")
+        watcher.cancel()
+        states = {state for _, state in seen}
+        last = sent()[-1][0]
+        dut._log.info(f"{walk} walk: SC done at cycle {sc_done}, eighth read request at cycle {last}, "
+                      f"evictions with no usable way (cycle, victim state): {seen}")
+        assert last >= sc_done - 2, "the eighth miss left before the SC"
+        expected = {MESI_I} if walk == "reserved" else {MESI_S, MESI_E}
+        assert states & expected, f"{walk} walk: no eviction without a usable way held state {expected}: {seen}"
+    await env.final_check()
+
+
+# An eviction waits while an AMO lock holds the one way that no fill has reserved
+
+@cocotb.test(timeout_time=TEST_TIME_LIMIT_US, timeout_unit="us")
+async def evict_waits_for_amo_lock(dut):
+    env = await setup(dut, latency=(4, 4), snp_gap=0.0)
+    amo_unit = dut.u_amo
+    offered = []
+
+    # Record each cycle in which the AMO lock holds and the MSHRs offer an eviction of its set
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(amo_unit.lock_valid_reg.value) and int(amo_unit.lock_amo_reg.value) \
+                    and int(dut.evict_valid.value):
+                lock_line = int(amo_unit.lock_line_reg.value)
+                if int(dut.evict_line.value) % SETS == lock_line % SETS:
+                    offered.append((env.cycle, lock_line))
+
+    watcher = cocotb.start_soon(watch())
+    seen, no_victim = watch_no_victim(env)
+    for offset in range(4):
+        set_index = 32 + offset
+        target = line_of(set_index, 0x700)
+        first = env.atomic(0, SOP_AMO, target, 0, True, AMO_ADD, 1)
+        await run_atomics(env, [first])
+
+        # Hold the fills of seven misses, so that they keep the other ways reserved
+        lines = [line_of(set_index, 0x710 + tag) for tag in range(8)]
+        env.l2.cfg.hold_lines = set(lines)
+        misses = [env.load(1, line) for line in lines[:7]]
+        sent = lambda: [r for r in env.requests if r[2] in lines]
+        await env.wait_for(lambda: len(sent()) >= 7, 200, "seven read requests of the set")
+        await env.cycles(3)
+
+        # Offer the AMO, then let the eighth miss into the load pipe some cycles later
+        env.pipe_enable = [False, False]
+        last = env.load(1, lines[7])
+        amo = env.atomic(0, SOP_AMO, target, 8, True, AMO_ADD, 0x11 + offset)
+        start = env.cycle
+        await env.cycles(offset)
+        env.pipe_enable = [True, True]
+        await run_atomics(env, [amo])
+        await env.wait_for(lambda: len(sent()) == 8, 100, "read request of the eighth miss")
+        reached = [cycle for cycle, line in offered if line == target and cycle >= start]
+        sent_at = sent()[-1][0]
+        dut._log.info(f"offset {offset}: AMO done at cycle {amo.done_cycle}, eviction offered under its lock "
+                      f"in cycles {reached}, eighth read request at cycle {sent_at}")
+        assert reached, f"offset {offset}: no eviction of set {set_index} was offered under the AMO lock"
+        assert all(item.woken is None for item in misses), "a held fill landed before the AMO completed"
+        assert sent_at >= amo.done_cycle - 2, "the eighth miss left before the AMO ended its lock"
+        env.l2.release_all()
+        await env.drain_all()
+        assert last.state == "done" and not last.fault
+    watcher.cancel()
+    no_victim.cancel()
+    dut._log.info(f"evictions in C2 with no usable way: {seen}")
     await env.final_check()
 
 
