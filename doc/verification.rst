@@ -243,13 +243,12 @@ run in every simulation of the memory side.
    * - Stable offers on every channel, two-beat WriteBacks, response ready low at most four cycles
      - ``tky_l2_if_sva``
 
-An eviction whose set has no usable way waits for the LR or AMO lock on the
-last way. The tests below build that case in ``dv/unit/mem``, where the other
-thread's misses reserve the set's other seven ways. Every test also checks
-the results against the memory image. An AMO's write pass ranks above an
-eviction in C0, so under an AMO lock the eviction of the locked set waits
-in C0 and never reaches C1. Only the LR tests therefore reach C2 with no
-usable way.
+An eviction whose set has no usable way waits for the lock on the last way.
+The tests below build that case in ``dv/unit/mem``, where the other
+thread's misses reserve the set's other seven ways, and check every result
+against the memory image. An AMO's write pass ranks above an eviction in
+C0, so in ``evict_waits_for_amo_lock`` the eviction waits in C0 and reaches
+C1 only after the lock ends. Only the LR tests reach C2 with no usable way.
 
 .. list-table::
    :header-rows: 1
