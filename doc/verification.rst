@@ -619,6 +619,16 @@ misses the DTLB, and sweep the timing over each case.
      - An LR holds the lock of a line of set 8 while the other thread
        misses to eight other lines of the set at L2 latency 60. The run
        completes with the bound checkers on and the SC succeeds
+   * - ``evict_waits_for_lock``
+     - Sixteen rounds on sets with two to four dirty and some clean lines
+       of the other thread, at L2 latency 40 to 70. An LR of line A, its
+       SC held 34 to 42 cycles (0 to 33 in every fourth round), and twelve
+       misses to other lines of the set, so fills reserve the seven other
+       ways and one more eviction waits in C2 for the lock with no victim.
+       Every load and the final memory must match the model, and an SC
+       committed within 48 cycles of its LR's completion must succeed. The
+       test reads the wait from ``u_l1_cache.u_ctrl`` and fails unless
+       one eviction waited with a victim state register other than M
 
 Atomics, ordering, sharing and counters
 ---------------------------------------

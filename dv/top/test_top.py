@@ -58,7 +58,7 @@ TESTS = {
                 "reclaim_beside_commits", "reclaim_beside_flush", "counters_launch_done", "counters_split_miss",
                 "issue_in_dispatch_cycle", "walk_write_intent_join", "walk_slot_reuse", "walk_slot_after_wrong_path",
                 "walk_flushed_store", "lr_read_only_page", "wbb_snoop_shared_then_invalidate",
-                "evict_beside_locked_way", "throughput_other_pages", "forward_synonym"],
+                "evict_beside_locked_way", "evict_waits_for_lock", "throughput_other_pages", "forward_synonym"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",

@@ -15,6 +15,7 @@ SEED = int(os.environ.get("TKY_SEED", "1"))
 THREADS = int(os.environ.get("TKY_THREADS", "2"))
 LQ_DEPTH = int(os.environ.get("TKY_LQ_DEPTH", "64"))
 SQ_DEPTH = int(os.environ.get("TKY_SQ_DEPTH", "48"))
+MSHR_COUNT = int(os.environ.get("TKY_MSHR_COUNT", "16"))
 
 # Physical regions
 ISSUE_PA = 0x8800_0000
@@ -34,6 +35,15 @@ NONCANONICAL_VA = 0x0000_0080_0000_0000
 
 # Page offset of L1 set 8
 SET8 = 8 * 64
+SETS = 64
+
+# Encodings of tky_mem_defs.vh and tky_lsu_defs.vh
+MSHR_EVICT = 1
+MSHR_EVICTING = 2
+MESI_M = 3
+
+# An SC committed this many cycles after its LR completed reaches the line inside the LR window
+SC_WINDOW = 48
 
 
 def vpn_of(va):
@@ -589,3 +599,145 @@ async def evict_beside_locked_way(dut):
     check_clean(env, monitor)
     await env.finish()
     assert sc_value == 0, f"the SC failed ({sc_value}) though it was committed 31 cycles after its LR"
+
+
+class EvictWaitWatch:
+    """Record the cycles in which an eviction sits in C2 of the control pipe without a victim, with the victim
+    state register, the ways that C1 saw locked and not reserved, and the sets of the MSHRs waiting to evict.
+    No port shows them, so they are read inside (u_l1_cache.u_ctrl and u_l1_cache.u_mshr)."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ctrl = env.dut.u_l1_cache.u_ctrl
+        self.mshr = env.dut.u_l1_cache.u_mshr
+        self.waits = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        locked_free = 0
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                locked_free = 0
+                continue
+            ctrl = self.ctrl
+            if int(ctrl.c2_is_evict.value) and not int(ctrl.c2_victim_ok_reg.value):
+                sets = sorted({int(self.mshr.line_reg[index].value) % SETS for index in range(MSHR_COUNT)
+                               if int(self.mshr.state_reg[index].value) in (MSHR_EVICT, MSHR_EVICTING)})
+                wait = (self.env.cycle, int(ctrl.c2_victim_state_reg.value), locked_free, sets)
+
+                # Log the first cycle of each wait, so a stopped simulation still shows it
+                if not self.waits or self.waits[-1][0] != wait[0] - 1:
+                    self.env.log.info(f"cycle {wait[0]}: eviction in C2 without a victim, victim state register "
+                                      f"{wait[1]}, ways locked and not reserved in C1 {locked_free:#04x}, MSHRs "
+                                      f"waiting to evict in sets {sets}")
+                self.waits.append(wait)
+
+            # Keep the C1 view of the lock for the op that enters C2 next
+            locked_free = int(ctrl.lock_ways.value) & ~int(ctrl.resv_ways.value) & 0xFF
+
+    def since(self, cycle, set_index):
+        return [wait for wait in self.waits if wait[0] >= cycle and set_index in wait[3]]
+
+
+async def evict_wait_round(env, monitor, watch, rng, round_index, set_index, hold, target_first):
+    """One round of evict_waits_for_lock on set_index; return the cycles from the LR's completion to the SC's
+    commit, the SC result and the evictions of the set that waited in C2 without a victim."""
+    offset = set_index * 64
+    lines = [LOCK_PA[1] + 0x1000 * k + offset for k in range(32)]
+    rng.shuffle(lines)
+    dirty_count = rng.randint(2, 4)
+    clean_count = rng.randint(0, 7 - dirty_count)
+    dirty = lines[:dirty_count]
+    clean = lines[dirty_count:dirty_count + clean_count]
+    misses = lines[16:28]
+    target = LOCK_PA[0] + 0x1000 * round_index + offset + 8 * rng.randrange(8)
+
+    # Bring line A in first in some rounds, so that it takes a low way of the set
+    if target_first:
+        await run_round(env, 0, [ProgOp("load", target, 8, delay=0)])
+
+    # Make lines of the set dirty and clean on thread 1
+    setup = [ProgOp("store", line + 8 * rng.randrange(8), 8, data=rng.getrandbits(64), addr_delay=0,
+                    data_delay=0) for line in dirty]
+    setup += [ProgOp("load", line + 8 * rng.randrange(8), 8, delay=0) for line in clean]
+    rng.shuffle(setup)
+    await run_round(env, 1, setup)
+
+    # Send LR and SC of line A on thread 0 and hold the SC's commit
+    lr = ProgOp("lr", target, 8)
+    sc = ProgOp("sc", target, 8, data=rng.getrandbits(64), addr_delay=0, data_delay=0)
+    env.core.commit_held.add(id(sc))
+    env.core.load_program(0, [lr, sc])
+    for _ in range(2000):
+        await env.wait_cycles(1)
+        if env.core.events(lr, "completion"):
+            break
+    assert env.core.events(lr, "completion"), f"round {round_index}: the LR did not complete"
+    lr_done = env.core.events(lr, "completion")[0]
+    env.log.info(f"cycle {lr_done}: round {round_index} LR of {target:#x} complete, SC held {hold} cycles")
+
+    # Miss on thread 1 to twelve other lines of the set, two loads a cycle
+    env.core.load_program(1, [ProgOp("load", line + 8 * rng.randrange(8), 8, delay=-1) for line in misses])
+
+    # Let the SC commit once the hold ends
+    while env.cycle < lr_done + hold:
+        await env.wait_cycles(1)
+    env.core.commit_held.discard(id(sc))
+    committed = None
+    for _ in range(2000):
+        slot = next((s for s in env.core.inflight[0] if s.prog is sc), None)
+        if slot is None or slot.commit_sent:
+            committed = env.cycle
+            break
+        await env.wait_cycles(1)
+    assert committed is not None, f"round {round_index}: the SC was not committed"
+    env.core.append_fences()
+    await env.run_until_done(max_cycles=6000)
+    sc_value = committed_value(env, sc)
+    waits = watch.since(lr_done, set_index)
+    requests = [(cycle - lr_done, REQ_NAMES[op]) for cycle, op, line in monitor.l2_requests
+                if cycle >= lr_done and line % SETS == set_index]
+    env.log.info(f"round {round_index} set {set_index}: line A {'before' if target_first else 'after'} "
+                 f"{dirty_count} dirty and {clean_count} clean lines, LR complete at cycle {lr_done}, SC held "
+                 f"{hold} cycles and committed {committed - lr_done} cycles after it with result {sc_value}, "
+                 f"evictions without a victim {[(cycle - lr_done, state) for cycle, state, _, _ in waits]} "
+                 f"(cycle after the LR, victim state register), requests of the set after the LR {requests}")
+    check_clean(env, monitor)
+    return committed - lr_done, sc_value, waits
+
+
+@cocotb.test()
+async def evict_waits_for_lock(dut):
+    """Thread 0's LR holds the lock of line A of a set with dirty and clean lines of thread 1, which then misses
+    to twelve more lines of the set; the fills reserve the seven other ways and one more miss waits in C2 for
+    the lock with no victim. Every load, SC and the final memory against the model, and an SC committed inside
+    the LR window must succeed."""
+    assert THREADS == 2, "needs the two-thread build"
+    env = access_env(dut, 481, l2_cfg=L2Config(seed=SEED + 481, latency=(40, 70)))
+    bare_setup(env)
+    monitor = PortMonitor(env)
+    watch = EvictWaitWatch(env)
+    await env.start()
+    rng = random.Random(SEED * 100 + 481)
+    rounds = 16
+    sets = rng.sample(range(SETS), rounds)
+    results = []
+    for round_index in range(rounds):
+        # Hold the SC past the last reservation in most rounds, and release it early in every fourth
+        hold = rng.randint(0, 33) if round_index % 4 == 3 else rng.randint(34, 42)
+        results.append(await evict_wait_round(env, monitor, watch, rng, round_index, sets[round_index], hold,
+                                              round_index % 2 == 0))
+    check_clean(env, monitor)
+    await env.finish()
+    failed = [(index, delay) for index, (delay, value, _) in enumerate(results) if delay <= SC_WINDOW and value != 0]
+    waited = [index for index, (_, _, waits) in enumerate(results) if any(wait[2] for wait in waits)]
+    other_state = [index for index, (_, _, waits) in enumerate(results)
+                 if any(wait[2] and wait[1] != MESI_M for wait in waits)]
+    env.log.info(f"rounds with an eviction waiting for the lock without a victim {waited}, of them with a victim "
+                 f"state register other than M {other_state}")
+    assert not failed, f"SCs committed inside the LR window failed (round, cycles after the LR): {failed}"
+    assert waited, "no eviction of the LR's set waited for the lock in C2, so the case was not reached"
+    assert other_state, "no eviction waited with a victim state register other than M, so the case was not reached"
