@@ -620,6 +620,50 @@ misses the DTLB, and sweep the timing over each case.
        misses to eight other lines of the set at L2 latency 60. The run
        completes with the bound checkers on and the SC succeeds
 
+Evictions beside a locked way
+-----------------------------
+
+The tests of ``dv/top/tky_lock_evict_tests.py`` hold an LR or AMO lock on
+one line of a set while the other thread's misses reserve the set's other
+seven ways and one more miss of the set arrives. That miss's eviction
+reaches C2 of the control pipe without a victim and waits for the lock to
+end. No port shows the wait, so a monitor reads the C2 flops of
+``u_l1_cache.u_ctrl`` (``c2_is_evict`` and ``c2_victim_ok_reg``), and every
+variant must reach it at least once. Every load, LR, SC and AMO is checked
+against the reference model and the final memory against the L2 model. You
+can narrow ``lock_evict_lr`` to some of its variants with
+``TKY_LOCK_VARIANTS`` (for example ``swapped,two_locks``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``lock_evict_lr``
+     - An LR whose SC's commit is held, then twelve misses of the other
+       thread to the set, two a cycle, at L2 latency 40 to 70 (16 to 30 in
+       half of the ``two_locks`` rounds). The variants swap the thread
+       roles (``swapped``, whose last two rounds hold the SC past the LR
+       window), bring the set's other lines in clean or dirty (``clean``,
+       ``dirty``), snoop lines of the set while the eviction waits
+       (``snooped``), fill the write-back buffer with dirty victims of
+       another set first (``buffer_full``), and let both threads LR their
+       own line of the set (``two_locks``). A miss must wait behind thread
+       1's lock in ``swapped``, with a snoop of the set taken or the buffer
+       full in the two variants that ask for it, and behind the first and
+       the second lock in ``two_locks``
+   * - ``lock_evict_amo``
+     - One to three AMOs with random aq and rl bits, dispatched 4 cycles
+       after to 13 cycles before the other thread's later misses issue,
+       while seven earlier misses hold the set's other ways with their
+       fills held at the L2, at short, middle and long L2 latency. Once the
+       lock is taken, the fills are released and snoops of the set are
+       sent, which holds off the write pass. An eviction offered to the set
+       then enters the control pipe only after the write pass, so no
+       eviction has waited for an AMO lock yet, and the test is a known
+       issue
+
 Atomics, ordering, sharing and counters
 ---------------------------------------
 

@@ -21,7 +21,7 @@ BUILDS = {
 
 TEST_MODULES = ["tky_top_tests", "tky_spec_tests", "tky_top_shared_tests", "tky_order_tests",
                 "tky_directed_tests", "tky_hang_tests", "tky_flush_tests", "tky_credit_tests",
-                "tky_access_tests", "tky_throughput_tests"]
+                "tky_access_tests", "tky_throughput_tests", "tky_lock_evict_tests"]
 
 # Tests of each build
 TESTS = {
@@ -58,7 +58,7 @@ TESTS = {
                 "reclaim_beside_commits", "reclaim_beside_flush", "counters_launch_done", "counters_split_miss",
                 "issue_in_dispatch_cycle", "walk_write_intent_join", "walk_slot_reuse", "walk_slot_after_wrong_path",
                 "walk_flushed_store", "lr_read_only_page", "wbb_snoop_shared_then_invalidate",
-                "evict_beside_locked_way", "throughput_other_pages", "forward_synonym"],
+                "evict_beside_locked_way", "throughput_other_pages", "forward_synonym", "lock_evict_lr"],
     "small": ["smoke", "counters_exact", "load_to_use", "random_no_stall", "random_bare", "reset_mid_traffic",
               "counters_ldld_replay", "counters_order_replay",
               "litmus_same_address_loads", "same_address_loads_current", "registers_reset", "registers_refused",
@@ -102,8 +102,13 @@ SPECULATION_TESTS = {
 AMO_RETRY_ISSUE = ("no AMO write pass has come back to read its line again after its lock ran out: 64 AMOs of "
                    "both threads beside snoops of their lines and sets and the other thread's misses to their sets "
                    "gave none; amo_lock_runs_out reaches that retry by timing seven fills to the AMO's set")
+AMO_LOCK_EVICT_ISSUE = ("no eviction has met an AMO lock in C1, so none has waited for one: the atomic's write "
+                        "pass goes ahead of evictions and follows its read pass at once, and an eviction offered "
+                        "to the set with its other seven ways reserved while the lock is held enters the control "
+                        "pipe only after the write pass")
 KNOWN_ISSUES = {
     ("default", "amo_retry_flood"): AMO_RETRY_ISSUE,
+    ("default", "lock_evict_amo"): AMO_LOCK_EVICT_ISSUE,
 }
 for _build in BUILDS:
     KNOWN_ISSUES.update({(_build, test): reason for test, reason in SPECULATION_TESTS.items()})
