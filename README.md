@@ -155,6 +155,12 @@ Expected failures, each with its reason in `dv/top/test_top.py`:
 - `amo_retry_flood` (`make test-long`) never brings an AMO write pass back
   after its lock ran out. `amo_lock_runs_out` reaches that retry on both
   threads and passes.
+- `lock_evict_amo` never brings an eviction to C2 without a victim while
+  an AMO lock holds the last way of the set. An eviction was offered to
+  the set in that state, but it entered the control pipe only after the
+  AMO's write pass, so the wait that the LR tests reach has not been seen
+  behind an AMO lock. `evict_waits_for_amo_lock` of `dv/unit/mem` checks
+  that such an eviction waits for the AMO and passes.
 
 Targets and checks not met:
 
@@ -248,6 +254,10 @@ Weaknesses found:
   already misses its lookup budget, and fixing that miss must now meet
   this path too. The reclaim candidate's check against the commits of its
   offer cycle, on the way to the replay register, has not been synthesized.
+- The control-pipe model of `make model` has two ways, two MSHRs and two
+  lines, so it never reaches an eviction that finds no usable way behind a
+  lock. That case is reached only in simulation (`evict_waits_for_lock`,
+  `lock_evict_lr` and the lock-wait tests of `dv/unit/mem`).
 - The unit testbenches start their clocks without first driving `clk` and
   `rst_n` low, and fourteen bound checkers (for example those of the
   allocator, the LQ and the predictor) check from any edge with `rst_n`
