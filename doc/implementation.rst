@@ -909,28 +909,27 @@ gates-top GATES_SOURCE=rtl TESTS=smoke`` passes on commit 4d65b85.
 CI times
 ~~~~~~~~
 
-The release was checked by two runs of ``.ci/run`` on clean clones with an
-empty HOME, started together on separate cores of one eight-core machine:
-one on two cores (``taskset -c 0,1``) and one on six (``taskset -c 2-7``).
-A layout run was paused while both ran and was restarted on cores 2 to 7
-after the six-core run ended. Both runs passed every step. The two-core run
-took 4,060 s (67.7 minutes) and the six-core run 1,507 s (25.1 minutes).
-The eight-core time was not measured. ``make lint``, ``make elab``, ``make
-formal`` and ``make mutants`` run in the background beside ``make test`` at
-a lower priority, so their wall times overlap.
+The release was checked by one run of ``.ci/run`` on a clean clone with an
+empty HOME, confined to two cores (``taskset -c 0,1``) of an eight-core
+machine while a layout run used three of the other six cores. It passed
+every step in 3,628 s (60.5 minutes). This release was not run on eight
+cores. The previous release took 2,334 s (38.9 minutes) there. ``make
+lint``, ``make elab``, ``make formal`` and ``make mutants`` run in the
+background beside ``make test`` at a lower priority, so their wall times
+overlap.
 
-==================  ==================  ==================
-Step                2 cores, wall, CPU  6 cores, wall, CPU
-==================  ==================  ==================
-traces              9 s, 9 s            9 s, 9 s
-``make lint``       2,066 s, 235 s      562 s, 223 s
-``make elab``       1,868 s, 865 s      818 s, 699 s
-``make formal``     116 s, 223 s        117 s, 236 s
-``make test``       3,621 s, 4,557 s    1,162 s, 4,109 s
-``make coverage``   8 s, 7 s            4 s, 4 s
-``make mutants``    2,048 s, 2,083 s    620 s, 2,234 s
-Total               4,060 s, 7,979 s    1,507 s, 7,514 s
-==================  ==================  ==================
+==================  ==================
+Step                2 cores, wall, CPU
+==================  ==================
+traces              8 s, 8 s
+``make lint``       1,803 s, 195 s
+``make elab``       1,726 s, 691 s
+``make formal``     91 s, 173 s
+``make test``       3,343 s, 4,269 s
+``make coverage``   6 s, 6 s
+``make mutants``    1,798 s, 1,806 s
+Total               3,628 s, 7,148 s
+==================  ==================
 
 Three changes brought the CPU total down from 12,047 s on the earlier RTL.
 Every Verilator model is built with ``--output-split-cfuncs 1000``, because

@@ -1461,10 +1461,10 @@ Results
 ~~~~~~~
 
 The figures below come from ``make coverage`` in the CI run of commit
-e4e71f0, on the data of ``make test`` (both top-level builds and every unit
+8cdc9c4, on the data of ``make test`` (both top-level builds and every unit
 testbench, without the long runs). Every unit reaches 90% of its lines and
-of its branches without an exclusion. Over all units, 1,206 of 1,207 line
-points and 1,427 of 1,430 branch points are hit. The files that show no
+of its branches without an exclusion. Over all units, 1,205 of 1,206 line
+points and 1,425 of 1,428 branch points are hit. The files that show no
 points contain no procedural code that the simulator counts.
 
 ====================  =====  ======  ========  ========  ========  =========
@@ -1537,7 +1537,7 @@ tky_sq_addr.v         14/14  100.0%  8/8       100.0%    0         met
 tky_sq_age.v          6/6    100.0%  4/4       100.0%    0         met
 tky_sq_copy.v         12/12  100.0%  18/18     100.0%    0         met
 tky_sq_data.v         8/8    100.0%  4/4       100.0%    0         met
-tky_sq_fwd.v          16/16  100.0%  12/12     100.0%    0         met
+tky_sq_fwd.v          15/15  100.0%  10/10     100.0%    0         met
 tky_sq_reclaim.v      10/10  100.0%  10/10     100.0%    0         met
 tky_sq_state.v        60/60  100.0%  62/62     100.0%    0         met
 tky_st_pipe.v         39/39  100.0%  44/44     100.0%    0         met
