@@ -1538,22 +1538,23 @@ figures skip the first 1,000 committed loads. On the default build two
 programs run side by side, one per thread, and ``callee_saved`` runs twice to
 fill the last pair.
 
-On the RTL of commit 989f287 the default build gives 74.4% early issue and
-1.96 replays per 1,000 loads, and the small build 80.9% and 1.79. The per-
-program figures are in the table of the rule study below. The totals are
-taken over 14,585 of the 28,531 loads counted on the default build and over
-15,149 of 27,299 on the small build. The best default figure, 79.1% with
-1.51 replays per 1,000 loads, was measured on commit 8e91df0, before the
-epoch and with the resolving-store bypass in ``tky_lq_wait``.
+On the RTL of commit 8cdc9c4 the default build gives 78.1% early issue and
+2.00 replays per 1,000 loads, and the small build 80.1% and 1.90. These
+totals are taken over 14,642 of the 28,531 loads counted on the default
+build and over 15,181 of 27,299 on the small build. On commit 989f287 the
+figures were 74.4% and 1.96, and 80.9% and 1.79, and the per-program
+figures of that commit are in the table of the rule study below. The best
+default figure, 79.1% with 1.51 replays per 1,000 loads, was measured on
+commit 8e91df0, before the epoch and with the resolving-store bypass in
+``tky_lq_wait``.
 
 The early-issue target of 85% is missed on both builds, while the replays
 stay within 2 per 1,000 loads. Most of the loads still held belong to
 ``histogram``, ``linked_list`` and ``memmove_short``, whose loads alias a
 store of an earlier iteration at a distance that changes from iteration to
-iteration. ``linked_list`` gives 36.6% on thread 1 of the default build and
-78.4% on the small build. Had it reached the 68.6% of the predictor model
-(see below), the default total would be 5.6 points higher. No cause was
-found in the predictor. A likely cause, not checked by a run, is that
+iteration. ``linked_list`` gives 58.7% on thread 1 of the default build and
+70.0% on the small build on commit 8cdc9c4, against 68.6% in the predictor
+model (see below). No cause was found in the predictor. A likely cause, not checked by a run, is that
 ``linked_list`` follows ``histogram`` on the same thread and context, and
 every trace program is linked at the same base address, so its loads may
 find the store-set entries and alias bits that ``histogram`` trained at the

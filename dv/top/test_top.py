@@ -90,7 +90,7 @@ TESTS = {
 # simulator and would take the tests after it down too
 ALIAS_ISSUE = ("with the store distance, wait confidence and sticky count, loads of histogram, memmove_short and "
                "linked_list still wait for their store sets in iterations in which they do not alias: the "
-               "early-issue share is 74.4% default (79.1% at best) and 80.9% small against 85%, with 1.96 and 1.79 replays per "
+               "early-issue share is 78.1% default (79.1% at best) and 80.1% small against 85%, with 2.00 and 1.90 replays per "
                "1,000 loads; the predictor study reaches about 81% with the kept rule and 98% only with a perfect "
                "predictor")
 SPECULATION_TESTS = {

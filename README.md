@@ -104,13 +104,12 @@ value for the RV64 programs in `dv/tests/cases`.
 ## Measured results
 
 Each figure comes from the make target or test beside it, on the default
-build unless the row says otherwise. The rows of `make test` were measured
-on the RTL of commit b664c6e, which is the RTL of this release. The rows of
-`make test-long` were measured on commit 989f287 and not again on this RTL,
-where `alias_traces` still fails as expected on both builds. The coverage,
-proof, mutant and CI rows come from `.ci/run` on commit e4e71f0. The other
-rows name their commit or come from the implementation and verification
-guides.
+build unless the row says otherwise. The rows of `make test` and
+`make test-long` were measured on commit 8cdc9c4, the RTL of this release.
+The rows of `make test` match those of commit b664c6e, before the last
+change to the SQ forward pick. The coverage, proof, mutant and two-core CI
+rows come from `.ci/run` on commit 8cdc9c4. The other rows name their
+commit or come from the implementation and verification guides.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -118,8 +117,8 @@ guides.
 | Loads and stores per cycle, single-thread L1-resident stream without aliasing | at least 1.8 and 0.9 | 1.87 and 0.93 | `make test` (`throughput`) |
 | The same, loads and stores on three pages each, sharing page offsets | at least 1.8 and 0.9 | 1.85 and 0.93 (6,200 loads and 3,100 stores in 3,350 cycles) | `make test` (`throughput_other_pages`) |
 | Stores per cycle, two non-coalescing store streams, both threads | at least 0.9 | 1.00 (3,000 stores in 3,006 cycles) | `make test` (`store_throughput_two_threads`) |
-| Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 74.4%, small build 80.9%, best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
-| Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 1.96, small build 1.79 | `make test-long` (`alias_traces`) |
+| Loads without a true older alias that issue before all older store addresses are known, aliasing traces | at least 85% | missed: 78.1%, small build 80.1%, best default figure 79.1% (commit 8e91df0) | `make test-long` (`alias_traces`) |
+| Violation replays per 1,000 loads after warm-up, same runs | at most 2 | 2.00, small build 1.90 | `make test-long` (`alias_traces`) |
 | The same two figures in the predictor study's model, kept setting | at least 85%, at most 2 | missed: 80.9% and 1.66, small build 82.3% and 1.49, against 98.1% for a perfect predictor | `make mdp-study` |
 | Victim load throughput beside an adversary that floods misses and unresolved stores, share of its solo figure | at least 40% | 40% (0.797 of 1.971 loads per cycle), and 41% (0.810) with the adversary's LQ cap at 56 | `make test` (`victim_throughput`, `victim_throughput_capped`) |
 | Wait of a thread below its LQ or SQ floor for an entry | at most 64 cycles | 18 (LQ) with random floor and cap changes, 27 (LQ) and 19 (SQ) after a raise | `make test` (`partition_floor_latency`, `partition_floor_raise`) |
@@ -127,24 +126,24 @@ guides.
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 191 cycles | `make test` (`miss_stream_oldest_load`) |
 | Oldest load behind seven store ownership misses at an L2 latency of 60 cycles, from the last store fill | at most 256 cycles | 16 cycles on both threads (544 cycles from its issue) | `make test` (`oldest_load_behind_store_misses`) |
-| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 1 of 44 (`tky_ctx`), laid out on the constraints of commit 7cb07b3. `tky_pipe_arb` and `tky_l1_state` miss setup at WC by 1,396 and 1,131 ps, `tky_l1_tag` stops in clock tree synthesis on hold, `tky_l2_if` stops in I/O placement. 39 not laid out on these constraints | `make pnr`, `make pnr-report` |
+| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 1 of 44 (`tky_ctx`), laid out from commit 9cef88c. `tky_rpl`, `tky_amo`, `tky_st_pipe`, `tky_l1_state`, `tky_wbb`, `tky_alloc` and `tky_pipe_arb` miss setup at WC on port paths by 1, 680, 1,001, 1,131, 1,284, 1,303 and 1,396 ps. `tky_l1_tag` and `tky_ld_pipe` stop in clock tree synthesis on hold, `tky_l2_if` and `tky_amo_sq` stop in I/O placement. 32 not laid out from this commit | `make pnr`, `make pnr-report` |
 | Units under 40,000 cells for layout | every unit | missed: `tky_mdp_conf` (73,041 cells), `tky_lq_wait` (40,306) and `tky_csb_thread` (40,159) are over | `make synth DESIGN=<unit>` |
 | Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL, -309 ps on commit cc97c64 | `make synth` |
 | Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist, pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
-| Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.7% (`tky_alloc_reclaim.v` lines), 1,206 of 1,207 lines and 1,427 of 1,430 branches, no exclusion | `make coverage` |
+| Line and branch coverage of every RTL unit | at least 90% each | met, lowest 94.7% (`tky_alloc_reclaim.v` lines), 1,205 of 1,206 lines and 1,425 of 1,428 branches, no exclusion | `make coverage` |
 | Cover bins: corner cases, replay causes, faults, park causes, partition changes, flush events, review findings | every bin hit | 99 of 99 | `make coverage` |
 | Proofs of forwarding, violation search, allocator bound and reclaim | proved | 15 of 15 tasks: 10 proofs by k-induction at depths 1 to 8, 5 covers at depths 8 to 24 | `make formal` |
 | Rumur message and control-pipe models | no error, under 5 minutes each | no error (3,324,970 and 3,625,756 states, 110 to 230 s) | `make model` |
 | Mutant rows killed, proved equivalent or waived (at most two waived) | every row | 165 of 172 killed, 6 proved equivalent (M25, M26, M27, M314, M327, M378), 1 waived (M10), none left, every row in CI | `make mutants` |
-| `.ci/run` on 8 cores | at most 30 minutes | missed: 38.9 minutes (2,334 s, elaboration the longest step at 1,386 s), with two other simulations beside it for its first 13 minutes | `.ci/run` |
-| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | not measured on this release, which adds 28 top-level test runs. 67.7 minutes on the previous release | `.ci/run` |
+| `.ci/run` on 8 cores | at most 30 minutes | missed: 38.9 minutes (2,334 s, elaboration the longest step at 1,386 s) on commit e4e71f0, with two other simulations beside it for its first 13 minutes. Not run on eight cores since | `.ci/run` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`) | at most 100 minutes | 60.5 minutes (3,628 s, `make test` the longest step at 3,343 s), with a layout run on three of the other six cores | `.ci/run` |
 
 ## Known issues
 
 Expected failures, each with its reason in `dv/top/test_top.py`:
 
 - `alias_traces` on both builds (`make test-long`) misses the 85%
-  early-issue target (74.4% default, 80.9% small) with the replay target
+  early-issue target (78.1% default, 80.1% small) with the replay target
   met. The PC-indexed rule holds loads that alias at random distances
   (`histogram`), and none of the 66 settings of the predictor study reached
   85%, while a perfect predictor reaches 98.1%.
@@ -164,12 +163,13 @@ Expected failures, each with its reason in `dv/top/test_top.py`:
 
 Targets and checks not met:
 
-- Layout: 1 of 44 units routed with every figure met on the constraints of
-  commit 7cb07b3 (`tky_ctx`). `tky_pipe_arb` and `tky_l1_state` miss setup
-  on port paths, `tky_l1_tag` stops in clock tree synthesis because hold
-  repair of its tile inputs reaches the flow's buffer limit, `tky_l2_if`
-  stops in I/O placement for want of die edge, and 39 units have not been
-  laid out on these constraints.
+- Layout: 1 of 44 units routed with every figure met from commit 9cef88c
+  (`tky_ctx`). Seven units miss setup on port paths, from 1 ps (`tky_rpl`)
+  to 1,396 ps (`tky_pipe_arb`), while their register-to-register paths
+  meet. `tky_l1_tag` and `tky_ld_pipe` stop in clock tree synthesis because
+  hold repair reaches the flow's buffer limit, `tky_l2_if`
+  and `tky_amo_sq` stop in I/O placement for want of die edge, and 32 units
+  have not been laid out from this commit.
 - Port paths of 9 units miss their budgets in `make synth DESIGN=<unit>`,
   and three boundaries carry a whole array where one entry is used
   (`doc/implementation.rst`, section Unit port budgets).
@@ -185,10 +185,9 @@ Targets and checks not met:
   cc97c64).
 - `make gates` and `make gates-top` have not run on a complete joined
   netlist, which would need about 10 GB in Icarus.
-- `.ci/run` took 38.9 minutes on eight cores, past the 30-minute aim, in a
-  run that had two other simulations beside it for its first 13 minutes.
-  The time on two cores has not been measured on this release, which adds
-  28 top-level test runs to the 67.7 minutes of the previous release.
+- `.ci/run` took 38.9 minutes on eight cores on commit e4e71f0, past the
+  30-minute aim, in a run that had two other simulations beside it for its
+  first 13 minutes. This release was run only on two cores (60.5 minutes).
 - Mutant M10 (the reset value of the SQ data wake history of
   `tky_lq_entry`) survives and is waived. It wakes a load parked in the
   first three cycles after reset once too early, which costs one replay.
@@ -204,10 +203,9 @@ Weaknesses found:
   after its entry is ready. The cause of the drop has not been traced.
 - A younger replay offer can pass an older ready entry of its thread for a
   few cycles (5 seen, the LQ testbench fails at 8).
-- In `alias_traces`, `linked_list` issues 36.6% of its loads early on
-  thread 1 of the default build, against 78.4% on the small build and
-  68.6% in the predictor model, which costs 5.6 points of the default
-  figure. A likely cause, not checked by a run, is that it follows
+- In `alias_traces`, `linked_list` issues 58.7% of its loads early on
+  thread 1 of the default build, against 70.0% on the small build and
+  68.6% in the predictor model. A likely cause, not checked by a run, is that it follows
   `histogram` on the same thread and context, and every trace program is
   linked at the same base address, so its loads may find `histogram`'s
   trained store-set entries and alias bits at the same PCs.
