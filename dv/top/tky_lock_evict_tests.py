@@ -65,7 +65,7 @@ class Wait:
 
     @property
     def state_not_m(self):
-        """The pass that a_clean_victim_goes flagged when it still read the victim state without a victim."""
+        """A pass without a victim whose victim state register holds a state other than M."""
         return self.victim_state != MESI_M and not self.go
 
 
