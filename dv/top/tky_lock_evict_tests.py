@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from tky_access_tests import PortMonitor, bare_setup, check_clean, committed_value
+from tky_access_tests import PortMonitor, bare_setup, check_clean, committed_value, run_round
 from tky_l2_model import MESI_M, SNP_INVAL, SNP_SHARED, L2Config
 from tky_ref_model import AMO_FUNCS
 from tky_top_env import AQ, RL, CoreConfig, ProgOp, TopEnv
@@ -182,13 +182,6 @@ def miss_loads(lines, rng, delay=0):
     return [ProgOp("load", line + 8 * rng.randrange(8), 8, delay=delay) for line in lines]
 
 
-async def run_ops(env, programs, max_cycles=6000):
-    for tid, ops in programs.items():
-        env.core.load_program(tid, ops)
-    env.core.append_fences()
-    await env.run_until_done(max_cycles=max_cycles)
-
-
 async def fill_set(env, rng, owner, lines, state):
     """Bring lines into the L1 through thread owner: clean with loads, dirty with stores, or half of each."""
     if state == "cold" or not lines:
@@ -200,21 +193,12 @@ async def fill_set(env, rng, owner, lines, state):
             ops.append(ProgOp("store", address, 8, data=rng.getrandbits(64)))
         else:
             ops.append(ProgOp("load", address, 8, delay=0))
-    await run_ops(env, {owner: ops})
+    await run_round(env, owner, ops, max_cycles=6000)
 
 
 async def settle(env):
     """Let the grant acks of the last fills go, so that no way of the set stays reserved."""
     await env.wait_cycles(24)
-
-
-async def wait_commit(env, tid, prog, limit=400):
-    for _ in range(limit):
-        await env.wait_cycles(1)
-        slot = next((s for s in env.core.inflight[tid] if s.prog is prog), None)
-        if slot is None or slot.commit_sent:
-            return
-    raise AssertionError(f"{prog.kind} of {prog.va:#x} was not committed within {limit} cycles")
 
 
 async def wait_completion(env, prog, limit=3000):
@@ -250,7 +234,7 @@ async def fill_buffer(env, rng, set_index, page):
     lines = [BUFFER_PA + PAGE * (page + k) + 64 * other for k in range(WAYS + 4)]
     await fill_set(env, rng, 0, lines[:WAYS], "dirty")
     env.l2.cfg.wb_ack_delay = 200
-    await run_ops(env, {0: miss_loads(lines[WAYS:], rng)})
+    await run_round(env, 0, miss_loads(lines[WAYS:], rng), max_cycles=6000)
     env.l2.cfg.wb_ack_delay = 0
     assert int(env.dut.u_l1_cache.u_wbb.valid_reg.value) == WBB_FULL, "the write-back buffer is not full"
 
