@@ -133,17 +133,23 @@ netlist-top:
 	$(call ORFS,tky_lsu) $(TOP_NETLIST)
 
 # Lay out the units two at a time by default, because a large unit takes up
-# to 18 GB
+# to 18 GB, and share the machine's cores between them
 PNR_JOBS        ?= 2
+PNR_CORES       ?= $(shell n=$$(( $$(nproc) / $(PNR_JOBS) )); [ $$n -ge 1 ] && echo $$n || echo 1)
 PNR_IMPORT      ?=
 PNR_IMPORT_REPO ?=
 PNR_FINAL        = $(BUILD)/$(1)/results/asap7/$(1)/base/6_final.spef
 PNR_HASH         = $(PYTHON) $(REPO)/syn/scripts/pnr_hash.py --unit $(1) --edge-ports $(2)
 CORNERS_SCRIPT   = $(REPO)/syn/scripts/pnr_corners.tcl
 
+# Lay out every unit, also after one fails, then tabulate them all. The
+# target fails when a unit did not finish or misses a figure.
 pnr: check-flow
-	$(MAKE) -j$(PNR_JOBS) pnr-units
-	@echo "layouts done: $(PNR_DESIGNS)"
+	@status=0; \
+	$(MAKE) -k -j$(PNR_JOBS) pnr-units || status=1; \
+	$(PYTHON) $(REPO)/syn/scripts/pnr_table.py --build $(BUILD) $(PNR_DESIGNS) || status=1; \
+	if [ $$status -ne 0 ]; then echo "make pnr: a layout failed or missed a figure, see the table above"; fi; \
+	exit $$status
 
 pnr-units: $(PNR_DESIGNS:%=pnr-%)
 
@@ -171,7 +177,7 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%:
 	    $(BUILD)/$*/pnr_hash.txt $(BUILD)/$*/corners_hash.txt && \
 	  $(call write_commit,$*,$*) && \
 	  for stage in synth do-floorplan do-place do-cts do-route do-finish; do \
-	    $(call ORFS,$*) -j1 $$stage TKY_EDGE_PORTS=$(call EDGE_PORTS,$*) || exit 1; \
+	    $(call ORFS,$*) -j1 $$stage TKY_EDGE_PORTS=$(call EDGE_PORTS,$*) NUM_CORES=$(PNR_CORES) || exit 1; \
 	  done && \
 	  mv $(BUILD)/$*/pnr_hash.new $(BUILD)/$*/pnr_hash.txt; \
 	fi
@@ -179,7 +185,7 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%:
 	@if cmp -s $(BUILD)/$*/corners_hash.new $(BUILD)/$*/corners_hash.txt; then \
 	  echo "keeping the corner report of $*"; \
 	else \
-	  $(call ORFS,$*) -j1 run RUN_SCRIPT=$(CORNERS_SCRIPT) RUN_LOG_NAME_STEM=6_corners && \
+	  $(call ORFS,$*) -j1 run RUN_SCRIPT=$(CORNERS_SCRIPT) RUN_LOG_NAME_STEM=6_corners NUM_CORES=$(PNR_CORES) && \
 	  mv $(BUILD)/$*/corners_hash.new $(BUILD)/$*/corners_hash.txt; \
 	fi
 

@@ -60,11 +60,11 @@ ifneq ($(filter $(DESIGN_NAME),tky_ld_pipe),)
 export CORE_UTILIZATION = 25
 endif
 
-# Repair the worst 5% of the failing endpoints, because port paths that cross
-# two unit boundaries cannot meet their budgets and full repair of them takes
-# ten minutes a step
-export TNS_END_PERCENT ?= 5
-export SKIP_LAST_GASP  ?= 1
+# tky_l2_if has 2,735 pins, which need a die perimeter of 263 um; 40% gives
+# 212 um and 20% gives 300 um
+ifeq ($(DESIGN_NAME),tky_l2_if)
+export CORE_UTILIZATION = 20
+endif
 
 # Flow threads
 export NUM_CORES ?= 2
