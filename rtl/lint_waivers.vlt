@@ -26,6 +26,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_lsu.v" -match "*'peer_out_*"
 // upper bits have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_mdp_lookup.v" -match "*'s_disp_st_pc'*"
 
+// The replay port merges the load-load picks one by one, so the combined load-load
+// candidate is read only by its checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tky_rpl.v" -match "*'ldld_cand_*"
+
 // LQ indices are 6 bits in every build, and a 32-entry LQ selects its entries with the low 5 bits
 lint_off -rule WIDTHTRUNC -file "*rtl/tky_lq_pred*.v" -match "*requires 5 bit index, not 6 bits*"
 lint_off -rule WIDTHTRUNC -file "*rtl/tky_lap*.v" -match "*requires 5 bit index, not 6 bits*"

@@ -49,8 +49,9 @@ module tky_rpl #(
   reg [`TKY_MAX_THREADS*SOURCES-1:0] evt_next;
 
   // Take the load-load candidate from the picks that do not commit now
-  wire [`TKY_MAX_THREADS-1:0] ldld_cand_valid;
+  wire [      `TKY_MAX_THREADS-1:0] ldld_cand_valid;
   wire [`TKY_MAX_THREADS*ROB_W-1:0] ldld_cand_rob;
+  wire [`TKY_MAX_THREADS*PICKS-1:0] ldld_offer_valid;
 
   tky_rpl_ldld #(
       .LQ_DEPTH(LQ_DEPTH),
@@ -63,7 +64,8 @@ module tky_rpl #(
       .s_ldcmt_lq_idx(s_ldcmt_lq_idx),
       .lq_freed      (lq_freed),
       .cand_valid    (ldld_cand_valid),
-      .cand_rob      (ldld_cand_rob)
+      .cand_rob      (ldld_cand_rob),
+      .offer_valid   (ldld_offer_valid)
   );
 
   // Test whether rob sits at or after a flush point
@@ -77,12 +79,17 @@ module tky_rpl #(
     end
   endfunction
 
-  // Keep the oldest of the held request and the candidates, held request first on a tie
-  localparam ENTRIES = SOURCES + 1;
+  // Keep the oldest of the held request and the candidates, held request first on a tie. Each
+  // load-load pick enters on its own, so that the commit compare only qualifies its valid late in
+  // the cycle. At most one pick is offered, so the picks are not compared with each other.
+  localparam ENTRIES = SOURCES + PICKS;
+  localparam LDLD_FIRST = 2;
+  localparam LDLD_LAST = LDLD_FIRST + PICKS - 1;
 
   reg [               ENTRIES-1:0] entry_valid;
   reg [                 ROB_W-1:0] entry_rob          [0:ENTRIES-1];
   reg [            `TKY_RPL_W-1:0] entry_cause        [0:ENTRIES-1];
+  reg [                       2:0] entry_rank         [0:ENTRIES-1];
   reg [               ENTRIES-1:0] winner;
   reg                              flush_now;
   reg [                 ROB_W-1:0] flush_point;
@@ -91,11 +98,14 @@ module tky_rpl #(
   reg [      `TKY_MAX_THREADS-1:0] flush_last_reg;
   reg [`TKY_MAX_THREADS*ROB_W-1:0] flush_last_rob_reg;
   reg                              beats;
+  reg                              ldld_a;
+  reg                              ldld_b;
 
   always @* begin : merge_requests
     integer t;
     integer a;
     integer b;
+    integer j;
 
     valid_next = {`TKY_MAX_THREADS{1'b0}};
     rob_next   = {(`TKY_MAX_THREADS * ROB_W) {1'b0}};
@@ -110,18 +120,25 @@ module tky_rpl #(
       entry_valid[0] = m_rpl_valid[t];
       entry_rob[0] = m_rpl_rob[t*ROB_W+:ROB_W];
       entry_cause[0] = m_rpl_cause[t*`TKY_RPL_W+:`TKY_RPL_W];
+      entry_rank[0] = 3'd0;
       entry_valid[1] = viol_cand_valid[t];
       entry_rob[1] = viol_cand_rob[t*ROB_W+:ROB_W];
       entry_cause[1] = `TKY_RPL_ORDER;
-      entry_valid[2] = ldld_cand_valid[t];
-      entry_rob[2] = ldld_cand_rob[t*ROB_W+:ROB_W];
-      entry_cause[2] = `TKY_RPL_LDLD;
-      entry_valid[3] = addr_cand_valid[t];
-      entry_rob[3] = addr_cand_rob[t*ROB_W+:ROB_W];
-      entry_cause[3] = `TKY_RPL_ADDR;
-      entry_valid[4] = recl_cand_valid[t];
-      entry_rob[4] = recl_cand_rob[t*ROB_W+:ROB_W];
-      entry_cause[4] = `TKY_RPL_RECLAIM;
+      entry_rank[1] = 3'd1;
+      for (j = 0; j < PICKS; j = j + 1) begin
+        entry_valid[LDLD_FIRST+j] = ldld_offer_valid[t*PICKS+j];
+        entry_rob[LDLD_FIRST+j] = ldld_pick_rob[(t*PICKS+j)*ROB_W+:ROB_W];
+        entry_cause[LDLD_FIRST+j] = `TKY_RPL_LDLD;
+        entry_rank[LDLD_FIRST+j] = 3'd2;
+      end
+      entry_valid[LDLD_LAST+1] = addr_cand_valid[t];
+      entry_rob[LDLD_LAST+1] = addr_cand_rob[t*ROB_W+:ROB_W];
+      entry_cause[LDLD_LAST+1] = `TKY_RPL_ADDR;
+      entry_rank[LDLD_LAST+1] = 3'd3;
+      entry_valid[LDLD_LAST+2] = recl_cand_valid[t];
+      entry_rob[LDLD_LAST+2] = recl_cand_rob[t*ROB_W+:ROB_W];
+      entry_cause[LDLD_LAST+2] = `TKY_RPL_RECLAIM;
+      entry_rank[LDLD_LAST+2] = 3'd4;
 
       // Drop what this cycle's flush removes. A candidate is also dropped when the flush of the
       // previous cycle removes it, because its source registered it before the release showed.
@@ -136,10 +153,12 @@ module tky_rpl #(
       // Compare every pair in parallel
       for (a = 0; a < ENTRIES; a = a + 1) begin
         winner[a] = entry_valid[a];
+        ldld_a = a >= LDLD_FIRST && a <= LDLD_LAST;
         for (b = 0; b < ENTRIES; b = b + 1) begin
-          if (b != a) begin
+          ldld_b = b >= LDLD_FIRST && b <= LDLD_LAST;
+          if (b != a && !(ldld_a && ldld_b)) begin
             beats = !entry_valid[b] || (entry_rob[a] - entry_rob[b] >= ROB_HALF) ||
-                ((entry_rob[a] == entry_rob[b]) && (a < b));
+                ((entry_rob[a] == entry_rob[b]) && (entry_rank[a] < entry_rank[b]));
             winner[a] = winner[a] && beats;
           end
         end
@@ -155,7 +174,9 @@ module tky_rpl #(
                 entry_cause[a];
           end
         end
-        evt_next[t*SOURCES+:SOURCES] = winner[ENTRIES-1:1];
+        evt_next[t*SOURCES+:SOURCES] = {
+          winner[LDLD_LAST+2], winner[LDLD_LAST+1], |winner[LDLD_LAST:LDLD_FIRST], winner[1]
+        };
       end
     end
   end
