@@ -195,6 +195,8 @@ Layout
 
 ``make pnr`` takes every unit of ``PNR_UNITS`` alone through the flow to a
 routed block, from the one configuration ``syn/config.mk`` and the one SDC.
+It goes on after a unit fails, prints the table of ``make pnr-report``, and
+fails unless every unit is met.
 ``make pnr DESIGN=<unit>`` lays out one unit. Units run two at a time
 (``PNR_JOBS``), because a unit of 40,000 cells takes up to 18 GB. The results
 stay in ``build/pnr/<unit>``, outside the repository.
@@ -539,8 +541,13 @@ while its register-to-register paths meet with 928 ps to spare.
 ``tky_l1_state`` routes clean and meets hold, but misses setup at both
 corners on its read paths from set to state (``ld_set`` to ``ld_mesi``,
 -1,131 ps at WC), with 2,153 ps to spare between registers.
-``tky_l2_if`` stops in I/O placement, because its 2,735 pins need a die
-perimeter of 263 um and the default utilization gives 212 um.
+In this run, at the default utilization of 40%, ``tky_l2_if`` stops in I/O
+placement, because its 2,735 pins need a die perimeter of 263 um and 40%
+gives 212 um. ``syn/config.mk`` now gives ``tky_l2_if`` 20% (300 um). Laid
+out at 20% by ``make pnr`` on commit d23978d, it passes I/O placement and
+stops in clock tree synthesis: hold repair finds 1,720 endpoints, the worst
+at -158 ps, inserts 1,838 buffers that bring it to -125 ps, and then stops
+at the flow's buffer limit (``RSZ-0060``).
 ``tky_l1_tag`` stops in clock tree synthesis. The tree reaches the clock
 pins of its tag tiles 209 to 375 ps after the clock port at BC (259 to
 439 ps at WC), while its inputs may change 65 ps after the edge, so the
