@@ -105,11 +105,16 @@ value for the RV64 programs in `dv/tests/cases`.
 
 Each figure comes from the make target or test beside it, on the default
 build unless the row says otherwise. The rows of `make test` and
-`make test-long` were measured on commit 8cdc9c4, the RTL of this release.
-The rows of `make test` match those of commit b664c6e, before the last
-change to the SQ forward pick. The coverage, proof, mutant and two-core CI
-rows come from `.ci/run` on commit 8cdc9c4. The other rows name their
-commit or come from the implementation and verification guides.
+`make test-long` were measured on commit 8cdc9c4, whose RTL differs from
+this release's only in the replay port's merge (d23978d). The rows of
+`make test` match those of commit b664c6e, before the last change to the SQ
+forward pick. The coverage, proof, mutant and two-core CI rows come from
+`.ci/run` on commit 8cdc9c4. The rows of `make test` and `make test-long`
+and the coverage, mutant and CI rows give figures of that commit, not of the
+present RTL, in which `tky_rpl.v` and `tky_rpl_ldld.v` changed and mutants
+M331 and M335 moved to new lines; the proof tasks read neither file. The
+other rows name their commit or come from the implementation and
+verification guides.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -126,7 +131,7 @@ commit or come from the implementation and verification guides.
 | Floor bound composed from the proved steps and the 16-cycle flush response | at most 64 cycles | 63 cycles | `make formal` (`dv/formal/README.rst`) |
 | Oldest load's wait without a result once the L2 has answered, same-set miss stream | at most 256 cycles | 191 cycles | `make test` (`miss_stream_oldest_load`) |
 | Oldest load behind seven store ownership misses at an L2 latency of 60 cycles, from the last store fill | at most 256 cycles | 16 cycles on both threads (544 cycles from its issue) | `make test` (`oldest_load_behind_store_misses`) |
-| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 1 of 44 (`tky_ctx`), laid out from commit 9cef88c. `tky_rpl`, `tky_amo`, `tky_st_pipe`, `tky_l1_state`, `tky_wbb`, `tky_alloc` and `tky_pipe_arb` miss setup at WC on port paths by 1, 680, 1,001, 1,131, 1,284, 1,303 and 1,396 ps. `tky_l1_tag` and `tky_ld_pipe` stop in clock tree synthesis on hold, `tky_l2_if` and `tky_amo_sq` stop in I/O placement. 32 not laid out from this commit | `make pnr`, `make pnr-report` |
+| Units routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, 400 MHz | every unit | missed: 2 of 44, `tky_rpl` (5,020 cells, setup +185 ps and hold +6 ps at WC, +603 and +4 ps at BC) and `tky_ctx`. `tky_amo`, `tky_st_pipe`, `tky_l1_state`, `tky_wbb`, `tky_alloc` and `tky_pipe_arb` miss setup at WC on port paths by 681, 1,006, 1,158, 1,286, 1,317 and 1,390 ps (best figures 680, 1,001, 1,131, 1,284, 1,303 and 1,390 ps, the first five from commit 9cef88c with the earlier flow settings). `tky_l1_tag`, `tky_ld_pipe`, `tky_tlb_miss` and `tky_l2_if` (at 20% utilization) stop in clock tree synthesis on hold, `tky_amo_sq` in I/O placement. These 13 units were laid out on commit d23978d with the present flow settings; the other 31 have not been laid out | `make pnr`, `make pnr-report` |
 | Units under 40,000 cells for layout | every unit | missed: `tky_mdp_conf` (73,041 cells), `tky_lq_wait` (40,306) and `tky_csb_thread` (40,159) are over | `make synth DESIGN=<unit>` |
 | Whole block synthesized, register to register at WC before placement | at least 0 ps | not run on this RTL, -309 ps on commit cc97c64 | `make synth` |
 | Joined netlist from X in Icarus: control outputs known after reset, one top-level test | pass | not run on a complete netlist, pass on commit 2969d20 with 23 and 21 units as RTL | `make gates`, `make gates-top TESTS=smoke` |
@@ -163,13 +168,19 @@ Expected failures, each with its reason in `dv/top/test_top.py`:
 
 Targets and checks not met:
 
-- Layout: 1 of 44 units routed with every figure met from commit 9cef88c
-  (`tky_ctx`). Seven units miss setup on port paths, from 1 ps (`tky_rpl`)
-  to 1,396 ps (`tky_pipe_arb`), while their register-to-register paths
-  meet. `tky_l1_tag` and `tky_ld_pipe` stop in clock tree synthesis because
-  hold repair reaches the flow's buffer limit, `tky_l2_if`
-  and `tky_amo_sq` stop in I/O placement for want of die edge, and 32 units
-  have not been laid out from this commit.
+- Layout: 2 of 44 units routed with every figure met on commit d23978d
+  (`tky_rpl` and `tky_ctx`). Six units miss setup on port paths, from
+  681 ps (`tky_amo`) to 1,390 ps (`tky_pipe_arb`), while their
+  register-to-register paths meet; the smaller misses of five of them,
+  given in the results row, come from commit 9cef88c
+  with the earlier flow settings, which repaired only the worst 5% of the
+  failing endpoints and skipped last-gasp repair. `tky_l1_tag`,
+  `tky_ld_pipe`, `tky_tlb_miss` and `tky_l2_if` stop in clock tree
+  synthesis because hold repair reaches the flow's buffer limit
+  (`tky_l2_if` at the 20% utilization it now has; at the default it
+  stopped in I/O placement), and `tky_amo_sq` stops in I/O placement for
+  want of die edge. These 13 units were laid out with the present flow
+  settings; the other 31 units have not been laid out.
 - Port paths of 9 units miss their budgets in `make synth DESIGN=<unit>`,
   and three boundaries carry a whole array where one entry is used
   (`doc/implementation.rst`, section Unit port budgets).
