@@ -110,9 +110,10 @@ this release's only in the replay port's merge (d23978d). The rows of
 `make test` match those of commit b664c6e, before the last change to the SQ
 forward pick. The coverage, proof, mutant and two-core CI rows come from
 `.ci/run` on commit 8cdc9c4. The rows of `make test` and `make test-long`
-and the coverage, mutant and CI rows give figures of that commit, not of the
-present RTL, in which `tky_rpl.v` and `tky_rpl_ldld.v` changed and mutants
-M331 and M335 moved to new lines; the proof tasks read neither file. The
+and the coverage, mutant and two-core CI rows give figures of that commit,
+not of the present RTL, in which `tky_rpl.v` and `tky_rpl_ldld.v` changed
+and mutants M331 and M335 moved to new lines; the proof tasks read neither
+file. The eight-core CI row names its own, earlier commit. The
 other rows name their commit or come from the implementation and
 verification guides.
 
@@ -172,15 +173,14 @@ Targets and checks not met:
   (`tky_rpl` and `tky_ctx`). Six units miss setup on port paths, from
   681 ps (`tky_amo`) to 1,390 ps (`tky_pipe_arb`), while their
   register-to-register paths meet; the smaller misses of five of them,
-  given in the results row, come from commit 9cef88c
-  with the earlier flow settings, which repaired only the worst 5% of the
-  failing endpoints and skipped last-gasp repair. `tky_l1_tag`,
-  `tky_ld_pipe`, `tky_tlb_miss` and `tky_l2_if` stop in clock tree
-  synthesis because hold repair reaches the flow's buffer limit
-  (`tky_l2_if` at the 20% utilization it now has; at the default it
-  stopped in I/O placement), and `tky_amo_sq` stops in I/O placement for
-  want of die edge. These 13 units were laid out with the present flow
-  settings; the other 31 units have not been laid out.
+  given in the results row, come from commit 9cef88c with the earlier flow
+  settings, which repaired only the worst 5% of the failing endpoints and
+  skipped last-gasp repair. `tky_l1_tag`, `tky_ld_pipe`, `tky_tlb_miss`
+  and `tky_l2_if` stop in clock tree synthesis because hold repair reaches
+  the flow's buffer limit (`tky_l2_if` at the 20% utilization it now has;
+  at the default it stopped in I/O placement), and `tky_amo_sq` stops in
+  I/O placement for want of die edge. These 13 units were laid out with the
+  present flow settings; the other 31 units have not been laid out.
 - Port paths of 9 units miss their budgets in `make synth DESIGN=<unit>`,
   and three boundaries carry a whole array where one entry is used
   (`doc/implementation.rst`, section Unit port budgets).
